@@ -1,0 +1,109 @@
+// ============================================================================
+// bhn_ram_sp.v : single-port RAM wrapper, macro tiles or flops
+// ============================================================================
+module bhn_ram_sp #(
+    parameter DEPTH = 256,
+    parameter WIDTH = 256
+) (
+    input  wire                     clk,
+    input  wire                     ce,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
+);
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+  localparam ADDR_W    = $clog2(DEPTH);
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
+  localparam TILE_ROWS = 256;
+  localparam TILE_BITS = 256;
+  localparam TILE_AW   = 8;
+  localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
+  localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
+  localparam SEL_W     = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam PAD_W     = COL_TILES * TILE_BITS;
+
+  generate
+    if (USE_MACRO != 0) begin : g_macro
+
+      // ======================================================================
+      // Macro tiles
+      // ======================================================================
+      wire [  TILE_AW-1:0] tile_addr;
+      wire [    SEL_W-1:0] row_sel;
+      wire [    PAD_W-1:0] wdata_pad;
+      wire [    PAD_W-1:0] tile_rdata[0:ROW_TILES-1];
+      reg  [    SEL_W-1:0] row_sel_reg;
+
+      if (ROW_TILES > 1) begin : g_row_split
+        assign tile_addr = addr[TILE_AW-1:0];
+        assign row_sel   = addr[ADDR_W-1:TILE_AW];
+      end else if (ADDR_W < TILE_AW) begin : g_row_short
+        assign tile_addr = {{(TILE_AW - ADDR_W) {1'b0}}, addr};
+        assign row_sel   = {SEL_W{1'b0}};
+      end else begin : g_row_full
+        assign tile_addr = addr;
+        assign row_sel   = {SEL_W{1'b0}};
+      end
+
+      if (PAD_W > WIDTH) begin : g_pad
+        assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+      end else begin : g_nopad
+        assign wdata_pad = wdata;
+      end
+
+      genvar row, col;
+      for (row = 0; row < ROW_TILES; row = row + 1) begin : g_row
+        wire row_ce = ce && (row_sel == row);
+        for (col = 0; col < COL_TILES; col = col + 1) begin : g_col
+          fakeram7_256x256 u_tile (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_BITS+:TILE_BITS]),
+              .rd_out (tile_rdata[row][col*TILE_BITS+:TILE_BITS])
+          );
+        end
+      end
+
+      // Row select follows reads only, so the held word stays selected
+      always @(posedge clk) begin
+        if (ce && !we) begin
+          row_sel_reg <= row_sel;
+        end
+      end
+
+      // The pad columns of the last tile are read and dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PAD_W-1:0] rdata_pad = tile_rdata[row_sel_reg];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign rdata = rdata_pad[WIDTH-1:0];
+
+    end else begin : g_flop
+
+      // ======================================================================
+      // Flop array
+      // ======================================================================
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (ce) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
+
+    end
+  endgenerate
+
+endmodule
