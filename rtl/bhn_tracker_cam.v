@@ -1,0 +1,138 @@
+// ============================================================================
+// bhn_tracker_cam.v : line hazard search for a new tracker entry
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_cam #(
+    parameter TRACKERS    = 4,
+    parameter ACK_ENTRIES = 2,
+    parameter EVB_ENTRIES = 2,
+    parameter WAIT_W      = 2
+) (
+    // line of the entry being placed
+    input  wire [                                      `BHN_LINE_W-1:0] cam_line,
+    // tracker entries
+    input  wire [                                         TRACKERS-1:0] ent_held,
+    input  wire [                                         TRACKERS-1:0] ent_tail,
+    input  wire [                             TRACKERS*`BHN_LINE_W-1:0] ent_line,
+    // tracker retiring this cycle
+    input  wire [                                         TRACKERS-1:0] ret_vec,
+    input  wire                                                         ret_to_ack,
+    input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
+    // ack table
+    input  wire [                                      ACK_ENTRIES-1:0] ack_valid,
+    input  wire [                                      ACK_ENTRIES-1:0] ack_end_vec,
+    input  wire [                          ACK_ENTRIES*`BHN_LINE_W-1:0] ack_line,
+    // eviction buffer
+    input  wire [                                      EVB_ENTRIES-1:0] evb_valid,
+    input  wire [                          EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
+    input  wire                                                         evb_end_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
+    input  wire                                                         evb_new_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
+    input  wire [                                      `BHN_LINE_W-1:0] evb_new_line,
+    // result
+    output reg                                                          park,
+    output reg  [                                                  1:0] wait_kind,
+    output reg  [                                           WAIT_W-1:0] wait_id,
+    output wire [                                         TRACKERS-1:0] pred_vec
+);
+
+  localparam [1:0] WAIT_TRK = 2'd0;
+  localparam [1:0] WAIT_ACK = 2'd1;
+  localparam [1:0] WAIT_EVB = 2'd2;
+
+  reg     [   TRACKERS-1:0] trk_hit;
+  reg     [ACK_ENTRIES-1:0] ack_hit;
+  reg     [EVB_ENTRIES-1:0] evb_hit;
+  reg     [     WAIT_W-1:0] trk_id;
+  reg     [     WAIT_W-1:0] ack_id;
+  reg     [     WAIT_W-1:0] evb_id;
+  reg     [     WAIT_W-1:0] ret_ack_wait;
+  reg     [     WAIT_W-1:0] evb_new_wait;
+  wire    [   TRACKERS-1:0] trk_keep;
+  wire                      ret_hit;
+  wire                      evb_new_hit;
+
+  integer                   i;
+
+  // ==========================================================================
+  // Compare against every holder
+  // ==========================================================================
+  always @(*) begin
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      trk_hit[i] = ent_held[i] && ent_tail[i] && (ent_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+    end
+    for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
+      ack_hit[i] = ack_valid[i] && !ack_end_vec[i] &&
+          (ack_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+    end
+    for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
+      evb_hit[i] = evb_valid[i] && !(evb_end_valid && (evb_end_id == i[((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0])) &&
+          (evb_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+    end
+  end
+
+  assign trk_keep    = trk_hit & ~ret_vec;
+  assign ret_hit     = |(trk_hit & ret_vec);
+  assign evb_new_hit = evb_new_valid && (evb_new_line == cam_line);
+  assign pred_vec    = trk_keep;
+
+  // ==========================================================================
+  // Encode the single hit of each kind
+  // ==========================================================================
+  always @(*) begin
+    trk_id = {WAIT_W{1'b0}};
+    ack_id = {WAIT_W{1'b0}};
+    evb_id = {WAIT_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      if (trk_keep[i]) begin
+        trk_id = trk_id | i[WAIT_W-1:0];
+      end
+    end
+    for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
+      if (ack_hit[i]) begin
+        ack_id = ack_id | i[WAIT_W-1:0];
+      end
+    end
+    for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
+      if (evb_hit[i]) begin
+        evb_id = evb_id | i[WAIT_W-1:0];
+      end
+    end
+    ret_ack_wait = {WAIT_W{1'b0}};
+    ret_ack_wait[((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] = ret_ack_id;
+    evb_new_wait = {WAIT_W{1'b0}};
+    evb_new_wait[((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] = evb_new_id;
+  end
+
+  // ==========================================================================
+  // Youngest holder wins
+  // ==========================================================================
+  // A tracker that retires this cycle hands its place to the ack entry it
+  // creates, otherwise it leaves the line idle.
+  always @(*) begin
+    park      = 1'b1;
+    wait_kind = WAIT_TRK;
+    wait_id   = trk_id;
+    if (|trk_keep) begin
+      wait_kind = WAIT_TRK;
+      wait_id   = trk_id;
+    end else if (ret_hit && ret_to_ack) begin
+      wait_kind = WAIT_ACK;
+      wait_id   = ret_ack_wait;
+    end else if (|ack_hit) begin
+      wait_kind = WAIT_ACK;
+      wait_id   = ack_id;
+    end else if (evb_new_hit) begin
+      wait_kind = WAIT_EVB;
+      wait_id   = evb_new_wait;
+    end else if (|evb_hit) begin
+      wait_kind = WAIT_EVB;
+      wait_id   = evb_id;
+    end else begin
+      park = 1'b0;
+    end
+  end
+
+endmodule

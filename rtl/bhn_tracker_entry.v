@@ -1,0 +1,575 @@
+// ============================================================================
+// bhn_tracker_entry.v : one transaction tracker entry and its sequencer
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_entry #(
+    parameter TRACKERS    = 4,
+    parameter NUM_CORES   = 4,
+    parameter WAYS        = 2,
+    parameter ACK_ENTRIES = 2,
+    parameter EVB_ENTRIES = 2,
+    parameter WBB_LINES   = 2,
+    parameter WAIT_W      = 2
+) (
+    input  wire                                                         clk,
+    input  wire                                                         rst_n,
+    // allocation
+    input  wire                                                         alloc_hit,
+    input  wire [                                        `BHN_RC_W-1:0] alloc_class,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
+    input  wire [                                       `BHN_TAG_W-1:0] alloc_tag,
+    input  wire [                                      `BHN_ADDR_W-1:0] alloc_addr,
+    // hazard search result
+    input  wire                                                         cam_hit,
+    input  wire                                                         cam_park,
+    input  wire [                                                  1:0] cam_wait_kind,
+    input  wire [                                           WAIT_W-1:0] cam_wait_id,
+    input  wire                                                         cam_pred,
+    // predecessor events
+    input  wire [                                         TRACKERS-1:0] ret_vec,
+    input  wire                                                         ret_to_ack,
+    input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
+    input  wire                                                         ret_evb_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] ret_evb_id,
+    input  wire [                                      ACK_ENTRIES-1:0] ack_end_vec,
+    input  wire                                                         evb_end_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
+    input  wire                                                         evb_new_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
+    input  wire [                                      `BHN_LINE_W-1:0] evb_new_line,
+    // pipeline
+    input  wire                                                         iss_grant,
+    input  wire                                                         d3_hit,
+    input  wire                                                         d3_replay,
+    input  wire                                                         d3_fail,
+    input  wire [              ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] d3_way,
+    input  wire [                                                  2:0] d3_snp_op,
+    input  wire                                                         d3_snp_valid,
+    input  wire [                                        NUM_CORES-1:0] d3_snp_tgt,
+    input  wire                                                         d3_need_wbl,
+    input  wire [                                   `BHN_STATE_W-1:0] d3_grant,
+    input  wire [                                  `BHN_STATUS_W-1:0] d3_status,
+    input  wire                                                         d3_wb_accept,
+    input  wire                                                         d3_need_ack,
+    input  wire                                                         d3_lock,
+    // shared resources
+    input  wire                                                         mrd_grant,
+    input  wire                                                         mrd_done_hit,
+    input  wire                                                         mrd_done_err,
+    input  wire                                                         wbl_grant,
+    input  wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_idx,
+    input  wire                                                         snp_grant,
+    input  wire                                                         snp_done_hit,
+    input  wire                                                         snp_done_fwd,
+    input  wire                                                         snp_done_dirty,
+    input  wire                                                         snd_grant,
+    input  wire                                                         snd_done_hit,
+    input  wire                                                         rsp_grant,
+    input  wire                                                         dat_done_hit,
+    input  wire                                                         ret_grant,
+    input  wire                                                         ack_room,
+    // registered CompAck
+    input  wire                                                         cack_valid,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
+    input  wire [                                      `BHN_LINE_W-1:0] cack_line,
+    // entry state
+    output wire                                                         valid,
+    output wire                                                         held,
+    output wire                                                         parked,
+    output wire                                                         in_pipe,
+    output wire                                                         past_d3,
+    output wire                                                         tail,
+    output wire [                                                  1:0] wait_kind,
+    output wire [                                           WAIT_W-1:0] wait_id,
+    output wire [                                        `BHN_RC_W-1:0] req_class,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] req_src,
+    output wire [                                       `BHN_TAG_W-1:0] req_tag,
+    output wire [                                      `BHN_ADDR_W-1:0] req_addr,
+    // resource requests
+    output wire                                                         req_iss,
+    output wire                                                         req_mrd,
+    output wire                                                         req_wbl,
+    output wire                                                         req_snp,
+    output wire                                                         req_snd,
+    output wire                                                         req_rsp,
+    output wire                                                         req_ret,
+    // retirement
+    output wire                                                         to_ack,
+    output wire                                                         evb_hold_valid,
+    output wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_hold_id,
+    output wire                                                         cack_match,
+    output wire                                                         filled,
+    // action fields
+    output wire                                                         lock,
+    output wire [              ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] way,
+    output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl,
+    output wire                                                         need_wbl,
+    output wire [                                                  2:0] snp_op,
+    output wire [                                        NUM_CORES-1:0] snp_tgt,
+    output wire [                                   `BHN_STATE_W-1:0] grant_state,
+    output wire                                                         rd_err,
+    output wire [                                   `BHN_RSP_OP_W-1:0] rsp_op,
+    output wire [                                  `BHN_STATUS_W-1:0] rsp_status,
+    output wire [                                   `BHN_STATE_W-1:0] rsp_state
+);
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam ACK_W = (ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1;
+  localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
+  localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
+
+  // ==========================================================================
+  // Sequencer states
+  // ==========================================================================
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_ALLOC = 4'd1;
+  localparam [3:0] S_PARK = 4'd2;
+  localparam [3:0] S_READY = 4'd3;
+  localparam [3:0] S_PIPE = 4'd4;
+  localparam [3:0] S_WBL = 4'd5;
+  localparam [3:0] S_SNP = 4'd6;
+  localparam [3:0] S_SNP_WAIT = 4'd7;
+  localparam [3:0] S_DATA = 4'd8;
+  localparam [3:0] S_SEND = 4'd9;
+  localparam [3:0] S_SEND_WAIT = 4'd10;
+  localparam [3:0] S_RSP = 4'd11;
+  localparam [3:0] S_WDATA = 4'd12;
+  localparam [3:0] S_RETIRE = 4'd13;
+
+  localparam [1:0] WAIT_TRK = 2'd0;
+  localparam [1:0] WAIT_ACK = 2'd1;
+  localparam [1:0] WAIT_EVB = 2'd2;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  reg  [              3:0] state_reg;
+  reg  [              3:0] state_next;
+  reg  [              1:0] wait_kind_reg;
+  reg  [              1:0] wait_kind_next;
+  reg  [       WAIT_W-1:0] wait_id_reg;
+  reg  [       WAIT_W-1:0] wait_id_next;
+  reg                      tail_reg;
+  reg                      tail_next;
+
+  reg                      rd_req_reg;
+  reg                      rd_req_next;
+  reg                      rd_out_reg;
+  reg                      rd_out_next;
+  reg                      rd_keep_reg;
+  reg                      rd_keep_next;
+  reg                      rd_done_reg;
+  reg                      rd_done_next;
+  reg                      rd_err_reg;
+  reg                      rd_err_next;
+
+  reg                      shadow_valid_reg;
+  reg                      shadow_valid_next;
+  reg  [        EVB_W-1:0] shadow_id_reg;
+  reg  [        EVB_W-1:0] shadow_id_next;
+
+  reg                      acked_reg;
+  reg                      acked_next;
+  reg                      filled_reg;
+  reg                      filled_next;
+  reg                      lock_reg;
+  reg                      lock_next;
+  reg                      need_ack_reg;
+  reg                      need_ack_next;
+
+  reg  [    `BHN_RC_W-1:0] class_reg;
+  reg  [       CORE_W-1:0] src_reg;
+  reg  [   `BHN_TAG_W-1:0] tag_reg;
+  reg  [  `BHN_ADDR_W-1:0] addr_reg;
+  reg  [        WAY_W-1:0] way_reg;
+  reg  [        WBL_W-1:0] wbl_reg;
+  reg                      need_wbl_reg;
+  reg  [              2:0] snp_op_reg;
+  reg  [    NUM_CORES-1:0] snp_tgt_reg;
+  reg  [ `BHN_STATE_W-1:0] grant_reg;
+  reg  [`BHN_RSP_OP_W-1:0] rsp_op_reg;
+  reg  [`BHN_STATUS_W-1:0] rsp_status_reg;
+  reg  [ `BHN_STATE_W-1:0] rsp_state_reg;
+
+  // ==========================================================================
+  // Decodes
+  // ==========================================================================
+  wire [  `BHN_LINE_W-1:0] line = addr_reg[`BHN_ADDR_W-1:6];
+  wire is_read = (class_reg == `BHN_RC_READ_SHARED) || (class_reg == `BHN_RC_READ_UNIQUE);
+  wire is_write = (class_reg == `BHN_RC_WRITE_BACK) || (class_reg == `BHN_RC_WRITE_CLEAN);
+  wire is_upgrade = (class_reg == `BHN_RC_UPGRADE);
+
+  wire before_d3 = (state_reg == S_ALLOC) || (state_reg == S_PARK) || (state_reg == S_READY);
+  wire after_issue = (state_reg != S_IDLE) && !before_d3;
+  wire evb_new_match = evb_new_valid && (evb_new_line == line);
+  wire shadow_ends = shadow_valid_reg && evb_end_valid && (evb_end_id == shadow_id_reg);
+  wire shadow_live = shadow_valid_reg && !shadow_ends;
+
+  reg  [       WAIT_W-1:0] ret_ack_wait;
+  reg  [       WAIT_W-1:0] ret_evb_wait;
+  reg  [       WAIT_W-1:0] evb_new_wait;
+  reg                      pred_event;
+
+  always @(*) begin
+    ret_ack_wait = {WAIT_W{1'b0}};
+    ret_ack_wait[ACK_W-1:0] = ret_ack_id;
+    ret_evb_wait = {WAIT_W{1'b0}};
+    ret_evb_wait[EVB_W-1:0] = ret_evb_id;
+    evb_new_wait = {WAIT_W{1'b0}};
+    evb_new_wait[EVB_W-1:0] = evb_new_id;
+    case (wait_kind_reg)
+      WAIT_TRK: pred_event = ret_vec[wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS):1)-1:0]];
+      WAIT_ACK: pred_event = ack_end_vec[wait_id_reg[ACK_W-1:0]];
+      default:  pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
+    endcase
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  always @(*) begin
+    state_next        = state_reg;
+    wait_kind_next    = wait_kind_reg;
+    wait_id_next      = wait_id_reg;
+    tail_next         = tail_reg && !cam_pred;
+    rd_req_next       = rd_req_reg;
+    rd_out_next       = rd_out_reg;
+    rd_keep_next      = rd_keep_reg;
+    rd_done_next      = rd_done_reg;
+    rd_err_next       = rd_err_reg;
+    shadow_valid_next = shadow_valid_reg && !shadow_ends;
+    shadow_id_next    = shadow_id_reg;
+    acked_next        = acked_reg;
+    filled_next       = filled_reg;
+    lock_next         = lock_reg;
+    need_ack_next     = need_ack_reg;
+
+    // memory read bookkeeping
+    if (mrd_grant) begin
+      rd_req_next  = 1'b0;
+      rd_out_next  = 1'b1;
+      rd_keep_next = 1'b1;
+    end
+    if (mrd_done_hit) begin
+      rd_out_next = 1'b0;
+      if (rd_keep_reg) begin
+        rd_done_next = 1'b1;
+        rd_err_next  = mrd_done_err;
+      end
+    end
+
+    // eviction of this line seen after the lookup was sent
+    if (evb_new_match && after_issue) begin
+      shadow_valid_next = 1'b1;
+      shadow_id_next    = evb_new_id;
+    end
+
+    if (cack_match) begin
+      acked_next = 1'b1;
+    end
+
+    case (state_reg)
+      S_ALLOC: begin
+        if (cam_hit) begin
+          tail_next = 1'b1;
+          if (cam_park) begin
+            state_next     = S_PARK;
+            wait_kind_next = cam_wait_kind;
+            wait_id_next   = cam_wait_id;
+          end else begin
+            state_next = S_READY;
+            if (is_read) begin
+              rd_req_next = 1'b1;
+            end
+          end
+        end
+      end
+
+      S_PARK: begin
+        if (pred_event) begin
+          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack) begin
+            wait_kind_next = WAIT_ACK;
+            wait_id_next   = ret_ack_wait;
+          end else if ((wait_kind_reg == WAIT_TRK) && ret_evb_valid) begin
+            wait_kind_next = WAIT_EVB;
+            wait_id_next   = ret_evb_wait;
+          end else if (evb_new_match) begin
+            wait_kind_next = WAIT_EVB;
+            wait_id_next   = evb_new_wait;
+          end else begin
+            state_next = S_READY;
+          end
+        end
+      end
+
+      S_READY: begin
+        if (evb_new_match) begin
+          state_next     = S_PARK;
+          wait_kind_next = WAIT_EVB;
+          wait_id_next   = evb_new_wait;
+          rd_req_next    = 1'b0;
+          rd_keep_next   = 1'b0;
+          rd_done_next   = 1'b0;
+        end else if (iss_grant) begin
+          state_next = S_PIPE;
+        end
+      end
+
+      S_PIPE: begin
+        if (d3_hit) begin
+          if (d3_replay) begin
+            rd_req_next  = 1'b0;
+            rd_keep_next = 1'b0;
+            rd_done_next = 1'b0;
+            if (shadow_live) begin
+              state_next        = S_PARK;
+              wait_kind_next    = WAIT_EVB;
+              wait_id_next      = {WAIT_W{1'b0}};
+              wait_id_next[EVB_W-1:0] = shadow_id_reg;
+              shadow_valid_next = 1'b0;
+            end else begin
+              state_next = S_READY;
+            end
+          end else begin
+            lock_next     = d3_lock;
+            need_ack_next = d3_need_ack && !d3_fail;
+            // Early data is only trusted when no eviction of the line was
+            // seen while the lookup was in flight.
+            if (d3_fail || !is_read || shadow_valid_reg) begin
+              rd_req_next  = 1'b0;
+              rd_keep_next = 1'b0;
+              rd_done_next = 1'b0;
+            end
+            if (d3_fail) begin
+              state_next = S_RSP;
+            end else if (is_write) begin
+              state_next = d3_wb_accept ? S_WBL : S_RSP;
+            end else if (is_upgrade && (d3_status != `BHN_ST_OK)) begin
+              state_next = S_RSP;
+            end else if (d3_snp_valid) begin
+              state_next = d3_need_wbl ? S_WBL : S_SNP;
+            end else if (is_upgrade) begin
+              state_next = S_RSP;
+            end else begin
+              state_next = S_DATA;
+              if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg) || shadow_valid_reg) begin
+                rd_req_next = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      S_WBL: begin
+        if (wbl_grant) begin
+          state_next = is_write ? S_RSP : S_SNP;
+        end
+      end
+
+      S_SNP: begin
+        if (snp_grant) begin
+          state_next = S_SNP_WAIT;
+        end
+      end
+
+      S_SNP_WAIT: begin
+        if (snp_done_hit) begin
+          if (is_upgrade) begin
+            state_next = S_RSP;
+          end else if (snp_done_fwd) begin
+            state_next   = S_RETIRE;
+            filled_next  = 1'b1;
+            rd_req_next  = 1'b0;
+            rd_keep_next = 1'b0;
+            rd_done_next = 1'b0;
+          end else begin
+            // Dirty data without a forward means memory is older than the
+            // owner's line, so the read is made again behind the write.
+            state_next = S_DATA;
+            if (snp_done_dirty) begin
+              rd_req_next  = 1'b1;
+              rd_keep_next = 1'b0;
+              rd_done_next = 1'b0;
+            end else if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg)) begin
+              rd_req_next = 1'b1;
+            end
+          end
+        end
+      end
+
+      S_DATA: begin
+        if (rd_done_reg || (mrd_done_hit && rd_keep_reg)) begin
+          state_next = S_SEND;
+        end
+      end
+
+      S_SEND: begin
+        if (snd_grant) begin
+          state_next  = S_SEND_WAIT;
+          filled_next = 1'b1;
+        end
+      end
+
+      S_SEND_WAIT: begin
+        if (snd_done_hit) begin
+          state_next = S_RETIRE;
+        end
+      end
+
+      S_RSP: begin
+        if (rsp_grant) begin
+          state_next = (rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE;
+        end
+      end
+
+      S_WDATA: begin
+        if (dat_done_hit) begin
+          state_next = S_RETIRE;
+        end
+      end
+
+      S_RETIRE: begin
+        if (ret_grant) begin
+          state_next = S_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = state_reg;
+      end
+    endcase
+
+    // new entry
+    if (alloc_hit) begin
+      state_next        = S_ALLOC;
+      tail_next         = 1'b0;
+      rd_req_next       = 1'b0;
+      rd_out_next       = 1'b0;
+      rd_keep_next      = 1'b0;
+      rd_done_next      = 1'b0;
+      rd_err_next       = 1'b0;
+      shadow_valid_next = 1'b0;
+      acked_next        = 1'b0;
+      filled_next       = 1'b0;
+      lock_next         = 1'b0;
+      need_ack_next     = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= S_IDLE;
+      wait_kind_reg    <= WAIT_TRK;
+      wait_id_reg      <= {WAIT_W{1'b0}};
+      tail_reg         <= 1'b0;
+      rd_req_reg       <= 1'b0;
+      rd_out_reg       <= 1'b0;
+      rd_keep_reg      <= 1'b0;
+      rd_done_reg      <= 1'b0;
+      rd_err_reg       <= 1'b0;
+      shadow_valid_reg <= 1'b0;
+      shadow_id_reg    <= {EVB_W{1'b0}};
+      acked_reg        <= 1'b0;
+      filled_reg       <= 1'b0;
+      lock_reg         <= 1'b0;
+      need_ack_reg     <= 1'b0;
+    end else begin
+      state_reg        <= state_next;
+      wait_kind_reg    <= wait_kind_next;
+      wait_id_reg      <= wait_id_next;
+      tail_reg         <= tail_next;
+      rd_req_reg       <= rd_req_next;
+      rd_out_reg       <= rd_out_next;
+      rd_keep_reg      <= rd_keep_next;
+      rd_done_reg      <= rd_done_next;
+      rd_err_reg       <= rd_err_next;
+      shadow_valid_reg <= shadow_valid_next;
+      shadow_id_reg    <= shadow_id_next;
+      acked_reg        <= acked_next;
+      filled_reg       <= filled_next;
+      lock_reg         <= lock_next;
+      need_ack_reg     <= need_ack_next;
+    end
+  end
+
+  // ==========================================================================
+  // Request fields and pipeline actions
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (alloc_hit) begin
+      class_reg <= alloc_class;
+      src_reg   <= alloc_src;
+      tag_reg   <= alloc_tag;
+      addr_reg  <= alloc_addr;
+    end
+    if (wbl_grant) begin
+      wbl_reg <= wbl_idx;
+    end
+    if (d3_hit && !d3_replay) begin
+      way_reg      <= d3_way;
+      need_wbl_reg <= d3_need_wbl;
+      snp_op_reg   <= d3_snp_op;
+      snp_tgt_reg  <= d3_snp_tgt;
+      grant_reg    <= d3_grant;
+      if (d3_fail) begin
+        rsp_op_reg     <= `BHN_RSP_COMP;
+        rsp_status_reg <= (d3_status == `BHN_ST_OK) ? `BHN_ST_FAIL : d3_status;
+        rsp_state_reg  <= `BHN_CS_I;
+      end else if (is_write && d3_wb_accept) begin
+        rsp_op_reg     <= `BHN_RSP_COMP_DBID;
+        rsp_status_reg <= `BHN_ST_OK;
+        rsp_state_reg  <= `BHN_CS_I;
+      end else begin
+        rsp_op_reg     <= `BHN_RSP_COMP;
+        rsp_status_reg <= d3_status;
+        rsp_state_reg  <= (is_upgrade && (d3_status == `BHN_ST_OK)) ? `BHN_CS_E : `BHN_CS_I;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign valid          = (state_reg != S_IDLE);
+  assign held           = valid && (state_reg != S_ALLOC);
+  assign parked         = (state_reg == S_PARK);
+  assign in_pipe        = (state_reg == S_PIPE);
+  assign past_d3        = after_issue && !in_pipe;
+  assign tail           = tail_reg;
+  assign wait_kind      = wait_kind_reg;
+  assign wait_id        = wait_id_reg;
+  assign req_class      = class_reg;
+  assign req_src        = src_reg;
+  assign req_tag        = tag_reg;
+  assign req_addr       = addr_reg;
+
+  assign req_iss        = (state_reg == S_READY);
+  assign req_mrd        = rd_req_reg && !rd_out_reg;
+  assign req_wbl        = (state_reg == S_WBL);
+  assign req_snp        = (state_reg == S_SNP);
+  assign req_snd        = (state_reg == S_SEND);
+  assign req_rsp        = (state_reg == S_RSP);
+  assign to_ack         = need_ack_reg && !acked_reg;
+  assign req_ret        = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
+
+  assign evb_hold_valid = shadow_live || (evb_new_match && after_issue);
+  assign evb_hold_id    = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;
+  assign cack_match     = cack_valid && past_d3 && need_ack_reg && !acked_reg &&
+      (src_reg == cack_src) && (line == cack_line);
+  assign filled         = filled_reg;
+
+  assign lock           = lock_reg && past_d3;
+  assign way            = way_reg;
+  assign wbl            = wbl_reg;
+  assign need_wbl       = need_wbl_reg;
+  assign snp_op         = snp_op_reg;
+  assign snp_tgt        = snp_tgt_reg;
+  assign grant_state    = grant_reg;
+  assign rd_err         = rd_err_reg;
+  assign rsp_op         = rsp_op_reg;
+  assign rsp_status     = rsp_status_reg;
+  assign rsp_state      = rsp_state_reg;
+
+endmodule
