@@ -1,0 +1,91 @@
+// ============================================================================
+// bhn_dir_victim.v : directory victim way choice
+// ============================================================================
+module bhn_dir_victim #(
+    parameter WAYS  = 16,
+    parameter CNT_W = 7
+) (
+    input  wire [       WAYS-1:0] way_valid,
+    input  wire [       WAYS-1:0] locked,
+    input  wire [       WAYS-1:0] live_spec,
+    input  wire [ WAYS*CNT_W-1:0] count,
+    input  wire [       WAYS-2:0] plru,
+    output wire                   found,
+    output reg  [       WAYS-1:0] victim,
+    output reg  [$clog2(WAYS)-1:0] victim_way,
+    output wire                   victim_valid
+);
+
+  localparam WAY_W  = $clog2(WAYS);
+  localparam LEVELS = WAY_W;
+  localparam NODES  = 2 * WAYS - 1;
+
+  // ==========================================================================
+  // Candidate pools
+  // ==========================================================================
+  wire [WAYS-1:0] unlocked = ~locked;
+  wire [WAYS-1:0] free_ways = unlocked & ~way_valid;
+  wire [WAYS-1:0] quiet = unlocked & ~live_spec;
+  wire [WAYS-1:0] pool = (quiet != {WAYS{1'b0}}) ? quiet : unlocked;
+
+  assign found = (unlocked != {WAYS{1'b0}});
+
+  // Fewest sharers from a full compare matrix, so no serial minimum is needed
+  reg [WAYS-1:0] fewest;
+  integer i;
+  integer j;
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      fewest[i] = pool[i];
+      for (j = 0; j < WAYS; j = j + 1) begin
+        if (pool[j] && (count[i*CNT_W+:CNT_W] > count[j*CNT_W+:CNT_W])) begin
+          fewest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tree walk restricted to the pool
+  // ==========================================================================
+  reg [NODES-1:0] any;
+  reg [WAYS-1:0]  walk;
+  integer node;
+  integer level;
+  always @(*) begin
+    for (node = 0; node < WAYS; node = node + 1) begin
+      any[WAYS-1+node] = fewest[node];
+    end
+    for (node = WAYS - 2; node >= 0; node = node - 1) begin
+      any[node] = any[2*node+1] || any[2*node+2];
+    end
+    node = 0;
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      if (plru[node] ? any[2*node+2] : !any[2*node+1]) begin
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+    end
+    walk                    = {WAYS{1'b0}};
+    walk[node-(WAYS-1)]     = 1'b1;
+  end
+
+  // ==========================================================================
+  // Invalid way first, lowest index
+  // ==========================================================================
+  reg [WAYS-1:0] free_first;
+  always @(*) begin
+    free_first = free_ways & ~(free_ways - 1'b1);
+    victim     = (free_ways != {WAYS{1'b0}}) ? free_first : walk;
+    victim_way = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      if (victim[i]) begin
+        victim_way = victim_way | i[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign victim_valid = (free_ways == {WAYS{1'b0}});
+
+endmodule
