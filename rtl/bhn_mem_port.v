@@ -1,0 +1,651 @@
+// ============================================================================
+// bhn_mem_port.v : AXI4 memory master with write-back ordering
+// ============================================================================
+`include "bhn_defs.vh"
+module bhn_mem_port #(
+    parameter TRACKERS     = 64,
+    parameter WBB_LINES    = 16,
+    parameter WOT_ENTRIES  = 32,
+    parameter PEND_ENTRIES = 4
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    // ------------------------------------------------------------------------
+    // Memory reads from the trackers
+    // ------------------------------------------------------------------------
+    input  wire                           mrd_valid,
+    output wire                           mrd_ready,
+    input  wire [     $clog2(TRACKERS)-1:0] mrd_id,
+    input  wire [        `BHN_LINE_W-1:0] mrd_line,
+    // ------------------------------------------------------------------------
+    // Read data to the line buffer
+    // ------------------------------------------------------------------------
+    output wire                           rd_valid,
+    input  wire                           rd_ready,
+    output wire [     $clog2(TRACKERS)-1:0] rd_id,
+    output wire                           rd_last,
+    output wire [        `BHN_BEAT_W-1:0] rd_data,
+    output wire                           rd_err,
+    // ------------------------------------------------------------------------
+    // WB line reservation, tracker and eviction ports
+    // ------------------------------------------------------------------------
+    input  wire                           trk_wbl_req_valid,
+    output wire                           trk_wbl_req_ready,
+    input  wire [        `BHN_LINE_W-1:0] trk_wbl_req_line,
+    output wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
+    input  wire                           trk_wbl_rel_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input  wire                           evb_wbl_req_valid,
+    output wire                           evb_wbl_req_ready,
+    input  wire [        `BHN_LINE_W-1:0] evb_wbl_req_line,
+    output wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    input  wire                           evb_wbl_rel_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    // ------------------------------------------------------------------------
+    // WB line data and commit from the DAT steering
+    // ------------------------------------------------------------------------
+    input  wire                           wbw_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] wbw_idx,
+    input  wire                           wbw_beat,
+    input  wire [        `BHN_BEAT_W-1:0] wbw_data,
+    input  wire                           wbl_commit_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] wbl_commit_idx,
+    // ------------------------------------------------------------------------
+    // AXI4 master
+    // ------------------------------------------------------------------------
+    output wire [      `BHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [        `BHN_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                    7:0] m_axi_awlen,
+    output wire [                    2:0] m_axi_awsize,
+    output wire [                    1:0] m_axi_awburst,
+    output wire                           m_axi_awlock,
+    output wire [                    3:0] m_axi_awcache,
+    output wire [                    2:0] m_axi_awprot,
+    output wire [                    3:0] m_axi_awqos,
+    output wire                           m_axi_awvalid,
+    input  wire                           m_axi_awready,
+    output wire [        `BHN_BEAT_W-1:0] m_axi_wdata,
+    output wire [      `BHN_BEAT_W/8-1:0] m_axi_wstrb,
+    output wire                           m_axi_wlast,
+    output wire                           m_axi_wvalid,
+    input  wire                           m_axi_wready,
+    input  wire [      `BHN_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                    1:0] m_axi_bresp,
+    input  wire                           m_axi_bvalid,
+    output wire                           m_axi_bready,
+    output wire [      `BHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [        `BHN_ADDR_W-1:0] m_axi_araddr,
+    output wire [                    7:0] m_axi_arlen,
+    output wire [                    2:0] m_axi_arsize,
+    output wire [                    1:0] m_axi_arburst,
+    output wire                           m_axi_arlock,
+    output wire [                    3:0] m_axi_arcache,
+    output wire [                    2:0] m_axi_arprot,
+    output wire [                    3:0] m_axi_arqos,
+    output wire                           m_axi_arvalid,
+    input  wire                           m_axi_arready,
+    input  wire [      `BHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [        `BHN_BEAT_W-1:0] m_axi_rdata,
+    input  wire [                    1:0] m_axi_rresp,
+    input  wire                           m_axi_rlast,
+    input  wire                           m_axi_rvalid,
+    output wire                           m_axi_rready,
+    // ------------------------------------------------------------------------
+    // Error events
+    // ------------------------------------------------------------------------
+    output wire                           err_valid,
+    output wire [                    3:0] err_code,
+    output wire [                    5:0] err_node,
+    output wire [                    1:0] err_chan,
+    output wire [        `BHN_ADDR_W-1:0] err_addr
+);
+
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam WBB_W = $clog2(WBB_LINES);
+  localparam WOT_W = $clog2(WOT_ENTRIES);
+  localparam PEND_W = $clog2(PEND_ENTRIES);
+  localparam LINE_W = `BHN_LINE_W;
+  localparam BEAT_W = `BHN_BEAT_W;
+  localparam ID_W = `BHN_AXI_ID_W;
+  localparam OFFSET_W = `BHN_ADDR_W - `BHN_LINE_W;
+  localparam W_FIFO_DEPTH = 4;
+  localparam R_FIFO_DEPTH = 2;
+  localparam R_FIFO_W = TRK_W + 1 + 2 + BEAT_W;
+  localparam W_FIFO_W = WBB_W + 1 + BEAT_W;
+  localparam [3:0] AXI_CACHE = 4'b0010;
+  localparam [1:0] CHAN_AXI = 2'd3;
+
+  // ==========================================================================
+  // WB line storage and write ordering table
+  // ==========================================================================
+  wire [            WBB_LINES-1:0] wb_line_valid;
+  wire [     WBB_LINES*LINE_W-1:0] wb_line_addr;
+  wire [            WBB_LINES-1:0] wb_line_free;
+  wire                             w_read;
+  wire [                WBB_W-1:0] w_read_idx;
+  reg                              w_beat_reg;
+  wire [               BEAT_W-1:0] w_read_data;
+  wire                             w_done;
+  reg  [                WBB_W-1:0] w_idx_reg;
+
+  bhn_wb_buffer #(
+      .WBB_LINES(WBB_LINES)
+  ) u_wb_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trk_wbl_req_valid(trk_wbl_req_valid),
+      .trk_wbl_req_ready(trk_wbl_req_ready),
+      .trk_wbl_req_line (trk_wbl_req_line),
+      .trk_wbl_idx      (trk_wbl_idx),
+      .trk_wbl_rel_valid(trk_wbl_rel_valid),
+      .trk_wbl_rel_idx  (trk_wbl_rel_idx),
+      .evb_wbl_req_valid(evb_wbl_req_valid),
+      .evb_wbl_req_ready(evb_wbl_req_ready),
+      .evb_wbl_req_line (evb_wbl_req_line),
+      .evb_wbl_idx      (evb_wbl_idx),
+      .evb_wbl_rel_valid(evb_wbl_rel_valid),
+      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
+      .wbw_valid        (wbw_valid),
+      .wbw_idx          (wbw_idx),
+      .wbw_beat         (wbw_beat),
+      .wbw_data         (wbw_data),
+      .wrd_valid        (w_read),
+      .wrd_idx          (w_read_idx),
+      .wrd_beat         (w_beat_reg),
+      .wrd_data         (w_read_data),
+      .wdone_valid      (w_done),
+      .wdone_idx        (w_idx_reg),
+      .line_valid       (wb_line_valid),
+      .line_addr        (wb_line_addr),
+      .line_free        (wb_line_free)
+  );
+
+  wire                   aw_issue;
+  wire [      WOT_W-1:0] wot_alloc_idx;
+  wire                   wot_full;
+  reg                    b_valid_reg;
+  reg  [       ID_W-1:0] b_id_reg;
+  reg  [            1:0] b_resp_reg;
+  wire [WOT_ENTRIES-1:0] wot_retire_vec;
+  wire [     LINE_W-1:0] wot_retire_line;
+  wire                   wot_b_unexpected;
+  wire [     LINE_W-1:0] commit_line;
+  wire                   commit_hit;
+  wire [      WBB_W-1:0] commit_idx;
+  reg  [     LINE_W-1:0] mrd_line_reg;
+  wire [WOT_ENTRIES-1:0] mrd_wot_match;
+
+  bhn_write_order #(
+      .WBB_LINES  (WBB_LINES),
+      .WOT_ENTRIES(WOT_ENTRIES)
+  ) u_write_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (aw_issue),
+      .alloc_line  (commit_line),
+      .alloc_id    (commit_idx),
+      .alloc_idx   (wot_alloc_idx),
+      .full        (wot_full),
+      .b_valid     (b_valid_reg),
+      .b_id        (b_id_reg),
+      .retire_vec  (wot_retire_vec),
+      .retire_line (wot_retire_line),
+      .b_unexpected(wot_b_unexpected),
+      .aw_line     (commit_line),
+      .aw_hit      (commit_hit),
+      .ar_line     (mrd_line_reg),
+      .ar_match    (mrd_wot_match)
+  );
+
+  // ==========================================================================
+  // Read hazard events this cycle
+  // ==========================================================================
+  // A read that must see a WB line's data waits on that line, and when the
+  // line issues its AW the wait moves to the new write ordering entry, so no
+  // per-cycle address compare against the tables is needed while it waits.
+  wire                   trk_take = trk_wbl_req_valid && trk_wbl_req_ready;
+  wire                   evb_take = evb_wbl_req_valid && evb_wbl_req_ready;
+  wire [  WBB_LINES-1:0] trk_take_vec = {{(WBB_LINES - 1) {1'b0}}, trk_take} << trk_wbl_idx;
+  wire [  WBB_LINES-1:0] evb_take_vec = {{(WBB_LINES - 1) {1'b0}}, evb_take} << evb_wbl_idx;
+  wire [  WBB_LINES-1:0] issue_vec = {{(WBB_LINES - 1) {1'b0}}, aw_issue} << commit_idx;
+  wire [WOT_ENTRIES-1:0] wot_alloc_vec = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1} << wot_alloc_idx;
+
+  // ==========================================================================
+  // Read request stage
+  // ==========================================================================
+  reg                    mrd_valid_reg;
+  reg  [      TRK_W-1:0] mrd_id_reg;
+  reg  [  WBB_LINES-1:0] mrd_wb_match;
+  reg  [PEND_ENTRIES-1:0] pend_valid_reg;
+  reg  [      TRK_W-1:0] pend_id_reg     [0:PEND_ENTRIES-1];
+  reg  [     LINE_W-1:0] pend_line_reg   [0:PEND_ENTRIES-1];
+  reg  [  WBB_LINES-1:0] pend_wb_dep_reg [0:PEND_ENTRIES-1];
+  reg  [WOT_ENTRIES-1:0] pend_wot_dep_reg[0:PEND_ENTRIES-1];
+  integer                i;
+
+  always @(*) begin
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      mrd_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:LINE_W] == mrd_line_reg);
+    end
+  end
+
+  wire [WBB_LINES-1:0] mrd_resv_vec =
+      ((trk_wbl_req_line == mrd_line_reg) ? trk_take_vec : {WBB_LINES{1'b0}}) |
+      ((evb_wbl_req_line == mrd_line_reg) ? evb_take_vec : {WBB_LINES{1'b0}});
+  wire [WBB_LINES-1:0] mrd_wb_dep = (mrd_wb_match & ~wb_line_free) | mrd_resv_vec;
+  wire [WOT_ENTRIES-1:0] mrd_wot_dep =
+      (mrd_wot_match & ~wot_retire_vec) |
+      ((|(mrd_wb_match & issue_vec)) ? wot_alloc_vec : {WOT_ENTRIES{1'b0}});
+  wire mrd_clean = !(|mrd_wb_dep) && !(|mrd_wot_dep);
+
+  // ==========================================================================
+  // Pending reads
+  // ==========================================================================
+  reg [PEND_ENTRIES-1:0] pend_resv_hit;
+  reg [PEND_ENTRIES-1:0] pend_ready;
+  reg [      PEND_W:0]   pend_free_count;
+  reg [    PEND_W-1:0]   pend_free_idx;
+  reg [    PEND_W-1:0]   pend_ptr_reg;
+  reg [    PEND_W-1:0]   pend_sel;
+  reg [    PEND_W-1:0]   pend_slot;
+  reg                    pend_any;
+
+  always @(*) begin
+    pend_free_count = {(PEND_W + 1) {1'b0}};
+    pend_free_idx   = {PEND_W{1'b0}};
+    for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
+      pend_resv_hit[i] = (trk_take && (trk_wbl_req_line == pend_line_reg[i])) ||
+          (evb_take && (evb_wbl_req_line == pend_line_reg[i]));
+      pend_ready[i] = pend_valid_reg[i] && !(|pend_wb_dep_reg[i]) && !(|pend_wot_dep_reg[i]) &&
+          !pend_resv_hit[i];
+      if (!pend_valid_reg[i]) begin
+        pend_free_count = pend_free_count + 1'b1;
+        pend_free_idx   = i[PEND_W-1:0];
+      end
+    end
+
+    // round robin from the pointer
+    pend_any = 1'b0;
+    pend_sel = {PEND_W{1'b0}};
+    for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
+      pend_slot = pend_ptr_reg + i[PEND_W-1:0];
+      if (pend_ready[pend_slot]) begin
+        pend_any = 1'b1;
+        pend_sel = pend_slot;
+      end
+    end
+  end
+
+  assign mrd_ready = mrd_valid_reg ? (pend_free_count > 1) : (pend_free_count != 0);
+
+  // ==========================================================================
+  // AR issue
+  // ==========================================================================
+  reg               ar_valid_reg;
+  reg  [  TRK_W-1:0] ar_id_reg;
+  reg  [ LINE_W-1:0] ar_line_reg;
+  wire              ar_free = !ar_valid_reg || m_axi_arready;
+  wire              ar_from_pend = ar_free && pend_any;
+  wire              ar_bypass = ar_free && !pend_any && mrd_valid_reg && mrd_clean;
+  wire              mrd_to_pend = mrd_valid_reg && !ar_bypass;
+  wire              ar_load = ar_from_pend || ar_bypass;
+  wire [ TRK_W-1:0] ar_next_id = ar_from_pend ? pend_id_reg[pend_sel] : mrd_id_reg;
+  wire [LINE_W-1:0] ar_next_line = ar_from_pend ? pend_line_reg[pend_sel] : mrd_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mrd_valid_reg  <= 1'b0;
+      pend_valid_reg <= {PEND_ENTRIES{1'b0}};
+      pend_ptr_reg   <= {PEND_W{1'b0}};
+      ar_valid_reg   <= 1'b0;
+    end else begin
+      mrd_valid_reg <= mrd_valid && mrd_ready;
+      if (ar_from_pend) begin
+        pend_valid_reg[pend_sel] <= 1'b0;
+        pend_ptr_reg             <= pend_sel + 1'b1;
+      end
+      if (mrd_to_pend) begin
+        pend_valid_reg[pend_free_idx] <= 1'b1;
+      end
+      if (ar_load) begin
+        ar_valid_reg <= 1'b1;
+      end else if (m_axi_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mrd_valid && mrd_ready) begin
+      mrd_id_reg   <= mrd_id;
+      mrd_line_reg <= mrd_line;
+    end
+    if (ar_load) begin
+      ar_id_reg   <= ar_next_id;
+      ar_line_reg <= ar_next_line;
+    end
+    for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
+      pend_wb_dep_reg[i] <= (pend_wb_dep_reg[i] & ~wb_line_free) |
+          ((trk_wbl_req_line == pend_line_reg[i]) ? trk_take_vec : {WBB_LINES{1'b0}}) |
+          ((evb_wbl_req_line == pend_line_reg[i]) ? evb_take_vec : {WBB_LINES{1'b0}});
+      pend_wot_dep_reg[i] <= (pend_wot_dep_reg[i] & ~wot_retire_vec) |
+          ((|(pend_wb_dep_reg[i] & issue_vec)) ? wot_alloc_vec : {WOT_ENTRIES{1'b0}});
+    end
+    if (mrd_to_pend) begin
+      pend_id_reg[pend_free_idx]      <= mrd_id_reg;
+      pend_line_reg[pend_free_idx]    <= mrd_line_reg;
+      pend_wb_dep_reg[pend_free_idx]  <= mrd_wb_dep;
+      pend_wot_dep_reg[pend_free_idx] <= mrd_wot_dep;
+    end
+  end
+
+  assign m_axi_arid    = {{(ID_W - TRK_W) {1'b0}}, ar_id_reg};
+  assign m_axi_araddr  = {ar_line_reg, {OFFSET_W{1'b0}}};
+  assign m_axi_arlen   = `BHN_AXI_LEN_LINE;
+  assign m_axi_arsize  = `BHN_AXI_SIZE_BEAT;
+  assign m_axi_arburst = `BHN_AXI_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AXI_CACHE;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arqos   = 4'b0000;
+  assign m_axi_arvalid = ar_valid_reg;
+
+  // ==========================================================================
+  // Read line per ID, for the error log
+  // ==========================================================================
+  wire [LINE_W-1:0] r_err_line;
+  wire              rd_take = rd_valid && rd_ready;
+
+  bhn_ram_1r1w #(
+      .DEPTH(TRACKERS),
+      .WIDTH(LINE_W)
+  ) u_read_line (
+      .clk  (clk),
+      .re   (rd_take && rd_err),
+      .raddr(rd_id),
+      .rdata(r_err_line),
+      .we   (ar_load),
+      .waddr(ar_next_id),
+      .wdata(ar_next_line),
+      .wmask({LINE_W{1'b1}})
+  );
+
+  // ==========================================================================
+  // R channel
+  // ==========================================================================
+  wire [R_FIFO_W-1:0] r_fifo_out;
+  wire                r_fifo_in_ready;
+
+  // The upper ARID bits are always zero and the FIFO counts are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                    ID_W-1:0] r_id_full = m_axi_rid;
+  wire [$clog2(R_FIFO_DEPTH+1)-1:0] r_fifo_count;
+  wire [   $clog2(WBB_LINES+1)-1:0] commit_count;
+  wire [$clog2(W_FIFO_DEPTH+1)-1:0] w_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bhn_fifo #(
+      .DEPTH(R_FIFO_DEPTH),
+      .WIDTH(R_FIFO_W)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid),
+      .in_ready (r_fifo_in_ready),
+      .in_data  ({r_id_full[TRK_W-1:0], m_axi_rlast, m_axi_rresp, m_axi_rdata}),
+      .out_valid(rd_valid),
+      .out_ready(rd_ready),
+      .out_data (r_fifo_out),
+      .count    (r_fifo_count)
+  );
+
+  wire [1:0] rd_resp = r_fifo_out[BEAT_W+:2];
+
+  assign m_axi_rready = r_fifo_in_ready;
+  assign rd_id        = r_fifo_out[R_FIFO_W-1-:TRK_W];
+  assign rd_last      = r_fifo_out[BEAT_W+2];
+  assign rd_data      = r_fifo_out[BEAT_W-1:0];
+  assign rd_err       = (rd_resp != `BHN_AXI_OKAY);
+
+  // ==========================================================================
+  // Commit order
+  // ==========================================================================
+  // Each WB line commits once and beat reads are counted against the beat
+  // FIFO, so neither can refuse a push. Their ready outputs go to the checker.
+  wire commit_valid;
+  wire w_queue_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire commit_in_ready;
+  wire w_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  aw_valid_reg;
+
+  bhn_fifo #(
+      .DEPTH(WBB_LINES),
+      .WIDTH(WBB_W)
+  ) u_commit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbl_commit_valid),
+      .in_ready (commit_in_ready),
+      .in_data  (wbl_commit_idx),
+      .out_valid(commit_valid),
+      .out_ready(aw_issue),
+      .out_data (commit_idx),
+      .count    (commit_count)
+  );
+
+  assign commit_line = wb_line_addr[commit_idx*LINE_W+:LINE_W];
+
+  // ==========================================================================
+  // AW issue
+  // ==========================================================================
+  reg [ WBB_W-1:0] aw_id_reg;
+  reg [LINE_W-1:0] aw_line_reg;
+
+  assign aw_issue = commit_valid && !commit_hit && !wot_full && w_queue_in_ready &&
+      (!aw_valid_reg || m_axi_awready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+    end else if (aw_issue) begin
+      aw_valid_reg <= 1'b1;
+    end else if (m_axi_awready) begin
+      aw_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_issue) begin
+      aw_id_reg   <= commit_idx;
+      aw_line_reg <= commit_line;
+    end
+  end
+
+  assign m_axi_awid    = {{(ID_W - WBB_W) {1'b0}}, aw_id_reg};
+  assign m_axi_awaddr  = {aw_line_reg, {OFFSET_W{1'b0}}};
+  assign m_axi_awlen   = `BHN_AXI_LEN_LINE;
+  assign m_axi_awsize  = `BHN_AXI_SIZE_BEAT;
+  assign m_axi_awburst = `BHN_AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AXI_CACHE;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awqos   = 4'b0000;
+  assign m_axi_awvalid = aw_valid_reg;
+
+  // ==========================================================================
+  // W beat reads
+  // ==========================================================================
+  wire                        w_queue_valid;
+  wire [$clog2(W_FIFO_DEPTH+1)-1:0] w_fifo_count;
+  reg                         w_pending_reg;
+  reg  [           WBB_W-1:0] w_pending_idx_reg;
+  reg                         w_pending_beat_reg;
+
+  bhn_fifo #(
+      .DEPTH(W_FIFO_DEPTH),
+      .WIDTH(WBB_W)
+  ) u_w_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_issue),
+      .in_ready (w_queue_in_ready),
+      .in_data  (commit_idx),
+      .out_valid(w_queue_valid),
+      .out_ready(w_read && w_beat_reg),
+      .out_data (w_read_idx),
+      .count    (w_queue_count)
+  );
+
+  // Room is counted with the read in flight so the beat FIFO never overflows.
+  assign w_read = w_queue_valid && ({1'b0, w_fifo_count} + w_pending_reg < W_FIFO_DEPTH);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat_reg    <= 1'b0;
+      w_pending_reg <= 1'b0;
+    end else begin
+      w_pending_reg <= w_read;
+      if (w_read) begin
+        w_beat_reg <= !w_beat_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_read) begin
+      w_pending_idx_reg  <= w_read_idx;
+      w_pending_beat_reg <= w_beat_reg;
+    end
+  end
+
+  // ==========================================================================
+  // W channel
+  // ==========================================================================
+  wire                w_fifo_valid;
+  wire [W_FIFO_W-1:0] w_fifo_out;
+  reg                 w_valid_reg;
+  reg  [  BEAT_W-1:0] w_data_reg;
+  reg                 w_last_reg;
+  wire                w_load = w_fifo_valid && (!w_valid_reg || m_axi_wready);
+
+  bhn_fifo #(
+      .DEPTH(W_FIFO_DEPTH),
+      .WIDTH(W_FIFO_W)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_pending_reg),
+      .in_ready (w_fifo_in_ready),
+      .in_data  ({w_pending_idx_reg, w_pending_beat_reg, w_read_data}),
+      .out_valid(w_fifo_valid),
+      .out_ready(w_load),
+      .out_data (w_fifo_out),
+      .count    (w_fifo_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg <= 1'b0;
+    end else if (w_load) begin
+      w_valid_reg <= 1'b1;
+    end else if (m_axi_wready) begin
+      w_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      w_idx_reg  <= w_fifo_out[W_FIFO_W-1-:WBB_W];
+      w_last_reg <= w_fifo_out[BEAT_W];
+      w_data_reg <= w_fifo_out[BEAT_W-1:0];
+    end
+  end
+
+  assign w_done       = w_valid_reg && m_axi_wready && w_last_reg;
+  assign m_axi_wdata  = w_data_reg;
+  assign m_axi_wstrb  = {(BEAT_W / 8) {1'b1}};
+  assign m_axi_wlast  = w_last_reg;
+  assign m_axi_wvalid = w_valid_reg;
+
+  // ==========================================================================
+  // B channel
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= m_axi_bvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_bvalid) begin
+      b_id_reg   <= m_axi_bid;
+      b_resp_reg <= m_axi_bresp;
+    end
+  end
+
+  assign m_axi_bready = 1'b1;
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+  // A read error and a write error in one cycle are reported in turn, the
+  // write error waiting one slot in the hold register.
+  reg               r_err_reg;
+  reg               w_err_reg;
+  reg  [LINE_W-1:0] w_err_line_reg;
+  reg               hold_valid_reg;
+  reg  [LINE_W-1:0] hold_line_reg;
+  reg               err_valid_reg;
+  reg  [       3:0] err_code_reg;
+  reg  [LINE_W-1:0] err_line_reg;
+  wire              b_error = b_valid_reg && (wot_b_unexpected || (b_resp_reg != `BHN_AXI_OKAY));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_err_reg      <= 1'b0;
+      w_err_reg      <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      err_valid_reg  <= 1'b0;
+    end else begin
+      r_err_reg     <= rd_take && rd_err;
+      w_err_reg     <= b_error;
+      err_valid_reg <= r_err_reg || w_err_reg || hold_valid_reg;
+      if (r_err_reg) begin
+        hold_valid_reg <= hold_valid_reg || w_err_reg;
+      end else if (hold_valid_reg) begin
+        hold_valid_reg <= w_err_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_error) begin
+      w_err_line_reg <= wot_retire_line;
+    end
+    if (r_err_reg) begin
+      err_code_reg <= `BHN_ERR_AXI_READ;
+      err_line_reg <= r_err_line;
+      if (!hold_valid_reg) begin
+        hold_line_reg <= w_err_line_reg;
+      end
+    end else if (hold_valid_reg) begin
+      err_code_reg  <= `BHN_ERR_AXI_WRITE;
+      err_line_reg  <= hold_line_reg;
+      hold_line_reg <= w_err_line_reg;
+    end else begin
+      err_code_reg <= `BHN_ERR_AXI_WRITE;
+      err_line_reg <= w_err_line_reg;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_code  = err_code_reg;
+  assign err_node  = 6'd0;
+  assign err_chan  = CHAN_AXI;
+  assign err_addr  = {err_line_reg, {OFFSET_W{1'b0}}};
+
+endmodule

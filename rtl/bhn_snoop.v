@@ -1,0 +1,460 @@
+// ============================================================================
+// bhn_snoop.v : snoop issue and response collection
+// ============================================================================
+`include "bhn_defs.vh"
+module bhn_snoop #(
+    parameter NUM_CORES   = 64,
+    parameter TRACKERS    = 64,
+    parameter EVB_ENTRIES = 8,
+    parameter WBB_LINES   = 16
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // ------------------------------------------------------------------------
+    // Snoop commands from the trackers
+    // ------------------------------------------------------------------------
+    input  wire                               snp_cmd_valid,
+    output wire                               snp_cmd_ready,
+    input  wire [       $clog2(TRACKERS)-1:0] snp_cmd_id,
+    input  wire [         `BHN_SNP_OP_W-1:0]  snp_cmd_op,
+    input  wire [              NUM_CORES-1:0] snp_cmd_tgt,
+    input  wire [            `BHN_ADDR_W-1:0] snp_cmd_addr,
+    input  wire [      $clog2(NUM_CORES)-1:0] snp_cmd_rq_node,
+    input  wire [             `BHN_TAG_W-1:0] snp_cmd_rq_tag,
+    input  wire                               snp_cmd_dirty_ok,
+    output wire                               snp_done_valid,
+    output wire [       $clog2(TRACKERS)-1:0] snp_done_id,
+    output wire                               snp_done_fwd,
+    output wire                               snp_done_dirty,
+    // ------------------------------------------------------------------------
+    // Snoop responses and data completion
+    // ------------------------------------------------------------------------
+    input  wire                               sresp_valid,
+    input  wire [             `BHN_RSP_W-1:0] sresp_flit,
+    input  wire                               dat_done_valid,
+    input  wire [             `BHN_TAG_W-1:0] dat_done_tag,
+    // ------------------------------------------------------------------------
+    // SNP to egress
+    // ------------------------------------------------------------------------
+    output wire                               snp_snp_valid,
+    input  wire                               snp_snp_ready,
+    output wire [             `BHN_SNP_W-1:0] snp_snp_flit,
+    // ------------------------------------------------------------------------
+    // Eviction buffer
+    // ------------------------------------------------------------------------
+    input  wire                               evb_ins_valid,
+    input  wire [            `BHN_LINE_W-1:0] evb_ins_line,
+    input  wire [              NUM_CORES-1:0] evb_ins_tgt,
+    input  wire                               evb_ins_owner_e,
+    output wire [  $clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
+    output wire [            EVB_ENTRIES-1:0] evb_valid,
+    output wire [EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
+    output wire                               evb_new_valid,
+    output wire [    $clog2(EVB_ENTRIES)-1:0] evb_new_id,
+    output wire [            `BHN_LINE_W-1:0] evb_new_line,
+    output wire                               evb_end_valid,
+    output wire [    $clog2(EVB_ENTRIES)-1:0] evb_end_id,
+    output wire                               evb_wbl_req_valid,
+    input  wire                               evb_wbl_req_ready,
+    output wire [            `BHN_LINE_W-1:0] evb_wbl_req_line,
+    input  wire [      $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    output wire                               evb_wbl_rel_valid,
+    output wire [      $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    output wire                               evb_steer_valid,
+    output wire [             `BHN_TAG_W-1:0] evb_steer_tag,
+    output wire [      $clog2(WBB_LINES)-1:0] evb_steer_wbl,
+    // ------------------------------------------------------------------------
+    // Error events
+    // ------------------------------------------------------------------------
+    output wire                               err_valid,
+    output wire [                        3:0] err_code,
+    output wire [                        5:0] err_node,
+    output wire [                        1:0] err_chan,
+    output wire [            `BHN_ADDR_W-1:0] err_addr
+);
+
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam EVB_W = $clog2(EVB_ENTRIES);
+  localparam ENTRIES = TRACKERS + EVB_ENTRIES;
+  localparam IDX_W = $clog2(ENTRIES);
+  localparam CNT_W = $clog2(NUM_CORES + 1);
+  localparam LEAVES = 1 << CORE_W;
+  localparam TAG_W = `BHN_TAG_W;
+  localparam NODE_W = `BHN_NODE_W;
+  localparam ADDR_W = `BHN_ADDR_W;
+  localparam LINE_W = `BHN_LINE_W;
+  localparam SNP_W = `BHN_SNP_W;
+  localparam OFFSET_W = ADDR_W - LINE_W;
+  localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
+  localparam [31:0] TRK_WORD = TRACKERS;
+  localparam [31:0] EVB_WORD = EVB_ENTRIES;
+  localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
+  localparam [TAG_W-1:0] EVB_TAGS = EVB_WORD[TAG_W-1:0];
+  localparam [IDX_W-1:0] EVB_FIRST = TRK_WORD[IDX_W-1:0];
+  localparam [1:0] CHAN_RSP = 2'd1;
+
+  // ==========================================================================
+  // Eviction buffer
+  // ==========================================================================
+  wire                 evs_valid;
+  wire                 evs_ready;
+  wire [    EVB_W-1:0] evs_id;
+  wire [NUM_CORES-1:0] evs_tgt;
+  wire [   LINE_W-1:0] evs_line;
+  reg                  evs_done_valid_reg;
+  reg  [    EVB_W-1:0] evs_done_id_reg;
+  reg                  evs_done_dirty_reg;
+
+  bhn_evict_buffer #(
+      .NUM_CORES  (NUM_CORES),
+      .EVB_ENTRIES(EVB_ENTRIES),
+      .WBB_LINES  (WBB_LINES)
+  ) u_evict_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .evb_ins_valid    (evb_ins_valid),
+      .evb_ins_line     (evb_ins_line),
+      .evb_ins_tgt      (evb_ins_tgt),
+      .evb_ins_owner_e  (evb_ins_owner_e),
+      .evb_free_count   (evb_free_count),
+      .evb_valid        (evb_valid),
+      .evb_line         (evb_line),
+      .evb_new_valid    (evb_new_valid),
+      .evb_new_id       (evb_new_id),
+      .evb_new_line     (evb_new_line),
+      .evb_end_valid    (evb_end_valid),
+      .evb_end_id       (evb_end_id),
+      .evb_wbl_req_valid(evb_wbl_req_valid),
+      .evb_wbl_req_ready(evb_wbl_req_ready),
+      .evb_wbl_req_line (evb_wbl_req_line),
+      .evb_wbl_idx      (evb_wbl_idx),
+      .evb_wbl_rel_valid(evb_wbl_rel_valid),
+      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
+      .evb_steer_valid  (evb_steer_valid),
+      .evb_steer_tag    (evb_steer_tag),
+      .evb_steer_wbl    (evb_steer_wbl),
+      .evs_valid        (evs_valid),
+      .evs_ready        (evs_ready),
+      .evs_id           (evs_id),
+      .evs_tgt          (evs_tgt),
+      .evs_line         (evs_line),
+      .evs_done_valid   (evs_done_valid_reg),
+      .evs_done_id      (evs_done_id_reg),
+      .evs_done_dirty   (evs_done_dirty_reg)
+  );
+
+  // ==========================================================================
+  // Command stage
+  // ==========================================================================
+  reg                      cmd_valid_reg;
+  reg  [        TRK_W-1:0] cmd_id_reg;
+  reg  [`BHN_SNP_OP_W-1:0] cmd_op_reg;
+  reg  [    NUM_CORES-1:0] cmd_tgt_reg;
+  reg  [       ADDR_W-1:0] cmd_addr_reg;
+  reg  [       CORE_W-1:0] cmd_rq_node_reg;
+  reg  [        TAG_W-1:0] cmd_rq_tag_reg;
+  reg                      cmd_dirty_ok_reg;
+  reg                      evb_turn_reg;
+  wire                     snp_fifo_ready;
+
+  // Commands and eviction snoops alternate when both wait.
+  wire launch_cmd = cmd_valid_reg && snp_fifo_ready && (!evs_valid || !evb_turn_reg);
+  wire launch_evs = evs_valid && snp_fifo_ready && (!cmd_valid_reg || evb_turn_reg);
+  wire launch = launch_cmd || launch_evs;
+
+  assign snp_cmd_ready = !cmd_valid_reg || launch_cmd;
+  assign evs_ready     = snp_fifo_ready && (!cmd_valid_reg || evb_turn_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_reg <= 1'b0;
+      evb_turn_reg  <= 1'b0;
+    end else begin
+      if (snp_cmd_valid && snp_cmd_ready) begin
+        cmd_valid_reg <= 1'b1;
+      end else if (launch_cmd) begin
+        cmd_valid_reg <= 1'b0;
+      end
+      if (cmd_valid_reg && evs_valid && snp_fifo_ready) begin
+        evb_turn_reg <= !evb_turn_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snp_cmd_valid && snp_cmd_ready) begin
+      cmd_id_reg       <= snp_cmd_id;
+      cmd_op_reg       <= snp_cmd_op;
+      cmd_tgt_reg      <= snp_cmd_tgt;
+      cmd_addr_reg     <= snp_cmd_addr;
+      cmd_rq_node_reg  <= snp_cmd_rq_node;
+      cmd_rq_tag_reg   <= snp_cmd_rq_tag;
+      cmd_dirty_ok_reg <= snp_cmd_dirty_ok;
+    end
+  end
+
+  // ==========================================================================
+  // Launch
+  // ==========================================================================
+  wire [NUM_CORES-1:0] launch_tgt = launch_cmd ? cmd_tgt_reg : evs_tgt;
+  wire [    IDX_W-1:0] launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
+      ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
+  wire                 launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : 1'b1;
+  wire                 launch_send = launch && (|launch_tgt);
+  reg  [    SNP_W-1:0] launch_flit;
+
+  always @(*) begin
+    launch_flit = {SNP_W{1'b0}};
+    if (launch_cmd) begin
+      launch_flit[`BHN_SNP_OP]      = cmd_op_reg;
+      launch_flit[`BHN_SNP_TAG]     = {{(TAG_W - TRK_W) {1'b0}}, cmd_id_reg};
+      launch_flit[`BHN_SNP_RQ_NODE] = {{(NODE_W - CORE_W) {1'b0}}, cmd_rq_node_reg};
+      launch_flit[`BHN_SNP_RQ_TAG]  = cmd_rq_tag_reg;
+      launch_flit[`BHN_SNP_ADDR]    = cmd_addr_reg;
+    end else begin
+      launch_flit[`BHN_SNP_OP]   = `BHN_SNP_INV;
+      launch_flit[`BHN_SNP_TAG]  = EVB_TAG_BASE | {{(TAG_W - EVB_W) {1'b0}}, evs_id};
+      launch_flit[`BHN_SNP_ADDR] = {evs_line, {OFFSET_W{1'b0}}};
+    end
+    launch_flit[`BHN_SNP_TGT] = {{(`BHN_TGT_W - NUM_CORES) {1'b0}}, launch_tgt};
+  end
+
+  // ==========================================================================
+  // Target count
+  // ==========================================================================
+  // A balanced adder tree over the target vector, leaves padded to a power
+  // of two, keeps the count within one cycle for 64 cores.
+  wire [CNT_W-1:0] pop_node[1:2*LEAVES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < LEAVES; g = g + 1) begin : g_leaf
+      if (g < NUM_CORES) begin : g_core
+        assign pop_node[LEAVES+g] = {{(CNT_W - 1) {1'b0}}, launch_tgt[g]};
+      end else begin : g_pad
+        assign pop_node[LEAVES+g] = {CNT_W{1'b0}};
+      end
+    end
+    for (g = 1; g < LEAVES; g = g + 1) begin : g_sum
+      assign pop_node[g] = pop_node[2*g] + pop_node[2*g+1];
+    end
+  endgenerate
+
+  wire [CNT_W-1:0] launch_count = pop_node[1];
+
+  // ==========================================================================
+  // SNP queue
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(3)-1:0] snp_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bhn_fifo #(
+      .DEPTH(2),
+      .WIDTH(SNP_W)
+  ) u_snp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (launch_send),
+      .in_ready (snp_fifo_ready),
+      .in_data  (launch_flit),
+      .out_valid(snp_snp_valid),
+      .out_ready(snp_snp_ready),
+      .out_data (snp_snp_flit),
+      .count    (snp_fifo_count)
+  );
+
+  // ==========================================================================
+  // Response stage
+  // ==========================================================================
+  // The responder's final state, status and dbid are not needed at the home.
+  reg               rsp_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`BHN_RSP_W-1:0] rsp_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= sresp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sresp_valid) begin
+      rsp_flit_reg <= sresp_flit;
+    end
+  end
+
+  wire [TAG_W-1:0] rsp_tag = rsp_flit_reg[`BHN_RSP_TAG];
+  wire             rsp_is_snp = (rsp_flit_reg[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
+  wire [TAG_W-1:0] rsp_evb_off = rsp_tag - EVB_TAG_BASE;
+  wire             rsp_in_range = (rsp_tag < TRK_TAGS) ||
+      ((rsp_tag >= EVB_TAG_BASE) && (rsp_evb_off < EVB_TAGS));
+  wire [IDX_W-1:0] rsp_idx = (rsp_tag < TRK_TAGS) ? rsp_tag[IDX_W-1:0] :
+      (rsp_evb_off[IDX_W-1:0] + EVB_FIRST);
+
+  wire [TAG_W-1:0] dat_evb_off = dat_done_tag - EVB_TAG_BASE;
+  wire             dat_in_range = (dat_done_tag < TRK_TAGS) ||
+      ((dat_done_tag >= EVB_TAG_BASE) && (dat_evb_off < EVB_TAGS));
+  wire [IDX_W-1:0] dat_idx = (dat_done_tag < TRK_TAGS) ? dat_done_tag[IDX_W-1:0] :
+      (dat_evb_off[IDX_W-1:0] + EVB_FIRST);
+
+  // ==========================================================================
+  // Response table
+  // ==========================================================================
+  reg  [ENTRIES-1:0] active_reg;
+  reg  [  CNT_W-1:0] count_reg     [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] fwd_reg;
+  reg  [ENTRIES-1:0] dirty_reg;
+  reg  [ENTRIES-1:0] dirty_ok_reg;
+  reg  [ENTRIES-1:0] data_reg;
+  reg  [ENTRIES-1:0] complete;
+  reg  [ENTRIES-1:0] retire_vec;
+
+  wire               rsp_hit = rsp_valid_reg && rsp_is_snp && rsp_in_range &&
+      active_reg[rsp_idx] && (count_reg[rsp_idx] != {CNT_W{1'b0}});
+  wire               rsp_fwd = rsp_flit_reg[`BHN_RSP_FWD];
+  wire               rsp_dirty = rsp_flit_reg[`BHN_RSP_DIRTY];
+  wire               dat_hit = dat_done_valid && dat_in_range && active_reg[dat_idx];
+  integer            i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      complete[i] = active_reg[i] && (count_reg[i] == {CNT_W{1'b0}}) &&
+          (!dirty_reg[i] || data_reg[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= {ENTRIES{1'b0}};
+    end else begin
+      active_reg <= active_reg & ~retire_vec;
+      if (launch) begin
+        active_reg[launch_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // Dirty data only counts for a tag that had a WB line steered, otherwise
+  // the data is dropped at the steering and the snoop must not wait for it.
+  always @(posedge clk) begin
+    if (rsp_hit) begin
+      count_reg[rsp_idx] <= count_reg[rsp_idx] - 1'b1;
+      fwd_reg[rsp_idx]   <= fwd_reg[rsp_idx] || rsp_fwd;
+      dirty_reg[rsp_idx] <= dirty_reg[rsp_idx] || (rsp_dirty && dirty_ok_reg[rsp_idx]);
+    end
+    if (dat_hit) begin
+      data_reg[dat_idx] <= 1'b1;
+    end
+    if (launch) begin
+      count_reg[launch_idx]    <= launch_count;
+      fwd_reg[launch_idx]      <= 1'b0;
+      dirty_reg[launch_idx]    <= 1'b0;
+      dirty_ok_reg[launch_idx] <= launch_dirty_ok;
+      data_reg[launch_idx]     <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Completion picks
+  // ==========================================================================
+  reg             trk_any;
+  reg [TRK_W-1:0] trk_pick;
+  reg             evb_any;
+  reg [EVB_W-1:0] evb_pick;
+
+  always @(*) begin
+    trk_any  = 1'b0;
+    trk_pick = {TRK_W{1'b0}};
+    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
+      if (complete[i]) begin
+        trk_any  = 1'b1;
+        trk_pick = i[TRK_W-1:0];
+      end
+    end
+    evb_any  = 1'b0;
+    evb_pick = {EVB_W{1'b0}};
+    for (i = EVB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (complete[TRACKERS+i]) begin
+        evb_any  = 1'b1;
+        evb_pick = i[EVB_W-1:0];
+      end
+    end
+    retire_vec = {ENTRIES{1'b0}};
+    if (trk_any) begin
+      retire_vec[{{(IDX_W - TRK_W) {1'b0}}, trk_pick}] = 1'b1;
+    end
+    if (evb_any) begin
+      retire_vec[{{(IDX_W - EVB_W) {1'b0}}, evb_pick} + EVB_FIRST] = 1'b1;
+    end
+  end
+
+  wire [IDX_W-1:0] trk_pick_idx = {{(IDX_W - TRK_W) {1'b0}}, trk_pick};
+  wire [IDX_W-1:0] evb_pick_idx = {{(IDX_W - EVB_W) {1'b0}}, evb_pick} + EVB_FIRST;
+
+  reg              done_valid_reg;
+  reg  [TRK_W-1:0] done_id_reg;
+  reg              done_fwd_reg;
+  reg              done_dirty_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg     <= 1'b0;
+      evs_done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg     <= trk_any;
+      evs_done_valid_reg <= evb_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_any) begin
+      done_id_reg    <= trk_pick;
+      done_fwd_reg   <= fwd_reg[trk_pick_idx];
+      done_dirty_reg <= dirty_reg[trk_pick_idx];
+    end
+    if (evb_any) begin
+      evs_done_id_reg    <= evb_pick;
+      evs_done_dirty_reg <= dirty_reg[evb_pick_idx];
+    end
+  end
+
+  assign snp_done_valid = done_valid_reg;
+  assign snp_done_id    = done_id_reg;
+  assign snp_done_fwd   = done_fwd_reg;
+  assign snp_done_dirty = done_dirty_reg;
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+  reg                err_valid_reg;
+  reg [  NODE_W-1:0] err_node_reg;
+  reg [  ADDR_W-1:0] err_addr_reg;
+  wire               rsp_error = rsp_valid_reg && !rsp_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= rsp_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_error) begin
+      err_node_reg <= rsp_flit_reg[`BHN_RSP_NODE];
+      err_addr_reg <= rsp_flit_reg[`BHN_RSP_ADDR];
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_code  = `BHN_ERR_UNEXP_RSP;
+  assign err_node  = err_node_reg;
+  assign err_chan  = CHAN_RSP;
+  assign err_addr  = err_addr_reg;
+
+endmodule

@@ -1,0 +1,452 @@
+// ============================================================================
+// bhn_xfer.v : line buffer, CompData send and DAT steering
+// ============================================================================
+`include "bhn_defs.vh"
+module bhn_xfer #(
+    parameter NUM_CORES   = 64,
+    parameter TRACKERS    = 64,
+    parameter EVB_ENTRIES = 8,
+    parameter WBB_LINES   = 16
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // ------------------------------------------------------------------------
+    // Memory read data
+    // ------------------------------------------------------------------------
+    input  wire                         rd_valid,
+    output wire                         rd_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] rd_id,
+    input  wire                         rd_last,
+    input  wire [      `BHN_BEAT_W-1:0] rd_data,
+    input  wire                         rd_err,
+    output wire                         mrd_done_valid,
+    output wire [ $clog2(TRACKERS)-1:0] mrd_done_id,
+    output wire                         mrd_done_err,
+    // ------------------------------------------------------------------------
+    // CompData send requests
+    // ------------------------------------------------------------------------
+    input  wire                         snd_valid,
+    output wire                         snd_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] snd_id,
+    input  wire [$clog2(NUM_CORES)-1:0] snd_node,
+    input  wire [       `BHN_TAG_W-1:0] snd_tag,
+    input  wire [     `BHN_STATE_W-1:0] snd_state,
+    input  wire [    `BHN_STATUS_W-1:0] snd_status,
+    output wire                         snd_done_valid,
+    output wire [ $clog2(TRACKERS)-1:0] snd_done_id,
+    // ------------------------------------------------------------------------
+    // DAT to egress
+    // ------------------------------------------------------------------------
+    output wire                         dat_xfr_valid,
+    input  wire                         dat_xfr_ready,
+    output wire [       `BHN_DAT_W-1:0] dat_xfr_flit,
+    // ------------------------------------------------------------------------
+    // DAT from ingress
+    // ------------------------------------------------------------------------
+    input  wire                         dat_in_valid,
+    input  wire [       `BHN_DAT_W-1:0] dat_in_flit,
+    // ------------------------------------------------------------------------
+    // Steering, tracker and eviction ports
+    // ------------------------------------------------------------------------
+    input  wire                         trk_steer_valid,
+    input  wire [       `BHN_TAG_W-1:0] trk_steer_tag,
+    input  wire [$clog2(WBB_LINES)-1:0] trk_steer_wbl,
+    input  wire                         evb_steer_valid,
+    input  wire [       `BHN_TAG_W-1:0] evb_steer_tag,
+    input  wire [$clog2(WBB_LINES)-1:0] evb_steer_wbl,
+    input  wire                         trk_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input  wire                         evb_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    // ------------------------------------------------------------------------
+    // WB line data, commit and completion
+    // ------------------------------------------------------------------------
+    output wire                         wbw_valid,
+    output wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    output wire                         wbw_beat,
+    output wire [      `BHN_BEAT_W-1:0] wbw_data,
+    output wire                         wbl_commit_valid,
+    output wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
+    output wire                         dat_done_valid,
+    output wire [       `BHN_TAG_W-1:0] dat_done_tag,
+    // ------------------------------------------------------------------------
+    // Error events
+    // ------------------------------------------------------------------------
+    output wire                         err_valid,
+    output wire [                  3:0] err_code,
+    output wire [                  5:0] err_node,
+    output wire [                  1:0] err_chan,
+    output wire [      `BHN_ADDR_W-1:0] err_addr
+);
+
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam WBB_W = $clog2(WBB_LINES);
+  localparam STEER_N = TRACKERS + EVB_ENTRIES;
+  localparam STEER_W = $clog2(STEER_N);
+  localparam TAG_W = `BHN_TAG_W;
+  localparam BEAT_W = `BHN_BEAT_W;
+  localparam DAT_W = `BHN_DAT_W;
+  localparam NODE_W = `BHN_NODE_W;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_W = TRK_W + DAT_W;
+  localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
+  localparam [31:0] TRK_WORD = TRACKERS;
+  localparam [31:0] EVB_WORD = EVB_ENTRIES;
+  localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
+  localparam [TAG_W-1:0] EVB_TAGS = EVB_WORD[TAG_W-1:0];
+  localparam [STEER_W-1:0] EVB_FIRST = TRK_WORD[STEER_W-1:0];
+  localparam [1:0] CHAN_DAT = 2'd2;
+
+  // ==========================================================================
+  // Line buffer
+  // ==========================================================================
+  // Memory data is the only writer for now, so read data is never stalled.
+  reg                 lb_read;
+  reg  [   TRK_W-1:0] snd_id_reg;
+  reg                 snd_beat_reg;
+  wire [  BEAT_W-1:0] lb_rdata;
+
+  bhn_ram_1r1w #(
+      .DEPTH(TRACKERS * 2),
+      .WIDTH(BEAT_W)
+  ) u_line_buffer (
+      .clk  (clk),
+      .re   (lb_read),
+      .raddr({snd_id_reg, snd_beat_reg}),
+      .rdata(lb_rdata),
+      .we   (rd_valid),
+      .waddr({rd_id, rd_last}),
+      .wdata(rd_data),
+      .wmask({BEAT_W{1'b1}})
+  );
+
+  assign rd_ready = 1'b1;
+
+  // ==========================================================================
+  // Read completion
+  // ==========================================================================
+  reg [TRACKERS-1:0] beat0_err_reg;
+  reg                mrd_done_valid_reg;
+  reg [   TRK_W-1:0] mrd_done_id_reg;
+  reg                mrd_done_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat0_err_reg      <= {TRACKERS{1'b0}};
+      mrd_done_valid_reg <= 1'b0;
+    end else begin
+      mrd_done_valid_reg <= rd_valid && rd_last;
+      if (rd_valid && !rd_last) begin
+        beat0_err_reg[rd_id] <= rd_err;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_valid && rd_last) begin
+      mrd_done_id_reg  <= rd_id;
+      mrd_done_err_reg <= rd_err || beat0_err_reg[rd_id];
+    end
+  end
+
+  assign mrd_done_valid = mrd_done_valid_reg;
+  assign mrd_done_id    = mrd_done_id_reg;
+  assign mrd_done_err   = mrd_done_err_reg;
+
+  // ==========================================================================
+  // Send sequencer
+  // ==========================================================================
+  reg                             snd_valid_reg;
+  reg  [              CORE_W-1:0] snd_node_reg;
+  reg  [               TAG_W-1:0] snd_tag_reg;
+  reg  [     `BHN_STATE_W-1:0]    snd_state_reg;
+  reg  [    `BHN_STATUS_W-1:0]    snd_status_reg;
+  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  reg                             pend_valid_reg;
+  reg  [               TRK_W-1:0] pend_id_reg;
+  reg  [              CORE_W-1:0] pend_node_reg;
+  reg  [               TAG_W-1:0] pend_tag_reg;
+  reg  [     `BHN_STATE_W-1:0]    pend_state_reg;
+  reg  [    `BHN_STATUS_W-1:0]    pend_status_reg;
+  reg                             pend_beat_reg;
+
+  // Room is counted with the read in flight so the output FIFO never overflows.
+  always @(*) begin
+    lb_read = snd_valid_reg && ({1'b0, out_count} + pend_valid_reg < OUT_DEPTH);
+  end
+
+  assign snd_ready = !snd_valid_reg || (lb_read && snd_beat_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snd_valid_reg  <= 1'b0;
+      snd_beat_reg   <= 1'b0;
+      pend_valid_reg <= 1'b0;
+    end else begin
+      pend_valid_reg <= lb_read;
+      if (snd_valid && snd_ready) begin
+        snd_valid_reg <= 1'b1;
+        snd_beat_reg  <= 1'b0;
+      end else if (lb_read) begin
+        snd_valid_reg <= !snd_beat_reg;
+        snd_beat_reg  <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snd_valid && snd_ready) begin
+      snd_id_reg     <= snd_id;
+      snd_node_reg   <= snd_node;
+      snd_tag_reg    <= snd_tag;
+      snd_state_reg  <= snd_state;
+      snd_status_reg <= snd_status;
+    end
+    if (lb_read) begin
+      pend_id_reg     <= snd_id_reg;
+      pend_node_reg   <= snd_node_reg;
+      pend_tag_reg    <= snd_tag_reg;
+      pend_state_reg  <= snd_state_reg;
+      pend_status_reg <= snd_status_reg;
+      pend_beat_reg   <= snd_beat_reg;
+    end
+  end
+
+  // ==========================================================================
+  // CompData flit
+  // ==========================================================================
+  reg [DAT_W-1:0] send_flit;
+
+  always @(*) begin
+    send_flit                   = {DAT_W{1'b0}};
+    send_flit[`BHN_DAT_OP]      = `BHN_DAT_COMP_DATA;
+    send_flit[`BHN_DAT_NODE]    = {{(NODE_W - CORE_W) {1'b0}}, pend_node_reg};
+    send_flit[`BHN_DAT_TAG]     = pend_tag_reg;
+    send_flit[`BHN_DAT_BEAT]    = pend_beat_reg;
+    send_flit[`BHN_DAT_STATUS]  = pend_status_reg;
+    send_flit[`BHN_DAT_STATE]   = pend_state_reg;
+    send_flit[`BHN_DAT_DATA]    = lb_rdata;
+  end
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  wire [OUT_W-1:0] out_data;
+  wire             out_take = dat_xfr_valid && dat_xfr_ready;
+  reg              snd_done_valid_reg;
+  reg  [TRK_W-1:0] snd_done_id_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads are counted against the queue depth, so the push is never refused.
+  wire             out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bhn_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_valid_reg),
+      .in_ready (out_in_ready),
+      .in_data  ({pend_id_reg, send_flit}),
+      .out_valid(dat_xfr_valid),
+      .out_ready(dat_xfr_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign dat_xfr_flit = out_data[DAT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snd_done_valid_reg <= 1'b0;
+    end else begin
+      snd_done_valid_reg <= out_take && out_data[`BHN_DAT_BEAT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_take) begin
+      snd_done_id_reg <= out_data[OUT_W-1-:TRK_W];
+    end
+  end
+
+  assign snd_done_valid = snd_done_valid_reg;
+  assign snd_done_id    = snd_done_id_reg;
+
+  // ==========================================================================
+  // Inbound DAT stage
+  // ==========================================================================
+  // Status and state of inbound write data are not used.
+  reg              din_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [DAT_W-1:0] din_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      din_valid_reg <= 1'b0;
+    end else begin
+      din_valid_reg <= dat_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_in_valid) begin
+      din_flit_reg <= dat_in_flit;
+    end
+  end
+
+  wire [`BHN_DAT_OP_W-1:0] din_op = din_flit_reg[`BHN_DAT_OP];
+  wire [        TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
+  wire                     din_beat = din_flit_reg[`BHN_DAT_BEAT];
+  wire [       NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
+  wire                     din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) ||
+      (din_op == `BHN_DAT_SNP_DATA);
+
+  // ==========================================================================
+  // Tag to steering entry
+  // ==========================================================================
+  // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
+  // take the entries after them.
+  // Steering tags are always in range, so only their low bits index the table.
+  wire [  TAG_W-1:0] din_evb_off = din_tag - EVB_TAG_BASE;
+  wire               din_is_trk = (din_tag < TRK_TAGS);
+  wire               din_is_evb = (din_tag >= EVB_TAG_BASE) && (din_evb_off < EVB_TAGS);
+  wire [STEER_W-1:0] din_idx = din_is_trk ? din_tag[STEER_W-1:0] :
+      (din_evb_off[STEER_W-1:0] + EVB_FIRST);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  TAG_W-1:0] trk_steer_full = trk_steer_tag;
+  wire [  TAG_W-1:0] evb_steer_off = evb_steer_tag - EVB_TAG_BASE;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [STEER_W-1:0] trk_steer_idx = trk_steer_full[STEER_W-1:0];
+  wire [STEER_W-1:0] evb_steer_idx = evb_steer_off[STEER_W-1:0] + EVB_FIRST;
+
+  // ==========================================================================
+  // Steering table
+  // ==========================================================================
+  reg  [STEER_N-1:0] st_valid_reg;
+  reg  [STEER_N-1:0] st_beat0_reg;
+  reg  [STEER_N-1:0] st_beat1_reg;
+  reg  [  WBB_W-1:0] st_wbl_reg    [0:STEER_N-1];
+
+  wire               din_steered = (din_is_trk || din_is_evb) && st_valid_reg[din_idx];
+  wire               din_seen = din_beat ? st_beat1_reg[din_idx] : st_beat0_reg[din_idx];
+  wire               din_other = din_beat ? st_beat0_reg[din_idx] : st_beat1_reg[din_idx];
+  wire               din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
+  wire               din_last = din_hit && din_other;
+  wire               din_error = din_valid_reg && !din_hit;
+  wire [  WBB_W-1:0] din_wbl = st_wbl_reg[din_idx];
+  integer            i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_reg <= {STEER_N{1'b0}};
+      st_beat0_reg <= {STEER_N{1'b0}};
+      st_beat1_reg <= {STEER_N{1'b0}};
+    end else begin
+      // released lines drop their steering
+      for (i = 0; i < STEER_N; i = i + 1) begin
+        if ((trk_wbl_rel_valid && (st_wbl_reg[i] == trk_wbl_rel_idx)) ||
+            (evb_wbl_rel_valid && (st_wbl_reg[i] == evb_wbl_rel_idx))) begin
+          st_valid_reg[i] <= 1'b0;
+        end
+      end
+
+      // beat arrival
+      if (din_hit) begin
+        if (din_last) begin
+          st_valid_reg[din_idx] <= 1'b0;
+          st_beat0_reg[din_idx] <= 1'b0;
+          st_beat1_reg[din_idx] <= 1'b0;
+        end else if (din_beat) begin
+          st_beat1_reg[din_idx] <= 1'b1;
+        end else begin
+          st_beat0_reg[din_idx] <= 1'b1;
+        end
+      end
+
+      // new steering
+      if (trk_steer_valid) begin
+        st_valid_reg[trk_steer_idx] <= 1'b1;
+        st_beat0_reg[trk_steer_idx] <= 1'b0;
+        st_beat1_reg[trk_steer_idx] <= 1'b0;
+      end
+      if (evb_steer_valid) begin
+        st_valid_reg[evb_steer_idx] <= 1'b1;
+        st_beat0_reg[evb_steer_idx] <= 1'b0;
+        st_beat1_reg[evb_steer_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_steer_valid) begin
+      st_wbl_reg[trk_steer_idx] <= trk_steer_wbl;
+    end
+    if (evb_steer_valid) begin
+      st_wbl_reg[evb_steer_idx] <= evb_steer_wbl;
+    end
+  end
+
+  assign wbw_valid = din_hit;
+  assign wbw_idx   = din_wbl;
+  assign wbw_beat  = din_beat;
+  assign wbw_data  = din_flit_reg[`BHN_DAT_DATA];
+
+  // ==========================================================================
+  // Line completion
+  // ==========================================================================
+  reg             done_valid_reg;
+  reg [TAG_W-1:0] done_tag_reg;
+  reg [WBB_W-1:0] done_wbl_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= din_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (din_last) begin
+      done_tag_reg <= din_tag;
+      done_wbl_reg <= din_wbl;
+    end
+  end
+
+  assign dat_done_valid   = done_valid_reg;
+  assign dat_done_tag     = done_tag_reg;
+  assign wbl_commit_valid = done_valid_reg;
+  assign wbl_commit_idx   = done_wbl_reg;
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+  reg              err_valid_reg;
+  reg [NODE_W-1:0] err_node_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= din_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (din_error) begin
+      err_node_reg <= din_node;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_code  = `BHN_ERR_UNEXP_DAT;
+  assign err_node  = err_node_reg;
+  assign err_chan  = CHAN_DAT;
+  assign err_addr  = {`BHN_ADDR_W{1'b0}};
+
+endmodule
