@@ -4,56 +4,56 @@
 `include "bhn_defs.vh"
 
 module bhn_dma_port (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      init_done,
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
 
     // AXI4 write address
-    input  wire [ `BHN_AXI_ID_W-1:0] s_axi_awid,
-    input  wire [   `BHN_ADDR_W-1:0] s_axi_awaddr,
-    input  wire [               7:0] s_axi_awlen,
-    input  wire [               2:0] s_axi_awsize,
-    input  wire [               1:0] s_axi_awburst,
-    input  wire                      s_axi_awlock,
-    input  wire [               3:0] s_axi_awcache,
-    input  wire [               2:0] s_axi_awprot,
-    input  wire [               3:0] s_axi_awqos,
-    input  wire                      s_axi_awvalid,
-    output wire                      s_axi_awready,
+    input  wire [`BHN_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [  `BHN_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [              7:0] s_axi_awlen,
+    input  wire [              2:0] s_axi_awsize,
+    input  wire [              1:0] s_axi_awburst,
+    input  wire                     s_axi_awlock,
+    input  wire [              3:0] s_axi_awcache,
+    input  wire [              2:0] s_axi_awprot,
+    input  wire [              3:0] s_axi_awqos,
+    input  wire                     s_axi_awvalid,
+    output wire                     s_axi_awready,
 
     // AXI4 write data
-    input  wire [   `BHN_BEAT_W-1:0] s_axi_wdata,
-    input  wire [ `BHN_BEAT_W/8-1:0] s_axi_wstrb,
-    input  wire                      s_axi_wlast,
-    input  wire                      s_axi_wvalid,
-    output wire                      s_axi_wready,
+    input  wire [  `BHN_BEAT_W-1:0] s_axi_wdata,
+    input  wire [`BHN_BEAT_W/8-1:0] s_axi_wstrb,
+    input  wire                     s_axi_wlast,
+    input  wire                     s_axi_wvalid,
+    output wire                     s_axi_wready,
 
     // AXI4 write response
-    output wire [ `BHN_AXI_ID_W-1:0] s_axi_bid,
-    output wire [               1:0] s_axi_bresp,
-    output wire                      s_axi_bvalid,
-    input  wire                      s_axi_bready,
+    output wire [`BHN_AXI_ID_W-1:0] s_axi_bid,
+    output wire [              1:0] s_axi_bresp,
+    output wire                     s_axi_bvalid,
+    input  wire                     s_axi_bready,
 
     // AXI4 read address
-    input  wire [ `BHN_AXI_ID_W-1:0] s_axi_arid,
-    input  wire [   `BHN_ADDR_W-1:0] s_axi_araddr,
-    input  wire [               7:0] s_axi_arlen,
-    input  wire [               2:0] s_axi_arsize,
-    input  wire [               1:0] s_axi_arburst,
-    input  wire                      s_axi_arlock,
-    input  wire [               3:0] s_axi_arcache,
-    input  wire [               2:0] s_axi_arprot,
-    input  wire [               3:0] s_axi_arqos,
-    input  wire                      s_axi_arvalid,
-    output wire                      s_axi_arready,
+    input  wire [`BHN_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [  `BHN_ADDR_W-1:0] s_axi_araddr,
+    input  wire [              7:0] s_axi_arlen,
+    input  wire [              2:0] s_axi_arsize,
+    input  wire [              1:0] s_axi_arburst,
+    input  wire                     s_axi_arlock,
+    input  wire [              3:0] s_axi_arcache,
+    input  wire [              2:0] s_axi_arprot,
+    input  wire [              3:0] s_axi_arqos,
+    input  wire                     s_axi_arvalid,
+    output wire                     s_axi_arready,
 
     // AXI4 read data
-    output wire [ `BHN_AXI_ID_W-1:0] s_axi_rid,
-    output wire [   `BHN_BEAT_W-1:0] s_axi_rdata,
-    output wire [               1:0] s_axi_rresp,
-    output wire                      s_axi_rlast,
-    output wire                      s_axi_rvalid,
-    input  wire                      s_axi_rready
+    output wire [`BHN_AXI_ID_W-1:0] s_axi_rid,
+    output wire [  `BHN_BEAT_W-1:0] s_axi_rdata,
+    output wire [              1:0] s_axi_rresp,
+    output wire                     s_axi_rlast,
+    output wire                     s_axi_rvalid,
+    input  wire                     s_axi_rready
 );
 
   // ==========================================================================
@@ -80,10 +80,10 @@ module bhn_dma_port (
   // ==========================================================================
   // Write address queue
   // ==========================================================================
-  wire            aw_queue_ready;
-  wire            aw_head_valid;
+  wire aw_queue_ready;
+  wire aw_head_valid;
   wire [ID_W-1:0] aw_head_id;
-  wire            b_load;
+  wire b_load;
 
   assign s_axi_awready = init_done && aw_queue_ready;
 
@@ -106,19 +106,29 @@ module bhn_dma_port (
   // Write data, counted by burst
   // ==========================================================================
   reg  [WDONE_W-1:0] wdone_count_reg;
+  reg  [WDONE_W-1:0] wdone_count_next;
+  reg                wready_reg;
 
-  assign s_axi_wready = init_done && (wdone_count_reg != WDONE_MAX);
+  // Write data is taken from the first cycle after reset, ahead of its
+  // address if the master sends it first.
+  wire               wlast_taken = s_axi_wvalid && wready_reg && s_axi_wlast;
 
-  wire wlast_taken = s_axi_wvalid && s_axi_wready && s_axi_wlast;
+  always @(*) begin
+    wdone_count_next = wdone_count_reg + {{(WDONE_W - 1) {1'b0}}, wlast_taken}
+                       - {{(WDONE_W - 1) {1'b0}}, b_load};
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wdone_count_reg <= {WDONE_W{1'b0}};
+      wready_reg      <= 1'b0;
     end else begin
-      wdone_count_reg <= wdone_count_reg + {{(WDONE_W - 1) {1'b0}}, wlast_taken}
-                         - {{(WDONE_W - 1) {1'b0}}, b_load};
+      wdone_count_reg <= wdone_count_next;
+      wready_reg      <= (wdone_count_next != WDONE_MAX);
     end
   end
+
+  assign s_axi_wready = wready_reg;
 
   // ==========================================================================
   // Write response
@@ -176,16 +186,16 @@ module bhn_dma_port (
   // ==========================================================================
   // Read burst
   // ==========================================================================
-  reg            burst_valid_reg;
-  reg [ID_W-1:0] burst_id_reg;
-  reg [     7:0] burst_left_reg;
-  reg            rvalid_reg;
-  reg [ID_W-1:0] rid_reg;
-  reg            rlast_reg;
+  reg             burst_valid_reg;
+  reg  [ID_W-1:0] burst_id_reg;
+  reg  [     7:0] burst_left_reg;
+  reg             rvalid_reg;
+  reg  [ID_W-1:0] rid_reg;
+  reg             rlast_reg;
 
-  wire r_slot_free = !rvalid_reg || s_axi_rready;
-  wire beat_send = burst_valid_reg && r_slot_free;
-  wire burst_end = beat_send && (burst_left_reg == 8'd0);
+  wire            r_slot_free = !rvalid_reg || s_axi_rready;
+  wire            beat_send = burst_valid_reg && r_slot_free;
+  wire            burst_end = beat_send && (burst_left_reg == 8'd0);
   assign burst_load = ar_head_valid && (!burst_valid_reg || burst_end);
 
   always @(posedge clk) begin

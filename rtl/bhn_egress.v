@@ -8,8 +8,8 @@ module bhn_egress #(
     parameter RSP_CREDIT_MAX = 31,
     parameter DAT_CREDIT_MAX = 31
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Mesh transmit
     output wire                  m_snp_valid,
@@ -137,9 +137,7 @@ module bhn_egress #(
 
   // Rotate priority to start just after the last winner
   wire [2*RSP_SOURCES-1:0] rsp_request_double = {rsp_request, rsp_request};
-  wire [2*RSP_SOURCES-1:0] rsp_mask_double = {
-    {RSP_SOURCES{1'b1}}, ~((rsp_last_reg << 1) - 1'b1)
-  };
+  wire [2*RSP_SOURCES-1:0] rsp_mask_double = {{RSP_SOURCES{1'b1}}, ~((rsp_last_reg << 1) - 1'b1)};
   wire [2*RSP_SOURCES-1:0] rsp_candidates = rsp_request_double & rsp_mask_double;
 
   integer slot;

@@ -26,7 +26,7 @@ module bhn_fifo #(
   // ==========================================================================
   // Pointers and count
   // ==========================================================================
-  reg  [WIDTH-1:0] mem        [0:DEPTH-1];
+  reg  [WIDTH-1:0] mem                           [0:DEPTH-1];
   reg  [PTR_W-1:0] wr_ptr_reg;
   reg  [PTR_W-1:0] wr_ptr_next;
   reg  [PTR_W-1:0] rd_ptr_reg;

@@ -7,28 +7,28 @@ module bhn_ingress #(
     parameter NUM_CORES = 64,
     parameter CORE_W    = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [            2:0] slice_id,
-    input  wire                   init_done,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [2:0] slice_id,
+    input wire       init_done,
 
     // Mesh receive
-    input  wire                   s_req_valid,
-    input  wire [`BHN_REQ_W-1:0]  s_req_flit,
-    output wire                   s_req_credit,
-    input  wire                   s_rsp_valid,
-    input  wire [`BHN_RSP_W-1:0]  s_rsp_flit,
-    output wire                   s_rsp_credit,
-    input  wire                   s_dat_valid,
-    input  wire [`BHN_DAT_W-1:0]  s_dat_flit,
-    output wire                   s_dat_credit,
+    input  wire                  s_req_valid,
+    input  wire [`BHN_REQ_W-1:0] s_req_flit,
+    output wire                  s_req_credit,
+    input  wire                  s_rsp_valid,
+    input  wire [`BHN_RSP_W-1:0] s_rsp_flit,
+    output wire                  s_rsp_credit,
+    input  wire                  s_dat_valid,
+    input  wire [`BHN_DAT_W-1:0] s_dat_flit,
+    output wire                  s_dat_credit,
 
     // Requests to the tracker
     output wire                   trk_req_valid,
     input  wire                   trk_req_ready,
-    output wire [ `BHN_RC_W-1:0]  trk_req_class,
+    output wire [  `BHN_RC_W-1:0] trk_req_class,
     output wire [     CORE_W-1:0] trk_req_src,
-    output wire [`BHN_TAG_W-1:0]  trk_req_tag,
+    output wire [ `BHN_TAG_W-1:0] trk_req_tag,
     output wire [`BHN_ADDR_W-1:0] trk_req_addr,
     output wire                   trk_req_granted,
     output wire [            2:0] trk_req_atomic_op,
@@ -45,19 +45,19 @@ module bhn_ingress #(
     output wire                   evq_in_valid,
     input  wire                   evq_in_ready,
     output wire [     CORE_W-1:0] evq_in_src,
-    output wire [`BHN_TAG_W-1:0]  evq_in_tag,
+    output wire [ `BHN_TAG_W-1:0] evq_in_tag,
     output wire [`BHN_ADDR_W-1:0] evq_in_addr,
 
     // Snoop responses and inbound data
-    output wire                   sresp_valid,
-    output wire [`BHN_RSP_W-1:0]  sresp_flit,
-    output wire                   dat_in_valid,
-    output wire [`BHN_DAT_W-1:0]  dat_in_flit,
+    output wire                  sresp_valid,
+    output wire [`BHN_RSP_W-1:0] sresp_flit,
+    output wire                  dat_in_valid,
+    output wire [`BHN_DAT_W-1:0] dat_in_flit,
 
     // Error completions to egress
-    output wire                   rsp_err_valid,
-    input  wire                   rsp_err_ready,
-    output wire [`BHN_RSP_W-1:0]  rsp_err_flit,
+    output wire                  rsp_err_valid,
+    input  wire                  rsp_err_ready,
+    output wire [`BHN_RSP_W-1:0] rsp_err_flit,
 
     // Error log
     output wire                   err_valid,
@@ -98,15 +98,15 @@ module bhn_ingress #(
   // ==========================================================================
   // REQ receive buffer
   // ==========================================================================
-  wire                   req_head_valid;
-  wire [ `BHN_REQ_W-1:0] req_head_flit;
-  wire                   req_head_pop;
+  wire                  req_head_valid;
+  wire [`BHN_REQ_W-1:0] req_head_flit;
+  wire                  req_head_pop;
 
   // The credit loop keeps the buffer from overflowing, so its ready and count
   // are left to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   req_buffer_ready;
-  wire [  REQ_CNT_W-1:0] req_buffer_count;
+  wire                  req_buffer_ready;
+  wire [ REQ_CNT_W-1:0] req_buffer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bhn_fifo #(
@@ -221,19 +221,19 @@ module bhn_ingress #(
   // ==========================================================================
   // REQ dispatch register
   // ==========================================================================
-  reg  [             DEST_W-1:0] disp_dest_reg;
-  reg  [          `BHN_RC_W-1:0] disp_class_reg;
-  reg  [        `BHN_NODE_W-1:0] disp_src_reg;
-  reg  [         `BHN_TAG_W-1:0] disp_tag_reg;
-  reg  [        `BHN_ADDR_W-1:0] disp_addr_reg;
-  reg                            disp_granted_reg;
-  reg  [                    3:0] disp_err_code_reg;
-  reg  [      `BHN_STATUS_W-1:0] disp_status_reg;
+  reg  [       DEST_W-1:0] disp_dest_reg;
+  reg  [    `BHN_RC_W-1:0] disp_class_reg;
+  reg  [  `BHN_NODE_W-1:0] disp_src_reg;
+  reg  [   `BHN_TAG_W-1:0] disp_tag_reg;
+  reg  [  `BHN_ADDR_W-1:0] disp_addr_reg;
+  reg                      disp_granted_reg;
+  reg  [              3:0] disp_err_code_reg;
+  reg  [`BHN_STATUS_W-1:0] disp_status_reg;
 
-  wire                           err_queue_ready;
-  wire                           rsp_err_log;
-  wire                           disp_taken;
-  wire                           disp_log;
+  wire                     err_queue_ready;
+  wire                     rsp_err_log;
+  wire                     disp_taken;
+  wire                     disp_log;
 
   // An error completion or a dropped request waits while the RSP side logs
   // an error, so the single error port never loses an event.
@@ -320,8 +320,8 @@ module bhn_ingress #(
   // ==========================================================================
   // RSP receive register
   // ==========================================================================
-  reg                     rsp_valid_reg;
-  reg  [`BHN_RSP_W-1:0]   rsp_flit_reg;
+  reg                  rsp_valid_reg;
+  reg [`BHN_RSP_W-1:0] rsp_flit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,8 +354,8 @@ module bhn_ingress #(
   // ==========================================================================
   // DAT receive register
   // ==========================================================================
-  reg                   dat_valid_reg;
-  reg  [`BHN_DAT_W-1:0] dat_flit_reg;
+  reg                  dat_valid_reg;
+  reg [`BHN_DAT_W-1:0] dat_flit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -414,17 +414,17 @@ module bhn_ingress #(
   // ==========================================================================
   // Credit return
   // ==========================================================================
-  reg  [REQ_CNT_W-1:0] req_owed_reg;
-  reg  [RSP_CNT_W-1:0] rsp_owed_reg;
-  reg  [DAT_CNT_W-1:0] dat_owed_reg;
-  reg                  req_credit_reg;
-  reg                  rsp_credit_reg;
-  reg                  dat_credit_reg;
+  reg [REQ_CNT_W-1:0] req_owed_reg;
+  reg [RSP_CNT_W-1:0] rsp_owed_reg;
+  reg [DAT_CNT_W-1:0] dat_owed_reg;
+  reg req_credit_reg;
+  reg rsp_credit_reg;
+  reg dat_credit_reg;
 
   // REQ credits are held back until the directory is initialized.
-  wire                 req_credit_send = init_done && (req_owed_reg != {REQ_CNT_W{1'b0}});
-  wire                 rsp_credit_send = (rsp_owed_reg != {RSP_CNT_W{1'b0}});
-  wire                 dat_credit_send = (dat_owed_reg != {DAT_CNT_W{1'b0}});
+  wire req_credit_send = init_done && ((req_owed_reg != {REQ_CNT_W{1'b0}}) || req_head_pop);
+  wire rsp_credit_send = (rsp_owed_reg != {RSP_CNT_W{1'b0}}) || rsp_valid_reg;
+  wire dat_credit_send = (dat_owed_reg != {DAT_CNT_W{1'b0}}) || dat_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

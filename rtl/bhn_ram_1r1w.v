@@ -18,16 +18,16 @@ module bhn_ram_1r1w #(
   // ==========================================================================
   // Geometry
   // ==========================================================================
-  localparam ADDR_W    = $clog2(DEPTH);
+  localparam ADDR_W = $clog2(DEPTH);
   localparam USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
   localparam TILE_KIND = (DEPTH <= 32) ? 0 : (DEPTH <= 64) ? 1 : 2;
   localparam TILE_ROWS = (TILE_KIND == 0) ? 32 : (TILE_KIND == 1) ? 64 : 128;
   localparam TILE_BITS = (TILE_KIND == 0) ? 46 : 64;
-  localparam TILE_AW   = $clog2(TILE_ROWS);
+  localparam TILE_AW = $clog2(TILE_ROWS);
   localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
   localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
-  localparam SEL_W     = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
-  localparam PAD_W     = COL_TILES * TILE_BITS;
+  localparam SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam PAD_W = COL_TILES * TILE_BITS;
 
   generate
     if (USE_MACRO != 0) begin : g_macro

@@ -16,15 +16,15 @@ module bhn_ram_sp #(
   // ==========================================================================
   // Geometry
   // ==========================================================================
-  localparam ADDR_W    = $clog2(DEPTH);
+  localparam ADDR_W = $clog2(DEPTH);
   localparam USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
   localparam TILE_ROWS = 256;
   localparam TILE_BITS = 256;
-  localparam TILE_AW   = 8;
+  localparam TILE_AW = 8;
   localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
   localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
-  localparam SEL_W     = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
-  localparam PAD_W     = COL_TILES * TILE_BITS;
+  localparam SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam PAD_W = COL_TILES * TILE_BITS;
 
   generate
     if (USE_MACRO != 0) begin : g_macro
@@ -32,11 +32,11 @@ module bhn_ram_sp #(
       // ======================================================================
       // Macro tiles
       // ======================================================================
-      wire [  TILE_AW-1:0] tile_addr;
-      wire [    SEL_W-1:0] row_sel;
-      wire [    PAD_W-1:0] wdata_pad;
-      wire [    PAD_W-1:0] tile_rdata[0:ROW_TILES-1];
-      reg  [    SEL_W-1:0] row_sel_reg;
+      wire [TILE_AW-1:0] tile_addr;
+      wire [  SEL_W-1:0] row_sel;
+      wire [  PAD_W-1:0] wdata_pad;
+      wire [  PAD_W-1:0] tile_rdata  [0:ROW_TILES-1];
+      reg  [  SEL_W-1:0] row_sel_reg;
 
       if (ROW_TILES > 1) begin : g_row_split
         assign tile_addr = addr[TILE_AW-1:0];

@@ -11,68 +11,68 @@ module bhn_regs #(
     parameter SHARER_FMT = 0,
     parameter ERR_PORTS  = 6
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [                      2:0] slice_id,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [2:0] slice_id,
 
     // APB4
-    input  wire                             s_apb_psel,
-    input  wire                             s_apb_penable,
-    input  wire                             s_apb_pwrite,
-    input  wire [                     11:0] s_apb_paddr,
-    input  wire [                     31:0] s_apb_pwdata,
-    input  wire [                      3:0] s_apb_pstrb,
-    input  wire [                      2:0] s_apb_pprot,
-    output wire [                     31:0] s_apb_prdata,
-    output wire                             s_apb_pready,
-    output wire                             s_apb_pslverr,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
 
     // Status and control
-    input  wire                             init_done,
-    input  wire                             flush_busy,
-    input  wire                             flush_done,
-    output wire                             flush_start,
-    output wire [                     10:0] flush_set,
-    output wire [                      3:0] flush_way,
-    output wire                             older_wins,
-    output wire [                      5:0] scrub_period,
-    output wire                             irq,
+    input  wire        init_done,
+    input  wire        flush_busy,
+    input  wire        flush_done,
+    output wire        flush_start,
+    output wire [10:0] flush_set,
+    output wire [ 3:0] flush_way,
+    output wire        older_wins,
+    output wire [ 5:0] scrub_period,
+    output wire        irq,
 
     // Error events, port 0 has the highest priority
-    input  wire [            ERR_PORTS-1:0] err_valid,
-    input  wire [          4*ERR_PORTS-1:0] err_code,
-    input  wire [ `BHN_NODE_W*ERR_PORTS-1:0] err_node,
-    input  wire [          2*ERR_PORTS-1:0] err_chan,
-    input  wire [`BHN_ADDR_W*ERR_PORTS-1:0] err_addr,
+    input wire [            ERR_PORTS-1:0] err_valid,
+    input wire [          4*ERR_PORTS-1:0] err_code,
+    input wire [`BHN_NODE_W*ERR_PORTS-1:0] err_node,
+    input wire [          2*ERR_PORTS-1:0] err_chan,
+    input wire [`BHN_ADDR_W*ERR_PORTS-1:0] err_addr,
 
     // Counter events
-    input  wire                             cnt_fill,
-    input  wire                             cnt_retry,
-    input  wire                             cnt_lookup,
-    input  wire                             cnt_evict,
-    input  wire                             cnt_abort_conflict,
-    input  wire                             cnt_abort_capacity,
-    input  wire                             cnt_abort_other,
-    input  wire                             cnt_false_conflict,
-    input  wire                             cnt_overflow
+    input wire cnt_fill,
+    input wire cnt_retry,
+    input wire cnt_lookup,
+    input wire cnt_evict,
+    input wire cnt_abort_conflict,
+    input wire cnt_abort_capacity,
+    input wire cnt_abort_other,
+    input wire cnt_false_conflict,
+    input wire cnt_overflow
 );
 
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam [11:0] ADDR_ID          = 12'h000;
-  localparam [11:0] ADDR_BUILD       = 12'h004;
-  localparam [11:0] ADDR_STATUS      = 12'h008;
-  localparam [11:0] ADDR_POLICY      = 12'h00C;
-  localparam [11:0] ADDR_SCRUB       = 12'h010;
-  localparam [11:0] ADDR_FLUSH       = 12'h014;
-  localparam [11:0] ADDR_IRQ_ENABLE  = 12'h018;
-  localparam [11:0] ADDR_IRQ_STATUS  = 12'h01C;
-  localparam [11:0] ADDR_ERR_INFO    = 12'h020;
+  localparam [11:0] ADDR_ID = 12'h000;
+  localparam [11:0] ADDR_BUILD = 12'h004;
+  localparam [11:0] ADDR_STATUS = 12'h008;
+  localparam [11:0] ADDR_POLICY = 12'h00C;
+  localparam [11:0] ADDR_SCRUB = 12'h010;
+  localparam [11:0] ADDR_FLUSH = 12'h014;
+  localparam [11:0] ADDR_IRQ_ENABLE = 12'h018;
+  localparam [11:0] ADDR_IRQ_STATUS = 12'h01C;
+  localparam [11:0] ADDR_ERR_INFO = 12'h020;
   localparam [11:0] ADDR_ERR_ADDR_LO = 12'h024;
   localparam [11:0] ADDR_ERR_ADDR_HI = 12'h028;
-  localparam [11:0] ADDR_ERR_CLEAR   = 12'h02C;
-  localparam [11:0] ADDR_CNT_FIRST   = 12'h040;
+  localparam [11:0] ADDR_ERR_CLEAR = 12'h02C;
+  localparam [11:0] ADDR_CNT_FIRST = 12'h040;
   localparam [11:0] ADDR_CNT_CONTROL = 12'h064;
 
   localparam [31:0] ID_VALUE = 32'h4248_4E01;
@@ -100,6 +100,12 @@ module bhn_regs #(
   localparam [31:0] SETS_LOG_WORD = $clog2(SETS);
   localparam [31:0] SHARER_FMT_WORD = SHARER_FMT;
 
+  // FLUSH keeps only the set and way bits that exist in this build
+  localparam [31:0] SET_MASK_WORD = (32'd1 << $clog2(SETS)) - 32'd1;
+  localparam [31:0] WAY_MASK_WORD = (32'd1 << $clog2(WAYS)) - 32'd1;
+  localparam [10:0] SET_MASK = SET_MASK_WORD[10:0];
+  localparam [3:0] WAY_MASK = WAY_MASK_WORD[3:0];
+
   wire [31:0] build_value = {
     4'd0,
     slice_id,
@@ -113,15 +119,13 @@ module bhn_regs #(
   // ==========================================================================
   // APB decode
   // ==========================================================================
-  wire        apb_setup = s_apb_psel && !s_apb_penable;
-  wire        apb_access = s_apb_psel && s_apb_penable;
-  wire [11:0] addr = s_apb_paddr;
+  wire apb_complete;
+  wire [11:0] addr = {s_apb_paddr[11:2], 2'b00};
 
-  wire        addr_is_counter = (addr >= ADDR_CNT_FIRST) && (addr < ADDR_CNT_CONTROL) &&
-                                (addr[1:0] == 2'b00);
-  wire [3:0]  counter_index = addr[5:2] - ADDR_CNT_FIRST[5:2];
+  wire addr_is_counter = (addr >= ADDR_CNT_FIRST) && (addr < ADDR_CNT_CONTROL);
+  wire [3:0] counter_index = addr[5:2] - ADDR_CNT_FIRST[5:2];
 
-  reg         addr_mapped;
+  reg addr_mapped;
   always @(*) begin
     case (addr)
       ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_POLICY, ADDR_SCRUB, ADDR_FLUSH,
@@ -135,26 +139,26 @@ module bhn_regs #(
     endcase
   end
 
-  wire       write_en = apb_access && s_apb_pwrite && addr_mapped;
-  wire [3:0] byte_en = {4{write_en}} & s_apb_pstrb;
+  wire             write_en = apb_complete && s_apb_pwrite && addr_mapped;
+  wire [      3:0] byte_en = {4{write_en}} & s_apb_pstrb;
 
-  wire       write_policy = byte_en[0] && (addr == ADDR_POLICY);
-  wire       write_scrub = byte_en[0] && (addr == ADDR_SCRUB);
-  wire       write_flush = (addr == ADDR_FLUSH);
-  wire       write_irq_enable = byte_en[0] && (addr == ADDR_IRQ_ENABLE);
-  wire       write_irq_status = byte_en[0] && (addr == ADDR_IRQ_STATUS);
-  wire       write_err_clear = byte_en[0] && (addr == ADDR_ERR_CLEAR) && s_apb_pwdata[0];
-  wire       write_cnt_clear = byte_en[0] && (addr == ADDR_CNT_CONTROL) && s_apb_pwdata[0];
+  wire             write_policy = byte_en[0] && (addr == ADDR_POLICY);
+  wire             write_scrub = byte_en[0] && (addr == ADDR_SCRUB);
+  wire             write_flush = (addr == ADDR_FLUSH) && !flush_busy;
+  wire             write_irq_enable = byte_en[0] && (addr == ADDR_IRQ_ENABLE);
+  wire             write_irq_status = byte_en[0] && (addr == ADDR_IRQ_STATUS);
+  wire             write_err_clear = byte_en[0] && (addr == ADDR_ERR_CLEAR) && s_apb_pwdata[0];
+  wire             write_cnt_clear = byte_en[0] && (addr == ADDR_CNT_CONTROL) && s_apb_pwdata[0];
 
   // ==========================================================================
   // Control registers
   // ==========================================================================
   reg              older_wins_reg;
-  reg [       5:0] scrub_period_reg;
-  reg [      10:0] flush_set_reg;
-  reg [       3:0] flush_way_reg;
+  reg  [      5:0] scrub_period_reg;
+  reg  [     10:0] flush_set_reg;
+  reg  [      3:0] flush_way_reg;
   reg              flush_start_reg;
-  reg [ IRQ_W-1:0] irq_enable_reg;
+  reg  [IRQ_W-1:0] irq_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,13 +176,13 @@ module bhn_regs #(
         scrub_period_reg <= s_apb_pwdata[5:0];
       end
       if (write_flush && byte_en[0]) begin
-        flush_set_reg[7:0] <= s_apb_pwdata[7:0];
+        flush_set_reg[7:0] <= s_apb_pwdata[7:0] & SET_MASK[7:0];
       end
       if (write_flush && byte_en[1]) begin
-        flush_set_reg[10:8] <= s_apb_pwdata[10:8];
+        flush_set_reg[10:8] <= s_apb_pwdata[10:8] & SET_MASK[10:8];
       end
       if (write_flush && byte_en[2]) begin
-        flush_way_reg <= s_apb_pwdata[19:16];
+        flush_way_reg <= s_apb_pwdata[19:16] & WAY_MASK;
       end
       flush_start_reg <= write_flush && byte_en[3] && s_apb_pwdata[31];
       if (write_irq_enable) begin
@@ -196,22 +200,22 @@ module bhn_regs #(
   // ==========================================================================
   // Error merge
   // ==========================================================================
-  reg                    err_in_valid_reg;
-  reg                    err_in_multi_reg;
-  reg [             3:0] err_in_code_reg;
-  reg [ `BHN_NODE_W-1:0] err_in_node_reg;
-  reg [             1:0] err_in_chan_reg;
-  reg [ `BHN_ADDR_W-1:0] err_in_addr_reg;
+  reg                       err_in_valid_reg;
+  reg                       err_in_multi_reg;
+  reg     [            3:0] err_in_code_reg;
+  reg     [`BHN_NODE_W-1:0] err_in_node_reg;
+  reg     [            1:0] err_in_chan_reg;
+  reg     [`BHN_ADDR_W-1:0] err_in_addr_reg;
 
-  reg                    err_pick_valid;
-  reg                    err_pick_multi;
-  reg [             3:0] err_pick_code;
-  reg [ `BHN_NODE_W-1:0] err_pick_node;
-  reg [             1:0] err_pick_chan;
-  reg [ `BHN_ADDR_W-1:0] err_pick_addr;
+  reg                       err_pick_valid;
+  reg                       err_pick_multi;
+  reg     [            3:0] err_pick_code;
+  reg     [`BHN_NODE_W-1:0] err_pick_node;
+  reg     [            1:0] err_pick_chan;
+  reg     [`BHN_ADDR_W-1:0] err_pick_addr;
 
   // Lowest port wins, any other port in the same cycle counts as overflow
-  integer port;
+  integer                   port;
   always @(*) begin
     err_pick_valid = 1'b0;
     err_pick_multi = 1'b0;
@@ -253,15 +257,15 @@ module bhn_regs #(
   // ==========================================================================
   // Error log
   // ==========================================================================
-  reg                   log_valid_reg;
-  reg                   log_overflow_reg;
-  reg [            3:0] log_code_reg;
-  reg [`BHN_NODE_W-1:0] log_node_reg;
-  reg [            1:0] log_chan_reg;
-  reg [`BHN_ADDR_W-1:0] log_addr_reg;
+  reg                    log_valid_reg;
+  reg                    log_overflow_reg;
+  reg  [            3:0] log_code_reg;
+  reg  [`BHN_NODE_W-1:0] log_node_reg;
+  reg  [            1:0] log_chan_reg;
+  reg  [`BHN_ADDR_W-1:0] log_addr_reg;
 
   // A clear and a new error in one cycle leave the new error logged.
-  wire                  log_held = log_valid_reg && !write_err_clear;
+  wire                   log_held = log_valid_reg && !write_err_clear;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -294,11 +298,11 @@ module bhn_regs #(
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  reg  [ COUNTERS-1:0] cnt_event_reg;
-  reg  [         31:0] counter_reg   [0:COUNTERS-1];
-  reg  [ COUNTERS-1:0] counter_wrap;
+  reg  [COUNTERS-1:0] cnt_event_reg;
+  wire [32*COUNTERS-1:0] counter_value;
+  wire [   COUNTERS-1:0] counter_wrap;
 
-  wire [ COUNTERS-1:0] cnt_event;
+  wire [COUNTERS-1:0] cnt_event;
   assign cnt_event[CNT_FILLS]          = cnt_fill;
   assign cnt_event[CNT_RETRIES]        = cnt_retry;
   assign cnt_event[CNT_LOOKUPS]        = cnt_lookup;
@@ -322,18 +326,19 @@ module bhn_regs #(
   genvar counter;
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
-      always @(*) begin
-        counter_wrap[counter] = cnt_event_reg[counter] && !write_cnt_clear &&
-                                (counter_reg[counter] == 32'hFFFF_FFFF);
-      end
+      reg [31:0] value_reg;
 
       always @(posedge clk) begin
         if (!rst_n || write_cnt_clear) begin
-          counter_reg[counter] <= 32'd0;
+          value_reg <= 32'd0;
         end else if (cnt_event_reg[counter]) begin
-          counter_reg[counter] <= counter_reg[counter] + 32'd1;
+          value_reg <= value_reg + 32'd1;
         end
       end
+
+      assign counter_wrap[counter] = cnt_event_reg[counter] && !write_cnt_clear &&
+                                     (value_reg == 32'hFFFF_FFFF);
+      assign counter_value[32*counter+:32] = value_reg;
     end
   endgenerate
 
@@ -376,47 +381,61 @@ module bhn_regs #(
       ADDR_STATUS:      read_value = {30'd0, flush_busy, init_done};
       ADDR_POLICY:      read_value = {31'd0, older_wins_reg};
       ADDR_SCRUB:       read_value = {26'd0, scrub_period_reg};
-      ADDR_FLUSH:       read_value = {flush_start_reg, 11'd0, flush_way_reg, 5'd0, flush_set_reg};
+      ADDR_FLUSH:       read_value = {flush_busy, 11'd0, flush_way_reg, 5'd0, flush_set_reg};
       ADDR_IRQ_ENABLE:  read_value = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
       ADDR_IRQ_STATUS:  read_value = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
       ADDR_ERR_INFO: begin
-        read_value = {18'd0, log_chan_reg, log_node_reg, log_code_reg, log_overflow_reg,
-                      log_valid_reg};
+        read_value = {
+          18'd0, log_chan_reg, log_node_reg, log_code_reg, log_overflow_reg, log_valid_reg
+        };
       end
       ADDR_ERR_ADDR_LO: read_value = log_addr_reg[31:0];
       ADDR_ERR_ADDR_HI: read_value = {16'd0, log_addr_reg[47:32]};
       default: begin
         if (addr_is_counter) begin
-          read_value = counter_reg[counter_index];
+          read_value = counter_value[32*counter_index+:32];
         end
       end
     endcase
   end
 
-  // Read data and the error flag are captured in the setup phase, so the
-  // access phase completes without wait states from flops.
+  // Read data and the error flag are captured while a transfer waits to
+  // complete, so the access phase needs no wait state. PREADY stays low in
+  // reset, and a transfer held there picks up its data in its first cycle
+  // out of reset.
   reg [31:0] prdata_reg;
   reg        pslverr_reg;
+  reg        pready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pready_reg <= 1'b0;
+    end else begin
+      pready_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prdata_reg  <= 32'd0;
       pslverr_reg <= 1'b0;
-    end else if (apb_setup) begin
+    end else if (s_apb_psel && !apb_complete) begin
       prdata_reg  <= s_apb_pwrite ? 32'd0 : read_value;
       pslverr_reg <= !addr_mapped;
     end
   end
 
-  // Protection attributes do not change the register map, and reserved write
+  // Protection attributes, the byte offset within a word and reserved write
   // data bits are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] unused_pprot = s_apb_pprot;
+  wire [ 2:0] unused_pprot = s_apb_pprot;
+  wire [ 1:0] unused_paddr = s_apb_paddr[1:0];
   wire [15:0] unused_pwdata = {s_apb_pwdata[30:20], s_apb_pwdata[15:11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = 1'b1;
+  assign apb_complete  = s_apb_psel && s_apb_penable && pready_reg;
+  assign s_apb_pready  = pready_reg;
   assign s_apb_pslverr = pslverr_reg;
 
 endmodule

@@ -2,15 +2,15 @@
 // fakeregfile_32x46.v : simulation model of the 32x46 register file macro
 // ============================================================================
 module fakeregfile_32x46 (
-    input  wire          rclk,
-    input  wire          wclk,
-    input  wire          ren_in,
-    input  wire          wen_in,
-    input  wire [4:0]    raddr_in,
-    input  wire [4:0]    waddr_in,
-    input  wire [45:0]   wdata_in,
-    input  wire [45:0]   wmask_in,
-    output reg  [45:0]   rdata_out
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 4:0] raddr_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    output reg  [45:0] rdata_out
 );
 
   localparam DEPTH = 32;

@@ -2,15 +2,15 @@
 // fakeregfile_64x64.v : simulation model of the 64x64 register file macro
 // ============================================================================
 module fakeregfile_64x64 (
-    input  wire          rclk,
-    input  wire          wclk,
-    input  wire          ren_in,
-    input  wire          wen_in,
-    input  wire [5:0]    raddr_in,
-    input  wire [5:0]    waddr_in,
-    input  wire [63:0]   wdata_in,
-    input  wire [63:0]   wmask_in,
-    output reg  [63:0]   rdata_out
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 5:0] raddr_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    output reg  [63:0] rdata_out
 );
 
   localparam DEPTH = 64;

@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/bhn_fifo.v
+rtl/bhn_maint.v
+rtl/bhn_ingress.v
+rtl/bhn_egress.v
+rtl/bhn_regs.v
+rtl/bhn_dma_port.v
+rtl/checkers/bhn_fifo_chk.sv
+rtl/checkers/bhn_ingress_chk.sv
+rtl/checkers/bhn_egress_chk.sv
+rtl/checkers/bhn_regs_chk.sv
+rtl/checkers/bhn_dma_port_chk.sv
+dv/unit/front/tb_front.sv

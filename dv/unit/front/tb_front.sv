@@ -1,0 +1,1196 @@
+// ============================================================================
+// tb_front.sv : unit testbench for ingress, egress, registers and DMA port
+// ============================================================================
+`include "bhn_defs.vh"
+
+module tb_front;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  localparam int NUM_CORES = 16;
+  localparam int CORE_W = 4;
+  localparam int TRACKERS = 24;
+  localparam int SETS = 1024;
+  localparam int WAYS = 8;
+  localparam int SHARER_FMT = 1;
+  localparam int INIT_ROWS = 16;
+  localparam int ERR_PORTS = 3;
+  localparam int MESH_DEPTH = 6;
+  localparam int CREDIT_MAX = 7;
+  localparam int TRAFFIC_CYCLES = 4000;
+  localparam logic [2:0] SLICE = 3'd5;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endtask
+
+  // ==========================================================================
+  // DUT signals
+  // ==========================================================================
+  logic                    init_active;
+  logic [            15:0] init_row;
+  logic                    init_done;
+
+  logic                    s_req_valid;
+  logic [  `BHN_REQ_W-1:0] s_req_flit;
+  logic                    s_req_credit;
+  logic                    s_rsp_valid;
+  logic [  `BHN_RSP_W-1:0] s_rsp_flit;
+  logic                    s_rsp_credit;
+  logic                    s_dat_valid;
+  logic [  `BHN_DAT_W-1:0] s_dat_flit;
+  logic                    s_dat_credit;
+
+  logic                    trk_req_valid;
+  logic                    trk_req_ready;
+  logic [   `BHN_RC_W-1:0] trk_req_class;
+  logic [      CORE_W-1:0] trk_req_src;
+  logic [  `BHN_TAG_W-1:0] trk_req_tag;
+  logic [ `BHN_ADDR_W-1:0] trk_req_addr;
+  logic                    trk_req_granted;
+  logic [             2:0] trk_req_atomic_op;
+  logic                    crt_valid;
+  logic                    crt_ready;
+  logic [      CORE_W-1:0] crt_src;
+  logic                    cack_valid;
+  logic [      CORE_W-1:0] cack_src;
+  logic [ `BHN_LINE_W-1:0] cack_line;
+  logic                    evq_in_valid;
+  logic                    evq_in_ready;
+  logic [      CORE_W-1:0] evq_in_src;
+  logic [  `BHN_TAG_W-1:0] evq_in_tag;
+  logic [ `BHN_ADDR_W-1:0] evq_in_addr;
+  logic                    sresp_valid;
+  logic [  `BHN_RSP_W-1:0] sresp_flit;
+  logic                    dat_in_valid;
+  logic [  `BHN_DAT_W-1:0] dat_in_flit;
+  logic                    rsp_err_valid;
+  logic                    rsp_err_ready;
+  logic [  `BHN_RSP_W-1:0] rsp_err_flit;
+  logic                    ing_err_valid;
+  logic [             3:0] ing_err_code;
+  logic [ `BHN_NODE_W-1:0] ing_err_node;
+  logic [             1:0] ing_err_chan;
+  logic [ `BHN_ADDR_W-1:0] ing_err_addr;
+
+  logic                    m_snp_valid;
+  logic [  `BHN_SNP_W-1:0] m_snp_flit;
+  logic                    m_snp_credit;
+  logic                    m_rsp_valid;
+  logic [  `BHN_RSP_W-1:0] m_rsp_flit;
+  logic                    m_rsp_credit;
+  logic                    m_dat_valid;
+  logic [  `BHN_DAT_W-1:0] m_dat_flit;
+  logic                    m_dat_credit;
+  logic                    rsp_trk_valid;
+  logic                    rsp_trk_ready;
+  logic [  `BHN_RSP_W-1:0] rsp_trk_flit;
+  logic                    rsp_evq_valid;
+  logic                    rsp_evq_ready;
+  logic [  `BHN_RSP_W-1:0] rsp_evq_flit;
+  logic                    rsp_txe_valid;
+  logic                    rsp_txe_ready;
+  logic [  `BHN_RSP_W-1:0] rsp_txe_flit;
+  logic                    snp_snp_valid;
+  logic                    snp_snp_ready;
+  logic [  `BHN_SNP_W-1:0] snp_snp_flit;
+  logic                    snp_abt_valid;
+  logic                    snp_abt_ready;
+  logic [  `BHN_SNP_W-1:0] snp_abt_flit;
+  logic                    dat_xfr_valid;
+  logic                    dat_xfr_ready;
+  logic [  `BHN_DAT_W-1:0] dat_xfr_flit;
+
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic [            11:0] paddr;
+  logic [            31:0] pwdata;
+  logic [             3:0] pstrb;
+  logic [            31:0] prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    flush_start;
+  logic                    flush_busy = 1'b0;
+  logic                    flush_done = 1'b0;
+  int                      flush_starts = 0;
+  logic [            10:0] flush_set;
+  logic [             3:0] flush_way;
+  logic                    older_wins;
+  logic [             5:0] scrub_period;
+  logic                    irq;
+  logic [   ERR_PORTS-1:0] err_valid;
+  logic [ 4*ERR_PORTS-1:0] err_code;
+  logic [ 6*ERR_PORTS-1:0] err_node;
+  logic [ 2*ERR_PORTS-1:0] err_chan;
+  logic [48*ERR_PORTS-1:0] err_addr;
+  logic [             1:0] tb_err_valid;
+  logic [             7:0] tb_err_code;
+  logic [            11:0] tb_err_node;
+  logic [             3:0] tb_err_chan;
+  logic [            95:0] tb_err_addr;
+  logic [             8:0] cnt_event;
+
+  logic [             7:0] awid;
+  logic [             7:0] awlen;
+  logic                    awvalid;
+  logic                    awready;
+  logic                    wlast;
+  logic                    wvalid;
+  logic                    wready;
+  logic [             7:0] bid;
+  logic [             1:0] bresp;
+  logic                    bvalid;
+  logic                    bready;
+  logic [             7:0] arid;
+  logic [             7:0] arlen;
+  logic                    arvalid;
+  logic                    arready;
+  logic [             7:0] rid;
+  logic [           255:0] rdata;
+  logic [             1:0] rresp;
+  logic                    rlast;
+  logic                    rvalid;
+  logic                    rready;
+
+  assign err_valid = {tb_err_valid, ing_err_valid};
+  assign err_code  = {tb_err_code, ing_err_code};
+  assign err_node  = {tb_err_node, ing_err_node};
+  assign err_chan  = {tb_err_chan, ing_err_chan};
+  assign err_addr  = {tb_err_addr, ing_err_addr};
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  bhn_maint #(
+      .INIT_ROWS(INIT_ROWS)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_active(init_active),
+      .init_row   (init_row),
+      .init_done  (init_done)
+  );
+
+  bhn_ingress #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ingress (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_id         (SLICE),
+      .init_done        (init_done),
+      .s_req_valid      (s_req_valid),
+      .s_req_flit       (s_req_flit),
+      .s_req_credit     (s_req_credit),
+      .s_rsp_valid      (s_rsp_valid),
+      .s_rsp_flit       (s_rsp_flit),
+      .s_rsp_credit     (s_rsp_credit),
+      .s_dat_valid      (s_dat_valid),
+      .s_dat_flit       (s_dat_flit),
+      .s_dat_credit     (s_dat_credit),
+      .trk_req_valid    (trk_req_valid),
+      .trk_req_ready    (trk_req_ready),
+      .trk_req_class    (trk_req_class),
+      .trk_req_src      (trk_req_src),
+      .trk_req_tag      (trk_req_tag),
+      .trk_req_addr     (trk_req_addr),
+      .trk_req_granted  (trk_req_granted),
+      .trk_req_atomic_op(trk_req_atomic_op),
+      .crt_valid        (crt_valid),
+      .crt_ready        (crt_ready),
+      .crt_src          (crt_src),
+      .cack_valid       (cack_valid),
+      .cack_src         (cack_src),
+      .cack_line        (cack_line),
+      .evq_in_valid     (evq_in_valid),
+      .evq_in_ready     (evq_in_ready),
+      .evq_in_src       (evq_in_src),
+      .evq_in_tag       (evq_in_tag),
+      .evq_in_addr      (evq_in_addr),
+      .sresp_valid      (sresp_valid),
+      .sresp_flit       (sresp_flit),
+      .dat_in_valid     (dat_in_valid),
+      .dat_in_flit      (dat_in_flit),
+      .rsp_err_valid    (rsp_err_valid),
+      .rsp_err_ready    (rsp_err_ready),
+      .rsp_err_flit     (rsp_err_flit),
+      .err_valid        (ing_err_valid),
+      .err_code         (ing_err_code),
+      .err_node         (ing_err_node),
+      .err_chan         (ing_err_chan),
+      .err_addr         (ing_err_addr)
+  );
+
+  bhn_egress #(
+      .SNP_CREDIT_MAX(CREDIT_MAX),
+      .RSP_CREDIT_MAX(CREDIT_MAX),
+      .DAT_CREDIT_MAX(CREDIT_MAX)
+  ) u_egress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_snp_valid  (m_snp_valid),
+      .m_snp_flit   (m_snp_flit),
+      .m_snp_credit (m_snp_credit),
+      .m_rsp_valid  (m_rsp_valid),
+      .m_rsp_flit   (m_rsp_flit),
+      .m_rsp_credit (m_rsp_credit),
+      .m_dat_valid  (m_dat_valid),
+      .m_dat_flit   (m_dat_flit),
+      .m_dat_credit (m_dat_credit),
+      .rsp_trk_valid(rsp_trk_valid),
+      .rsp_trk_ready(rsp_trk_ready),
+      .rsp_trk_flit (rsp_trk_flit),
+      .rsp_evq_valid(rsp_evq_valid),
+      .rsp_evq_ready(rsp_evq_ready),
+      .rsp_evq_flit (rsp_evq_flit),
+      .rsp_err_valid(rsp_err_valid),
+      .rsp_err_ready(rsp_err_ready),
+      .rsp_err_flit (rsp_err_flit),
+      .rsp_txe_valid(rsp_txe_valid),
+      .rsp_txe_ready(rsp_txe_ready),
+      .rsp_txe_flit (rsp_txe_flit),
+      .snp_snp_valid(snp_snp_valid),
+      .snp_snp_ready(snp_snp_ready),
+      .snp_snp_flit (snp_snp_flit),
+      .snp_abt_valid(snp_abt_valid),
+      .snp_abt_ready(snp_abt_ready),
+      .snp_abt_flit (snp_abt_flit),
+      .dat_xfr_valid(dat_xfr_valid),
+      .dat_xfr_ready(dat_xfr_ready),
+      .dat_xfr_flit (dat_xfr_flit)
+  );
+
+  bhn_regs #(
+      .NUM_CORES (NUM_CORES),
+      .TRACKERS  (TRACKERS),
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .SHARER_FMT(SHARER_FMT),
+      .ERR_PORTS (ERR_PORTS)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (SLICE),
+      .s_apb_psel        (psel),
+      .s_apb_penable     (penable),
+      .s_apb_pwrite      (pwrite),
+      .s_apb_paddr       (paddr),
+      .s_apb_pwdata      (pwdata),
+      .s_apb_pstrb       (pstrb),
+      .s_apb_pprot       (3'd0),
+      .s_apb_prdata      (prdata),
+      .s_apb_pready      (pready),
+      .s_apb_pslverr     (pslverr),
+      .init_done         (init_done),
+      .flush_busy        (flush_busy),
+      .flush_done        (flush_done),
+      .flush_start       (flush_start),
+      .flush_set         (flush_set),
+      .flush_way         (flush_way),
+      .older_wins        (older_wins),
+      .scrub_period      (scrub_period),
+      .irq               (irq),
+      .err_valid         (err_valid),
+      .err_code          (err_code),
+      .err_node          (err_node),
+      .err_chan          (err_chan),
+      .err_addr          (err_addr),
+      .cnt_fill          (cnt_event[0]),
+      .cnt_retry         (cnt_event[1]),
+      .cnt_lookup        (cnt_event[2]),
+      .cnt_evict         (cnt_event[3]),
+      .cnt_abort_conflict(cnt_event[4]),
+      .cnt_abort_capacity(cnt_event[5]),
+      .cnt_abort_other   (cnt_event[6]),
+      .cnt_false_conflict(cnt_event[7]),
+      .cnt_overflow      (cnt_event[8])
+  );
+
+  bhn_dma_port u_dma_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .s_axi_awid   (awid),
+      .s_axi_awaddr ('0),
+      .s_axi_awlen  (awlen),
+      .s_axi_awsize (3'd5),
+      .s_axi_awburst(2'b01),
+      .s_axi_awlock (1'b0),
+      .s_axi_awcache(4'd0),
+      .s_axi_awprot (3'd0),
+      .s_axi_awqos  (4'd0),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata  ('0),
+      .s_axi_wstrb  ('1),
+      .s_axi_wlast  (wlast),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_bid    (bid),
+      .s_axi_bresp  (bresp),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_arid   (arid),
+      .s_axi_araddr ('0),
+      .s_axi_arlen  (arlen),
+      .s_axi_arsize (3'd5),
+      .s_axi_arburst(2'b01),
+      .s_axi_arlock (1'b0),
+      .s_axi_arcache(4'd0),
+      .s_axi_arprot (3'd0),
+      .s_axi_arqos  (4'd0),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_rid    (rid),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp),
+      .s_axi_rlast  (rlast),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready)
+  );
+
+  // ==========================================================================
+  // Traffic control
+  // ==========================================================================
+  bit traffic_on = 0;
+  int busy_percent = 50;
+
+  function automatic bit chance(input int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // ==========================================================================
+  // Reference decode of one REQ flit
+  // ==========================================================================
+  typedef enum {
+    TO_TRK,
+    TO_EVQ,
+    TO_CRT,
+    TO_CMP,
+    TO_DROP
+  } dest_t;
+
+  typedef struct {
+    dest_t                 dest;
+    logic [`BHN_REQ_W-1:0] flit;
+    logic [3:0]            code;
+    logic [1:0]            status;
+    logic [3:0]            rc;
+  } req_expect_t;
+
+  function automatic req_expect_t decode_req(input logic [`BHN_REQ_W-1:0] flit);
+    req_expect_t        e;
+    int                 op = int'(flit[`BHN_REQ_OP]);
+    int                 src = int'(flit[`BHN_REQ_SRC]);
+    logic        [47:0] addr = flit[`BHN_REQ_ADDR];
+    e.flit   = flit;
+    e.code   = `BHN_ERR_NONE;
+    e.status = `BHN_ST_OK;
+    e.rc     = 4'(op);
+    if (src >= NUM_CORES) begin
+      e.dest = TO_DROP;
+      e.code = `BHN_ERR_BAD_SOURCE;
+    end else if (op > 'h13) begin
+      e.dest   = TO_CMP;
+      e.code   = `BHN_ERR_BAD_OPCODE;
+      e.status = `BHN_ST_ERR;
+    end else if (op >= 'h06 && op <= 'h12) begin
+      e.dest   = TO_CMP;
+      e.code   = `BHN_ERR_NOT_SUPPORT;
+      e.status = `BHN_ST_NOTSUP;
+    end else if (op <= 'h05 && addr[8:6] != SLICE) begin
+      e.dest   = TO_CMP;
+      e.code   = `BHN_ERR_WRONG_SLICE;
+      e.status = `BHN_ST_ERR;
+    end else if (op == 'h05) begin
+      e.dest = TO_EVQ;
+    end else if (op == 'h13) begin
+      e.dest = TO_CRT;
+    end else begin
+      e.dest = TO_TRK;
+    end
+    return e;
+  endfunction
+
+  function automatic logic [`BHN_REQ_W-1:0] random_req();
+    logic [`BHN_REQ_W-1:0] flit;
+    int pick = $urandom_range(99);
+    logic [47:0] addr = {$urandom, $urandom};
+    flit = '0;
+    if (pick < 55) flit[`BHN_REQ_OP] = 5'($urandom_range(5));
+    else if (pick < 70) flit[`BHN_REQ_OP] = `BHN_OP_CREDIT_RET;
+    else if (pick < 85) flit[`BHN_REQ_OP] = 5'($urandom_range('h12, 'h06));
+    else flit[`BHN_REQ_OP] = 5'($urandom_range(31, 'h14));
+    flit[`BHN_REQ_SRC] = chance(90) ? 6'($urandom_range(NUM_CORES - 1)) :
+        6'($urandom_range(63, NUM_CORES));
+    flit[`BHN_REQ_TAG] = 8'($urandom);
+    if (chance(85)) addr[8:6] = SLICE;
+    flit[`BHN_REQ_ADDR]    = addr;
+    flit[`BHN_REQ_GRANTED] = 1'($urandom);
+    return flit;
+  endfunction
+
+  // ==========================================================================
+  // Mesh REQ, RSP and DAT senders
+  // ==========================================================================
+  int req_credits = 0;
+  int rsp_credits = 0;
+  int dat_credits = 0;
+  req_expect_t exp_trk[$];
+  req_expect_t exp_evq[$];
+  req_expect_t exp_crt[$];
+  req_expect_t exp_cmp[$];
+  typedef struct {
+    logic [3:0]  code;
+    logic [5:0]  node;
+    logic [1:0]  chan;
+    logic [47:0] addr;
+  } err_expect_t;
+  err_expect_t exp_err_req[$];
+  err_expect_t exp_err_rsp[$];
+  logic [`BHN_RSP_W-1:0] exp_sresp[$];
+  logic [`BHN_RSP_W-1:0] exp_cack[$];
+  logic [`BHN_DAT_W-1:0] exp_dat_in[$];
+  bit req_credit_seen_before_init = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_credits <= 0;
+      rsp_credits <= 0;
+      dat_credits <= 0;
+      s_req_valid <= 1'b0;
+      s_rsp_valid <= 1'b0;
+      s_dat_valid <= 1'b0;
+    end else begin
+      automatic int req_take = 0;
+      automatic int rsp_take = 0;
+      automatic int dat_take = 0;
+      if (s_req_credit && !init_done) req_credit_seen_before_init <= 1;
+      s_req_valid <= 1'b0;
+      s_rsp_valid <= 1'b0;
+      s_dat_valid <= 1'b0;
+
+      if (traffic_on && req_credits > 0 && chance(busy_percent)) begin
+        automatic logic [`BHN_REQ_W-1:0] flit = random_req();
+        automatic req_expect_t e = decode_req(flit);
+        s_req_valid <= 1'b1;
+        s_req_flit  <= flit;
+        req_take = 1;
+        case (e.dest)
+          TO_TRK:  exp_trk.push_back(e);
+          TO_EVQ:  exp_evq.push_back(e);
+          TO_CRT:  exp_crt.push_back(e);
+          TO_CMP:  exp_cmp.push_back(e);
+          default: ;
+        endcase
+        if (e.code != `BHN_ERR_NONE) begin
+          exp_err_req.push_back('{e.code, flit[`BHN_REQ_SRC], 2'd0, flit[`BHN_REQ_ADDR]});
+        end
+      end
+
+      if (traffic_on && rsp_credits > 0 && chance(busy_percent)) begin
+        automatic logic [`BHN_RSP_W-1:0] flit = {$urandom, $urandom, $urandom};
+        automatic int pick = $urandom_range(99);
+        automatic int node;
+        if (pick < 45) flit[`BHN_RSP_OP] = `BHN_RSP_SNP_RESP;
+        else if (pick < 85) flit[`BHN_RSP_OP] = `BHN_RSP_COMP_ACK;
+        else flit[`BHN_RSP_OP] = chance(50) ? `BHN_RSP_ABORT_ACK : 4'($urandom_range(7));
+        flit[`BHN_RSP_NODE] = chance(92) ? 6'($urandom_range(NUM_CORES - 1)) :
+            6'($urandom_range(63, NUM_CORES));
+        node = int'(flit[`BHN_RSP_NODE]);
+        s_rsp_valid <= 1'b1;
+        s_rsp_flit  <= flit;
+        rsp_take = 1;
+        if (node >= NUM_CORES) begin
+          exp_err_rsp.push_back('{`BHN_ERR_BAD_SOURCE, flit[`BHN_RSP_NODE], 2'd1,
+                                flit[`BHN_RSP_ADDR]});
+        end else if (flit[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP) begin
+          exp_sresp.push_back(flit);
+        end else if (flit[`BHN_RSP_OP] == `BHN_RSP_COMP_ACK) begin
+          exp_cack.push_back(flit);
+        end else begin
+          exp_err_rsp.push_back('{`BHN_ERR_UNEXP_RSP, flit[`BHN_RSP_NODE], 2'd1, flit[`BHN_RSP_ADDR]
+                                });
+        end
+      end
+
+      if (traffic_on && dat_credits > 0 && chance(busy_percent)) begin
+        automatic logic [`BHN_DAT_W-1:0] flit;
+        for (int word = 0; word < 9; word++) flit[word*32+:32] = $urandom;
+        s_dat_valid <= 1'b1;
+        s_dat_flit  <= flit;
+        dat_take = 1;
+        exp_dat_in.push_back(flit);
+      end
+
+      req_credits <= req_credits + int'(s_req_credit) - req_take;
+      rsp_credits <= rsp_credits + int'(s_rsp_credit) - rsp_take;
+      dat_credits <= dat_credits + int'(s_dat_credit) - dat_take;
+    end
+  end
+
+  // ==========================================================================
+  // Ingress consumers and monitors
+  // ==========================================================================
+  int req_checked = 0;
+  int err_seen = 0;
+  err_expect_t first_err;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_req_ready <= 1'b0;
+      evq_in_ready  <= 1'b0;
+      crt_ready     <= 1'b0;
+    end else begin
+      trk_req_ready <= chance(60);
+      evq_in_ready  <= chance(60);
+      crt_ready     <= chance(60);
+
+      if (trk_req_valid && trk_req_ready) begin
+        if (exp_trk.size() == 0) fail("unexpected tracker request");
+        else begin
+          automatic req_expect_t e = exp_trk.pop_front();
+          if (trk_req_class != e.rc || trk_req_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
+              trk_req_tag != e.flit[`BHN_REQ_TAG] || trk_req_addr != e.flit[`BHN_REQ_ADDR] ||
+              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != 3'd0)
+            fail($sformatf("tracker request mismatch, flit %h", e.flit));
+          req_checked++;
+        end
+      end
+
+      if (evq_in_valid && evq_in_ready) begin
+        if (exp_evq.size() == 0) fail("unexpected Evict");
+        else begin
+          automatic req_expect_t e = exp_evq.pop_front();
+          if (evq_in_src != CORE_W'(e.flit[`BHN_REQ_SRC]) || evq_in_tag != e.flit[`BHN_REQ_TAG] ||
+              evq_in_addr != e.flit[`BHN_REQ_ADDR])
+            fail($sformatf("Evict mismatch, flit %h", e.flit));
+          req_checked++;
+        end
+      end
+
+      if (crt_valid && crt_ready) begin
+        if (exp_crt.size() == 0) fail("unexpected credit return");
+        else begin
+          automatic req_expect_t e = exp_crt.pop_front();
+          if (crt_src != CORE_W'(e.flit[`BHN_REQ_SRC])) fail("credit return source mismatch");
+          req_checked++;
+        end
+      end
+
+      if (rsp_err_valid && rsp_err_ready) begin
+        if (exp_cmp.size() == 0) fail("unexpected error completion");
+        else begin
+          automatic req_expect_t e = exp_cmp.pop_front();
+          automatic logic [`BHN_RSP_W-1:0] want = '0;
+          want[`BHN_RSP_OP]     = `BHN_RSP_COMP;
+          want[`BHN_RSP_NODE]   = e.flit[`BHN_REQ_SRC];
+          want[`BHN_RSP_TAG]    = e.flit[`BHN_REQ_TAG];
+          want[`BHN_RSP_STATUS] = e.status;
+          want[`BHN_RSP_ADDR]   = e.flit[`BHN_REQ_ADDR];
+          if (rsp_err_flit != want)
+            fail($sformatf("error completion %h, expected %h", rsp_err_flit, want));
+          req_checked++;
+        end
+      end
+
+      if (sresp_valid) begin
+        if (exp_sresp.size() == 0) fail("unexpected SnpResp");
+        else if (sresp_flit != exp_sresp.pop_front()) fail("SnpResp mismatch");
+      end
+
+      if (cack_valid) begin
+        if (exp_cack.size() == 0) fail("unexpected CompAck");
+        else begin
+          automatic logic [`BHN_RSP_W-1:0] f = exp_cack.pop_front();
+          automatic logic [47:0] a = f[`BHN_RSP_ADDR];
+          if (cack_src != CORE_W'(f[`BHN_RSP_NODE]) || cack_line != a[47:6])
+            fail("CompAck mismatch");
+        end
+      end
+
+      if (dat_in_valid) begin
+        if (exp_dat_in.size() == 0) fail("unexpected DAT");
+        else if (dat_in_flit != exp_dat_in.pop_front()) fail("DAT mismatch");
+      end
+
+      if (ing_err_valid) begin
+        automatic err_expect_t got = '{ing_err_code, ing_err_node, ing_err_chan, ing_err_addr};
+        automatic err_expect_t want;
+        if (err_seen == 0) first_err = got;
+        err_seen++;
+        if (ing_err_chan == 2'd0) begin
+          if (exp_err_req.size() == 0) fail("unexpected REQ error");
+          else begin
+            want = exp_err_req.pop_front();
+            if (got != want) fail($sformatf("REQ error %p, expected %p", got, want));
+          end
+        end else begin
+          if (exp_err_rsp.size() == 0) fail("unexpected RSP error");
+          else begin
+            want = exp_err_rsp.pop_front();
+            if (got != want) fail($sformatf("RSP error %p, expected %p", got, want));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Egress sources
+  // ==========================================================================
+  logic [`BHN_RSP_W-1:0] sent_rsp[$];
+  logic [`BHN_SNP_W-1:0] sent_snp[$];
+  logic [`BHN_DAT_W-1:0] sent_dat[$];
+  int egress_offered = 0;
+  int egress_taken = 0;
+  int flit_serial = 0;
+
+  function automatic logic [`BHN_RSP_W-1:0] make_rsp(input int serial);
+    logic [`BHN_RSP_W-1:0] flit = {$urandom, $urandom, $urandom};
+    flit[`BHN_RSP_ADDR] = 48'(serial);
+    return flit;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_trk_valid <= 1'b0;
+      rsp_evq_valid <= 1'b0;
+      rsp_txe_valid <= 1'b0;
+      snp_snp_valid <= 1'b0;
+      snp_abt_valid <= 1'b0;
+      dat_xfr_valid <= 1'b0;
+    end else begin
+      automatic int serial = flit_serial;
+
+      // Taken flits, in grant order
+      if (rsp_trk_valid && rsp_trk_ready) sent_rsp.push_back(rsp_trk_flit);
+      if (rsp_evq_valid && rsp_evq_ready) sent_rsp.push_back(rsp_evq_flit);
+      if (rsp_err_valid && rsp_err_ready) sent_rsp.push_back(rsp_err_flit);
+      if (rsp_txe_valid && rsp_txe_ready) sent_rsp.push_back(rsp_txe_flit);
+      if (snp_abt_valid && snp_abt_ready) sent_snp.push_back(snp_abt_flit);
+      if (snp_snp_valid && snp_snp_ready) sent_snp.push_back(snp_snp_flit);
+      if (dat_xfr_valid && dat_xfr_ready) sent_dat.push_back(dat_xfr_flit);
+      egress_taken <= egress_taken + int'(rsp_trk_valid && rsp_trk_ready) +
+          int'(rsp_evq_valid && rsp_evq_ready) + int'(rsp_txe_valid && rsp_txe_ready) +
+          int'(snp_abt_valid && snp_abt_ready) + int'(snp_snp_valid && snp_snp_ready) +
+          int'(dat_xfr_valid && dat_xfr_ready);
+
+      // New flits only once the previous one is taken
+      if ((!rsp_trk_valid || rsp_trk_ready)) begin
+        rsp_trk_valid <= traffic_on && chance(busy_percent / 2);
+        rsp_trk_flit  <= make_rsp(serial++);
+      end
+      if ((!rsp_evq_valid || rsp_evq_ready)) begin
+        rsp_evq_valid <= traffic_on && chance(busy_percent / 4);
+        rsp_evq_flit  <= make_rsp(serial++);
+      end
+      if ((!rsp_txe_valid || rsp_txe_ready)) begin
+        rsp_txe_valid <= traffic_on && chance(busy_percent / 4);
+        rsp_txe_flit  <= make_rsp(serial++);
+      end
+      if ((!snp_snp_valid || snp_snp_ready)) begin
+        snp_snp_valid <= traffic_on && chance(busy_percent);
+        snp_snp_flit  <= {$urandom, $urandom, $urandom, $urandom, 32'(serial++)};
+      end
+      if ((!snp_abt_valid || snp_abt_ready)) begin
+        snp_abt_valid <= traffic_on && chance(busy_percent / 5);
+        snp_abt_flit  <= {$urandom, $urandom, $urandom, $urandom, 32'(serial++)};
+      end
+      if ((!dat_xfr_valid || dat_xfr_ready)) begin
+        automatic logic [`BHN_DAT_W-1:0] flit;
+        for (int word = 0; word < 9; word++) flit[word*32+:32] = $urandom;
+        dat_xfr_valid <= traffic_on && chance(busy_percent);
+        dat_xfr_flit  <= flit;
+      end
+      flit_serial <= serial;
+    end
+  end
+
+  // ==========================================================================
+  // Mesh receivers with credit return
+  // ==========================================================================
+  int snp_given = 0;
+  int rsp_given = 0;
+  int dat_given = 0;
+  int snp_free = MESH_DEPTH;
+  int rsp_free = MESH_DEPTH;
+  int dat_free = MESH_DEPTH;
+  int snp_out = 0;
+  int rsp_out = 0;
+  int dat_out = 0;
+  int credit_percent = 50;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_snp_credit <= 1'b0;
+      m_rsp_credit <= 1'b0;
+      m_dat_credit <= 1'b0;
+      snp_given <= 0;
+      rsp_given <= 0;
+      dat_given <= 0;
+      snp_out <= 0;
+      rsp_out <= 0;
+      dat_out <= 0;
+      snp_free <= MESH_DEPTH;
+      rsp_free <= MESH_DEPTH;
+      dat_free <= MESH_DEPTH;
+    end else begin
+      automatic bit snp_give = (snp_free > 0) && chance(credit_percent);
+      automatic bit rsp_give = (rsp_free > 0) && chance(credit_percent);
+      automatic bit dat_give = (dat_free > 0) && chance(credit_percent);
+      m_snp_credit <= snp_give;
+      m_rsp_credit <= rsp_give;
+      m_dat_credit <= dat_give;
+
+      // A received flit frees its buffer slot at once.
+      if (m_snp_valid) begin
+        if (snp_given - snp_out <= 0) fail("SNP flit without credit");
+        if (sent_snp.size() == 0) fail("unexpected SNP flit");
+        else if (m_snp_flit != sent_snp.pop_front()) fail("SNP flit mismatch");
+      end
+      if (m_rsp_valid) begin
+        if (rsp_given - rsp_out <= 0) fail("RSP flit without credit");
+        if (sent_rsp.size() == 0) fail("unexpected RSP flit");
+        else if (m_rsp_flit != sent_rsp.pop_front()) fail("RSP flit mismatch");
+      end
+      if (m_dat_valid) begin
+        if (dat_given - dat_out <= 0) fail("DAT flit without credit");
+        if (sent_dat.size() == 0) fail("unexpected DAT flit");
+        else if (m_dat_flit != sent_dat.pop_front()) fail("DAT flit mismatch");
+      end
+      snp_out   <= snp_out + int'(m_snp_valid);
+      rsp_out   <= rsp_out + int'(m_rsp_valid);
+      dat_out   <= dat_out + int'(m_dat_valid);
+      snp_given <= snp_given + int'(m_snp_credit);
+      rsp_given <= rsp_given + int'(m_rsp_credit);
+      dat_given <= dat_given + int'(m_dat_credit);
+      snp_free  <= snp_free - int'(snp_give) + int'(m_snp_valid);
+      rsp_free  <= rsp_free - int'(rsp_give) + int'(m_rsp_valid);
+      dat_free  <= dat_free - int'(dat_give) + int'(m_dat_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Counter events and extra error ports
+  // ==========================================================================
+  int cnt_expected[9];
+  bit cnt_on = 0;
+  int cnt_wrap_pulses = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_event <= '0;
+    end else begin
+      for (int index = 0; index < 9; index++) begin
+        cnt_event[index] <= (cnt_on && chance(30)) || (index == 2 && cnt_wrap_pulses > 0);
+        if (cnt_event[index]) cnt_expected[index]++;
+      end
+      if (cnt_wrap_pulses > 0) cnt_wrap_pulses <= cnt_wrap_pulses - 1;
+    end
+  end
+
+  always @(posedge clk) if (flush_start) flush_starts++;
+
+  // ==========================================================================
+  // DMA requester
+  // ==========================================================================
+  // Write bursts are planned by whichever channel starts them first, so write
+  // data can lead its address as AXI allows.
+  int aw_sent = 0;
+  int w_bursts_sent = 0;
+  int b_seen = 0;
+  int ar_sent = 0;
+  int r_beats_expected = 0;
+  int r_beats_seen = 0;
+  int w_led = 0;
+  logic [7:0] aw_owed[$];
+  logic [7:0] w_owed[$];
+  bit aw_is_new;
+  bit w_active;
+  int w_len;
+  int w_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+      arvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      bready  <= 1'b0;
+      rready  <= 1'b0;
+      w_active = 0;
+      w_beat   = 0;
+      aw_owed.delete();
+      w_owed.delete();
+    end else begin
+      bready <= chance(70);
+      rready <= chance(70);
+      if (bvalid && bready) begin
+        b_seen++;
+        if (bresp != `BHN_AXI_SLVERR) fail("BRESP is not SLVERR");
+      end
+      if (rvalid && rready) begin
+        r_beats_seen++;
+        if (rresp != `BHN_AXI_SLVERR) fail("RRESP is not SLVERR");
+      end
+
+      // Write address
+      if (awvalid && awready) begin
+        aw_sent++;
+        if (aw_is_new) w_owed.push_back(awlen);
+      end
+      if (!awvalid || awready) begin
+        awvalid <= 1'b0;
+        if (aw_owed.size() > 0 && chance(50)) begin
+          awvalid <= 1'b1;
+          awid    <= 8'($urandom);
+          awlen   <= aw_owed.pop_front();
+          aw_is_new = 0;
+        end else if (aw_owed.size() == 0 && traffic_on && chance(10)) begin
+          awvalid <= 1'b1;
+          awid    <= 8'($urandom);
+          awlen   <= 8'($urandom_range(3));
+          aw_is_new = 1;
+        end
+      end
+
+      // Write data
+      if (wvalid && wready) begin
+        if (wlast) begin
+          w_active = 0;
+          w_bursts_sent++;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (!wvalid || wready) begin
+        if (!w_active) begin
+          if (w_owed.size() > 0) begin
+            w_active = 1;
+            w_len    = int'(w_owed.pop_front());
+            w_beat   = 0;
+          end else if (traffic_on && chance(3)) begin
+            w_active = 1;
+            w_len    = $urandom_range(3);
+            w_beat   = 0;
+            w_led++;
+            aw_owed.push_back(8'(w_len));
+          end
+        end
+        wvalid <= w_active && chance(60);
+        wlast  <= (w_beat == w_len);
+      end
+
+      // Read address
+      if (arvalid && arready) begin
+        ar_sent++;
+        r_beats_expected += int'(arlen) + 1;
+      end
+      if (!arvalid || arready) begin
+        arvalid <= traffic_on && chance(10);
+        arid    <= 8'($urandom);
+        arlen   <= 8'($urandom_range(3));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // APB requester
+  // ==========================================================================
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= strobe;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    read_data = prdata;
+    error     = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    apb_access(1'b0, address, '0, 4'h0, data, error);
+    if (error) fail($sformatf("PSLVERR on read of %h", address));
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    logic error;
+    logic [31:0] unused;
+    apb_access(1'b1, address, data, strobe, unused, error);
+    if (error) fail($sformatf("PSLVERR on write of %h", address));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] address, input logic [31:0] want, input string name);
+    logic [31:0] got;
+    apb_read(address, got);
+    if (got !== want) fail($sformatf("%s read %h, expected %h", name, got, want));
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+  // With apb_across set, an ID read starts its setup phase in the last reset
+  // cycle and must complete with the right data after reset.
+  task automatic do_reset(input bit apb_across = 0);
+    rst_n   <= 1'b0;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= '0;
+    pwdata  <= '0;
+    pstrb   <= '0;
+    repeat (3) @(posedge clk);
+    if (apb_across) psel <= 1'b1;
+    @(posedge clk);
+    exp_trk.delete();
+    exp_evq.delete();
+    exp_crt.delete();
+    exp_cmp.delete();
+    exp_err_req.delete();
+    exp_err_rsp.delete();
+    exp_sresp.delete();
+    exp_cack.delete();
+    exp_dat_in.delete();
+    sent_rsp.delete();
+    sent_snp.delete();
+    sent_dat.delete();
+    rst_n <= 1'b1;
+    if (apb_across) begin
+      penable <= 1'b1;
+      @(posedge clk);
+      while (!pready) @(posedge clk);
+      if (prdata !== 32'h4248_4E01 || pslverr) fail("ID read across reset");
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic check_credits_home();
+    if (req_credits != 8) fail($sformatf("mesh holds %0d REQ credits, expected 8", req_credits));
+    if (rsp_credits != 4) fail($sformatf("mesh holds %0d RSP credits, expected 4", rsp_credits));
+    if (dat_credits != 4) fail($sformatf("mesh holds %0d DAT credits, expected 4", dat_credits));
+  endtask
+
+  task automatic check_drained();
+    if (exp_trk.size() || exp_evq.size() || exp_crt.size() || exp_cmp.size())
+      fail($sformatf(
+           "requests left: trk %0d evq %0d crt %0d cmp %0d",
+           exp_trk.size(),
+           exp_evq.size(),
+           exp_crt.size(),
+           exp_cmp.size()
+           ));
+    if (exp_err_req.size() || exp_err_rsp.size()) fail("error events left");
+    if (exp_sresp.size() || exp_cack.size() || exp_dat_in.size()) fail("RSP or DAT left");
+    if (sent_rsp.size() || sent_snp.size() || sent_dat.size()) fail("egress flits left");
+    if (rsp_trk_valid || rsp_evq_valid || rsp_txe_valid || snp_snp_valid || snp_abt_valid ||
+        dat_xfr_valid || rsp_err_valid)
+      fail("egress sources still valid");
+  endtask
+
+  task automatic run_traffic(input int cycles);
+    traffic_on = 1;
+    repeat (cycles) @(posedge clk);
+    traffic_on = 0;
+    repeat (200) @(posedge clk);
+  endtask
+
+  logic [31:0] value;
+  logic        error;
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    tb_err_valid = '0;
+
+    // ------------------------------------------------------------------------
+    // Reset, initialization and credits
+    // ------------------------------------------------------------------------
+    do_reset();
+    expect_reg(12'h000, 32'h4248_4E01, "ID in the first cycle after reset");
+    expect_reg(12'h004, {4'd0, SLICE, 1'b1, 4'd10, 4'd3, 8'd24, 8'd16}, "BUILD");
+    wait (init_done);
+    repeat (20) @(posedge clk);
+    if (req_credit_seen_before_init) fail("REQ credit before init_done");
+    check_credits_home();
+    expect_reg(12'h008, 32'h1, "STATUS");
+
+    // ------------------------------------------------------------------------
+    // Register reset values and access
+    // ------------------------------------------------------------------------
+    expect_reg(12'h00C, 32'h0, "POLICY");
+    expect_reg(12'h010, 32'h0, "SCRUB");
+    expect_reg(12'h014, 32'h0, "FLUSH");
+    expect_reg(12'h018, 32'h0, "IRQ_ENABLE");
+    expect_reg(12'h01C, 32'h0, "IRQ_STATUS");
+    expect_reg(12'h020, 32'h0, "ERR_INFO");
+    for (int offset = 'h40; offset <= 'h60; offset += 4) expect_reg(12'(offset), 32'h0, "counter");
+    apb_write(12'h00C, 32'hFFFF_FFFF);
+    expect_reg(12'h00C, 32'h1, "POLICY");
+    if (!older_wins) fail("older_wins not driven");
+    apb_write(12'h00C, 32'h0, 4'h0);
+    expect_reg(12'h00C, 32'h1, "POLICY after strobe-less write");
+    apb_write(12'h010, 32'hFFFF_FFFF);
+    expect_reg(12'h010, 32'h3F, "SCRUB");
+    apb_write(12'h014, 32'h0003_0123, 4'b0101);
+    expect_reg(12'h014, 32'h0003_0023, "FLUSH byte strobes");
+    apb_write(12'h014, 32'h800F_07FF);
+    expect_reg(12'h014, 32'h0007_03FF, "FLUSH masked to the build");
+    if (flush_starts != 1) fail("FLUSH start gave no flush_start pulse");
+    flush_busy <= 1'b1;
+    apb_write(12'h014, 32'h8001_0001);
+    expect_reg(12'h014, 32'h8007_03FF, "FLUSH while busy");
+    if (flush_starts != 1) fail("FLUSH start accepted while busy");
+    expect_reg(12'h008, 32'h3, "STATUS while flushing");
+    flush_busy <= 1'b0;
+    flush_done <= 1'b1;
+    @(posedge clk);
+    flush_done <= 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(12'h01C, 32'h2, "IRQ_STATUS after flush done");
+    apb_write(12'h01C, 32'h2, 4'h0);
+    expect_reg(12'h01C, 32'h2, "IRQ_STATUS after strobe-less clear");
+    apb_write(12'h01C, 32'h2);
+    expect_reg(12'h01C, 32'h0, "IRQ_STATUS after clear");
+    apb_access(1'b0, 12'h030, '0, '0, value, error);
+    if (!error) fail("no PSLVERR on unmapped read");
+    apb_access(1'b1, 12'h7FC, 32'h1, 4'hF, value, error);
+    if (!error) fail("no PSLVERR on unmapped write");
+    expect_reg(12'h003, 32'h4248_4E01, "ID at a byte offset");
+
+    // ------------------------------------------------------------------------
+    // Random traffic
+    // ------------------------------------------------------------------------
+    apb_write(12'h018, 32'h7);
+    cnt_on = 1;
+    run_traffic(TRAFFIC_CYCLES);
+    cnt_on = 0;
+    repeat (5) @(posedge clk);
+    check_drained();
+    check_credits_home();
+    if (b_seen != aw_sent || w_bursts_sent != aw_sent)
+      fail($sformatf("DMA writes: %0d AW, %0d W bursts, %0d B", aw_sent, w_bursts_sent, b_seen));
+    if (r_beats_seen != r_beats_expected)
+      fail($sformatf("DMA reads: %0d R beats, expected %0d", r_beats_seen, r_beats_expected));
+    $display(
+        "traffic: %0d requests checked, %0d errors logged, %0d AW (%0d after their data), %0d AR",
+        req_checked, err_seen, aw_sent, w_led, ar_sent);
+
+    // Counters
+    for (int index = 0; index < 9; index++)
+    expect_reg(12'(32'h40 + 4 * index), 32'(cnt_expected[index]), "counter");
+    apb_write(12'h064, 32'h1);
+    for (int index = 0; index < 9; index++) begin
+      expect_reg(12'(32'h40 + 4 * index), 32'h0, "cleared counter");
+      cnt_expected[index] = 0;
+    end
+
+    // Error log holds the first ingress error
+    if (err_seen > 0) begin
+      expect_reg(12'h020, {
+                 18'd0, first_err.chan, first_err.node, first_err.code, 1'(err_seen > 1), 1'b1},
+                 "ERR_INFO");
+      expect_reg(12'h024, first_err.addr[31:0], "ERR_ADDR_LO");
+      expect_reg(12'h028, {16'd0, first_err.addr[47:32]}, "ERR_ADDR_HI");
+      if (!irq) fail("irq not raised by the error");
+    end else begin
+      fail("traffic logged no error");
+    end
+
+    // Counter wrap, from a value placed just below the limit
+    apb_write(12'h01C, 32'h7);
+    force u_regs.g_counter[2].value_reg = 32'hFFFF_FFFE;
+    @(posedge clk);
+    release u_regs.g_counter[2].value_reg;
+    cnt_wrap_pulses = 3;
+    repeat (10) @(posedge clk);
+    expect_reg(12'h048, 32'h1, "CNT_LOOKUPS after wrap");
+    apb_read(12'h01C, value);
+    if (value[2] !== 1'b1) fail("counter wrap did not set IRQ_STATUS[2]");
+    apb_write(12'h01C, 32'h4);
+
+    // Clear and two ports in one cycle: lower port wins, overflow set
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'h7);
+    apb_read(12'h020, value);
+    if (value[1:0] != 2'b00) fail("ERR_INFO valid or overflow after clear");
+    @(posedge clk);
+    tb_err_valid <= 2'b11;
+    tb_err_code  <= {`BHN_ERR_AXI_WRITE, `BHN_ERR_AXI_READ};
+    tb_err_node  <= {6'd9, 6'd3};
+    tb_err_chan  <= {2'd3, 2'd3};
+    tb_err_addr  <= {48'hBEEF_0000_1240, 48'h1234_5678_9AC0};
+    @(posedge clk);
+    tb_err_valid <= 2'b00;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h020, {18'd0, 2'd3, 6'd3, `BHN_ERR_AXI_READ, 1'b1, 1'b1}, "ERR_INFO merge");
+    expect_reg(12'h024, 32'h5678_9AC0, "ERR_ADDR_LO merge");
+    expect_reg(12'h028, 32'h0000_1234, "ERR_ADDR_HI merge");
+    expect_reg(12'h01C, 32'h1, "IRQ_STATUS");
+    apb_write(12'h018, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq with every source disabled");
+    apb_write(12'h01C, 32'h1);
+    expect_reg(12'h01C, 32'h0, "IRQ_STATUS after clear");
+    apb_write(12'h02C, 32'h1);
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, then traffic again
+    // ------------------------------------------------------------------------
+    traffic_on = 1;
+    repeat (300) @(posedge clk);
+    traffic_on = 0;
+    do_reset(1);
+    expect_reg(12'h020, 32'h0, "ERR_INFO after reset");
+    wait (init_done);
+    repeat (20) @(posedge clk);
+    check_credits_home();
+    aw_sent = 0;
+    w_bursts_sent = 0;
+    b_seen = 0;
+    ar_sent = 0;
+    r_beats_expected = 0;
+    r_beats_seen = 0;
+    run_traffic(TRAFFIC_CYCLES / 2);
+    check_drained();
+    check_credits_home();
+    if (b_seen != aw_sent || r_beats_seen != r_beats_expected) fail("DMA counts after reset");
+
+    if (errors == 0) $display("PASS tb_front");
+    else $error("FAIL tb_front: %0d errors", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (200000) @(posedge clk);
+    $error("FAIL tb_front: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// ============================================================================
+// bhn_ingress_chk.sv : ingress credit and handshake assertions
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_ingress_chk #(
+    parameter CORE_W = 6
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   init_done,
+    input logic                   s_req_valid,
+    input logic                   s_req_credit,
+    input logic                   s_rsp_valid,
+    input logic                   s_rsp_credit,
+    input logic                   s_dat_valid,
+    input logic                   s_dat_credit,
+    input logic [            3:0] req_owed_reg,
+    input logic [            2:0] rsp_owed_reg,
+    input logic [            2:0] dat_owed_reg,
+    input logic [            3:0] req_buffer_count,
+    input logic                   req_buffer_ready,
+    input logic                   rsp_valid_reg,
+    input logic                   dat_valid_reg,
+    input logic                   trk_req_valid,
+    input logic                   trk_req_ready,
+    input logic [  `BHN_RC_W-1:0] trk_req_class,
+    input logic [     CORE_W-1:0] trk_req_src,
+    input logic [ `BHN_TAG_W-1:0] trk_req_tag,
+    input logic [`BHN_ADDR_W-1:0] trk_req_addr,
+    input logic                   trk_req_granted,
+    input logic                   evq_in_valid,
+    input logic                   evq_in_ready,
+    input logic [     CORE_W-1:0] evq_in_src,
+    input logic [ `BHN_TAG_W-1:0] evq_in_tag,
+    input logic [`BHN_ADDR_W-1:0] evq_in_addr,
+    input logic                   crt_valid,
+    input logic                   crt_ready,
+    input logic [     CORE_W-1:0] crt_src,
+    input logic                   sresp_valid,
+    input logic                   cack_valid,
+    input logic                   err_valid,
+    input logic [            3:0] err_code
+);
+
+  localparam REQ_BUF = 8;
+  localparam RSP_BUF = 4;
+  localparam DAT_BUF = 4;
+
+  // ==========================================================================
+  // Mesh-side credit counts
+  // ==========================================================================
+  int req_mesh_credits;
+  int rsp_mesh_credits;
+  int dat_mesh_credits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_mesh_credits <= 0;
+      rsp_mesh_credits <= 0;
+      dat_mesh_credits <= 0;
+    end else begin
+      req_mesh_credits <= req_mesh_credits + int'(s_req_credit) - int'(s_req_valid);
+      rsp_mesh_credits <= rsp_mesh_credits + int'(s_rsp_credit) - int'(s_rsp_valid);
+      dat_mesh_credits <= dat_mesh_credits + int'(s_dat_credit) - int'(s_dat_valid);
+    end
+  end
+
+  // A flit sent without a credit is a fault of the sender, not the slice.
+  a_req_sender_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_mesh_credits > 0);
+
+  a_rsp_sender_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid |-> rsp_mesh_credits > 0);
+
+  a_dat_sender_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> dat_mesh_credits > 0);
+
+  // ==========================================================================
+  // Credit conservation
+  // ==========================================================================
+  a_req_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(req_owed_reg) + int'(s_req_credit) + req_mesh_credits + int'(req_buffer_count)
+      == REQ_BUF);
+
+  a_rsp_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(rsp_owed_reg) + int'(s_rsp_credit) + rsp_mesh_credits + int'(rsp_valid_reg)
+      == RSP_BUF);
+
+  a_dat_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(dat_owed_reg) + int'(s_dat_credit) + dat_mesh_credits + int'(dat_valid_reg)
+      == DAT_BUF);
+
+  a_req_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) req_owed_reg <= REQ_BUF);
+
+  a_req_buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_buffer_ready);
+
+  a_req_credit_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_credit |-> $past(init_done));
+
+  // ==========================================================================
+  // Dispatch handshakes
+  // ==========================================================================
+  a_trk_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid && !trk_req_ready |=> trk_req_valid && $stable(
+      {trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted}
+  ));
+
+  a_evq_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evq_in_valid && !evq_in_ready |=> evq_in_valid && $stable(
+      {evq_in_src, evq_in_tag, evq_in_addr}
+  ));
+
+  a_crt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crt_valid && !crt_ready |=> crt_valid && $stable(
+      crt_src
+  ));
+
+  a_one_destination :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {trk_req_valid, evq_in_valid, crt_valid}
+  ));
+
+  a_rsp_one_consumer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sresp_valid && cack_valid));
+
+  a_err_has_code :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != `BHN_ERR_NONE);
+
+endmodule
+
+bind bhn_ingress bhn_ingress_chk #(
+    .CORE_W(CORE_W)
+) u_bhn_ingress_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_done       (init_done),
+    .s_req_valid     (s_req_valid),
+    .s_req_credit    (s_req_credit),
+    .s_rsp_valid     (s_rsp_valid),
+    .s_rsp_credit    (s_rsp_credit),
+    .s_dat_valid     (s_dat_valid),
+    .s_dat_credit    (s_dat_credit),
+    .req_owed_reg    (req_owed_reg),
+    .rsp_owed_reg    (rsp_owed_reg),
+    .dat_owed_reg    (dat_owed_reg),
+    .req_buffer_count(req_buffer_count),
+    .req_buffer_ready(req_buffer_ready),
+    .rsp_valid_reg   (rsp_valid_reg),
+    .dat_valid_reg   (dat_valid_reg),
+    .trk_req_valid   (trk_req_valid),
+    .trk_req_ready   (trk_req_ready),
+    .trk_req_class   (trk_req_class),
+    .trk_req_src     (trk_req_src),
+    .trk_req_tag     (trk_req_tag),
+    .trk_req_addr    (trk_req_addr),
+    .trk_req_granted (trk_req_granted),
+    .evq_in_valid    (evq_in_valid),
+    .evq_in_ready    (evq_in_ready),
+    .evq_in_src      (evq_in_src),
+    .evq_in_tag      (evq_in_tag),
+    .evq_in_addr     (evq_in_addr),
+    .crt_valid       (crt_valid),
+    .crt_ready       (crt_ready),
+    .crt_src         (crt_src),
+    .sresp_valid     (sresp_valid),
+    .cack_valid      (cack_valid),
+    .err_valid       (err_valid),
+    .err_code        (err_code)
+);

@@ -1,0 +1,123 @@
+// ============================================================================
+// bhn_regs_chk.sv : APB protocol, error log and interrupt assertions
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_regs_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   s_apb_psel,
+    input logic                   s_apb_penable,
+    input logic                   s_apb_pwrite,
+    input logic [           11:0] s_apb_paddr,
+    input logic [           31:0] s_apb_pwdata,
+    input logic [            3:0] s_apb_pstrb,
+    input logic                   s_apb_pready,
+    input logic                   s_apb_pslverr,
+    input logic                   write_err_clear,
+    input logic                   err_in_valid_reg,
+    input logic                   log_valid_reg,
+    input logic                   log_overflow_reg,
+    input logic [            3:0] log_code_reg,
+    input logic [`BHN_NODE_W-1:0] log_node_reg,
+    input logic [            1:0] log_chan_reg,
+    input logic [`BHN_ADDR_W-1:0] log_addr_reg,
+    input logic [            2:0] irq_status_reg,
+    input logic [            2:0] irq_enable_reg,
+    input logic                   irq
+);
+
+  // ==========================================================================
+  // APB requester rules
+  // ==========================================================================
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> $past(
+      s_apb_psel && !(s_apb_penable && s_apb_pready)
+  ));
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable && $stable(
+      {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb}
+  ));
+
+  a_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+      {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb}
+  ));
+
+  // ==========================================================================
+  // Completer
+  // ==========================================================================
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_apb_pready);
+
+  a_id_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'h000 |-> !s_apb_pslverr);
+
+  a_hole_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'hFFC |-> s_apb_pslverr);
+
+  // ==========================================================================
+  // Error log holds the first error
+  // ==========================================================================
+  a_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid_reg && !write_err_clear |=> log_valid_reg && $stable(
+      {log_code_reg, log_node_reg, log_chan_reg, log_addr_reg}
+  ));
+
+  a_log_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid_reg && !write_err_clear && err_in_valid_reg |=> log_overflow_reg);
+
+  a_overflow_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) log_overflow_reg |-> log_valid_reg);
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> irq == |($past(
+      irq_status_reg
+  ) & $past(
+      irq_enable_reg
+  )));
+
+  a_error_sets_irq_status :
+  assert property (@(posedge clk) disable iff (!rst_n) err_in_valid_reg |=> irq_status_reg[0]);
+
+endmodule
+
+bind bhn_regs bhn_regs_chk u_bhn_regs_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_apb_psel      (s_apb_psel),
+    .s_apb_penable   (s_apb_penable),
+    .s_apb_pwrite    (s_apb_pwrite),
+    .s_apb_paddr     (s_apb_paddr),
+    .s_apb_pwdata    (s_apb_pwdata),
+    .s_apb_pstrb     (s_apb_pstrb),
+    .s_apb_pready    (s_apb_pready),
+    .s_apb_pslverr   (s_apb_pslverr),
+    .write_err_clear (write_err_clear),
+    .err_in_valid_reg(err_in_valid_reg),
+    .log_valid_reg   (log_valid_reg),
+    .log_overflow_reg(log_overflow_reg),
+    .log_code_reg    (log_code_reg),
+    .log_node_reg    (log_node_reg),
+    .log_chan_reg    (log_chan_reg),
+    .log_addr_reg    (log_addr_reg),
+    .irq_status_reg  (irq_status_reg),
+    .irq_enable_reg  (irq_enable_reg),
+    .irq             (irq)
+);
