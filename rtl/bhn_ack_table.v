@@ -9,29 +9,29 @@ module bhn_ack_table #(
     parameter SETS      = 2,
     parameter WAYS      = 2
 ) (
-    input  wire                                              clk,
-    input  wire                                              rst_n,
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
     // insertion from a retiring tracker
-    input  wire                                              ins_valid,
-    input  wire [         ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ins_src,
-    input  wire [                             `BHN_LINE_W-1:0] ins_line,
-    input  wire [             ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] ins_way,
-    output reg  [       ((ENTRIES > 1) ? $clog2(ENTRIES) : 1)-1:0] ins_id,
-    output wire                                              room,
+    input  wire                                                 ins_valid,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ins_src,
+    input  wire [                              `BHN_LINE_W-1:0] ins_line,
+    input  wire [          ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] ins_way,
+    output reg  [    ((ENTRIES > 1) ? $clog2(ENTRIES) : 1)-1:0] ins_id,
+    output wire                                                 room,
     // registered CompAck
-    input  wire                                              cack_valid,
-    input  wire [         ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
-    input  wire [                             `BHN_LINE_W-1:0] cack_line,
-    output wire                                              cack_hit,
+    input  wire                                                 cack_valid,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
+    input  wire [                              `BHN_LINE_W-1:0] cack_line,
+    output wire                                                 cack_hit,
     // CompAck that reached the tracker as it retired into this table
-    input  wire                                              late_valid,
-    input  wire [       ((ENTRIES > 1) ? $clog2(ENTRIES) : 1)-1:0] late_id,
+    input  wire                                                 late_valid,
+    input  wire [    ((ENTRIES > 1) ? $clog2(ENTRIES) : 1)-1:0] late_id,
     // entry state
-    output wire [                                 ENTRIES-1:0] end_vec,
-    output wire [                                 ENTRIES-1:0] alock_valid,
-    output wire [    ENTRIES*((SETS > 1) ? $clog2(SETS) : 1)-1:0] alock_set,
-    output wire [    ENTRIES*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] alock_way,
-    output wire [                     ENTRIES*`BHN_LINE_W-1:0] ack_line
+    output wire [                                  ENTRIES-1:0] end_vec,
+    output wire [                                  ENTRIES-1:0] alock_valid,
+    output wire [  ENTRIES*((SETS > 1) ? $clog2(SETS) : 1)-1:0] alock_set,
+    output wire [  ENTRIES*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] alock_way,
+    output wire [                      ENTRIES*`BHN_LINE_W-1:0] ack_line
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
@@ -49,7 +49,7 @@ module bhn_ack_table #(
   reg     [    ENTRIES-1:0] ins_vec;
 
   integer                   e;
-  genvar                    g;
+  genvar g;
 
   // ==========================================================================
   // Free slot and CompAck match
@@ -102,8 +102,8 @@ module bhn_ack_table #(
   // ==========================================================================
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_lock
-      assign alock_set[g*SET_W+:SET_W]             = line_reg[g][3+:SET_W];
-      assign alock_way[g*WAY_W+:WAY_W]             = way_reg[g];
+      assign alock_set[g*SET_W+:SET_W]            = line_reg[g][3+:SET_W];
+      assign alock_way[g*WAY_W+:WAY_W]            = way_reg[g];
       assign ack_line[g*`BHN_LINE_W+:`BHN_LINE_W] = line_reg[g];
     end
   endgenerate

@@ -5,18 +5,18 @@ module bhn_grant_queue #(
     parameter PLACES  = 4,
     parameter COUNT_W = 8
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
+    input  wire                                           clk,
+    input  wire                                           rst_n,
     // retried request: one more grant owed
-    input  wire                                      owe_valid,
+    input  wire                                           owe_valid,
     input  wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
     // head served with one grant
-    input  wire                                      take,
-    output wire                                      head_valid,
+    input  wire                                           take,
+    output wire                                           head_valid,
     output wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] head_place,
-    output wire [                       COUNT_W-1:0] head_count,
-    output wire                                      empty,
-    output wire                                      owe_saturated
+    output wire [                            COUNT_W-1:0] head_count,
+    output wire                                           empty,
+    output wire                                           owe_saturated
 );
 
   localparam PLACE_W = (PLACES > 1) ? $clog2(PLACES) : 1;
@@ -26,9 +26,9 @@ module bhn_grant_queue #(
   localparam [COUNT_W-1:0] ONE = 1;
   localparam [COUNT_W-1:0] MAX_OWED = {COUNT_W{1'b1}};
 
-  reg     [COUNT_W-1:0] owed_reg        [0:PLACES-1];
+  reg     [COUNT_W-1:0] owed_reg      [0:PLACES-1];
   reg     [ PLACES-1:0] queued_reg;
-  reg     [PLACE_W-1:0] place_reg       [0:PLACES-1];
+  reg     [PLACE_W-1:0] place_reg     [0:PLACES-1];
   reg     [PLACE_W-1:0] head_reg;
   reg     [PLACE_W-1:0] tail_reg;
   reg     [  CNT_W-1:0] count_reg;
@@ -47,17 +47,17 @@ module bhn_grant_queue #(
   // ==========================================================================
   // Head and push decisions
   // ==========================================================================
-  assign head_id       = place_reg[head_reg];
-  assign empty         = (count_reg == {CNT_W{1'b0}});
-  assign head_valid    = !empty;
-  assign head_place    = head_id;
-  assign head_count    = owed_reg[head_id];
+  assign head_id = place_reg[head_reg];
+  assign empty = (count_reg == {CNT_W{1'b0}});
+  assign head_valid = !empty;
+  assign head_place = head_id;
+  assign head_count = owed_reg[head_id];
   assign owe_saturated = owe_valid && (owed_reg[owe_place] == MAX_OWED);
 
-  assign do_take       = take && head_valid;
+  assign do_take = take && head_valid;
   assign head_left     = head_count - ONE + ((owe_valid && (owe_place == head_id)) ? ONE : {COUNT_W{1'b0}});
-  assign push_new      = owe_valid && !queued_reg[owe_place];
-  assign push_again    = do_take && (head_left != {COUNT_W{1'b0}});
+  assign push_new = owe_valid && !queued_reg[owe_place];
+  assign push_again = do_take && (head_left != {COUNT_W{1'b0}});
 
   assign tail_plus_one = (tail_reg == LAST) ? {PLACE_W{1'b0}} : tail_reg + 1'b1;
   assign tail_plus_two = (tail_plus_one == LAST) ? {PLACE_W{1'b0}} : tail_plus_one + 1'b1;
@@ -75,7 +75,7 @@ module bhn_grant_queue #(
     end else begin
       for (p = 0; p < PLACES; p = p + 1) begin
         if (do_take && (head_id == p[PLACE_W-1:0])) begin
-          owed_reg[p] <= head_left;
+          owed_reg[p]   <= head_left;
           queued_reg[p] <= push_again;
         end else if (owe_valid && (owe_place == p[PLACE_W-1:0])) begin
           if (owed_reg[p] != MAX_OWED) begin
@@ -90,8 +90,8 @@ module bhn_grant_queue #(
   // ==========================================================================
   // Queue order
   // ==========================================================================
-  // A newly owed requester is placed ahead of the head it may join behind in
-  // the same cycle, so the head that was just served goes last.
+  // A requester that joins in the cycle the head is served and put back is
+  // placed first, so the served head goes last.
   always @(posedge clk) begin
     if (!rst_n) begin
       head_reg  <= {PLACE_W{1'b0}};
@@ -119,7 +119,7 @@ module bhn_grant_queue #(
       place_reg[tail_reg] <= owe_place;
     end
     if (push_again) begin
-      place_reg[push_new ? tail_plus_one : tail_reg] <= head_id;
+      place_reg[push_new?tail_plus_one : tail_reg] <= head_id;
     end
   end
 

@@ -15,138 +15,142 @@ module bhn_tracker #(
     parameter GRANT_COUNT_W = 8,
     parameter RETRY_DEPTH   = 4
 ) (
-    input  wire                                                             clk,
-    input  wire                                                             rst_n,
+    input  wire                                                     clk,
+    input  wire                                                     rst_n,
     // ------------------------------------------------------------------------
     // Requests from ingress
     // ------------------------------------------------------------------------
-    input  wire                                                             trk_req_valid,
-    output wire                                                             trk_req_ready,
-    input  wire [                                            `BHN_RC_W-1:0] trk_req_class,
-    input  wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
-    input  wire [                                           `BHN_TAG_W-1:0] trk_req_tag,
-    input  wire [                                          `BHN_ADDR_W-1:0] trk_req_addr,
-    input  wire                                                             trk_req_granted,
+    input  wire                                                     trk_req_valid,
+    output wire                                                     trk_req_ready,
+    input  wire [                                    `BHN_RC_W-1:0] trk_req_class,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
+    input  wire [                                   `BHN_TAG_W-1:0] trk_req_tag,
+    input  wire [                                  `BHN_ADDR_W-1:0] trk_req_addr,
+    input  wire                                                     trk_req_granted,
     // Far atomics are answered NOTSUP for now, so the operation is not read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                                      2:0] trk_req_atomic_op,
+    input  wire [                                              2:0] trk_req_atomic_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                                             crt_valid,
-    output wire                                                             crt_ready,
-    input  wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
-    input  wire                                                             cack_valid,
-    input  wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
-    input  wire [                                          `BHN_LINE_W-1:0] cack_line,
+    input  wire                                                     crt_valid,
+    output wire                                                     crt_ready,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
+    input  wire                                                     cack_valid,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
+    input  wire [                                  `BHN_LINE_W-1:0] cack_line,
     // ------------------------------------------------------------------------
     // Responses to egress
     // ------------------------------------------------------------------------
-    output wire                                                             rsp_trk_valid,
-    input  wire                                                             rsp_trk_ready,
-    output wire [                                            `BHN_RSP_W-1:0] rsp_trk_flit,
+    output wire                                                     rsp_trk_valid,
+    input  wire                                                     rsp_trk_ready,
+    output wire [                                   `BHN_RSP_W-1:0] rsp_trk_flit,
     // ------------------------------------------------------------------------
     // Directory pipeline
     // ------------------------------------------------------------------------
-    output wire                                                             iss_valid,
-    input  wire                                                             iss_ready,
-    output wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
-    output wire [                                            `BHN_RC_W-1:0] iss_class,
-    output wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
-    output wire [                                          `BHN_ADDR_W-1:0] iss_addr,
-    input  wire [                                                      2:0] blk_set_valid,
-    input  wire [                    3*((SETS > 1) ? $clog2(SETS) : 1)-1:0] blk_set,
-    input  wire                                                             blk_bank_valid,
-    input  wire [        ((DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1)-1:0] blk_bank,
-    input  wire                                                             d3_valid,
-    input  wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] d3_id,
-    input  wire                                                             d3_replay,
-    input  wire                                                             d3_fail,
-    input  wire [                  ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] d3_way,
-    input  wire [                                                      2:0] d3_snp_op,
-    input  wire                                                             d3_snp_valid,
-    input  wire [                                            NUM_CORES-1:0] d3_snp_tgt,
+    output wire                                                     iss_valid,
+    input  wire                                                     iss_ready,
+    output wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
+    output wire [                                    `BHN_RC_W-1:0] iss_class,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
+    output wire [                                  `BHN_ADDR_W-1:0] iss_addr,
+    // The offer is chosen a cycle ahead, so the set and bank now in D3 are
+    // past by the time it is seen and only D1 and D2 are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                                              2:0] blk_set_valid,
+    input  wire [            3*((SETS > 1) ? $clog2(SETS) : 1)-1:0] blk_set,
+    input  wire                                                     blk_bank_valid,
+    input  wire [    ((DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1)-1:0] blk_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                                     d3_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] d3_id,
+    input  wire                                                     d3_replay,
+    input  wire                                                     d3_fail,
+    input  wire [              ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] d3_way,
+    input  wire [                                              2:0] d3_snp_op,
+    input  wire                                                     d3_snp_valid,
+    input  wire [                                    NUM_CORES-1:0] d3_snp_tgt,
     // The data source follows from the request class and the snoop result,
     // so these three D3 fields are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] d3_owner,
-    input  wire                                                             d3_data_mem,
-    input  wire                                                             d3_data_none,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] d3_owner,
+    input  wire                                                     d3_data_mem,
+    input  wire                                                     d3_data_none,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                                             d3_need_wbl,
-    input  wire [                                                      1:0] d3_grant,
-    input  wire [                                                      1:0] d3_status,
-    input  wire                                                             d3_wb_accept,
-    input  wire                                                             d3_need_ack,
-    input  wire                                                             d3_lock,
-    output wire [                                             TRACKERS-1:0] lock_valid,
-    output wire [             TRACKERS*((SETS > 1) ? $clog2(SETS) : 1)-1:0] lock_set,
-    output wire [             TRACKERS*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] lock_way,
-    output wire [                                          ACK_ENTRIES-1:0] alock_valid,
-    output wire [          ACK_ENTRIES*((SETS > 1) ? $clog2(SETS) : 1)-1:0] alock_set,
-    output wire [          ACK_ENTRIES*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] alock_way,
+    input  wire                                                     d3_need_wbl,
+    input  wire [                                              1:0] d3_grant,
+    input  wire [                                              1:0] d3_status,
+    input  wire                                                     d3_wb_accept,
+    input  wire                                                     d3_need_ack,
+    input  wire                                                     d3_lock,
+    output wire [                                     TRACKERS-1:0] lock_valid,
+    output wire [     TRACKERS*((SETS > 1) ? $clog2(SETS) : 1)-1:0] lock_set,
+    output wire [     TRACKERS*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] lock_way,
+    output wire [                                  ACK_ENTRIES-1:0] alock_valid,
+    output wire [  ACK_ENTRIES*((SETS > 1) ? $clog2(SETS) : 1)-1:0] alock_set,
+    output wire [  ACK_ENTRIES*((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] alock_way,
     // ------------------------------------------------------------------------
     // Snoop unit
     // ------------------------------------------------------------------------
-    output wire                                                             snp_cmd_valid,
-    input  wire                                                             snp_cmd_ready,
-    output wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_cmd_id,
-    output wire [                                                      2:0] snp_cmd_op,
-    output wire [                                            NUM_CORES-1:0] snp_cmd_tgt,
-    output wire [                                          `BHN_ADDR_W-1:0] snp_cmd_addr,
-    output wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] snp_cmd_rq_node,
-    output wire [                                           `BHN_TAG_W-1:0] snp_cmd_rq_tag,
-    output wire                                                             snp_cmd_dirty_ok,
-    input  wire                                                             snp_done_valid,
-    input  wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_done_id,
-    input  wire                                                             snp_done_fwd,
-    input  wire                                                             snp_done_dirty,
-    input  wire [                                          EVB_ENTRIES-1:0] evb_valid,
-    input  wire [                              EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
-    input  wire                                                             evb_new_valid,
-    input  wire [    ((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
-    input  wire [                                          `BHN_LINE_W-1:0] evb_new_line,
-    input  wire                                                             evb_end_valid,
-    input  wire [    ((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
+    output wire                                                     snp_cmd_valid,
+    input  wire                                                     snp_cmd_ready,
+    output wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_cmd_id,
+    output wire [                                              2:0] snp_cmd_op,
+    output wire [                                    NUM_CORES-1:0] snp_cmd_tgt,
+    output wire [                                  `BHN_ADDR_W-1:0] snp_cmd_addr,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] snp_cmd_rq_node,
+    output wire [                                   `BHN_TAG_W-1:0] snp_cmd_rq_tag,
+    output wire                                                     snp_cmd_dirty_ok,
+    input  wire                                                     snp_done_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_done_id,
+    input  wire                                                     snp_done_fwd,
+    input  wire                                                     snp_done_dirty,
+    input  wire [                                  EVB_ENTRIES-1:0] evb_valid,
+    input  wire [                      EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
+    input  wire                                                     evb_new_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
+    input  wire [                                  `BHN_LINE_W-1:0] evb_new_line,
+    input  wire                                                     evb_end_valid,
+    input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
     // ------------------------------------------------------------------------
     // Memory port and transfer unit
     // ------------------------------------------------------------------------
-    output wire                                                             mrd_valid,
-    input  wire                                                             mrd_ready,
-    output wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_id,
-    output wire [                                          `BHN_LINE_W-1:0] mrd_line,
-    input  wire                                                             mrd_done_valid,
-    input  wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_done_id,
-    input  wire                                                             mrd_done_err,
-    output wire                                                             wbl_req_valid,
-    input  wire                                                             wbl_req_ready,
-    output wire [                                          `BHN_LINE_W-1:0] wbl_req_line,
-    input  wire [        ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_idx,
-    output wire                                                             wbl_rel_valid,
-    output wire [        ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_rel_idx,
-    output wire                                                             steer_valid,
-    output wire [                                           `BHN_TAG_W-1:0] steer_tag,
-    output wire [        ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] steer_wbl,
-    output wire [                                          `BHN_LINE_W-1:0] steer_line,
-    input  wire                                                             dat_done_valid,
-    input  wire [                                           `BHN_TAG_W-1:0] dat_done_tag,
-    output wire                                                             snd_valid,
-    input  wire                                                             snd_ready,
-    output wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_id,
-    output wire [        ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] snd_node,
-    output wire [                                           `BHN_TAG_W-1:0] snd_tag,
-    output wire [                                         `BHN_STATE_W-1:0] snd_state,
-    output wire [                                        `BHN_STATUS_W-1:0] snd_status,
-    input  wire                                                             snd_done_valid,
-    input  wire [          ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_done_id,
+    output wire                                                     mrd_valid,
+    input  wire                                                     mrd_ready,
+    output wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_id,
+    output wire [                                  `BHN_LINE_W-1:0] mrd_line,
+    input  wire                                                     mrd_done_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_done_id,
+    input  wire                                                     mrd_done_err,
+    output wire                                                     wbl_req_valid,
+    input  wire                                                     wbl_req_ready,
+    output wire [                                  `BHN_LINE_W-1:0] wbl_req_line,
+    input  wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_idx,
+    output wire                                                     wbl_rel_valid,
+    output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_rel_idx,
+    output wire                                                     steer_valid,
+    output wire [                                   `BHN_TAG_W-1:0] steer_tag,
+    output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] steer_wbl,
+    output wire [                                  `BHN_LINE_W-1:0] steer_line,
+    input  wire                                                     dat_done_valid,
+    input  wire [                                   `BHN_TAG_W-1:0] dat_done_tag,
+    output wire                                                     snd_valid,
+    input  wire                                                     snd_ready,
+    output wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_id,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] snd_node,
+    output wire [                                   `BHN_TAG_W-1:0] snd_tag,
+    output wire [                                 `BHN_STATE_W-1:0] snd_state,
+    output wire [                                `BHN_STATUS_W-1:0] snd_status,
+    input  wire                                                     snd_done_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_done_id,
     // ------------------------------------------------------------------------
     // Error log and counters
     // ------------------------------------------------------------------------
-    output wire                                                             err_valid,
-    output wire [                                                      3:0] err_code,
-    output wire [                                          `BHN_NODE_W-1:0] err_node,
-    output wire [                                                      1:0] err_chan,
-    output wire [                                          `BHN_ADDR_W-1:0] err_addr,
-    output wire                                                             cnt_fill,
-    output wire                                                             cnt_retry
+    output wire                                                     err_valid,
+    output wire [                                              3:0] err_code,
+    output wire [                                  `BHN_NODE_W-1:0] err_node,
+    output wire [                                              1:0] err_chan,
+    output wire [                                  `BHN_ADDR_W-1:0] err_addr,
+    output wire                                                     cnt_fill,
+    output wire                                                     cnt_retry
 );
 
   // ==========================================================================
@@ -162,249 +166,154 @@ module bhn_tracker #(
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
   localparam WAIT_W = (TRK_W > ACK_W) ? ((TRK_W > EVB_W) ? TRK_W : EVB_W) :
       ((ACK_W > EVB_W) ? ACK_W : EVB_W);
-  localparam RES_W = $clog2(TRACKERS + 1);
   localparam LINE_W = `BHN_LINE_W;
-  localparam integer TRACKER_TOTAL = TRACKERS;
-  localparam [RES_W-1:0] TRACKER_COUNT = TRACKER_TOTAL[RES_W-1:0];
-  localparam [RES_W-1:0] RES_ONE = 1;
-
-  // retry queue entry: op, status, src, tag, addr
-  localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
-
-  localparam [1:0] CHAN_REQ = 2'd0;
-  localparam [1:0] CHAN_RSP = 2'd1;
+  localparam RES_W = $clog2(TRACKERS + 1);
 
   // ==========================================================================
   // Entry signals
   // ==========================================================================
-  wire [               TRACKERS-1:0] ent_valid;
-  wire [               TRACKERS-1:0] ent_held;
-  wire [               TRACKERS-1:0] ent_tail;
+  wire    [              TRACKERS-1:0] ent_valid;
+  wire    [              TRACKERS-1:0] ent_held;
+  wire    [              TRACKERS-1:0] ent_tail;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               TRACKERS-1:0] ent_parked;
-  wire [               TRACKERS-1:0] ent_in_pipe;
-  wire [               TRACKERS-1:0] ent_past_d3;
-  wire [             2*TRACKERS-1:0] ent_wait_kind;
-  wire [        WAIT_W*TRACKERS-1:0] ent_wait_id;
+  wire    [              TRACKERS-1:0] ent_parked;
+  wire    [              TRACKERS-1:0] ent_in_pipe;
+  wire    [              TRACKERS-1:0] ent_past_d3;
+  wire    [            2*TRACKERS-1:0] ent_wait_kind;
+  wire    [       WAIT_W*TRACKERS-1:0] ent_wait_id;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     `BHN_RC_W*TRACKERS-1:0] ent_class;
-  wire [        CORE_W*TRACKERS-1:0] ent_src;
-  wire [    `BHN_TAG_W*TRACKERS-1:0] ent_tag;
-  wire [   `BHN_ADDR_W*TRACKERS-1:0] ent_addr;
-  wire [        LINE_W*TRACKERS-1:0] ent_line;
-  wire [               TRACKERS-1:0] ent_req_iss;
-  wire [               TRACKERS-1:0] ent_req_mrd;
-  wire [               TRACKERS-1:0] ent_req_wbl;
-  wire [               TRACKERS-1:0] ent_req_snp;
-  wire [               TRACKERS-1:0] ent_req_snd;
-  wire [               TRACKERS-1:0] ent_req_rsp;
-  wire [               TRACKERS-1:0] ent_req_ret;
-  wire [               TRACKERS-1:0] ent_to_ack;
-  wire [               TRACKERS-1:0] ent_evb_hold_valid;
-  wire [         EVB_W*TRACKERS-1:0] ent_evb_hold_id;
-  wire [               TRACKERS-1:0] ent_cack_match;
-  wire [               TRACKERS-1:0] ent_filled;
-  wire [               TRACKERS-1:0] ent_lock;
-  wire [         WAY_W*TRACKERS-1:0] ent_way;
-  wire [         WBL_W*TRACKERS-1:0] ent_wbl;
-  wire [               TRACKERS-1:0] ent_need_wbl;
-  wire [             3*TRACKERS-1:0] ent_snp_op;
-  wire [     NUM_CORES*TRACKERS-1:0] ent_snp_tgt;
-  wire [  `BHN_STATE_W*TRACKERS-1:0] ent_grant_state;
-  wire [               TRACKERS-1:0] ent_rd_err;
-  wire [ `BHN_RSP_OP_W*TRACKERS-1:0] ent_rsp_op;
-  wire [ `BHN_STATUS_W*TRACKERS-1:0] ent_rsp_status;
-  wire [  `BHN_STATE_W*TRACKERS-1:0] ent_rsp_state;
+  wire    [    `BHN_RC_W*TRACKERS-1:0] ent_class;
+  wire    [       CORE_W*TRACKERS-1:0] ent_src;
+  wire    [   `BHN_TAG_W*TRACKERS-1:0] ent_tag;
+  wire    [  `BHN_ADDR_W*TRACKERS-1:0] ent_addr;
+  wire    [       LINE_W*TRACKERS-1:0] ent_line;
+  wire    [              TRACKERS-1:0] ent_req_iss;
+  wire    [              TRACKERS-1:0] ent_req_mrd;
+  wire    [              TRACKERS-1:0] ent_req_wbl;
+  wire    [              TRACKERS-1:0] ent_req_snp;
+  wire    [              TRACKERS-1:0] ent_req_snd;
+  wire    [              TRACKERS-1:0] ent_req_rsp;
+  wire    [              TRACKERS-1:0] ent_req_ret;
+  wire    [              TRACKERS-1:0] ent_to_ack;
+  wire    [              TRACKERS-1:0] ent_evb_hold_valid;
+  wire    [        EVB_W*TRACKERS-1:0] ent_evb_hold_id;
+  wire    [              TRACKERS-1:0] ent_cack_match;
+  wire    [              TRACKERS-1:0] ent_filled;
+  wire    [              TRACKERS-1:0] ent_lock;
+  wire    [        WAY_W*TRACKERS-1:0] ent_way;
+  wire    [        WBL_W*TRACKERS-1:0] ent_wbl;
+  wire    [              TRACKERS-1:0] ent_need_wbl;
+  wire    [            3*TRACKERS-1:0] ent_snp_op;
+  wire    [    NUM_CORES*TRACKERS-1:0] ent_snp_tgt;
+  wire    [ `BHN_STATE_W*TRACKERS-1:0] ent_grant_state;
+  wire    [              TRACKERS-1:0] ent_rd_err;
+  wire    [`BHN_RSP_OP_W*TRACKERS-1:0] ent_rsp_op;
+  wire    [`BHN_STATUS_W*TRACKERS-1:0] ent_rsp_status;
+  wire    [ `BHN_STATE_W*TRACKERS-1:0] ent_rsp_state;
 
   // ==========================================================================
-  // Allocation
+  // Allocation, reservations and credit grants
   // ==========================================================================
-  reg  [                  RES_W-1:0] free_count_reg;
-  reg  [                  RES_W-1:0] res_total_reg;
-  reg  [                  RES_W-1:0] res_count_reg              [0:NUM_CORES-1];
-  reg  [                  TRK_W-1:0] alloc_id;
-  reg  [               TRACKERS-1:0] alloc_vec;
-  wire                               accept;
-  wire                               supported;
-  wire                               unreserved_free;
-  wire                               holds_grant;
-  wire                               alloc_fire;
-  wire                               use_reservation;
-  wire                               answer;
-  reg  [          `BHN_RSP_OP_W-1:0] answer_op;
-  reg  [          `BHN_STATUS_W-1:0] answer_status;
-  wire                               retry;
-  wire                               req_error;
-  wire [                        3:0] req_error_code;
-  wire                               crt_use;
-  wire                               crt_error;
-  wire                               gq_empty;
-  wire                               gq_head_valid;
-  wire [                 CORE_W-1:0] gq_head_place;
+  wire                                 alloc_fire;
+  wire    [                 TRK_W-1:0] alloc_id;
+  wire    [              TRACKERS-1:0] alloc_vec;
+  wire                                 ans_valid;
+  wire                                 ans_pop;
+  wire    [         `BHN_RSP_OP_W-1:0] ans_op;
+  wire    [         `BHN_STATUS_W-1:0] ans_status;
+  wire    [                CORE_W-1:0] ans_src;
+  wire    [            `BHN_TAG_W-1:0] ans_tag;
+  wire    [           `BHN_ADDR_W-1:0] ans_addr;
+  wire                                 grant_valid;
+  wire                                 grant_pop;
+  wire    [                CORE_W-1:0] grant_core;
+  wire                                 req_error;
+  wire    [                       3:0] req_error_code;
+  wire                                 crt_error;
+  wire                                 ret_fire;
+  wire    [              TRACKERS-1:0] ret_vec;
+  wire                                 rsp_ent_fire;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          GRANT_COUNT_W-1:0] gq_head_count;
-  wire                               gq_owe_saturated;
+  wire    [                 RES_W-1:0] free_count;
+  wire    [                 RES_W-1:0] res_total;
+  wire                                 retry;
+  wire                                 open_to_all;
+  wire                                 answer;
+  wire                                 rq_full;
+  wire                                 gq_head_valid;
+  wire    [         GRANT_COUNT_W-1:0] gq_head_count;
+  wire                                 gq_owe_saturated;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                               grant_fire;
-  wire                               gf_full;
-  wire                               gf_empty;
-  wire [                 CORE_W-1:0] gf_head;
-  wire                               rq_full;
-  wire                               rq_empty;
-  wire [                   RQ_W-1:0] rq_head;
-  wire                               ret_fire;
-  wire [               TRACKERS-1:0] ret_vec;
-  wire                               rq_pop;
-  wire                               gf_pop;
-  wire                               rsp_ent_fire;
 
-  integer                            i;
-  integer                            c;
-  genvar                             g;
+  integer                              i;
+  genvar g;
 
-  assign supported = (trk_req_class == `BHN_RC_READ_SHARED) ||
-      (trk_req_class == `BHN_RC_READ_UNIQUE) || (trk_req_class == `BHN_RC_UPGRADE) ||
-      (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN);
-  assign unreserved_free = (free_count_reg > res_total_reg);
-  assign holds_grant = (res_count_reg[trk_req_src] != {RES_W{1'b0}});
-  assign accept = trk_req_valid && trk_req_ready;
-  assign trk_req_ready = !rq_full;
-
-  assign alloc_fire = accept && supported &&
-      (trk_req_granted ? holds_grant : (unreserved_free && gq_empty));
-  assign use_reservation = accept && trk_req_granted && holds_grant;
-  assign retry = accept && supported && !trk_req_granted && !(unreserved_free && gq_empty);
-  assign req_error = accept && (!supported || (trk_req_granted && !holds_grant));
-  assign req_error_code = supported ? `BHN_ERR_BAD_CREDIT : `BHN_ERR_NOT_SUPPORT;
-  assign answer = accept && !alloc_fire;
-
-  always @(*) begin
-    if (!supported) begin
-      answer_op     = `BHN_RSP_COMP;
-      answer_status = `BHN_ST_NOTSUP;
-    end else if (trk_req_granted) begin
-      answer_op     = `BHN_RSP_COMP;
-      answer_status = `BHN_ST_ERR;
-    end else begin
-      answer_op     = `BHN_RSP_RETRY_ACK;
-      answer_status = `BHN_ST_OK;
-    end
-  end
-
-  // lowest free entry
-  always @(*) begin
-    alloc_id = {TRK_W{1'b0}};
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i]) begin
-        alloc_id = i[TRK_W-1:0];
-      end
-    end
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      alloc_vec[i] = alloc_fire && (alloc_id == i[TRK_W-1:0]);
-    end
-  end
-
-  // A credit return from the core that also spends a grant this cycle needs
-  // a second reservation.
-  assign crt_ready = 1'b1;
-  assign crt_use = crt_valid && ((use_reservation && (crt_src == trk_req_src)) ?
-      (res_count_reg[crt_src] > RES_ONE) : (res_count_reg[crt_src] != {RES_W{1'b0}}));
-  assign crt_error = crt_valid && !crt_use;
-
-  // ==========================================================================
-  // Free and reserved tracker counts
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_count_reg <= TRACKER_COUNT;
-      res_total_reg  <= {RES_W{1'b0}};
-      for (c = 0; c < NUM_CORES; c = c + 1) begin
-        res_count_reg[c] <= {RES_W{1'b0}};
-      end
-    end else begin
-      free_count_reg <= free_count_reg - {{(RES_W - 1) {1'b0}}, alloc_fire} +
-          {{(RES_W - 1) {1'b0}}, ret_fire};
-      res_total_reg <= res_total_reg + {{(RES_W - 1) {1'b0}}, grant_fire} -
-          {{(RES_W - 1) {1'b0}}, use_reservation} - {{(RES_W - 1) {1'b0}}, crt_use};
-      for (c = 0; c < NUM_CORES; c = c + 1) begin
-        res_count_reg[c] <= res_count_reg[c] +
-            {{(RES_W - 1) {1'b0}}, grant_fire && (gq_head_place == c[CORE_W-1:0])} -
-            {{(RES_W - 1) {1'b0}}, use_reservation && (trk_req_src == c[CORE_W-1:0])} -
-            {{(RES_W - 1) {1'b0}}, crt_use && (crt_src == c[CORE_W-1:0])};
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Retry and error answers
-  // ==========================================================================
-  bhn_tracker_fifo #(
-      .DEPTH(RETRY_DEPTH),
-      .WIDTH(RQ_W)
-  ) u_retry_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (answer),
-      .push_data({answer_op, answer_status, trk_req_src, trk_req_tag, trk_req_addr}),
-      .pop      (rq_pop),
-      .head     (rq_head),
-      .empty    (rq_empty),
-      .full     (rq_full)
-  );
-
-  // ==========================================================================
-  // Credit grants
-  // ==========================================================================
-  assign grant_fire = gq_head_valid && unreserved_free && !gf_full;
-
-  bhn_grant_queue #(
-      .PLACES (NUM_CORES),
-      .COUNT_W(GRANT_COUNT_W)
-  ) u_grant_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .owe_valid    (retry),
-      .owe_place    (trk_req_src),
-      .take         (grant_fire),
-      .head_valid   (gq_head_valid),
-      .head_place   (gq_head_place),
-      .head_count   (gq_head_count),
-      .empty        (gq_empty),
-      .owe_saturated(gq_owe_saturated)
-  );
-
-  bhn_tracker_fifo #(
-      .DEPTH(2),
-      .WIDTH(CORE_W)
-  ) u_grant_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (grant_fire),
-      .push_data(gq_head_place),
-      .pop      (gf_pop),
-      .head     (gf_head),
-      .empty    (gf_empty),
-      .full     (gf_full)
+  bhn_tracker_alloc #(
+      .NUM_CORES    (NUM_CORES),
+      .TRACKERS     (TRACKERS),
+      .GRANT_COUNT_W(GRANT_COUNT_W),
+      .RETRY_DEPTH  (RETRY_DEPTH)
+  ) u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_req_valid   (trk_req_valid),
+      .trk_req_ready   (trk_req_ready),
+      .trk_req_class   (trk_req_class),
+      .trk_req_src     (trk_req_src),
+      .trk_req_tag     (trk_req_tag),
+      .trk_req_addr    (trk_req_addr),
+      .trk_req_granted (trk_req_granted),
+      .crt_valid       (crt_valid),
+      .crt_ready       (crt_ready),
+      .crt_src         (crt_src),
+      .ent_valid       (ent_valid),
+      .ret_fire        (ret_fire),
+      .alloc_fire      (alloc_fire),
+      .alloc_id        (alloc_id),
+      .alloc_vec       (alloc_vec),
+      .ans_valid       (ans_valid),
+      .ans_pop         (ans_pop),
+      .ans_op          (ans_op),
+      .ans_status      (ans_status),
+      .ans_src         (ans_src),
+      .ans_tag         (ans_tag),
+      .ans_addr        (ans_addr),
+      .grant_valid     (grant_valid),
+      .grant_pop       (grant_pop),
+      .grant_core      (grant_core),
+      .req_error       (req_error),
+      .req_error_code  (req_error_code),
+      .crt_error       (crt_error),
+      .cnt_retry       (cnt_retry),
+      .free_count      (free_count),
+      .res_total       (res_total),
+      .retry           (retry),
+      .open_to_all     (open_to_all),
+      .answer          (answer),
+      .rq_full         (rq_full),
+      .gq_head_valid   (gq_head_valid),
+      .gq_head_count   (gq_head_count),
+      .gq_owe_saturated(gq_owe_saturated)
   );
 
   // ==========================================================================
   // Hazard search, one cycle after allocation
   // ==========================================================================
-  reg                                cam_valid_reg;
-  reg  [                  TRK_W-1:0] cam_id_reg;
-  reg  [                 LINE_W-1:0] cam_line_reg;
-  wire                               cam_park;
-  wire [                        1:0] cam_wait_kind;
-  wire [                 WAIT_W-1:0] cam_wait_id;
-  wire [               TRACKERS-1:0] cam_pred_vec;
-  wire                               ret_to_ack;
-  wire [                  ACK_W-1:0] ack_ins_id;
-  wire                               ack_room;
-  wire [            ACK_ENTRIES-1:0] ack_end_vec;
-  wire [            ACK_ENTRIES-1:0] ack_valid;
-  wire [     ACK_ENTRIES*LINE_W-1:0] ack_line;
+  reg                           cam_valid_reg;
+  reg  [             TRK_W-1:0] cam_id_reg;
+  reg  [            LINE_W-1:0] cam_line_reg;
+  wire                          cam_park;
+  wire [                   1:0] cam_wait_kind;
+  wire [            WAIT_W-1:0] cam_wait_id;
+  wire [          TRACKERS-1:0] cam_pred_vec;
+  wire                          ret_to_ack;
+  wire [             ACK_W-1:0] ack_ins_id;
+  wire                          ack_room;
+  wire [       ACK_ENTRIES-1:0] ack_end_vec;
+  wire [       ACK_ENTRIES-1:0] ack_valid;
+  wire [ACK_ENTRIES*LINE_W-1:0] ack_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -453,12 +362,12 @@ module bhn_tracker #(
   // ==========================================================================
   // Event decode
   // ==========================================================================
-  reg  [               TRACKERS-1:0] cam_vec;
-  reg  [               TRACKERS-1:0] d3_vec;
-  reg  [               TRACKERS-1:0] mrd_done_vec;
-  reg  [               TRACKERS-1:0] snp_done_vec;
-  reg  [               TRACKERS-1:0] snd_done_vec;
-  reg  [               TRACKERS-1:0] dat_done_vec;
+  reg [TRACKERS-1:0] cam_vec;
+  reg [TRACKERS-1:0] d3_vec;
+  reg [TRACKERS-1:0] mrd_done_vec;
+  reg [TRACKERS-1:0] snp_done_vec;
+  reg [TRACKERS-1:0] snd_done_vec;
+  reg [TRACKERS-1:0] dat_done_vec;
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
@@ -474,44 +383,48 @@ module bhn_tracker #(
   // ==========================================================================
   // Arbiters
   // ==========================================================================
-  wire [               TRACKERS-1:0] iss_cand;
-  wire [               TRACKERS-1:0] iss_pick;
-  wire [               TRACKERS-1:0] mrd_pick;
-  wire [               TRACKERS-1:0] wbl_pick;
-  wire [               TRACKERS-1:0] snp_pick;
-  wire [               TRACKERS-1:0] snd_pick;
-  wire [               TRACKERS-1:0] rsp_pick;
-  wire [               TRACKERS-1:0] ret_pick;
-  wire                               mrd_any;
-  wire                               wbl_any;
-  wire                               snp_any;
-  wire                               snd_any;
-  wire                               rsp_any;
-  wire                               ret_any;
-  wire                               rsp_load;
-  wire [                        2:0] rsp_src_req;
-  wire [                        2:0] rsp_src_pick;
-  wire                               rsp_src_any;
-  reg  [               TRACKERS-1:0] blocked;
+  wire [   TRACKERS-1:0] iss_cand;
+  wire [   TRACKERS-1:0] iss_pick;
+  wire [   TRACKERS-1:0] mrd_pick;
+  wire [   TRACKERS-1:0] wbl_pick;
+  wire [   TRACKERS-1:0] snp_pick;
+  wire [   TRACKERS-1:0] snd_pick;
+  wire [   TRACKERS-1:0] rsp_pick;
+  wire [   TRACKERS-1:0] ret_pick;
+  wire                   mrd_any;
+  wire                   wbl_any;
+  wire                   snp_any;
+  wire                   snd_any;
+  wire                   rsp_any;
+  wire                   ret_any;
+  reg  [   TRACKERS-1:0] blocked;
+  reg  [  `BHN_RC_W-1:0] offer_class_reg;
+  reg  [     CORE_W-1:0] offer_src_reg;
+  reg  [`BHN_ADDR_W-1:0] offer_addr_reg;
 
-  // issue: oldest entry whose set and bank are free
+  // issue offer
+  // The offer is registered, so it is chosen against the sets that will be
+  // in D1 to D3 next cycle: the lookup issued now and those now in D1 and D2.
+  // The bank D3 writes next cycle is the bank of the set now in D2.
+  reg                    offer_valid_reg;
+  reg  [      TRK_W-1:0] offer_id_reg;
+  reg  [      SET_W-1:0] offer_set_reg;
+  wire                   issue_fire;
+  wire [      SET_W-1:0] d1_set = blk_set[0+:SET_W];
+  wire [     BANK_W-1:0] d2_bank = blk_set[SET_W+:BANK_W];
+  reg  [      SET_W-1:0] ent_set;
+
+  assign issue_fire = iss_valid && iss_ready;
+  assign iss_cand   = ent_req_iss & ~blocked;
+
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      blocked[i] = 1'b0;
-      for (c = 0; c < 3; c = c + 1) begin
-        if (blk_set_valid[c] &&
-            (blk_set[c*SET_W+:SET_W] == ent_addr[i*`BHN_ADDR_W+9+:SET_W])) begin
-          blocked[i] = 1'b1;
-        end
-      end
-      if (blk_bank_valid && ((DIR_BANKS == 1) ||
-          (blk_bank == ent_addr[i*`BHN_ADDR_W+9+:BANK_W]))) begin
-        blocked[i] = 1'b1;
-      end
+      ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
+      blocked[i] = (blk_set_valid[0] && (ent_set == d1_set)) ||
+          (blk_set_valid[1] && ((DIR_BANKS == 1) || (ent_set[BANK_W-1:0] == d2_bank))) ||
+          (issue_fire && ((ent_set == offer_set_reg) || (offer_id_reg == i[TRK_W-1:0])));
     end
   end
-
-  assign iss_cand = ent_req_iss & ~blocked;
 
   bhn_age_matrix #(
       .N(TRACKERS)
@@ -595,11 +508,11 @@ module bhn_tracker #(
   // ==========================================================================
   // Entries
   // ==========================================================================
-  wire                               ret_evb_valid;
-  reg  [                  EVB_W-1:0] ret_evb_id;
-  reg                                cack_valid_reg;
-  reg  [                 CORE_W-1:0] cack_src_reg;
-  reg  [                 LINE_W-1:0] cack_line_reg;
+  wire              ret_evb_valid;
+  reg  [ EVB_W-1:0] ret_evb_id;
+  reg               cack_valid_reg;
+  reg  [CORE_W-1:0] cack_src_reg;
+  reg  [LINE_W-1:0] cack_line_reg;
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_entry
@@ -635,7 +548,7 @@ module bhn_tracker #(
           .evb_new_valid (evb_new_valid),
           .evb_new_id    (evb_new_id),
           .evb_new_line  (evb_new_line),
-          .iss_grant     (iss_pick[g] && iss_ready),
+          .iss_grant     (issue_fire && (offer_id_reg == g)),
           .d3_hit        (d3_vec[g]),
           .d3_replay     (d3_replay),
           .d3_fail       (d3_fail),
@@ -704,48 +617,48 @@ module bhn_tracker #(
           .rsp_state     (ent_rsp_state[g*`BHN_STATE_W+:`BHN_STATE_W])
       );
 
-      assign ent_line[g*LINE_W+:LINE_W]         = ent_addr[g*`BHN_ADDR_W+6+:LINE_W];
-      assign lock_valid[g]                      = ent_lock[g];
-      assign lock_set[g*SET_W+:SET_W]           = ent_addr[g*`BHN_ADDR_W+9+:SET_W];
-      assign lock_way[g*WAY_W+:WAY_W]           = ent_way[g*WAY_W+:WAY_W];
+      assign ent_line[g*LINE_W+:LINE_W] = ent_addr[g*`BHN_ADDR_W+6+:LINE_W];
+      assign lock_valid[g]              = ent_lock[g];
+      assign lock_set[g*SET_W+:SET_W]   = ent_addr[g*`BHN_ADDR_W+9+:SET_W];
+      assign lock_way[g*WAY_W+:WAY_W]   = ent_way[g*WAY_W+:WAY_W];
     end
   endgenerate
 
   // ==========================================================================
   // Selected entry fields
   // ==========================================================================
-  reg  [                  TRK_W-1:0] iss_id_mux;
-  reg  [              `BHN_RC_W-1:0] iss_class_mux;
-  reg  [                 CORE_W-1:0] iss_src_mux;
-  reg  [            `BHN_ADDR_W-1:0] iss_addr_mux;
-  reg  [                  TRK_W-1:0] mrd_id_mux;
-  reg  [                 LINE_W-1:0] mrd_line_mux;
-  reg  [                  TRK_W-1:0] wbl_id_mux;
-  reg  [                 LINE_W-1:0] wbl_line_mux;
-  reg  [                  TRK_W-1:0] snp_id_mux;
-  reg  [                        2:0] snp_op_mux;
-  reg  [              NUM_CORES-1:0] snp_tgt_mux;
-  reg  [            `BHN_ADDR_W-1:0] snp_addr_mux;
-  reg  [                 CORE_W-1:0] snp_src_mux;
-  reg  [             `BHN_TAG_W-1:0] snp_tag_mux;
-  reg                                snp_dirty_ok_mux;
-  reg  [                  TRK_W-1:0] snd_id_mux;
-  reg  [                 CORE_W-1:0] snd_src_mux;
-  reg  [             `BHN_TAG_W-1:0] snd_tag_mux;
-  reg  [           `BHN_STATE_W-1:0] snd_state_mux;
-  reg                                snd_err_mux;
-  reg  [                  TRK_W-1:0] rsp_id_mux;
-  reg  [          `BHN_RSP_OP_W-1:0] rsp_op_mux;
-  reg  [          `BHN_STATUS_W-1:0] rsp_status_mux;
-  reg  [           `BHN_STATE_W-1:0] rsp_state_mux;
-  reg  [                 CORE_W-1:0] rsp_src_mux;
-  reg  [             `BHN_TAG_W-1:0] rsp_tag_mux;
-  reg  [            `BHN_ADDR_W-1:0] rsp_addr_mux;
-  reg  [                 CORE_W-1:0] ret_src_mux;
-  reg  [                 LINE_W-1:0] ret_line_mux;
-  reg  [                  WAY_W-1:0] ret_way_mux;
-  reg                                done_need_wbl_mux;
-  reg  [                  WBL_W-1:0] done_wbl_mux;
+  reg [        TRK_W-1:0] iss_id_mux;
+  reg [    `BHN_RC_W-1:0] iss_class_mux;
+  reg [       CORE_W-1:0] iss_src_mux;
+  reg [  `BHN_ADDR_W-1:0] iss_addr_mux;
+  reg [        TRK_W-1:0] mrd_id_mux;
+  reg [       LINE_W-1:0] mrd_line_mux;
+  reg [        TRK_W-1:0] wbl_id_mux;
+  reg [       LINE_W-1:0] wbl_line_mux;
+  reg [        TRK_W-1:0] snp_id_mux;
+  reg [              2:0] snp_op_mux;
+  reg [    NUM_CORES-1:0] snp_tgt_mux;
+  reg [  `BHN_ADDR_W-1:0] snp_addr_mux;
+  reg [       CORE_W-1:0] snp_src_mux;
+  reg [   `BHN_TAG_W-1:0] snp_tag_mux;
+  reg                     snp_dirty_ok_mux;
+  reg [        TRK_W-1:0] snd_id_mux;
+  reg [       CORE_W-1:0] snd_src_mux;
+  reg [   `BHN_TAG_W-1:0] snd_tag_mux;
+  reg [ `BHN_STATE_W-1:0] snd_state_mux;
+  reg                     snd_err_mux;
+  reg [        TRK_W-1:0] rsp_id_mux;
+  reg [`BHN_RSP_OP_W-1:0] rsp_op_mux;
+  reg [`BHN_STATUS_W-1:0] rsp_status_mux;
+  reg [ `BHN_STATE_W-1:0] rsp_state_mux;
+  reg [       CORE_W-1:0] rsp_src_mux;
+  reg [   `BHN_TAG_W-1:0] rsp_tag_mux;
+  reg [  `BHN_ADDR_W-1:0] rsp_addr_mux;
+  reg [       CORE_W-1:0] ret_src_mux;
+  reg [       LINE_W-1:0] ret_line_mux;
+  reg [        WAY_W-1:0] ret_way_mux;
+  reg                     done_need_wbl_mux;
+  reg [        WBL_W-1:0] done_wbl_mux;
 
   always @(*) begin
     iss_id_mux        = {TRK_W{1'b0}};
@@ -835,13 +748,33 @@ module bhn_tracker #(
   end
 
   // ==========================================================================
+  // Issue offer register
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+    end else begin
+      offer_valid_reg <= |iss_cand;
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_id_reg    <= iss_id_mux;
+    offer_set_reg   <= iss_addr_mux[9+:SET_W];
+    offer_class_reg <= iss_class_mux;
+    offer_src_reg   <= iss_src_mux;
+    offer_addr_reg  <= iss_addr_mux;
+  end
+
+  // ==========================================================================
   // Pipeline, memory read, snoop and data send requests
   // ==========================================================================
-  assign iss_valid        = |iss_cand;
-  assign iss_id           = iss_id_mux;
-  assign iss_class        = iss_class_mux;
-  assign iss_src          = iss_src_mux;
-  assign iss_addr         = iss_addr_mux;
+  // the offered entry may have parked since it was chosen
+  assign iss_valid        = offer_valid_reg && ent_req_iss[offer_id_reg];
+  assign iss_id           = offer_id_reg;
+  assign iss_class        = offer_class_reg;
+  assign iss_src          = offer_src_reg;
+  assign iss_addr         = offer_addr_reg;
 
   assign mrd_valid        = mrd_any;
   assign mrd_id           = mrd_id_mux;
@@ -866,12 +799,12 @@ module bhn_tracker #(
   // ==========================================================================
   // Write-back lines and steering
   // ==========================================================================
-  reg                                steer_valid_reg;
-  reg  [                  TRK_W-1:0] steer_id_reg;
-  reg  [                  WBL_W-1:0] steer_wbl_reg;
-  reg  [                 LINE_W-1:0] steer_line_reg;
-  reg                                wbl_rel_valid_reg;
-  reg  [                  WBL_W-1:0] wbl_rel_idx_reg;
+  reg              steer_valid_reg;
+  reg [ TRK_W-1:0] steer_id_reg;
+  reg [ WBL_W-1:0] steer_wbl_reg;
+  reg [LINE_W-1:0] steer_line_reg;
+  reg              wbl_rel_valid_reg;
+  reg [ WBL_W-1:0] wbl_rel_idx_reg;
 
   assign wbl_req_valid = wbl_any;
   assign wbl_req_line  = wbl_line_mux;
@@ -909,10 +842,10 @@ module bhn_tracker #(
   // ==========================================================================
   // Retirement and ack table
   // ==========================================================================
-  reg                                late_valid_reg;
-  reg  [                  ACK_W-1:0] late_id_reg;
-  reg                                cnt_fill_reg;
-  wire                               ack_cack_hit;
+  reg              late_valid_reg;
+  reg  [ACK_W-1:0] late_id_reg;
+  reg              cnt_fill_reg;
+  wire             ack_cack_hit;
 
   assign ret_to_ack    = |(ret_vec & ent_to_ack);
   assign ret_evb_valid = |(ret_vec & ent_evb_hold_valid);
@@ -968,170 +901,52 @@ module bhn_tracker #(
   assign cnt_fill    = cnt_fill_reg;
 
   // ==========================================================================
-  // Response output
+  // Response output and error events
   // ==========================================================================
-  reg                                rsp_valid_reg;
-  reg  [             `BHN_RSP_W-1:0] rsp_flit_reg;
-  reg  [             `BHN_RSP_W-1:0] rsp_flit_next;
-  reg  [            `BHN_NODE_W-1:0] node_ext;
-  reg                                cnt_retry_reg;
-  wire [          `BHN_RSP_OP_W-1:0] rq_op;
-  wire [          `BHN_STATUS_W-1:0] rq_status;
-  wire [                 CORE_W-1:0] rq_src;
-  wire [             `BHN_TAG_W-1:0] rq_tag;
-  wire [            `BHN_ADDR_W-1:0] rq_addr;
+  wire unexp_ack = cack_valid_reg && !ack_cack_hit && !(|ent_cack_match);
 
-  assign {rq_op, rq_status, rq_src, rq_tag, rq_addr} = rq_head;
-
-  // sources: 0 credit grants, 1 retry queue, 2 entries
-  assign rsp_src_req  = {rsp_any, !rq_empty, !gf_empty};
-  assign rsp_load     = !rsp_valid_reg || rsp_trk_ready;
-
-  bhn_tracker_arb #(
-      .N(3)
-  ) u_rsp_src_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rsp_src_req),
-      .advance(rsp_load),
-      .grant  (rsp_src_pick),
-      .any    (rsp_src_any)
+  bhn_tracker_rsp #(
+      .NUM_CORES(NUM_CORES),
+      .TRACKERS (TRACKERS)
+  ) u_rsp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .grant_valid   (grant_valid),
+      .grant_pop     (grant_pop),
+      .grant_core    (grant_core),
+      .ans_valid     (ans_valid),
+      .ans_pop       (ans_pop),
+      .ans_op        (ans_op),
+      .ans_status    (ans_status),
+      .ans_src       (ans_src),
+      .ans_tag       (ans_tag),
+      .ans_addr      (ans_addr),
+      .ent_rsp_valid (rsp_any),
+      .ent_rsp_fire  (rsp_ent_fire),
+      .ent_rsp_op    (rsp_op_mux),
+      .ent_rsp_status(rsp_status_mux),
+      .ent_rsp_state (rsp_state_mux),
+      .ent_rsp_src   (rsp_src_mux),
+      .ent_rsp_tag   (rsp_tag_mux),
+      .ent_rsp_addr  (rsp_addr_mux),
+      .ent_rsp_id    (rsp_id_mux),
+      .rsp_trk_valid (rsp_trk_valid),
+      .rsp_trk_ready (rsp_trk_ready),
+      .rsp_trk_flit  (rsp_trk_flit),
+      .req_error     (req_error),
+      .req_error_code(req_error_code),
+      .req_src       (trk_req_src),
+      .req_addr      (trk_req_addr),
+      .crt_error     (crt_error),
+      .crt_src       (crt_src),
+      .unexp_ack     (unexp_ack),
+      .ack_src       (cack_src_reg),
+      .ack_line      (cack_line_reg),
+      .err_valid     (err_valid),
+      .err_code      (err_code),
+      .err_node      (err_node),
+      .err_chan      (err_chan),
+      .err_addr      (err_addr)
   );
-
-  assign gf_pop       = rsp_load && rsp_src_pick[0];
-  assign rq_pop       = rsp_load && rsp_src_pick[1];
-  assign rsp_ent_fire = rsp_load && rsp_src_pick[2];
-
-  always @(*) begin
-    rsp_flit_next = {`BHN_RSP_W{1'b0}};
-    node_ext      = {`BHN_NODE_W{1'b0}};
-    if (rsp_src_pick[0]) begin
-      node_ext[CORE_W-1:0]        = gf_head;
-      rsp_flit_next[`BHN_RSP_OP]  = `BHN_RSP_CRD_GRANT;
-      rsp_flit_next[`BHN_RSP_NODE] = node_ext;
-    end else if (rsp_src_pick[1]) begin
-      node_ext[CORE_W-1:0]           = rq_src;
-      rsp_flit_next[`BHN_RSP_OP]     = rq_op;
-      rsp_flit_next[`BHN_RSP_NODE]   = node_ext;
-      rsp_flit_next[`BHN_RSP_TAG]    = rq_tag;
-      rsp_flit_next[`BHN_RSP_STATUS] = rq_status;
-      rsp_flit_next[`BHN_RSP_ADDR]   = rq_addr;
-    end else begin
-      node_ext[CORE_W-1:0]           = rsp_src_mux;
-      rsp_flit_next[`BHN_RSP_OP]     = rsp_op_mux;
-      rsp_flit_next[`BHN_RSP_NODE]   = node_ext;
-      rsp_flit_next[`BHN_RSP_TAG]    = rsp_tag_mux;
-      rsp_flit_next[`BHN_RSP_STATUS] = rsp_status_mux;
-      rsp_flit_next[`BHN_RSP_STATE]  = rsp_state_mux;
-      rsp_flit_next[`BHN_RSP_ADDR]   = rsp_addr_mux;
-      rsp_flit_next[`BHN_RSP_DBID]   = {{(`BHN_TAG_W - TRK_W) {1'b0}}, rsp_id_mux};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-      cnt_retry_reg <= 1'b0;
-    end else begin
-      if (rsp_load) begin
-        rsp_valid_reg <= rsp_src_any;
-      end
-      cnt_retry_reg <= rq_pop && (rq_op == `BHN_RSP_RETRY_ACK);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_load && rsp_src_any) begin
-      rsp_flit_reg <= rsp_flit_next;
-    end
-  end
-
-  assign rsp_trk_valid = rsp_valid_reg;
-  assign rsp_trk_flit  = rsp_flit_reg;
-  assign cnt_retry     = cnt_retry_reg;
-
-  // ==========================================================================
-  // Error events
-  // ==========================================================================
-  // One event leaves per cycle. A source whose previous event is still held
-  // drops the new one, which only matters once the log already holds an
-  // error and will mark overflow.
-  reg                                req_err_valid_reg;
-  reg  [                        3:0] req_err_code_reg;
-  reg  [                 CORE_W-1:0] req_err_src_reg;
-  reg  [            `BHN_ADDR_W-1:0] req_err_addr_reg;
-  reg                                crt_err_valid_reg;
-  reg  [                 CORE_W-1:0] crt_err_src_reg;
-  reg                                rsp_err_valid_reg;
-  reg  [                 CORE_W-1:0] rsp_err_src_reg;
-  reg  [                 LINE_W-1:0] rsp_err_line_reg;
-  reg  [            `BHN_NODE_W-1:0] err_node_mux;
-  wire                               unexp_ack;
-  wire                               req_err_out;
-  wire                               crt_err_out;
-  wire                               rsp_err_out;
-
-  assign unexp_ack   = cack_valid_reg && !ack_cack_hit && !(|ent_cack_match);
-  assign req_err_out = req_err_valid_reg;
-  assign crt_err_out = crt_err_valid_reg && !req_err_valid_reg;
-  assign rsp_err_out = rsp_err_valid_reg && !req_err_valid_reg && !crt_err_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_err_valid_reg <= 1'b0;
-      crt_err_valid_reg <= 1'b0;
-      rsp_err_valid_reg <= 1'b0;
-    end else begin
-      if (req_error && (!req_err_valid_reg || req_err_out)) begin
-        req_err_valid_reg <= 1'b1;
-      end else if (req_err_out) begin
-        req_err_valid_reg <= 1'b0;
-      end
-      if (crt_error && (!crt_err_valid_reg || crt_err_out)) begin
-        crt_err_valid_reg <= 1'b1;
-      end else if (crt_err_out) begin
-        crt_err_valid_reg <= 1'b0;
-      end
-      if (unexp_ack && (!rsp_err_valid_reg || rsp_err_out)) begin
-        rsp_err_valid_reg <= 1'b1;
-      end else if (rsp_err_out) begin
-        rsp_err_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (req_error && (!req_err_valid_reg || req_err_out)) begin
-      req_err_code_reg <= req_error_code;
-      req_err_src_reg  <= trk_req_src;
-      req_err_addr_reg <= trk_req_addr;
-    end
-    if (crt_error && (!crt_err_valid_reg || crt_err_out)) begin
-      crt_err_src_reg <= crt_src;
-    end
-    if (unexp_ack && (!rsp_err_valid_reg || rsp_err_out)) begin
-      rsp_err_src_reg  <= cack_src_reg;
-      rsp_err_line_reg <= cack_line_reg;
-    end
-  end
-
-  always @(*) begin
-    err_node_mux = {`BHN_NODE_W{1'b0}};
-    if (req_err_out) begin
-      err_node_mux[CORE_W-1:0] = req_err_src_reg;
-    end else if (crt_err_out) begin
-      err_node_mux[CORE_W-1:0] = crt_err_src_reg;
-    end else begin
-      err_node_mux[CORE_W-1:0] = rsp_err_src_reg;
-    end
-  end
-
-  assign err_valid = req_err_valid_reg || crt_err_valid_reg || rsp_err_valid_reg;
-  assign err_code = req_err_out ? req_err_code_reg :
-      (crt_err_out ? `BHN_ERR_BAD_CREDIT : `BHN_ERR_UNEXP_RSP);
-  assign err_node = err_node_mux;
-  assign err_chan = rsp_err_out ? CHAN_RSP : CHAN_REQ;
-  assign err_addr = req_err_out ? req_err_addr_reg :
-      (crt_err_out ? {`BHN_ADDR_W{1'b0}} : {rsp_err_line_reg, 6'b0});
 
 endmodule

@@ -33,7 +33,7 @@ module bhn_tracker_arb #(
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
     end else if (advance && any) begin
-      mask_reg <= ~(grant | (grant - {{(N - 1) {1'b0}}, 1'b1}));
+      mask_reg <= ~(grant | (grant -{{(N - 1) {1'b0}}, 1'b1}));
     end
   end
 

@@ -10,32 +10,32 @@ module bhn_tracker_cam #(
     parameter WAIT_W      = 2
 ) (
     // line of the entry being placed
-    input  wire [                                      `BHN_LINE_W-1:0] cam_line,
+    input  wire [                                  `BHN_LINE_W-1:0] cam_line,
     // tracker entries
-    input  wire [                                         TRACKERS-1:0] ent_held,
-    input  wire [                                         TRACKERS-1:0] ent_tail,
-    input  wire [                             TRACKERS*`BHN_LINE_W-1:0] ent_line,
+    input  wire [                                     TRACKERS-1:0] ent_held,
+    input  wire [                                     TRACKERS-1:0] ent_tail,
+    input  wire [                         TRACKERS*`BHN_LINE_W-1:0] ent_line,
     // tracker retiring this cycle
-    input  wire [                                         TRACKERS-1:0] ret_vec,
-    input  wire                                                         ret_to_ack,
+    input  wire [                                     TRACKERS-1:0] ret_vec,
+    input  wire                                                     ret_to_ack,
     input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
     // ack table
-    input  wire [                                      ACK_ENTRIES-1:0] ack_valid,
-    input  wire [                                      ACK_ENTRIES-1:0] ack_end_vec,
-    input  wire [                          ACK_ENTRIES*`BHN_LINE_W-1:0] ack_line,
+    input  wire [                                  ACK_ENTRIES-1:0] ack_valid,
+    input  wire [                                  ACK_ENTRIES-1:0] ack_end_vec,
+    input  wire [                      ACK_ENTRIES*`BHN_LINE_W-1:0] ack_line,
     // eviction buffer
-    input  wire [                                      EVB_ENTRIES-1:0] evb_valid,
-    input  wire [                          EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
-    input  wire                                                         evb_end_valid,
+    input  wire [                                  EVB_ENTRIES-1:0] evb_valid,
+    input  wire [                      EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
+    input  wire                                                     evb_end_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
-    input  wire                                                         evb_new_valid,
+    input  wire                                                     evb_new_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
-    input  wire [                                      `BHN_LINE_W-1:0] evb_new_line,
+    input  wire [                                  `BHN_LINE_W-1:0] evb_new_line,
     // result
-    output reg                                                          park,
-    output reg  [                                                  1:0] wait_kind,
-    output reg  [                                           WAIT_W-1:0] wait_id,
-    output wire [                                         TRACKERS-1:0] pred_vec
+    output reg                                                      park,
+    output reg  [                                              1:0] wait_kind,
+    output reg  [                                       WAIT_W-1:0] wait_id,
+    output wire [                                     TRACKERS-1:0] pred_vec
 );
 
   localparam [1:0] WAIT_TRK = 2'd0;
@@ -68,7 +68,8 @@ module bhn_tracker_cam #(
           (ack_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
     end
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
-      evb_hit[i] = evb_valid[i] && !(evb_end_valid && (evb_end_id == i[((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0])) &&
+      evb_hit[i] = evb_valid[i] &&
+          !(evb_end_valid && (evb_end_id == i[((EVB_ENTRIES>1)?$clog2(EVB_ENTRIES) : 1)-1:0])) &&
           (evb_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
     end
   end
@@ -101,9 +102,9 @@ module bhn_tracker_cam #(
       end
     end
     ret_ack_wait = {WAIT_W{1'b0}};
-    ret_ack_wait[((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] = ret_ack_id;
+    ret_ack_wait[((ACK_ENTRIES>1)?$clog2(ACK_ENTRIES) : 1)-1:0] = ret_ack_id;
     evb_new_wait = {WAIT_W{1'b0}};
-    evb_new_wait[((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] = evb_new_id;
+    evb_new_wait[((EVB_ENTRIES>1)?$clog2(EVB_ENTRIES) : 1)-1:0] = evb_new_id;
   end
 
   // ==========================================================================

@@ -12,106 +12,106 @@ module bhn_tracker_entry #(
     parameter WBB_LINES   = 2,
     parameter WAIT_W      = 2
 ) (
-    input  wire                                                         clk,
-    input  wire                                                         rst_n,
+    input  wire                                                     clk,
+    input  wire                                                     rst_n,
     // allocation
-    input  wire                                                         alloc_hit,
-    input  wire [                                        `BHN_RC_W-1:0] alloc_class,
+    input  wire                                                     alloc_hit,
+    input  wire [                                    `BHN_RC_W-1:0] alloc_class,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
-    input  wire [                                       `BHN_TAG_W-1:0] alloc_tag,
-    input  wire [                                      `BHN_ADDR_W-1:0] alloc_addr,
+    input  wire [                                   `BHN_TAG_W-1:0] alloc_tag,
+    input  wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
     // hazard search result
-    input  wire                                                         cam_hit,
-    input  wire                                                         cam_park,
-    input  wire [                                                  1:0] cam_wait_kind,
-    input  wire [                                           WAIT_W-1:0] cam_wait_id,
-    input  wire                                                         cam_pred,
+    input  wire                                                     cam_hit,
+    input  wire                                                     cam_park,
+    input  wire [                                              1:0] cam_wait_kind,
+    input  wire [                                       WAIT_W-1:0] cam_wait_id,
+    input  wire                                                     cam_pred,
     // predecessor events
-    input  wire [                                         TRACKERS-1:0] ret_vec,
-    input  wire                                                         ret_to_ack,
+    input  wire [                                     TRACKERS-1:0] ret_vec,
+    input  wire                                                     ret_to_ack,
     input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
-    input  wire                                                         ret_evb_valid,
+    input  wire                                                     ret_evb_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] ret_evb_id,
-    input  wire [                                      ACK_ENTRIES-1:0] ack_end_vec,
-    input  wire                                                         evb_end_valid,
+    input  wire [                                  ACK_ENTRIES-1:0] ack_end_vec,
+    input  wire                                                     evb_end_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
-    input  wire                                                         evb_new_valid,
+    input  wire                                                     evb_new_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
-    input  wire [                                      `BHN_LINE_W-1:0] evb_new_line,
+    input  wire [                                  `BHN_LINE_W-1:0] evb_new_line,
     // pipeline
-    input  wire                                                         iss_grant,
-    input  wire                                                         d3_hit,
-    input  wire                                                         d3_replay,
-    input  wire                                                         d3_fail,
+    input  wire                                                     iss_grant,
+    input  wire                                                     d3_hit,
+    input  wire                                                     d3_replay,
+    input  wire                                                     d3_fail,
     input  wire [              ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] d3_way,
-    input  wire [                                                  2:0] d3_snp_op,
-    input  wire                                                         d3_snp_valid,
-    input  wire [                                        NUM_CORES-1:0] d3_snp_tgt,
-    input  wire                                                         d3_need_wbl,
-    input  wire [                                   `BHN_STATE_W-1:0] d3_grant,
-    input  wire [                                  `BHN_STATUS_W-1:0] d3_status,
-    input  wire                                                         d3_wb_accept,
-    input  wire                                                         d3_need_ack,
-    input  wire                                                         d3_lock,
+    input  wire [                                              2:0] d3_snp_op,
+    input  wire                                                     d3_snp_valid,
+    input  wire [                                    NUM_CORES-1:0] d3_snp_tgt,
+    input  wire                                                     d3_need_wbl,
+    input  wire [                                 `BHN_STATE_W-1:0] d3_grant,
+    input  wire [                                `BHN_STATUS_W-1:0] d3_status,
+    input  wire                                                     d3_wb_accept,
+    input  wire                                                     d3_need_ack,
+    input  wire                                                     d3_lock,
     // shared resources
-    input  wire                                                         mrd_grant,
-    input  wire                                                         mrd_done_hit,
-    input  wire                                                         mrd_done_err,
-    input  wire                                                         wbl_grant,
+    input  wire                                                     mrd_grant,
+    input  wire                                                     mrd_done_hit,
+    input  wire                                                     mrd_done_err,
+    input  wire                                                     wbl_grant,
     input  wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_idx,
-    input  wire                                                         snp_grant,
-    input  wire                                                         snp_done_hit,
-    input  wire                                                         snp_done_fwd,
-    input  wire                                                         snp_done_dirty,
-    input  wire                                                         snd_grant,
-    input  wire                                                         snd_done_hit,
-    input  wire                                                         rsp_grant,
-    input  wire                                                         dat_done_hit,
-    input  wire                                                         ret_grant,
-    input  wire                                                         ack_room,
+    input  wire                                                     snp_grant,
+    input  wire                                                     snp_done_hit,
+    input  wire                                                     snp_done_fwd,
+    input  wire                                                     snp_done_dirty,
+    input  wire                                                     snd_grant,
+    input  wire                                                     snd_done_hit,
+    input  wire                                                     rsp_grant,
+    input  wire                                                     dat_done_hit,
+    input  wire                                                     ret_grant,
+    input  wire                                                     ack_room,
     // registered CompAck
-    input  wire                                                         cack_valid,
+    input  wire                                                     cack_valid,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
-    input  wire [                                      `BHN_LINE_W-1:0] cack_line,
+    input  wire [                                  `BHN_LINE_W-1:0] cack_line,
     // entry state
-    output wire                                                         valid,
-    output wire                                                         held,
-    output wire                                                         parked,
-    output wire                                                         in_pipe,
-    output wire                                                         past_d3,
-    output wire                                                         tail,
-    output wire [                                                  1:0] wait_kind,
-    output wire [                                           WAIT_W-1:0] wait_id,
-    output wire [                                        `BHN_RC_W-1:0] req_class,
+    output wire                                                     valid,
+    output wire                                                     held,
+    output wire                                                     parked,
+    output wire                                                     in_pipe,
+    output wire                                                     past_d3,
+    output wire                                                     tail,
+    output wire [                                              1:0] wait_kind,
+    output wire [                                       WAIT_W-1:0] wait_id,
+    output wire [                                    `BHN_RC_W-1:0] req_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] req_src,
-    output wire [                                       `BHN_TAG_W-1:0] req_tag,
-    output wire [                                      `BHN_ADDR_W-1:0] req_addr,
+    output wire [                                   `BHN_TAG_W-1:0] req_tag,
+    output wire [                                  `BHN_ADDR_W-1:0] req_addr,
     // resource requests
-    output wire                                                         req_iss,
-    output wire                                                         req_mrd,
-    output wire                                                         req_wbl,
-    output wire                                                         req_snp,
-    output wire                                                         req_snd,
-    output wire                                                         req_rsp,
-    output wire                                                         req_ret,
+    output wire                                                     req_iss,
+    output wire                                                     req_mrd,
+    output wire                                                     req_wbl,
+    output wire                                                     req_snp,
+    output wire                                                     req_snd,
+    output wire                                                     req_rsp,
+    output wire                                                     req_ret,
     // retirement
-    output wire                                                         to_ack,
-    output wire                                                         evb_hold_valid,
+    output wire                                                     to_ack,
+    output wire                                                     evb_hold_valid,
     output wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_hold_id,
-    output wire                                                         cack_match,
-    output wire                                                         filled,
+    output wire                                                     cack_match,
+    output wire                                                     filled,
     // action fields
-    output wire                                                         lock,
+    output wire                                                     lock,
     output wire [              ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] way,
     output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl,
-    output wire                                                         need_wbl,
-    output wire [                                                  2:0] snp_op,
-    output wire [                                        NUM_CORES-1:0] snp_tgt,
-    output wire [                                   `BHN_STATE_W-1:0] grant_state,
-    output wire                                                         rd_err,
-    output wire [                                   `BHN_RSP_OP_W-1:0] rsp_op,
-    output wire [                                  `BHN_STATUS_W-1:0] rsp_status,
-    output wire [                                   `BHN_STATE_W-1:0] rsp_state
+    output wire                                                     need_wbl,
+    output wire [                                              2:0] snp_op,
+    output wire [                                    NUM_CORES-1:0] snp_tgt,
+    output wire [                                 `BHN_STATE_W-1:0] grant_state,
+    output wire                                                     rd_err,
+    output wire [                                `BHN_RSP_OP_W-1:0] rsp_op,
+    output wire [                                `BHN_STATUS_W-1:0] rsp_status,
+    output wire [                                 `BHN_STATE_W-1:0] rsp_state
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
@@ -145,58 +145,58 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg  [              3:0] state_reg;
-  reg  [              3:0] state_next;
-  reg  [              1:0] wait_kind_reg;
-  reg  [              1:0] wait_kind_next;
-  reg  [       WAIT_W-1:0] wait_id_reg;
-  reg  [       WAIT_W-1:0] wait_id_next;
-  reg                      tail_reg;
-  reg                      tail_next;
+  reg [3:0] state_reg;
+  reg [3:0] state_next;
+  reg [1:0] wait_kind_reg;
+  reg [1:0] wait_kind_next;
+  reg [WAIT_W-1:0] wait_id_reg;
+  reg [WAIT_W-1:0] wait_id_next;
+  reg tail_reg;
+  reg tail_next;
 
-  reg                      rd_req_reg;
-  reg                      rd_req_next;
-  reg                      rd_out_reg;
-  reg                      rd_out_next;
-  reg                      rd_keep_reg;
-  reg                      rd_keep_next;
-  reg                      rd_done_reg;
-  reg                      rd_done_next;
-  reg                      rd_err_reg;
-  reg                      rd_err_next;
+  reg rd_req_reg;
+  reg rd_req_next;
+  reg rd_out_reg;
+  reg rd_out_next;
+  reg rd_keep_reg;
+  reg rd_keep_next;
+  reg rd_done_reg;
+  reg rd_done_next;
+  reg rd_err_reg;
+  reg rd_err_next;
 
-  reg                      shadow_valid_reg;
-  reg                      shadow_valid_next;
-  reg  [        EVB_W-1:0] shadow_id_reg;
-  reg  [        EVB_W-1:0] shadow_id_next;
+  reg shadow_valid_reg;
+  reg shadow_valid_next;
+  reg [EVB_W-1:0] shadow_id_reg;
+  reg [EVB_W-1:0] shadow_id_next;
 
-  reg                      acked_reg;
-  reg                      acked_next;
-  reg                      filled_reg;
-  reg                      filled_next;
-  reg                      lock_reg;
-  reg                      lock_next;
-  reg                      need_ack_reg;
-  reg                      need_ack_next;
+  reg acked_reg;
+  reg acked_next;
+  reg filled_reg;
+  reg filled_next;
+  reg lock_reg;
+  reg lock_next;
+  reg need_ack_reg;
+  reg need_ack_next;
 
-  reg  [    `BHN_RC_W-1:0] class_reg;
-  reg  [       CORE_W-1:0] src_reg;
-  reg  [   `BHN_TAG_W-1:0] tag_reg;
-  reg  [  `BHN_ADDR_W-1:0] addr_reg;
-  reg  [        WAY_W-1:0] way_reg;
-  reg  [        WBL_W-1:0] wbl_reg;
-  reg                      need_wbl_reg;
-  reg  [              2:0] snp_op_reg;
-  reg  [    NUM_CORES-1:0] snp_tgt_reg;
-  reg  [ `BHN_STATE_W-1:0] grant_reg;
-  reg  [`BHN_RSP_OP_W-1:0] rsp_op_reg;
-  reg  [`BHN_STATUS_W-1:0] rsp_status_reg;
-  reg  [ `BHN_STATE_W-1:0] rsp_state_reg;
+  reg [`BHN_RC_W-1:0] class_reg;
+  reg [CORE_W-1:0] src_reg;
+  reg [`BHN_TAG_W-1:0] tag_reg;
+  reg [`BHN_ADDR_W-1:0] addr_reg;
+  reg [WAY_W-1:0] way_reg;
+  reg [WBL_W-1:0] wbl_reg;
+  reg need_wbl_reg;
+  reg [2:0] snp_op_reg;
+  reg [NUM_CORES-1:0] snp_tgt_reg;
+  reg [`BHN_STATE_W-1:0] grant_reg;
+  reg [`BHN_RSP_OP_W-1:0] rsp_op_reg;
+  reg [`BHN_STATUS_W-1:0] rsp_status_reg;
+  reg [`BHN_STATE_W-1:0] rsp_state_reg;
 
   // ==========================================================================
   // Decodes
   // ==========================================================================
-  wire [  `BHN_LINE_W-1:0] line = addr_reg[`BHN_ADDR_W-1:6];
+  wire [`BHN_LINE_W-1:0] line = addr_reg[`BHN_ADDR_W-1:6];
   wire is_read = (class_reg == `BHN_RC_READ_SHARED) || (class_reg == `BHN_RC_READ_UNIQUE);
   wire is_write = (class_reg == `BHN_RC_WRITE_BACK) || (class_reg == `BHN_RC_WRITE_CLEAN);
   wire is_upgrade = (class_reg == `BHN_RC_UPGRADE);
@@ -207,10 +207,10 @@ module bhn_tracker_entry #(
   wire shadow_ends = shadow_valid_reg && evb_end_valid && (evb_end_id == shadow_id_reg);
   wire shadow_live = shadow_valid_reg && !shadow_ends;
 
-  reg  [       WAIT_W-1:0] ret_ack_wait;
-  reg  [       WAIT_W-1:0] ret_evb_wait;
-  reg  [       WAIT_W-1:0] evb_new_wait;
-  reg                      pred_event;
+  reg [WAIT_W-1:0] ret_ack_wait;
+  reg [WAIT_W-1:0] ret_evb_wait;
+  reg [WAIT_W-1:0] evb_new_wait;
+  reg pred_event;
 
   always @(*) begin
     ret_ack_wait = {WAIT_W{1'b0}};
@@ -220,7 +220,7 @@ module bhn_tracker_entry #(
     evb_new_wait = {WAIT_W{1'b0}};
     evb_new_wait[EVB_W-1:0] = evb_new_id;
     case (wait_kind_reg)
-      WAIT_TRK: pred_event = ret_vec[wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS):1)-1:0]];
+      WAIT_TRK: pred_event = ret_vec[wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]];
       WAIT_ACK: pred_event = ack_end_vec[wait_id_reg[ACK_W-1:0]];
       default:  pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
     endcase
@@ -324,11 +324,11 @@ module bhn_tracker_entry #(
             rd_keep_next = 1'b0;
             rd_done_next = 1'b0;
             if (shadow_live) begin
-              state_next        = S_PARK;
-              wait_kind_next    = WAIT_EVB;
-              wait_id_next      = {WAIT_W{1'b0}};
+              state_next              = S_PARK;
+              wait_kind_next          = WAIT_EVB;
+              wait_id_next            = {WAIT_W{1'b0}};
               wait_id_next[EVB_W-1:0] = shadow_id_reg;
-              shadow_valid_next = 1'b0;
+              shadow_valid_next       = 1'b0;
             end else begin
               state_next = S_READY;
             end
@@ -532,44 +532,44 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign valid          = (state_reg != S_IDLE);
-  assign held           = valid && (state_reg != S_ALLOC);
-  assign parked         = (state_reg == S_PARK);
-  assign in_pipe        = (state_reg == S_PIPE);
-  assign past_d3        = after_issue && !in_pipe;
-  assign tail           = tail_reg;
-  assign wait_kind      = wait_kind_reg;
-  assign wait_id        = wait_id_reg;
-  assign req_class      = class_reg;
-  assign req_src        = src_reg;
-  assign req_tag        = tag_reg;
-  assign req_addr       = addr_reg;
+  assign valid = (state_reg != S_IDLE);
+  assign held = valid && (state_reg != S_ALLOC);
+  assign parked = (state_reg == S_PARK);
+  assign in_pipe = (state_reg == S_PIPE);
+  assign past_d3 = after_issue && !in_pipe;
+  assign tail = tail_reg;
+  assign wait_kind = wait_kind_reg;
+  assign wait_id = wait_id_reg;
+  assign req_class = class_reg;
+  assign req_src = src_reg;
+  assign req_tag = tag_reg;
+  assign req_addr = addr_reg;
 
-  assign req_iss        = (state_reg == S_READY);
-  assign req_mrd        = rd_req_reg && !rd_out_reg;
-  assign req_wbl        = (state_reg == S_WBL);
-  assign req_snp        = (state_reg == S_SNP);
-  assign req_snd        = (state_reg == S_SEND);
-  assign req_rsp        = (state_reg == S_RSP);
-  assign to_ack         = need_ack_reg && !acked_reg;
-  assign req_ret        = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
+  assign req_iss = (state_reg == S_READY);
+  assign req_mrd = rd_req_reg && !rd_out_reg;
+  assign req_wbl = (state_reg == S_WBL);
+  assign req_snp = (state_reg == S_SNP);
+  assign req_snd = (state_reg == S_SEND);
+  assign req_rsp = (state_reg == S_RSP);
+  assign to_ack = need_ack_reg && !acked_reg;
+  assign req_ret = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
 
   assign evb_hold_valid = shadow_live || (evb_new_match && after_issue);
-  assign evb_hold_id    = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;
+  assign evb_hold_id = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;
   assign cack_match     = cack_valid && past_d3 && need_ack_reg && !acked_reg &&
       (src_reg == cack_src) && (line == cack_line);
-  assign filled         = filled_reg;
+  assign filled = filled_reg;
 
-  assign lock           = lock_reg && past_d3;
-  assign way            = way_reg;
-  assign wbl            = wbl_reg;
-  assign need_wbl       = need_wbl_reg;
-  assign snp_op         = snp_op_reg;
-  assign snp_tgt        = snp_tgt_reg;
-  assign grant_state    = grant_reg;
-  assign rd_err         = rd_err_reg;
-  assign rsp_op         = rsp_op_reg;
-  assign rsp_status     = rsp_status_reg;
-  assign rsp_state      = rsp_state_reg;
+  assign lock = lock_reg && past_d3;
+  assign way = way_reg;
+  assign wbl = wbl_reg;
+  assign need_wbl = need_wbl_reg;
+  assign snp_op = snp_op_reg;
+  assign snp_tgt = snp_tgt_reg;
+  assign grant_state = grant_reg;
+  assign rd_err = rd_err_reg;
+  assign rsp_op = rsp_op_reg;
+  assign rsp_status = rsp_status_reg;
+  assign rsp_state = rsp_state_reg;
 
 endmodule

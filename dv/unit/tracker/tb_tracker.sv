@@ -1,0 +1,1866 @@
+// ============================================================================
+// tb_tracker.sv : tracker unit testbench with behavioural neighbours
+// ============================================================================
+`include "bhn_defs.vh"
+
+// The model keeps its bookkeeping in int and compares it with the sized
+// protocol constants, so width warnings are turned off for this file.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module tb_tracker;
+
+  // ==========================================================================
+  // Build
+  // ==========================================================================
+  parameter NUM_CORES = 4;
+  parameter SETS = 2;
+  parameter WAYS = 2;
+  parameter TRACKERS = 4;
+  parameter ACK_ENTRIES = 2;
+  parameter EVB_ENTRIES = 2;
+  parameter WBB_LINES = 2;
+  parameter DIR_BANKS = 1;
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
+  localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
+  localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
+  localparam LINE_W = `BHN_LINE_W;
+
+  // line pool: a few sets, several tags each
+  localparam SETS_USED = (SETS < 4) ? SETS : 4;
+  localparam LINES = 3 * SETS_USED + 2;
+  localparam MAXR = 256;
+
+  // cache states of the core model
+  localparam int C_I = 0;
+  localparam int C_S = 1;
+  localparam int C_E = 2;
+  localparam int C_M = 3;
+
+  // request progress
+  localparam int R_FREE = 0;
+  localparam int R_SENT = 1;
+  localparam int R_RETRIED = 2;
+  localparam int R_ACTIVE = 3;
+  localparam int R_DONE = 4;
+
+  // expected outcome after D3
+  localparam int X_NONE = 0;
+  localparam int X_DATA = 1;
+  localparam int X_SNOOP = 2;
+  localparam int X_COMP = 3;
+  localparam int X_DBID = 4;
+  localparam int X_ERR = 5;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic trk_req_valid, trk_req_ready, trk_req_granted;
+  logic [`BHN_RC_W-1:0] trk_req_class;
+  logic [CORE_W-1:0] trk_req_src;
+  logic [`BHN_TAG_W-1:0] trk_req_tag;
+  logic [`BHN_ADDR_W-1:0] trk_req_addr;
+  logic crt_valid, crt_ready;
+  logic [CORE_W-1:0] crt_src;
+  logic cack_valid;
+  logic [CORE_W-1:0] cack_src;
+  logic [LINE_W-1:0] cack_line;
+  logic rsp_trk_valid, rsp_trk_ready;
+  logic [`BHN_RSP_W-1:0] rsp_trk_flit;
+  logic iss_valid, iss_ready;
+  logic [TRK_W-1:0] iss_id;
+  logic [`BHN_RC_W-1:0] iss_class;
+  logic [CORE_W-1:0] iss_src;
+  logic [`BHN_ADDR_W-1:0] iss_addr;
+  logic [2:0] blk_set_valid;
+  logic [3*SET_W-1:0] blk_set;
+  logic blk_bank_valid;
+  logic [BANK_W-1:0] blk_bank;
+  logic d3_valid, d3_replay, d3_fail, d3_snp_valid, d3_need_wbl, d3_data_mem, d3_data_none;
+  logic d3_wb_accept, d3_need_ack, d3_lock;
+  logic [TRK_W-1:0] d3_id;
+  logic [WAY_W-1:0] d3_way;
+  logic [2:0] d3_snp_op;
+  logic [NUM_CORES-1:0] d3_snp_tgt;
+  logic [CORE_W-1:0] d3_owner;
+  logic [1:0] d3_grant, d3_status;
+  logic [TRACKERS-1:0] lock_valid;
+  logic [TRACKERS*SET_W-1:0] lock_set;
+  logic [TRACKERS*WAY_W-1:0] lock_way;
+  logic [ACK_ENTRIES-1:0] alock_valid;
+  logic [ACK_ENTRIES*SET_W-1:0] alock_set;
+  logic [ACK_ENTRIES*WAY_W-1:0] alock_way;
+  logic snp_cmd_valid, snp_cmd_ready, snp_cmd_dirty_ok;
+  logic [TRK_W-1:0] snp_cmd_id;
+  logic [2:0] snp_cmd_op;
+  logic [NUM_CORES-1:0] snp_cmd_tgt;
+  logic [`BHN_ADDR_W-1:0] snp_cmd_addr;
+  logic [CORE_W-1:0] snp_cmd_rq_node;
+  logic [`BHN_TAG_W-1:0] snp_cmd_rq_tag;
+  logic snp_done_valid, snp_done_fwd, snp_done_dirty;
+  logic [TRK_W-1:0] snp_done_id;
+  logic [EVB_ENTRIES-1:0] evb_valid;
+  logic [EVB_ENTRIES*LINE_W-1:0] evb_line;
+  logic evb_new_valid, evb_end_valid;
+  logic [EVB_W-1:0] evb_new_id, evb_end_id;
+  logic [LINE_W-1:0] evb_new_line;
+  logic mrd_valid, mrd_ready, mrd_done_valid, mrd_done_err;
+  logic [TRK_W-1:0] mrd_id, mrd_done_id;
+  logic [LINE_W-1:0] mrd_line;
+  logic wbl_req_valid, wbl_req_ready, wbl_rel_valid, steer_valid;
+  logic [LINE_W-1:0] wbl_req_line, steer_line;
+  logic [WBL_W-1:0] wbl_idx, wbl_rel_idx, steer_wbl;
+  logic [`BHN_TAG_W-1:0] steer_tag;
+  logic dat_done_valid;
+  logic [`BHN_TAG_W-1:0] dat_done_tag;
+  logic snd_valid, snd_ready, snd_done_valid;
+  logic [TRK_W-1:0] snd_id, snd_done_id;
+  logic [CORE_W-1:0] snd_node;
+  logic [`BHN_TAG_W-1:0] snd_tag;
+  logic [1:0] snd_state, snd_status;
+  logic err_valid;
+  logic [3:0] err_code;
+  logic [5:0] err_node;
+  logic [1:0] err_chan;
+  logic [`BHN_ADDR_W-1:0] err_addr;
+  logic cnt_fill, cnt_retry;
+
+  bhn_tracker #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .TRACKERS   (TRACKERS),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .EVB_ENTRIES(EVB_ENTRIES),
+      .WBB_LINES  (WBB_LINES),
+      .DIR_BANKS  (DIR_BANKS)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trk_req_valid    (trk_req_valid),
+      .trk_req_ready    (trk_req_ready),
+      .trk_req_class    (trk_req_class),
+      .trk_req_src      (trk_req_src),
+      .trk_req_tag      (trk_req_tag),
+      .trk_req_addr     (trk_req_addr),
+      .trk_req_granted  (trk_req_granted),
+      .trk_req_atomic_op(3'd0),
+      .crt_valid        (crt_valid),
+      .crt_ready        (crt_ready),
+      .crt_src          (crt_src),
+      .cack_valid       (cack_valid),
+      .cack_src         (cack_src),
+      .cack_line        (cack_line),
+      .rsp_trk_valid    (rsp_trk_valid),
+      .rsp_trk_ready    (rsp_trk_ready),
+      .rsp_trk_flit     (rsp_trk_flit),
+      .iss_valid        (iss_valid),
+      .iss_ready        (iss_ready),
+      .iss_id           (iss_id),
+      .iss_class        (iss_class),
+      .iss_src          (iss_src),
+      .iss_addr         (iss_addr),
+      .blk_set_valid    (blk_set_valid),
+      .blk_set          (blk_set),
+      .blk_bank_valid   (blk_bank_valid),
+      .blk_bank         (blk_bank),
+      .d3_valid         (d3_valid),
+      .d3_id            (d3_id),
+      .d3_replay        (d3_replay),
+      .d3_fail          (d3_fail),
+      .d3_way           (d3_way),
+      .d3_snp_op        (d3_snp_op),
+      .d3_snp_valid     (d3_snp_valid),
+      .d3_snp_tgt       (d3_snp_tgt),
+      .d3_owner         (d3_owner),
+      .d3_need_wbl      (d3_need_wbl),
+      .d3_data_mem      (d3_data_mem),
+      .d3_data_none     (d3_data_none),
+      .d3_grant         (d3_grant),
+      .d3_status        (d3_status),
+      .d3_wb_accept     (d3_wb_accept),
+      .d3_need_ack      (d3_need_ack),
+      .d3_lock          (d3_lock),
+      .lock_valid       (lock_valid),
+      .lock_set         (lock_set),
+      .lock_way         (lock_way),
+      .alock_valid      (alock_valid),
+      .alock_set        (alock_set),
+      .alock_way        (alock_way),
+      .snp_cmd_valid    (snp_cmd_valid),
+      .snp_cmd_ready    (snp_cmd_ready),
+      .snp_cmd_id       (snp_cmd_id),
+      .snp_cmd_op       (snp_cmd_op),
+      .snp_cmd_tgt      (snp_cmd_tgt),
+      .snp_cmd_addr     (snp_cmd_addr),
+      .snp_cmd_rq_node  (snp_cmd_rq_node),
+      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
+      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
+      .snp_done_valid   (snp_done_valid),
+      .snp_done_id      (snp_done_id),
+      .snp_done_fwd     (snp_done_fwd),
+      .snp_done_dirty   (snp_done_dirty),
+      .evb_valid        (evb_valid),
+      .evb_line         (evb_line),
+      .evb_new_valid    (evb_new_valid),
+      .evb_new_id       (evb_new_id),
+      .evb_new_line     (evb_new_line),
+      .evb_end_valid    (evb_end_valid),
+      .evb_end_id       (evb_end_id),
+      .mrd_valid        (mrd_valid),
+      .mrd_ready        (mrd_ready),
+      .mrd_id           (mrd_id),
+      .mrd_line         (mrd_line),
+      .mrd_done_valid   (mrd_done_valid),
+      .mrd_done_id      (mrd_done_id),
+      .mrd_done_err     (mrd_done_err),
+      .wbl_req_valid    (wbl_req_valid),
+      .wbl_req_ready    (wbl_req_ready),
+      .wbl_req_line     (wbl_req_line),
+      .wbl_idx          (wbl_idx),
+      .wbl_rel_valid    (wbl_rel_valid),
+      .wbl_rel_idx      (wbl_rel_idx),
+      .steer_valid      (steer_valid),
+      .steer_tag        (steer_tag),
+      .steer_wbl        (steer_wbl),
+      .steer_line       (steer_line),
+      .dat_done_valid   (dat_done_valid),
+      .dat_done_tag     (dat_done_tag),
+      .snd_valid        (snd_valid),
+      .snd_ready        (snd_ready),
+      .snd_id           (snd_id),
+      .snd_node         (snd_node),
+      .snd_tag          (snd_tag),
+      .snd_state        (snd_state),
+      .snd_status       (snd_status),
+      .snd_done_valid   (snd_done_valid),
+      .snd_done_id      (snd_done_id),
+      .err_valid        (err_valid),
+      .err_code         (err_code),
+      .err_node         (err_node),
+      .err_chan         (err_chan),
+      .err_addr         (err_addr),
+      .cnt_fill         (cnt_fill),
+      .cnt_retry        (cnt_retry)
+  );
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  int cycle = 0;
+  int errors = 0;
+  int phase = 0;
+
+  // knobs
+  int p_issue_stall = 10;  // percent of cycles the pipeline refuses
+  int p_ready_stall = 15;  // percent of cycles a neighbour refuses
+  int p_replay = 8;
+  int p_evict = 50;
+  int p_new_req = 60;
+  int p_mem_err = 3;
+  int ack_delay_max = 30;
+  int mem_lat_min = 5;
+  int mem_lat_max = 30;
+  int p_snd_done_delay = 2;
+  int t_accept_last = 0;
+  int t_mrd_last = 0;
+  int t_mrd_done_last = 0;
+  int t_snd_last = 0;
+  bit gen_enable = 0;
+  bit hold_issue = 0;
+  bit hold_rsp = 0;
+  bit strict_grant_order = 0;
+
+  // directory: state 0 I, 1 S, 2 E
+  int dir_state[LINES];
+  int dir_owner[LINES];
+  bit [NUM_CORES-1:0] dir_sharers[LINES];
+
+  // cores
+  int cache[NUM_CORES][LINES];
+  int cache_ver[NUM_CORES][LINES];
+  bit busy[NUM_CORES][LINES];
+  int owed[NUM_CORES];
+  int credits[NUM_CORES];
+  int outstanding[NUM_CORES];
+
+  // memory
+  int mem_ver[LINES];
+  int next_ver = 1;
+  bit evb_write_pending[LINES];
+  int evb_write_ver[LINES];
+
+  // requests, indexed by tag
+  int r_state[MAXR];
+  int r_core[MAXR];
+  int r_line[MAXR];
+  int r_class[MAXR];
+  bit r_granted[MAXR];
+  logic [`BHN_ADDR_W-1:0] r_addr[MAXR];
+  bit r_plain[MAXR];
+  bit r_batch[MAXR];
+  bit r_alone[MAXR];
+  int r_d3_cycle[MAXR];
+  int r_seq[MAXR];
+  int r_trk[MAXR];
+  bit r_issued[MAXR];
+  bit r_known_alloc[MAXR];
+  int r_expect[MAXR];
+  int r_grant[MAXR];
+  int r_status[MAXR];
+  int r_cstate[MAXR];
+  bit r_need_ack[MAXR];
+  bit r_ack_sent[MAXR];
+  bit r_final[MAXR];
+  bit r_locked[MAXR];
+  int r_lock_set[MAXR];
+  int r_lock_way[MAXR];
+  int r_snp_op[MAXR];
+  bit r_fwd_possible[MAXR];
+  int r_err_expect[MAXR];
+  int seq_counter = 0;
+  int trk_req_slot = -1;
+
+  // tracker id to request
+  int trk_owner[TRACKERS];
+
+  // pipeline stand-in: stage 1..3
+  bit pipe_v[4];
+  int pipe_id[4];
+  int pipe_set[4];
+  bit iss_taken;
+  int iss_taken_id;
+  int iss_taken_set;
+
+  // eviction buffer stand-in
+  bit evb_live[EVB_ENTRIES];
+  int evb_lidx[EVB_ENTRIES];
+  int evb_due[EVB_ENTRIES];
+  bit evb_dirty[EVB_ENTRIES];
+  bit evb_new_now;
+  int force_victim = -1;
+  int n_line_reads[LINES];
+  int evb_new_slot;
+
+  // memory reads in flight, by tracker id
+  bit rd_out[TRACKERS];
+  int rd_lidx[TRACKERS];
+  int rd_due[TRACKERS];
+  int rd_ver[TRACKERS];
+  bit rd_defer[TRACKERS];
+  int lb_lidx[TRACKERS];
+  int lb_ver[TRACKERS];
+  bit lb_err[TRACKERS];
+
+  // snoops in flight, by tracker id
+  bit sn_out[TRACKERS];
+  int sn_due[TRACKERS];
+  bit sn_fwd[TRACKERS];
+  bit sn_dirty[TRACKERS];
+  bit sn_dirty_ok[TRACKERS];
+
+  // data sends, write data and CompAcks in flight
+  bit sd_out[TRACKERS];
+  int sd_due[TRACKERS];
+  int wd_due[MAXR];
+  bit wd_out[MAXR];
+  int ack_due[MAXR];
+  bit ack_out[MAXR];
+
+  // write-back lines
+  bit wbl_busy[WBB_LINES];
+  bit steer_seen[256];
+  int steer_wbl_of[256];
+  int steer_lidx[256];
+
+  // expected grant order for the fill phase
+  int gq_place[$];
+  int gq_count[NUM_CORES];
+
+  // expected error events
+  int exp_err_code[$];
+  int exp_err_node[$];
+  int exp_err_chan[$];
+
+  // credit returns to send
+  int crt_queue[$];
+
+  // counters
+  int n_alloc = 0;
+  int n_retry = 0;
+  int n_grant = 0;
+  int n_fill = 0;
+  int n_fill_pulses = 0;
+  int n_retry_pulses = 0;
+  int n_done = 0;
+  int n_replay = 0;
+  int n_evict = 0;
+  int n_evict_early = 0;
+  int n_park_ack = 0;
+  int n_stale_drop = 0;
+  int n_crt = 0;
+  int n_ack_full = 0;
+  int n_fwd = 0;
+  int n_dbid = 0;
+  int n_upg_fail = 0;
+  int n_mem_err = 0;
+  int cov_park_trk = 0;
+  int cov_park_ack = 0;
+  int cov_park_evb = 0;
+  int cov_ready_to_park = 0;
+  int cov_pipe_to_park = 0;
+  int cov_redirect_ack = 0;
+  int cov_redirect_evb = 0;
+  int cov_shadow = 0;
+  int cov_acked_early = 0;
+  int cov_late_ack = 0;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic logic [`BHN_ADDR_W-1:0] line_addr(int l);
+    logic [`BHN_ADDR_W-1:0] a;
+    a = '0;
+    a[9+:SET_W] = SET_W'(l % SETS_USED);
+    a[`BHN_ADDR_W-1:9+SET_W] = (`BHN_ADDR_W - 9 - SET_W)'(l / SETS_USED + 1);
+    return a;
+  endfunction
+
+  function automatic int line_set(int l);
+    return l % SETS_USED;
+  endfunction
+
+  function automatic int line_way(int l);
+    return (l / SETS_USED) % WAYS;
+  endfunction
+
+  function automatic int lidx_of(logic [LINE_W-1:0] line);
+    for (int l = 0; l < LINES; l++) begin
+      if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic bit line_done(int r);
+    return (r_state[r] == R_DONE) || (r_state[r] == R_FREE);
+  endfunction
+
+  // a request no longer holds its line once its final answer is out and
+  // its CompAck, if any, has been sent
+  function automatic bit released(int r);
+    if (r_state[r] != R_ACTIVE) return 1;
+    // a Comp waiting in the tracker's output register is already final
+    if (!r_final[r] && !(rsp_trk_valid && rsp_trk_flit[`BHN_RSP_OP] == `BHN_RSP_COMP &&
+        rsp_trk_flit[`BHN_RSP_TAG] == `BHN_TAG_W'(r)))
+      return 0;
+    if (r_need_ack[r] && !r_ack_sent[r]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit is_read(int cls);
+    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_READ_UNIQUE);
+  endfunction
+
+  task automatic finish_request(int r);
+    r_state[r] = R_DONE;
+    busy[r_core[r]][r_line[r]] = 0;
+    outstanding[r_core[r]]--;
+    n_done++;
+  endtask
+
+  task automatic maybe_finish(int r);
+    if (r_state[r] == R_ACTIVE && r_final[r] && !(r_need_ack[r] && !r_ack_sent[r]) && !wd_out[r]) begin
+      finish_request(r);
+    end
+  endtask
+
+  // ==========================================================================
+  // Directory decision at D3
+  // ==========================================================================
+  task automatic decide(int r, int id);
+    int l;
+    int c;
+    bit [NUM_CORES-1:0] others;
+    bit named;
+    l = r_line[r];
+    c = r_core[r];
+    others = dir_sharers[l] & ~(NUM_CORES'(1) << c);
+    named = dir_sharers[l][c];
+
+    d3_valid = 1'b1;
+    d3_id = TRK_W'(id);
+    d3_replay = 1'b0;
+    d3_fail = 1'b0;
+    d3_way = WAY_W'(line_way(l));
+    d3_snp_op = 3'd0;
+    d3_snp_valid = 1'b0;
+    d3_snp_tgt = '0;
+    d3_owner = CORE_W'(dir_owner[l]);
+    d3_need_wbl = 1'b0;
+    d3_data_mem = 1'b0;
+    d3_data_none = 1'b0;
+    d3_grant = `BHN_CS_I;
+    d3_status = `BHN_ST_OK;
+    d3_wb_accept = 1'b0;
+    d3_need_ack = 1'b0;
+    d3_lock = 1'b0;
+
+    r_grant[r] = `BHN_CS_I;
+    r_status[r] = `BHN_ST_OK;
+    r_cstate[r] = `BHN_CS_I;
+    r_need_ack[r] = 1'b0;
+    r_fwd_possible[r] = 1'b0;
+    r_snp_op[r] = -1;
+
+    case (r_class[r])
+      `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE: begin
+        d3_need_ack = 1'b1;
+        d3_lock = 1'b1;
+        r_need_ack[r] = 1'b1;
+        if (dir_state[l] == 0 || others == '0) begin
+          r_expect[r] = X_DATA;
+          r_grant[r] = `BHN_CS_E;
+          d3_data_mem = 1'b1;
+          dir_state[l] = 2;
+          dir_owner[l] = c;
+          dir_sharers[l] = NUM_CORES'(1) << c;
+        end else if (dir_state[l] == 1) begin
+          if (r_class[r] == `BHN_RC_READ_SHARED) begin
+            r_expect[r] = X_DATA;
+            r_grant[r] = `BHN_CS_S;
+            d3_data_mem = 1'b1;
+            dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
+          end else begin
+            r_expect[r] = X_SNOOP;
+            r_grant[r] = `BHN_CS_E;
+            r_snp_op[r] = `BHN_SNP_INV;
+            d3_snp_valid = 1'b1;
+            d3_snp_op = `BHN_SNP_INV;
+            d3_snp_tgt = others;
+            d3_data_mem = 1'b1;
+            dir_state[l] = 2;
+            dir_owner[l] = c;
+            dir_sharers[l] = NUM_CORES'(1) << c;
+          end
+        end else begin
+          r_expect[r] = X_SNOOP;
+          r_fwd_possible[r] = 1'b1;
+          d3_snp_valid = 1'b1;
+          d3_need_wbl = 1'b1;
+          d3_snp_tgt = NUM_CORES'(1) << dir_owner[l];
+          if (r_class[r] == `BHN_RC_READ_SHARED) begin
+            r_grant[r] = `BHN_CS_S;
+            r_snp_op[r] = `BHN_SNP_FWD_SHARED;
+            d3_snp_op = `BHN_SNP_FWD_SHARED;
+            dir_state[l] = 1;
+            dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
+          end else begin
+            r_grant[r] = `BHN_CS_E;
+            r_snp_op[r] = `BHN_SNP_FWD_UNIQUE;
+            d3_snp_op = `BHN_SNP_FWD_UNIQUE;
+            dir_owner[l] = c;
+            dir_sharers[l] = NUM_CORES'(1) << c;
+          end
+        end
+        d3_grant = 2'(r_grant[r]);
+      end
+
+      `BHN_RC_UPGRADE: begin
+        if (dir_state[l] != 0 && named) begin
+          r_need_ack[r] = 1'b1;
+          d3_need_ack = 1'b1;
+          d3_lock = 1'b1;
+          r_cstate[r] = `BHN_CS_E;
+          d3_data_none = 1'b1;
+          if (others != '0) begin
+            r_expect[r] = X_SNOOP;
+            r_snp_op[r] = `BHN_SNP_INV;
+            d3_snp_valid = 1'b1;
+            d3_snp_op = `BHN_SNP_INV;
+            d3_snp_tgt = others;
+          end else begin
+            r_expect[r] = X_COMP;
+          end
+          dir_state[l]   = 2;
+          dir_owner[l]   = c;
+          dir_sharers[l] = NUM_CORES'(1) << c;
+        end else begin
+          r_expect[r] = X_COMP;
+          r_status[r] = `BHN_ST_FAIL;
+          d3_status = `BHN_ST_FAIL;
+          d3_data_none = 1'b1;
+          n_upg_fail++;
+        end
+      end
+
+      default: begin
+        // WriteBack and WriteClean
+        d3_data_none = 1'b1;
+        if (dir_state[l] == 2 && dir_owner[l] == c) begin
+          r_expect[r] = X_DBID;
+          d3_wb_accept = 1'b1;
+          d3_lock = (r_class[r] == `BHN_RC_WRITE_CLEAN);
+          if (r_class[r] == `BHN_RC_WRITE_BACK) begin
+            dir_state[l]   = 0;
+            dir_sharers[l] = '0;
+          end
+        end else begin
+          r_expect[r] = X_COMP;
+          if (r_class[r] == `BHN_RC_WRITE_BACK) begin
+            dir_sharers[l] = dir_sharers[l] & ~(NUM_CORES'(1) << c);
+            if (dir_sharers[l] == '0) dir_state[l] = 0;
+          end
+        end
+      end
+    endcase
+
+    r_locked[r]   = d3_lock;
+    r_d3_cycle[r] = cycle;
+    r_lock_set[r] = line_set(l);
+    r_lock_way[r] = line_way(l);
+  endtask
+
+  // eviction of another line of the same set, chosen at a read's D3
+  task automatic try_evict(int l_req, int forced);
+    int cand[$];
+    int slot;
+    int v;
+    bit locked;
+    slot = -1;
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      if (!evb_live[e] && slot < 0) slot = e;
+    end
+    if (slot < 0) return;
+    for (int l = 0; l < LINES; l++) begin
+      if (forced >= 0 && l != forced) continue;
+      if (forced < 0 && (l == l_req || line_set(l) != line_set(l_req) || dir_state[l] == 0))
+        continue;
+      locked = 0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (lock_valid[t] && lock_set[t*SET_W+:SET_W] == SET_W'(line_set(
+                l
+            )) && lock_way[t*WAY_W+:WAY_W] == WAY_W'(line_way(
+                l
+            )))
+          locked = 1;
+      end
+      for (int a = 0; a < ACK_ENTRIES; a++) begin
+        if (alock_valid[a] && alock_set[a*SET_W+:SET_W] == SET_W'(line_set(
+                l
+            )) && alock_way[a*WAY_W+:WAY_W] == WAY_W'(line_way(
+                l
+            )))
+          locked = 1;
+      end
+      for (int e = 0; e < EVB_ENTRIES; e++) begin
+        if (evb_live[e] && evb_lidx[e] == l) locked = 1;
+      end
+      if (!locked) cand.push_back(l);
+    end
+    if (cand.size() == 0) return;
+    v = cand[$urandom_range(cand.size()-1)];
+
+    // early reads of the victim still before their lookup
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (rd_out[t] && rd_lidx[t] == v) n_evict_early++;
+    end
+
+    evb_live[slot]  = 1;
+    evb_lidx[slot]  = v;
+    evb_due[slot]   = cycle + ((forced >= 0) ? 40 : 4) + $urandom_range(30);
+    evb_dirty[slot] = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (cache[c][v] == C_M) begin
+        evb_dirty[slot] = 1;
+        evb_write_pending[v] = 1;
+        evb_write_ver[v] = cache_ver[c][v];
+      end
+      cache[c][v] = C_I;
+    end
+    dir_state[v] = 0;
+    dir_sharers[v] = '0;
+    evb_new_valid = 1'b1;
+    evb_new_id = EVB_W'(slot);
+    evb_new_line = line_addr(v) [`BHN_ADDR_W-1:6];
+    evb_new_now = 1;
+    evb_new_slot = slot;
+    n_evict++;
+  endtask
+
+  // ==========================================================================
+  // Request generation
+  // ==========================================================================
+  function automatic int free_slot();
+    for (int k = 0; k < MAXR; k++) begin
+      int r;
+      r = (seq_counter + k) % MAXR;
+      if (r_state[r] == R_FREE || r_state[r] == R_DONE) return r;
+    end
+    return -1;
+  endfunction
+
+  task automatic present(int r);
+    trk_req_valid = 1'b1;
+    trk_req_class = `BHN_RC_W'(r_class[r]);
+    trk_req_src = CORE_W'(r_core[r]);
+    trk_req_tag = `BHN_TAG_W'(r);
+    r_addr[r] = line_addr(r_line[r]) | `BHN_ADDR_W'($urandom_range(63) & 6'h38);
+    trk_req_addr = r_addr[r];
+    trk_req_granted = r_granted[r];
+    trk_req_slot = r;
+  endtask
+
+  int present_queue[$];
+
+  task automatic new_request(int c, int l, int cls);
+    int r;
+    r = free_slot();
+    if (r < 0) return;
+    r_state[r] = R_SENT;
+    r_core[r] = c;
+    r_line[r] = l;
+    r_class[r] = cls;
+    r_granted[r] = 0;
+    r_trk[r] = -1;
+    r_issued[r] = 0;
+    r_known_alloc[r] = 0;
+    r_expect[r] = X_NONE;
+    r_need_ack[r] = 0;
+    r_ack_sent[r] = 0;
+    r_final[r] = 0;
+    r_locked[r] = 0;
+    r_err_expect[r] = 0;
+    r_plain[r] = 0;
+    r_batch[r] = 0;
+    r_alone[r] = 0;
+    r_d3_cycle[r] = 0;
+    wd_out[r] = 0;
+    ack_out[r] = 0;
+    busy[c][l] = 1;
+    outstanding[c]++;
+    present_queue.push_back(r);
+  endtask
+
+  task automatic pick_request();
+    int c;
+    int l;
+    int cls;
+    if (present_queue.size() > 0) begin
+      present(present_queue.pop_front());
+      return;
+    end
+    // granted resends first
+    for (int k = 0; k < MAXR; k++) begin
+      if (r_state[k] == R_RETRIED && !r_plain[k] && credits[r_core[k]] > 0) begin
+        credits[r_core[k]]--;
+        r_granted[k] = 1;
+        r_state[k]   = R_SENT;
+        present(k);
+        return;
+      end
+    end
+    for (int k = 0; k < MAXR; k++) begin
+      if (r_state[k] == R_RETRIED && r_plain[k] && chance(5)) begin
+        r_plain[k]   = 0;
+        r_granted[k] = 0;
+        r_state[k]   = R_SENT;
+        present(k);
+        return;
+      end
+    end
+    if (!gen_enable || !chance(p_new_req)) return;
+    c = $urandom_range(NUM_CORES - 1);
+    l = $urandom_range(LINES - 1);
+    if (busy[c][l] || outstanding[c] >= 3) return;
+    case (cache[c][l])
+      C_I: cls = chance(50) ? `BHN_RC_READ_SHARED : `BHN_RC_READ_UNIQUE;
+      C_S: cls = `BHN_RC_UPGRADE;
+      C_E: begin
+        if (chance(50)) return;
+        // store hit makes the line dirty
+        cache[c][l] = C_M;
+        cache_ver[c][l] = next_ver++;
+        cls = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
+      end
+      default: cls = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
+    endcase
+    new_request(c, l, cls);
+  endtask
+
+  // ==========================================================================
+  // Drive one cycle of inputs
+  // ==========================================================================
+  task automatic drive();
+    int pick;
+    int best_due;
+
+    // pipeline stages
+    for (int s = 3; s > 1; s--) begin
+      pipe_v[s]   = pipe_v[s-1];
+      pipe_id[s]  = pipe_id[s-1];
+      pipe_set[s] = pipe_set[s-1];
+    end
+    pipe_v[1] = iss_taken;
+    pipe_id[1] = iss_taken_id;
+    pipe_set[1] = iss_taken_set;
+    blk_set_valid = {pipe_v[3], pipe_v[2], pipe_v[1]};
+    blk_set = {SET_W'(pipe_set[3]), SET_W'(pipe_set[2]), SET_W'(pipe_set[1])};
+    blk_bank_valid = pipe_v[3];
+    blk_bank = BANK_W'(pipe_set[3] % DIR_BANKS);
+    iss_ready = !hold_issue && !chance(p_issue_stall);
+
+    // eviction buffer contents as of this cycle
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      evb_valid[e] = evb_live[e];
+      evb_line[e*LINE_W+:LINE_W] = line_addr(evb_lidx[e]) [`BHN_ADDR_W-1:6];
+    end
+    evb_new_valid = 1'b0;
+    evb_new_now   = 0;
+    evb_end_valid = 1'b0;
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      if (!evb_end_valid && evb_live[e] && evb_due[e] <= cycle) begin
+        evb_end_valid = 1'b1;
+        evb_end_id = EVB_W'(e);
+        evb_live[e] = 0;
+        if (evb_dirty[e]) begin
+          mem_ver[evb_lidx[e]] = evb_write_ver[evb_lidx[e]];
+          evb_write_pending[evb_lidx[e]] = 0;
+        end
+      end
+    end
+
+    // D3 result
+    d3_valid = 1'b0;
+    if (pipe_v[3]) begin
+      int r;
+      r = trk_owner[pipe_id[3]];
+      if (chance(p_replay)) begin
+        d3_valid = 1'b1;
+        d3_id = TRK_W'(pipe_id[3]);
+        d3_replay = 1'b1;
+        n_replay++;
+      end else begin
+        bit miss;
+        miss = (dir_state[r_line[r]] == 0);
+        decide(r, pipe_id[3]);
+        if (is_read(r_class[r]) && miss && chance(p_evict)) try_evict(r_line[r], -1);
+      end
+    end
+
+    // eviction forced by a directed test
+    if (force_victim >= 0 && !evb_new_now) begin
+      try_evict(force_victim, force_victim);
+      if (evb_new_now) force_victim = -1;
+    end
+
+    // snoop completions
+    snp_done_valid = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!snp_done_valid && sn_out[t] && sn_due[t] <= cycle) begin
+        int r;
+        r = trk_owner[t];
+        snp_done_valid = 1'b1;
+        snp_done_id = TRK_W'(t);
+        snp_done_fwd = sn_fwd[t];
+        snp_done_dirty = sn_dirty[t];
+        sn_out[t] = 0;
+        if (sn_fwd[t]) begin
+          // the owner's CompData reaches the requester
+          cache[r_core[r]][r_line[r]] = (r_grant[r] == `BHN_CS_E) ? C_E : C_S;
+          r_final[r] = 1;
+          n_fill++;
+          n_fwd++;
+          ack_due[r] = cycle + 1 + $urandom_range(ack_delay_max);
+          ack_out[r] = 1;
+        end else if (r_class[r] == `BHN_RC_UPGRADE) begin
+          // Comp follows on RSP
+        end
+      end
+    end
+
+    // memory read completions
+    mrd_done_valid = 1'b0;
+    best_due = 0;
+    pick = -1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (rd_out[t] && rd_due[t] <= cycle && !(rd_defer[t] && evb_write_pending[rd_lidx[t]])) begin
+        if (pick < 0 || rd_due[t] < best_due) begin
+          pick = t;
+          best_due = rd_due[t];
+        end
+      end
+    end
+    if (pick >= 0) begin
+      mrd_done_valid = 1'b1;
+      mrd_done_id = TRK_W'(pick);
+      mrd_done_err = chance(p_mem_err);
+      t_mrd_done_last = cycle;
+      if (mrd_done_err) n_mem_err++;
+      rd_out[pick]  = 0;
+      lb_lidx[pick] = rd_lidx[pick];
+      lb_ver[pick]  = rd_defer[pick] ? mem_ver[rd_lidx[pick]] : rd_ver[pick];
+      lb_err[pick]  = mrd_done_err;
+    end
+
+    // data send completions
+    snd_done_valid = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!snd_done_valid && sd_out[t] && sd_due[t] <= cycle) begin
+        snd_done_valid = 1'b1;
+        snd_done_id = TRK_W'(t);
+        sd_out[t] = 0;
+      end
+    end
+
+    // write data and snoop data
+    dat_done_valid = 1'b0;
+    for (int r = 0; r < MAXR; r++) begin
+      if (!dat_done_valid && wd_out[r] && wd_due[r] <= cycle) begin
+        int t;
+        t = r_trk[r];
+        dat_done_valid = 1'b1;
+        dat_done_tag = `BHN_TAG_W'(t);
+        wd_out[r] = 0;
+        if (!steer_seen[t] || steer_lidx[t] != r_line[r]) begin
+          fail($sformatf("write data for tag %0d without steering", t));
+        end else begin
+          wbl_busy[steer_wbl_of[t]] = 0;
+          steer_seen[t] = 0;
+        end
+        mem_ver[r_line[r]] = cache_ver[r_core[r]][r_line[r]];
+        cache[r_core[r]][r_line[r]] = (r_class[r] == `BHN_RC_WRITE_CLEAN) ? C_E : C_I;
+        maybe_finish(r);
+      end
+    end
+
+    // CompAck and credit return
+    cack_valid = 1'b0;
+    for (int r = 0; r < MAXR; r++) begin
+      if (!cack_valid && ack_out[r] && ack_due[r] <= cycle) begin
+        cack_valid = 1'b1;
+        cack_src = CORE_W'(r_core[r]);
+        cack_line = line_addr(r_line[r]) [`BHN_ADDR_W-1:6];
+        ack_out[r] = 0;
+        r_ack_sent[r] = 1;
+        maybe_finish(r);
+      end
+    end
+    crt_valid = 1'b0;
+    if (crt_queue.size() > 0) begin
+      crt_valid = 1'b1;
+      crt_src   = CORE_W'(crt_queue.pop_front());
+    end
+
+    // neighbours' readiness
+    mrd_ready = !chance(p_ready_stall);
+    snp_cmd_ready = !chance(p_ready_stall);
+    snd_ready = !chance(p_ready_stall);
+    rsp_trk_ready = !hold_rsp && !chance(p_ready_stall);
+    wbl_req_ready = 1'b0;
+    wbl_idx = '0;
+    if (!chance(p_ready_stall)) begin
+      for (int w = WBB_LINES - 1; w >= 0; w--) begin
+        if (!wbl_busy[w]) begin
+          wbl_req_ready = 1'b1;
+          wbl_idx = WBL_W'(w);
+        end
+      end
+    end
+
+    // new request
+    if (trk_req_slot < 0) begin
+      trk_req_valid = 1'b0;
+      pick_request();
+    end
+  endtask
+
+  // ==========================================================================
+  // Observe the DUT after inputs settle
+  // ==========================================================================
+  task automatic observe();
+    int r;
+    int t;
+
+    // request handshake
+    if (trk_req_valid && trk_req_ready) begin
+      r = trk_req_slot;
+      r_seq[r] = seq_counter++;
+      trk_req_slot = -1;
+      t_accept_last = cycle;
+      r_alone[r] = 1;
+      for (int k = 0; k < MAXR; k++) begin
+        if (k != r && r_line[k] == r_line[r] && (r_state[k] == R_ACTIVE || r_state[k] == R_SENT))
+          r_alone[r] = 0;
+      end
+    end
+
+    // pipeline issue
+    iss_taken = 0;
+    if (iss_valid && iss_ready) begin
+      int l;
+      int found;
+      t = iss_id;
+      l = lidx_of(iss_addr[`BHN_ADDR_W-1:6]);
+      found = -1;
+      for (int k = 0; k < MAXR; k++) begin
+        if (r_state[k] == R_SENT || r_state[k] == R_ACTIVE) begin
+          if (r_core[k] == iss_src && r_line[k] == l && !(r_state[k] == R_ACTIVE && r_expect[k] != X_NONE))
+            found = k;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("issue of unknown request src %0d line %0d", iss_src, l));
+      end else begin
+        r = found;
+        if (iss_class != r_class[r]) fail("issue class differs from the request");
+        if (r_issued[r] && r_trk[r] != t) fail("replayed request came back on another tracker");
+        // pipeline interlock
+        for (int s = 1; s <= 3; s++) begin
+          if (pipe_v[s] && pipe_set[s] == line_set(l))
+            fail("issue of a set already in the pipeline");
+        end
+        if (pipe_v[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(l) % DIR_BANKS)))
+          fail("issue into the bank written by D3");
+        // one transaction per line, in arrival order
+        for (int k = 0; k < MAXR; k++) begin
+          if (k != r && r_line[k] == l && r_state[k] == R_ACTIVE && r_known_alloc[k] &&
+              r_seq[k] < r_seq[r] && !released(
+                  k
+              ))
+            fail($sformatf("request %0d issued while older request %0d holds line %0d", r, k, l));
+          if (!r_issued[r] && k != r && r_line[k] == l && r_issued[k] && r_seq[k] > r_seq[r] &&
+              r_state[k] != R_FREE && r_state[k] != R_RETRIED)
+            ;
+        end
+        for (int e = 0; e < EVB_ENTRIES; e++) begin
+          if (evb_live[e] && evb_lidx[e] == l && !(evb_new_now && evb_new_slot == e))
+            fail($sformatf("request %0d issued while line %0d is being evicted", r, l));
+        end
+        if (!r_issued[r]) begin
+          for (int k = 0; k < MAXR; k++) begin
+            if (k != r && r_line[k] == l && r_issued[k] && r_seq[k] > r_seq[r] &&
+                r_state[k] == R_ACTIVE && r_known_alloc[k] && r_core[k] != r_core[r])
+              fail($sformatf("request %0d overtook older request %0d on line %0d", k, r, l));
+          end
+        end
+        // oldest ready entry first: an older batch entry that never waited
+        // on its line and whose set is free must go before this one
+        if (strict_grant_order) begin
+          for (int k = 0; k < MAXR; k++) begin
+            if (k != r && r_batch[k] && r_alone[k] && !r_issued[k] && r_state[k] == R_SENT &&
+                r_seq[k] < r_seq[r]) begin
+              bit blocked;
+              blocked = 0;
+              for (int s = 1; s <= 3; s++) begin
+                if (pipe_v[s] && pipe_set[s] == line_set(r_line[k])) blocked = 1;
+              end
+              if (pipe_v[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(
+                      r_line[k]
+                  ) % DIR_BANKS)))
+                blocked = 1;
+              if (!blocked)
+                fail($sformatf("request %0d issued ahead of older ready request %0d", r, k));
+            end
+          end
+        end
+        if (r_state[r] == R_SENT) begin
+          r_state[r] = R_ACTIVE;
+          n_alloc++;
+        end
+        r_known_alloc[r] = 1;
+        r_issued[r] = 1;
+        r_trk[r] = t;
+        trk_owner[t] = r;
+        iss_taken = 1;
+        iss_taken_id = t;
+        iss_taken_set = line_set(l);
+      end
+    end
+
+    // memory reads
+    if (mrd_valid && mrd_ready) begin
+      t = mrd_id;
+      if (rd_out[t]) fail($sformatf("second memory read for tracker %0d", t));
+      rd_out[t]  = 1;
+      t_mrd_last = cycle;
+      rd_lidx[t] = lidx_of(mrd_line);
+      n_line_reads[rd_lidx[t]]++;
+      rd_due[t]   = cycle + mem_lat_min + $urandom_range(mem_lat_max - mem_lat_min);
+      rd_defer[t] = evb_write_pending[rd_lidx[t]];
+      rd_ver[t]   = mem_ver[rd_lidx[t]];
+    end
+
+    // write-back line reservation
+    if (wbl_req_valid && wbl_req_ready) begin
+      wbl_busy[wbl_idx] = 1;
+    end
+    if (steer_valid) begin
+      steer_seen[steer_tag]   = 1;
+      steer_wbl_of[steer_tag] = steer_wbl;
+      steer_lidx[steer_tag]   = lidx_of(steer_line);
+      if (!wbl_busy[steer_wbl]) fail("steering to a write-back line that is not reserved");
+    end
+    if (wbl_rel_valid) begin
+      if (!wbl_busy[wbl_rel_idx]) fail("release of a free write-back line");
+      wbl_busy[wbl_rel_idx] = 0;
+    end
+
+    // snoop commands
+    if (snp_cmd_valid && snp_cmd_ready) begin
+      int o;
+      t = snp_cmd_id;
+      r = trk_owner[t];
+      if (r_expect[r] != X_SNOOP) fail("snoop command for a request that needs none");
+      if (snp_cmd_op != 3'(r_snp_op[r])) fail("snoop opcode differs");
+      if (snp_cmd_rq_node != r_core[r] || snp_cmd_rq_tag != r)
+        fail("snoop requester fields differ");
+      if (snp_cmd_addr[`BHN_ADDR_W-1:6] != line_addr(r_line[r]) [`BHN_ADDR_W-1:6])
+        fail("snoop address differs");
+      sn_out[t]   = 1;
+      sn_due[t]   = cycle + 2 + $urandom_range(15);
+      sn_fwd[t]   = 0;
+      sn_dirty[t] = 0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (snp_cmd_tgt[c]) begin
+          if (cache[c][r_line[r]] == C_M) begin
+            sn_dirty[t] = 1;
+            mem_ver[r_line[r]] = cache_ver[c][r_line[r]];
+          end
+          if (snp_cmd_op != `BHN_SNP_INV && cache[c][r_line[r]] != C_I && chance(85)) begin
+            sn_fwd[t] = 1;
+          end
+          if (snp_cmd_op == `BHN_SNP_FWD_SHARED && sn_fwd[t]) cache[c][r_line[r]] = C_S;
+          else cache[c][r_line[r]] = C_I;
+        end
+      end
+      if (snp_cmd_dirty_ok && (!steer_seen[t] || steer_lidx[t] != r_line[r]))
+        fail("snoop sent before its write-back line was steered");
+      if (sn_dirty[t] && !snp_cmd_dirty_ok)
+        fail("dirty snoop data without a reserved write-back line");
+      if (sn_dirty[t]) begin
+        // data lands in the reserved write-back line
+        wbl_busy[steer_wbl_of[t]] = 0;
+        steer_seen[t] = 0;
+      end
+      if (sn_dirty[t] && !sn_fwd[t]) n_stale_drop++;
+    end
+
+    // data sends
+    if (snd_valid && snd_ready) begin
+      t = snd_id;
+      r = trk_owner[t];
+      if (sd_out[t]) fail("second data send for one tracker");
+      if (!(r_expect[r] == X_DATA || (r_expect[r] == X_SNOOP && is_read(r_class[r]))))
+        fail("CompData for a request that expects none");
+      if (snd_node != r_core[r] || snd_tag != r) fail("CompData node or tag differs");
+      if (snd_state != 2'(r_grant[r]))
+        fail($sformatf("CompData state %0d, expected %0d", snd_state, r_grant[r]));
+      if (lb_lidx[t] != r_line[r]) fail("CompData from a line buffer slot holding another line");
+      else if (lb_ver[t] != mem_ver[r_line[r]])
+        fail($sformatf(
+             "stale CompData for line %0d: version %0d, memory %0d",
+             r_line[r],
+             lb_ver[t],
+             mem_ver[r_line[r]]
+             ));
+      if (snd_status != (lb_err[t] ? `BHN_ST_ERR : `BHN_ST_OK))
+        fail("CompData status differs from the memory read");
+      sd_out[t] = 1;
+      sd_due[t] = cycle + p_snd_done_delay;
+      t_snd_last = cycle;
+      cache[r_core[r]][r_line[r]] = (r_grant[r] == `BHN_CS_E) ? C_E : C_S;
+      r_final[r] = 1;
+      n_fill++;
+      ack_due[r] = cycle + 3 + $urandom_range(ack_delay_max);
+      ack_out[r] = 1;
+    end
+
+    // responses
+    if (rsp_trk_valid && rsp_trk_ready) begin
+      logic [`BHN_RSP_OP_W-1:0] op;
+      int node;
+      int tag;
+      op   = rsp_trk_flit[`BHN_RSP_OP];
+      node = rsp_trk_flit[`BHN_RSP_NODE];
+      tag  = rsp_trk_flit[`BHN_RSP_TAG];
+      case (op)
+        `BHN_RSP_RETRY_ACK: begin
+          r = tag;
+          if (r_state[r] != R_SENT || r_granted[r] || r_core[r] != node)
+            fail("unexpected RetryAck");
+          r_state[r] = R_RETRIED;
+          owed[node]++;
+          n_retry++;
+          if (strict_grant_order) begin
+            if (gq_count[node] == 0) gq_place.push_back(node);
+            gq_count[node]++;
+          end
+        end
+        `BHN_RSP_CRD_GRANT: begin
+          if (tag != 0 || rsp_trk_flit[`BHN_RSP_ADDR] != '0)
+            fail("CreditGrant with tag or address");
+          if (owed[node] <= 0) fail($sformatf("CreditGrant to core %0d that is owed none", node));
+          owed[node]--;
+          n_grant++;
+          if (strict_grant_order) begin
+            if (gq_place.size() == 0 || gq_place[0] != node) begin
+              fail($sformatf("CreditGrant to core %0d out of queue order", node));
+            end else begin
+              void'(gq_place.pop_front());
+              gq_count[node]--;
+              if (gq_count[node] > 0) gq_place.push_back(node);
+            end
+          end
+          // a core with nothing to resend gives the credit back, and now and
+          // then a waiting core returns it and later resends without a grant
+          begin
+            int waiting;
+            waiting = -1;
+            for (int k = 0; k < MAXR; k++) begin
+              if (r_state[k] == R_RETRIED && r_core[k] == node && !r_plain[k]) waiting = k;
+            end
+            if (waiting < 0) begin
+              crt_queue.push_back(node);
+              n_crt++;
+            end else if (!strict_grant_order && chance(10)) begin
+              crt_queue.push_back(node);
+              n_crt++;
+              r_plain[waiting] = 1;
+            end else begin
+              credits[node]++;
+            end
+          end
+        end
+        `BHN_RSP_COMP, `BHN_RSP_COMP_DBID: begin
+          r = tag;
+          if (r_err_expect[r] != 0) begin
+            if (op != `BHN_RSP_COMP || rsp_trk_flit[`BHN_RSP_STATUS] != 2'(r_err_expect[r]))
+              fail("error answer differs");
+            r_state[r] = R_FREE;
+            busy[r_core[r]][r_line[r]] = 0;
+            outstanding[r_core[r]]--;
+          end else if (r_state[r] != R_ACTIVE) begin
+            fail($sformatf("completion for request %0d that is not active", r));
+          end else if (node != r_core[r]) begin
+            fail("completion to the wrong core");
+          end else if (rsp_trk_flit[`BHN_RSP_ADDR] != r_addr[r]) begin
+            fail("completion address differs");
+          end else if (op == `BHN_RSP_COMP_DBID) begin
+            if (r_expect[r] != X_DBID) fail("CompDBID not expected");
+            if (rsp_trk_flit[`BHN_RSP_DBID] != r_trk[r]) fail("CompDBID dbid differs");
+            r_final[r] = 1;
+            n_dbid++;
+            wd_out[r] = 1;
+            wd_due[r] = cycle + 2 + $urandom_range(12);
+          end else begin
+            if (!(r_expect[r] == X_COMP || (r_expect[r] == X_SNOOP && r_class[r] == `BHN_RC_UPGRADE)))
+              fail($sformatf("Comp not expected for request %0d", r));
+            if (rsp_trk_flit[`BHN_RSP_STATUS] != 2'(r_status[r])) fail("Comp status differs");
+            if (rsp_trk_flit[`BHN_RSP_STATE] != 2'(r_cstate[r])) fail("Comp state differs");
+            r_final[r] = 1;
+            if (r_class[r] == `BHN_RC_UPGRADE) begin
+              if (r_status[r] == `BHN_ST_OK) begin
+                cache[r_core[r]][r_line[r]] = C_E;
+                ack_due[r] = cycle + 1 + $urandom_range(ack_delay_max);
+                ack_out[r] = 1;
+              end else begin
+                cache[r_core[r]][r_line[r]] = C_I;
+              end
+            end else if (r_class[r] == `BHN_RC_WRITE_BACK) begin
+              cache[r_core[r]][r_line[r]] = C_I;
+            end
+            maybe_finish(r);
+          end
+        end
+        default: fail($sformatf("unknown response opcode %0h", op));
+      endcase
+    end
+
+    // completion of reads with data
+    for (int k = 0; k < MAXR; k++) begin
+      if (r_state[k] == R_ACTIVE) maybe_finish(k);
+    end
+
+    // errors
+    if (err_valid) begin
+      if (exp_err_code.size() == 0) begin
+        fail($sformatf("unexpected error event code %0h node %0d", err_code, err_node));
+      end else begin
+        int code;
+        int enode;
+        int chan;
+        code  = exp_err_code.pop_front();
+        enode = exp_err_node.pop_front();
+        chan  = exp_err_chan.pop_front();
+        if (err_code != 4'(code) || err_node != 6'(enode) || err_chan != 2'(chan))
+          fail($sformatf(
+               "error event %0h/%0d/%0d, expected %0h/%0d/%0d",
+               err_code,
+               err_node,
+               err_chan,
+               code,
+               enode,
+               chan
+               ));
+      end
+    end
+
+    if (cnt_fill) n_fill_pulses++;
+    if (cnt_retry) n_retry_pulses++;
+
+    // ways locked from D3 until the CompAck is sent
+    for (int k = 0; k < MAXR; k++) begin
+      if (r_state[k] == R_ACTIVE && r_locked[k] && r_need_ack[k] && !r_ack_sent[k] &&
+          cycle > r_d3_cycle[k]) begin
+        bit seen;
+        seen = 0;
+        for (int tt = 0; tt < TRACKERS; tt++) begin
+          if (lock_valid[tt] && lock_set[tt*SET_W+:SET_W] == SET_W'(r_lock_set[k]) &&
+              lock_way[tt*WAY_W+:WAY_W] == WAY_W'(r_lock_way[k]))
+            seen = 1;
+        end
+        for (int a = 0; a < ACK_ENTRIES; a++) begin
+          if (alock_valid[a] && alock_set[a*SET_W+:SET_W] == SET_W'(r_lock_set[k]) &&
+              alock_way[a*WAY_W+:WAY_W] == WAY_W'(r_lock_way[k]))
+            seen = 1;
+        end
+        if (!seen) fail($sformatf("way of request %0d unlocked before its CompAck", k));
+      end
+    end
+    if (&alock_valid) n_ack_full++;
+  endtask
+
+  // ==========================================================================
+  // Run helpers
+  // ==========================================================================
+  task automatic step();
+    @(negedge clk);
+    drive();
+    #2;
+    observe();
+    cycle++;
+  endtask
+
+  function automatic bit quiet();
+    for (int k = 0; k < MAXR; k++) begin
+      if (r_state[k] != R_FREE && r_state[k] != R_DONE) return 0;
+    end
+    return (trk_req_slot < 0) && (crt_queue.size() == 0) && (present_queue.size() == 0);
+  endfunction
+
+  task automatic drain(int limit);
+    int start;
+    start = cycle;
+    while (!quiet()) begin
+      step();
+      if (cycle - start > limit) begin
+        fail("watchdog: traffic did not drain");
+        for (int k = 0; k < MAXR; k++) begin
+          if (r_state[k] != R_FREE && r_state[k] != R_DONE)
+            $display(
+                "  pending request %0d core %0d line %0d class %0d state %0d expect %0d trk %0d final %0d ack %0d",
+                k,
+                r_core[k],
+                r_line[k],
+                r_class[k],
+                r_state[k],
+                r_expect[k],
+                r_trk[k],
+                r_final[k],
+                r_ack_sent[k]
+            );
+        end
+        return;
+      end
+    end
+    repeat (12) step();
+  endtask
+
+  task automatic check_idle();
+    if (lock_valid != '0) fail("tracker locks left after drain");
+    if (alock_valid != '0) fail("ack table entries left after drain");
+    for (int w = 0; w < WBB_LINES; w++) begin
+      if (wbl_busy[w]) fail($sformatf("write-back line %0d never returned", w));
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (owed[c] != 0) fail($sformatf("core %0d still owed %0d grants", c, owed[c]));
+      if (credits[c] != 0) fail($sformatf("core %0d holds %0d unused credits", c, credits[c]));
+    end
+    if (u_dut.free_count != TRACKERS) fail("trackers not all free after drain");
+    if (u_dut.res_total != 0) fail("reservations left after drain");
+  endtask
+
+  // ==========================================================================
+  // Directed: fill, retry, oldest-first issue and grant order
+  // ==========================================================================
+  task automatic fill_and_retry();
+    int extra;
+    int want;
+    int saved_replay;
+    int saved_evict;
+    saved_replay = p_replay;
+    saved_evict = p_evict;
+    p_replay = 0;
+    p_evict = 0;
+    strict_grant_order = 1;
+    hold_issue = 1;
+    gen_enable = 0;
+    // one read per tracker, cores spread over lines
+    want = (TRACKERS < NUM_CORES * LINES) ? TRACKERS : NUM_CORES * LINES;
+    for (int k = 0; k < want; k++) begin
+      int r;
+      while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+      r = free_slot();
+      new_request((k / LINES) % NUM_CORES, k % LINES, `BHN_RC_READ_SHARED);
+      r_batch[r] = 1;
+      step();
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (4) step();
+    // every tracker busy: these are retried and owed grants in order
+    extra = 2 * NUM_CORES;
+    for (int k = 0; k < extra; k++) begin
+      int c;
+      int l;
+      c = $urandom_range(NUM_CORES - 1);
+      l = $urandom_range(LINES - 1);
+      if (busy[c][l]) continue;
+      while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+      new_request(c, l, `BHN_RC_READ_UNIQUE);
+      step();
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (10) step();
+    if (want == TRACKERS && n_retry == 0) fail("no RetryAck with every tracker busy");
+    hold_issue = 0;
+    drain(20000);
+    strict_grant_order = 0;
+    p_replay = saved_replay;
+    p_evict = saved_evict;
+    if (gq_place.size() != 0) fail("grants still owed after the fill test");
+  endtask
+
+  // ==========================================================================
+  // Directed: early read overtaken by an eviction of a dirty line
+  // ==========================================================================
+  // A read of V launches its memory read at allocation. V is then evicted
+  // from a dirty owner before the read's lookup, so the early data is stale
+  // and the request must read memory again after the eviction ends.
+  task automatic evict_race(bit read_done_first);
+    int v;
+    int owner;
+    int reader;
+    int reads_before;
+    int start;
+    bit launched;
+    int saved_replay;
+    saved_replay = p_replay;
+    p_replay = 0;
+    gen_enable = 0;
+    v = LINES - 1;
+    owner = 0;
+    reader = 1 % NUM_CORES;
+    dir_state[v] = 2;
+    dir_owner[v] = owner;
+    dir_sharers[v] = NUM_CORES'(1) << owner;
+    cache[owner][v] = C_M;
+    cache_ver[owner][v] = next_ver++;
+    reads_before = n_line_reads[v];
+    hold_issue = 1;
+    new_request(reader, v, `BHN_RC_READ_SHARED);
+    start = cycle;
+    launched = 0;
+    while (!launched && cycle - start < 200) begin
+      step();
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (rd_lidx[t] == v && (read_done_first ? (!rd_out[t] && lb_lidx[t] == v) : rd_out[t]))
+          launched = (n_line_reads[v] > reads_before);
+      end
+    end
+    if (!launched) fail("early read of the evicted line never launched");
+    force_victim = v;
+    repeat (3) step();
+    if (force_victim >= 0) fail("directed eviction was not inserted");
+    hold_issue = 0;
+    drain(5000);
+    if (n_line_reads[v] < reads_before + 2)
+      fail("stale early read was not repeated after the eviction");
+    if (cache[reader][v] != C_E) fail("reader did not receive the evicted line");
+    p_replay = saved_replay;
+    n_evict_early++;
+  endtask
+
+  // ==========================================================================
+  // Directed: eviction of a line held by a tracker past its lookup
+  // ==========================================================================
+  // An Upgrade that fails holds no way, so its line can be evicted while its
+  // Comp waits for the response port. A read parked behind it must then wait
+  // for the eviction to end, not only for the Upgrade to retire.
+  task automatic shadow_race();
+    int v;
+    int w;
+    int a;
+    int b;
+    int c;
+    int d;
+    int rb;
+    int rc;
+    int saved_replay;
+    int shadow_before;
+    int redirect_before;
+    saved_replay = p_replay;
+    p_replay = 0;
+    gen_enable = 0;
+    shadow_before = cov_shadow;
+    redirect_before = cov_redirect_evb;
+    v = 0;
+    w = 1;
+    a = 0;
+    b = 1 % NUM_CORES;
+    c = 2 % NUM_CORES;
+    d = 3 % NUM_CORES;
+    // v shared by a; b and d still think they hold v and w
+    dir_state[v] = 1;
+    dir_sharers[v] = NUM_CORES'(1) << a;
+    cache[a][v] = C_S;
+    cache[b][v] = C_S;
+    cache[c][v] = C_I;
+    dir_state[w] = 0;
+    dir_sharers[w] = '0;
+    cache[d][w] = C_S;
+    hold_rsp = 1;
+    // the first failing Upgrade fills the response register
+    new_request(d, w, `BHN_RC_UPGRADE);
+    repeat (12) step();
+    rb = free_slot();
+    new_request(b, v, `BHN_RC_UPGRADE);
+    repeat (12) step();
+    rc = free_slot();
+    new_request(c, v, `BHN_RC_READ_SHARED);
+    repeat (12) step();
+    if (r_expect[rb] != X_COMP || r_status[rb] != `BHN_ST_FAIL) fail("setup: Upgrade did not fail");
+    force_victim = v;
+    repeat (4) step();
+    hold_rsp = 0;
+    drain(3000);
+    if (cov_shadow == shadow_before) fail("eviction of a line held past its lookup was not seen");
+    if (cov_redirect_evb == redirect_before) fail("parked read was not moved behind the eviction");
+    if (cache[c][v] == C_I) fail("parked read never completed");
+    p_replay = saved_replay;
+  endtask
+
+  // ==========================================================================
+  // Directed: clean read miss latency with a 120-cycle memory
+  // ==========================================================================
+  // The memory read must leave within 3 cycles of the request, CompData
+  // within 3 cycles of the last read beat, and the tracker must be free
+  // again within 130 cycles.
+  task automatic latency_probe();
+    int saved[6];
+    int t_free;
+    int t_start;
+    int l;
+    saved[0] = p_issue_stall;
+    saved[1] = p_ready_stall;
+    saved[2] = mem_lat_min;
+    saved[3] = mem_lat_max;
+    saved[4] = p_mem_err;
+    saved[5] = p_replay;
+    p_issue_stall = 0;
+    p_ready_stall = 0;
+    mem_lat_min = 120;
+    mem_lat_max = 120;
+    p_mem_err = 0;
+    p_replay = 0;
+    gen_enable = 0;
+    l = -1;
+    for (int k = 0; k < LINES; k++) begin
+      if (l < 0 && dir_state[k] == 0) l = k;
+    end
+    if (l < 0) begin
+      l = 0;
+      dir_state[0] = 0;
+      dir_sharers[0] = '0;
+      for (int c = 0; c < NUM_CORES; c++) cache[c][0] = C_I;
+    end
+    new_request(0, l, `BHN_RC_READ_SHARED);
+    t_free = -1;
+    t_start = cycle;
+    t_accept_last = -1;
+    while (t_free < 0 && cycle < t_start + 500) begin
+      step();
+      if (t_accept_last >= 0 && t_snd_last > t_accept_last && u_dut.free_count == TRACKERS)
+        t_free = cycle;
+    end
+    $display(
+        "latency: request to read %0d cycles, read data to CompData %0d cycles, tracker held %0d cycles",
+        t_mrd_last - t_accept_last, t_snd_last - t_mrd_done_last, t_free - t_accept_last);
+    if (t_mrd_last - t_accept_last > 3)
+      fail("memory read left more than 3 cycles after the request");
+    if (t_snd_last - t_mrd_done_last > 3)
+      fail("CompData left more than 3 cycles after the read data");
+    if (t_free < 0 || t_free - t_accept_last > 130)
+      fail("clean read miss held its tracker over 130 cycles");
+    drain(2000);
+    p_issue_stall = saved[0];
+    p_ready_stall = saved[1];
+    mem_lat_min = saved[2];
+    mem_lat_max = saved[3];
+    p_mem_err = saved[4];
+    p_replay = saved[5];
+  endtask
+
+  // ==========================================================================
+  // Directed: answers without a tracker
+  // ==========================================================================
+  task automatic error_cases();
+    int r;
+    gen_enable = 0;
+    // granted request from a core holding no reservation
+    r = free_slot();
+    new_request(0, 0, `BHN_RC_READ_SHARED);
+    r_granted[r] = 1;
+    r_err_expect[r] = `BHN_ST_ERR;
+    exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+    exp_err_node.push_back(0);
+    exp_err_chan.push_back(0);
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (6) step();
+    // unsupported class
+    r = free_slot();
+    new_request(1 % NUM_CORES, 1, `BHN_RC_TX_READ_SH);
+    r_err_expect[r] = `BHN_ST_NOTSUP;
+    exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
+    exp_err_node.push_back(1 % NUM_CORES);
+    exp_err_chan.push_back(0);
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (6) step();
+    // credit return with nothing reserved
+    crt_queue.push_back(2 % NUM_CORES);
+    exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+    exp_err_node.push_back(2 % NUM_CORES);
+    exp_err_chan.push_back(0);
+    repeat (6) step();
+    // CompAck that matches nothing
+    @(negedge clk);
+    drive();
+    cack_valid = 1'b1;
+    cack_src   = CORE_W'(3 % NUM_CORES);
+    cack_line  = line_addr(2) [`BHN_ADDR_W-1:6];
+    exp_err_code.push_back(`BHN_ERR_UNEXP_RSP);
+    exp_err_node.push_back(3 % NUM_CORES);
+    exp_err_chan.push_back(1);
+    #2;
+    observe();
+    cycle++;
+    repeat (10) step();
+    if (exp_err_code.size() != 0) fail("expected error events missing");
+  endtask
+
+  // ==========================================================================
+  // Coverage of internal sequencer paths, sampled from the entries
+  // ==========================================================================
+  always @(negedge clk) begin
+    if (rst_n && u_dut.late_valid_reg) cov_late_ack++;
+  end
+
+  for (genvar e = 0; e < TRACKERS; e++) begin : g_cov
+    logic [3:0] state_prev;
+    logic [1:0] kind_prev;
+    logic shadow_prev;
+    logic acked_prev;
+    always @(negedge clk) begin
+      if (rst_n) begin
+        if (u_dut.g_entry[e].u_entry.state_reg == 4'd2) begin
+          if (state_prev != 4'd2) begin
+            case (u_dut.g_entry[e].u_entry.wait_kind_reg)
+              2'd0: cov_park_trk++;
+              2'd1: cov_park_ack++;
+              default: cov_park_evb++;
+            endcase
+            if (state_prev == 4'd3) cov_ready_to_park++;
+            if (state_prev == 4'd4) cov_pipe_to_park++;
+          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd1) begin
+            cov_redirect_ack++;
+          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd2) begin
+            cov_redirect_evb++;
+          end
+        end
+        if (u_dut.g_entry[e].u_entry.shadow_valid_reg && !shadow_prev) cov_shadow++;
+        if (u_dut.g_entry[e].u_entry.acked_reg && !acked_prev) cov_acked_early++;
+      end
+      state_prev  <= u_dut.g_entry[e].u_entry.state_reg;
+      kind_prev   <= u_dut.g_entry[e].u_entry.wait_kind_reg;
+      shadow_prev <= u_dut.g_entry[e].u_entry.shadow_valid_reg;
+      acked_prev  <= u_dut.g_entry[e].u_entry.acked_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  int run_cycles = 4000;
+  int seed_note = 0;
+
+  initial begin
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("evict=%d", p_evict));
+    void'($value$plusargs("replay=%d", p_replay));
+    void'($value$plusargs("stall=%d", p_ready_stall));
+    void'($value$plusargs("issue_stall=%d", p_issue_stall));
+    void'($value$plusargs("ack_delay=%d", ack_delay_max));
+    void'($value$plusargs("mem_max=%d", mem_lat_max));
+    void'($value$plusargs("load=%d", p_new_req));
+    for (int l = 0; l < LINES; l++) begin
+      n_line_reads[l] = 0;
+      dir_state[l] = 0;
+      dir_owner[l] = 0;
+      dir_sharers[l] = '0;
+      mem_ver[l] = 0;
+      evb_write_pending[l] = 0;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int l = 0; l < LINES; l++) begin
+        cache[c][l] = C_I;
+        busy[c][l]  = 0;
+      end
+      owed[c] = 0;
+      credits[c] = 0;
+      outstanding[c] = 0;
+      gq_count[c] = 0;
+    end
+    for (int k = 0; k < MAXR; k++) r_state[k] = R_FREE;
+    for (int t = 0; t < TRACKERS; t++) begin
+      trk_owner[t] = 0;
+      rd_out[t] = 0;
+      sn_out[t] = 0;
+      sd_out[t] = 0;
+      lb_lidx[t] = -1;
+    end
+    for (int e = 0; e < EVB_ENTRIES; e++) evb_live[e] = 0;
+    for (int w = 0; w < WBB_LINES; w++) wbl_busy[w] = 0;
+    for (int k = 0; k < 4; k++) pipe_v[k] = 0;
+    iss_taken = 0;
+    trk_req_valid = 0;
+    trk_req_class = '0;
+    trk_req_src = '0;
+    trk_req_tag = '0;
+    trk_req_addr = '0;
+    trk_req_granted = 0;
+    crt_valid = 0;
+    crt_src = '0;
+    cack_valid = 0;
+    cack_src = '0;
+    cack_line = '0;
+    d3_valid = 0;
+    d3_id = '0;
+    d3_replay = 0;
+    evb_new_valid = 0;
+    evb_end_valid = 0;
+    evb_new_id = '0;
+    evb_end_id = '0;
+    evb_new_line = '0;
+    snp_done_valid = 0;
+    snp_done_id = '0;
+    snp_done_fwd = 0;
+    snp_done_dirty = 0;
+    mrd_done_valid = 0;
+    mrd_done_id = '0;
+    mrd_done_err = 0;
+    snd_done_valid = 0;
+    snd_done_id = '0;
+    dat_done_valid = 0;
+    dat_done_tag = '0;
+    iss_ready = 0;
+    mrd_ready = 0;
+    snp_cmd_ready = 0;
+    snd_ready = 0;
+    rsp_trk_ready = 0;
+    wbl_req_ready = 0;
+    wbl_idx = '0;
+    blk_set_valid = '0;
+    blk_set = '0;
+    blk_bank_valid = 0;
+    blk_bank = '0;
+    evb_valid = '0;
+    evb_line = '0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    phase = 1;
+    fill_and_retry();
+    check_idle();
+    $display("fill test: %0d allocated, %0d retried, %0d grants", n_alloc, n_retry, n_grant);
+
+    phase = 2;
+    latency_probe();
+    evict_race(0);
+    evict_race(1);
+    shadow_race();
+    check_idle();
+    $display("eviction race: passed both orders and behind a failed Upgrade");
+
+    phase = 3;
+    gen_enable = 1;
+    repeat (run_cycles) step();
+    gen_enable = 0;
+    drain(50000);
+    check_idle();
+
+    phase = 4;
+    error_cases();
+
+    if (n_fill_pulses != n_fill)
+      fail($sformatf("fill counter %0d, model %0d", n_fill_pulses, n_fill));
+    if (n_retry_pulses != n_retry)
+      fail($sformatf("retry counter %0d, model %0d", n_retry_pulses, n_retry));
+    if (n_replay == 0 && p_replay > 0) fail("no replay was exercised");
+    if (n_evict == 0 && p_evict > 0) fail("no eviction was exercised");
+    if (n_retry == 0) fail("no RetryAck was exercised");
+
+    $display("cycles %0d done %0d alloc %0d retry %0d grant %0d crt %0d fill %0d fwd %0d dbid %0d",
+             cycle, n_done, n_alloc, n_retry, n_grant, n_crt, n_fill, n_fwd, n_dbid);
+    $display(
+        "replay %0d evict %0d evict_early_read %0d stale_dirty %0d upg_fail %0d mem_err %0d ack_full_cycles %0d",
+        n_replay, n_evict, n_evict_early, n_stale_drop, n_upg_fail, n_mem_err, n_ack_full);
+    $display(
+        "coverage: park trk %0d ack %0d evb %0d, ready->park %0d, pipe->park %0d, redirect ack %0d evb %0d",
+        cov_park_trk, cov_park_ack, cov_park_evb, cov_ready_to_park, cov_pipe_to_park,
+        cov_redirect_ack, cov_redirect_evb);
+    $display("coverage: eviction shadow %0d, CompAck before retire %0d, CompAck during retire %0d",
+             cov_shadow, cov_acked_early, cov_late_ack);
+    if (cov_park_trk == 0 || cov_park_ack == 0 || cov_park_evb == 0 || cov_ready_to_park == 0 ||
+        cov_redirect_ack == 0 || cov_acked_early == 0)
+      fail("a required sequencer path was not exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    #(10 * 400000);
+    $error("watchdog: simulation cycle limit");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,260 @@
+// ============================================================================
+// bhn_tracker_alloc.v : tracker allocation, reservations and credit grants
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_alloc #(
+    parameter NUM_CORES     = 64,
+    parameter TRACKERS      = 64,
+    parameter GRANT_COUNT_W = 8,
+    parameter RETRY_DEPTH   = 4
+) (
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    // requests and credit returns
+    input  wire                                                 trk_req_valid,
+    output wire                                                 trk_req_ready,
+    input  wire [                                `BHN_RC_W-1:0] trk_req_class,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
+    input  wire [                               `BHN_TAG_W-1:0] trk_req_tag,
+    input  wire [                              `BHN_ADDR_W-1:0] trk_req_addr,
+    input  wire                                                 trk_req_granted,
+    input  wire                                                 crt_valid,
+    output wire                                                 crt_ready,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
+    // entries
+    input  wire [                                 TRACKERS-1:0] ent_valid,
+    input  wire                                                 ret_fire,
+    output wire                                                 alloc_fire,
+    output reg  [  ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] alloc_id,
+    output reg  [                                 TRACKERS-1:0] alloc_vec,
+    // answers without a tracker
+    output wire                                                 ans_valid,
+    input  wire                                                 ans_pop,
+    output wire [                            `BHN_RSP_OP_W-1:0] ans_op,
+    output wire [                            `BHN_STATUS_W-1:0] ans_status,
+    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ans_src,
+    output wire [                               `BHN_TAG_W-1:0] ans_tag,
+    output wire [                              `BHN_ADDR_W-1:0] ans_addr,
+    // credit grants
+    output wire                                                 grant_valid,
+    input  wire                                                 grant_pop,
+    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] grant_core,
+    // errors and counters
+    output wire                                                 req_error,
+    output wire [                                          3:0] req_error_code,
+    output wire                                                 crt_error,
+    output wire                                                 cnt_retry,
+    // state for the bound checker
+    output wire [                     $clog2(TRACKERS + 1)-1:0] free_count,
+    output wire [                     $clog2(TRACKERS + 1)-1:0] res_total,
+    output wire                                                 retry,
+    output wire                                                 open_to_all,
+    output wire                                                 answer,
+    output wire                                                 rq_full,
+    output wire                                                 gq_head_valid,
+    output wire [                            GRANT_COUNT_W-1:0] gq_head_count,
+    output wire                                                 gq_owe_saturated
+);
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam RES_W = $clog2(TRACKERS + 1);
+  localparam integer TRACKER_TOTAL = TRACKERS;
+  localparam [RES_W-1:0] TRACKER_COUNT = TRACKER_TOTAL[RES_W-1:0];
+  localparam [RES_W-1:0] RES_ONE = 1;
+
+  // answer queue entry: op, status, src, tag, addr
+  localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
+  localparam RQ_CNT_W = $clog2(RETRY_DEPTH + 1);
+
+  reg     [        RES_W-1:0] free_count_reg;
+  reg     [        RES_W-1:0] res_total_reg;
+  reg     [        RES_W-1:0] res_count_reg     [0:NUM_CORES-1];
+  reg     [     RQ_CNT_W-1:0] retry_pending_reg;
+  reg                         cnt_retry_reg;
+  reg     [`BHN_RSP_OP_W-1:0] answer_op;
+  reg     [`BHN_STATUS_W-1:0] answer_status;
+  wire                        accept;
+  wire                        supported;
+  wire                        unreserved_free;
+  wire                        holds_grant;
+  wire                        use_reservation;
+  wire                        retry_sent;
+  wire                        crt_use;
+  wire                        gq_empty;
+  wire    [       CORE_W-1:0] gq_head_place;
+  wire                        grant_fire;
+  wire                        gf_full;
+  wire                        gf_empty;
+  wire                        rq_empty;
+  wire    [         RQ_W-1:0] rq_head;
+  wire    [`BHN_RSP_OP_W-1:0] rq_op;
+
+  integer                     i;
+  integer                     c;
+
+  // ==========================================================================
+  // Allocate, retry or answer
+  // ==========================================================================
+  assign supported = (trk_req_class == `BHN_RC_READ_SHARED) ||
+      (trk_req_class == `BHN_RC_READ_UNIQUE) || (trk_req_class == `BHN_RC_UPGRADE) ||
+      (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN);
+  assign unreserved_free = (free_count_reg > res_total_reg);
+  assign holds_grant = (res_count_reg[trk_req_src] != {RES_W{1'b0}});
+  assign accept = trk_req_valid && trk_req_ready;
+  assign trk_req_ready = !rq_full;
+
+  assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}});
+  assign alloc_fire = accept && supported && (trk_req_granted ? holds_grant : open_to_all);
+  assign use_reservation = accept && trk_req_granted && holds_grant;
+  assign retry = accept && supported && !trk_req_granted && !open_to_all;
+  assign req_error = accept && (!supported || (trk_req_granted && !holds_grant));
+  assign req_error_code = supported ? `BHN_ERR_BAD_CREDIT : `BHN_ERR_NOT_SUPPORT;
+  assign answer = accept && !alloc_fire;
+
+  always @(*) begin
+    if (!supported) begin
+      answer_op     = `BHN_RSP_COMP;
+      answer_status = `BHN_ST_NOTSUP;
+    end else if (trk_req_granted) begin
+      answer_op     = `BHN_RSP_COMP;
+      answer_status = `BHN_ST_ERR;
+    end else begin
+      answer_op     = `BHN_RSP_RETRY_ACK;
+      answer_status = `BHN_ST_OK;
+    end
+  end
+
+  // lowest free entry
+  always @(*) begin
+    alloc_id = {TRK_W{1'b0}};
+    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
+      if (!ent_valid[i]) begin
+        alloc_id = i[TRK_W-1:0];
+      end
+    end
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      alloc_vec[i] = alloc_fire && (alloc_id == i[TRK_W-1:0]);
+    end
+  end
+
+  // A credit return from the core that also spends a grant this cycle needs
+  // a second reservation.
+  assign crt_ready = 1'b1;
+  assign crt_use = crt_valid && ((use_reservation && (crt_src == trk_req_src)) ?
+      (res_count_reg[crt_src] > RES_ONE) : (res_count_reg[crt_src] != {RES_W{1'b0}}));
+  assign crt_error = crt_valid && !crt_use;
+
+  // ==========================================================================
+  // Free and reserved tracker counts
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_count_reg <= TRACKER_COUNT;
+      res_total_reg  <= {RES_W{1'b0}};
+      for (c = 0; c < NUM_CORES; c = c + 1) begin
+        res_count_reg[c] <= {RES_W{1'b0}};
+      end
+    end else begin
+      free_count_reg <= free_count_reg - {{(RES_W - 1) {1'b0}}, alloc_fire} +
+          {{(RES_W - 1) {1'b0}}, ret_fire};
+      res_total_reg <= res_total_reg + {{(RES_W - 1) {1'b0}}, grant_fire} -
+          {{(RES_W - 1) {1'b0}}, use_reservation} - {{(RES_W - 1) {1'b0}}, crt_use};
+      for (c = 0; c < NUM_CORES; c = c + 1) begin
+        res_count_reg[c] <= res_count_reg[c] +
+            {{(RES_W - 1) {1'b0}}, grant_fire && (gq_head_place == c[CORE_W-1:0])} -
+            {{(RES_W - 1) {1'b0}}, use_reservation && (trk_req_src == c[CORE_W-1:0])} -
+            {{(RES_W - 1) {1'b0}}, crt_use && (crt_src == c[CORE_W-1:0])};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Retry and error answers
+  // ==========================================================================
+  assign {rq_op, ans_status, ans_src, ans_tag, ans_addr} = rq_head;
+  assign ans_op = rq_op;
+
+  bhn_tracker_fifo #(
+      .DEPTH(RETRY_DEPTH),
+      .WIDTH(RQ_W)
+  ) u_retry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (answer),
+      .push_data({answer_op, answer_status, trk_req_src, trk_req_tag, trk_req_addr}),
+      .pop      (ans_pop),
+      .head     (rq_head),
+      .empty    (rq_empty),
+      .full     (rq_full)
+  );
+
+  // ==========================================================================
+  // Credit grants
+  // ==========================================================================
+  // A core joins the grant queue when its RetryAck leaves, so a CreditGrant
+  // can never overtake the RetryAck it answers. New requests are retried
+  // while any RetryAck still waits, to keep their place behind it.
+  assign grant_fire = gq_head_valid && unreserved_free && !gf_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_pending_reg <= {RQ_CNT_W{1'b0}};
+    end else begin
+      retry_pending_reg <= retry_pending_reg + {{(RQ_CNT_W - 1) {1'b0}}, retry} -
+          {{(RQ_CNT_W - 1) {1'b0}}, retry_sent};
+    end
+  end
+
+  bhn_grant_queue #(
+      .PLACES (NUM_CORES),
+      .COUNT_W(GRANT_COUNT_W)
+  ) u_grant_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .owe_valid    (retry_sent),
+      .owe_place    (ans_src),
+      .take         (grant_fire),
+      .head_valid   (gq_head_valid),
+      .head_place   (gq_head_place),
+      .head_count   (gq_head_count),
+      .empty        (gq_empty),
+      .owe_saturated(gq_owe_saturated)
+  );
+
+  bhn_tracker_fifo #(
+      .DEPTH(2),
+      .WIDTH(CORE_W)
+  ) u_grant_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (grant_fire),
+      .push_data(gq_head_place),
+      .pop      (grant_pop),
+      .head     (grant_core),
+      .empty    (gf_empty),
+      .full     (gf_full)
+  );
+
+
+  assign retry_sent = ans_pop && (rq_op == `BHN_RSP_RETRY_ACK);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_retry_reg <= 1'b0;
+    end else begin
+      cnt_retry_reg <= retry_sent;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign ans_valid   = !rq_empty;
+  assign grant_valid = !gf_empty;
+  assign cnt_retry   = cnt_retry_reg;
+  assign free_count  = free_count_reg;
+  assign res_total   = res_total_reg;
+
+endmodule

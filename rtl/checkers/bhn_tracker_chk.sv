@@ -1,0 +1,241 @@
+// ============================================================================
+// bhn_tracker_chk.sv : tracker invariants and handshake checks
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_chk #(
+    parameter TRACKERS      = 64,
+    parameter ACK_ENTRIES   = 16,
+    parameter EVB_ENTRIES   = 8,
+    parameter GRANT_COUNT_W = 8,
+    parameter WAIT_W        = 6,
+    parameter RES_W         = 7
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    // entries
+    input logic [                                     TRACKERS-1:0] ent_valid,
+    input logic [                                     TRACKERS-1:0] ent_held,
+    input logic [                                     TRACKERS-1:0] ent_parked,
+    input logic [                                     TRACKERS-1:0] ent_in_pipe,
+    input logic [                                     TRACKERS-1:0] ent_past_d3,
+    input logic [                                   2*TRACKERS-1:0] ent_wait_kind,
+    input logic [                              WAIT_W*TRACKERS-1:0] ent_wait_id,
+    input logic [                         `BHN_LINE_W*TRACKERS-1:0] ent_line,
+    // ack table and eviction buffer
+    input logic [                                  ACK_ENTRIES-1:0] ack_valid,
+    input logic [                      `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
+    input logic                                                     ret_to_ack,
+    input logic                                                     ack_room,
+    input logic [                                  EVB_ENTRIES-1:0] evb_valid,
+    input logic [                      `BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
+    input logic                                                     evb_new_valid,
+    input logic [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
+    // allocation and grants
+    input logic                                                     answer,
+    input logic                                                     rq_full,
+    input logic                                                     alloc_fire,
+    input logic                                                     retry,
+    input logic                                                     open_to_all,
+    input logic                                                     gq_head_valid,
+    input logic [                                GRANT_COUNT_W-1:0] gq_head_count,
+    input logic                                                     gq_owe_saturated,
+    input logic [                                        RES_W-1:0] free_count,
+    input logic [                                        RES_W-1:0] res_total,
+    // pipeline and memory
+    input logic                                                     iss_valid,
+    input logic                                                     iss_ready,
+    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
+    input logic                                                     d3_valid,
+    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] d3_id,
+    input logic                                                     mrd_done_valid,
+    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_done_id,
+    input logic [                                     TRACKERS-1:0] lock_valid,
+    // responses
+    input logic                                                     rsp_trk_valid,
+    input logic                                                     rsp_trk_ready,
+    input logic [                                   `BHN_RSP_W-1:0] rsp_trk_flit
+);
+
+  localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
+  localparam LINE_W = `BHN_LINE_W;
+
+  localparam [1:0] WAIT_TRK = 2'd0;
+  localparam [1:0] WAIT_ACK = 2'd1;
+  localparam [1:0] WAIT_EVB = 2'd2;
+
+  // ==========================================================================
+  // One active holder per line
+  // ==========================================================================
+  logic line_conflict;
+  logic bad_predecessor;
+  logic [RES_W-1:0] free_entries;
+  logic [EVB_ENTRIES-1:0] evb_new_last;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      evb_new_last[e] <= rst_n && evb_new_valid && (evb_new_id == e[EVB_W-1:0]);
+    end
+  end
+
+  always_comb begin
+    line_conflict = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (ent_held[i] && !ent_parked[i]) begin
+        for (int j = i + 1; j < TRACKERS; j++) begin
+          if (ent_held[j] && !ent_parked[j] &&
+              (ent_line[i*LINE_W+:LINE_W] == ent_line[j*LINE_W+:LINE_W])) begin
+            line_conflict = 1'b1;
+          end
+        end
+        for (int a = 0; a < ACK_ENTRIES; a++) begin
+          if (ack_valid[a] && (ack_line[a*LINE_W+:LINE_W] == ent_line[i*LINE_W+:LINE_W])) begin
+            line_conflict = 1'b1;
+          end
+        end
+        if (!ent_past_d3[i]) begin
+          for (int v = 0; v < EVB_ENTRIES; v++) begin
+            if (evb_valid[v] && (evb_line[v*LINE_W+:LINE_W] == ent_line[i*LINE_W+:LINE_W])) begin
+              line_conflict = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    for (int a = 0; a < ACK_ENTRIES; a++) begin
+      for (int b = a + 1; b < ACK_ENTRIES; b++) begin
+        if (ack_valid[a] && ack_valid[b] &&
+            (ack_line[a*LINE_W+:LINE_W] == ack_line[b*LINE_W+:LINE_W])) begin
+          line_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Parked entries wait on a live holder of their own line
+  // ==========================================================================
+  always_comb begin
+    bad_predecessor = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (ent_parked[i]) begin
+        case (ent_wait_kind[i*2+:2])
+          WAIT_TRK: begin
+            for (int j = 0; j < TRACKERS; j++) begin
+              if (ent_wait_id[i*WAIT_W+:WAIT_W] == j[WAIT_W-1:0]) begin
+                if ((j == i) || !ent_held[j] ||
+                    (ent_line[j*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
+                  bad_predecessor = 1'b1;
+                end
+              end
+            end
+          end
+          WAIT_ACK: begin
+            for (int a = 0; a < ACK_ENTRIES; a++) begin
+              if (ent_wait_id[i*WAIT_W+:WAIT_W] == a[WAIT_W-1:0]) begin
+                if (!ack_valid[a] ||
+                    (ack_line[a*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
+                  bad_predecessor = 1'b1;
+                end
+              end
+            end
+          end
+          WAIT_EVB: begin
+            for (int v = 0; v < EVB_ENTRIES; v++) begin
+              if (ent_wait_id[i*WAIT_W+:WAIT_W] == v[WAIT_W-1:0]) begin
+                if (!evb_valid[v] && !evb_new_last[v]) begin
+                  bad_predecessor = 1'b1;
+                end
+              end
+            end
+          end
+          default: bad_predecessor = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    free_entries = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      free_entries = free_entries + {{(RES_W - 1) {1'b0}}, !ent_valid[i]};
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
+  else $error("two active holders of one line");
+
+  a_parked_has_live_predecessor :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_predecessor)
+  else $error("parked entry waits on a dead or foreign holder");
+
+  a_free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_entries)
+  else $error("free tracker count differs from the entries");
+
+  a_reservations_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n) res_total <= free_count)
+  else $error("more reservations than free trackers");
+
+  a_grant_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) gq_head_valid |-> (gq_head_count != '0))
+  else $error("grant queue head owes no grant");
+
+  a_grant_count_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !gq_owe_saturated)
+  else $error("owed grant count saturated");
+
+  a_retry_only_without_free :
+  assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
+  else $error("RetryAck while an unreserved tracker is free");
+
+  a_alloc_has_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))
+  else $error("allocation without a free tracker");
+
+  a_d3_in_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) d3_valid |-> ent_in_pipe[d3_id])
+  else $error("D3 result for an entry not in the pipeline");
+
+  a_issue_ready_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (iss_valid && iss_ready) |-> (ent_held[iss_id] && !ent_parked[iss_id] && !ent_in_pipe[iss_id]))
+  else $error("issue of an entry that is not ready");
+
+  a_read_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) mrd_done_valid |-> ent_valid[mrd_done_id])
+  else $error("memory read finished for a freed tracker");
+
+  a_lock_past_d3 :
+  assert property (@(posedge clk) disable iff (!rst_n) (lock_valid & ~ent_past_d3) == '0)
+  else $error("way locked by an entry before its lookup");
+
+  a_ack_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_to_ack |-> ack_room)
+  else $error("ack table insertion while full");
+
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rsp_trk_valid && !rsp_trk_ready) |=> (rsp_trk_valid && $stable(
+      rsp_trk_flit
+  )))
+  else $error("response flit changed before it was taken");
+
+  a_answer_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> !rq_full)
+  else $error("retry queue overflow");
+
+endmodule
+
+bind bhn_tracker bhn_tracker_chk #(
+    .TRACKERS     (TRACKERS),
+    .ACK_ENTRIES  (ACK_ENTRIES),
+    .EVB_ENTRIES  (EVB_ENTRIES),
+    .GRANT_COUNT_W(GRANT_COUNT_W),
+    .WAIT_W       (WAIT_W),
+    .RES_W        (RES_W)
+) u_tracker_chk (.*);
