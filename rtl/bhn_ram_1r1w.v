@@ -27,7 +27,9 @@ module bhn_ram_1r1w #(
   localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
   localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
   localparam SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam SEL_N = 1 << SEL_W;
   localparam PAD_W = COL_TILES * TILE_BITS;
+  localparam ROWS = 1 << ADDR_W;
 
   generate
     if (USE_MACRO != 0) begin : g_macro
@@ -41,8 +43,8 @@ module bhn_ram_1r1w #(
       wire [  SEL_W-1:0] wsel;
       wire [  PAD_W-1:0] wdata_pad;
       wire [  PAD_W-1:0] wmask_pad;
-      wire [  PAD_W-1:0] tile_rdata [0:ROW_TILES-1];
-      reg  [  SEL_W-1:0] rsel_reg;
+      wire [  PAD_W-1:0] tile_rdata [0:SEL_N-1];
+      wire [  PAD_W-1:0] rdata_pad;
 
       if (ROW_TILES > 1) begin : g_row_split
         assign tile_raddr = raddr[TILE_AW-1:0];
@@ -120,35 +122,66 @@ module bhn_ram_1r1w #(
       // ======================================================================
       // Read select
       // ======================================================================
-      always @(posedge clk) begin
-        if (re) begin
-          rsel_reg <= rsel;
-        end
+      // Select codes past the last row tile read zero, so every index of the
+      // select is in range.
+      for (row = ROW_TILES; row < SEL_N; row = row + 1) begin : g_row_none
+        assign tile_rdata[row] = {PAD_W{1'b0}};
       end
 
-      // The pad columns of the last tile are read and dropped.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PAD_W-1:0] rdata_pad = tile_rdata[rsel_reg];
-      /* verilator lint_on UNUSEDSIGNAL */
+      if (ROW_TILES > 1) begin : g_row_mux
+        reg [SEL_W-1:0] rsel_reg;
+
+        always @(posedge clk) begin
+          if (re) begin
+            rsel_reg <= rsel;
+          end
+        end
+
+        assign rdata_pad = tile_rdata[rsel_reg];
+      end else begin : g_row_one
+        assign rdata_pad = tile_rdata[0];
+      end
+
       assign rdata = rdata_pad[WIDTH-1:0];
+
+      // The pad columns of the last tile are read and dropped, and a single
+      // row tile leaves its select unused.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PAD_W-1:0] unused_rdata = rdata_pad;
+      wire [SEL_W-1:0] unused_rsel = rsel;
+      /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_flop
 
       // ======================================================================
       // Flop array
       // ======================================================================
-      reg [WIDTH-1:0] mem       [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      // The read select spans every address code, and codes past DEPTH read
+      // zero, so the read index is always in range.
+      wire [WIDTH-1:0] row_data  [0:ROWS-1];
+      reg  [WIDTH-1:0] rdata_reg;
 
-      always @(posedge clk) begin
-        if (we) begin
-          mem[waddr] <= (mem[waddr] & ~wmask) | (wdata & wmask);
+      genvar row;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        if (row < DEPTH) begin : g_real
+          localparam [31:0] ROW_WORD = row;
+          reg [WIDTH-1:0] data_reg;
+
+          always @(posedge clk) begin
+            if (we && (waddr == ROW_WORD[ADDR_W-1:0])) begin
+              data_reg <= (data_reg & ~wmask) | (wdata & wmask);
+            end
+          end
+
+          assign row_data[row] = data_reg;
+        end else begin : g_none
+          assign row_data[row] = {WIDTH{1'b0}};
         end
       end
 
       always @(posedge clk) begin
         if (re) begin
-          rdata_reg <= mem[raddr];
+          rdata_reg <= row_data[raddr];
         end
       end
 

@@ -24,7 +24,9 @@ module bhn_ram_sp #(
   localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
   localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
   localparam SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam SEL_N = 1 << SEL_W;
   localparam PAD_W = COL_TILES * TILE_BITS;
+  localparam ROWS = 1 << ADDR_W;
 
   generate
     if (USE_MACRO != 0) begin : g_macro
@@ -35,8 +37,8 @@ module bhn_ram_sp #(
       wire [TILE_AW-1:0] tile_addr;
       wire [  SEL_W-1:0] row_sel;
       wire [  PAD_W-1:0] wdata_pad;
-      wire [  PAD_W-1:0] tile_rdata  [0:ROW_TILES-1];
-      reg  [  SEL_W-1:0] row_sel_reg;
+      wire [  PAD_W-1:0] tile_rdata[0:SEL_N-1];
+      wire [  PAD_W-1:0] rdata_pad;
 
       if (ROW_TILES > 1) begin : g_row_split
         assign tile_addr = addr[TILE_AW-1:0];
@@ -70,34 +72,69 @@ module bhn_ram_sp #(
         end
       end
 
-      // Row select follows reads only, so the held word stays selected
-      always @(posedge clk) begin
-        if (ce && !we) begin
-          row_sel_reg <= row_sel;
-        end
+      // ======================================================================
+      // Read select
+      // ======================================================================
+      // Select codes past the last row tile read zero, so every index of the
+      // select is in range.
+      for (row = ROW_TILES; row < SEL_N; row = row + 1) begin : g_row_none
+        assign tile_rdata[row] = {PAD_W{1'b0}};
       end
 
-      // The pad columns of the last tile are read and dropped.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PAD_W-1:0] rdata_pad = tile_rdata[row_sel_reg];
-      /* verilator lint_on UNUSEDSIGNAL */
+      if (ROW_TILES > 1) begin : g_row_mux
+        reg [SEL_W-1:0] row_sel_reg;
+
+        always @(posedge clk) begin
+          if (ce && !we) begin
+            row_sel_reg <= row_sel;
+          end
+        end
+
+        assign rdata_pad = tile_rdata[row_sel_reg];
+      end else begin : g_row_one
+        assign rdata_pad = tile_rdata[0];
+      end
+
       assign rdata = rdata_pad[WIDTH-1:0];
+
+      // The pad columns of the last tile are read and dropped, and a single
+      // row tile leaves its select unused.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PAD_W-1:0] unused_rdata = rdata_pad;
+      wire [SEL_W-1:0] unused_row_sel = row_sel;
+      /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_flop
 
       // ======================================================================
       // Flop array
       // ======================================================================
-      reg [WIDTH-1:0] mem       [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      // The read select spans every address code, and codes past DEPTH read
+      // zero, so the read index is always in range.
+      wire [WIDTH-1:0] row_data  [0:ROWS-1];
+      reg  [WIDTH-1:0] rdata_reg;
+
+      genvar row;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        if (row < DEPTH) begin : g_real
+          localparam [31:0] ROW_WORD = row;
+          reg [WIDTH-1:0] data_reg;
+
+          always @(posedge clk) begin
+            if (ce && we && (addr == ROW_WORD[ADDR_W-1:0])) begin
+              data_reg <= wdata;
+            end
+          end
+
+          assign row_data[row] = data_reg;
+        end else begin : g_none
+          assign row_data[row] = {WIDTH{1'b0}};
+        end
+      end
 
       always @(posedge clk) begin
-        if (ce) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end else begin
-            rdata_reg <= mem[addr];
-          end
+        if (ce && !we) begin
+          rdata_reg <= row_data[addr];
         end
       end
 

@@ -106,9 +106,16 @@ module bhn_regs #(
   localparam [10:0] SET_MASK = SET_MASK_WORD[10:0];
   localparam [3:0] WAY_MASK = WAY_MASK_WORD[3:0];
 
+  // The strap is registered so that no input reaches PRDATA combinationally.
+  reg [2:0] slice_id_reg;
+
+  always @(posedge clk) begin
+    slice_id_reg <= slice_id;
+  end
+
   wire [31:0] build_value = {
     4'd0,
-    slice_id,
+    slice_id_reg,
     SHARER_FMT_WORD[0],
     SETS_LOG_WORD[3:0],
     WAYS_LOG_WORD[3:0],
@@ -119,46 +126,105 @@ module bhn_regs #(
   // ==========================================================================
   // APB decode
   // ==========================================================================
-  wire apb_complete;
-  wire [11:0] addr = {s_apb_paddr[11:2], 2'b00};
+  localparam SEL_ID = 0;
+  localparam SEL_BUILD = 1;
+  localparam SEL_STATUS = 2;
+  localparam SEL_POLICY = 3;
+  localparam SEL_SCRUB = 4;
+  localparam SEL_FLUSH = 5;
+  localparam SEL_IRQ_ENABLE = 6;
+  localparam SEL_IRQ_STATUS = 7;
+  localparam SEL_ERR_INFO = 8;
+  localparam SEL_ERR_ADDR_LO = 9;
+  localparam SEL_ERR_ADDR_HI = 10;
+  localparam SEL_ERR_CLEAR = 11;
+  localparam SEL_CNT_CONTROL = 12;
+  localparam SEL_CNT_FIRST = 13;
+  localparam SELS = SEL_CNT_FIRST + COUNTERS;
 
-  wire addr_is_counter = (addr >= ADDR_CNT_FIRST) && (addr < ADDR_CNT_CONTROL);
-  wire [3:0] counter_index = addr[5:2] - ADDR_CNT_FIRST[5:2];
+  wire [    11:0] addr = {s_apb_paddr[11:2], 2'b00};
+  wire [SELS-1:0] addr_hit;
 
-  reg addr_mapped;
-  always @(*) begin
-    case (addr)
-      ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_POLICY, ADDR_SCRUB, ADDR_FLUSH,
-      ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_ERR_INFO, ADDR_ERR_ADDR_LO,
-      ADDR_ERR_ADDR_HI, ADDR_ERR_CLEAR, ADDR_CNT_CONTROL: begin
-        addr_mapped = 1'b1;
-      end
-      default: begin
-        addr_mapped = addr_is_counter;
-      end
-    endcase
+  assign addr_hit[SEL_ID]          = (addr == ADDR_ID);
+  assign addr_hit[SEL_BUILD]       = (addr == ADDR_BUILD);
+  assign addr_hit[SEL_STATUS]      = (addr == ADDR_STATUS);
+  assign addr_hit[SEL_POLICY]      = (addr == ADDR_POLICY);
+  assign addr_hit[SEL_SCRUB]       = (addr == ADDR_SCRUB);
+  assign addr_hit[SEL_FLUSH]       = (addr == ADDR_FLUSH);
+  assign addr_hit[SEL_IRQ_ENABLE]  = (addr == ADDR_IRQ_ENABLE);
+  assign addr_hit[SEL_IRQ_STATUS]  = (addr == ADDR_IRQ_STATUS);
+  assign addr_hit[SEL_ERR_INFO]    = (addr == ADDR_ERR_INFO);
+  assign addr_hit[SEL_ERR_ADDR_LO] = (addr == ADDR_ERR_ADDR_LO);
+  assign addr_hit[SEL_ERR_ADDR_HI] = (addr == ADDR_ERR_ADDR_HI);
+  assign addr_hit[SEL_ERR_CLEAR]   = (addr == ADDR_ERR_CLEAR);
+  assign addr_hit[SEL_CNT_CONTROL] = (addr == ADDR_CNT_CONTROL);
+
+  genvar counter;
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter_hit
+      localparam [31:0] OFFSET_WORD = {20'd0, ADDR_CNT_FIRST} + 32'd4 * counter;
+      assign addr_hit[SEL_CNT_FIRST+counter] = (addr == OFFSET_WORD[11:0]);
+    end
+  endgenerate
+
+  // The address is decoded in the setup phase, and the access phase uses only
+  // these registers, so the APB inputs drive no wide decode or fanout. They
+  // load in every selected cycle: paddr and pwrite are stable until the access
+  // ends, and a transfer waiting across reset loads them in its access phase.
+  reg [SELS-1:0] sel_reg;
+  reg            write_reg;
+  reg            unmapped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_reg      <= {SELS{1'b0}};
+      write_reg    <= 1'b0;
+      unmapped_reg <= 1'b0;
+    end else if (s_apb_psel) begin
+      sel_reg      <= addr_hit;
+      write_reg    <= s_apb_pwrite;
+      unmapped_reg <= !(|addr_hit);
+    end
   end
 
-  wire             write_en = apb_complete && s_apb_pwrite && addr_mapped;
-  wire [      3:0] byte_en = {4{write_en}} & s_apb_pstrb;
+  // Write strobes
+  wire       apb_complete;
+  wire       write_access = apb_complete && write_reg;
+  wire [3:0] byte_en = {4{write_access}} & s_apb_pstrb;
 
-  wire             write_policy = byte_en[0] && (addr == ADDR_POLICY);
-  wire             write_scrub = byte_en[0] && (addr == ADDR_SCRUB);
-  wire             write_flush = (addr == ADDR_FLUSH) && !flush_busy;
-  wire             write_irq_enable = byte_en[0] && (addr == ADDR_IRQ_ENABLE);
-  wire             write_irq_status = byte_en[0] && (addr == ADDR_IRQ_STATUS);
-  wire             write_err_clear = byte_en[0] && (addr == ADDR_ERR_CLEAR) && s_apb_pwdata[0];
-  wire             write_cnt_clear = byte_en[0] && (addr == ADDR_CNT_CONTROL) && s_apb_pwdata[0];
+  wire       write_policy = byte_en[0] && sel_reg[SEL_POLICY];
+  wire       write_scrub = byte_en[0] && sel_reg[SEL_SCRUB];
+  wire       write_flush = sel_reg[SEL_FLUSH] && !flush_busy;
+  wire       write_irq_enable = byte_en[0] && sel_reg[SEL_IRQ_ENABLE];
+  wire       write_irq_status = byte_en[0] && sel_reg[SEL_IRQ_STATUS];
+  wire       write_err_clear = byte_en[0] && sel_reg[SEL_ERR_CLEAR] && s_apb_pwdata[0];
+  wire       write_cnt_clear = byte_en[0] && sel_reg[SEL_CNT_CONTROL] && s_apb_pwdata[0];
+
+  // Both clears fan out to wide register groups, so they are registered and
+  // act one cycle after the access. The next access phase is at least one
+  // cycle later again, so a read never sees the delay.
+  reg        err_clear_reg;
+  reg        cnt_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_clear_reg <= 1'b0;
+      cnt_clear_reg <= 1'b0;
+    end else begin
+      err_clear_reg <= write_err_clear;
+      cnt_clear_reg <= write_cnt_clear;
+    end
+  end
 
   // ==========================================================================
   // Control registers
   // ==========================================================================
-  reg              older_wins_reg;
-  reg  [      5:0] scrub_period_reg;
-  reg  [     10:0] flush_set_reg;
-  reg  [      3:0] flush_way_reg;
-  reg              flush_start_reg;
-  reg  [IRQ_W-1:0] irq_enable_reg;
+  reg             older_wins_reg;
+  reg [      5:0] scrub_period_reg;
+  reg [     10:0] flush_set_reg;
+  reg [      3:0] flush_way_reg;
+  reg             flush_start_reg;
+  reg [IRQ_W-1:0] irq_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,7 +331,7 @@ module bhn_regs #(
   reg  [`BHN_ADDR_W-1:0] log_addr_reg;
 
   // A clear and a new error in one cycle leave the new error logged.
-  wire                   log_held = log_valid_reg && !write_err_clear;
+  wire                   log_held = log_valid_reg && !err_clear_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -276,7 +342,7 @@ module bhn_regs #(
       log_chan_reg     <= 2'd0;
       log_addr_reg     <= {`BHN_ADDR_W{1'b0}};
     end else begin
-      if (write_err_clear) begin
+      if (err_clear_reg) begin
         log_valid_reg    <= 1'b0;
         log_overflow_reg <= 1'b0;
       end
@@ -323,20 +389,19 @@ module bhn_regs #(
     end
   end
 
-  genvar counter;
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg [31:0] value_reg;
 
       always @(posedge clk) begin
-        if (!rst_n || write_cnt_clear) begin
+        if (!rst_n || cnt_clear_reg) begin
           value_reg <= 32'd0;
         end else if (cnt_event_reg[counter]) begin
           value_reg <= value_reg + 32'd1;
         end
       end
 
-      assign counter_wrap[counter] = cnt_event_reg[counter] && !write_cnt_clear &&
+      assign counter_wrap[counter] = cnt_event_reg[counter] && !cnt_clear_reg &&
                                      (value_reg == 32'hFFFF_FFFF);
       assign counter_value[32*counter+:32] = value_reg;
     end
@@ -371,57 +436,38 @@ module bhn_regs #(
   // ==========================================================================
   // Read data
   // ==========================================================================
+  // Read data is an AND-OR of the registered selects, so it is ready early in
+  // the access phase. Writes and unmapped offsets read as zero.
   reg [31:0] read_value;
+  integer    word;
 
   always @(*) begin
-    read_value = 32'd0;
-    case (addr)
-      ADDR_ID:          read_value = ID_VALUE;
-      ADDR_BUILD:       read_value = build_value;
-      ADDR_STATUS:      read_value = {30'd0, flush_busy, init_done};
-      ADDR_POLICY:      read_value = {31'd0, older_wins_reg};
-      ADDR_SCRUB:       read_value = {26'd0, scrub_period_reg};
-      ADDR_FLUSH:       read_value = {flush_busy, 11'd0, flush_way_reg, 5'd0, flush_set_reg};
-      ADDR_IRQ_ENABLE:  read_value = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
-      ADDR_IRQ_STATUS:  read_value = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
-      ADDR_ERR_INFO: begin
-        read_value = {
-          18'd0, log_chan_reg, log_node_reg, log_code_reg, log_overflow_reg, log_valid_reg
-        };
-      end
-      ADDR_ERR_ADDR_LO: read_value = log_addr_reg[31:0];
-      ADDR_ERR_ADDR_HI: read_value = {16'd0, log_addr_reg[47:32]};
-      default: begin
-        if (addr_is_counter) begin
-          read_value = counter_value[32*counter_index+:32];
-        end
-      end
-    endcase
+    read_value = ({32{sel_reg[SEL_ID]}} & ID_VALUE) |
+        ({32{sel_reg[SEL_BUILD]}} & build_value) |
+        ({32{sel_reg[SEL_STATUS]}} & {30'd0, flush_busy, init_done}) |
+        ({32{sel_reg[SEL_POLICY]}} & {31'd0, older_wins_reg}) |
+        ({32{sel_reg[SEL_SCRUB]}} & {26'd0, scrub_period_reg}) |
+        ({32{sel_reg[SEL_FLUSH]}} & {flush_busy, 11'd0, flush_way_reg, 5'd0, flush_set_reg}) |
+        ({32{sel_reg[SEL_IRQ_ENABLE]}} & {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}) |
+        ({32{sel_reg[SEL_IRQ_STATUS]}} & {{(32 - IRQ_W) {1'b0}}, irq_status_reg}) |
+        ({32{sel_reg[SEL_ERR_INFO]}} &
+         {18'd0, log_chan_reg, log_node_reg, log_code_reg, log_overflow_reg, log_valid_reg}) |
+        ({32{sel_reg[SEL_ERR_ADDR_LO]}} & log_addr_reg[31:0]) |
+        ({32{sel_reg[SEL_ERR_ADDR_HI]}} & {16'd0, log_addr_reg[47:32]});
+    for (word = 0; word < COUNTERS; word = word + 1) begin
+      read_value = read_value | ({32{sel_reg[SEL_CNT_FIRST+word]}} & counter_value[32*word+:32]);
+    end
   end
 
-  // Read data and the error flag are captured while a transfer waits to
-  // complete, so the access phase needs no wait state. PREADY stays low in
-  // reset, and a transfer held there picks up its data in its first cycle
-  // out of reset.
-  reg [31:0] prdata_reg;
-  reg        pslverr_reg;
-  reg        pready_reg;
+  // PREADY stays low in reset, so a transfer held there completes in its
+  // first cycle out of reset.
+  reg pready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pready_reg <= 1'b0;
     end else begin
       pready_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prdata_reg  <= 32'd0;
-      pslverr_reg <= 1'b0;
-    end else if (s_apb_psel && !apb_complete) begin
-      prdata_reg  <= s_apb_pwrite ? 32'd0 : read_value;
-      pslverr_reg <= !addr_mapped;
     end
   end
 
@@ -433,9 +479,9 @@ module bhn_regs #(
   wire [15:0] unused_pwdata = {s_apb_pwdata[30:20], s_apb_pwdata[15:11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_prdata  = write_reg ? 32'd0 : read_value;
   assign apb_complete  = s_apb_psel && s_apb_penable && pready_reg;
   assign s_apb_pready  = pready_reg;
-  assign s_apb_pslverr = pslverr_reg;
+  assign s_apb_pslverr = unmapped_reg;
 
 endmodule

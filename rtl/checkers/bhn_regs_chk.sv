@@ -14,7 +14,11 @@ module bhn_regs_chk (
     input logic [            3:0] s_apb_pstrb,
     input logic                   s_apb_pready,
     input logic                   s_apb_pslverr,
-    input logic                   write_err_clear,
+    input logic [           21:0] sel_reg,
+    input logic [           31:0] s_apb_prdata,
+    input logic                   err_clear_reg,
+    input logic                   cnt_clear_reg,
+    input logic [          287:0] counter_value,
     input logic                   err_in_valid_reg,
     input logic                   log_valid_reg,
     input logic                   log_overflow_reg,
@@ -67,18 +71,28 @@ module bhn_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'hFFC |-> s_apb_pslverr);
 
+  a_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sel_reg));
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr |-> s_apb_prdata == 32'd0);
+
+  a_counters_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear_reg |=> counter_value == '0);
+
   // ==========================================================================
   // Error log holds the first error
   // ==========================================================================
   a_log_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid_reg && !write_err_clear |=> log_valid_reg && $stable(
+      log_valid_reg && !err_clear_reg |=> log_valid_reg && $stable(
       {log_code_reg, log_node_reg, log_chan_reg, log_addr_reg}
   ));
 
   a_log_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid_reg && !write_err_clear && err_in_valid_reg |=> log_overflow_reg);
+      log_valid_reg && !err_clear_reg && err_in_valid_reg |=> log_overflow_reg);
 
   a_overflow_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) log_overflow_reg |-> log_valid_reg);
@@ -109,7 +123,11 @@ bind bhn_regs bhn_regs_chk u_bhn_regs_chk (
     .s_apb_pstrb     (s_apb_pstrb),
     .s_apb_pready    (s_apb_pready),
     .s_apb_pslverr   (s_apb_pslverr),
-    .write_err_clear (write_err_clear),
+    .sel_reg         (sel_reg),
+    .s_apb_prdata    (s_apb_prdata),
+    .err_clear_reg   (err_clear_reg),
+    .cnt_clear_reg   (cnt_clear_reg),
+    .counter_value   (counter_value),
     .err_in_valid_reg(err_in_valid_reg),
     .log_valid_reg   (log_valid_reg),
     .log_overflow_reg(log_overflow_reg),

@@ -14,14 +14,17 @@ module fakeram7_256x256 (
 
   reg [255:0] mem[0:DEPTH-1];
 
-  // The output latch keeps the last read word through writes and idle cycles.
+  // The macro does not hold its output. A write returns the old word and an
+  // idle cycle leaves it unknown, so a consumer that reads late shows up in
+  // simulation.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

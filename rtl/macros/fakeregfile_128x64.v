@@ -17,10 +17,14 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem[0:DEPTH-1];
 
-  // A read of the row written on the same edge returns the old word.
+  // A read of the row written on the same edge returns the old word. The
+  // macro does not hold its output, so it goes unknown after any cycle
+  // without a read and a late consumer shows up in simulation.
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -944,6 +944,36 @@ module tb_front;
     if (error) fail($sformatf("PSLVERR on write of %h", address));
   endtask
 
+  // A write followed by a read in the next cycle, with no idle cycle between
+  task automatic apb_write_read(input logic [11:0] write_address, input logic [31:0] data,
+                                input logic [11:0] read_address, output logic [31:0] read_data);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= write_address;
+    pwdata  <= data;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    if (pslverr) fail($sformatf("PSLVERR on write of %h", write_address));
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= read_address;
+    pwdata  <= '0;
+    pstrb   <= '0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    read_data = prdata;
+    if (pslverr) fail($sformatf("PSLVERR on read of %h", read_address));
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic expect_reg(input logic [11:0] address, input logic [31:0] want, input string name);
     logic [31:0] got;
     apb_read(address, got);
@@ -1133,6 +1163,11 @@ module tb_front;
     apb_read(12'h01C, value);
     if (value[2] !== 1'b1) fail("counter wrap did not set IRQ_STATUS[2]");
     apb_write(12'h01C, 32'h4);
+    apb_write_read(12'h064, 32'h1, 12'h048, value);
+    if (value !== 32'h0) fail($sformatf("CNT_LOOKUPS read %h right after a clear", value));
+    apb_write_read(12'h00C, 32'h1, 12'h00C, value);
+    if (value !== 32'h1) fail("POLICY read back to back after its write");
+    apb_write(12'h00C, 32'h0);
 
     // Clear and two ports in one cycle: lower port wins, overflow set
     apb_write(12'h02C, 32'h1);
@@ -1157,7 +1192,8 @@ module tb_front;
     if (irq) fail("irq with every source disabled");
     apb_write(12'h01C, 32'h1);
     expect_reg(12'h01C, 32'h0, "IRQ_STATUS after clear");
-    apb_write(12'h02C, 32'h1);
+    apb_write_read(12'h02C, 32'h1, 12'h020, value);
+    if (value[1:0] !== 2'b00) fail("ERR_INFO valid or overflow right after a clear");
 
     // ------------------------------------------------------------------------
     // Reset in mid-traffic, then traffic again
