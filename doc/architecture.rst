@@ -1,0 +1,631 @@
+==============================
+Bayburt-HN Microarchitecture
+==============================
+
+1 Design
+========
+
+The slice is built around a four-stage directory pipeline that decides one
+request per cycle, and a pool of request trackers that carry each request from
+its arrival to its last message. Requests enter from the mesh through ingress,
+take a tracker, and look up the directory once. The lookup writes the final
+entry at once and hands the tracker a list of actions: snoops to send, whether
+data comes from memory or from an owner, and which answer to give. The tracker
+then runs those actions through the snoop unit, the direct-transfer unit and the
+memory port, and frees itself when its last message has left. The externally
+visible behaviour is specified in the Bayburt-HN Interface Specification.
+
+The units and their connections are shown below.
+
+.. code-block:: text
+
+        REQ RSP DAT in                                         SNP RSP DAT out
+              |                                                       ^
+        +-----v------+     +--------------+     +------------------+  |
+        | ingress    |---->| tracker      |<--->| directory        |  |
+        | decode     |     | hazard CAM   |     | pipeline D0..D3  |  |
+        | checks     |     | ack table    |     | sharer encoding  |  |
+        +------------+     | grant queue  |     | conflict arbiter |  |
+          |      |         +--------------+     +------------------+  |
+          |      |            |    |   |           ^    |      |      |
+          |      +------------|----|---|-----------+    |      |      |
+          |   Evict queue     |    |   |                v      |      |
+          |               +---v--+ |   |  +-------------+ +----+---+  |
+          |               |snoop | |   |  | maintenance | | egress |--+
+          |               |evict | |   |  | registers   | +--------+
+          |               |buffer| |   |  +-------------+      ^
+          |               +------+ |   |                       |
+          |                        v   v                       |
+          |   AXI4 slave  +---------+ +-----------------+ +----+--------+
+          +-------------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
+                          +---------+ | line buffer     |  | WB buffer   |    master
+                                      +-----------------+  +-------------+
+
+Each unit is one or more modules with the prefix ``bhn_``, listed below. The
+units marked as planned are specified but not yet built.
+
+==================== ====================================== =================================================
+Unit                 Modules                                Job
+==================== ====================================== =================================================
+Ingress              ``bhn_ingress``                        receive buffers, credit return, decode, request
+                                                            checks, error completions
+Egress               ``bhn_egress``                         transmit credit counters, arbitration, output
+                                                            registers for SNP, RSP and DAT
+Tracker              ``bhn_tracker``, ``bhn_tracker_*``,    tracker entries, hazard CAM, retry and grants,
+                     ``bhn_ack_table``,                     oldest-first issue, per-entry sequencing,
+                     ``bhn_grant_queue``,                   CompAck locks
+                     ``bhn_age_matrix``
+Directory pipeline   ``bhn_dir_pipe``, ``bhn_dir_victim``,  stages D0 to D3, interlocks, locked ways, victim
+                     ``bhn_plru``, ``bhn_evict_queue``,     choice, Evict handling, speculative set map
+                     ``bhn_spec_set_map``
+Sharer encoding      ``bhn_sharer_dec``, ``bhn_sharer_enc`` entry decode and encode, coarse conversion,
+                                                            stale bits, overflow
+Snoop unit           ``bhn_snoop``, ``bhn_evict_buffer``    snoop flits, response counting, eviction buffer
+                                                            and back-invalidation
+Direct transfer      ``bhn_xfer``                           line buffer, steering of inbound data,
+                                                            outbound CompData
+Memory port          ``bhn_mem_port``, ``bhn_wb_buffer``,   AXI4 master, write-back buffer, write ordering
+                     ``bhn_write_order``                    table
+Maintenance          ``bhn_maint``                          initialization, flush sequencing
+Registers            ``bhn_regs``                           APB4 registers, error log, counters, interrupt
+DMA port             ``bhn_dma_port``                       AXI4 slave (planned beyond its error stub)
+Abort engine         planned                                transaction table, epochs, live map, Abort
+                                                            messages, scrubber, TxBegin hold
+Conflict arbiter     planned, inside the pipeline           conflict sets, policies, timestamp compare
+Far atomics          planned, inside direct transfer        atomic arithmetic on the line buffer
+RAM wrappers         ``bhn_ram_sp``, ``bhn_ram_1r1w``       the only place a macro is named
+==================== ====================================== =================================================
+
+2 Clock, reset and initialization
+=================================
+
+The slice has one clock and one synchronous active-low reset, and APB runs on
+the block clock. Control state is reset, and array contents are not.
+Initialization after reset is therefore a sequencer in ``bhn_maint``, which
+drives ``init_active`` and a row counter ``init_row``. While ``init_active`` is
+high, the pipeline takes no lookup and writes zero entries to row ``init_row``
+of each directory bank, and the initial value to pseudo-LRU row ``init_row``,
+each only while the row exists. ``bhn_maint`` counts to ``INIT_ROWS``, the larger
+of the two row counts, which the top level computes. ``init_done`` is the
+registered inverse of ``init_active``. It enables the REQ credits in ingress and
+the DMA port, and it is visible in STATUS.
+
+3 Request flow
+==============
+
+A REQ flit leaves its receive buffer through decode, which applies the checks of
+the Interface Specification, section 14.1, in order. A failing request is
+answered through a small error completion queue, so the head of REQ is not held
+while the error waits for RSP credit. A good request goes to one of three
+consumers:
+
+- the tracker, for each request that needs a tracker, with its request class;
+- the Evict queue of the pipeline, for Evict;
+- the abort engine, for TxBegin, Commit and Abort, once it is built.
+
+CreditReturn goes to the tracker on its own port. The head of REQ waits until
+its consumer takes it. Inbound RSP and DAT are never held. SnpResp goes to the
+snoop unit, CompAck to the tracker, AbortAck to the abort engine, and all DAT
+flits to the direct-transfer unit.
+
+The tracker allocates an entry, checks the line against the other holders of
+the line, and starts the memory read early when it can. It offers its oldest
+ready entry to the pipeline, which looks the request up once and returns the
+result from D3. The entry then sends snoops through the snoop unit, reserves
+write-back space, requests memory data, and sends the answer, and it frees when
+the last outbound beat has left. A request that needs CompAck then moves to the
+ack table, which keeps the line locked until CompAck arrives.
+
+4 Tracker
+=========
+
+4.1 Allocation, retry and grants
+--------------------------------
+
+A request without the granted flag takes a free tracker only if one is free,
+unreserved, and the grant queue is empty. Otherwise the tracker answers RetryAck
+and adds one owed grant for the core. The grant queue holds each owed core once,
+in first-in first-out order, with a count of grants owed. Place NUM_CORES is
+reserved for the DMA port. When a tracker frees, or a reservation is returned,
+while the queue is not empty, the tracker is reserved for the head and a
+CreditGrant is queued. The head's count drops by one, and it moves to the tail if
+it is still owed. RetryAck and CreditGrant leave through one queue, so a grant
+never overtakes the RetryAck that caused it.
+
+A granted request uses a tracker reserved for its core, and one without a
+reservation is answered with an error. The RetryAck queue is deep enough that
+the tracker keeps taking requests while RetryAcks wait for RSP credit.
+
+4.2 Hazard CAM and parking
+--------------------------
+
+At allocation the new line address is compared with all valid trackers, all
+ack-table entries, all eviction-buffer entries and the eviction insertion of the
+same cycle. A match parks the new entry behind the youngest holder of the line,
+so the entries of one line form a chain in arrival order, and at most one of
+them is active. When the active entry frees into the ack table its waiter now
+waits on the ack entry. When it frees without an ack entry, or the ack entry or
+eviction entry ends, the waiter wakes and becomes ready for the pipeline. A
+waiter never proceeds while a tracker, an ack-table entry or an eviction entry
+still holds its line, because a request that snooped a requester still waiting
+for its data would break the CompAck lock.
+
+When a line enters the eviction buffer at D3, it is also compared with each
+tracker entry that has not yet passed D3. A match drops its early memory data,
+parks behind the eviction entry, and reads memory again after it wakes. This
+closes the race in which a miss evicts a line after a read of that line was
+allocated but before its lookup (Bayburt-HN Design Review, row 14).
+
+4.3 Early memory read
+---------------------
+
+A read whose line is idle at allocation requests its memory read at once, beside
+the lookup, with ARID equal to the tracker number. The early data is dropped when
+an owner supplies the line, when the request is an upgrade or registration, when
+it fails, when it is replayed, or when its line enters the eviction buffer before
+it has passed D3. An entry that parked or was replayed reads memory only after
+its lookup says that data comes from memory. An entry never frees, and never
+issues a second read, while a read is outstanding, so a line-buffer slot is never
+written by a stale read.
+
+4.4 Sequencing
+--------------
+
+Each entry runs its own small sequencer, so entries progress independently.
+Shared resources (pipeline issue, snoop commands, memory reads, write-back
+reservations, data sends, RSP output, ack-table insertion) are granted by
+arbiters. Pipeline issue is oldest first through an age matrix, and the others
+are round robin. The D3 result drives the sequence below.
+
+================================ ==============================================================
+D3 result                        Sequence
+================================ ==============================================================
+Replay                           Drop early data and become ready again.
+WriteBack or WriteClean accepted Reserve a write-back line, steer the dbid tag to it, send
+                                 CompDBID, wait for the data, free.
+WriteBack or WriteClean refused  Send Comp OK, free.
+Upgrade or registration fails    Send Comp FAIL, free.
+Snoop needed                     If the owner may be dirty, reserve and steer a write-back line
+                                 first. Send the snoop command and wait for all responses and
+                                 any dirty data. Release the write-back line if no data came.
+Upgrade granted                  After any snoop, send Comp OK state E, then free into the ack
+                                 table.
+Read                             If the owner forwarded, the requester already has its data.
+                                 Otherwise use the early data or read memory now, send
+                                 CompData and wait until both beats have left. In either case
+                                 count a fill and free into the ack table.
+================================ ==============================================================
+
+The tracker accepts a CompAck for a request that is still active, because a
+forwarding owner's SnpResp can arrive after the requester's CompAck. Such an
+entry frees without taking an ack-table entry.
+
+4.5 Ack table and locks
+-----------------------
+
+The ack table holds {core, line, set, way} for each request that waits for
+CompAck. A tracker that ends while the ack table is full keeps its entry and its
+lock until an ack-table entry frees. Each tracker that has passed D3 and each
+ack-table entry exports its set and way as a lock. The pipeline builds a
+locked-way mask from them, and a locked way is never chosen as a victim or
+flushed. The lock closes the race in which a victim is chosen while its line
+still waits for CompAck (Bayburt-HN Design Review, row 2).
+
+5 Directory pipeline
+====================
+
+5.1 Stages
+----------
+
+The pipeline looks up one request per cycle in four stages. The work of each
+stage is listed below.
+
+===== ==================================================================================
+Stage Work
+===== ==================================================================================
+D0    Choose the source. Drive the directory bank and pseudo-LRU read addresses. Start
+      the requester's older-than vector (conflict arbiter).
+D1    Array data returns. Compare tags and decode each way. Look up each pointer in
+      the live map. Count sharers per way. Build the locked-way mask. Finish the
+      older-than vector.
+D2    Select the hit way and decode its entry. Make the directory decision and the
+      conflict decision. Choose a victim on a miss that allocates. Check the eviction
+      buffer space.
+D3    Encode and write the next entry and the pseudo-LRU state. Return the result to
+      the tracker or complete the Evict. Insert the victim into the eviction buffer.
+      Send abort requests to the abort engine.
+===== ==================================================================================
+
+5.2 Sources and interlocks
+--------------------------
+
+Initialization blocks all other sources. After it, the Evict queue head and the
+tracker's offer alternate when both want the slot, and the scrubber and flush
+take slots as the Interface Specification, section 9.5, gives. An Evict is
+issued only when its completion queue has room.
+
+A source is eligible only if its set is not in D1, D2 or D3 and its bank is not
+the bank that D3 writes in this cycle. The pipeline exports both, registered, so
+the tracker offers only its oldest entry that passes both checks. Because no two
+lookups of one set are in flight together, the pipeline needs no bypass, and each
+lookup reads a row that holds all earlier writes. A blocked bank makes D0 take
+another source instead of stalling, so the slot is lost only when all waiting
+sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
+
+5.3 Victim choice and replay
+----------------------------
+
+A read that misses takes an invalid unlocked way first, then a way whose only
+holder died in an aborted epoch. Otherwise it takes the tree pseudo-LRU choice
+among the unlocked ways, restricted first to ways with no live speculative bit
+and then to the ways with the fewest holders. A way whose live speculative bits
+belong to the requester's own transaction is never chosen. Holder counts
+saturate at four, and a coarse entry counts as four.
+
+A lookup is replayed, with no change to the arrays, in the cases below:
+
+- all ways of the set are locked;
+- a victim is needed while the eviction buffer has no free entry, counting
+  insertions still in flight;
+- its line entered the eviction buffer after its allocation.
+
+The victim's entry moves to the eviction buffer in D3 with all holders as
+targets, except a speculative writer whose epoch died in an abort.
+
+5.4 Evict
+---------
+
+An Evict takes no tracker and is never retried. It waits in the Evict queue for
+a slot, removes its core from the entry in D3 whether it hits or misses, and is
+answered Comp OK from a completion queue in the pipeline. In coarse mode the
+group bit stays. The Evict queue keeps Evicts off the tracker, which the fill
+targets need (Bayburt-HN Design Review, row 7).
+
+6 Directory entry
+=================
+
+6.1 Format 0
+------------
+
+Format 0 serves the large build. It names up to three holders by 6-bit pointer
+and switches to a 16-bit coarse vector in the pointer field's low bits when a
+fourth distinct holder arrives. Coarse group g covers cores g*G to g*G+G-1, with
+G = max(1, NUM_CORES/16). In E the owner is pointer 0. The fields of the large
+build are listed below, from bit 0 upward.
+
+================= ========= ======================================================
+Field             Bits      Meaning
+================= ========= ======================================================
+state             [1:0]     I, S or E
+tag               [29:2]    address bits [47:20]
+coarse            [30]      the sharer field holds the coarse vector
+sharers           [48:31]   pointer i in [6i+5:6i], or the coarse vector in [15:0]
+ptr_valid         [51:49]   one per pointer
+spec_rd           [54:52]   speculative reader, one per pointer
+epoch             [60:55]   epoch of pointer i in [2i+1:2i]
+spec_wr           [61]      pointer 0 wrote the line speculatively
+overflow          [62]      all holders count as speculative readers
+spare             [63]      zero
+================= ========= ======================================================
+
+6.2 Format 1
+------------
+
+Format 1 serves the small build. It names each holder in an exact vector and
+records speculative readers in two speculative pointers. In E the owner is the
+single vector bit, and a speculative writer also takes speculative pointer 0.
+The fields of the small build are listed below, from bit 0 upward.
+
+================= ========= ======================================================
+Field             Bits      Meaning
+================= ========= ======================================================
+state             [1:0]     I, S or E
+tag               [30:2]    address bits [47:19]
+vector            [46:31]   one bit per core
+spec pointer 0    [53:47]   core [50:47], valid [51], epoch [53:52]
+spec pointer 1    [60:54]   core [57:54], valid [58], epoch [60:59]
+spec_wr           [61]      the owner wrote the line speculatively
+overflow          [62]      all holders count as speculative readers
+================= ========= ======================================================
+
+The entry is 64 bits in the large build and 63 bits in the small build, and each
+way occupies a 64-bit slot with unused bits zero. An elaboration-time check
+fails the build when a shipped build's entry exceeds 64 bits. The proof build
+may be wider. With format 0 it keeps 6-bit pointer fields, of which a core
+number uses the low two bits, and a 38-bit tag, for 73 bits. With format 1 it
+has a 4-bit vector and 5-bit speculative pointers, for 56 bits.
+
+6.3 Sharer encoding
+-------------------
+
+``bhn_sharer_dec`` turns an entry into a holder vector, a speculative reader
+vector and a speculative writer, with each speculative bit looked up in the live
+map. ``bhn_sharer_enc`` builds the next entry from the decision: make an owner,
+add a holder, remove a holder, or clear the entry. It resolves stale bits as
+the Interface Specification, section 9.3, gives. A request never clears the
+requester's own live speculative bits. Format 0 converts to coarse mode on the
+fourth distinct holder, and sets overflow when coarse mode begins while a pointer
+carries a live speculative bit or when a speculative reader arrives in coarse
+mode. Format 1 sets overflow when no speculative pointer is free.
+
+The live map has one bit per core and epoch value, indexed by core*4+epoch, so
+it is 256 bits in the large build and 64 in the small build. A pointer is looked
+up with one 256-to-1 selection, eight multiplexer levels, which D1 performs for
+all pointers of all ways in parallel. The abort engine will also export a map
+of epochs that died in an abort, with the same indexing, to resolve stale
+speculative writers.
+
+7 Snoop unit and eviction buffer
+================================
+
+The snoop unit turns a snoop command from the tracker into one SNP flit with the
+target vector, home tag, requester node and tag, and address. It expects one
+response per target, counted by the population count of the vector. A response
+with dirty set also waits for its data to reach the write-back buffer. When all
+responses and any dirty data are in, the snoop unit reports done to the tracker
+with whether any responder forwarded and whether dirty data came.
+
+The eviction buffer takes one insertion per cycle from D3 and never refuses
+one, because the pipeline keeps its own count of free entries less the
+insertions in flight. If the victim was E, a write-back line is reserved and
+home tag 128+n is steered to it before the SnpInv leaves. The entry ends when
+all responses and any dirty data are in, and the unused write-back line is
+released. The entry's line is exported to the tracker's hazard CAM, and the end
+of an entry wakes its waiter. An entry with no targets ends at once.
+
+8 Data path
+===========
+
+8.1 Line buffer
+---------------
+
+The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows,
+row slot*2+beat, in one ``bhn_ram_1r1w``. AXI read data is written into the slot
+of its ARID. Once the atomics and the DMA port are built, inbound DAT for atomics
+and DMA snapshots, DMA write data and atomic results share the write port, and
+inbound DAT always wins because it is always sunk. Outbound CompData, DMA read
+data, atomic reads and copies into the write-back buffer share the read port. A
+small output queue absorbs the read latency, so egress sees the two beats of a
+line back to back.
+
+8.2 Steering
+------------
+
+Data bound for memory from a core (WriteBack, WriteClean, a dirty forward or a
+back-invalidation) goes from DAT straight into a write-back line that was
+reserved before the CompDBID or the snoop left. A steering table, indexed by
+tag, holds the write-back line for each tag that waits for data, and it is
+written by the tracker and the snoop unit through one port each. After beat 1 of
+a steered line, the transfer unit reports done to the tracker and the snoop
+unit, and commits the write-back line to the memory port. Inbound DAT with a tag
+that is not steered is dropped and logged. This keeps write-back data out of the
+line buffer, whose ports would otherwise carry each byte twice (Bayburt-HN
+Design Review, row 11).
+
+8.3 Memory port
+---------------
+
+Reads come from the tracker and wait in a pending table, not a FIFO, while a
+write-back line or the write ordering table holds their line. A blocked read
+therefore never holds up reads of other lines. The write-back buffer has
+WBB_LINES lines, a free list and two reservation ports. A committed line is
+written with AWID equal to its index and frees when its last W beat is accepted.
+Its address then stays in the write ordering table until the B response, and a
+write of a line waits while an older write of that line is in the table. A full
+table holds AW. All AXI outputs come from registers.
+
+9 Transactions
+==============
+
+The abort engine will hold the transaction table of the Interface Specification,
+section 9.1, one record per core, in flops. It exports the live map, one bit per
+core and epoch, which is set while the core is ACTIVE and the epoch is current,
+and it takes abort requests from D3, each carrying the epoch it kills so that a
+late request cannot touch a later epoch. Abort flits have strict priority over
+snoops in egress.
+
+A Commit sets the core's record to COMMITTING as soon as it arrives. A Commit
+that reaches the table in cycle t is seen by live-map reads from cycle t+1, and
+its window is every lookup in D1, D2 or D3 in cycle t. The Commit is answered
+only when each lookup of the window has left D3. An abort request from one of
+those lookups wins and the Commit is answered FAIL (Bayburt-HN Design Review,
+row 1).
+
+The conflict arbiter sits in D1 and D2. The requester's older-than vector, one
+bit per core from a 32-bit signed difference of start timestamps with the core
+number as tie-break, is computed in D0 and D1 from registered timestamps, so only
+the final AND and OR with the conflict set falls in D2.
+
+The speculative set map holds one bit per set in ``bhn_spec_set_map``. D3 sets a
+bit when it writes a speculative bit into the set, and a scrub visit clears it
+when none is left. The scrubber keeps a pass parity. Each dead epoch records the
+parity of the pass in which it died, and is clean once the following pass ends.
+
+10 Arrays
+=========
+
+Arrays larger than 4,096 bits sit behind the RAM wrappers and map onto the ASAP7
+macros, and smaller ones are flops. The single-port wrapper uses
+``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
+``fakeregfile_32x46`` tiles up to 32 rows, ``fakeregfile_64x64`` up to 64 rows
+and ``fakeregfile_128x64`` beyond. A directory write replaces the whole row that
+its lookup read, so no write mask is needed, and each bank is a separate wrapper
+so that D0 can read one bank while D3 writes another. The arrays of the two
+shipped builds are listed below. Areas are the macro areas from the library
+views.
+
+========================= ================ ====================== ========================= ============
+Array                     Build            Organization           Macros                    Area (um2)
+========================= ================ ====================== ========================= ============
+Directory                 large            8 banks x 256 x 1024   32 x fakeram7_256x256     88,060
+Pseudo-LRU                large            512 x 64, 4 sets/row   4 x fakeregfile_128x64     1,101
+Line buffer               large            128 x 256              4 x fakeregfile_128x64     1,101
+Write-back buffer         large            32 x 256               6 x fakeregfile_32x46        494
+Directory                 small            4 banks x 256 x 512    8 x fakeram7_256x256      22,015
+Pseudo-LRU                small            128 x 64, 8 sets/row   1 x fakeregfile_128x64       275
+Line buffer               small            48 x 256               4 x fakeregfile_64x64        917
+Write-back buffer         small            16 x 256               flops                          \-
+========================= ================ ====================== ========================= ============
+
+The total macro area is 90,756 um2 in the large build and 23,207 um2 in the
+small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
+and the transaction table are flops, because they are searched in parallel.
+
+11 Budgets
+==========
+
+11.1 Timing
+-----------
+
+Each stage must close at 1.875 ns at the slow corner. The macros have a clock
+to output delay of 0.218 ns and an input setup time of 0.050 ns in their timing
+views. D1 therefore has about 1.6 ns after the array output for the tag compare,
+the live-map selections and the holder counts, which run side by side. D0 has
+1.825 ns from its registered inputs to the macro address pins. The live-map
+lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
+series in one stage, so D1 registers the per-way masks and counts and D2 only
+selects (Bayburt-HN Design Review, row 10). The synthesis timing run of the
+full-size design (``make synth``) checks these budgets.
+
+11.2 Fill rate
+--------------
+
+The fill targets are set under the conditions of the Interface Specification,
+section 16. The per-step latencies that the design must meet to reach them are
+listed below.
+
+====================================================== =========
+Step                                                   Cycles
+====================================================== =========
+REQ flit at the slice to tracker allocation            2
+Allocation to ARVALID                                  2
+AR handshake to first R beat (memory)                  120
+Second R beat                                          1
+Last R beat to last DAT beat on ``m_dat``              4
+Last DAT beat to tracker free                          1
+====================================================== =========
+
+A clean read miss thus holds its tracker for 128 cycles and is answered 129
+cycles after its REQ flit arrives.
+
+In the large build each core keeps one read outstanding, so a core completes one
+fill per round trip. The round trip is the 129 cycles above, two mesh crossings
+of 4 cycles and one cycle in the core, 138 cycles in all, and 64 cores give
+64/138 = 0.46 fills per cycle against a target of 0.45. The target allows a
+round trip of 142 cycles, so the slice has 4 cycles of margin.
+
+In the small build 16 cores keep 32 reads outstanding for 24 trackers, so
+trackers are always full and nearly every read is retried. Each fill then holds
+its tracker for the 128 cycles above plus the grant turnaround: CreditGrant out
+(1), two crossings (8), the core (1) and allocation (2), 12 cycles in all. A
+tracker thus serves one fill per 140 cycles, and 24 trackers give 24/140 = 0.171
+fills per cycle against a target of 0.17. The target allows 141 cycles, so the
+small build has about one cycle of margin. Each cycle added to the steps above
+costs 0.0012 fills per cycle in the small build.
+
+11.3 Pipeline and channel load
+------------------------------
+
+The loads at the fill targets are listed below. Each fill brings one read and one
+Evict, and the scrubber takes at least one slot in 64 cycles.
+
+================================= ========================= =========================
+Resource                          Large (0.45 fills/cycle)  Small (0.17 fills/cycle)
+================================= ========================= =========================
+Lookups per cycle, of 1           0.92                      0.36
+REQ flits per cycle, of 1         0.90                      0.51 with one resend
+                                                            per read
+RSP flits out per cycle, of 1     0.45 (Comp of Evict)      0.51 (Comp, RetryAck,
+                                                            CreditGrant)
+RSP flits in per cycle, of 1      0.45 (CompAck)            0.17
+DAT beats out per cycle, of 1     0.90                      0.34
+AXI R beats per cycle, of 1       0.90                      0.34
+Line buffer write, read port      0.90, 0.90                0.34, 0.34
+Ack table entries in use          5 of 16                   2 of 8
+================================= ========================= =========================
+
+The lookup load leaves 8 percent of slots in the large build, so D0 must issue
+in nearly all cycles, and bank conflicts must be avoided by choosing another
+source. REQ leaves room for about one resent read in every 4.5 fills, so the
+large build cannot absorb heavy retry, which is why the fill test keeps one read
+outstanding per core (Bayburt-HN Design Review, rows 6 and 8). The ack table
+estimate uses a CompAck round trip of 11 cycles.
+
+REQ has 8 receive slots, so at 0.90 flits per cycle the credit loop, from a
+flit entering the slice to the mesh port sending the flit that its returned
+credit allows, must stay within 8 cycles. Credits are exchanged with the
+adjacent mesh port, and the loop is a few cycles when that port uses a credit in
+the cycle after it receives it. A credit path that also took the 4-cycle
+crossing in each direction would stretch the loop to about 10 cycles and cap REQ
+at 0.8 flits per cycle.
+
+11.4 Writes and evictions
+-------------------------
+
+A write-back line is held from its reservation to its last W beat, about 16
+cycles with 4-cycle crossings, so 16 lines carry 1.0 lines per cycle in the
+large build and 8 lines carry 0.5 in the small build. A write ordering entry is
+held for about 124 cycles with a 120-cycle write response, so the table limits
+sustained writes to 32/124 = 0.26 lines per cycle in the large build and
+16/124 = 0.13 in the small build. An eviction entry is held for about 15 cycles,
+so the eviction buffer carries 0.53 evictions per cycle in the large build and
+0.27 in the small build. No requirement sets these rates. They are listed so that
+a write-heavy test can be judged against them.
+
+11.5 Abort latency
+------------------
+
+An abort is decided in D2 and sent to the abort engine from D3, three cycles
+after D0. The engine advances the epoch and builds the Abort flit in one cycle,
+and egress registers it in the next, so the Abort is on SNP in the sixth cycle
+after D0, against a limit of 12 cycles.
+
+11.6 Scrubber
+-------------
+
+A scrub pass lasts as many scrub slots as there are marked sets. At one slot in
+64 cycles and M marked sets a pass takes 64M cycles, and at one slot in 16 while
+a TxBegin is held it takes 16M. Because only marked sets are visited, a pass is
+short when few sets carry speculative bits, which avoids the 131,072-cycle pass
+that a sweep of all 2,048 sets would take (Bayburt-HN Design Review, row 9).
+
+12 Checkers
+===========
+
+The units carry bound SystemVerilog checkers with concurrent assertions. The
+invariants that they check are listed below.
+
+====================== ==================================================================
+Unit                   Invariants
+====================== ==================================================================
+Ingress and egress     Receive buffers never overflow, credits are conserved and credit
+                       counters stay in range, REQ credits only after initialization, one
+                       flit per cycle per channel, Abort ahead of snoops, handshakes held
+                       until taken.
+Tracker                One active entry per line, a parked entry waits on a live
+                       predecessor, grant counts never underflow or overflow, RetryAck
+                       only with no unreserved tracker free, D3 results only for entries
+                       in the pipeline, locks only past D3, ack-table room.
+Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
+                       writes, no lookup during initialization, a victim is one unlocked
+                       way, the eviction buffer is never overfilled, each issued lookup
+                       or Evict gives exactly one D3 result three cycles later.
+Sharer encoding        Every written entry is well formed, and each encode operation
+                       leaves the holder set it names.
+Snoop unit             SNP flits stable and with a target, eviction buffer never
+                       overfilled, free and valid counts consistent, responses only for
+                       active snoops.
+Direct transfer        R beats in order with the last beat second, steering tags in range
+                       and fresh, beats of one line in order, done only after the data.
+Memory port            AXI payload stable until ready, full write strobes, two W beats
+                       per AW with WLAST on the second, one read per ARID, no AR before
+                       older writes of its line have their B, no AW while an older write
+                       of its line awaits B, no write-back line granted twice.
+Registers              APB setup and access phases, zero wait states, the error log held
+                       until cleared, overflow only with a valid entry, irq as the AND of
+                       status and enable.
+DMA port               AXI handshakes held until taken, closed until initialization,
+                       SLVERR on every response while the port is a stub.
+FIFO                   Count in range, full and empty flags consistent, output held until
+                       taken.
+====================== ==================================================================

@@ -1,0 +1,183 @@
+========================
+Bayburt-HN Design Review
+========================
+
+1 Result
+========
+
+The architecture was reviewed against the requirements before design work. The
+review worked concrete cases through the plan step by step: operations that meet
+on one state, full queues, errors and resets in mid-operation, and the budgets.
+Each fault was shown with a failing case, and the architecture was changed as
+the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
+found in later cases, rows 20 to 22 while the specification was written, and
+rows 23 to 25 by the protocol models.
+
+A fault is high when it can corrupt data, lose a cached copy from the directory,
+hang the slice or miss a target. It is medium when it wastes a resource, needs a
+rule for the cores, or holds only under a stated condition. The fixes are part
+of the Bayburt-HN Interface Specification and the Bayburt-HN
+Microarchitecture.
+
+The failing cases, their fixes and their coverage are listed below. Coverage
+names a top-level test, a protocol model run by ``make model``, a bound checker,
+or the synthesis run. Tests marked "not yet written" are still to be written,
+most of them for features that are not built yet. The pipeline model is
+explored to a depth of 30 steps, and the message model runs one line at a time.
+The table does not record the results of tests or runs.
+
+==== ================================== ======== ==================================== ======================
+No.  Failing case                       Severity Fix, or reason for none              Covered by
+==== ================================== ======== ==================================== ======================
+1    Core A's Commit is answered        high     A Commit marks the core COMMITTING,  commit_abort_race (not
+     committed while a lookup that read          later lookups treat its bits as      yet written), pipeline
+     the live map before it has already          committed, and the Commit is         model (30 steps)
+     decided that A loses. The abort is          answered only after every earlier
+     dropped, a reader gets stale                lookup has left D3. An abort from
+     memory data, and A keeps the only           one of them wins and the Commit is
+     new copy with no directory entry.           answered FAIL.
+2    A miss picks as victim a way whose high     Trackers past D3 and ack-table       locked_ways,
+     line still waits for CompAck. The           entries lock their set and way.      flush_locked (not yet
+     back-invalidation overtakes the             Victim choice and flush skip locked  written), pipeline
+     requester's data, which then                ways, and a lookup with no unlocked  model (30 steps)
+     installs the line with no                   victim is replayed.
+     directory entry.
+3    A read launches its memory read at high     A replay drops the early data, and   early_read_drop
+     allocation while a miss just ahead          the request reads memory again after
+     evicts the dirty line. The early            it wakes behind the eviction entry.
+     data predates the owner's
+     write-back and is returned stale.
+4    Two misses to one set enter D0 in  high     No bypass. D0 holds a lookup while a set_conflict,
+     consecutive cycles. The second              lookup of the same set is in D1, D2  scrub_neighbour (not
+     cannot see the first's entry,               or D3.                               yet written), pipeline
+     picks the same way and overwrites                                                model (30 steps),
+     it.                                                                              pipeline checker
+5    A capacity eviction aborts the     high     Every holder of a victim is          capacity_evict_readers
+     victim's speculative readers but            back-invalidated, except a           (not yet written)
+     leaves their clean copies cached            speculative writer whose epoch was
+     with no directory entry, so a               aborted, and the capacity abort is
+     later writer never invalidates              sent as well.
+     them.
+6    After a split Commit outcome the   medium   Whether a requester holds a line is  owner_reread, message
+     entry still names A as owner. A             known from its opcode only. A data   model
+     discarded the line and reads it             read from a core the entry already
+     again, gets no data and hangs.              names is served from memory and the
+                                                 entry is rewritten.
+7    Evicts that take a tracker for     high     Evict takes no tracker. It waits in  fill_rate
+     five cycles, and are retried when           the Evict queue for a pipeline slot,
+     trackers are full, cap the fill             is answered from D3 and is never
+     rate at 0.438 and 0.164 fills per           retried.
+     cycle.
+8    With four reads outstanding per    high     The fill targets are measured with   fill_rate, fairness
+     core in the large build nearly              one read outstanding per core in the
+     every read is retried, REQ would            large build and two in the small
+     need 1.35 flits per cycle, and              build. Fairness under retry is
+     fills top out at 0.33 per cycle.            tested separately.
+9    Stalling a read behind a same-bank high     D0 takes another source instead of   fill_rate (lookups per
+     write gives 0.889 lookups per               stalling. The scrubber visits only   cycle),
+     cycle against 0.92 needed. A scrub          sets marked in the speculative set   short_transactions
+     pass over all 2,048 sets at one             map, at one slot in 16 cycles while  (not yet written)
+     slot in 64 cycles takes 131,072             a TxBegin is held.
+     cycles and holds TxBegin most of
+     the time.
+10   Live-map lookups, the              high     D1 does the tag compare, live-map    make synth
+     fewest-holders minimum and the              lookups, holder counts and locked
+     pseudo-LRU walk in series in D2             mask. The older-than vector is
+     need about 2.3 ns, and the                  computed in D0 and D1. D2 keeps hit
+     older-wins compares after the live          select, victim choice and the
+     map 2.2 ns.                                 decisions.
+11   Write-back lines held until the B  medium   Write-back data goes from DAT        wbb_full, raw_wot,
+     response allow only 0.13 lines per          straight into a reserved write-back  writeback_rate (not
+     cycle, and copying write-back data          line, which frees at its last W      yet written)
+     through the line buffer doubles             beat. The address stays in the write
+     its port load.                              ordering table until B.
+12   A core granted a retry credit      medium   The core returns an unneeded grant   retry
+     aborts and never resends, so the            with CreditReturn.
+     reserved tracker is never freed.
+13   A transaction that lives longer    medium   No change. The requirements fix a    timestamp_wrap (not
+     than 2^31 timestamp ticks compares          32-bit timestamp compared modulo     yet written)
+     as younger than newer ones under            2^31, so the window is a rule for
+     older-wins.                                 the cores.
+14   A read allocates with its line     high     When a line enters the eviction      evb_after_alloc,
+     idle and launches its memory read.          buffer it is compared with every     pipeline model (30
+     Before its lookup another miss in           tracker that has not passed D3. A    steps)
+     the set evicts the line from a              match drops its early data, parks
+     dirty owner, and the early data is          behind the eviction entry and reads
+     stale.                                      memory again after the entry ends.
+15   A WriteBack parked behind a DMA    high     A WriteBack or WriteClean gets       wb_parked, wb_race
+     write or atomic of the same line            CompDBID only if its lookup finds
+     later writes its older data over            the sender still the owner.
+     the newer data.                             Otherwise it gets Comp OK, and the
+                                                 core drops the line (WriteBack) or
+                                                 keeps what it has (WriteClean).
+16   A line registered for a            high     On abort a core discards every line  abort_late_grant (not
+     speculative write is granted after          registered for a speculative write,  yet written), message
+     its transaction aborted. The core           written or not, including a line     model
+     keeps it, but the directory treats          whose grant arrives after the Abort,
+     the aborted writer as holding               which it discards after CompAck.
+     nothing and never snoops it.
+17   Core R holds S in a coarse entry   high     An Upgrade or registration fails     upgrade, random (large
+     and sends Upgrade. Another request          with Comp FAIL when the entry does   build)
+     invalidates R, and other cores of           not name the requester. A core whose
+     R's group read the line again, so           copy was invalidated while the
+     the group bit names R once more.            request was pending treats a grant
+     The Upgrade is granted and R would          as failed, sends CompAck and reads
+     write a line it no longer holds. A          the line again with a data read,
+     registration can meet the same              which the directory serves from
+     case.                                       memory.
+18   A core Evicts a clean line that    high     An Evict from a core with a live     evict_spec_reader (not
+     its transaction read                        speculative bit on the line, or with yet written)
+     speculatively. The entry drops the          an ACTIVE transaction while the
+     core, and a later writer does not           entry has overflow set, aborts that
+     see the conflict.                           core with cause CAPACITY.
+19   The large build cannot reach 0.45  medium   The target is measured with one read fill_rate, fairness
+     fills per cycle once reads are              outstanding per core, and the
+     retried.                                    4-cycle mesh crossing is a stated
+                                                 test condition. Sending granted
+                                                 requests on RSP and backing grants
+                                                 with request-only entries would
+                                                 relieve REQ, and is open.
+20   A forwarding owner's SnpResp is    high     The slice accepts a CompAck at any   fwd_ack_early (not yet
+     delayed behind its SnpData, and             time after the response it closes    written), message
+     the requester's CompAck arrives             has been sent or requested. A        model
+     while the tracker is still active.          tracker that is still active records
+     The CompAck is dropped as                   it and frees without an ack-table
+     unexpected, and the ack-table               entry.
+     entry that follows is never
+     closed, so the line stays locked.
+21   A CreditGrant overtakes the        high     RetryAck and CreditGrant leave the   retry, fairness
+     RetryAck that caused it. The core           tracker through one queue, so a
+     finds no retried request, returns           grant never overtakes its RetryAck,
+     the grant, and then waits for ever          and the mesh keeps their order on
+     for a grant for the retried                 RSP.
+     request.
+22   With 8 REQ slots and credits that  medium   Credits are exchanged with the       fill_rate
+     take the 4-cycle mesh crossing in           adjacent mesh port, which uses a
+     each direction, the credit loop is          credit in the cycle after it
+     about 10 cycles and REQ carries at          arrives. This is a stated test
+     most 0.8 flits per cycle, below             condition of the fill tests.
+     the 0.90 that the large fill
+     target needs.
+23   An owner with a WriteBack          high     A core that has sent WriteBack       writeback_after_forwar
+     outstanding forwards the line and           serves no load or store from the     d (not yet written),
+     keeps S. The WriteBack then                 line, and keeps the data only to     message model
+     removes it from the entry and is            answer snoops and to send WriteData.
+     answered Comp OK. Before that Comp
+     arrives another core upgrades and
+     writes the line, and the old owner
+     still serves loads from its stale
+     S copy.
+24   A transactional reader is recorded high     When overflow clears because the     overflow_reader_owner
+     only by the overflow bit. Its own           requester becomes the single owner,  (not yet written),
+     write or upgrade makes it the               the requester keeps a                message model
+     single owner, overflow clears, and          speculative-reader bit while its
+     its speculative read is no longer           transaction is ACTIVE.
+     recorded, so a later conflicting
+     write is missed.
+25   A lookup is replayed twice while   medium   A tracker never issues a second      pipeline model (30
+     its dropped early read is still             read, and never frees, while a read  steps), tracker
+     outstanding, and the tracker would          is outstanding. The dropped read's   checker
+     issue a second read under the same          data is discarded when it returns.
+     ARID into the same line-buffer
+     slot.
+==== ================================== ======== ==================================== ======================

@@ -1,0 +1,1364 @@
+==================================
+Bayburt-HN Interface Specification
+==================================
+
+1 Design
+========
+
+Bayburt-HN is one home-node slice of a 64-core coherent mesh. Eight slices
+interleave physical memory by 64-byte line, and a slice owns the lines whose
+address bits [8:6] equal its 3-bit ``slice_id`` strap. The slice is the point of
+coherence for its lines. It keeps a directory that covers all cached copies,
+orders all requests to a line, detects conflicts between hardware transactions
+and aborts the loser, and reads and writes memory through one AXI4 master.
+
+Cores reach the slice over four credit-based mesh channels (REQ, RSP, SNP and
+DAT). DMA agents reach the same lines through an AXI4 slave, and software
+configures the slice through APB4. The block has one clock, nominally 533 MHz,
+and one synchronous active-low reset.
+
+The protocol is a MOESI-class message protocol of its own. A core caches a line
+in M, E, S or I. The directory records I, S or E and never O, because an owner
+that forwards dirty data also writes it back, so memory is clean whenever more
+than one core holds a line.
+
+2 Builds
+========
+
+Each size is a parameter of ``bhn_top``, and one RTL source serves all builds.
+The large and small builds are shipped, and the proof build is used by the formal
+proofs. The parameters of each build are listed below.
+
+=============== ======= ======= ======= ================================================
+Parameter       Large   Small   Proof   Meaning
+=============== ======= ======= ======= ================================================
+``NUM_CORES``   64      16      4       cores on the mesh, core numbers 0 to NUM_CORES-1
+``SETS``        2048    1024    2       directory sets
+``WAYS``        16      8       2       directory ways
+``SHARER_FMT``  0       1       0 or 1  entry format (section 8.2)
+``TRACKERS``    64      24      4       request trackers
+``EVB_ENTRIES`` 8       4       2       eviction buffer entries
+``WBB_LINES``   16      8       2       write-back buffer lines
+``WOT_ENTRIES`` 32      16      2       write ordering table entries
+``ACK_ENTRIES`` 16      8       2       ack table entries
+``EVQ_ENTRIES`` 4       4       2       Evict queue entries
+``DIR_BANKS``   8       4       1       directory banks
+=============== ======= ======= ======= ================================================
+
+The physical address is 48 bits wide. The fields of an address are given below,
+with ``SET_W`` = log2(SETS).
+
+================ ======================= ===================================
+Field            Bits                    Width (large, small, proof)
+================ ======================= ===================================
+Byte in line     [5:0]                   6
+Slice            [8:6]                   3
+Set              [9 +: SET_W]            11, 10, 1
+Tag              [47 : 9+SET_W]          28, 29, 38
+Line address     [47:6]                  42
+================ ======================= ===================================
+
+3 Ports
+=======
+
+The port list is the same in all builds. Flit widths do not depend on the
+parameters, and target vectors are always 64 bits wide with the bits from
+NUM_CORES upward zero. The ports of ``bhn_top`` are listed below.
+
+======================== ===== ======= =============================================
+Port                     Dir   Width   Description
+======================== ===== ======= =============================================
+``clk``                  in    1       block clock
+``rst_n``                in    1       synchronous reset, active low
+``slice_id``             in    3       slice strap, static while out of reset
+``s_req_valid``          in    1       REQ flit from the mesh
+``s_req_flit``           in    68      REQ flit
+``s_req_credit``         out   1       one pulse returns one REQ buffer slot
+``s_rsp_valid``          in    1       RSP flit from the mesh
+``s_rsp_flit``           in    80      RSP flit
+``s_rsp_credit``         out   1       one pulse returns one RSP buffer slot
+``s_dat_valid``          in    1       DAT flit from the mesh
+``s_dat_flit``           in    278     DAT flit
+``s_dat_credit``         out   1       one pulse returns one DAT buffer slot
+``m_snp_valid``          out   1       SNP flit to the mesh
+``m_snp_flit``           out   143     SNP flit
+``m_snp_credit``         in    1       one pulse gives one SNP credit
+``m_rsp_valid``          out   1       RSP flit to the mesh
+``m_rsp_flit``           out   80      RSP flit
+``m_rsp_credit``         in    1       one pulse gives one RSP credit
+``m_dat_valid``          out   1       DAT flit to the mesh
+``m_dat_flit``           out   278     DAT flit
+``m_dat_credit``         in    1       one pulse gives one DAT credit
+``m_axi_aw*``            out   \-      AXI4 write address: id 8, addr 48, len 8,
+                                       size 3, burst 2, lock 1, cache 4, prot 3,
+                                       qos 4, valid (``awready`` in)
+``m_axi_w*``             out   \-      write data: data 256, strb 32, last, valid
+                                       (``wready`` in)
+``m_axi_b*``             in    \-      write response: id 8, resp 2, valid
+                                       (``bready`` out)
+``m_axi_ar*``            out   \-      read address, fields as ``m_axi_aw*``
+                                       (``arready`` in)
+``m_axi_r*``             in    \-      read data: id 8, data 256, resp 2, last,
+                                       valid (``rready`` out)
+``s_axi_*``              \-    \-      AXI4 DMA slave, the same five channels and
+                                       widths with the directions reversed
+``s_apb_psel``           in    1       APB4 select
+``s_apb_penable``        in    1       APB4 enable
+``s_apb_pwrite``         in    1       APB4 write
+``s_apb_paddr``          in    12      register byte address
+``s_apb_pwdata``         in    32      write data
+``s_apb_pstrb``          in    4       write byte strobes
+``s_apb_pprot``          in    3       protection type, ignored
+``s_apb_prdata``         out   32      read data
+``s_apb_pready``         out   1       transfer done
+``s_apb_pslverr``        out   1       transfer error
+``irq``                  out   1       interrupt, level, active high
+======================== ===== ======= =============================================
+
+4 Reset and initialization
+==========================
+
+4.1 Reset
+---------
+
+The block has one clock domain and one reset, so a reset always covers the whole
+slice. A reset discards all requests, transactions, snoops and writes in progress,
+including write-back data not yet accepted by memory. The mesh, the memory
+controller and the DMA master must therefore be reset together with the slice.
+
+While ``rst_n`` is low the slice accepts no transfer on any port. It drives
+all valid and credit outputs low, drives all ready outputs low
+(``m_axi_bready``, ``m_axi_rready``, ``s_axi_awready``, ``s_axi_wready``,
+``s_axi_arready`` and ``s_apb_pready``), and holds ``irq`` low. Flits presented
+on ``s_req``, ``s_rsp`` or ``s_dat`` during reset are ignored.
+
+Control registers take their reset values at each rising edge at which
+``rst_n`` is low, and the register fields reset to the values of section 15.
+Cycle 0 is the clock period that begins at the first rising edge at which
+``rst_n`` is sampled high, so a registered output can first change at the start
+of cycle 0.
+
+4.2 Initialization
+------------------
+
+After reset the slice writes all directory entries to I and all pseudo-LRU rows
+to their initial value. It writes one row of each directory bank per cycle, so
+initialization takes ``INIT_ROWS`` cycles, where ``INIT_ROWS`` is the larger of
+SETS/DIR_BANKS and the number of pseudo-LRU rows (512 large, 256 small).
+STATUS.init_done is set at most 4 cycles after the last row is written.
+
+Until init_done is set the slice returns no REQ credit and holds
+``s_axi_awready`` and ``s_axi_arready`` low. Everything else works from cycle 0.
+
+4.3 The first cycles after reset
+--------------------------------
+
+The behaviour of each port in the first cycles after reset is listed below.
+
+================== ===============================================================
+Port               From cycle 0
+================== ===============================================================
+``s_rsp_credit``   high in cycles 0 to 3, one pulse for each of the 4 RSP buffer
+                   slots, so the mesh can send RSP flits from cycle 1
+``s_dat_credit``   high in cycles 0 to 3, one pulse for each of the 4 DAT slots
+``s_req_credit``   low until init_done, then high for 8 consecutive cycles, one
+                   pulse per REQ buffer slot
+``m_*_valid``      low until the mesh has returned a credit on that channel.
+                   The transmit credit counters start at zero.
+``m_axi_*``        ``arvalid``, ``awvalid`` and ``wvalid`` low. ``rready`` and
+                   ``bready`` may be high.
+``s_axi_*``        ``bvalid`` and ``rvalid`` low. ``awready`` and ``arready`` low
+                   until init_done.
+APB                served. An access whose setup phase is in cycle 0 completes
+                   in cycle 1 with no wait state.
+``irq``            low, because IRQ_ENABLE resets to zero
+================== ===============================================================
+
+5 Mesh channels
+===============
+
+5.1 Credits
+-----------
+
+All four channels are credit based, and none has a ready signal. A sender
+transfers a flit by asserting valid for one cycle, and only while it holds a
+credit for that channel. At most one flit per channel crosses in a cycle.
+
+On the receive side (REQ, RSP and DAT into the slice) the slice holds 8 REQ,
+4 RSP and 4 DAT buffer slots. It returns one credit pulse each time a flit leaves
+a receive buffer, after the initial credits of section 4.3. A flit sent without a
+credit overflows the buffer, which is a protocol error of the mesh. The bound
+checker of the receive side flags it, and the slice behaviour after it is
+undefined.
+
+On the transmit side (SNP, RSP and DAT out of the slice) the slice counts the
+credit pulses it receives and spends one per flit sent. A credit that arrives in
+a cycle can be spent from the next cycle. A counter holds at most 31 credits, so
+the mesh must never give more than 31 credits on one channel.
+
+RSP and DAT are always sunk. The slice accepts inbound RSP and DAT flits at one
+per cycle on each channel without regard to the state of REQ or SNP, so these
+channels can never be blocked by requests.
+
+5.2 Ordering
+------------
+
+Flits on one channel from one source to one destination arrive in the order
+they were sent. No order holds between channels, or between different sources.
+The slice relies on this rule for the order of TxBegin, Commit, Abort and
+requests from one core on REQ, and for a RetryAck reaching its core before the
+CreditGrant that answers it on RSP.
+
+6 Flit formats
+==============
+
+6.1 Field encodings
+-------------------
+
+Each flit carries an opcode in its low bits. A ``node`` field holds a core
+number, and a ``tag`` field holds an 8-bit tag. The shared encodings are listed
+below.
+
+========== ======= =================================================================
+Encoding   Value   Meaning
+========== ======= =================================================================
+status     0       OK
+status     1       FAIL: the request had no effect, or a Commit was aborted
+status     2       ERR: malformed request, or memory data with a read error
+status     3       NOTSUP: the request type is not supported by this build
+state      0       I
+state      1       S
+state      2       E
+state      3       reserved
+========== ======= =================================================================
+
+A home tag names the slice resource that a snoop belongs to. Tags 0 to
+TRACKERS-1 name trackers, and tags 128 to 128+EVB_ENTRIES-1 name eviction buffer
+entries. A dbid is the tag that the slice gives a core for its write data, and it
+is always a tracker number.
+
+6.2 REQ flit
+------------
+
+A REQ flit is 68 bits wide. Its fields are listed below.
+
+=========== ======== ======================================================================
+Field       Bits     Meaning
+=========== ======== ======================================================================
+op          [4:0]    opcode (section 7.1)
+src         [10:5]   requesting core
+tag         [18:11]  the requester's own tag, returned in each response to the request
+addr        [66:19]  byte address. TxBegin carries its timestamp in addr[31:0] and a core
+                     Abort its cause in addr[3:0].
+granted     [67]     1 when the request uses a credit grant (section 11)
+=========== ======== ======================================================================
+
+6.3 RSP flit
+------------
+
+An RSP flit is 80 bits wide and is used in both directions. Its fields are
+listed below.
+
+=========== ======== ======================================================================
+Field       Bits     Meaning
+=========== ======== ======================================================================
+op          [3:0]    opcode (section 7.2 outbound, 7.4 inbound)
+node        [9:4]    destination core of an outbound flit, sending core of an inbound flit
+tag         [17:10]  requester tag, or the home tag in a SnpResp
+status      [19:18]  status of an outbound flit, zero from cores
+state       [21:20]  state granted by Comp, or state left after a snoop in a SnpResp
+fwd         [22]     SnpResp: the responder sent CompData to the requester
+dirty       [23]     SnpResp: the responder also sends the line to the slice
+addr        [71:24]  address of the request or snoop
+dbid        [79:72]  CompDBID: the tag for the write data
+=========== ======== ======================================================================
+
+6.4 SNP flit
+------------
+
+An SNP flit is 143 bits wide and is multicast to all cores named in its target
+vector. Its fields are listed below.
+
+=========== ========== ====================================================================
+Field       Bits       Meaning
+=========== ========== ====================================================================
+op          [2:0]      opcode (section 7.3)
+tgt         [66:3]     target vector, bit n names core n
+tag         [74:67]    home tag, zero for Abort
+rq_node     [80:75]    forwards: the requester that receives CompData, otherwise zero
+rq_tag      [88:81]    forwards: the requester tag for CompData, otherwise zero
+addr        [136:89]   line address in [47:6], bits [5:0] carry no meaning. Zero for Abort.
+cause       [140:137]  Abort: cause code (section 9.6), otherwise zero
+epoch       [142:141]  Abort: the transaction epoch that is aborted, otherwise zero
+=========== ========== ====================================================================
+
+6.5 DAT flit
+------------
+
+A DAT flit is 278 bits wide and carries one 256-bit beat. A line is always sent
+as two beats, beat 0 holding bytes 0 to 31 and beat 1 bytes 32 to 63, and a
+sender sends beat 0 before beat 1. Byte k of a beat is ``data[8k+7:8k]``. The
+fields are listed below.
+
+=========== ========== ====================================================================
+Field       Bits       Meaning
+=========== ========== ====================================================================
+op          [2:0]      opcode (section 7.5)
+node        [8:3]      CompData: the requester. WriteData and SnpData: the sending core.
+tag         [16:9]     CompData: requester tag. WriteData: dbid. SnpData: home tag.
+beat        [17]       beat number
+status      [19:18]    CompData: OK, or ERR for data with a memory read error
+state       [21:20]    CompData: state granted, otherwise zero
+data        [277:22]   beat data
+=========== ========== ====================================================================
+
+7 Messages
+==========
+
+7.1 Requests
+------------
+
+Cores send requests on REQ. A request that names a line must address a line of
+this slice. The requests are listed below with the state in which a core may
+send them.
+
+========= =================== ============================ ========================================
+Opcode    Name                Core holds the line          Answer
+========= =================== ============================ ========================================
+0x00      ReadShared          I                            CompData S or E, then CompAck
+0x01      ReadUnique          I                            CompData E, then CompAck
+0x02      Upgrade             S                            Comp OK state E, then CompAck,
+                                                           or Comp FAIL
+0x03      WriteBack           M                            CompDBID, then WriteData,
+                                                           or Comp OK
+0x04      WriteClean          M                            CompDBID, then WriteData,
+                                                           or Comp OK
+0x05      Evict               S or E, dropped when the     Comp OK
+                              Evict is sent
+0x06      TxReadShared        I                            CompData S or E, then CompAck,
+                                                           or Comp FAIL
+0x07      TxReadUnique        I                            CompData E, then CompAck,
+                                                           or Comp FAIL
+0x08      TxRegRead           S, E or M                    Comp OK, then CompAck, or Comp FAIL
+0x09      TxRegWrite          S or E (never M)             Comp OK state E, then CompAck,
+                                                           or Comp FAIL
+0x0A      AtomicSwap          any                          CompDBID, then WriteData, then
+                                                           CompData with the old value,
+                                                           or Comp FAIL
+0x0B      AtomicCas           any                          as AtomicSwap
+0x0C      AtomicAdd           any                          as AtomicSwap
+0x0D      AtomicAnd           any                          as AtomicSwap
+0x0E      AtomicOr            any                          as AtomicSwap
+0x0F      AtomicXor           any                          as AtomicSwap
+0x10      TxBegin             no line                      Comp OK when recorded
+0x11      Commit              no line                      Comp OK (committed) or FAIL (aborted)
+0x12      Abort               no line                      Comp OK
+0x13      CreditReturn        no line                      none
+0x14-0x1F reserved                                         Comp ERR (section 14)
+========= =================== ============================ ========================================
+
+ReadShared and ReadUnique read a line for sharing and for writing.
+TxReadShared and TxReadUnique are their transactional forms, and they register
+the first speculative read or write of the line by the core's transaction.
+TxRegRead and TxRegWrite register the first speculative read or write of a line
+that the core already holds. Upgrade turns an S copy into E.
+
+WriteBack returns a dirty line and drops it. WriteClean writes a dirty line to
+memory and keeps it as E clean. The slice sends CompDBID only when its lookup
+finds the sender still the owner. Otherwise it answers Comp OK, and the core
+drops the line (WriteBack) or keeps what it has, which is S or I after a snoop
+(WriteClean).
+
+Evict reports that a clean line has been dropped. It is never retried and always
+answered with Comp OK.
+
+TxBegin carries the core's 32-bit start timestamp in addr[31:0], and addr[47:32]
+is ignored. Commit and Abort carry no address. A core Abort carries its cause in
+addr[3:0]. CreditReturn gives back one credit grant that the core no longer
+needs (section 11), and its tag, addr and granted fields are ignored.
+
+7.2 Responses from the slice
+----------------------------
+
+The slice answers requests on RSP with the opcodes below. Each outbound RSP
+flit has node set to the destination core, tag to the request tag and addr to
+the request address, except CreditGrant, which has tag and addr zero.
+
+======= ============ ===================================================================
+Opcode  Name         Use
+======= ============ ===================================================================
+0x0     Comp         completion with a status. State is E for a granted Upgrade or
+                     TxRegWrite and I otherwise.
+0x1     CompDBID     the slice has reserved room for write data. dbid is the tag that
+                     the WriteData beats must carry. Status OK.
+0x2     RetryAck     no tracker was free, the request was not taken and will receive
+                     a CreditGrant (section 11)
+0x3     CreditGrant  one tracker is reserved for the core
+======= ============ ===================================================================
+
+7.3 Snoops and Abort
+--------------------
+
+The slice sends snoops and Aborts on SNP with the opcodes below. A core answers
+each snoop with one SnpResp, and each Abort with one AbortAck.
+
+======= ============= ======================================================================
+Opcode  Name          Required action at each target core
+======= ============= ======================================================================
+0x0     SnpInv        Invalidate. A core holding the line in M sends it to the slice as
+                      SnpData and answers dirty=1.
+0x1     SnpFwdShared  The owner sends CompData state S to rq_node with rq_tag, keeps the
+                      line in S and, if it was M, also sends SnpData to the slice.
+0x2     SnpFwdUnique  The owner sends CompData state E to rq_node with rq_tag, drops the
+                      line and, if it was M, also sends SnpData to the slice.
+0x3     Abort         Abort the transaction of the given epoch (section 9.6).
+======= ============= ======================================================================
+
+A target that does not hold the line answers SnpResp state I, fwd 0, dirty 0,
+and sends no data. An Abort names one or more cores in its target vector, and
+each named core is aborted in the epoch and with the cause that the flit
+carries. The slice multicasts an Abort only to cores that share the epoch and the
+cause.
+
+7.4 Responses from cores
+------------------------
+
+Cores send the RSP opcodes below. Any other inbound RSP opcode is unexpected
+(section 14.2).
+
+======= ============ ===================================================================
+Opcode  Name         Fields
+======= ============ ===================================================================
+0x8     SnpResp      node is the responder, tag the home tag of the snoop, state I or S
+                     after the snoop, fwd and dirty as in section 6.3, addr the snoop
+                     address
+0x9     CompAck      node is the core, tag the request tag, addr the request address.
+                     The slice matches node and addr[47:6].
+0xA     AbortAck     node is the core. The other fields are zero.
+======= ============ ===================================================================
+
+A CompAck can reach the slice before the snoop responses of the same request,
+because a forwarding owner sends CompData and SnpResp on different channels.
+The slice accepts a CompAck at any time after it has sent, or a forwarding owner
+has been asked to send, the response that the CompAck closes.
+
+7.5 Data
+--------
+
+DAT carries the three opcodes below. Each message is two flits, beat 0 and
+beat 1.
+
+======= ============ ===================================================================
+Opcode  Name         Use
+======= ============ ===================================================================
+0x0     CompData     line to a requester, from the slice or a forwarding owner. Node is
+                     the requester, tag the requester tag, state the state granted.
+0x1     WriteData    line or operand from a core after CompDBID. Tag is the dbid.
+0x2     SnpData      dirty line from a snooped core to the slice. Tag is the home tag.
+======= ============ ===================================================================
+
+Opcodes 0x3 to 0x7 are reserved. CompData is never sent to the slice.
+
+7.6 Far atomics
+---------------
+
+A far atomic operates on the 8-byte little-endian word at ``addr``, which must be
+8-byte aligned. The slice invalidates all cached copies, the requester's
+included, before it executes the operation, and the line is left I in all
+caches. The operand travels in beat 0 of the WriteData that follows CompDBID, and
+beat 1 is ignored. The operations are listed below.
+
+=========== ========================================== ==================================
+Opcode      New value                                  Operand in beat 0
+=========== ========================================== ==================================
+AtomicSwap  operand                                    bytes 0 to 7
+AtomicCas   swap value if old equals compare value,    compare value in bytes 0 to 7,
+            otherwise old                              swap value in bytes 8 to 15
+AtomicAdd   old + operand, modulo 2^64                 bytes 0 to 7
+AtomicAnd   old AND operand                            bytes 0 to 7
+AtomicOr    old OR operand                             bytes 0 to 7
+AtomicXor   old XOR operand                            bytes 0 to 7
+=========== ========================================== ==================================
+
+The old value is returned in bytes 0 to 7 of beat 0 of a CompData with state I,
+and the other bytes of that CompData are zero. The requester sends no CompAck
+after an atomic. A far atomic from a core with an active transaction aborts that
+transaction with cause ATOMIC and is answered Comp FAIL without effect.
+
+7.7 Message sequences
+---------------------
+
+The usual message sequences are listed below. The CompData of a forwarding
+owner, and the CompAck that follows it, may overlap with the owner's SnpResp,
+and messages on different channels may arrive in any order.
+
+============================ ======================================================================
+Flow                         Messages in order
+============================ ======================================================================
+Read miss                    ReadShared or ReadUnique (REQ). CompData beats 0 and 1 (DAT). CompAck
+                             (RSP).
+Read of an owned line        ReadShared (REQ). SnpFwdShared to the owner (SNP). The owner sends
+                             CompData to the requester (DAT), SnpData to the slice if dirty (DAT)
+                             and SnpResp fwd=1 (RSP). CompAck (RSP).
+ReadUnique of a shared line  ReadUnique (REQ). SnpInv to the sharers (SNP). One SnpResp per sharer
+                             (RSP). CompData from the slice (DAT). CompAck (RSP).
+Upgrade                      Upgrade (REQ). SnpInv to the other sharers, if any (SNP). One SnpResp
+                             per sharer (RSP). Comp OK state E (RSP). CompAck (RSP).
+WriteBack                    WriteBack (REQ). CompDBID (RSP). WriteData beats 0 and 1 with tag dbid
+                             (DAT).
+Evict                        Evict (REQ). Comp OK (RSP).
+Retry                        Request (REQ). RetryAck (RSP). Later CreditGrant (RSP). The request
+                             again with granted=1 (REQ), or CreditReturn (REQ).
+Far atomic                   Atomic request (REQ). SnpInv to the holders, if any (SNP), and their
+                             SnpResp (RSP). CompDBID (RSP). WriteData with the operand (DAT).
+                             CompData with the old value (DAT).
+Transaction                  TxBegin (REQ) to each slice, Comp OK (RSP). Transactional requests as
+                             their plain forms. Commit (REQ) to each slice, Comp OK or FAIL (RSP).
+Abort by a slice             Abort (SNP). AbortAck (RSP). Abort (REQ) from the core to the other
+                             slices, each answered Comp OK (RSP).
+============================ ======================================================================
+
+8 Coherence
+===========
+
+8.1 Cache states
+----------------
+
+A core holds each line in one of the states below.
+
+====== ====================================================================
+State  Meaning
+====== ====================================================================
+M      only copy, dirty. Memory may be stale.
+E      only copy, clean
+S      one of possibly several clean copies
+I      no copy
+====== ====================================================================
+
+E is granted with the right to write, so a core turns E into M without telling
+the slice.
+
+8.2 Directory states
+--------------------
+
+The directory entry of a line is in one of the states below. The holder set
+always contains all cores that can hold the line, and it can contain cores that
+no longer do.
+
+====== ==========================================================================
+State  Meaning
+====== ==========================================================================
+I      no core holds the line. The way is free.
+S      the holder set may hold clean copies
+E      one owner may hold the line in E or M
+====== ==========================================================================
+
+The large build (format 0) names up to three holders by pointer. A fourth
+distinct sharer switches the entry to a coarse vector of 16 groups, where group
+g covers cores 4g to 4g+3, and a set group bit names all cores of the group.
+The small build (format 1) names each holder in a 16-bit vector.
+
+Each entry also records speculation:
+
+- a speculative-reader bit and a 2-bit epoch per pointer (format 0), or two
+  speculative pointers each holding a core, a valid bit and an epoch (format 1);
+- a speculative-writer flag, which applies to the owner;
+- an overflow bit, which makes all holders count as speculative readers.
+
+8.3 Directory transitions
+-------------------------
+
+Each request is decided in one directory lookup, in the steps below.
+
+1. Stale speculative state is resolved (section 9.3). A speculative writer whose
+   epoch was aborted is removed from the holder set without a snoop.
+2. The conflict rules of section 9.2 pick a winner. A transactional requester that
+   loses is answered Comp FAIL and the entry does not change. All losing
+   holders are aborted. A losing speculative writer is removed from the holder set
+   without a snoop.
+3. The remaining entry is decided by the table below, where R is the requester,
+   O an owner other than R, and "others" the holders other than R.
+
+======================== ================ ================== ============ ============================
+Request                  Entry            Snoop              New entry    Answer to R
+======================== ================ ================== ============ ============================
+ReadShared, TxReadShared I, or R alone    none               E, owner R   CompData E from memory
+ReadShared, TxReadShared S with others    none               S, others    CompData S from memory
+                                                             and R
+ReadShared, TxReadShared E, owner O       SnpFwdShared to O  S, O and R   CompData S from O, or from
+                                                                          memory if O answers fwd=0
+ReadUnique, TxReadUnique I, or R alone    none               E, owner R   CompData E from memory
+ReadUnique, TxReadUnique S with others    SnpInv to others   E, owner R   CompData E from memory,
+                                                                          after every SnpResp
+ReadUnique, TxReadUnique E, owner O       SnpFwdUnique to O  E, owner R   CompData E from O, or from
+                                                                          memory if O answers fwd=0
+Upgrade, TxRegWrite      names R          SnpInv to others,  E, owner R   Comp OK state E after every
+                                          if any                          SnpResp
+Upgrade, TxRegWrite      does not name R  none               unchanged    Comp FAIL
+TxRegRead                names R          none               unchanged    Comp OK
+TxRegRead                does not name R  none               unchanged    Comp FAIL
+WriteBack                E, owner R       none               I            CompDBID, data to memory
+WriteBack                any other        none               R removed if Comp OK
+                                                             named
+WriteClean               E, owner R       none               unchanged    CompDBID, data to memory
+WriteClean               any other        none               unchanged    Comp OK
+Evict                    any              none               R removed    Comp OK
+Atomic                   any              SnpInv to every    I            CompDBID, then CompData with
+                                          holder, R included              the old value
+======================== ================ ================== ============ ============================
+
+The following rules complete the table:
+
+- A read that misses takes a free way, or evicts a victim (section 8.5). No other
+  request allocates a way, and an Upgrade, TxRegRead, TxRegWrite, WriteBack,
+  WriteClean or Evict that misses changes nothing.
+- Whether R holds the line is known from its opcode only. A data read from a core
+  that the entry already names is served as if that core held nothing, and the
+  entry is rewritten. This covers an owner that lost its line after a Commit
+  that another slice aborted.
+- Removing R from a coarse entry leaves the group bit set. Removing the last
+  holder leaves the entry I.
+- A coarse entry names R through its group bit even after R has lost its copy,
+  so an Upgrade, TxRegRead or TxRegWrite can be granted to a core that no longer
+  holds the line. That core treats the grant as failed (section 8.4).
+- A coarse entry never counts as "R alone".
+- The transactional forms set R's speculative-reader bit (TxReadShared,
+  TxRegRead) or make R the speculative writer (TxReadUnique, TxRegWrite), both
+  with R's current epoch. A request never clears R's own live speculative bits.
+- Dirty data from a forwarding owner goes to memory as well, so the line is
+  clean in memory whenever the state is S.
+- The slice sends CompData, or Comp for an Upgrade or TxRegWrite, only after all
+  SnpResp of the request has arrived, and after the dirty data, if any, is held
+  for memory.
+- A read request whose data comes from memory and whose memory read fails is
+  answered with CompData status ERR (section 14.3). The entry changes as for
+  status OK.
+
+8.4 Requester rules
+-------------------
+
+A core must follow the rules below. The reference model treats any departure as
+an error of the core.
+
+- A core keeps at most one request outstanding per line. An Evict counts as
+  outstanding until its Comp arrives.
+- Clean lines leave a cache only by Evict. Dirty lines leave by WriteBack.
+- A core sends CompAck after CompData (status OK or ERR) of any read, and after
+  Comp OK of an Upgrade, TxRegRead or TxRegWrite. It sends no CompAck after
+  Comp FAIL, ERR or NOTSUP, after CompDBID, or after an atomic.
+- A core answers each snoop, also for a line with a request outstanding. While a
+  WriteBack or WriteClean is outstanding it answers from the copy it still holds.
+- A core that has sent WriteBack serves no load or store from the line. It keeps
+  the data only to answer snoops and to send WriteData, because the slice may
+  already have removed it from the entry.
+- A core whose copy was invalidated while its Upgrade, TxRegRead or TxRegWrite
+  was outstanding, and that then receives Comp OK, sends CompAck, treats the
+  request as failed and requests the line again with a data read.
+- A transaction registers the first speculative read of each line, with
+  TxReadShared or, when the line is held, TxRegRead. It registers the first
+  speculative write with TxReadUnique or, when the line is held, TxRegWrite. This
+  holds also for a line held E or M.
+- A speculatively written line is never sent as dirty data. A core that holds M
+  writes the line back with WriteClean before its first speculative write, so
+  memory always holds the committed data.
+- After sending Commit, a core holds its snoop responses for speculatively
+  written lines until all slices have answered the Commit. If the transaction
+  committed it then answers from the line, and otherwise it answers I.
+
+The required behaviour of a core for one line is given below. "Pending"
+means that a request for the line is outstanding.
+
+================ ==================================== ==============================================
+Core state       Event                                Action and next state
+================ ==================================== ==============================================
+I                load or store                        ReadShared or ReadUnique, pending
+I                speculative load or store            TxReadShared or TxReadUnique, pending
+S, E or M        first speculative load               TxRegRead, pending
+S or E           first speculative store              TxRegWrite, pending
+M                first speculative store              WriteClean, then TxRegWrite
+pending read     CompData state X                     install in X, CompAck
+pending read     CompData status ERR                  install in X, CompAck, report the error
+pending TxRead   Comp FAIL                            stay I, the transaction has aborted
+S                store                                Upgrade, pending
+pending Upgrade  Comp OK, copy still held             E, CompAck
+pending Upgrade  Comp OK, copy invalidated meanwhile  CompAck, then ReadUnique
+pending Upgrade  Comp FAIL                            ReadUnique, pending
+pending Reg      Comp OK, copy still held             keep the state (E after TxRegWrite), CompAck
+pending Reg      Comp OK, copy invalidated meanwhile  CompAck, then TxReadShared or TxReadUnique
+pending Reg      Comp FAIL                            TxReadShared or TxReadUnique if the
+                                                      transaction is still live
+S or E           replacement                          Evict and drop at once (I), pending until Comp
+M                replacement                          WriteBack, pending, keep the data
+pending WB       CompDBID                             WriteData from the copy held, I
+pending WB       Comp OK                              I, send nothing
+M                clean                                WriteClean, pending, keep the data
+pending WC       CompDBID                             WriteData, E
+pending WC       Comp OK                              keep the state reached after any snoop
+any              far atomic                           Atomic request, pending
+pending atomic   CompDBID                             WriteData with the operand
+pending atomic   CompData                             old value in bytes 0 to 7, no CompAck
+pending atomic   Comp FAIL                            no effect, the transaction has aborted
+any              RetryAck                             wait for CreditGrant (section 11)
+any              Abort of the current epoch           as section 9.6 gives
+S or E           SnpInv                               I, SnpResp I
+M                SnpInv                               I, SnpData, SnpResp I dirty=1
+E                SnpFwdShared                         CompData S to rq_node, S, SnpResp S fwd=1
+M                SnpFwdShared                         CompData S, SnpData, S, SnpResp S fwd=1
+                                                      dirty=1
+E                SnpFwdUnique                         CompData E to rq_node, I, SnpResp I fwd=1
+M                SnpFwdUnique                         CompData E, SnpData, I, SnpResp I fwd=1
+                                                      dirty=1
+I                any snoop                            SnpResp I fwd=0 dirty=0
+================ ==================================== ==============================================
+
+In the table, TxRead stands for TxReadShared and TxReadUnique, and Reg for
+TxRegRead and TxRegWrite. A core that holds S when a forward snoop arrives
+forwards the line as it would from E.
+
+8.5 Victims and back-invalidation
+---------------------------------
+
+A read that misses in a full set evicts one way. The victim is chosen among the
+ways that no request in progress holds. A way is held from the lookup of a request
+that allocated or hit it until the request ends, and until its CompAck has
+arrived when one is expected. Invalid ways and ways whose only holder died in an
+aborted epoch are taken first, and ways with live speculative bits last. If all
+ways are held, or the eviction buffer is full, the request waits and looks up
+again.
+
+The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
+more, and a dirty holder sends SnpData, which the slice writes to memory. A
+speculative writer whose epoch was aborted is not snooped. Each live
+speculative holder of the victim, and under overflow each holder with an ACTIVE
+transaction, is aborted with cause CAPACITY. A request for
+the victim line waits until all responses have arrived and then misses.
+
+9 Transactions
+==============
+
+9.1 Transaction table
+---------------------
+
+The slice keeps one record per core with a state, a 32-bit start timestamp and a
+2-bit epoch. A core sends TxBegin, Commit and Abort to all slices, and each
+slice ends a transaction exactly once, by a Commit, by its own abort or by
+the core's Abort. Epochs therefore advance in step at all slices. The states
+of a record are listed below.
+
+=========== =========================================================================
+State       Meaning
+=========== =========================================================================
+IDLE        no transaction
+ACTIVE      transaction running, its speculative bits are live
+COMMITTING  Commit received, waiting until no earlier lookup can abort it
+ABORTING    aborted by the slice, Abort sent, waiting for AbortAck
+HELD        TxBegin received but not yet answered, waiting for AbortAck of the
+            previous transaction, for the new epoch to be scrubbed, or both
+=========== =========================================================================
+
+The transitions of a record are given below. "Advance" moves the epoch to the
+next value and records whether the old epoch committed or aborted.
+
+=========== ================================== ============================================ ===========
+State       Event                              Action                                       Next
+=========== ================================== ============================================ ===========
+IDLE        TxBegin, epoch clean               record timestamp, Comp OK                    ACTIVE
+IDLE        TxBegin, epoch not clean           record timestamp                             HELD
+IDLE        Commit                             Comp FAIL                                    IDLE
+IDLE        core Abort                         Comp OK                                      IDLE
+ACTIVE      Commit                             mark committing                              COMMITTING
+ACTIVE      slice decides to abort             advance (aborted), send Abort                ABORTING
+ACTIVE      core Abort                         advance (aborted), Comp OK                   IDLE
+ACTIVE      TxBegin                            Comp ERR, log TX_STATE                       ACTIVE
+COMMITTING  every earlier lookup done,         advance (committed), Comp OK                 IDLE
+            none aborted the core
+COMMITTING  an earlier lookup aborts the core  advance (aborted), send Abort, Comp FAIL     ABORTING
+COMMITTING  TxBegin, Commit or core Abort      Comp ERR, log TX_STATE                       COMMITTING
+ABORTING    AbortAck                           none                                         IDLE
+ABORTING    TxBegin                            record timestamp, AbortAck still owed        HELD
+ABORTING    Commit                             Comp FAIL                                    ABORTING
+ABORTING    core Abort                         Comp OK                                      ABORTING
+HELD        AbortAck, while owed               AbortAck no longer owed                      HELD
+HELD        no AbortAck owed, epoch clean      Comp OK to the TxBegin                       ACTIVE
+HELD        TxBegin, Commit or core Abort      Comp ERR, log TX_STATE                       HELD
+any         AbortAck not owed                  drop, log UNEXP_RSP                          unchanged
+=========== ================================== ============================================ ===========
+
+A slice abort decision for a core that is not ACTIVE or COMMITTING, or for an
+epoch that is no longer current, has no effect. A transactional request
+(TxReadShared, TxReadUnique, TxRegRead, TxRegWrite) from a core that is not
+ACTIVE is answered Comp FAIL. This covers requests still in flight when their
+transaction was aborted.
+
+A core must wait for the TxBegin answers of all slices before it sends a
+transactional request, Commit or Abort. It sends Commit only when all its
+transactional requests have completed, and after Commit it sends no Abort. It
+sends TxBegin only when no request of its previous transaction is outstanding,
+and after a self-abort only when every slice has answered its Abort.
+
+9.2 Conflicts
+-------------
+
+Each access is classed as a read or a write. A read conflicts with the live
+speculative writer of another core. A write conflicts with all live
+speculative reader and the live speculative writer of other cores, and under
+overflow also with each holder whose core has an ACTIVE transaction. The
+classes are listed below.
+
+=========== =====================================================================
+Class       Requests
+=========== =====================================================================
+Read        ReadShared, TxReadShared, TxRegRead, DMA read
+Write       ReadUnique, Upgrade, TxReadUnique, TxRegWrite, far atomics, DMA write
+None        WriteBack, WriteClean, Evict
+=========== =====================================================================
+
+A DMA read of a line held E invalidates the owner (section 13), so it also
+conflicts with a live speculative reader that is the owner.
+
+The winner of a conflict is chosen by POLICY.older_wins as follows:
+
+- Non-transactional requests and DMA accesses always win.
+- Under requester-wins (older_wins = 0) a transactional requester always wins.
+- Under older-wins (older_wins = 1) a transactional requester wins only if it is
+  older than all conflicting transactions.
+
+Transaction a is older than b when (ts_b - ts_a), taken as a signed 32-bit
+number, is positive. Equal timestamps are ordered by core number, the lower
+first. Live transactions must start less than 2^31 timestamp ticks apart, and
+this is a rule for the cores.
+
+All losers are aborted. A requester that loses is aborted with cause CONFLICT
+and its request is answered Comp FAIL. Holders that lose are aborted with cause
+CONFLICT, or DMA when the requester is the DMA port. A core's own speculative bits
+never conflict with its own requests. The policy is read at each lookup, so a
+change applies from the next lookup that reaches its decision, and decisions
+already made stand.
+
+9.3 Epochs and stale bits
+-------------------------
+
+A speculative bit is live when its core is ACTIVE and the bit's epoch equals the
+core's current epoch. A Commit or abort advances the epoch, so the bits of the
+ended transaction become stale at once, without any walk of the directory. A
+stale bit is resolved from the outcome of its epoch:
+
+- A stale reader bit is cleared.
+- A stale writer of a committed epoch stays as an ordinary owner.
+- A stale writer of an aborted epoch is treated as holding nothing, and is never
+  snooped, because the core discards the line when it aborts.
+
+Bits of a core in COMMITTING count as committed for each lookup that starts
+after the Commit was received. An entry that a lookup writes is written with
+its stale bits resolved.
+
+9.4 Overflow and false conflicts
+--------------------------------
+
+An entry sets its overflow bit when it enters coarse mode while a pointer carries
+a speculative bit, when a speculative reader arrives in coarse mode, or when a
+format 1 entry has no free speculative pointer. The bit clears only when the
+holder set is emptied or replaced by a single owner. Under overflow each holder
+with an ACTIVE transaction counts as a speculative reader. When overflow clears
+because the requester becomes the single owner, the requester keeps a
+speculative-reader bit if its transaction is ACTIVE, because overflow counted it
+as a reader. An abort that only
+overflow or coarse-group membership caused is counted in CNT_FALSE_CONFLICT.
+
+A core whose cache must drop a line of its live read or write set aborts its
+own transaction with cause EVICT before it sends the Evict, and drops a
+speculatively written line without WriteBack. An Evict that still finds a live
+speculative bit of its core on the line, or finds overflow set while its core
+has an ACTIVE transaction, aborts that core with cause CAPACITY, because the
+entry would otherwise lose its only record of the speculative read.
+
+9.5 Scrubber and TxBegin hold
+-----------------------------
+
+A 2-bit epoch value comes round again after four transactions, so stale bits of
+an epoch must be gone before it is reused. A set map holds one bit per set,
+which is set when a speculative bit is written into the set. The scrubber
+visits marked sets in lookup slots left free, resolves their stale bits, and
+clears the mark of a set that has no speculative bit left. It takes at least one
+slot in every P cycles, where P is SCRUB.period, or 64 when the field is zero.
+While any TxBegin is HELD, P is at most 16.
+
+A pass is one sweep over the map. An epoch that ends in pass p is clean at the end
+of pass p+1. A TxBegin whose new epoch is not clean is held, so a core can run
+up to three transactions within one pass without a hold.
+
+9.6 Aborts and causes
+---------------------
+
+The slice aborts a core by sending Abort on SNP with the cause and the epoch it
+kills, and the core answers AbortAck. Aborts have strict priority over snoops on
+SNP. A core that receives an Abort for its current transaction must:
+
+- discard all speculatively written lines and all lines registered for a
+  speculative write, written or not, including a line whose grant arrives after
+  the Abort, which is discarded after its CompAck;
+- keep its clean lines that were only speculatively read;
+- answer AbortAck, and send Abort with the same cause to the other slices
+  unless it has already sent Commit;
+- answer later transactional grants and failures as in section 8.4.
+
+An Abort whose epoch is not the core's current one is answered AbortAck and has
+no other effect. The cause codes are listed below.
+
+====== ========== ====================================================================
+Code   Name       Raised by
+====== ========== ====================================================================
+0x0    NONE       never sent
+0x1    CONFLICT   the slice, for a loser of a conflict
+0x2    CAPACITY   the slice, for a directory eviction or flush of a line with live
+                  speculative bits, an Evict that drops a speculative record, or a
+                  transactional miss whose set has no way it may evict
+0x3    ATOMIC     the slice, for a far atomic from a core with an ACTIVE transaction
+0x4    DMA        the slice, for a holder that conflicts with a DMA access
+0x5    SELF       the core, for an explicit abort
+0x6    EVICT      the core, when its cache drops a line of its read or write set
+0x7-F  reserved
+====== ========== ====================================================================
+
+A transactional request that misses in a set where each way it may evict
+carries its own live speculative bits aborts its own transaction with cause
+CAPACITY and is answered Comp FAIL. A non-transactional request in that case
+aborts the transaction and then looks up again.
+
+9.7 Abort latency
+-----------------
+
+An Abort is on SNP within 12 cycles of the lookup that decided it, counted from
+the cycle in which the lookup reads the directory, when SNP holds a credit and
+no other Abort is waiting.
+
+10 Requests that meet
+=====================
+
+The slice keeps at most one request in progress per line. A request that finds
+its line busy in a tracker, the ack table or the eviction buffer waits behind
+it, and waiting requests proceed in the order in which they were taken from REQ.
+The outcome for each case in which requests meet on one line or resource is
+given below.
+
+======================================= ==============================================================
+Case                                    Outcome
+======================================= ==============================================================
+Two cores on one line                   Served in the order taken from REQ. The second sees the entry
+                                        left by the first, including its CompAck.
+A request and an Evict by another core  Evict is not ordered with requests. Both orders are correct,
+                                        because the evicting core has dropped the line and answers a
+                                        snoop with I, fwd 0.
+A request and a WriteBack or WriteClean The WriteBack waits behind the request. If the owner was
+                                        snooped meanwhile, it answered from its copy, and its
+                                        WriteBack then gets Comp OK and sends no data.
+A snoop and a pending request           The snooped core answers the snoop. Its pending Upgrade or
+                                        registration then fails at its lookup, or, if granted, is
+                                        treated as failed (section 8.4).
+Commit and an abort of one core         An abort decided by a lookup that read the directory before
+                                        the Commit arrived wins, and the Commit is answered FAIL.
+                                        Later lookups treat the core as committed.
+Commit and AbortAck                     A Commit that arrives after the AbortAck of its own aborted
+                                        transaction finds the record IDLE and is answered FAIL.
+TxBegin and AbortAck                    TxBegin is held until the AbortAck of the previous transaction
+                                        has arrived, in either order.
+Core Abort and slice Abort              Whichever comes first ends the transaction. The other has no
+                                        further effect, and the epoch advances once.
+DMA and a core on one line              Served in the order taken, the DMA access counting as taken
+                                        when the DMA port presents it. DMA always wins conflicts.
+Two DMA transactions, one ID            Responses return in the order the transactions were accepted.
+                                        A read and a write are not ordered, even with one ID.
+A flush and a request                   A flush waits until no request holds the way. A request that
+                                        arrives during the flush waits behind the eviction and then
+                                        misses.
+Policy change, live transactions        Each lookup uses the policy in force at its decision. The
+                                        older-wins guarantee holds for every decision made under
+                                        older-wins.
+Split Commit outcome                    A slice that answered committed keeps the core as an ordinary
+                                        owner of the lines it wrote. The core discards them, so a
+                                        later forward is answered fwd 0 and memory, which holds the
+                                        committed data, supplies the line.
+Memory read after a write               A memory read waits for all earlier writes of the line to be
+                                        acknowledged, so it always returns the newest data.
+Requests to different lines             Not ordered, and may complete in any order.
+======================================= ==============================================================
+
+11 Retry and credit grants
+==========================
+
+Requests other than Evict, TxBegin, Commit, Abort and CreditReturn need a
+tracker. A request without the granted flag takes a tracker only if an
+unreserved tracker is free and no grant is owed. Otherwise the slice answers
+RetryAck and owes the core one grant.
+
+Each core that is owed grants holds one place in a first-in first-out grant
+queue, together with a count of grants owed. Each time a tracker frees while the
+queue is not empty, the tracker is reserved for the core at the head, a
+CreditGrant is sent to it, and the core moves to the tail if it is still owed a
+grant. The DMA port holds a place in the same queue when it waits, so no
+requester waits forever. For one core, a CreditGrant is never sent before the
+RetryAck that it answers.
+
+A core that receives a CreditGrant resends a retried request with granted = 1,
+which uses the reservation. A core that no longer needs the grant, for example
+because its transaction aborted, returns it with CreditReturn. The granted flag
+is ignored on requests that need no tracker.
+
+12 Memory port
+==============
+
+The slice reads and writes whole lines through its AXI4 master. Each transfer
+is one line of two 256-bit beats. The fields driven are listed below.
+
+=========================== ==========================================================
+Field                       Value
+=========================== ==========================================================
+``araddr``, ``awaddr``      line address, bits [5:0] zero
+``arid``                    tracker number
+``awid``                    write-back buffer line number
+``arlen``, ``awlen``        1 (two beats)
+``arsize``, ``awsize``      5 (32 bytes)
+``arburst``, ``awburst``    INCR
+``arcache``, ``awcache``    0010
+``arlock``, ``awlock``      0
+``arprot``, ``awprot``      000
+``arqos``, ``awqos``        0
+``wstrb``                   all ones
+=========================== ==========================================================
+
+The slice has at most one read outstanding per ARID. Two writes with one AWID
+can be outstanding, and their B responses must return in order, as AXI4
+requires. Read data of different IDs may be interleaved.
+
+A read of a line waits while an earlier write of that line is held for memory or
+awaits its B response. A write of a line waits while an earlier write of that
+line awaits its B response, so writes reach memory in order.
+
+13 DMA port
+===========
+
+The AXI4 slave serves I/O-coherent DMA. A transaction must stay within one
+64-byte line of this slice, use burst INCR, or FIXED with a length of one beat,
+and have a size of at most 32 bytes. Exclusive accesses are not supported and
+are answered OKAY, which tells the master that the exclusive access failed.
+
+A DMA read returns the current data of the line without caching it. If the
+line is held E, the owner is invalidated with SnpInv, and a dirty owner's data is
+returned and written to memory. A line held S or I is read from memory.
+
+A DMA write writes the bytes selected by WSTRB. All holders are invalidated
+first, a partial write is merged with the current data (a dirty owner's line or
+memory), and the line is written to memory and left I in all caches.
+
+Live speculative holders that conflict with a DMA access are aborted with cause
+DMA. Responses with the same ID return in the order the transactions were
+accepted. The DMA port waits for a tracker like a core, with a place in the
+grant queue. Error responses are given in section 14.4.
+
+14 Errors
+=========
+
+14.1 Malformed requests
+-----------------------
+
+The slice checks each request in the order below, and the first failing check
+decides the answer and the error code. An error answer is Comp with status ERR
+to the source, with the request tag and address, and the request has no other
+effect.
+
+==== ================================================== ================= ===============
+No.  Check                                              Answer            Logged
+==== ================================================== ================= ===============
+1    src is NUM_CORES or more                           none, dropped     BAD_SOURCE
+2    opcode reserved (0x14 to 0x1F)                     Comp ERR          BAD_OPCODE
+3    request type not built (section 17)                Comp NOTSUP       NOT_SUPPORT
+4    addr[8:6] is not slice_id, on a request that       Comp ERR          WRONG_SLICE
+     names a line
+5    atomic address not 8-byte aligned                  Comp ERR          MISALIGNED
+6    TxBegin, Commit or Abort in a state where the      Comp ERR          TX_STATE
+     table of section 9.1 gives Comp ERR
+7    granted = 1 while the core holds no reservation    Comp ERR          BAD_CREDIT
+==== ================================================== ================= ===============
+
+A CreditReturn while the core holds no reservation is dropped without an
+answer and logged BAD_CREDIT. A request that merely finds a state other than it
+expects (an Upgrade that is not named, a WriteBack from a core that is no
+longer owner) is not an error, and is answered as section 8.3 gives.
+
+14.2 Unexpected flits
+---------------------
+
+Inbound RSP and DAT flits that no part of the slice expects are dropped and
+logged. The cases are listed below.
+
+======================================================================== ===============
+Flit                                                                     Logged
+======================================================================== ===============
+SnpResp whose home tag is not waiting for responses                      UNEXP_RSP
+CompAck that matches no request awaiting CompAck for that core and line  UNEXP_RSP
+AbortAck from a core that owes none                                      UNEXP_RSP
+RSP with an outbound or reserved opcode                                  UNEXP_RSP
+WriteData or SnpData whose tag is not waiting for data                   UNEXP_DAT
+CompData, or a DAT flit with a reserved opcode                           UNEXP_DAT
+======================================================================== ===============
+
+An inbound RSP flit whose node is NUM_CORES or more is dropped and logged
+BAD_SOURCE on channel RSP, whatever its opcode. The node of an inbound DAT flit
+is not checked, because DAT is matched by tag alone.
+
+The slice counts snoop responses per snoop and does not check which core sent
+them. A response from a core that was not snooped is therefore a core error that
+the slice does not detect.
+
+14.3 Memory errors
+------------------
+
+A read with RRESP other than OKAY is logged AXI_READ. Its data reaches the
+requester as CompData with status ERR in both beats, or reaches the DMA master
+with RRESP SLVERR. A write with BRESP other than OKAY is logged AXI_WRITE, and
+nothing else is done.
+
+14.4 DMA errors
+---------------
+
+The DMA port answers DECERR for a transaction whose first line belongs to
+another slice, and SLVERR for one that crosses a line or uses an unsupported
+burst or size. DECERR is checked first. An error write takes all its W beats
+before BRESP, and an error read returns len+1 beats with the error response and
+RLAST on the last. Each error transaction is logged with code DMA.
+
+14.5 Error log
+--------------
+
+Errors are recorded in ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI. The log keeps the
+first error until software clears it through ERR_CLEAR, and a later error only
+sets the overflow bit. When several errors occur in one cycle, one of them is
+logged and the others set the overflow bit. The fields logged for each
+channel are given below.
+
+======= ====================================== ===================================
+Channel Node                                   Address
+======= ====================================== ===================================
+0 REQ   src of the request                     addr of the request
+1 RSP   node of the flit                       addr of the flit
+2 DAT   node of the flit                       zero
+3 AXI   zero                                   line address, or AxADDR for DMA
+======= ====================================== ===================================
+
+The error codes are listed below.
+
+====== ============ ==============================================================
+Code   Name         Meaning
+====== ============ ==============================================================
+0x1    BAD_OPCODE   reserved REQ opcode
+0x2    WRONG_SLICE  request for a line of another slice
+0x3    MISALIGNED   atomic not 8-byte aligned
+0x4    BAD_SOURCE   src of a request, or node of an inbound RSP, out of range
+0x5    NOT_SUPPORT  request type not built
+0x6    TX_STATE     TxBegin, Commit or Abort in a state that does not allow it
+0x7    UNEXP_RSP    unexpected RSP flit
+0x8    UNEXP_DAT    unexpected DAT flit
+0x9    AXI_READ     memory read error
+0xA    AXI_WRITE    memory write error
+0xB    DMA          DMA transaction answered SLVERR or DECERR
+0xC    BAD_CREDIT   granted flag or CreditReturn without a reservation
+====== ============ ==============================================================
+
+15 Registers
+============
+
+15.1 Access
+-----------
+
+The registers are reached through APB4 at 32-bit offsets, with ``paddr[1:0]``
+ignored. Each access completes with no wait state. A read or write of an offset
+that is not in the map is answered with PSLVERR and read data zero. Writes to
+read-only registers are ignored without error, and write-only registers read as
+zero. Byte strobes are honoured for RW, W1C and WO registers. PPROT is ignored.
+
+15.2 Register map
+-----------------
+
+The registers are listed below. Unlisted bits read as zero.
+
+======= ================== ====== ============ ===========================================
+Offset  Name               Access Reset        Fields
+======= ================== ====== ============ ===========================================
+0x000   ID                 RO     0x42484E01   block identifier
+0x004   BUILD              RO     build        [7:0] NUM_CORES, [15:8] TRACKERS,
+                                               [19:16] log2 WAYS, [23:20] log2 SETS,
+                                               [24] SHARER_FMT, [27:25] slice_id
+0x008   STATUS             RO     0            [0] init_done, [1] flush_busy
+0x00C   POLICY             RW     0            [0] older_wins, 0 selects requester-wins
+0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
+                                               between scrub slots, 0 for 64
+0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
+0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush done, [2] counter wrap
+0x01C   IRQ_STATUS         W1C    0            the same bits
+0x020   ERR_INFO           RO     0            [0] valid, [1] overflow, [5:2] code,
+                                               [11:6] node, [13:12] channel
+0x024   ERR_ADDR_LO        RO     0            address [31:0]
+0x028   ERR_ADDR_HI        RO     0            [15:0] address [47:32]
+0x02C   ERR_CLEAR          WO     \-           [0] write 1 to clear valid and overflow
+0x040   CNT_FILLS          RO     0            reads completed with CompData from the
+                                               slice or from a forwarding owner
+0x044   CNT_RETRIES        RO     0            RetryAck sent
+0x048   CNT_LOOKUPS        RO     0            directory lookups
+0x04C   CNT_EVICTIONS      RO     0            valid ways evicted or flushed
+0x050   CNT_ABORT_CONFLICT RO     0            cores aborted with cause CONFLICT
+0x054   CNT_ABORT_CAPACITY RO     0            cores aborted with cause CAPACITY
+0x058   CNT_ABORT_OTHER    RO     0            other aborts sent, and core Aborts that
+                                               ended an ACTIVE transaction
+0x05C   CNT_FALSE_CONFLICT RO     0            aborts caused only by overflow or coarse
+                                               groups
+0x060   CNT_OVERFLOW       RO     0            entries that set their overflow bit
+0x064   CNT_CONTROL        RW     0            [0] write 1 to clear all counters,
+                                               reads as zero
+======= ================== ====== ============ ===========================================
+
+With slice_id zero, BUILD reads 0x00B44040 in the large build and 0x01A31810 in
+the small build.
+
+15.3 Register behaviour
+-----------------------
+
+The rules below complete the register map:
+
+- The counters are 32 bits wide and wrap. A wrap sets IRQ_STATUS[2]. A clear
+  through CNT_CONTROL takes priority over events in the same cycle. A counter
+  counts each event, also when several occur in one cycle.
+- CNT_LOOKUPS counts each lookup of a request, an Evict, the scrubber or a
+  flush, including lookups that are replayed, and not the writes of
+  initialization.
+- IRQ_STATUS[0] is set by each error event, logged or not. IRQ_STATUS[1] is set
+  when a flush completes. A W1C clear and a set in the same cycle leave the bit
+  set. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+- A write of FLUSH with start = 1 starts a flush of the entry at (set, way). Set
+  bits from log2(SETS) and way bits from log2(WAYS) upward are ignored. STATUS
+  flush_busy is high until the flush is done, and start reads as flush_busy. A
+  FLUSH write while flush_busy is set is ignored.
+- A flush of a valid way evicts its entry as in section 8.5. A flush of an I way
+  completes at once.
+- A POLICY write applies as section 9.2 gives.
+
+15.4 Register header
+--------------------
+
+The C header ``bhn_regs.h`` in the ``sw`` folder gives each offset, each field
+as a mask and shift, and the ID value, for software that drives the block.
+
+16 Performance
+==============
+
+The slice must meet the targets below.
+
+=================================================== ==========================
+Target                                              Value
+=================================================== ==========================
+Line fills per cycle, large build                   at least 0.45
+Line fills per cycle, small build                   at least 0.17
+Abort on SNP after the deciding lookup              at most 12 cycles
+=================================================== ==========================
+
+The fill rates hold under the conditions below, and the fill-rate tests of
+``make test`` measure them under exactly these conditions:
+
+- The memory answers a read with its first R beat 120 cycles after the AR
+  handshake and the second in the next cycle, accepts an AR and a W beat in each
+  cycle, and answers a write 120 cycles after its last W beat.
+- A flit takes 4 cycles between a core and the mesh port of the slice, in each
+  direction. Credits are exchanged between the slice and that port, which uses a
+  credit in the cycle after the pulse, and which gives the slice 16 credits on
+  each transmit channel.
+- A core sends its next read in the cycle after the last beat of a fill arrives.
+- Reads go to distinct lines, and there are no conflicts and no transactions.
+- Core caches are small enough that every fill displaces a clean line by Evict.
+- Each core keeps one read outstanding in the large build and two in the small
+  build.
+- The rate is the number of fills completed in a window divided by the length
+  of the window in cycles. The window opens when a fifth of the test's reads
+  have completed, closes when four fifths have, and spans at least 2,000 cycles.
+
+One read outstanding per core in the large build keeps the offered load near the
+tracker count. More outstanding reads make most reads retry, and REQ then cannot
+carry the retries and the Evicts. Fairness under retry is tested separately,
+with more requests than trackers.
+
+17 Implementation status
+========================
+
+The whole protocol above is specified, but some features are not built yet.
+Until they are, the slice behaves as the table below gives.
+
+============================== ============================================================
+Feature                        Behaviour until built
+============================== ============================================================
+Transactional requests         Comp NOTSUP, logged NOT_SUPPORT. This covers TxReadShared,
+                               TxReadUnique, TxRegRead, TxRegWrite, TxBegin, Commit and
+                               Abort. The directory keeps its speculative fields, which
+                               stay zero.
+AbortAck                       Dropped, logged UNEXP_RSP.
+Conflict arbiter, abort engine No conflict is detected and no Abort is sent.
+Scrubber                       SCRUB reads and writes and has no effect.
+Far atomics                    Comp NOTSUP, logged NOT_SUPPORT.
+DMA port                       Each write takes its beats and gets SLVERR, each read gets
+                               len+1 SLVERR beats, and nothing is logged.
+Flush                          FLUSH reads and writes, and start has no effect.
+Transaction counters           CNT_ABORT_CONFLICT, CNT_ABORT_CAPACITY, CNT_ABORT_OTHER,
+                               CNT_FALSE_CONFLICT and CNT_OVERFLOW read zero.
+============================== ============================================================
+
+18 Protocol models
+==================
+
+The protocol was model-checked in Murphi before its RTL was written, and
+``make model`` runs the two models. The message model covers two cores, one
+line per run, the home slice and a second slice that answers each Commit as
+committed or aborted. Every message can overtake every other one, and a message
+that a state does not expect is an error. It checks snoop-filter coverage,
+single writer or many readers, data against a golden value, read and write set
+coverage, conflict detection between live transactions and the older-wins
+order, and that the system can always drain. The pipeline model covers D0 to D3
+cycle by cycle with two trackers, the hazard CAM, locked ways, the eviction
+buffer, the ack table, the Evict queue, the early memory read and the Commit
+window, and checks coverage, data versions and deadlock.
+
+The models leave the following out:
+
+- the message model runs one line at a time, with one speculative pointer per
+  entry, so the large-build pointers and coarse mode are not modelled;
+- neither model has retry, credit grants, DMA, far atomics, errors or reset,
+  and the message model has no directory eviction;
+- the pipeline model is explored to a depth of 30 steps only, with one set of
+  two ways, so bank choice is not exercised, and memory writes complete at once,
+  so write ordering is not exercised.
+
+The rules that the models forced are stated in this specification, in the
+sections listed below. The rules that concern the microarchitecture (a woken
+request rechecks its line, no second memory read while a dropped read is
+outstanding, a tracker keeps its lock while the ack table is full) are stated
+in the Bayburt-HN Microarchitecture, section 4. Each counterexample that the
+models found is kept as a scenario for a directed test.
+
+========== ======================================================================
+Section    Rule
+========== ======================================================================
+7.4        A CompAck can arrive before the forwarding owner's SnpResp and is
+           accepted.
+8.4        A core serves no load or store from a line after sending WriteBack.
+8.4        A core holds snoop responses on speculatively written lines from
+           Commit until every slice has answered.
+9.1        A core sends TxBegin only when no request of the previous transaction
+           is outstanding and any self-abort has been answered.
+9.1, 9.6   Each transaction advances the epoch once at each slice, and Abort
+           carries the epoch it kills.
+9.1, 10    An abort decided by a lookup that read the live map before the Commit
+           arrived wins over the Commit.
+9.2        The older-wins compare agrees with the true begin order while live
+           transactions start less than 2^31 ticks apart.
+9.4        A new single owner keeps its reader bit when overflow clears.
+9.4        A core self-aborts before it Evicts a line of its live read or write
+           set.
+9.6        On abort a core discards lines registered for a speculative write,
+           including late grants.
+========== ======================================================================
