@@ -1,0 +1,162 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and mutants of the slice
+# ============================================================================
+
+TOP            := bhn_top
+OUT            ?= build
+PYTHON         ?= python3
+VERILATOR      ?= verilator
+SLANG          ?= slang
+JOBS           ?= $(shell nproc)
+UNIT_SEEDS     ?= 3
+UNIT_TIMEOUT   ?= 300
+MUTANT_TIMEOUT ?= 300
+
+LINT_BUILDS    := large small proof proof_fmt1
+ELAB_BUILDS    := large small
+TEST_BUILDS    := large small
+MACRO_FILES    := $(sort $(wildcard rtl/macros/*.v))
+CHECKER_FILES  := $(sort $(wildcard rtl/checkers/*.sv))
+WAIVERS        := rtl/lint/verilator.vlt
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+
+# Units whose mutants run in CI, added as each unit's own tests pass
+CI_MUTANT_UNITS :=
+
+include tools/tools.mk
+include tools/synth.mk
+
+.DEFAULT_GOAL := help
+.PHONY: help lint elab test model mutants mutants-ci versions clean
+
+# Each test part runs its own simulations in parallel
+.NOTPARALLEL: test
+
+help:
+	@echo "make lint        Verilator and slang on the large, small and proof builds"
+	@echo "make elab        synthesis lint of the large and small builds"
+	@echo "make test        unit testbenches and top-level tests"
+	@echo "make model       protocol models (outside CI)"
+	@echo "make mutants     every row of $(MUTANT_TABLE)"
+	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"
+	@echo "make versions    tool versions"
+	@echo "make clean       remove $(OUT)/"
+
+# ============================================================================
+# Lint
+# ============================================================================
+# The proof build is linted with both sharer formats. Verilator takes the last
+# of two -G values and slang the first, so the override sits on the side each
+# one reads.
+LINT_LIST_large       := -f rtl/build_large.f
+LINT_LIST_small       := -f rtl/build_small.f
+LINT_LIST_proof       := -f rtl/build_proof.f
+VLT_LIST_proof_fmt1   := -f rtl/build_proof.f -GSHARER_FMT=1
+SLANG_LIST_proof_fmt1 := -GSHARER_FMT=1 -f rtl/build_proof.f
+
+VLT_LIST   = $(or $(VLT_LIST_$(1)),$(LINT_LIST_$(1)))
+SLANG_LIST = $(or $(SLANG_LIST_$(1)),$(LINT_LIST_$(1)))
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
+SLANG_LINT     := $(SLANG) --top $(TOP) -Wextra -Werror --error-limit 0 -q
+
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) \
+      $(addprefix lint-slang-,$(LINT_BUILDS))
+	@echo "lint: pass ($(LINT_BUILDS))"
+
+lint-verilator-%:
+	$(VERILATOR_LINT) $(WAIVERS) $(call VLT_LIST,$*) $(MACRO_FILES) $(CHECKER_FILES)
+
+lint-slang-%:
+	$(SLANG_LINT) $(call SLANG_LIST,$*) $(MACRO_FILES) $(CHECKER_FILES)
+
+# ============================================================================
+# Synthesis lint
+# ============================================================================
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+	@echo "elab: pass ($(ELAB_BUILDS))"
+
+elab-%:
+	@mkdir -p $(OUT)/elab
+	$(PYTHON) $(call SYNTH_LINT_CHECK,$(OUT)/elab/$*) --name "elab $*" -- \
+	  $(call SYNTH_LINT_CMD,$*,$(OUT)/elab/$*)
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Each part writes one "N passed, N failed" line, or a failure if it printed
+# none, and the total decides.
+TEST_PARTS := unit $(addprefix top_,$(TEST_BUILDS))
+
+test: $(addprefix test-,$(TEST_PARTS))
+	@cat $(foreach part,$(TEST_PARTS),$(OUT)/test/$(part).summary) | awk \
+	  '{ passed += $$1; failed += $$3 } \
+	   END { printf "%d passed, %d failed\n", passed, failed; \
+	         exit (failed != 0 || NR != $(words $(TEST_PARTS))) }'
+
+test-unit:
+	@mkdir -p $(OUT)/test
+	($(PYTHON) scripts/run_unit_tests.py --out $(OUT)/test/unit \
+	  --jobs $(JOBS) --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT); \
+	  echo $$? > $(OUT)/test/unit.status) 2>&1 | tee $(OUT)/test/unit.log
+	@$(call summarize,$(OUT)/test/unit)
+
+test-top_%:
+	@mkdir -p $(OUT)/test
+	($(PYTHON) dv/scripts/run_tests.py --sim $(SIM) --build $* --tests all \
+	  --jobs $(JOBS) --out $(OUT)/test/top_$*; \
+	  echo $$? > $(OUT)/test/top_$*.status) 2>&1 | tee $(OUT)/test/top_$*.log
+	@$(call summarize,$(OUT)/test/top_$*)
+
+# $(call summarize,part): the last count line of the part's log, with one
+# failure added where the line is missing or the exit status disagrees
+define summarize
+count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1).log | tail -n 1); \
+status=$$(cat $(1).status 2>/dev/null || echo missing); \
+if [ -z "$$count" ]; then \
+  echo "$(1).log: no 'N passed, N failed' line, counted as one failure"; \
+  count="0 passed, 1 failed"; \
+elif [ "$$status" != 0 ] && [ "$${count#* passed, }" = "0 failed" ]; then \
+  echo "$(1): exit status $$status with no failed test, counted as one failure"; \
+  count="$${count%% passed,*} passed, 1 failed"; \
+fi; \
+echo "$$count" > $(1).summary
+endef
+
+# ============================================================================
+# Protocol models
+# ============================================================================
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing" >&2; exit 1
+endif
+
+# ============================================================================
+# Mutants
+# ============================================================================
+mutants:
+	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) \
+	  --out $(OUT)/mutants --jobs $(JOBS) --sim $(SIM) --timeout $(MUTANT_TIMEOUT)
+
+mutants-ci:
+ifeq ($(strip $(CI_MUTANT_UNITS)),)
+	@echo "mutants-ci: no unit has joined CI yet, no mutant run"
+else
+	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) \
+	  --out $(OUT)/mutants_ci --jobs $(JOBS) --sim $(SIM) --timeout $(MUTANT_TIMEOUT) \
+	  --units $(CI_MUTANT_UNITS)
+endif
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+versions:
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@$(TOOL_VERSIONS)
+	@$(PYTHON) --version
+
+clean:
+	rm -rf $(OUT)
