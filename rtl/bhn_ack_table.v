@@ -11,8 +11,9 @@ module bhn_ack_table #(
 ) (
     input  wire                                                 clk,
     input  wire                                                 rst_n,
-    // insertion from a retiring tracker
+    // insertion from a retiring tracker, and any retirement this cycle
     input  wire                                                 ins_valid,
+    input  wire                                                 ret_valid,
     input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ins_src,
     input  wire [                              `BHN_LINE_W-1:0] ins_line,
     input  wire [          ((WAYS > 1) ? $clog2(WAYS) : 1)-1:0] ins_way,
@@ -47,6 +48,12 @@ module bhn_ack_table #(
   reg     [    ENTRIES-1:0] match_vec;
   reg     [    ENTRIES-1:0] late_vec;
   reg     [    ENTRIES-1:0] ins_vec;
+  reg     [    ENTRIES-1:0] fill_vec;
+  reg                       room_reg;
+  wire    [    ENTRIES-1:0] kept_vec;
+  wire    [    ENTRIES-1:0] spare_vec;
+  wire                      one_spare;
+  wire                      two_spare;
 
   integer                   e;
   genvar g;
@@ -69,12 +76,32 @@ module bhn_ack_table #(
           (line_reg[e] == cack_line);
       late_vec[e] = late_valid && (late_id == e[ACK_W-1:0]);
       ins_vec[e] = ins_valid && (ins_id == e[ACK_W-1:0]);
+      fill_vec[e] = ret_valid && room_reg && (ins_id == e[ACK_W-1:0]);
     end
   end
 
-  assign room     = !(&valid_reg);
-  assign cack_hit = |match_vec;
-  assign end_vec  = match_vec | late_vec;
+  assign cack_hit  = |match_vec;
+  assign end_vec   = match_vec | late_vec;
+
+  // ==========================================================================
+  // Room for an insertion
+  // ==========================================================================
+  // Room is registered, taken from the next state with this cycle's insertion
+  // chosen last, because the retirement that inserts depends on it.
+  assign kept_vec  = valid_reg & ~end_vec;
+  assign spare_vec = ~kept_vec;
+  assign one_spare = |spare_vec;
+  assign two_spare = |(spare_vec & (spare_vec -{{(ENTRIES - 1) {1'b0}}, 1'b1}));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_reg <= 1'b1;
+    end else begin
+      room_reg <= ins_valid ? two_spare : one_spare;
+    end
+  end
+
+  assign room = room_reg;
 
   // ==========================================================================
   // Entries
@@ -87,9 +114,12 @@ module bhn_ack_table #(
     end
   end
 
+  // Every retirement writes its fields into the free slot and only a real
+  // insertion sets the valid bit, which keeps the late insert decision off
+  // the field enables.
   always @(posedge clk) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (ins_vec[e]) begin
+      if (fill_vec[e]) begin
         src_reg[e]  <= ins_src;
         line_reg[e] <= ins_line;
         way_reg[e]  <= ins_way;

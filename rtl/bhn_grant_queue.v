@@ -24,30 +24,46 @@ module bhn_grant_queue #(
   localparam integer LAST_INDEX = PLACES - 1;
   localparam [PLACE_W-1:0] LAST = LAST_INDEX[PLACE_W-1:0];
   localparam [COUNT_W-1:0] ONE = 1;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [COUNT_W-1:0] MAX_OWED = {COUNT_W{1'b1}};
 
-  reg     [COUNT_W-1:0] owed_reg      [0:PLACES-1];
+  reg     [COUNT_W-1:0] owed_reg        [0:PLACES-1];
   reg     [ PLACES-1:0] queued_reg;
-  reg     [PLACE_W-1:0] place_reg     [0:PLACES-1];
+  reg     [PLACE_W-1:0] place_reg       [0:PLACES-1];
   reg     [PLACE_W-1:0] head_reg;
   reg     [PLACE_W-1:0] tail_reg;
   reg     [  CNT_W-1:0] count_reg;
+  reg     [PLACE_W-1:0] head_id_reg;
+  reg     [PLACE_W-1:0] head_id_next;
+  reg     [ PLACES-1:0] more_owed;
 
   wire    [PLACE_W-1:0] head_id;
-  wire    [COUNT_W-1:0] head_left;
+  wire                  head_owe;
   wire                  do_take;
   wire                  push_new;
   wire                  push_again;
   wire    [PLACE_W-1:0] tail_plus_one;
   wire    [PLACE_W-1:0] tail_plus_two;
   wire    [PLACE_W-1:0] head_plus_one;
+  wire    [PLACE_W-1:0] again_slot;
+  wire                  take_only;
+  wire    [  CNT_W-1:0] count_plus_one;
+  wire    [  CNT_W-1:0] count_minus_one;
 
   integer               p;
 
   // ==========================================================================
   // Head and push decisions
   // ==========================================================================
-  assign head_id = place_reg[head_reg];
+  // The head's place is kept in its own register, so a take decides the
+  // requeue from one flag per place instead of two chained table reads.
+  always @(*) begin
+    for (p = 0; p < PLACES; p = p + 1) begin
+      more_owed[p] = (owed_reg[p] > ONE);
+    end
+  end
+
+  assign head_id = head_id_reg;
   assign empty = (count_reg == {CNT_W{1'b0}});
   assign head_valid = !empty;
   assign head_place = head_id;
@@ -55,13 +71,20 @@ module bhn_grant_queue #(
   assign owe_saturated = owe_valid && (owed_reg[owe_place] == MAX_OWED);
 
   assign do_take = take && head_valid;
-  assign head_left     = head_count - ONE + ((owe_valid && (owe_place == head_id)) ? ONE : {COUNT_W{1'b0}});
+  assign head_owe = owe_valid && (owe_place == head_id);
   assign push_new = owe_valid && !queued_reg[owe_place];
-  assign push_again = do_take && (head_left != {COUNT_W{1'b0}});
+  assign push_again = do_take && (more_owed[head_id] || head_owe);
 
   assign tail_plus_one = (tail_reg == LAST) ? {PLACE_W{1'b0}} : tail_reg + 1'b1;
   assign tail_plus_two = (tail_plus_one == LAST) ? {PLACE_W{1'b0}} : tail_plus_one + 1'b1;
   assign head_plus_one = (head_reg == LAST) ? {PLACE_W{1'b0}} : head_reg + 1'b1;
+  assign again_slot = push_new ? tail_plus_one : tail_reg;
+
+  // The owe and take arrive late in the cycle, so the count steps are formed
+  // ahead and only selected by them. A requeued head leaves the count alone.
+  assign take_only = do_take && !push_again;
+  assign count_plus_one = count_reg + 1'b1;
+  assign count_minus_one = count_reg - 1'b1;
 
   // ==========================================================================
   // Owed counts and queue membership
@@ -75,7 +98,9 @@ module bhn_grant_queue #(
     end else begin
       for (p = 0; p < PLACES; p = p + 1) begin
         if (do_take && (head_id == p[PLACE_W-1:0])) begin
-          owed_reg[p]   <= head_left;
+          if (!head_owe) begin
+            owed_reg[p] <= owed_reg[p] - ONE;
+          end
           queued_reg[p] <= push_again;
         end else if (owe_valid && (owe_place == p[PLACE_W-1:0])) begin
           if (owed_reg[p] != MAX_OWED) begin
@@ -109,8 +134,8 @@ module bhn_grant_queue #(
         2'b01:   tail_reg <= tail_plus_one;
         default: tail_reg <= tail_reg;
       endcase
-      count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, push_new} + {{(CNT_W - 1) {1'b0}}, push_again} -
-          {{(CNT_W - 1) {1'b0}}, do_take};
+      count_reg <= push_new ? (take_only ? count_reg : count_plus_one) :
+          (take_only ? count_minus_one : count_reg);
     end
   end
 
@@ -119,7 +144,35 @@ module bhn_grant_queue #(
       place_reg[tail_reg] <= owe_place;
     end
     if (push_again) begin
-      place_reg[push_new?tail_plus_one : tail_reg] <= head_id;
+      place_reg[again_slot] <= head_id;
+    end
+  end
+
+  // ==========================================================================
+  // Place at the head
+  // ==========================================================================
+  // The next head may be written in this same cycle, so the pushes are
+  // looked at before the queue slot. An emptied queue keeps the old place.
+  always @(*) begin
+    head_id_next = head_id_reg;
+    if (do_take) begin
+      if (push_new && (tail_reg == head_plus_one)) begin
+        head_id_next = owe_place;
+      end else if (push_again && (again_slot == head_plus_one)) begin
+        head_id_next = head_id_reg;
+      end else if (count_reg != CNT_ONE) begin
+        head_id_next = place_reg[head_plus_one];
+      end
+    end else if (empty && push_new) begin
+      head_id_next = owe_place;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_id_reg <= {PLACE_W{1'b0}};
+    end else begin
+      head_id_reg <= head_id_next;
     end
   end
 

@@ -216,7 +216,6 @@ module bhn_tracker #(
   // Allocation, reservations and credit grants
   // ==========================================================================
   wire                                 alloc_fire;
-  wire    [                 TRK_W-1:0] alloc_id;
   wire    [              TRACKERS-1:0] alloc_vec;
   wire                                 ans_valid;
   wire                                 ans_pop;
@@ -271,7 +270,6 @@ module bhn_tracker #(
       .ent_valid       (ent_valid),
       .ret_fire        (ret_fire),
       .alloc_fire      (alloc_fire),
-      .alloc_id        (alloc_id),
       .alloc_vec       (alloc_vec),
       .ans_valid       (ans_valid),
       .ans_pop         (ans_pop),
@@ -299,11 +297,8 @@ module bhn_tracker #(
   );
 
   // ==========================================================================
-  // Hazard search, one cycle after allocation
+  // Hazard search in the allocation cycle
   // ==========================================================================
-  reg                           cam_valid_reg;
-  reg  [             TRK_W-1:0] cam_id_reg;
-  reg  [            LINE_W-1:0] cam_line_reg;
   wire                          cam_park;
   wire [                   1:0] cam_wait_kind;
   wire [            WAIT_W-1:0] cam_wait_id;
@@ -315,34 +310,16 @@ module bhn_tracker #(
   wire [       ACK_ENTRIES-1:0] ack_valid;
   wire [ACK_ENTRIES*LINE_W-1:0] ack_line;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cam_valid_reg <= 1'b0;
-    end else begin
-      cam_valid_reg <= alloc_fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (alloc_fire) begin
-      cam_id_reg   <= alloc_id;
-      cam_line_reg <= trk_req_addr[`BHN_ADDR_W-1:6];
-    end
-  end
-
   bhn_tracker_cam #(
       .TRACKERS   (TRACKERS),
       .ACK_ENTRIES(ACK_ENTRIES),
       .EVB_ENTRIES(EVB_ENTRIES),
       .WAIT_W     (WAIT_W)
   ) u_cam (
-      .cam_line     (cam_line_reg),
+      .cam_line     (trk_req_addr[`BHN_ADDR_W-1:6]),
       .ent_held     (ent_held),
       .ent_tail     (ent_tail),
       .ent_line     (ent_line),
-      .ret_vec      (ret_vec),
-      .ret_to_ack   (ret_to_ack),
-      .ret_ack_id   (ack_ins_id),
       .ack_valid    (ack_valid),
       .ack_end_vec  (ack_end_vec),
       .ack_line     (ack_line),
@@ -362,7 +339,6 @@ module bhn_tracker #(
   // ==========================================================================
   // Event decode
   // ==========================================================================
-  reg [TRACKERS-1:0] cam_vec;
   reg [TRACKERS-1:0] d3_vec;
   reg [TRACKERS-1:0] mrd_done_vec;
   reg [TRACKERS-1:0] snp_done_vec;
@@ -371,7 +347,6 @@ module bhn_tracker #(
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      cam_vec[i]      = cam_valid_reg && (cam_id_reg == i[TRK_W-1:0]);
       d3_vec[i]       = d3_valid && (d3_id == i[TRK_W-1:0]);
       mrd_done_vec[i] = mrd_done_valid && (mrd_done_id == i[TRK_W-1:0]);
       snp_done_vec[i] = snp_done_valid && (snp_done_id == i[TRK_W-1:0]);
@@ -510,6 +485,13 @@ module bhn_tracker #(
   // ==========================================================================
   wire              ret_evb_valid;
   reg  [ EVB_W-1:0] ret_evb_id;
+  reg  [ TRK_W-1:0] ret_id_mux;
+  reg               ret_done_valid_reg;
+  reg  [ TRK_W-1:0] ret_done_id_reg;
+  reg               ret_done_ack_reg;
+  reg  [ ACK_W-1:0] ret_done_ack_id_reg;
+  reg               ret_done_evb_reg;
+  reg  [ EVB_W-1:0] ret_done_evb_id_reg;
   reg               cack_valid_reg;
   reg  [CORE_W-1:0] cack_src_reg;
   reg  [LINE_W-1:0] cack_line_reg;
@@ -532,16 +514,16 @@ module bhn_tracker #(
           .alloc_src     (trk_req_src),
           .alloc_tag     (trk_req_tag),
           .alloc_addr    (trk_req_addr),
-          .cam_hit       (cam_vec[g]),
           .cam_park      (cam_park),
           .cam_wait_kind (cam_wait_kind),
           .cam_wait_id   (cam_wait_id),
-          .cam_pred      (cam_valid_reg && cam_pred_vec[g]),
-          .ret_vec       (ret_vec),
-          .ret_to_ack    (ret_to_ack),
-          .ret_ack_id    (ack_ins_id),
-          .ret_evb_valid (ret_evb_valid),
-          .ret_evb_id    (ret_evb_id),
+          .cam_pred      (alloc_fire && cam_pred_vec[g]),
+          .ret_done_valid(ret_done_valid_reg),
+          .ret_done_id   (ret_done_id_reg),
+          .ret_to_ack    (ret_done_ack_reg),
+          .ret_ack_id    (ret_done_ack_id_reg),
+          .ret_evb_valid (ret_done_evb_reg),
+          .ret_evb_id    (ret_done_evb_id_reg),
           .ack_end_vec   (ack_end_vec),
           .evb_end_valid (evb_end_valid),
           .evb_end_id    (evb_end_id),
@@ -692,6 +674,7 @@ module bhn_tracker #(
     ret_line_mux      = {LINE_W{1'b0}};
     ret_way_mux       = {WAY_W{1'b0}};
     ret_evb_id        = {EVB_W{1'b0}};
+    ret_id_mux        = {TRK_W{1'b0}};
     done_need_wbl_mux = 1'b0;
     done_wbl_mux      = {WBL_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
@@ -739,6 +722,7 @@ module bhn_tracker #(
         ret_line_mux = ret_line_mux | ent_line[i*LINE_W+:LINE_W];
         ret_way_mux  = ret_way_mux | ent_way[i*WAY_W+:WAY_W];
         ret_evb_id   = ret_evb_id | ent_evb_hold_id[i*EVB_W+:EVB_W];
+        ret_id_mux   = ret_id_mux | i[TRK_W-1:0];
       end
       if (snp_done_vec[i]) begin
         done_need_wbl_mux = done_need_wbl_mux | ent_need_wbl[i];
@@ -870,6 +854,28 @@ module bhn_tracker #(
     late_id_reg <= ack_ins_id;
   end
 
+  // Retirement notice
+  // Waiters on a retiring tracker act on it one cycle later, which keeps the
+  // retire arbiter off the state of every entry. Until then the retired
+  // entry still counts as the holder of its line.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_done_valid_reg <= 1'b0;
+      ret_done_ack_reg   <= 1'b0;
+      ret_done_evb_reg   <= 1'b0;
+    end else begin
+      ret_done_valid_reg <= ret_fire;
+      ret_done_ack_reg   <= ret_to_ack;
+      ret_done_evb_reg   <= ret_evb_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ret_done_id_reg     <= ret_id_mux;
+    ret_done_ack_id_reg <= ack_ins_id;
+    ret_done_evb_id_reg <= ret_evb_id;
+  end
+
   bhn_ack_table #(
       .ENTRIES  (ACK_ENTRIES),
       .NUM_CORES(NUM_CORES),
@@ -879,6 +885,7 @@ module bhn_tracker #(
       .clk        (clk),
       .rst_n      (rst_n),
       .ins_valid  (ret_to_ack),
+      .ret_valid  (ret_fire),
       .ins_src    (ret_src_mux),
       .ins_line   (ret_line_mux),
       .ins_way    (ret_way_mux),

@@ -26,7 +26,6 @@ module bhn_tracker_alloc #(
     input  wire [                                 TRACKERS-1:0] ent_valid,
     input  wire                                                 ret_fire,
     output wire                                                 alloc_fire,
-    output reg  [  ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] alloc_id,
     output reg  [                                 TRACKERS-1:0] alloc_vec,
     // answers without a tracker
     output wire                                                 ans_valid,
@@ -73,6 +72,7 @@ module bhn_tracker_alloc #(
   reg     [        RES_W-1:0] res_count_reg     [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
   reg                         cnt_retry_reg;
+  reg     [        TRK_W-1:0] alloc_id;
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
   reg     [`BHN_STATUS_W-1:0] answer_status;
   wire                        accept;

@@ -12,28 +12,50 @@ module bhn_tracker_arb #(
     output wire         any
 );
 
-  reg  [N-1:0] mask_reg;
-  wire [N-1:0] masked_req;
-  wire [N-1:0] masked_grant;
-  wire [N-1:0] plain_grant;
+  localparam STEPS = $clog2(2 * N);
+
+  reg     [  N-1:0] mask_reg;
+  wire    [2*N-1:0] both_req;
+  reg     [2*N-1:0] both_below;
+  wire    [2*N-1:0] both_grant;
+  wire              masked_any;
+  wire    [  N-1:0] above_grant;
+
+  integer           s;
 
   // ==========================================================================
   // Lowest request at or above the pointer, else lowest overall
   // ==========================================================================
-  assign masked_req   = req & mask_reg;
-  assign masked_grant = masked_req & (~masked_req + {{(N - 1) {1'b0}}, 1'b1});
-  assign plain_grant  = req & (~req + {{(N - 1) {1'b0}}, 1'b1});
-  assign grant        = (|masked_req) ? masked_grant : plain_grant;
-  assign any          = |req;
+  // The masked requests sit below a full copy, so one priority search over
+  // both finds the winner without a late select between two searches. The
+  // search is a log-depth prefix OR, since x & -x becomes a carry chain
+  // across every entry.
+  assign both_req = {req, req & mask_reg};
+
+  always @(*) begin
+    both_below = both_req << 1;
+    for (s = 0; s < STEPS; s = s + 1) begin
+      both_below = both_below | (both_below << (1 << s));
+    end
+  end
+
+  assign both_grant  = both_req & ~both_below;
+  assign grant       = both_grant[N-1:0] | both_grant[2*N-1:N];
+  assign any         = |req;
 
   // ==========================================================================
   // Pointer moves past the winner when its grant is taken
   // ==========================================================================
+  // The positions above the winner are those with a request below them in
+  // the half it was found in.
+  assign masked_any  = both_below[N];
+  assign above_grant = masked_any ? both_below[N-1:0] : both_below[2*N-1:N];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
     end else if (advance && any) begin
-      mask_reg <= ~(grant | (grant -{{(N - 1) {1'b0}}, 1'b1}));
+      mask_reg <= above_grant;
     end
   end
 

@@ -15,10 +15,6 @@ module bhn_tracker_cam #(
     input  wire [                                     TRACKERS-1:0] ent_held,
     input  wire [                                     TRACKERS-1:0] ent_tail,
     input  wire [                         TRACKERS*`BHN_LINE_W-1:0] ent_line,
-    // tracker retiring this cycle
-    input  wire [                                     TRACKERS-1:0] ret_vec,
-    input  wire                                                     ret_to_ack,
-    input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
     // ack table
     input  wire [                                  ACK_ENTRIES-1:0] ack_valid,
     input  wire [                                  ACK_ENTRIES-1:0] ack_end_vec,
@@ -48,10 +44,7 @@ module bhn_tracker_cam #(
   reg     [     WAIT_W-1:0] trk_id;
   reg     [     WAIT_W-1:0] ack_id;
   reg     [     WAIT_W-1:0] evb_id;
-  reg     [     WAIT_W-1:0] ret_ack_wait;
   reg     [     WAIT_W-1:0] evb_new_wait;
-  wire    [   TRACKERS-1:0] trk_keep;
-  wire                      ret_hit;
   wire                      evb_new_hit;
 
   integer                   i;
@@ -74,10 +67,8 @@ module bhn_tracker_cam #(
     end
   end
 
-  assign trk_keep    = trk_hit & ~ret_vec;
-  assign ret_hit     = |(trk_hit & ret_vec);
   assign evb_new_hit = evb_new_valid && (evb_new_line == cam_line);
-  assign pred_vec    = trk_keep;
+  assign pred_vec    = trk_hit;
 
   // ==========================================================================
   // Encode the single hit of each kind
@@ -87,7 +78,7 @@ module bhn_tracker_cam #(
     ack_id = {WAIT_W{1'b0}};
     evb_id = {WAIT_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (trk_keep[i]) begin
+      if (trk_hit[i]) begin
         trk_id = trk_id | i[WAIT_W-1:0];
       end
     end
@@ -101,8 +92,6 @@ module bhn_tracker_cam #(
         evb_id = evb_id | i[WAIT_W-1:0];
       end
     end
-    ret_ack_wait = {WAIT_W{1'b0}};
-    ret_ack_wait[((ACK_ENTRIES>1)?$clog2(ACK_ENTRIES) : 1)-1:0] = ret_ack_id;
     evb_new_wait = {WAIT_W{1'b0}};
     evb_new_wait[((EVB_ENTRIES>1)?$clog2(EVB_ENTRIES) : 1)-1:0] = evb_new_id;
   end
@@ -110,18 +99,15 @@ module bhn_tracker_cam #(
   // ==========================================================================
   // Youngest holder wins
   // ==========================================================================
-  // A tracker that retires this cycle hands its place to the ack entry it
-  // creates, otherwise it leaves the line idle.
+  // A tracker that retires this cycle is still waited on, and its waiters
+  // learn where the line went from the retirement notice next cycle.
   always @(*) begin
     park      = 1'b1;
     wait_kind = WAIT_TRK;
     wait_id   = trk_id;
-    if (|trk_keep) begin
+    if (|trk_hit) begin
       wait_kind = WAIT_TRK;
       wait_id   = trk_id;
-    end else if (ret_hit && ret_to_ack) begin
-      wait_kind = WAIT_ACK;
-      wait_id   = ret_ack_wait;
     end else if (|ack_hit) begin
       wait_kind = WAIT_ACK;
       wait_id   = ack_id;

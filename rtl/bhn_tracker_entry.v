@@ -20,14 +20,14 @@ module bhn_tracker_entry #(
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
     input  wire [                                   `BHN_TAG_W-1:0] alloc_tag,
     input  wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
-    // hazard search result
-    input  wire                                                     cam_hit,
+    // hazard search result for the request being allocated
     input  wire                                                     cam_park,
     input  wire [                                              1:0] cam_wait_kind,
     input  wire [                                       WAIT_W-1:0] cam_wait_id,
     input  wire                                                     cam_pred,
-    // predecessor events
-    input  wire [                                     TRACKERS-1:0] ret_vec,
+    // predecessor events, retirement notice of the previous cycle
+    input  wire                                                     ret_done_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] ret_done_id,
     input  wire                                                     ret_to_ack,
     input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
     input  wire                                                     ret_evb_valid,
@@ -124,7 +124,6 @@ module bhn_tracker_entry #(
   // Sequencer states
   // ==========================================================================
   localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_ALLOC = 4'd1;
   localparam [3:0] S_PARK = 4'd2;
   localparam [3:0] S_READY = 4'd3;
   localparam [3:0] S_PIPE = 4'd4;
@@ -201,9 +200,13 @@ module bhn_tracker_entry #(
   wire is_write = (class_reg == `BHN_RC_WRITE_BACK) || (class_reg == `BHN_RC_WRITE_CLEAN);
   wire is_upgrade = (class_reg == `BHN_RC_UPGRADE);
 
-  wire before_d3 = (state_reg == S_ALLOC) || (state_reg == S_PARK) || (state_reg == S_READY);
+  wire alloc_read = (alloc_class == `BHN_RC_READ_SHARED) || (alloc_class == `BHN_RC_READ_UNIQUE);
+
+  wire before_d3 = (state_reg == S_PARK) || (state_reg == S_READY);
   wire after_issue = (state_reg != S_IDLE) && !before_d3;
   wire evb_new_match = evb_new_valid && (evb_new_line == line);
+  wire read_now = mrd_done_hit && rd_keep_reg;
+  wire data_now = rd_done_reg || read_now;
   wire shadow_ends = shadow_valid_reg && evb_end_valid && (evb_end_id == shadow_id_reg);
   wire shadow_live = shadow_valid_reg && !shadow_ends;
 
@@ -220,9 +223,11 @@ module bhn_tracker_entry #(
     evb_new_wait = {WAIT_W{1'b0}};
     evb_new_wait[EVB_W-1:0] = evb_new_id;
     case (wait_kind_reg)
-      WAIT_TRK: pred_event = ret_vec[wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]];
+      WAIT_TRK:
+      pred_event = ret_done_valid &&
+          (ret_done_id == wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]);
       WAIT_ACK: pred_event = ack_end_vec[wait_id_reg[ACK_W-1:0]];
-      default:  pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
+      default: pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
     endcase
   end
 
@@ -271,28 +276,15 @@ module bhn_tracker_entry #(
     end
 
     case (state_reg)
-      S_ALLOC: begin
-        if (cam_hit) begin
-          tail_next = 1'b1;
-          if (cam_park) begin
-            state_next     = S_PARK;
-            wait_kind_next = cam_wait_kind;
-            wait_id_next   = cam_wait_id;
-          end else begin
-            state_next = S_READY;
-            if (is_read) begin
-              rd_req_next = 1'b1;
-            end
-          end
-        end
-      end
-
+      // The ack or eviction entry taken over from a retired predecessor may
+      // already be ending in this cycle.
       S_PARK: begin
         if (pred_event) begin
-          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack) begin
+          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_end_vec[ret_ack_id]) begin
             wait_kind_next = WAIT_ACK;
             wait_id_next   = ret_ack_wait;
-          end else if ((wait_kind_reg == WAIT_TRK) && ret_evb_valid) begin
+          end else if ((wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
+                       !(evb_end_valid && (evb_end_id == ret_evb_id))) begin
             wait_kind_next = WAIT_EVB;
             wait_id_next   = ret_evb_wait;
           end else if (evb_new_match) begin
@@ -399,8 +391,12 @@ module bhn_tracker_entry #(
         end
       end
 
+      // The data send is asked for in the cycle the read completes.
       S_DATA: begin
-        if (rd_done_reg || (mrd_done_hit && rd_keep_reg)) begin
+        if (snd_grant) begin
+          state_next  = S_SEND_WAIT;
+          filled_next = 1'b1;
+        end else if (data_now) begin
           state_next = S_SEND;
         end
       end
@@ -441,11 +437,14 @@ module bhn_tracker_entry #(
       end
     endcase
 
-    // new entry
+    // New entry, searched for line hazards in its allocation cycle. A read
+    // of an idle line asks for memory at once.
     if (alloc_hit) begin
-      state_next        = S_ALLOC;
-      tail_next         = 1'b0;
-      rd_req_next       = 1'b0;
+      state_next        = cam_park ? S_PARK : S_READY;
+      wait_kind_next    = cam_wait_kind;
+      wait_id_next      = cam_wait_id;
+      tail_next         = 1'b1;
+      rd_req_next       = !cam_park && alloc_read;
       rd_out_next       = 1'b0;
       rd_keep_next      = 1'b0;
       rd_done_next      = 1'b0;
@@ -533,7 +532,7 @@ module bhn_tracker_entry #(
   // Outputs
   // ==========================================================================
   assign valid = (state_reg != S_IDLE);
-  assign held = valid && (state_reg != S_ALLOC);
+  assign held = valid;
   assign parked = (state_reg == S_PARK);
   assign in_pipe = (state_reg == S_PIPE);
   assign past_d3 = after_issue && !in_pipe;
@@ -549,7 +548,7 @@ module bhn_tracker_entry #(
   assign req_mrd = rd_req_reg && !rd_out_reg;
   assign req_wbl = (state_reg == S_WBL);
   assign req_snp = (state_reg == S_SNP);
-  assign req_snd = (state_reg == S_SEND);
+  assign req_snd = (state_reg == S_SEND) || ((state_reg == S_DATA) && data_now);
   assign req_rsp = (state_reg == S_RSP);
   assign to_ack = need_ack_reg && !acked_reg;
   assign req_ret = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
@@ -567,7 +566,7 @@ module bhn_tracker_entry #(
   assign snp_op = snp_op_reg;
   assign snp_tgt = snp_tgt_reg;
   assign grant_state = grant_reg;
-  assign rd_err = rd_err_reg;
+  assign rd_err = read_now ? mrd_done_err : rd_err_reg;
   assign rsp_op = rsp_op_reg;
   assign rsp_status = rsp_status_reg;
   assign rsp_state = rsp_state_reg;

@@ -26,11 +26,15 @@ module bhn_tracker_chk #(
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
     input logic [                      `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
     input logic                                                     ret_to_ack,
+    input logic                                                     ret_done_valid_reg,
+    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] ret_done_id_reg,
     input logic                                                     ack_room,
     input logic [                                  EVB_ENTRIES-1:0] evb_valid,
     input logic [                      `BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
     input logic                                                     evb_new_valid,
     input logic [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
+    input logic                                                     evb_end_valid,
+    input logic [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
     // allocation and grants
     input logic                                                     answer,
     input logic                                                     rq_full,
@@ -120,11 +124,15 @@ module bhn_tracker_chk #(
     for (int i = 0; i < TRACKERS; i++) begin
       if (ent_parked[i]) begin
         case (ent_wait_kind[i*2+:2])
+          // A tracker retired last cycle is still the holder while its
+          // waiters take the retirement notice.
           WAIT_TRK: begin
             for (int j = 0; j < TRACKERS; j++) begin
               if (ent_wait_id[i*WAIT_W+:WAIT_W] == j[WAIT_W-1:0]) begin
-                if ((j == i) || !ent_held[j] ||
-                    (ent_line[j*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
+                if ((j == i) || (!ent_held[j] && !(ret_done_valid_reg &&
+                    (ret_done_id_reg == j[$bits(
+                        ret_done_id_reg
+                    )-1:0]))) || (ent_line[j*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
                   bad_predecessor = 1'b1;
                 end
               end
@@ -140,10 +148,14 @@ module bhn_tracker_chk #(
               end
             end
           end
+          // The eviction buffer frees an entry in the cycle its end pulse
+          // is seen, so an entry ending now still counts as live.
           WAIT_EVB: begin
             for (int v = 0; v < EVB_ENTRIES; v++) begin
               if (ent_wait_id[i*WAIT_W+:WAIT_W] == v[WAIT_W-1:0]) begin
-                if (!evb_valid[v] && !evb_new_last[v]) begin
+                if ((!evb_valid[v] && !evb_new_last[v] &&
+                     !(evb_end_valid && (evb_end_id == v[EVB_W-1:0]))) ||
+                    (evb_line[v*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
                   bad_predecessor = 1'b1;
                 end
               end
@@ -213,6 +225,10 @@ module bhn_tracker_chk #(
   a_lock_past_d3 :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_valid & ~ent_past_d3) == '0)
   else $error("way locked by an entry before its lookup");
+
+  a_ack_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_room == !(&ack_valid))
+  else $error("ack table room flag differs from its entries");
 
   a_ack_insert_room :
   assert property (@(posedge clk) disable iff (!rst_n) ret_to_ack |-> ack_room)

@@ -271,6 +271,8 @@ module tb_tracker;
   int mem_lat_min = 5;
   int mem_lat_max = 30;
   int p_snd_done_delay = 2;
+  // 1: an eviction entry leaves evb_valid in the cycle of its end pulse
+  int evb_drop_at_end = -1;
   int t_accept_last = 0;
   int t_mrd_last = 0;
   int t_mrd_done_last = 0;
@@ -840,6 +842,7 @@ module tb_tracker;
         evb_end_valid = 1'b1;
         evb_end_id = EVB_W'(e);
         evb_live[e] = 0;
+        if (evb_drop_at_end == 1) evb_valid[e] = 1'b0;
         if (evb_dirty[e]) begin
           mem_ver[evb_lidx[e]] = evb_write_ver[evb_lidx[e]];
           evb_write_pending[evb_lidx[e]] = 0;
@@ -1391,8 +1394,18 @@ module tb_tracker;
         return;
       end
     end
+    // A tracker whose early data was dropped frees only after that read
+    // returns, which an eviction write can hold back.
+    while (reads_out() && (cycle - start <= limit)) step();
     repeat (12) step();
   endtask
+
+  function automatic bit reads_out();
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (rd_out[t]) return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic check_idle();
     if (lock_valid != '0) fail("tracker locks left after drain");
@@ -1729,6 +1742,8 @@ module tb_tracker;
     void'($value$plusargs("ack_delay=%d", ack_delay_max));
     void'($value$plusargs("mem_max=%d", mem_lat_max));
     void'($value$plusargs("load=%d", p_new_req));
+    void'($value$plusargs("evb_drop=%d", evb_drop_at_end));
+    if (evb_drop_at_end < 0) evb_drop_at_end = $urandom_range(1);
     for (int l = 0; l < LINES; l++) begin
       n_line_reads[l] = 0;
       dir_state[l] = 0;
