@@ -7,49 +7,52 @@ module bhn_evict_buffer #(
     parameter EVB_ENTRIES = 8,
     parameter WBB_LINES   = 16
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                               clk,
+    input  wire                               rst_n,
     // ------------------------------------------------------------------------
     // Insertion from the pipeline
     // ------------------------------------------------------------------------
-    input  wire                                evb_ins_valid,
-    input  wire [             `BHN_LINE_W-1:0] evb_ins_line,
-    input  wire [               NUM_CORES-1:0] evb_ins_tgt,
-    input  wire                                evb_ins_owner_e,
-    output wire [  $clog2(EVB_ENTRIES+1)-1:0]  evb_free_count,
+    input  wire                               evb_ins_valid,
+    input  wire [            `BHN_LINE_W-1:0] evb_ins_line,
+    input  wire [              NUM_CORES-1:0] evb_ins_tgt,
+    input  wire                               evb_ins_owner_e,
+    input  wire [    $clog2(NUM_CORES+1)-1:0] evb_ins_count,
+    output wire [  $clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
     // ------------------------------------------------------------------------
     // Entry state for the tracker
     // ------------------------------------------------------------------------
-    output wire [             EVB_ENTRIES-1:0] evb_valid,
-    output wire [EVB_ENTRIES*`BHN_LINE_W-1:0]  evb_line,
-    output wire                                evb_new_valid,
-    output wire [    $clog2(EVB_ENTRIES)-1:0]  evb_new_id,
-    output wire [             `BHN_LINE_W-1:0] evb_new_line,
-    output wire                                evb_end_valid,
-    output wire [    $clog2(EVB_ENTRIES)-1:0]  evb_end_id,
+    output wire [            EVB_ENTRIES-1:0] evb_valid,
+    output wire [EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
+    output wire                               evb_new_valid,
+    output wire [    $clog2(EVB_ENTRIES)-1:0] evb_new_id,
+    output wire [            `BHN_LINE_W-1:0] evb_new_line,
+    output wire                               evb_end_valid,
+    output wire [    $clog2(EVB_ENTRIES)-1:0] evb_end_id,
     // ------------------------------------------------------------------------
     // WB line reservation and steering
     // ------------------------------------------------------------------------
-    output wire                                evb_wbl_req_valid,
-    input  wire                                evb_wbl_req_ready,
-    output wire [             `BHN_LINE_W-1:0] evb_wbl_req_line,
-    input  wire [      $clog2(WBB_LINES)-1:0]  evb_wbl_idx,
-    output wire                                evb_wbl_rel_valid,
-    output wire [      $clog2(WBB_LINES)-1:0]  evb_wbl_rel_idx,
-    output wire                                evb_steer_valid,
-    output wire [              `BHN_TAG_W-1:0] evb_steer_tag,
-    output wire [      $clog2(WBB_LINES)-1:0]  evb_steer_wbl,
+    output wire                               evb_wbl_req_valid,
+    input  wire                               evb_wbl_req_ready,
+    output wire [            `BHN_LINE_W-1:0] evb_wbl_req_line,
+    input  wire [      $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    output wire                               evb_wbl_rel_valid,
+    output wire [      $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    output wire                               evb_steer_valid,
+    output wire [             `BHN_TAG_W-1:0] evb_steer_tag,
+    output wire [      $clog2(WBB_LINES)-1:0] evb_steer_wbl,
     // ------------------------------------------------------------------------
     // Invalidation snoops
     // ------------------------------------------------------------------------
-    output wire                                evs_valid,
-    input  wire                                evs_ready,
-    output wire [    $clog2(EVB_ENTRIES)-1:0]  evs_id,
-    output wire [               NUM_CORES-1:0] evs_tgt,
-    output wire [             `BHN_LINE_W-1:0] evs_line,
-    input  wire                                evs_done_valid,
-    input  wire [    $clog2(EVB_ENTRIES)-1:0]  evs_done_id,
-    input  wire                                evs_done_dirty
+    output wire                               evs_valid,
+    input  wire                               evs_ready,
+    output wire [    $clog2(EVB_ENTRIES)-1:0] evs_id,
+    output wire [              NUM_CORES-1:0] evs_tgt,
+    output wire [            `BHN_LINE_W-1:0] evs_line,
+    output wire [    $clog2(NUM_CORES+1)-1:0] evs_count,
+    output wire                               evs_dirty_ok,
+    input  wire                               evs_done_valid,
+    input  wire [    $clog2(EVB_ENTRIES)-1:0] evs_done_id,
+    input  wire                               evs_done_dirty
 );
 
   localparam EVB_W = $clog2(EVB_ENTRIES);
@@ -71,26 +74,27 @@ module bhn_evict_buffer #(
   localparam [2:0] ST_RELEASE = 3'd4;
   localparam [2:0] ST_END = 3'd5;
 
-  reg     [        2:0] state_reg    [0:EVB_ENTRIES-1];
-  reg     [   LINE_W-1:0] line_reg     [0:EVB_ENTRIES-1];
-  reg     [NUM_CORES-1:0] tgt_reg      [0:EVB_ENTRIES-1];
-  reg     [    WBB_W-1:0] wbl_reg      [0:EVB_ENTRIES-1];
-  reg     [EVB_ENTRIES-1:0] has_wbl_reg;
+  reg     [                    2:0] state_reg   [0:EVB_ENTRIES-1];
+  reg     [             LINE_W-1:0] line_reg    [0:EVB_ENTRIES-1];
+  reg     [          NUM_CORES-1:0] tgt_reg     [0:EVB_ENTRIES-1];
+  reg     [$clog2(NUM_CORES+1)-1:0] count_reg   [0:EVB_ENTRIES-1];
+  reg     [              WBB_W-1:0] wbl_reg     [0:EVB_ENTRIES-1];
+  reg     [        EVB_ENTRIES-1:0] has_wbl_reg;
 
   // ==========================================================================
   // Per-state picks
   // ==========================================================================
-  reg     [EVB_ENTRIES-1:0] free_vec;
-  reg     [      EVB_W-1:0] free_idx;
-  reg                       wbl_any;
-  reg     [      EVB_W-1:0] wbl_idx;
-  reg                       snoop_any;
-  reg     [      EVB_W-1:0] snoop_idx;
-  reg                       rel_any;
-  reg     [      EVB_W-1:0] rel_idx;
-  reg                       end_any;
-  reg     [      EVB_W-1:0] end_idx;
-  integer                   i;
+  reg     [        EVB_ENTRIES-1:0] free_vec;
+  reg     [              EVB_W-1:0] free_idx;
+  reg                               wbl_any;
+  reg     [              EVB_W-1:0] wbl_idx;
+  reg                               snoop_any;
+  reg     [              EVB_W-1:0] snoop_idx;
+  reg                               rel_any;
+  reg     [              EVB_W-1:0] rel_idx;
+  reg                               end_any;
+  reg     [              EVB_W-1:0] end_idx;
+  integer                           i;
 
   always @(*) begin
     free_idx  = {EVB_W{1'b0}};
@@ -138,21 +142,24 @@ module bhn_evict_buffer #(
   assign evs_id            = snoop_idx;
   assign evs_tgt           = tgt_reg[snoop_idx];
   assign evs_line          = line_reg[snoop_idx];
+  assign evs_count         = count_reg[snoop_idx];
+  assign evs_dirty_ok      = has_wbl_reg[snoop_idx];
+
 
   // ==========================================================================
   // State update
   // ==========================================================================
   // A victim with no holders ends at once. An owner in E may hold the line
   // dirty, so a WB line is reserved and steered before its snoop goes out.
-  reg               steer_valid_reg;
-  reg [  EVB_W-1:0] steer_id_reg;
-  reg [  WBB_W-1:0] steer_wbl_reg;
-  reg               rel_valid_reg;
-  reg [  WBB_W-1:0] rel_wbl_reg;
-  reg               end_valid_reg;
-  reg [  EVB_W-1:0] end_id_reg;
-  reg [  CNT_W-1:0] free_count_reg;
-  wire              ins_none = ~|evb_ins_tgt;
+  reg              steer_valid_reg;
+  reg  [EVB_W-1:0] steer_id_reg;
+  reg  [WBB_W-1:0] steer_wbl_reg;
+  reg              rel_valid_reg;
+  reg  [WBB_W-1:0] rel_wbl_reg;
+  reg              end_valid_reg;
+  reg  [EVB_W-1:0] end_id_reg;
+  reg  [CNT_W-1:0] free_count_reg;
+  wire             ins_none = ~|evb_ins_tgt;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,8 +173,8 @@ module bhn_evict_buffer #(
       free_count_reg  <= CNT_ALL;
     end else begin
       steer_valid_reg <= wbl_take;
-      rel_valid_reg   <= rel_any;
-      end_valid_reg   <= end_any;
+      rel_valid_reg <= rel_any;
+      end_valid_reg <= end_any;
       free_count_reg  <= free_count_reg - {{(CNT_W - 1) {1'b0}}, evb_ins_valid} +
           {{(CNT_W - 1) {1'b0}}, end_any};
 
@@ -212,8 +219,9 @@ module bhn_evict_buffer #(
 
   always @(posedge clk) begin
     if (evb_ins_valid) begin
-      line_reg[free_idx] <= evb_ins_line;
-      tgt_reg[free_idx]  <= evb_ins_tgt;
+      line_reg[free_idx]  <= evb_ins_line;
+      tgt_reg[free_idx]   <= evb_ins_tgt;
+      count_reg[free_idx] <= evb_ins_count;
     end
     if (wbl_take) begin
       wbl_reg[wbl_idx] <= evb_wbl_idx;
@@ -234,7 +242,7 @@ module bhn_evict_buffer #(
   genvar g;
   generate
     for (g = 0; g < EVB_ENTRIES; g = g + 1) begin : g_export
-      assign evb_valid[g]                 = !free_vec[g];
+      assign evb_valid[g]               = !free_vec[g];
       assign evb_line[g*LINE_W+:LINE_W] = line_reg[g];
     end
   endgenerate

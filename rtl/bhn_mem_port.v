@@ -8,96 +8,96 @@ module bhn_mem_port #(
     parameter WOT_ENTRIES  = 32,
     parameter PEND_ENTRIES = 4
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // ------------------------------------------------------------------------
     // Memory reads from the trackers
     // ------------------------------------------------------------------------
-    input  wire                           mrd_valid,
-    output wire                           mrd_ready,
-    input  wire [     $clog2(TRACKERS)-1:0] mrd_id,
-    input  wire [        `BHN_LINE_W-1:0] mrd_line,
+    input  wire                         mrd_valid,
+    output wire                         mrd_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] mrd_id,
+    input  wire [      `BHN_LINE_W-1:0] mrd_line,
     // ------------------------------------------------------------------------
     // Read data to the line buffer
     // ------------------------------------------------------------------------
-    output wire                           rd_valid,
-    input  wire                           rd_ready,
-    output wire [     $clog2(TRACKERS)-1:0] rd_id,
-    output wire                           rd_last,
-    output wire [        `BHN_BEAT_W-1:0] rd_data,
-    output wire                           rd_err,
+    output wire                         rd_valid,
+    input  wire                         rd_ready,
+    output wire [ $clog2(TRACKERS)-1:0] rd_id,
+    output wire                         rd_last,
+    output wire [      `BHN_BEAT_W-1:0] rd_data,
+    output wire                         rd_err,
     // ------------------------------------------------------------------------
     // WB line reservation, tracker and eviction ports
     // ------------------------------------------------------------------------
-    input  wire                           trk_wbl_req_valid,
-    output wire                           trk_wbl_req_ready,
-    input  wire [        `BHN_LINE_W-1:0] trk_wbl_req_line,
-    output wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
-    input  wire                           trk_wbl_rel_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
-    input  wire                           evb_wbl_req_valid,
-    output wire                           evb_wbl_req_ready,
-    input  wire [        `BHN_LINE_W-1:0] evb_wbl_req_line,
-    output wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    input  wire                           evb_wbl_rel_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    input  wire                         trk_wbl_req_valid,
+    output wire                         trk_wbl_req_ready,
+    input  wire [      `BHN_LINE_W-1:0] trk_wbl_req_line,
+    output wire [$clog2(WBB_LINES)-1:0] trk_wbl_idx,
+    input  wire                         trk_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input  wire                         evb_wbl_req_valid,
+    output wire                         evb_wbl_req_ready,
+    input  wire [      `BHN_LINE_W-1:0] evb_wbl_req_line,
+    output wire [$clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    input  wire                         evb_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
     // ------------------------------------------------------------------------
     // WB line data and commit from the DAT steering
     // ------------------------------------------------------------------------
-    input  wire                           wbw_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wbw_idx,
-    input  wire                           wbw_beat,
-    input  wire [        `BHN_BEAT_W-1:0] wbw_data,
-    input  wire                           wbl_commit_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wbl_commit_idx,
+    input  wire                         wbw_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    input  wire                         wbw_beat,
+    input  wire [      `BHN_BEAT_W-1:0] wbw_data,
+    input  wire                         wbl_commit_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
     // ------------------------------------------------------------------------
     // AXI4 master
     // ------------------------------------------------------------------------
-    output wire [      `BHN_AXI_ID_W-1:0] m_axi_awid,
-    output wire [        `BHN_ADDR_W-1:0] m_axi_awaddr,
-    output wire [                    7:0] m_axi_awlen,
-    output wire [                    2:0] m_axi_awsize,
-    output wire [                    1:0] m_axi_awburst,
-    output wire                           m_axi_awlock,
-    output wire [                    3:0] m_axi_awcache,
-    output wire [                    2:0] m_axi_awprot,
-    output wire [                    3:0] m_axi_awqos,
-    output wire                           m_axi_awvalid,
-    input  wire                           m_axi_awready,
-    output wire [        `BHN_BEAT_W-1:0] m_axi_wdata,
-    output wire [      `BHN_BEAT_W/8-1:0] m_axi_wstrb,
-    output wire                           m_axi_wlast,
-    output wire                           m_axi_wvalid,
-    input  wire                           m_axi_wready,
-    input  wire [      `BHN_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [                    1:0] m_axi_bresp,
-    input  wire                           m_axi_bvalid,
-    output wire                           m_axi_bready,
-    output wire [      `BHN_AXI_ID_W-1:0] m_axi_arid,
-    output wire [        `BHN_ADDR_W-1:0] m_axi_araddr,
-    output wire [                    7:0] m_axi_arlen,
-    output wire [                    2:0] m_axi_arsize,
-    output wire [                    1:0] m_axi_arburst,
-    output wire                           m_axi_arlock,
-    output wire [                    3:0] m_axi_arcache,
-    output wire [                    2:0] m_axi_arprot,
-    output wire [                    3:0] m_axi_arqos,
-    output wire                           m_axi_arvalid,
-    input  wire                           m_axi_arready,
-    input  wire [      `BHN_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [        `BHN_BEAT_W-1:0] m_axi_rdata,
-    input  wire [                    1:0] m_axi_rresp,
-    input  wire                           m_axi_rlast,
-    input  wire                           m_axi_rvalid,
-    output wire                           m_axi_rready,
+    output wire [    `BHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [      `BHN_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                  7:0] m_axi_awlen,
+    output wire [                  2:0] m_axi_awsize,
+    output wire [                  1:0] m_axi_awburst,
+    output wire                         m_axi_awlock,
+    output wire [                  3:0] m_axi_awcache,
+    output wire [                  2:0] m_axi_awprot,
+    output wire [                  3:0] m_axi_awqos,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [      `BHN_BEAT_W-1:0] m_axi_wdata,
+    output wire [    `BHN_BEAT_W/8-1:0] m_axi_wstrb,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [    `BHN_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                  1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    output wire [    `BHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [      `BHN_ADDR_W-1:0] m_axi_araddr,
+    output wire [                  7:0] m_axi_arlen,
+    output wire [                  2:0] m_axi_arsize,
+    output wire [                  1:0] m_axi_arburst,
+    output wire                         m_axi_arlock,
+    output wire [                  3:0] m_axi_arcache,
+    output wire [                  2:0] m_axi_arprot,
+    output wire [                  3:0] m_axi_arqos,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [    `BHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [      `BHN_BEAT_W-1:0] m_axi_rdata,
+    input  wire [                  1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
     // ------------------------------------------------------------------------
     // Error events
     // ------------------------------------------------------------------------
-    output wire                           err_valid,
-    output wire [                    3:0] err_code,
-    output wire [                    5:0] err_node,
-    output wire [                    1:0] err_chan,
-    output wire [        `BHN_ADDR_W-1:0] err_addr
+    output wire                         err_valid,
+    output wire [                  3:0] err_code,
+    output wire [                  5:0] err_node,
+    output wire [                  1:0] err_chan,
+    output wire [      `BHN_ADDR_W-1:0] err_addr
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -114,19 +114,21 @@ module bhn_mem_port #(
   localparam W_FIFO_W = WBB_W + 1 + BEAT_W;
   localparam [3:0] AXI_CACHE = 4'b0010;
   localparam [1:0] CHAN_AXI = 2'd3;
+  localparam [WBB_LINES-1:0] LINE_ONE = {{(WBB_LINES - 1) {1'b0}}, 1'b1};
+  localparam [WOT_ENTRIES-1:0] ENTRY_ONE = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // WB line storage and write ordering table
   // ==========================================================================
-  wire [            WBB_LINES-1:0] wb_line_valid;
-  wire [     WBB_LINES*LINE_W-1:0] wb_line_addr;
-  wire [            WBB_LINES-1:0] wb_line_free;
-  wire                             w_read;
-  wire [                WBB_W-1:0] w_read_idx;
-  reg                              w_beat_reg;
-  wire [               BEAT_W-1:0] w_read_data;
-  wire                             w_done;
-  reg  [                WBB_W-1:0] w_idx_reg;
+  wire [       WBB_LINES-1:0] wb_line_valid;
+  wire [WBB_LINES*LINE_W-1:0] wb_line_addr;
+  wire [       WBB_LINES-1:0] wb_line_free;
+  wire                        w_read;
+  wire [           WBB_W-1:0] w_read_idx;
+  reg                         w_beat_reg;
+  wire [          BEAT_W-1:0] w_read_data;
+  wire                        w_done;
+  reg  [           WBB_W-1:0] w_idx_reg;
 
   bhn_wb_buffer #(
       .WBB_LINES(WBB_LINES)
@@ -167,11 +169,12 @@ module bhn_mem_port #(
   reg  [       ID_W-1:0] b_id_reg;
   reg  [            1:0] b_resp_reg;
   wire [WOT_ENTRIES-1:0] wot_retire_vec;
-  wire [     LINE_W-1:0] wot_retire_line;
+  wire [     LINE_W-1:0] wot_retired_line;
   wire                   wot_b_unexpected;
+  wire [     LINE_W-1:0] issue_line;
+  wire [      WBB_W-1:0] issue_idx;
   wire [     LINE_W-1:0] commit_line;
-  wire                   commit_hit;
-  wire [      WBB_W-1:0] commit_idx;
+  wire [WOT_ENTRIES-1:0] commit_wot_match;
   reg  [     LINE_W-1:0] mrd_line_reg;
   wire [WOT_ENTRIES-1:0] mrd_wot_match;
 
@@ -182,46 +185,103 @@ module bhn_mem_port #(
       .clk         (clk),
       .rst_n       (rst_n),
       .alloc_valid (aw_issue),
-      .alloc_line  (commit_line),
-      .alloc_id    (commit_idx),
+      .alloc_line  (issue_line),
+      .alloc_id    (issue_idx),
       .alloc_idx   (wot_alloc_idx),
       .full        (wot_full),
       .b_valid     (b_valid_reg),
       .b_id        (b_id_reg),
       .retire_vec  (wot_retire_vec),
-      .retire_line (wot_retire_line),
+      .retired_line(wot_retired_line),
       .b_unexpected(wot_b_unexpected),
-      .aw_line     (commit_line),
-      .aw_hit      (commit_hit),
-      .ar_line     (mrd_line_reg),
-      .ar_match    (mrd_wot_match)
+      .rd_line     (mrd_line_reg),
+      .rd_match    (mrd_wot_match),
+      .wr_line     (commit_line),
+      .wr_match    (commit_wot_match)
   );
 
   // ==========================================================================
-  // Read hazard events this cycle
+  // Wait set events
   // ==========================================================================
-  // A read that must see a WB line's data waits on that line, and when the
-  // line issues its AW the wait moves to the new write ordering entry, so no
-  // per-cycle address compare against the tables is needed while it waits.
-  wire                   trk_take = trk_wbl_req_valid && trk_wbl_req_ready;
-  wire                   evb_take = evb_wbl_req_valid && evb_wbl_req_ready;
-  wire [  WBB_LINES-1:0] trk_take_vec = {{(WBB_LINES - 1) {1'b0}}, trk_take} << trk_wbl_idx;
-  wire [  WBB_LINES-1:0] evb_take_vec = {{(WBB_LINES - 1) {1'b0}}, evb_take} << evb_wbl_idx;
-  wire [  WBB_LINES-1:0] issue_vec = {{(WBB_LINES - 1) {1'b0}}, aw_issue} << commit_idx;
-  wire [WOT_ENTRIES-1:0] wot_alloc_vec = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1} << wot_alloc_idx;
+  // Reads and committed lines wait on sets of WB lines and write ordering
+  // entries, captured once by address compare. The sets then change by the
+  // events below, so only new reservations are compared with waiting reads.
+  // Index decodes are gated by their valid so an unknown index stays out.
+  wire [WBB_LINES-1:0] issue_vec = aw_issue ? (LINE_ONE << issue_idx) : {WBB_LINES{1'b0}};
+  wire [WBB_LINES-1:0] commit_vec =
+      wbl_commit_valid ? (LINE_ONE << wbl_commit_idx) : {WBB_LINES{1'b0}};
+
+  // A wait on a WB line moves to its write ordering entry one cycle after the
+  // AW issue. The line stays held until its last W beat, at least two cycles
+  // later, so no waiter loses its dependency in between.
+  reg moved_valid_reg;
+  reg [WBB_W-1:0] moved_idx_reg;
+  reg [WOT_W-1:0] moved_wot_reg;
+  wire [  WBB_LINES-1:0] moved_vec = moved_valid_reg ? (LINE_ONE << moved_idx_reg) : {WBB_LINES{1'b0}};
+  wire [WOT_ENTRIES-1:0] moved_wot_vec = ENTRY_ONE << moved_wot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      moved_valid_reg <= 1'b0;
+    end else begin
+      moved_valid_reg <= aw_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_issue) begin
+      moved_idx_reg <= issue_idx;
+      moved_wot_reg <= wot_alloc_idx;
+    end
+  end
+
+  // A waiting read also waits for a WB line reserved after it arrived. The
+  // reservation is compared one cycle late, from registers, and in that cycle
+  // it holds the read back directly.
+  reg trk_resv_valid_reg;
+  reg [WBB_W-1:0] trk_resv_idx_reg;
+  reg [LINE_W-1:0] trk_resv_line_reg;
+  reg evb_resv_valid_reg;
+  reg [WBB_W-1:0] evb_resv_idx_reg;
+  reg [LINE_W-1:0] evb_resv_line_reg;
+  wire [WBB_LINES-1:0] trk_resv_vec =
+      trk_resv_valid_reg ? (LINE_ONE << trk_resv_idx_reg) : {WBB_LINES{1'b0}};
+  wire [WBB_LINES-1:0] evb_resv_vec =
+      evb_resv_valid_reg ? (LINE_ONE << evb_resv_idx_reg) : {WBB_LINES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_resv_valid_reg <= 1'b0;
+      evb_resv_valid_reg <= 1'b0;
+    end else begin
+      trk_resv_valid_reg <= trk_wbl_req_valid && trk_wbl_req_ready;
+      evb_resv_valid_reg <= evb_wbl_req_valid && evb_wbl_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_wbl_req_valid && trk_wbl_req_ready) begin
+      trk_resv_idx_reg  <= trk_wbl_idx;
+      trk_resv_line_reg <= trk_wbl_req_line;
+    end
+    if (evb_wbl_req_valid && evb_wbl_req_ready) begin
+      evb_resv_idx_reg  <= evb_wbl_idx;
+      evb_resv_line_reg <= evb_wbl_req_line;
+    end
+  end
 
   // ==========================================================================
   // Read request stage
   // ==========================================================================
-  reg                    mrd_valid_reg;
-  reg  [      TRK_W-1:0] mrd_id_reg;
-  reg  [  WBB_LINES-1:0] mrd_wb_match;
-  reg  [PEND_ENTRIES-1:0] pend_valid_reg;
-  reg  [      TRK_W-1:0] pend_id_reg     [0:PEND_ENTRIES-1];
-  reg  [     LINE_W-1:0] pend_line_reg   [0:PEND_ENTRIES-1];
-  reg  [  WBB_LINES-1:0] pend_wb_dep_reg [0:PEND_ENTRIES-1];
-  reg  [WOT_ENTRIES-1:0] pend_wot_dep_reg[0:PEND_ENTRIES-1];
-  integer                i;
+  reg mrd_valid_reg;
+  reg [TRK_W-1:0] mrd_id_reg;
+  reg [WBB_LINES-1:0] mrd_wb_match;
+  reg [PEND_ENTRIES-1:0] pend_valid_reg;
+  reg [TRK_W-1:0] pend_id_reg[0:PEND_ENTRIES-1];
+  reg [LINE_W-1:0] pend_line_reg[0:PEND_ENTRIES-1];
+  reg [WBB_LINES-1:0] pend_wb_dep_reg[0:PEND_ENTRIES-1];
+  reg [WOT_ENTRIES-1:0] pend_wot_dep_reg[0:PEND_ENTRIES-1];
+  integer i;
 
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
@@ -229,35 +289,34 @@ module bhn_mem_port #(
     end
   end
 
-  wire [WBB_LINES-1:0] mrd_resv_vec =
-      ((trk_wbl_req_line == mrd_line_reg) ? trk_take_vec : {WBB_LINES{1'b0}}) |
-      ((evb_wbl_req_line == mrd_line_reg) ? evb_take_vec : {WBB_LINES{1'b0}});
-  wire [WBB_LINES-1:0] mrd_wb_dep = (mrd_wb_match & ~wb_line_free) | mrd_resv_vec;
+  wire [WBB_LINES-1:0] mrd_wb_dep = mrd_wb_match & ~wb_line_free & ~moved_vec;
   wire [WOT_ENTRIES-1:0] mrd_wot_dep =
       (mrd_wot_match & ~wot_retire_vec) |
-      ((|(mrd_wb_match & issue_vec)) ? wot_alloc_vec : {WOT_ENTRIES{1'b0}});
+      ((|(mrd_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
   wire mrd_clean = !(|mrd_wb_dep) && !(|mrd_wot_dep);
 
   // ==========================================================================
   // Pending reads
   // ==========================================================================
-  reg [PEND_ENTRIES-1:0] pend_resv_hit;
+
   reg [PEND_ENTRIES-1:0] pend_ready;
-  reg [      PEND_W:0]   pend_free_count;
-  reg [    PEND_W-1:0]   pend_free_idx;
-  reg [    PEND_W-1:0]   pend_ptr_reg;
-  reg [    PEND_W-1:0]   pend_sel;
-  reg [    PEND_W-1:0]   pend_slot;
-  reg                    pend_any;
+  reg [WBB_LINES-1:0] pend_resv_vec[0:PEND_ENTRIES-1];
+  reg [PEND_W:0] pend_free_count;
+  reg [PEND_W-1:0] pend_free_idx;
+  reg [PEND_W-1:0] pend_ptr_reg;
+  reg [PEND_W-1:0] pend_sel;
+  reg [PEND_W-1:0] pend_slot;
+  reg pend_any;
 
   always @(*) begin
     pend_free_count = {(PEND_W + 1) {1'b0}};
     pend_free_idx   = {PEND_W{1'b0}};
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
-      pend_resv_hit[i] = (trk_take && (trk_wbl_req_line == pend_line_reg[i])) ||
-          (evb_take && (evb_wbl_req_line == pend_line_reg[i]));
+      pend_resv_vec[i] =
+          ((trk_resv_line_reg == pend_line_reg[i]) ? trk_resv_vec : {WBB_LINES{1'b0}}) |
+          ((evb_resv_line_reg == pend_line_reg[i]) ? evb_resv_vec : {WBB_LINES{1'b0}});
       pend_ready[i] = pend_valid_reg[i] && !(|pend_wb_dep_reg[i]) && !(|pend_wot_dep_reg[i]) &&
-          !pend_resv_hit[i];
+          !(|pend_resv_vec[i]);
       if (!pend_valid_reg[i]) begin
         pend_free_count = pend_free_count + 1'b1;
         pend_free_idx   = i[PEND_W-1:0];
@@ -282,8 +341,9 @@ module bhn_mem_port #(
   // AR issue
   // ==========================================================================
   reg               ar_valid_reg;
-  reg  [  TRK_W-1:0] ar_id_reg;
-  reg  [ LINE_W-1:0] ar_line_reg;
+  reg               ar_load_reg;
+  reg  [ TRK_W-1:0] ar_id_reg;
+  reg  [LINE_W-1:0] ar_line_reg;
   wire              ar_free = !ar_valid_reg || m_axi_arready;
   wire              ar_from_pend = ar_free && pend_any;
   wire              ar_bypass = ar_free && !pend_any && mrd_valid_reg && mrd_clean;
@@ -298,8 +358,11 @@ module bhn_mem_port #(
       pend_valid_reg <= {PEND_ENTRIES{1'b0}};
       pend_ptr_reg   <= {PEND_W{1'b0}};
       ar_valid_reg   <= 1'b0;
+      ar_load_reg    <= 1'b0;
     end else begin
       mrd_valid_reg <= mrd_valid && mrd_ready;
+      ar_load_reg   <= ar_load;
+
       if (ar_from_pend) begin
         pend_valid_reg[pend_sel] <= 1'b0;
         pend_ptr_reg             <= pend_sel + 1'b1;
@@ -324,18 +387,31 @@ module bhn_mem_port #(
       ar_id_reg   <= ar_next_id;
       ar_line_reg <= ar_next_line;
     end
-    for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
-      pend_wb_dep_reg[i] <= (pend_wb_dep_reg[i] & ~wb_line_free) |
-          ((trk_wbl_req_line == pend_line_reg[i]) ? trk_take_vec : {WBB_LINES{1'b0}}) |
-          ((evb_wbl_req_line == pend_line_reg[i]) ? evb_take_vec : {WBB_LINES{1'b0}});
-      pend_wot_dep_reg[i] <= (pend_wot_dep_reg[i] & ~wot_retire_vec) |
-          ((|(pend_wb_dep_reg[i] & issue_vec)) ? wot_alloc_vec : {WOT_ENTRIES{1'b0}});
-    end
     if (mrd_to_pend) begin
-      pend_id_reg[pend_free_idx]      <= mrd_id_reg;
-      pend_line_reg[pend_free_idx]    <= mrd_line_reg;
-      pend_wb_dep_reg[pend_free_idx]  <= mrd_wb_dep;
-      pend_wot_dep_reg[pend_free_idx] <= mrd_wot_dep;
+      pend_id_reg[pend_free_idx]   <= mrd_id_reg;
+      pend_line_reg[pend_free_idx] <= mrd_line_reg;
+    end
+  end
+
+  // wait sets, cleared as lines free and moved as lines issue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
+        pend_wb_dep_reg[i]  <= {WBB_LINES{1'b0}};
+        pend_wot_dep_reg[i] <= {WOT_ENTRIES{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
+        pend_wb_dep_reg[i] <= (pend_wb_dep_reg[i] | pend_resv_vec[i]) & ~wb_line_free & ~moved_vec;
+
+
+        pend_wot_dep_reg[i] <= (pend_wot_dep_reg[i] & ~wot_retire_vec) |
+            ((|(pend_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
+      end
+      if (mrd_to_pend) begin
+        pend_wb_dep_reg[pend_free_idx]  <= mrd_wb_dep;
+        pend_wot_dep_reg[pend_free_idx] <= mrd_wot_dep;
+      end
     end
   end
 
@@ -351,37 +427,15 @@ module bhn_mem_port #(
   assign m_axi_arvalid = ar_valid_reg;
 
   // ==========================================================================
-  // Read line per ID, for the error log
-  // ==========================================================================
-  wire [LINE_W-1:0] r_err_line;
-  wire              rd_take = rd_valid && rd_ready;
-
-  bhn_ram_1r1w #(
-      .DEPTH(TRACKERS),
-      .WIDTH(LINE_W)
-  ) u_read_line (
-      .clk  (clk),
-      .re   (rd_take && rd_err),
-      .raddr(rd_id),
-      .rdata(r_err_line),
-      .we   (ar_load),
-      .waddr(ar_next_id),
-      .wdata(ar_next_line),
-      .wmask({LINE_W{1'b1}})
-  );
-
-  // ==========================================================================
   // R channel
   // ==========================================================================
-  wire [R_FIFO_W-1:0] r_fifo_out;
-  wire                r_fifo_in_ready;
+  wire [              R_FIFO_W-1:0] r_fifo_out;
+  wire                              r_fifo_in_ready;
 
-  // The upper ARID bits are always zero and the FIFO counts are not needed.
+  // The upper ARID bits are always zero and the FIFO count is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                    ID_W-1:0] r_id_full = m_axi_rid;
+  wire [                  ID_W-1:0] r_id_full = m_axi_rid;
   wire [$clog2(R_FIFO_DEPTH+1)-1:0] r_fifo_count;
-  wire [   $clog2(WBB_LINES+1)-1:0] commit_count;
-  wire [$clog2(W_FIFO_DEPTH+1)-1:0] w_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bhn_fifo #(
@@ -399,52 +453,139 @@ module bhn_mem_port #(
       .count    (r_fifo_count)
   );
 
-  wire [1:0] rd_resp = r_fifo_out[BEAT_W+:2];
-
   assign m_axi_rready = r_fifo_in_ready;
   assign rd_id        = r_fifo_out[R_FIFO_W-1-:TRK_W];
   assign rd_last      = r_fifo_out[BEAT_W+2];
   assign rd_data      = r_fifo_out[BEAT_W-1:0];
-  assign rd_err       = (rd_resp != `BHN_AXI_OKAY);
 
   // ==========================================================================
-  // Commit order
+  // Read errors
   // ==========================================================================
-  // Each WB line commits once and beat reads are counted against the beat
-  // FIFO, so neither can refuse a push. Their ready outputs go to the checker.
-  wire commit_valid;
-  wire w_queue_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire commit_in_ready;
-  wire w_fifo_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  aw_valid_reg;
+  // The error flag of the last beat covers both beats, so a failed read is
+  // reported to the line buffer and logged once. The line address for the
+  // log is kept per ID.
+  wire [         1:0] rd_resp = r_fifo_out[BEAT_W+:2];
+  wire                rd_resp_err = (rd_resp != `BHN_AXI_OKAY);
+  wire                rd_take = rd_valid && rd_ready;
+  wire [  LINE_W-1:0] r_err_line;
+  reg  [TRACKERS-1:0] r_beat0_err_reg;
 
-  bhn_fifo #(
-      .DEPTH(WBB_LINES),
-      .WIDTH(WBB_W)
-  ) u_commit_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wbl_commit_valid),
-      .in_ready (commit_in_ready),
-      .in_data  (wbl_commit_idx),
-      .out_valid(commit_valid),
-      .out_ready(aw_issue),
-      .out_data (commit_idx),
-      .count    (commit_count)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat0_err_reg <= {TRACKERS{1'b0}};
+    end else if (rd_take && !rd_last) begin
+      r_beat0_err_reg[rd_id] <= rd_resp_err;
+    end
+  end
+
+  reg rd_beat0_err;
+
+  always @(*) begin
+    rd_beat0_err = 1'b0;
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      if (rd_id == i[TRK_W-1:0]) begin
+        rd_beat0_err = r_beat0_err_reg[i];
+      end
+    end
+  end
+
+  assign rd_err = rd_resp_err || (rd_last && rd_beat0_err);
+
+  wire rd_line_err = rd_take && rd_last && rd_err;
+
+  bhn_ram_1r1w #(
+      .DEPTH(TRACKERS),
+      .WIDTH(LINE_W)
+  ) u_read_line (
+      .clk  (clk),
+      .re   (rd_line_err),
+      .raddr(rd_id),
+      .rdata(r_err_line),
+      .we   (ar_load_reg),
+      .waddr(ar_id_reg),
+      .wdata(ar_line_reg),
+      .wmask({LINE_W{1'b1}})
   );
 
-  assign commit_line = wb_line_addr[commit_idx*LINE_W+:LINE_W];
+  // ==========================================================================
+  // Committed lines
+  // ==========================================================================
+  // A committed line waits for the older committed lines and the unanswered
+  // writes of its own address, captured when it commits. Lines of other
+  // addresses pass it, so one slow write never holds up the rest.
+  reg  [  WBB_LINES-1:0] cm_valid_reg;
+  reg  [  WBB_LINES-1:0] cm_wb_dep_reg    [0:WBB_LINES-1];
+  reg  [WOT_ENTRIES-1:0] cm_wot_dep_reg   [0:WBB_LINES-1];
+  reg  [  WBB_LINES-1:0] commit_wb_match;
+  reg  [  WBB_LINES-1:0] cm_ready;
+  reg                    cm_any;
+  reg  [      WBB_W-1:0] cm_sel;
+  reg  [      WBB_W-1:0] cm_slot;
+  reg  [      WBB_W-1:0] cm_ptr_reg;
+  wire                   w_queue_in_ready;
+
+  assign commit_line = wb_line_addr[wbl_commit_idx*LINE_W+:LINE_W];
+
+  always @(*) begin
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line);
+      cm_ready[i] = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
+    end
+
+    // round robin from the pointer
+    cm_any = 1'b0;
+    cm_sel = {WBB_W{1'b0}};
+    for (i = WBB_LINES - 1; i >= 0; i = i - 1) begin
+      cm_slot = cm_ptr_reg + i[WBB_W-1:0];
+      if (cm_ready[cm_slot]) begin
+        cm_any = 1'b1;
+        cm_sel = cm_slot;
+      end
+    end
+  end
+
+  wire [WBB_LINES-1:0] commit_wb_dep = commit_wb_match & ~moved_vec;
+  wire [WOT_ENTRIES-1:0] commit_wot_dep =
+      (commit_wot_match & ~wot_retire_vec) |
+      ((|(commit_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cm_valid_reg <= {WBB_LINES{1'b0}};
+      cm_ptr_reg   <= {WBB_W{1'b0}};
+      for (i = 0; i < WBB_LINES; i = i + 1) begin
+        cm_wb_dep_reg[i]  <= {WBB_LINES{1'b0}};
+        cm_wot_dep_reg[i] <= {WOT_ENTRIES{1'b0}};
+      end
+    end else begin
+      cm_valid_reg <= (cm_valid_reg & ~issue_vec) | commit_vec;
+      if (aw_issue) begin
+        cm_ptr_reg <= issue_idx + 1'b1;
+      end
+      for (i = 0; i < WBB_LINES; i = i + 1) begin
+        cm_wb_dep_reg[i] <= cm_wb_dep_reg[i] & ~moved_vec;
+        cm_wot_dep_reg[i] <= (cm_wot_dep_reg[i] & ~wot_retire_vec) |
+            ((|(cm_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
+
+      end
+      if (wbl_commit_valid) begin
+        cm_wb_dep_reg[wbl_commit_idx]  <= commit_wb_dep;
+        cm_wot_dep_reg[wbl_commit_idx] <= commit_wot_dep;
+      end
+    end
+  end
+
+  assign issue_idx  = cm_sel;
+  assign issue_line = wb_line_addr[cm_sel*LINE_W+:LINE_W];
 
   // ==========================================================================
   // AW issue
   // ==========================================================================
+  reg              aw_valid_reg;
   reg [ WBB_W-1:0] aw_id_reg;
   reg [LINE_W-1:0] aw_line_reg;
 
-  assign aw_issue = commit_valid && !commit_hit && !wot_full && w_queue_in_ready &&
-      (!aw_valid_reg || m_axi_awready);
+  assign aw_issue = cm_any && !wot_full && w_queue_in_ready && (!aw_valid_reg || m_axi_awready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -458,8 +599,8 @@ module bhn_mem_port #(
 
   always @(posedge clk) begin
     if (aw_issue) begin
-      aw_id_reg   <= commit_idx;
-      aw_line_reg <= commit_line;
+      aw_id_reg   <= issue_idx;
+      aw_line_reg <= issue_line;
     end
   end
 
@@ -477,11 +618,18 @@ module bhn_mem_port #(
   // ==========================================================================
   // W beat reads
   // ==========================================================================
-  wire                        w_queue_valid;
+  wire                              w_queue_valid;
   wire [$clog2(W_FIFO_DEPTH+1)-1:0] w_fifo_count;
-  reg                         w_pending_reg;
-  reg  [           WBB_W-1:0] w_pending_idx_reg;
-  reg                         w_pending_beat_reg;
+  reg                               w_pending_reg;
+
+  // Beat reads are counted against the beat FIFO, so it never refuses a push
+  // and its ready goes only to the checker. The queue count is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              w_fifo_in_ready;
+  wire [$clog2(W_FIFO_DEPTH+1)-1:0] w_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [                 WBB_W-1:0] w_pending_idx_reg;
+  reg                               w_pending_beat_reg;
 
   bhn_fifo #(
       .DEPTH(W_FIFO_DEPTH),
@@ -491,7 +639,7 @@ module bhn_mem_port #(
       .rst_n    (rst_n),
       .in_valid (aw_issue),
       .in_ready (w_queue_in_ready),
-      .in_data  (commit_idx),
+      .in_data  (issue_idx),
       .out_valid(w_queue_valid),
       .out_ready(w_read && w_beat_reg),
       .out_data (w_read_idx),
@@ -596,7 +744,7 @@ module bhn_mem_port #(
   // write error waiting one slot in the hold register.
   reg               r_err_reg;
   reg               w_err_reg;
-  reg  [LINE_W-1:0] w_err_line_reg;
+
   reg               hold_valid_reg;
   reg  [LINE_W-1:0] hold_line_reg;
   reg               err_valid_reg;
@@ -611,7 +759,7 @@ module bhn_mem_port #(
       hold_valid_reg <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
-      r_err_reg     <= rd_take && rd_err;
+      r_err_reg     <= rd_line_err;
       w_err_reg     <= b_error;
       err_valid_reg <= r_err_reg || w_err_reg || hold_valid_reg;
       if (r_err_reg) begin
@@ -622,23 +770,22 @@ module bhn_mem_port #(
     end
   end
 
+  // The line of a failed write comes from the entry that B retired in the
+  // previous cycle, the cycle w_err_reg is high.
   always @(posedge clk) begin
-    if (b_error) begin
-      w_err_line_reg <= wot_retire_line;
-    end
     if (r_err_reg) begin
       err_code_reg <= `BHN_ERR_AXI_READ;
       err_line_reg <= r_err_line;
       if (!hold_valid_reg) begin
-        hold_line_reg <= w_err_line_reg;
+        hold_line_reg <= wot_retired_line;
       end
     end else if (hold_valid_reg) begin
       err_code_reg  <= `BHN_ERR_AXI_WRITE;
       err_line_reg  <= hold_line_reg;
-      hold_line_reg <= w_err_line_reg;
+      hold_line_reg <= wot_retired_line;
     end else begin
       err_code_reg <= `BHN_ERR_AXI_WRITE;
-      err_line_reg <= w_err_line_reg;
+      err_line_reg <= wot_retired_line;
     end
   end
 

@@ -16,7 +16,7 @@ module bhn_snoop #(
     input  wire                               snp_cmd_valid,
     output wire                               snp_cmd_ready,
     input  wire [       $clog2(TRACKERS)-1:0] snp_cmd_id,
-    input  wire [         `BHN_SNP_OP_W-1:0]  snp_cmd_op,
+    input  wire [          `BHN_SNP_OP_W-1:0] snp_cmd_op,
     input  wire [              NUM_CORES-1:0] snp_cmd_tgt,
     input  wire [            `BHN_ADDR_W-1:0] snp_cmd_addr,
     input  wire [      $clog2(NUM_CORES)-1:0] snp_cmd_rq_node,
@@ -79,7 +79,6 @@ module bhn_snoop #(
   localparam ENTRIES = TRACKERS + EVB_ENTRIES;
   localparam IDX_W = $clog2(ENTRIES);
   localparam CNT_W = $clog2(NUM_CORES + 1);
-  localparam LEAVES = 1 << CORE_W;
   localparam TAG_W = `BHN_TAG_W;
   localparam NODE_W = `BHN_NODE_W;
   localparam ADDR_W = `BHN_ADDR_W;
@@ -88,9 +87,7 @@ module bhn_snoop #(
   localparam OFFSET_W = ADDR_W - LINE_W;
   localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
   localparam [31:0] TRK_WORD = TRACKERS;
-  localparam [31:0] EVB_WORD = EVB_ENTRIES;
   localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
-  localparam [TAG_W-1:0] EVB_TAGS = EVB_WORD[TAG_W-1:0];
   localparam [IDX_W-1:0] EVB_FIRST = TRK_WORD[IDX_W-1:0];
   localparam [1:0] CHAN_RSP = 2'd1;
 
@@ -102,6 +99,10 @@ module bhn_snoop #(
   wire [    EVB_W-1:0] evs_id;
   wire [NUM_CORES-1:0] evs_tgt;
   wire [   LINE_W-1:0] evs_line;
+  wire [    CNT_W-1:0] evs_count;
+  wire                 evs_dirty_ok;
+
+  wire [    CNT_W-1:0] evb_ins_count;
   reg                  evs_done_valid_reg;
   reg  [    EVB_W-1:0] evs_done_id_reg;
   reg                  evs_done_dirty_reg;
@@ -117,6 +118,7 @@ module bhn_snoop #(
       .evb_ins_line     (evb_ins_line),
       .evb_ins_tgt      (evb_ins_tgt),
       .evb_ins_owner_e  (evb_ins_owner_e),
+      .evb_ins_count    (evb_ins_count),
       .evb_free_count   (evb_free_count),
       .evb_valid        (evb_valid),
       .evb_line         (evb_line),
@@ -139,6 +141,8 @@ module bhn_snoop #(
       .evs_id           (evs_id),
       .evs_tgt          (evs_tgt),
       .evs_line         (evs_line),
+      .evs_count        (evs_count),
+      .evs_dirty_ok     (evs_dirty_ok),
       .evs_done_valid   (evs_done_valid_reg),
       .evs_done_id      (evs_done_id_reg),
       .evs_done_dirty   (evs_done_dirty_reg)
@@ -147,16 +151,16 @@ module bhn_snoop #(
   // ==========================================================================
   // Command stage
   // ==========================================================================
-  reg                      cmd_valid_reg;
-  reg  [        TRK_W-1:0] cmd_id_reg;
-  reg  [`BHN_SNP_OP_W-1:0] cmd_op_reg;
-  reg  [    NUM_CORES-1:0] cmd_tgt_reg;
-  reg  [       ADDR_W-1:0] cmd_addr_reg;
-  reg  [       CORE_W-1:0] cmd_rq_node_reg;
-  reg  [        TAG_W-1:0] cmd_rq_tag_reg;
-  reg                      cmd_dirty_ok_reg;
-  reg                      evb_turn_reg;
-  wire                     snp_fifo_ready;
+  reg cmd_valid_reg;
+  reg [TRK_W-1:0] cmd_id_reg;
+  reg [`BHN_SNP_OP_W-1:0] cmd_op_reg;
+  reg [NUM_CORES-1:0] cmd_tgt_reg;
+  reg [ADDR_W-1:0] cmd_addr_reg;
+  reg [CORE_W-1:0] cmd_rq_node_reg;
+  reg [TAG_W-1:0] cmd_rq_tag_reg;
+  reg cmd_dirty_ok_reg;
+  reg evb_turn_reg;
+  wire snp_fifo_ready;
 
   // Commands and eviction snoops alternate when both wait.
   wire launch_cmd = cmd_valid_reg && snp_fifo_ready && (!evs_valid || !evb_turn_reg);
@@ -200,9 +204,9 @@ module bhn_snoop #(
   wire [NUM_CORES-1:0] launch_tgt = launch_cmd ? cmd_tgt_reg : evs_tgt;
   wire [    IDX_W-1:0] launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
       ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
-  wire                 launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : 1'b1;
-  wire                 launch_send = launch && (|launch_tgt);
-  reg  [    SNP_W-1:0] launch_flit;
+  wire launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
+  wire launch_send = launch && (|launch_tgt);
+  reg [SNP_W-1:0] launch_flit;
 
   always @(*) begin
     launch_flit = {SNP_W{1'b0}};
@@ -221,31 +225,31 @@ module bhn_snoop #(
   end
 
   // ==========================================================================
-  // Target count
+  // Target counts
   // ==========================================================================
-  // A balanced adder tree over the target vector, leaves padded to a power
-  // of two, keeps the count within one cycle for 64 cores.
-  wire [CNT_W-1:0] pop_node[1:2*LEAVES-1];
+  // Counts are taken from registered vectors, the command's here and each
+  // victim's at insertion, so a launch only picks one of two counts.
+  wire [CNT_W-1:0] cmd_count;
+  wire [CNT_W-1:0] launch_count = launch_cmd ? cmd_count : evs_count;
 
-  genvar g;
-  generate
-    for (g = 0; g < LEAVES; g = g + 1) begin : g_leaf
-      if (g < NUM_CORES) begin : g_core
-        assign pop_node[LEAVES+g] = {{(CNT_W - 1) {1'b0}}, launch_tgt[g]};
-      end else begin : g_pad
-        assign pop_node[LEAVES+g] = {CNT_W{1'b0}};
-      end
-    end
-    for (g = 1; g < LEAVES; g = g + 1) begin : g_sum
-      assign pop_node[g] = pop_node[2*g] + pop_node[2*g+1];
-    end
-  endgenerate
+  bhn_popcount #(
+      .WIDTH(NUM_CORES)
+  ) u_cmd_count (
+      .in_vec(cmd_tgt_reg),
+      .count (cmd_count)
+  );
 
-  wire [CNT_W-1:0] launch_count = pop_node[1];
+  bhn_popcount #(
+      .WIDTH(NUM_CORES)
+  ) u_ins_count (
+      .in_vec(evb_ins_tgt),
+      .count (evb_ins_count)
+  );
 
   // ==========================================================================
   // SNP queue
   // ==========================================================================
+  // The queue's ready alone paces the launches, so its count is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(3)-1:0] snp_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -266,12 +270,35 @@ module bhn_snoop #(
   );
 
   // ==========================================================================
+  // Tag to table entry
+  // ==========================================================================
+  // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
+  // take the entries after them. Each entry compares its own tag, and the
+  // response tag is decoded before it is registered.
+  reg     [ENTRIES-1:0] rsp_in_sel;
+  reg     [ENTRIES-1:0] dat_sel;
+  integer               i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (i < TRACKERS) begin
+        rsp_in_sel[i] = (sresp_flit[`BHN_RSP_TAG] == i[TAG_W-1:0]);
+        dat_sel[i]    = dat_done_valid && (dat_done_tag == i[TAG_W-1:0]);
+      end else begin
+        rsp_in_sel[i] = (sresp_flit[`BHN_RSP_TAG] == (EVB_TAG_BASE + i[TAG_W-1:0] - TRK_TAGS));
+        dat_sel[i] = dat_done_valid && (dat_done_tag == (EVB_TAG_BASE + i[TAG_W-1:0] - TRK_TAGS));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Response stage
   // ==========================================================================
   // The responder's final state, status and dbid are not needed at the home.
-  reg               rsp_valid_reg;
+  reg                  rsp_valid_reg;
+  reg [   ENTRIES-1:0] rsp_sel_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [`BHN_RSP_W-1:0] rsp_flit_reg;
+  reg [`BHN_RSP_W-1:0] rsp_flit_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -285,48 +312,38 @@ module bhn_snoop #(
   always @(posedge clk) begin
     if (sresp_valid) begin
       rsp_flit_reg <= sresp_flit;
+      rsp_sel_reg  <= rsp_in_sel;
     end
   end
 
-  wire [TAG_W-1:0] rsp_tag = rsp_flit_reg[`BHN_RSP_TAG];
-  wire             rsp_is_snp = (rsp_flit_reg[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
-  wire [TAG_W-1:0] rsp_evb_off = rsp_tag - EVB_TAG_BASE;
-  wire             rsp_in_range = (rsp_tag < TRK_TAGS) ||
-      ((rsp_tag >= EVB_TAG_BASE) && (rsp_evb_off < EVB_TAGS));
-  wire [IDX_W-1:0] rsp_idx = (rsp_tag < TRK_TAGS) ? rsp_tag[IDX_W-1:0] :
-      (rsp_evb_off[IDX_W-1:0] + EVB_FIRST);
-
-  wire [TAG_W-1:0] dat_evb_off = dat_done_tag - EVB_TAG_BASE;
-  wire             dat_in_range = (dat_done_tag < TRK_TAGS) ||
-      ((dat_done_tag >= EVB_TAG_BASE) && (dat_evb_off < EVB_TAGS));
-  wire [IDX_W-1:0] dat_idx = (dat_done_tag < TRK_TAGS) ? dat_done_tag[IDX_W-1:0] :
-      (dat_evb_off[IDX_W-1:0] + EVB_FIRST);
+  wire               rsp_is_snp = (rsp_flit_reg[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
+  wire               rsp_fwd = rsp_flit_reg[`BHN_RSP_FWD];
+  wire               rsp_dirty = rsp_flit_reg[`BHN_RSP_DIRTY];
 
   // ==========================================================================
   // Response table
   // ==========================================================================
   reg  [ENTRIES-1:0] active_reg;
-  reg  [  CNT_W-1:0] count_reg     [0:ENTRIES-1];
+  reg  [  CNT_W-1:0] count_reg                                                     [0:ENTRIES-1];
   reg  [ENTRIES-1:0] fwd_reg;
   reg  [ENTRIES-1:0] dirty_reg;
   reg  [ENTRIES-1:0] dirty_ok_reg;
   reg  [ENTRIES-1:0] data_reg;
+  reg  [ENTRIES-1:0] waiting;
   reg  [ENTRIES-1:0] complete;
   reg  [ENTRIES-1:0] retire_vec;
 
-  wire               rsp_hit = rsp_valid_reg && rsp_is_snp && rsp_in_range &&
-      active_reg[rsp_idx] && (count_reg[rsp_idx] != {CNT_W{1'b0}});
-  wire               rsp_fwd = rsp_flit_reg[`BHN_RSP_FWD];
-  wire               rsp_dirty = rsp_flit_reg[`BHN_RSP_DIRTY];
-  wire               dat_hit = dat_done_valid && dat_in_range && active_reg[dat_idx];
-  integer            i;
-
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
+      waiting[i] = active_reg[i] && (count_reg[i] != {CNT_W{1'b0}});
       complete[i] = active_reg[i] && (count_reg[i] == {CNT_W{1'b0}}) &&
           (!dirty_reg[i] || data_reg[i]);
     end
   end
+
+  wire               rsp_hit = rsp_valid_reg && rsp_is_snp && (|(rsp_sel_reg & waiting));
+  wire [ENTRIES-1:0] rsp_hit_vec = rsp_hit ? rsp_sel_reg : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] dat_hit_vec = dat_sel & active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,20 +359,32 @@ module bhn_snoop #(
   // Dirty data only counts for a tag that had a WB line steered, otherwise
   // the data is dropped at the steering and the snoop must not wait for it.
   always @(posedge clk) begin
-    if (rsp_hit) begin
-      count_reg[rsp_idx] <= count_reg[rsp_idx] - 1'b1;
-      fwd_reg[rsp_idx]   <= fwd_reg[rsp_idx] || rsp_fwd;
-      dirty_reg[rsp_idx] <= dirty_reg[rsp_idx] || (rsp_dirty && dirty_ok_reg[rsp_idx]);
-    end
-    if (dat_hit) begin
-      data_reg[dat_idx] <= 1'b1;
-    end
-    if (launch) begin
-      count_reg[launch_idx]    <= launch_count;
-      fwd_reg[launch_idx]      <= 1'b0;
-      dirty_reg[launch_idx]    <= 1'b0;
-      dirty_ok_reg[launch_idx] <= launch_dirty_ok;
-      data_reg[launch_idx]     <= 1'b0;
+    if (!rst_n) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        count_reg[i] <= {CNT_W{1'b0}};
+      end
+      fwd_reg      <= {ENTRIES{1'b0}};
+      dirty_reg    <= {ENTRIES{1'b0}};
+      dirty_ok_reg <= {ENTRIES{1'b0}};
+      data_reg     <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (rsp_hit_vec[i]) begin
+          count_reg[i] <= count_reg[i] - 1'b1;
+          fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
+          dirty_reg[i] <= dirty_reg[i] || (rsp_dirty && dirty_ok_reg[i]);
+        end
+        if (dat_hit_vec[i]) begin
+          data_reg[i] <= 1'b1;
+        end
+      end
+      if (launch) begin
+        count_reg[launch_idx]    <= launch_count;
+        fwd_reg[launch_idx]      <= 1'b0;
+        dirty_reg[launch_idx]    <= 1'b0;
+        dirty_ok_reg[launch_idx] <= launch_dirty_ok;
+        data_reg[launch_idx]     <= 1'b0;
+      end
     end
   end
 
@@ -364,42 +393,48 @@ module bhn_snoop #(
   // ==========================================================================
   reg             trk_any;
   reg [TRK_W-1:0] trk_pick;
+  reg             trk_fwd;
+  reg             trk_dirty;
   reg             evb_any;
   reg [EVB_W-1:0] evb_pick;
+  reg             evb_dirty;
 
   always @(*) begin
-    trk_any  = 1'b0;
-    trk_pick = {TRK_W{1'b0}};
+    trk_any   = 1'b0;
+    trk_pick  = {TRK_W{1'b0}};
+    trk_fwd   = 1'b0;
+    trk_dirty = 1'b0;
     for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
       if (complete[i]) begin
-        trk_any  = 1'b1;
-        trk_pick = i[TRK_W-1:0];
+        trk_any   = 1'b1;
+        trk_pick  = i[TRK_W-1:0];
+        trk_fwd   = fwd_reg[i];
+        trk_dirty = dirty_reg[i];
       end
     end
-    evb_any  = 1'b0;
-    evb_pick = {EVB_W{1'b0}};
+    evb_any   = 1'b0;
+    evb_pick  = {EVB_W{1'b0}};
+    evb_dirty = 1'b0;
     for (i = EVB_ENTRIES - 1; i >= 0; i = i - 1) begin
       if (complete[TRACKERS+i]) begin
-        evb_any  = 1'b1;
-        evb_pick = i[EVB_W-1:0];
+        evb_any   = 1'b1;
+        evb_pick  = i[EVB_W-1:0];
+        evb_dirty = dirty_reg[TRACKERS+i];
       end
     end
     retire_vec = {ENTRIES{1'b0}};
-    if (trk_any) begin
-      retire_vec[{{(IDX_W - TRK_W) {1'b0}}, trk_pick}] = 1'b1;
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      retire_vec[i] = trk_any && (trk_pick == i[TRK_W-1:0]);
     end
-    if (evb_any) begin
-      retire_vec[{{(IDX_W - EVB_W) {1'b0}}, evb_pick} + EVB_FIRST] = 1'b1;
+    for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
+      retire_vec[TRACKERS+i] = evb_any && (evb_pick == i[EVB_W-1:0]);
     end
   end
 
-  wire [IDX_W-1:0] trk_pick_idx = {{(IDX_W - TRK_W) {1'b0}}, trk_pick};
-  wire [IDX_W-1:0] evb_pick_idx = {{(IDX_W - EVB_W) {1'b0}}, evb_pick} + EVB_FIRST;
-
-  reg              done_valid_reg;
-  reg  [TRK_W-1:0] done_id_reg;
-  reg              done_fwd_reg;
-  reg              done_dirty_reg;
+  reg             done_valid_reg;
+  reg [TRK_W-1:0] done_id_reg;
+  reg             done_fwd_reg;
+  reg             done_dirty_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -414,12 +449,12 @@ module bhn_snoop #(
   always @(posedge clk) begin
     if (trk_any) begin
       done_id_reg    <= trk_pick;
-      done_fwd_reg   <= fwd_reg[trk_pick_idx];
-      done_dirty_reg <= dirty_reg[trk_pick_idx];
+      done_fwd_reg   <= trk_fwd;
+      done_dirty_reg <= trk_dirty;
     end
     if (evb_any) begin
       evs_done_id_reg    <= evb_pick;
-      evs_done_dirty_reg <= dirty_reg[evb_pick_idx];
+      evs_done_dirty_reg <= evb_dirty;
     end
   end
 
@@ -431,10 +466,10 @@ module bhn_snoop #(
   // ==========================================================================
   // Error events
   // ==========================================================================
-  reg                err_valid_reg;
-  reg [  NODE_W-1:0] err_node_reg;
-  reg [  ADDR_W-1:0] err_addr_reg;
-  wire               rsp_error = rsp_valid_reg && !rsp_hit;
+  reg               err_valid_reg;
+  reg  [NODE_W-1:0] err_node_reg;
+  reg  [ADDR_W-1:0] err_addr_reg;
+  wire              rsp_error = rsp_valid_reg && !rsp_hit;
 
   always @(posedge clk) begin
     if (!rst_n) begin

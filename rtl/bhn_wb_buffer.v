@@ -5,48 +5,48 @@
 module bhn_wb_buffer #(
     parameter WBB_LINES = 16
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // ------------------------------------------------------------------------
     // Tracker reservation
     // ------------------------------------------------------------------------
-    input  wire                              trk_wbl_req_valid,
-    output wire                              trk_wbl_req_ready,
-    input  wire [           `BHN_LINE_W-1:0] trk_wbl_req_line,
-    output wire [                 $clog2(WBB_LINES)-1:0] trk_wbl_idx,
-    input  wire                              trk_wbl_rel_valid,
-    input  wire [                 $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input  wire                             trk_wbl_req_valid,
+    output wire                             trk_wbl_req_ready,
+    input  wire [          `BHN_LINE_W-1:0] trk_wbl_req_line,
+    output wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
+    input  wire                             trk_wbl_rel_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
     // ------------------------------------------------------------------------
     // Eviction reservation
     // ------------------------------------------------------------------------
-    input  wire                              evb_wbl_req_valid,
-    output wire                              evb_wbl_req_ready,
-    input  wire [           `BHN_LINE_W-1:0] evb_wbl_req_line,
-    output wire [                 $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    input  wire                              evb_wbl_rel_valid,
-    input  wire [                 $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    input  wire                             evb_wbl_req_valid,
+    output wire                             evb_wbl_req_ready,
+    input  wire [          `BHN_LINE_W-1:0] evb_wbl_req_line,
+    output wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    input  wire                             evb_wbl_rel_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
     // ------------------------------------------------------------------------
     // Line data in, from the DAT steering
     // ------------------------------------------------------------------------
-    input  wire                              wbw_valid,
-    input  wire [                 $clog2(WBB_LINES)-1:0] wbw_idx,
-    input  wire                              wbw_beat,
-    input  wire [           `BHN_BEAT_W-1:0] wbw_data,
+    input  wire                             wbw_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] wbw_idx,
+    input  wire                             wbw_beat,
+    input  wire [          `BHN_BEAT_W-1:0] wbw_data,
     // ------------------------------------------------------------------------
     // Line data out, to the W channel
     // ------------------------------------------------------------------------
-    input  wire                              wrd_valid,
-    input  wire [                 $clog2(WBB_LINES)-1:0] wrd_idx,
-    input  wire                              wrd_beat,
-    output wire [           `BHN_BEAT_W-1:0] wrd_data,
-    input  wire                              wdone_valid,
-    input  wire [                 $clog2(WBB_LINES)-1:0] wdone_idx,
+    input  wire                             wrd_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] wrd_idx,
+    input  wire                             wrd_beat,
+    output wire [          `BHN_BEAT_W-1:0] wrd_data,
+    input  wire                             wdone_valid,
+    input  wire [    $clog2(WBB_LINES)-1:0] wdone_idx,
     // ------------------------------------------------------------------------
     // Line state for the read hazard check
     // ------------------------------------------------------------------------
-    output wire [             WBB_LINES-1:0] line_valid,
+    output wire [            WBB_LINES-1:0] line_valid,
     output wire [WBB_LINES*`BHN_LINE_W-1:0] line_addr,
-    output wire [             WBB_LINES-1:0] line_free
+    output wire [            WBB_LINES-1:0] line_free
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
@@ -57,14 +57,14 @@ module bhn_wb_buffer #(
   // ==========================================================================
   // Free list picks
   // ==========================================================================
-  reg  [WBB_LINES-1:0] valid_reg;
-  reg  [WBB_LINES-1:0] valid_next;
-  reg  [   LINE_W-1:0] addr_reg     [0:WBB_LINES-1];
-  reg                  evb_turn_reg;
+  reg     [WBB_LINES-1:0] valid_reg;
+  reg     [WBB_LINES-1:0] valid_next;
+  reg     [   LINE_W-1:0] addr_reg     [0:WBB_LINES-1];
+  reg                     evb_turn_reg;
 
-  reg  [    WBB_W-1:0] low_idx;
-  reg  [    WBB_W-1:0] high_idx;
-  integer              i;
+  reg     [    WBB_W-1:0] low_idx;
+  reg     [    WBB_W-1:0] high_idx;
+  integer                 i;
 
   always @(*) begin
     low_idx  = {WBB_W{1'b0}};

@@ -6,37 +6,39 @@ module bhn_write_order #(
     parameter WBB_LINES   = 16,
     parameter WOT_ENTRIES = 32
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // ------------------------------------------------------------------------
     // Allocation at AW issue
     // ------------------------------------------------------------------------
-    input  wire                               alloc_valid,
-    input  wire [            `BHN_LINE_W-1:0] alloc_line,
-    input  wire [    $clog2(WBB_LINES)-1:0]   alloc_id,
-    output wire [  $clog2(WOT_ENTRIES)-1:0]   alloc_idx,
-    output wire                               full,
+    input  wire                           alloc_valid,
+    input  wire [        `BHN_LINE_W-1:0] alloc_line,
+    input  wire [  $clog2(WBB_LINES)-1:0] alloc_id,
+    output wire [$clog2(WOT_ENTRIES)-1:0] alloc_idx,
+    output wire                           full,
     // ------------------------------------------------------------------------
     // Retirement on B
     // ------------------------------------------------------------------------
-    input  wire                               b_valid,
-    input  wire [          `BHN_AXI_ID_W-1:0] b_id,
-    output wire [            WOT_ENTRIES-1:0] retire_vec,
-    output reg  [            `BHN_LINE_W-1:0] retire_line,
-    output wire                               b_unexpected,
+    input  wire                           b_valid,
+    input  wire [      `BHN_AXI_ID_W-1:0] b_id,
+    output wire [        WOT_ENTRIES-1:0] retire_vec,
+    output reg  [        `BHN_LINE_W-1:0] retired_line,
+
+    output wire                   b_unexpected,
     // ------------------------------------------------------------------------
     // Line lookups
     // ------------------------------------------------------------------------
-    input  wire [            `BHN_LINE_W-1:0] aw_line,
-    output wire                               aw_hit,
-    input  wire [            `BHN_LINE_W-1:0] ar_line,
-    output wire [            WOT_ENTRIES-1:0] ar_match
+    input  wire [`BHN_LINE_W-1:0] rd_line,
+    output wire [WOT_ENTRIES-1:0] rd_match,
+    input  wire [`BHN_LINE_W-1:0] wr_line,
+    output wire [WOT_ENTRIES-1:0] wr_match
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
   localparam WOT_W = $clog2(WOT_ENTRIES);
   localparam SEQ_W = WOT_W + 1;
   localparam LINE_W = `BHN_LINE_W;
+  localparam [WOT_ENTRIES-1:0] ENTRY_ONE = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Entries
@@ -44,18 +46,18 @@ module bhn_write_order #(
   // Writes that share an AWID get their B responses in issue order, so each
   // entry carries a per-ID sequence number and B retires the entry whose
   // number matches the ID's retire counter.
-  reg [WOT_ENTRIES-1:0] valid_reg;
-  reg [     LINE_W-1:0] line_reg       [0:WOT_ENTRIES-1];
-  reg [      WBB_W-1:0] id_reg         [0:WOT_ENTRIES-1];
-  reg [      SEQ_W-1:0] seq_reg        [0:WOT_ENTRIES-1];
-  reg [      SEQ_W-1:0] issue_seq_reg  [  0:WBB_LINES-1];
-  reg [      SEQ_W-1:0] retire_seq_reg [  0:WBB_LINES-1];
+  reg     [WOT_ENTRIES-1:0] valid_reg;
+  reg     [     LINE_W-1:0] line_reg      [0:WOT_ENTRIES-1];
+  reg     [      WBB_W-1:0] id_reg        [0:WOT_ENTRIES-1];
+  reg     [      SEQ_W-1:0] seq_reg       [0:WOT_ENTRIES-1];
+  reg     [      SEQ_W-1:0] issue_seq_reg [  0:WBB_LINES-1];
+  reg     [      SEQ_W-1:0] retire_seq_reg[  0:WBB_LINES-1];
 
   // ==========================================================================
   // Free entry pick
   // ==========================================================================
-  reg [      WOT_W-1:0] free_idx;
-  integer               i;
+  reg     [      WOT_W-1:0] free_idx;
+  integer                   i;
 
   always @(*) begin
     free_idx = {WOT_W{1'b0}};
@@ -76,14 +78,16 @@ module bhn_write_order #(
   wire [      WBB_W-1:0] b_short = b_id[WBB_W-1:0];
   wire [      SEQ_W-1:0] b_seq = retire_seq_reg[b_short];
   reg  [WOT_ENTRIES-1:0] b_match;
+  reg  [WOT_ENTRIES-1:0] retired_reg;
 
   always @(*) begin
-    retire_line = {LINE_W{1'b0}};
+    retired_line = {LINE_W{1'b0}};
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
       b_match[i] = b_valid && b_id_ok && valid_reg[i] && (id_reg[i] == b_short) &&
           (seq_reg[i] == b_seq);
-      if (b_match[i]) begin
-        retire_line = retire_line | line_reg[i];
+      // the retired entry keeps its line until it is allocated again
+      if (retired_reg[i]) begin
+        retired_line = retired_line | line_reg[i];
       end
     end
   end
@@ -95,31 +99,34 @@ module bhn_write_order #(
   // ==========================================================================
   // Line lookups
   // ==========================================================================
-  reg [WOT_ENTRIES-1:0] aw_match;
-  reg [WOT_ENTRIES-1:0] ar_match_vec;
+  reg [WOT_ENTRIES-1:0] rd_match_vec;
+  reg [WOT_ENTRIES-1:0] wr_match_vec;
 
   always @(*) begin
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-      aw_match[i]     = valid_reg[i] && (line_reg[i] == aw_line);
-      ar_match_vec[i] = valid_reg[i] && (line_reg[i] == ar_line);
+      rd_match_vec[i] = valid_reg[i] && (line_reg[i] == rd_line);
+      wr_match_vec[i] = valid_reg[i] && (line_reg[i] == wr_line);
     end
   end
 
-  assign aw_hit   = |aw_match;
-  assign ar_match = ar_match_vec;
+  assign rd_match = rd_match_vec;
+  assign wr_match = wr_match_vec;
 
   // ==========================================================================
   // Entry update
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {WOT_ENTRIES{1'b0}};
+      valid_reg   <= {WOT_ENTRIES{1'b0}};
+      retired_reg <= {WOT_ENTRIES{1'b0}};
       for (i = 0; i < WBB_LINES; i = i + 1) begin
         issue_seq_reg[i]  <= {SEQ_W{1'b0}};
         retire_seq_reg[i] <= {SEQ_W{1'b0}};
       end
     end else begin
-      valid_reg <= (valid_reg & ~b_match) | ({{(WOT_ENTRIES - 1) {1'b0}}, alloc_valid} << free_idx);
+      valid_reg   <= (valid_reg & ~b_match) | (alloc_valid ? (ENTRY_ONE << free_idx) : {WOT_ENTRIES{1'b0}});
+      retired_reg <= b_match;
+
       if (alloc_valid) begin
         issue_seq_reg[alloc_id] <= issue_seq_reg[alloc_id] + 1'b1;
       end

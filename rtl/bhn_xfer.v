@@ -83,7 +83,6 @@ module bhn_xfer #(
   localparam TRK_W = $clog2(TRACKERS);
   localparam WBB_W = $clog2(WBB_LINES);
   localparam STEER_N = TRACKERS + EVB_ENTRIES;
-  localparam STEER_W = $clog2(STEER_N);
   localparam TAG_W = `BHN_TAG_W;
   localparam BEAT_W = `BHN_BEAT_W;
   localparam DAT_W = `BHN_DAT_W;
@@ -92,20 +91,17 @@ module bhn_xfer #(
   localparam OUT_W = TRK_W + DAT_W;
   localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
   localparam [31:0] TRK_WORD = TRACKERS;
-  localparam [31:0] EVB_WORD = EVB_ENTRIES;
   localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
-  localparam [TAG_W-1:0] EVB_TAGS = EVB_WORD[TAG_W-1:0];
-  localparam [STEER_W-1:0] EVB_FIRST = TRK_WORD[STEER_W-1:0];
   localparam [1:0] CHAN_DAT = 2'd2;
 
   // ==========================================================================
   // Line buffer
   // ==========================================================================
   // Memory data is the only writer for now, so read data is never stalled.
-  reg                 lb_read;
-  reg  [   TRK_W-1:0] snd_id_reg;
-  reg                 snd_beat_reg;
-  wire [  BEAT_W-1:0] lb_rdata;
+  reg               lb_read;
+  reg  [ TRK_W-1:0] snd_id_reg;
+  reg               snd_beat_reg;
+  wire [BEAT_W-1:0] lb_rdata;
 
   bhn_ram_1r1w #(
       .DEPTH(TRACKERS * 2),
@@ -126,27 +122,23 @@ module bhn_xfer #(
   // ==========================================================================
   // Read completion
   // ==========================================================================
-  reg [TRACKERS-1:0] beat0_err_reg;
-  reg                mrd_done_valid_reg;
-  reg [   TRK_W-1:0] mrd_done_id_reg;
-  reg                mrd_done_err_reg;
+  // The error flag of the last beat covers the whole line.
+  reg             mrd_done_valid_reg;
+  reg [TRK_W-1:0] mrd_done_id_reg;
+  reg             mrd_done_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat0_err_reg      <= {TRACKERS{1'b0}};
       mrd_done_valid_reg <= 1'b0;
     end else begin
       mrd_done_valid_reg <= rd_valid && rd_last;
-      if (rd_valid && !rd_last) begin
-        beat0_err_reg[rd_id] <= rd_err;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (rd_valid && rd_last) begin
       mrd_done_id_reg  <= rd_id;
-      mrd_done_err_reg <= rd_err || beat0_err_reg[rd_id];
+      mrd_done_err_reg <= rd_err;
     end
   end
 
@@ -157,19 +149,19 @@ module bhn_xfer #(
   // ==========================================================================
   // Send sequencer
   // ==========================================================================
-  reg                             snd_valid_reg;
-  reg  [              CORE_W-1:0] snd_node_reg;
-  reg  [               TAG_W-1:0] snd_tag_reg;
-  reg  [     `BHN_STATE_W-1:0]    snd_state_reg;
-  reg  [    `BHN_STATUS_W-1:0]    snd_status_reg;
+  reg                            snd_valid_reg;
+  reg  [             CORE_W-1:0] snd_node_reg;
+  reg  [              TAG_W-1:0] snd_tag_reg;
+  reg  [       `BHN_STATE_W-1:0] snd_state_reg;
+  reg  [      `BHN_STATUS_W-1:0] snd_status_reg;
   wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  reg                             pend_valid_reg;
-  reg  [               TRK_W-1:0] pend_id_reg;
-  reg  [              CORE_W-1:0] pend_node_reg;
-  reg  [               TAG_W-1:0] pend_tag_reg;
-  reg  [     `BHN_STATE_W-1:0]    pend_state_reg;
-  reg  [    `BHN_STATUS_W-1:0]    pend_status_reg;
-  reg                             pend_beat_reg;
+  reg                            pend_valid_reg;
+  reg  [              TRK_W-1:0] pend_id_reg;
+  reg  [             CORE_W-1:0] pend_node_reg;
+  reg  [              TAG_W-1:0] pend_tag_reg;
+  reg  [       `BHN_STATE_W-1:0] pend_state_reg;
+  reg  [      `BHN_STATUS_W-1:0] pend_status_reg;
+  reg                            pend_beat_reg;
 
   // Room is counted with the read in flight so the output FIFO never overflows.
   always @(*) begin
@@ -219,14 +211,14 @@ module bhn_xfer #(
   reg [DAT_W-1:0] send_flit;
 
   always @(*) begin
-    send_flit                   = {DAT_W{1'b0}};
-    send_flit[`BHN_DAT_OP]      = `BHN_DAT_COMP_DATA;
-    send_flit[`BHN_DAT_NODE]    = {{(NODE_W - CORE_W) {1'b0}}, pend_node_reg};
-    send_flit[`BHN_DAT_TAG]     = pend_tag_reg;
-    send_flit[`BHN_DAT_BEAT]    = pend_beat_reg;
-    send_flit[`BHN_DAT_STATUS]  = pend_status_reg;
-    send_flit[`BHN_DAT_STATE]   = pend_state_reg;
-    send_flit[`BHN_DAT_DATA]    = lb_rdata;
+    send_flit                  = {DAT_W{1'b0}};
+    send_flit[`BHN_DAT_OP]     = `BHN_DAT_COMP_DATA;
+    send_flit[`BHN_DAT_NODE]   = {{(NODE_W - CORE_W) {1'b0}}, pend_node_reg};
+    send_flit[`BHN_DAT_TAG]    = pend_tag_reg;
+    send_flit[`BHN_DAT_BEAT]   = pend_beat_reg;
+    send_flit[`BHN_DAT_STATUS] = pend_status_reg;
+    send_flit[`BHN_DAT_STATE]  = pend_state_reg;
+    send_flit[`BHN_DAT_DATA]   = lb_rdata;
   end
 
   // ==========================================================================
@@ -277,12 +269,39 @@ module bhn_xfer #(
   assign snd_done_id    = snd_done_id_reg;
 
   // ==========================================================================
+  // Tag to steering entry
+  // ==========================================================================
+  // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
+  // take the entries after them. Each entry compares its own tag, so the
+  // inbound tag is decoded to one entry bit before it is registered.
+  reg     [STEER_N-1:0] in_sel;
+  reg     [STEER_N-1:0] trk_steer_sel;
+  reg     [STEER_N-1:0] evb_steer_sel;
+  integer               i;
+
+  always @(*) begin
+    for (i = 0; i < STEER_N; i = i + 1) begin
+      if (i < TRACKERS) begin
+        in_sel[i]        = (dat_in_flit[`BHN_DAT_TAG] == i[TAG_W-1:0]);
+        trk_steer_sel[i] = trk_steer_valid && (trk_steer_tag == i[TAG_W-1:0]);
+        evb_steer_sel[i] = 1'b0;
+      end else begin
+        in_sel[i] = (dat_in_flit[`BHN_DAT_TAG] == (EVB_TAG_BASE + i[TAG_W-1:0] - TRK_TAGS));
+        trk_steer_sel[i] = 1'b0;
+        evb_steer_sel[i] = evb_steer_valid &&
+            (evb_steer_tag == (EVB_TAG_BASE + i[TAG_W-1:0] - TRK_TAGS));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Inbound DAT stage
   // ==========================================================================
   // Status and state of inbound write data are not used.
-  reg              din_valid_reg;
+  reg               din_valid_reg;
+  reg [STEER_N-1:0] din_sel_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [DAT_W-1:0] din_flit_reg;
+  reg [  DAT_W-1:0] din_flit_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -296,50 +315,39 @@ module bhn_xfer #(
   always @(posedge clk) begin
     if (dat_in_valid) begin
       din_flit_reg <= dat_in_flit;
+      din_sel_reg  <= in_sel;
     end
   end
 
   wire [`BHN_DAT_OP_W-1:0] din_op = din_flit_reg[`BHN_DAT_OP];
-  wire [        TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
-  wire                     din_beat = din_flit_reg[`BHN_DAT_BEAT];
-  wire [       NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
-  wire                     din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) ||
-      (din_op == `BHN_DAT_SNP_DATA);
-
-  // ==========================================================================
-  // Tag to steering entry
-  // ==========================================================================
-  // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
-  // take the entries after them.
-  // Steering tags are always in range, so only their low bits index the table.
-  wire [  TAG_W-1:0] din_evb_off = din_tag - EVB_TAG_BASE;
-  wire               din_is_trk = (din_tag < TRK_TAGS);
-  wire               din_is_evb = (din_tag >= EVB_TAG_BASE) && (din_evb_off < EVB_TAGS);
-  wire [STEER_W-1:0] din_idx = din_is_trk ? din_tag[STEER_W-1:0] :
-      (din_evb_off[STEER_W-1:0] + EVB_FIRST);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  TAG_W-1:0] trk_steer_full = trk_steer_tag;
-  wire [  TAG_W-1:0] evb_steer_off = evb_steer_tag - EVB_TAG_BASE;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [STEER_W-1:0] trk_steer_idx = trk_steer_full[STEER_W-1:0];
-  wire [STEER_W-1:0] evb_steer_idx = evb_steer_off[STEER_W-1:0] + EVB_FIRST;
+  wire [TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
+  wire din_beat = din_flit_reg[`BHN_DAT_BEAT];
+  wire [NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
+  wire din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) || (din_op == `BHN_DAT_SNP_DATA);
 
   // ==========================================================================
   // Steering table
   // ==========================================================================
-  reg  [STEER_N-1:0] st_valid_reg;
-  reg  [STEER_N-1:0] st_beat0_reg;
-  reg  [STEER_N-1:0] st_beat1_reg;
-  reg  [  WBB_W-1:0] st_wbl_reg    [0:STEER_N-1];
+  reg [STEER_N-1:0] st_valid_reg;
+  reg [STEER_N-1:0] st_beat0_reg;
+  reg [STEER_N-1:0] st_beat1_reg;
+  reg [WBB_W-1:0] st_wbl_reg[0:STEER_N-1];
+  reg [WBB_W-1:0] din_wbl;
 
-  wire               din_steered = (din_is_trk || din_is_evb) && st_valid_reg[din_idx];
-  wire               din_seen = din_beat ? st_beat1_reg[din_idx] : st_beat0_reg[din_idx];
-  wire               din_other = din_beat ? st_beat0_reg[din_idx] : st_beat1_reg[din_idx];
-  wire               din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
-  wire               din_last = din_hit && din_other;
-  wire               din_error = din_valid_reg && !din_hit;
-  wire [  WBB_W-1:0] din_wbl = st_wbl_reg[din_idx];
-  integer            i;
+  always @(*) begin
+    din_wbl = {WBB_W{1'b0}};
+    for (i = 0; i < STEER_N; i = i + 1) begin
+      din_wbl = din_wbl | (din_sel_reg[i] ? st_wbl_reg[i] : {WBB_W{1'b0}});
+    end
+  end
+
+  wire din_steered = |(din_sel_reg & st_valid_reg);
+  wire din_seen = |(din_sel_reg & (din_beat ? st_beat1_reg : st_beat0_reg));
+  wire din_other = |(din_sel_reg & (din_beat ? st_beat0_reg : st_beat1_reg));
+  wire din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
+  wire din_last = din_hit && din_other;
+  wire din_error = din_valid_reg && !din_hit;
+  wire [STEER_N-1:0] din_hit_vec = din_hit ? din_sel_reg : {STEER_N{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,47 +355,42 @@ module bhn_xfer #(
       st_beat0_reg <= {STEER_N{1'b0}};
       st_beat1_reg <= {STEER_N{1'b0}};
     end else begin
-      // released lines drop their steering
       for (i = 0; i < STEER_N; i = i + 1) begin
-        if ((trk_wbl_rel_valid && (st_wbl_reg[i] == trk_wbl_rel_idx)) ||
-            (evb_wbl_rel_valid && (st_wbl_reg[i] == evb_wbl_rel_idx))) begin
+        if (trk_steer_sel[i] || evb_steer_sel[i]) begin
+          // new steering
+          st_valid_reg[i] <= 1'b1;
+          st_beat0_reg[i] <= 1'b0;
+          st_beat1_reg[i] <= 1'b0;
+        end else if (din_hit_vec[i] && din_last) begin
+          // second beat in
           st_valid_reg[i] <= 1'b0;
-        end
-      end
-
-      // beat arrival
-      if (din_hit) begin
-        if (din_last) begin
-          st_valid_reg[din_idx] <= 1'b0;
-          st_beat0_reg[din_idx] <= 1'b0;
-          st_beat1_reg[din_idx] <= 1'b0;
-        end else if (din_beat) begin
-          st_beat1_reg[din_idx] <= 1'b1;
+          st_beat0_reg[i] <= 1'b0;
+          st_beat1_reg[i] <= 1'b0;
         end else begin
-          st_beat0_reg[din_idx] <= 1'b1;
+          // first beat in, or the line released unused
+          if (din_hit_vec[i] && din_beat) begin
+            st_beat1_reg[i] <= 1'b1;
+          end
+          if (din_hit_vec[i] && !din_beat) begin
+            st_beat0_reg[i] <= 1'b1;
+          end
+          if ((trk_wbl_rel_valid && (st_wbl_reg[i] == trk_wbl_rel_idx)) ||
+              (evb_wbl_rel_valid && (st_wbl_reg[i] == evb_wbl_rel_idx))) begin
+            st_valid_reg[i] <= 1'b0;
+          end
         end
-      end
-
-      // new steering
-      if (trk_steer_valid) begin
-        st_valid_reg[trk_steer_idx] <= 1'b1;
-        st_beat0_reg[trk_steer_idx] <= 1'b0;
-        st_beat1_reg[trk_steer_idx] <= 1'b0;
-      end
-      if (evb_steer_valid) begin
-        st_valid_reg[evb_steer_idx] <= 1'b1;
-        st_beat0_reg[evb_steer_idx] <= 1'b0;
-        st_beat1_reg[evb_steer_idx] <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (trk_steer_valid) begin
-      st_wbl_reg[trk_steer_idx] <= trk_steer_wbl;
-    end
-    if (evb_steer_valid) begin
-      st_wbl_reg[evb_steer_idx] <= evb_steer_wbl;
+    for (i = 0; i < STEER_N; i = i + 1) begin
+      if (trk_steer_sel[i]) begin
+        st_wbl_reg[i] <= trk_steer_wbl;
+      end
+      if (evb_steer_sel[i]) begin
+        st_wbl_reg[i] <= evb_steer_wbl;
+      end
     end
   end
 

@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/bhn_fifo.v
+rtl/bhn_ram_1r1w.v
+rtl/macros/fakeregfile_128x64.v
+rtl/macros/fakeregfile_64x64.v
+rtl/macros/fakeregfile_32x46.v
+rtl/bhn_wb_buffer.v
+rtl/bhn_write_order.v
+rtl/bhn_mem_port.v
+rtl/bhn_xfer.v
+rtl/bhn_evict_buffer.v
+rtl/bhn_popcount.v
+rtl/bhn_snoop.v
+rtl/checkers/bhn_mem_port_chk.sv
+rtl/checkers/bhn_xfer_chk.sv
+rtl/checkers/bhn_snoop_chk.sv
+dv/unit/data/tb_data.sv

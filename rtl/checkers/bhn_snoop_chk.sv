@@ -1,0 +1,151 @@
+// ============================================================================
+// bhn_snoop_chk.sv : snoop unit and eviction buffer assertions
+// ============================================================================
+`include "bhn_defs.vh"
+module bhn_snoop_chk #(
+    parameter TRACKERS    = 64,
+    parameter EVB_ENTRIES = 8
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    snp_cmd_valid,
+    input logic                                    snp_cmd_ready,
+    input logic [            $clog2(TRACKERS)-1:0] snp_cmd_id,
+    input logic                                    snp_done_valid,
+    input logic [            $clog2(TRACKERS)-1:0] snp_done_id,
+    input logic                                    snp_snp_valid,
+    input logic                                    snp_snp_ready,
+    input logic [                  `BHN_SNP_W-1:0] snp_snp_flit,
+    input logic                                    evb_ins_valid,
+    input logic [       $clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
+    input logic [                 EVB_ENTRIES-1:0] evb_valid,
+    input logic                                    evb_new_valid,
+    input logic [         $clog2(EVB_ENTRIES)-1:0] evb_new_id,
+    input logic                                    evb_end_valid,
+    input logic [         $clog2(EVB_ENTRIES)-1:0] evb_end_id,
+    input logic                                    launch,
+    input logic [$clog2(TRACKERS+EVB_ENTRIES)-1:0] launch_idx,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] active_reg,
+    input logic                                    evb_wbl_req_valid,
+    input logic                                    evb_wbl_rel_valid,
+    input logic                                    evb_steer_valid,
+    input logic                                    err_valid,
+    input logic                                    rsp_hit,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] rsp_sel_reg
+);
+
+  // ==========================================================================
+  // SNP out handshake
+  // ==========================================================================
+  a_snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_snp_valid && !snp_snp_ready |=> snp_snp_valid && $stable(
+      snp_snp_flit
+  ));
+
+  a_snp_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_snp_valid |-> |snp_snp_flit[`BHN_SNP_TGT]);
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        snp_snp_valid,
+        snp_cmd_ready,
+        snp_done_valid,
+        evb_end_valid,
+        evb_valid,
+        evb_free_count,
+        evb_wbl_req_valid,
+        evb_wbl_rel_valid,
+        evb_steer_valid,
+        err_valid,
+        active_reg
+      }
+  ));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !snp_snp_valid && !snp_done_valid && !evb_end_valid);
+
+  // ==========================================================================
+  // One snoop per tracker
+  // ==========================================================================
+  logic [TRACKERS-1:0] cmd_busy;
+  logic                cmd_take;
+
+  assign cmd_take = snp_cmd_valid && snp_cmd_ready;
+
+  a_cmd_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !cmd_busy[snp_cmd_id]);
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_done_valid |-> cmd_busy[snp_done_id]);
+
+  a_launch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> !active_reg[launch_idx]);
+
+  a_rsp_active :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_hit |-> $onehot(
+      rsp_sel_reg
+  ) && (|(rsp_sel_reg & active_reg)));
+
+  a_done_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_done_valid |-> !active_reg[{
+    {($clog2(TRACKERS+EVB_ENTRIES)-$clog2(TRACKERS)) {1'b0}}, snp_done_id
+  }]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_busy <= '0;
+    end else begin
+      if (snp_done_valid) cmd_busy[snp_done_id] <= 1'b0;
+      if (cmd_take) cmd_busy[snp_cmd_id] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Eviction buffer occupancy
+  // ==========================================================================
+  // The end pulse comes in the cycle the entry is already free again.
+  logic [EVB_ENTRIES-1:0] evb_held;
+  int                     occupancy;
+
+  logic [EVB_ENTRIES-1:0] evb_ending;
+
+  assign evb_ending = evb_end_valid ? ({{(EVB_ENTRIES - 1) {1'b0}}, 1'b1} << evb_end_id) : '0;
+  assign occupancy  = $countones(evb_held & ~evb_ending);
+
+  a_evb_not_overfilled :
+  assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> occupancy < EVB_ENTRIES);
+
+  a_evb_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(evb_free_count) == EVB_ENTRIES - occupancy);
+
+  a_evb_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(evb_valid) == occupancy);
+
+  a_evb_new_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_new_valid |-> !evb_valid[evb_new_id] &&
+      (!evb_held[evb_new_id] || (evb_end_valid && (evb_end_id == evb_new_id))));
+
+  a_evb_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evb_end_valid |-> evb_held[evb_end_id] && !evb_valid[evb_end_id]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evb_held <= '0;
+    end else begin
+      if (evb_end_valid) evb_held[evb_end_id] <= 1'b0;
+      if (evb_new_valid) evb_held[evb_new_id] <= 1'b1;
+    end
+  end
+
+endmodule
+
+bind bhn_snoop bhn_snoop_chk #(
+    .TRACKERS   (TRACKERS),
+    .EVB_ENTRIES(EVB_ENTRIES)
+) u_snoop_chk (.*);
