@@ -383,6 +383,7 @@ module bhn_tracker #(
   // The bank D3 writes next cycle is the bank of the set now in D2.
   reg                    offer_valid_reg;
   reg  [      TRK_W-1:0] offer_id_reg;
+  reg  [   TRACKERS-1:0] offer_pick_reg;
   reg  [      SET_W-1:0] offer_set_reg;
   wire                   issue_fire;
   wire [      SET_W-1:0] d1_set = blk_set[0+:SET_W];
@@ -397,7 +398,7 @@ module bhn_tracker #(
       ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
       blocked[i] = (blk_set_valid[0] && (ent_set == d1_set)) ||
           (blk_set_valid[1] && ((DIR_BANKS == 1) || (ent_set[BANK_W-1:0] == d2_bank))) ||
-          (issue_fire && ((ent_set == offer_set_reg) || (offer_id_reg == i[TRK_W-1:0])));
+          (issue_fire && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
     end
   end
 
@@ -530,7 +531,7 @@ module bhn_tracker #(
           .evb_new_valid (evb_new_valid),
           .evb_new_id    (evb_new_id),
           .evb_new_line  (evb_new_line),
-          .iss_grant     (issue_fire && (offer_id_reg == g)),
+          .iss_grant     (issue_fire && offer_pick_reg[g]),
           .d3_hit        (d3_vec[g]),
           .d3_replay     (d3_replay),
           .d3_fail       (d3_fail),
@@ -737,8 +738,10 @@ module bhn_tracker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
+      offer_pick_reg  <= {TRACKERS{1'b0}};
     end else begin
       offer_valid_reg <= |iss_cand;
+      offer_pick_reg  <= iss_pick;
     end
   end
 
@@ -754,7 +757,7 @@ module bhn_tracker #(
   // Pipeline, memory read, snoop and data send requests
   // ==========================================================================
   // the offered entry may have parked since it was chosen
-  assign iss_valid        = offer_valid_reg && ent_req_iss[offer_id_reg];
+  assign iss_valid        = offer_valid_reg && |(offer_pick_reg & ent_req_iss);
   assign iss_id           = offer_id_reg;
   assign iss_class        = offer_class_reg;
   assign iss_src          = offer_src_reg;
