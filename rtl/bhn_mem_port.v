@@ -177,6 +177,7 @@ module bhn_mem_port #(
   wire [WOT_ENTRIES-1:0] commit_wot_match;
   reg  [     LINE_W-1:0] mrd_line_reg;
   wire [WOT_ENTRIES-1:0] mrd_wot_match;
+  wire [WOT_ENTRIES-1:0] new_wot_match;
 
   bhn_write_order #(
       .WBB_LINES  (WBB_LINES),
@@ -196,6 +197,8 @@ module bhn_mem_port #(
       .b_unexpected(wot_b_unexpected),
       .rd_line     (mrd_line_reg),
       .rd_match    (mrd_wot_match),
+      .new_line    (mrd_line),
+      .new_match   (new_wot_match),
       .wr_line     (commit_line),
       .wr_match    (commit_wot_match)
   );
@@ -207,7 +210,7 @@ module bhn_mem_port #(
   // entries, captured once by address compare. The sets then change by the
   // events below, so only new reservations are compared with waiting reads.
   // Index decodes are gated by their valid so an unknown index stays out.
-  wire [WBB_LINES-1:0] issue_vec = aw_issue ? (LINE_ONE << issue_idx) : {WBB_LINES{1'b0}};
+  wire [WBB_LINES-1:0] issue_vec = aw_issue ? cm_grant : {WBB_LINES{1'b0}};
   wire [WBB_LINES-1:0] commit_vec =
       wbl_commit_valid ? (LINE_ONE << wbl_commit_idx) : {WBB_LINES{1'b0}};
 
@@ -293,7 +296,26 @@ module bhn_mem_port #(
   wire [WOT_ENTRIES-1:0] mrd_wot_dep =
       (mrd_wot_match & ~wot_retire_vec) |
       ((|(mrd_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
-  wire mrd_clean = !(|mrd_wb_dep) && !(|mrd_wot_dep);
+
+  // The staged read bypasses only with no match at all, so the decision does
+  // not wait for this cycle's frees, moves and B retirements. A read held
+  // back by one of those is ready from the pending table a cycle later.
+  wire mrd_clean = !(|mrd_wb_match) && !(|mrd_wot_match);
+
+  // A new read goes straight to AR when nothing older waits and no WB line,
+  // write ordering entry or reservation in this cycle can hold its line. The
+  // reservation ports are not compared, so any request sends the read the
+  // long way.
+  reg [WBB_LINES-1:0] new_wb_match;
+
+  always @(*) begin
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:LINE_W] == mrd_line);
+    end
+  end
+
+  wire new_clean = !(|new_wb_match) && !(|new_wot_match) &&
+      !trk_wbl_req_valid && !evb_wbl_req_valid;
 
   // ==========================================================================
   // Pending reads
@@ -348,9 +370,13 @@ module bhn_mem_port #(
   wire              ar_from_pend = ar_free && pend_any;
   wire              ar_bypass = ar_free && !pend_any && mrd_valid_reg && mrd_clean;
   wire              mrd_to_pend = mrd_valid_reg && !ar_bypass;
-  wire              ar_load = ar_from_pend || ar_bypass;
-  wire [ TRK_W-1:0] ar_next_id = ar_from_pend ? pend_id_reg[pend_sel] : mrd_id_reg;
-  wire [LINE_W-1:0] ar_next_line = ar_from_pend ? pend_line_reg[pend_sel] : mrd_line_reg;
+  wire              ar_older = pend_any || mrd_valid_reg;
+  wire              ar_direct = ar_free && !ar_older && mrd_valid && mrd_ready && new_clean;
+  wire              ar_load = ar_from_pend || ar_bypass || ar_direct;
+  wire [ TRK_W-1:0] ar_older_id = ar_from_pend ? pend_id_reg[pend_sel] : mrd_id_reg;
+  wire [LINE_W-1:0] ar_older_line = ar_from_pend ? pend_line_reg[pend_sel] : mrd_line_reg;
+  wire [ TRK_W-1:0] ar_next_id = ar_older ? ar_older_id : mrd_id;
+  wire [LINE_W-1:0] ar_next_line = ar_older ? ar_older_line : mrd_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,7 +386,7 @@ module bhn_mem_port #(
       ar_valid_reg   <= 1'b0;
       ar_load_reg    <= 1'b0;
     end else begin
-      mrd_valid_reg <= mrd_valid && mrd_ready;
+      mrd_valid_reg <= mrd_valid && mrd_ready && !ar_direct;
       ar_load_reg   <= ar_load;
 
       if (ar_from_pend) begin
@@ -438,13 +464,24 @@ module bhn_mem_port #(
   wire [$clog2(R_FIFO_DEPTH+1)-1:0] r_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // R and B are refused while the port is in reset
+  reg out_of_reset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset_reg <= 1'b0;
+    end else begin
+      out_of_reset_reg <= 1'b1;
+    end
+  end
+
   bhn_fifo #(
       .DEPTH(R_FIFO_DEPTH),
       .WIDTH(R_FIFO_W)
   ) u_r_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (m_axi_rvalid),
+      .in_valid (m_axi_rvalid && out_of_reset_reg),
       .in_ready (r_fifo_in_ready),
       .in_data  ({r_id_full[TRK_W-1:0], m_axi_rlast, m_axi_rresp, m_axi_rdata}),
       .out_valid(rd_valid),
@@ -453,7 +490,7 @@ module bhn_mem_port #(
       .count    (r_fifo_count)
   );
 
-  assign m_axi_rready = r_fifo_in_ready;
+  assign m_axi_rready = r_fifo_in_ready && out_of_reset_reg;
   assign rd_id        = r_fifo_out[R_FIFO_W-1-:TRK_W];
   assign rd_last      = r_fifo_out[BEAT_W+2];
   assign rd_data      = r_fifo_out[BEAT_W-1:0];
@@ -518,10 +555,10 @@ module bhn_mem_port #(
   reg  [WOT_ENTRIES-1:0] cm_wot_dep_reg   [0:WBB_LINES-1];
   reg  [  WBB_LINES-1:0] commit_wb_match;
   reg  [  WBB_LINES-1:0] cm_ready;
-  reg                    cm_any;
+  wire [  WBB_LINES-1:0] cm_grant;
+  wire                   cm_any;
   reg  [      WBB_W-1:0] cm_sel;
-  reg  [      WBB_W-1:0] cm_slot;
-  reg  [      WBB_W-1:0] cm_ptr_reg;
+  reg  [     LINE_W-1:0] cm_line;
   wire                   w_queue_in_ready;
 
   assign commit_line = wb_line_addr[wbl_commit_idx*LINE_W+:LINE_W];
@@ -531,15 +568,27 @@ module bhn_mem_port #(
       commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line);
       cm_ready[i] = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
     end
+  end
 
-    // round robin from the pointer
-    cm_any = 1'b0;
-    cm_sel = {WBB_W{1'b0}};
-    for (i = WBB_LINES - 1; i >= 0; i = i - 1) begin
-      cm_slot = cm_ptr_reg + i[WBB_W-1:0];
-      if (cm_ready[cm_slot]) begin
-        cm_any = 1'b1;
-        cm_sel = cm_slot;
+  // round robin pick
+  bhn_tracker_arb #(
+      .N(WBB_LINES)
+  ) u_cm_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cm_ready),
+      .advance(aw_issue),
+      .grant  (cm_grant),
+      .any    (cm_any)
+  );
+
+  always @(*) begin
+    cm_sel  = {WBB_W{1'b0}};
+    cm_line = {LINE_W{1'b0}};
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      if (cm_grant[i]) begin
+        cm_sel  = cm_sel | i[WBB_W-1:0];
+        cm_line = cm_line | wb_line_addr[i*LINE_W+:LINE_W];
       end
     end
   end
@@ -552,16 +601,12 @@ module bhn_mem_port #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cm_valid_reg <= {WBB_LINES{1'b0}};
-      cm_ptr_reg   <= {WBB_W{1'b0}};
       for (i = 0; i < WBB_LINES; i = i + 1) begin
         cm_wb_dep_reg[i]  <= {WBB_LINES{1'b0}};
         cm_wot_dep_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
       cm_valid_reg <= (cm_valid_reg & ~issue_vec) | commit_vec;
-      if (aw_issue) begin
-        cm_ptr_reg <= issue_idx + 1'b1;
-      end
       for (i = 0; i < WBB_LINES; i = i + 1) begin
         cm_wb_dep_reg[i] <= cm_wb_dep_reg[i] & ~moved_vec;
         cm_wot_dep_reg[i] <= (cm_wot_dep_reg[i] & ~wot_retire_vec) |
@@ -576,7 +621,7 @@ module bhn_mem_port #(
   end
 
   assign issue_idx  = cm_sel;
-  assign issue_line = wb_line_addr[cm_sel*LINE_W+:LINE_W];
+  assign issue_line = cm_line;
 
   // ==========================================================================
   // AW issue
@@ -724,18 +769,18 @@ module bhn_mem_port #(
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= m_axi_bvalid;
+      b_valid_reg <= m_axi_bvalid && m_axi_bready;
     end
   end
 
   always @(posedge clk) begin
-    if (m_axi_bvalid) begin
+    if (m_axi_bvalid && m_axi_bready) begin
       b_id_reg   <= m_axi_bid;
       b_resp_reg <= m_axi_bresp;
     end
   end
 
-  assign m_axi_bready = 1'b1;
+  assign m_axi_bready = out_of_reset_reg;
 
   // ==========================================================================
   // Error events
