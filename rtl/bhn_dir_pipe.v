@@ -14,126 +14,126 @@ module bhn_dir_pipe #(
     parameter EVQ_ENTRIES = 4,
     parameter DIR_BANKS   = 8
 ) (
-    input  wire                                              clk,
-    input  wire                                              rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ------------------------------------------------------------------------
     // Initialization
     // ------------------------------------------------------------------------
-    input  wire                                              init_active,
-    input  wire [                                      15:0] init_row,
+    input wire        init_active,
+    input wire [15:0] init_row,
 
     // ------------------------------------------------------------------------
     // Evict requests and completions
     // ------------------------------------------------------------------------
-    input  wire                                              evq_in_valid,
-    output wire                                              evq_in_ready,
-    input  wire [                     $clog2(NUM_CORES)-1:0] evq_in_src,
-    input  wire [                            `BHN_TAG_W-1:0] evq_in_tag,
-    input  wire [                           `BHN_ADDR_W-1:0] evq_in_addr,
-    output wire                                              rsp_evq_valid,
-    input  wire                                              rsp_evq_ready,
-    output wire [                            `BHN_RSP_W-1:0] rsp_evq_flit,
+    input  wire                         evq_in_valid,
+    output wire                         evq_in_ready,
+    input  wire [$clog2(NUM_CORES)-1:0] evq_in_src,
+    input  wire [       `BHN_TAG_W-1:0] evq_in_tag,
+    input  wire [      `BHN_ADDR_W-1:0] evq_in_addr,
+    output wire                         rsp_evq_valid,
+    input  wire                         rsp_evq_ready,
+    output wire [       `BHN_RSP_W-1:0] rsp_evq_flit,
 
     // ------------------------------------------------------------------------
     // Tracker issue
     // ------------------------------------------------------------------------
-    input  wire                                              iss_valid,
-    output wire                                              iss_ready,
-    input  wire [                      $clog2(TRACKERS)-1:0] iss_id,
-    input  wire [                             `BHN_RC_W-1:0] iss_class,
-    input  wire [                     $clog2(NUM_CORES)-1:0] iss_src,
-    input  wire [                           `BHN_ADDR_W-1:0] iss_addr,
-    output wire [                                       2:0] blk_set_valid,
-    output wire [                        3*$clog2(SETS)-1:0] blk_set,
-    output wire                                              blk_bank_valid,
+    input  wire                                               iss_valid,
+    output wire                                               iss_ready,
+    input  wire [                       $clog2(TRACKERS)-1:0] iss_id,
+    input  wire [                              `BHN_RC_W-1:0] iss_class,
+    input  wire [                      $clog2(NUM_CORES)-1:0] iss_src,
+    input  wire [                            `BHN_ADDR_W-1:0] iss_addr,
+    output wire [                                        2:0] blk_set_valid,
+    output wire [                         3*$clog2(SETS)-1:0] blk_set,
+    output wire                                               blk_bank_valid,
     output wire [(DIR_BANKS > 1 ? $clog2(DIR_BANKS) : 1)-1:0] blk_bank,
 
     // ------------------------------------------------------------------------
     // D3 result
     // ------------------------------------------------------------------------
-    output wire                                              d3_valid,
-    output wire [                      $clog2(TRACKERS)-1:0] d3_id,
-    output wire                                              d3_replay,
-    output wire                                              d3_fail,
-    output wire [                          $clog2(WAYS)-1:0] d3_way,
-    output wire [                         `BHN_SNP_OP_W-1:0] d3_snp_op,
-    output wire                                              d3_snp_valid,
-    output wire [                             NUM_CORES-1:0] d3_snp_tgt,
-    output wire [                     $clog2(NUM_CORES)-1:0] d3_owner,
-    output wire                                              d3_need_wbl,
-    output wire                                              d3_data_mem,
-    output wire                                              d3_data_none,
-    output wire [                          `BHN_STATE_W-1:0] d3_grant,
-    output wire [                         `BHN_STATUS_W-1:0] d3_status,
-    output wire                                              d3_wb_accept,
-    output wire                                              d3_need_ack,
-    output wire                                              d3_lock,
+    output wire                         d3_valid,
+    output wire [ $clog2(TRACKERS)-1:0] d3_id,
+    output wire                         d3_replay,
+    output wire                         d3_fail,
+    output wire [     $clog2(WAYS)-1:0] d3_way,
+    output wire [    `BHN_SNP_OP_W-1:0] d3_snp_op,
+    output wire                         d3_snp_valid,
+    output wire [        NUM_CORES-1:0] d3_snp_tgt,
+    output wire [$clog2(NUM_CORES)-1:0] d3_owner,
+    output wire                         d3_need_wbl,
+    output wire                         d3_data_mem,
+    output wire                         d3_data_none,
+    output wire [     `BHN_STATE_W-1:0] d3_grant,
+    output wire [    `BHN_STATUS_W-1:0] d3_status,
+    output wire                         d3_wb_accept,
+    output wire                         d3_need_ack,
+    output wire                         d3_lock,
 
     // ------------------------------------------------------------------------
     // Speculation and policy
     // ------------------------------------------------------------------------
-    input  wire [                           NUM_CORES*4-1:0] live_map,
+    input wire [NUM_CORES*4-1:0] live_map,
     // Policy applies to transactional conflicts only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                                              older_wins,
+    input wire                   older_wins,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
     // Locked ways
     // ------------------------------------------------------------------------
-    input  wire [                              TRACKERS-1:0] lock_valid,
-    input  wire [                 TRACKERS*$clog2(SETS)-1:0] lock_set,
-    input  wire [                 TRACKERS*$clog2(WAYS)-1:0] lock_way,
-    input  wire [                           ACK_ENTRIES-1:0] alock_valid,
-    input  wire [              ACK_ENTRIES*$clog2(SETS)-1:0] alock_set,
-    input  wire [              ACK_ENTRIES*$clog2(WAYS)-1:0] alock_way,
+    input wire [                TRACKERS-1:0] lock_valid,
+    input wire [   TRACKERS*$clog2(SETS)-1:0] lock_set,
+    input wire [   TRACKERS*$clog2(WAYS)-1:0] lock_way,
+    input wire [             ACK_ENTRIES-1:0] alock_valid,
+    input wire [ACK_ENTRIES*$clog2(SETS)-1:0] alock_set,
+    input wire [ACK_ENTRIES*$clog2(WAYS)-1:0] alock_way,
 
     // ------------------------------------------------------------------------
     // Eviction buffer
     // ------------------------------------------------------------------------
-    output wire                                              evb_ins_valid,
-    output wire [                           `BHN_LINE_W-1:0] evb_ins_line,
-    output wire [                             NUM_CORES-1:0] evb_ins_tgt,
-    output wire                                              evb_ins_owner_e,
-    input  wire [               $clog2(EVB_ENTRIES+1)-1:0]   evb_free_count,
+    output wire                             evb_ins_valid,
+    output wire [          `BHN_LINE_W-1:0] evb_ins_line,
+    output wire [            NUM_CORES-1:0] evb_ins_tgt,
+    output wire                             evb_ins_owner_e,
+    input  wire [$clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
 
     // ------------------------------------------------------------------------
     // Speculative set map and counters
     // ------------------------------------------------------------------------
-    output wire [                                  SETS-1:0] spec_set_map,
-    output wire                                              cnt_lookup,
-    output wire                                              cnt_evict
+    output wire [SETS-1:0] spec_set_map,
+    output wire            cnt_lookup,
+    output wire            cnt_evict
 );
 
   // ==========================================================================
   // Geometry and entry format
   // ==========================================================================
-  localparam CORE_W     = $clog2(NUM_CORES);
-  localparam SET_W      = $clog2(SETS);
-  localparam WAY_W      = $clog2(WAYS);
-  localparam TRK_W      = $clog2(TRACKERS);
-  localparam BANK_SH    = $clog2(DIR_BANKS);
-  localparam BANK_W     = (DIR_BANKS > 1) ? BANK_SH : 1;
-  localparam ROWS       = SETS / DIR_BANKS;
-  localparam ROW_W      = $clog2(ROWS);
-  localparam TAG_LSB    = 9 + SET_W;
-  localparam TAG_W      = `BHN_ADDR_W - TAG_LSB;
-  localparam ENTRY_W    = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
-  localparam SLOT_W     = (ENTRY_W > 64) ? ENTRY_W : 64;
-  localparam ROW_BITS   = WAYS * SLOT_W;
-  localparam CNT_W      = $clog2(NUM_CORES + 1);
-  localparam EVB_CNT_W  = $clog2(EVB_ENTRIES + 1);
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(WAYS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam BANK_SH = $clog2(DIR_BANKS);
+  localparam BANK_W = (DIR_BANKS > 1) ? BANK_SH : 1;
+  localparam ROWS = SETS / DIR_BANKS;
+  localparam ROW_W = $clog2(ROWS);
+  localparam TAG_LSB = 9 + SET_W;
+  localparam TAG_W = `BHN_ADDR_W - TAG_LSB;
+  localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
+  localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
+  localparam ROW_BITS = WAYS * SLOT_W;
+  localparam CNT_W = $clog2(NUM_CORES + 1);
+  localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam MACRO_ROWS = (ROWS * ROW_BITS > 4096) ? 1 : 0;
   localparam [31:0] BANK_MASK_WORD = DIR_BANKS - 1;
   localparam [SET_W-1:0] BANK_MASK = BANK_MASK_WORD[SET_W-1:0];
   localparam [31:0] ROWS_WORD = ROWS;
 
-  localparam [2:0] ENC_KEEP   = 3'd0;
-  localparam [2:0] ENC_OWNER  = 3'd1;
-  localparam [2:0] ENC_ADD    = 3'd2;
+  localparam [2:0] ENC_KEEP = 3'd0;
+  localparam [2:0] ENC_OWNER = 3'd1;
+  localparam [2:0] ENC_ADD = 3'd2;
   localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR  = 3'd4;
+  localparam [2:0] ENC_CLEAR = 3'd4;
 
   // Macro-backed arrays hold one entry in a 64-bit way slot, so a build whose
   // entry is wider than that does not elaborate.
@@ -224,24 +224,27 @@ module bhn_dir_pipe #(
   wire [        SET_W-1:0] iss_set = iss_addr[9+:SET_W];
   wire [        SET_W-1:0] evq_set = evq_head_addr[9+:SET_W];
 
-  wire                     iss_blocked = (d1_valid_reg && (d1_set == iss_set))
+  wire                     iss_blocked;
+  wire                     evq_blocked;
+
+  assign iss_blocked = (d1_valid_reg && (d1_set == iss_set))
       || (d2_valid_reg && (d2_set == iss_set)) || (d3_valid_reg && (d3_set == iss_set))
       || (d3_write_reg && (((d3_set ^ iss_set) & BANK_MASK) == {SET_W{1'b0}}));
-  wire                     evq_blocked = (d1_valid_reg && (d1_set == evq_set))
+  assign evq_blocked = (d1_valid_reg && (d1_set == evq_set))
       || (d2_valid_reg && (d2_set == evq_set)) || (d3_valid_reg && (d3_set == evq_set))
       || (d3_write_reg && (((d3_set ^ evq_set) & BANK_MASK) == {SET_W{1'b0}}));
 
   // Evict queue and tracker alternate when both want the slot
-  wire                     want_evict = !init_active && evq_head_valid && !evq_blocked;
-  wire                     want_tracker = !init_active && iss_valid && !iss_blocked;
-  wire                     take_evict = want_evict && (!want_tracker || turn_evict_reg);
-  wire                     take_tracker = want_tracker && !take_evict;
+  wire want_evict = !init_active && evq_head_valid && !evq_blocked;
+  wire want_tracker = !init_active && iss_valid && !iss_blocked;
+  wire take_evict = want_evict && (!want_tracker || turn_evict_reg);
+  wire take_tracker = want_tracker && !take_evict;
 
   assign iss_ready = !init_active && !iss_blocked && !(want_evict && turn_evict_reg);
 
-  wire                     d0_valid = take_evict || take_tracker;
-  wire [  `BHN_ADDR_W-1:0] d0_addr = take_evict ? evq_head_addr : iss_addr;
-  wire [        SET_W-1:0] d0_set = d0_addr[9+:SET_W];
+  wire                   d0_valid = take_evict || take_tracker;
+  wire [`BHN_ADDR_W-1:0] d0_addr = take_evict ? evq_head_addr : iss_addr;
+  wire [      SET_W-1:0] d0_set = d0_addr[9+:SET_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,11 +283,11 @@ module bhn_dir_pipe #(
   );
 
   // Directory banks
-  wire [     ROW_BITS-1:0] bank_rdata[0:DIR_BANKS-1];
-  wire [     ROW_BITS-1:0] d3_row_new;
-  wire                     init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
-  wire [        ROW_W-1:0] d0_row = d0_set[SET_W-1:BANK_SH];
-  wire [        ROW_W-1:0] d3_row = d3_set[SET_W-1:BANK_SH];
+  wire [ROW_BITS-1:0] bank_rdata                                                  [0:DIR_BANKS-1];
+  wire [ROW_BITS-1:0] d3_row_new;
+  wire                init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
+  wire [   ROW_W-1:0] d0_row = d0_set[SET_W-1:BANK_SH];
+  wire [   ROW_W-1:0] d3_row = d3_set[SET_W-1:BANK_SH];
 
   genvar bank;
   generate
@@ -346,7 +349,7 @@ module bhn_dir_pipe #(
   // ==========================================================================
   // D1: tag compare, per-way decode, locked ways
   // ==========================================================================
-  wire [     ROW_BITS-1:0] d1_row;
+  wire [ROW_BITS-1:0] d1_row;
 
   generate
     if (DIR_BANKS > 1) begin : g_bank_select
@@ -355,14 +358,14 @@ module bhn_dir_pipe #(
       assign d1_row = bank_rdata[0];
     end
   endgenerate
-  wire [        TAG_W-1:0] d1_tag = d1_addr_reg[TAG_LSB+:TAG_W];
-  wire [         WAYS-1:0] d1_hit;
-  wire [         WAYS-1:0] d1_way_valid;
-  wire [         WAYS-1:0] d1_live_spec;
-  wire [         WAYS-1:0] d1_has_spec;
-  wire [   WAYS*CNT_W-1:0] d1_count;
-  wire [       WAYS*3-1:0] d1_stale_ptr;
-  wire [         WAYS-1:0] d1_stale_wr;
+  wire [     TAG_W-1:0] d1_tag = d1_addr_reg[TAG_LSB+:TAG_W];
+  wire [      WAYS-1:0] d1_hit;
+  wire [      WAYS-1:0] d1_way_valid;
+  wire [      WAYS-1:0] d1_live_spec;
+  wire [      WAYS-1:0] d1_has_spec;
+  wire [WAYS*CNT_W-1:0] d1_count;
+  wire [    WAYS*3-1:0] d1_stale_ptr;
+  wire [      WAYS-1:0] d1_stale_wr;
 
   genvar way;
   generate
@@ -399,8 +402,8 @@ module bhn_dir_pipe #(
     end
   endgenerate
 
-  reg [WAYS-1:0] d1_locked;
-  integer entry;
+  reg     [WAYS-1:0] d1_locked;
+  integer            entry;
   always @(*) begin
     d1_locked = {WAYS{1'b0}};
     for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
@@ -446,11 +449,11 @@ module bhn_dir_pipe #(
   // ==========================================================================
   // D2: hit select, victim choice, directory decision
   // ==========================================================================
-  reg  [       SLOT_W-1:0] hit_entry;
-  reg  [        WAY_W-1:0] hit_way;
-  reg  [              2:0] hit_stale_ptr;
-  reg                      hit_stale_wr;
-  integer i;
+  reg     [SLOT_W-1:0] hit_entry;
+  reg     [ WAY_W-1:0] hit_way;
+  reg     [       2:0] hit_stale_ptr;
+  reg                  hit_stale_wr;
+  integer              i;
 
   always @(*) begin
     hit_entry     = {SLOT_W{1'b0}};
@@ -472,7 +475,8 @@ module bhn_dir_pipe #(
   wire [   NUM_CORES-1:0] hit_holders;
   wire [      CORE_W-1:0] hit_owner;
 
-  // The selected way needs its holders only; speculation came from D1.
+  // Only the holders of the selected way are used here. Its speculation
+  // flags come from D1.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       TAG_W-1:0] hit_tag;
   wire [       CNT_W-1:0] hit_count;
@@ -529,28 +533,30 @@ module bhn_dir_pipe #(
   );
 
   // Insertions of the last two cycles may not be in the free count yet.
-  wire [EVB_CNT_W-1:0] evb_in_flight = {{(EVB_CNT_W - 1) {1'b0}}, d3_insert_reg}
+  wire [EVB_CNT_W-1:0] evb_in_flight;
+
+  assign evb_in_flight = {{(EVB_CNT_W - 1) {1'b0}}, d3_insert_reg}
       + {{(EVB_CNT_W - 1) {1'b0}}, d4_insert_reg};
-  wire                 evb_room = (evb_free_count > evb_in_flight);
+  wire                     evb_room = (evb_free_count > evb_in_flight);
 
   // Decision
-  reg [              2:0] op;
-  reg                     write;
-  reg                     touch;
-  reg                     allocate;
-  reg                     replay;
-  reg                     fail;
-  reg                     snp_valid;
-  reg [`BHN_SNP_OP_W-1:0] snp_op;
-  reg [    NUM_CORES-1:0] snp_tgt;
-  reg                     need_wbl;
-  reg                     data_mem;
-  reg                     data_none;
-  reg [ `BHN_STATE_W-1:0] grant;
-  reg [`BHN_STATUS_W-1:0] status;
-  reg                     wb_accept;
-  reg                     need_ack;
-  reg                     lock;
+  reg  [              2:0] op;
+  reg                      write;
+  reg                      touch;
+  reg                      allocate;
+  reg                      replay;
+  reg                      fail;
+  reg                      snp_valid;
+  reg  [`BHN_SNP_OP_W-1:0] snp_op;
+  reg  [    NUM_CORES-1:0] snp_tgt;
+  reg                      need_wbl;
+  reg                      data_mem;
+  reg                      data_none;
+  reg  [ `BHN_STATE_W-1:0] grant;
+  reg  [`BHN_STATUS_W-1:0] status;
+  reg                      wb_accept;
+  reg                      need_ack;
+  reg                      lock;
 
   always @(*) begin
     op        = ENC_KEEP;
@@ -573,7 +579,7 @@ module bhn_dir_pipe #(
 
     if (d2_evict_reg) begin
 
-      // Evict: the requester leaves the entry, hit or miss
+      // Evict removes the requester, hit or miss
       if (names_requester) begin
         op    = ENC_REMOVE;
         write = 1'b1;
@@ -740,7 +746,8 @@ module bhn_dir_pipe #(
   wire [SLOT_W-1:0] new_entry;
   wire              new_has_spec;
 
-  // Speculative registration is driven by the conflict arbiter.
+  // Only transactional requests register speculation, and this pipeline
+  // decides none of them, so the set inputs are held low.
   bhn_sharer_enc #(
       .NUM_CORES (NUM_CORES),
       .SHARER_FMT(SHARER_FMT),
@@ -783,6 +790,7 @@ module bhn_dir_pipe #(
   wire [       TAG_W-1:0] victim_tag;
   wire [   NUM_CORES-1:0] victim_holders;
 
+  // The eviction buffer takes the victim's state, tag and holders only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      CORE_W-1:0] victim_owner;
   wire [       CNT_W-1:0] victim_count;

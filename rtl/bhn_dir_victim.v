@@ -5,20 +5,20 @@ module bhn_dir_victim #(
     parameter WAYS  = 16,
     parameter CNT_W = 7
 ) (
-    input  wire [       WAYS-1:0] way_valid,
-    input  wire [       WAYS-1:0] locked,
-    input  wire [       WAYS-1:0] live_spec,
-    input  wire [ WAYS*CNT_W-1:0] count,
-    input  wire [       WAYS-2:0] plru,
-    output wire                   found,
-    output reg  [       WAYS-1:0] victim,
+    input  wire [        WAYS-1:0] way_valid,
+    input  wire [        WAYS-1:0] locked,
+    input  wire [        WAYS-1:0] live_spec,
+    input  wire [  WAYS*CNT_W-1:0] count,
+    input  wire [        WAYS-2:0] plru,
+    output wire                    found,
+    output reg  [        WAYS-1:0] victim,
     output reg  [$clog2(WAYS)-1:0] victim_way,
-    output wire                   victim_valid
+    output wire                    victim_valid
 );
 
-  localparam WAY_W  = $clog2(WAYS);
+  localparam WAY_W = $clog2(WAYS);
   localparam LEVELS = WAY_W;
-  localparam NODES  = 2 * WAYS - 1;
+  localparam NODES = 2 * WAYS - 1;
 
   // ==========================================================================
   // Candidate pools
@@ -31,9 +31,9 @@ module bhn_dir_victim #(
   assign found = (unlocked != {WAYS{1'b0}});
 
   // Fewest sharers from a full compare matrix, so no serial minimum is needed
-  reg [WAYS-1:0] fewest;
-  integer i;
-  integer j;
+  reg     [WAYS-1:0] fewest;
+  integer            i;
+  integer            j;
   always @(*) begin
     for (i = 0; i < WAYS; i = i + 1) begin
       fewest[i] = pool[i];
@@ -48,10 +48,10 @@ module bhn_dir_victim #(
   // ==========================================================================
   // Tree walk restricted to the pool
   // ==========================================================================
-  reg [NODES-1:0] any;
-  reg [WAYS-1:0]  walk;
-  integer node;
-  integer level;
+  reg     [NODES-1:0] any;
+  reg     [ WAYS-1:0] walk;
+  integer             node;
+  integer             level;
   always @(*) begin
     for (node = 0; node < WAYS; node = node + 1) begin
       any[WAYS-1+node] = fewest[node];
@@ -67,8 +67,8 @@ module bhn_dir_victim #(
         node = 2 * node + 1;
       end
     end
-    walk                    = {WAYS{1'b0}};
-    walk[node-(WAYS-1)]     = 1'b1;
+    walk                = {WAYS{1'b0}};
+    walk[node-(WAYS-1)] = 1'b1;
   end
 
   // ==========================================================================

@@ -28,9 +28,9 @@ module bhn_evict_queue #(
     output wire [       `BHN_RSP_W-1:0] rsp_flit
 );
 
-  localparam CORE_W  = $clog2(NUM_CORES);
-  localparam ITEM_W  = CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
-  localparam CNT_W   = $clog2(EVQ_ENTRIES + 1);
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam ITEM_W = CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
+  localparam CNT_W = $clog2(EVQ_ENTRIES + 1);
   localparam [31:0] ENTRIES_WORD = EVQ_ENTRIES;
   localparam [CNT_W-1:0] CNT_FULL = ENTRIES_WORD[CNT_W-1:0];
 
@@ -42,6 +42,7 @@ module bhn_evict_queue #(
   reg  [ CNT_W-1:0] reserved_reg;
   reg  [ CNT_W-1:0] reserved_next;
 
+  // The handshake alone paces this queue, so its occupancy is not used.
   /* verilator lint_off PINCONNECTEMPTY */
   bhn_fifo #(
       .DEPTH(EVQ_ENTRIES),
@@ -61,7 +62,7 @@ module bhn_evict_queue #(
 
   // The head leaves only with a completion slot reserved for its Comp, so
   // D3 never finds the completion queue full.
-  assign head_valid = request_valid && (reserved_reg != CNT_FULL);
+  assign head_valid                      = request_valid && (reserved_reg != CNT_FULL);
   assign {head_src, head_tag, head_addr} = request_item;
 
   // ==========================================================================
@@ -98,7 +99,8 @@ module bhn_evict_queue #(
   wire [ `BHN_TAG_W-1:0] comp_tag;
   wire [`BHN_ADDR_W-1:0] comp_addr;
 
-  // A reserved slot always exists when D3 completes an Evict.
+  // A reserved slot always exists when D3 completes an Evict. Occupancy is
+  // not needed because the reservation count covers both queues.
   /* verilator lint_off PINCONNECTEMPTY */
   bhn_fifo #(
       .DEPTH(EVQ_ENTRIES),

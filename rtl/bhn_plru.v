@@ -5,16 +5,16 @@ module bhn_plru #(
     parameter SETS = 2048,
     parameter WAYS = 16
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     init_active,
-    input  wire [             15:0] init_row,
-    input  wire                     rd_en,
-    input  wire [$clog2(SETS)-1:0]  rd_set,
-    output wire [         WAYS-2:0] rd_bits,
-    input  wire                     touch_en,
-    input  wire [$clog2(SETS)-1:0]  touch_set,
-    input  wire [$clog2(WAYS)-1:0]  touch_way
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    init_active,
+    input  wire [            15:0] init_row,
+    input  wire                    rd_en,
+    input  wire [$clog2(SETS)-1:0] rd_set,
+    output wire [        WAYS-2:0] rd_bits,
+    input  wire                    touch_en,
+    input  wire [$clog2(SETS)-1:0] touch_set,
+    input  wire [$clog2(WAYS)-1:0] touch_way
 );
 
   // ==========================================================================
@@ -35,26 +35,26 @@ module bhn_plru #(
     end
   endfunction
 
-  localparam SET_W      = $clog2(SETS);
-  localparam WAY_W      = $clog2(WAYS);
-  localparam NODES      = WAYS - 1;
-  localparam LEVELS     = WAY_W;
-  localparam ROW_BITS   = 64;
-  localparam PER_ROW    = sets_per_row(WAYS, SETS);
-  localparam SLOT_SH    = $clog2(PER_ROW);
-  localparam SLOT_W     = (PER_ROW > 1) ? SLOT_SH : 1;
-  localparam ROWS       = SETS / PER_ROW;
-  localparam ROW_W      = $clog2(ROWS);
-  localparam [31:0] ROWS_WORD  = ROWS;
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(WAYS);
+  localparam NODES = WAYS - 1;
+  localparam LEVELS = WAY_W;
+  localparam ROW_BITS = 64;
+  localparam PER_ROW = sets_per_row(WAYS, SETS);
+  localparam SLOT_SH = $clog2(PER_ROW);
+  localparam SLOT_W = (PER_ROW > 1) ? SLOT_SH : 1;
+  localparam ROWS = SETS / PER_ROW;
+  localparam ROW_W = $clog2(ROWS);
+  localparam [31:0] ROWS_WORD = ROWS;
 
   // ==========================================================================
   // Read
   // ==========================================================================
-  wire [ROW_W-1:0]    rd_row = rd_set[SET_W-1:SLOT_SH];
+  wire [   ROW_W-1:0] rd_row = rd_set[SET_W-1:SLOT_SH];
   wire [ROW_BITS-1:0] rd_data;
-  reg  [SLOT_W-1:0]   rd_slot_reg;
-  wire [SLOT_W-1:0]   rd_slot;
-  wire [SLOT_W-1:0]   touch_slot;
+  reg  [  SLOT_W-1:0] rd_slot_reg;
+  wire [  SLOT_W-1:0] rd_slot;
+  wire [  SLOT_W-1:0] touch_slot;
 
   generate
     if (PER_ROW > 1) begin : g_slot
@@ -79,13 +79,13 @@ module bhn_plru #(
   // ==========================================================================
   // Touch: point every node on the way's path away from it
   // ==========================================================================
-  reg [NODES-1:0] path_mask;
-  reg [NODES-1:0] path_bits;
-  reg [     31:0] way_word;
-  integer level;
+  reg     [NODES-1:0] path_mask;
+  reg     [NODES-1:0] path_bits;
+  reg     [     31:0] way_word;
+  integer             level;
   // Heap index of the node on the path
   /* verilator lint_off UNUSEDSIGNAL */
-  integer node;
+  integer             node;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
@@ -102,9 +102,9 @@ module bhn_plru #(
   // ==========================================================================
   // Array
   // ==========================================================================
-  wire                init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
-  wire                write = init_write || (touch_en && !init_active);
-  wire [ ROW_W-1:0]   write_row = init_active ? init_row[ROW_W-1:0] : touch_set[SET_W-1:SLOT_SH];
+  wire init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
+  wire write = init_write || (touch_en && !init_active);
+  wire [ROW_W-1:0] write_row = init_active ? init_row[ROW_W-1:0] : touch_set[SET_W-1:SLOT_SH];
   wire [ROW_BITS-1:0] touch_data = {{(ROW_BITS - NODES) {1'b0}}, path_bits} << (touch_slot * NODES);
   wire [ROW_BITS-1:0] touch_mask = {{(ROW_BITS - NODES) {1'b0}}, path_mask} << (touch_slot * NODES);
 

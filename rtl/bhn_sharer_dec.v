@@ -9,45 +9,45 @@ module bhn_sharer_dec #(
     parameter TAG_W      = 28,
     parameter SLOT_W     = 64
 ) (
-    input  wire [               SLOT_W-1:0] entry,
-    input  wire [          NUM_CORES*4-1:0] live_map,
-    output wire [     `BHN_STATE_W-1:0]     state,
-    output wire [                TAG_W-1:0] tag,
-    output reg  [            NUM_CORES-1:0] holders,
-    output reg  [  $clog2(NUM_CORES)-1:0]   owner,
-    output reg  [$clog2(NUM_CORES+1)-1:0]   count,
-    output reg                              has_spec,
-    output reg                              live_spec,
-    output reg  [                      2:0] stale_ptr,
-    output reg                              stale_wr
+    input  wire [             SLOT_W-1:0] entry,
+    input  wire [        NUM_CORES*4-1:0] live_map,
+    output wire [       `BHN_STATE_W-1:0] state,
+    output wire [              TAG_W-1:0] tag,
+    output reg  [          NUM_CORES-1:0] holders,
+    output reg  [  $clog2(NUM_CORES)-1:0] owner,
+    output reg  [$clog2(NUM_CORES+1)-1:0] count,
+    output reg                            has_spec,
+    output reg                            live_spec,
+    output reg  [                    2:0] stale_ptr,
+    output reg                            stale_wr
 );
 
   // ==========================================================================
   // Entry layout
   // ==========================================================================
-  localparam CORE_W     = $clog2(NUM_CORES);
-  localparam CNT_W      = $clog2(NUM_CORES + 1);
-  localparam PTR_W      = 6;
-  localparam PTRS       = 3;
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam CNT_W = $clog2(NUM_CORES + 1);
+  localparam PTR_W = 6;
+  localparam PTRS = 3;
   localparam GROUPS_MAX = 16;
   localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
-  localparam GROUP_SH   = $clog2(GROUP_SIZE);
-  localparam GROUPS     = NUM_CORES / GROUP_SIZE;
+  localparam GROUP_SH = $clog2(GROUP_SIZE);
+  localparam GROUPS = NUM_CORES / GROUP_SIZE;
 
-  localparam F0_COARSE  = 2 + TAG_W;
+  localparam F0_COARSE = 2 + TAG_W;
   localparam F0_SHARERS = 3 + TAG_W;
-  localparam F0_PVALID  = F0_SHARERS + PTRS * PTR_W;
+  localparam F0_PVALID = F0_SHARERS + PTRS * PTR_W;
   localparam F0_SPEC_RD = F0_PVALID + PTRS;
-  localparam F0_EPOCH   = F0_SPEC_RD + PTRS;
+  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
   localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
-  localparam F0_OVF     = F0_SPEC_WR + 1;
+  localparam F0_OVF = F0_SPEC_WR + 1;
 
-  localparam SPTRS      = 2;
-  localparam SPTR_W     = CORE_W + 3;
-  localparam F1_VECTOR  = 2 + TAG_W;
-  localparam F1_SPTR    = F1_VECTOR + NUM_CORES;
+  localparam SPTRS = 2;
+  localparam SPTR_W = CORE_W + 3;
+  localparam F1_VECTOR = 2 + TAG_W;
+  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
   localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
-  localparam F1_OVF     = F1_SPEC_WR + 1;
+  localparam F1_OVF = F1_SPEC_WR + 1;
 
   // ==========================================================================
   // Common fields
@@ -55,11 +55,11 @@ module bhn_sharer_dec #(
   assign state = entry[1:0];
   assign tag   = entry[2+:TAG_W];
 
-  wire             valid_entry = (state != `BHN_DS_I);
+  wire                    valid_entry = (state != `BHN_DS_I);
 
   // Cores with a transaction open in any epoch
-  reg  [NUM_CORES-1:0] active;
-  integer core;
+  reg     [NUM_CORES-1:0] active;
+  integer                 core;
   always @(*) begin
     for (core = 0; core < NUM_CORES; core = core + 1) begin
       active[core] = |live_map[core*4+:4];
@@ -72,16 +72,16 @@ module bhn_sharer_dec #(
       // ======================================================================
       // Pointers and coarse vector
       // ======================================================================
-      wire                  coarse = entry[F0_COARSE];
-      wire [ GROUPS_MAX-1:0] groups = entry[F0_SHARERS+:GROUPS_MAX];
-      wire [      PTRS-1:0] ptr_valid = coarse ? {PTRS{1'b0}} : entry[F0_PVALID+:PTRS];
-      wire [      PTRS-1:0] spec_rd = entry[F0_SPEC_RD+:PTRS];
-      wire [    2*PTRS-1:0] epoch = entry[F0_EPOCH+:2*PTRS];
-      wire                  spec_wr = entry[F0_SPEC_WR];
-      wire                  overflow = entry[F0_OVF];
-      reg  [CORE_W-1:0]     ptr        [0:PTRS-1];
-      reg  [      PTRS-1:0] ptr_live;
-      reg  [     CNT_W-1:0] group_count;
+      wire coarse = entry[F0_COARSE];
+      wire [GROUPS_MAX-1:0] groups = entry[F0_SHARERS+:GROUPS_MAX];
+      wire [PTRS-1:0] ptr_valid = coarse ? {PTRS{1'b0}} : entry[F0_PVALID+:PTRS];
+      wire [PTRS-1:0] spec_rd = entry[F0_SPEC_RD+:PTRS];
+      wire [2*PTRS-1:0] epoch = entry[F0_EPOCH+:2*PTRS];
+      wire spec_wr = entry[F0_SPEC_WR];
+      wire overflow = entry[F0_OVF];
+      reg [CORE_W-1:0] ptr[0:PTRS-1];
+      reg [PTRS-1:0] ptr_live;
+      reg [CNT_W-1:0] group_count;
       integer k;
       integer g;
 
@@ -107,7 +107,7 @@ module bhn_sharer_dec #(
         if (!valid_entry) begin
           holders = {NUM_CORES{1'b0}};
         end
-        owner = ptr[0];
+        owner       = ptr[0];
 
         // sharer count
         group_count = {CNT_W{1'b0}};
@@ -124,9 +124,9 @@ module bhn_sharer_dec #(
         end
 
         // speculative bits against the live map
-        has_spec  = valid_entry && ((|(spec_rd & ptr_valid)) || spec_wr);
+        has_spec = valid_entry && ((|(spec_rd & ptr_valid)) || spec_wr);
         stale_ptr = spec_rd & ptr_valid & ~ptr_live & {PTRS{valid_entry}};
-        stale_wr  = valid_entry && spec_wr && !(ptr_valid[0] && ptr_live[0]);
+        stale_wr = valid_entry && spec_wr && !(ptr_valid[0] && ptr_live[0]);
         live_spec = valid_entry && ((|(spec_rd & ptr_valid & ptr_live))
             || (spec_wr && ptr_valid[0] && ptr_live[0])
             || (overflow && (|(holders & active))));
@@ -137,14 +137,14 @@ module bhn_sharer_dec #(
       // ======================================================================
       // Exact vector and speculative pointers
       // ======================================================================
-      wire [NUM_CORES-1:0] vector = entry[F1_VECTOR+:NUM_CORES];
-      wire                 spec_wr = entry[F1_SPEC_WR];
-      wire                 overflow = entry[F1_OVF];
-      reg  [   CORE_W-1:0] sptr_core  [0:SPTRS-1];
-      reg  [    SPTRS-1:0] sptr_valid;
-      reg  [          1:0] sptr_epoch [0:SPTRS-1];
-      reg  [    SPTRS-1:0] sptr_live;
-      integer k;
+      wire    [NUM_CORES-1:0] vector = entry[F1_VECTOR+:NUM_CORES];
+      wire                    spec_wr = entry[F1_SPEC_WR];
+      wire                    overflow = entry[F1_OVF];
+      reg     [   CORE_W-1:0] sptr_core                            [0:SPTRS-1];
+      reg     [    SPTRS-1:0] sptr_valid;
+      reg     [          1:0] sptr_epoch                           [0:SPTRS-1];
+      reg     [    SPTRS-1:0] sptr_live;
+      integer                 k;
 
       always @(*) begin
         for (k = 0; k < SPTRS; k = k + 1) begin

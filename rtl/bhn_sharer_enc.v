@@ -25,32 +25,32 @@ module bhn_sharer_enc #(
   // ==========================================================================
   // Operations and entry layout
   // ==========================================================================
-  localparam [2:0] ENC_OWNER  = 3'd1;
-  localparam [2:0] ENC_ADD    = 3'd2;
+  localparam [2:0] ENC_OWNER = 3'd1;
+  localparam [2:0] ENC_ADD = 3'd2;
   localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR  = 3'd4;
+  localparam [2:0] ENC_CLEAR = 3'd4;
 
-  localparam CORE_W     = $clog2(NUM_CORES);
-  localparam PTR_W      = 6;
-  localparam PTRS       = 3;
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam PTR_W = 6;
+  localparam PTRS = 3;
   localparam GROUPS_MAX = 16;
   localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
-  localparam GROUP_SH   = $clog2(GROUP_SIZE);
+  localparam GROUP_SH = $clog2(GROUP_SIZE);
 
-  localparam F0_COARSE  = 2 + TAG_W;
+  localparam F0_COARSE = 2 + TAG_W;
   localparam F0_SHARERS = 3 + TAG_W;
-  localparam F0_PVALID  = F0_SHARERS + PTRS * PTR_W;
+  localparam F0_PVALID = F0_SHARERS + PTRS * PTR_W;
   localparam F0_SPEC_RD = F0_PVALID + PTRS;
-  localparam F0_EPOCH   = F0_SPEC_RD + PTRS;
+  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
   localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
-  localparam F0_OVF     = F0_SPEC_WR + 1;
+  localparam F0_OVF = F0_SPEC_WR + 1;
 
-  localparam SPTRS      = 2;
-  localparam SPTR_W     = CORE_W + 3;
-  localparam F1_VECTOR  = 2 + TAG_W;
-  localparam F1_SPTR    = F1_VECTOR + NUM_CORES;
+  localparam SPTRS = 2;
+  localparam SPTR_W = CORE_W + 3;
+  localparam F1_VECTOR = 2 + TAG_W;
+  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
   localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
-  localparam F1_OVF     = F1_SPEC_WR + 1;
+  localparam F1_OVF = F1_SPEC_WR + 1;
 
   wire [`BHN_STATE_W-1:0] state = entry_in[1:0];
 
@@ -73,21 +73,21 @@ module bhn_sharer_enc #(
       // ======================================================================
       // Pointers and coarse vector
       // ======================================================================
-      reg [GROUPS_MAX-1:0] groups;
-      reg [CORE_W-1:0] ptr [0:PTRS-1];
-      reg [PTRS-1:0] ptr_valid;
-      reg [PTRS-1:0] spec_rd;
-      reg [2*PTRS-1:0] epoch;
-      reg coarse;
-      reg spec_wr;
-      reg overflow;
-      reg [PTRS-1:0] match;
-      reg [PTRS-1:0] free_first;
-      reg [PTRS-1:0] fill;
-      reg own_rd;
-      reg [1:0] own_epoch;
-      reg keep_wr;
-      integer k;
+      reg     [GROUPS_MAX-1:0] groups;
+      reg     [    CORE_W-1:0] ptr        [0:PTRS-1];
+      reg     [      PTRS-1:0] ptr_valid;
+      reg     [      PTRS-1:0] spec_rd;
+      reg     [    2*PTRS-1:0] epoch;
+      reg                      coarse;
+      reg                      spec_wr;
+      reg                      overflow;
+      reg     [      PTRS-1:0] match;
+      reg     [      PTRS-1:0] free_first;
+      reg     [      PTRS-1:0] fill;
+      reg                      own_rd;
+      reg     [           1:0] own_epoch;
+      reg                      keep_wr;
+      integer                  k;
 
       always @(*) begin
         coarse   = entry_in[F0_COARSE];
@@ -95,20 +95,20 @@ module bhn_sharer_enc #(
         spec_wr  = entry_in[F0_SPEC_WR] && !stale_wr;
         overflow = entry_in[F0_OVF];
         for (k = 0; k < PTRS; k = k + 1) begin
-          ptr[k]       = entry_in[F0_SHARERS+k*PTR_W+:CORE_W];
-          ptr_valid[k] = entry_in[F0_PVALID+k] && !coarse;
-          spec_rd[k]   = entry_in[F0_SPEC_RD+k] && !stale_ptr[k];
+          ptr[k]        = entry_in[F0_SHARERS+k*PTR_W+:CORE_W];
+          ptr_valid[k]  = entry_in[F0_PVALID+k] && !coarse;
+          spec_rd[k]    = entry_in[F0_SPEC_RD+k] && !stale_ptr[k];
           epoch[2*k+:2] = stale_ptr[k] ? 2'b00 : entry_in[F0_EPOCH+2*k+:2];
-          match[k]     = ptr_valid[k] && (ptr[k] == core);
+          match[k]      = ptr_valid[k] && (ptr[k] == core);
         end
         free_first[0] = !ptr_valid[0];
         free_first[1] = ptr_valid[0] && !ptr_valid[1];
         free_first[2] = ptr_valid[0] && ptr_valid[1] && !ptr_valid[2];
-        fill = (match == {PTRS{1'b0}}) ? free_first : {PTRS{1'b0}};
+        fill          = (match == {PTRS{1'b0}}) ? free_first : {PTRS{1'b0}};
 
         // requester's own speculation survives a change of ownership
-        own_rd    = 1'b0;
-        own_epoch = 2'b00;
+        own_rd        = 1'b0;
+        own_epoch     = 2'b00;
         for (k = 0; k < PTRS; k = k + 1) begin
           if (match[k] && spec_rd[k]) begin
             own_rd    = 1'b1;
@@ -124,13 +124,13 @@ module bhn_sharer_enc #(
           // Single owner
           // ------------------------------------------------------------------
           ENC_OWNER: begin
-            entry_out[1:0]                      = `BHN_DS_E;
-            entry_out[2+:TAG_W]                 = tag_in;
-            entry_out[F0_SHARERS+:CORE_W]       = core;
-            entry_out[F0_PVALID]                = 1'b1;
-            entry_out[F0_SPEC_RD]               = own_rd || spec_rd_set;
-            entry_out[F0_EPOCH+:2]              = (spec_rd_set || spec_wr_set) ? spec_epoch : own_epoch;
-            entry_out[F0_SPEC_WR]               = keep_wr || spec_wr_set;
+            entry_out[1:0]                = `BHN_DS_E;
+            entry_out[2+:TAG_W]           = tag_in;
+            entry_out[F0_SHARERS+:CORE_W] = core;
+            entry_out[F0_PVALID]          = 1'b1;
+            entry_out[F0_SPEC_RD]         = own_rd || spec_rd_set;
+            entry_out[F0_EPOCH+:2]        = (spec_rd_set || spec_wr_set) ? spec_epoch : own_epoch;
+            entry_out[F0_SPEC_WR]         = keep_wr || spec_wr_set;
           end
 
           // ------------------------------------------------------------------
@@ -160,11 +160,11 @@ module bhn_sharer_enc #(
                   entry_out[F0_SHARERS+k*PTR_W+:CORE_W] = ptr[k];
                 end
               end
-              entry_out[F0_PVALID+:PTRS]   = ptr_valid;
-              entry_out[F0_SPEC_RD+:PTRS]  = spec_rd & ptr_valid;
-              entry_out[F0_EPOCH+:2*PTRS]  = epoch;
-              entry_out[F0_SPEC_WR]        = spec_wr;
-              entry_out[F0_OVF]            = overflow;
+              entry_out[F0_PVALID+:PTRS]  = ptr_valid;
+              entry_out[F0_SPEC_RD+:PTRS] = spec_rd & ptr_valid;
+              entry_out[F0_EPOCH+:2*PTRS] = epoch;
+              entry_out[F0_SPEC_WR]       = spec_wr;
+              entry_out[F0_OVF]           = overflow;
             end else begin
               // The fourth distinct sharer folds every pointer into its group
               // bit, and pointer speculation that cannot be kept becomes
@@ -214,8 +214,8 @@ module bhn_sharer_enc #(
           end
 
           default: begin
-            entry_out[1:0]      = state;
-            entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
+            entry_out[1:0]       = state;
+            entry_out[2+:TAG_W]  = entry_in[2+:TAG_W];
             entry_out[F0_COARSE] = coarse;
             if (coarse) begin
               entry_out[F0_SHARERS+:GROUPS_MAX] = groups;
@@ -246,16 +246,16 @@ module bhn_sharer_enc #(
       // ======================================================================
       // Exact vector and speculative pointers
       // ======================================================================
-      reg [NUM_CORES-1:0] vector;
-      reg [NUM_CORES-1:0] core_bit;
-      reg [SPTR_W-1:0] sptr [0:SPTRS-1];
-      reg [SPTRS-1:0] match;
-      reg [SPTRS-1:0] free_first;
-      reg [SPTR_W-1:0] own_sptr;
-      reg spec_wr;
-      reg overflow;
-      reg keep_wr;
-      integer k;
+      reg     [NUM_CORES-1:0] vector;
+      reg     [NUM_CORES-1:0] core_bit;
+      reg     [   SPTR_W-1:0] sptr       [0:SPTRS-1];
+      reg     [    SPTRS-1:0] match;
+      reg     [    SPTRS-1:0] free_first;
+      reg     [   SPTR_W-1:0] own_sptr;
+      reg                     spec_wr;
+      reg                     overflow;
+      reg                     keep_wr;
+      integer                 k;
 
       always @(*) begin
         vector   = entry_in[F1_VECTOR+:NUM_CORES];
@@ -272,19 +272,19 @@ module bhn_sharer_enc #(
         end
         free_first[0] = !sptr[0][CORE_W];
         free_first[1] = sptr[0][CORE_W] && !sptr[1][CORE_W];
-        keep_wr = (state == `BHN_DS_E) && match[0] && spec_wr;
+        keep_wr       = (state == `BHN_DS_E) && match[0] && spec_wr;
 
-        entry_out = {SLOT_W{1'b0}};
+        entry_out     = {SLOT_W{1'b0}};
         case (op)
 
           // ------------------------------------------------------------------
           // Single owner
           // ------------------------------------------------------------------
           ENC_OWNER: begin
-            entry_out[1:0]                   = `BHN_DS_E;
-            entry_out[2+:TAG_W]              = tag_in;
-            entry_out[F1_VECTOR+:NUM_CORES]  = core_bit;
-            entry_out[F1_SPTR+:SPTR_W]       = own_sptr;
+            entry_out[1:0]                  = `BHN_DS_E;
+            entry_out[2+:TAG_W]             = tag_in;
+            entry_out[F1_VECTOR+:NUM_CORES] = core_bit;
+            entry_out[F1_SPTR+:SPTR_W]      = own_sptr;
             if (spec_rd_set || spec_wr_set) begin
               entry_out[F1_SPTR+:SPTR_W] = {spec_epoch, 1'b1, core};
             end
@@ -295,8 +295,8 @@ module bhn_sharer_enc #(
           // Add a sharer
           // ------------------------------------------------------------------
           ENC_ADD: begin
-            entry_out[1:0]      = `BHN_DS_S;
-            entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
+            entry_out[1:0]                  = `BHN_DS_S;
+            entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
             entry_out[F1_VECTOR+:NUM_CORES] = vector | core_bit;
             for (k = 0; k < SPTRS; k = k + 1) begin
               if (spec_rd_set && (match[k] || ((match == {SPTRS{1'b0}}) && free_first[k]))) begin
@@ -314,8 +314,8 @@ module bhn_sharer_enc #(
           // ------------------------------------------------------------------
           ENC_REMOVE: begin
             if ((vector & ~core_bit) != {NUM_CORES{1'b0}}) begin
-              entry_out[1:0]      = state;
-              entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
+              entry_out[1:0]                  = state;
+              entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
               entry_out[F1_VECTOR+:NUM_CORES] = vector & ~core_bit;
               for (k = 0; k < SPTRS; k = k + 1) begin
                 if (!match[k]) begin
@@ -336,8 +336,8 @@ module bhn_sharer_enc #(
 
           default: begin
             if (state != `BHN_DS_I) begin
-              entry_out[1:0]      = state;
-              entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
+              entry_out[1:0]                  = state;
+              entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
               entry_out[F1_VECTOR+:NUM_CORES] = vector;
               for (k = 0; k < SPTRS; k = k + 1) begin
                 entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = sptr[k];

@@ -13,8 +13,8 @@ module bhn_spec_set_map #(
     output wire [        SETS-1:0] map
 );
 
-  reg     [SETS-1:0] map_reg;
-  reg     [SETS-1:0] map_next;
+  reg [SETS-1:0] map_reg;
+  reg [SETS-1:0] map_next;
 
   always @(*) begin
     map_next = map_reg;

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/bhn_dir_victim.v
+dv/unit/dir_pipe/tb_dir_victim.sv

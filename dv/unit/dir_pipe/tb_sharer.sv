@@ -1,0 +1,500 @@
+// ============================================================================
+// tb_sharer.sv : sharer decode and encode against a field model
+// ============================================================================
+`include "bhn_defs.vh"
+
+module tb_sharer #(
+    parameter NUM_CORES  = 64,
+    parameter SHARER_FMT = 0,
+    parameter TAG_W      = 28,
+    parameter ITERATIONS = 100000
+);
+
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam CNT_W = $clog2(NUM_CORES + 1);
+  localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
+  localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
+  localparam GROUP_SIZE = (NUM_CORES > 16) ? NUM_CORES / 16 : 1;
+  localparam GROUPS = NUM_CORES / GROUP_SIZE;
+  localparam SP_W = CORE_W + 3;
+
+  localparam [2:0] ENC_KEEP = 3'd0;
+  localparam [2:0] ENC_OWNER = 3'd1;
+  localparam [2:0] ENC_ADD = 3'd2;
+  localparam [2:0] ENC_REMOVE = 3'd3;
+  localparam [2:0] ENC_CLEAR = 3'd4;
+
+  // ==========================================================================
+  // Field view of an entry, both formats
+  // ==========================================================================
+  typedef struct {
+    bit [1:0]           st;
+    bit [TAG_W-1:0]     tag;
+    bit                 coarse;
+    bit [15:0]          groups;
+    int                 core[3];
+    bit [2:0]           valid;
+    bit [2:0]           spec_rd;
+    bit [1:0]           epoch[3];
+    bit [NUM_CORES-1:0] vector;
+    bit                 spec_wr;
+    bit                 overflow;
+  } fields_t;
+
+  function automatic fields_t empty();
+    fields_t f;
+    f.st       = 0;
+    f.tag      = 0;
+    f.coarse   = 0;
+    f.groups   = 0;
+    f.valid    = 0;
+    f.spec_rd  = 0;
+    f.vector   = 0;
+    f.spec_wr  = 0;
+    f.overflow = 0;
+    for (int k = 0; k < 3; k++) begin
+      f.core[k]  = 0;
+      f.epoch[k] = 0;
+    end
+    return f;
+  endfunction
+
+  // Slot image with the pointers of format 0 or the speculative pointers of format 1
+  function automatic bit [SLOT_W-1:0] pack(fields_t f);
+    bit [SLOT_W-1:0] s;
+    s           = '0;
+    s[1:0]      = f.st;
+    s[2+:TAG_W] = f.tag;
+    if (SHARER_FMT == 0) begin
+      s[2+TAG_W] = f.coarse;
+      if (f.coarse) s[3+TAG_W+:16] = f.groups;
+      for (int k = 0; k < 3; k++) begin
+        if (!f.coarse) s[3+TAG_W+6*k+:6] = 6'(f.core[k]);
+        s[21+TAG_W+k]      = f.valid[k];
+        s[24+TAG_W+k]      = f.spec_rd[k];
+        s[27+TAG_W+2*k+:2] = f.epoch[k];
+      end
+      s[33+TAG_W] = f.spec_wr;
+      s[34+TAG_W] = f.overflow;
+    end else begin
+      s[2+TAG_W+:NUM_CORES] = f.vector;
+      for (int k = 0; k < 2; k++) begin
+        s[2+TAG_W+NUM_CORES+k*SP_W+:CORE_W]     = CORE_W'(f.core[k]);
+        s[2+TAG_W+NUM_CORES+k*SP_W+CORE_W]      = f.valid[k];
+        s[2+TAG_W+NUM_CORES+k*SP_W+CORE_W+1+:2] = f.epoch[k];
+      end
+      s[2+TAG_W+NUM_CORES+2*SP_W] = f.spec_wr;
+      s[3+TAG_W+NUM_CORES+2*SP_W] = f.overflow;
+    end
+    return s;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] holders(fields_t f);
+    bit [NUM_CORES-1:0] h = '0;
+    if (f.st == 0) return h;
+    if (SHARER_FMT != 0) return f.vector;
+    if (f.coarse) begin
+      for (int c = 0; c < NUM_CORES; c++) h[c] = f.groups[c/GROUP_SIZE];
+    end else begin
+      for (int k = 0; k < 3; k++) if (f.valid[k]) h[f.core[k]] = 1'b1;
+    end
+    return h;
+  endfunction
+
+  // ==========================================================================
+  // Random well-formed entries with speculation
+  // ==========================================================================
+  function automatic int distinct_core(bit [NUM_CORES-1:0] used);
+    int c;
+    do c = $urandom_range(NUM_CORES - 1, 0); while (used[c]);
+    return c;
+  endfunction
+
+  function automatic fields_t random_entry();
+    fields_t                 f = empty();
+    int                      r = $urandom_range(9, 0);
+    bit      [NUM_CORES-1:0] used = '0;
+    if (r == 0) return f;
+    f.tag = TAG_W'({$urandom(), $urandom()});
+    if (SHARER_FMT == 0) begin
+      if (r < 4) begin
+        f.st       = `BHN_DS_E;
+        f.core[0]  = $urandom_range(NUM_CORES - 1, 0);
+        f.valid    = 3'b001;
+        f.spec_rd  = 3'($urandom_range(1, 0));
+        f.epoch[0] = 2'($urandom());
+        f.spec_wr  = $urandom_range(1, 0);
+      end else if (r < 6) begin
+        f.st     = `BHN_DS_S;
+        f.coarse = 1;
+        f.groups = 16'($urandom()) & 16'((32'd1 << GROUPS) - 1);
+        if (f.groups == 0) f.groups[0] = 1'b1;
+        f.overflow = $urandom_range(1, 0);
+      end else begin
+        f.st    = `BHN_DS_S;
+        f.valid = 3'($urandom_range(7, 1));
+        for (int k = 0; k < 3; k++) begin
+          if (f.valid[k]) begin
+            f.core[k]       = distinct_core(used);
+            used[f.core[k]] = 1'b1;
+            f.spec_rd[k]    = $urandom_range(1, 0);
+            f.epoch[k]      = 2'($urandom());
+          end
+        end
+        f.overflow = $urandom_range(1, 0);
+      end
+    end else begin
+      if (r < 4) begin
+        f.st                                     = `BHN_DS_E;
+        f.vector[$urandom_range(NUM_CORES-1, 0)] = 1'b1;
+        f.spec_wr                                = $urandom_range(1, 0);
+      end else begin
+        f.st     = `BHN_DS_S;
+        f.vector = NUM_CORES'({$urandom(), $urandom()});
+        if (f.vector == 0) f.vector[0] = 1'b1;
+        f.overflow = $urandom_range(1, 0);
+      end
+      for (int k = 0; k < 2; k++) begin
+        if ($urandom_range(1, 0) && ($countones(f.vector) > $countones(used))) begin
+          int c;
+          do c = $urandom_range(NUM_CORES - 1, 0); while (!f.vector[c] || used[c]);
+          used[c]    = 1'b1;
+          f.core[k]  = c;
+          f.valid[k] = 1'b1;
+          f.epoch[k] = 2'($urandom());
+        end
+      end
+      // A speculative writer holds pointer 0
+      if (f.spec_wr) begin
+        int owner = 0;
+        for (int c = 0; c < NUM_CORES; c++) if (f.vector[c]) owner = c;
+        f.core[0]  = owner;
+        f.valid[0] = 1'b1;
+        if (f.valid[1] && f.core[1] == owner) f.valid[1] = 0;
+      end
+      for (int k = 0; k < 2; k++)
+      if (!f.valid[k]) begin
+        f.core[k]  = 0;
+        f.epoch[k] = 0;
+      end
+    end
+    return f;
+  endfunction
+
+  // ==========================================================================
+  // Model of the update rules
+  // ==========================================================================
+  bit [NUM_CORES*4-1:0] live_map;
+
+  function automatic bit live(int core, bit [1:0] epoch);
+    return live_map[core*4+epoch];
+  endfunction
+
+  function automatic fields_t expected(fields_t f, int op, int core, bit [TAG_W-1:0] tag_in,
+                                       bit rd_set, bit wr_set, bit [1:0] epoch_in);
+    fields_t c = f;
+    fields_t n = empty();
+    int      k_match = -1;
+    int      k_free = -1;
+
+    // stale bits first
+    for (int k = 0; k < 3; k++) begin
+      bit stale = (SHARER_FMT == 0) ? (c.valid[k] && c.spec_rd[k] && !c.coarse && !live(
+          c.core[k], c.epoch[k]
+      )) : (k < 2 && c.valid[k] && !live(
+          c.core[k], c.epoch[k]
+      ));
+      if (stale) begin
+        if (SHARER_FMT == 0) begin
+          c.spec_rd[k] = 0;
+          c.epoch[k]   = 0;
+        end else begin
+          c.valid[k] = 0;
+          c.core[k]  = 0;
+          c.epoch[k] = 0;
+        end
+      end
+    end
+    if (f.spec_wr && !(f.valid[0] && !f.coarse && live(f.core[0], f.epoch[0]))) c.spec_wr = 0;
+    for (int k = 2; k >= 0; k--) begin
+      if (k < ((SHARER_FMT == 0) ? 3 : 2)) begin
+        if (c.valid[k] && !c.coarse && c.core[k] == core) k_match = k;
+        if (!c.valid[k]) k_free = k;
+      end
+    end
+
+    case (op)
+      ENC_OWNER: begin
+        n.st  = `BHN_DS_E;
+        n.tag = tag_in;
+        if (SHARER_FMT == 0) begin
+          n.core[0] = core;
+          n.valid   = 3'b001;
+          if (k_match >= 0 && c.spec_rd[k_match]) begin
+            n.spec_rd[0] = 1;
+            n.epoch[0]   = c.epoch[k_match];
+          end
+          if (rd_set) n.spec_rd[0] = 1;
+          if (rd_set || wr_set) n.epoch[0] = epoch_in;
+        end else begin
+          n.vector[core] = 1'b1;
+          if (k_match >= 0) begin
+            n.core[0]  = core;
+            n.valid[0] = 1;
+            n.epoch[0] = c.epoch[k_match];
+          end
+          if (rd_set || wr_set) begin
+            n.core[0]  = core;
+            n.valid[0] = 1;
+            n.epoch[0] = epoch_in;
+          end
+        end
+        n.spec_wr = ((c.st == `BHN_DS_E) && k_match == 0 && c.spec_wr) || wr_set;
+      end
+      ENC_ADD: begin
+        n    = c;
+        n.st = `BHN_DS_S;
+        if (SHARER_FMT == 0) begin
+          if (c.coarse) begin
+            n.groups[core/GROUP_SIZE] = 1'b1;
+            n.overflow                = c.overflow || rd_set;
+          end else if (k_match >= 0) begin
+            if (rd_set) begin
+              n.spec_rd[k_match] = 1;
+              n.epoch[k_match]   = epoch_in;
+            end
+          end else if (k_free >= 0) begin
+            n.core[k_free]    = core;
+            n.valid[k_free]   = 1;
+            n.spec_rd[k_free] = rd_set;
+            n.epoch[k_free]   = rd_set ? epoch_in : 2'b00;
+          end else begin
+            n        = empty();
+            n.st     = `BHN_DS_S;
+            n.tag    = c.tag;
+            n.coarse = 1;
+            for (int k = 0; k < 3; k++) n.groups[c.core[k]/GROUP_SIZE] = 1'b1;
+            n.groups[core/GROUP_SIZE] = 1'b1;
+            n.overflow                = c.overflow || (c.spec_rd != 0) || c.spec_wr || rd_set;
+          end
+        end else begin
+          n.vector[core] = 1'b1;
+          if (rd_set) begin
+            if (k_match >= 0) begin
+              for (int k = 0; k < 2; k++)
+              if (c.valid[k] && c.core[k] == core) n.epoch[k] = epoch_in;
+            end else if (k_free >= 0) begin
+              n.core[k_free]  = core;
+              n.valid[k_free] = 1;
+              n.epoch[k_free] = epoch_in;
+            end else begin
+              n.overflow = 1;
+            end
+          end
+        end
+      end
+      ENC_REMOVE: begin
+        n = c;
+        if (SHARER_FMT == 0 && c.coarse) begin
+          n.spec_wr = 0;
+        end else begin
+          for (int k = 0; k < 3; k++) begin
+            if (c.valid[k] && c.core[k] == core) begin
+              n.valid[k]   = 0;
+              n.core[k]    = 0;
+              n.spec_rd[k] = 0;
+              n.epoch[k]   = 0;
+            end
+          end
+          if (k_match == 0) n.spec_wr = 0;
+          if (SHARER_FMT != 0) n.vector[core] = 1'b0;
+          if ((SHARER_FMT == 0) ? (n.valid == 0) : (n.vector == 0)) n = empty();
+        end
+      end
+      ENC_CLEAR: n = empty();
+      default: begin
+        n = c;
+        if (c.st == `BHN_DS_I) n = empty();
+      end
+    endcase
+    return n;
+  endfunction
+
+  // ==========================================================================
+  // Units under test
+  // ==========================================================================
+  reg  [   SLOT_W-1:0] entry;
+  reg  [          2:0] op;
+  reg  [   CORE_W-1:0] core;
+  reg  [    TAG_W-1:0] tag_in;
+  reg                  rd_set;
+  reg                  wr_set;
+  reg  [          1:0] epoch_in;
+  wire [          1:0] state;
+  wire [    TAG_W-1:0] tag;
+  wire [NUM_CORES-1:0] dec_holders;
+  wire [   CORE_W-1:0] owner;
+  wire [    CNT_W-1:0] count;
+  wire                 has_spec;
+  wire                 live_spec;
+  wire [          2:0] stale_ptr;
+  wire                 stale_wr;
+  wire [   SLOT_W-1:0] entry_out;
+  wire                 out_has_spec;
+
+  bhn_sharer_dec #(
+      .NUM_CORES (NUM_CORES),
+      .SHARER_FMT(SHARER_FMT),
+      .TAG_W     (TAG_W),
+      .SLOT_W    (SLOT_W)
+  ) u_dec (
+      .entry    (entry),
+      .live_map (live_map),
+      .state    (state),
+      .tag      (tag),
+      .holders  (dec_holders),
+      .owner    (owner),
+      .count    (count),
+      .has_spec (has_spec),
+      .live_spec(live_spec),
+      .stale_ptr(stale_ptr),
+      .stale_wr (stale_wr)
+  );
+
+  bhn_sharer_enc #(
+      .NUM_CORES (NUM_CORES),
+      .SHARER_FMT(SHARER_FMT),
+      .TAG_W     (TAG_W),
+      .SLOT_W    (SLOT_W)
+  ) u_enc (
+      .entry_in   (entry),
+      .op         (op),
+      .core       (core),
+      .tag_in     (tag_in),
+      .stale_ptr  (stale_ptr),
+      .stale_wr   (stale_wr),
+      .spec_rd_set(rd_set),
+      .spec_wr_set(wr_set),
+      .spec_epoch (epoch_in),
+      .entry_out  (entry_out),
+      .has_spec   (out_has_spec)
+  );
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  int errors;
+  int cov    [string];
+
+  task automatic fail_check(string what);
+    errors++;
+    if (errors < 20) $error("%s", what);
+  endtask
+
+  initial begin
+    errors = 0;
+    for (int i = 0; i < ITERATIONS; i++) begin
+      automatic fields_t                 f = random_entry();
+      automatic fields_t                 x;
+      automatic bit      [NUM_CORES-1:0] h = holders(f);
+      automatic bit      [NUM_CORES-1:0] active = '0;
+      automatic int                      r_op = $urandom_range(9, 0);
+      automatic int                      c;
+      automatic bit x_live = 0, x_has = 0;
+      automatic bit [2:0] x_stale = 0;
+      automatic bit       x_stale_wr;
+
+      // live map, dense or sparse, covering some of the entry's own pointers
+      for (int b = 0; b < NUM_CORES * 4; b++) live_map[b] = ($urandom_range(3, 0) == 0);
+      for (int k = 0; k < 3; k++) if ($urandom_range(1, 0)) live_map[f.core[k]*4+f.epoch[k]] = 1'b1;
+      for (int a = 0; a < NUM_CORES; a++) active[a] = |live_map[a*4+:4];
+
+      // requester named half the time
+      c = $urandom_range(NUM_CORES - 1, 0);
+      if (h != 0 && $urandom_range(1, 0)) begin
+        do c = $urandom_range(NUM_CORES - 1, 0); while (!h[c]);
+      end
+
+      // operation as the pipeline would use it
+      if (r_op < 3) op = ENC_OWNER;
+      else if (r_op < 6 && f.st != `BHN_DS_I && !(f.st == `BHN_DS_E && h[c])) op = ENC_ADD;
+      else if (r_op < 8 && h[c]) op = ENC_REMOVE;
+      else if (r_op == 8) op = ENC_CLEAR;
+      else op = ENC_KEEP;
+      core     = CORE_W'(c);
+      tag_in   = TAG_W'({$urandom(), $urandom()});
+      rd_set   = (op == ENC_OWNER || op == ENC_ADD) && ($urandom_range(3, 0) == 0);
+      wr_set   = (op == ENC_OWNER) && ($urandom_range(3, 0) == 0);
+      epoch_in = 2'($urandom());
+      entry    = pack(f);
+      #1;
+
+      // decode
+      for (int k = 0; k < 3; k++) begin
+        if (SHARER_FMT == 0) begin
+          if (f.valid[k] && f.spec_rd[k]) begin
+            x_has = 1;
+            if (live(f.core[k], f.epoch[k])) x_live = 1;
+            else x_stale[k] = 1;
+          end
+        end else if (k < 2 && f.valid[k]) begin
+          x_has = 1;
+          if (live(f.core[k], f.epoch[k])) x_live = 1;
+          else x_stale[k] = 1;
+        end
+      end
+      x_stale_wr = f.spec_wr && !(f.valid[0] && live(f.core[0], f.epoch[0]));
+      if (f.spec_wr) x_has = 1;
+      if (f.spec_wr && !x_stale_wr) x_live = 1;
+      if (f.overflow && ((h & active) != 0)) x_live = 1;
+
+      if (state !== f.st || (f.st != 0 && tag !== f.tag)) fail_check("decoded state or tag");
+      if (dec_holders !== h) fail_check($sformatf("holders %h expected %h", dec_holders, h));
+      if (count !== CNT_W'($countones(h)))
+        fail_check($sformatf("count %0d expected %0d", count, $countones(h)));
+      if (f.st == `BHN_DS_E && h[owner] !== 1'b1) fail_check("owner");
+      if (has_spec !== x_has) fail_check($sformatf("has_spec %b expected %b", has_spec, x_has));
+      if (live_spec !== x_live)
+        fail_check($sformatf("live_spec %b expected %b", live_spec, x_live));
+      if (stale_ptr !== x_stale)
+        fail_check($sformatf("stale_ptr %b expected %b", stale_ptr, x_stale));
+      if (stale_wr !== x_stale_wr)
+        fail_check($sformatf("stale_wr %b expected %b", stale_wr, x_stale_wr));
+
+      // encode
+      x = expected(f, op, c, tag_in, rd_set, wr_set, epoch_in);
+      if (entry_out !== pack(x)) begin
+        fail_check($sformatf(
+                   "op %0d core %0d rd %b wr %b: entry %h from %h, expected %h",
+                   op,
+                   c,
+                   rd_set,
+                   wr_set,
+                   entry_out,
+                   entry,
+                   pack(
+                       x
+                   )
+                   ));
+      end
+      if (out_has_spec !== ((x.spec_rd & x.valid) != 0 || (SHARER_FMT != 0 && x.valid[1:0] != 0) || x.spec_wr)) begin
+        fail_check("encoded speculation flag");
+      end
+      if (op == ENC_ADD && !f.coarse && x.coarse) cov["coarse_conversion"]++;
+      if (op == ENC_ADD && x.overflow && !f.overflow) cov["overflow_set"]++;
+      if (x_stale != 0) cov["stale_pointer"]++;
+      if (x_stale_wr) cov["stale_writer"]++;
+      if (x_live) cov["live"]++;
+    end
+    foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
+    if (cov.size() != ((SHARER_FMT == 0) ? 5 : 4))
+      fail_check("a speculation case was never reached");
+    if (errors == 0)
+      $display(
+          "PASS tb_sharer cores %0d format %0d iterations %0d", NUM_CORES, SHARER_FMT, ITERATIONS
+      );
+    else $error("FAIL tb_sharer with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,177 @@
+// ============================================================================
+// bhn_dir_pipe_chk.sv : directory pipeline interlock and result assertions
+// ============================================================================
+module bhn_dir_pipe_chk #(
+    parameter NUM_CORES   = 64,
+    parameter SETS        = 2048,
+    parameter WAYS        = 16,
+    parameter TRACKERS    = 64,
+    parameter EVB_ENTRIES = 8,
+    parameter DIR_BANKS   = 8
+) (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             init_active,
+    input wire                             d0_valid,
+    input wire [         $clog2(SETS)-1:0] d0_set,
+    input wire                             take_evict,
+    input wire                             iss_valid,
+    input wire                             iss_ready,
+    input wire [     $clog2(TRACKERS)-1:0] iss_id,
+    input wire                             d1_valid,
+    input wire [         $clog2(SETS)-1:0] d1_set,
+    input wire                             d2_valid,
+    input wire [         $clog2(SETS)-1:0] d2_set,
+    input wire                             d3_lookup,
+    input wire [         $clog2(SETS)-1:0] d3_set,
+    input wire                             d3_write,
+    input wire                             d2_allocate,
+    input wire                             d2_replay,
+    input wire [                 WAYS-1:0] d2_victim,
+    input wire [                 WAYS-1:0] d2_locked,
+    input wire                             d3_valid,
+    input wire [     $clog2(TRACKERS)-1:0] d3_id,
+    input wire                             evq_done_valid,
+    input wire                             evq_done_ready,
+    input wire                             evb_ins_valid,
+    input wire                             evb_prev_insert,
+    input wire [$clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
+    input wire                             evq_in_valid,
+    input wire                             evq_in_ready,
+    input wire [   $clog2(NUM_CORES)+55:0] evq_in_item,
+    input wire                             rsp_evq_valid,
+    input wire                             rsp_evq_ready,
+    input wire [                     79:0] rsp_evq_flit
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
+  localparam [31:0] BANK_MASK_WORD = DIR_BANKS - 1;
+  localparam [SET_W-1:0] BANK_MASK = BANK_MASK_WORD[SET_W-1:0];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Interlock
+  // ==========================================================================
+  set_d1_d2 :
+  assert property (d1_valid && d2_valid |-> d1_set != d2_set)
+  else $error("one set in D1 and D2");
+
+  set_d1_d3 :
+  assert property (d1_valid && d3_lookup |-> d1_set != d3_set)
+  else $error("one set in D1 and D3");
+
+  set_d2_d3 :
+  assert property (d2_valid && d3_lookup |-> d2_set != d3_set)
+  else $error("one set in D2 and D3");
+
+  bank_read_write :
+  assert property (d0_valid && d3_write |-> ((d0_set ^ d3_set) & BANK_MASK) != '0)
+  else $error("D0 reads the bank D3 writes");
+
+  init_blocks_lookups :
+  assert property (init_active |-> !d0_valid && !iss_ready)
+  else $error("lookup during initialization");
+
+  // ==========================================================================
+  // Victims and the eviction buffer
+  // ==========================================================================
+  victim_unlocked :
+  assert property (d2_valid && d2_allocate && !d2_replay |-> (d2_victim & d2_locked) == '0)
+  else $error("locked way chosen as victim");
+
+  victim_one_hot :
+  assert property (d2_valid && d2_allocate && !d2_replay |-> $onehot(d2_victim))
+  else $error("victim not one way");
+
+  // The free count seen in D2 must exceed the insertions it has not counted.
+  wire [EVB_CNT_W-1:0] evb_flight;
+
+  assign evb_flight = {{(EVB_CNT_W - 1) {1'b0}}, evb_ins_valid}
+      + {{(EVB_CNT_W - 1) {1'b0}}, evb_prev_insert};
+
+  evb_not_overfilled :
+  assert property (evb_ins_valid |-> $past(evb_free_count) > $past(evb_flight))
+  else $error("eviction buffer overfilled");
+
+  // ==========================================================================
+  // One result per lookup
+  // ==========================================================================
+  issue_has_result :
+  assert property (iss_valid && iss_ready |-> ##3 d3_valid && d3_id == $past(iss_id, 3))
+  else $error("issued lookup without its D3 result");
+
+  result_was_issued :
+  assert property (d3_valid |-> $past(iss_valid && iss_ready, 3))
+  else $error("D3 result without an issue");
+
+  evict_has_result :
+  assert property (take_evict |-> ##3 evq_done_valid)
+  else $error("Evict lookup without completion");
+
+  evict_result_was_issued :
+  assert property (evq_done_valid |-> $past(take_evict, 3))
+  else $error("Evict completion without a lookup");
+
+  completion_slot_free :
+  assert property (evq_done_valid |-> evq_done_ready)
+  else $error("Evict completion queue full");
+
+  // ==========================================================================
+  // Evict request and completion handshakes
+  // ==========================================================================
+  evict_request_held :
+  assert property (evq_in_valid && !evq_in_ready |=> evq_in_valid && $stable(evq_in_item))
+  else $error("Evict request withdrawn or changed before it was taken");
+
+  rsp_held :
+  assert property (rsp_evq_valid && !rsp_evq_ready |=> rsp_evq_valid && $stable(rsp_evq_flit))
+  else $error("Evict completion dropped or changed before it was taken");
+
+endmodule
+
+bind bhn_dir_pipe bhn_dir_pipe_chk #(
+    .NUM_CORES  (NUM_CORES),
+    .SETS       (SETS),
+    .WAYS       (WAYS),
+    .TRACKERS   (TRACKERS),
+    .EVB_ENTRIES(EVB_ENTRIES),
+    .DIR_BANKS  (DIR_BANKS)
+) u_dir_pipe_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_active    (init_active),
+    .d0_valid       (d0_valid),
+    .d0_set         (d0_set),
+    .take_evict     (take_evict),
+    .iss_valid      (iss_valid),
+    .iss_ready      (iss_ready),
+    .iss_id         (iss_id),
+    .d1_valid       (d1_valid_reg),
+    .d1_set         (d1_set),
+    .d2_valid       (d2_valid_reg),
+    .d2_set         (d2_set),
+    .d3_lookup      (d3_valid_reg),
+    .d3_set         (d3_set),
+    .d3_write       (d3_write_reg),
+    .d2_allocate    (allocate),
+    .d2_replay      (replay),
+    .d2_victim      (victim),
+    .d2_locked      (d2_locked_reg),
+    .d3_valid       (d3_valid),
+    .d3_id          (d3_id),
+    .evq_done_valid (evq_done_valid),
+    .evq_done_ready (u_evict_queue.done_ready),
+    .evb_ins_valid  (evb_ins_valid),
+    .evb_prev_insert(d4_insert_reg),
+    .evb_free_count (evb_free_count),
+    .evq_in_valid   (evq_in_valid),
+    .evq_in_ready   (evq_in_ready),
+    .evq_in_item    ({evq_in_src, evq_in_tag, evq_in_addr}),
+    .rsp_evq_valid  (rsp_evq_valid),
+    .rsp_evq_ready  (rsp_evq_ready),
+    .rsp_evq_flit   (rsp_evq_flit)
+);

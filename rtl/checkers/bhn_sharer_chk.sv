@@ -1,0 +1,177 @@
+// ============================================================================
+// bhn_sharer_chk.sv : written directory entry format assertions
+// ============================================================================
+module bhn_sharer_chk #(
+    parameter NUM_CORES  = 64,
+    parameter SHARER_FMT = 0,
+    parameter TAG_W      = 28,
+    parameter SLOT_W     = 64
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         write,
+    input wire [                  2:0] op,
+    input wire [$clog2(NUM_CORES)-1:0] core,
+    input wire [           SLOT_W-1:0] entry_in,
+    input wire [           SLOT_W-1:0] entry_out,
+    input wire                         has_spec
+);
+
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam GROUP_SIZE = (NUM_CORES > 16) ? NUM_CORES / 16 : 1;
+  localparam F0_SHARERS = 3 + TAG_W;
+  localparam F0_PVALID = 21 + TAG_W;
+  localparam F0_SPEC_RD = 24 + TAG_W;
+  localparam F0_SPEC_WR = 33 + TAG_W;
+  localparam F0_END = 35 + TAG_W;
+  localparam F1_VECTOR = 2 + TAG_W;
+  localparam SPTR_W = CORE_W + 3;
+  localparam F1_END = F1_VECTOR + NUM_CORES + 2 * SPTR_W + 2;
+
+  // Both layouts are read from a padded copy, so the fields of the format
+  // not in use stay inside the vector.
+  localparam PAD_W = SLOT_W + NUM_CORES + 2 * SPTR_W + 64;
+
+  localparam [2:0] ENC_OWNER = 3'd1;
+  localparam [2:0] ENC_ADD = 3'd2;
+  localparam [2:0] ENC_REMOVE = 3'd3;
+  localparam [2:0] ENC_CLEAR = 3'd4;
+
+  // ==========================================================================
+  // Entry views
+  // ==========================================================================
+  function automatic logic [NUM_CORES-1:0] holders(logic [PAD_W-1:0] e);
+    logic [NUM_CORES-1:0] h;
+    h = '0;
+    if (e[1:0] != 2'd0) begin
+      if (SHARER_FMT != 0) begin
+        h = e[F1_VECTOR+:NUM_CORES];
+      end else if (e[2+TAG_W]) begin
+        for (int c = 0; c < NUM_CORES; c++) h[c] = e[F0_SHARERS+c/GROUP_SIZE];
+      end else begin
+        for (int k = 0; k < 3; k++) begin
+          if (e[F0_PVALID+k]) h[e[F0_SHARERS+6*k+:CORE_W]] = 1'b1;
+        end
+      end
+    end
+    return h;
+  endfunction
+
+  function automatic logic well_formed(logic [PAD_W-1:0] e);
+    logic [1:0] state;
+    logic [2:0] pvalid;
+    state  = e[1:0];
+    pvalid = e[F0_PVALID+:3];
+    if (state == 2'd3) return 1'b0;
+    if (state == 2'd0) return (e == '0);
+    if (SHARER_FMT == 0) begin
+      for (int b = F0_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
+      if ((e[F0_SPEC_RD+:3] & ~pvalid) != 3'b000) return 1'b0;
+      if (e[2+TAG_W]) return (state == 2'd1) && (pvalid == 3'b000) && !e[F0_SPEC_WR];
+      for (int k = 0; k < 3; k++) begin
+        if (pvalid[k] && (int'(e[F0_SHARERS+6*k+:6]) >= NUM_CORES)) return 1'b0;
+        for (int j = k + 1; j < 3; j++) begin
+          if (pvalid[k] && pvalid[j] && (e[F0_SHARERS+6*k+:6] == e[F0_SHARERS+6*j+:6])) return 1'b0;
+        end
+      end
+      if (state == 2'd2) return (pvalid == 3'b001);
+      return (pvalid != 3'b000);
+    end else begin
+      for (int b = F1_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
+      if (state == 2'd2) return $onehot(e[F1_VECTOR+:NUM_CORES]);
+      return (e[F1_VECTOR+:NUM_CORES] != '0);
+    end
+  endfunction
+
+  function automatic logic coarse(logic [PAD_W-1:0] e);
+    return (SHARER_FMT == 0) && (e[1:0] != 2'd0) && e[2+TAG_W];
+  endfunction
+
+  function automatic logic [NUM_CORES-1:0] core_bit(logic [CORE_W-1:0] c);
+    logic [NUM_CORES-1:0] b;
+    b    = '0;
+    b[c] = 1'b1;
+    return b;
+  endfunction
+
+  wire [    PAD_W-1:0] in_pad;
+  wire [    PAD_W-1:0] out_pad;
+  wire [NUM_CORES-1:0] held_before;
+  wire [NUM_CORES-1:0] held_after;
+  wire [NUM_CORES-1:0] requester;
+  wire                 out_spec;
+
+  assign in_pad      = {{(PAD_W - SLOT_W) {1'b0}}, entry_in};
+  assign out_pad     = {{(PAD_W - SLOT_W) {1'b0}}, entry_out};
+  assign held_before = holders(in_pad);
+  assign held_after  = holders(out_pad);
+  assign requester   = core_bit(core);
+  assign out_spec    = (|(out_pad[F0_SPEC_RD+:3] & out_pad[F0_PVALID+:3])) || out_pad[F0_SPEC_WR];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Format
+  // ==========================================================================
+  written_well_formed :
+  assert property (write |-> well_formed(out_pad))
+  else $error("malformed directory entry written");
+
+  has_spec_matches :
+  assert property (write && (SHARER_FMT == 0) |-> has_spec == out_spec)
+  else $error("speculation flag does not match the entry");
+
+  // ==========================================================================
+  // Holder updates
+  // ==========================================================================
+  owner_alone :
+  assert property (write && op == ENC_OWNER |-> out_pad[1:0] == 2'd2 && held_after == requester)
+  else $error("single owner not the requester alone");
+
+  add_keeps_holders :
+  assert property (write && op == ENC_ADD |-> held_after[core] && ((held_before & ~held_after) == '0))
+  else $error("added sharer lost a holder or missed the requester");
+
+  coarse_only_at_fourth :
+  assert property (write && op == ENC_ADD && coarse(
+      out_pad
+  ) && !coarse(
+      in_pad
+  ) |-> $countones(
+      held_before
+  ) == 3 && !held_before[core])
+  else $error("coarse mode entered before the fourth sharer");
+
+  remove_drops_requester :
+  assert property (write && op == ENC_REMOVE && !coarse(
+      in_pad
+  ) |-> held_after == (held_before & ~requester))
+  else $error("removal changed another holder or kept the requester");
+
+  remove_coarse_unchanged :
+  assert property (write && op == ENC_REMOVE && coarse(in_pad) |-> held_after == held_before)
+  else $error("removal changed coarse group bits");
+
+  clear_invalid :
+  assert property (write && op == ENC_CLEAR |-> out_pad == '0)
+  else $error("cleared entry not invalid");
+
+endmodule
+
+bind bhn_dir_pipe bhn_sharer_chk #(
+    .NUM_CORES (NUM_CORES),
+    .SHARER_FMT(SHARER_FMT),
+    .TAG_W     (TAG_W),
+    .SLOT_W    (SLOT_W)
+) u_sharer_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .write    (d3_write_reg),
+    .op       (d3_op_reg),
+    .core     (d3_src_reg),
+    .entry_in (d3_entry_reg),
+    .entry_out(new_entry),
+    .has_spec (new_has_spec)
+);
