@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the top-level tests in parallel
+# =============================================================================
+"""Run the top-level tests of dv/tests/tests.list on one simulator and build.
+
+Each test runs once per seed when it is marked random, and once with seed 1
+otherwise. A run passes when the simulator exits with 0 and the log holds the
+line 'TEST PASSED'. Runs listed in dv/tests/known_issues.list are reported as
+KNOWN and do not fail the run.
+
+With --sim verilator the testbench is built once per build with Verilator.
+Any other simulator name runs the command template of BHN_SIM_CMD (fields
+{list}, {top} and {seed}), and BHN_SIM_RANDOM_INIT ({seed}, {dut}) is added
+for tests that start from a random state. The Makefile sets both.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+BUILDS = {"large": 0, "small": 1, "proof": 2}
+TIMEOUT = 600
+
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+def read_tests(path):
+    tests = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 2:
+                sys.exit(f"{path}:{number}: expected 'name builds [options]'")
+            options = {}
+            for word in words[2:]:
+                if "=" not in word:
+                    sys.exit(f"{path}:{number}: option '{word}' is not key=value")
+                key, value = word.split("=", 1)
+                options[key] = value
+            for build in words[1].split(","):
+                if build not in BUILDS:
+                    sys.exit(f"{path}:{number}: unknown build '{build}'")
+            tests.append((words[0], words[1].split(","), options))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split(None, 2)
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: expected 'name build reason'")
+            known[(words[0], words[1])] = words[2]
+    return known
+
+
+# -----------------------------------------------------------------------------
+# Simulator commands
+# -----------------------------------------------------------------------------
+def listed_files(path, seen=None):
+    """Every word of a file list and of the lists it includes."""
+    seen = seen if seen is not None else set()
+    full = os.path.join(ROOT, path)
+    if full in seen or not os.path.exists(full):
+        return []
+    seen.add(full)
+    words = []
+    with open(full) as handle:
+        tokens = [word for line in handle for word in line.split("//")[0].split()]
+    for index, word in enumerate(tokens):
+        if word in ("-f", "-F") and index + 1 < len(tokens):
+            words += listed_files(tokens[index + 1], seen)
+        words.append(word)
+    return words
+
+
+def design_args(args, build):
+    files = ["--timescale", "1ns/1ps", "+incdir+rtl/include", "-f", args.design]
+    checkers = sorted(glob.glob(os.path.join("rtl", "checkers", "*.sv"), root_dir=ROOT))
+    listed = {os.path.normpath(word) for word in listed_files(args.design)}
+    if not args.no_checkers:
+        files += [path for path in checkers if os.path.normpath(path) not in listed]
+    return files + ["-f", "dv/tb.f", f"-GBUILD={BUILDS[build]}"]
+
+
+def write_list(args, build, out):
+    path = os.path.join(out, f"tb_{build}.f")
+    with open(path, "w") as handle:
+        for word in design_args(args, build):
+            handle.write(word + "\n")
+    return path
+
+
+def verilator_build(args, build, out):
+    obj = os.path.join(out, f"obj_{build}")
+    log = os.path.join(out, f"build_{build}.log")
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+        "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+        "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(args.jobs),
+    ] + design_args(args, build)
+    start = time.time()
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    print(f"build {build}: {'ok' if result.returncode == 0 else 'FAILED'} "
+          f"({time.time() - start:.0f} s, {log})", flush=True)
+    return os.path.join(obj, "Vtb") if result.returncode == 0 else None
+
+
+def run_command(args, build, name, seed, options, binary):
+    plusargs = [f"+TEST={name}", f"+SEED={seed}"]
+    for key, value in options.items():
+        if key.isupper():
+            plusargs.append(f"+{key}={value}")
+    random_init = options.get("init") == "random"
+    if args.sim != "verilator":
+        command = shlex.split(os.environ["BHN_SIM_CMD"].format(list=binary, top="tb", seed=seed))
+        if random_init:
+            command += shlex.split(os.environ.get("BHN_SIM_RANDOM_INIT", "").format(
+                seed=seed, dut="bhn_top"))
+        return command + plusargs
+    command = [binary] + plusargs + [f"+verilator+seed+{seed}"]
+    if random_init:
+        command.append("+verilator+rand+reset+2")
+    return command
+
+
+def run_one(args, build, name, seed, options, binary, out):
+    log = os.path.join(out, f"{name}.{build}.s{seed}.log")
+    command = run_command(args, build, name, seed, options, binary)
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=TIMEOUT)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
+    detail = ""
+    match = re.search(r"^(ERROR.*|%Error.*|FILL_RATE.*)$", text, re.M)
+    if match:
+        detail = match.group(1)[:150]
+    if code == "timeout":
+        detail = f"wall-clock time-out after {TIMEOUT} s"
+    elif not passed and not detail:
+        detail = f"exit {code}, no TEST PASSED line"
+    rate = re.search(r"^FILL_RATE.*$", text, re.M)
+    return name, build, seed, passed, time.time() - start, detail, rate.group(0) if rate else ""
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--sim", default="verilator",
+                        help="verilator, or the name of the simulator of BHN_SIM_CMD")
+    parser.add_argument("--build", default="small", help="large, small, proof or a list")
+    parser.add_argument("--tests", default="all")
+    parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--out", default="build/dv")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--design", default="rtl/sim.f", help="file list of the design")
+    parser.add_argument("--no-checkers", action="store_true",
+                        help="leave out the bound checkers of rtl/checkers")
+    args = parser.parse_args()
+
+    if args.sim == "verilator":
+        if shutil.which("verilator") is None:
+            print("verilator not found: no test can run")
+            print("0 passed, 1 failed")
+            return 1
+    elif not os.environ.get("BHN_SIM_CMD"):
+        print(f"BHN_SIM_CMD is not set, so {args.sim} cannot run: no test can run")
+        print("0 passed, 1 failed")
+        return 1
+    if not os.path.exists(os.path.join(ROOT, args.design)):
+        print(f"design file list {args.design} not found: no test can run")
+        print("0 passed, 1 failed")
+        return 1
+
+    tests = read_tests(os.path.join(ROOT, "dv", "tests", "tests.list"))
+    known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
+    builds = args.build.split(",")
+    wanted = None if args.tests == "all" else set(args.tests.split(","))
+    if wanted:
+        missing = wanted - {name for name, _, _ in tests}
+        if missing:
+            print(f"unknown tests: {', '.join(sorted(missing))}")
+            print("0 passed, 1 failed")
+            return 1
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+
+    jobs = []
+    for build in builds:
+        if build not in BUILDS:
+            sys.exit(f"unknown build {build}")
+        for name, test_builds, options in tests:
+            if build not in test_builds or (wanted and name not in wanted):
+                continue
+            seeds = range(1, args.seeds + 1) if options.get("seeds") == "all" else [1]
+            for seed in seeds:
+                jobs.append((build, name, seed, options))
+
+    if not jobs:
+        print(f"no test of the list runs on build {args.build}")
+        print("0 passed, 1 failed")
+        return 1
+
+    binaries = {}
+    failed = 0
+    passed = 0
+    if args.sim == "verilator":
+        for build in builds:
+            binaries[build] = verilator_build(args, build, out)
+            if binaries[build] is None:
+                count = sum(1 for job in jobs if job[0] == build)
+                print(f"FAIL build {build}: {count} tests not run")
+                failed += count
+        jobs = [job for job in jobs if binaries.get(job[0])]
+    else:
+        for build in builds:
+            binaries[build] = write_list(args, build, out)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, args, build, name, seed, options, binaries.get(build), out)
+                   for build, name, seed, options in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            name, build, seed, ok, seconds, detail, rate = future.result()
+            reason = known.get((name, build))
+            if ok:
+                state = "PASS"
+                passed += 1
+            elif reason:
+                state = "KNOWN"
+                detail = f"{detail} [known issue: {reason}]"
+            else:
+                state = "FAIL"
+                failed += 1
+            extra = f" {rate}" if ok and rate else ""
+            if ok and reason:
+                extra += " [passes, still listed as a known issue]"
+            print(f"{state:5} {name:18} {build:5} seed {seed:<3} {seconds:6.1f} s"
+                  f"{extra}{'  ' + detail if not ok else ''}", flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,676 @@
+// ============================================================================
+// bhn_tb_core.svh : core agent with a private cache
+// ============================================================================
+
+typedef class bhn_mesh;
+
+typedef struct {
+  op_kind_e kind;
+  line_t    line;
+} core_op_t;
+
+typedef struct {
+  snp_flit_t f;
+  longint    t;
+} snp_ent_t;
+
+typedef struct {
+  rsp_flit_t f;
+  longint    t;
+  int        tag;
+  line_t     line;
+} ack_ent_t;
+
+// ============================================================================
+// Core agent
+// ============================================================================
+class bhn_core;
+  int               id;
+  bhn_cfg           cfg;
+  bhn_sb            sb;
+  bhn_rng           rng;
+  bhn_mesh          mesh;
+  longint           now;
+
+  // cache
+  logic       [1:0] st                                              [line_t];
+  line_data_t       dat                                             [line_t];
+  bit               poison                                          [line_t];
+
+  // write-back buffer: a line leaves the cache when its WriteBack is sent and
+  // serves snoops from here until the WriteBack ends
+  logic       [1:0] wb_st                                           [line_t];
+  line_data_t       wb_dat                                          [line_t];
+
+  // requests
+  bhn_req           pend[int];
+  int               busy                                            [line_t];
+  bhn_req           retry_q                                         [     $];
+  int               reads_out;
+  int               next_tag;
+
+  // queues
+  core_op_t         op_q                                            [     $];
+  snp_ent_t         snp_q                                           [     $];
+  ack_ent_t         ack_q                                           [     $];
+
+  // test controls
+  bit               snp_hold;
+  bit               ack_hold;
+  bit               lenient;  // answers to unknown tags are dropped
+
+  // records for directed tests
+  rsp_flit_t        rsp_log                                         [     $];
+  int               snp_seen                                        [     4];
+  int               fwd_sent;
+  logic       [1:0] last_grant                                      [line_t];
+  longint           last_fill_time;
+  longint           retry_wait_max;
+  longint           retry_start[int];
+
+  function new(int id, bhn_cfg cfg, bhn_sb sb, bhn_rng rng);
+    this.id  = id;
+    this.cfg = cfg;
+    this.sb  = sb;
+    this.rng = rng;
+  endfunction
+
+  function void reset();
+    st.delete();
+    dat.delete();
+    poison.delete();
+    wb_st.delete();
+    wb_dat.delete();
+    pend.delete();
+    busy.delete();
+    retry_q.delete();
+    op_q.delete();
+    snp_q.delete();
+    ack_q.delete();
+    rsp_log.delete();
+    last_grant.delete();
+    retry_start.delete();
+    reads_out      = 0;
+    next_tag       = 0;
+    snp_hold       = 0;
+    ack_hold       = 0;
+    lenient        = 0;
+    fwd_sent       = 0;
+    retry_wait_max = 0;
+    foreach (snp_seen[i]) snp_seen[i] = 0;
+  endfunction
+
+  function bit idle();
+    return (op_q.size() == 0) && (pend.num() == 0) && (retry_q.size() == 0) &&
+        (snp_q.size() == 0) && (ack_q.size() == 0);
+  endfunction
+
+  // ==========================================================================
+  // Cache helpers
+  // ==========================================================================
+  function logic [1:0] state(line_t l);
+    if (st.exists(l)) return st[l];
+    return CL_I;
+  endfunction
+
+  function void set_st(line_t l, logic [1:0] s);
+    sb.trace(l, $sformatf("core %0d state %0d -> %0d", id, state(l), s));
+    if (s == CL_I) begin
+      st.delete(l);
+      poison.delete(l);
+    end else begin
+      st[l] = s;
+    end
+    sb.set_state(id, l, s);
+  endfunction
+
+  // Lines held in the cache, not counting lines waiting in the write-back
+  // buffer, plus fills on their way
+  function int used();
+    return reads_out + st.num();
+  endfunction
+
+  function bit write_back(line_t l);
+    if (issue(`BHN_OP_WRITE_BACK, l, 1'b0) == null) return 1'b0;
+    wb_dat[l] = dat[l];
+    wb_st[l]  = CL_M;
+    set_st(l, CL_I);
+    dat.delete(l);
+    return 1'b1;
+  endfunction
+
+  function void do_store(line_t l);
+    dat[l] = sb.store(id, l);
+    poison.delete(l);
+    set_st(l, CL_M);
+  endfunction
+
+  function void push_op(op_kind_e kind, line_t l);
+    core_op_t o;
+    o.kind = kind;
+    o.line = l;
+    op_q.push_back(o);
+  endfunction
+
+  function bit ack_pending(line_t l);
+    foreach (ack_q[i]) if (ack_q[i].line == l) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Request issue
+  // ==========================================================================
+  // Tags from RAW_TAG up are left to requests that a test sends as given
+  localparam int RAW_TAG = 240;
+
+  function int alloc_tag();
+    for (int n = 0; n < RAW_TAG; n++) begin
+      int t;
+      t = (next_tag + n) % RAW_TAG;
+      if (!pend.exists(t)) begin
+        next_tag = (t + 1) % RAW_TAG;
+        return t;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void send_req(bhn_req r);
+    mesh.send_req(id, mk_req(r.op, id, r.tag, r.addr, r.granted));
+  endfunction
+
+  function bhn_req issue(logic [4:0] op, line_t l, bit store_after);
+    bhn_req r;
+    int     tag;
+    tag = alloc_tag();
+    if (tag < 0) return null;
+    r             = new;
+    r.op          = op;
+    r.tag         = tag;
+    r.line        = l;
+    r.addr        = {l, 6'b0};
+    r.store_after = store_after;
+    r.t_issue     = now;
+    r.core        = id;
+    sb.req_start(r);
+    pend[tag] = r;
+    busy[l]   = tag;
+    sb.trace(l, $sformatf("core %0d sends %s tag %0d", id, op_name(op), tag));
+    if ((op == `BHN_OP_READ_SHARED) || (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE))
+      reads_out++;
+    send_req(r);
+    return r;
+  endfunction
+
+  // Requests that a test sends as given, outside the cache model
+  function void raw_req(logic [4:0] op, int src, int tag, logic [47:0] addr, bit granted,
+                        bit answered = 1'b1);
+    bhn_req r;
+    if (answered && (src == id) && !pend.exists(tag)) begin
+      r         = new;
+      r.op      = op;
+      r.tag     = tag;
+      r.addr    = addr;
+      r.line    = addr[47:6];
+      r.raw     = 1'b1;
+      r.t_issue = now;
+      pend[tag] = r;
+    end
+    mesh.send_req(id, mk_req(op, src, tag, addr, granted));
+  endfunction
+
+  // Pick a victim that has no request of its own and send it away
+  function bit make_room();
+    line_t cand[$];
+    line_t v;
+    foreach (st[l]) if (!busy.exists(l)) cand.push_back(l);
+    if (cand.size() == 0) return 1'b0;
+    v = cand[rng.range(cand.size())];
+    if (st[v] == CL_M) begin
+      if (!write_back(v)) return 1'b0;
+    end else begin
+      set_st(v, CL_I);
+      if (issue(`BHN_OP_EVICT, v, 1'b0) == null) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit issue_read(logic [4:0] op, line_t l, bit store_after);
+    if (reads_out >= cfg.max_reads) return 1'b0;
+    if (used() >= cfg.capacity) begin
+      void'(make_room());
+      return 1'b0;
+    end
+    return issue(op, l, store_after) != null;
+  endfunction
+
+  function bit try_op(core_op_t o);
+    logic  [1:0] cur;
+    line_t       l;
+    l = o.line;
+    if (busy.exists(l)) return 1'b0;
+    cur = state(l);
+    case (o.kind)
+      OP_LOAD: begin
+        if (cur != CL_I) begin
+          if (!poison.exists(l)) sb.check_value(id, l, dat[l], "load");
+          sb.loads++;
+          return 1'b1;
+        end
+        return issue_read(`BHN_OP_READ_SHARED, l, 1'b0);
+      end
+      OP_STORE: begin
+        if ((cur == CL_E) || (cur == CL_M)) begin
+          do_store(l);
+          return 1'b1;
+        end
+        if (cur == CL_S) begin
+          if (reads_out >= cfg.max_reads) return 1'b0;
+          return issue(`BHN_OP_UPGRADE, l, 1'b1) != null;
+        end
+        return issue_read(`BHN_OP_READ_UNIQUE, l, 1'b1);
+      end
+      OP_WCLEAN: begin
+        if (cur == CL_M) return issue(`BHN_OP_WRITE_CLEAN, l, 1'b0) != null;
+        return 1'b1;
+      end
+      default: begin
+        if (cur == CL_M) return write_back(l);
+        if (cur != CL_I) begin
+          set_st(l, CL_I);
+          return issue(`BHN_OP_EVICT, l, 1'b0) != null;
+        end
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle work
+  // ==========================================================================
+  function void tick(longint t);
+    now = t;
+
+    // snoops in arrival order
+    while ((snp_q.size() > 0) && (snp_q[0].t <= now) && !snp_hold) begin
+      do_snoop(snp_q[0].f);
+      void'(snp_q.pop_front());
+    end
+
+    // completion acknowledgements
+    while ((ack_q.size() > 0) && (ack_q[0].t <= now) && !ack_hold) begin
+      mesh.send_rsp(id, ack_q[0].f);
+      sb.trace(ack_q[0].line, $sformatf("core %0d sends CompAck tag %0d", id, ack_q[0].tag));
+      if (pend.exists(ack_q[0].tag)) finish(pend[ack_q[0].tag]);
+      void'(ack_q.pop_front());
+    end
+
+    // program order issue, two operations per cycle at most
+    for (int n = 0; n < 2; n++) begin
+      if (op_q.size() == 0) break;
+      if (!try_op(op_q[0])) break;
+      void'(op_q.pop_front());
+    end
+  endfunction
+
+  // ==========================================================================
+  // Inbound RSP
+  // ==========================================================================
+  function void finish(bhn_req r);
+    if (!r.raw) sb.req_end(r);
+    if ((r.op == `BHN_OP_EVICT) || (r.op == `BHN_OP_WRITE_BACK)) sb.unname(id, r.line);
+    pend.delete(r.tag);
+    if (busy.exists(r.line) && (busy[r.line] == r.tag)) busy.delete(r.line);
+  endfunction
+
+  function void recv_rsp(rsp_flit_t f);
+    logic   [3:0] op;
+    int           tag;
+    bhn_req       r;
+    op  = f[`BHN_RSP_OP];
+    tag = f[`BHN_RSP_TAG];
+    if (pend.exists(tag))
+      sb.trace(pend[tag].line, $sformatf(
+               "core %0d gets RSP op %0h status %0d tag %0d", id, op, f[`BHN_RSP_STATUS], tag));
+    rsp_log.push_back(f);
+    if (rsp_log.size() > 512) void'(rsp_log.pop_front());
+    if (f[`BHN_RSP_NODE] != 6'(id))
+      sb.error($sformatf("core %0d got RSP for node %0d", id, f[`BHN_RSP_NODE]));
+
+    // credit grant
+    if (op == `BHN_RSP_CRD_GRANT) begin
+      if ((f[`BHN_RSP_TAG] != 0) || (f[`BHN_RSP_ADDR] != 0))
+        sb.error($sformatf(
+                 "core %0d: CreditGrant with tag %0d addr %h", id, f[`BHN_RSP_TAG], f[`BHN_RSP_ADDR]
+                 ));
+      sb.grants++;
+      if (retry_q.size() == 0) begin
+        sb.error($sformatf("core %0d: CreditGrant with no retried request", id));
+        mesh.send_req(id, mk_req(`BHN_OP_CREDIT_RET, id, 0, '0, 1'b1));
+        return;
+      end
+      r = retry_q.pop_front();
+      if (retry_start.exists(r.tag)) begin
+        if (now - retry_start[r.tag] > retry_wait_max) retry_wait_max = now - retry_start[r.tag];
+        retry_start.delete(r.tag);
+      end
+      if (!r.raw && (r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN) && rng.pct(
+              cfg.crd_ret_pct
+          )) begin
+        // the request is dropped, so the grant goes back
+        sb.trace(r.line, $sformatf("core %0d returns the grant for tag %0d", id, r.tag));
+        mesh.send_req(id, mk_req(`BHN_OP_CREDIT_RET, id, 0, '0, 1'b1));
+        sb.credit_returns++;
+        reads_out--;
+        finish(r);
+        return;
+      end
+      r.retried = 1'b0;
+      r.granted = 1'b1;
+      sb.trace(r.line, $sformatf(
+               "core %0d resends %s tag %0d with its grant", id, op_name(r.op), r.tag));
+      send_req(r);
+      return;
+    end
+
+    if (!pend.exists(tag)) begin
+      if (!lenient && (tag < RAW_TAG))
+        sb.error($sformatf("core %0d: RSP op %0h for unknown tag %0d", id, op, tag));
+      return;
+    end
+    r = pend[tag];
+    if (!r.raw && (f[`BHN_RSP_ADDR] != r.addr))
+      sb.error($sformatf(
+               "core %0d: RSP op %0h tag %0d carries addr %h, request had %h",
+               id,
+               op,
+               tag,
+               f[`BHN_RSP_ADDR],
+               r.addr
+               ));
+
+    if (op == `BHN_RSP_RETRY_ACK) begin
+      if (r.retried) sb.error($sformatf("core %0d: second RetryAck tag %0d", id, tag));
+      if (r.op == `BHN_OP_EVICT) sb.error($sformatf("core %0d: Evict answered RetryAck", id));
+      r.retried        = 1'b1;
+      retry_start[tag] = now;
+      retry_q.push_back(r);
+      sb.retries++;
+      return;
+    end
+
+    if (r.raw) begin
+      if (op == `BHN_RSP_COMP) begin
+        if (f[`BHN_RSP_STATUS] == `BHN_ST_NOTSUP) sb.notsup++;
+        finish(r);
+      end
+      return;
+    end
+
+    if (r.retried) sb.error($sformatf("core %0d: answer to tag %0d while retried", id, tag));
+
+    if (op == `BHN_RSP_COMP) recv_comp(r, f);
+    else if (op == `BHN_RSP_COMP_DBID) recv_dbid(r, f);
+    else sb.error($sformatf("core %0d: unexpected RSP op %0h tag %0d", id, op, tag));
+  endfunction
+
+  function void recv_comp(bhn_req r, rsp_flit_t f);
+    logic   [1:0] status;
+    line_t        l;
+    bhn_req       n;
+    status = f[`BHN_RSP_STATUS];
+    l      = r.line;
+    case (r.op)
+      `BHN_OP_UPGRADE: begin
+        reads_out--;
+        if (status == `BHN_ST_OK) begin
+          if (f[`BHN_RSP_STATE] != `BHN_CS_E)
+            sb.error($sformatf("core %0d: Upgrade OK with state %0d", id, f[`BHN_RSP_STATE]));
+          if (state(l) != CL_S)
+            sb.error($sformatf("core %0d: Upgrade OK for %h but the line was invalidated", id, l));
+          dat[l] = dat.exists(l) ? dat[l] : sb.gold(l);
+          set_st(l, CL_E);
+          last_grant[l] = CL_E;
+          sb.decide(r, `BHN_CS_E);
+          sb.note_single_owner(l);
+          if (r.store_after) do_store(l);
+          send_ack(r);
+        end else if (status == `BHN_ST_FAIL) begin
+          sb.upgrade_fail++;
+          if (state(l) != CL_I)
+            sb.error($sformatf("core %0d: Upgrade FAIL for %h while the core still holds it", id, l
+                     ));
+          finish(r);
+          n = issue(`BHN_OP_READ_UNIQUE, l, r.store_after);
+        end else begin
+          sb.error($sformatf("core %0d: Upgrade status %0d", id, status));
+          finish(r);
+        end
+      end
+      `BHN_OP_WRITE_BACK: begin
+        if (status != `BHN_ST_OK) sb.error($sformatf("core %0d: WriteBack status %0d", id, status));
+        if (!r.snooped)
+          sb.error($sformatf("core %0d: WriteBack %h answered Comp while still the owner", id, l));
+        sb.wb_nodata++;
+        wb_st.delete(l);
+        wb_dat.delete(l);
+        finish(r);
+      end
+      `BHN_OP_WRITE_CLEAN: begin
+        if (status != `BHN_ST_OK)
+          sb.error($sformatf("core %0d: WriteClean status %0d", id, status));
+        if (!r.snooped)
+          sb.error($sformatf("core %0d: WriteClean %h answered Comp while still the owner", id, l));
+        sb.wb_nodata++;
+        finish(r);
+      end
+      `BHN_OP_EVICT: begin
+        if (status != `BHN_ST_OK) sb.error($sformatf("core %0d: Evict status %0d", id, status));
+        finish(r);
+      end
+      default: begin
+        sb.error($sformatf("core %0d: Comp status %0d for %s %h", id, status, op_name(r.op), l));
+        if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE)) reads_out--;
+        finish(r);
+      end
+    endcase
+  endfunction
+
+  function void recv_dbid(bhn_req r, rsp_flit_t f);
+    int    dbid;
+    line_t l;
+    l    = r.line;
+    dbid = f[`BHN_RSP_DBID];
+    if ((r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN)) begin
+      sb.error($sformatf("core %0d: CompDBID for %s", id, op_name(r.op)));
+      return;
+    end
+    if (r.op == `BHN_OP_WRITE_BACK) begin
+      if (r.snooped || !wb_st.exists(l) || (wb_st[l] != CL_M))
+        sb.error($sformatf("core %0d: CompDBID for %h after the core lost ownership", id, l));
+      send_line(`BHN_DAT_WRITE_DATA, id, dbid, `BHN_CS_I, wb_dat.exists(l) ? wb_dat[l] : '0);
+      wb_st.delete(l);
+      wb_dat.delete(l);
+    end else begin
+      if (r.snooped || (state(l) != CL_M))
+        sb.error($sformatf("core %0d: CompDBID for %h after the core lost ownership", id, l));
+      send_line(`BHN_DAT_WRITE_DATA, id, dbid, `BHN_CS_I, dat.exists(l) ? dat[l] : '0);
+      set_st(l, CL_E);
+    end
+    finish(r);
+  endfunction
+
+  // Two beats of one line home
+  function void send_line(logic [2:0] op, int node, int tag, logic [1:0] grant, line_data_t d);
+    for (int b = 0; b < 2; b++)
+    mesh.send_dat(id, mk_dat(op, node, tag, b[0], `BHN_ST_OK, grant, d[b*256+:256]));
+  endfunction
+
+  function void send_ack(bhn_req r);
+    ack_ent_t a;
+    a.f    = mk_rsp(`BHN_RSP_COMP_ACK, id, r.tag, `BHN_CS_I, 1'b0, 1'b0, {r.line, 6'b0});
+    a.t    = now + cfg.ack_delay;
+    a.tag  = r.tag;
+    a.line = r.line;
+    ack_q.push_back(a);
+  endfunction
+
+  // ==========================================================================
+  // Inbound DAT
+  // ==========================================================================
+  function void recv_dat(dat_flit_t f);
+    int     tag;
+    int     beat;
+    bhn_req r;
+    line_t  l;
+    tag  = f[`BHN_DAT_TAG];
+    beat = f[`BHN_DAT_BEAT];
+    if (f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) begin
+      sb.error($sformatf("core %0d: DAT op %0d", id, f[`BHN_DAT_OP]));
+      return;
+    end
+    if (!pend.exists(tag)) begin
+      if (!lenient && (tag < RAW_TAG))
+        sb.error($sformatf("core %0d: CompData for unknown tag %0d", id, tag));
+      return;
+    end
+    r = pend[tag];
+    if (r.raw) begin
+      if (beat == 1) finish(r);
+      return;
+    end
+    if ((r.op != `BHN_OP_READ_SHARED) && (r.op != `BHN_OP_READ_UNIQUE) || r.retried ||
+        (r.beats >= 2)) begin
+      sb.error($sformatf("core %0d: CompData tag %0d for %s", id, tag, op_name(r.op)));
+      return;
+    end
+    if (beat != r.beats) sb.error($sformatf("core %0d: CompData beat %0d out of order", id, beat));
+    if (r.beats == 0) begin
+      r.dstate  = f[`BHN_DAT_STATE];
+      r.dstatus = f[`BHN_DAT_STATUS];
+    end else if ((r.dstate != f[`BHN_DAT_STATE]) || (r.dstatus != f[`BHN_DAT_STATUS])) begin
+      sb.error($sformatf("core %0d: CompData beats disagree on state or status", id));
+    end
+    r.data[beat*256+:256] = f[`BHN_DAT_DATA];
+    r.beats++;
+    if (r.beats < 2) return;
+
+    // whole line in
+    l = r.line;
+    sb.trace(l, $sformatf(
+             "core %0d filled state %0d status %0d data %h..", id, r.dstate, r.dstatus, r.data[63:0]
+             ));
+    reads_out--;
+    sb.fills++;
+    sb.fill_latency += now - r.t_issue;
+    if (mesh.mem != null && mesh.mem.ar_time.exists(
+            l
+        ) && mesh.mem.r_time.exists(
+            l
+        ) && (mesh.mem.ar_time[l] >= r.t_issue)) begin
+      sb.to_ar_latency += mesh.mem.ar_time[l] - r.t_issue;
+      sb.from_r_latency += now - mesh.mem.r_time[l];
+      sb.mem_fills++;
+    end
+    last_fill_time = now;
+    if ((r.dstate != `BHN_CS_S) && (r.dstate != `BHN_CS_E))
+      sb.error($sformatf("core %0d: CompData state %0d", id, r.dstate));
+    if ((r.op == `BHN_OP_READ_UNIQUE) && (r.dstate != `BHN_CS_E))
+      sb.error($sformatf("core %0d: ReadUnique granted state %0d", id, r.dstate));
+    if (state(l) != CL_I) sb.error($sformatf("core %0d: fill of %h already held", id, l));
+    dat[l] = r.data;
+    if (r.dstatus == `BHN_ST_OK) begin
+      sb.check_value(id, l, r.data, "fill");
+    end else begin
+      if (r.dstatus != `BHN_ST_ERR)
+        sb.error($sformatf("core %0d: CompData status %0d", id, r.dstatus));
+      sb.fills_err++;
+      poison[l] = 1'b1;
+    end
+    last_grant[l] = (r.dstate == `BHN_CS_E) ? CL_E : CL_S;
+    set_st(l, last_grant[l]);
+    sb.decide(r, r.dstate);
+    if (r.dstate == `BHN_CS_E) sb.note_single_owner(l);
+    if (r.store_after) do_store(l);
+    send_ack(r);
+  endfunction
+
+  // ==========================================================================
+  // Snoops
+  // ==========================================================================
+  function void recv_snp(snp_flit_t f);
+    snp_ent_t e;
+    e.f = f;
+    e.t = now + ((cfg.snp_delay > 0) ? rng.range(cfg.snp_delay + 1) : 0);
+    if ((snp_q.size() > 0) && (e.t < snp_q[$].t)) e.t = snp_q[$].t;
+    snp_q.push_back(e);
+  endfunction
+
+  function void send_fwd(int node, int tag, logic [1:0] grant, line_data_t d);
+    for (int b = 0; b < 2; b++)
+    mesh.send_c2c(id, mk_dat(`BHN_DAT_COMP_DATA, node, tag, b[0], `BHN_ST_OK, grant, d[b*256+:256]
+                  ));
+    fwd_sent++;
+  endfunction
+
+  function void do_snoop(snp_flit_t f);
+    logic       [2:0] op;
+    line_t            l;
+    int               htag;
+    logic       [1:0] cur;
+    logic       [1:0] nxt;
+    bit               in_wb;
+    line_data_t       d;
+    bit               dirty;
+    bit               fwd;
+    op    = f[`BHN_SNP_OP];
+    l     = f[`BHN_SNP_ADDR] >> 6;
+    htag  = f[`BHN_SNP_TAG];
+    in_wb = wb_st.exists(l);
+    cur   = in_wb ? wb_st[l] : state(l);
+    d     = in_wb ? wb_dat[l] : (dat.exists(l) ? dat[l] : '0);
+    nxt   = cur;
+    dirty = (cur == CL_M);
+    fwd   = 1'b0;
+    if (op < 4) snp_seen[op]++;
+    sb.trace(l, $sformatf("core %0d snoop op %0d htag %0d in state %0d", id, op, htag, cur));
+    sb.snoop_seen(l, op, htag);
+    if (ack_pending(l))
+      sb.error($sformatf("core %0d: snoop for %h before its CompAck left", id, l));
+
+    case (op)
+      `BHN_SNP_INV: nxt = CL_I;
+      `BHN_SNP_FWD_SHARED: begin
+        if ((cur == CL_E) || (cur == CL_M)) begin
+          send_fwd(f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG], `BHN_CS_S, d);
+          fwd = 1'b1;
+          nxt = CL_S;
+        end
+      end
+      `BHN_SNP_FWD_UNIQUE: begin
+        if ((cur == CL_E) || (cur == CL_M)) begin
+          send_fwd(f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG], `BHN_CS_E, d);
+          fwd = 1'b1;
+        end
+        nxt = CL_I;
+      end
+      default: begin
+        sb.error($sformatf("core %0d: snoop op %0d", id, op));
+        return;
+      end
+    endcase
+
+    // dirty data always goes home
+    if (dirty) send_line(`BHN_DAT_SNP_DATA, id, htag, `BHN_CS_I, d);
+    mesh.send_rsp(
+        id, mk_rsp(
+        `BHN_RSP_SNP_RESP, id, htag, (nxt == CL_I) ? `BHN_CS_I : `BHN_CS_S, fwd, dirty, {l, 6'b0}));
+
+    if (nxt != cur) begin
+      if (busy.exists(l) && pend.exists(busy[l])) pend[busy[l]].snooped = 1'b1;
+      if (in_wb) wb_st[l] = nxt;
+      else set_st(l, nxt);
+    end
+    if (nxt == CL_I) sb.unname(id, l);
+  endfunction
+endclass

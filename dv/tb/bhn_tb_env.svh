@@ -1,0 +1,107 @@
+// ============================================================================
+// bhn_tb_env.svh : testbench environment holding every model
+// ============================================================================
+
+class bhn_env;
+  bhn_cfg     cfg;
+  bhn_rng     rng;
+  bhn_sb      sb;
+  bhn_mesh    mesh;
+  bhn_axi_mem mem;
+  bhn_core    cores[];
+  longint     now;
+
+  function new(bhn_cfg cfg, bit [63:0] seed);
+    this.cfg = cfg;
+    rng      = new(seed);
+    sb       = new(cfg, rng);
+    mesh     = new(cfg, rng, sb);
+    mem      = new(cfg, rng, sb);
+    cores    = new[cfg.num_cores];
+    foreach (cores[i]) begin
+      cores[i]      = new(i, cfg, sb, rng);
+      cores[i].mesh = mesh;
+    end
+    mesh.cores = cores;
+    mesh.mem   = mem;
+    reset();
+    sb.clear_counts();
+    mem.clear_counts();
+  endfunction
+
+  // Every model goes back to its start with the slice, except the memory image
+  function void reset();
+    mesh.reset();
+    mem.reset();
+    foreach (cores[i]) cores[i].reset();
+    sb.reset_holders();
+    sb.reload(mem.img);
+  endfunction
+
+  function bit idle();
+    if (!mesh.idle() || !mem.idle()) return 1'b0;
+    foreach (cores[i]) if (!cores[i].idle()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function longint last_move();
+    return (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
+  endfunction
+
+  // Push every line out of every cache
+  function void flush_all();
+    foreach (cores[i]) foreach (cores[i].st[l]) cores[i].push_op(OP_FLUSH, l);
+  endfunction
+
+  // Memory must equal the golden image once every cache is empty
+  function void check_memory();
+    foreach (sb.golden[l]) begin
+      if (sb.no_check.exists(l) || mem.wr_err.exists(l)) continue;
+      if (mem.read(l) !== sb.golden[l])
+        sb.error($sformatf("memory line %h differs from the golden image", l));
+    end
+  endfunction
+
+  function string pending_text();
+    string s;
+    s = $sformatf(
+        "mesh idle %0d mem idle %0d rd %0d aw %0d w %0d b %0d",
+        mesh.idle(),
+        mem.idle(),
+        mem.rd_q.size(),
+        mem.aw_q.size(),
+        mem.w_q.size(),
+        mem.b_q.size()
+    );
+    foreach (cores[i]) begin
+      if (!cores[i].idle()) begin
+        s = {
+          s,
+          $sformatf(
+              "\n  core %0d: ops %0d pend %0d retry %0d snp %0d ack %0d",
+              i,
+              cores[i].op_q.size(),
+              cores[i].pend.num(),
+              cores[i].retry_q.size(),
+              cores[i].snp_q.size(),
+              cores[i].ack_q.size()
+          )
+        };
+        foreach (cores[i].pend[t])
+        s = {
+          s,
+          $sformatf(
+              " [tag %0d %s %h retried %0d]",
+              t,
+              op_name(
+                  cores[i].pend[t].op
+              ),
+              cores[i].pend[t].line,
+              cores[i].pend[t].retried
+          )
+        };
+      end
+    end
+    return s;
+  endfunction
+endclass

@@ -1,0 +1,257 @@
+// ============================================================================
+// bhn_tb_mem.svh : AXI4 memory model holding the memory image
+// ============================================================================
+
+typedef struct {
+  int         id;
+  line_t      line;
+  longint     t;
+  line_data_t d;
+  bit         err;
+} mem_rd_t;
+
+typedef struct {
+  int    id;
+  line_t line;
+} mem_aw_t;
+
+typedef struct {
+  logic [255:0] d;
+  logic [31:0]  strb;
+  bit           last;
+} mem_w_t;
+
+typedef struct {
+  int         id;
+  longint     t;
+  bit         err;
+  line_t      line;
+  line_data_t d;
+} mem_b_t;
+
+class bhn_axi_mem;
+  bhn_cfg             cfg;
+  bhn_rng             rng;
+  bhn_sb              sb;
+  longint             now;
+  longint             last_move;
+
+  // image and injected errors
+  line_data_t         img        [line_t];
+  bit                 rd_err     [line_t];
+  bit                 wr_err     [line_t];
+
+  // channels
+  mem_rd_t            rd_q       [     $];
+  int                 r_beat;
+  mem_aw_t            aw_q       [     $];
+  mem_w_t             w_q        [     $];
+  mem_b_t             b_q        [     $];
+  int                 wr_open    [line_t];
+
+  // time of the last AR and of the last R beat of each line
+  longint             ar_time    [line_t];
+  longint             r_time     [line_t];
+
+  // counts
+  int                 reads;
+  int                 writes;
+  int                 reads_err;
+  int                 writes_err;
+
+  // values driven on the next cycle
+  bit                 o_arready;
+  bit                 o_awready;
+  bit                 o_wready;
+  bit                 o_rvalid;
+  int                 o_rid;
+  logic       [255:0] o_rdata;
+  logic       [  1:0] o_rresp;
+  bit                 o_rlast;
+  bit                 o_bvalid;
+  int                 o_bid;
+  logic       [  1:0] o_bresp;
+
+  function new(bhn_cfg cfg, bhn_rng rng, bhn_sb sb);
+    this.cfg = cfg;
+    this.rng = rng;
+    this.sb  = sb;
+  endfunction
+
+  // The image survives a reset, the transfers in flight do not
+  function void reset();
+    rd_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    b_q.delete();
+    wr_open.delete();
+    r_beat    = 0;
+    o_arready = 0;
+    o_awready = 0;
+    o_wready  = 0;
+    o_rvalid  = 0;
+    o_bvalid  = 0;
+    o_rid     = 0;
+    o_bid     = 0;
+    o_rdata   = '0;
+    o_rresp   = '0;
+    o_rlast   = 0;
+    o_bresp   = '0;
+  endfunction
+
+  function void clear_counts();
+    ar_time.delete();
+    r_time.delete();
+    reads      = 0;
+    writes     = 0;
+    reads_err  = 0;
+    writes_err = 0;
+  endfunction
+
+  function bit idle();
+    return (rd_q.size() == 0) && (aw_q.size() == 0) && (w_q.size() == 0) && (b_q.size() == 0);
+  endfunction
+
+  // With +MEM_ORDER_NOTE an ordering fault is only counted, so a run can go on
+  // to the data checks, which see old data for an overtaking read
+  bit order_note;
+  int order_faults;
+
+  function void order_error(string msg);
+    order_faults++;
+    if (order_note) begin
+      if (order_faults <= 3) sb.note(msg);
+    end else begin
+      sb.error(msg);
+    end
+  endfunction
+
+  function line_data_t read(line_t l);
+    if (img.exists(l)) return img[l];
+    return init_pattern(l);
+  endfunction
+
+  function void check_addr(string ch, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
+                           logic [1:0] burst);
+    if ((len != `BHN_AXI_LEN_LINE) || (size != `BHN_AXI_SIZE_BEAT) || (burst != `BHN_AXI_BURST_INCR))
+      sb.error($sformatf("%s %h: len %0d size %0d burst %0d", ch, addr, len, size, burst));
+    if (addr[5:0] != 0) sb.error($sformatf("%s %h not line aligned", ch, addr));
+    if (addr[8:6] != 3'(cfg.slice_id)) sb.error($sformatf("%s %h not of this slice", ch, addr));
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle work, with the master outputs sampled at this edge
+  // ==========================================================================
+  function void tick(longint t, bit arvalid, logic [7:0] arid, logic [47:0] araddr,
+                     logic [7:0] arlen, logic [2:0] arsize, logic [1:0] arburst, bit rready,
+                     bit awvalid, logic [7:0] awid, logic [47:0] awaddr, logic [7:0] awlen,
+                     logic [2:0] awsize, logic [1:0] awburst, bit wvalid, logic [255:0] wdata,
+                     logic [31:0] wstrb, bit wlast, bit bready);
+    mem_rd_t r;
+    mem_aw_t a;
+    mem_w_t  w;
+    mem_b_t  b;
+    now = t;
+
+    // read address
+    if (arvalid && o_arready) begin
+      check_addr("AR", araddr, arlen, arsize, arburst);
+      r.id   = arid;
+      r.line = araddr[47:6];
+      r.t    = now + cfg.mem_lat - 1 + ((cfg.mem_jitter > 0) ? rng.range(cfg.mem_jitter + 1) : 0);
+      if ((rd_q.size() > 0) && (r.t < rd_q[$].t)) r.t = rd_q[$].t;
+      r.d   = read(r.line);
+      r.err = rd_err.exists(r.line);
+      if (wr_open.exists(r.line))
+        order_error($sformatf("AR for %h while a write to it awaits its B response", r.line));
+      rd_q.push_back(r);
+      ar_time[r.line] = now;
+      reads++;
+      if (r.err) reads_err++;
+      last_move = now;
+    end
+
+    // read data
+    if (o_rvalid && rready) begin
+      r_beat++;
+      if (r_beat == 2) begin
+        r_time[rd_q[0].line] = now;
+        void'(rd_q.pop_front());
+        r_beat = 0;
+      end
+      last_move = now;
+    end
+
+    // write address and data
+    if (awvalid && o_awready) begin
+      check_addr("AW", awaddr, awlen, awsize, awburst);
+      a.id   = awid;
+      a.line = awaddr[47:6];
+      if (wr_open.exists(a.line))
+        order_error($sformatf("AW for %h while an older write to it awaits its B response", a.line
+                    ));
+      wr_open[a.line] = wr_open.exists(a.line) ? wr_open[a.line] + 1 : 1;
+      aw_q.push_back(a);
+      last_move = now;
+    end
+    if (wvalid && o_wready) begin
+      w.d    = wdata;
+      w.strb = wstrb;
+      w.last = wlast;
+      w_q.push_back(w);
+      last_move = now;
+    end
+    while ((aw_q.size() > 0) && (w_q.size() >= 2)) begin
+      line_data_t d;
+      a = aw_q.pop_front();
+      if (w_q[0].last || !w_q[1].last) sb.error($sformatf("W last misplaced for %h", a.line));
+      if ((w_q[0].strb != '1) || (w_q[1].strb != '1))
+        sb.error($sformatf("partial W strobes for %h", a.line));
+      d[255:0]   = w_q[0].d;
+      d[511:256] = w_q[1].d;
+      void'(w_q.pop_front());
+      void'(w_q.pop_front());
+      b.id   = a.id;
+      b.t    = now + cfg.mem_lat - 1;
+      b.err  = wr_err.exists(a.line);
+      b.line = a.line;
+      b.d    = d;
+      writes++;
+      if (b.err) writes_err++;
+      b_q.push_back(b);
+    end
+
+    // A write lands when its response is taken, so a read that overtakes it
+    // gets the old line
+    if (o_bvalid && bready) begin
+      b = b_q.pop_front();
+      if (!b.err) img[b.line] = b.d;
+      if (wr_open.exists(b.line)) begin
+        wr_open[b.line]--;
+        if (wr_open[b.line] == 0) wr_open.delete(b.line);
+      end
+      last_move = now;
+    end
+
+    // next values, held until taken
+    o_arready = !rng.pct(cfg.mem_bp);
+    o_awready = !rng.pct(cfg.mem_bp);
+    o_wready  = !rng.pct(cfg.mem_bp);
+    if (!o_rvalid || rready) begin
+      o_rvalid = (rd_q.size() > 0) && (rd_q[0].t <= now) && !rng.pct(cfg.mem_bp);
+      if (o_rvalid) begin
+        o_rid   = rd_q[0].id;
+        o_rdata = rd_q[0].d[r_beat*256+:256];
+        o_rresp = rd_q[0].err ? `BHN_AXI_SLVERR : `BHN_AXI_OKAY;
+        o_rlast = (r_beat == 1);
+      end
+    end
+    if (!o_bvalid || bready) begin
+      o_bvalid = (b_q.size() > 0) && (b_q[0].t <= now) && !rng.pct(cfg.mem_bp);
+      if (o_bvalid) begin
+        o_bid   = b_q[0].id;
+        o_bresp = b_q[0].err ? `BHN_AXI_SLVERR : `BHN_AXI_OKAY;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,431 @@
+// ============================================================================
+// bhn_tb_sb.svh : reference model and scoreboard
+// ============================================================================
+
+// ============================================================================
+// Outstanding request
+// ============================================================================
+class bhn_req;
+  logic       [ 4:0] op;
+  int                tag;
+  line_t             line;
+  logic       [47:0] addr;
+  bit                granted;
+  bit                retried;
+  bit                snooped;
+  bit                store_after;
+  bit                raw;
+  int                beats;
+  line_data_t        data;
+  logic       [ 1:0] dstate;
+  logic       [ 1:0] dstatus;
+  longint            t_issue;
+
+  // reference model view at issue
+  int                core;
+  bit                contended;
+  bit                coarse;
+  bit         [63:0] exp_holders;
+  bit         [63:0] exp_owner;
+  int                n_inv;
+  int                n_fwd_shared;
+  int                n_fwd_unique;
+endclass
+
+// ============================================================================
+// Reference model and scoreboard
+// ============================================================================
+class bhn_sb;
+  bhn_cfg     cfg;
+  bhn_rng     rng;
+  longint     now;
+
+  // ==========================================================================
+  // Golden line image
+  // ==========================================================================
+  // The golden value of a line is the last value stored by any core, or the
+  // memory image where no core has stored since the last reset.
+  line_data_t golden         [line_t];
+  bit         no_check       [line_t];
+
+  // ==========================================================================
+  // Result counters
+  // ==========================================================================
+  int         errors;
+  int         max_errors               = 20;
+  int         fills;
+  int         fills_err;
+  int         loads;
+  int         stores;
+  int         retries;
+  int         grants;
+  int         credit_returns;
+  int         evict_snoops;
+  int         snoops;
+  int         notsup;
+  int         upgrade_fail;
+  int         wb_nodata;
+  longint     fill_latency;
+  longint     to_ar_latency;
+  longint     from_r_latency;
+  int         mem_fills;
+
+  function new(bhn_cfg cfg, bhn_rng rng);
+    this.cfg = cfg;
+    this.rng = rng;
+  endfunction
+
+  function void clear_counts();
+    grant_order_errors = 0;
+    rr_order_errors    = 0;
+    fills              = 0;
+    fills_err          = 0;
+    loads              = 0;
+    stores             = 0;
+    retries            = 0;
+    grants             = 0;
+    credit_returns     = 0;
+    evict_snoops       = 0;
+    snoops             = 0;
+    notsup             = 0;
+    upgrade_fail       = 0;
+    wb_nodata          = 0;
+    fill_latency       = 0;
+    to_ar_latency      = 0;
+    from_r_latency     = 0;
+    mem_fills          = 0;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors <= max_errors) $display("ERROR @%0d: %s", now, msg);
+  endfunction
+
+  // One line may be traced with +TRACE_LINE=<hex line address>
+  bit    trace_on;
+  line_t trace_line;
+
+  int    trace_set   = -1;
+
+  function void trace(line_t l, string msg);
+    if ((trace_on && (l == trace_line)) || ((trace_set >= 0) && (cfg.set_of(l) == trace_set)))
+      $display("TRACE @%0d: line %h %s", now, l, msg);
+  endfunction
+
+  function void note(string msg);
+    $display("INFO  @%0d: %s", now, msg);
+  endfunction
+
+  // ==========================================================================
+  // Values
+  // ==========================================================================
+  function line_data_t gold(line_t l);
+    if (golden.exists(l)) return golden[l];
+    return init_pattern(l);
+  endfunction
+
+  function line_data_t store(int core, line_t l);
+    line_data_t d;
+    d         = rng.line_data();
+    golden[l] = d;
+    stores++;
+    trace(l, $sformatf("core %0d stores %h..", core, d[63:0]));
+    return d;
+  endfunction
+
+  function void check_value(int core, line_t l, line_data_t d, string what);
+    line_data_t g;
+    if (no_check.exists(l)) return;
+    g = gold(l);
+    if (d !== g)
+      error($sformatf(
+            "core %0d %s line %h: data %h.. expected %h..", core, what, l, d[63:0], g[63:0]));
+  endfunction
+
+  // Memory image becomes the golden image after a reset of the whole system
+  function void reload(ref line_data_t image[line_t]);
+    golden.delete();
+    foreach (image[l]) golden[l] = image[l];
+  endfunction
+
+  // ==========================================================================
+  // Single writer, many readers
+  // ==========================================================================
+  // Every core reports each state change of a line, and the check runs at the
+  // change, so a grant that overlaps another valid copy is caught at once.
+  bit [63:0] valid_mask[line_t];
+  bit [63:0] own_mask  [line_t];
+
+  function void set_state(int core, line_t l, logic [1:0] st);
+    bit [63:0] v;
+    bit [63:0] o;
+    v       = valid_mask.exists(l) ? valid_mask[l] : '0;
+    o       = own_mask.exists(l) ? own_mask[l] : '0;
+    v[core] = (st != CL_I);
+    o[core] = (st == CL_E) || (st == CL_M);
+    if (v == 0) begin
+      valid_mask.delete(l);
+      own_mask.delete(l);
+    end else begin
+      valid_mask[l] = v;
+      own_mask[l]   = o;
+    end
+    note_sharers(l);
+    if ((o != 0) && ($countones(v) > 1))
+      error($sformatf(
+            "line %h: owner %h while valid in %h (core %0d went to %0d)", l, o, v, core, st));
+  endfunction
+
+  // ==========================================================================
+  // Grant order
+  // ==========================================================================
+  // Every core with owed grants sits once in a first-in first-out queue with
+  // a count. The reference gives each grant to the head, which goes to the
+  // back while it is still owed grants (rr_*). A second model keeps the head
+  // until its count is spent (grant_*) and is only reported.
+  int grant_core         [$];
+  int grant_owed         [$];
+  int grant_order_errors;
+  int rr_core            [$];
+  int rr_owed            [$];
+  int rr_order_errors;
+
+  function void saw_retry(int core);
+    bit found;
+    found = 1'b0;
+    foreach (rr_core[i]) begin
+      if (rr_core[i] == core) begin
+        rr_owed[i]++;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      rr_core.push_back(core);
+      rr_owed.push_back(1);
+    end
+    foreach (grant_core[i]) begin
+      if (grant_core[i] == core) begin
+        grant_owed[i]++;
+        return;
+      end
+    end
+    grant_core.push_back(core);
+    grant_owed.push_back(1);
+  endfunction
+
+  function void saw_grant(int core);
+    int at;
+    int rr_at;
+    rr_at = -1;
+    foreach (rr_core[i]) if ((rr_at < 0) && (rr_core[i] == core)) rr_at = i;
+    if (rr_at > 0) rr_order_errors++;
+    if (rr_at >= 0) begin
+      int c;
+      int n;
+      c = rr_core[rr_at];
+      n = rr_owed[rr_at] - 1;
+      rr_core.delete(rr_at);
+      rr_owed.delete(rr_at);
+      if (n > 0) begin
+        rr_core.push_back(c);
+        rr_owed.push_back(n);
+      end
+    end
+    at = -1;
+    foreach (grant_core[i]) if ((at < 0) && (grant_core[i] == core)) at = i;
+    if (at < 0) begin
+      error($sformatf("CreditGrant to core %0d, which is owed none", core));
+      return;
+    end
+    if (at != 0) grant_order_errors++;
+    grant_owed[at]--;
+    if (grant_owed[at] == 0) begin
+      grant_core.delete(at);
+      grant_owed.delete(at);
+    end
+  endfunction
+
+  function void reset_holders();
+    grant_core.delete();
+    grant_owed.delete();
+    rr_core.delete();
+    rr_owed.delete();
+    valid_mask.delete();
+    own_mask.delete();
+    active.delete();
+    coarse.delete();
+    named.delete();
+  endfunction
+
+  // ==========================================================================
+  // Directory decisions
+  // ==========================================================================
+  // A request that meets no other request, snoop or eviction on its line
+  // during its life is decided on the holder set seen at issue, so its grant
+  // and the snoops it causes are predicted exactly. The large build loses
+  // exactness once a line has had four sharers (coarse mode) until a single
+  // owner replaces the set.
+  bhn_req active    [line_t] [$];
+  bit     coarse    [line_t];
+  int     predicted;
+
+  function void req_start(bhn_req r);
+    bit [63:0] self;
+    self          = 64'd1 << r.core;
+    r.exp_holders = (valid_mask.exists(r.line) ? valid_mask[r.line] : '0) & ~self;
+    r.exp_owner   = (own_mask.exists(r.line) ? own_mask[r.line] : '0) & ~self;
+    r.coarse      = coarse.exists(r.line);
+    r.contended   = 1'b0;
+    if (active.exists(r.line)) begin
+      bhn_req others[$];
+      others = active[r.line];
+      if (others.size() > 0) r.contended = 1'b1;
+      foreach (others[i]) others[i].contended = 1'b1;
+    end
+    active[r.line].push_back(r);
+
+    // a read may be decided at any time from now on
+    if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE)) begin
+      named[r.line] = (named.exists(r.line) ? named[r.line] : '0) | self;
+      note_sharers(r.line);
+    end
+  endfunction
+
+  function void req_end(bhn_req r);
+    bhn_req q[$];
+    if (!active.exists(r.line)) return;
+    q = active[r.line];
+    foreach (q[i]) begin
+      if (q[i] == r) begin
+        q.delete(i);
+        break;
+      end
+    end
+    if (q.size() == 0) active.delete(r.line);
+    else active[r.line] = q;
+  endfunction
+
+  function void snoop_seen(line_t l, int op, int htag);
+    bhn_req q[$];
+    if (htag >= 128) coarse.delete(l);
+    if (!active.exists(l)) return;
+    q = active[l];
+    foreach (q[i]) begin
+      if (htag >= 128) q[i].contended = 1'b1;
+      else if (op == `BHN_SNP_INV) q[i].n_inv++;
+      else if (op == `BHN_SNP_FWD_SHARED) q[i].n_fwd_shared++;
+      else if (op == `BHN_SNP_FWD_UNIQUE) q[i].n_fwd_unique++;
+    end
+  endfunction
+
+  // Track coarse mode of the large build. A core is named from the moment it
+  // sends a read until its Evict or WriteBack completes or a snoop
+  // invalidates it, so the named set is a superset of the directory's holders
+  // in any decision order.
+  bit [63:0] named[line_t];
+
+  function void note_sharers(line_t l);
+    bit [63:0] n;
+    n = (named.exists(l) ? named[l] : '0) | (valid_mask.exists(l) ? valid_mask[l] : '0);
+    named[l] = n;
+    if ((cfg.build == 0) && ($countones(n) >= 4)) coarse[l] = 1'b1;
+  endfunction
+
+  function void unname(int core, line_t l);
+    if (!named.exists(l)) return;
+    named[l][core] = 1'b0;
+    if (named[l] == 0) named.delete(l);
+  endfunction
+
+  function void note_single_owner(line_t l);
+    coarse.delete(l);
+  endfunction
+
+  // Check a granted request against the directory decision table
+  function void decide(bhn_req r, logic [1:0] grant);
+    int    inv;
+    string what;
+    if (r.contended || r.raw) return;
+    what = $sformatf(
+        "core %0d %s %h (holders %h owner %h)",
+        r.core,
+        op_name(
+            r.op
+        ),
+        r.line,
+        r.exp_holders,
+        r.exp_owner
+    );
+    predicted++;
+    inv = $countones(r.exp_holders);
+    case (r.op)
+      `BHN_OP_READ_SHARED: begin
+        if (r.exp_owner != 0) begin
+          if ((r.n_fwd_shared != 1) || (r.n_inv + r.n_fwd_unique != 0) || (grant != `BHN_CS_S))
+            error($sformatf(
+                  "%s: expected one SnpFwdShared and grant S, saw inv %0d fs %0d fu %0d grant %0d",
+                  what,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique,
+                  grant
+                  ));
+        end else if (r.exp_holders != 0) begin
+          if ((r.n_inv + r.n_fwd_shared + r.n_fwd_unique != 0) || (grant != `BHN_CS_S))
+            error($sformatf(
+                  "%s: expected grant S without snoops, saw inv %0d fs %0d fu %0d grant %0d",
+                  what,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique,
+                  grant
+                  ));
+        end else if (!r.coarse) begin
+          if ((r.n_inv + r.n_fwd_shared + r.n_fwd_unique != 0) || (grant != `BHN_CS_E))
+            error($sformatf(
+                  "%s: expected grant E without snoops, saw inv %0d fs %0d fu %0d grant %0d",
+                  what,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique,
+                  grant
+                  ));
+        end
+      end
+      `BHN_OP_READ_UNIQUE, `BHN_OP_UPGRADE: begin
+        if (r.exp_owner != 0) begin
+          if ((r.op != `BHN_OP_READ_UNIQUE) || (r.n_fwd_unique != 1) ||
+              (r.n_inv + r.n_fwd_shared != 0))
+            error($sformatf(
+                  "%s: expected one SnpFwdUnique, saw inv %0d fs %0d fu %0d",
+                  what,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique
+                  ));
+        end else if (r.coarse) begin
+          if ((r.n_inv < inv) || (r.n_fwd_shared + r.n_fwd_unique != 0))
+            error($sformatf(
+                  "%s: expected at least %0d SnpInv, saw inv %0d fs %0d fu %0d",
+                  what,
+                  inv,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique
+                  ));
+        end else begin
+          if ((r.n_inv != inv) || (r.n_fwd_shared + r.n_fwd_unique != 0))
+            error($sformatf(
+                  "%s: expected %0d SnpInv, saw inv %0d fs %0d fu %0d",
+                  what,
+                  inv,
+                  r.n_inv,
+                  r.n_fwd_shared,
+                  r.n_fwd_unique
+                  ));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+endclass

@@ -1,0 +1,184 @@
+// ============================================================================
+// bhn_tb_util.svh : testbench types, knobs, random source and flit helpers
+// ============================================================================
+
+typedef logic [`BHN_LINE_W-1:0] line_t;
+typedef logic [511:0] line_data_t;
+typedef logic [`BHN_REQ_W-1:0] req_flit_t;
+typedef logic [`BHN_RSP_W-1:0] rsp_flit_t;
+typedef logic [`BHN_SNP_W-1:0] snp_flit_t;
+typedef logic [`BHN_DAT_W-1:0] dat_flit_t;
+
+// Cache states held by a core agent
+localparam logic [1:0] CL_I = 2'd0;
+localparam logic [1:0] CL_S = 2'd1;
+localparam logic [1:0] CL_E = 2'd2;
+localparam logic [1:0] CL_M = 2'd3;
+
+// Operations a test hands to a core
+typedef enum int {
+  OP_LOAD,
+  OP_STORE,
+  OP_WCLEAN,
+  OP_FLUSH
+} op_kind_e;
+
+// ============================================================================
+// Random source
+// ============================================================================
+// A private xorshift generator keeps one seed giving the same stimulus in
+// every simulator.
+class bhn_rng;
+  bit [63:0] s;
+
+  function new(bit [63:0] seed);
+    s = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    if (s == 0) s = 64'h1;
+    void'(next());
+  endfunction
+
+  function bit [31:0] next();
+    s ^= s << 13;
+    s ^= s >> 7;
+    s ^= s << 17;
+    return s[63:32];
+  endfunction
+
+  function int unsigned range(int unsigned n);
+    if (n == 0) return 0;
+    return next() % n;
+  endfunction
+
+  function bit pct(int p);
+    if (p <= 0) return 1'b0;
+    return range(100) < p;
+  endfunction
+
+  function line_data_t line_data();
+    line_data_t d;
+    for (int k = 0; k < 16; k++) d[k*32+:32] = next();
+    return d;
+  endfunction
+endclass
+
+// ============================================================================
+// Knobs
+// ============================================================================
+class bhn_cfg;
+  // build
+  int build;
+  int num_cores;
+  int sets;
+  int ways;
+  int set_w;
+  int trackers;
+  int slice_id;
+
+  // mesh
+  int mesh_lat        = 4;
+  int credit_lat      = 1;
+  int snp_depth       = 4;
+  int rsp_depth       = 4;
+  int dat_depth       = 4;
+  int bp_req          = 0;
+  int bp_rsp_in       = 0;
+  int bp_dat_in       = 0;
+  int bp_snp          = 0;
+  int bp_rsp_out      = 0;
+  int bp_dat_out      = 0;
+
+  // memory
+  int mem_lat         = 120;
+  int mem_bp          = 0;
+  int mem_jitter      = 0;
+
+  // cores
+  int capacity        = 8;
+  int max_reads       = 2;
+  int snp_delay       = 0;
+  int ack_delay       = 0;
+  int crd_ret_pct     = 0;
+  int wb_clean_pct    = 0;
+
+  // progress
+  int wd_limit        = 20000;
+
+  // extra REQ and RSP latency of single cores
+  int req_extra[int];
+  int rsp_extra[int];
+
+  function line_t make_line(int unsigned set, int unsigned tag_value);
+    line_t l;
+    l = line_t'(tag_value) << (3 + set_w);
+    l |= line_t'(set % sets) << 3;
+    l |= line_t'(slice_id);
+    return l;
+  endfunction
+
+  function int unsigned set_of(line_t l);
+    return int'((l >> 3) % sets);
+  endfunction
+endclass
+
+// ============================================================================
+// Flit builders
+// ============================================================================
+function automatic line_data_t init_pattern(line_t l);
+  line_data_t d;
+  for (int k = 0; k < 16; k++)
+  d[k*32+:32] = 32'(l) * 32'h9E37_79B1 ^ (32'(k) * 32'h85EB_CA6B) ^ 32'(l >> 20);
+  return d;
+endfunction
+
+function automatic req_flit_t mk_req(logic [4:0] op, int src, int tag, logic [47:0] addr,
+                                     bit granted);
+  req_flit_t f;
+  f                   = '0;
+  f[`BHN_REQ_OP]      = op;
+  f[`BHN_REQ_SRC]     = 6'(src);
+  f[`BHN_REQ_TAG]     = 8'(tag);
+  f[`BHN_REQ_ADDR]    = addr;
+  f[`BHN_REQ_GRANTED] = granted;
+  return f;
+endfunction
+
+function automatic rsp_flit_t mk_rsp(logic [3:0] op, int node, int tag, logic [1:0] state, bit fwd,
+                                     bit dirty, logic [47:0] addr);
+  rsp_flit_t f;
+  f                 = '0;
+  f[`BHN_RSP_OP]    = op;
+  f[`BHN_RSP_NODE]  = 6'(node);
+  f[`BHN_RSP_TAG]   = 8'(tag);
+  f[`BHN_RSP_STATE] = state;
+  f[`BHN_RSP_FWD]   = fwd;
+  f[`BHN_RSP_DIRTY] = dirty;
+  f[`BHN_RSP_ADDR]  = addr;
+  return f;
+endfunction
+
+function automatic dat_flit_t mk_dat(logic [2:0] op, int node, int tag, bit beat,
+                                     logic [1:0] status, logic [1:0] state, logic [255:0] data);
+  dat_flit_t f;
+  f                  = '0;
+  f[`BHN_DAT_OP]     = op;
+  f[`BHN_DAT_NODE]   = 6'(node);
+  f[`BHN_DAT_TAG]    = 8'(tag);
+  f[`BHN_DAT_BEAT]   = beat;
+  f[`BHN_DAT_STATUS] = status;
+  f[`BHN_DAT_STATE]  = state;
+  f[`BHN_DAT_DATA]   = data;
+  return f;
+endfunction
+
+function automatic string op_name(logic [4:0] op);
+  case (op)
+    `BHN_OP_READ_SHARED: return "ReadShared";
+    `BHN_OP_READ_UNIQUE: return "ReadUnique";
+    `BHN_OP_UPGRADE:     return "Upgrade";
+    `BHN_OP_WRITE_BACK:  return "WriteBack";
+    `BHN_OP_WRITE_CLEAN: return "WriteClean";
+    `BHN_OP_EVICT:       return "Evict";
+    `BHN_OP_CREDIT_RET:  return "CreditReturn";
+    default:             return $sformatf("op%0h", op);
+  endcase
+endfunction

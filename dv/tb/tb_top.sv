@@ -1,0 +1,771 @@
+// ============================================================================
+// tb_top.sv : top-level testbench for the home node slice
+// ============================================================================
+`include "bhn_defs.vh"
+
+module tb;
+  import bhn_tb_pkg::*;
+
+  // ==========================================================================
+  // Build selection (0 large, 1 small, 2 proof)
+  // ==========================================================================
+  parameter int BUILD = 0;
+  parameter int PROOF_SHARER_FMT = 0;
+
+  localparam int NUM_CORES = (BUILD == 0) ? 64 : (BUILD == 1) ? 16 : 4;
+  localparam int SETS = (BUILD == 0) ? 2048 : (BUILD == 1) ? 1024 : 2;
+  localparam int WAYS = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
+  localparam int SHARER_FMT = (BUILD == 0) ? 0 : (BUILD == 1) ? 1 : PROOF_SHARER_FMT;
+  localparam int TRACKERS = (BUILD == 0) ? 64 : (BUILD == 1) ? 24 : 4;
+  localparam int EVB_ENTRIES = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 2;
+  localparam int WBB_LINES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
+  localparam int WOT_ENTRIES = (BUILD == 0) ? 32 : (BUILD == 1) ? 16 : 2;
+  localparam int ACK_ENTRIES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
+  localparam int EVQ_ENTRIES = (BUILD == 0) ? 4 : (BUILD == 1) ? 4 : 2;
+  localparam int DIR_BANKS = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 1;
+  localparam int SET_W = $clog2(SETS);
+
+  // ==========================================================================
+  // Clock, reset and straps
+  // ==========================================================================
+  logic         clk;
+  logic         rst_n;
+  logic   [2:0] slice_id;
+  longint       cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Slice ports
+  // ==========================================================================
+  logic                  s_req_valid;
+  logic [`BHN_REQ_W-1:0] s_req_flit;
+  logic                  s_req_credit;
+  logic                  s_rsp_valid;
+  logic [`BHN_RSP_W-1:0] s_rsp_flit;
+  logic                  s_rsp_credit;
+  logic                  s_dat_valid;
+  logic [`BHN_DAT_W-1:0] s_dat_flit;
+  logic                  s_dat_credit;
+  logic                  m_snp_valid;
+  logic [`BHN_SNP_W-1:0] m_snp_flit;
+  logic                  m_snp_credit;
+  logic                  m_rsp_valid;
+  logic [`BHN_RSP_W-1:0] m_rsp_flit;
+  logic                  m_rsp_credit;
+  logic                  m_dat_valid;
+  logic [`BHN_DAT_W-1:0] m_dat_flit;
+  logic                  m_dat_credit;
+
+  logic [           7:0] m_axi_awid;
+  logic [          47:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic                  m_axi_awlock;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic [           3:0] m_axi_awqos;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [         255:0] m_axi_wdata;
+  logic [          31:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [           7:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [           7:0] m_axi_arid;
+  logic [          47:0] m_axi_araddr;
+  logic [           7:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic                  m_axi_arlock;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic [           3:0] m_axi_arqos;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [           7:0] m_axi_rid;
+  logic [         255:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+
+  logic [           7:0] s_axi_awid;
+  logic [          47:0] s_axi_awaddr;
+  logic [           7:0] s_axi_awlen;
+  logic [           2:0] s_axi_awsize;
+  logic [           1:0] s_axi_awburst;
+  logic                  s_axi_awlock;
+  logic [           3:0] s_axi_awcache;
+  logic [           2:0] s_axi_awprot;
+  logic [           3:0] s_axi_awqos;
+  logic                  s_axi_awvalid;
+  logic                  s_axi_awready;
+  logic [         255:0] s_axi_wdata;
+  logic [          31:0] s_axi_wstrb;
+  logic                  s_axi_wlast;
+  logic                  s_axi_wvalid;
+  logic                  s_axi_wready;
+  logic [           7:0] s_axi_bid;
+  logic [           1:0] s_axi_bresp;
+  logic                  s_axi_bvalid;
+  logic                  s_axi_bready;
+  logic [           7:0] s_axi_arid;
+  logic [          47:0] s_axi_araddr;
+  logic [           7:0] s_axi_arlen;
+  logic [           2:0] s_axi_arsize;
+  logic [           1:0] s_axi_arburst;
+  logic                  s_axi_arlock;
+  logic [           3:0] s_axi_arcache;
+  logic [           2:0] s_axi_arprot;
+  logic [           3:0] s_axi_arqos;
+  logic                  s_axi_arvalid;
+  logic                  s_axi_arready;
+  logic [           7:0] s_axi_rid;
+  logic [         255:0] s_axi_rdata;
+  logic [           1:0] s_axi_rresp;
+  logic                  s_axi_rlast;
+  logic                  s_axi_rvalid;
+  logic                  s_axi_rready;
+
+  logic                  s_apb_psel;
+  logic                  s_apb_penable;
+  logic                  s_apb_pwrite;
+  logic [          11:0] s_apb_paddr;
+  logic [          31:0] s_apb_pwdata;
+  logic [           3:0] s_apb_pstrb;
+  logic [           2:0] s_apb_pprot;
+  logic [          31:0] s_apb_prdata;
+  logic                  s_apb_pready;
+  logic                  s_apb_pslverr;
+  logic                  irq;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  bhn_top #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .SHARER_FMT (SHARER_FMT),
+      .TRACKERS   (TRACKERS),
+      .EVB_ENTRIES(EVB_ENTRIES),
+      .WBB_LINES  (WBB_LINES),
+      .WOT_ENTRIES(WOT_ENTRIES),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .EVQ_ENTRIES(EVQ_ENTRIES),
+      .DIR_BANKS  (DIR_BANKS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_id     (slice_id),
+      .s_req_valid  (s_req_valid),
+      .s_req_flit   (s_req_flit),
+      .s_req_credit (s_req_credit),
+      .s_rsp_valid  (s_rsp_valid),
+      .s_rsp_flit   (s_rsp_flit),
+      .s_rsp_credit (s_rsp_credit),
+      .s_dat_valid  (s_dat_valid),
+      .s_dat_flit   (s_dat_flit),
+      .s_dat_credit (s_dat_credit),
+      .m_snp_valid  (m_snp_valid),
+      .m_snp_flit   (m_snp_flit),
+      .m_snp_credit (m_snp_credit),
+      .m_rsp_valid  (m_rsp_valid),
+      .m_rsp_flit   (m_rsp_flit),
+      .m_rsp_credit (m_rsp_credit),
+      .m_dat_valid  (m_dat_valid),
+      .m_dat_flit   (m_dat_flit),
+      .m_dat_credit (m_dat_credit),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awqos  (s_axi_awqos),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arqos  (s_axi_arqos),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq          (irq)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  bhn_cfg cfg;
+  bhn_env env;
+  bit     in_reset;
+  bit     models_on;
+  longint max_cycles;
+  bit     wd_fired;
+
+  function automatic void build_cfg();
+    int v;
+    cfg           = new;
+    cfg.build     = BUILD;
+    cfg.num_cores = NUM_CORES;
+    cfg.sets      = SETS;
+    cfg.ways      = WAYS;
+    cfg.set_w     = SET_W;
+    cfg.trackers  = TRACKERS;
+    cfg.slice_id  = 3;
+    if ($value$plusargs("SLICE_ID=%d", v)) cfg.slice_id = v;
+    if ($value$plusargs("MESH_LAT=%d", v)) cfg.mesh_lat = v;
+    if ($value$plusargs("CREDIT_LAT=%d", v)) cfg.credit_lat = v;
+    if ($value$plusargs("MEM_LAT=%d", v)) cfg.mem_lat = v;
+    if ($value$plusargs("WD_LIMIT=%d", v)) cfg.wd_limit = v;
+    cfg.max_reads = (BUILD == 0) ? 1 : 2;
+  endfunction
+
+  // ==========================================================================
+  // Models run once per cycle on the values sampled at the edge
+  // ==========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (env != null && models_on) begin
+      env.now    = cycle;
+      env.sb.now = cycle;
+      if (!rst_n) begin
+        if (!in_reset) env.reset();
+        in_reset = 1'b1;
+        drive_idle();
+      end else begin
+        in_reset = 1'b0;
+        foreach (env.cores[i]) env.cores[i].now = cycle;
+        env.mesh.tick(cycle, s_req_credit, s_rsp_credit, s_dat_credit, m_snp_valid, m_snp_flit,
+                      m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit);
+        foreach (env.cores[i]) env.cores[i].tick(cycle);
+        env.mesh.drive();
+        env.mem.tick(cycle, m_axi_arvalid, m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                     m_axi_arburst, m_axi_rready, m_axi_awvalid, m_axi_awid, m_axi_awaddr,
+                     m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_wvalid, m_axi_wdata,
+                     m_axi_wstrb, m_axi_wlast, m_axi_bready);
+        s_req_valid   <= env.mesh.o_req_valid;
+        s_req_flit    <= env.mesh.o_req_flit;
+        s_rsp_valid   <= env.mesh.o_rsp_valid;
+        s_rsp_flit    <= env.mesh.o_rsp_flit;
+        s_dat_valid   <= env.mesh.o_dat_valid;
+        s_dat_flit    <= env.mesh.o_dat_flit;
+        m_snp_credit  <= env.mesh.o_snp_credit;
+        m_rsp_credit  <= env.mesh.o_rsp_credit;
+        m_dat_credit  <= env.mesh.o_dat_credit;
+        m_axi_arready <= env.mem.o_arready;
+        m_axi_awready <= env.mem.o_awready;
+        m_axi_wready  <= env.mem.o_wready;
+        m_axi_rvalid  <= env.mem.o_rvalid;
+        m_axi_rid     <= 8'(env.mem.o_rid);
+        m_axi_rdata   <= env.mem.o_rdata;
+        m_axi_rresp   <= env.mem.o_rresp;
+        m_axi_rlast   <= env.mem.o_rlast;
+        m_axi_bvalid  <= env.mem.o_bvalid;
+        m_axi_bid     <= 8'(env.mem.o_bid);
+        m_axi_bresp   <= env.mem.o_bresp;
+
+        // progress watchdog
+        if (!wd_fired && !env.idle() && (cycle - env.last_move() > cfg.wd_limit)) begin
+          wd_fired = 1'b1;
+          env.sb.error($sformatf(
+                       "watchdog: no progress for %0d cycles\n%s", cfg.wd_limit, env.pending_text()
+                       ));
+        end
+      end
+      if (cycle > max_cycles && !wd_fired) begin
+        wd_fired = 1'b1;
+        env.sb.error($sformatf("cycle limit %0d reached", max_cycles));
+      end
+    end
+  end
+
+  task automatic drive_idle();
+    s_req_valid   <= 1'b0;
+    s_req_flit    <= '0;
+    s_rsp_valid   <= 1'b0;
+    s_rsp_flit    <= '0;
+    s_dat_valid   <= 1'b0;
+    s_dat_flit    <= '0;
+    m_snp_credit  <= 1'b0;
+    m_rsp_credit  <= 1'b0;
+    m_dat_credit  <= 1'b0;
+    m_axi_arready <= 1'b0;
+    m_axi_awready <= 1'b0;
+    m_axi_wready  <= 1'b0;
+    m_axi_rvalid  <= 1'b0;
+    m_axi_rid     <= '0;
+    m_axi_rdata   <= '0;
+    m_axi_rresp   <= '0;
+    m_axi_rlast   <= 1'b0;
+    m_axi_bvalid  <= 1'b0;
+    m_axi_bid     <= '0;
+    m_axi_bresp   <= '0;
+  endtask
+
+  // ==========================================================================
+  // Interface checks on the slice outputs
+  // ==========================================================================
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arid
+  ))
+  else env.sb.error("AR changed before it was taken");
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awid
+  ))
+  else env.sb.error("AW changed before it was taken");
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ))
+  else env.sb.error("W changed before it was taken");
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_snp_valid,
+        m_rsp_valid,
+        m_dat_valid,
+        s_req_credit,
+        s_rsp_credit,
+        s_dat_credit,
+        m_axi_arvalid,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_rready,
+        m_axi_bready,
+        s_axi_arready,
+        s_axi_awready,
+        s_axi_wready,
+        s_axi_rvalid,
+        s_axi_bvalid,
+        irq
+      }
+  ))
+  else env.sb.error("control output unknown after reset");
+  a_snp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> !$isunknown(m_snp_flit))
+  else env.sb.error("SNP flit with unknown bits");
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> !$isunknown(m_rsp_flit))
+  else env.sb.error("RSP flit with unknown bits");
+  a_dat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> !$isunknown(
+      {
+        m_dat_flit[`BHN_DAT_OP],
+        m_dat_flit[`BHN_DAT_NODE],
+        m_dat_flit[`BHN_DAT_TAG],
+        m_dat_flit[`BHN_DAT_BEAT],
+        m_dat_flit[`BHN_DAT_STATUS],
+        m_dat_flit[`BHN_DAT_STATE]
+      }
+  ))
+  else env.sb.error("DAT flit header with unknown bits");
+
+  // No port takes or offers a transfer while the slice is held in reset
+  // Reset has been sampled on at least two edges, so every register has seen it
+  int reset_edges;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : ((reset_edges < 2) ? reset_edges + 1 : 2);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && (reset_edges == 2) |->
+      !(s_req_credit || s_rsp_credit || s_dat_credit || m_snp_valid || m_rsp_valid ||
+        m_dat_valid || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || s_axi_awready ||
+        s_axi_wready || s_axi_arready || s_axi_rvalid || s_axi_bvalid || s_apb_pready))
+  else env.sb.error("slice output active while held in reset");
+
+  // ==========================================================================
+  // APB driver
+  // ==========================================================================
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int n;
+    @(posedge clk);
+    s_apb_psel    <= 1'b1;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite  <= write;
+    s_apb_paddr   <= addr;
+    s_apb_pwdata  <= wdata;
+    s_apb_pstrb   <= write ? strb : 4'h0;
+    s_apb_pprot   <= 3'b000;
+    @(posedge clk);
+    s_apb_penable <= 1'b1;
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!s_apb_pready && n < 64);
+    if (!s_apb_pready) env.sb.error($sformatf("APB access to %h never completed", addr));
+    rdata  = s_apb_prdata;
+    slverr = s_apb_pslverr;
+    s_apb_psel    <= 1'b0;
+    s_apb_penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hf);
+    logic [31:0] rd;
+    bit          err;
+    apb_access(1'b1, addr, data, strb, rd, err);
+    if (err) env.sb.error($sformatf("APB write %h answered PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb_access(1'b0, addr, '0, 4'h0, data, err);
+    if (err) env.sb.error($sformatf("APB read %h answered PSLVERR", addr));
+  endtask
+
+  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] exp,
+                            input logic [31:0] mask = '1);
+    logic [31:0] d;
+    apb_read(addr, d);
+    if ((d & mask) !== (exp & mask))
+      env.sb.error($sformatf("register %h reads %h, expected %h (mask %h)", addr, d, exp, mask));
+  endtask
+
+  // ==========================================================================
+  // DMA master, single line transfers only
+  // ==========================================================================
+  task automatic dma_read(input logic [47:0] addr, output logic [1:0] resp);
+    int n;
+    @(posedge clk);
+    s_axi_arvalid <= 1'b1;
+    s_axi_arid    <= 8'h5;
+    s_axi_araddr  <= addr;
+    s_axi_arlen   <= 8'd1;
+    s_axi_arsize  <= 3'd5;
+    s_axi_arburst <= 2'b01;
+    s_axi_rready  <= 1'b1;
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!s_axi_arready && n < 1000);
+    s_axi_arvalid <= 1'b0;
+    resp = `BHN_AXI_OKAY;
+    for (int b = 0; b < 2; b++) begin
+      n = 0;
+      do begin
+        @(posedge clk);
+        n++;
+      end while (!s_axi_rvalid && n < 2000);
+      if (!s_axi_rvalid) begin
+        env.sb.error("DMA read got no R beat");
+        break;
+      end
+      if (s_axi_rid != 8'h5) env.sb.error("DMA read RID");
+      if (s_axi_rresp != `BHN_AXI_OKAY) resp = s_axi_rresp;
+      if (s_axi_rlast != (b == 1)) env.sb.error("DMA read RLAST");
+    end
+    s_axi_rready <= 1'b0;
+  endtask
+
+  task automatic dma_write(input logic [47:0] addr, output logic [1:0] resp);
+    int n;
+    bit aw_done;
+    bit w_done;
+    int beat;
+    @(posedge clk);
+    s_axi_awvalid <= 1'b1;
+    s_axi_awid    <= 8'h6;
+    s_axi_awaddr  <= addr;
+    s_axi_awlen   <= 8'd1;
+    s_axi_awsize  <= 3'd5;
+    s_axi_awburst <= 2'b01;
+    s_axi_wvalid  <= 1'b1;
+    s_axi_wdata   <= {8{32'hD0A0_0000}};
+    s_axi_wstrb   <= '1;
+    s_axi_wlast   <= 1'b0;
+    s_axi_bready  <= 1'b1;
+    aw_done = 0;
+    w_done  = 0;
+    beat    = 0;
+    n       = 0;
+    while (!(aw_done && w_done) && n < 2000) begin
+      @(posedge clk);
+      n++;
+      if (s_axi_awvalid && s_axi_awready) begin
+        aw_done = 1;
+        s_axi_awvalid <= 1'b0;
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        beat++;
+        if (beat == 2) begin
+          w_done = 1;
+          s_axi_wvalid <= 1'b0;
+        end else begin
+          s_axi_wlast <= 1'b1;
+        end
+      end
+    end
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!s_axi_bvalid && n < 2000);
+    if (!s_axi_bvalid) env.sb.error("DMA write got no B response");
+    if (s_axi_bid != 8'h6) env.sb.error("DMA write BID");
+    resp = s_axi_bresp;
+    s_axi_bready  <= 1'b0;
+    s_axi_awvalid <= 1'b0;
+    s_axi_wvalid  <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Common test steps
+  // ==========================================================================
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset(int n = 8);
+    rst_n <= 1'b0;
+    s_apb_psel    <= 1'b0;
+    s_apb_penable <= 1'b0;
+    s_axi_arvalid <= 1'b0;
+    s_axi_awvalid <= 1'b0;
+    s_axi_wvalid  <= 1'b0;
+    s_axi_rready  <= 1'b0;
+    s_axi_bready  <= 1'b0;
+    repeat (n) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Wait for initialization, seen as STATUS.init_done
+  task automatic wait_init();
+    logic [31:0] d;
+    int          n;
+    n = 0;
+    do begin
+      apb_read(12'h008, d);
+      n++;
+    end while (!d[0] && n < 2000);
+    if (!d[0]) env.sb.error("STATUS.init_done never set");
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    longint start;
+    int     quiet;
+    start = cycle;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (env.idle()) quiet++;
+      else quiet = 0;
+      if (wd_fired || env.sb.errors > env.sb.max_errors) break;
+      if (cycle - start > limit) begin
+        env.sb.error($sformatf("not idle after %0d cycles\n%s", limit, env.pending_text()));
+        break;
+      end
+    end
+  endtask
+
+  task automatic drain_and_check();
+    wait_idle();
+    env.flush_all();
+    wait_idle();
+    env.check_memory();
+  endtask
+
+  task automatic check_error_log_clear();
+    logic [31:0] d;
+    apb_read(12'h020, d);
+    if (d[0])
+      env.sb.error($sformatf(
+                   "error log holds code %0d node %0d channel %0d", d[5:2], d[11:6], d[13:12]));
+  endtask
+
+  // Counters against the scoreboard
+  task automatic check_counters();
+    logic [31:0] d;
+    apb_read(12'h040, d);
+    if (d != 32'(env.sb.fills))
+      env.sb.error($sformatf("CNT_FILLS %0d, the cores received %0d lines", d, env.sb.fills));
+    apb_read(12'h044, d);
+    if (d != 32'(env.sb.retries))
+      env.sb.error($sformatf("CNT_RETRIES %0d, the cores received %0d RetryAck", d, env.sb.retries
+                   ));
+    apb_read(12'h04c, d);
+    if (d < 32'(env.sb.evict_snoops))
+      env.sb.error($sformatf("CNT_EVICTIONS %0d below %0d eviction snoops", d, env.sb.evict_snoops
+                   ));
+  endtask
+
+  `include "bhn_tests.svh"
+
+  // ==========================================================================
+  // Test selection and result
+  // ==========================================================================
+  initial begin
+    string  name;
+    longint seed;
+    longint v;
+    cycle         = 0;
+    reset_edges   = 0;
+    rst_n         = 1'b0;
+    slice_id      = 3'd3;
+    in_reset      = 1'b0;
+    models_on     = 1'b0;
+    wd_fired      = 1'b0;
+    s_apb_psel    = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite  = 1'b0;
+    s_apb_paddr   = '0;
+    s_apb_pwdata  = '0;
+    s_apb_pstrb   = '0;
+    s_apb_pprot   = '0;
+    s_axi_awvalid = 1'b0;
+    s_axi_awid    = '0;
+    s_axi_awaddr  = '0;
+    s_axi_awlen   = '0;
+    s_axi_awsize  = '0;
+    s_axi_awburst = '0;
+    s_axi_awlock  = '0;
+    s_axi_awcache = '0;
+    s_axi_awprot  = '0;
+    s_axi_awqos   = '0;
+    s_axi_wvalid  = 1'b0;
+    s_axi_wdata   = '0;
+    s_axi_wstrb   = '0;
+    s_axi_wlast   = 1'b0;
+    s_axi_bready  = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_arid    = '0;
+    s_axi_araddr  = '0;
+    s_axi_arlen   = '0;
+    s_axi_arsize  = '0;
+    s_axi_arburst = '0;
+    s_axi_arlock  = '0;
+    s_axi_arcache = '0;
+    s_axi_arprot  = '0;
+    s_axi_arqos   = '0;
+    s_axi_rready  = 1'b0;
+
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    max_cycles = 400000;
+    if ($value$plusargs("MAX_CYCLES=%d", v)) max_cycles = v;
+    build_cfg();
+    slice_id = 3'(cfg.slice_id);
+    env      = new(cfg, 64'(seed));
+    if ($value$plusargs("TRACE_SET=%d", v)) env.sb.trace_set = int'(v);
+    env.mem.order_note = $test$plusargs("MEM_ORDER_NOTE");
+    if ($value$plusargs("TRACE_LINE=%h", v)) begin
+      env.sb.trace_on   = 1'b1;
+      env.sb.trace_line = line_t'(v);
+    end
+    models_on = 1'b1;
+    $display("TEST %s build %0d seed %0d slice %0d", name, BUILD, seed, cfg.slice_id);
+
+    run_test(name);
+
+    $display(
+        "SUMMARY fills %0d (error status %0d) load hits %0d stores %0d snoops %0d (eviction %0d)",
+        env.sb.fills, env.sb.fills_err, env.sb.loads, env.sb.stores, env.sb.snoops,
+        env.sb.evict_snoops);
+    $display(
+        "SUMMARY retries %0d grants %0d returned %0d notsup %0d upgrade fail %0d wb no data %0d",
+        env.sb.retries, env.sb.grants, env.sb.credit_returns, env.sb.notsup, env.sb.upgrade_fail,
+        env.sb.wb_nodata);
+    $display("SUMMARY memory reads %0d (error %0d) writes %0d (error %0d) stray RSP %0d",
+             env.mem.reads, env.mem.reads_err, env.mem.writes, env.mem.writes_err,
+             env.mesh.stray_rsp);
+    if (env.sb.errors == 0) begin
+      $display("TEST PASSED %s cycles %0d fills %0d predicted %0d", name, cycle, env.sb.fills,
+               env.sb.predicted);
+    end else begin
+      $display("TEST FAILED %s errors %0d", name, env.sb.errors);
+      $error("test %s failed", name);
+    end
+    $finish;
+  end
+endmodule

@@ -1,0 +1,1149 @@
+// ============================================================================
+// bhn_tests.svh : top-level directed and random tests
+// ============================================================================
+
+// ============================================================================
+// Helpers
+// ============================================================================
+function automatic line_t ln(int set, int tag_value);
+  return cfg.make_line(set, tag_value);
+endfunction
+
+function automatic void op(int core, op_kind_e kind, line_t l);
+  env.cores[core%NUM_CORES].push_op(kind, l);
+endfunction
+
+function automatic int cores_used(int want);
+  return (want < NUM_CORES) ? want : NUM_CORES;
+endfunction
+
+task automatic start();
+  do_reset();
+  wait_init();
+  env.sb.clear_counts();
+  env.mem.clear_counts();
+endtask
+
+task automatic finish_common(bit counters = 1'b1);
+  drain_and_check();
+  check_error_log_clear();
+  if (counters) check_counters();
+endtask
+
+task automatic expect_state(int core, line_t l, logic [1:0] st, string what);
+  if (env.cores[core].state(l) != st)
+    env.sb.error(
+        $sformatf(
+        "%s: core %0d holds %h in %0d, expected %0d", what, core, l, env.cores[core].state(l), st));
+endtask
+
+task automatic expect_grant(int core, line_t l, logic [1:0] st, string what);
+  if (!env.cores[core].last_grant.exists(l) || (env.cores[core].last_grant[l] != st))
+    env.sb.error($sformatf("%s: core %0d was not granted %h in state %0d", what, core, l, st));
+endtask
+
+task automatic expect_snoops(int core, int inv, int fwd_shared, int fwd_unique, string what);
+  if ((env.cores[core].snp_seen[0] != inv) || (env.cores[core].snp_seen[1] != fwd_shared) ||
+      (env.cores[core].snp_seen[2] != fwd_unique))
+    env.sb.error($sformatf(
+                 "%s: core %0d saw snoops inv %0d fs %0d fu %0d, expected %0d %0d %0d",
+                 what,
+                 core,
+                 env.cores[core].snp_seen[0],
+                 env.cores[core].snp_seen[1],
+                 env.cores[core].snp_seen[2],
+                 inv,
+                 fwd_shared,
+                 fwd_unique
+                 ));
+endtask
+
+task automatic clear_snoops();
+  foreach (env.cores[i]) foreach (env.cores[i].snp_seen[k]) env.cores[i].snp_seen[k] = 0;
+endtask
+
+// Error log holds one event: check it and clear it
+task automatic expect_error_log(logic [3:0] code, int node, logic [1:0] chan, string what,
+                                bit check_node = 1'b1);
+  logic [31:0] d;
+  apb_read(12'h020, d);
+  if (!d[0]) env.sb.error($sformatf("%s: error log empty, expected code %0d", what, code));
+  else begin
+    if (d[5:2] != code)
+      env.sb.error($sformatf("%s: error code %0d, expected %0d", what, d[5:2], code));
+    if (check_node && (d[11:6] != 6'(node)))
+      env.sb.error($sformatf("%s: error node %0d, expected %0d", what, d[11:6], node));
+    if (d[13:12] != chan)
+      env.sb.error($sformatf("%s: error channel %0d, expected %0d", what, d[13:12], chan));
+  end
+  apb_write(12'h02c, 32'h1);
+  apb_read(12'h020, d);
+  if (d[1:0] != 2'b00) env.sb.error($sformatf("%s: ERR_CLEAR left %b", what, d[1:0]));
+endtask
+
+task automatic expect_error_addr(logic [47:0] addr, string what);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  apb_read(12'h024, lo);
+  apb_read(12'h028, hi);
+  if ({hi[15:0], lo} != addr)
+    env.sb.error($sformatf("%s: error address %h, expected %h", what, {hi[15:0], lo}, addr));
+endtask
+
+// Random operations on a pool of lines
+task automatic random_ops(int ncores, int nops, line_t pool[$], int store_pct, int flush_pct,
+                          int wclean_pct);
+  for (int c = 0; c < ncores; c++) begin
+    for (int n = 0; n < nops; n++) begin
+      int    r;
+      line_t l;
+      r = env.rng.range(100);
+      l = pool[env.rng.range(pool.size())];
+      if (r < store_pct) op(c, OP_STORE, l);
+      else if (r < store_pct + flush_pct) op(c, OP_FLUSH, l);
+      else if (r < store_pct + flush_pct + wclean_pct) op(c, OP_WCLEAN, l);
+      else op(c, OP_LOAD, l);
+    end
+  end
+endtask
+
+task automatic backpressure(int p);
+  cfg.bp_req     = p;
+  cfg.bp_rsp_in  = p;
+  cfg.bp_dat_in  = p;
+  cfg.bp_snp     = p;
+  cfg.bp_rsp_out = p;
+  cfg.bp_dat_out = p;
+  cfg.mem_bp     = p;
+endtask
+
+// ============================================================================
+// Registers
+// ============================================================================
+task automatic t_regs();
+  logic [31:0] d;
+  logic [31:0] build;
+  bit          err;
+  start();
+  build = {
+    4'h0,
+    3'(cfg.slice_id),
+    1'(SHARER_FMT),
+    4'($clog2(SETS)),
+    4'($clog2(WAYS)),
+    8'(TRACKERS),
+    8'(NUM_CORES)
+  };
+  apb_expect(12'h000, 32'h4248_4E01);
+  apb_expect(12'h004, build, 32'h0FFF_FFFF);
+  apb_expect(12'h008, 32'h1, 32'h3);
+  apb_expect(12'h00c, 32'h0, 32'h1);
+  apb_expect(12'h010, 32'h0, 32'h3f);
+  apb_expect(12'h018, 32'h0, 32'h7);
+  apb_expect(12'h01c, 32'h0, 32'h7);
+  apb_expect(12'h020, 32'h0);
+  for (int a = 12'h040; a <= 12'h060; a += 4) apb_expect(12'(a), 32'h0);
+
+  // read-write fields with strobes
+  apb_write(12'h00c, 32'h1);
+  apb_expect(12'h00c, 32'h1, 32'h1);
+  apb_write(12'h00c, 32'h0, 4'h2);
+  apb_expect(12'h00c, 32'h1, 32'h1);
+  apb_write(12'h00c, 32'h0, 4'h1);
+  apb_expect(12'h00c, 32'h0, 32'h1);
+  apb_write(12'h018, 32'h7);
+  apb_expect(12'h018, 32'h7, 32'h7);
+  apb_write(12'h018, 32'h0);
+  apb_expect(12'h018, 32'h0, 32'h7);
+  apb_write(12'h010, 32'h2a);
+  apb_expect(12'h010, 32'h2a, 32'h3f);
+  apb_write(12'h010, 32'h0);
+
+  // IRQ_STATUS is write-one-to-clear and starts clear
+  apb_write(12'h01c, 32'h7);
+  apb_expect(12'h01c, 32'h0, 32'h7);
+  if (irq !== 1'b0) env.sb.error("irq asserted after reset");
+
+  // read-only registers keep their value
+  apb_access(1'b1, 12'h000, 32'h0, 4'hf, d, err);
+  apb_expect(12'h000, 32'h4248_4E01);
+
+  // unmapped offsets answer PSLVERR
+  apb_access(1'b0, 12'h100, 32'h0, 4'h0, d, err);
+  if (!err) env.sb.error("read of unmapped 0x100 gave no PSLVERR");
+  apb_access(1'b1, 12'hffc, 32'h0, 4'hf, d, err);
+  if (!err) env.sb.error("write of unmapped 0xffc gave no PSLVERR");
+
+  // counters count and clear
+  op(0, OP_LOAD, ln(5, 1));
+  wait_idle();
+  apb_expect(12'h040, 32'h1);
+  apb_read(12'h048, d);
+  if (d == 0) env.sb.error("CNT_LOOKUPS did not count");
+  apb_write(12'h064, 32'h1);
+  apb_expect(12'h040, 32'h0);
+  apb_expect(12'h048, 32'h0);
+  env.sb.clear_counts();
+  finish_common();
+endtask
+
+task automatic t_reset_first_cycle();
+  logic   [31:0] d;
+  longint        seen;
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+
+  // an APB access held during reset must not complete
+  s_apb_psel   <= 1'b1;
+  s_apb_pwrite <= 1'b0;
+  s_apb_paddr  <= 12'h000;
+  @(posedge clk);
+  s_apb_penable <= 1'b1;
+  repeat (4) @(posedge clk);
+  s_apb_psel    <= 1'b0;
+  s_apb_penable <= 1'b0;
+  repeat (2) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+
+  // a request waits for credit from the first cycle, and APB works at once
+  op(0, OP_LOAD, ln(9, 2));
+  apb_read(12'h000, d);
+  if (d != 32'h4248_4E01) env.sb.error($sformatf("ID read at once after reset gave %h", d));
+  seen = cycle;
+  apb_read(12'h008, d);
+  if (!d[0] && (env.mesh.first_req_credit >= 0) && (env.mesh.first_req_credit <= seen))
+    env.sb.error($sformatf("REQ credit at %0d before init_done", env.mesh.first_req_credit));
+  if (d[0]) env.sb.note("initialization ended before the first STATUS read");
+  if (env.mesh.cr_rsp != 4)
+    env.sb.error($sformatf("%0d RSP credits eight cycles after reset", env.mesh.cr_rsp));
+  if (env.mesh.cr_dat != 4)
+    env.sb.error($sformatf("%0d DAT credits eight cycles after reset", env.mesh.cr_dat));
+  wait_init();
+  wait_idle();
+  if (env.sb.fills != 1) env.sb.error("first read after reset did not complete");
+  finish_common();
+endtask
+
+// ============================================================================
+// Basic flows
+// ============================================================================
+task automatic t_smoke();
+  line_t a;
+  start();
+  a = ln(3, 1);
+  op(0, OP_LOAD, a);
+  wait_idle();
+  expect_grant(0, a, CL_E, "first read");
+  op(0, OP_STORE, a);
+  op(0, OP_LOAD, a);
+  op(0, OP_FLUSH, a);
+  op(1, OP_LOAD, a);
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_read_grant();
+  line_t a;
+  start();
+  a = ln(7, 3);
+  op(0, OP_LOAD, a);
+  wait_idle();
+  expect_grant(0, a, CL_E, "read of an idle line");
+  op(1, OP_LOAD, a);
+  wait_idle();
+  expect_snoops(0, 0, 1, 0, "read of an owned line");
+  expect_grant(1, a, CL_S, "read of an owned line");
+  expect_state(0, a, CL_S, "owner after SnpFwdShared");
+  op(2, OP_LOAD, a);
+  wait_idle();
+  expect_grant(2, a, CL_S, "read of a shared line");
+  expect_snoops(0, 0, 1, 0, "read of a shared line");
+  expect_snoops(1, 0, 0, 0, "read of a shared line");
+  finish_common();
+endtask
+
+task automatic t_owned_read();
+  line_t a;
+  line_t b;
+  start();
+  a = ln(11, 4);
+  b = ln(12, 4);
+
+  // clean owner
+  op(0, OP_LOAD, a);
+  wait_idle();
+  op(1, OP_LOAD, a);
+  wait_idle();
+  expect_grant(1, a, CL_S, "read from a clean owner");
+  if (env.cores[0].fwd_sent != 1) env.sb.error("clean owner did not forward");
+
+  // dirty owner: data forwarded and written home
+  op(2, OP_STORE, b);
+  wait_idle();
+  op(3, OP_LOAD, b);
+  wait_idle();
+  expect_grant(3, b, CL_S, "read from a dirty owner");
+  expect_state(2, b, CL_S, "dirty owner after SnpFwdShared");
+  if (env.mem.read(b) !== env.sb.gold(b)) env.sb.error("dirty forward did not update memory");
+
+  // ReadUnique from a dirty owner
+  op(4, OP_STORE, b);
+  op(5, OP_STORE, a);
+  wait_idle();
+  op(6, OP_STORE, b);
+  wait_idle();
+  expect_state(4, b, CL_I, "owner after SnpFwdUnique");
+  expect_state(6, b, CL_M, "ReadUnique after an owner");
+  finish_common();
+endtask
+
+task automatic t_ru_sharers();
+  line_t a;
+  int    n;
+  start();
+  n = cores_used(5);
+  a = ln(21, 2);
+  for (int c = 0; c < n - 1; c++) op(c, OP_LOAD, a);
+  wait_idle();
+  clear_snoops();
+  op(n - 1, OP_STORE, a);
+  wait_idle();
+  for (int c = 0; c < n - 1; c++) begin
+    expect_state(c, a, CL_I, "sharer after ReadUnique");
+    if (env.cores[c].snp_seen[0] != 1) env.sb.error($sformatf("sharer %0d saw no SnpInv", c));
+  end
+  expect_state(n - 1, a, CL_M, "ReadUnique with sharers");
+  finish_common();
+endtask
+
+task automatic t_upgrade();
+  line_t a;
+  line_t b;
+  start();
+  a = ln(30, 1);
+  b = ln(31, 1);
+
+  // plain upgrade
+  op(0, OP_LOAD, a);
+  wait_idle();
+  op(1, OP_LOAD, a);
+  wait_idle();
+  op(0, OP_STORE, a);
+  wait_idle();
+  expect_state(0, a, CL_M, "upgrade");
+  expect_state(1, a, CL_I, "sharer after upgrade");
+
+  // two sharers upgrade together, one loses and reads again
+  op(2, OP_LOAD, b);
+  op(3, OP_LOAD, b);
+  wait_idle();
+  op(2, OP_STORE, b);
+  op(3, OP_STORE, b);
+  wait_idle();
+  if (env.sb.upgrade_fail != 1)
+    env.sb.error($sformatf("%0d upgrade failures, expected 1", env.sb.upgrade_fail));
+  finish_common();
+endtask
+
+task automatic t_writeback();
+  line_t a[$];
+  start();
+  for (int k = 0; k < 6; k++) a.push_back(ln(40 + k, 2));
+  foreach (a[k]) op(k, OP_STORE, a[k]);
+  wait_idle();
+  foreach (a[k]) op(k, OP_FLUSH, a[k]);
+  wait_idle();
+  foreach (a[k]) if (env.mem.read(a[k]) !== env.sb.gold(a[k])) env.sb.error("WriteBack data lost");
+  foreach (a[k]) op(k + 1, OP_LOAD, a[k]);
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_writeclean();
+  line_t a;
+  start();
+  a = ln(50, 3);
+  op(0, OP_STORE, a);
+  op(0, OP_WCLEAN, a);
+  wait_idle();
+  expect_state(0, a, CL_E, "after WriteClean");
+  if (env.mem.read(a) !== env.sb.gold(a)) env.sb.error("WriteClean data not in memory");
+  op(0, OP_STORE, a);
+  op(0, OP_WCLEAN, a);
+  op(1, OP_LOAD, a);
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_evict();
+  line_t a;
+  start();
+  a = ln(60, 5);
+  op(0, OP_LOAD, a);
+  wait_idle();
+  op(0, OP_FLUSH, a);
+  wait_idle();
+  op(1, OP_LOAD, a);
+  wait_idle();
+  expect_grant(1, a, CL_E, "read after the only holder evicted");
+  expect_snoops(0, 0, 0, 0, "read after evict");
+  op(2, OP_LOAD, a);
+  wait_idle();
+  op(1, OP_FLUSH, a);
+  op(2, OP_FLUSH, a);
+  wait_idle();
+  finish_common();
+endtask
+
+// WriteBack and a snoop meet on one line
+task automatic t_wb_race();
+  start();
+  for (int k = 0; k < 8; k++) begin
+    line_t a;
+    a = ln(70 + k, 1);
+    op(0, OP_STORE, a);
+    wait_idle();
+    // the reader goes first by a few cycles on odd rounds
+    if (k % 2) begin
+      op(1, OP_STORE, a);
+      wait_cycles(k);
+      op(0, OP_FLUSH, a);
+    end else begin
+      op(0, OP_FLUSH, a);
+      wait_cycles(k);
+      op(1, OP_LOAD, a);
+    end
+    wait_idle();
+  end
+  finish_common();
+endtask
+
+// An Upgrade that reaches the slice after its sender was invalidated and
+// after new readers set the sender's coarse group again (large build)
+task automatic t_upgrade_stale();
+  line_t a;
+  start();
+  a = ln(190, 5);
+  foreach (env.cores[c]) if (c % 4 == 0 || c == 3) op(c, OP_LOAD, a);
+  wait_idle();
+  cfg.req_extra[3] = 600;
+  op(5, OP_STORE, a);
+  wait_cycles(2);
+  op(3, OP_STORE, a);
+  wait_cycles(300);
+  op(0, OP_LOAD, a);
+  op(6, OP_LOAD, a);
+  op(9, OP_LOAD, a);
+  op(13, OP_LOAD, a);
+  wait_idle();
+  cfg.req_extra.delete();
+  if (env.sb.upgrade_fail != 1)
+    env.sb.error($sformatf("%0d Upgrade FAIL, expected 1", env.sb.upgrade_fail));
+  finish_common();
+endtask
+
+// A CompAck overtakes the SnpResp of the owner that forwarded the line
+task automatic t_compack_overtake();
+  line_t a;
+  start();
+  a = ln(195, 6);
+  op(0, OP_LOAD, a);
+  wait_idle();
+  cfg.rsp_extra[0] = 100;
+  op(1, OP_LOAD, a);
+  wait_idle();
+  cfg.rsp_extra.delete();
+  op(0, OP_STORE, a);
+  op(2, OP_LOAD, a);
+  wait_idle();
+  finish_common();
+endtask
+
+// The slice takes a read before the WriteBack of the owner it forwards from
+task automatic t_wb_after_fwd();
+  line_t a;
+  start();
+  a = ln(196, 6);
+  op(0, OP_STORE, a);
+  wait_idle();
+  cfg.req_extra[0] = 60;
+  op(0, OP_FLUSH, a);
+  op(1, OP_LOAD, a);
+  wait_cycles(30);
+  op(1, OP_STORE, a);
+  wait_idle();
+  cfg.req_extra.delete();
+  if (env.sb.wb_nodata != 1)
+    env.sb.error($sformatf("%0d WriteBacks answered without data, expected 1", env.sb.wb_nodata));
+  expect_state(1, a, CL_M, "writer after the refused WriteBack");
+  finish_common();
+endtask
+
+// A request on a line whose CompAck is still on its way
+task automatic t_ack_race();
+  start();
+  cfg.ack_delay = 20;
+  for (int k = 0; k < 4; k++) begin
+    line_t a;
+    a = ln(170 + k, 2);
+    op(k, OP_STORE, a);
+    if (k % 2) op(k, OP_FLUSH, a);
+    else op(k, OP_WCLEAN, a);
+    op(k + 4, OP_LOAD, a);
+  end
+  wait_idle();
+  finish_common();
+endtask
+
+// An owner's Evict crosses a forward to it
+task automatic t_evict_fwd_race();
+  start();
+  for (int k = 0; k < 6; k++) begin
+    line_t a;
+    a = ln(180 + k, 4);
+    op(0, OP_LOAD, a);
+    wait_idle();
+    if (k % 2) begin
+      op(1, OP_LOAD, a);
+      wait_cycles(k);
+      op(0, OP_FLUSH, a);
+    end else begin
+      op(0, OP_FLUSH, a);
+      wait_cycles(k);
+      op(1, (k % 4) ? OP_STORE : OP_LOAD, a);
+    end
+    wait_idle();
+  end
+  finish_common();
+endtask
+
+// ============================================================================
+// Directory eviction and memory ordering
+// ============================================================================
+task automatic t_dir_evict();
+  int set;
+  start();
+  cfg.capacity = 64;
+  set          = 77 % SETS;
+  for (int k = 0; k < WAYS + 4; k++) begin
+    if (k % 2) op(k, OP_STORE, ln(set, k + 1));
+    else op(k, OP_LOAD, ln(set, k + 1));
+  end
+  wait_idle();
+  if (env.sb.evict_snoops < 4)
+    env.sb.error($sformatf("%0d back-invalidations for 4 extra lines", env.sb.evict_snoops));
+  for (int k = 0; k < WAYS + 4; k++) op(k + 1, OP_LOAD, ln(set, k + 1));
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_raw_wot();
+  start();
+  for (int k = 0; k < 12; k++) begin
+    line_t a;
+    a = ln(90 + k % 3, k + 1);
+    op(k, OP_STORE, a);
+    op(k, OP_FLUSH, a);
+    op(k + 1, OP_LOAD, a);
+  end
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_park_wake();
+  line_t a;
+  int    n;
+  start();
+  n = cores_used(12);
+  a = ln(100, 7);
+  for (int c = 0; c < n; c++) begin
+    if (c % 3 == 0) op(c, OP_STORE, a);
+    else op(c, OP_LOAD, a);
+  end
+  for (int c = 0; c < n; c++) op(c, OP_LOAD, a);
+  wait_idle();
+  finish_common();
+endtask
+
+// Requests parked on one line wake in arrival order
+task automatic t_park_order();
+  line_t  a;
+  int     n;
+  longint last;
+  start();
+  n = cores_used(10);
+  a = ln(105, 3);
+  op(0, OP_STORE, a);
+  wait_idle();
+  if ($value$plusargs("PARK_N=%d", n)) n = cores_used(n);
+  env.cores[0].snp_hold = !$test$plusargs("PARK_NO_HOLD");
+  op(1, OP_STORE, a);
+  wait_cycles(20);
+  for (int c = 2; c < n; c++) begin
+    op(c, OP_LOAD, a);
+    wait_cycles(3);
+  end
+  wait_cycles(40);
+  env.cores[0].snp_hold = 1'b0;
+  wait_idle();
+  last = 0;
+  for (int c = 1; c < n; c++) begin
+    if (env.cores[c].last_fill_time <= last)
+      env.sb.error($sformatf(
+                   "core %0d filled at %0d, not after the core that asked before it (%0d)",
+                   c,
+                   env.cores[c].last_fill_time,
+                   last
+                   ));
+    last = env.cores[c].last_fill_time;
+  end
+  finish_common();
+endtask
+
+// A read parks behind a read that a dirty owner serves
+task automatic t_dirty_fwd_park();
+  start();
+  for (int k = 0; k < 2; k++) begin
+    line_t a;
+    a = ln(107 + k, 3);
+    op(0, OP_STORE, a);
+    wait_idle();
+    op(1, k ? OP_STORE : OP_LOAD, a);
+    wait_cycles(2);
+    op(2, OP_LOAD, a);
+    wait_cycles(2);
+    op(3, OP_LOAD, a);
+    wait_idle();
+  end
+  finish_common();
+endtask
+
+// Many cores miss in one set together
+task automatic t_set_conflict();
+  int n;
+  start();
+  n = cores_used(16);
+  for (int c = 0; c < n; c++) op(c, OP_LOAD, ln(110, c + 1));
+  for (int c = 0; c < n; c++) op(c, OP_STORE, ln(110, c + 1 + n));
+  wait_idle();
+  finish_common();
+endtask
+
+// Fill a set whose lines wait for CompAck, then miss in it
+task automatic t_locked_ways();
+  int set;
+  int n;
+  start();
+  set = 120 % SETS;
+  n   = WAYS;
+  foreach (env.cores[c]) env.cores[c].ack_hold = 1'b1;
+  for (int k = 0; k < n; k++) op(k, OP_LOAD, ln(set, k + 1));
+  wait_cycles(cfg.mem_lat + 200);
+  op(n, OP_LOAD, ln(set, n + 5));
+  wait_cycles(400);
+  foreach (env.cores[c]) env.cores[c].ack_hold = 1'b0;
+  wait_idle();
+  finish_common();
+endtask
+
+// Dirty victim evicted while a read of it arrives
+task automatic t_early_read_drop();
+  int set;
+  start();
+  cfg.capacity = 64;
+  set          = 130 % SETS;
+  for (int round = 0; round < 4; round++) begin
+    for (int k = 0; k < WAYS; k++) op(k, OP_STORE, ln(set, round * 64 + k + 1));
+    wait_idle();
+    for (int k = 0; k < WAYS; k++) begin
+      op(WAYS + k, OP_LOAD, ln(set, round * 64 + 40 + k));
+      op(k + 1, OP_LOAD, ln(set, round * 64 + k + 1));
+    end
+    wait_idle();
+  end
+  finish_common();
+endtask
+
+task automatic t_owner_reread();
+  line_t a;
+  start();
+  a = ln(140, 9);
+  op(0, OP_STORE, a);
+  op(0, OP_WCLEAN, a);
+  wait_idle();
+  // the core drops its clean copy without telling the slice, then reads again
+  env.cores[0].set_st(a, CL_I);
+  op(0, OP_LOAD, a);
+  wait_idle();
+  op(1, OP_LOAD, a);
+  wait_idle();
+  finish_common();
+endtask
+
+// A line enters the eviction buffer after a read of it allocated
+task automatic t_evb_after_alloc();
+  int set;
+  start();
+  cfg.capacity = 64;
+  set          = 150 % SETS;
+  for (int k = 0; k < WAYS; k++) op(k, OP_LOAD, ln(set, k + 1));
+  wait_idle();
+  for (int round = 0; round < WAYS; round++) begin
+    op(WAYS + 1, OP_LOAD, ln(set, 100 + 2 * round));
+    op(WAYS + 2, OP_LOAD, ln(set, 101 + 2 * round));
+    op(WAYS + 3, OP_STORE, ln(set, round + 1));
+    wait_idle();
+  end
+  finish_common();
+endtask
+
+// A WriteBack parked behind a request that takes the line away
+task automatic t_wb_parked();
+  start();
+  for (int k = 0; k < 4; k++) begin
+    line_t a;
+    a = ln(160 + k, 3);
+    op(0, OP_STORE, a);
+    wait_idle();
+    op(1, OP_STORE, a);
+    wait_cycles(2);
+    op(0, OP_FLUSH, a);
+    wait_idle();
+  end
+  if (env.sb.wb_nodata == 0) env.sb.note("no WriteBack was answered without data");
+  finish_common();
+endtask
+
+// ============================================================================
+// Resources
+// ============================================================================
+task automatic t_retry();
+  int n;
+  start();
+  cfg.max_reads   = 4;
+  cfg.capacity    = 8;
+  cfg.crd_ret_pct = 25;
+  n               = NUM_CORES;
+  for (int c = 0; c < n; c++) for (int k = 0; k < 6; k++) op(c, OP_LOAD, ln(c * 8 + k, 200 + k));
+  wait_idle();
+  if (env.sb.retries == 0) env.sb.error("no RetryAck with more requests than trackers");
+  if (env.sb.grants != env.sb.retries)
+    env.sb.error($sformatf("%0d grants for %0d retries", env.sb.grants, env.sb.retries));
+  if (env.sb.rr_order_errors > 0)
+    env.sb.error($sformatf("%0d grants out of oldest-first order", env.sb.rr_order_errors));
+  if ((env.sb.retries >= 20) && (env.sb.credit_returns == 0))
+    env.sb.error("no credit was returned in 20 or more grants");
+  env.sb.note($sformatf(
+              "grant order: %0d out of FIFO-with-count order, %0d out of rotating order",
+              env.sb.grant_order_errors,
+              env.sb.rr_order_errors
+              ));
+  env.sb.note($sformatf("%0d retries, %0d credits returned", env.sb.retries, env.sb.credit_returns
+              ));
+  finish_common();
+endtask
+
+task automatic t_fairness();
+  int n;
+  longint worst;
+  start();
+  cfg.max_reads = 4;
+  cfg.capacity  = 4;
+  n             = NUM_CORES;
+  for (int c = 0; c < n; c++) for (int k = 0; k < 10; k++) op(c, OP_LOAD, ln(c * 16 + k, 300 + k));
+  wait_idle();
+  if (env.sb.rr_order_errors > 0)
+    env.sb.error($sformatf("%0d grants out of oldest-first order", env.sb.rr_order_errors));
+  worst = 0;
+  foreach (env.cores[c])
+    if (env.cores[c].retry_wait_max > worst) worst = env.cores[c].retry_wait_max;
+  env.sb.note($sformatf("longest wait for a grant %0d cycles, %0d retries", worst, env.sb.retries));
+  if (env.sb.retries == 0) env.sb.error("fairness run caused no retry");
+  if (worst > 4000) env.sb.error($sformatf("a core waited %0d cycles for a grant", worst));
+  finish_common();
+endtask
+
+task automatic t_ack_full();
+  start();
+  cfg.ack_delay = 300;
+  cfg.wd_limit  = 2000;
+  for (int c = 0; c < NUM_CORES; c++) op(c, OP_LOAD, ln(c + 400, 1));
+  for (int c = 0; c < NUM_CORES; c++) op(c, OP_LOAD, ln(c + 500, 1));
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_evb_full();
+  start();
+  cfg.capacity  = 64;
+  cfg.snp_delay = 60;
+  for (int s = 0; s < 8; s++) for (int k = 0; k < WAYS; k++) op(k, OP_STORE, ln(600 + s, k + 1));
+  wait_idle();
+  for (int s = 0; s < 8; s++)
+    for (int k = 0; k < 3; k++) op(WAYS + k, OP_LOAD, ln(600 + s, 50 + k));
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_wbb_full();
+  start();
+  cfg.capacity = 64;
+  cfg.mem_lat  = 400;
+  for (int k = 0; k < 48; k++) op(k, OP_STORE, ln(700 + k, 1));
+  wait_idle();
+  for (int k = 0; k < 48; k++) op(k, OP_FLUSH, ln(700 + k, 1));
+  for (int k = 0; k < 48; k++) op(k + 1, OP_LOAD, ln(700 + k, 1));
+  wait_idle();
+  finish_common();
+endtask
+
+// ============================================================================
+// Errors
+// ============================================================================
+task automatic t_malformed();
+  line_t        a;
+  logic  [47:0] wrong;
+  start();
+  a = ln(800, 1);
+  foreach (env.cores[c]) env.cores[c].lenient = 1'b1;
+
+  env.cores[0].raw_req(5'h1f, 0, 201, {a, 6'b0}, 1'b0, 1'b0);
+  wait_cycles(200);
+  expect_error_addr({a, 6'b0}, "unknown opcode");
+  expect_error_log(`BHN_ERR_BAD_OPCODE, 0, 2'd0, "unknown opcode");
+
+  // the first error is kept and a second one sets overflow
+  env.cores[0].raw_req(5'h1e, 0, 205, {a, 6'b0}, 1'b0, 1'b0);
+  wait_cycles(50);
+  env.cores[1].raw_req(5'h1d, 1, 206, {a, 6'b0}, 1'b0, 1'b0);
+  wait_cycles(200);
+  begin
+    logic [31:0] d;
+    apb_read(12'h020, d);
+    if (d[1:0] != 2'b11 || d[11:6] != 6'd0)
+      env.sb.error($sformatf("two errors: ERR_INFO %h, expected valid, overflow, node 0", d));
+  end
+  expect_error_log(`BHN_ERR_BAD_OPCODE, 0, 2'd0, "first of two errors");
+
+  wrong = {a, 6'b0};
+  wrong[8:6] = wrong[8:6] ^ 3'd1;
+  env.cores[1].raw_req(`BHN_OP_READ_SHARED, 1, 202, wrong, 1'b0, 1'b0);
+  wait_cycles(200);
+  expect_error_log(`BHN_ERR_WRONG_SLICE, 1, 2'd0, "wrong slice");
+
+  if (NUM_CORES < 64) begin
+    env.cores[2].raw_req(`BHN_OP_READ_SHARED, NUM_CORES, 203, {a, 6'b0}, 1'b0, 1'b0);
+    wait_cycles(200);
+    expect_error_log(`BHN_ERR_BAD_SOURCE, NUM_CORES, 2'd0, "source out of range");
+  end
+
+  env.cores[3].raw_req(`BHN_OP_READ_SHARED, 3, 204, {ln(801, 1), 6'b0}, 1'b1, 1'b0);
+  wait_cycles(400);
+  expect_error_log(`BHN_ERR_BAD_CREDIT, 3, 2'd0, "granted without reservation");
+
+  env.mesh.send_rsp(0, mk_rsp(`BHN_RSP_COMP_ACK, 0, 9, `BHN_CS_I, 1'b0, 1'b0, {ln(802, 1), 6'b0}));
+  wait_cycles(100);
+  expect_error_log(`BHN_ERR_UNEXP_RSP, 0, 2'd1, "CompAck without a request");
+
+  for (int b = 0; b < 2; b++)
+    env.mesh.send_dat(0, mk_dat(`BHN_DAT_WRITE_DATA, 0, 77, b[0], `BHN_ST_OK, `BHN_CS_I, '0));
+  wait_cycles(100);
+  expect_error_log(`BHN_ERR_UNEXP_DAT, 0, 2'd2, "WriteData without a request", 1'b0);
+
+  // the slice keeps working
+  foreach (env.cores[c]) begin
+    env.cores[c].lenient = 1'b0;
+    env.cores[c].pend.delete();
+  end
+  op(4, OP_STORE, ln(803, 1));
+  op(5, OP_LOAD, ln(803, 1));
+  wait_idle();
+  finish_common(1'b0);
+endtask
+
+task automatic t_notsup();
+  logic [4:0] ops[$];
+  int         n;
+  start();
+  // transactional opcodes and far atomics are contiguous
+  for (int o = `BHN_OP_TX_READ_SH; o <= `BHN_OP_ABORT; o++) ops.push_back(5'(o));
+  n = 0;
+  foreach (ops[k]) begin
+    env.cores[k%NUM_CORES].raw_req(ops[k], k % NUM_CORES, 220 + k, {ln(810 + k, 1), 6'b0}, 1'b0);
+    n++;
+  end
+  wait_idle();
+  if (env.sb.notsup != n)
+    env.sb.error($sformatf("%0d NOTSUP answers for %0d requests", env.sb.notsup, n));
+  expect_error_log(`BHN_ERR_NOT_SUPPORT, 0, 2'd0, "transactional opcode", 1'b0);
+  finish_common(1'b0);
+endtask
+
+task automatic t_axi_err();
+  line_t        a;
+  line_t        b;
+  logic  [31:0] d;
+  start();
+  apb_write(12'h018, 32'h1);
+  a = ln(820, 1);
+  b = ln(821, 1);
+  env.mem.rd_err[a] = 1'b1;
+  env.sb.no_check[a] = 1'b1;
+  op(0, OP_LOAD, a);
+  wait_idle();
+  if (env.sb.fills_err != 1) env.sb.error("read error not passed on in CompData status");
+  expect_error_log(`BHN_ERR_AXI_READ, 0, 2'd3, "AXI read error", 1'b0);
+  op(0, OP_FLUSH, a);
+
+  env.mem.wr_err[b] = 1'b1;
+  op(1, OP_STORE, b);
+  op(1, OP_FLUSH, b);
+  wait_idle();
+  wait_cycles(2 * cfg.mem_lat);
+  expect_error_log(`BHN_ERR_AXI_WRITE, 0, 2'd3, "AXI write error", 1'b0);
+  apb_read(12'h01c, d);
+  if (!d[0]) env.sb.error("IRQ_STATUS.error not set by a logged error");
+  if (irq !== 1'b1) env.sb.error("irq low with IRQ_STATUS.error and IRQ_ENABLE.error set");
+  apb_write(12'h01c, 32'h1);
+  apb_expect(12'h01c, 32'h0, 32'h1);
+  wait_cycles(2);
+  if (irq !== 1'b0) env.sb.error("irq still high after IRQ_STATUS was cleared");
+  finish_common(1'b0);
+endtask
+
+task automatic t_dma_slverr();
+  logic [1:0] resp;
+  start();
+  dma_read({ln(830, 1), 6'b0}, resp);
+  if (resp != `BHN_AXI_SLVERR) env.sb.error($sformatf("DMA read answered %0d", resp));
+  dma_write({ln(830, 1), 6'b0}, resp);
+  if (resp != `BHN_AXI_SLVERR) env.sb.error($sformatf("DMA write answered %0d", resp));
+  finish_common(1'b0);
+endtask
+
+// ============================================================================
+// Random traffic
+// ============================================================================
+task automatic random_traffic(int ncores, int nops, int nlines);
+  line_t pool[$];
+  for (int k = 0; k < nlines; k++) pool.push_back(ln(900 + (k % 3) * (SETS > 4 ? 1 : 0), k + 1));
+  random_ops(ncores, nops, pool, 30, 12, 5);
+endtask
+
+task automatic t_random();
+  start();
+  backpressure(25);
+  cfg.capacity    = 3;
+  cfg.snp_delay   = 8;
+  cfg.ack_delay   = 3;
+  cfg.crd_ret_pct = 20;
+  cfg.mem_jitter  = 40;
+  random_traffic(cores_used(24), 40, 10);
+  wait_idle();
+  finish_common();
+endtask
+
+// Random traffic that also overflows one set, so back-invalidations meet requests
+task automatic t_random_evict();
+  line_t pool[$];
+  start();
+  backpressure(20);
+  cfg.capacity    = 6;
+  cfg.snp_delay   = 10;
+  cfg.ack_delay   = 2;
+  cfg.crd_ret_pct = 10;
+  cfg.mem_jitter  = 30;
+  for (int k = 0; k < WAYS + 4; k++) pool.push_back(ln(930, k + 1));
+  for (int k = 0; k < 4; k++) pool.push_back(ln(931, k + 1));
+  random_ops(cores_used(16), 40, pool, 30, 10, 5);
+  wait_idle();
+  finish_common();
+endtask
+
+// Short mesh and memory latency, so requests overlap in the pipeline
+task automatic t_random_fast();
+  start();
+  cfg.mesh_lat    = 1;
+  cfg.mem_lat     = 16;
+  cfg.capacity    = 3;
+  cfg.snp_delay   = 2;
+  cfg.crd_ret_pct = 20;
+  random_traffic(cores_used(32), 40, 6);
+  wait_idle();
+  finish_common();
+endtask
+
+// One-line caches, so almost every access is a miss with an Evict or WriteBack
+task automatic t_random_tiny();
+  line_t pool[$];
+  start();
+  backpressure(10);
+  cfg.capacity  = 1;
+  cfg.max_reads = 1;
+  cfg.snp_delay = 4;
+  for (int k = 0; k < WAYS + 6; k++) pool.push_back(ln(940 + (k % 2), k + 1));
+  random_ops(NUM_CORES, 25, pool, 35, 15, 5);
+  wait_idle();
+  finish_common();
+endtask
+
+// Malformed requests and stray responses mixed into random traffic
+task automatic t_random_errors();
+  line_t        pool[$];
+  logic  [31:0] d;
+  start();
+  backpressure(15);
+  cfg.capacity = 3;
+  for (int k = 0; k < 8; k++) pool.push_back(ln(950, k + 1));
+  random_ops(cores_used(16), 30, pool, 30, 10, 5);
+  for (int n = 0; n < 20; n++) begin
+    int c;
+    c = env.rng.range(cores_used(16));
+    wait_cycles(40 + env.rng.range(80));
+    case (n % 3)
+      0: env.cores[c].raw_req(5'h1f, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
+      1:
+      env.mesh.send_rsp(c, mk_rsp(`BHN_RSP_COMP_ACK, c, 9, `BHN_CS_I, 1'b0, 1'b0, {ln(951, n), 6'b0}
+                        ));
+      default:
+      env.cores[c].raw_req(`BHN_OP_TX_BEGIN, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
+    endcase
+  end
+  wait_idle();
+  drain_and_check();
+  apb_read(12'h020, d);
+  if (!d[0] || !d[1])
+    env.sb.error($sformatf("ERR_INFO %h after 20 errors: expected valid and overflow", d));
+  apb_write(12'h02c, 32'h1);
+  check_error_log_clear();
+endtask
+
+task automatic t_random_init();
+  start();
+  cfg.capacity = 4;
+  random_traffic(cores_used(8), 30, 8);
+  wait_idle();
+  finish_common();
+endtask
+
+task automatic t_reset_mid();
+  start();
+  backpressure(10);
+  cfg.capacity = 3;
+  random_traffic(cores_used(16), 200, 12);
+  wait_cycles(1500);
+  do_reset();
+  op(0, OP_LOAD, ln(950, 1));
+  wait_init();
+  random_traffic(cores_used(16), 20, 12);
+  wait_idle();
+  env.sb.clear_counts();
+  finish_common(1'b0);
+endtask
+
+// ============================================================================
+// Fill rate
+// ============================================================================
+task automatic t_fill_rate();
+  int            per_core;
+  int            total;
+  longint        c0;
+  longint        c1;
+  int            f0;
+  int            f1;
+  logic   [31:0] l0;
+  logic   [31:0] l1;
+  real           rate;
+  real           lookups;
+  real           target;
+  start();
+  cfg.capacity  = 2;
+  cfg.max_reads = (BUILD == 0) ? 1 : 2;
+  per_core      = (BUILD == 0) ? 40 : 80;
+  target        = (BUILD == 0) ? 0.45 : 0.17;
+  total         = per_core * NUM_CORES;
+  for (int k = 0; k < per_core; k++)
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int i;
+      i = k * NUM_CORES + c;
+      op(c, OP_LOAD, ln(i % SETS, 1000 + i / SETS));
+    end
+  while (env.sb.fills < total / 5 && !wd_fired) @(posedge clk);
+  apb_read(12'h048, l0);
+  c0 = cycle;
+  f0 = env.sb.fills;
+  while (env.sb.fills < total * 4 / 5 && !wd_fired) @(posedge clk);
+  apb_read(12'h048, l1);
+  c1 = cycle;
+  f1 = env.sb.fills;
+  rate    = real'(f1 - f0) / real'(c1 - c0);
+  lookups = real'(l1 - l0) / real'(c1 - c0);
+  $display("FILL_RATE build %0d fills/cycle %0.3f lookups/cycle %0.3f target %0.2f", BUILD, rate,
+           lookups, target);
+  $display("FILL_RATE mean read latency %0.1f cycles, %0d RetryAck in %0d fills",
+           real'(env.sb.fill_latency) / real'(env.sb.fills), env.sb.retries, env.sb.fills);
+  if (env.sb.mem_fills > 0)
+    $display(
+        "FILL_RATE mean issue to AR %0.1f cycles, last R beat to fill %0.1f cycles",
+        real'(env.sb.to_ar_latency) / real'(env.sb.mem_fills),
+        real'(env.sb.from_r_latency) / real'(env.sb.mem_fills)
+    );
+  if (rate < target) env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
+  wait_idle();
+  finish_common();
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_test(string name);
+  case (name)
+    "smoke":              t_smoke();
+    "regs":               t_regs();
+    "reset_first_cycle":  t_reset_first_cycle();
+    "read_grant":         t_read_grant();
+    "owned_read":         t_owned_read();
+    "ru_sharers":         t_ru_sharers();
+    "upgrade":            t_upgrade();
+    "writeback":          t_writeback();
+    "writeclean":         t_writeclean();
+    "evict":              t_evict();
+    "wb_race":            t_wb_race();
+    "dir_evict":          t_dir_evict();
+    "raw_wot":            t_raw_wot();
+    "park_wake":          t_park_wake();
+    "park_order":         t_park_order();
+    "dirty_fwd_park":     t_dirty_fwd_park();
+    "set_conflict":       t_set_conflict();
+    "locked_ways":        t_locked_ways();
+    "early_read_drop":    t_early_read_drop();
+    "owner_reread":       t_owner_reread();
+    "evb_after_alloc":    t_evb_after_alloc();
+    "wb_parked":          t_wb_parked();
+    "upgrade_stale":      t_upgrade_stale();
+    "compack_overtake":   t_compack_overtake();
+    "wb_after_fwd":       t_wb_after_fwd();
+    "ack_race":           t_ack_race();
+    "evict_fwd_race":     t_evict_fwd_race();
+    "retry":              t_retry();
+    "fairness":           t_fairness();
+    "ack_full":           t_ack_full();
+    "evb_full":           t_evb_full();
+    "wbb_full":           t_wbb_full();
+    "malformed":          t_malformed();
+    "notsup":             t_notsup();
+    "axi_err":            t_axi_err();
+    "dma_slverr":         t_dma_slverr();
+    "random":             t_random();
+    "random_tiny":        t_random_tiny();
+    "random_errors":      t_random_errors();
+    "random_init":        t_random_init();
+    "random_evict":       t_random_evict();
+    "random_other_slice": t_random();
+    "random_fast":        t_random_fast();
+    "reset_mid":          t_reset_mid();
+    "fill_rate":          t_fill_rate();
+    default:              env.sb.error($sformatf("unknown test %s", name));
+  endcase
+endtask
