@@ -507,6 +507,11 @@ module bhn_dir_pipe #(
 
   wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src_reg;
   wire                 names_requester = hit_any && hit_holders[d2_src_reg];
+
+  // A coarse vector names a whole group, so it cannot tell whether the
+  // requester of an Upgrade still holds its copy. Such an Upgrade fails and the
+  // core reads the line again.
+  wire                 hit_coarse = (SHARER_FMT == 0) && hit_any && hit_entry[2+TAG_W];
   wire [NUM_CORES-1:0] others = hit_holders & ~requester_bit;
   wire                 any_others = (others != {NUM_CORES{1'b0}});
   wire                 hit_e = hit_any && (hit_state == `BHN_DS_E);
@@ -637,7 +642,7 @@ module bhn_dir_pipe #(
         // --------------------------------------------------------------------
         `BHN_RC_UPGRADE: begin
           data_none = 1'b1;
-          if (names_requester) begin
+          if (names_requester && !hit_coarse) begin
             op        = ENC_OWNER;
             write     = 1'b1;
             touch     = 1'b1;
