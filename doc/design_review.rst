@@ -116,15 +116,15 @@ No.  Failing case                       Severity Fix, or reason for none        
      keeps it, but the directory treats          whose grant arrives after the Abort,
      the aborted writer as holding               which it discards after CompAck.
      nothing and never snoops it.
-17   Core R holds S in a coarse entry   high     An Upgrade or registration fails     upgrade, random (large
-     and sends Upgrade. Another request          with Comp FAIL when the entry does   build)
-     invalidates R, and other cores of           not name the requester. A core whose
-     R's group read the line again, so           copy was invalidated while the
-     the group bit names R once more.            request was pending treats a grant
-     The Upgrade is granted and R would          as failed, sends CompAck and reads
-     write a line it no longer holds. A          the line again with a data read,
-     registration can meet the same              which the directory serves from
-     case.                                       memory.
+17   Core R holds S in a coarse entry   high     An Upgrade or TxRegWrite fails with  upgrade_stale,
+     and sends Upgrade. Another request          Comp FAIL when the entry is coarse   upgrade, random_fast
+     invalidates R, and other cores of           or does not name the requester. A    (large build)
+     R's group read the line again, so           core whose copy was invalidated
+     the group bit names R once more.            while a TxRegRead was pending treats
+     The Upgrade is granted and R would          its grant as failed, sends CompAck
+     write a line it no longer holds. A          and reads the line again with a
+     registration can meet the same              data read.
+     case.
 18   A core Evicts a clean line that    high     An Evict from a core with a live     evict_spec_reader (not
      its transaction read                        speculative bit on the line, or with yet written)
      speculatively. The entry drops the          an ACTIVE transaction while the
@@ -137,9 +137,9 @@ No.  Failing case                       Severity Fix, or reason for none        
                                                  requests on RSP and backing grants
                                                  with request-only entries would
                                                  relieve REQ, and is open.
-20   A forwarding owner's SnpResp is    high     The slice accepts a CompAck at any   fwd_ack_early (not yet
-     delayed behind its SnpData, and             time after the response it closes    written), message
-     the requester's CompAck arrives             has been sent or requested. A        model
+20   A forwarding owner's SnpResp is    high     The slice accepts a CompAck at any   compack_overtake,
+     delayed behind its SnpData, and             time after the response it closes    message model
+     the requester's CompAck arrives             has been sent or requested. A
      while the tracker is still active.          tracker that is still active records
      The CompAck is dropped as                   it and frees without an ack-table
      unexpected, and the ack-table               entry.
@@ -158,9 +158,9 @@ No.  Failing case                       Severity Fix, or reason for none        
      most 0.8 flits per cycle, below             condition of the fill tests.
      the 0.90 that the large fill
      target needs.
-23   An owner with a WriteBack          high     A core that has sent WriteBack       writeback_after_forwar
-     outstanding forwards the line and           serves no load or store from the     d (not yet written),
-     keeps S. The WriteBack then                 line, and keeps the data only to     message model
+23   An owner with a WriteBack          high     A core that has sent WriteBack       wb_after_fwd, message
+     outstanding forwards the line and           serves no load or store from the     model
+     keeps S. The WriteBack then                 line, and keeps the data only to
      removes it from the entry and is            answer snoops and to send WriteData.
      answered Comp OK. Before that Comp
      arrives another core upgrades and

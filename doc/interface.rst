@@ -592,9 +592,10 @@ ReadUnique, TxReadUnique S with others    SnpInv to others   E, owner R   CompDa
                                                                           after every SnpResp
 ReadUnique, TxReadUnique E, owner O       SnpFwdUnique to O  E, owner R   CompData E from O, or from
                                                                           memory if O answers fwd=0
-Upgrade, TxRegWrite      names R          SnpInv to others,  E, owner R   Comp OK state E after every
-                                          if any                          SnpResp
-Upgrade, TxRegWrite      does not name R  none               unchanged    Comp FAIL
+Upgrade, TxRegWrite      names R, not     SnpInv to others,  E, owner R   Comp OK state E after every
+                         coarse           if any                          SnpResp
+Upgrade, TxRegWrite      does not name R, none               unchanged    Comp FAIL
+                         or coarse
 TxRegRead                names R          none               unchanged    Comp OK
 TxRegRead                does not name R  none               unchanged    Comp FAIL
 WriteBack                E, owner R       none               I            CompDBID, data to memory
@@ -618,9 +619,11 @@ The following rules complete the table:
   that another slice aborted.
 - Removing R from a coarse entry leaves the group bit set. Removing the last
   holder leaves the entry I.
-- A coarse entry names R through its group bit even after R has lost its copy,
-  so an Upgrade, TxRegRead or TxRegWrite can be granted to a core that no longer
-  holds the line. That core treats the grant as failed (section 8.4).
+- A coarse entry names R through its group bit even after R has lost its copy.
+  An Upgrade or TxRegWrite that finds a coarse entry therefore fails, and the core
+  reads the line with ReadUnique or TxReadUnique. A TxRegRead can still be granted
+  to a core that no longer holds the line, and that core treats the grant as
+  failed (section 8.4).
 - A coarse entry never counts as "R alone".
 - The transactional forms set R's speculative-reader bit (TxReadShared,
   TxRegRead) or make R the speculative writer (TxReadUnique, TxRegWrite), both
