@@ -109,8 +109,6 @@ module bhn_mem_port #(
   localparam ID_W = `BHN_AXI_ID_W;
   localparam OFFSET_W = `BHN_ADDR_W - `BHN_LINE_W;
   localparam W_FIFO_DEPTH = 4;
-  localparam R_FIFO_DEPTH = 2;
-  localparam R_FIFO_W = TRK_W + 1 + 2 + BEAT_W;
   localparam W_FIFO_W = WBB_W + 1 + BEAT_W;
   localparam [3:0] AXI_CACHE = 4'b0010;
   localparam [1:0] CHAN_AXI = 2'd3;
@@ -163,6 +161,7 @@ module bhn_mem_port #(
   );
 
   wire                   aw_issue;
+  wire [  WBB_LINES-1:0] cm_grant;
   wire [      WOT_W-1:0] wot_alloc_idx;
   wire                   wot_full;
   reg                    b_valid_reg;
@@ -173,11 +172,13 @@ module bhn_mem_port #(
   wire                   wot_b_unexpected;
   wire [     LINE_W-1:0] issue_line;
   wire [      WBB_W-1:0] issue_idx;
-  wire [     LINE_W-1:0] commit_line;
+  reg                    commit_valid_reg;
+  reg  [      WBB_W-1:0] commit_idx_reg;
+  reg  [     LINE_W-1:0] commit_line_reg;
   wire [WOT_ENTRIES-1:0] commit_wot_match;
   reg  [     LINE_W-1:0] mrd_line_reg;
   wire [WOT_ENTRIES-1:0] mrd_wot_match;
-  wire [WOT_ENTRIES-1:0] new_wot_match;
+  wire                   wot_empty;
 
   bhn_write_order #(
       .WBB_LINES  (WBB_LINES),
@@ -188,8 +189,10 @@ module bhn_mem_port #(
       .alloc_valid (aw_issue),
       .alloc_line  (issue_line),
       .alloc_id    (issue_idx),
+      .alloc_id_vec(cm_grant),
       .alloc_idx   (wot_alloc_idx),
       .full        (wot_full),
+      .empty       (wot_empty),
       .b_valid     (b_valid_reg),
       .b_id        (b_id_reg),
       .retire_vec  (wot_retire_vec),
@@ -197,9 +200,7 @@ module bhn_mem_port #(
       .b_unexpected(wot_b_unexpected),
       .rd_line     (mrd_line_reg),
       .rd_match    (mrd_wot_match),
-      .new_line    (mrd_line),
-      .new_match   (new_wot_match),
-      .wr_line     (commit_line),
+      .wr_line     (commit_line_reg),
       .wr_match    (commit_wot_match)
   );
 
@@ -212,7 +213,7 @@ module bhn_mem_port #(
   // Index decodes are gated by their valid so an unknown index stays out.
   wire [WBB_LINES-1:0] issue_vec = aw_issue ? cm_grant : {WBB_LINES{1'b0}};
   wire [WBB_LINES-1:0] commit_vec =
-      wbl_commit_valid ? (LINE_ONE << wbl_commit_idx) : {WBB_LINES{1'b0}};
+      commit_valid_reg ? (LINE_ONE << commit_idx_reg) : {WBB_LINES{1'b0}};
 
   // A wait on a WB line moves to its write ordering entry one cycle after the
   // AW issue. The line stays held until its last W beat, at least two cycles
@@ -232,10 +233,8 @@ module bhn_mem_port #(
   end
 
   always @(posedge clk) begin
-    if (aw_issue) begin
-      moved_idx_reg <= issue_idx;
-      moved_wot_reg <= wot_alloc_idx;
-    end
+    moved_idx_reg <= issue_idx;
+    moved_wot_reg <= wot_alloc_idx;
   end
 
   // A waiting read also waits for a WB line reserved after it arrived. The
@@ -302,20 +301,10 @@ module bhn_mem_port #(
   // back by one of those is ready from the pending table a cycle later.
   wire mrd_clean = !(|mrd_wb_match) && !(|mrd_wot_match);
 
-  // A new read goes straight to AR when nothing older waits and no WB line,
-  // write ordering entry or reservation in this cycle can hold its line. The
-  // reservation ports are not compared, so any request sends the read the
-  // long way.
-  reg [WBB_LINES-1:0] new_wb_match;
-
-  always @(*) begin
-    for (i = 0; i < WBB_LINES; i = i + 1) begin
-      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:LINE_W] == mrd_line);
-    end
-  end
-
-  wire new_clean = !(|new_wb_match) && !(|new_wot_match) &&
-      !trk_wbl_req_valid && !evb_wbl_req_valid;
+  // A new read goes straight to AR when no older read waits and no write is
+  // held, in flight or being reserved. The new line is not compared, because
+  // it arrives late from the trackers' arbiter.
+  wire write_idle = !(|wb_line_valid) && wot_empty && !trk_wbl_req_valid && !evb_wbl_req_valid;
 
   // ==========================================================================
   // Pending reads
@@ -370,8 +359,8 @@ module bhn_mem_port #(
   wire              ar_from_pend = ar_free && pend_any;
   wire              ar_bypass = ar_free && !pend_any && mrd_valid_reg && mrd_clean;
   wire              mrd_to_pend = mrd_valid_reg && !ar_bypass;
-  wire              ar_older = pend_any || mrd_valid_reg;
-  wire              ar_direct = ar_free && !ar_older && mrd_valid && mrd_ready && new_clean;
+  wire              ar_older = (|pend_valid_reg) || mrd_valid_reg;
+  wire              ar_direct = ar_free && !ar_older && mrd_valid && mrd_ready && write_idle;
   wire              ar_load = ar_from_pend || ar_bypass || ar_direct;
   wire [ TRK_W-1:0] ar_older_id = ar_from_pend ? pend_id_reg[pend_sel] : mrd_id_reg;
   wire [LINE_W-1:0] ar_older_line = ar_from_pend ? pend_line_reg[pend_sel] : mrd_line_reg;
@@ -413,7 +402,9 @@ module bhn_mem_port #(
       ar_id_reg   <= ar_next_id;
       ar_line_reg <= ar_next_line;
     end
-    if (mrd_to_pend) begin
+    // A staged read always has a free entry, which takes it whether or not
+    // it bypasses, so the late bypass decision only sets the valid bit.
+    if (mrd_valid_reg) begin
       pend_id_reg[pend_free_idx]   <= mrd_id_reg;
       pend_line_reg[pend_free_idx] <= mrd_line_reg;
     end
@@ -434,7 +425,7 @@ module bhn_mem_port #(
         pend_wot_dep_reg[i] <= (pend_wot_dep_reg[i] & ~wot_retire_vec) |
             ((|(pend_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
       end
-      if (mrd_to_pend) begin
+      if (mrd_valid_reg) begin
         pend_wb_dep_reg[pend_free_idx]  <= mrd_wb_dep;
         pend_wot_dep_reg[pend_free_idx] <= mrd_wot_dep;
       end
@@ -455,78 +446,105 @@ module bhn_mem_port #(
   // ==========================================================================
   // R channel
   // ==========================================================================
-  wire [              R_FIFO_W-1:0] r_fifo_out;
-  wire                              r_fifo_in_ready;
+  // The line buffer and the trackers see R beats from registers. A second
+  // register catches the beat that arrives while the first waits, so RREADY
+  // is a register too.
+  reg                 out_of_reset_reg;
+  reg                 r_valid_reg;
+  reg  [   TRK_W-1:0] r_id_reg;
+  reg                 r_last_reg;
+  reg                 r_fail_reg;
+  reg  [  BEAT_W-1:0] r_data_reg;
+  reg                 r_skid_valid_reg;
+  reg  [   TRK_W-1:0] r_skid_id_reg;
+  reg                 r_skid_last_reg;
+  reg                 r_skid_fail_reg;
+  reg  [  BEAT_W-1:0] r_skid_data_reg;
 
-  // The upper ARID bits are always zero and the FIFO count is not needed.
+  // The upper ARID bits are always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                  ID_W-1:0] r_id_full = m_axi_rid;
-  wire [$clog2(R_FIFO_DEPTH+1)-1:0] r_fifo_count;
+  wire [    ID_W-1:0] r_id_full = m_axi_rid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // R and B are refused while the port is in reset
-  reg out_of_reset_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset_reg <= 1'b0;
-    end else begin
-      out_of_reset_reg <= 1'b1;
-    end
-  end
-
-  bhn_fifo #(
-      .DEPTH(R_FIFO_DEPTH),
-      .WIDTH(R_FIFO_W)
-  ) u_r_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (m_axi_rvalid && out_of_reset_reg),
-      .in_ready (r_fifo_in_ready),
-      .in_data  ({r_id_full[TRK_W-1:0], m_axi_rlast, m_axi_rresp, m_axi_rdata}),
-      .out_valid(rd_valid),
-      .out_ready(rd_ready),
-      .out_data (r_fifo_out),
-      .count    (r_fifo_count)
-  );
-
-  assign m_axi_rready = r_fifo_in_ready && out_of_reset_reg;
-  assign rd_id        = r_fifo_out[R_FIFO_W-1-:TRK_W];
-  assign rd_last      = r_fifo_out[BEAT_W+2];
-  assign rd_data      = r_fifo_out[BEAT_W-1:0];
-
-  // ==========================================================================
-  // Read errors
-  // ==========================================================================
-  // The error flag of the last beat covers both beats, so a failed read is
-  // reported to the line buffer and logged once. The line address for the
-  // log is kept per ID.
-  wire [         1:0] rd_resp = r_fifo_out[BEAT_W+:2];
-  wire                rd_resp_err = (rd_resp != `BHN_AXI_OKAY);
-  wire                rd_take = rd_valid && rd_ready;
-  wire [  LINE_W-1:0] r_err_line;
+  wire                r_in = m_axi_rvalid && m_axi_rready;
+  wire [   TRK_W-1:0] r_in_id = r_id_full[TRK_W-1:0];
+  wire                r_in_resp_err = (m_axi_rresp != `BHN_AXI_OKAY);
   reg  [TRACKERS-1:0] r_beat0_err_reg;
+  reg                 r_in_beat0_err;
+  wire                r_in_fail = r_in_resp_err || (m_axi_rlast && r_in_beat0_err);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r_beat0_err_reg <= {TRACKERS{1'b0}};
-    end else if (rd_take && !rd_last) begin
-      r_beat0_err_reg[rd_id] <= rd_resp_err;
-    end
-  end
-
-  reg rd_beat0_err;
-
+  // The error flag of the last beat covers both beats, so the first beat's
+  // flag is kept per ID as it arrives.
   always @(*) begin
-    rd_beat0_err = 1'b0;
+    r_in_beat0_err = 1'b0;
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (rd_id == i[TRK_W-1:0]) begin
-        rd_beat0_err = r_beat0_err_reg[i];
+      if (r_in_id == i[TRK_W-1:0]) begin
+        r_in_beat0_err = r_beat0_err_reg[i];
       end
     end
   end
 
-  assign rd_err = rd_resp_err || (rd_last && rd_beat0_err);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat0_err_reg <= {TRACKERS{1'b0}};
+    end else if (r_in && !m_axi_rlast) begin
+      r_beat0_err_reg[r_in_id] <= r_in_resp_err;
+    end
+  end
+  wire r_out_free = !r_valid_reg || rd_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset_reg <= 1'b0;
+      r_valid_reg      <= 1'b0;
+      r_skid_valid_reg <= 1'b0;
+    end else begin
+      out_of_reset_reg <= 1'b1;
+      if (r_out_free) begin
+        r_valid_reg      <= r_skid_valid_reg || r_in;
+        r_skid_valid_reg <= 1'b0;
+      end else if (r_in) begin
+        r_skid_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_out_free && r_skid_valid_reg) begin
+      r_id_reg   <= r_skid_id_reg;
+      r_last_reg <= r_skid_last_reg;
+      r_fail_reg <= r_skid_fail_reg;
+      r_data_reg <= r_skid_data_reg;
+    end else if (r_out_free && r_in) begin
+      r_id_reg   <= r_in_id;
+      r_last_reg <= m_axi_rlast;
+      r_fail_reg <= r_in_fail;
+      r_data_reg <= m_axi_rdata;
+    end
+    if (r_in && !r_out_free) begin
+      r_skid_id_reg   <= r_in_id;
+      r_skid_last_reg <= m_axi_rlast;
+      r_skid_fail_reg <= r_in_fail;
+      r_skid_data_reg <= m_axi_rdata;
+    end
+  end
+
+  // R is refused while the port is in reset
+  assign m_axi_rready = out_of_reset_reg && !r_skid_valid_reg;
+  assign rd_valid     = r_valid_reg;
+  assign rd_id        = r_id_reg;
+  assign rd_last      = r_last_reg;
+  assign rd_data      = r_data_reg;
+
+  // ==========================================================================
+  // Read errors
+  // ==========================================================================
+  // A failed read is reported to the line buffer and logged once. The line
+  // address for the log is kept per ID.
+  wire              rd_take = rd_valid && rd_ready;
+  wire [LINE_W-1:0] r_err_line;
+
+  assign rd_err = r_fail_reg;
 
   wire rd_line_err = rd_take && rd_last && rd_err;
 
@@ -555,17 +573,31 @@ module bhn_mem_port #(
   reg  [WOT_ENTRIES-1:0] cm_wot_dep_reg   [0:WBB_LINES-1];
   reg  [  WBB_LINES-1:0] commit_wb_match;
   reg  [  WBB_LINES-1:0] cm_ready;
-  wire [  WBB_LINES-1:0] cm_grant;
   wire                   cm_any;
   reg  [      WBB_W-1:0] cm_sel;
   reg  [     LINE_W-1:0] cm_line;
   wire                   w_queue_in_ready;
 
-  assign commit_line = wb_line_addr[wbl_commit_idx*LINE_W+:LINE_W];
+  // A committed line is staged for a cycle, so its compares start from
+  // registers. The line stays held in its WB line meanwhile.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_reg <= 1'b0;
+    end else begin
+      commit_valid_reg <= wbl_commit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wbl_commit_valid) begin
+      commit_idx_reg  <= wbl_commit_idx;
+      commit_line_reg <= wb_line_addr[wbl_commit_idx*LINE_W+:LINE_W];
+    end
+  end
 
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
-      commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line);
+      commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line_reg);
       cm_ready[i] = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
     end
   end
@@ -613,9 +645,9 @@ module bhn_mem_port #(
             ((|(cm_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
 
       end
-      if (wbl_commit_valid) begin
-        cm_wb_dep_reg[wbl_commit_idx]  <= commit_wb_dep;
-        cm_wot_dep_reg[wbl_commit_idx] <= commit_wot_dep;
+      if (commit_valid_reg) begin
+        cm_wb_dep_reg[commit_idx_reg]  <= commit_wb_dep;
+        cm_wot_dep_reg[commit_idx_reg] <= commit_wot_dep;
       end
     end
   end
@@ -630,7 +662,9 @@ module bhn_mem_port #(
   reg [ WBB_W-1:0] aw_id_reg;
   reg [LINE_W-1:0] aw_line_reg;
 
-  assign aw_issue = cm_any && !wot_full && w_queue_in_ready && (!aw_valid_reg || m_axi_awready);
+  // An AW is loaded only into an empty register, so AWREADY reaches no
+  // table update. Two W beats per AW keep the W channel busy at this rate.
+  assign aw_issue = cm_any && !wot_full && w_queue_in_ready && !aw_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -643,7 +677,8 @@ module bhn_mem_port #(
   end
 
   always @(posedge clk) begin
-    if (aw_issue) begin
+    // an empty AW register follows the pick, valid or not
+    if (!aw_valid_reg) begin
       aw_id_reg   <= issue_idx;
       aw_line_reg <= issue_line;
     end

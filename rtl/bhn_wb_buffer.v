@@ -136,12 +136,14 @@ module bhn_wb_buffer #(
     end
   end
 
+  // Free lines take the offered addresses in every cycle, so the late grant
+  // only sets the valid bit. With one line left it keeps the granted port's.
   always @(posedge clk) begin
-    if (trk_take) begin
+    if (any_free) begin
       addr_reg[low_idx] <= trk_wbl_req_line;
-    end
-    if (evb_take) begin
-      addr_reg[high_idx] <= evb_wbl_req_line;
+      if (evb_take || two_free) begin
+        addr_reg[high_idx] <= evb_wbl_req_line;
+      end
     end
   end
 

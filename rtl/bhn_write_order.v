@@ -14,8 +14,10 @@ module bhn_write_order #(
     input  wire                           alloc_valid,
     input  wire [        `BHN_LINE_W-1:0] alloc_line,
     input  wire [  $clog2(WBB_LINES)-1:0] alloc_id,
+    input  wire [          WBB_LINES-1:0] alloc_id_vec,
     output wire [$clog2(WOT_ENTRIES)-1:0] alloc_idx,
     output wire                           full,
+    output wire                           empty,
     // ------------------------------------------------------------------------
     // Retirement on B
     // ------------------------------------------------------------------------
@@ -36,22 +38,19 @@ module bhn_write_order #(
 
   localparam WBB_W = $clog2(WBB_LINES);
   localparam WOT_W = $clog2(WOT_ENTRIES);
-  localparam SEQ_W = WOT_W + 1;
   localparam LINE_W = `BHN_LINE_W;
   localparam [WOT_ENTRIES-1:0] ENTRY_ONE = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Entries
   // ==========================================================================
-  // Writes that share an AWID get their B responses in issue order, so each
-  // entry carries a per-ID sequence number and B retires the entry whose
-  // number matches the ID's retire counter.
+  // Writes that share an AWID get their B responses in issue order. Each
+  // entry keeps the set of older entries with its ID, and only an entry whose
+  // set is empty can be retired by a B of that ID.
   reg     [WOT_ENTRIES-1:0] valid_reg;
-  reg     [     LINE_W-1:0] line_reg      [0:WOT_ENTRIES-1];
-  reg     [      WBB_W-1:0] id_reg        [0:WOT_ENTRIES-1];
-  reg     [      SEQ_W-1:0] seq_reg       [0:WOT_ENTRIES-1];
-  reg     [      SEQ_W-1:0] issue_seq_reg [  0:WBB_LINES-1];
-  reg     [      SEQ_W-1:0] retire_seq_reg[  0:WBB_LINES-1];
+  reg     [     LINE_W-1:0] line_reg  [0:WOT_ENTRIES-1];
+  reg     [      WBB_W-1:0] id_reg    [0:WOT_ENTRIES-1];
+  reg     [WOT_ENTRIES-1:0] older_reg [0:WOT_ENTRIES-1];
 
   // ==========================================================================
   // Free entry pick
@@ -70,21 +69,22 @@ module bhn_write_order #(
 
   assign alloc_idx = free_idx;
   assign full      = &valid_reg;
+  assign empty     = ~|valid_reg;
 
   // ==========================================================================
   // B match
   // ==========================================================================
   wire                   b_id_ok = ((b_id >> WBB_W) == {`BHN_AXI_ID_W{1'b0}});
   wire [      WBB_W-1:0] b_short = b_id[WBB_W-1:0];
-  wire [      SEQ_W-1:0] b_seq = retire_seq_reg[b_short];
   reg  [WOT_ENTRIES-1:0] b_match;
   reg  [WOT_ENTRIES-1:0] retired_reg;
+  reg  [WOT_ENTRIES-1:0] alloc_older;
 
   always @(*) begin
     retired_line = {LINE_W{1'b0}};
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-      b_match[i] = b_valid && b_id_ok && valid_reg[i] && (id_reg[i] == b_short) &&
-          (seq_reg[i] == b_seq);
+      b_match[i] = b_valid && b_id_ok && valid_reg[i] && !(|older_reg[i]) && (id_reg[i] == b_short);
+      alloc_older[i] = valid_reg[i] && !b_match[i] && alloc_id_vec[id_reg[i]];
       // the retired entry keeps its line until it is allocated again
       if (retired_reg[i]) begin
         retired_line = retired_line | line_reg[i];
@@ -119,28 +119,28 @@ module bhn_write_order #(
     if (!rst_n) begin
       valid_reg   <= {WOT_ENTRIES{1'b0}};
       retired_reg <= {WOT_ENTRIES{1'b0}};
-      for (i = 0; i < WBB_LINES; i = i + 1) begin
-        issue_seq_reg[i]  <= {SEQ_W{1'b0}};
-        retire_seq_reg[i] <= {SEQ_W{1'b0}};
+      for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+        older_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
-      valid_reg   <= (valid_reg & ~b_match) | (alloc_valid ? (ENTRY_ONE << free_idx) : {WOT_ENTRIES{1'b0}});
+      valid_reg <= (valid_reg & ~b_match) |
+          (alloc_valid ? (ENTRY_ONE << free_idx) : {WOT_ENTRIES{1'b0}});
       retired_reg <= b_match;
-
-      if (alloc_valid) begin
-        issue_seq_reg[alloc_id] <= issue_seq_reg[alloc_id] + 1'b1;
+      for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+        older_reg[i] <= older_reg[i] & ~b_match;
       end
-      if (retire_valid) begin
-        retire_seq_reg[b_short] <= retire_seq_reg[b_short] + 1'b1;
+      if (!full) begin
+        older_reg[free_idx] <= alloc_older;
       end
     end
   end
 
+  // The free entry takes the offered write in every cycle, whether or not it
+  // is issued, so that the late issue decision only sets the valid bit.
   always @(posedge clk) begin
-    if (alloc_valid) begin
+    if (!full) begin
       line_reg[free_idx] <= alloc_line;
       id_reg[free_idx]   <= alloc_id;
-      seq_reg[free_idx]  <= issue_seq_reg[alloc_id];
     end
   end
 

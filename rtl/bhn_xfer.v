@@ -88,7 +88,6 @@ module bhn_xfer #(
   localparam DAT_W = `BHN_DAT_W;
   localparam NODE_W = `BHN_NODE_W;
   localparam OUT_DEPTH = 4;
-  localparam OUT_W = TRK_W + DAT_W;
   localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
   localparam [31:0] TRK_WORD = TRACKERS;
   localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
@@ -98,18 +97,25 @@ module bhn_xfer #(
   // Line buffer
   // ==========================================================================
   // Memory data is the only writer for now, so read data is never stalled.
+  // In the cycle a line's last beat is written, an idle read port reads its
+  // first beat ahead of the send request, which usually arrives in that
+  // same cycle.
   reg               lb_read;
+  reg               early_read;
+  reg               early_hit;
   reg  [ TRK_W-1:0] snd_id_reg;
   reg               snd_beat_reg;
+  wire              read_beat = snd_beat_reg || early_hit;
   wire [BEAT_W-1:0] lb_rdata;
+  wire              rd_line_done = rd_valid && rd_last;
 
   bhn_ram_1r1w #(
       .DEPTH(TRACKERS * 2),
       .WIDTH(BEAT_W)
   ) u_line_buffer (
       .clk  (clk),
-      .re   (lb_read),
-      .raddr({snd_id_reg, snd_beat_reg}),
+      .re   (lb_read || early_read),
+      .raddr(lb_read ? {snd_id_reg, read_beat} : {rd_id, 1'b0}),
       .rdata(lb_rdata),
       .we   (rd_valid),
       .waddr({rd_id, rd_last}),
@@ -122,86 +128,90 @@ module bhn_xfer #(
   // ==========================================================================
   // Read completion
   // ==========================================================================
-  // The error flag of the last beat covers the whole line.
-  reg             mrd_done_valid_reg;
-  reg [TRK_W-1:0] mrd_done_id_reg;
-  reg             mrd_done_err_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mrd_done_valid_reg <= 1'b0;
-    end else begin
-      mrd_done_valid_reg <= rd_valid && rd_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_valid && rd_last) begin
-      mrd_done_id_reg  <= rd_id;
-      mrd_done_err_reg <= rd_err;
-    end
-  end
-
-  assign mrd_done_valid = mrd_done_valid_reg;
-  assign mrd_done_id    = mrd_done_id_reg;
-  assign mrd_done_err   = mrd_done_err_reg;
+  // The error flag of the last beat covers the whole line. The tracker may
+  // ask for the send in this cycle, because the first beat is read no
+  // earlier than the next.
+  assign mrd_done_valid = rd_line_done;
+  assign mrd_done_id    = rd_id;
+  assign mrd_done_err   = rd_err;
 
   // ==========================================================================
   // Send sequencer
   // ==========================================================================
   reg                            snd_valid_reg;
+  reg                            snd_new_reg;
   reg  [             CORE_W-1:0] snd_node_reg;
   reg  [              TAG_W-1:0] snd_tag_reg;
   reg  [       `BHN_STATE_W-1:0] snd_state_reg;
   reg  [      `BHN_STATUS_W-1:0] snd_status_reg;
+  reg                            early_valid_reg;
+  reg  [              TRK_W-1:0] early_id_reg;
   wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
   reg                            pend_valid_reg;
-  reg  [              TRK_W-1:0] pend_id_reg;
   reg  [             CORE_W-1:0] pend_node_reg;
   reg  [              TAG_W-1:0] pend_tag_reg;
   reg  [       `BHN_STATE_W-1:0] pend_state_reg;
   reg  [      `BHN_STATUS_W-1:0] pend_status_reg;
   reg                            pend_beat_reg;
+  reg                            out_item;
+  reg                            out_room;
 
-  // Room is counted with the read in flight so the output FIFO never overflows.
+  // A send taken in the cycle of the early read finds its first beat on the
+  // read data, so it goes out now and the sequencer reads the second beat.
+  // Room is counted with the beat in flight so the output FIFO never
+  // overflows.
   always @(*) begin
-    lb_read = snd_valid_reg && ({1'b0, out_count} + pend_valid_reg < OUT_DEPTH);
+    early_hit  = snd_new_reg && early_valid_reg && (snd_id_reg == early_id_reg);
+    out_item   = pend_valid_reg || early_hit;
+    out_room   = ({1'b0, out_count} + out_item < OUT_DEPTH);
+    lb_read    = snd_valid_reg && out_room;
+    early_read = rd_line_done && !lb_read && out_room;
   end
 
-  assign snd_ready = !snd_valid_reg || (lb_read && snd_beat_reg);
+  wire snd_take = snd_valid && snd_ready;
+
+  assign snd_ready = !snd_valid_reg || (lb_read && read_beat);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snd_valid_reg  <= 1'b0;
-      snd_beat_reg   <= 1'b0;
-      pend_valid_reg <= 1'b0;
+      snd_valid_reg   <= 1'b0;
+      snd_new_reg     <= 1'b0;
+      snd_beat_reg    <= 1'b0;
+      early_valid_reg <= 1'b0;
+      pend_valid_reg  <= 1'b0;
     end else begin
-      pend_valid_reg <= lb_read;
-      if (snd_valid && snd_ready) begin
+      snd_new_reg     <= snd_take;
+      early_valid_reg <= early_read;
+      pend_valid_reg  <= lb_read;
+      if (snd_take) begin
         snd_valid_reg <= 1'b1;
         snd_beat_reg  <= 1'b0;
       end else if (lb_read) begin
-        snd_valid_reg <= !snd_beat_reg;
+        snd_valid_reg <= !read_beat;
         snd_beat_reg  <= 1'b1;
+      end else if (early_hit) begin
+        snd_beat_reg <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (snd_valid && snd_ready) begin
+    if (snd_take) begin
       snd_id_reg     <= snd_id;
       snd_node_reg   <= snd_node;
       snd_tag_reg    <= snd_tag;
       snd_state_reg  <= snd_state;
       snd_status_reg <= snd_status;
     end
+    if (early_read) begin
+      early_id_reg <= rd_id;
+    end
     if (lb_read) begin
-      pend_id_reg     <= snd_id_reg;
       pend_node_reg   <= snd_node_reg;
       pend_tag_reg    <= snd_tag_reg;
       pend_state_reg  <= snd_state_reg;
       pend_status_reg <= snd_status_reg;
-      pend_beat_reg   <= snd_beat_reg;
+      pend_beat_reg   <= read_beat;
     end
   end
 
@@ -211,23 +221,33 @@ module bhn_xfer #(
   reg [DAT_W-1:0] send_flit;
 
   always @(*) begin
-    send_flit                  = {DAT_W{1'b0}};
-    send_flit[`BHN_DAT_OP]     = `BHN_DAT_COMP_DATA;
-    send_flit[`BHN_DAT_NODE]   = {{(NODE_W - CORE_W) {1'b0}}, pend_node_reg};
-    send_flit[`BHN_DAT_TAG]    = pend_tag_reg;
-    send_flit[`BHN_DAT_BEAT]   = pend_beat_reg;
-    send_flit[`BHN_DAT_STATUS] = pend_status_reg;
-    send_flit[`BHN_DAT_STATE]  = pend_state_reg;
-    send_flit[`BHN_DAT_DATA]   = lb_rdata;
+    send_flit              = {DAT_W{1'b0}};
+    send_flit[`BHN_DAT_OP] = `BHN_DAT_COMP_DATA;
+    if (early_hit) begin
+      send_flit[`BHN_DAT_NODE]   = {{(NODE_W - CORE_W) {1'b0}}, snd_node_reg};
+      send_flit[`BHN_DAT_TAG]    = snd_tag_reg;
+      send_flit[`BHN_DAT_BEAT]   = 1'b0;
+      send_flit[`BHN_DAT_STATUS] = snd_status_reg;
+      send_flit[`BHN_DAT_STATE]  = snd_state_reg;
+    end else begin
+      send_flit[`BHN_DAT_NODE]   = {{(NODE_W - CORE_W) {1'b0}}, pend_node_reg};
+      send_flit[`BHN_DAT_TAG]    = pend_tag_reg;
+      send_flit[`BHN_DAT_BEAT]   = pend_beat_reg;
+      send_flit[`BHN_DAT_STATUS] = pend_status_reg;
+      send_flit[`BHN_DAT_STATE]  = pend_state_reg;
+    end
+    send_flit[`BHN_DAT_DATA] = lb_rdata;
   end
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
-  wire [OUT_W-1:0] out_data;
-  wire             out_take = dat_xfr_valid && dat_xfr_ready;
-  reg              snd_done_valid_reg;
-  reg  [TRK_W-1:0] snd_done_id_reg;
+  // A beat read into an empty queue goes straight to egress and is queued
+  // only if egress does not take it.
+  wire [DAT_W-1:0] out_data;
+  wire             out_valid;
+  wire             out_direct = out_item && !out_valid;
+  wire             out_push = out_item && !(out_direct && dat_xfr_ready);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Reads are counted against the queue depth, so the push is never refused.
@@ -236,37 +256,25 @@ module bhn_xfer #(
 
   bhn_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(OUT_W)
+      .WIDTH(DAT_W)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pend_valid_reg),
+      .in_valid (out_push),
       .in_ready (out_in_ready),
-      .in_data  ({pend_id_reg, send_flit}),
-      .out_valid(dat_xfr_valid),
+      .in_data  (send_flit),
+      .out_valid(out_valid),
       .out_ready(dat_xfr_ready),
       .out_data (out_data),
       .count    (out_count)
   );
 
-  assign dat_xfr_flit = out_data[DAT_W-1:0];
+  assign dat_xfr_valid = out_valid || out_item;
+  assign dat_xfr_flit  = out_valid ? out_data : send_flit;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snd_done_valid_reg <= 1'b0;
-    end else begin
-      snd_done_valid_reg <= out_take && out_data[`BHN_DAT_BEAT];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_take) begin
-      snd_done_id_reg <= out_data[OUT_W-1-:TRK_W];
-    end
-  end
-
-  assign snd_done_valid = snd_done_valid_reg;
-  assign snd_done_id    = snd_done_id_reg;
+  // The slot is free for reuse once its second beat has been read.
+  assign snd_done_valid = lb_read && read_beat;
+  assign snd_done_id    = snd_id_reg;
 
   // ==========================================================================
   // Tag to steering entry

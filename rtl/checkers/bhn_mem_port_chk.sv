@@ -32,9 +32,11 @@ module bhn_mem_port_chk #(
     input logic [        WBB_LINES-1:0] wb_line_valid,
     input logic                         mrd_valid_reg,
     input logic [ $clog2(TRACKERS)-1:0] mrd_id_reg,
+    input logic [      `BHN_LINE_W-1:0] mrd_line,
     input logic [      `BHN_LINE_W-1:0] mrd_line_reg,
     input logic                         ar_load,
     input logic                         ar_bypass,
+    input logic                         ar_direct,
     input logic [      `BHN_LINE_W-1:0] ar_next_line,
 
     input logic [ $clog2(TRACKERS)-1:0] ar_next_id,
@@ -341,6 +343,7 @@ module bhn_mem_port_chk #(
   logic [SERIAL_WINDOW-1:0] write_pending;
   int                       read_waits    [ TRACKERS];
   int                       youngest;
+  int                       youngest_new;
   int                       ar_wait;
   logic                     ar_waited;
 
@@ -356,8 +359,25 @@ module bhn_mem_port_chk #(
         youngest = wr_serial[i];
       end
     end
+    youngest_new = -1;
+    for (int i = 0; i < WBB_LINES; i++) begin
+      if (wb_busy[i] && (wb_line[i] == mrd_line) && (wb_serial[i] > youngest_new)) begin
+        youngest_new = wb_serial[i];
+      end
+    end
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == mrd_line) && (wr_serial[i] > youngest_new)) begin
+        youngest_new = wr_serial[i];
+      end
+    end
     // a read that goes straight from the table check to AR uses its own note
-    ar_wait   = ar_bypass ? youngest : read_waits[ar_next_id];
+    if (ar_direct) begin
+      ar_wait = youngest_new;
+    end else if (ar_bypass) begin
+      ar_wait = youngest;
+    end else begin
+      ar_wait = read_waits[ar_next_id];
+    end
     ar_waited = (ar_wait < 0) || !write_pending[ar_wait%SERIAL_WINDOW];
   end
 
@@ -380,6 +400,10 @@ module bhn_mem_port_chk #(
 
   a_ar_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !ar_line_held);
+
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_direct |-> !ar_bypass && !mrd_valid_reg && !trk_wbl_req_valid && !evb_wbl_req_valid);
 
 
   always_ff @(posedge clk) begin

@@ -32,7 +32,7 @@ module bhn_xfer_chk #(
     input logic                            wbw_valid,
     input logic                            dat_done_valid,
     input logic                            wbl_commit_valid,
-    input logic                            pend_valid_reg,
+    input logic                            out_item,
     input logic                            err_valid,
     input logic                            out_in_ready
 );
@@ -51,7 +51,7 @@ module bhn_xfer_chk #(
       dat_xfr_valid |-> dat_xfr_flit[`BHN_DAT_OP] == `BHN_DAT_COMP_DATA);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid_reg |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) out_item |-> out_in_ready);
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -85,12 +85,9 @@ module bhn_xfer_chk #(
   a_r_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> beat0_seen[rd_id]);
 
-  a_mrd_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) mrd_done_valid |-> $past(
-      rd_valid && rd_last
-  ) && (mrd_done_id == $past(
-      rd_id
-  )));
+  a_mrd_done_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrd_done_valid == (rd_valid && rd_last) && (!mrd_done_valid || mrd_done_id == rd_id));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

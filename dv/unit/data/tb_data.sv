@@ -20,6 +20,7 @@ module tb;
   localparam WBB_W = $clog2(WBB_LINES);
   localparam LINE_W = `BHN_LINE_W;
   localparam BEAT_W = `BHN_BEAT_W;
+  localparam DRAIN_CYCLES = 256;
 
   // ==========================================================================
   // Clock, reset and cycle count
@@ -926,6 +927,12 @@ module tb;
     snd_done_seen[id] = 1'b0;
     snd_send(id, node, id, state, status);
     while (!snd_done_seen[id]) @(posedge clk);
+    // The slot is released when its second beat is read, so the beats can
+    // still be queued for egress.
+    repeat (DRAIN_CYCLES) begin
+      if (comp_beats[id] >= 2) break;
+      @(posedge clk);
+    end
     if (comp_beats[id] != 2) fail($sformatf("read %0d: %0d CompData beats", id, comp_beats[id]));
     if (comp_node[id] != node || comp_state[id] != state || comp_status[id] != status) begin
       fail($sformatf("read %0d: CompData header", id));
