@@ -29,7 +29,7 @@ UNITS = [
     ("front", r"bhn_(ingress|egress|regs|maint|dma_port|fifo|ram_sp|ram_1r1w)\.v"),
     ("tracker", r"bhn_(tracker\w*|ack_table|grant_queue|age_matrix)\.v"),
     ("pipe", r"bhn_(dir_\w+|sharer_\w+|plru|evict_queue|spec_set_map)\.v"),
-    ("data", r"bhn_(snoop|evict_buffer|xfer|mem_port|wb_buffer|write_order)\.v"),
+    ("data", r"bhn_(snoop|evict_buffer|popcount|xfer|mem_port|wb_buffer|write_order)\.v"),
     ("top", r"bhn_top\.v"),
 ]
 
