@@ -571,7 +571,8 @@ module tb_dir_pipe #(
       end
       `BHN_RC_UPGRADE: begin
         x_none = 1;
-        if (names) begin
+        // a coarse entry cannot show that the requester still holds its copy
+        if (names && !(hit_way >= 0 && e.coarse)) begin
           x_grant = `BHN_CS_E;
           x_ack   = 1;
           x_lock  = 1;
@@ -582,7 +583,8 @@ module tb_dir_pipe #(
           row     = x_snp ? "upgrade_inv" : "upgrade_alone";
         end else begin
           x_status = `BHN_ST_FAIL;
-          row      = (hit_way < 0) ? "upgrade_fail_miss" : "upgrade_fail_hit";
+          row      = (hit_way < 0) ? "upgrade_fail_miss" :
+                     (names ? "upgrade_fail_coarse" : "upgrade_fail_hit");
         end
       end
       `BHN_RC_WRITE_BACK: begin
@@ -988,7 +990,12 @@ module tb_dir_pipe #(
     directed_request(`BHN_RC_READ_SHARED, 0, 0, "rs_shared");
     directed_request(`BHN_RC_READ_SHARED, 3, 0, "rs_shared");
     directed_evict(1, 0, coarse ? "evict_hit_coarse" : "evict_hit");
-    directed_request(`BHN_RC_UPGRADE, 2, 0, "upgrade_inv");
+    if (coarse) begin
+      directed_request(`BHN_RC_UPGRADE, 2, 0, "upgrade_fail_coarse");
+      directed_request(`BHN_RC_READ_UNIQUE, 2, 0, "ru_inv_coarse");
+    end else begin
+      directed_request(`BHN_RC_UPGRADE, 2, 0, "upgrade_inv");
+    end
     directed_request(`BHN_RC_WRITE_BACK, 2, 0, "wb_accept");
     directed_request(`BHN_RC_WRITE_BACK, 2, 0, "wb_miss");
     directed_request(`BHN_RC_READ_UNIQUE, 0, 0, "read_miss");
