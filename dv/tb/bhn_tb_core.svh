@@ -2,6 +2,15 @@
 // bhn_tb_core.svh : core agent with a private cache
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 typedef class bhn_mesh;
 
 typedef struct {
@@ -328,7 +337,7 @@ class bhn_core;
     int           tag;
     bhn_req       r;
     op  = f[`BHN_RSP_OP];
-    tag = f[`BHN_RSP_TAG];
+    tag = int'(f[`BHN_RSP_TAG]);
     if (pend.exists(tag))
       sb.trace(pend[tag].line, $sformatf(
                "core %0d gets RSP op %0h status %0d tag %0d", id, op, f[`BHN_RSP_STATUS], tag));
@@ -437,11 +446,19 @@ class bhn_core;
           send_ack(r);
         end else if (status == `BHN_ST_FAIL) begin
           sb.upgrade_fail++;
-          if (state(l) != CL_I)
-            sb.error($sformatf("core %0d: Upgrade FAIL for %h while the core still holds it", id, l
-                     ));
+
+          // A coarse entry fails every Upgrade, so a core that still holds S
+          // keeps it and reads again. The model accepts this while the line
+          // may have been coarse at any time during the request.
+          if (state(l) != CL_I) begin
+            if (r.maybe_coarse) sb.upgrade_fail_held++;
+            else
+              sb.error($sformatf(
+                       "core %0d: Upgrade FAIL for %h while the core still holds it", id, l));
+          end
           finish(r);
           n = issue(`BHN_OP_READ_UNIQUE, l, r.store_after);
+          if (n != null) n.reread = (state(l) != CL_I);
         end else begin
           sb.error($sformatf("core %0d: Upgrade status %0d", id, status));
           finish(r);
@@ -480,7 +497,7 @@ class bhn_core;
     int    dbid;
     line_t l;
     l    = r.line;
-    dbid = f[`BHN_RSP_DBID];
+    dbid = int'(f[`BHN_RSP_DBID]);
     if ((r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN)) begin
       sb.error($sformatf("core %0d: CompDBID for %s", id, op_name(r.op)));
       return;
@@ -502,6 +519,7 @@ class bhn_core;
 
   // Two beats of one line home
   function void send_line(logic [2:0] op, int node, int tag, logic [1:0] grant, line_data_t d);
+    mesh.home_lines++;
     for (int b = 0; b < 2; b++)
     mesh.send_dat(id, mk_dat(op, node, tag, b[0], `BHN_ST_OK, grant, d[b*256+:256]));
   endfunction
@@ -509,7 +527,7 @@ class bhn_core;
   function void send_ack(bhn_req r);
     ack_ent_t a;
     a.f    = mk_rsp(`BHN_RSP_COMP_ACK, id, r.tag, `BHN_CS_I, 1'b0, 1'b0, {r.line, 6'b0});
-    a.t    = now + cfg.ack_delay;
+    a.t    = now + longint'(cfg.ack_delay);
     a.tag  = r.tag;
     a.line = r.line;
     ack_q.push_back(a);
@@ -523,8 +541,8 @@ class bhn_core;
     int     beat;
     bhn_req r;
     line_t  l;
-    tag  = f[`BHN_DAT_TAG];
-    beat = f[`BHN_DAT_BEAT];
+    tag  = int'(f[`BHN_DAT_TAG]);
+    beat = int'(f[`BHN_DAT_BEAT]);
     if (f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) begin
       sb.error($sformatf("core %0d: DAT op %0d", id, f[`BHN_DAT_OP]));
       return;
@@ -577,7 +595,8 @@ class bhn_core;
       sb.error($sformatf("core %0d: CompData state %0d", id, r.dstate));
     if ((r.op == `BHN_OP_READ_UNIQUE) && (r.dstate != `BHN_CS_E))
       sb.error($sformatf("core %0d: ReadUnique granted state %0d", id, r.dstate));
-    if (state(l) != CL_I) sb.error($sformatf("core %0d: fill of %h already held", id, l));
+    if ((state(l) != CL_I) && !(r.reread && (state(l) == CL_S)))
+      sb.error($sformatf("core %0d: fill of %h already held", id, l));
     dat[l] = r.data;
     if (r.dstatus == `BHN_ST_OK) begin
       sb.check_value(id, l, r.data, "fill");
@@ -600,8 +619,10 @@ class bhn_core;
   // ==========================================================================
   function void recv_snp(snp_flit_t f);
     snp_ent_t e;
-    e.f = f;
-    e.t = now + ((cfg.snp_delay > 0) ? rng.range(cfg.snp_delay + 1) : 0);
+    int       wait_for;
+    e.f      = f;
+    wait_for = (cfg.snp_delay > 0) ? rng.range(cfg.snp_delay + 1) : 0;
+    e.t      = now + longint'(wait_for);
     if ((snp_q.size() > 0) && (e.t < snp_q[$].t)) e.t = snp_q[$].t;
     snp_q.push_back(e);
   endfunction
@@ -614,27 +635,29 @@ class bhn_core;
   endfunction
 
   function void do_snoop(snp_flit_t f);
-    logic       [2:0] op;
-    line_t            l;
-    int               htag;
-    logic       [1:0] cur;
-    logic       [1:0] nxt;
-    bit               in_wb;
-    line_data_t       d;
-    bit               dirty;
-    bit               fwd;
+    logic       [ 2:0] op;
+    logic       [47:0] addr;
+    line_t             l;
+    int                htag;
+    logic       [ 1:0] cur;
+    logic       [ 1:0] nxt;
+    bit                in_wb;
+    line_data_t        d;
+    bit                dirty;
+    bit                fwd;
     op    = f[`BHN_SNP_OP];
-    l     = f[`BHN_SNP_ADDR] >> 6;
-    htag  = f[`BHN_SNP_TAG];
+    addr  = f[`BHN_SNP_ADDR];
+    l     = addr[47:6];
+    htag  = int'(f[`BHN_SNP_TAG]);
     in_wb = wb_st.exists(l);
     cur   = in_wb ? wb_st[l] : state(l);
     d     = in_wb ? wb_dat[l] : (dat.exists(l) ? dat[l] : '0);
     nxt   = cur;
     dirty = (cur == CL_M);
     fwd   = 1'b0;
-    if (op < 4) snp_seen[op]++;
+    if (op < 4) snp_seen[op[1:0]]++;
     sb.trace(l, $sformatf("core %0d snoop op %0d htag %0d in state %0d", id, op, htag, cur));
-    sb.snoop_seen(l, op, htag);
+    sb.snoop_seen(l, int'(op), htag);
     if (ack_pending(l))
       sb.error($sformatf("core %0d: snoop for %h before its CompAck left", id, l));
 
@@ -642,14 +665,14 @@ class bhn_core;
       `BHN_SNP_INV: nxt = CL_I;
       `BHN_SNP_FWD_SHARED: begin
         if ((cur == CL_E) || (cur == CL_M)) begin
-          send_fwd(f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG], `BHN_CS_S, d);
+          send_fwd(int'(f[`BHN_SNP_RQ_NODE]), int'(f[`BHN_SNP_RQ_TAG]), `BHN_CS_S, d);
           fwd = 1'b1;
           nxt = CL_S;
         end
       end
       `BHN_SNP_FWD_UNIQUE: begin
         if ((cur == CL_E) || (cur == CL_M)) begin
-          send_fwd(f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG], `BHN_CS_E, d);
+          send_fwd(int'(f[`BHN_SNP_RQ_NODE]), int'(f[`BHN_SNP_RQ_TAG]), `BHN_CS_E, d);
           fwd = 1'b1;
         end
         nxt = CL_I;

@@ -2,6 +2,15 @@
 // bhn_tb_env.svh : testbench environment holding every model
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 class bhn_env;
   bhn_cfg     cfg;
   bhn_rng     rng;
@@ -65,9 +74,11 @@ class bhn_env;
   function string pending_text();
     string s;
     s = $sformatf(
-        "mesh idle %0d mem idle %0d rd %0d aw %0d w %0d b %0d",
+        "mesh idle %0d mem idle %0d home lines %0d landed %0d rd %0d aw %0d w %0d b %0d",
         mesh.idle(),
         mem.idle(),
+        mesh.home_lines,
+        mem.landed,
         mem.rd_q.size(),
         mem.aw_q.size(),
         mem.w_q.size(),

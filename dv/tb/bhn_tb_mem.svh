@@ -2,6 +2,15 @@
 // bhn_tb_mem.svh : AXI4 memory model holding the memory image
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 typedef struct {
   int         id;
   line_t      line;
@@ -48,6 +57,7 @@ class bhn_axi_mem;
   mem_w_t             w_q        [     $];
   mem_b_t             b_q        [     $];
   int                 wr_open    [line_t];
+  int                 landed;
 
   // time of the last AR and of the last R beat of each line
   longint             ar_time    [line_t];
@@ -80,6 +90,7 @@ class bhn_axi_mem;
 
   // The image survives a reset, the transfers in flight do not
   function void reset();
+    landed = 0;
     rd_q.delete();
     aw_q.delete();
     w_q.delete();
@@ -151,14 +162,16 @@ class bhn_axi_mem;
     mem_aw_t a;
     mem_w_t  w;
     mem_b_t  b;
+    int      delay;
     now = t;
 
     // read address
     if (arvalid && o_arready) begin
       check_addr("AR", araddr, arlen, arsize, arburst);
-      r.id   = arid;
+      r.id   = int'(arid);
       r.line = araddr[47:6];
-      r.t    = now + cfg.mem_lat - 1 + ((cfg.mem_jitter > 0) ? rng.range(cfg.mem_jitter + 1) : 0);
+      delay  = cfg.mem_lat - 1 + ((cfg.mem_jitter > 0) ? rng.range(cfg.mem_jitter + 1) : 0);
+      r.t    = now + longint'(delay);
       if ((rd_q.size() > 0) && (r.t < rd_q[$].t)) r.t = rd_q[$].t;
       r.d   = read(r.line);
       r.err = rd_err.exists(r.line);
@@ -185,7 +198,7 @@ class bhn_axi_mem;
     // write address and data
     if (awvalid && o_awready) begin
       check_addr("AW", awaddr, awlen, awsize, awburst);
-      a.id   = awid;
+      a.id   = int'(awid);
       a.line = awaddr[47:6];
       if (wr_open.exists(a.line))
         order_error($sformatf("AW for %h while an older write to it awaits its B response", a.line
@@ -212,7 +225,8 @@ class bhn_axi_mem;
       void'(w_q.pop_front());
       void'(w_q.pop_front());
       b.id   = a.id;
-      b.t    = now + cfg.mem_lat - 1;
+      delay  = cfg.mem_lat - 1;
+      b.t    = now + longint'(delay);
       b.err  = wr_err.exists(a.line);
       b.line = a.line;
       b.d    = d;
@@ -225,6 +239,7 @@ class bhn_axi_mem;
     // gets the old line
     if (o_bvalid && bready) begin
       b = b_q.pop_front();
+      landed++;
       if (!b.err) img[b.line] = b.d;
       if (wr_open.exists(b.line)) begin
         wr_open[b.line]--;

@@ -2,6 +2,15 @@
 // bhn_tb_mesh.svh : mesh model with link credits and latency
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 typedef struct {
   logic [`BHN_DAT_W-1:0] f;
   longint                t;
@@ -78,6 +87,7 @@ class bhn_mesh;
   endfunction
 
   function void reset();
+    home_lines = 0;
     req_q.delete();
     rsp_q.delete();
     dat_q.delete();
@@ -113,6 +123,9 @@ class bhn_mesh;
     o_dat_credit     = 0;
   endfunction
 
+  // Dirty lines the cores sent home since reset, each owed one memory write
+  int home_lines;
+
   function bit idle();
     return (req_q.size() == 0) && (rsp_q.size() == 0) && (dat_q.size() == 0) &&
         (snp_fly.size() == 0) && (rsp_fly.size() == 0) && (dat_fly.size() == 0) &&
@@ -125,7 +138,7 @@ class bhn_mesh;
   function mesh_ent_t entry(logic [`BHN_DAT_W-1:0] f);
     mesh_ent_t e;
     e.f = f;
-    e.t = now + cfg.mesh_lat;
+    e.t = now + longint'(cfg.mesh_lat);
     return e;
   endfunction
 
@@ -135,7 +148,7 @@ class bhn_mesh;
     mesh_ent_t e;
     int        at;
     e = entry(`BHN_DAT_W'(f));
-    if (cfg.req_extra.exists(src)) e.t += cfg.req_extra[src];
+    if (cfg.req_extra.exists(src)) e.t += longint'(cfg.req_extra[src]);
     at = req_q.size();
     while ((at > 0) && (req_q[at-1].t > e.t)) at--;
     req_q.insert(at, e);
@@ -145,7 +158,7 @@ class bhn_mesh;
     mesh_ent_t e;
     int        at;
     e = entry(`BHN_DAT_W'(f));
-    if (cfg.rsp_extra.exists(src)) e.t += cfg.rsp_extra[src];
+    if (cfg.rsp_extra.exists(src)) e.t += longint'(cfg.rsp_extra[src]);
     at = rsp_q.size();
     while ((at > 0) && (rsp_q[at-1].t > e.t)) at--;
     rsp_q.insert(at, e);
@@ -183,21 +196,21 @@ class bhn_mesh;
     if (snp_valid) begin
       if (snp_held == 0) sb.error("SNP flit sent with no credit");
       else snp_held--;
-      snp_free.push_back(now + cfg.credit_lat);
+      snp_free.push_back(now + longint'(cfg.credit_lat));
       snp_fly.push_back(entry(`BHN_DAT_W'(snp_flit)));
       last_move = now;
     end
     if (rsp_valid) begin
       if (rsp_held == 0) sb.error("RSP flit sent with no credit");
       else rsp_held--;
-      rsp_free.push_back(now + cfg.credit_lat);
+      rsp_free.push_back(now + longint'(cfg.credit_lat));
       rsp_fly.push_back(entry(`BHN_DAT_W'(rsp_flit)));
       last_move = now;
     end
     if (dat_valid) begin
       if (dat_held == 0) sb.error("DAT flit sent with no credit");
       else dat_held--;
-      dat_free.push_back(now + cfg.credit_lat);
+      dat_free.push_back(now + longint'(cfg.credit_lat));
       dat_fly.push_back(entry(dat_flit));
       last_move = now;
     end
@@ -324,7 +337,7 @@ class bhn_mesh;
 
   function void deliver_rsp(rsp_flit_t f);
     int node;
-    node = f[`BHN_RSP_NODE];
+    node = int'(f[`BHN_RSP_NODE]);
     if (node >= cfg.num_cores) begin
       stray_rsp++;
       sb.note($sformatf("RSP op %0h to node %0d out of range", f[`BHN_RSP_OP], node));
@@ -337,7 +350,7 @@ class bhn_mesh;
 
   function void deliver_dat(dat_flit_t f);
     int node;
-    node = f[`BHN_DAT_NODE];
+    node = int'(f[`BHN_DAT_NODE]);
     if (node >= cfg.num_cores) begin
       sb.error($sformatf("DAT to node %0d out of range", node));
       return;

@@ -2,6 +2,15 @@
 // bhn_tb_sb.svh : reference model and scoreboard
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 // ============================================================================
 // Outstanding request
 // ============================================================================
@@ -15,6 +24,7 @@ class bhn_req;
   bit                snooped;
   bit                store_after;
   bit                raw;
+  bit                reread;
   int                beats;
   line_data_t        data;
   logic       [ 1:0] dstate;
@@ -25,6 +35,7 @@ class bhn_req;
   int                core;
   bit                contended;
   bit                coarse;
+  bit                maybe_coarse;
   bit         [63:0] exp_holders;
   bit         [63:0] exp_owner;
   int                n_inv;
@@ -45,14 +56,14 @@ class bhn_sb;
   // ==========================================================================
   // The golden value of a line is the last value stored by any core, or the
   // memory image where no core has stored since the last reset.
-  line_data_t golden         [line_t];
-  bit         no_check       [line_t];
+  line_data_t golden            [line_t];
+  bit         no_check          [line_t];
 
   // ==========================================================================
   // Result counters
   // ==========================================================================
   int         errors;
-  int         max_errors               = 20;
+  int         max_errors                  = 20;
   int         fills;
   int         fills_err;
   int         loads;
@@ -64,6 +75,7 @@ class bhn_sb;
   int         snoops;
   int         notsup;
   int         upgrade_fail;
+  int         upgrade_fail_held;
   int         wb_nodata;
   longint     fill_latency;
   longint     to_ar_latency;
@@ -89,6 +101,7 @@ class bhn_sb;
     snoops             = 0;
     notsup             = 0;
     upgrade_fail       = 0;
+    upgrade_fail_held  = 0;
     wb_nodata          = 0;
     fill_latency       = 0;
     to_ar_latency      = 0;
@@ -262,7 +275,7 @@ class bhn_sb;
   // ==========================================================================
   // A request that meets no other request, snoop or eviction on its line
   // during its life is decided on the holder set seen at issue, so its grant
-  // and the snoops it causes are predicted exactly. The large build loses
+  // and the snoops it causes are predicted exactly. The pointer format loses
   // exactness once a line has had four sharers (coarse mode) until a single
   // owner replaces the set.
   bhn_req active    [line_t] [$];
@@ -271,11 +284,12 @@ class bhn_sb;
 
   function void req_start(bhn_req r);
     bit [63:0] self;
-    self          = 64'd1 << r.core;
-    r.exp_holders = (valid_mask.exists(r.line) ? valid_mask[r.line] : '0) & ~self;
-    r.exp_owner   = (own_mask.exists(r.line) ? own_mask[r.line] : '0) & ~self;
-    r.coarse      = coarse.exists(r.line);
-    r.contended   = 1'b0;
+    self           = 64'd1 << r.core;
+    r.exp_holders  = (valid_mask.exists(r.line) ? valid_mask[r.line] : '0) & ~self;
+    r.exp_owner    = (own_mask.exists(r.line) ? own_mask[r.line] : '0) & ~self;
+    r.coarse       = coarse.exists(r.line);
+    r.maybe_coarse = r.coarse;
+    r.contended    = 1'b0;
     if (active.exists(r.line)) begin
       bhn_req others[$];
       others = active[r.line];
@@ -312,23 +326,32 @@ class bhn_sb;
     q = active[l];
     foreach (q[i]) begin
       if (htag >= 128) q[i].contended = 1'b1;
-      else if (op == `BHN_SNP_INV) q[i].n_inv++;
-      else if (op == `BHN_SNP_FWD_SHARED) q[i].n_fwd_shared++;
-      else if (op == `BHN_SNP_FWD_UNIQUE) q[i].n_fwd_unique++;
+      else if (op == int'(`BHN_SNP_INV)) q[i].n_inv++;
+      else if (op == int'(`BHN_SNP_FWD_SHARED)) q[i].n_fwd_shared++;
+      else if (op == int'(`BHN_SNP_FWD_UNIQUE)) q[i].n_fwd_unique++;
     end
   endfunction
 
-  // Track coarse mode of the large build. A core is named from the moment it
+  // Track coarse mode of the pointer format. A core is named from the moment it
   // sends a read until its Evict or WriteBack completes or a snoop
   // invalidates it, so the named set is a superset of the directory's holders
   // in any decision order.
   bit [63:0] named[line_t];
 
+  // A request that overlaps any moment of possible coarse mode may be decided
+  // on a coarse entry, so it keeps the mark until it ends.
   function void note_sharers(line_t l);
     bit [63:0] n;
     n = (named.exists(l) ? named[l] : '0) | (valid_mask.exists(l) ? valid_mask[l] : '0);
     named[l] = n;
-    if ((cfg.build == 0) && ($countones(n) >= 4)) coarse[l] = 1'b1;
+    if ((cfg.sharer_fmt == 0) && ($countones(n) >= 4)) begin
+      coarse[l] = 1'b1;
+      if (active.exists(l)) begin
+        bhn_req q[$];
+        q = active[l];
+        foreach (q[i]) q[i].maybe_coarse = 1'b1;
+      end
+    end
   endfunction
 
   function void unname(int core, line_t l);

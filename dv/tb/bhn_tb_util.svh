@@ -2,6 +2,15 @@
 // bhn_tb_util.svh : testbench types, knobs, random source and flit helpers
 // ============================================================================
 
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
 typedef logic [`BHN_LINE_W-1:0] line_t;
 typedef logic [511:0] line_data_t;
 typedef logic [`BHN_REQ_W-1:0] req_flit_t;
@@ -67,6 +76,7 @@ endclass
 class bhn_cfg;
   // build
   int build;
+  int sharer_fmt;
   int num_cores;
   int sets;
   int ways;
@@ -108,15 +118,19 @@ class bhn_cfg;
   int rsp_extra[int];
 
   function line_t make_line(int unsigned set, int unsigned tag_value);
-    line_t l;
-    l = line_t'(tag_value) << (3 + set_w);
-    l |= line_t'(set % sets) << 3;
+    line_t       l;
+    int unsigned row;
+    row = set % sets;
+    l   = line_t'(tag_value) << (3 + set_w);
+    l |= line_t'(row) << 3;
     l |= line_t'(slice_id);
     return l;
   endfunction
 
   function int unsigned set_of(line_t l);
-    return int'((l >> 3) % sets);
+    line_t row;
+    row = (l >> 3) % line_t'(sets);
+    return row[31:0];
   endfunction
 endclass
 

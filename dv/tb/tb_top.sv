@@ -1,6 +1,14 @@
 // ============================================================================
 // tb_top.sv : top-level testbench for the home node slice
 // ============================================================================
+
+// The models run as class methods in the clocked process and update their
+// own state with blocking assignments. The module is named tb for the run
+// scripts. Register reads keep only the fields a check needs, and the DMA
+// read data is not looked at while the DMA port answers SLVERR.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
 `include "bhn_defs.vh"
 
 module tb;
@@ -282,14 +290,15 @@ module tb;
 
   function automatic void build_cfg();
     int v;
-    cfg           = new;
-    cfg.build     = BUILD;
-    cfg.num_cores = NUM_CORES;
-    cfg.sets      = SETS;
-    cfg.ways      = WAYS;
-    cfg.set_w     = SET_W;
-    cfg.trackers  = TRACKERS;
-    cfg.slice_id  = 3;
+    cfg            = new;
+    cfg.build      = BUILD;
+    cfg.sharer_fmt = SHARER_FMT;
+    cfg.num_cores  = NUM_CORES;
+    cfg.sets       = SETS;
+    cfg.ways       = WAYS;
+    cfg.set_w      = SET_W;
+    cfg.trackers   = TRACKERS;
+    cfg.slice_id   = 3;
     if ($value$plusargs("SLICE_ID=%d", v)) cfg.slice_id = v;
     if ($value$plusargs("MESH_LAT=%d", v)) cfg.mesh_lat = v;
     if ($value$plusargs("CREDIT_LAT=%d", v)) cfg.credit_lat = v;
@@ -343,7 +352,7 @@ module tb;
         m_axi_bresp   <= env.mem.o_bresp;
 
         // progress watchdog
-        if (!wd_fired && !env.idle() && (cycle - env.last_move() > cfg.wd_limit)) begin
+        if (!wd_fired && !env.idle() && (cycle - env.last_move() > longint'(cfg.wd_limit))) begin
           wd_fired = 1'b1;
           env.sb.error($sformatf(
                        "watchdog: no progress for %0d cycles\n%s", cfg.wd_limit, env.pending_text()
@@ -632,17 +641,39 @@ module tb;
     if (!d[0]) env.sb.error("STATUS.init_done never set");
   endtask
 
+  // Quiet means every model is idle and every dirty line sent home has had its
+  // B response. The slice holds WriteData and SnpData for a while before its
+  // AW, which the models cannot see, so idle models alone are not enough.
+  localparam int IDLE_QUIET = 16;
+  localparam int HOME_LIMIT = 5000;
+
   task automatic wait_idle(int limit = 200000);
     longint start;
     int     quiet;
-    start = cycle;
-    quiet = 0;
-    while (quiet < 8) begin
+    int     owed_for;
+    start    = cycle;
+    quiet    = 0;
+    owed_for = 0;
+    while (quiet < IDLE_QUIET) begin
       @(posedge clk);
-      if (env.idle()) quiet++;
+      if (env.idle() && (env.mem.landed >= env.mesh.home_lines)) quiet++;
       else quiet = 0;
+
+      // dirty lines that never reach memory
+      if (env.idle() && (env.mem.landed < env.mesh.home_lines)) owed_for++;
+      else owed_for = 0;
+      if (owed_for > HOME_LIMIT) begin
+        env.sb.error($sformatf(
+                     "%0d dirty lines sent home, %0d written to memory, nothing moved for %0d cycles",
+                     env.mesh.home_lines,
+                     env.mem.landed,
+                     HOME_LIMIT
+                     ));
+        break;
+      end
+
       if (wd_fired || env.sb.errors > env.sb.max_errors) break;
-      if (cycle - start > limit) begin
+      if (cycle - start > longint'(limit)) begin
         env.sb.error($sformatf("not idle after %0d cycles\n%s", limit, env.pending_text()));
         break;
       end
@@ -679,6 +710,67 @@ module tb;
       env.sb.error($sformatf("CNT_EVICTIONS %0d below %0d eviction snoops", d, env.sb.evict_snoops
                    ));
   endtask
+
+  // ==========================================================================
+  // Memory port attributes
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && env != null) begin
+      if (m_axi_arvalid && ((m_axi_arlock != 1'b0) || (m_axi_arcache != 4'b0010) ||
+                            (m_axi_arprot != 3'b000) || (m_axi_arqos != 4'h0)))
+        env.sb.error($sformatf(
+                     "AR lock %b cache %b prot %b qos %h",
+                     m_axi_arlock,
+                     m_axi_arcache,
+                     m_axi_arprot,
+                     m_axi_arqos
+                     ));
+      if (m_axi_awvalid && ((m_axi_awlock != 1'b0) || (m_axi_awcache != 4'b0010) ||
+                            (m_axi_awprot != 3'b000) || (m_axi_awqos != 4'h0)))
+        env.sb.error($sformatf(
+                     "AW lock %b cache %b prot %b qos %h",
+                     m_axi_awlock,
+                     m_axi_awcache,
+                     m_axi_awprot,
+                     m_axi_awqos
+                     ));
+    end
+  end
+
+  // ==========================================================================
+  // Arrival order of one line at the slice ports
+  // ==========================================================================
+  // The first cycle a REQ (key source * 32 + opcode) or RSP (key node * 16 +
+  // opcode) of the watched line enters the slice, so an ordering test can
+  // show that its race took place.
+  bit     watch_on;
+  line_t  watch_line;
+  longint watch_req  [int];
+  longint watch_rsp  [int];
+
+  task automatic watch(line_t l);
+    watch_req.delete();
+    watch_rsp.delete();
+    watch_line = l;
+    watch_on   = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (watch_on && rst_n) begin
+      logic [47:0] addr;
+      int          key;
+      if (s_req_valid) begin
+        addr = s_req_flit[`BHN_REQ_ADDR];
+        key  = 32 * int'(s_req_flit[`BHN_REQ_SRC]) + int'(s_req_flit[`BHN_REQ_OP]);
+        if ((addr[47:6] == watch_line) && !watch_req.exists(key)) watch_req[key] = cycle;
+      end
+      if (s_rsp_valid) begin
+        addr = s_rsp_flit[`BHN_RSP_ADDR];
+        key  = 16 * int'(s_rsp_flit[`BHN_RSP_NODE]) + int'(s_rsp_flit[`BHN_RSP_OP]);
+        if ((addr[47:6] == watch_line) && !watch_rsp.exists(key)) watch_rsp[key] = cycle;
+      end
+    end
+  end
 
   `include "bhn_tests.svh"
 
@@ -753,9 +845,9 @@ module tb;
         env.sb.fills, env.sb.fills_err, env.sb.loads, env.sb.stores, env.sb.snoops,
         env.sb.evict_snoops);
     $display(
-        "SUMMARY retries %0d grants %0d returned %0d notsup %0d upgrade fail %0d wb no data %0d",
+        "SUMMARY retries %0d grants %0d returned %0d notsup %0d upgrade fail %0d (held %0d) wb no data %0d",
         env.sb.retries, env.sb.grants, env.sb.credit_returns, env.sb.notsup, env.sb.upgrade_fail,
-        env.sb.wb_nodata);
+        env.sb.upgrade_fail_held, env.sb.wb_nodata);
     $display("SUMMARY memory reads %0d (error %0d) writes %0d (error %0d) stray RSP %0d",
              env.mem.reads, env.mem.reads_err, env.mem.writes, env.mem.writes_err,
              env.mesh.stray_rsp);

@@ -2,6 +2,9 @@
 // bhn_tests.svh : top-level directed and random tests
 // ============================================================================
 
+// Register reads keep only the fields a check needs
+/* verilator lint_off UNUSEDSIGNAL */
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -142,7 +145,7 @@ task automatic t_regs();
   apb_expect(12'h018, 32'h0, 32'h7);
   apb_expect(12'h01c, 32'h0, 32'h7);
   apb_expect(12'h020, 32'h0);
-  for (int a = 12'h040; a <= 12'h060; a += 4) apb_expect(12'(a), 32'h0);
+  for (int a = 'h040; a <= 'h060; a += 4) apb_expect(12'(a), 32'h0);
 
   // read-write fields with strobes
   apb_write(12'h00c, 32'h1);
@@ -405,7 +408,7 @@ task automatic t_wb_race();
     op(0, OP_STORE, a);
     wait_idle();
     // the reader goes first by a few cycles on odd rounds
-    if (k % 2) begin
+    if ((k % 2) != 0) begin
       op(1, OP_STORE, a);
       wait_cycles(k);
       op(0, OP_FLUSH, a);
@@ -443,17 +446,76 @@ task automatic t_upgrade_stale();
   finish_common();
 endtask
 
+// An Upgrade from a sharer of a coarse entry fails, and the core reads the
+// line again with ReadUnique while it still holds S (pointer format)
+task automatic t_upgrade_coarse();
+  line_t a;
+  int    reader;
+  start();
+  a = ln(192, 7);
+  op(0, OP_STORE, a);
+  wait_idle();
+  for (int c = 1; c < cores_used(6); c++) op(c, OP_LOAD, a);
+  wait_idle();
+  for (int c = 0; c < cores_used(6); c++) expect_state(c, a, CL_S, "sharer before the Upgrade");
+  clear_snoops();
+  op(2, OP_STORE, a);
+  wait_idle();
+  if (env.sb.upgrade_fail != 1)
+    env.sb.error($sformatf("%0d Upgrade FAIL, expected 1", env.sb.upgrade_fail));
+  if (env.sb.upgrade_fail_held != 1)
+    env.sb.error($sformatf(
+                 "%0d Upgrade FAIL with the line still held, expected 1", env.sb.upgrade_fail_held
+                 ));
+  expect_state(2, a, CL_M, "writer after the failed Upgrade");
+  if (env.cores[2].snp_seen[0] != 0) env.sb.error("the ReadUnique snooped its own requester");
+  for (int c = 0; c < cores_used(6); c++) begin
+    if (c == 2) continue;
+    expect_state(c, a, CL_I, "sharer after the ReadUnique");
+    if (env.cores[c].snp_seen[0] != 1)
+      env.sb.error($sformatf("sharer %0d saw %0d SnpInv, expected 1", c, env.cores[c].snp_seen[0]));
+  end
+
+  // the stored value reaches another reader and memory
+  reader = (NUM_CORES > 7) ? 7 : NUM_CORES - 1;
+  op(reader, OP_LOAD, a);
+  wait_idle();
+  expect_grant(reader, a, CL_S, "read after the coarse Upgrade");
+  if (env.mem.read(a) !== env.sb.gold(a)) env.sb.error("dirty forward did not update memory");
+  finish_common();
+endtask
+
 // A CompAck overtakes the SnpResp of the owner that forwarded the line
 task automatic t_compack_overtake();
   line_t a;
+  int    ack_key;
+  int    resp_key;
   start();
   a = ln(195, 6);
   op(0, OP_LOAD, a);
   wait_idle();
   cfg.rsp_extra[0] = 100;
+  watch(a);
   op(1, OP_LOAD, a);
   wait_idle();
   cfg.rsp_extra.delete();
+  watch_on = 1'b0;
+
+  // the race took place: core 1's CompAck entered before core 0's SnpResp
+  ack_key  = 16 * 1 + int'(`BHN_RSP_COMP_ACK);
+  resp_key = 16 * 0 + int'(`BHN_RSP_SNP_RESP);
+  if (!watch_rsp.exists(ack_key) || !watch_rsp.exists(resp_key))
+    env.sb.error("CompAck of core 1 or SnpResp of core 0 never reached the slice");
+  else if (watch_rsp[ack_key] >= watch_rsp[resp_key])
+    env.sb.error($sformatf(
+                 "CompAck at %0d did not overtake the SnpResp at %0d",
+                 watch_rsp[ack_key],
+                 watch_rsp[resp_key]
+                 ));
+  else
+    env.sb.note(
+        $sformatf(
+        "CompAck at %0d overtook the SnpResp at %0d", watch_rsp[ack_key], watch_rsp[resp_key]));
   op(0, OP_STORE, a);
   op(2, OP_LOAD, a);
   wait_idle();
@@ -463,17 +525,39 @@ endtask
 // The slice takes a read before the WriteBack of the owner it forwards from
 task automatic t_wb_after_fwd();
   line_t a;
+  int    read_key;
+  int    wb_key;
   start();
   a = ln(196, 6);
   op(0, OP_STORE, a);
   wait_idle();
   cfg.req_extra[0] = 60;
+  watch(a);
   op(0, OP_FLUSH, a);
   op(1, OP_LOAD, a);
   wait_cycles(30);
   op(1, OP_STORE, a);
   wait_idle();
   cfg.req_extra.delete();
+  watch_on = 1'b0;
+
+  // the race took place: core 1's read entered before core 0's WriteBack
+  read_key = 32 * 1 + int'(`BHN_OP_READ_SHARED);
+  wb_key   = 32 * 0 + int'(`BHN_OP_WRITE_BACK);
+  if (!watch_req.exists(read_key) || !watch_req.exists(wb_key))
+    env.sb.error("ReadShared of core 1 or WriteBack of core 0 never reached the slice");
+  else if (watch_req[read_key] >= watch_req[wb_key])
+    env.sb.error($sformatf(
+                 "ReadShared at %0d did not enter before the WriteBack at %0d",
+                 watch_req[read_key],
+                 watch_req[wb_key]
+                 ));
+  else
+    env.sb.note($sformatf(
+                "ReadShared at %0d entered before the WriteBack at %0d",
+                watch_req[read_key],
+                watch_req[wb_key]
+                ));
   if (env.sb.wb_nodata != 1)
     env.sb.error($sformatf("%0d WriteBacks answered without data, expected 1", env.sb.wb_nodata));
   expect_state(1, a, CL_M, "writer after the refused WriteBack");
@@ -488,7 +572,7 @@ task automatic t_ack_race();
     line_t a;
     a = ln(170 + k, 2);
     op(k, OP_STORE, a);
-    if (k % 2) op(k, OP_FLUSH, a);
+    if ((k % 2) != 0) op(k, OP_FLUSH, a);
     else op(k, OP_WCLEAN, a);
     op(k + 4, OP_LOAD, a);
   end
@@ -504,14 +588,14 @@ task automatic t_evict_fwd_race();
     a = ln(180 + k, 4);
     op(0, OP_LOAD, a);
     wait_idle();
-    if (k % 2) begin
+    if ((k % 2) != 0) begin
       op(1, OP_LOAD, a);
       wait_cycles(k);
       op(0, OP_FLUSH, a);
     end else begin
       op(0, OP_FLUSH, a);
       wait_cycles(k);
-      op(1, (k % 4) ? OP_STORE : OP_LOAD, a);
+      op(1, ((k % 4) != 0) ? OP_STORE : OP_LOAD, a);
     end
     wait_idle();
   end
@@ -527,7 +611,7 @@ task automatic t_dir_evict();
   cfg.capacity = 64;
   set          = 77 % SETS;
   for (int k = 0; k < WAYS + 4; k++) begin
-    if (k % 2) op(k, OP_STORE, ln(set, k + 1));
+    if ((k % 2) != 0) op(k, OP_STORE, ln(set, k + 1));
     else op(k, OP_LOAD, ln(set, k + 1));
   end
   wait_idle();
@@ -609,7 +693,7 @@ task automatic t_dirty_fwd_park();
     a = ln(107 + k, 3);
     op(0, OP_STORE, a);
     wait_idle();
-    op(1, k ? OP_STORE : OP_LOAD, a);
+    op(1, (k != 0) ? OP_STORE : OP_LOAD, a);
     wait_cycles(2);
     op(2, OP_LOAD, a);
     wait_cycles(2);
@@ -867,7 +951,7 @@ task automatic t_notsup();
   int         n;
   start();
   // transactional opcodes and far atomics are contiguous
-  for (int o = `BHN_OP_TX_READ_SH; o <= `BHN_OP_ABORT; o++) ops.push_back(5'(o));
+  for (int o = int'(`BHN_OP_TX_READ_SH); o <= int'(`BHN_OP_ABORT); o++) ops.push_back(5'(o));
   n = 0;
   foreach (ops[k]) begin
     env.cores[k%NUM_CORES].raw_req(ops[k], k % NUM_CORES, 220 + k, {ln(810 + k, 1), 6'b0}, 1'b0);
@@ -1094,6 +1178,63 @@ task automatic t_fill_rate();
   finish_common();
 endtask
 
+// Write-back throughput: every core writes back its dirty lines at once. The
+// rate is reported between a quarter and three quarters of the writes landed,
+// and only data errors fail the test.
+task automatic t_writeback_rate();
+  int     per_core;
+  int     total;
+  int     base;
+  longint c0;
+  longint c1;
+  longint c25;
+  longint c75;
+  line_t  lines    [$];
+  start();
+  per_core     = (BUILD == 0) ? 4 : 8;
+  total        = per_core * NUM_CORES;
+  cfg.capacity = per_core + 1;
+  for (int k = 0; k < per_core; k++)
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int i;
+      i = k * NUM_CORES + c;
+      lines.push_back(ln(i % SETS, 2000 + i / SETS));
+      op(c, OP_STORE, lines[$]);
+    end
+  wait_idle();
+
+  // all write-backs at once
+  base = env.mem.landed;
+  c0   = cycle;
+  c25  = -1;
+  c75  = -1;
+  foreach (lines[i]) op(i % NUM_CORES, OP_FLUSH, lines[i]);
+  while ((env.mem.landed - base < total) && !wd_fired && (env.sb.errors == 0)) begin
+    @(posedge clk);
+    if ((c25 < 0) && (env.mem.landed - base >= total / 4)) c25 = cycle;
+    if ((c75 < 0) && (env.mem.landed - base >= total * 3 / 4)) c75 = cycle;
+  end
+  c1 = cycle;
+  if ((c25 >= 0) && (c75 > c25))
+    $display(
+        "WRITEBACK_RATE build %0d write-backs/cycle %0.3f (middle half), %0.3f (all %0d from %0d cycles), memory latency %0d",
+        BUILD,
+        real'(total / 2) / real'(c75 - c25),
+        real'(total) / real'(c1 - c0),
+        total,
+        c1 - c0,
+        cfg.mem_lat
+    );
+  wait_idle();
+  if (env.sb.wb_nodata != 0)
+    env.sb.error($sformatf("%0d WriteBacks answered without data", env.sb.wb_nodata));
+
+  // every written line reads back from memory through another core
+  foreach (lines[i]) op((i + 1) % NUM_CORES, OP_LOAD, lines[i]);
+  wait_idle();
+  finish_common();
+endtask
+
 // ============================================================================
 // Dispatcher
 // ============================================================================
@@ -1122,6 +1263,7 @@ task automatic run_test(string name);
     "evb_after_alloc":    t_evb_after_alloc();
     "wb_parked":          t_wb_parked();
     "upgrade_stale":      t_upgrade_stale();
+    "upgrade_coarse":     t_upgrade_coarse();
     "compack_overtake":   t_compack_overtake();
     "wb_after_fwd":       t_wb_after_fwd();
     "ack_race":           t_ack_race();
@@ -1144,6 +1286,7 @@ task automatic run_test(string name);
     "random_fast":        t_random_fast();
     "reset_mid":          t_reset_mid();
     "fill_rate":          t_fill_rate();
+    "writeback_rate":     t_writeback_rate();
     default:              env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
