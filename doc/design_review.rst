@@ -87,8 +87,8 @@ No.  Failing case                       Severity Fix, or reason for none        
      older-wins compares after the live          select, victim choice and the
      map 2.2 ns.                                 decisions.
 11   Write-back lines held until the B  medium   Write-back data goes from DAT        wbb_full, raw_wot,
-     response allow only 0.13 lines per          straight into a reserved write-back  writeback_rate (not
-     cycle, and copying write-back data          line, which frees at its last W      yet written)
+     response allow only 0.13 lines per          straight into a reserved write-back  writeback_rate
+     cycle, and copying write-back data          line, which frees at its last W
      through the line buffer doubles             beat. The address stays in the write
      its port load.                              ordering table until B.
 12   A core granted a retry credit      medium   The core returns an unneeded grant   retry
@@ -117,9 +117,9 @@ No.  Failing case                       Severity Fix, or reason for none        
      the aborted writer as holding               which it discards after CompAck.
      nothing and never snoops it.
 17   Core R holds S in a coarse entry   high     An Upgrade or TxRegWrite fails with  upgrade_stale,
-     and sends Upgrade. Another request          Comp FAIL when the entry is coarse   upgrade, random_fast
-     invalidates R, and other cores of           or does not name the requester. A    (large build)
-     R's group read the line again, so           core whose copy was invalidated
+     and sends Upgrade. Another request          Comp FAIL when the entry is coarse   upgrade_coarse,
+     invalidates R, and other cores of           or does not name the requester. A    random_fast (large
+     R's group read the line again, so           core whose copy was invalidated      build)
      the group bit names R once more.            while a TxRegRead was pending treats
      The Upgrade is granted and R would          its grant as failed, sends CompAck
      write a line it no longer holds. A          and reads the line again with a

@@ -556,7 +556,9 @@ E      one owner may hold the line in E or M
 The large build (format 0) names up to three holders by pointer. A fourth
 distinct sharer switches the entry to a coarse vector of 16 groups, where group
 g covers cores 4g to 4g+3, and a set group bit names all cores of the group.
-The small build (format 1) names each holder in a 16-bit vector.
+The small build (format 1) names each holder in a 16-bit vector. The proof
+build follows the format it is built with, and in format 0 its fourth sharer
+also switches the entry to the coarse vector, with one core per group.
 
 Each entry also records speculation:
 
