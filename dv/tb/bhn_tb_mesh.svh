@@ -327,6 +327,14 @@ class bhn_mesh;
     addr = f[`BHN_SNP_ADDR];
     if ($isunknown(addr) || (addr[8:6] != 3'(cfg.slice_id)))
       sb.error($sformatf("snoop address %h is not of this slice", addr));
+
+    // fields a snoop does not use are zero (interface specification 6.4)
+    if ((f[`BHN_SNP_CAUSE] != 0) || (f[`BHN_SNP_EPOCH] != 0))
+      sb.error($sformatf("snoop op %0h carries cause %0h epoch %0h", f[`BHN_SNP_OP],
+                         f[`BHN_SNP_CAUSE], f[`BHN_SNP_EPOCH]));
+    if ((f[`BHN_SNP_OP] == `BHN_SNP_INV) && ((f[`BHN_SNP_RQ_NODE] != 0) || (f[`BHN_SNP_RQ_TAG] != 0)))
+      sb.error($sformatf("SnpInv carries requester %0d tag %0d", f[`BHN_SNP_RQ_NODE],
+                         f[`BHN_SNP_RQ_TAG]));
     for (int i = 0; i < 64; i++) begin
       if (tgt[i]) begin
         if (i >= cfg.num_cores) sb.error($sformatf("snoop to core %0d out of range", i));
