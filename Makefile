@@ -13,15 +13,15 @@ UNIT_TIMEOUT   ?= 300
 MUTANT_TIMEOUT ?= 300
 
 LINT_BUILDS    := large small proof proof_fmt1
-ELAB_BUILDS    := large small
-TEST_BUILDS    := large small
+ELAB_BUILDS    := large small proof
+TEST_BUILDS    := large small proof
 MACRO_FILES    := $(sort $(wildcard rtl/macros/*.v))
 CHECKER_FILES  := $(sort $(wildcard rtl/checkers/*.sv))
 WAIVERS        := rtl/lint/verilator.vlt
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 
 # Units whose mutants run in CI, added as each unit's own tests pass
-CI_MUTANT_UNITS :=
+CI_MUTANT_UNITS := front tracker pipe
 
 include tools/tools.mk
 include tools/synth.mk
