@@ -128,6 +128,10 @@ Each line gives an open item and its reason. None of them fails CI.
   writes to one line are in flight together, which the tests never create. The
   data-path share of the mutants stays out of CI until both have a test.
 - The small build meets its fill target with no margin (0.170 against 0.17).
+  With mesh crossings longer than the 4 cycles of the fill-test conditions the
+  large build is expected to fall below 0.45 fills per cycle (design review row
+  19, not measured). Sending granted requests on RSP and backing grants with
+  request-only entries would relieve this and are not built.
 - Line and branch coverage and the SymbiYosys proofs are not set up yet.
 - Design review tests not yet written, all for features not built:
   commit_abort_race, flush_locked, scrub_neighbour, capacity_evict_readers,
