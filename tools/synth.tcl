@@ -148,7 +148,8 @@ set families  [dict create]
 set unparsed  0
 set failing   0
 foreach line $failing_lines {
-  if {$line eq ""} {
+  # an empty report is one line saying that no path fails
+  if {$line eq "" || $line eq "no path is found"} {
     continue
   }
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end_pin slack start_pin]} {
