@@ -24,7 +24,6 @@ module bhn_grant_queue #(
   localparam integer LAST_INDEX = PLACES - 1;
   localparam [PLACE_W-1:0] LAST = LAST_INDEX[PLACE_W-1:0];
   localparam [COUNT_W-1:0] ONE = 1;
-  localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [COUNT_W-1:0] MAX_OWED = {COUNT_W{1'b1}};
 
   reg     [COUNT_W-1:0] owed_reg        [0:PLACES-1];
@@ -153,17 +152,18 @@ module bhn_grant_queue #(
   // ==========================================================================
   // The next head may be written in this same cycle, so the pushes are
   // looked at before the queue slot. An emptied queue keeps the old place.
+  // With one place queued, an owe names either a new place or the head
+  // itself, and both make the owing place the next head. The owe is
+  // therefore used without its membership lookup, which is a long path.
   always @(*) begin
     head_id_next = head_id_reg;
     if (do_take) begin
-      if (push_new && (tail_reg == head_plus_one)) begin
-        head_id_next = owe_place;
-      end else if (push_again && (again_slot == head_plus_one)) begin
-        head_id_next = head_id_reg;
-      end else if (count_reg != CNT_ONE) begin
+      if (tail_reg != head_plus_one) begin
         head_id_next = place_reg[head_plus_one];
+      end else if (owe_valid) begin
+        head_id_next = owe_place;
       end
-    end else if (empty && push_new) begin
+    end else if (empty && owe_valid) begin
       head_id_next = owe_place;
     end
   end

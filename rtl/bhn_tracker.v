@@ -193,6 +193,7 @@ module bhn_tracker #(
   wire    [              TRACKERS-1:0] ent_req_wbl;
   wire    [              TRACKERS-1:0] ent_req_snp;
   wire    [              TRACKERS-1:0] ent_req_snd;
+  wire    [              TRACKERS-1:0] ent_want_snd;
   wire    [              TRACKERS-1:0] ent_req_rsp;
   wire    [              TRACKERS-1:0] ent_req_ret;
   wire    [              TRACKERS-1:0] ent_to_ack;
@@ -386,19 +387,25 @@ module bhn_tracker #(
   reg  [   TRACKERS-1:0] offer_pick_reg;
   reg  [      SET_W-1:0] offer_set_reg;
   wire                   issue_fire;
+  wire                   offer_taken;
   wire [      SET_W-1:0] d1_set = blk_set[0+:SET_W];
   wire [     BANK_W-1:0] d2_bank = blk_set[SET_W+:BANK_W];
   reg  [      SET_W-1:0] ent_set;
 
   assign issue_fire = iss_valid && iss_ready;
-  assign iss_cand   = ent_req_iss & ~blocked;
+
+  // An offer whose entry has parked since it was chosen still blocks its set
+  // for a cycle. Checking the entry here would put every entry's state in
+  // front of the age matrix.
+  assign offer_taken = offer_valid_reg && iss_ready;
+  assign iss_cand = ent_req_iss & ~blocked;
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
       ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
       blocked[i] = (blk_set_valid[0] && (ent_set == d1_set)) ||
           (blk_set_valid[1] && ((DIR_BANKS == 1) || (ent_set[BANK_W-1:0] == d2_bank))) ||
-          (issue_fire && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
+          (offer_taken && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
     end
   end
 
@@ -455,6 +462,14 @@ module bhn_tracker #(
       .grant  (snd_pick),
       .any    (snd_any)
   );
+
+  // data send
+  // A read that completes for an entry waiting on it goes straight to the
+  // send port when no earlier send is waiting, so the read-done decode
+  // never passes through the round-robin search.
+  wire [TRACKERS-1:0] read_send_vec = mrd_done_vec & ent_want_snd;
+  wire                read_send_any = |read_send_vec;
+  wire [TRACKERS-1:0] snd_take = snd_pick | (read_send_vec & {TRACKERS{!snd_any}});
 
   bhn_tracker_arb #(
       .N(TRACKERS)
@@ -554,7 +569,7 @@ module bhn_tracker #(
           .snp_done_hit  (snp_done_vec[g]),
           .snp_done_fwd  (snp_done_fwd),
           .snp_done_dirty(snp_done_dirty),
-          .snd_grant     (snd_pick[g] && snd_ready),
+          .snd_grant     (snd_take[g] && snd_ready),
           .snd_done_hit  (snd_done_vec[g]),
           .rsp_grant     (rsp_pick[g] && rsp_ent_fire),
           .dat_done_hit  (dat_done_vec[g]),
@@ -580,6 +595,7 @@ module bhn_tracker #(
           .req_wbl       (ent_req_wbl[g]),
           .req_snp       (ent_req_snp[g]),
           .req_snd       (ent_req_snd[g]),
+          .want_snd      (ent_want_snd[g]),
           .req_rsp       (ent_req_rsp[g]),
           .req_ret       (ent_req_ret[g]),
           .to_ack        (ent_to_ack[g]),
@@ -702,7 +718,7 @@ module bhn_tracker #(
         snp_tag_mux      = snp_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
         snp_dirty_ok_mux = snp_dirty_ok_mux | ent_need_wbl[i];
       end
-      if (snd_pick[i]) begin
+      if (snd_take[i]) begin
         snd_id_mux    = snd_id_mux | i[TRK_W-1:0];
         snd_src_mux   = snd_src_mux | ent_src[i*CORE_W+:CORE_W];
         snd_tag_mux   = snd_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
@@ -776,7 +792,7 @@ module bhn_tracker #(
   assign snp_cmd_rq_tag   = snp_tag_mux;
   assign snp_cmd_dirty_ok = snp_dirty_ok_mux;
 
-  assign snd_valid        = snd_any;
+  assign snd_valid        = snd_any || read_send_any;
   assign snd_id           = snd_id_mux;
   assign snd_node         = snd_src_mux;
   assign snd_tag          = snd_tag_mux;

@@ -62,6 +62,7 @@ module bhn_tracker_alloc #(
   localparam integer TRACKER_TOTAL = TRACKERS;
   localparam [RES_W-1:0] TRACKER_COUNT = TRACKER_TOTAL[RES_W-1:0];
   localparam [RES_W-1:0] RES_ONE = 1;
+  localparam [RES_W-1:0] RES_TWO = 2;
 
   // answer queue entry: op, status, src, tag, addr
   localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
@@ -149,6 +150,26 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // Free and reserved tracker counts
   // ==========================================================================
+  // The increments are decided late in the cycle, so every stepped count is
+  // formed from the register alone and the decision only selects one.
+  function automatic [RES_W-1:0] count_step;
+    input [RES_W-1:0] count;
+    input up;
+    input down_first;
+    input down_second;
+    begin
+      case ({
+        up, down_first, down_second
+      })
+        3'b100:         count_step = count + RES_ONE;
+        3'b010, 3'b001: count_step = count - RES_ONE;
+        3'b111:         count_step = count - RES_ONE;
+        3'b011:         count_step = count - RES_TWO;
+        default:        count_step = count;
+      endcase
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       free_count_reg <= TRACKER_COUNT;
@@ -157,15 +178,15 @@ module bhn_tracker_alloc #(
         res_count_reg[c] <= {RES_W{1'b0}};
       end
     end else begin
-      free_count_reg <= free_count_reg - {{(RES_W - 1) {1'b0}}, alloc_fire} +
-          {{(RES_W - 1) {1'b0}}, ret_fire};
-      res_total_reg <= res_total_reg + {{(RES_W - 1) {1'b0}}, grant_fire} -
-          {{(RES_W - 1) {1'b0}}, use_reservation} - {{(RES_W - 1) {1'b0}}, crt_use};
+      free_count_reg <= count_step(free_count_reg, ret_fire, alloc_fire, 1'b0);
+      res_total_reg  <= count_step(res_total_reg, grant_fire, use_reservation, crt_use);
       for (c = 0; c < NUM_CORES; c = c + 1) begin
-        res_count_reg[c] <= res_count_reg[c] +
-            {{(RES_W - 1) {1'b0}}, grant_fire && (gq_head_place == c[CORE_W-1:0])} -
-            {{(RES_W - 1) {1'b0}}, use_reservation && (trk_req_src == c[CORE_W-1:0])} -
-            {{(RES_W - 1) {1'b0}}, crt_use && (crt_src == c[CORE_W-1:0])};
+        res_count_reg[c] <= count_step(
+            res_count_reg[c],
+            grant_fire && (gq_head_place == c[CORE_W-1:0]),
+            use_reservation && (trk_req_src == c[CORE_W-1:0]),
+            crt_use && (crt_src == c[CORE_W-1:0])
+        );
       end
     end
   end

@@ -92,6 +92,7 @@ module bhn_tracker_entry #(
     output wire                                                     req_wbl,
     output wire                                                     req_snp,
     output wire                                                     req_snd,
+    output wire                                                     want_snd,
     output wire                                                     req_rsp,
     output wire                                                     req_ret,
     // retirement
@@ -428,7 +429,8 @@ module bhn_tracker_entry #(
 
       S_RETIRE: begin
         if (ret_grant) begin
-          state_next = S_IDLE;
+          state_next    = S_IDLE;
+          need_ack_next = 1'b0;
         end
       end
 
@@ -453,7 +455,6 @@ module bhn_tracker_entry #(
       acked_next        = 1'b0;
       filled_next       = 1'b0;
       lock_next         = 1'b0;
-      need_ack_next     = 1'b0;
     end
   end
 
@@ -548,7 +549,8 @@ module bhn_tracker_entry #(
   assign req_mrd = rd_req_reg && !rd_out_reg;
   assign req_wbl = (state_reg == S_WBL);
   assign req_snp = (state_reg == S_SNP);
-  assign req_snd = (state_reg == S_SEND) || ((state_reg == S_DATA) && data_now);
+  assign req_snd = (state_reg == S_SEND) || ((state_reg == S_DATA) && rd_done_reg);
+  assign want_snd = (state_reg == S_DATA) && rd_keep_reg && !rd_done_reg;
   assign req_rsp = (state_reg == S_RSP);
   assign to_ack = need_ack_reg && !acked_reg;
   assign req_ret = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
