@@ -167,7 +167,7 @@ module bhn_dir_pipe #(
   reg  [         WAYS-1:0] d2_locked_reg;
   reg  [         WAYS-1:0] d2_live_spec_reg;
   reg  [         WAYS-1:0] d2_has_spec_reg;
-  reg  [   WAYS*CNT_W-1:0] d2_count_reg;
+  reg  [    WAYS*WAYS-1:0] d2_count_gt_reg;
   reg  [       WAYS*3-1:0] d2_stale_ptr_reg;
   reg  [         WAYS-1:0] d2_stale_wr_reg;
   reg  [         WAYS-2:0] d2_plru_reg;
@@ -402,6 +402,22 @@ module bhn_dir_pipe #(
     end
   endgenerate
 
+  // Sharer count compare matrix
+  // The victim choice needs every pairwise compare, so it is made here and
+  // D2 only masks it with the candidate pool.
+  reg     [WAYS*WAYS-1:0] d1_count_gt;
+  integer                 more_way;
+  integer                 less_way;
+  always @(*) begin
+    d1_count_gt = {(WAYS * WAYS) {1'b0}};
+    for (more_way = 0; more_way < WAYS; more_way = more_way + 1) begin
+      for (less_way = 0; less_way < WAYS; less_way = less_way + 1) begin
+        d1_count_gt[more_way*WAYS+less_way] = (more_way != less_way)
+            && (d1_count[more_way*CNT_W+:CNT_W] > d1_count[less_way*CNT_W+:CNT_W]);
+      end
+    end
+  end
+
   reg     [WAYS-1:0] d1_locked;
   integer            entry;
   always @(*) begin
@@ -440,7 +456,7 @@ module bhn_dir_pipe #(
     d2_locked_reg    <= d1_locked;
     d2_live_spec_reg <= d1_live_spec;
     d2_has_spec_reg  <= d1_has_spec;
-    d2_count_reg     <= d1_count;
+    d2_count_gt_reg  <= d1_count_gt;
     d2_stale_ptr_reg <= d1_stale_ptr;
     d2_stale_wr_reg  <= d1_stale_wr;
     d2_plru_reg      <= plru_bits;
@@ -523,13 +539,12 @@ module bhn_dir_pipe #(
   wire                 victim_valid;
 
   bhn_dir_victim #(
-      .WAYS (WAYS),
-      .CNT_W(CNT_W)
+      .WAYS(WAYS)
   ) u_victim (
       .way_valid   (d2_way_valid_reg),
       .locked      (d2_locked_reg),
       .live_spec   (d2_live_spec_reg),
-      .count       (d2_count_reg),
+      .count_gt    (d2_count_gt_reg),
       .plru        (d2_plru_reg),
       .found       (victim_found),
       .victim      (victim),

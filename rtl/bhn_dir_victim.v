@@ -2,13 +2,12 @@
 // bhn_dir_victim.v : directory victim way choice
 // ============================================================================
 module bhn_dir_victim #(
-    parameter WAYS  = 16,
-    parameter CNT_W = 7
+    parameter WAYS = 16
 ) (
     input  wire [        WAYS-1:0] way_valid,
     input  wire [        WAYS-1:0] locked,
     input  wire [        WAYS-1:0] live_spec,
-    input  wire [  WAYS*CNT_W-1:0] count,
+    input  wire [   WAYS*WAYS-1:0] count_gt,
     input  wire [        WAYS-2:0] plru,
     output wire                    found,
     output reg  [        WAYS-1:0] victim,
@@ -30,18 +29,13 @@ module bhn_dir_victim #(
 
   assign found = (unlocked != {WAYS{1'b0}});
 
-  // Fewest sharers from a full compare matrix, so no serial minimum is needed
+  // Fewest sharers from the compare matrix made in D1. Bit i*WAYS+j is set
+  // when way i has more sharers than way j.
   reg     [WAYS-1:0] fewest;
   integer            i;
-  integer            j;
   always @(*) begin
     for (i = 0; i < WAYS; i = i + 1) begin
-      fewest[i] = pool[i];
-      for (j = 0; j < WAYS; j = j + 1) begin
-        if (pool[j] && (count[i*CNT_W+:CNT_W] > count[j*CNT_W+:CNT_W])) begin
-          fewest[i] = 1'b0;
-        end
-      end
+      fewest[i] = pool[i] && ((count_gt[i*WAYS+:WAYS] & pool) == {WAYS{1'b0}});
     end
   end
 

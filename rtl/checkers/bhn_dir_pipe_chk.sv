@@ -29,6 +29,9 @@ module bhn_dir_pipe_chk #(
     input wire                             d2_replay,
     input wire [                 WAYS-1:0] d2_victim,
     input wire [                 WAYS-1:0] d2_locked,
+    input wire [                 WAYS-1:0] d2_pool,
+    input wire                             d2_victim_valid,
+    input wire [            WAYS*WAYS-1:0] d2_count_gt,
     input wire                             d3_valid,
     input wire [     $clog2(TRACKERS)-1:0] d3_id,
     input wire                             evq_done_valid,
@@ -86,6 +89,36 @@ module bhn_dir_pipe_chk #(
   victim_one_hot :
   assert property (d2_valid && d2_allocate && !d2_replay |-> $onehot(d2_victim))
   else $error("victim not one way");
+
+  // A way is never above itself, and two ways are never above each other.
+  reg                count_gt_ordered;
+  reg     [WAYS-1:0] victim_above;
+  integer            more_way;
+  integer            less_way;
+  always @(*) begin
+    count_gt_ordered = 1'b1;
+    victim_above     = '0;
+    for (more_way = 0; more_way < WAYS; more_way = more_way + 1) begin
+      if (d2_victim[more_way]) begin
+        victim_above = victim_above | d2_count_gt[more_way*WAYS+:WAYS];
+      end
+      for (less_way = 0; less_way < WAYS; less_way = less_way + 1) begin
+        if (d2_count_gt[more_way*WAYS+less_way]
+            && ((more_way == less_way) || d2_count_gt[less_way*WAYS+more_way])) begin
+          count_gt_ordered = 1'b0;
+        end
+      end
+    end
+  end
+
+  count_gt_order :
+  assert property (d2_valid |-> count_gt_ordered)
+  else $error("sharer count compare matrix not antisymmetric");
+
+  victim_fewest_sharers :
+  assert property (d2_valid && d2_allocate && !d2_replay && d2_victim_valid
+                   |-> (victim_above & d2_pool) == '0)
+  else $error("victim has more sharers than another candidate");
 
   // The free count seen in D2 must exceed the insertions it has not counted.
   wire [EVB_CNT_W-1:0] evb_flight;
@@ -161,6 +194,9 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d2_replay      (replay),
     .d2_victim      (victim),
     .d2_locked      (d2_locked_reg),
+    .d2_pool        (u_victim.pool),
+    .d2_victim_valid(victim_valid),
+    .d2_count_gt    (d2_count_gt_reg),
     .d3_valid       (d3_valid),
     .d3_id          (d3_id),
     .evq_done_valid (evq_done_valid),

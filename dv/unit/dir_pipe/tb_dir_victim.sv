@@ -13,6 +13,7 @@ module tb_dir_victim #(
   reg  [      WAYS-1:0] locked;
   reg  [      WAYS-1:0] live_spec;
   reg  [WAYS*CNT_W-1:0] count;
+  reg  [ WAYS*WAYS-1:0] count_gt;
   reg  [      WAYS-2:0] plru;
   wire                  found;
   wire [      WAYS-1:0] victim;
@@ -20,13 +21,12 @@ module tb_dir_victim #(
   wire                  victim_valid;
 
   bhn_dir_victim #(
-      .WAYS (WAYS),
-      .CNT_W(CNT_W)
+      .WAYS(WAYS)
   ) dut (
       .way_valid   (way_valid),
       .locked      (locked),
       .live_spec   (live_spec),
-      .count       (count),
+      .count_gt    (count_gt),
       .plru        (plru),
       .found       (found),
       .victim      (victim),
@@ -90,6 +90,11 @@ module tb_dir_victim #(
       if ($urandom_range(15, 0) == 0) locked = '1;
       live_spec = ($urandom_range(1, 0) == 0) ? WAYS'($urandom()) : '0;
       for (int w = 0; w < WAYS; w++) count[w*CNT_W+:CNT_W] = CNT_W'($urandom_range(4, 0));
+      for (int w = 0; w < WAYS; w++) begin
+        for (int v = 0; v < WAYS; v++) begin
+          count_gt[w*WAYS+v] = count[w*CNT_W+:CNT_W] > count[v*CNT_W+:CNT_W];
+        end
+      end
       plru = (WAYS - 1)'($urandom());
       #1;
       x_way = reference(x_found, x_valid);
