@@ -483,8 +483,9 @@ views. D1 therefore has about 1.6 ns after the array output for the tag compare,
 the live-map selections and the holder counts, which run side by side. D0 has
 1.825 ns from its registered inputs to the macro address pins. The live-map
 lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
-series in one stage, so D1 registers the per-way masks and counts and D2 only
-selects (Bayburt-HN Design Review, row 10). The synthesis timing run of the
+series in one stage, so D1 registers the per-way masks and the result of
+comparing every pair of ways' holder counts, and D2 only masks and selects
+(Bayburt-HN Design Review, row 10). The synthesis timing run of the
 full-size design (``make synth``) checks these budgets.
 
 11.2 Fill rate
