@@ -96,8 +96,8 @@ target that produced it.
 | Unit testbench runs passed (seeds 1 to 3) | 21 of 21 | | all | `make test` |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −135.0 ps | −2.8 ps | at least 0 | `make synth` |
-| Cells / registers | 197,597 / 37,370 | 91,907 / 20,700 | | `make synth` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −70.7 ps | +74.5 ps | at least 0 | `make synth` |
+| Cells / registers | 197,970 / 37,499 | 92,298 / 20,716 | | `make synth` |
 | Mutants killed, of 30 drawn | 26 killed, 2 waived, 2 survived | | 30, at most 2 waived | `make mutants` |
 | Protocol model runs passed (message and pipeline models) | 6 of 6 | | all | `make model` |
 
@@ -113,15 +113,15 @@ Each line gives an open item and its reason. None of them fails CI.
   scrubber), far atomics, the I/O-coherent DMA port (it answers every burst with
   SLVERR) and flush by set and way. Their requests get the not-supported
   completion, as interface specification section 17 states.
-- 533 MHz is not met at the synthesis gate after two rounds of fixes: the worst
-  setup slack of `make synth` is −135.0 ps in the large build and −2.8 ps in
-  the small one. The failing paths of the large build are the fewest-sharers
-  victim choice in D2 (−135.0 ps), the memory-read completion into the tracker
-  entries (−70.2 ps), the tracker's retirement and wake (−60.5 ps) and the
-  snoop unit's launch (−52.7 ps). In the small build one ingress-to-tracker
-  path fails by 2.8 ps. The figure uses an ideal clock and estimated wires
-  without sizing or buffering repair. Placement, routing and the equivalence
-  check have not been run, and there is no `make pnr` target yet.
+- 533 MHz is not met at the synthesis gate in the large build after three
+  rounds of fixes: the worst setup slack of `make synth` is −70.7 ps there,
+  while the small build meets the clock with +74.5 ps. The failing paths of the
+  large build run from the tracker entries' state through the response and
+  send arbiters into the grant queue and the arbiter pointers (107 endpoints),
+  plus one tracker-to-transfer path (−11.5 ps). The figure uses an ideal clock
+  and estimated wires without sizing or buffering repair. Placement, routing
+  and the equivalence check have not been run, and there is no `make pnr`
+  target yet.
 - Mutants M02 (round-robin pointer of the memory port's pending reads) and M07
   (line compare of the write ordering table) survive their tests. M02 changes
   only the order in which ready reads are issued, and M07 only matters when two
