@@ -20,27 +20,14 @@ module bhn_plru #(
   // ==========================================================================
   // Row packing
   // ==========================================================================
-  // Sets are packed in powers of two so a set's slot is its low set bits,
-  // and at least two rows are kept because the wrapper needs an address bit.
-  function integer sets_per_row;
-    input integer ways;
-    input integer sets;
-    integer fit;
-    begin
-      fit          = 64 / (ways - 1);
-      sets_per_row = 1;
-      while ((sets_per_row * 2 <= fit) && (sets_per_row * 2 <= sets / 2)) begin
-        sets_per_row = sets_per_row * 2;
-      end
-    end
-  endfunction
+`include "bhn_plru_pack.vh"
 
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam NODES = WAYS - 1;
   localparam LEVELS = WAY_W;
   localparam ROW_BITS = 64;
-  localparam PER_ROW = sets_per_row(WAYS, SETS);
+  localparam PER_ROW = bhn_plru_sets_per_row(WAYS, SETS);
   localparam SLOT_SH = $clog2(PER_ROW);
   localparam SLOT_W = (PER_ROW > 1) ? SLOT_SH : 1;
   localparam ROWS = SETS / PER_ROW;

@@ -158,20 +158,11 @@ module bhn_top #(
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam ERR_PORTS = 6;
 
-  // PLRU rows pack as many sets as fit in 64 bits, at most half the sets
-  function integer plru_rows;
-    input integer sets;
-    input integer ways;
-    integer per_row;
-    begin
-      per_row = 1;
-      while ((per_row * 2 * (ways - 1) <= 64) && (per_row * 2 <= sets / 2)) per_row = per_row * 2;
-      plru_rows = sets / per_row;
-    end
-  endfunction
+  // PLRU packing, shared with the PLRU array
+`include "bhn_plru_pack.vh"
 
   localparam DIR_ROWS = SETS / DIR_BANKS;
-  localparam PLRU_ROWS = plru_rows(SETS, WAYS);
+  localparam PLRU_ROWS = SETS / bhn_plru_sets_per_row(WAYS, SETS);
   localparam INIT_ROWS = (DIR_ROWS > PLRU_ROWS) ? DIR_ROWS : PLRU_ROWS;
 
   // ==========================================================================
