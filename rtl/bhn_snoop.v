@@ -393,44 +393,55 @@ module bhn_snoop #(
   // ==========================================================================
   // Completion picks
   // ==========================================================================
-  reg             trk_any;
-  reg [TRK_W-1:0] trk_pick;
-  reg             trk_fwd;
-  reg             trk_dirty;
-  reg             evb_any;
-  reg [EVB_W-1:0] evb_pick;
-  reg             evb_dirty;
+  // A finished snoop stays complete until it is picked, and each group picks
+  // round robin from its last pick, so a finished snoop is reported within
+  // as many cycles as its group has entries.
+  wire [   TRACKERS-1:0] trk_grant;
+  wire                   trk_any;
+  wire [EVB_ENTRIES-1:0] evb_grant;
+  wire                   evb_any;
+  reg  [      TRK_W-1:0] trk_pick;
+  wire                   trk_fwd = |(trk_grant & fwd_reg[TRACKERS-1:0]);
+  wire                   trk_dirty = |(trk_grant & dirty_reg[TRACKERS-1:0]);
+  reg  [      EVB_W-1:0] evb_pick;
+  wire                   evb_dirty = |(evb_grant & dirty_reg[ENTRIES-1:TRACKERS]);
+
+  bhn_tracker_arb #(
+      .N(TRACKERS)
+  ) u_trk_done_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (complete[TRACKERS-1:0]),
+      .advance(1'b1),
+      .grant  (trk_grant),
+      .any    (trk_any)
+  );
+
+  bhn_tracker_arb #(
+      .N(EVB_ENTRIES)
+  ) u_evb_done_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (complete[ENTRIES-1:TRACKERS]),
+      .advance(1'b1),
+      .grant  (evb_grant),
+      .any    (evb_any)
+  );
 
   always @(*) begin
-    trk_any   = 1'b0;
-    trk_pick  = {TRK_W{1'b0}};
-    trk_fwd   = 1'b0;
-    trk_dirty = 1'b0;
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (complete[i]) begin
-        trk_any   = 1'b1;
-        trk_pick  = i[TRK_W-1:0];
-        trk_fwd   = fwd_reg[i];
-        trk_dirty = dirty_reg[i];
-      end
-    end
-    evb_any   = 1'b0;
-    evb_pick  = {EVB_W{1'b0}};
-    evb_dirty = 1'b0;
-    for (i = EVB_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (complete[TRACKERS+i]) begin
-        evb_any   = 1'b1;
-        evb_pick  = i[EVB_W-1:0];
-        evb_dirty = dirty_reg[TRACKERS+i];
-      end
-    end
-    retire_vec = {ENTRIES{1'b0}};
+    trk_pick = {TRK_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      retire_vec[i] = trk_any && (trk_pick == i[TRK_W-1:0]);
+      if (trk_grant[i]) begin
+        trk_pick = trk_pick | i[TRK_W-1:0];
+      end
     end
+    evb_pick = {EVB_W{1'b0}};
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
-      retire_vec[TRACKERS+i] = evb_any && (evb_pick == i[EVB_W-1:0]);
+      if (evb_grant[i]) begin
+        evb_pick = evb_pick | i[EVB_W-1:0];
+      end
     end
+    retire_vec = {evb_grant, trk_grant};
   end
 
   reg             done_valid_reg;

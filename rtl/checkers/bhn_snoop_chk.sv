@@ -31,7 +31,9 @@ module bhn_snoop_chk #(
     input logic                                    evb_steer_valid,
     input logic                                    err_valid,
     input logic                                    rsp_hit,
-    input logic [        TRACKERS+EVB_ENTRIES-1:0] rsp_sel_reg
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] rsp_sel_reg,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] complete,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] retire_vec
 );
 
   // ==========================================================================
@@ -100,6 +102,35 @@ module bhn_snoop_chk #(
     end else begin
       if (snp_done_valid) cmd_busy[snp_done_id] <= 1'b0;
       if (cmd_take) cmd_busy[snp_cmd_id] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Completion picks
+  // ==========================================================================
+  // Trackers and eviction entries are picked separately, and a finished
+  // snoop is picked within as many cycles as its group has entries.
+  localparam ENTRIES = TRACKERS + EVB_ENTRIES;
+
+  int done_wait[ENTRIES];
+
+  a_pick_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_vec & ~complete) == '0);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_done_wait
+    localparam int BOUND = (e < TRACKERS) ? TRACKERS : EVB_ENTRIES;
+
+    a_done_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) done_wait[e] < BOUND);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) done_wait[e] <= 0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        done_wait[e] <= (complete[e] && !retire_vec[e]) ? done_wait[e] + 1 : 0;
+      end
     end
   end
 
