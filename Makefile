@@ -21,7 +21,7 @@ WAIVERS        := rtl/lint/verilator.vlt
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 
 # Units whose mutants run in CI, added as each unit's own tests pass
-CI_MUTANT_UNITS := front,tracker,pipe
+CI_MUTANT_UNITS := front,tracker,pipe,data
 
 include tools/tools.mk
 include tools/synth.mk

@@ -787,10 +787,10 @@ module tb;
     int           due;
   } axi_op_t;
 
-  axi_op_t         ar_q           [$];
-  axi_op_t         aw_q           [$];
-  axi_op_t         b_q            [$];
-  logic    [511:0] w_q            [$];
+  axi_op_t         ar_q             [$];
+  axi_op_t         aw_q             [$];
+  axi_op_t         b_q              [$];
+  logic    [511:0] w_q              [$];
   logic    [255:0] w_beat0;
   bit              w_has_beat0;
   int              r_sel = -1;
@@ -799,6 +799,14 @@ module tb;
   bit              slow_b = 1'b0;
   int              axi_reads = 0;
   int              axi_writes = 0;
+  bit              ar_manual = 1'b0;
+  bit              b_hold = 1'b0;
+  logic    [ 41:0] b_hold_line;
+
+  // AXI events per line, with the cycle they were taken in
+  int              ar_seen          [logic [LINE_W-1:0]][$];
+  int              aw_seen          [logic [LINE_W-1:0]][$];
+  int              b_seen           [logic [LINE_W-1:0]][$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -850,6 +858,7 @@ module tb;
         b_q.push_back(op);
       end
       if (m_axi_bvalid && m_axi_bready) begin
+        b_seen[b_q[b_sel].line].push_back(cycle);
         if (b_q[b_sel].err == 2'b00) mem_model[b_q[b_sel].line] = b_q[b_sel].data;
         b_q.delete(b_sel);
         b_sel = -1;
@@ -858,7 +867,7 @@ module tb;
     end
 
     #1;
-    m_axi_arready = ready_draw(stall_ar, 70);
+    if (!ar_manual) m_axi_arready = ready_draw(stall_ar, 70);
     m_axi_awready = ready_draw(stall_aw, 70);
     m_axi_wready  = ready_draw(stall_w, 70);
 
@@ -883,6 +892,7 @@ module tb;
       for (int i = 0; i < b_q.size(); i++) begin
         automatic bit older = 1'b0;
         for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) older = 1'b1;
+        if (b_hold && b_q[i].line == b_hold_line) continue;
         if (!older && b_q[i].due <= cycle && (b_sel < 0 || $urandom_range(0, 1) == 0)) b_sel = i;
       end
     end
@@ -1134,6 +1144,168 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Directed memory ordering cases
+  // ==========================================================================
+  int ar_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_seen[m_axi_araddr[47:6]].push_back(cycle);
+        ar_total++;
+      end
+      if (m_axi_awvalid && m_axi_awready) aw_seen[m_axi_awaddr[47:6]].push_back(cycle);
+    end
+  end
+
+  // Reads ready together are issued in turn. Two reads wait behind held WB
+  // lines and a stream of fresh reads keeps refilling the table. The watched
+  // read is released only once the stream runs, and must then be issued
+  // within one turn of the table.
+  localparam PEND_ENTRIES = 4;
+  localparam RR_STREAM = 8;
+  localparam RR_LIMIT = 40;
+
+  int rr_ready_total = -1;
+  int rr_issue_total = -1;
+  bit rr_stream_on;
+  bit rr_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (rr_watch && m_axi_arvalid && m_axi_arready && m_axi_arid == 3 && rr_issue_total < 0) begin
+      rr_issue_total = ar_total;
+    end
+  end
+
+  task automatic rr_stream(input int id);
+    while (rr_stream_on) op_read(id, id, 1'b0);
+  endtask
+
+  task automatic rr_slot();
+    repeat (7) @(posedge clk);
+    #1 m_axi_arready = 1'b1;
+    @(posedge clk);
+    #1 m_axi_arready = 1'b0;
+  endtask
+
+  task automatic read_rr_phase();
+    int held_a;
+    int held_b;
+    int held_watched;
+    int passed;
+    wbl_reserve(pool[0], held_a);
+    wbl_reserve(pool[1], held_b);
+    wbl_reserve(pool[2], held_watched);
+    ar_manual = 1'b1;
+    #1 m_axi_arready = 1'b0;
+    rr_stream_on = 1'b1;
+    rr_watch     = 1'b1;
+
+    // AR register, then table entries 0 to 3: held, stream, watched, held
+    fork
+      op_read(0, 3, 1'b0);
+    join_none
+    repeat (6) @(posedge clk);
+    fork
+      op_read(1, 0, 1'b0);
+    join_none
+    repeat (6) @(posedge clk);
+    fork
+      rr_stream(4);
+    join_none
+    repeat (6) @(posedge clk);
+    fork
+      op_read(3, 2, 1'b0);
+    join_none
+    repeat (6) @(posedge clk);
+    fork
+      op_read(2, 1, 1'b0);
+    join_none
+    repeat (6) @(posedge clk);
+    for (int t = 1; t < RR_STREAM; t++) begin
+      automatic int id = 4 + t;
+      fork
+        rr_stream(id);
+      join_none
+    end
+
+    // one AR slot every eight cycles, so refills are ready at each slot
+    repeat (3) rr_slot();
+    if (rr_issue_total >= 0) fail("watched read issued while its line was held");
+    wbl_release(held_watched);
+    rr_ready_total = ar_total;
+    while (rr_issue_total < 0 && ar_total - rr_ready_total < RR_LIMIT) rr_slot();
+    passed = (rr_issue_total < 0 ? ar_total : rr_issue_total) - rr_ready_total;
+    if (rr_issue_total < 0 || passed > PEND_ENTRIES) begin
+      fail($sformatf("ready read waited through %0d other reads, bound %0d", passed, PEND_ENTRIES));
+    end
+    $display("round robin: watched read issued after %0d other reads", passed);
+
+    rr_stream_on = 1'b0;
+    rr_watch     = 1'b0;
+    ar_manual    = 1'b0;
+    wbl_release(held_a);
+    wbl_release(held_b);
+    wait fork;
+  endtask
+
+  // A second write of a line waits for the first one's B, and a read of the
+  // line waits for both. B answers of the line are held meanwhile.
+  task automatic write_order_phase();
+    logic [LINE_W-1:0] line;
+    logic [     511:0] first;
+    logic [     511:0] second;
+    int                idx;
+    line        = pool[12];
+    first       = random_line_data();
+    second      = random_line_data();
+    b_hold_line = line;
+    b_hold      = 1'b1;
+    aw_seen.delete(line);
+    ar_seen.delete(line);
+    b_seen.delete(line);
+
+    wbl_reserve(line, idx);
+    steer(20, idx);
+    dat_done_seen[20] = 1'b0;
+    send_line(`BHN_DAT_WRITE_DATA, 1, 20, first);
+    while (!dat_done_seen[20]) @(posedge clk);
+    while (aw_seen[line].size() == 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+
+    wbl_reserve(line, idx);
+    steer(21, idx);
+    dat_done_seen[21] = 1'b0;
+    send_line(`BHN_DAT_WRITE_DATA, 2, 21, second);
+    while (!dat_done_seen[21]) @(posedge clk);
+    expect_mem[line] = second;
+    fork
+      op_read(22, 12, 1'b0);
+    join_none
+
+    repeat (150) @(posedge clk);
+    if (aw_seen[line].size() != 1) begin
+      fail($sformatf("%0d writes of one line sent before the first B", aw_seen[line].size()));
+    end
+    if (ar_seen[line].size() != 0) fail("read of a written line sent before the writes' B");
+
+    b_hold = 1'b0;
+    wait fork;
+    if (aw_seen[line].size() != 2 || b_seen[line].size() != 2 || ar_seen[line].size() != 1) begin
+      fail($sformatf(
+           "line events: %0d AW, %0d B, %0d AR",
+           aw_seen[line].size(),
+           b_seen[line].size(),
+           ar_seen[line].size()
+           ));
+    end else begin
+      if (aw_seen[line][1] <= b_seen[line][0]) fail("second write sent before the first B");
+      if (ar_seen[line][0] <= b_seen[line][1]) fail("read sent before the second write's B");
+    end
+    if (mem_get(line) != second) fail("memory does not hold the second write");
+  endtask
+
+  // ==========================================================================
   // Directed error cases
   // ==========================================================================
   task automatic expect_error(input logic [3:0] code, input logic [47:0] addr, input string what);
@@ -1286,6 +1458,10 @@ module tb;
         fail($sformatf("memory line %h differs", pool[i]));
     end
 
+    read_rr_phase();
+    write_order_phase();
+    if (err_log.size() != 0)
+      fail($sformatf("%0d error events in the ordering cases", err_log.size()));
     error_phase();
 
     $display("reads %0d writes %0d releases %0d snoops %0d (dirty %0d) evictions %0d (dirty %0d)",
