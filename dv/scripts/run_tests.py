@@ -159,14 +159,14 @@ def run_one(args, build, name, seed, options, binary, out):
         text = handle.read()
     passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
     detail = ""
-    match = re.search(r"^(ERROR.*|%Error.*|FILL_RATE.*)$", text, re.M)
+    match = re.search(r"^(ERROR.*|%Error.*|fill_rate build.*)$", text, re.M)
     if match:
         detail = match.group(1)[:150]
     if code == "timeout":
         detail = f"wall-clock time-out after {TIMEOUT} s"
     elif not passed and not detail:
         detail = f"exit {code}, no TEST PASSED line"
-    rate = re.search(r"^FILL_RATE.*$", text, re.M)
+    rate = re.search(r"^fill_rate build.*$", text, re.M)
     return name, build, seed, passed, time.time() - start, detail, rate.group(0) if rate else ""
 
 

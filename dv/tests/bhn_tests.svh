@@ -120,6 +120,46 @@ task automatic backpressure(int p);
   cfg.mem_bp     = p;
 endtask
 
+// Longest time a read (ReadShared, ReadUnique, Upgrade) has been outstanding,
+// counted from its first issue, so a retried read includes its wait
+longint read_age_worst;
+
+function automatic void sample_read_ages();
+  foreach (env.cores[c])
+  foreach (env.cores[c].pend[t]) begin
+    bhn_req r;
+    r = env.cores[c].pend[t];
+    if (!r.raw && ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE) ||
+                   (r.op == `BHN_OP_UPGRADE)) && (cycle - r.t_issue > read_age_worst))
+      read_age_worst = cycle - r.t_issue;
+  end
+endfunction
+
+task automatic wait_cycles_aging(int n);
+  repeat (n) begin
+    @(posedge clk);
+    sample_read_ages();
+  end
+endtask
+
+// Until no core has an operation queued or a read outstanding
+task automatic wait_reads(int limit = 200000);
+  longint start_cycle;
+  bit     busy;
+  start_cycle = cycle;
+  do begin
+    @(posedge clk);
+    sample_read_ages();
+    busy = 1'b0;
+    foreach (env.cores[c])
+    if ((env.cores[c].op_q.size() > 0) || (env.cores[c].reads_out > 0)) busy = 1'b1;
+    if (cycle - start_cycle > longint'(limit)) begin
+      env.sb.error($sformatf("reads still outstanding after %0d cycles", limit));
+      break;
+    end
+  end while (busy && !wd_fired && (env.sb.errors <= env.sb.max_errors));
+endtask
+
 // ============================================================================
 // Registers
 // ============================================================================
@@ -828,13 +868,19 @@ task automatic t_retry();
   finish_common();
 endtask
 
+// More reads than places (trackers and request queue entries), so RetryAck
+// and CreditGrant both run
 task automatic t_fairness();
-  int n;
+  int     n;
+  int     places;
   longint worst;
   start();
   cfg.max_reads = 4;
   cfg.capacity  = 4;
   n             = NUM_CORES;
+  places        = TRACKERS + ((BUILD == 0) ? 64 : (BUILD == 1) ? 8 : 2);
+  if (n * cfg.max_reads <= places)
+    env.sb.error($sformatf("%0d reads offered for %0d places", n * cfg.max_reads, places));
   for (int c = 0; c < n; c++) for (int k = 0; k < 10; k++) op(c, OP_LOAD, ln(c * 16 + k, 300 + k));
   wait_idle();
   if (env.sb.rr_order_errors > 0)
@@ -842,9 +888,66 @@ task automatic t_fairness();
   worst = 0;
   foreach (env.cores[c])
     if (env.cores[c].retry_wait_max > worst) worst = env.cores[c].retry_wait_max;
-  env.sb.note($sformatf("longest wait for a grant %0d cycles, %0d retries", worst, env.sb.retries));
-  if (env.sb.retries == 0) env.sb.error("fairness run caused no retry");
+  env.sb.note($sformatf(
+              "longest wait for a grant %0d cycles, %0d RetryAck, %0d CreditGrant, %0d places",
+              worst,
+              env.sb.retries,
+              env.sb.grants,
+              places
+              ));
+  if (env.sb.retries == 0) env.sb.error("fairness run caused no RetryAck");
+  if (env.sb.grants == 0) env.sb.error("fairness run caused no CreditGrant");
+  if (env.sb.grants != env.sb.retries)
+    env.sb.error($sformatf("%0d CreditGrant for %0d RetryAck", env.sb.grants, env.sb.retries));
   if (worst > 4000) env.sb.error($sformatf("a core waited %0d cycles for a grant", worst));
+  finish_common();
+endtask
+
+// Several ReadUnique requests, each to a line that every other core shares,
+// so their snoop responses arrive interleaved and the requests complete
+// together. Every request must finish within the time the RSP channel needs
+// for all the responses, plus two memory reads.
+task automatic t_snoop_fair();
+  int     writers;
+  int     responses;
+  longint bound;
+  line_t  lines     [$];
+  start();
+  cfg.capacity = 64;
+  writers      = (NUM_CORES >= 64) ? 8 : (NUM_CORES >= 16) ? 4 : 2;
+  for (int round = 0; round < 3; round++) begin
+    lines.delete();
+    cfg.snp_delay = (round == 0) ? 0 : (round == 1) ? 6 : 24;
+    for (int k = 0; k < writers; k++) lines.push_back(ln(1250 + 16 * round + k, 5));
+    for (int c = writers; c < NUM_CORES; c++) foreach (lines[k]) op(c, OP_LOAD, lines[k]);
+    wait_idle();
+
+    // the writers go at once, and in the last round a sharer of each line
+    // stores to it as well
+    read_age_worst = 0;
+    clear_snoops();
+    foreach (lines[k]) op(k, OP_STORE, lines[k]);
+    if (round == 2) foreach (lines[k]) op(writers + k, OP_STORE, lines[k]);
+    wait_reads();
+    wait_idle();
+
+    responses = writers * (NUM_CORES - writers) * ((round == 2) ? 2 : 1);
+    bound     = 2 * responses + 2 * cfg.mem_lat + cfg.snp_delay + 200;
+    $display(
+        "snoop_fair round %0d: %0d writers, %0d sharers, longest request %0d cycles (bound %0d)",
+        round, writers, NUM_CORES - writers, read_age_worst, bound);
+    if (read_age_worst > bound)
+      env.sb.error($sformatf(
+                   "round %0d: a request took %0d cycles, bound %0d", round, read_age_worst, bound
+                   ));
+    foreach (lines[k]) begin
+      int holders;
+      holders = 0;
+      foreach (env.cores[c]) if (env.cores[c].state(lines[k]) != CL_I) holders++;
+      if (holders != 1)
+        env.sb.error($sformatf("line %h held by %0d cores after the stores", lines[k], holders));
+    end
+  end
   finish_common();
 endtask
 
@@ -879,6 +982,152 @@ task automatic t_wbb_full();
   for (int k = 0; k < 48; k++) op(k, OP_FLUSH, ln(700 + k, 1));
   for (int k = 0; k < 48; k++) op(k + 1, OP_LOAD, ln(700 + k, 1));
   wait_idle();
+  finish_common();
+endtask
+
+// ============================================================================
+// Memory port
+// ============================================================================
+// Reads wait behind write-backs of their lines while the memory accepts
+// nothing. The memory then takes everything at once, stalls again until every
+// B response and R beat is due, and releases them together, so the waiting
+// reads and plain misses become ready in the same few cycles.
+task automatic t_mem_read_burst();
+  int    writers;
+  int    missers;
+  int    stall;
+  line_t written  [$];
+  line_t missed   [$];
+  int    base_writes;
+  int    rounds;
+  longint bound;
+  start();
+  cfg.capacity = 64;
+  writers      = (NUM_CORES >= 32) ? 8 : NUM_CORES / 4;
+  missers      = NUM_CORES - 2 * writers;
+  if (missers > 16) missers = 16;
+  stall          = 200;
+  read_age_worst = 0;
+
+  // dirty lines, two per writer
+  for (int w = 0; w < writers; w++)
+    for (int k = 0; k < 2; k++) begin
+      written.push_back(ln(1100 + 2 * w + k, 3));
+      op(w, OP_STORE, written[$]);
+    end
+  wait_idle();
+  base_writes = env.mem.writes;
+
+  // write-backs first, then the reads of those lines and the plain misses
+  cfg.mem_bp  = 100;
+  foreach (written[i]) op(i / 2, OP_FLUSH, written[i]);
+  wait_cycles_aging(60);
+  foreach (written[i]) op(writers + i / 2, OP_LOAD, written[i]);
+  for (int m = 0; m < missers; m++)
+    for (int k = 0; k < 2; k++) begin
+      missed.push_back(ln(1150 + 2 * m + k, 3));
+      op(2 * writers + m, OP_LOAD, missed[$]);
+    end
+  wait_cycles_aging(stall);
+  if (env.mem.writes != base_writes) env.sb.error("the memory took a write while it was stalled");
+
+  // take every write and queued read, then hold the answers until all are due
+  cfg.mem_bp = 0;
+  while ((env.mem.writes - base_writes < written.size()) && !wd_fired) wait_cycles_aging(1);
+  cfg.mem_bp = 100;
+  wait_cycles_aging(cfg.mem_lat + 40);
+  cfg.mem_bp = 0;
+  wait_reads();
+  wait_idle();
+
+  // every read of a written line went to memory, after its write
+  foreach (written[i])
+    if (!env.mem.ar_time.exists(written[i]))
+      env.sb.error($sformatf("read of written line %h was not served from memory", written[i]));
+  bound = 2 * stall + 3 * cfg.mem_lat + 4 * (written.size() + missed.size()) + 200;
+  $display(
+      "mem_read_burst: %0d reads after writes, %0d plain misses, longest read %0d cycles (bound %0d)",
+      written.size(), missed.size(), read_age_worst, bound);
+  if (read_age_worst > bound)
+    env.sb.error($sformatf("a read took %0d cycles, bound %0d", read_age_worst, bound));
+
+  // Each core writes a line back and reads it again, over and over, with the
+  // memory stalled at random, so reads keep waiting on writes for thousands
+  // of cycles. A fair port serves such a read within two memory latencies
+  // plus the transfers of every tracker and write-back line ahead of it, two
+  // beats each at 40% acceptance. Reads beyond the tracker count wait for a
+  // tracker to free, once per round of TRACKERS reads. The bound is twice
+  // that.
+  read_age_worst = 0;
+  cfg.mem_bp     = 60;
+  for (int k = 0; k < 12; k++)
+    for (int c = 0; c < NUM_CORES; c++) begin
+      line_t l;
+      l = ln(1400 + k * NUM_CORES + c, 6);
+      op(c, OP_STORE, l);
+      op(c, OP_FLUSH, l);
+      op(c, OP_LOAD, l);
+      op(c, OP_FLUSH, l);
+    end
+  wait_reads();
+  cfg.mem_bp = 0;
+  wait_idle();
+  rounds = (NUM_CORES * cfg.max_reads + TRACKERS - 1) / TRACKERS;
+  bound  = 2 * rounds * (2 * cfg.mem_lat + 5 * (TRACKERS + WBB_LINES));
+  $display("mem_read_burst: read after write-back, longest read %0d cycles (bound %0d)",
+           read_age_worst, bound);
+  if (read_age_worst > bound)
+    env.sb.error($sformatf(
+                 "a read after its write-back took %0d cycles, bound %0d", read_age_worst, bound));
+  finish_common();
+endtask
+
+// Several writes of one line in flight behind a slow B response, then a read
+// of the line from memory. Each line gets WriteClean, WriteClean and WriteBack
+// before the first B returns.
+task automatic t_mem_write_order();
+  int    lines;
+  int    base_writes;
+  int    in_flight_max;
+  line_t written [$];
+  bit    busy;
+  start();
+  cfg.capacity = 64;
+  cfg.mem_lat  = 400;
+  lines        = cores_used(8) / 2;
+  base_writes  = env.mem.writes;
+  for (int k = 0; k < lines; k++) begin
+    written.push_back(ln(1200 + k, 4));
+    op(k, OP_STORE, written[k]);
+    op(k, OP_WCLEAN, written[k]);
+    op(k, OP_STORE, written[k]);
+    op(k, OP_WCLEAN, written[k]);
+    op(k, OP_STORE, written[k]);
+    op(k, OP_FLUSH, written[k]);
+  end
+
+  // the owners are done once their WriteBack data has left
+  in_flight_max = 0;
+  do begin
+    @(posedge clk);
+    if (env.mesh.home_lines - env.mem.landed > in_flight_max)
+      in_flight_max = env.mesh.home_lines - env.mem.landed;
+    busy = 1'b0;
+    for (int k = 0; k < lines; k++) if (!env.cores[k].idle()) busy = 1'b1;
+  end while (busy && !wd_fired);
+  if (in_flight_max < 2)
+    env.sb.error($sformatf("at most %0d write in flight, so no two writes overlapped", in_flight_max
+                 ));
+  for (int k = 0; k < lines; k++) op(lines + k, OP_LOAD, written[k]);
+  wait_idle();
+
+  foreach (written[k]) begin
+    if (!env.mem.ar_time.exists(written[k]))
+      env.sb.error($sformatf("read of %h was not served from memory", written[k]));
+    expect_grant(lines + k, written[k], CL_E, "read after the writes");
+  end
+  $display("mem_write_order: %0d lines, %0d memory writes, at most %0d writes in flight", lines,
+           env.mem.writes - base_writes, in_flight_max);
   finish_common();
 endtask
 
@@ -1091,7 +1340,7 @@ task automatic t_random_errors();
       env.mesh.send_rsp(c, mk_rsp(`BHN_RSP_COMP_ACK, c, 9, `BHN_CS_I, 1'b0, 1'b0, {ln(951, n), 6'b0}
                         ));
       default:
-      env.cores[c].raw_req(`BHN_OP_TX_BEGIN, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
+      env.cores[c].raw_req(`BHN_OP_ATOM_SWAP, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
     endcase
   end
   wait_idle();
@@ -1129,7 +1378,10 @@ endtask
 // ============================================================================
 // Fill rate
 // ============================================================================
-task automatic t_fill_rate();
+// The target holds at two reads per core. Other counts (FILL_READS) are only
+// measured.
+task automatic t_fill_rate(bit with_target);
+  int            reads;
   int            per_core;
   int            total;
   longint        c0;
@@ -1141,11 +1393,17 @@ task automatic t_fill_rate();
   real           rate;
   real           lookups;
   real           target;
+  string         build_name;
   start();
-  cfg.capacity  = 2;
-  cfg.max_reads = (BUILD == 0) ? 1 : 2;
+  reads = 2;
+  void'($value$plusargs("FILL_READS=%d", reads));
+  if (with_target && (reads != 2))
+    env.sb.error($sformatf("the fill target is set for two reads per core, not %0d", reads));
+  cfg.max_reads = reads;
+  cfg.capacity  = (reads > 2) ? reads : 2;
   per_core      = (BUILD == 0) ? 40 : 80;
   target        = (BUILD == 0) ? 0.45 : 0.17;
+  build_name    = (BUILD == 0) ? "large" : (BUILD == 1) ? "small" : "proof";
   total         = per_core * NUM_CORES;
   for (int k = 0; k < per_core; k++)
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1153,6 +1411,8 @@ task automatic t_fill_rate();
       i = k * NUM_CORES + c;
       op(c, OP_LOAD, ln(i % SETS, 1000 + i / SETS));
     end
+
+  // window from a fifth to four fifths of the fills
   while (env.sb.fills < total / 5 && !wd_fired) @(posedge clk);
   apb_read(12'h048, l0);
   c0 = cycle;
@@ -1163,17 +1423,22 @@ task automatic t_fill_rate();
   f1 = env.sb.fills;
   rate    = real'(f1 - f0) / real'(c1 - c0);
   lookups = real'(l1 - l0) / real'(c1 - c0);
-  $display("FILL_RATE build %0d fills/cycle %0.3f lookups/cycle %0.3f target %0.2f", BUILD, rate,
-           lookups, target);
-  $display("FILL_RATE mean read latency %0.1f cycles, %0d RetryAck in %0d fills",
+
+  $display("fill_rate build %s reads %0d: %0.4f fills/cycle", build_name, reads, rate);
+  $display("fill_rate lookups/cycle %0.3f, window %0d cycles, target %0.2f%s", lookups, c1 - c0,
+           target, with_target ? "" : " (measured only)");
+  $display("fill_rate mean read latency %0.1f cycles, %0d RetryAck in %0d fills",
            real'(env.sb.fill_latency) / real'(env.sb.fills), env.sb.retries, env.sb.fills);
   if (env.sb.mem_fills > 0)
     $display(
-        "FILL_RATE mean issue to AR %0.1f cycles, last R beat to fill %0.1f cycles",
+        "fill_rate mean issue to AR %0.1f cycles, last R beat to fill %0.1f cycles",
         real'(env.sb.to_ar_latency) / real'(env.sb.mem_fills),
         real'(env.sb.from_r_latency) / real'(env.sb.mem_fills)
     );
-  if (rate < target) env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
+  if (c1 - c0 < 2000)
+    env.sb.error($sformatf("fill window spans %0d cycles, fewer than 2,000", c1 - c0));
+  if (with_target && (rate < target))
+    env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
   wait_idle();
   finish_common();
 endtask
@@ -1270,6 +1535,7 @@ task automatic run_test(string name);
     "evict_fwd_race":     t_evict_fwd_race();
     "retry":              t_retry();
     "fairness":           t_fairness();
+    "snoop_fair":         t_snoop_fair();
     "ack_full":           t_ack_full();
     "evb_full":           t_evb_full();
     "wbb_full":           t_wbb_full();
@@ -1277,6 +1543,8 @@ task automatic run_test(string name);
     "notsup":             t_notsup();
     "axi_err":            t_axi_err();
     "dma_slverr":         t_dma_slverr();
+    "mem_read_burst":     t_mem_read_burst();
+    "mem_write_order":    t_mem_write_order();
     "random":             t_random();
     "random_tiny":        t_random_tiny();
     "random_errors":      t_random_errors();
@@ -1285,8 +1553,14 @@ task automatic run_test(string name);
     "random_other_slice": t_random();
     "random_fast":        t_random_fast();
     "reset_mid":          t_reset_mid();
-    "fill_rate":          t_fill_rate();
+    "fill_rate":          t_fill_rate(1'b1);
+    "fill_rate_1":        t_fill_rate(1'b0);
+    "fill_rate_4":        t_fill_rate(1'b0);
     "writeback_rate":     t_writeback_rate();
+`ifdef BHN_TESTS_TX
+    default:              run_test_tx(name);
+`else
     default:              env.sb.error($sformatf("unknown test %s", name));
+`endif
   endcase
 endtask
