@@ -14,6 +14,8 @@ rtl/bhn_fifo.v
 rtl/bhn_grant_queue.v
 rtl/bhn_ingress.v
 rtl/bhn_maint.v
+rtl/bhn_mem_read.v
+rtl/bhn_mem_write.v
 rtl/bhn_mem_port.v
 rtl/bhn_plru.v
 rtl/bhn_popcount.v

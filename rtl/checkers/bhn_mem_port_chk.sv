@@ -469,8 +469,22 @@ module bhn_mem_port_chk #(
 
 endmodule
 
+// The read table and the write issue sit in the port's two submodules.
 bind bhn_mem_port bhn_mem_port_chk #(
     .TRACKERS   (TRACKERS),
     .WBB_LINES  (WBB_LINES),
     .WOT_ENTRIES(WOT_ENTRIES)
-) u_mem_port_chk (.*);
+) u_mem_port_chk (
+    .*,
+    .cm_valid_reg   (u_mem_write.cm_valid_reg),
+    .w_pending_reg  (u_mem_write.w_pending_reg),
+    .w_fifo_in_ready(u_mem_write.w_fifo_in_ready),
+    .mrd_valid_reg  (u_mem_read.mrd_valid_reg),
+    .mrd_id_reg     (u_mem_read.mrd_id_reg),
+    .mrd_line_reg   (u_mem_read.mrd_line_reg),
+    .ar_load        (u_mem_read.ar_load),
+    .ar_bypass      (u_mem_read.ar_bypass),
+    .ar_direct      (u_mem_read.ar_direct),
+    .ar_next_line   (u_mem_read.ar_next_line),
+    .ar_next_id     (u_mem_read.ar_next_id)
+);

@@ -7,6 +7,8 @@ rtl/macros/fakeregfile_32x46.v
 rtl/bhn_wb_buffer.v
 rtl/bhn_write_order.v
 rtl/bhn_tracker_arb.v
+rtl/bhn_mem_read.v
+rtl/bhn_mem_write.v
 rtl/bhn_mem_port.v
 rtl/bhn_xfer.v
 rtl/bhn_evict_buffer.v

@@ -559,8 +559,9 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (mrd_valid && !mrd_ready) cov_mrd_stall++;
-      if (u_mem_port.pend_valid_reg != 0) cov_ar_wait++;
-      if ((u_mem_port.cm_valid_reg & ~u_mem_port.cm_ready) != 0) cov_aw_same_line++;
+      if (u_mem_port.u_mem_read.pend_valid_reg != 0) cov_ar_wait++;
+      if ((u_mem_port.u_mem_write.cm_valid_reg & ~u_mem_port.u_mem_write.cm_ready) != 0)
+        cov_aw_same_line++;
       if (u_mem_port.wot_full) cov_wot_full++;
       if (trk_wbl_req_valid && !trk_wbl_req_ready) cov_wbl_full++;
       if (trk_wbl_req_valid && evb_wbl_req_valid) cov_wbl_contend++;
