@@ -22,6 +22,7 @@ rtl/bhn_popcount.v
 rtl/bhn_ram_1r1w.v
 rtl/bhn_ram_sp.v
 rtl/bhn_regs.v
+rtl/bhn_scrubber.v
 rtl/bhn_sharer_dec.v
 rtl/bhn_sharer_enc.v
 rtl/bhn_snoop.v
@@ -33,6 +34,11 @@ rtl/bhn_tracker_cam.v
 rtl/bhn_tracker_entry.v
 rtl/bhn_tracker_fifo.v
 rtl/bhn_tracker_rsp.v
+rtl/bhn_tx_record.v
+rtl/bhn_tx_table.v
+rtl/bhn_tx_rsp.v
+rtl/bhn_tx_abort.v
+rtl/bhn_tx_engine.v
 rtl/bhn_wb_buffer.v
 rtl/bhn_write_order.v
 rtl/bhn_xfer.v

@@ -13,7 +13,10 @@ rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_ingress_chk.sv
 rtl/checkers/bhn_mem_port_chk.sv
 rtl/checkers/bhn_regs_chk.sv
+rtl/checkers/bhn_scrubber_chk.sv
 rtl/checkers/bhn_sharer_chk.sv
 rtl/checkers/bhn_snoop_chk.sv
 rtl/checkers/bhn_tracker_chk.sv
+rtl/checkers/bhn_tx_engine_chk.sv
+rtl/checkers/bhn_tx_record_chk.sv
 rtl/checkers/bhn_xfer_chk.sv

@@ -1,0 +1,3 @@
+rtl/bhn_scrubber.v
+rtl/checkers/bhn_scrubber_chk.sv
+dv/unit/tx/tb_scrubber.sv

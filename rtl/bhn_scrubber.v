@@ -1,0 +1,231 @@
+// ============================================================================
+// bhn_scrubber.v : visits of marked sets and scrub pass parity
+// ============================================================================
+module bhn_scrubber #(
+    parameter SETS = 2048
+) (
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       init_active,
+    input  wire [                                5:0] scrub_period,
+    input  wire                                       tx_held,
+    input  wire [                           SETS-1:0] spec_set_map,
+    // visit request to the pipeline
+    output wire                                       scr_valid,
+    output wire                                       scr_urgent,
+    output wire [((SETS > 1) ? $clog2(SETS) : 1)-1:0] scr_set,
+    input  wire                                       scr_ready,
+    // pass boundaries to the engine
+    output wire                                       scrub_pass_end,
+    output wire                                       scrub_parity
+);
+
+  // ==========================================================================
+  // Sizes and constants
+  // ==========================================================================
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam GROUP_SIZE = (SETS < 32) ? SETS : 32;
+  localparam GROUPS = SETS / GROUP_SIZE;
+  localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam OFFSET_W = (GROUP_SIZE > 1) ? $clog2(GROUP_SIZE) : 1;
+  localparam OFFSET_STEPS = $clog2(2 * GROUP_SIZE);
+  localparam GROUP_STEPS = $clog2(2 * GROUPS);
+  localparam integer LAST_GROUP_INDEX = GROUPS - 1;
+  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_INDEX[GROUP_W-1:0];
+
+  localparam GAP_W = 7;
+  localparam [GAP_W-1:0] GAP_MAX = 7'd127;
+  localparam [GAP_W-1:0] PERIOD_ZERO = 7'd64;
+  localparam [GAP_W-1:0] PERIOD_HELD = 7'd16;
+
+  // Urgency is raised this many cycles before the period runs out, because
+  // the set interlock can hold a visit while its set is in D1 to D3.
+  localparam [GAP_W-1:0] URGENT_LEAD = 7'd4;
+
+  // A pass ends once its last visit has written its set in D3.
+  localparam [GAP_W-1:0] VISIT_DONE = 7'd4;
+
+  // ==========================================================================
+  // Group summary
+  // ==========================================================================
+  // The summary is one cycle behind the map. A mark it misses was made
+  // during the pass, and no epoch counts on this pass to clear it.
+  reg     [GROUPS-1:0] summary_reg;
+  reg     [GROUPS-1:0] summary_next;
+
+  integer              g;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      summary_next[g] = |spec_set_map[g*GROUP_SIZE+:GROUP_SIZE];
+    end
+  end
+
+  // ==========================================================================
+  // Group search
+  // ==========================================================================
+  reg  [   GROUP_W-1:0] next_group_reg;
+  reg                   search_done_reg;
+  reg  [    GROUPS-1:0] group_mask;
+  wire [    GROUPS-1:0] group_candidates;
+  reg  [  2*GROUPS-1:0] group_below;
+  wire [    GROUPS-1:0] group_first;
+  wire                  group_found;
+  reg  [   GROUP_W-1:0] found_group;
+  reg  [GROUP_SIZE-1:0] found_word;
+  wire                  last_group;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_mask[g] = (g >= next_group_reg);
+    end
+    group_below = {{GROUPS{1'b0}}, group_candidates} << 1;
+    for (g = 0; g < GROUP_STEPS; g = g + 1) begin
+      group_below = group_below | (group_below << (1 << g));
+    end
+  end
+
+  assign group_candidates = summary_reg & group_mask;
+  assign group_first = group_candidates & ~group_below[GROUPS-1:0];
+  assign group_found = |group_candidates;
+
+  always @(*) begin
+    found_group = {GROUP_W{1'b0}};
+    found_word  = {GROUP_SIZE{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      found_group = found_group | ({GROUP_W{group_first[g]}} & g[GROUP_W-1:0]);
+      found_word = found_word |
+          ({GROUP_SIZE{group_first[g]}} & spec_set_map[g*GROUP_SIZE+:GROUP_SIZE]);
+    end
+  end
+
+  assign last_group = (found_group == LAST_GROUP);
+
+  // ==========================================================================
+  // Word of the current group
+  // ==========================================================================
+  // Sets leave the word lowest first, one per cycle, and the next group is
+  // loaded in the cycle the last set leaves.
+  reg  [  GROUP_SIZE-1:0] word_reg;
+  // A map of one group has no group bits in its set numbers
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [     GROUP_W-1:0] word_group_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [2*GROUP_SIZE-1:0] word_below;
+  wire [  GROUP_SIZE-1:0] word_first;
+  wire [  GROUP_SIZE-1:0] word_rest;
+  reg  [    OFFSET_W-1:0] first_offset;
+  wire                    word_any;
+  wire                    emit;
+  wire                    load_word;
+
+  reg                     cand_valid_reg;
+  reg  [       SET_W-1:0] cand_set_reg;
+  wire [       SET_W-1:0] emit_set;
+  wire                    take;
+
+  always @(*) begin
+    word_below = {{GROUP_SIZE{1'b0}}, word_reg} << 1;
+    for (g = 0; g < OFFSET_STEPS; g = g + 1) begin
+      word_below = word_below | (word_below << (1 << g));
+    end
+    first_offset = {OFFSET_W{1'b0}};
+    for (g = 0; g < GROUP_SIZE; g = g + 1) begin
+      first_offset = first_offset | ({OFFSET_W{word_first[g]}} & g[OFFSET_W-1:0]);
+    end
+  end
+
+  assign word_first = word_reg & ~word_below[GROUP_SIZE-1:0];
+  assign word_rest  = word_reg & ~word_first;
+  assign word_any   = |word_reg;
+
+  generate
+    if (GROUPS > 1) begin : g_set_groups
+      assign emit_set = {word_group_reg, first_offset};
+    end else begin : g_set_single
+      assign emit_set = first_offset;
+    end
+  endgenerate
+
+  assign take = cand_valid_reg && scr_ready && !init_active;
+  assign emit = word_any && (!cand_valid_reg || take);
+  assign load_word = !search_done_reg && (!word_any || (emit && (word_rest == {GROUP_SIZE{1'b0}})));
+
+  // ==========================================================================
+  // Slot rate and pass end
+  // ==========================================================================
+  reg  [GAP_W-1:0] gap_reg;
+  reg              parity_reg;
+  wire [GAP_W-1:0] period;
+  wire [GAP_W-1:0] period_limit;
+  wire [GAP_W-1:0] urgent_gap;
+  wire             pass_end;
+
+  assign period = (scrub_period == 6'd0) ? PERIOD_ZERO : {1'b0, scrub_period};
+  assign period_limit = (tx_held && (period > PERIOD_HELD)) ? PERIOD_HELD : period;
+  assign urgent_gap = (period_limit > URGENT_LEAD) ? period_limit - URGENT_LEAD : {GAP_W{1'b0}};
+
+  assign pass_end = search_done_reg && !word_any && !cand_valid_reg && (gap_reg >= VISIT_DONE);
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summary_reg     <= {GROUPS{1'b0}};
+      next_group_reg  <= {GROUP_W{1'b0}};
+      search_done_reg <= 1'b0;
+      word_reg        <= {GROUP_SIZE{1'b0}};
+      word_group_reg  <= {GROUP_W{1'b0}};
+      cand_valid_reg  <= 1'b0;
+      cand_set_reg    <= {SET_W{1'b0}};
+      gap_reg         <= GAP_MAX;
+      parity_reg      <= 1'b0;
+    end else begin
+      summary_reg <= summary_next;
+
+      if (pass_end) begin
+        next_group_reg  <= {GROUP_W{1'b0}};
+        search_done_reg <= 1'b0;
+        parity_reg      <= !parity_reg;
+      end else if (load_word) begin
+        if (group_found) begin
+          next_group_reg  <= found_group + 1'b1;
+          search_done_reg <= last_group;
+        end else begin
+          search_done_reg <= 1'b1;
+        end
+      end
+
+      if (load_word) begin
+        word_reg       <= group_found ? found_word : {GROUP_SIZE{1'b0}};
+        word_group_reg <= found_group;
+      end else if (emit) begin
+        word_reg <= word_rest;
+      end
+
+      if (emit) begin
+        cand_valid_reg <= 1'b1;
+        cand_set_reg   <= emit_set;
+      end else if (take) begin
+        cand_valid_reg <= 1'b0;
+      end
+
+      if (take) begin
+        gap_reg <= 7'd1;
+      end else if (gap_reg != GAP_MAX) begin
+        gap_reg <= gap_reg + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign scr_valid      = cand_valid_reg && !init_active;
+  assign scr_urgent     = scr_valid && (gap_reg >= urgent_gap);
+  assign scr_set        = cand_set_reg;
+  assign scrub_pass_end = pass_end;
+  assign scrub_parity   = parity_reg;
+
+endmodule

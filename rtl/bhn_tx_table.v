@@ -1,0 +1,123 @@
+// ============================================================================
+// bhn_tx_table.v : transaction records of all cores
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tx_table #(
+    parameter NUM_CORES = 64
+) (
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    // TxBegin, Commit, core Abort
+    input  wire                                                 txc_valid,
+    output wire                                                 txc_ready,
+    input  wire [                            `BHN_REQ_OP_W-1:0] txc_op,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] txc_src,
+    input  wire [                               `BHN_TAG_W-1:0] txc_tag,
+    input  wire [                                `BHN_TS_W-1:0] txc_ts,
+    // AbortAck
+    input  wire                                                 aack_valid,
+    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] aack_src,
+    // slice abort requests
+    input  wire                                                 abr_valid,
+    input  wire [                                NUM_CORES-1:0] abr_cores,
+    input  wire [                              2*NUM_CORES-1:0] abr_epochs,
+    input  wire [                                NUM_CORES-1:0] abort_pending,
+    // scrub passes
+    input  wire                                                 scrub_pass_end,
+    input  wire                                                 scrub_parity,
+    // answers
+    input  wire [                                NUM_CORES-1:0] ans_take,
+    output wire [                                NUM_CORES-1:0] ans_valid,
+    output wire [                     `BHN_TAG_W*NUM_CORES-1:0] ans_tag,
+    output wire [                  `BHN_STATUS_W*NUM_CORES-1:0] ans_status,
+    // maps
+    output wire [                              4*NUM_CORES-1:0] live_map,
+    output wire [                              4*NUM_CORES-1:0] dead_map,
+    output wire [                      `BHN_TS_W*NUM_CORES-1:0] start_ts,
+    output wire                                                 tx_held,
+    // events
+    output wire [                                NUM_CORES-1:0] slice_abort,
+    output wire [                              2*NUM_CORES-1:0] slice_abort_epochs,
+    output wire                                                 core_abort,
+    output wire                                                 tx_state_err,
+    output wire                                                 unexp_ack
+);
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam SLOTS = 1 << CORE_W;
+
+  // ==========================================================================
+  // Request decode
+  // ==========================================================================
+  wire             req_begin = (txc_op == `BHN_OP_TX_BEGIN);
+  wire             req_commit = (txc_op == `BHN_OP_COMMIT);
+  wire [SLOTS-1:0] busy_slots;
+
+  // Each record checks its own busy flag, so the selected ready stays off the
+  // record update path.
+  assign txc_ready = !busy_slots[txc_src];
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+  wire [NUM_CORES-1:0] busy;
+  wire [NUM_CORES-1:0] held;
+  wire [NUM_CORES-1:0] core_abort_vec;
+  wire [NUM_CORES-1:0] err_vec;
+  wire [NUM_CORES-1:0] unexp_vec;
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CORES; c = c + 1) begin : g_core
+      localparam [CORE_W-1:0] INDEX = c;
+      wire txc_hit = txc_valid && !busy[c] && (txc_src == INDEX);
+      wire aack_hit = aack_valid && (aack_src == INDEX);
+
+      bhn_tx_record u_record (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .req_valid        (txc_hit),
+          .req_begin        (req_begin),
+          .req_commit       (req_commit),
+          .req_tag          (txc_tag),
+          .req_ts           (txc_ts),
+          .ack_valid        (aack_hit),
+          .abr_valid        (abr_valid && abr_cores[c]),
+          .abr_epoch        (abr_epochs[2*c+:2]),
+          .abort_pending    (abort_pending[c]),
+          .scrub_pass_end   (scrub_pass_end),
+          .scrub_parity     (scrub_parity),
+          .ans_take         (ans_take[c]),
+          .ans_valid        (ans_valid[c]),
+          .ans_tag          (ans_tag[`BHN_TAG_W*c+:`BHN_TAG_W]),
+          .ans_status       (ans_status[`BHN_STATUS_W*c+:`BHN_STATUS_W]),
+          .busy             (busy[c]),
+          .live             (live_map[4*c+:4]),
+          .dead             (dead_map[4*c+:4]),
+          .start_ts         (start_ts[`BHN_TS_W*c+:`BHN_TS_W]),
+          .held             (held[c]),
+          .slice_abort      (slice_abort[c]),
+          .slice_abort_epoch(slice_abort_epochs[2*c+:2]),
+          .core_abort       (core_abort_vec[c]),
+          .tx_state_err     (err_vec[c]),
+          .unexp_ack        (unexp_vec[c])
+      );
+    end
+    if (SLOTS > NUM_CORES) begin : g_pad
+      assign busy_slots = {{(SLOTS - NUM_CORES) {1'b0}}, busy};
+    end else begin : g_full
+      assign busy_slots = busy;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Summaries
+  // ==========================================================================
+  // Only the one core named by txc or aack can raise these in a cycle.
+  assign tx_held      = |held;
+  assign core_abort   = |core_abort_vec;
+  assign tx_state_err = |err_vec;
+  assign unexp_ack    = |unexp_vec;
+
+endmodule

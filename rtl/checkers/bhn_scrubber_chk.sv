@@ -1,0 +1,137 @@
+// ============================================================================
+// bhn_scrubber_chk.sv : scrub visit rate, marked sets and pass assertions
+// ============================================================================
+module bhn_scrubber_chk #(
+    parameter SETS = 2048
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       init_active,
+    input logic [                                5:0] scrub_period,
+    input logic                                       tx_held,
+    input logic [                           SETS-1:0] spec_set_map,
+    input logic                                       scr_valid,
+    input logic                                       scr_urgent,
+    input logic [((SETS > 1) ? $clog2(SETS) : 1)-1:0] scr_set,
+    input logic                                       scr_ready,
+    input logic                                       scrub_pass_end,
+    input logic                                       scrub_parity
+);
+
+  // A pass boundary costs the wait for the last D3 write and a new search,
+  // and the set interlock can hold an urgent visit for three more cycles.
+  localparam int PASS_GAP = 10;
+  localparam int INTERLOCK = 3;
+  localparam int VISIT_DONE = 4;
+
+  wire take = scr_valid && scr_ready;
+  wire marked = |spec_set_map;
+  int period;
+  int limit;
+  int since_take;
+  int gap;
+  int held_gap;
+  logic [SETS-1:0] due;
+
+  assign period = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
+  assign limit  = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
+
+  // ==========================================================================
+  // Gaps between visits
+  // ==========================================================================
+  // The gaps count only while a set is marked and the period is unchanged,
+  // and the held gap only while a TxBegin is held.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_take <= VISIT_DONE;
+      gap        <= 0;
+      held_gap   <= 0;
+    end else begin
+      since_take <= take ? 1 : since_take + 1;
+      gap <= (take || !marked || init_active || (scrub_period != $past(
+          scrub_period
+      ))) ? 0 : gap + 1;
+      held_gap <= (take || !marked || init_active || !tx_held || (scrub_period != $past(
+          scrub_period
+      ))) ? 0 : held_gap + 1;
+    end
+  end
+
+  a_visit_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(scrub_period) |-> gap <= limit);
+
+  a_visit_rate_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      scrub_period
+  ) |-> held_gap <= ((period < 16) ? limit : 16));
+
+  // ==========================================================================
+  // Visits
+  // ==========================================================================
+  a_no_visit_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !scr_valid);
+
+  a_visit_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> spec_set_map[scr_set]);
+
+  a_urgent_only_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_urgent |-> scr_valid);
+
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_valid && !scr_ready && !$rose(
+      init_active
+  ) |=> scr_valid && $stable(
+      scr_set
+  ));
+
+  // ==========================================================================
+  // Passes
+  // ==========================================================================
+  // Every set marked when a pass starts is visited before the pass ends.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due <= '0;
+    end else if (scrub_pass_end) begin
+      due <= spec_set_map;
+    end else if (take) begin
+      due[scr_set] <= 1'b0;
+    end
+  end
+
+  a_pass_covers_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> due == '0);
+
+  a_pass_after_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> since_take >= VISIT_DONE);
+
+  a_parity_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |=> scrub_parity != $past(
+      scrub_parity
+  ));
+
+  a_parity_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_pass_end |=> scrub_parity == $past(
+      scrub_parity
+  ));
+
+  c_urgent_visit :
+  cover property (@(posedge clk) disable iff (!rst_n) take && scr_urgent);
+
+endmodule
+
+bind bhn_scrubber bhn_scrubber_chk #(
+    .SETS(SETS)
+) u_bhn_scrubber_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_active   (init_active),
+    .scrub_period  (scrub_period),
+    .tx_held       (tx_held),
+    .spec_set_map  (spec_set_map),
+    .scr_valid     (scr_valid),
+    .scr_urgent    (scr_urgent),
+    .scr_set       (scr_set),
+    .scr_ready     (scr_ready),
+    .scrub_pass_end(scrub_pass_end),
+    .scrub_parity  (scrub_parity)
+);

@@ -1,0 +1,124 @@
+// ============================================================================
+// bhn_tx_engine_chk.sv : Abort flit, latency and handshake assertions
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tx_engine_chk #(
+    parameter NUM_CORES = 64
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             rsp_txe_valid,
+    input logic                             rsp_txe_ready,
+    input logic [           `BHN_RSP_W-1:0] rsp_txe_flit,
+    input logic                             snp_abt_valid,
+    input logic                             snp_abt_ready,
+    input logic [           `BHN_SNP_W-1:0] snp_abt_flit,
+    input logic [          4*NUM_CORES-1:0] live_map,
+    input logic [          4*NUM_CORES-1:0] dead_map,
+    input logic [            NUM_CORES-1:0] slice_abort,
+    input logic [            NUM_CORES-1:0] abort_pending,
+    input logic [$clog2(NUM_CORES + 1)-1:0] cnt_abort_other
+);
+
+  wire [`BHN_TGT_W-1:0] tgt_all = snp_abt_flit[`BHN_SNP_TGT];
+  wire [NUM_CORES-1:0] abort_tgt = tgt_all[NUM_CORES-1:0];
+  wire [1:0] abort_epoch = snp_abt_flit[`BHN_SNP_EPOCH];
+  wire abort_sent = snp_abt_valid && snp_abt_ready;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_txe_valid && !rsp_txe_ready |=> rsp_txe_valid && $stable(
+      rsp_txe_flit
+  ));
+
+  a_abort_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_abt_valid && !snp_abt_ready |=> snp_abt_valid && $stable(
+      snp_abt_flit
+  ));
+
+  a_abort_flit_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_abt_valid |-> (snp_abt_flit[`BHN_SNP_OP] == `BHN_SNP_ABORT) && (abort_tgt != '0));
+
+  generate
+    if (NUM_CORES < `BHN_TGT_W) begin : g_tgt_range
+      a_abort_tgt_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_abt_valid |-> (tgt_all[`BHN_TGT_W-1:NUM_CORES] == '0));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Abort latency
+  // ==========================================================================
+  // With no Abort waiting, the flit of a slice abort is valid two cycles on
+  a_abort_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slice_abort != '0) && (abort_pending == '0) |-> ##2 snp_abt_valid);
+
+  a_live_excludes_dead :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_map & dead_map) == '0);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(cnt_abort_other) <= NUM_CORES);
+
+  // ==========================================================================
+  // One Abort per core and epoch
+  // ==========================================================================
+  // An epoch may be aborted again only after it has been live once more.
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CORES; c = c + 1) begin : g_core
+      logic [3:0] sent_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          sent_reg <= 4'd0;
+        end else begin
+          for (int e = 0; e < 4; e++) begin
+            if (live_map[4*c+e]) begin
+              sent_reg[e] <= 1'b0;
+            end else if (abort_sent && abort_tgt[c] && (abort_epoch == e[1:0])) begin
+              sent_reg[e] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      a_abort_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          abort_sent && abort_tgt[c] |-> !sent_reg[abort_epoch]);
+
+      a_abort_of_dead_epoch :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_abt_valid && abort_tgt[c] |-> dead_map[4*c+int'(abort_epoch)]);
+    end
+  endgenerate
+
+  c_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_sent && ($countones(abort_tgt) > 1));
+
+endmodule
+
+bind bhn_tx_engine bhn_tx_engine_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_bhn_tx_engine_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rsp_txe_valid  (rsp_txe_valid),
+    .rsp_txe_ready  (rsp_txe_ready),
+    .rsp_txe_flit   (rsp_txe_flit),
+    .snp_abt_valid  (snp_abt_valid),
+    .snp_abt_ready  (snp_abt_ready),
+    .snp_abt_flit   (snp_abt_flit),
+    .live_map       (live_map),
+    .dead_map       (dead_map),
+    .slice_abort    (slice_abort),
+    .abort_pending  (abort_pending),
+    .cnt_abort_other(cnt_abort_other)
+);
