@@ -4,6 +4,11 @@
 +incdir+rtl/include
 rtl/bhn_ack_table.v
 rtl/bhn_age_matrix.v
+rtl/bhn_dir_ways.v
+rtl/bhn_dir_vectors.v
+rtl/bhn_dir_resolve.v
+rtl/bhn_conflict_arb.v
+rtl/bhn_dir_decide.v
 rtl/bhn_dir_pipe.v
 rtl/bhn_dir_victim.v
 rtl/bhn_dma_port.v

@@ -73,11 +73,30 @@ module bhn_dir_pipe #(
     // ------------------------------------------------------------------------
     // Speculation and policy
     // ------------------------------------------------------------------------
-    input wire [NUM_CORES*4-1:0] live_map,
-    // Policy applies to transactional conflicts only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                   older_wins,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ NUM_CORES*4-1:0] live_map,
+    input  wire [ NUM_CORES*4-1:0] dead_map,
+    input  wire [NUM_CORES*32-1:0] start_ts,
+    input  wire                    older_wins,
+    output wire                    abr_valid,
+    output wire [   NUM_CORES-1:0] abr_cores,
+    output wire [ NUM_CORES*2-1:0] abr_epochs,
+    output wire [             3:0] abr_cause,
+    output wire [   NUM_CORES-1:0] abr_false,
+
+    // ------------------------------------------------------------------------
+    // Scrub visits and flush lookups
+    // ------------------------------------------------------------------------
+    input  wire                    scr_valid,
+    input  wire                    scr_urgent,
+    input  wire [$clog2(SETS)-1:0] scr_set,
+    output wire                    scr_ready,
+    input  wire                    fl_valid,
+    input  wire [$clog2(SETS)-1:0] fl_set,
+    input  wire [$clog2(WAYS)-1:0] fl_way,
+    output wire                    fl_ready,
+    output wire                    fl_done_valid,
+    output wire                    fl_done_retry,
+    output wire                    fl_done_evict,
 
     // ------------------------------------------------------------------------
     // Locked ways
@@ -103,7 +122,8 @@ module bhn_dir_pipe #(
     // ------------------------------------------------------------------------
     output wire [SETS-1:0] spec_set_map,
     output wire            cnt_lookup,
-    output wire            cnt_evict
+    output wire            cnt_evict,
+    output wire            cnt_overflow
 );
 
   // ==========================================================================
@@ -122,18 +142,14 @@ module bhn_dir_pipe #(
   localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
   localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
   localparam ROW_BITS = WAYS * SLOT_W;
-  localparam CNT_W = $clog2(NUM_CORES + 1);
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam MACRO_ROWS = (ROWS * ROW_BITS > 4096) ? 1 : 0;
   localparam [31:0] BANK_MASK_WORD = DIR_BANKS - 1;
   localparam [SET_W-1:0] BANK_MASK = BANK_MASK_WORD[SET_W-1:0];
   localparam [31:0] ROWS_WORD = ROWS;
 
-  localparam [2:0] ENC_KEEP = 3'd0;
-  localparam [2:0] ENC_OWNER = 3'd1;
-  localparam [2:0] ENC_ADD = 3'd2;
-  localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR = 3'd4;
+  localparam ADDR_HI_W = `BHN_ADDR_W - 9 - SET_W;
+  localparam [2:0] FLUSH_PATIENCE = 3'd7;
 
   // Macro-backed arrays hold one entry in a 64-bit way slot, so a build whose
   // entry is wider than that does not elaborate.
@@ -148,32 +164,48 @@ module bhn_dir_pipe #(
   // ==========================================================================
   reg                      d1_valid_reg;
   reg                      d1_evict_reg;
+  reg                      d1_scrub_reg;
+  reg                      d1_flush_reg;
   reg  [  `BHN_ADDR_W-1:0] d1_addr_reg;
   reg  [       CORE_W-1:0] d1_src_reg;
   reg  [    `BHN_RC_W-1:0] d1_class_reg;
   reg  [        TRK_W-1:0] d1_id_reg;
   reg  [   `BHN_TAG_W-1:0] d1_rqtag_reg;
+  reg  [        WAY_W-1:0] d1_fl_way_reg;
 
   reg                      d2_valid_reg;
   reg                      d2_evict_reg;
+  reg                      d2_scrub_reg;
+  reg                      d2_flush_reg;
   reg  [  `BHN_ADDR_W-1:0] d2_addr_reg;
   reg  [       CORE_W-1:0] d2_src_reg;
   reg  [    `BHN_RC_W-1:0] d2_class_reg;
   reg  [        TRK_W-1:0] d2_id_reg;
   reg  [   `BHN_TAG_W-1:0] d2_rqtag_reg;
+  reg  [        WAY_W-1:0] d2_fl_way_reg;
   reg  [     ROW_BITS-1:0] d2_row_reg;
   reg  [         WAYS-1:0] d2_hit_reg;
   reg  [         WAYS-1:0] d2_way_valid_reg;
   reg  [         WAYS-1:0] d2_locked_reg;
   reg  [         WAYS-1:0] d2_live_spec_reg;
-  reg  [         WAYS-1:0] d2_has_spec_reg;
+  reg  [         WAYS-1:0] d2_dead_way_reg;
+  reg  [         WAYS-1:0] d2_own_live_reg;
+  reg  [         WAYS-1:0] d2_own_exact_reg;
+  reg  [       WAYS*3-1:0] d2_spec_live_reg;
+  reg  [         WAYS-1:0] d2_wr_live_reg;
+  reg  [         WAYS-1:0] d2_wr_dead_reg;
   reg  [    WAYS*WAYS-1:0] d2_count_gt_reg;
   reg  [       WAYS*3-1:0] d2_stale_ptr_reg;
   reg  [         WAYS-1:0] d2_stale_wr_reg;
   reg  [         WAYS-2:0] d2_plru_reg;
+  reg  [              3:0] d2_req_live_reg;
+  reg  [    NUM_CORES-1:0] d2_active_reg;
+  reg  [  NUM_CORES*2-1:0] d2_epoch_reg;
 
   reg                      d3_valid_reg;
   reg                      d3_evict_reg;
+  reg                      d3_scrub_reg;
+  reg                      d3_flush_reg;
   reg  [  `BHN_ADDR_W-1:0] d3_addr_reg;
   reg  [       CORE_W-1:0] d3_src_reg;
   reg  [        TRK_W-1:0] d3_id_reg;
@@ -184,12 +216,16 @@ module bhn_dir_pipe #(
   reg                      d3_insert_reg;
   reg  [         WAYS-1:0] d3_target_reg;
   reg  [        WAY_W-1:0] d3_way_reg;
-  reg  [         WAYS-1:0] d3_victim_reg;
   reg  [       SLOT_W-1:0] d3_entry_reg;
   reg  [              2:0] d3_op_reg;
   reg  [              2:0] d3_stale_ptr_reg;
   reg                      d3_stale_wr_reg;
-  reg  [         WAYS-1:0] d3_other_spec_reg;
+  reg  [       WAYS*3-1:0] d3_way_stale_ptr_reg;
+  reg  [         WAYS-1:0] d3_way_stale_wr_reg;
+  reg  [         WAYS-1:0] d3_way_dead_reg;
+  reg                      d3_spec_rd_reg;
+  reg                      d3_spec_wr_reg;
+  reg  [              1:0] d3_spec_epoch_reg;
   reg                      d3_replay_reg;
   reg                      d3_fail_reg;
   reg                      d3_snp_valid_reg;
@@ -204,9 +240,21 @@ module bhn_dir_pipe #(
   reg                      d3_wb_accept_reg;
   reg                      d3_need_ack_reg;
   reg                      d3_lock_reg;
+  reg  [    NUM_CORES-1:0] d3_victim_tgt_reg;
+  reg  [        TAG_W-1:0] d3_victim_tag_reg;
+  reg                      d3_victim_owner_e_reg;
+  reg                      d3_abort_reg;
+  reg  [    NUM_CORES-1:0] d3_abort_cores_reg;
+  reg  [    NUM_CORES-1:0] d3_abort_false_reg;
+  reg  [ `BHN_CAUSE_W-1:0] d3_abort_cause_reg;
+  reg  [  NUM_CORES*2-1:0] d3_epoch_reg;
+  reg                      d3_fl_retry_reg;
+  reg                      d3_fl_evict_reg;
 
   reg                      d4_insert_reg;
   reg                      turn_evict_reg;
+  reg  [              2:0] fl_wait_reg;
+  reg  [              2:0] slice_bits_reg;
 
   wire [        SET_W-1:0] d1_set = d1_addr_reg[9+:SET_W];
   wire [        SET_W-1:0] d2_set = d2_addr_reg[9+:SET_W];
@@ -224,27 +272,48 @@ module bhn_dir_pipe #(
   wire [        SET_W-1:0] iss_set = iss_addr[9+:SET_W];
   wire [        SET_W-1:0] evq_set = evq_head_addr[9+:SET_W];
 
-  wire                     iss_blocked;
-  wire                     evq_blocked;
+  // Set in D1 to D3, or bank written by D3
+  wire [              3:0] blocked;
 
-  assign iss_blocked = (d1_valid_reg && (d1_set == iss_set))
-      || (d2_valid_reg && (d2_set == iss_set)) || (d3_valid_reg && (d3_set == iss_set))
-      || (d3_write_reg && (((d3_set ^ iss_set) & BANK_MASK) == {SET_W{1'b0}}));
-  assign evq_blocked = (d1_valid_reg && (d1_set == evq_set))
-      || (d2_valid_reg && (d2_set == evq_set)) || (d3_valid_reg && (d3_set == evq_set))
-      || (d3_write_reg && (((d3_set ^ evq_set) & BANK_MASK) == {SET_W{1'b0}}));
+  genvar source;
+  generate
+    for (source = 0; source < 4; source = source + 1) begin : g_blocked
+      wire [SET_W-1:0] set = (source == 0) ? iss_set : (source == 1) ? evq_set
+          : (source == 2) ? scr_set : fl_set;
+      assign blocked[source] = (d1_valid_reg && (d1_set == set))
+          || (d2_valid_reg && (d2_set == set)) || (d3_valid_reg && (d3_set == set))
+          || (d3_write_reg && (((d3_set ^ set) & BANK_MASK) == {SET_W{1'b0}}));
+    end
+  endgenerate
 
-  // Evict queue and tracker alternate when both want the slot
+  wire iss_blocked = blocked[0];
+  wire evq_blocked = blocked[1];
+
+  // An urgent scrub visit, or a flush that has waited long enough, takes the
+  // slot ahead of the Evict queue and the tracker. Otherwise the Evict queue
+  // and tracker alternate, and flush and scrub use the slots they leave.
+  wire want_scrub = !init_active && scr_valid && !blocked[2];
+  wire want_flush = !init_active && fl_valid && !blocked[3];
+  wire urgent_scrub = want_scrub && scr_urgent;
+  wire flush_first = want_flush && (fl_wait_reg == FLUSH_PATIENCE);
+  wire preempt = urgent_scrub || flush_first;
   wire want_evict = !init_active && evq_head_valid && !evq_blocked;
   wire want_tracker = !init_active && iss_valid && !iss_blocked;
-  wire take_evict = want_evict && (!want_tracker || turn_evict_reg);
-  wire take_tracker = want_tracker && !take_evict;
+  wire take_evict = !preempt && want_evict && (!want_tracker || turn_evict_reg);
+  wire take_tracker = !preempt && want_tracker && !take_evict;
+  wire take_flush = want_flush && !urgent_scrub && (flush_first || (!want_evict && !want_tracker));
+  wire take_scrub = want_scrub && (urgent_scrub || (!want_flush && !want_evict && !want_tracker));
 
-  assign iss_ready = !init_active && !iss_blocked && !(want_evict && turn_evict_reg);
+  assign iss_ready = !init_active && !iss_blocked && !(want_evict && turn_evict_reg) && !preempt;
+  assign scr_ready = take_scrub;
+  assign fl_ready  = take_flush;
 
-  wire                   d0_valid = take_evict || take_tracker;
-  wire [`BHN_ADDR_W-1:0] d0_addr = take_evict ? evq_head_addr : iss_addr;
-  wire [      SET_W-1:0] d0_set = d0_addr[9+:SET_W];
+  wire d0_valid = take_evict || take_tracker || take_flush || take_scrub;
+  wire [SET_W-1:0] d0_maint_set = take_scrub ? scr_set : fl_set;
+  wire [`BHN_ADDR_W-1:0] d0_addr = take_evict ? evq_head_addr : take_tracker ? iss_addr
+      : {{ADDR_HI_W{1'b0}}, d0_maint_set, 9'd0};
+  wire [SET_W-1:0] d0_set = d0_addr[9+:SET_W];
+  wire [CORE_W-1:0] d0_src = take_evict ? evq_head_src : iss_src;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -253,6 +322,22 @@ module bhn_dir_pipe #(
       turn_evict_reg <= 1'b0;
     end else if (take_tracker) begin
       turn_evict_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || take_flush || !fl_valid) begin
+      fl_wait_reg <= 3'd0;
+    end else if (fl_wait_reg != FLUSH_PATIENCE) begin
+      fl_wait_reg <= fl_wait_reg + 3'd1;
+    end
+  end
+
+  // A flush names no address, so its victim line takes the slice bits of
+  // earlier requests. A valid way exists only after such a request.
+  always @(posedge clk) begin
+    if (take_evict || take_tracker) begin
+      slice_bits_reg <= d0_addr[8:6];
     end
   end
 
@@ -332,22 +417,27 @@ module bhn_dir_pipe #(
     if (!rst_n) begin
       d1_valid_reg <= 1'b0;
       d1_evict_reg <= 1'b0;
+      d1_scrub_reg <= 1'b0;
+      d1_flush_reg <= 1'b0;
     end else begin
       d1_valid_reg <= d0_valid;
       d1_evict_reg <= take_evict;
+      d1_scrub_reg <= take_scrub;
+      d1_flush_reg <= take_flush;
     end
   end
 
   always @(posedge clk) begin
-    d1_addr_reg  <= d0_addr;
-    d1_src_reg   <= take_evict ? evq_head_src : iss_src;
-    d1_class_reg <= iss_class;
-    d1_id_reg    <= iss_id;
-    d1_rqtag_reg <= evq_head_tag;
+    d1_addr_reg   <= d0_addr;
+    d1_src_reg    <= d0_src;
+    d1_class_reg  <= iss_class;
+    d1_id_reg     <= iss_id;
+    d1_rqtag_reg  <= evq_head_tag;
+    d1_fl_way_reg <= fl_way;
   end
 
   // ==========================================================================
-  // D1: tag compare, per-way decode, locked ways
+  // D1: tag compare, per-way decode, live map, locked ways
   // ==========================================================================
   wire [ROW_BITS-1:0] d1_row;
 
@@ -358,89 +448,76 @@ module bhn_dir_pipe #(
       assign d1_row = bank_rdata[0];
     end
   endgenerate
-  wire [     TAG_W-1:0] d1_tag = d1_addr_reg[TAG_LSB+:TAG_W];
-  wire [      WAYS-1:0] d1_hit;
-  wire [      WAYS-1:0] d1_way_valid;
-  wire [      WAYS-1:0] d1_live_spec;
-  wire [      WAYS-1:0] d1_has_spec;
-  wire [WAYS*CNT_W-1:0] d1_count;
-  wire [    WAYS*3-1:0] d1_stale_ptr;
-  wire [      WAYS-1:0] d1_stale_wr;
 
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_way
-      wire [`BHN_STATE_W-1:0] state;
-      wire [       TAG_W-1:0] tag;
-      // Holder vector and owner are decoded again for the selected way only.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [   NUM_CORES-1:0] holders;
-      wire [      CORE_W-1:0] owner;
-      /* verilator lint_on UNUSEDSIGNAL */
+  wire [       WAYS-1:0] d1_hit;
+  wire [       WAYS-1:0] d1_way_valid;
+  wire [       WAYS-1:0] d1_locked;
+  wire [       WAYS-1:0] d1_live_spec;
+  wire [       WAYS-1:0] d1_dead_way;
+  wire [       WAYS-1:0] d1_own_live;
+  wire [       WAYS-1:0] d1_own_exact;
+  wire [     WAYS*3-1:0] d1_spec_live;
+  wire [       WAYS-1:0] d1_wr_live;
+  wire [       WAYS-1:0] d1_wr_dead;
+  wire [  WAYS*WAYS-1:0] d1_count_gt;
+  wire [     WAYS*3-1:0] d1_stale_ptr;
+  wire [       WAYS-1:0] d1_stale_wr;
+  wire [            3:0] d1_req_live;
+  wire [  NUM_CORES-1:0] d1_active;
+  wire [NUM_CORES*2-1:0] d1_epoch;
 
-      bhn_sharer_dec #(
-          .NUM_CORES (NUM_CORES),
-          .SHARER_FMT(SHARER_FMT),
-          .TAG_W     (TAG_W),
-          .SLOT_W    (SLOT_W)
-      ) u_dec (
-          .entry    (d1_row[way*SLOT_W+:SLOT_W]),
-          .live_map (live_map),
-          .state    (state),
-          .tag      (tag),
-          .holders  (holders),
-          .owner    (owner),
-          .count    (d1_count[way*CNT_W+:CNT_W]),
-          .has_spec (d1_has_spec[way]),
-          .live_spec(d1_live_spec[way]),
-          .stale_ptr(d1_stale_ptr[way*3+:3]),
-          .stale_wr (d1_stale_wr[way])
-      );
-
-      assign d1_way_valid[way] = (state != `BHN_DS_I);
-      assign d1_hit[way]       = (state != `BHN_DS_I) && (tag == d1_tag);
-    end
-  endgenerate
-
-  // Sharer count compare matrix
-  // The victim choice needs every pairwise compare, so it is made here and
-  // D2 only masks it with the candidate pool.
-  reg     [WAYS*WAYS-1:0] d1_count_gt;
-  integer                 more_way;
-  integer                 less_way;
-  always @(*) begin
-    d1_count_gt = {(WAYS * WAYS) {1'b0}};
-    for (more_way = 0; more_way < WAYS; more_way = more_way + 1) begin
-      for (less_way = 0; less_way < WAYS; less_way = less_way + 1) begin
-        d1_count_gt[more_way*WAYS+less_way] = (more_way != less_way)
-            && (d1_count[more_way*CNT_W+:CNT_W] > d1_count[less_way*CNT_W+:CNT_W]);
-      end
-    end
-  end
-
-  reg     [WAYS-1:0] d1_locked;
-  integer            entry;
-  always @(*) begin
-    d1_locked = {WAYS{1'b0}};
-    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      if (lock_valid[entry] && (lock_set[entry*SET_W+:SET_W] == d1_set)) begin
-        d1_locked[lock_way[entry*WAY_W+:WAY_W]] = 1'b1;
-      end
-    end
-    for (entry = 0; entry < ACK_ENTRIES; entry = entry + 1) begin
-      if (alock_valid[entry] && (alock_set[entry*SET_W+:SET_W] == d1_set)) begin
-        d1_locked[alock_way[entry*WAY_W+:WAY_W]] = 1'b1;
-      end
-    end
-  end
+  bhn_dir_ways #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .SHARER_FMT (SHARER_FMT),
+      .TRACKERS   (TRACKERS),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .TAG_W      (TAG_W),
+      .SLOT_W     (SLOT_W)
+  ) u_ways (
+      .row        (d1_row),
+      .tag        (d1_addr_reg[TAG_LSB+:TAG_W]),
+      .set        (d1_set),
+      .maint      (d1_scrub_reg || d1_flush_reg),
+      .src        (d1_src_reg),
+      .live_map   (live_map),
+      .dead_map   (dead_map),
+      .lock_valid (lock_valid),
+      .lock_set   (lock_set),
+      .lock_way   (lock_way),
+      .alock_valid(alock_valid),
+      .alock_set  (alock_set),
+      .alock_way  (alock_way),
+      .hit        (d1_hit),
+      .way_valid  (d1_way_valid),
+      .locked     (d1_locked),
+      .live_spec  (d1_live_spec),
+      .dead_way   (d1_dead_way),
+      .own_live   (d1_own_live),
+      .own_exact  (d1_own_exact),
+      .spec_live  (d1_spec_live),
+      .wr_live    (d1_wr_live),
+      .wr_dead    (d1_wr_dead),
+      .count_gt   (d1_count_gt),
+      .stale_ptr  (d1_stale_ptr),
+      .stale_wr   (d1_stale_wr),
+      .req_live   (d1_req_live),
+      .active     (d1_active),
+      .epoch      (d1_epoch)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       d2_valid_reg <= 1'b0;
       d2_evict_reg <= 1'b0;
+      d2_scrub_reg <= 1'b0;
+      d2_flush_reg <= 1'b0;
     end else begin
       d2_valid_reg <= d1_valid_reg;
       d2_evict_reg <= d1_evict_reg;
+      d2_scrub_reg <= d1_scrub_reg;
+      d2_flush_reg <= d1_flush_reg;
     end
   end
 
@@ -450,108 +527,30 @@ module bhn_dir_pipe #(
     d2_class_reg     <= d1_class_reg;
     d2_id_reg        <= d1_id_reg;
     d2_rqtag_reg     <= d1_rqtag_reg;
+    d2_fl_way_reg    <= d1_fl_way_reg;
     d2_row_reg       <= d1_row;
     d2_hit_reg       <= d1_hit;
     d2_way_valid_reg <= d1_way_valid;
     d2_locked_reg    <= d1_locked;
     d2_live_spec_reg <= d1_live_spec;
-    d2_has_spec_reg  <= d1_has_spec;
+    d2_dead_way_reg  <= d1_dead_way;
+    d2_own_live_reg  <= d1_own_live;
+    d2_own_exact_reg <= d1_own_exact;
+    d2_spec_live_reg <= d1_spec_live;
+    d2_wr_live_reg   <= d1_wr_live;
+    d2_wr_dead_reg   <= d1_wr_dead;
     d2_count_gt_reg  <= d1_count_gt;
     d2_stale_ptr_reg <= d1_stale_ptr;
     d2_stale_wr_reg  <= d1_stale_wr;
     d2_plru_reg      <= plru_bits;
+    d2_req_live_reg  <= d1_req_live;
+    d2_active_reg    <= d1_active;
+    d2_epoch_reg     <= d1_epoch;
   end
 
   // ==========================================================================
-  // D2: hit select, victim choice, directory decision
+  // D2: hit select, conflicts, victim choice, directory decision
   // ==========================================================================
-  reg     [SLOT_W-1:0] hit_entry;
-  reg     [ WAY_W-1:0] hit_way;
-  reg     [       2:0] hit_stale_ptr;
-  reg                  hit_stale_wr;
-  integer              i;
-
-  always @(*) begin
-    hit_entry     = {SLOT_W{1'b0}};
-    hit_way       = {WAY_W{1'b0}};
-    hit_stale_ptr = 3'b000;
-    hit_stale_wr  = 1'b0;
-    for (i = 0; i < WAYS; i = i + 1) begin
-      if (d2_hit_reg[i]) begin
-        hit_entry     = hit_entry | d2_row_reg[i*SLOT_W+:SLOT_W];
-        hit_way       = hit_way | i[WAY_W-1:0];
-        hit_stale_ptr = hit_stale_ptr | d2_stale_ptr_reg[i*3+:3];
-        hit_stale_wr  = hit_stale_wr | d2_stale_wr_reg[i];
-      end
-    end
-  end
-
-  wire                    hit_any = (d2_hit_reg != {WAYS{1'b0}});
-  wire [`BHN_STATE_W-1:0] hit_state;
-  wire [   NUM_CORES-1:0] hit_holders;
-  wire [      CORE_W-1:0] hit_owner;
-
-  // Only the holders of the selected way are used here. Its speculation
-  // flags come from D1.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       TAG_W-1:0] hit_tag;
-  wire [       CNT_W-1:0] hit_count;
-  wire                    hit_has_spec;
-  wire                    hit_live_spec;
-  wire [             2:0] hit_dec_stale_ptr;
-  wire                    hit_dec_stale_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bhn_sharer_dec #(
-      .NUM_CORES (NUM_CORES),
-      .SHARER_FMT(SHARER_FMT),
-      .TAG_W     (TAG_W),
-      .SLOT_W    (SLOT_W)
-  ) u_hit_dec (
-      .entry    (hit_entry),
-      .live_map (live_map),
-      .state    (hit_state),
-      .tag      (hit_tag),
-      .holders  (hit_holders),
-      .owner    (hit_owner),
-      .count    (hit_count),
-      .has_spec (hit_has_spec),
-      .live_spec(hit_live_spec),
-      .stale_ptr(hit_dec_stale_ptr),
-      .stale_wr (hit_dec_stale_wr)
-  );
-
-  wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src_reg;
-  wire                 names_requester = hit_any && hit_holders[d2_src_reg];
-
-  // A coarse vector names a whole group, so it cannot tell whether the
-  // requester of an Upgrade still holds its copy. Such an Upgrade fails and the
-  // core reads the line again.
-  wire                 hit_coarse = (SHARER_FMT == 0) && hit_any && hit_entry[2+TAG_W];
-  wire [NUM_CORES-1:0] others = hit_holders & ~requester_bit;
-  wire                 any_others = (others != {NUM_CORES{1'b0}});
-  wire                 hit_e = hit_any && (hit_state == `BHN_DS_E);
-
-  // Victim
-  wire                 victim_found;
-  wire [     WAYS-1:0] victim;
-  wire [    WAY_W-1:0] victim_way;
-  wire                 victim_valid;
-
-  bhn_dir_victim #(
-      .WAYS(WAYS)
-  ) u_victim (
-      .way_valid   (d2_way_valid_reg),
-      .locked      (d2_locked_reg),
-      .live_spec   (d2_live_spec_reg),
-      .count_gt    (d2_count_gt_reg),
-      .plru        (d2_plru_reg),
-      .found       (victim_found),
-      .victim      (victim),
-      .victim_way  (victim_way),
-      .victim_valid(victim_valid)
-  );
-
   // Insertions of the last two cycles may not be in the free count yet.
   wire [EVB_CNT_W-1:0] evb_in_flight;
 
@@ -559,293 +558,243 @@ module bhn_dir_pipe #(
       + {{(EVB_CNT_W - 1) {1'b0}}, d4_insert_reg};
   wire                     evb_room = (evb_free_count > evb_in_flight);
 
-  // Decision
-  reg  [              2:0] op;
-  reg                      write;
-  reg                      touch;
-  reg                      allocate;
-  reg                      replay;
-  reg                      fail;
-  reg                      snp_valid;
-  reg  [`BHN_SNP_OP_W-1:0] snp_op;
-  reg  [    NUM_CORES-1:0] snp_tgt;
-  reg                      need_wbl;
-  reg                      data_mem;
-  reg                      data_none;
-  reg  [ `BHN_STATE_W-1:0] grant;
-  reg  [`BHN_STATUS_W-1:0] status;
-  reg                      wb_accept;
-  reg                      need_ack;
-  reg                      lock;
+  wire [              2:0] op;
+  wire                     write;
+  wire                     touch;
+  wire                     insert;
+  wire                     replay;
+  wire                     fail;
+  wire                     snp_valid;
+  wire [`BHN_SNP_OP_W-1:0] snp_op;
+  wire [    NUM_CORES-1:0] snp_tgt;
+  wire [       CORE_W-1:0] fwd_owner;
+  wire                     need_wbl;
+  wire                     data_mem;
+  wire                     data_none;
+  wire [ `BHN_STATE_W-1:0] grant;
+  wire [`BHN_STATUS_W-1:0] status;
+  wire                     wb_accept;
+  wire                     need_ack;
+  wire                     lock;
+  wire [         WAYS-1:0] target;
+  wire [        WAY_W-1:0] way_chosen;
+  wire [       SLOT_W-1:0] entry_chosen;
+  wire [              2:0] entry_stale_ptr;
+  wire                     entry_stale_wr;
+  wire                     spec_rd_set;
+  wire                     spec_wr_set;
+  wire [              1:0] spec_epoch;
+  wire [    NUM_CORES-1:0] victim_holders;
+  wire [        TAG_W-1:0] victim_tag;
+  wire                     victim_owner_e;
+  wire [    NUM_CORES-1:0] abort_cores;
+  wire [    NUM_CORES-1:0] abort_false;
+  wire [ `BHN_CAUSE_W-1:0] abort_cause;
+  wire                     fl_retry;
+  wire                     fl_evict;
 
-  always @(*) begin
-    op        = ENC_KEEP;
-    write     = 1'b0;
-    touch     = 1'b0;
-    allocate  = 1'b0;
-    replay    = 1'b0;
-    fail      = 1'b0;
-    snp_valid = 1'b0;
-    snp_op    = `BHN_SNP_INV;
-    snp_tgt   = {NUM_CORES{1'b0}};
-    need_wbl  = 1'b0;
-    data_mem  = 1'b0;
-    data_none = 1'b0;
-    grant     = `BHN_CS_I;
-    status    = `BHN_ST_OK;
-    wb_accept = 1'b0;
-    need_ack  = 1'b0;
-    lock      = 1'b0;
-
-    if (d2_evict_reg) begin
-
-      // Evict removes the requester, hit or miss
-      if (names_requester) begin
-        op    = ENC_REMOVE;
-        write = 1'b1;
-      end
-
-    end else begin
-      case (d2_class_reg)
-
-        // --------------------------------------------------------------------
-        // Reads
-        // --------------------------------------------------------------------
-        `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE: begin
-          write    = 1'b1;
-          touch    = 1'b1;
-          need_ack = 1'b1;
-          lock     = 1'b1;
-          if (!hit_any) begin
-            allocate = 1'b1;
-            op       = ENC_OWNER;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_E;
-            replay   = !victim_found || (victim_valid && !evb_room);
-          end else if (hit_e && !names_requester) begin
-            snp_valid = 1'b1;
-            snp_tgt   = hit_holders;
-            need_wbl  = 1'b1;
-            if (d2_class_reg == `BHN_RC_READ_SHARED) begin
-              snp_op = `BHN_SNP_FWD_SHARED;
-              op     = ENC_ADD;
-              grant  = `BHN_CS_S;
-            end else begin
-              snp_op = `BHN_SNP_FWD_UNIQUE;
-              op     = ENC_OWNER;
-              grant  = `BHN_CS_E;
-            end
-          end else if (!any_others) begin
-            op       = ENC_OWNER;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_E;
-          end else if (d2_class_reg == `BHN_RC_READ_SHARED) begin
-            op       = ENC_ADD;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_S;
-          end else begin
-            op        = ENC_OWNER;
-            data_mem  = 1'b1;
-            grant     = `BHN_CS_E;
-            snp_valid = 1'b1;
-            snp_tgt   = others;
-          end
-        end
-
-        // --------------------------------------------------------------------
-        // Upgrade
-        // --------------------------------------------------------------------
-        `BHN_RC_UPGRADE: begin
-          data_none = 1'b1;
-          if (names_requester && !hit_coarse) begin
-            op        = ENC_OWNER;
-            write     = 1'b1;
-            touch     = 1'b1;
-            grant     = `BHN_CS_E;
-            need_ack  = 1'b1;
-            lock      = 1'b1;
-            snp_valid = any_others;
-            snp_tgt   = others;
-          end else begin
-            status = `BHN_ST_FAIL;
-          end
-        end
-
-        // --------------------------------------------------------------------
-        // Write-backs
-        // --------------------------------------------------------------------
-        `BHN_RC_WRITE_BACK: begin
-          data_none = 1'b1;
-          if (hit_e && names_requester) begin
-            op        = ENC_CLEAR;
-            write     = 1'b1;
-            wb_accept = 1'b1;
-          end else if (names_requester) begin
-            op    = ENC_REMOVE;
-            write = 1'b1;
-          end
-        end
-
-        `BHN_RC_WRITE_CLEAN: begin
-          data_none = 1'b1;
-          if (hit_e && names_requester) begin
-            wb_accept = 1'b1;
-            lock      = 1'b1;
-          end
-        end
-
-        // A class this pipeline does not decide fails without a change
-        default: begin
-          fail      = 1'b1;
-          status    = `BHN_ST_FAIL;
-          data_none = 1'b1;
-        end
-      endcase
-    end
-
-    if (replay) begin
-      write = 1'b0;
-      touch = 1'b0;
-      lock  = 1'b0;
-    end
-  end
-
-  wire [WAYS-1:0] target = allocate ? victim : d2_hit_reg;
+  bhn_dir_decide #(
+      .NUM_CORES (NUM_CORES),
+      .WAYS      (WAYS),
+      .SHARER_FMT(SHARER_FMT),
+      .TAG_W     (TAG_W),
+      .SLOT_W    (SLOT_W)
+  ) u_decide (
+      .clk            (clk),
+      .d0_src         (d0_src),
+      .d1_src         (d1_src_reg),
+      .start_ts       (start_ts),
+      .evict          (d2_evict_reg),
+      .scrub          (d2_scrub_reg),
+      .flush          (d2_flush_reg),
+      .fl_way         (d2_fl_way_reg),
+      .req_class      (d2_class_reg),
+      .src            (d2_src_reg),
+      .req_live       (d2_req_live_reg),
+      .active         (d2_active_reg),
+      .older_wins     (older_wins),
+      .evb_room       (evb_room),
+      .row            (d2_row_reg),
+      .hit            (d2_hit_reg),
+      .way_valid      (d2_way_valid_reg),
+      .locked         (d2_locked_reg),
+      .live_spec      (d2_live_spec_reg),
+      .dead_way       (d2_dead_way_reg),
+      .own_live       (d2_own_live_reg),
+      .own_exact      (d2_own_exact_reg),
+      .spec_live      (d2_spec_live_reg),
+      .wr_live        (d2_wr_live_reg),
+      .wr_dead        (d2_wr_dead_reg),
+      .stale_ptr      (d2_stale_ptr_reg),
+      .stale_wr       (d2_stale_wr_reg),
+      .count_gt       (d2_count_gt_reg),
+      .plru           (d2_plru_reg),
+      .op             (op),
+      .write          (write),
+      .touch          (touch),
+      .insert         (insert),
+      .replay         (replay),
+      .fail           (fail),
+      .snp_valid      (snp_valid),
+      .snp_op         (snp_op),
+      .snp_tgt        (snp_tgt),
+      .owner          (fwd_owner),
+      .need_wbl       (need_wbl),
+      .data_mem       (data_mem),
+      .data_none      (data_none),
+      .grant          (grant),
+      .status         (status),
+      .wb_accept      (wb_accept),
+      .need_ack       (need_ack),
+      .lock           (lock),
+      .target         (target),
+      .way            (way_chosen),
+      .entry          (entry_chosen),
+      .entry_stale_ptr(entry_stale_ptr),
+      .entry_stale_wr (entry_stale_wr),
+      .spec_rd_set    (spec_rd_set),
+      .spec_wr_set    (spec_wr_set),
+      .spec_epoch     (spec_epoch),
+      .victim_holders (victim_holders),
+      .victim_tag     (victim_tag),
+      .victim_owner_e (victim_owner_e),
+      .abort_cores    (abort_cores),
+      .abort_false    (abort_false),
+      .abort_cause    (abort_cause),
+      .fl_retry       (fl_retry),
+      .fl_evict       (fl_evict)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       d3_valid_reg  <= 1'b0;
       d3_evict_reg  <= 1'b0;
+      d3_scrub_reg  <= 1'b0;
+      d3_flush_reg  <= 1'b0;
       d3_write_reg  <= 1'b0;
       d3_touch_reg  <= 1'b0;
       d3_insert_reg <= 1'b0;
+      d3_abort_reg  <= 1'b0;
       d4_insert_reg <= 1'b0;
     end else begin
       d3_valid_reg  <= d2_valid_reg;
       d3_evict_reg  <= d2_evict_reg;
+      d3_scrub_reg  <= d2_scrub_reg;
+      d3_flush_reg  <= d2_flush_reg;
       d3_write_reg  <= d2_valid_reg && write;
       d3_touch_reg  <= d2_valid_reg && touch;
-      d3_insert_reg <= d2_valid_reg && allocate && !replay && victim_valid;
+      d3_insert_reg <= d2_valid_reg && insert;
+      d3_abort_reg  <= d2_valid_reg && (abort_cores != {NUM_CORES{1'b0}});
       d4_insert_reg <= d3_insert_reg;
     end
   end
 
   always @(posedge clk) begin
-    d3_addr_reg       <= d2_addr_reg;
-    d3_src_reg        <= d2_src_reg;
-    d3_id_reg         <= d2_id_reg;
-    d3_rqtag_reg      <= d2_rqtag_reg;
-    d3_row_reg        <= d2_row_reg;
-    d3_target_reg     <= target;
-    d3_way_reg        <= allocate ? victim_way : hit_way;
-    d3_victim_reg     <= victim;
-    d3_entry_reg      <= hit_entry;
-    d3_op_reg         <= op;
-    d3_stale_ptr_reg  <= hit_stale_ptr;
-    d3_stale_wr_reg   <= hit_stale_wr;
-    d3_other_spec_reg <= d2_has_spec_reg & ~target;
-    d3_replay_reg     <= replay;
-    d3_fail_reg       <= fail;
-    d3_snp_valid_reg  <= snp_valid;
-    d3_snp_op_reg     <= snp_op;
-    d3_snp_tgt_reg    <= snp_tgt;
-    d3_owner_reg      <= hit_owner;
-    d3_need_wbl_reg   <= need_wbl;
-    d3_data_mem_reg   <= data_mem;
-    d3_data_none_reg  <= data_none;
-    d3_grant_reg      <= grant;
-    d3_status_reg     <= status;
-    d3_wb_accept_reg  <= wb_accept;
-    d3_need_ack_reg   <= need_ack;
-    d3_lock_reg       <= lock;
+    d3_addr_reg           <= d2_addr_reg;
+    d3_src_reg            <= d2_src_reg;
+    d3_id_reg             <= d2_id_reg;
+    d3_rqtag_reg          <= d2_rqtag_reg;
+    d3_row_reg            <= d2_row_reg;
+    d3_target_reg         <= target;
+    d3_way_reg            <= way_chosen;
+    d3_entry_reg          <= entry_chosen;
+    d3_op_reg             <= op;
+    d3_stale_ptr_reg      <= entry_stale_ptr;
+    d3_stale_wr_reg       <= entry_stale_wr;
+    d3_way_stale_ptr_reg  <= d2_stale_ptr_reg;
+    d3_way_stale_wr_reg   <= d2_stale_wr_reg;
+    d3_way_dead_reg       <= d2_wr_dead_reg;
+    d3_spec_rd_reg        <= spec_rd_set;
+    d3_spec_wr_reg        <= spec_wr_set;
+    d3_spec_epoch_reg     <= spec_epoch;
+    d3_replay_reg         <= replay;
+    d3_fail_reg           <= fail;
+    d3_snp_valid_reg      <= snp_valid;
+    d3_snp_op_reg         <= snp_op;
+    d3_snp_tgt_reg        <= snp_tgt;
+    d3_owner_reg          <= fwd_owner;
+    d3_need_wbl_reg       <= need_wbl;
+    d3_data_mem_reg       <= data_mem;
+    d3_data_none_reg      <= data_none;
+    d3_grant_reg          <= grant;
+    d3_status_reg         <= status;
+    d3_wb_accept_reg      <= wb_accept;
+    d3_need_ack_reg       <= need_ack;
+    d3_lock_reg           <= lock;
+    d3_victim_tgt_reg     <= victim_holders;
+    d3_victim_tag_reg     <= victim_tag;
+    d3_victim_owner_e_reg <= victim_owner_e;
+    d3_abort_cores_reg    <= abort_cores;
+    d3_abort_false_reg    <= abort_false;
+    d3_abort_cause_reg    <= abort_cause;
+    d3_epoch_reg          <= d2_epoch_reg;
+    d3_fl_retry_reg       <= fl_retry;
+    d3_fl_evict_reg       <= fl_evict;
   end
 
   // ==========================================================================
-  // D3: encode, write, results
+  // D3: encode, resolve, write, results
   // ==========================================================================
   wire [SLOT_W-1:0] new_entry;
   wire              new_has_spec;
+  wire              new_overflow;
 
-  // Only transactional requests register speculation, and this pipeline
-  // decides none of them, so the set inputs are held low.
   bhn_sharer_enc #(
       .NUM_CORES (NUM_CORES),
       .SHARER_FMT(SHARER_FMT),
       .TAG_W     (TAG_W),
       .SLOT_W    (SLOT_W)
   ) u_enc (
-      .entry_in   (d3_entry_reg),
-      .op         (d3_op_reg),
-      .core       (d3_src_reg),
-      .tag_in     (d3_addr_reg[TAG_LSB+:TAG_W]),
-      .stale_ptr  (d3_stale_ptr_reg),
-      .stale_wr   (d3_stale_wr_reg),
-      .spec_rd_set(1'b0),
-      .spec_wr_set(1'b0),
-      .spec_epoch (2'b00),
-      .entry_out  (new_entry),
-      .has_spec   (new_has_spec)
+      .entry_in    (d3_entry_reg),
+      .op          (d3_op_reg),
+      .core        (d3_src_reg),
+      .tag_in      (d3_addr_reg[TAG_LSB+:TAG_W]),
+      .stale_ptr   (d3_stale_ptr_reg),
+      .stale_wr    (d3_stale_wr_reg),
+      .spec_rd_set (d3_spec_rd_reg),
+      .spec_wr_set (d3_spec_wr_reg),
+      .spec_epoch  (d3_spec_epoch_reg),
+      .entry_out   (new_entry),
+      .has_spec    (new_has_spec),
+      .overflow_new(new_overflow)
   );
+
+  // Every other way of the row is written back with its stale bits resolved
+  wire [WAYS-1:0] resolved_spec;
 
   genvar slot;
   generate
     for (slot = 0; slot < WAYS; slot = slot + 1) begin : g_slot
-      assign d3_row_new[slot*SLOT_W+:SLOT_W] = d3_target_reg[slot] ? new_entry
-          : d3_row_reg[slot*SLOT_W+:SLOT_W];
+      wire [SLOT_W-1:0] resolved;
+
+      bhn_dir_resolve #(
+          .NUM_CORES (NUM_CORES),
+          .SHARER_FMT(SHARER_FMT),
+          .TAG_W     (TAG_W),
+          .SLOT_W    (SLOT_W)
+      ) u_resolve (
+          .entry_in (d3_row_reg[slot*SLOT_W+:SLOT_W]),
+          .stale_ptr(d3_way_stale_ptr_reg[slot*3+:3]),
+          .stale_wr (d3_way_stale_wr_reg[slot]),
+          .wr_dead  (d3_way_dead_reg[slot]),
+          .entry_out(resolved),
+          .has_spec (resolved_spec[slot])
+      );
+
+      assign d3_row_new[slot*SLOT_W+:SLOT_W] = d3_target_reg[slot] ? new_entry : resolved;
     end
   endgenerate
 
-  // Victim entry to the eviction buffer
-  reg [SLOT_W-1:0] victim_entry;
-  always @(*) begin
-    victim_entry = {SLOT_W{1'b0}};
-    for (i = 0; i < WAYS; i = i + 1) begin
-      if (d3_victim_reg[i]) begin
-        victim_entry = victim_entry | d3_row_reg[i*SLOT_W+:SLOT_W];
-      end
-    end
-  end
-
-  wire [`BHN_STATE_W-1:0] victim_state;
-  wire [       TAG_W-1:0] victim_tag;
-  wire [   NUM_CORES-1:0] victim_holders;
-
-  // The eviction buffer takes the victim's state, tag and holders only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      CORE_W-1:0] victim_owner;
-  wire [       CNT_W-1:0] victim_count;
-  wire                    victim_has_spec;
-  wire                    victim_live_spec;
-  wire [             2:0] victim_stale_ptr;
-  wire                    victim_stale_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bhn_sharer_dec #(
-      .NUM_CORES (NUM_CORES),
-      .SHARER_FMT(SHARER_FMT),
-      .TAG_W     (TAG_W),
-      .SLOT_W    (SLOT_W)
-  ) u_victim_dec (
-      .entry    (victim_entry),
-      .live_map (live_map),
-      .state    (victim_state),
-      .tag      (victim_tag),
-      .holders  (victim_holders),
-      .owner    (victim_owner),
-      .count    (victim_count),
-      .has_spec (victim_has_spec),
-      .live_spec(victim_live_spec),
-      .stale_ptr(victim_stale_ptr),
-      .stale_wr (victim_stale_wr)
-  );
-
-  assign evb_ins_valid   = d3_insert_reg;
-  assign evb_ins_line    = {victim_tag, d3_set, d3_addr_reg[8:6]};
-  assign evb_ins_tgt     = victim_holders;
-  assign evb_ins_owner_e = (victim_state == `BHN_DS_E);
+  assign evb_ins_valid = d3_insert_reg;
+  assign evb_ins_line = {
+    d3_victim_tag_reg, d3_set, d3_flush_reg ? slice_bits_reg : d3_addr_reg[8:6]
+  };
+  assign evb_ins_tgt = d3_victim_tgt_reg;
+  assign evb_ins_owner_e = d3_victim_owner_e_reg;
 
   // Speculative set map
-  wire row_has_spec = new_has_spec || (d3_other_spec_reg != {WAYS{1'b0}});
+  wire row_has_spec = (d3_target_reg != {WAYS{1'b0}}) && new_has_spec
+      || ((resolved_spec & ~d3_target_reg) != {WAYS{1'b0}});
 
   bhn_spec_set_map #(
       .SETS(SETS)
@@ -859,11 +808,23 @@ module bhn_dir_pipe #(
       .map        (spec_set_map)
   );
 
-  // Evict completion
+  // Abort request
+  assign abr_valid      = d3_abort_reg;
+  assign abr_cores      = d3_abort_cores_reg;
+  assign abr_epochs     = d3_epoch_reg;
+  assign abr_cause      = d3_abort_cause_reg;
+  assign abr_false      = d3_abort_false_reg;
+
+  // Evict and flush completion
   assign evq_done_valid = d3_valid_reg && d3_evict_reg;
+  assign fl_done_valid  = d3_valid_reg && d3_flush_reg;
+  assign fl_done_retry  = d3_fl_retry_reg;
+  assign fl_done_evict  = d3_fl_evict_reg;
 
   // Tracker result
-  assign d3_valid       = d3_valid_reg && !d3_evict_reg;
+  wire d3_request = !d3_evict_reg && !d3_scrub_reg && !d3_flush_reg;
+
+  assign d3_valid       = d3_valid_reg && d3_request;
   assign d3_id          = d3_id_reg;
   assign d3_replay      = d3_replay_reg;
   assign d3_fail        = d3_fail_reg;
@@ -889,5 +850,6 @@ module bhn_dir_pipe #(
 
   assign cnt_lookup     = d3_valid_reg;
   assign cnt_evict      = d3_insert_reg;
+  assign cnt_overflow   = d3_write_reg && (d3_target_reg != {WAYS{1'b0}}) && new_overflow;
 
 endmodule

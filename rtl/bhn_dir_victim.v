@@ -7,6 +7,8 @@ module bhn_dir_victim #(
     input  wire [        WAYS-1:0] way_valid,
     input  wire [        WAYS-1:0] locked,
     input  wire [        WAYS-1:0] live_spec,
+    input  wire [        WAYS-1:0] dead_way,
+    input  wire [        WAYS-1:0] own_live,
     input  wire [   WAYS*WAYS-1:0] count_gt,
     input  wire [        WAYS-2:0] plru,
     output wire                    found,
@@ -22,12 +24,14 @@ module bhn_dir_victim #(
   // ==========================================================================
   // Candidate pools
   // ==========================================================================
-  wire [WAYS-1:0] unlocked = ~locked;
-  wire [WAYS-1:0] free_ways = unlocked & ~way_valid;
-  wire [WAYS-1:0] quiet = unlocked & ~live_spec;
-  wire [WAYS-1:0] pool = (quiet != {WAYS{1'b0}}) ? quiet : unlocked;
+  // A way with the requester's own live bits is never evicted by it
+  wire [WAYS-1:0] allowed = ~locked & ~own_live;
+  wire [WAYS-1:0] free_ways = allowed & ~way_valid;
+  wire [WAYS-1:0] dead_ways = allowed & way_valid & dead_way;
+  wire [WAYS-1:0] quiet = allowed & ~live_spec;
+  wire [WAYS-1:0] pool = (quiet != {WAYS{1'b0}}) ? quiet : allowed;
 
-  assign found = (unlocked != {WAYS{1'b0}});
+  assign found = (allowed != {WAYS{1'b0}});
 
   // Fewest sharers from the compare matrix made in D1. Bit i*WAYS+j is set
   // when way i has more sharers than way j.
@@ -66,12 +70,20 @@ module bhn_dir_victim #(
   end
 
   // ==========================================================================
-  // Invalid way first, lowest index
+  // Invalid way first, then a dead writer's way, lowest index
   // ==========================================================================
   reg [WAYS-1:0] free_first;
+  reg [WAYS-1:0] dead_first;
   always @(*) begin
     free_first = free_ways & ~(free_ways - 1'b1);
-    victim     = (free_ways != {WAYS{1'b0}}) ? free_first : walk;
+    dead_first = dead_ways & ~(dead_ways - 1'b1);
+    if (free_ways != {WAYS{1'b0}}) begin
+      victim = free_first;
+    end else if (dead_ways != {WAYS{1'b0}}) begin
+      victim = dead_first;
+    end else begin
+      victim = walk;
+    end
     victim_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (victim[i]) begin
@@ -80,6 +92,7 @@ module bhn_dir_victim #(
     end
   end
 
-  assign victim_valid = (free_ways == {WAYS{1'b0}});
+  // A dead writer's way needs no back-invalidation
+  assign victim_valid = (free_ways == {WAYS{1'b0}}) && (dead_ways == {WAYS{1'b0}});
 
 endmodule

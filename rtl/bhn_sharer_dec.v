@@ -11,6 +11,9 @@ module bhn_sharer_dec #(
 ) (
     input  wire [             SLOT_W-1:0] entry,
     input  wire [        NUM_CORES*4-1:0] live_map,
+    input  wire [        NUM_CORES*4-1:0] dead_map,
+    input  wire [  $clog2(NUM_CORES)-1:0] req_core,
+    input  wire [                    3:0] req_live,
     output wire [       `BHN_STATE_W-1:0] state,
     output wire [              TAG_W-1:0] tag,
     output reg  [          NUM_CORES-1:0] holders,
@@ -19,7 +22,12 @@ module bhn_sharer_dec #(
     output reg                            has_spec,
     output reg                            live_spec,
     output reg  [                    2:0] stale_ptr,
-    output reg                            stale_wr
+    output reg                            stale_wr,
+    output reg  [                    2:0] spec_live,
+    output reg                            wr_live,
+    output reg                            wr_dead,
+    output reg                            own_exact,
+    output reg                            own_live
 );
 
   // ==========================================================================
@@ -130,6 +138,18 @@ module bhn_sharer_dec #(
         live_spec = valid_entry && ((|(spec_rd & ptr_valid & ptr_live))
             || (spec_wr && ptr_valid[0] && ptr_live[0])
             || (overflow && (|(holders & active))));
+
+        // per-pointer liveness for D2, and the requester's own bits
+        spec_live = spec_rd & ptr_valid & ptr_live & {PTRS{valid_entry}};
+        wr_live = valid_entry && spec_wr && ptr_valid[0] && ptr_live[0];
+        wr_dead = stale_wr && ptr_valid[0] && dead_map[{ptr[0], epoch[1:0]}];
+        own_exact = wr_live && (ptr[0] == req_core);
+        for (k = 0; k < PTRS; k = k + 1) begin
+          if (spec_live[k] && (ptr[k] == req_core)) begin
+            own_exact = 1'b1;
+          end
+        end
+        own_live = own_exact || (overflow && holders[req_core] && (|req_live));
       end
 
     end else begin : g_vector
@@ -170,6 +190,18 @@ module bhn_sharer_dec #(
         stale_wr = valid_entry && spec_wr && !(sptr_valid[0] && sptr_live[0]);
         live_spec = valid_entry && ((|(sptr_valid & sptr_live))
             || (overflow && (|(holders & active))));
+
+        // per-pointer liveness for D2, and the requester's own bits
+        spec_live = {1'b0, sptr_valid & sptr_live & {SPTRS{valid_entry}}};
+        wr_live = valid_entry && spec_wr && sptr_valid[0] && sptr_live[0];
+        wr_dead = stale_wr && sptr_valid[0] && dead_map[{sptr_core[0], sptr_epoch[0]}];
+        own_exact = 1'b0;
+        for (k = 0; k < SPTRS; k = k + 1) begin
+          if (spec_live[k] && (sptr_core[k] == req_core)) begin
+            own_exact = 1'b1;
+          end
+        end
+        own_live = own_exact || (overflow && holders[req_core] && (|req_live));
       end
 
     end

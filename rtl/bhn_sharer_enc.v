@@ -19,7 +19,8 @@ module bhn_sharer_enc #(
     input  wire                         spec_wr_set,
     input  wire [                  1:0] spec_epoch,
     output reg  [           SLOT_W-1:0] entry_out,
-    output reg                          has_spec
+    output reg                          has_spec,
+    output reg                          overflow_new
 );
 
   // ==========================================================================
@@ -29,6 +30,7 @@ module bhn_sharer_enc #(
   localparam [2:0] ENC_ADD = 3'd2;
   localparam [2:0] ENC_REMOVE = 3'd3;
   localparam [2:0] ENC_CLEAR = 3'd4;
+  localparam [2:0] ENC_MARK = 3'd5;
 
   localparam CORE_W = $clog2(NUM_CORES);
   localparam PTR_W = 6;
@@ -115,7 +117,10 @@ module bhn_sharer_enc #(
             own_epoch = epoch[2*k+:2];
           end
         end
-        keep_wr   = (state == `BHN_DS_E) && match[0] && spec_wr;
+        keep_wr = (state == `BHN_DS_E) && match[0] && spec_wr;
+        if (keep_wr && !own_rd) begin
+          own_epoch = epoch[1:0];
+        end
 
         entry_out = {SLOT_W{1'b0}};
         case (op)
@@ -214,6 +219,16 @@ module bhn_sharer_enc #(
           end
 
           default: begin
+            // A requester already named registers its read in place
+            if ((op == ENC_MARK) && spec_rd_set) begin
+              for (k = 0; k < PTRS; k = k + 1) begin
+                if (match[k]) begin
+                  spec_rd[k]    = 1'b1;
+                  epoch[2*k+:2] = spec_epoch;
+                end
+              end
+              overflow = overflow || coarse;
+            end
             entry_out[1:0]       = state;
             entry_out[2+:TAG_W]  = entry_in[2+:TAG_W];
             entry_out[F0_COARSE] = coarse;
@@ -239,6 +254,7 @@ module bhn_sharer_enc #(
 
         has_spec = (|(entry_out[F0_SPEC_RD+:PTRS] & entry_out[F0_PVALID+:PTRS]))
             || entry_out[F0_SPEC_WR];
+        overflow_new = entry_out[F0_OVF] && !entry_in[F0_OVF];
       end
 
     end else begin : g_vector
@@ -335,6 +351,14 @@ module bhn_sharer_enc #(
           end
 
           default: begin
+            if ((op == ENC_MARK) && spec_rd_set) begin
+              for (k = 0; k < SPTRS; k = k + 1) begin
+                if (match[k] || ((match == {SPTRS{1'b0}}) && free_first[k])) begin
+                  sptr[k] = {spec_epoch, 1'b1, core};
+                end
+              end
+              overflow = overflow || ((match == {SPTRS{1'b0}}) && (free_first == {SPTRS{1'b0}}));
+            end
             if (state != `BHN_DS_I) begin
               entry_out[1:0]                  = state;
               entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
@@ -350,6 +374,7 @@ module bhn_sharer_enc #(
 
         has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+SPTR_W+CORE_W]
             || entry_out[F1_SPEC_WR];
+        overflow_new = entry_out[F1_OVF] && !entry_in[F1_OVF];
       end
 
     end

@@ -44,7 +44,19 @@ module bhn_dir_pipe_chk #(
     input wire [   $clog2(NUM_CORES)+55:0] evq_in_item,
     input wire                             rsp_evq_valid,
     input wire                             rsp_evq_ready,
-    input wire [                     79:0] rsp_evq_flit
+    input wire [                     79:0] rsp_evq_flit,
+    input wire [                 WAYS-1:0] d2_own_live,
+    input wire [            NUM_CORES-1:0] d2_active,
+    input wire                             abr_valid,
+    input wire [            NUM_CORES-1:0] abr_cores,
+    input wire [            NUM_CORES-1:0] abr_false,
+    input wire                             scr_valid,
+    input wire                             scr_ready,
+    input wire                             fl_valid,
+    input wire                             fl_ready,
+    input wire                             fl_done_valid,
+    input wire                             fl_done_retry,
+    input wire                             fl_done_evict
 );
 
   localparam SET_W = $clog2(SETS);
@@ -120,6 +132,10 @@ module bhn_dir_pipe_chk #(
                    |-> (victim_above & d2_pool) == '0)
   else $error("victim has more sharers than another candidate");
 
+  victim_not_own :
+  assert property (d2_valid && d2_allocate && !d2_replay |-> (d2_victim & d2_own_live) == '0)
+  else $error("victim carries the requester's own live bits");
+
   // The free count seen in D2 must exceed the insertions it has not counted.
   wire [EVB_CNT_W-1:0] evb_flight;
 
@@ -152,6 +168,52 @@ module bhn_dir_pipe_chk #(
   completion_slot_free :
   assert property (evq_done_valid |-> evq_done_ready)
   else $error("Evict completion queue full");
+
+  // ==========================================================================
+  // Abort requests
+  // ==========================================================================
+  // Snapshot of the cores live in the lookup now in D3
+  logic [NUM_CORES-1:0] d3_active;
+  always_ff @(posedge clk) d3_active <= d2_active;
+
+  abort_only_live :
+  assert property (abr_valid |-> abr_cores != '0 && (abr_cores & ~d3_active) == '0)
+  else $error("abort request for a core not live in the lookup's snapshot");
+
+  abort_false_subset :
+  assert property (abr_valid |-> (abr_false & ~abr_cores) == '0)
+  else $error("false abort outside the aborted cores");
+
+  // ==========================================================================
+  // Scrub visits and flush lookups
+  // ==========================================================================
+  scrub_taken_when_asked :
+  assert property (scr_ready |-> scr_valid)
+  else $error("scrub visit taken without a request");
+
+  flush_taken_when_asked :
+  assert property (fl_ready |-> fl_valid)
+  else $error("flush lookup taken without a request");
+
+  flush_has_result :
+  assert property (fl_valid && fl_ready |-> ##3 fl_done_valid)
+  else $error("flush lookup without its result");
+
+  flush_result_was_taken :
+  assert property (fl_done_valid |-> $past(fl_valid && fl_ready, 3))
+  else $error("flush result without a lookup");
+
+  flush_result_one_kind :
+  assert property (fl_done_valid |-> !(fl_done_retry && fl_done_evict))
+  else $error("flush result both retried and evicted");
+
+  flush_evicts_through_buffer :
+  assert property (fl_done_valid && fl_done_evict |-> evb_ins_valid)
+  else $error("flushed way not sent to the eviction buffer");
+
+  one_source_per_slot :
+  assert property ($onehot0({take_evict, iss_valid && iss_ready, scr_ready, fl_ready}))
+  else $error("two sources took one lookup slot");
 
   // ==========================================================================
   // Evict request and completion handshakes
@@ -190,12 +252,12 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d3_lookup      (d3_valid_reg),
     .d3_set         (d3_set),
     .d3_write       (d3_write_reg),
-    .d2_allocate    (allocate),
+    .d2_allocate    (u_decide.allocate),
     .d2_replay      (replay),
-    .d2_victim      (victim),
+    .d2_victim      (u_decide.victim_choice),
     .d2_locked      (d2_locked_reg),
-    .d2_pool        (u_victim.pool),
-    .d2_victim_valid(victim_valid),
+    .d2_pool        (u_decide.u_victim.pool),
+    .d2_victim_valid(u_decide.victim_valid),
     .d2_count_gt    (d2_count_gt_reg),
     .d3_valid       (d3_valid),
     .d3_id          (d3_id),
@@ -209,5 +271,17 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .evq_in_item    ({evq_in_src, evq_in_tag, evq_in_addr}),
     .rsp_evq_valid  (rsp_evq_valid),
     .rsp_evq_ready  (rsp_evq_ready),
-    .rsp_evq_flit   (rsp_evq_flit)
+    .rsp_evq_flit   (rsp_evq_flit),
+    .d2_own_live    (d2_own_live_reg),
+    .d2_active      (d2_active_reg),
+    .abr_valid      (abr_valid),
+    .abr_cores      (abr_cores),
+    .abr_false      (abr_false),
+    .scr_valid      (scr_valid),
+    .scr_ready      (scr_ready),
+    .fl_valid       (fl_valid),
+    .fl_ready       (fl_ready),
+    .fl_done_valid  (fl_done_valid),
+    .fl_done_retry  (fl_done_retry),
+    .fl_done_evict  (fl_done_evict)
 );

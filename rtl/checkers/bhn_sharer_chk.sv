@@ -1,11 +1,14 @@
 // ============================================================================
 // bhn_sharer_chk.sv : written directory entry format assertions
 // ============================================================================
+`include "bhn_defs.vh"
+
 module bhn_sharer_chk #(
     parameter NUM_CORES  = 64,
     parameter SHARER_FMT = 0,
     parameter TAG_W      = 28,
-    parameter SLOT_W     = 64
+    parameter SLOT_W     = 64,
+    parameter WAYS       = 16
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -14,7 +17,15 @@ module bhn_sharer_chk #(
     input wire [$clog2(NUM_CORES)-1:0] core,
     input wire [           SLOT_W-1:0] entry_in,
     input wire [           SLOT_W-1:0] entry_out,
-    input wire                         has_spec
+    input wire                         has_spec,
+    input wire [      WAYS*SLOT_W-1:0] row_in,
+    input wire [      WAYS*SLOT_W-1:0] row_out,
+    input wire [             WAYS-1:0] target,
+    input wire                         scrub,
+    input wire                         request,
+    input wire                         req_aborted,
+    input wire [                  3:0] d2_req_live,
+    input wire                         d2_write_back
 );
 
   localparam CORE_W = $clog2(NUM_CORES);
@@ -22,10 +33,15 @@ module bhn_sharer_chk #(
   localparam F0_SHARERS = 3 + TAG_W;
   localparam F0_PVALID = 21 + TAG_W;
   localparam F0_SPEC_RD = 24 + TAG_W;
+  localparam F0_EPOCH = 27 + TAG_W;
   localparam F0_SPEC_WR = 33 + TAG_W;
+  localparam F0_OVF = 34 + TAG_W;
   localparam F0_END = 35 + TAG_W;
   localparam F1_VECTOR = 2 + TAG_W;
   localparam SPTR_W = CORE_W + 3;
+  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
+  localparam F1_SPEC_WR = F1_SPTR + 2 * SPTR_W;
+  localparam F1_OVF = F1_SPEC_WR + 1;
   localparam F1_END = F1_VECTOR + NUM_CORES + 2 * SPTR_W + 2;
 
   // Both layouts are read from a padded copy, so the fields of the format
@@ -67,6 +83,8 @@ module bhn_sharer_chk #(
     if (SHARER_FMT == 0) begin
       for (int b = F0_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
       if ((e[F0_SPEC_RD+:3] & ~pvalid) != 3'b000) return 1'b0;
+      if (e[F0_SPEC_WR] && (state != 2'd2)) return 1'b0;
+      if (e[F0_OVF] && !e[2+TAG_W]) return 1'b0;
       if (e[2+TAG_W]) return (state == 2'd1) && (pvalid == 3'b000) && !e[F0_SPEC_WR];
       for (int k = 0; k < 3; k++) begin
         if (pvalid[k] && (int'(e[F0_SHARERS+6*k+:6]) >= NUM_CORES)) return 1'b0;
@@ -78,6 +96,18 @@ module bhn_sharer_chk #(
       return (pvalid != 3'b000);
     end else begin
       for (int b = F1_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        logic [SPTR_W-1:0] sp;
+        sp = e[F1_SPTR+k*SPTR_W+:SPTR_W];
+        if (!sp[CORE_W] && (sp != '0)) return 1'b0;
+        if (sp[CORE_W] && !e[F1_VECTOR+int'(sp[CORE_W-1:0])]) return 1'b0;
+      end
+      if (e[F1_SPTR+CORE_W] && e[F1_SPTR+SPTR_W+CORE_W]
+          && (e[F1_SPTR+:CORE_W] == e[F1_SPTR+SPTR_W+:CORE_W]))
+        return 1'b0;
+      if (e[F1_SPEC_WR] && !((state == 2'd2) && e[F1_SPTR+CORE_W]
+          && e[F1_VECTOR+int'(e[F1_SPTR+:CORE_W])]))
+        return 1'b0;
       if (state == 2'd2) return $onehot(e[F1_VECTOR+:NUM_CORES]);
       return (e[F1_VECTOR+:NUM_CORES] != '0);
     end
@@ -93,6 +123,66 @@ module bhn_sharer_chk #(
     b[c] = 1'b1;
     return b;
   endfunction
+
+  // The entry records a speculative bit of the core in the epoch, or counts
+  // it as a reader through overflow
+  function automatic logic records(logic [PAD_W-1:0] e, logic [CORE_W-1:0] c, logic [1:0] ep);
+    logic [NUM_CORES-1:0] h;
+    h = holders(e);
+    if (e[1:0] == 2'd0) return 1'b0;
+    if (SHARER_FMT == 0) begin
+      if (e[F0_OVF] && h[c]) return 1'b1;
+      if (e[2+TAG_W]) return 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if (e[F0_PVALID+k] && (e[F0_SHARERS+6*k+:CORE_W] == c) && (e[F0_EPOCH+2*k+:2] == ep)
+            && (e[F0_SPEC_RD+k] || ((k == 0) && e[F0_SPEC_WR])))
+          return 1'b1;
+      end
+    end else begin
+      if (e[F1_OVF] && h[c]) return 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (e[F1_SPTR+k*SPTR_W+CORE_W] && (e[F1_SPTR+k*SPTR_W+:CORE_W] == c)
+            && (e[F1_SPTR+k*SPTR_W+CORE_W+1+:2] == ep))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Row checks: every way well formed, no holder added outside the target,
+  // and the requester's live record kept
+  // Requester's live map row and class one stage back
+  logic [3:0] req_live;
+  logic       write_back;
+  always_ff @(posedge clk) begin
+    req_live   <= d2_req_live;
+    write_back <= d2_write_back;
+  end
+
+  logic [1:0] req_epoch;
+  logic row_formed;
+  logic row_no_new_holder;
+  logic own_kept;
+  always_comb begin
+    req_epoch         = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
+    row_formed        = 1'b1;
+    row_no_new_holder = 1'b1;
+    own_kept          = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      logic [PAD_W-1:0] old_way;
+      logic [PAD_W-1:0] new_way;
+      old_way = {{(PAD_W - SLOT_W) {1'b0}}, row_in[w*SLOT_W+:SLOT_W]};
+      new_way = {{(PAD_W - SLOT_W) {1'b0}}, row_out[w*SLOT_W+:SLOT_W]};
+      if (!well_formed(new_way)) row_formed = 1'b0;
+      if (!target[w] && ((holders(new_way) & ~holders(old_way)) != '0)) row_no_new_holder = 1'b0;
+      if (target[w] && (req_live != 4'b0000) && records(
+              old_way, core, req_epoch
+          ) && !records(
+              new_way, core, req_epoch
+          ))
+        own_kept = 1'b0;
+    end
+  end
 
   wire [    PAD_W-1:0] in_pad;
   wire [    PAD_W-1:0] out_pad;
@@ -118,6 +208,22 @@ module bhn_sharer_chk #(
   written_well_formed :
   assert property (write |-> well_formed(out_pad))
   else $error("malformed directory entry written");
+
+  row_well_formed :
+  assert property (write |-> row_formed)
+  else $error("malformed directory entry in a written row");
+
+  resolution_adds_no_holder :
+  assert property (write |-> row_no_new_holder)
+  else $error("way outside the lookup target gained a holder");
+
+  scrub_writes_no_target :
+  assert property (write && scrub |-> target == '0)
+  else $error("scrub visit encoded a way");
+
+  own_live_bits_kept :
+  assert property (write && request && !write_back && !req_aborted |-> own_kept)
+  else $error("request cleared its own live speculative bit");
 
   has_spec_matches :
   assert property (write && (SHARER_FMT == 0) |-> has_spec == out_spec)
@@ -164,14 +270,23 @@ bind bhn_dir_pipe bhn_sharer_chk #(
     .NUM_CORES (NUM_CORES),
     .SHARER_FMT(SHARER_FMT),
     .TAG_W     (TAG_W),
-    .SLOT_W    (SLOT_W)
+    .SLOT_W    (SLOT_W),
+    .WAYS      (WAYS)
 ) u_sharer_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .write    (d3_write_reg),
-    .op       (d3_op_reg),
-    .core     (d3_src_reg),
-    .entry_in (d3_entry_reg),
-    .entry_out(new_entry),
-    .has_spec (new_has_spec)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .write        (d3_write_reg),
+    .op           (d3_op_reg),
+    .core         (d3_src_reg),
+    .entry_in     (d3_entry_reg),
+    .entry_out    (new_entry),
+    .has_spec     (new_has_spec),
+    .row_in       (d3_row_reg),
+    .row_out      (d3_row_new),
+    .target       (d3_target_reg),
+    .scrub        (d3_scrub_reg),
+    .request      (d3_request),
+    .req_aborted  (d3_abort_reg && d3_abort_cores_reg[d3_src_reg]),
+    .d2_req_live  (d2_req_live_reg),
+    .d2_write_back(d2_class_reg == `BHN_RC_WRITE_BACK)
 );

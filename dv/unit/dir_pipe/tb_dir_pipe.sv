@@ -266,6 +266,19 @@ module tb_dir_pipe #(
   wire [             SETS-1:0] spec_set_map;
   wire                         cnt_lookup;
   wire                         cnt_evict;
+  wire                         cnt_overflow;
+  wire                         abr_valid;
+  reg                          scr_valid;
+  reg                          scr_urgent;
+  reg  [            SET_W-1:0] scr_set;
+  wire                         scr_ready;
+  reg                          fl_valid;
+  reg  [            SET_W-1:0] fl_set;
+  reg  [            WAY_W-1:0] fl_way;
+  wire                         fl_ready;
+  wire                         fl_done_valid;
+  wire                         fl_done_retry;
+  wire                         fl_done_evict;
 
   bhn_dir_pipe #(
       .NUM_CORES  (NUM_CORES),
@@ -318,7 +331,25 @@ module tb_dir_pipe #(
       .d3_need_ack    (d3_need_ack),
       .d3_lock        (d3_lock),
       .live_map       ({(NUM_CORES * 4) {1'b0}}),
+      .dead_map       ({(NUM_CORES * 4) {1'b0}}),
+      .start_ts       ({(NUM_CORES * 32) {1'b0}}),
       .older_wins     (1'b0),
+      .abr_valid      (abr_valid),
+      .abr_cores      (),
+      .abr_epochs     (),
+      .abr_cause      (),
+      .abr_false      (),
+      .scr_valid      (scr_valid),
+      .scr_urgent     (scr_urgent),
+      .scr_set        (scr_set),
+      .scr_ready      (scr_ready),
+      .fl_valid       (fl_valid),
+      .fl_set         (fl_set),
+      .fl_way         (fl_way),
+      .fl_ready       (fl_ready),
+      .fl_done_valid  (fl_done_valid),
+      .fl_done_retry  (fl_done_retry),
+      .fl_done_evict  (fl_done_evict),
       .lock_valid     (lock_valid),
       .lock_set       (lock_set),
       .lock_way       (lock_way),
@@ -332,7 +363,8 @@ module tb_dir_pipe #(
       .evb_free_count (evb_free_count),
       .spec_set_map   (spec_set_map),
       .cnt_lookup     (cnt_lookup),
-      .cnt_evict      (cnt_evict)
+      .cnt_evict      (cnt_evict),
+      .cnt_overflow   (cnt_overflow)
   );
 
   // Directory bank write ports, watched to check every row written
@@ -372,6 +404,23 @@ module tb_dir_pipe #(
     bit [7:0]  tag;
     bit [47:0] addr;
   } evict_t;
+
+  // Scrub visit or flush lookup in flight
+  typedef struct {
+    bit            flush;
+    int            set;
+    int            way;
+    int            issue_cycle;
+    bit [WAYS-1:0] locked_d1;
+    int            evb_free_d2;
+    int            evb_flight_d2;
+  } maint_t;
+
+  maint_t                         maint_sent     [          $];
+  bit                             scr_have;
+  bit                             fl_have;
+  int                             fl_wait;
+  bit                             maint_on;
 
   slot_t                          slot           [   TRACKERS];
   int                             ack_hold       [ACK_ENTRIES];
@@ -719,6 +768,48 @@ module tb_dir_pipe #(
     comp_expected.push_back(ev);
   endtask
 
+  // A scrub rewrites the row unchanged when no transaction runs, and a flush
+  // evicts its way unless the way is locked or the eviction buffer is full.
+  task automatic check_maint();
+    maint_t m = maint_sent.pop_front();
+    bit x_retry = 0, x_evict = 0;
+    d3_set_known = m.set;
+    if (!m.flush) begin
+      last_row = "scrub_visit";
+      if (fl_done_valid) fail_check("flush result for a scrub visit");
+      if (evb_ins_valid) fail_check("eviction insertion on a scrub visit");
+    end else begin
+      entry_t v = model_dir[m.set][m.way];
+      if (m.locked_d1[m.way]) begin
+        x_retry  = 1;
+        last_row = "flush_locked";
+      end else if (v.st == `BHN_DS_I) begin
+        last_row = "flush_invalid";
+      end else if (!(m.evb_free_d2 > m.evb_flight_d2)) begin
+        x_retry  = 1;
+        last_row = "flush_evb_full";
+      end else begin
+        x_evict  = 1;
+        last_row = "flush_evict";
+        if (evb_ins_line !== {v.tag, SET_W'(m.set), SLICE})
+          fail_check($sformatf(
+                     "flush evb line %h expected %h", evb_ins_line, {v.tag, SET_W'(m.set), SLICE}));
+        if (evb_ins_tgt !== holders_of(v))
+          fail_check($sformatf("flush evb tgt %h expected %h", evb_ins_tgt, holders_of(v)));
+        if (evb_ins_owner_e !== (v.st == `BHN_DS_E)) fail_check("flush evb owner_e");
+        model_dir[m.set][m.way] = '0;
+      end
+      if (!fl_done_valid) fail_check("flush lookup without its result");
+      if (fl_done_retry !== x_retry)
+        fail_check($sformatf("%s: flush retry %b", last_row, fl_done_retry));
+      if (fl_done_evict !== x_evict)
+        fail_check($sformatf("%s: flush evict %b", last_row, fl_done_evict));
+      if (evb_ins_valid !== x_evict)
+        fail_check($sformatf("%s: evb insertion %b", last_row, evb_ins_valid));
+    end
+    cov[last_row]++;
+  endtask
+
   // Every row written must match the model after this cycle's update
   task automatic check_writes(bit lookup_in_d3, bit [SET_W-1:0] d3_set);
     int writes = 0;
@@ -787,6 +878,15 @@ module tb_dir_pipe #(
       end
     end
 
+    foreach (maint_sent[i]) begin
+      if (maint_sent[i].issue_cycle == cycle - 1)
+        maint_sent[i].locked_d1 = locked_ways(SET_W'(maint_sent[i].set));
+      if (maint_sent[i].issue_cycle == cycle - 2) begin
+        maint_sent[i].evb_free_d2   = evb_free_count;
+        maint_sent[i].evb_flight_d2 = int'(evb_ins_valid) + evb_ins_hist[0];
+      end
+    end
+
     // D3 results
     any_lookup = cnt_lookup;
     if (d3_valid) begin
@@ -796,6 +896,8 @@ module tb_dir_pipe #(
     end else if (id_in_d3 >= 0) begin
       fail_check($sformatf("no D3 result for id %0d", id_in_d3));
       slot[id_in_d3].state = SLOT_PEND;
+    end else if (cnt_lookup && maint_sent.size() != 0 && maint_sent[0].issue_cycle == cycle - 3) begin
+      check_maint();
     end else if (cnt_lookup) begin
       check_evict();
     end else if (evb_ins_valid) begin
@@ -805,6 +907,7 @@ module tb_dir_pipe #(
     if (cnt_evict !== evb_ins_valid) fail_check("eviction counter pulse");
     check_writes(any_lookup, d3_set_known);
     if (spec_set_map != 0) fail_check("speculative set marked with no live speculation");
+    if (abr_valid || cnt_overflow) fail_check("abort or overflow with no transaction");
 
     // eviction buffer stand-in
     evb_ins_hist[1] = evb_ins_hist[0];
@@ -843,12 +946,39 @@ module tb_dir_pipe #(
       evict_have = 0;
     end
 
+    // scrub and flush slots
+    if (scr_valid && scr_urgent && !set_blocked(scr_set) && !scr_ready)
+      fail_check("urgent scrub visit not taken in a slot its set allows");
+    if (scr_ready && !scr_urgent && ((iss_valid && !set_blocked(
+            iss_addr[9+:SET_W]
+        )) || dut.take_evict))
+      fail_check("scrub visit took a slot that a request wanted");
+    if (fl_valid && !fl_ready && !set_blocked(fl_set) && !(scr_valid && scr_urgent)) fl_wait++;
+    if (fl_ready || !fl_valid) fl_wait = 0;
+    if (fl_wait > 8) fail_check("flush lookup waited past its patience");
+    if (scr_ready) begin
+      maint_sent.push_back('{flush: 0, set: scr_set, way: 0, issue_cycle: cycle, locked_d1: 0,
+                           evb_free_d2: 0, evb_flight_d2: 0});
+      cov[scr_urgent?"scrub_urgent_taken" : "scrub_free_slot"]++;
+      if (iss_valid && !iss_ready && !set_blocked(iss_addr[9+:SET_W]))
+        cov["scrub_ahead_of_request"]++;
+      scr_have = 0;
+    end
+    if (fl_ready) begin
+      maint_sent.push_back('{flush: 1, set: fl_set, way: fl_way, issue_cycle: cycle,
+                           locked_d1: 0, evb_free_d2: 0, evb_flight_d2: 0});
+      if (iss_valid && !iss_ready && !set_blocked(iss_addr[9+:SET_W]))
+        cov["flush_ahead_of_request"]++;
+      fl_have = 0;
+    end
+
     // tracker issue handshake
     offer_blocked = set_blocked(iss_addr[9+:SET_W]);
     if (iss_valid) begin
       if (iss_ready && offer_blocked) fail_check("blocked set or bank accepted");
-      if (!iss_ready && !offer_blocked && evict_sent.size() == 0 && !evq_in_valid)
-        fail_check("free slot refused with no Evict waiting");
+      if (!iss_ready && !offer_blocked && evict_sent.size() == 0 && !evq_in_valid && !scr_ready
+          && !fl_ready)
+        fail_check("free slot refused with no Evict, scrub or flush waiting");
       if (iss_ready) begin
         slot[offer_id].state       = SLOT_PIPE;
         slot[offer_id].issue_cycle = cycle;
@@ -911,6 +1041,18 @@ module tb_dir_pipe #(
       offer_id    = pick;
     end
 
+    // scrub visits and flushes hold until taken
+    if (!scr_have && !scr_valid && maint_on && rand_range(100) < 4) begin
+      scr_have = 1;
+      scr_set    <= SET_W'(set_pool[rand_range(6)]);
+      scr_urgent <= (rand_range(3) == 0);
+    end
+    if (!fl_have && !fl_valid && maint_on && rand_range(100) < 2) begin
+      fl_have = 1;
+      fl_set <= SET_W'(set_pool[rand_range(phase==2?1 : 6)]);
+      fl_way <= WAY_W'(rand_range(WAYS));
+    end
+
     // Evict requests hold until taken
     if (!evict_have && generating && rand_range(100) < 12) begin
       evict_have      = 1;
@@ -936,6 +1078,8 @@ module tb_dir_pipe #(
       evq_in_addr  <= evict_next.addr;
     end
     rsp_evq_ready  <= (rand_range(100) < rsp_ready_rate);
+    scr_valid      <= scr_have;
+    fl_valid       <= fl_have;
     lock_valid     <= lock_valid_n;
     lock_set       <= lock_set_n;
     lock_way       <= lock_way_n;
@@ -1063,6 +1207,12 @@ module tb_dir_pipe #(
     alock_valid_n = '0;
     evict_sent.delete();
     comp_expected.delete();
+    maint_sent.delete();
+    scr_have = 0;
+    fl_have  = 0;
+    fl_wait  = 0;
+    scr_valid <= 1'b0;
+    fl_valid  <= 1'b0;
     evict_have      = 0;
     offer_valid     = 0;
     evb_used        = 0;
@@ -1105,6 +1255,16 @@ module tb_dir_pipe #(
     evb_ins_hist[1] = 0;
     generating      = 0;
     phase           = 0;
+    maint_on        = 0;
+    scr_have        = 0;
+    fl_have         = 0;
+    fl_wait         = 0;
+    scr_valid       = 1'b0;
+    scr_urgent      = 1'b0;
+    scr_set         = '0;
+    fl_valid        = 1'b0;
+    fl_set          = '0;
+    fl_way          = '0;
     for (int t = 0; t < TRACKERS; t++) slot[t].state = SLOT_FREE;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) model_dir[s][w] = '0;
@@ -1153,6 +1313,7 @@ module tb_dir_pipe #(
     // Phases are mixed traffic, wide sharing, full eviction buffer, one hot set
     // with long locks, mixed traffic again
     generating = 1;
+    maint_on   = 1;
     while (cycle < CYCLES) begin
       if (cycle == 2 * CYCLES / 5) begin
         phase = 3;
@@ -1185,9 +1346,13 @@ module tb_dir_pipe #(
 
     // drain
     generating    = 0;
+    maint_on      = 0;
     evb_free_rate = 50;
     for (int d = 0; d < 5000; d++) begin
-      automatic bit busy = (evict_sent.size() != 0) || (comp_expected.size() != 0) || evq_in_valid;
+      automatic
+      bit
+      busy = (evict_sent.size() != 0) || (comp_expected.size() != 0) || evq_in_valid
+          || (maint_sent.size() != 0) || scr_have || fl_have;
       for (int t = 0; t < TRACKERS; t++)
       if (slot[t].state == SLOT_PEND || slot[t].state == SLOT_PIPE) busy = 1;
       if (!busy) break;
@@ -1237,6 +1402,14 @@ module tb_dir_pipe #(
           "slot_given_to_evict"
       };
       need.push_back("reset_in_traffic");
+      need.push_back("scrub_visit");
+      need.push_back("scrub_urgent_taken");
+      need.push_back("scrub_free_slot");
+      need.push_back("scrub_ahead_of_request");
+      need.push_back("flush_evict");
+      need.push_back("flush_invalid");
+      need.push_back("flush_locked");
+      need.push_back("flush_evb_full");
       need.push_back("bank_blocked");
       need.push_back("evict_queue_full");
       if (SHARER_FMT == 0) begin

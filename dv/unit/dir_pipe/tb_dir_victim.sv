@@ -12,6 +12,8 @@ module tb_dir_victim #(
   reg  [      WAYS-1:0] way_valid;
   reg  [      WAYS-1:0] locked;
   reg  [      WAYS-1:0] live_spec;
+  reg  [      WAYS-1:0] dead_way;
+  reg  [      WAYS-1:0] own_live;
   reg  [WAYS*CNT_W-1:0] count;
   reg  [ WAYS*WAYS-1:0] count_gt;
   reg  [      WAYS-2:0] plru;
@@ -26,6 +28,8 @@ module tb_dir_victim #(
       .way_valid   (way_valid),
       .locked      (locked),
       .live_spec   (live_spec),
+      .dead_way    (dead_way),
+      .own_live    (own_live),
       .count_gt    (count_gt),
       .plru        (plru),
       .found       (found),
@@ -55,18 +59,26 @@ module tb_dir_victim #(
   endfunction
 
   function automatic int reference(output bit x_found, output bit x_valid);
-    bit [WAYS-1:0] pool = '0, fewest = '0;
+    bit [WAYS-1:0] pool = '0, fewest = '0, allowed;
     int least = 1 << CNT_W;
-    x_found = (locked != '1);
+    // never a locked way or one with the requester's own live bits
+    allowed = ~locked & ~own_live;
+    x_found = (allowed != '0);
     x_valid = 1;
     for (int w = 0; w < WAYS; w++) begin
-      if (!locked[w] && !way_valid[w]) begin
+      if (allowed[w] && !way_valid[w]) begin
         x_valid = 0;
         return w;
       end
     end
-    for (int w = 0; w < WAYS; w++) pool[w] = !locked[w] && !live_spec[w];
-    if (pool == 0) pool = ~locked;
+    for (int w = 0; w < WAYS; w++) begin
+      if (allowed[w] && dead_way[w]) begin
+        x_valid = 0;
+        return w;
+      end
+    end
+    for (int w = 0; w < WAYS; w++) pool[w] = allowed[w] && !live_spec[w];
+    if (pool == 0) pool = allowed;
     for (int w = 0; w < WAYS; w++) begin
       if (pool[w] && int'(count[w*CNT_W+:CNT_W]) < least) least = int'(count[w*CNT_W+:CNT_W]);
     end
@@ -89,6 +101,10 @@ module tb_dir_victim #(
       locked    = WAYS'($urandom()) & WAYS'($urandom());
       if ($urandom_range(15, 0) == 0) locked = '1;
       live_spec = ($urandom_range(1, 0) == 0) ? WAYS'($urandom()) : '0;
+      dead_way = ($urandom_range(3, 0) == 0) ? (WAYS'($urandom()) & WAYS'($urandom()) & way_valid) :
+          '0;
+      own_live = ($urandom_range(3, 0) == 0) ? (WAYS'($urandom()) & live_spec & ~dead_way) : '0;
+      if ($urandom_range(31, 0) == 0) own_live = ~locked & way_valid & ~dead_way;
       for (int w = 0; w < WAYS; w++) count[w*CNT_W+:CNT_W] = CNT_W'($urandom_range(4, 0));
       for (int w = 0; w < WAYS; w++) begin
         for (int v = 0; v < WAYS; v++) begin
@@ -107,17 +123,19 @@ module tb_dir_victim #(
           $error("valid %b locked %b live %b plru %b: way %0d expected %0d", way_valid, locked,
                  live_spec, plru, victim_way, x_way);
         end
-        if (!x_valid) cases["free_way"]++;
+        if (!x_valid && way_valid[x_way]) cases["dead_way"]++;
+        else if (!x_valid) cases["free_way"]++;
+        else if ((own_live & ~locked) != '0) cases["own_ways_skipped"]++;
         else if ((live_spec & ~locked) == '0) cases["no_live_way"]++;
         else if ((~live_spec & ~locked) == '0) cases["every_way_live"]++;
         else cases["live_ways_skipped"]++;
       end else begin
-        cases["all_locked"]++;
+        cases[(locked=='1)?"all_locked" : "all_own"]++;
       end
       if (errors > 20) break;
     end
     foreach (cases[k]) $display("coverage %s %0d", k, cases[k]);
-    if (cases.size() != 5) begin
+    if (cases.size() != 8) begin
       errors++;
       $error("a victim case was never reached");
     end

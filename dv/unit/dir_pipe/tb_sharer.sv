@@ -23,6 +23,7 @@ module tb_sharer #(
   localparam [2:0] ENC_ADD = 3'd2;
   localparam [2:0] ENC_REMOVE = 3'd3;
   localparam [2:0] ENC_CLEAR = 3'd4;
+  localparam [2:0] ENC_MARK = 3'd5;
 
   // ==========================================================================
   // Field view of an entry, both formats
@@ -249,6 +250,10 @@ module tb_sharer #(
             n.epoch[0] = epoch_in;
           end
         end
+        // a kept writer keeps its epoch
+        if (SHARER_FMT == 0 && c.st == `BHN_DS_E && k_match == 0 && c.spec_wr && !c.spec_rd[0]
+            && !rd_set && !wr_set)
+          n.epoch[0] = c.epoch[0];
         n.spec_wr = ((c.st == `BHN_DS_E) && k_match == 0 && c.spec_wr) || wr_set;
       end
       ENC_ADD: begin
@@ -312,6 +317,24 @@ module tb_sharer #(
         end
       end
       ENC_CLEAR: n = empty();
+      ENC_MARK: begin
+        n = c;
+        if (c.st == `BHN_DS_I) n = empty();
+        else if (rd_set) begin
+          if (SHARER_FMT == 0 && c.coarse) begin
+            n.overflow = 1;
+          end else if (k_match >= 0) begin
+            if (SHARER_FMT == 0) n.spec_rd[k_match] = 1;
+            n.epoch[k_match] = epoch_in;
+          end else if (SHARER_FMT != 0 && k_free >= 0) begin
+            n.core[k_free]  = core;
+            n.valid[k_free] = 1;
+            n.epoch[k_free] = epoch_in;
+          end else if (SHARER_FMT != 0) begin
+            n.overflow = 1;
+          end
+        end
+      end
       default: begin
         n = c;
         if (c.st == `BHN_DS_I) n = empty();
@@ -323,24 +346,31 @@ module tb_sharer #(
   // ==========================================================================
   // Units under test
   // ==========================================================================
-  reg  [   SLOT_W-1:0] entry;
-  reg  [          2:0] op;
-  reg  [   CORE_W-1:0] core;
-  reg  [    TAG_W-1:0] tag_in;
-  reg                  rd_set;
-  reg                  wr_set;
-  reg  [          1:0] epoch_in;
-  wire [          1:0] state;
-  wire [    TAG_W-1:0] tag;
-  wire [NUM_CORES-1:0] dec_holders;
-  wire [   CORE_W-1:0] owner;
-  wire [    CNT_W-1:0] count;
-  wire                 has_spec;
-  wire                 live_spec;
-  wire [          2:0] stale_ptr;
-  wire                 stale_wr;
-  wire [   SLOT_W-1:0] entry_out;
-  wire                 out_has_spec;
+  reg  [     SLOT_W-1:0] entry;
+  reg  [            2:0] op;
+  reg  [     CORE_W-1:0] core;
+  reg  [      TAG_W-1:0] tag_in;
+  reg                    rd_set;
+  reg                    wr_set;
+  reg  [            1:0] epoch_in;
+  wire [            1:0] state;
+  wire [      TAG_W-1:0] tag;
+  wire [  NUM_CORES-1:0] dec_holders;
+  wire [     CORE_W-1:0] owner;
+  wire [      CNT_W-1:0] count;
+  wire                   has_spec;
+  wire                   live_spec;
+  wire [            2:0] stale_ptr;
+  wire                   stale_wr;
+  wire [     SLOT_W-1:0] entry_out;
+  wire                   out_has_spec;
+  wire                   overflow_new;
+  wire [            2:0] spec_live;
+  wire                   wr_live;
+  wire                   wr_dead;
+  wire                   own_exact;
+  wire                   own_live;
+  bit  [NUM_CORES*4-1:0] dead_map;
 
   bhn_sharer_dec #(
       .NUM_CORES (NUM_CORES),
@@ -350,6 +380,9 @@ module tb_sharer #(
   ) u_dec (
       .entry    (entry),
       .live_map (live_map),
+      .dead_map (dead_map),
+      .req_core (core),
+      .req_live (live_map[core*4+:4]),
       .state    (state),
       .tag      (tag),
       .holders  (dec_holders),
@@ -358,7 +391,12 @@ module tb_sharer #(
       .has_spec (has_spec),
       .live_spec(live_spec),
       .stale_ptr(stale_ptr),
-      .stale_wr (stale_wr)
+      .stale_wr (stale_wr),
+      .spec_live(spec_live),
+      .wr_live  (wr_live),
+      .wr_dead  (wr_dead),
+      .own_exact(own_exact),
+      .own_live (own_live)
   );
 
   bhn_sharer_enc #(
@@ -367,17 +405,18 @@ module tb_sharer #(
       .TAG_W     (TAG_W),
       .SLOT_W    (SLOT_W)
   ) u_enc (
-      .entry_in   (entry),
-      .op         (op),
-      .core       (core),
-      .tag_in     (tag_in),
-      .stale_ptr  (stale_ptr),
-      .stale_wr   (stale_wr),
-      .spec_rd_set(rd_set),
-      .spec_wr_set(wr_set),
-      .spec_epoch (epoch_in),
-      .entry_out  (entry_out),
-      .has_spec   (out_has_spec)
+      .entry_in    (entry),
+      .op          (op),
+      .core        (core),
+      .tag_in      (tag_in),
+      .stale_ptr   (stale_ptr),
+      .stale_wr    (stale_wr),
+      .spec_rd_set (rd_set),
+      .spec_wr_set (wr_set),
+      .spec_epoch  (epoch_in),
+      .entry_out   (entry_out),
+      .has_spec    (out_has_spec),
+      .overflow_new(overflow_new)
   );
 
   // ==========================================================================
@@ -408,6 +447,8 @@ module tb_sharer #(
       for (int b = 0; b < NUM_CORES * 4; b++) live_map[b] = ($urandom_range(3, 0) == 0);
       for (int k = 0; k < 3; k++) if ($urandom_range(1, 0)) live_map[f.core[k]*4+f.epoch[k]] = 1'b1;
       for (int a = 0; a < NUM_CORES; a++) active[a] = |live_map[a*4+:4];
+      for (int b = 0; b < NUM_CORES * 4; b++)
+      dead_map[b] = !live_map[b] && ($urandom_range(1, 0) == 0);
 
       // requester named half the time
       c = $urandom_range(NUM_CORES - 1, 0);
@@ -420,13 +461,15 @@ module tb_sharer #(
       else if (r_op < 6 && f.st != `BHN_DS_I && !(f.st == `BHN_DS_E && h[c])) op = ENC_ADD;
       else if (r_op < 8 && h[c]) op = ENC_REMOVE;
       else if (r_op == 8) op = ENC_CLEAR;
+      else if (r_op == 9 && h[c] && $urandom_range(1, 0)) op = ENC_MARK;
       else op = ENC_KEEP;
-      core     = CORE_W'(c);
-      tag_in   = TAG_W'({$urandom(), $urandom()});
-      rd_set   = (op == ENC_OWNER || op == ENC_ADD) && ($urandom_range(3, 0) == 0);
-      wr_set   = (op == ENC_OWNER) && ($urandom_range(3, 0) == 0);
+      core = CORE_W'(c);
+      tag_in = TAG_W'({$urandom(), $urandom()});
+      rd_set = (op == ENC_OWNER || op == ENC_ADD) && ($urandom_range(3, 0) == 0) ||
+          (op == ENC_MARK && $urandom_range(3, 0) != 0);
+      wr_set = (op == ENC_OWNER) && ($urandom_range(3, 0) == 0);
       epoch_in = 2'($urandom());
-      entry    = pack(f);
+      entry = pack(f);
       #1;
 
       // decode
@@ -461,6 +504,31 @@ module tb_sharer #(
       if (stale_wr !== x_stale_wr)
         fail_check($sformatf("stale_wr %b expected %b", stale_wr, x_stale_wr));
 
+      // per-pointer liveness and the requester's own bits
+      begin
+        automatic bit [2:0] x_spec_live = 0;
+        automatic bit x_wr_live, x_wr_dead, x_own_exact = 0, x_own_live;
+        for (int k = 0; k < ((SHARER_FMT == 0) ? 3 : 2); k++) begin
+          if (f.st != 0 && f.valid[k] && (SHARER_FMT != 0 || (f.spec_rd[k] && !f.coarse)) && live(
+                  f.core[k], f.epoch[k]
+              ))
+            x_spec_live[k] = 1;
+          if (x_spec_live[k] && f.core[k] == c) x_own_exact = 1;
+        end
+        x_wr_live = f.st != 0 && f.spec_wr && !x_stale_wr;
+        x_wr_dead = x_stale_wr && f.valid[0] && dead_map[f.core[0]*4+f.epoch[0]];
+        if (x_wr_live && f.core[0] == c) x_own_exact = 1;
+        x_own_live = x_own_exact || (f.overflow && h[c] && active[c]);
+        if (spec_live !== x_spec_live)
+          fail_check($sformatf("spec_live %b expected %b", spec_live, x_spec_live));
+        if (wr_live !== x_wr_live) fail_check("wr_live");
+        if (wr_dead !== x_wr_dead) fail_check("wr_dead");
+        if (own_exact !== x_own_exact) fail_check("own_exact");
+        if (own_live !== x_own_live) fail_check("own_live");
+        if (x_wr_dead) cov["dead_writer"]++;
+        if (x_own_live && !x_own_exact) cov["own_through_overflow"]++;
+      end
+
       // encode
       x = expected(f, op, c, tag_in, rd_set, wr_set, epoch_in);
       if (entry_out !== pack(x)) begin
@@ -480,6 +548,9 @@ module tb_sharer #(
       if (out_has_spec !== ((x.spec_rd & x.valid) != 0 || (SHARER_FMT != 0 && x.valid[1:0] != 0) || x.spec_wr)) begin
         fail_check("encoded speculation flag");
       end
+      if (overflow_new !== (x.overflow && !f.overflow)) fail_check("overflow_new");
+      if (op == ENC_MARK && rd_set) cov["mark"]++;
+      if (op == ENC_MARK && x.overflow && !f.overflow) cov["mark_overflow"]++;
       if (op == ENC_ADD && !f.coarse && x.coarse) cov["coarse_conversion"]++;
       if (op == ENC_ADD && x.overflow && !f.overflow) cov["overflow_set"]++;
       if (x_stale != 0) cov["stale_pointer"]++;
@@ -487,8 +558,23 @@ module tb_sharer #(
       if (x_live) cov["live"]++;
     end
     foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
-    if (cov.size() != ((SHARER_FMT == 0) ? 5 : 4))
-      fail_check("a speculation case was never reached");
+    begin
+      automatic
+      string
+      need[$] = '{
+          "overflow_set",
+          "stale_pointer",
+          "stale_writer",
+          "live",
+          "dead_writer",
+          "own_through_overflow",
+          "mark",
+          "mark_overflow"
+      };
+      if (SHARER_FMT == 0) need.push_back("coarse_conversion");
+      foreach (need[i])
+      if (!cov.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
+    end
     if (errors == 0)
       $display(
           "PASS tb_sharer cores %0d format %0d iterations %0d", NUM_CORES, SHARER_FMT, ITERATIONS

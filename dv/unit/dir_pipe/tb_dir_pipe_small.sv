@@ -1,0 +1,18 @@
+// ============================================================================
+// tb_dir_pipe_small.sv : directory pipeline checks at the small build
+// ============================================================================
+module tb_dir_pipe_small;
+
+  tb_dir_pipe #(
+      .NUM_CORES  (16),
+      .SETS       (1024),
+      .WAYS       (8),
+      .SHARER_FMT (1),
+      .TRACKERS   (24),
+      .EVB_ENTRIES(4),
+      .ACK_ENTRIES(8),
+      .EVQ_ENTRIES(4),
+      .DIR_BANKS  (4)
+  ) u_bench ();
+
+endmodule

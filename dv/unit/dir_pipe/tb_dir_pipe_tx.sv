@@ -1,0 +1,1794 @@
+// ============================================================================
+// tb_dir_pipe_tx.sv : transactional directory decisions against a reference
+// ============================================================================
+`include "bhn_defs.vh"
+
+module tb_dir_pipe_tx #(
+    parameter NUM_CORES   = 64,
+    parameter SETS        = 2048,
+    parameter WAYS        = 16,
+    parameter SHARER_FMT  = 0,
+    parameter TRACKERS    = 64,
+    parameter EVB_ENTRIES = 8,
+    parameter ACK_ENTRIES = 16,
+    parameter EVQ_ENTRIES = 4,
+    parameter DIR_BANKS   = 8,
+    parameter LOOKUPS     = 6000
+);
+
+  // ==========================================================================
+  // Geometry from the entry layout
+  // ==========================================================================
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(WAYS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam BANK_SH = $clog2(DIR_BANKS);
+  localparam BANK_W = (DIR_BANKS > 1) ? BANK_SH : 1;
+  localparam ROW_W = $clog2(SETS / DIR_BANKS);
+  localparam TAG_W = 48 - 9 - SET_W;
+  localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
+  localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
+  localparam ROW_BITS = WAYS * SLOT_W;
+  localparam GROUP_SIZE = (NUM_CORES > 16) ? NUM_CORES / 16 : 1;
+  localparam LEVELS = WAY_W;
+  localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
+  localparam SP_W = CORE_W + 3;
+  localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
+  localparam [2:0] SLICE = 3'd3;
+
+  // Request kinds of the testbench, tracker classes first
+  localparam K_EVICT = 16;
+  localparam K_SCRUB = 17;
+  localparam K_FLUSH = 18;
+
+  // ==========================================================================
+  // Transaction records as the abort engine keeps them
+  // ==========================================================================
+  bit        tx_active    [NUM_CORES];
+  bit [ 1:0] tx_epoch     [NUM_CORES];
+  bit [31:0] tx_ts        [NUM_CORES];
+  bit [ 3:0] tx_aborted   [NUM_CORES];
+  bit        older_wins_q;
+
+  function automatic bit [NUM_CORES*4-1:0] make_live_map();
+    bit [NUM_CORES*4-1:0] m = '0;
+    for (int c = 0; c < NUM_CORES; c++) if (tx_active[c]) m[c*4+tx_epoch[c]] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic bit [NUM_CORES*4-1:0] make_dead_map();
+    bit [NUM_CORES*4-1:0] m = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (tx_aborted[c][e] && !(tx_active[c] && tx_epoch[c] == e)) m[c*4+e] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic bit [NUM_CORES*32-1:0] make_ts();
+    bit [NUM_CORES*32-1:0] t;
+    for (int c = 0; c < NUM_CORES; c++) t[c*32+:32] = tx_ts[c];
+    return t;
+  endfunction
+
+  // A transaction ends: the epoch advances and its outcome is kept
+  function automatic void end_tx(int c, bit aborted);
+    tx_aborted[c][tx_epoch[c]] = aborted;
+    tx_active[c]               = 0;
+    tx_epoch[c]                = tx_epoch[c] + 2'd1;
+  endfunction
+
+  function automatic void begin_tx(int c, bit [31:0] ts);
+    tx_active[c] = 1;
+    tx_ts[c]     = ts;
+  endfunction
+
+  // ==========================================================================
+  // Directory model: holders, speculative records, writer, overflow
+  // ==========================================================================
+  // rd holds the speculative pointer records: reader bits in format 0, every
+  // speculative pointer (the writer's included) in format 1.
+  typedef struct {
+    bit [1:0]           st;
+    bit [TAG_W-1:0]     tag;
+    bit                 coarse;
+    bit [15:0]          groups;
+    bit [NUM_CORES-1:0] pset;
+    bit [NUM_CORES-1:0] rd;
+    bit [1:0]           rd_ep[NUM_CORES];
+    bit                 wr;
+    int                 wr_core;
+    bit [1:0]           wr_ep;
+    bit                 ovf;
+  } entry_t;
+
+  entry_t            model_dir [SETS] [WAYS];
+  bit     [WAYS-2:0] model_plru[SETS];
+
+  function automatic entry_t empty_entry();
+    entry_t e;
+    e.st      = 0;
+    e.tag     = 0;
+    e.coarse  = 0;
+    e.groups  = 0;
+    e.pset    = 0;
+    e.rd      = 0;
+    e.wr      = 0;
+    e.wr_core = 0;
+    e.wr_ep   = 0;
+    e.ovf     = 0;
+    for (int c = 0; c < NUM_CORES; c++) e.rd_ep[c] = 0;
+    return e;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] holders_of(entry_t e);
+    bit [NUM_CORES-1:0] h = '0;
+    if (e.st == `BHN_DS_I) return h;
+    if (e.coarse) begin
+      for (int c = 0; c < NUM_CORES; c++) h[c] = e.groups[c/GROUP_SIZE];
+      return h;
+    end
+    return e.pset;
+  endfunction
+
+  // Snapshot of one lookup: live and dead epochs, timestamps, policy
+  typedef struct {
+    bit [NUM_CORES*4-1:0] live;
+    bit [NUM_CORES*4-1:0] dead;
+    bit [31:0]            ts[NUM_CORES];
+    bit [31:0]            req_ts;
+    bit                   older_wins;
+  } snap_t;
+
+  function automatic bit is_live(snap_t s, int c, bit [1:0] ep);
+    return s.live[c*4+ep];
+  endfunction
+
+  function automatic bit is_active(snap_t s, int c);
+    return s.live[c*4+:4] != 0;
+  endfunction
+
+  function automatic bit [1:0] cur_epoch(snap_t s, int c);
+    for (int e = 0; e < 4; e++) if (s.live[c*4+e]) return 2'(e);
+    return 0;
+  endfunction
+
+  // Section 9.3: stale readers cleared, a committed writer stays owner, a dead
+  // writer holds nothing
+  function automatic entry_t resolve(entry_t e, snap_t s);
+    entry_t n = e;
+    if (e.st == `BHN_DS_I) return empty_entry();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (n.rd[c] && !is_live(s, c, n.rd_ep[c])) begin
+        n.rd[c]    = 0;
+        n.rd_ep[c] = 0;
+      end
+    end
+    if (e.wr && !is_live(s, e.wr_core, e.wr_ep)) begin
+      if (s.dead[e.wr_core*4+e.wr_ep]) return empty_entry();
+      n.wr = 0;
+    end
+    return n;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] live_readers(entry_t e, snap_t s);
+    bit [NUM_CORES-1:0] v = '0;
+    if (e.st == `BHN_DS_I) return v;
+    for (int c = 0; c < NUM_CORES; c++) v[c] = e.rd[c] && is_live(s, c, e.rd_ep[c]);
+    return v;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] live_writer(entry_t e, snap_t s);
+    bit [NUM_CORES-1:0] v = '0;
+    if (e.st != `BHN_DS_I && e.wr && is_live(s, e.wr_core, e.wr_ep)) v[e.wr_core] = 1'b1;
+    return v;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] overflow_readers(entry_t e, snap_t s);
+    bit [NUM_CORES-1:0] v = '0;
+    if (e.st == `BHN_DS_I || !e.ovf) return v;
+    v = holders_of(e);
+    for (int c = 0; c < NUM_CORES; c++) v[c] = v[c] && is_active(s, c);
+    return v;
+  endfunction
+
+  function automatic bit dead_only(entry_t e, snap_t s);
+    return e.st == `BHN_DS_E && e.wr && !is_live(s, e.wr_core, e.wr_ep) &&
+        s.dead[e.wr_core*4+e.wr_ep];
+  endfunction
+
+  // Section 9.4: a speculative read registered in the entry
+  function automatic entry_t add_record(entry_t e, int c, bit [1:0] ep);
+    entry_t n = e;
+    if (SHARER_FMT == 0) begin
+      if (n.coarse) n.ovf = 1;
+      else begin
+        n.rd[c]    = 1;
+        n.rd_ep[c] = ep;
+      end
+    end else if (n.rd[c] || $countones(n.rd) < 2) begin
+      n.rd[c]    = 1;
+      n.rd_ep[c] = ep;
+    end else begin
+      n.ovf = 1;
+    end
+    return n;
+  endfunction
+
+  function automatic entry_t add_holder(entry_t e, int c, bit rd_set, bit [1:0] ep);
+    entry_t n = e;
+    n.st = `BHN_DS_S;
+    if (n.coarse) begin
+      n.groups[c/GROUP_SIZE] = 1'b1;
+    end else if (SHARER_FMT == 0 && !n.pset[c] && $countones(n.pset) == 3) begin
+      // the fourth distinct holder switches to the coarse vector
+      n.coarse = 1;
+      n.groups = '0;
+      for (int k = 0; k < NUM_CORES; k++) if (n.pset[k]) n.groups[k/GROUP_SIZE] = 1'b1;
+      n.groups[c/GROUP_SIZE] = 1'b1;
+      n.pset                 = '0;
+      n.ovf                  = n.ovf || (n.rd != 0) || n.wr;
+      n.rd                   = '0;
+      for (int k = 0; k < NUM_CORES; k++) n.rd_ep[k] = 0;
+      n.wr = 0;
+    end else begin
+      n.pset[c] = 1'b1;
+    end
+    if (rd_set) n = add_record(n, c, ep);
+    return n;
+  endfunction
+
+  // Single owner: the requester keeps its own live records
+  function automatic entry_t make_owner(entry_t e, int c, bit [TAG_W-1:0] tag, bit rd_set,
+                                        bit wr_set, bit [1:0] ep);
+    entry_t n = empty_entry();
+    bit keep_rd = rd_set || (e.st != `BHN_DS_I && e.rd[c]);
+    bit keep_wr = wr_set || (e.st == `BHN_DS_E && e.wr && e.wr_core == c);
+    n.st      = `BHN_DS_E;
+    n.tag     = tag;
+    n.pset[c] = 1'b1;
+    if (SHARER_FMT == 0) begin
+      n.rd[c]    = keep_rd;
+      n.rd_ep[c] = keep_rd ? ep : 2'b00;
+    end else begin
+      n.rd[c]    = keep_rd || keep_wr;
+      n.rd_ep[c] = (keep_rd || keep_wr) ? ep : 2'b00;
+    end
+    n.wr      = keep_wr;
+    n.wr_core = keep_wr ? c : 0;
+    n.wr_ep   = keep_wr ? ep : 2'b00;
+    return n;
+  endfunction
+
+  function automatic entry_t remove_holder(entry_t e, int c);
+    entry_t n = e;
+    if (e.coarse) return n;
+    n.pset[c] = 1'b0;
+    n.rd[c] = 0;
+    n.rd_ep[c] = 0;
+    if (n.wr && n.wr_core == c) n.wr = 0;
+    if (n.pset == 0) n = empty_entry();
+    return n;
+  endfunction
+
+  // ==========================================================================
+  // Victim choice, section 8.5 and the pseudo-LRU tree
+  // ==========================================================================
+  function automatic bit [WAYS-2:0] plru_touch(bit [WAYS-2:0] bits, int way);
+    int node = 0, lo = 0, span = WAYS;
+    for (int l = 0; l < LEVELS; l++) begin
+      int half = span / 2;
+      bit right = (way >= lo + half);
+      bits[node] = !right;
+      node       = right ? 2 * node + 2 : 2 * node + 1;
+      lo         = right ? lo + half : lo;
+      span       = half;
+    end
+    return bits;
+  endfunction
+
+  function automatic int plru_pick(bit [WAYS-2:0] bits, bit [WAYS-1:0] pool);
+    int node = 0, lo = 0, span = WAYS;
+    for (int l = 0; l < LEVELS; l++) begin
+      int half = span / 2;
+      bit any_lo = 0, any_hi = 0, right;
+      for (int w = lo; w < lo + half; w++) any_lo |= pool[w];
+      for (int w = lo + half; w < lo + span; w++) any_hi |= pool[w];
+      right = bits[node] ? any_hi : !any_lo;
+      node  = right ? 2 * node + 2 : 2 * node + 1;
+      lo    = right ? lo + half : lo;
+      span  = half;
+    end
+    return lo;
+  endfunction
+
+  function automatic bit own_live_in(entry_t e, snap_t s, int c);
+    bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s) | overflow_readers(e, s);
+    return own[c];
+  endfunction
+
+  function automatic bit own_exact_in(entry_t e, snap_t s, int c);
+    bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s);
+    return own[c];
+  endfunction
+
+  // kind: 0 all locked, 1 every way the requester's own, 2 free or dead way,
+  // 3 valid victim
+  function automatic int pick_victim(int set, bit [WAYS-1:0] locked, snap_t s, int r,
+                                     output int kind);
+    bit [WAYS-1:0] allowed = '0, pool = '0, fewest = '0;
+    int least = NUM_CORES + 1;
+    for (int w = 0; w < WAYS; w++) begin
+      allowed[w] = !locked[w] && !own_live_in(model_dir[set][w], s, r);
+    end
+    kind = (locked == '1) ? 0 : 1;
+    if (allowed == 0) return 0;
+    kind = 2;
+    for (int w = 0; w < WAYS; w++) if (allowed[w] && model_dir[set][w].st == `BHN_DS_I) return w;
+    for (int w = 0; w < WAYS; w++) if (allowed[w] && dead_only(model_dir[set][w], s)) return w;
+    kind = 3;
+    for (int w = 0; w < WAYS; w++) begin
+      entry_t e = model_dir[set][w];
+      pool[w] = allowed[w] &&
+          ((live_readers(e, s) | live_writer(e, s) | overflow_readers(e, s)) == 0);
+    end
+    if (pool == 0) pool = allowed;
+    for (int w = 0; w < WAYS; w++) begin
+      if (pool[w] && $countones(holders_of(model_dir[set][w])) < least)
+        least = $countones(holders_of(model_dir[set][w]));
+    end
+    for (int w = 0; w < WAYS; w++)
+    fewest[w] = pool[w] && ($countones(holders_of(model_dir[set][w])) == least);
+    return plru_pick(model_plru[set], fewest);
+  endfunction
+
+  // ==========================================================================
+  // Written slot decoded into the model view
+  // ==========================================================================
+  function automatic entry_t decode_slot(bit [SLOT_W-1:0] s, output string problem);
+    entry_t e = empty_entry();
+    problem = "";
+    e.st    = s[1:0];
+    e.tag   = s[2+:TAG_W];
+    if (e.st == 2'd3) problem = "state 3";
+    if (SHARER_FMT == 0) begin
+      bit [2:0] pvalid = s[21+TAG_W+:3];
+      e.coarse = s[2+TAG_W];
+      e.ovf    = s[34+TAG_W];
+      e.wr     = s[33+TAG_W];
+      if (e.coarse) begin
+        e.groups = s[3+TAG_W+:16];
+        if (pvalid != 0 || s[24+TAG_W+:3] != 0 || e.wr) problem = "pointer bits in coarse mode";
+      end else begin
+        for (int k = 0; k < 3; k++) begin
+          int p = s[3+TAG_W+6*k+:6];
+          if (pvalid[k]) begin
+            if (p >= NUM_CORES) problem = "pointer out of range";
+            else if (e.pset[p]) problem = "duplicate pointer";
+            else begin
+              e.pset[p] = 1'b1;
+              if (s[24+TAG_W+k]) begin
+                e.rd[p]    = 1;
+                e.rd_ep[p] = s[27+TAG_W+2*k+:2];
+              end
+              if (k == 0) begin
+                e.wr_core = p;
+                e.wr_ep   = s[27+TAG_W+:2];
+              end
+            end
+          end else if (s[24+TAG_W+k]) begin
+            problem = "reader bit on an invalid pointer";
+          end
+        end
+        if (e.ovf) problem = "overflow outside coarse mode";
+      end
+      if (!e.wr) begin
+        e.wr_core = 0;
+        e.wr_ep   = 0;
+      end
+      for (int b = 35 + TAG_W; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
+    end else begin
+      e.pset = s[2+TAG_W+:NUM_CORES];
+      for (int k = 0; k < 2; k++) begin
+        bit [SP_W-1:0] sp = s[F1_SPTR+k*SP_W+:SP_W];
+        if (sp[CORE_W]) begin
+          int c = sp[CORE_W-1:0];
+          if (e.rd[c]) problem = "two speculative pointers for one core";
+          e.rd[c]    = 1;
+          e.rd_ep[c] = sp[CORE_W+1+:2];
+          if (k == 0) begin
+            e.wr_core = c;
+            e.wr_ep   = sp[CORE_W+1+:2];
+          end
+        end else if (sp != 0) begin
+          problem = "invalid speculative pointer not zero";
+        end
+      end
+      e.wr  = s[F1_SPTR+2*SP_W];
+      e.ovf = s[F1_SPTR+2*SP_W+1];
+      if (!e.wr) begin
+        e.wr_core = 0;
+        e.wr_ep   = 0;
+      end
+      for (int b = F1_SPTR + 2 * SP_W + 2; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
+    end
+    if (e.st == `BHN_DS_E && $countones(e.pset) != 1) problem = "E without a single owner";
+    if (e.st == `BHN_DS_S && holders_of(e) == 0) problem = "S entry without sharer";
+    if (e.wr && e.st != `BHN_DS_E) problem = "writer flag outside E";
+    if ((e.rd & ~e.pset) != 0) problem = "speculative record of a core that is not a holder";
+    if (e.st == `BHN_DS_I) begin
+      if (s != 0) problem = "I entry not zero";
+      e = empty_entry();
+    end
+    return e;
+  endfunction
+
+  function automatic string show(entry_t e);
+    string t = $sformatf("st %0d", e.st);
+    if (e.st == 0) return t;
+    t = {t, $sformatf(" tag %h", e.tag)};
+    if (e.coarse) t = {t, $sformatf(" groups %h", e.groups)};
+    else t = {t, $sformatf(" holders %h", e.pset)};
+    for (int c = 0; c < NUM_CORES; c++)
+    if (e.rd[c]) t = {t, $sformatf(" rd%0d.%0d", c, e.rd_ep[c])};
+    if (e.wr) t = {t, $sformatf(" wr%0d.%0d", e.wr_core, e.wr_ep)};
+    if (e.ovf) t = {t, " ovf"};
+    return t;
+  endfunction
+
+  function automatic bit same_entry(entry_t a, entry_t b);
+    if (a.st != b.st) return 0;
+    if (a.st == `BHN_DS_I) return 1;
+    if (a.tag != b.tag || a.coarse != b.coarse || a.ovf != b.ovf || a.wr != b.wr) return 0;
+    if (a.coarse ? (a.groups != b.groups) : (a.pset != b.pset)) return 0;
+    if (a.rd != b.rd) return 0;
+    for (int c = 0; c < NUM_CORES; c++) if (a.rd[c] && a.rd_ep[c] != b.rd_ep[c]) return 0;
+    if (a.wr && (a.wr_core != b.wr_core || a.wr_ep != b.wr_ep)) return 0;
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  reg                       init_active;
+  reg  [              15:0] init_row;
+  reg                       evq_in_valid;
+  wire                      evq_in_ready;
+  reg  [        CORE_W-1:0] evq_in_src;
+  reg  [               7:0] evq_in_tag;
+  reg  [              47:0] evq_in_addr;
+  wire                      rsp_evq_valid;
+  wire [    `BHN_RSP_W-1:0] rsp_evq_flit;
+  reg                       iss_valid;
+  wire                      iss_ready;
+  reg  [         TRK_W-1:0] iss_id;
+  reg  [     `BHN_RC_W-1:0] iss_class;
+  reg  [        CORE_W-1:0] iss_src;
+  reg  [              47:0] iss_addr;
+  wire                      d3_valid;
+  wire [         TRK_W-1:0] d3_id;
+  wire                      d3_replay;
+  wire                      d3_fail;
+  wire [         WAY_W-1:0] d3_way;
+  wire [               2:0] d3_snp_op;
+  wire                      d3_snp_valid;
+  wire [     NUM_CORES-1:0] d3_snp_tgt;
+  wire [        CORE_W-1:0] d3_owner;
+  wire                      d3_need_wbl;
+  wire                      d3_data_mem;
+  wire                      d3_data_none;
+  wire [               1:0] d3_grant;
+  wire [               1:0] d3_status;
+  wire                      d3_wb_accept;
+  wire                      d3_need_ack;
+  wire                      d3_lock;
+  reg  [   NUM_CORES*4-1:0] live_map;
+  reg  [   NUM_CORES*4-1:0] dead_map;
+  reg  [  NUM_CORES*32-1:0] start_ts;
+  reg                       older_wins;
+  wire                      abr_valid;
+  wire [     NUM_CORES-1:0] abr_cores;
+  wire [   NUM_CORES*2-1:0] abr_epochs;
+  wire [               3:0] abr_cause;
+  wire [     NUM_CORES-1:0] abr_false;
+  reg                       scr_valid;
+  reg                       scr_urgent;
+  reg  [         SET_W-1:0] scr_set;
+  wire                      scr_ready;
+  reg                       fl_valid;
+  reg  [         SET_W-1:0] fl_set;
+  reg  [         WAY_W-1:0] fl_way;
+  wire                      fl_ready;
+  wire                      fl_done_valid;
+  wire                      fl_done_retry;
+  wire                      fl_done_evict;
+  reg  [      TRACKERS-1:0] lock_valid;
+  reg  [TRACKERS*SET_W-1:0] lock_set;
+  reg  [TRACKERS*WAY_W-1:0] lock_way;
+  wire                      evb_ins_valid;
+  wire [              41:0] evb_ins_line;
+  wire [     NUM_CORES-1:0] evb_ins_tgt;
+  wire                      evb_ins_owner_e;
+  reg  [     EVB_CNT_W-1:0] evb_free_count;
+  wire [          SETS-1:0] spec_set_map;
+  wire                      cnt_lookup;
+  wire                      cnt_evict;
+  wire                      cnt_overflow;
+  wire [               2:0] blk_set_valid;
+  wire [       3*SET_W-1:0] blk_set;
+  wire                      blk_bank_valid;
+  wire [        BANK_W-1:0] blk_bank;
+
+  bhn_dir_pipe #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .SHARER_FMT (SHARER_FMT),
+      .TRACKERS   (TRACKERS),
+      .EVB_ENTRIES(EVB_ENTRIES),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .EVQ_ENTRIES(EVQ_ENTRIES),
+      .DIR_BANKS  (DIR_BANKS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .init_row       (init_row),
+      .evq_in_valid   (evq_in_valid),
+      .evq_in_ready   (evq_in_ready),
+      .evq_in_src     (evq_in_src),
+      .evq_in_tag     (evq_in_tag),
+      .evq_in_addr    (evq_in_addr),
+      .rsp_evq_valid  (rsp_evq_valid),
+      .rsp_evq_ready  (1'b1),
+      .rsp_evq_flit   (rsp_evq_flit),
+      .iss_valid      (iss_valid),
+      .iss_ready      (iss_ready),
+      .iss_id         (iss_id),
+      .iss_class      (iss_class),
+      .iss_src        (iss_src),
+      .iss_addr       (iss_addr),
+      .blk_set_valid  (blk_set_valid),
+      .blk_set        (blk_set),
+      .blk_bank_valid (blk_bank_valid),
+      .blk_bank       (blk_bank),
+      .d3_valid       (d3_valid),
+      .d3_id          (d3_id),
+      .d3_replay      (d3_replay),
+      .d3_fail        (d3_fail),
+      .d3_way         (d3_way),
+      .d3_snp_op      (d3_snp_op),
+      .d3_snp_valid   (d3_snp_valid),
+      .d3_snp_tgt     (d3_snp_tgt),
+      .d3_owner       (d3_owner),
+      .d3_need_wbl    (d3_need_wbl),
+      .d3_data_mem    (d3_data_mem),
+      .d3_data_none   (d3_data_none),
+      .d3_grant       (d3_grant),
+      .d3_status      (d3_status),
+      .d3_wb_accept   (d3_wb_accept),
+      .d3_need_ack    (d3_need_ack),
+      .d3_lock        (d3_lock),
+      .live_map       (live_map),
+      .dead_map       (dead_map),
+      .start_ts       (start_ts),
+      .older_wins     (older_wins),
+      .abr_valid      (abr_valid),
+      .abr_cores      (abr_cores),
+      .abr_epochs     (abr_epochs),
+      .abr_cause      (abr_cause),
+      .abr_false      (abr_false),
+      .scr_valid      (scr_valid),
+      .scr_urgent     (scr_urgent),
+      .scr_set        (scr_set),
+      .scr_ready      (scr_ready),
+      .fl_valid       (fl_valid),
+      .fl_set         (fl_set),
+      .fl_way         (fl_way),
+      .fl_ready       (fl_ready),
+      .fl_done_valid  (fl_done_valid),
+      .fl_done_retry  (fl_done_retry),
+      .fl_done_evict  (fl_done_evict),
+      .lock_valid     (lock_valid),
+      .lock_set       (lock_set),
+      .lock_way       (lock_way),
+      .alock_valid    ({ACK_ENTRIES{1'b0}}),
+      .alock_set      ({(ACK_ENTRIES * SET_W) {1'b0}}),
+      .alock_way      ({(ACK_ENTRIES * WAY_W) {1'b0}}),
+      .evb_ins_valid  (evb_ins_valid),
+      .evb_ins_line   (evb_ins_line),
+      .evb_ins_tgt    (evb_ins_tgt),
+      .evb_ins_owner_e(evb_ins_owner_e),
+      .evb_free_count (evb_free_count),
+      .spec_set_map   (spec_set_map),
+      .cnt_lookup     (cnt_lookup),
+      .cnt_evict      (cnt_evict),
+      .cnt_overflow   (cnt_overflow)
+  );
+
+  // Directory bank write ports
+  wire                bank_write[DIR_BANKS];
+  wire [   ROW_W-1:0] bank_addr [DIR_BANKS];
+  wire [ROW_BITS-1:0] bank_wdata[DIR_BANKS];
+  for (genvar b = 0; b < DIR_BANKS; b++) begin : g_watch
+    assign bank_write[b] = dut.g_bank[b].u_ram.ce && dut.g_bank[b].u_ram.we;
+    assign bank_addr[b]  = dut.g_bank[b].u_ram.addr;
+    assign bank_wdata[b] = dut.g_bank[b].u_ram.wdata;
+  end
+
+  // ==========================================================================
+  // Checking helpers
+  // ==========================================================================
+  int    errors;
+  int    cycle;
+  int    cov      [string];
+  string last_row;
+
+  task automatic fail_check(string what);
+    errors++;
+    if (errors < 30) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // Inputs change only at the rising edge, so each sample is taken at the
+  // falling edge of the cycle it describes.
+  task automatic tick();
+    @(posedge clk);
+    live_map   <= make_live_map();
+    dead_map   <= make_dead_map();
+    start_ts   <= make_ts();
+    older_wins <= older_wins_q;
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  function automatic snap_t take_snapshot();
+    snap_t s;
+    s.live       = live_map;
+    s.dead       = dead_map;
+    s.older_wins = older_wins;
+    for (int c = 0; c < NUM_CORES; c++) s.ts[c] = start_ts[c*32+:32];
+    return s;
+  endfunction
+
+  // Section 9.2: a is older than b
+  function automatic bit older(snap_t s, int a, bit [31:0] ts_a, int b);
+    bit [31:0] diff = s.ts[b] - ts_a;
+    if (diff == 0) return a < b;
+    return !diff[31];
+  endfunction
+
+  function automatic bit [47:0] make_addr(int set, bit [TAG_W-1:0] tag);
+    return {tag, set[SET_W-1:0], SLICE, 6'(8 * (set % 8))};
+  endfunction
+
+  // ==========================================================================
+  // One lookup: drive, take the D1 snapshot, predict, compare
+  // ==========================================================================
+  typedef struct {
+    int        kind;
+    int        src;
+    bit [47:0] addr;
+    int        way;
+  } req_t;
+
+  // Expected result
+  typedef struct {
+    bit                 replay;
+    bit                 fail;
+    bit [1:0]           status;
+    bit                 data_mem;
+    bit                 data_none;
+    bit                 snp;
+    bit [2:0]           snp_op;
+    bit [NUM_CORES-1:0] snp_tgt;
+    int                 owner;
+    bit                 wbl;
+    bit [1:0]           grant;
+    bit                 ack;
+    bit                 lock;
+    bit                 accept;
+    int                 way;
+    bit                 insert;
+    bit [NUM_CORES-1:0] ins_tgt;
+    bit [TAG_W-1:0]     ins_tag;
+    bit                 ins_owner_e;
+    bit [NUM_CORES-1:0] abort;
+    bit [NUM_CORES-1:0] abort_false;
+    bit [3:0]           cause;
+    bit                 write;
+    bit                 overflow_new;
+    bit                 fl_retry;
+    bit                 fl_evict;
+  } expect_t;
+
+  bit [       WAYS-1:0] tb_locked       [SETS];
+
+  // Abort request seen in D3, for the abort engine stand-in
+  bit                   seen_abr_valid;
+  bit [  NUM_CORES-1:0] seen_abr_cores;
+  bit [NUM_CORES*2-1:0] seen_abr_epochs;
+  int                   evb_room_q;
+
+  function automatic expect_t no_result();
+    expect_t x;
+    x.replay       = 0;
+    x.fail         = 0;
+    x.status       = `BHN_ST_OK;
+    x.data_mem     = 0;
+    x.data_none    = 0;
+    x.snp          = 0;
+    x.snp_op       = `BHN_SNP_INV;
+    x.snp_tgt      = 0;
+    x.owner        = 0;
+    x.wbl          = 0;
+    x.grant        = `BHN_CS_I;
+    x.ack          = 0;
+    x.lock         = 0;
+    x.accept       = 0;
+    x.way          = 0;
+    x.insert       = 0;
+    x.ins_tgt      = 0;
+    x.ins_tag      = 0;
+    x.ins_owner_e  = 0;
+    x.abort        = 0;
+    x.abort_false  = 0;
+    x.cause        = `BHN_CAUSE_NONE;
+    x.write        = 0;
+    x.overflow_new = 0;
+    x.fl_retry     = 0;
+    x.fl_evict     = 0;
+    return x;
+  endfunction
+
+  // The reference decision, written from sections 8.3, 8.5, 9.2 to 9.6
+  task automatic predict(req_t q, snap_t s, bit evb_room, output expect_t x);
+    int             set = q.addr[9+:SET_W];
+    bit [TAG_W-1:0] tag = q.addr[9+SET_W+:TAG_W];
+    int             r = q.src;
+    int             hit_way = -1;
+    bit tx, rd_acc, wr_acc, rd_set, wr_set, kept_rd;
+    bit [1:0] ep;
+    bit [NUM_CORES-1:0] rbit, h, others, lr, lw, ovr, exact, conf;
+    entry_t e, n;
+    string row;
+    bit names, is_e, is_coarse;
+
+    x = no_result();
+    rbit = '0;
+    rbit[r] = 1'b1;
+    ep = cur_epoch(s, r);
+    tx   = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ,
+                          `BHN_RC_TX_REG_WRITE};
+    rd_acc = q.kind inside {`BHN_RC_READ_SHARED, `BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
+    wr_acc = q.kind inside {`BHN_RC_READ_UNIQUE, `BHN_RC_UPGRADE, `BHN_RC_TX_READ_UN,
+                            `BHN_RC_TX_REG_WRITE};
+    rd_set = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
+    wr_set = q.kind inside {`BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_WRITE};
+
+    for (int w = 0; w < WAYS; w++) begin
+      if (q.kind < K_SCRUB && model_dir[set][w].st != `BHN_DS_I && model_dir[set][w].tag == tag)
+        hit_way = w;
+    end
+    e = (hit_way >= 0) ? model_dir[set][hit_way] : empty_entry();
+    x.way = (hit_way >= 0) ? hit_way : 0;
+
+    // step 1 and 2: stale state, then conflicts on the hit entry
+    lr    = live_readers(e, s);
+    lw    = live_writer(e, s);
+    ovr   = overflow_readers(e, s);
+    exact = '0;
+    conf  = '0;
+    if (hit_way >= 0 && q.kind < K_EVICT && !(tx && !is_active(s, r))) begin
+      exact = (wr_acc ? (lr | lw) : '0) | (rd_acc ? lw : '0);
+      exact &= ~rbit;
+      conf = exact | ((wr_acc ? ovr : '0) & ~rbit);
+    end
+    e = resolve(e, s);
+
+    if (q.kind == K_SCRUB) begin
+      row     = "scrub";
+      x.write = 1;
+    end else if (q.kind == K_FLUSH) begin
+      entry_t v = model_dir[set][q.way];
+      x.way = q.way;
+      if (tb_locked[set][q.way]) begin
+        row        = "flush_locked";
+        x.fl_retry = 1;
+      end else if (v.st == `BHN_DS_I) begin
+        row = "flush_invalid";
+      end else if (dead_only(v, s)) begin
+        row     = "flush_dead_writer";
+        x.write = 1;
+      end else if (!evb_room) begin
+        row        = "flush_no_room";
+        x.fl_retry = 1;
+      end else begin
+        row                   = "flush_evict";
+        x.write               = 1;
+        x.fl_evict            = 1;
+        x.insert              = 1;
+        x.ins_tgt             = holders_of(v);
+        x.ins_tag             = v.tag;
+        x.ins_owner_e         = (v.st == `BHN_DS_E);
+        x.abort               = live_readers(v, s) | live_writer(v, s) | overflow_readers(v, s);
+        x.abort_false         = x.abort & ~(live_readers(v, s) | live_writer(v, s));
+        x.cause               = `BHN_CAUSE_CAPACITY;
+        model_dir[set][q.way] = empty_entry();
+      end
+    end else if (q.kind == K_EVICT) begin
+      h = holders_of(e);
+      if (h[r]) begin
+        n       = remove_holder(e, r);
+        x.write = 1;
+        row     = "evict_hit";
+      end else begin
+        n = e;
+        x.write = (hit_way >= 0) && (model_dir[set][hit_way].st != `BHN_DS_I) && (e.st == `BHN_DS_I);
+        row = (hit_way >= 0) ? "evict_not_named" : "evict_miss";
+      end
+      if (hit_way >= 0 && (own_exact_in(
+              model_dir[set][hit_way], s, r
+          ) || (model_dir[set][hit_way].ovf && is_active(
+              s, r
+          )))) begin
+        x.abort       = rbit;
+        x.abort_false = own_exact_in(model_dir[set][hit_way], s, r) ? '0 : rbit;
+        x.cause       = `BHN_CAUSE_CAPACITY;
+        row           = "evict_capacity_abort";
+      end
+      if (hit_way >= 0) model_dir[set][hit_way] = n;
+    end else if (tx && !is_active(s, r)) begin
+      row         = "tx_not_active";
+      x.status    = `BHN_ST_FAIL;
+      x.data_none = 1;
+    end else if (conf != 0 && tx && s.older_wins && (conf & ~older_vector(s, r)) != 0) begin
+      bit [NUM_CORES-1:0] beats = conf & ~older_vector(s, r);
+      row           = "tx_loses";
+      x.status      = `BHN_ST_FAIL;
+      x.data_none   = 1;
+      x.abort       = rbit;
+      x.abort_false = ((beats & exact) == 0) ? rbit : '0;
+      x.cause       = `BHN_CAUSE_CONFLICT;
+    end else begin
+      // the requester wins every conflict
+      x.abort       = conf;
+      x.abort_false = conf & ~exact;
+      x.cause       = `BHN_CAUSE_CONFLICT;
+      if ((conf & lw) != 0) e = empty_entry();
+      x.write = (hit_way >= 0) && (e.st == `BHN_DS_I) && (model_dir[set][hit_way].st != `BHN_DS_I);
+      h = holders_of(e);
+      names = h[r];
+      others = h & ~rbit;
+      is_e = (e.st == `BHN_DS_E);
+      is_coarse = e.coarse;
+      kept_rd = e.ovf && is_active(s, r);
+      n = e;
+      case (q.kind)
+        `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
+          x.write = 1;
+          x.ack   = 1;
+          x.lock  = 1;
+          if (hit_way < 0) begin
+            int kind;
+            int v = pick_victim(set, tb_locked[set], s, r, kind);
+            x.way      = v;
+            x.data_mem = 1;
+            x.grant    = `BHN_CS_E;
+            if (kind == 0) begin
+              row      = "replay_all_locked";
+              x.replay = 1;
+            end else if (kind == 1) begin
+              x.abort       = rbit;
+              x.abort_false = rbit;
+              for (int w = 0; w < WAYS; w++)
+              if (!tb_locked[set][w] && own_exact_in(model_dir[set][w], s, r)) x.abort_false = '0;
+              x.cause = `BHN_CAUSE_CAPACITY;
+              if (tx) begin
+                row = "tx_own_capacity";
+                x   = fail_fields(x);
+              end else begin
+                row      = "own_capacity_replay";
+                x.replay = 1;
+              end
+            end else if (kind == 3 && !evb_room) begin
+              row      = "replay_evb_full";
+              x.replay = 1;
+            end else begin
+              entry_t vict = model_dir[set][v];
+              row = (kind == 2) ? (vict.st == `BHN_DS_I ? "miss_free" : "miss_dead_way") : "miss_evict";
+              if (kind == 3) begin
+                x.insert = 1;
+                x.ins_tgt = holders_of(vict);
+                x.ins_tag = vict.tag;
+                x.ins_owner_e = (vict.st == `BHN_DS_E);
+                x.abort = live_readers(vict, s) | live_writer(vict, s) | overflow_readers(vict, s);
+                x.abort_false = x.abort & ~(live_readers(vict, s) | live_writer(vict, s));
+                x.cause = `BHN_CAUSE_CAPACITY;
+                if (x.abort != 0) row = "miss_evict_capacity";
+              end
+              model_dir[set][v] = make_owner(empty_entry(), r, tag, rd_set, wr_set, ep);
+              model_plru[set]   = plru_touch(model_plru[set], v);
+            end
+          end else if (is_e && !names) begin
+            x.snp     = 1;
+            x.wbl     = 1;
+            x.snp_tgt = h;
+            for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
+            if (rd_acc) begin
+              x.snp_op = `BHN_SNP_FWD_SHARED;
+              x.grant  = `BHN_CS_S;
+              n        = add_holder(e, r, rd_set, ep);
+              row      = "read_fwd_shared";
+            end else begin
+              x.snp_op = `BHN_SNP_FWD_UNIQUE;
+              x.grant  = `BHN_CS_E;
+              n        = make_owner(e, r, tag, kept_rd || rd_set, wr_set, ep);
+              row      = "read_fwd_unique";
+            end
+          end else if (others == 0) begin
+            x.data_mem = 1;
+            x.grant    = `BHN_CS_E;
+            n          = make_owner(e, r, tag, kept_rd || rd_set, wr_set, ep);
+            row        = (e.st == `BHN_DS_I) ? "read_entry_emptied" : "read_alone";
+          end else if (rd_acc) begin
+            x.data_mem = 1;
+            x.grant    = `BHN_CS_S;
+            n          = add_holder(e, r, rd_set, ep);
+            row        = "read_shared";
+          end else begin
+            x.data_mem = 1;
+            x.grant    = `BHN_CS_E;
+            x.snp      = 1;
+            x.snp_tgt  = others;
+            n          = make_owner(e, r, tag, kept_rd, wr_set, ep);
+            row        = "read_unique_inv";
+          end
+        end
+        `BHN_RC_UPGRADE, `BHN_RC_TX_REG_WRITE: begin
+          x.data_none = 1;
+          if (names && !is_coarse) begin
+            x.write   = 1;
+            x.grant   = `BHN_CS_E;
+            x.ack     = 1;
+            x.lock    = 1;
+            x.snp     = (others != 0);
+            x.snp_tgt = others;
+            n         = make_owner(e, r, tag, kept_rd, wr_set, ep);
+            row       = "upgrade_granted";
+          end else begin
+            x.status = `BHN_ST_FAIL;
+            row      = "upgrade_fail";
+          end
+        end
+        `BHN_RC_TX_REG_READ: begin
+          x.data_none = 1;
+          if (names) begin
+            x.write = 1;
+            x.ack   = 1;
+            x.lock  = 1;
+            n       = add_record(e, r, ep);
+            row     = "reg_read_granted";
+          end else begin
+            x.status = `BHN_ST_FAIL;
+            row      = "reg_read_fail";
+          end
+        end
+        `BHN_RC_WRITE_BACK: begin
+          x.data_none = 1;
+          if (is_e && names) begin
+            x.write  = 1;
+            x.accept = 1;
+            n        = empty_entry();
+            row      = "wb_accept";
+          end else if (names) begin
+            x.write = 1;
+            n       = remove_holder(e, r);
+            row     = "wb_remove";
+          end else begin
+            row = "wb_other";
+          end
+        end
+        `BHN_RC_WRITE_CLEAN: begin
+          x.data_none = 1;
+          if (is_e && names) begin
+            x.accept = 1;
+            x.lock   = 1;
+            row      = "wc_accept";
+          end else begin
+            row = "wc_other";
+          end
+        end
+        default: begin
+          x.fail      = 1;
+          x.status    = `BHN_ST_FAIL;
+          x.data_none = 1;
+          x.abort     = '0;
+          row         = "unsupported_class";
+        end
+      endcase
+      if (x.replay) begin
+        x.write  = 0;
+        x.lock   = 0;
+        x.insert = 0;
+        if (row != "own_capacity_replay") x.abort = '0;
+      end
+      if (hit_way >= 0 && x.write) begin
+        x.overflow_new = n.ovf && !model_dir[set][hit_way].ovf;
+        model_dir[set][hit_way] = n;
+        if (x.ack) model_plru[set] = plru_touch(model_plru[set], hit_way);
+      end
+      if (x.ack && hit_way >= 0) x.way = hit_way;
+    end
+
+    // a written row has every way resolved
+    if (x.write) begin
+      for (int w = 0; w < WAYS; w++) model_dir[set][w] = resolve(model_dir[set][w], s);
+    end
+    if (x.abort != 0) row = {row, (x.abort == rbit && q.kind <= K_EVICT) ? "+self" : "+holders"};
+    last_row = row;
+    cov[row]++;
+  endtask
+
+  function automatic expect_t fail_fields(expect_t x);
+    x.status    = `BHN_ST_FAIL;
+    x.data_none = 1;
+    x.data_mem  = 0;
+    x.grant     = `BHN_CS_I;
+    x.ack       = 0;
+    x.lock      = 0;
+    x.write     = 0;
+    return x;
+  endfunction
+
+  function automatic bit [NUM_CORES-1:0] older_vector(snap_t s, int r);
+    bit [NUM_CORES-1:0] v;
+    for (int c = 0; c < NUM_CORES; c++) v[c] = older(s, r, s.req_ts, c);
+    return v;
+  endfunction
+
+  // Drive one request and check its D3 result and row write
+  task automatic lookup(req_t q);
+    snap_t          s;
+    expect_t        x;
+    int             set = q.addr[9+:SET_W];
+    bit             taken = 0;
+    bit             room;
+    bit      [31:0] req_ts;
+    bit             got_write;
+    int             waited = 0;
+
+    // present until taken, then D1, D2, D3
+    @(posedge clk);
+    case (q.kind)
+      K_EVICT: begin
+        evq_in_valid <= 1;
+        evq_in_src   <= CORE_W'(q.src);
+        evq_in_tag   <= 8'(cycle);
+        evq_in_addr  <= q.addr;
+      end
+      K_SCRUB: begin
+        scr_valid  <= 1;
+        scr_urgent <= ($urandom_range(1, 0) == 0);
+        scr_set    <= SET_W'(set);
+      end
+      K_FLUSH: begin
+        fl_valid <= 1;
+        fl_set   <= SET_W'(set);
+        fl_way   <= WAY_W'(q.way);
+      end
+      default: begin
+        iss_valid <= 1;
+        iss_id    <= TRK_W'(cycle);
+        iss_class <= 4'(q.kind);
+        iss_src   <= CORE_W'(q.src);
+        iss_addr  <= q.addr;
+      end
+    endcase
+    live_map   <= make_live_map();
+    dead_map   <= make_dead_map();
+    start_ts   <= make_ts();
+    older_wins <= older_wins_q;
+    @(negedge clk);
+    cycle++;
+
+    // the Evict queue takes the request, and its head issues later
+    if (q.kind == K_EVICT) begin
+      if (!evq_in_ready) fail_check("Evict queue refused a request");
+      @(posedge clk);
+      evq_in_valid <= 0;
+      @(negedge clk);
+      cycle++;
+    end
+    while (!taken) begin
+      case (q.kind)
+        K_SCRUB: taken = scr_ready;
+        K_FLUSH: taken = fl_ready;
+        K_EVICT: taken = dut.take_evict;
+        default: taken = iss_ready;
+      endcase
+      req_ts = start_ts[q.src*32+:32];
+      if (!taken) begin
+        if (++waited > 50) begin
+          fail_check("request never taken");
+          break;
+        end
+        tick();
+      end
+    end
+    @(posedge clk);
+    iss_valid    <= 0;
+    evq_in_valid <= 0;
+    scr_valid    <= 0;
+    fl_valid     <= 0;
+    random_map_step();
+    live_map   <= make_live_map();
+    dead_map   <= make_dead_map();
+    start_ts   <= make_ts();
+    older_wins <= older_wins_q;
+    @(negedge clk);
+    cycle++;
+
+    // D1: the snapshot the lookup reads
+    s        = take_snapshot();
+    s.req_ts = req_ts;
+    random_map_step();
+    tick();
+
+    // D2: policy and eviction-buffer room at the decision
+    s.older_wins = older_wins;
+    room = evb_free_count > 0;
+    random_map_step();
+    tick();
+
+    // D3
+    predict(q, s, room, x);
+    seen_abr_valid  = abr_valid;
+    seen_abr_cores  = abr_cores;
+    seen_abr_epochs = abr_epochs;
+    check_result(q, x, set, s);
+    apply_aborts();
+  endtask
+
+  // Random commits, aborts and new transactions between lookups
+  bit map_churn;
+  function automatic void random_map_step();
+    if (!map_churn) return;
+    for (int c = 0; c < NUM_CORES && c < 8; c++) begin
+      int roll = $urandom_range(99, 0);
+      if (tx_active[c] && roll < 3) end_tx(c, roll < 1);
+      else if (!tx_active[c] && roll < 8) begin_tx(c, tx_ts[c] + 32'($urandom_range(40, 1)));
+    end
+  endfunction
+
+  // The engine takes an abort for a live core in the epoch the lookup saw
+
+
+  task automatic apply_aborts();
+    if (!seen_abr_valid) return;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (seen_abr_cores[c] && tx_active[c] && tx_epoch[c] == seen_abr_epochs[c*2+:2]) end_tx(c, 1);
+    end
+  endtask
+
+  task automatic check_result(req_t q, expect_t x, int set, snap_t s);
+    string row = last_row;
+    bit    tracker = (q.kind < K_EVICT);
+    int    writes = 0;
+
+    if (!cnt_lookup) fail_check($sformatf("%s: no lookup in D3", row));
+    if (tracker && !d3_valid) fail_check($sformatf("%s: no D3 result", row));
+    if (!tracker && d3_valid) fail_check($sformatf("%s: tracker result for another source", row));
+    if (tracker && d3_valid) begin
+      if (d3_replay !== x.replay)
+        fail_check($sformatf("%s: replay %b expected %b", row, d3_replay, x.replay));
+      if (d3_fail !== x.fail)
+        fail_check($sformatf("%s: fail %b expected %b", row, d3_fail, x.fail));
+      if (!x.replay) begin
+        if (d3_status !== x.status)
+          fail_check($sformatf("%s: status %0d expected %0d", row, d3_status, x.status));
+        if (d3_data_mem !== x.data_mem) fail_check($sformatf("%s: data_mem %b", row, d3_data_mem));
+        if (d3_data_none !== x.data_none)
+          fail_check($sformatf("%s: data_none %b", row, d3_data_none));
+        if (d3_snp_valid !== x.snp) fail_check($sformatf("%s: snp_valid %b", row, d3_snp_valid));
+        if (x.snp && d3_snp_op !== x.snp_op)
+          fail_check($sformatf("%s: snp_op %0d", row, d3_snp_op));
+        if (x.snp && d3_snp_tgt !== x.snp_tgt)
+          fail_check($sformatf("%s: snp_tgt %h expected %h", row, d3_snp_tgt, x.snp_tgt));
+        if (d3_need_wbl !== x.wbl) fail_check($sformatf("%s: need_wbl %b", row, d3_need_wbl));
+        if (x.wbl && d3_owner !== CORE_W'(x.owner))
+          fail_check($sformatf("%s: owner %0d", row, d3_owner));
+        if ((x.status == `BHN_ST_OK) && (x.data_mem || x.snp || x.ack) && d3_grant !== x.grant)
+          fail_check($sformatf("%s: grant %0d expected %0d", row, d3_grant, x.grant));
+        if (d3_need_ack !== x.ack) fail_check($sformatf("%s: need_ack %b", row, d3_need_ack));
+        if (d3_lock !== x.lock) fail_check($sformatf("%s: lock %b", row, d3_lock));
+        if (d3_wb_accept !== x.accept) fail_check($sformatf("%s: wb_accept %b", row, d3_wb_accept));
+        if ((x.lock || x.accept) && d3_way !== WAY_W'(x.way))
+          fail_check($sformatf("%s: way %0d expected %0d", row, d3_way, x.way));
+      end
+    end
+    if (q.kind == K_FLUSH) begin
+      if (!fl_done_valid) fail_check($sformatf("%s: no flush result", row));
+      if (fl_done_retry !== x.fl_retry)
+        fail_check($sformatf("%s: flush retry %b", row, fl_done_retry));
+      if (fl_done_evict !== x.fl_evict)
+        fail_check($sformatf("%s: flush evict %b", row, fl_done_evict));
+    end else if (fl_done_valid) begin
+      fail_check($sformatf("%s: flush result without a flush", row));
+    end
+
+    // eviction
+    if (evb_ins_valid !== x.insert) begin
+      fail_check($sformatf("%s: evb_ins_valid %b expected %b", row, evb_ins_valid, x.insert));
+    end else if (x.insert) begin
+      if (evb_ins_line !== {x.ins_tag, SET_W'(set), SLICE})
+        fail_check($sformatf(
+                   "%s: evb line %h expected %h", row, evb_ins_line, {x.ins_tag, SET_W'(set), SLICE}
+                   ));
+      if (evb_ins_tgt !== x.ins_tgt)
+        fail_check($sformatf("%s: evb tgt %h expected %h", row, evb_ins_tgt, x.ins_tgt));
+      if (evb_ins_owner_e !== x.ins_owner_e) fail_check($sformatf("%s: evb owner_e", row));
+    end
+    if (cnt_evict !== x.insert) fail_check($sformatf("%s: eviction count", row));
+
+    // abort request
+    if (abr_valid !== (x.abort != 0)) begin
+      fail_check($sformatf("%s: abr_valid %b expected cores %h", row, abr_valid, x.abort));
+    end else if (abr_valid) begin
+      if (abr_cores !== x.abort)
+        fail_check($sformatf("%s: abr_cores %h expected %h", row, abr_cores, x.abort));
+      if (abr_false !== x.abort_false)
+        fail_check($sformatf("%s: abr_false %h expected %h", row, abr_false, x.abort_false));
+      if (abr_cause !== x.cause)
+        fail_check($sformatf("%s: abr_cause %0d expected %0d", row, abr_cause, x.cause));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (x.abort[c] && abr_epochs[c*2+:2] !== cur_epoch(s, c))
+          fail_check($sformatf("%s: abort epoch of core %0d", row, c));
+      end
+    end
+
+    if (cnt_overflow !== x.overflow_new)
+      fail_check($sformatf("%s: overflow count %b expected %b", row, cnt_overflow, x.overflow_new));
+
+    // row write
+    for (int b = 0; b < DIR_BANKS; b++) begin
+      if (bank_write[b]) begin
+        int wset = (int'(bank_addr[b]) << BANK_SH) | b;
+        bit any_spec = 0;
+        writes++;
+        if (wset != set) fail_check($sformatf("%s: row write to set %0d", row, wset));
+        for (int w = 0; w < WAYS; w++) begin
+          string  problem;
+          entry_t got = decode_slot(bank_wdata[b][w*SLOT_W+:SLOT_W], problem);
+          if (problem != "")
+            fail_check($sformatf("%s: set %0d way %0d: %s", row, wset, w, problem));
+          if (!same_entry(got, model_dir[set][w]))
+            fail_check($sformatf(
+                       "%s: set %0d way %0d written %s, model %s",
+                       row,
+                       wset,
+                       w,
+                       show(
+                           got
+                       ),
+                       show(
+                           model_dir[set][w]
+                       )
+                       ));
+          any_spec |= (got.rd != 0) || got.wr;
+        end
+        @(posedge clk);
+        #1;
+        if (spec_set_map[set] !== any_spec)
+          fail_check($sformatf(
+                     "%s: set map bit %b with speculation %b", row, spec_set_map[set], any_spec));
+        @(negedge clk);
+        cycle++;
+      end
+    end
+    if ((writes != 0) !== x.write)
+      fail_check($sformatf("%s: row written %0d expected %b", row, writes, x.write));
+  endtask
+
+  // ==========================================================================
+  // Directed scenarios
+  // ==========================================================================
+  int             hot_set;
+  bit [TAG_W-1:0] tags    [$];
+
+  function automatic req_t make_req(int kind, int src, int tag_index);
+    req_t q;
+    q.kind = kind;
+    q.src  = src % NUM_CORES;
+    q.addr = make_addr(hot_set, tags[tag_index]);
+    q.way  = 0;
+    return q;
+  endfunction
+
+  task automatic step(int kind, int src, int tag_index, string expected);
+    lookup(make_req(kind, src, tag_index));
+    if (expected != "" && last_row != expected)
+      fail_check($sformatf("directed step reached %s, expected %s", last_row, expected));
+  endtask
+
+  task automatic flush_step(int way, string expected);
+    req_t q = make_req(K_FLUSH, 0, 0);
+    q.way = way;
+    lookup(q);
+    if (last_row != expected)
+      fail_check($sformatf("directed flush reached %s, expected %s", last_row, expected));
+  endtask
+
+  task automatic scrub_step(string expected);
+    lookup(make_req(K_SCRUB, 0, 0));
+    if (last_row != expected)
+      fail_check($sformatf("directed scrub reached %s, expected %s", last_row, expected));
+  endtask
+
+  function automatic void reset_cores();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      tx_active[c]  = 0;
+      tx_epoch[c]   = 0;
+      tx_ts[c]      = 0;
+      tx_aborted[c] = 0;
+    end
+  endfunction
+
+  // Empties the hot set through flushes of every way
+  task automatic clear_hot_set();
+    for (int w = 0; w < WAYS; w++) begin
+      req_t q = make_req(K_FLUSH, 0, 0);
+      q.way = w;
+      lookup(q);
+    end
+  endtask
+
+  task automatic fresh();
+    clear_hot_set();
+    reset_cores();
+  endtask
+
+  // Rows of section 8.3 in transactional form, under both policies
+  task automatic directed_rows();
+    int c0 = 0, c1 = 1, c2 = 2 % NUM_CORES, c3 = 3 % NUM_CORES;
+    reset_cores();
+    begin_tx(c0, 100);
+    begin_tx(c1, 200);
+
+    // TxReadShared miss, then a second reader: S with both registered
+    step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
+    step(`BHN_RC_TX_READ_SH, c1, 0, "read_fwd_shared");
+
+    // requester-wins: TxRegWrite of c1 aborts reader c0 and invalidates it
+    older_wins_q = 0;
+    step(`BHN_RC_TX_REG_WRITE, c1, 0, "upgrade_granted+holders");
+
+    // c0 was aborted, so its transactional request fails
+    step(`BHN_RC_TX_READ_SH, c0, 0, "tx_not_active");
+    begin_tx(c0, 300);
+
+    // older-wins: the live writer c1 is older, the reader c0 loses
+    older_wins_q = 1;
+    step(`BHN_RC_TX_READ_SH, c0, 0, "tx_loses+self");
+
+    // a non-transactional read wins, the losing writer is dropped unsnooped
+    begin_tx(c0, 300);
+    step(`BHN_RC_READ_SHARED, c2, 0, "read_entry_emptied+holders");
+
+    // a writer of a committed epoch stays an ordinary owner
+    begin_tx(c1, 400);
+    step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
+    end_tx(c1, 0);
+    fresh_keep(1);
+    begin_tx(c0, 300);
+    step(`BHN_RC_READ_SHARED, c0, 1, "read_fwd_shared");
+
+    // TxRegRead registers a reader on a held line, and fails if not named
+    step(`BHN_RC_TX_REG_READ, c0, 1, "reg_read_granted");
+    begin_tx(c3, 350);
+    if (NUM_CORES > 3) step(`BHN_RC_TX_REG_READ, c3, 1, "reg_read_fail");
+
+    // older-wins with an older requester: c0 (300) beats reader c3 (350)
+    step(`BHN_RC_TX_READ_SH, c3, 1, "read_shared");
+    step(`BHN_RC_TX_REG_WRITE, c0, 1, "upgrade_granted+holders");
+    step(`BHN_RC_TX_READ_UN, c3, 1, "tx_not_active");
+
+    // an aborted writer holds nothing, its entry empties at the next lookup
+    fresh();
+    begin_tx(c3, 500);
+    step(`BHN_RC_TX_READ_UN, c3, 2, "miss_free");
+    end_tx(c3, 1);
+    step(`BHN_RC_READ_UNIQUE, c2, 2, "read_entry_emptied");
+
+    // Evict that still finds the core's live reader bit
+    fresh();
+    begin_tx(c0, 600);
+    step(`BHN_RC_TX_READ_SH, c0, 3, "miss_free");
+    step(K_EVICT, c0, 3, "evict_capacity_abort+self");
+
+    // a non-transactional Upgrade against a live reader aborts it
+    fresh();
+    begin_tx(c0, 700);
+    step(`BHN_RC_READ_SHARED, c2, 4, "miss_free");
+    step(`BHN_RC_TX_READ_SH, c0, 4, "read_fwd_shared");
+    step(`BHN_RC_UPGRADE, c2, 4, "upgrade_granted+holders");
+
+    // WriteBack and WriteClean never conflict
+    step(`BHN_RC_WRITE_CLEAN, c2, 4, "wc_accept");
+    step(`BHN_RC_WRITE_BACK, c2, 4, "wb_accept");
+    fresh();
+    older_wins_q = 0;
+  endtask
+
+  // Keeps one line and flushes every other way of the hot set
+  task automatic fresh_keep(int tag_index);
+    for (int w = 0; w < WAYS; w++) begin
+      if (!(model_dir[hot_set][w].st != `BHN_DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
+      begin
+        req_t q = make_req(K_FLUSH, 0, 0);
+        q.way = w;
+        lookup(q);
+      end
+    end
+  endtask
+
+  // Timestamps across the 2^32 wrap, at the 2^31 window, and ties
+  task automatic directed_timestamps();
+    int a = 0, b = 1;
+    older_wins_q = 1;
+
+    // a started just before the wrap, b just after: a is older and wins
+    reset_cores();
+    begin_tx(a, 32'hFFFF_FFF0);
+    begin_tx(b, 32'h0000_0010);
+    step(`BHN_RC_TX_READ_SH, b, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, a, 0, "read_fwd_unique+holders");
+    fresh();
+
+    // the same pair from b's side: b is younger and loses
+    begin_tx(a, 32'hFFFF_FFF0);
+    begin_tx(b, 32'h0000_0010);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_SH, b, 0, "read_fwd_shared");
+    step(`BHN_RC_TX_REG_WRITE, b, 0, "tx_loses+self");
+    fresh();
+
+    // 2^31 - 1 apart: the later start is younger and loses
+    begin_tx(a, 32'h1000_0000);
+    begin_tx(b, 32'h1000_0000 + 32'h7FFF_FFFF);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
+    begin_tx(b, 32'h1000_0000 + 32'h7FFF_FFFF);
+    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
+    step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
+    fresh();
+
+    // exactly 2^31 apart: neither is older, so a requester loses both ways
+    begin_tx(a, 32'h1000_0000);
+    begin_tx(b, 32'h9000_0000);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
+    begin_tx(b, 32'h9000_0000);
+    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
+    step(`BHN_RC_TX_READ_UN, a, 1, "tx_loses+self");
+    fresh();
+
+    // equal timestamps: the lower core number is older
+    begin_tx(a, 32'd77);
+    begin_tx(b, 32'd77);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
+    begin_tx(b, 32'd77);
+    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
+    step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
+
+    // the same conflict under requester-wins: the requester wins
+    fresh();
+    older_wins_q = 0;
+    begin_tx(a, 32'd77);
+    begin_tx(b, 32'd77);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, b, 0, "read_fwd_unique+holders");
+    fresh();
+  endtask
+
+  // Overflow in and out of coarse mode and speculative pointers
+  task automatic directed_overflow();
+    int n = (SHARER_FMT == 0) ? 4 : 3;
+    int late = n % NUM_CORES;
+    older_wins_q = 0;
+
+    // the reader that finds no record sets overflow
+    for (int c = 0; c < n; c++) begin_tx(c, 32'(10 + c));
+    step(`BHN_RC_TX_READ_SH, 0, 0, "miss_free");
+    for (int c = 1; c < n; c++)
+      step(`BHN_RC_TX_READ_SH, c, 0, (c == 1) ? "read_fwd_shared" : "read_shared");
+    if (!model_dir[hot_set][0].ovf)
+      fail_check("overflow not set by the reader that found no record");
+    cov["overflow_entered"]++;
+
+    // a non-transactional write aborts every active holder, overflow clears
+    // and the new owner keeps a reader bit while its transaction is active
+    step(`BHN_RC_READ_UNIQUE, 1, 0, "read_unique_inv+holders");
+    if (!model_dir[hot_set][0].rd[1])
+      fail_check("new owner lost its reader bit when overflow cleared");
+    cov["overflow_cleared_reader_kept"]++;
+
+    // Evict under overflow by an active core is a false capacity abort
+    fresh();
+    for (int c = 0; c < n; c++) begin_tx(c, 32'(30 + c));
+    step(`BHN_RC_TX_READ_SH, 0, 1, "miss_free");
+    for (int c = 1; c < n; c++)
+      step(`BHN_RC_TX_READ_SH, c, 1, (c == 1) ? "read_fwd_shared" : "read_shared");
+    if (late != 0) begin
+      begin_tx(late, 32'd5);
+      step(`BHN_RC_READ_SHARED, late, 1, "read_shared");
+    end
+    step(K_EVICT, late, 1, "evict_capacity_abort+self");
+
+    // TxRegRead of a core named only through overflow
+    fresh();
+    for (int c = 0; c < n; c++) begin_tx(c, 32'(50 + c));
+    step(`BHN_RC_READ_SHARED, 0, 2, "miss_free");
+    for (int c = 1; c < n; c++)
+      step(`BHN_RC_TX_READ_SH, c, 2, (c == 1) ? "read_fwd_shared" : "read_shared");
+    step(`BHN_RC_TX_REG_READ, 0, 2, "reg_read_granted");
+    fresh();
+  endtask
+
+  // Victim preferences and capacity aborts
+  task automatic directed_victims();
+    int r = 0, other = 1;
+    older_wins_q = 0;
+
+    // every way carries r's own reader bit: a transactional miss fails and a
+    // non-transactional one is replayed, both aborting r
+    begin_tx(r, 32'd1);
+    for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_READ_SH, r, w, "miss_free");
+    step(`BHN_RC_TX_READ_SH, r, WAYS, "tx_own_capacity+self");
+    begin_tx(r, 32'd2);
+    for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_REG_READ, r, w, "reg_read_granted");
+    step(`BHN_RC_READ_SHARED, r, WAYS, "own_capacity_replay+self");
+
+    // r's bits are stale now: fewest holders and pseudo-LRU, no abort
+    step(`BHN_RC_READ_SHARED, other, WAYS, "miss_evict");
+
+    // every way carries another core's live bit: its holder is aborted
+    fresh();
+    begin_tx(other, 32'd3);
+    for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_READ_SH, other, w, "miss_free");
+    begin_tx(r, 32'd4);
+    step(`BHN_RC_TX_READ_SH, r, WAYS, "miss_evict_capacity+holders");
+
+    // a way without live bits is chosen before one with them
+    fresh();
+    begin_tx(other, 32'd5);
+    for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
+    begin_tx(r, 32'd6);
+    step(`BHN_RC_TX_REG_READ, r, 0, "reg_read_granted");
+    step(`BHN_RC_TX_READ_SH, other, WAYS, "miss_evict");
+    if (model_dir[hot_set][0].tag != tags[0])
+      fail_check("way with live bits chosen before a quiet way");
+
+    // an aborted writer's way is taken before any valid way
+    fresh();
+    for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
+    step(`BHN_RC_WRITE_BACK, r, WAYS - 1, "wb_accept");
+    begin_tx(other, 32'd9);
+    step(`BHN_RC_TX_READ_UN, other, WAYS, "miss_free");
+    end_tx(other, 1);
+    step(`BHN_RC_READ_SHARED, r, WAYS + 1, "miss_dead_way");
+    fresh();
+  endtask
+
+  // Scrub visits resolve stale bits, flush of each kind of way
+  task automatic directed_scrub_flush();
+    begin_tx(0, 32'd1);
+    step(`BHN_RC_TX_READ_SH, 0, 0, "miss_free");
+    @(posedge clk);
+    @(negedge clk);
+    if (!spec_set_map[hot_set]) fail_check("set not marked after a speculative read");
+    scrub_step("scrub");
+    if (!spec_set_map[hot_set]) fail_check("scrub cleared the mark of a live reader");
+    end_tx(0, 0);
+    scrub_step("scrub");
+    if (spec_set_map[hot_set]) fail_check("scrub left the mark with no speculative bit");
+    else cov["scrub_cleared_mark"]++;
+
+    // flush: invalid way, locked way, no eviction room, live reader
+    fresh();
+    begin_tx(0, 32'd2);
+    step(`BHN_RC_TX_READ_SH, 0, 1, "miss_free");
+    flush_step(WAYS - 1, "flush_invalid");
+    tb_locked[hot_set][0] = 1;
+    lock_valid[0]      <= 1'b1;
+    lock_set[0+:SET_W] <= SET_W'(hot_set);
+    lock_way[0+:WAY_W] <= WAY_W'(0);
+    flush_step(0, "flush_locked");
+    tb_locked[hot_set][0] = 0;
+    lock_valid[0]  <= 1'b0;
+    evb_free_count <= 0;
+    flush_step(0, "flush_no_room");
+    evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
+    flush_step(0, "flush_evict+holders");
+
+    // flush of an aborted writer's way frees it without an eviction
+    begin_tx(0, 32'd3);
+    step(`BHN_RC_TX_READ_UN, 0, 2, "miss_free");
+    end_tx(0, 1);
+    flush_step(0, "flush_dead_writer");
+    fresh();
+  endtask
+
+  // ==========================================================================
+  // Random traffic on a few sets with commits and aborts in flight
+  // ==========================================================================
+  task automatic random_traffic(int count);
+    int cores = (NUM_CORES < 8) ? NUM_CORES : 8;
+    map_churn = 1;
+    for (int i = 0; i < count; i++) begin
+      req_t q;
+      int roll = $urandom_range(99, 0);
+      int kinds[$] = '{
+          `BHN_RC_READ_SHARED,
+          `BHN_RC_READ_UNIQUE,
+          `BHN_RC_UPGRADE,
+          `BHN_RC_WRITE_BACK,
+          `BHN_RC_WRITE_CLEAN,
+          `BHN_RC_TX_READ_SH,
+          `BHN_RC_TX_READ_SH,
+          `BHN_RC_TX_READ_UN,
+          `BHN_RC_TX_REG_READ,
+          `BHN_RC_TX_REG_READ,
+          `BHN_RC_TX_REG_WRITE,
+          K_EVICT
+      };
+      hot_set = (i % 3 == 0) ? 1 : 0;
+      if (roll < 3) q = make_req(K_SCRUB, 0, 0);
+      else if (roll < 5) begin
+        q     = make_req(K_FLUSH, 0, 0);
+        q.way = $urandom_range(WAYS - 1, 0);
+      end else begin
+        q = make_req(
+            kinds[$urandom_range(
+                kinds.size()-1, 0
+            )],
+            $urandom_range(
+                cores - 1, 0
+            ),
+            $urandom_range(
+                WAYS + 1, 0)
+        );
+      end
+      if ($urandom_range(49, 0) == 0) older_wins_q = !older_wins_q;
+      evb_free_count <= ($urandom_range(9, 0) == 0) ? 0 : EVB_CNT_W'(EVB_ENTRIES);
+      lookup(q);
+    end
+    map_churn = 0;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  initial begin
+    errors         = 0;
+    cycle          = 0;
+    map_churn      = 0;
+    older_wins_q   = 0;
+    init_active    = 1;
+    init_row       = 0;
+    evq_in_valid   = 0;
+    evq_in_src     = 0;
+    evq_in_tag     = 0;
+    evq_in_addr    = 0;
+    iss_valid      = 0;
+    iss_id         = 0;
+    iss_class      = 0;
+    iss_src        = 0;
+    iss_addr       = 0;
+    scr_valid      = 0;
+    scr_urgent     = 0;
+    scr_set        = 0;
+    fl_valid       = 0;
+    fl_set         = 0;
+    fl_way         = 0;
+    lock_valid     = 0;
+    lock_set       = 0;
+    lock_way       = 0;
+    evb_free_count = EVB_CNT_W'(EVB_ENTRIES);
+    reset_cores();
+    live_map   = make_live_map();
+    dead_map   = make_dead_map();
+    start_ts   = make_ts();
+    older_wins = 0;
+    for (int s = 0; s < SETS; s++) begin
+      tb_locked[s]  = 0;
+      model_plru[s] = 0;
+      for (int w = 0; w < WAYS; w++) model_dir[s][w] = empty_entry();
+    end
+    for (int k = 0; k < WAYS + 3; k++) tags.push_back(TAG_W'($urandom()) ^ TAG_W'(k));
+    hot_set = 0;
+
+    // reset and initialization
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int r = 0; r < SETS; r++) begin
+      @(posedge clk);
+      init_row <= 16'(r);
+    end
+    @(posedge clk);
+    init_active <= 1'b0;
+    @(negedge clk);
+
+    directed_rows();
+    directed_timestamps();
+    directed_overflow();
+    directed_victims();
+    directed_scrub_flush();
+    random_traffic(LOOKUPS);
+
+    begin
+      automatic
+      string
+      need[$] = '{
+          "miss_free",
+          "read_fwd_shared",
+          "upgrade_granted+holders",
+          "tx_not_active",
+          "tx_loses+self",
+          "read_entry_emptied+holders",
+          "reg_read_granted",
+          "evict_capacity_abort+self",
+          "tx_own_capacity+self",
+          "own_capacity_replay+self",
+          "miss_evict",
+          "miss_dead_way",
+          "scrub",
+          "scrub_cleared_mark",
+          "flush_invalid",
+          "flush_locked",
+          "flush_no_room",
+          "flush_evict+holders",
+          "flush_dead_writer",
+          "read_fwd_unique+holders",
+          "read_unique_inv+holders",
+          "wb_accept",
+          "wc_accept",
+          "miss_evict_capacity+holders",
+          "replay_evb_full"
+      };
+      if (NUM_CORES >= 4) begin
+        need.push_back("overflow_entered");
+        need.push_back("overflow_cleared_reader_kept");
+      end
+      foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
+      foreach (need[i]) begin
+        if (!cov.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
+      end
+    end
+
+    if (errors == 0)
+      $display(
+          "PASS tb_dir_pipe_tx cores %0d sets %0d ways %0d format %0d cycles %0d",
+          NUM_CORES,
+          SETS,
+          WAYS,
+          SHARER_FMT,
+          cycle
+      );
+    else $error("FAIL tb_dir_pipe_tx with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * (LOOKUPS * 40 + 4 * SETS + 100000));
+    $error("watchdog: test did not finish");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+// ============================================================================
+// tb_dir_pipe_tx_proof.sv : transactional decisions at the proof build
+// ============================================================================
+module tb_dir_pipe_tx_proof;
+
+  tb_dir_pipe_tx #(
+      .NUM_CORES  (4),
+      .SETS       (2),
+      .WAYS       (2),
+      .SHARER_FMT (0),
+      .TRACKERS   (4),
+      .EVB_ENTRIES(2),
+      .ACK_ENTRIES(2),
+      .EVQ_ENTRIES(2),
+      .DIR_BANKS  (1)
+  ) u_bench ();
+
+endmodule

@@ -1,0 +1,87 @@
+// ============================================================================
+// bhn_dir_resolve.v : stale speculative bits removed from one way
+// ============================================================================
+module bhn_dir_resolve #(
+    parameter NUM_CORES  = 64,
+    parameter SHARER_FMT = 0,
+    parameter TAG_W      = 28,
+    parameter SLOT_W     = 64
+) (
+    input  wire [SLOT_W-1:0] entry_in,
+    input  wire [       2:0] stale_ptr,
+    input  wire              stale_wr,
+    input  wire              wr_dead,
+    output reg  [SLOT_W-1:0] entry_out,
+    output reg               has_spec
+);
+
+  // ==========================================================================
+  // Entry layout
+  // ==========================================================================
+  localparam CORE_W = $clog2(NUM_CORES);
+  localparam PTRS = 3;
+
+  localparam F0_PVALID = 21 + TAG_W;
+  localparam F0_SPEC_RD = F0_PVALID + PTRS;
+  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
+  localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
+
+  localparam SPTRS = 2;
+  localparam SPTR_W = CORE_W + 3;
+  localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
+  localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
+
+  integer k;
+
+  generate
+    if (SHARER_FMT == 0) begin : g_ptr
+
+      // ======================================================================
+      // Reader bits and epochs per pointer
+      // ======================================================================
+      always @(*) begin
+        entry_out = entry_in;
+        for (k = 0; k < PTRS; k = k + 1) begin
+          if (stale_ptr[k]) begin
+            entry_out[F0_SPEC_RD+k]    = 1'b0;
+            entry_out[F0_EPOCH+2*k+:2] = 2'b00;
+          end
+        end
+        if (stale_wr) begin
+          entry_out[F0_SPEC_WR] = 1'b0;
+        end
+
+        // The dead writer was the only holder of an E entry
+        if (wr_dead) begin
+          entry_out = {SLOT_W{1'b0}};
+        end
+        has_spec = (|(entry_out[F0_SPEC_RD+:PTRS] & entry_out[F0_PVALID+:PTRS]))
+            || entry_out[F0_SPEC_WR];
+      end
+
+    end else begin : g_vector
+
+      // ======================================================================
+      // Speculative pointers
+      // ======================================================================
+      always @(*) begin
+        entry_out = entry_in;
+        for (k = 0; k < SPTRS; k = k + 1) begin
+          if (stale_ptr[k]) begin
+            entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = {SPTR_W{1'b0}};
+          end
+        end
+        if (stale_wr) begin
+          entry_out[F1_SPEC_WR] = 1'b0;
+        end
+        if (wr_dead) begin
+          entry_out = {SLOT_W{1'b0}};
+        end
+        has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+SPTR_W+CORE_W]
+            || entry_out[F1_SPEC_WR];
+      end
+
+    end
+  endgenerate
+
+endmodule
