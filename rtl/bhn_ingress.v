@@ -41,6 +41,16 @@ module bhn_ingress #(
     output wire [     CORE_W-1:0] cack_src,
     output wire [`BHN_LINE_W-1:0] cack_line,
 
+    // Transaction control and AbortAck to the transaction engine
+    output wire                     txc_valid,
+    input  wire                     txc_ready,
+    output wire [`BHN_REQ_OP_W-1:0] txc_op,
+    output wire [       CORE_W-1:0] txc_src,
+    output wire [   `BHN_TAG_W-1:0] txc_tag,
+    output wire [  `BHN_ADDR_W-1:0] txc_addr,
+    output wire                     aack_valid,
+    output wire [       CORE_W-1:0] aack_src,
+
     // Evicts to the pipeline
     output wire                   evq_in_valid,
     input  wire                   evq_in_ready,
@@ -88,12 +98,13 @@ module bhn_ingress #(
   localparam [1:0] CHAN_RSP = 2'd1;
 
   // Dispatch destinations, one-hot
-  localparam DEST_W = 5;
+  localparam DEST_W = 6;
   localparam DEST_TRK = 0;
   localparam DEST_EVQ = 1;
   localparam DEST_CRT = 2;
   localparam DEST_CMP = 3;
   localparam DEST_DROP = 4;
+  localparam DEST_TXC = 5;
 
   // ==========================================================================
   // REQ receive buffer
@@ -171,15 +182,28 @@ module bhn_ingress #(
       `BHN_OP_EVICT: begin
         head_line_request = 1'b1;
       end
-      `BHN_OP_CREDIT_RET: begin
+      `BHN_OP_TX_READ_SH: begin
+        head_line_request = 1'b1;
+        head_class        = `BHN_RC_TX_READ_SH;
+      end
+      `BHN_OP_TX_READ_UN: begin
+        head_line_request = 1'b1;
+        head_class        = `BHN_RC_TX_READ_UN;
+      end
+      `BHN_OP_TX_REG_READ: begin
+        head_line_request = 1'b1;
+        head_class        = `BHN_RC_TX_REG_READ;
+      end
+      `BHN_OP_TX_REG_WRITE: begin
+        head_line_request = 1'b1;
+        head_class        = `BHN_RC_TX_REG_WRITE;
+      end
+      `BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT, `BHN_OP_CREDIT_RET: begin
       end
 
-      // Transactional requests, transaction control and far atomics are
-      // answered NOTSUP until the transaction engine and atomics unit exist.
-      `BHN_OP_TX_READ_SH, `BHN_OP_TX_READ_UN, `BHN_OP_TX_REG_READ, `BHN_OP_TX_REG_WRITE,
+      // Far atomics are answered NOTSUP until the atomics unit exists.
       `BHN_OP_ATOM_SWAP, `BHN_OP_ATOM_CAS, `BHN_OP_ATOM_ADD, `BHN_OP_ATOM_AND,
-      `BHN_OP_ATOM_OR, `BHN_OP_ATOM_XOR, `BHN_OP_TX_BEGIN, `BHN_OP_COMMIT,
-      `BHN_OP_ABORT: begin
+      `BHN_OP_ATOM_OR, `BHN_OP_ATOM_XOR: begin
         head_unbuilt = 1'b1;
       end
 
@@ -213,6 +237,9 @@ module bhn_ingress #(
       head_dest[DEST_EVQ] = 1'b1;
     end else if (head_op == `BHN_OP_CREDIT_RET) begin
       head_dest[DEST_CRT] = 1'b1;
+    end else if (head_op == `BHN_OP_TX_BEGIN || head_op == `BHN_OP_COMMIT ||
+                 head_op == `BHN_OP_ABORT) begin
+      head_dest[DEST_TXC] = 1'b1;
     end else begin
       head_dest[DEST_TRK] = 1'b1;
     end
@@ -229,6 +256,7 @@ module bhn_ingress #(
   reg                      disp_granted_reg;
   reg  [              3:0] disp_err_code_reg;
   reg  [`BHN_STATUS_W-1:0] disp_status_reg;
+  reg  [`BHN_REQ_OP_W-1:0] disp_op_reg;
 
   wire                     err_queue_ready;
   wire                     rsp_err_log;
@@ -240,6 +268,7 @@ module bhn_ingress #(
   assign disp_taken = (disp_dest_reg[DEST_TRK] && trk_req_ready) ||
                       (disp_dest_reg[DEST_EVQ] && evq_in_ready) ||
                       (disp_dest_reg[DEST_CRT] && crt_ready) ||
+                      (disp_dest_reg[DEST_TXC] && txc_ready) ||
                       (disp_dest_reg[DEST_CMP] && err_queue_ready && !rsp_err_log) ||
                       (disp_dest_reg[DEST_DROP] && !rsp_err_log);
   assign disp_log = (disp_dest_reg[DEST_CMP] || disp_dest_reg[DEST_DROP]) && disp_taken;
@@ -264,6 +293,7 @@ module bhn_ingress #(
       disp_granted_reg  <= req_head_flit[`BHN_REQ_GRANTED];
       disp_err_code_reg <= head_err_code;
       disp_status_reg   <= head_status;
+      disp_op_reg       <= head_op;
     end
   end
 
@@ -282,6 +312,12 @@ module bhn_ingress #(
 
   assign crt_valid         = disp_dest_reg[DEST_CRT];
   assign crt_src           = disp_src_reg[CORE_W-1:0];
+
+  assign txc_valid         = disp_dest_reg[DEST_TXC];
+  assign txc_op            = disp_op_reg;
+  assign txc_src           = disp_src_reg[CORE_W-1:0];
+  assign txc_tag           = disp_tag_reg;
+  assign txc_addr          = disp_addr_reg;
 
   // ==========================================================================
   // Error completions
@@ -343,13 +379,17 @@ module bhn_ingress #(
   wire                     rsp_node_bad = ({1'b0, rsp_node} >= CORE_LIMIT);
   wire                     rsp_is_snp_resp = (rsp_op == `BHN_RSP_SNP_RESP);
   wire                     rsp_is_comp_ack = (rsp_op == `BHN_RSP_COMP_ACK);
+  wire                     rsp_is_abort_ack = (rsp_op == `BHN_RSP_ABORT_ACK);
+  wire                     rsp_known = rsp_is_snp_resp || rsp_is_comp_ack || rsp_is_abort_ack;
 
   assign sresp_valid = rsp_valid_reg && !rsp_node_bad && rsp_is_snp_resp;
   assign sresp_flit  = rsp_flit_reg;
   assign cack_valid  = rsp_valid_reg && !rsp_node_bad && rsp_is_comp_ack;
   assign cack_src    = rsp_node[CORE_W-1:0];
   assign cack_line   = rsp_addr[`BHN_ADDR_W-1:6];
-  assign rsp_err_log = rsp_valid_reg && (rsp_node_bad || !(rsp_is_snp_resp || rsp_is_comp_ack));
+  assign aack_valid  = rsp_valid_reg && !rsp_node_bad && rsp_is_abort_ack;
+  assign aack_src    = rsp_node[CORE_W-1:0];
+  assign rsp_err_log = rsp_valid_reg && (rsp_node_bad || !rsp_known);
 
   // ==========================================================================
   // DAT receive register

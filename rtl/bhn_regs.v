@@ -9,7 +9,8 @@ module bhn_regs #(
     parameter SETS       = 2048,
     parameter WAYS       = 16,
     parameter SHARER_FMT = 0,
-    parameter ERR_PORTS  = 6
+    parameter ERR_PORTS  = 8,
+    parameter CNT_INC_W  = $clog2(NUM_CORES + 1)
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -38,23 +39,25 @@ module bhn_regs #(
     output wire [ 5:0] scrub_period,
     output wire        irq,
 
-    // Error events, port 0 has the highest priority
+    // Error events, port 0 has the highest priority. A unit pulses err_lost
+    // when it had to drop an event because an earlier one still waits.
     input wire [            ERR_PORTS-1:0] err_valid,
+    input wire [            ERR_PORTS-1:0] err_lost,
     input wire [          4*ERR_PORTS-1:0] err_code,
     input wire [`BHN_NODE_W*ERR_PORTS-1:0] err_node,
     input wire [          2*ERR_PORTS-1:0] err_chan,
     input wire [`BHN_ADDR_W*ERR_PORTS-1:0] err_addr,
 
     // Counter events
-    input wire cnt_fill,
-    input wire cnt_retry,
-    input wire cnt_lookup,
-    input wire cnt_evict,
-    input wire cnt_abort_conflict,
-    input wire cnt_abort_capacity,
-    input wire cnt_abort_other,
-    input wire cnt_false_conflict,
-    input wire cnt_overflow
+    input wire                 cnt_fill,
+    input wire                 cnt_retry,
+    input wire                 cnt_lookup,
+    input wire                 cnt_evict,
+    input wire [CNT_INC_W-1:0] cnt_abort_conflict,
+    input wire [CNT_INC_W-1:0] cnt_abort_capacity,
+    input wire [CNT_INC_W-1:0] cnt_abort_other,
+    input wire [CNT_INC_W-1:0] cnt_false_conflict,
+    input wire                 cnt_overflow
 );
 
   // ==========================================================================
@@ -194,7 +197,8 @@ module bhn_regs #(
 
   wire       write_policy = byte_en[0] && sel_reg[SEL_POLICY];
   wire       write_scrub = byte_en[0] && sel_reg[SEL_SCRUB];
-  wire       write_flush = sel_reg[SEL_FLUSH] && !flush_busy;
+  wire       flush_pending;
+  wire       write_flush = sel_reg[SEL_FLUSH] && !flush_pending;
   wire       write_irq_enable = byte_en[0] && sel_reg[SEL_IRQ_ENABLE];
   wire       write_irq_status = byte_en[0] && sel_reg[SEL_IRQ_STATUS];
   wire       write_err_clear = byte_en[0] && sel_reg[SEL_ERR_CLEAR] && s_apb_pwdata[0];
@@ -257,6 +261,10 @@ module bhn_regs #(
     end
   end
 
+  // Busy covers the start pulse, so a flush reads busy from the cycle after
+  // the write that started it.
+  assign flush_pending = flush_busy || flush_start_reg;
+
   assign older_wins   = older_wins_reg;
   assign scrub_period = scrub_period_reg;
   assign flush_start  = flush_start_reg;
@@ -268,6 +276,7 @@ module bhn_regs #(
   // ==========================================================================
   reg                       err_in_valid_reg;
   reg                       err_in_multi_reg;
+  reg                       err_in_lost_reg;
   reg     [            3:0] err_in_code_reg;
   reg     [`BHN_NODE_W-1:0] err_in_node_reg;
   reg     [            1:0] err_in_chan_reg;
@@ -291,7 +300,7 @@ module bhn_regs #(
     err_pick_addr  = {`BHN_ADDR_W{1'b0}};
     for (port = ERR_PORTS - 1; port >= 0; port = port - 1) begin
       if (err_valid[port]) begin
-        err_pick_multi = err_pick_valid;
+        err_pick_multi = err_pick_multi || err_pick_valid;
         err_pick_valid = 1'b1;
         err_pick_code  = err_code[4*port+:4];
         err_pick_node  = err_node[`BHN_NODE_W*port+:`BHN_NODE_W];
@@ -305,9 +314,11 @@ module bhn_regs #(
     if (!rst_n) begin
       err_in_valid_reg <= 1'b0;
       err_in_multi_reg <= 1'b0;
+      err_in_lost_reg  <= 1'b0;
     end else begin
       err_in_valid_reg <= err_pick_valid;
       err_in_multi_reg <= err_pick_multi;
+      err_in_lost_reg  <= |err_lost;
     end
   end
 
@@ -325,6 +336,7 @@ module bhn_regs #(
   // ==========================================================================
   reg                    log_valid_reg;
   reg                    log_overflow_reg;
+  reg                    lost_pending_reg;
   reg  [            3:0] log_code_reg;
   reg  [`BHN_NODE_W-1:0] log_node_reg;
   reg  [            1:0] log_chan_reg;
@@ -333,10 +345,14 @@ module bhn_regs #(
   // A clear and a new error in one cycle leave the new error logged.
   wire                   log_held = log_valid_reg && !err_clear_reg;
 
+  // A dropped event that finds the log empty is kept as pending overflow.
+  // The unit that dropped it still holds an earlier event, and the entry
+  // logged for that event carries the overflow bit.
   always @(posedge clk) begin
     if (!rst_n) begin
       log_valid_reg    <= 1'b0;
       log_overflow_reg <= 1'b0;
+      lost_pending_reg <= 1'b0;
       log_code_reg     <= 4'd0;
       log_node_reg     <= {`BHN_NODE_W{1'b0}};
       log_chan_reg     <= 2'd0;
@@ -346,17 +362,20 @@ module bhn_regs #(
         log_valid_reg    <= 1'b0;
         log_overflow_reg <= 1'b0;
       end
-      if (err_in_valid_reg) begin
-        if (log_held) begin
+      if (log_held) begin
+        if (err_in_valid_reg || err_in_lost_reg) begin
           log_overflow_reg <= 1'b1;
-        end else begin
-          log_valid_reg    <= 1'b1;
-          log_overflow_reg <= err_in_multi_reg;
-          log_code_reg     <= err_in_code_reg;
-          log_node_reg     <= err_in_node_reg;
-          log_chan_reg     <= err_in_chan_reg;
-          log_addr_reg     <= err_in_addr_reg;
         end
+      end else if (err_in_valid_reg) begin
+        log_valid_reg    <= 1'b1;
+        log_overflow_reg <= err_in_multi_reg || err_in_lost_reg || lost_pending_reg;
+        lost_pending_reg <= 1'b0;
+        log_code_reg     <= err_in_code_reg;
+        log_node_reg     <= err_in_node_reg;
+        log_chan_reg     <= err_in_chan_reg;
+        log_addr_reg     <= err_in_addr_reg;
+      end else if (err_in_lost_reg) begin
+        lost_pending_reg <= 1'b1;
       end
     end
   end
@@ -364,45 +383,46 @@ module bhn_regs #(
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  reg  [COUNTERS-1:0] cnt_event_reg;
-  wire [32*COUNTERS-1:0] counter_value;
-  wire [   COUNTERS-1:0] counter_wrap;
+  wire [CNT_INC_W*COUNTERS-1:0] cnt_inc;
+  reg  [CNT_INC_W*COUNTERS-1:0] cnt_inc_reg;
+  wire [       32*COUNTERS-1:0] counter_value;
+  wire [          COUNTERS-1:0] counter_wrap;
 
-  wire [COUNTERS-1:0] cnt_event;
-  assign cnt_event[CNT_FILLS]          = cnt_fill;
-  assign cnt_event[CNT_RETRIES]        = cnt_retry;
-  assign cnt_event[CNT_LOOKUPS]        = cnt_lookup;
-  assign cnt_event[CNT_EVICTIONS]      = cnt_evict;
-  assign cnt_event[CNT_ABORT_CONFLICT] = cnt_abort_conflict;
-  assign cnt_event[CNT_ABORT_CAPACITY] = cnt_abort_capacity;
-  assign cnt_event[CNT_ABORT_OTHER]    = cnt_abort_other;
-  assign cnt_event[CNT_FALSE_CONFLICT] = cnt_false_conflict;
-  assign cnt_event[CNT_OVERFLOW]       = cnt_overflow;
+  assign cnt_inc[CNT_INC_W*CNT_FILLS+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, cnt_fill};
+  assign cnt_inc[CNT_INC_W*CNT_RETRIES+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, cnt_retry};
+  assign cnt_inc[CNT_INC_W*CNT_LOOKUPS+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, cnt_lookup};
+  assign cnt_inc[CNT_INC_W*CNT_EVICTIONS+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, cnt_evict};
+  assign cnt_inc[CNT_INC_W*CNT_ABORT_CONFLICT+:CNT_INC_W] = cnt_abort_conflict;
+  assign cnt_inc[CNT_INC_W*CNT_ABORT_CAPACITY+:CNT_INC_W] = cnt_abort_capacity;
+  assign cnt_inc[CNT_INC_W*CNT_ABORT_OTHER+:CNT_INC_W] = cnt_abort_other;
+  assign cnt_inc[CNT_INC_W*CNT_FALSE_CONFLICT+:CNT_INC_W] = cnt_false_conflict;
+  assign cnt_inc[CNT_INC_W*CNT_OVERFLOW+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, cnt_overflow};
 
-  // Event pulses are registered first to keep the increment off the
-  // senders' paths.
+  // Increments are registered first to keep the adders off the senders'
+  // paths.
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_event_reg <= {COUNTERS{1'b0}};
+      cnt_inc_reg <= {(CNT_INC_W * COUNTERS) {1'b0}};
     end else begin
-      cnt_event_reg <= cnt_event;
+      cnt_inc_reg <= cnt_inc;
     end
   end
 
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg [31:0] value_reg;
+      wire [32:0] sum = {1'b0, value_reg} +
+          {{(33 - CNT_INC_W) {1'b0}}, cnt_inc_reg[CNT_INC_W*counter+:CNT_INC_W]};
 
       always @(posedge clk) begin
         if (!rst_n || cnt_clear_reg) begin
           value_reg <= 32'd0;
-        end else if (cnt_event_reg[counter]) begin
-          value_reg <= value_reg + 32'd1;
+        end else begin
+          value_reg <= sum[31:0];
         end
       end
 
-      assign counter_wrap[counter] = cnt_event_reg[counter] && !cnt_clear_reg &&
-                                     (value_reg == 32'hFFFF_FFFF);
+      assign counter_wrap[counter] = sum[32] && !cnt_clear_reg;
       assign counter_value[32*counter+:32] = value_reg;
     end
   endgenerate
@@ -414,7 +434,7 @@ module bhn_regs #(
   reg              irq_reg;
   wire [IRQ_W-1:0] irq_set;
 
-  assign irq_set[IRQ_ERROR] = err_in_valid_reg;
+  assign irq_set[IRQ_ERROR] = err_in_valid_reg || err_in_lost_reg;
   assign irq_set[IRQ_FLUSH] = flush_done;
   assign irq_set[IRQ_WRAP]  = |counter_wrap;
 
@@ -444,10 +464,10 @@ module bhn_regs #(
   always @(*) begin
     read_value = ({32{sel_reg[SEL_ID]}} & ID_VALUE) |
         ({32{sel_reg[SEL_BUILD]}} & build_value) |
-        ({32{sel_reg[SEL_STATUS]}} & {30'd0, flush_busy, init_done}) |
+        ({32{sel_reg[SEL_STATUS]}} & {30'd0, flush_pending, init_done}) |
         ({32{sel_reg[SEL_POLICY]}} & {31'd0, older_wins_reg}) |
         ({32{sel_reg[SEL_SCRUB]}} & {26'd0, scrub_period_reg}) |
-        ({32{sel_reg[SEL_FLUSH]}} & {flush_busy, 11'd0, flush_way_reg, 5'd0, flush_set_reg}) |
+        ({32{sel_reg[SEL_FLUSH]}} & {flush_pending, 11'd0, flush_way_reg, 5'd0, flush_set_reg}) |
         ({32{sel_reg[SEL_IRQ_ENABLE]}} & {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}) |
         ({32{sel_reg[SEL_IRQ_STATUS]}} & {{(32 - IRQ_W) {1'b0}}, irq_status_reg}) |
         ({32{sel_reg[SEL_ERR_INFO]}} &

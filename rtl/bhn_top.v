@@ -16,133 +16,133 @@ module bhn_top #(
     parameter EVQ_ENTRIES = 4,
     parameter DIR_BANKS   = 8
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire [                   2:0] slice_id,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [2:0] slice_id,
 
     // ------------------------------------------------------------------------
     // Mesh receive
     // ------------------------------------------------------------------------
-    input  wire                          s_req_valid,
-    input  wire [        `BHN_REQ_W-1:0] s_req_flit,
-    output wire                          s_req_credit,
-    input  wire                          s_rsp_valid,
-    input  wire [        `BHN_RSP_W-1:0] s_rsp_flit,
-    output wire                          s_rsp_credit,
-    input  wire                          s_dat_valid,
-    input  wire [        `BHN_DAT_W-1:0] s_dat_flit,
-    output wire                          s_dat_credit,
+    input  wire                  s_req_valid,
+    input  wire [`BHN_REQ_W-1:0] s_req_flit,
+    output wire                  s_req_credit,
+    input  wire                  s_rsp_valid,
+    input  wire [`BHN_RSP_W-1:0] s_rsp_flit,
+    output wire                  s_rsp_credit,
+    input  wire                  s_dat_valid,
+    input  wire [`BHN_DAT_W-1:0] s_dat_flit,
+    output wire                  s_dat_credit,
 
     // ------------------------------------------------------------------------
     // Mesh transmit
     // ------------------------------------------------------------------------
-    output wire                          m_snp_valid,
-    output wire [        `BHN_SNP_W-1:0] m_snp_flit,
-    input  wire                          m_snp_credit,
-    output wire                          m_rsp_valid,
-    output wire [        `BHN_RSP_W-1:0] m_rsp_flit,
-    input  wire                          m_rsp_credit,
-    output wire                          m_dat_valid,
-    output wire [        `BHN_DAT_W-1:0] m_dat_flit,
-    input  wire                          m_dat_credit,
+    output wire                  m_snp_valid,
+    output wire [`BHN_SNP_W-1:0] m_snp_flit,
+    input  wire                  m_snp_credit,
+    output wire                  m_rsp_valid,
+    output wire [`BHN_RSP_W-1:0] m_rsp_flit,
+    input  wire                  m_rsp_credit,
+    output wire                  m_dat_valid,
+    output wire [`BHN_DAT_W-1:0] m_dat_flit,
+    input  wire                  m_dat_credit,
 
     // ------------------------------------------------------------------------
     // AXI4 memory master
     // ------------------------------------------------------------------------
-    output wire [     `BHN_AXI_ID_W-1:0] m_axi_awid,
-    output wire [       `BHN_ADDR_W-1:0] m_axi_awaddr,
-    output wire [                   7:0] m_axi_awlen,
-    output wire [                   2:0] m_axi_awsize,
-    output wire [                   1:0] m_axi_awburst,
-    output wire                          m_axi_awlock,
-    output wire [                   3:0] m_axi_awcache,
-    output wire [                   2:0] m_axi_awprot,
-    output wire [                   3:0] m_axi_awqos,
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
-    output wire [       `BHN_BEAT_W-1:0] m_axi_wdata,
-    output wire [     `BHN_BEAT_W/8-1:0] m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
-    input  wire [     `BHN_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [                   1:0] m_axi_bresp,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
-    output wire [     `BHN_AXI_ID_W-1:0] m_axi_arid,
-    output wire [       `BHN_ADDR_W-1:0] m_axi_araddr,
-    output wire [                   7:0] m_axi_arlen,
-    output wire [                   2:0] m_axi_arsize,
-    output wire [                   1:0] m_axi_arburst,
-    output wire                          m_axi_arlock,
-    output wire [                   3:0] m_axi_arcache,
-    output wire [                   2:0] m_axi_arprot,
-    output wire [                   3:0] m_axi_arqos,
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
-    input  wire [     `BHN_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [       `BHN_BEAT_W-1:0] m_axi_rdata,
-    input  wire [                   1:0] m_axi_rresp,
-    input  wire                          m_axi_rlast,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready,
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_awlock,
+    output wire [              3:0] m_axi_awcache,
+    output wire [              2:0] m_axi_awprot,
+    output wire [              3:0] m_axi_awqos,
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [  `BHN_BEAT_W-1:0] m_axi_wdata,
+    output wire [`BHN_BEAT_W/8-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    input  wire [`BHN_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire                     m_axi_arlock,
+    output wire [              3:0] m_axi_arcache,
+    output wire [              2:0] m_axi_arprot,
+    output wire [              3:0] m_axi_arqos,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    input  wire [`BHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `BHN_BEAT_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
 
     // ------------------------------------------------------------------------
     // AXI4 DMA slave
     // ------------------------------------------------------------------------
-    input  wire [     `BHN_AXI_ID_W-1:0] s_axi_awid,
-    input  wire [       `BHN_ADDR_W-1:0] s_axi_awaddr,
-    input  wire [                   7:0] s_axi_awlen,
-    input  wire [                   2:0] s_axi_awsize,
-    input  wire [                   1:0] s_axi_awburst,
-    input  wire                          s_axi_awlock,
-    input  wire [                   3:0] s_axi_awcache,
-    input  wire [                   2:0] s_axi_awprot,
-    input  wire [                   3:0] s_axi_awqos,
-    input  wire                          s_axi_awvalid,
-    output wire                          s_axi_awready,
-    input  wire [       `BHN_BEAT_W-1:0] s_axi_wdata,
-    input  wire [     `BHN_BEAT_W/8-1:0] s_axi_wstrb,
-    input  wire                          s_axi_wlast,
-    input  wire                          s_axi_wvalid,
-    output wire                          s_axi_wready,
-    output wire [     `BHN_AXI_ID_W-1:0] s_axi_bid,
-    output wire [                   1:0] s_axi_bresp,
-    output wire                          s_axi_bvalid,
-    input  wire                          s_axi_bready,
-    input  wire [     `BHN_AXI_ID_W-1:0] s_axi_arid,
-    input  wire [       `BHN_ADDR_W-1:0] s_axi_araddr,
-    input  wire [                   7:0] s_axi_arlen,
-    input  wire [                   2:0] s_axi_arsize,
-    input  wire [                   1:0] s_axi_arburst,
-    input  wire                          s_axi_arlock,
-    input  wire [                   3:0] s_axi_arcache,
-    input  wire [                   2:0] s_axi_arprot,
-    input  wire [                   3:0] s_axi_arqos,
-    input  wire                          s_axi_arvalid,
-    output wire                          s_axi_arready,
-    output wire [     `BHN_AXI_ID_W-1:0] s_axi_rid,
-    output wire [       `BHN_BEAT_W-1:0] s_axi_rdata,
-    output wire [                   1:0] s_axi_rresp,
-    output wire                          s_axi_rlast,
-    output wire                          s_axi_rvalid,
-    input  wire                          s_axi_rready,
+    input  wire [`BHN_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [  `BHN_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [              7:0] s_axi_awlen,
+    input  wire [              2:0] s_axi_awsize,
+    input  wire [              1:0] s_axi_awburst,
+    input  wire                     s_axi_awlock,
+    input  wire [              3:0] s_axi_awcache,
+    input  wire [              2:0] s_axi_awprot,
+    input  wire [              3:0] s_axi_awqos,
+    input  wire                     s_axi_awvalid,
+    output wire                     s_axi_awready,
+    input  wire [  `BHN_BEAT_W-1:0] s_axi_wdata,
+    input  wire [`BHN_BEAT_W/8-1:0] s_axi_wstrb,
+    input  wire                     s_axi_wlast,
+    input  wire                     s_axi_wvalid,
+    output wire                     s_axi_wready,
+    output wire [`BHN_AXI_ID_W-1:0] s_axi_bid,
+    output wire [              1:0] s_axi_bresp,
+    output wire                     s_axi_bvalid,
+    input  wire                     s_axi_bready,
+    input  wire [`BHN_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [  `BHN_ADDR_W-1:0] s_axi_araddr,
+    input  wire [              7:0] s_axi_arlen,
+    input  wire [              2:0] s_axi_arsize,
+    input  wire [              1:0] s_axi_arburst,
+    input  wire                     s_axi_arlock,
+    input  wire [              3:0] s_axi_arcache,
+    input  wire [              2:0] s_axi_arprot,
+    input  wire [              3:0] s_axi_arqos,
+    input  wire                     s_axi_arvalid,
+    output wire                     s_axi_arready,
+    output wire [`BHN_AXI_ID_W-1:0] s_axi_rid,
+    output wire [  `BHN_BEAT_W-1:0] s_axi_rdata,
+    output wire [              1:0] s_axi_rresp,
+    output wire                     s_axi_rlast,
+    output wire                     s_axi_rvalid,
+    input  wire                     s_axi_rready,
 
     // ------------------------------------------------------------------------
     // APB4 configuration
     // ------------------------------------------------------------------------
-    input  wire                          s_apb_psel,
-    input  wire                          s_apb_penable,
-    input  wire                          s_apb_pwrite,
-    input  wire [                  11:0] s_apb_paddr,
-    input  wire [                  31:0] s_apb_pwdata,
-    input  wire [                   3:0] s_apb_pstrb,
-    input  wire [                   2:0] s_apb_pprot,
-    output wire [                  31:0] s_apb_prdata,
-    output wire                          s_apb_pready,
-    output wire                          s_apb_pslverr,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
 
-    output wire                          irq
+    output wire irq
 );
 
   // ==========================================================================
@@ -156,10 +156,11 @@ module bhn_top #(
   localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
-  localparam ERR_PORTS = 6;
+  localparam CNT_INC_W = $clog2(NUM_CORES + 1);
+  localparam ERR_PORTS = 8;
 
   // PLRU packing, shared with the PLRU array
-`include "bhn_plru_pack.vh"
+  `include "bhn_plru_pack.vh"
 
   localparam DIR_ROWS = SETS / DIR_BANKS;
   localparam PLRU_ROWS = SETS / bhn_plru_sets_per_row(WAYS, SETS);
@@ -169,214 +170,270 @@ module bhn_top #(
   // Interconnect
   // ==========================================================================
   // initialization
-  wire                            init_active;
-  wire [                    15:0] init_row;
-  wire                            init_done;
+  wire                               init_active;
+  wire [                       15:0] init_row;
+  wire                               init_done;
 
   // ingress to tracker and pipeline
-  wire                            trk_req_valid;
-  wire                            trk_req_ready;
-  wire [          `BHN_RC_W-1:0]  trk_req_class;
-  wire [             CORE_W-1:0]  trk_req_src;
-  wire [         `BHN_TAG_W-1:0]  trk_req_tag;
-  wire [        `BHN_ADDR_W-1:0]  trk_req_addr;
-  wire                            trk_req_granted;
-  wire [                     2:0] trk_req_atomic_op;
-  wire                            crt_valid;
-  wire                            crt_ready;
-  wire [             CORE_W-1:0]  crt_src;
-  wire                            cack_valid;
-  wire [             CORE_W-1:0]  cack_src;
-  wire [        `BHN_LINE_W-1:0]  cack_line;
-  wire                            evq_in_valid;
-  wire                            evq_in_ready;
-  wire [             CORE_W-1:0]  evq_in_src;
-  wire [         `BHN_TAG_W-1:0]  evq_in_tag;
-  wire [        `BHN_ADDR_W-1:0]  evq_in_addr;
-  wire                            sresp_valid;
-  wire [         `BHN_RSP_W-1:0]  sresp_flit;
-  wire                            dat_in_valid;
-  wire [         `BHN_DAT_W-1:0]  dat_in_flit;
+  wire                               trk_req_valid;
+  wire                               trk_req_ready;
+  wire [              `BHN_RC_W-1:0] trk_req_class;
+  wire [                 CORE_W-1:0] trk_req_src;
+  wire [             `BHN_TAG_W-1:0] trk_req_tag;
+  wire [            `BHN_ADDR_W-1:0] trk_req_addr;
+  wire                               trk_req_granted;
+  wire [                        2:0] trk_req_atomic_op;
+  wire                               crt_valid;
+  wire                               crt_ready;
+  wire [                 CORE_W-1:0] crt_src;
+  wire                               cack_valid;
+  wire [                 CORE_W-1:0] cack_src;
+  wire [            `BHN_LINE_W-1:0] cack_line;
+  wire                               evq_in_valid;
+  wire                               evq_in_ready;
+  wire [                 CORE_W-1:0] evq_in_src;
+  wire [             `BHN_TAG_W-1:0] evq_in_tag;
+  wire [            `BHN_ADDR_W-1:0] evq_in_addr;
+  wire                               txc_valid;
+  wire                               txc_ready;
+  wire [          `BHN_REQ_OP_W-1:0] txc_op;
+  wire [                 CORE_W-1:0] txc_src;
+  wire [             `BHN_TAG_W-1:0] txc_tag;
+  wire [            `BHN_ADDR_W-1:0] txc_addr;
+  wire                               aack_valid;
+  wire [                 CORE_W-1:0] aack_src;
+  wire                               sresp_valid;
+  wire [             `BHN_RSP_W-1:0] sresp_flit;
+  wire                               dat_in_valid;
+  wire [             `BHN_DAT_W-1:0] dat_in_flit;
 
   // egress sources
-  wire                            rsp_trk_valid;
-  wire                            rsp_trk_ready;
-  wire [         `BHN_RSP_W-1:0]  rsp_trk_flit;
-  wire                            rsp_evq_valid;
-  wire                            rsp_evq_ready;
-  wire [         `BHN_RSP_W-1:0]  rsp_evq_flit;
-  wire                            rsp_err_valid;
-  wire                            rsp_err_ready;
-  wire [         `BHN_RSP_W-1:0]  rsp_err_flit;
-  wire                            snp_snp_valid;
-  wire                            snp_snp_ready;
-  wire [         `BHN_SNP_W-1:0]  snp_snp_flit;
-  wire                            dat_xfr_valid;
-  wire                            dat_xfr_ready;
-  wire [         `BHN_DAT_W-1:0]  dat_xfr_flit;
+  wire                               rsp_trk_valid;
+  wire                               rsp_trk_ready;
+  wire [             `BHN_RSP_W-1:0] rsp_trk_flit;
+  wire                               rsp_evq_valid;
+  wire                               rsp_evq_ready;
+  wire [             `BHN_RSP_W-1:0] rsp_evq_flit;
+  wire                               rsp_err_valid;
+  wire                               rsp_err_ready;
+  wire [             `BHN_RSP_W-1:0] rsp_err_flit;
+  wire                               snp_snp_valid;
+  wire                               snp_snp_ready;
+  wire [             `BHN_SNP_W-1:0] snp_snp_flit;
+  wire                               rsp_txe_valid;
+  wire                               rsp_txe_ready;
+  wire [             `BHN_RSP_W-1:0] rsp_txe_flit;
+  wire                               snp_abt_valid;
+  wire                               snp_abt_ready;
+  wire [             `BHN_SNP_W-1:0] snp_abt_flit;
+  wire                               dat_xfr_valid;
+  wire                               dat_xfr_ready;
+  wire [             `BHN_DAT_W-1:0] dat_xfr_flit;
 
   // tracker and pipeline
-  wire                            iss_valid;
-  wire                            iss_ready;
-  wire [              TRK_W-1:0]  iss_id;
-  wire [          `BHN_RC_W-1:0]  iss_class;
-  wire [             CORE_W-1:0]  iss_src;
-  wire [        `BHN_ADDR_W-1:0]  iss_addr;
-  wire [                     2:0] blk_set_valid;
-  wire [            3*SET_W-1:0]  blk_set;
-  wire                            blk_bank_valid;
-  wire [             BANK_W-1:0]  blk_bank;
-  wire                            d3_valid;
-  wire [              TRK_W-1:0]  d3_id;
-  wire                            d3_replay;
-  wire                            d3_fail;
-  wire [              WAY_W-1:0]  d3_way;
-  wire [                     2:0] d3_snp_op;
-  wire                            d3_snp_valid;
-  wire [          NUM_CORES-1:0]  d3_snp_tgt;
-  wire [             CORE_W-1:0]  d3_owner;
-  wire                            d3_need_wbl;
-  wire                            d3_data_mem;
-  wire                            d3_data_none;
-  wire [                     1:0] d3_grant;
-  wire [                     1:0] d3_status;
-  wire                            d3_wb_accept;
-  wire                            d3_need_ack;
-  wire                            d3_lock;
-  wire [           TRACKERS-1:0]  lock_valid;
-  wire [     TRACKERS*SET_W-1:0]  lock_set;
-  wire [     TRACKERS*WAY_W-1:0]  lock_way;
-  wire [        ACK_ENTRIES-1:0]  alock_valid;
-  wire [  ACK_ENTRIES*SET_W-1:0]  alock_set;
-  wire [  ACK_ENTRIES*WAY_W-1:0]  alock_way;
-  wire [        4*NUM_CORES-1:0]  live_map;
+  wire                               iss_valid;
+  wire                               iss_ready;
+  wire [                  TRK_W-1:0] iss_id;
+  wire [              `BHN_RC_W-1:0] iss_class;
+  wire [                 CORE_W-1:0] iss_src;
+  wire [            `BHN_ADDR_W-1:0] iss_addr;
+  wire [                        2:0] blk_set_valid;
+  wire [                3*SET_W-1:0] blk_set;
+  wire                               blk_bank_valid;
+  wire [                 BANK_W-1:0] blk_bank;
+  wire                               d3_valid;
+  wire [                  TRK_W-1:0] d3_id;
+  wire                               d3_replay;
+  wire                               d3_fail;
+  wire [                  WAY_W-1:0] d3_way;
+  wire [                        2:0] d3_snp_op;
+  wire                               d3_snp_valid;
+  wire [              NUM_CORES-1:0] d3_snp_tgt;
+  wire [                 CORE_W-1:0] d3_owner;
+  wire                               d3_need_wbl;
+  wire                               d3_data_mem;
+  wire                               d3_data_none;
+  wire [                        1:0] d3_grant;
+  wire [                        1:0] d3_status;
+  wire                               d3_wb_accept;
+  wire                               d3_need_ack;
+  wire                               d3_lock;
+  wire [               TRACKERS-1:0] lock_valid;
+  wire [         TRACKERS*SET_W-1:0] lock_set;
+  wire [         TRACKERS*WAY_W-1:0] lock_way;
+  wire [            ACK_ENTRIES-1:0] alock_valid;
+  wire [      ACK_ENTRIES*SET_W-1:0] alock_set;
+  wire [      ACK_ENTRIES*WAY_W-1:0] alock_way;
+
+  // transaction engine, scrubber and pipeline
+  wire [            4*NUM_CORES-1:0] live_map;
+  wire [            4*NUM_CORES-1:0] dead_map;
+  wire [           32*NUM_CORES-1:0] start_ts;
+  wire                               abr_valid;
+  wire [              NUM_CORES-1:0] abr_cores;
+  wire [            2*NUM_CORES-1:0] abr_epochs;
+  wire [                        3:0] abr_cause;
+  wire [              NUM_CORES-1:0] abr_false;
+  wire                               scr_valid;
+  wire                               scr_urgent;
+  wire [                  SET_W-1:0] scr_set;
+  wire                               scr_ready;
+  wire                               scrub_pass_end;
+  wire                               scrub_parity;
+  wire                               tx_held;
+  wire [                   SETS-1:0] spec_set_map;
+
+  // flush lookups
+  wire                               flush_start;
+  wire [                       10:0] flush_set;
+  wire [                        3:0] flush_way;
+  wire                               flush_busy;
+  wire                               flush_done;
+  wire                               fl_valid;
+  wire                               fl_ready;
+  wire [                  SET_W-1:0] fl_set;
+  wire [                  WAY_W-1:0] fl_way;
+  wire                               fl_done_valid;
+  wire                               fl_done_retry;
+  wire                               fl_done_evict;
 
   // pipeline and snoop unit
-  wire                            evb_ins_valid;
-  wire [        `BHN_LINE_W-1:0]  evb_ins_line;
-  wire [          NUM_CORES-1:0]  evb_ins_tgt;
-  wire                            evb_ins_owner_e;
-  wire [          EVB_CNT_W-1:0]  evb_free_count;
+  wire                               evb_ins_valid;
+  wire [            `BHN_LINE_W-1:0] evb_ins_line;
+  wire [              NUM_CORES-1:0] evb_ins_tgt;
+  wire                               evb_ins_owner_e;
+  wire [              EVB_CNT_W-1:0] evb_free_count;
 
   // tracker and snoop unit
-  wire                            snp_cmd_valid;
-  wire                            snp_cmd_ready;
-  wire [              TRK_W-1:0]  snp_cmd_id;
-  wire [                     2:0] snp_cmd_op;
-  wire [          NUM_CORES-1:0]  snp_cmd_tgt;
-  wire [        `BHN_ADDR_W-1:0]  snp_cmd_addr;
-  wire [             CORE_W-1:0]  snp_cmd_rq_node;
-  wire [         `BHN_TAG_W-1:0]  snp_cmd_rq_tag;
-  wire                            snp_cmd_dirty_ok;
-  wire                            snp_done_valid;
-  wire [              TRK_W-1:0]  snp_done_id;
-  wire                            snp_done_fwd;
-  wire                            snp_done_dirty;
-  wire [        EVB_ENTRIES-1:0]  evb_valid;
+  wire                               snp_cmd_valid;
+  wire                               snp_cmd_ready;
+  wire [                  TRK_W-1:0] snp_cmd_id;
+  wire [                        2:0] snp_cmd_op;
+  wire [              NUM_CORES-1:0] snp_cmd_tgt;
+  wire [            `BHN_ADDR_W-1:0] snp_cmd_addr;
+  wire [                 CORE_W-1:0] snp_cmd_rq_node;
+  wire [             `BHN_TAG_W-1:0] snp_cmd_rq_tag;
+  wire                               snp_cmd_dirty_ok;
+  wire                               snp_done_valid;
+  wire [                  TRK_W-1:0] snp_done_id;
+  wire                               snp_done_fwd;
+  wire                               snp_done_dirty;
+  wire [            EVB_ENTRIES-1:0] evb_valid;
   wire [EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line;
-  wire                            evb_new_valid;
-  wire [              EVB_W-1:0]  evb_new_id;
-  wire [        `BHN_LINE_W-1:0]  evb_new_line;
-  wire                            evb_end_valid;
-  wire [              EVB_W-1:0]  evb_end_id;
+  wire                               evb_new_valid;
+  wire [                  EVB_W-1:0] evb_new_id;
+  wire [            `BHN_LINE_W-1:0] evb_new_line;
+  wire                               evb_end_valid;
+  wire [                  EVB_W-1:0] evb_end_id;
 
   // memory reads and line buffer
-  wire                            mrd_valid;
-  wire                            mrd_ready;
-  wire [              TRK_W-1:0]  mrd_id;
-  wire [        `BHN_LINE_W-1:0]  mrd_line;
-  wire                            mrd_done_valid;
-  wire [              TRK_W-1:0]  mrd_done_id;
-  wire                            mrd_done_err;
-  wire                            rd_valid;
-  wire                            rd_ready;
-  wire [              TRK_W-1:0]  rd_id;
-  wire                            rd_last;
-  wire [        `BHN_BEAT_W-1:0]  rd_data;
-  wire                            rd_err;
+  wire                               mrd_valid;
+  wire                               mrd_ready;
+  wire [                  TRK_W-1:0] mrd_id;
+  wire [            `BHN_LINE_W-1:0] mrd_line;
+  wire                               mrd_done_valid;
+  wire [                  TRK_W-1:0] mrd_done_id;
+  wire                               mrd_done_err;
+  wire                               rd_valid;
+  wire                               rd_ready;
+  wire [                  TRK_W-1:0] rd_id;
+  wire                               rd_last;
+  wire [            `BHN_BEAT_W-1:0] rd_data;
+  wire                               rd_err;
 
   // write-back lines and steering
-  wire                            trk_wbl_req_valid;
-  wire                            trk_wbl_req_ready;
-  wire [        `BHN_LINE_W-1:0]  trk_wbl_req_line;
-  wire [              WBL_W-1:0]  trk_wbl_idx;
-  wire                            trk_wbl_rel_valid;
-  wire [              WBL_W-1:0]  trk_wbl_rel_idx;
-  wire                            trk_steer_valid;
-  wire [         `BHN_TAG_W-1:0]  trk_steer_tag;
-  wire [              WBL_W-1:0]  trk_steer_wbl;
-  wire                            evb_wbl_req_valid;
-  wire                            evb_wbl_req_ready;
-  wire [        `BHN_LINE_W-1:0]  evb_wbl_req_line;
-  wire [              WBL_W-1:0]  evb_wbl_idx;
-  wire                            evb_wbl_rel_valid;
-  wire [              WBL_W-1:0]  evb_wbl_rel_idx;
-  wire                            evb_steer_valid;
-  wire [         `BHN_TAG_W-1:0]  evb_steer_tag;
-  wire [              WBL_W-1:0]  evb_steer_wbl;
-  wire                            wbw_valid;
-  wire [              WBL_W-1:0]  wbw_idx;
-  wire                            wbw_beat;
-  wire [        `BHN_BEAT_W-1:0]  wbw_data;
-  wire                            wbl_commit_valid;
-  wire [              WBL_W-1:0]  wbl_commit_idx;
-  wire                            dat_done_valid;
-  wire [         `BHN_TAG_W-1:0]  dat_done_tag;
+  wire                               trk_wbl_req_valid;
+  wire                               trk_wbl_req_ready;
+  wire [            `BHN_LINE_W-1:0] trk_wbl_req_line;
+  wire [                  WBL_W-1:0] trk_wbl_idx;
+  wire                               trk_wbl_rel_valid;
+  wire [                  WBL_W-1:0] trk_wbl_rel_idx;
+  wire                               trk_steer_valid;
+  wire [             `BHN_TAG_W-1:0] trk_steer_tag;
+  wire [                  WBL_W-1:0] trk_steer_wbl;
+  wire                               evb_wbl_req_valid;
+  wire                               evb_wbl_req_ready;
+  wire [            `BHN_LINE_W-1:0] evb_wbl_req_line;
+  wire [                  WBL_W-1:0] evb_wbl_idx;
+  wire                               evb_wbl_rel_valid;
+  wire [                  WBL_W-1:0] evb_wbl_rel_idx;
+  wire                               evb_steer_valid;
+  wire [             `BHN_TAG_W-1:0] evb_steer_tag;
+  wire [                  WBL_W-1:0] evb_steer_wbl;
+  wire                               wbw_valid;
+  wire [                  WBL_W-1:0] wbw_idx;
+  wire                               wbw_beat;
+  wire [            `BHN_BEAT_W-1:0] wbw_data;
+  wire                               wbl_commit_valid;
+  wire [                  WBL_W-1:0] wbl_commit_idx;
+  wire                               dat_done_valid;
+  wire [             `BHN_TAG_W-1:0] dat_done_tag;
 
   // outbound data
-  wire                            snd_valid;
-  wire                            snd_ready;
-  wire [              TRK_W-1:0]  snd_id;
-  wire [             CORE_W-1:0]  snd_node;
-  wire [         `BHN_TAG_W-1:0]  snd_tag;
-  wire [       `BHN_STATE_W-1:0]  snd_state;
-  wire [      `BHN_STATUS_W-1:0]  snd_status;
-  wire                            snd_done_valid;
-  wire [              TRK_W-1:0]  snd_done_id;
+  wire                               snd_valid;
+  wire                               snd_ready;
+  wire [                  TRK_W-1:0] snd_id;
+  wire [                 CORE_W-1:0] snd_node;
+  wire [             `BHN_TAG_W-1:0] snd_tag;
+  wire [           `BHN_STATE_W-1:0] snd_state;
+  wire [          `BHN_STATUS_W-1:0] snd_status;
+  wire                               snd_done_valid;
+  wire [                  TRK_W-1:0] snd_done_id;
 
   // registers, errors and counters
-  wire                            older_wins;
-  wire [          ERR_PORTS-1:0]  err_valid;
-  wire [        4*ERR_PORTS-1:0]  err_code;
-  wire [`BHN_NODE_W*ERR_PORTS-1:0] err_node;
-  wire [        2*ERR_PORTS-1:0]  err_chan;
-  wire [`BHN_ADDR_W*ERR_PORTS-1:0] err_addr;
-  wire                            cnt_fill;
-  wire                            cnt_retry;
-  wire                            cnt_lookup;
-  wire                            cnt_evict;
+  wire                               older_wins;
+  wire [                        5:0] scrub_period;
+  wire [              ERR_PORTS-1:0] err_valid;
+  wire [              ERR_PORTS-1:0] err_lost;
+  wire [            4*ERR_PORTS-1:0] err_code;
+  wire [  `BHN_NODE_W*ERR_PORTS-1:0] err_node;
+  wire [            2*ERR_PORTS-1:0] err_chan;
+  wire [  `BHN_ADDR_W*ERR_PORTS-1:0] err_addr;
+  wire                               cnt_fill;
+  wire                               cnt_retry;
+  wire                               cnt_lookup;
+  wire                               cnt_evict;
+  wire [              CNT_INC_W-1:0] cnt_abort_conflict;
+  wire [              CNT_INC_W-1:0] cnt_abort_capacity;
+  wire [              CNT_INC_W-1:0] cnt_abort_other;
+  wire [              CNT_INC_W-1:0] cnt_false_conflict;
+  wire                               cnt_overflow;
 
-  // ==========================================================================
-  // Units not yet built
-  // ==========================================================================
-  // The abort and commit engine drives the live map, the transaction RSP
-  // source and Abort on SNP; until it exists nothing is live.
-  assign live_map = {4 * NUM_CORES{1'b0}};
-
-  // Read by the scrubber, the flush engine and the abort and commit engine
-  // once they exist. The steering line copy is kept for the I/O port.
+  // The steering line copy is kept for the I/O-coherent port.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                            rsp_txe_ready;
-  wire                            snp_abt_ready;
-  wire [               SETS-1:0]  spec_set_map;
-  wire [                     5:0] scrub_period;
-  wire                            flush_start;
-  wire [                    10:0] flush_set;
-  wire [                     3:0] flush_way;
-  wire [        `BHN_LINE_W-1:0]  trk_steer_line;
+  wire [            `BHN_LINE_W-1:0] trk_steer_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Maintenance and registers
   // ==========================================================================
   bhn_maint #(
-      .INIT_ROWS(INIT_ROWS)
+      .INIT_ROWS  (INIT_ROWS),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .EVB_ENTRIES(EVB_ENTRIES)
   ) u_maint (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_active(init_active),
-      .init_row   (init_row),
-      .init_done  (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_row     (init_row),
+      .init_done    (init_done),
+      .flush_start  (flush_start),
+      .flush_set    (flush_set),
+      .flush_way    (flush_way),
+      .flush_busy   (flush_busy),
+      .flush_done   (flush_done),
+      .fl_valid     (fl_valid),
+      .fl_ready     (fl_ready),
+      .fl_set       (fl_set),
+      .fl_way       (fl_way),
+      .fl_done_valid(fl_done_valid),
+      .fl_done_retry(fl_done_retry),
+      .fl_done_evict(fl_done_evict),
+      .evb_new_valid(evb_new_valid),
+      .evb_new_id   (evb_new_id),
+      .evb_end_valid(evb_end_valid),
+      .evb_end_id   (evb_end_id)
   );
 
   bhn_regs #(
@@ -401,8 +458,8 @@ module bhn_top #(
       .s_apb_pready      (s_apb_pready),
       .s_apb_pslverr     (s_apb_pslverr),
       .init_done         (init_done),
-      .flush_busy        (1'b0),
-      .flush_done        (1'b0),
+      .flush_busy        (flush_busy),
+      .flush_done        (flush_done),
       .flush_start       (flush_start),
       .flush_set         (flush_set),
       .flush_way         (flush_way),
@@ -410,6 +467,7 @@ module bhn_top #(
       .scrub_period      (scrub_period),
       .irq               (irq),
       .err_valid         (err_valid),
+      .err_lost          (err_lost),
       .err_code          (err_code),
       .err_node          (err_node),
       .err_chan          (err_chan),
@@ -418,14 +476,16 @@ module bhn_top #(
       .cnt_retry         (cnt_retry),
       .cnt_lookup        (cnt_lookup),
       .cnt_evict         (cnt_evict),
-      .cnt_abort_conflict(1'b0),
-      .cnt_abort_capacity(1'b0),
-      .cnt_abort_other   (1'b0),
-      .cnt_false_conflict(1'b0),
-      .cnt_overflow      (1'b0)
+      .cnt_abort_conflict(cnt_abort_conflict),
+      .cnt_abort_capacity(cnt_abort_capacity),
+      .cnt_abort_other   (cnt_abort_other),
+      .cnt_false_conflict(cnt_false_conflict),
+      .cnt_overflow      (cnt_overflow)
   );
 
-  // error port 5 belongs to the I/O-coherent port, which logs nothing yet
+  // No unit reports a dropped error event yet, and the I/O-coherent port on
+  // error port 5 logs nothing.
+  assign err_lost = {ERR_PORTS{1'b0}};
   assign err_valid[5] = 1'b0;
   assign err_code[4*5+:4] = 4'd0;
   assign err_node[`BHN_NODE_W*5+:`BHN_NODE_W] = {`BHN_NODE_W{1'b0}};
@@ -465,6 +525,14 @@ module bhn_top #(
       .cack_valid       (cack_valid),
       .cack_src         (cack_src),
       .cack_line        (cack_line),
+      .txc_valid        (txc_valid),
+      .txc_ready        (txc_ready),
+      .txc_op           (txc_op),
+      .txc_src          (txc_src),
+      .txc_tag          (txc_tag),
+      .txc_addr         (txc_addr),
+      .aack_valid       (aack_valid),
+      .aack_src         (aack_src),
       .evq_in_valid     (evq_in_valid),
       .evq_in_ready     (evq_in_ready),
       .evq_in_src       (evq_in_src),
@@ -505,15 +573,15 @@ module bhn_top #(
       .rsp_err_valid(rsp_err_valid),
       .rsp_err_ready(rsp_err_ready),
       .rsp_err_flit (rsp_err_flit),
-      .rsp_txe_valid(1'b0),
+      .rsp_txe_valid(rsp_txe_valid),
       .rsp_txe_ready(rsp_txe_ready),
-      .rsp_txe_flit ({`BHN_RSP_W{1'b0}}),
+      .rsp_txe_flit (rsp_txe_flit),
       .snp_snp_valid(snp_snp_valid),
       .snp_snp_ready(snp_snp_ready),
       .snp_snp_flit (snp_snp_flit),
-      .snp_abt_valid(1'b0),
+      .snp_abt_valid(snp_abt_valid),
       .snp_abt_ready(snp_abt_ready),
-      .snp_abt_flit ({`BHN_SNP_W{1'b0}}),
+      .snp_abt_flit (snp_abt_flit),
       .dat_xfr_valid(dat_xfr_valid),
       .dat_xfr_ready(dat_xfr_ready),
       .dat_xfr_flit (dat_xfr_flit)
@@ -695,7 +763,26 @@ module bhn_top #(
       .d3_need_ack    (d3_need_ack),
       .d3_lock        (d3_lock),
       .live_map       (live_map),
+      .dead_map       (dead_map),
+      .start_ts       (start_ts),
       .older_wins     (older_wins),
+      .abr_valid      (abr_valid),
+      .abr_cores      (abr_cores),
+      .abr_epochs     (abr_epochs),
+      .abr_cause      (abr_cause),
+      .abr_false      (abr_false),
+      .scr_valid      (scr_valid),
+      .scr_urgent     (scr_urgent),
+      .scr_set        (scr_set),
+      .scr_ready      (scr_ready),
+      .fl_valid       (fl_valid),
+      .fl_set         (fl_set),
+      .fl_way         (fl_way),
+      .fl_ready       (fl_ready),
+      .fl_done_valid  (fl_done_valid),
+      .fl_done_retry  (fl_done_retry),
+      .fl_done_evict  (fl_done_evict),
+      .cnt_overflow   (cnt_overflow),
       .lock_valid     (lock_valid),
       .lock_set       (lock_set),
       .lock_way       (lock_way),
@@ -710,6 +797,68 @@ module bhn_top #(
       .spec_set_map   (spec_set_map),
       .cnt_lookup     (cnt_lookup),
       .cnt_evict      (cnt_evict)
+  );
+
+  // ==========================================================================
+  // Transaction engine and scrubber
+  // ==========================================================================
+  bhn_tx_engine #(
+      .NUM_CORES(NUM_CORES),
+      .SETS     (SETS)
+  ) u_tx_engine (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .txc_valid         (txc_valid),
+      .txc_ready         (txc_ready),
+      .txc_op            (txc_op),
+      .txc_src           (txc_src),
+      .txc_tag           (txc_tag),
+      .txc_addr          (txc_addr),
+      .aack_valid        (aack_valid),
+      .aack_src          (aack_src),
+      .rsp_txe_valid     (rsp_txe_valid),
+      .rsp_txe_ready     (rsp_txe_ready),
+      .rsp_txe_flit      (rsp_txe_flit),
+      .snp_abt_valid     (snp_abt_valid),
+      .snp_abt_ready     (snp_abt_ready),
+      .snp_abt_flit      (snp_abt_flit),
+      .live_map          (live_map),
+      .dead_map          (dead_map),
+      .start_ts          (start_ts),
+      .abr_valid         (abr_valid),
+      .abr_cores         (abr_cores),
+      .abr_epochs        (abr_epochs),
+      .abr_cause         (abr_cause),
+      .abr_false         (abr_false),
+      .scrub_pass_end    (scrub_pass_end),
+      .scrub_parity      (scrub_parity),
+      .tx_held           (tx_held),
+      .cnt_abort_conflict(cnt_abort_conflict),
+      .cnt_abort_capacity(cnt_abort_capacity),
+      .cnt_abort_other   (cnt_abort_other),
+      .cnt_false_conflict(cnt_false_conflict),
+      .err_valid         (err_valid[7:6]),
+      .err_code          (err_code[4*6+:8]),
+      .err_node          (err_node[`BHN_NODE_W*6+:2*`BHN_NODE_W]),
+      .err_chan          (err_chan[2*6+:4]),
+      .err_addr          (err_addr[`BHN_ADDR_W*6+:2*`BHN_ADDR_W])
+  );
+
+  bhn_scrubber #(
+      .SETS(SETS)
+  ) u_scrubber (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_active   (init_active),
+      .scrub_period  (scrub_period),
+      .tx_held       (tx_held),
+      .spec_set_map  (spec_set_map),
+      .scr_valid     (scr_valid),
+      .scr_urgent    (scr_urgent),
+      .scr_set       (scr_set),
+      .scr_ready     (scr_ready),
+      .scrub_pass_end(scrub_pass_end),
+      .scrub_parity  (scrub_parity)
   );
 
   // ==========================================================================

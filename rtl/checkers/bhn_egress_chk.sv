@@ -11,6 +11,7 @@ module bhn_egress_chk #(
     input logic                  clk,
     input logic                  rst_n,
     input logic                  m_snp_valid,
+    input logic [`BHN_SNP_W-1:0] m_snp_flit,
     input logic                  m_snp_credit,
     input logic                  m_rsp_valid,
     input logic                  m_rsp_credit,
@@ -134,6 +135,16 @@ module bhn_egress_chk #(
   a_abort_first :
   assert property (@(posedge clk) disable iff (!rst_n) snp_snp_ready |-> !snp_abt_valid);
 
+  a_abort_taken_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_abt_valid && snp_credits > 0 |-> snp_abt_ready);
+
+  a_abort_sent_as_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_abt_valid && snp_abt_ready |=> m_snp_valid && m_snp_flit == $past(
+      snp_abt_flit
+  ));
+
   // ==========================================================================
   // Sources hold a flit until it is taken
   // ==========================================================================
@@ -189,6 +200,7 @@ bind bhn_egress bhn_egress_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .m_snp_valid  (m_snp_valid),
+    .m_snp_flit   (m_snp_flit),
     .m_snp_credit (m_snp_credit),
     .m_rsp_valid  (m_rsp_valid),
     .m_rsp_credit (m_rsp_credit),

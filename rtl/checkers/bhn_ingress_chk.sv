@@ -37,6 +37,15 @@ module bhn_ingress_chk #(
     input logic                   crt_valid,
     input logic                   crt_ready,
     input logic [     CORE_W-1:0] crt_src,
+    input logic                   txc_valid,
+    input logic                   txc_ready,
+    input logic [            4:0] txc_op,
+    input logic [     CORE_W-1:0] txc_src,
+    input logic [ `BHN_TAG_W-1:0] txc_tag,
+    input logic [`BHN_ADDR_W-1:0] txc_addr,
+    input logic                   aack_valid,
+    input logic                   rsp_valid_reg_in,
+    input logic [            3:0] rsp_op_reg,
     input logic                   sresp_valid,
     input logic                   cack_valid,
     input logic                   err_valid,
@@ -124,13 +133,35 @@ module bhn_ingress_chk #(
       crt_src
   ));
 
-  a_one_destination :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {trk_req_valid, evq_in_valid, crt_valid}
+  a_txc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txc_valid && !txc_ready |=> txc_valid && $stable(
+      {txc_op, txc_src, txc_tag, txc_addr}
   ));
 
+  a_txc_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txc_valid |-> txc_op inside {`BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT});
+
+  a_one_destination :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {trk_req_valid, evq_in_valid, crt_valid, txc_valid}
+  ));
+
+  a_tx_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> trk_req_class inside {`BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE,
+      `BHN_RC_UPGRADE, `BHN_RC_WRITE_BACK, `BHN_RC_WRITE_CLEAN, `BHN_RC_TX_READ_SH,
+      `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ, `BHN_RC_TX_REG_WRITE});
+
   a_rsp_one_consumer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sresp_valid && cack_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sresp_valid, cack_valid, aack_valid}
+  ));
+
+  a_aack_is_abort_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aack_valid |-> rsp_valid_reg_in && rsp_op_reg == `BHN_RSP_ABORT_ACK);
 
   a_err_has_code :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != `BHN_ERR_NONE);
@@ -171,6 +202,15 @@ bind bhn_ingress bhn_ingress_chk #(
     .crt_valid       (crt_valid),
     .crt_ready       (crt_ready),
     .crt_src         (crt_src),
+    .txc_valid       (txc_valid),
+    .txc_ready       (txc_ready),
+    .txc_op          (txc_op),
+    .txc_src         (txc_src),
+    .txc_tag         (txc_tag),
+    .txc_addr        (txc_addr),
+    .aack_valid      (aack_valid),
+    .rsp_valid_reg_in(rsp_valid_reg),
+    .rsp_op_reg      (rsp_flit_reg[`BHN_RSP_OP]),
     .sresp_valid     (sresp_valid),
     .cack_valid      (cack_valid),
     .err_valid       (err_valid),

@@ -20,6 +20,9 @@ module bhn_regs_chk (
     input logic                   cnt_clear_reg,
     input logic [          287:0] counter_value,
     input logic                   err_in_valid_reg,
+    input logic                   err_in_multi_reg,
+    input logic                   err_in_lost_reg,
+    input logic                   lost_pending_reg,
     input logic                   log_valid_reg,
     input logic                   log_overflow_reg,
     input logic [            3:0] log_code_reg,
@@ -90,9 +93,28 @@ module bhn_regs_chk (
       {log_code_reg, log_node_reg, log_chan_reg, log_addr_reg}
   ));
 
+  // ==========================================================================
+  // No event is lost silently
+  // ==========================================================================
   a_log_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid_reg && !err_clear_reg && err_in_valid_reg |=> log_overflow_reg);
+      log_valid_reg && !err_clear_reg && (err_in_valid_reg || err_in_lost_reg) |=>
+      log_overflow_reg);
+
+  a_log_takes_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!log_valid_reg || err_clear_reg) && err_in_valid_reg |=> log_valid_reg);
+
+  a_same_cycle_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_in_valid_reg && (err_in_multi_reg || err_in_lost_reg) |=> log_overflow_reg);
+
+  a_pending_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_pending_reg && err_in_valid_reg |=> log_overflow_reg);
+
+  a_pending_log_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_pending_reg |-> !log_valid_reg);
 
   a_overflow_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) log_overflow_reg |-> log_valid_reg);
@@ -108,7 +130,8 @@ module bhn_regs_chk (
   )));
 
   a_error_sets_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n) err_in_valid_reg |=> irq_status_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_in_valid_reg || err_in_lost_reg |=> irq_status_reg[0]);
 
 endmodule
 
@@ -129,6 +152,9 @@ bind bhn_regs bhn_regs_chk u_bhn_regs_chk (
     .cnt_clear_reg   (cnt_clear_reg),
     .counter_value   (counter_value),
     .err_in_valid_reg(err_in_valid_reg),
+    .err_in_multi_reg(err_in_multi_reg),
+    .err_in_lost_reg (err_in_lost_reg),
+    .lost_pending_reg(lost_pending_reg),
     .log_valid_reg   (log_valid_reg),
     .log_overflow_reg(log_overflow_reg),
     .log_code_reg    (log_code_reg),

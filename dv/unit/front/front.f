@@ -9,5 +9,6 @@ rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_ingress_chk.sv
 rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_regs_chk.sv
+rtl/checkers/bhn_maint_chk.sv
 rtl/checkers/bhn_dma_port_chk.sv
 dv/unit/front/tb_front.sv

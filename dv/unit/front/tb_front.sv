@@ -15,7 +15,12 @@ module tb_front;
   localparam int WAYS = 8;
   localparam int SHARER_FMT = 1;
   localparam int INIT_ROWS = 16;
-  localparam int ERR_PORTS = 3;
+  localparam int ERR_PORTS = 4;
+  localparam int CNT_INC_W = 5;
+  localparam int SET_W = 10;
+  localparam int WAY_W = 3;
+  localparam int EVB_ENTRIES = 4;
+  localparam int EVB_W = 2;
   localparam int MESH_DEPTH = 6;
   localparam int CREDIT_MAX = 7;
   localparam int TRAFFIC_CYCLES = 4000;
@@ -68,6 +73,14 @@ module tb_front;
   logic                    cack_valid;
   logic [      CORE_W-1:0] cack_src;
   logic [ `BHN_LINE_W-1:0] cack_line;
+  logic                    txc_valid;
+  logic                    txc_ready;
+  logic [             4:0] txc_op;
+  logic [      CORE_W-1:0] txc_src;
+  logic [  `BHN_TAG_W-1:0] txc_tag;
+  logic [ `BHN_ADDR_W-1:0] txc_addr;
+  logic                    aack_valid;
+  logic [      CORE_W-1:0] aack_src;
   logic                    evq_in_valid;
   logic                    evq_in_ready;
   logic [      CORE_W-1:0] evq_in_src;
@@ -124,9 +137,20 @@ module tb_front;
   logic                    pready;
   logic                    pslverr;
   logic                    flush_start;
-  logic                    flush_busy = 1'b0;
-  logic                    flush_done = 1'b0;
+  logic                    flush_busy;
+  logic                    flush_done;
   int                      flush_starts = 0;
+  logic                    fl_valid;
+  logic                    fl_ready;
+  logic [       SET_W-1:0] fl_set;
+  logic [       WAY_W-1:0] fl_way;
+  logic                    fl_done_valid;
+  logic                    fl_done_retry;
+  logic                    fl_done_evict;
+  logic                    evb_new_valid;
+  logic [       EVB_W-1:0] evb_new_id;
+  logic                    evb_end_valid;
+  logic [       EVB_W-1:0] evb_end_id;
   logic [            10:0] flush_set;
   logic [             3:0] flush_way;
   logic                    older_wins;
@@ -137,12 +161,14 @@ module tb_front;
   logic [ 6*ERR_PORTS-1:0] err_node;
   logic [ 2*ERR_PORTS-1:0] err_chan;
   logic [48*ERR_PORTS-1:0] err_addr;
-  logic [             1:0] tb_err_valid;
-  logic [             7:0] tb_err_code;
-  logic [            11:0] tb_err_node;
-  logic [             3:0] tb_err_chan;
-  logic [            95:0] tb_err_addr;
-  logic [             8:0] cnt_event;
+  logic [   ERR_PORTS-1:0] err_lost;
+  logic [             2:0] tb_err_lost;
+  logic [             2:0] tb_err_valid;
+  logic [            11:0] tb_err_code;
+  logic [            17:0] tb_err_node;
+  logic [             5:0] tb_err_chan;
+  logic [           143:0] tb_err_addr;
+  logic [   CNT_INC_W-1:0] cnt_inc           [9];
 
   logic [             7:0] awid;
   logic [             7:0] awlen;
@@ -167,6 +193,7 @@ module tb_front;
   logic                    rready;
 
   assign err_valid = {tb_err_valid, ing_err_valid};
+  assign err_lost  = {tb_err_lost, 1'b0};
   assign err_code  = {tb_err_code, ing_err_code};
   assign err_node  = {tb_err_node, ing_err_node};
   assign err_chan  = {tb_err_chan, ing_err_chan};
@@ -176,13 +203,32 @@ module tb_front;
   // DUT
   // ==========================================================================
   bhn_maint #(
-      .INIT_ROWS(INIT_ROWS)
+      .INIT_ROWS  (INIT_ROWS),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .EVB_ENTRIES(EVB_ENTRIES)
   ) u_maint (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_active(init_active),
-      .init_row   (init_row),
-      .init_done  (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_row     (init_row),
+      .init_done    (init_done),
+      .flush_start  (flush_start),
+      .flush_set    (flush_set),
+      .flush_way    (flush_way),
+      .flush_busy   (flush_busy),
+      .flush_done   (flush_done),
+      .fl_valid     (fl_valid),
+      .fl_ready     (fl_ready),
+      .fl_set       (fl_set),
+      .fl_way       (fl_way),
+      .fl_done_valid(fl_done_valid),
+      .fl_done_retry(fl_done_retry),
+      .fl_done_evict(fl_done_evict),
+      .evb_new_valid(evb_new_valid),
+      .evb_new_id   (evb_new_id),
+      .evb_end_valid(evb_end_valid),
+      .evb_end_id   (evb_end_id)
   );
 
   bhn_ingress #(
@@ -215,6 +261,14 @@ module tb_front;
       .cack_valid       (cack_valid),
       .cack_src         (cack_src),
       .cack_line        (cack_line),
+      .txc_valid        (txc_valid),
+      .txc_ready        (txc_ready),
+      .txc_op           (txc_op),
+      .txc_src          (txc_src),
+      .txc_tag          (txc_tag),
+      .txc_addr         (txc_addr),
+      .aack_valid       (aack_valid),
+      .aack_src         (aack_src),
       .evq_in_valid     (evq_in_valid),
       .evq_in_ready     (evq_in_ready),
       .evq_in_src       (evq_in_src),
@@ -304,19 +358,20 @@ module tb_front;
       .scrub_period      (scrub_period),
       .irq               (irq),
       .err_valid         (err_valid),
+      .err_lost          (err_lost),
       .err_code          (err_code),
       .err_node          (err_node),
       .err_chan          (err_chan),
       .err_addr          (err_addr),
-      .cnt_fill          (cnt_event[0]),
-      .cnt_retry         (cnt_event[1]),
-      .cnt_lookup        (cnt_event[2]),
-      .cnt_evict         (cnt_event[3]),
-      .cnt_abort_conflict(cnt_event[4]),
-      .cnt_abort_capacity(cnt_event[5]),
-      .cnt_abort_other   (cnt_event[6]),
-      .cnt_false_conflict(cnt_event[7]),
-      .cnt_overflow      (cnt_event[8])
+      .cnt_fill          (cnt_inc[0][0]),
+      .cnt_retry         (cnt_inc[1][0]),
+      .cnt_lookup        (cnt_inc[2][0]),
+      .cnt_evict         (cnt_inc[3][0]),
+      .cnt_abort_conflict(cnt_inc[4]),
+      .cnt_abort_capacity(cnt_inc[5]),
+      .cnt_abort_other   (cnt_inc[6]),
+      .cnt_false_conflict(cnt_inc[7]),
+      .cnt_overflow      (cnt_inc[8][0])
   );
 
   bhn_dma_port u_dma_port (
@@ -379,6 +434,7 @@ module tb_front;
     TO_TRK,
     TO_EVQ,
     TO_CRT,
+    TO_TXC,
     TO_CMP,
     TO_DROP
   } dest_t;
@@ -399,7 +455,9 @@ module tb_front;
     e.flit   = flit;
     e.code   = `BHN_ERR_NONE;
     e.status = `BHN_ST_OK;
-    e.rc     = 4'(op);
+    // Request classes of the tracker: the four transactional requests take
+    // classes 8 to 11, the others keep their opcode.
+    e.rc     = (op >= 'h06 && op <= 'h09) ? 4'(op + 2) : 4'(op);
     if (src >= NUM_CORES) begin
       e.dest = TO_DROP;
       e.code = `BHN_ERR_BAD_SOURCE;
@@ -407,11 +465,11 @@ module tb_front;
       e.dest   = TO_CMP;
       e.code   = `BHN_ERR_BAD_OPCODE;
       e.status = `BHN_ST_ERR;
-    end else if (op >= 'h06 && op <= 'h12) begin
+    end else if (op >= 'h0A && op <= 'h0F) begin
       e.dest   = TO_CMP;
       e.code   = `BHN_ERR_NOT_SUPPORT;
       e.status = `BHN_ST_NOTSUP;
-    end else if (op <= 'h05 && addr[8:6] != SLICE) begin
+    end else if (op <= 'h09 && addr[8:6] != SLICE) begin
       e.dest   = TO_CMP;
       e.code   = `BHN_ERR_WRONG_SLICE;
       e.status = `BHN_ST_ERR;
@@ -419,6 +477,8 @@ module tb_front;
       e.dest = TO_EVQ;
     end else if (op == 'h13) begin
       e.dest = TO_CRT;
+    end else if (op >= 'h10) begin
+      e.dest = TO_TXC;
     end else begin
       e.dest = TO_TRK;
     end
@@ -452,6 +512,7 @@ module tb_front;
   req_expect_t exp_trk[$];
   req_expect_t exp_evq[$];
   req_expect_t exp_crt[$];
+  req_expect_t exp_txc[$];
   req_expect_t exp_cmp[$];
   typedef struct {
     logic [3:0]  code;
@@ -463,6 +524,7 @@ module tb_front;
   err_expect_t exp_err_rsp[$];
   logic [`BHN_RSP_W-1:0] exp_sresp[$];
   logic [`BHN_RSP_W-1:0] exp_cack[$];
+  logic [`BHN_RSP_W-1:0] exp_aack[$];
   logic [`BHN_DAT_W-1:0] exp_dat_in[$];
   bit req_credit_seen_before_init = 0;
 
@@ -493,6 +555,7 @@ module tb_front;
           TO_TRK:  exp_trk.push_back(e);
           TO_EVQ:  exp_evq.push_back(e);
           TO_CRT:  exp_crt.push_back(e);
+          TO_TXC:  exp_txc.push_back(e);
           TO_CMP:  exp_cmp.push_back(e);
           default: ;
         endcase
@@ -521,6 +584,8 @@ module tb_front;
           exp_sresp.push_back(flit);
         end else if (flit[`BHN_RSP_OP] == `BHN_RSP_COMP_ACK) begin
           exp_cack.push_back(flit);
+        end else if (flit[`BHN_RSP_OP] == `BHN_RSP_ABORT_ACK) begin
+          exp_aack.push_back(flit);
         end else begin
           exp_err_rsp.push_back('{`BHN_ERR_UNEXP_RSP, flit[`BHN_RSP_NODE], 2'd1, flit[`BHN_RSP_ADDR]
                                 });
@@ -554,10 +619,23 @@ module tb_front;
       trk_req_ready <= 1'b0;
       evq_in_ready  <= 1'b0;
       crt_ready     <= 1'b0;
+      txc_ready     <= 1'b0;
     end else begin
       trk_req_ready <= chance(60);
       evq_in_ready  <= chance(60);
       crt_ready     <= chance(60);
+      txc_ready     <= chance(60);
+
+      if (txc_valid && txc_ready) begin
+        if (exp_txc.size() == 0) fail("unexpected transaction control request");
+        else begin
+          automatic req_expect_t e = exp_txc.pop_front();
+          if (txc_op != e.flit[`BHN_REQ_OP] || txc_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
+              txc_tag != e.flit[`BHN_REQ_TAG] || txc_addr != e.flit[`BHN_REQ_ADDR])
+            fail($sformatf("transaction control mismatch, flit %h", e.flit));
+          req_checked++;
+        end
+      end
 
       if (trk_req_valid && trk_req_ready) begin
         if (exp_trk.size() == 0) fail("unexpected tracker request");
@@ -619,6 +697,14 @@ module tb_front;
           automatic logic [47:0] a = f[`BHN_RSP_ADDR];
           if (cack_src != CORE_W'(f[`BHN_RSP_NODE]) || cack_line != a[47:6])
             fail("CompAck mismatch");
+        end
+      end
+
+      if (aack_valid) begin
+        if (exp_aack.size() == 0) fail("unexpected AbortAck");
+        else begin
+          automatic logic [`BHN_RSP_W-1:0] f = exp_aack.pop_front();
+          if (aack_src != CORE_W'(f[`BHN_RSP_NODE])) fail("AbortAck source mismatch");
         end
       end
 
@@ -791,19 +877,181 @@ module tb_front;
   bit cnt_on = 0;
   int cnt_wrap_pulses = 0;
 
+  // The four abort counters take up to NUM_CORES events in one cycle.
+  function automatic bit multi_counter(input int index);
+    return index >= 4 && index <= 7;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_event <= '0;
+      for (int index = 0; index < 9; index++) cnt_inc[index] <= '0;
     end else begin
       for (int index = 0; index < 9; index++) begin
-        cnt_event[index] <= (cnt_on && chance(30)) || (index == 2 && cnt_wrap_pulses > 0);
-        if (cnt_event[index]) cnt_expected[index]++;
+        automatic int inc = 0;
+        if (cnt_on && chance(30)) inc = multi_counter(index) ? $urandom_range(NUM_CORES, 1) : 1;
+        if (index == 2 && cnt_wrap_pulses > 0) inc = 1;
+        if (index == 4 && cnt_wrap_pulses > 0) inc = NUM_CORES;
+        cnt_inc[index] <= CNT_INC_W'(inc);
+        cnt_expected[index] += int'(cnt_inc[index]);
       end
       if (cnt_wrap_pulses > 0) cnt_wrap_pulses <= cnt_wrap_pulses - 1;
     end
   end
 
   always @(posedge clk) if (flush_start) flush_starts++;
+
+  // ==========================================================================
+  // Pipeline and eviction buffer model for flush lookups
+  // ==========================================================================
+  // Each lookup taken into D0 answers from D3 three cycles later. The first
+  // fl_retries answers ask for a retry, the last one reports the way as I
+  // (fl_kind 0) or evicts it, with the insertion reported in the D3 cycle
+  // (fl_kind 1) or in the next cycle (fl_kind 2). The entry then ends after
+  // fl_end_delay cycles, with other entries ending around it.
+  int                 fl_retries = 0;
+  int                 fl_kind = 0;
+  int                 fl_end_delay = 20;
+  bit                 fl_hold = 0;
+  int                 fl_lookups = 0;
+  int                 fl_answers = 0;
+  logic   [SET_W-1:0] fl_last_set;
+  logic   [WAY_W-1:0] fl_last_way;
+  logic   [EVB_W-1:0] fl_entry;
+  longint             fl_entry_end_cycle = -1;
+  longint             fl_done_cycle = -1;
+  int                 fl_done_count = 0;
+  int                 fl_stage                [3];
+  bit                 fl_take;
+  int                 fl_new_delay = -1;
+  int                 fl_end_count = -1;
+  int                 fl_other_end = -1;
+
+  assign fl_ready = fl_valid && fl_take && !fl_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fl_take       <= 1'b0;
+      fl_done_valid <= 1'b0;
+      fl_done_retry <= 1'b0;
+      fl_done_evict <= 1'b0;
+      evb_new_valid <= 1'b0;
+      evb_end_valid <= 1'b0;
+      fl_stage      <= '{0, 0, 0};
+      fl_new_delay  <= -1;
+      fl_end_count  <= -1;
+    end else begin
+      automatic bit answer = (fl_stage[2] != 0);
+      fl_take <= chance(50);
+      if (flush_done) begin
+        fl_done_cycle <= cycle;
+        fl_done_count <= fl_done_count + 1;
+      end
+
+      // D0 to D3
+      if (fl_ready) begin
+        fl_lookups++;
+        fl_last_set = fl_set;
+        fl_last_way = fl_way;
+      end
+      fl_stage <= '{int'(fl_ready), fl_stage[0], fl_stage[1]};
+
+      fl_done_valid <= 1'b0;
+      fl_done_retry <= 1'b0;
+      fl_done_evict <= 1'b0;
+      evb_new_valid <= 1'b0;
+      evb_end_valid <= 1'b0;
+      evb_new_id    <= EVB_W'($urandom);
+      evb_end_id    <= EVB_W'($urandom);
+
+      // D3 result, registered so it shows in the cycle after fl_stage[2]
+      if (answer) begin
+        fl_answers++;
+        fl_done_valid <= 1'b1;
+        if (fl_answers <= fl_retries) begin
+          fl_done_retry <= 1'b1;
+        end else if (fl_kind != 0) begin
+          fl_done_evict <= 1'b1;
+          fl_entry = EVB_W'($urandom);
+          if (fl_kind == 1) begin
+            evb_new_valid <= 1'b1;
+            evb_new_id    <= fl_entry;
+            // A stale end of the entry's previous use in the insertion cycle
+            evb_end_valid <= 1'b1;
+            evb_end_id    <= fl_entry;
+            fl_new_delay  <= -1;
+          end else begin
+            fl_new_delay <= 0;
+          end
+          fl_end_count <= fl_end_delay;
+        end
+      end
+
+      // Insertion one cycle late, and another lookup's insertion after it
+      if (fl_new_delay == 0) begin
+        evb_new_valid <= 1'b1;
+        evb_new_id    <= fl_entry;
+        fl_new_delay  <= -1;
+      end else if (fl_kind == 1 && fl_end_count == fl_end_delay) begin
+        evb_new_valid <= 1'b1;
+        evb_new_id    <= fl_entry + 1'b1;
+      end
+
+      // Other entries end while the flushed one waits
+      if (fl_end_count > 1) begin
+        fl_end_count <= fl_end_count - 1;
+        if (chance(30)) begin
+          evb_end_valid <= 1'b1;
+          evb_end_id    <= fl_entry ^ EVB_W'($urandom_range(EVB_ENTRIES - 1, 1));
+        end
+      end else if (fl_end_count == 1) begin
+        fl_end_count       <= -1;
+        evb_end_valid      <= 1'b1;
+        evb_end_id         <= fl_entry;
+        fl_entry_end_cycle <= cycle + 1;
+      end
+    end
+  end
+
+  // Start one flush through FLUSH and wait until it is done, checking
+  // STATUS.flush_busy and FLUSH.start on the way.
+  task automatic run_flush(input int set, input int way, input int retries, input int kind,
+                           input string name);
+    logic [31:0] status;
+    int lookups_before = fl_lookups;
+    int done_before = fl_done_count;
+    fl_retries         = retries;
+    fl_kind            = kind;
+    fl_answers         = 0;
+    fl_end_delay       = $urandom_range(40, 8);
+    fl_entry_end_cycle = -1;
+    apb_write(12'h014, {1'b1, 11'd0, 4'(way), 5'd0, 11'(set)});
+    apb_read(12'h008, status);
+    if (status[1] !== 1'b1 && fl_done_count == done_before)
+      fail($sformatf("%s: STATUS.flush_busy low right after the start", name));
+    while (fl_done_count == done_before) begin
+      apb_read(12'h014, status);
+      if (status[31] !== 1'b1 && fl_done_count == done_before)
+        fail($sformatf("%s: FLUSH.start reads 0 while the flush runs", name));
+    end
+    repeat (2) @(posedge clk);
+    expect_reg(12'h008, 32'h1, {name, ": STATUS after the flush"});
+    apb_read(12'h01C, status);
+    if (status[1] !== 1'b1) fail($sformatf("%s: IRQ_STATUS[1] not set", name));
+    apb_write(12'h01C, 32'h2);
+    if (fl_lookups - lookups_before != retries + 1)
+      fail($sformatf("%s: %0d lookups, expected %0d", name, fl_lookups - lookups_before, retries + 1
+           ));
+    if (fl_last_set != SET_W'(set) || fl_last_way != WAY_W'(way))
+      fail($sformatf("%s: lookup of set %0d way %0d", name, fl_last_set, fl_last_way));
+    if (kind != 0 && (fl_entry_end_cycle < 0 || fl_done_cycle < fl_entry_end_cycle))
+      fail($sformatf(
+           "%s: done in cycle %0d before the entry ended in cycle %0d",
+           name,
+           fl_done_cycle,
+           fl_entry_end_cycle
+           ));
+    if (fl_done_count != done_before + 1) fail($sformatf("%s: flush done more than once", name));
+  endtask
 
   // ==========================================================================
   // DMA requester
@@ -999,6 +1247,8 @@ module tb_front;
     exp_trk.delete();
     exp_evq.delete();
     exp_crt.delete();
+    exp_txc.delete();
+    exp_aack.delete();
     exp_cmp.delete();
     exp_err_req.delete();
     exp_err_rsp.delete();
@@ -1027,6 +1277,8 @@ module tb_front;
   endtask
 
   task automatic check_drained();
+    if (exp_txc.size()) fail($sformatf("%0d transaction control requests left", exp_txc.size()));
+    if (exp_aack.size()) fail($sformatf("%0d AbortAcks left", exp_aack.size()));
     if (exp_trk.size() || exp_evq.size() || exp_crt.size() || exp_cmp.size())
       fail($sformatf(
            "requests left: trk %0d evq %0d crt %0d cmp %0d",
@@ -1057,6 +1309,7 @@ module tb_front;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     tb_err_valid = '0;
+    tb_err_lost  = '0;
 
     // ------------------------------------------------------------------------
     // Reset, initialization and credits
@@ -1089,20 +1342,22 @@ module tb_front;
     expect_reg(12'h010, 32'h3F, "SCRUB");
     apb_write(12'h014, 32'h0003_0123, 4'b0101);
     expect_reg(12'h014, 32'h0003_0023, "FLUSH byte strobes");
+    fl_hold <= 1;
     apb_write(12'h014, 32'h800F_07FF);
-    expect_reg(12'h014, 32'h0007_03FF, "FLUSH masked to the build");
+    expect_reg(12'h014, 32'h8007_03FF, "FLUSH masked to the build, busy");
     if (flush_starts != 1) fail("FLUSH start gave no flush_start pulse");
-    flush_busy <= 1'b1;
+    repeat (10) @(posedge clk);
     apb_write(12'h014, 32'h8001_0001);
     expect_reg(12'h014, 32'h8007_03FF, "FLUSH while busy");
     if (flush_starts != 1) fail("FLUSH start accepted while busy");
     expect_reg(12'h008, 32'h3, "STATUS while flushing");
-    flush_busy <= 1'b0;
-    flush_done <= 1'b1;
-    @(posedge clk);
-    flush_done <= 1'b0;
+    fl_hold <= 0;
+    wait (fl_done_count == 1);
     repeat (2) @(posedge clk);
+    if (fl_lookups != 1 || fl_last_set != 10'h3FF || fl_last_way != 3'h7)
+      fail("flush lookup of the masked set and way");
     expect_reg(12'h01C, 32'h2, "IRQ_STATUS after flush done");
+    expect_reg(12'h008, 32'h1, "STATUS after flush done");
     apb_write(12'h01C, 32'h2, 4'h0);
     expect_reg(12'h01C, 32'h2, "IRQ_STATUS after strobe-less clear");
     apb_write(12'h01C, 32'h2);
@@ -1169,24 +1424,131 @@ module tb_front;
     if (value !== 32'h1) fail("POLICY read back to back after its write");
     apb_write(12'h00C, 32'h0);
 
-    // Clear and two ports in one cycle: lower port wins, overflow set
+    // Multi-bit increments across the wrap
+    force u_regs.g_counter[4].value_reg = 32'hFFFF_FFF8;
+    @(posedge clk);
+    release u_regs.g_counter[4].value_reg;
+    apb_write(12'h01C, 32'h4);
+    cnt_wrap_pulses = 3;
+    repeat (10) @(posedge clk);
+    expect_reg(12'h050, 32'(64'h1_0000_0000 - 8 + 3 * NUM_CORES), "CNT_ABORT_CONFLICT after wrap");
+    apb_read(12'h01C, value);
+    if (value[2] !== 1'b1) fail("multi-bit counter wrap did not set IRQ_STATUS[2]");
+    apb_write(12'h01C, 32'h4);
+    apb_write(12'h064, 32'h1);
+
+    // Error log: several ports in one cycle
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     apb_read(12'h020, value);
     if (value[1:0] != 2'b00) fail("ERR_INFO valid or overflow after clear");
     @(posedge clk);
-    tb_err_valid <= 2'b11;
-    tb_err_code  <= {`BHN_ERR_AXI_WRITE, `BHN_ERR_AXI_READ};
-    tb_err_node  <= {6'd9, 6'd3};
-    tb_err_chan  <= {2'd3, 2'd3};
-    tb_err_addr  <= {48'hBEEF_0000_1240, 48'h1234_5678_9AC0};
+    tb_err_valid <= 3'b111;
+    tb_err_code  <= {`BHN_ERR_DMA, `BHN_ERR_AXI_WRITE, `BHN_ERR_AXI_READ};
+    tb_err_node  <= {6'd12, 6'd9, 6'd3};
+    tb_err_chan  <= {2'd3, 2'd3, 2'd3};
+    tb_err_addr  <= {48'h0000_0000_0040, 48'hBEEF_0000_1240, 48'h1234_5678_9AC0};
     @(posedge clk);
-    tb_err_valid <= 2'b00;
+    tb_err_valid <= 3'b000;
     repeat (4) @(posedge clk);
-    expect_reg(12'h020, {18'd0, 2'd3, 6'd3, `BHN_ERR_AXI_READ, 1'b1, 1'b1}, "ERR_INFO merge");
-    expect_reg(12'h024, 32'h5678_9AC0, "ERR_ADDR_LO merge");
-    expect_reg(12'h028, 32'h0000_1234, "ERR_ADDR_HI merge");
+    apb_read(12'h020, value);
+    if (value[1:0] != 2'b11) fail($sformatf("ERR_INFO %h after three events in one cycle", value));
+    if (!(value[13:2] inside {{2'd3, 6'd3, `BHN_ERR_AXI_READ}, {2'd3, 6'd9, `BHN_ERR_AXI_WRITE},
+                               {2'd3, 6'd12, `BHN_ERR_DMA}}))
+      fail($sformatf("ERR_INFO %h logs none of the three events", value));
     expect_reg(12'h01C, 32'h1, "IRQ_STATUS");
+
+    // Error log: two events in a row from one port, the first is kept
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'h7);
+    @(posedge clk);
+    tb_err_valid <= 3'b010;
+    tb_err_code  <= {4'd0, `BHN_ERR_UNEXP_DAT, 4'd0};
+    tb_err_node  <= {6'd0, 6'd5, 6'd0};
+    tb_err_chan  <= {2'd0, 2'd2, 2'd0};
+    tb_err_addr  <= '0;
+    @(posedge clk);
+    tb_err_code <= {4'd0, `BHN_ERR_UNEXP_RSP, 4'd0};
+    tb_err_node <= {6'd0, 6'd7, 6'd0};
+    tb_err_chan <= {2'd0, 2'd1, 2'd0};
+    @(posedge clk);
+    tb_err_valid <= 3'b000;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h020, {18'd0, 2'd2, 6'd5, `BHN_ERR_UNEXP_DAT, 1'b1, 1'b1},
+               "ERR_INFO back to back");
+
+    // Error log: a dropped event while the log is empty marks the next entry
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'h7);
+    @(posedge clk);
+    tb_err_lost <= 3'b100;
+    @(posedge clk);
+    tb_err_lost <= 3'b000;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h01C, 32'h1, "IRQ_STATUS after a dropped event");
+    apb_read(12'h020, value);
+    if (value[1:0] != 2'b00) fail("ERR_INFO valid after a dropped event alone");
+    tb_err_valid <= 3'b100;
+    tb_err_code  <= {`BHN_ERR_DMA, 8'd0};
+    tb_err_node  <= '0;
+    tb_err_chan  <= {2'd3, 4'd0};
+    tb_err_addr  <= {48'h0000_0000_0080, 96'd0};
+    @(posedge clk);
+    tb_err_valid <= 3'b000;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h020, {18'd0, 2'd3, 6'd0, `BHN_ERR_DMA, 1'b1, 1'b1}, "ERR_INFO after a drop");
+    expect_reg(12'h024, 32'h0000_0080, "ERR_ADDR_LO after a drop");
+
+    // Error log: a dropped event with the log full sets overflow
+    apb_write(12'h02C, 32'h1);
+    @(posedge clk);
+    tb_err_valid <= 3'b001;
+    tb_err_code  <= {8'd0, `BHN_ERR_AXI_READ};
+    tb_err_chan  <= {4'd0, 2'd3};
+    @(posedge clk);
+    tb_err_valid <= 3'b000;
+    repeat (4) @(posedge clk);
+    apb_read(12'h020, value);
+    if (value[1:0] != 2'b01) fail("ERR_INFO after one event");
+    tb_err_lost <= 3'b001;
+    @(posedge clk);
+    tb_err_lost <= 3'b000;
+    repeat (4) @(posedge clk);
+    apb_read(12'h020, value);
+    if (value[1:0] != 2'b11) fail("dropped event with a full log did not set overflow");
+
+    // Error log: a clear in the cycle an event arrives keeps the event
+    apb_write(12'h01C, 32'h1);
+    fork
+      apb_write(12'h02C, 32'h1);
+      begin
+        // The event reaches the log in the cycle the clear acts
+        @(posedge clk);
+        tb_err_valid <= 3'b010;
+        tb_err_code  <= {4'd0, `BHN_ERR_UNEXP_DAT, 4'd0};
+        tb_err_node  <= {6'd0, 6'd4, 6'd0};
+        tb_err_chan  <= {2'd0, 2'd2, 2'd0};
+        @(posedge clk);
+        tb_err_valid <= 3'b000;
+      end
+    join
+    repeat (4) @(posedge clk);
+    apb_read(12'h020, value);
+    if (value[0] !== 1'b1 || value[13:2] != {2'd2, 6'd4, `BHN_ERR_UNEXP_DAT})
+      fail($sformatf("ERR_INFO %h, event next to a clear lost", value));
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'h7);
+
+    // Flush sequences: retries, I way, eviction with the insertion in the
+    // lookup's last cycle or the next one
+    run_flush(5, 2, 0, 0, "flush of an I way");
+    run_flush(1023, 7, 3, 0, "flush after retries");
+    run_flush(17, 1, 0, 1, "flush with eviction");
+    run_flush(600, 4, 2, 2, "flush with a late insertion");
+    for (int round = 0; round < 6; round++)
+    run_flush($urandom_range(SETS - 1), $urandom_range(WAYS - 1), $urandom_range(3), $urandom_range(
+              2), "random flush");
+    apb_write(12'h018, 32'h7);
     apb_write(12'h018, 32'h0);
     repeat (2) @(posedge clk);
     if (irq) fail("irq with every source disabled");

@@ -1,0 +1,151 @@
+// ============================================================================
+// bhn_top_chk.sv : abort latency probe from lookup to SNP
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_top_chk #(
+    parameter NUM_CORES = 64
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   m_snp_valid,
+    input logic [            2:0] m_snp_op,
+    input logic [  NUM_CORES-1:0] m_snp_tgt,
+    input logic [            1:0] m_snp_epoch,
+    input logic                   m_snp_credit,
+    input logic                   abr_valid,
+    input logic [  NUM_CORES-1:0] abr_cores,
+    input logic [2*NUM_CORES-1:0] abr_epochs,
+    input logic [4*NUM_CORES-1:0] live_map
+);
+
+  // Limit from lookup to SNP, and the cycles from D0 to the abort request
+  localparam int LATENCY_LIMIT = 12;
+  localparam longint D0_TO_D3 = 3;
+
+  // ==========================================================================
+  // Credits of the SNP channel, as the egress counter holds them
+  // ==========================================================================
+  int snp_credits_reg;
+  int snp_credits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_credits_reg <= 0;
+    end else begin
+      snp_credits_reg <= snp_credits_reg + int'(m_snp_credit) - int'(m_snp_valid);
+    end
+  end
+
+  // A flit on m_snp in this cycle was sent with a credit of the cycle before.
+  assign snp_credits = snp_credits_reg - int'(m_snp_valid);
+
+  // ==========================================================================
+  // Abort requests waiting for their flit
+  // ==========================================================================
+  // One record per core. A request for a new epoch replaces the record, a
+  // request for the same epoch keeps the older lookup, and a record is
+  // dropped when the core starts a new transaction, because an abort that
+  // had effect leaves before the core can be ACTIVE again.
+  logic [NUM_CORES-1:0] wait_valid;
+  logic [1:0] wait_epoch[NUM_CORES];
+  longint wait_d0[NUM_CORES];
+  logic [NUM_CORES-1:0] wait_clean;
+  logic [4*NUM_CORES-1:0] live_map_reg;
+  longint cycle;
+
+  integer abort_latency_worst;
+  integer abort_latency_worst_all;
+  integer abort_latency_count;
+
+  wire snp_abort = m_snp_valid && m_snp_op == `BHN_SNP_ABORT;
+  wire [NUM_CORES-1:0] snp_abort_tgt = m_snp_tgt;
+  wire [1:0] snp_abort_epoch = m_snp_epoch;
+  logic latency_violation;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle                   <= 0;
+      wait_valid              <= '0;
+      wait_clean              <= '0;
+      live_map_reg            <= '0;
+      abort_latency_worst     <= 0;
+      abort_latency_worst_all <= 0;
+      abort_latency_count     <= 0;
+      latency_violation       <= 1'b0;
+    end else begin
+      automatic int   worst = abort_latency_worst;
+      automatic int   worst_all = abort_latency_worst_all;
+      automatic int   count = abort_latency_count;
+      automatic logic violation = 1'b0;
+
+      cycle        <= cycle + 1;
+      live_map_reg <= live_map;
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        automatic
+        logic
+        matched = snp_abort && snp_abort_tgt[core] && wait_valid[core] &&
+            snp_abort_epoch == wait_epoch[core];
+        automatic logic started = |(live_map[4*core+:4] & ~live_map_reg[4*core+:4]);
+
+        // An Abort naming this core is measured against its request
+        if (matched) begin
+          automatic int latency = int'(cycle - wait_d0[core]);
+          count++;
+          if (latency > worst_all) worst_all = latency;
+          if (wait_clean[core]) begin
+            if (latency > worst) worst = latency;
+            if (latency > LATENCY_LIMIT) violation = 1'b1;
+          end
+          wait_valid[core] <= 1'b0;
+        end else if (started) begin
+          wait_valid[core] <= 1'b0;
+        end else if (wait_valid[core]) begin
+          // Backpressure or another Abort ahead waives the limit
+          if (snp_credits <= 0 || (snp_abort && !snp_abort_tgt[core])) begin
+            wait_clean[core] <= 1'b0;
+          end
+        end
+
+        // New request
+        if (abr_valid && abr_cores[core] &&
+            !(wait_valid[core] && !matched && !started &&
+              wait_epoch[core] == abr_epochs[2*core+:2])) begin
+          wait_valid[core] <= 1'b1;
+          wait_epoch[core] <= abr_epochs[2*core+:2];
+          wait_d0[core]    <= cycle - D0_TO_D3;
+          wait_clean[core] <= (snp_credits > 0);
+        end
+      end
+
+      abort_latency_worst     <= worst;
+      abort_latency_worst_all <= worst_all;
+      abort_latency_count     <= count;
+      latency_violation       <= violation;
+    end
+  end
+
+  a_abort_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) !latency_violation);
+
+  a_abort_latency_worst :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_latency_worst <= LATENCY_LIMIT);
+
+endmodule
+
+bind bhn_top bhn_top_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_top_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_snp_valid (m_snp_valid),
+    .m_snp_op    (m_snp_flit[`BHN_SNP_OP]),
+    .m_snp_tgt   (m_snp_flit[3+:NUM_CORES]),
+    .m_snp_epoch (m_snp_flit[`BHN_SNP_EPOCH]),
+    .m_snp_credit(m_snp_credit),
+    .abr_valid   (abr_valid),
+    .abr_cores   (abr_cores),
+    .abr_epochs  (abr_epochs),
+    .live_map    (live_map)
+);
