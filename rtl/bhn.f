@@ -35,10 +35,15 @@ rtl/bhn_spec_set_map.v
 rtl/bhn_tracker.v
 rtl/bhn_tracker_alloc.v
 rtl/bhn_tracker_arb.v
+rtl/bhn_tracker_arb2.v
+rtl/bhn_tracker_pick.v
 rtl/bhn_tracker_cam.v
 rtl/bhn_tracker_entry.v
 rtl/bhn_tracker_fifo.v
+rtl/bhn_tracker_issue.v
+rtl/bhn_tracker_retire.v
 rtl/bhn_tracker_rsp.v
+rtl/bhn_tracker_send.v
 rtl/bhn_tx_record.v
 rtl/bhn_tx_table.v
 rtl/bhn_tx_rsp.v

@@ -52,8 +52,9 @@ module bhn_tracker #(
     output wire [                                    `BHN_RC_W-1:0] iss_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
     output wire [                                  `BHN_ADDR_W-1:0] iss_addr,
-    // The offer is chosen a cycle ahead, so the set and bank now in D3 are
-    // past by the time it is seen and only D1 and D2 are read.
+    // The offer is chosen a cycle ahead, so only the set now in D1 is read.
+    // The set in D2 is the one D1 held a cycle earlier, and the set in D3 is
+    // past by the time the offer is seen.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                              2:0] blk_set_valid,
     input  wire [            3*((SETS > 1) ? $clog2(SETS) : 1)-1:0] blk_set,
@@ -172,82 +173,81 @@ module bhn_tracker #(
   // ==========================================================================
   // Entry signals
   // ==========================================================================
-  wire    [              TRACKERS-1:0] ent_valid;
-  wire    [              TRACKERS-1:0] ent_held;
-  wire    [              TRACKERS-1:0] ent_tail;
+  wire [              TRACKERS-1:0] ent_valid;
+  wire [              TRACKERS-1:0] ent_held;
+  wire [              TRACKERS-1:0] ent_tail;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [              TRACKERS-1:0] ent_parked;
-  wire    [              TRACKERS-1:0] ent_in_pipe;
-  wire    [              TRACKERS-1:0] ent_past_d3;
-  wire    [            2*TRACKERS-1:0] ent_wait_kind;
-  wire    [       WAIT_W*TRACKERS-1:0] ent_wait_id;
+  wire [              TRACKERS-1:0] ent_parked;
+  wire [              TRACKERS-1:0] ent_in_pipe;
+  wire [              TRACKERS-1:0] ent_past_d3;
+  wire [            2*TRACKERS-1:0] ent_wait_kind;
+  wire [       WAIT_W*TRACKERS-1:0] ent_wait_id;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    `BHN_RC_W*TRACKERS-1:0] ent_class;
-  wire    [       CORE_W*TRACKERS-1:0] ent_src;
-  wire    [   `BHN_TAG_W*TRACKERS-1:0] ent_tag;
-  wire    [  `BHN_ADDR_W*TRACKERS-1:0] ent_addr;
-  wire    [       LINE_W*TRACKERS-1:0] ent_line;
-  wire    [              TRACKERS-1:0] ent_req_iss;
-  wire    [              TRACKERS-1:0] ent_req_mrd;
-  wire    [              TRACKERS-1:0] ent_req_wbl;
-  wire    [              TRACKERS-1:0] ent_req_snp;
-  wire    [              TRACKERS-1:0] ent_req_snd;
-  wire    [              TRACKERS-1:0] ent_want_snd;
-  wire    [              TRACKERS-1:0] ent_req_rsp;
-  wire    [              TRACKERS-1:0] ent_req_ret;
-  wire    [              TRACKERS-1:0] ent_to_ack;
-  wire    [              TRACKERS-1:0] ent_evb_hold_valid;
-  wire    [        EVB_W*TRACKERS-1:0] ent_evb_hold_id;
-  wire    [              TRACKERS-1:0] ent_cack_match;
-  wire    [              TRACKERS-1:0] ent_filled;
-  wire    [              TRACKERS-1:0] ent_lock;
-  wire    [        WAY_W*TRACKERS-1:0] ent_way;
-  wire    [        WBL_W*TRACKERS-1:0] ent_wbl;
-  wire    [              TRACKERS-1:0] ent_need_wbl;
-  wire    [            3*TRACKERS-1:0] ent_snp_op;
-  wire    [    NUM_CORES*TRACKERS-1:0] ent_snp_tgt;
-  wire    [ `BHN_STATE_W*TRACKERS-1:0] ent_grant_state;
-  wire    [              TRACKERS-1:0] ent_rd_err;
-  wire    [`BHN_RSP_OP_W*TRACKERS-1:0] ent_rsp_op;
-  wire    [`BHN_STATUS_W*TRACKERS-1:0] ent_rsp_status;
-  wire    [ `BHN_STATE_W*TRACKERS-1:0] ent_rsp_state;
+  wire [    `BHN_RC_W*TRACKERS-1:0] ent_class;
+  wire [       CORE_W*TRACKERS-1:0] ent_src;
+  wire [   `BHN_TAG_W*TRACKERS-1:0] ent_tag;
+  wire [  `BHN_ADDR_W*TRACKERS-1:0] ent_addr;
+  wire [       LINE_W*TRACKERS-1:0] ent_line;
+  wire [              TRACKERS-1:0] ent_req_iss;
+  wire [              TRACKERS-1:0] ent_req_mrd;
+  wire [              TRACKERS-1:0] ent_req_wbl;
+  wire [              TRACKERS-1:0] ent_req_snp;
+  wire [              TRACKERS-1:0] ent_req_snd;
+  wire [              TRACKERS-1:0] ent_want_snd;
+  wire [              TRACKERS-1:0] ent_req_rsp;
+  wire [              TRACKERS-1:0] ent_req_ret;
+  wire [              TRACKERS-1:0] ent_to_ack;
+  wire [              TRACKERS-1:0] ent_evb_hold_valid;
+  wire [        EVB_W*TRACKERS-1:0] ent_evb_hold_id;
+  wire [              TRACKERS-1:0] ent_cack_match;
+  wire [              TRACKERS-1:0] ent_filled;
+  wire [              TRACKERS-1:0] ent_lock;
+  wire [        WAY_W*TRACKERS-1:0] ent_way;
+  wire [        WBL_W*TRACKERS-1:0] ent_wbl;
+  wire [              TRACKERS-1:0] ent_need_wbl;
+  wire [            3*TRACKERS-1:0] ent_snp_op;
+  wire [    NUM_CORES*TRACKERS-1:0] ent_snp_tgt;
+  wire [ `BHN_STATE_W*TRACKERS-1:0] ent_grant_state;
+  wire [              TRACKERS-1:0] ent_rd_err;
+  wire [`BHN_RSP_OP_W*TRACKERS-1:0] ent_rsp_op;
+  wire [`BHN_STATUS_W*TRACKERS-1:0] ent_rsp_status;
+  wire [ `BHN_STATE_W*TRACKERS-1:0] ent_rsp_state;
 
   // ==========================================================================
   // Allocation, reservations and credit grants
   // ==========================================================================
-  wire                                 alloc_fire;
-  wire    [              TRACKERS-1:0] alloc_vec;
-  wire                                 ans_valid;
-  wire                                 ans_pop;
-  wire    [         `BHN_RSP_OP_W-1:0] ans_op;
-  wire    [         `BHN_STATUS_W-1:0] ans_status;
-  wire    [                CORE_W-1:0] ans_src;
-  wire    [            `BHN_TAG_W-1:0] ans_tag;
-  wire    [           `BHN_ADDR_W-1:0] ans_addr;
-  wire                                 grant_valid;
-  wire                                 grant_pop;
-  wire    [                CORE_W-1:0] grant_core;
-  wire                                 req_error;
-  wire    [                       3:0] req_error_code;
-  wire                                 crt_error;
-  wire                                 ret_fire;
-  wire    [              TRACKERS-1:0] ret_vec;
-  wire                                 rsp_ent_fire;
+  wire                              alloc_fire;
+  wire [              TRACKERS-1:0] alloc_vec;
+  wire                              ans_valid;
+  wire                              ans_pop;
+  wire [         `BHN_RSP_OP_W-1:0] ans_op;
+  wire [         `BHN_STATUS_W-1:0] ans_status;
+  wire [                CORE_W-1:0] ans_src;
+  wire [            `BHN_TAG_W-1:0] ans_tag;
+  wire [           `BHN_ADDR_W-1:0] ans_addr;
+  wire                              grant_valid;
+  wire                              grant_pop;
+  wire [                CORE_W-1:0] grant_core;
+  wire                              req_error;
+  wire [                       3:0] req_error_code;
+  wire                              crt_error;
+  wire                              req_err_busy;
+  wire                              crt_err_busy;
+  wire                              ret_fire;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [                 RES_W-1:0] free_count;
-  wire    [                 RES_W-1:0] res_total;
-  wire                                 retry;
-  wire                                 open_to_all;
-  wire                                 answer;
-  wire                                 rq_full;
-  wire                                 gq_head_valid;
-  wire    [         GRANT_COUNT_W-1:0] gq_head_count;
-  wire                                 gq_owe_saturated;
+  wire [                 RES_W-1:0] free_count;
+  wire [                 RES_W-1:0] res_total;
+  wire                              retry;
+  wire                              open_to_all;
+  wire                              answer;
+  wire                              rq_full;
+  wire                              gq_head_valid;
+  wire [         GRANT_COUNT_W-1:0] gq_head_count;
+  wire                              gq_owe_saturated;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer                              i;
   genvar g;
 
   bhn_tracker_alloc #(
@@ -268,6 +268,8 @@ module bhn_tracker #(
       .crt_valid       (crt_valid),
       .crt_ready       (crt_ready),
       .crt_src         (crt_src),
+      .req_err_busy    (req_err_busy),
+      .crt_err_busy    (crt_err_busy),
       .ent_valid       (ent_valid),
       .ret_fire        (ret_fire),
       .alloc_fire      (alloc_fire),
@@ -304,9 +306,6 @@ module bhn_tracker #(
   wire [                   1:0] cam_wait_kind;
   wire [            WAIT_W-1:0] cam_wait_id;
   wire [          TRACKERS-1:0] cam_pred_vec;
-  wire                          ret_to_ack;
-  wire [             ACK_W-1:0] ack_ins_id;
-  wire                          ack_room;
   wire [       ACK_ENTRIES-1:0] ack_end_vec;
   wire [       ACK_ENTRIES-1:0] ack_valid;
   wire [ACK_ENTRIES*LINE_W-1:0] ack_line;
@@ -318,11 +317,9 @@ module bhn_tracker #(
       .WAIT_W     (WAIT_W)
   ) u_cam (
       .cam_line     (trk_req_addr[`BHN_ADDR_W-1:6]),
-      .ent_held     (ent_held),
       .ent_tail     (ent_tail),
       .ent_line     (ent_line),
       .ack_valid    (ack_valid),
-      .ack_end_vec  (ack_end_vec),
       .ack_line     (ack_line),
       .evb_valid    (evb_valid),
       .evb_line     (evb_line),
@@ -340,11 +337,18 @@ module bhn_tracker #(
   // ==========================================================================
   // Event decode
   // ==========================================================================
-  reg [TRACKERS-1:0] d3_vec;
-  reg [TRACKERS-1:0] mrd_done_vec;
-  reg [TRACKERS-1:0] snp_done_vec;
-  reg [TRACKERS-1:0] snd_done_vec;
-  reg [TRACKERS-1:0] dat_done_vec;
+  reg     [TRACKERS-1:0] d3_vec;
+  reg     [TRACKERS-1:0] mrd_done_vec;
+  reg     [TRACKERS-1:0] snp_done_vec;
+  reg     [TRACKERS-1:0] snd_done_vec;
+  reg     [TRACKERS-1:0] dat_done_vec;
+
+  // A refused upgrade or registration and a transactional request that
+  // lost its conflict come back with status FAIL, which ends them as a
+  // failed lookup does.
+  wire                   d3_failed = d3_fail || (d3_status != `BHN_ST_OK);
+
+  integer                i;
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
@@ -357,160 +361,27 @@ module bhn_tracker #(
   end
 
   // ==========================================================================
-  // Arbiters
-  // ==========================================================================
-  wire [   TRACKERS-1:0] iss_cand;
-  wire [   TRACKERS-1:0] iss_pick;
-  wire [   TRACKERS-1:0] mrd_pick;
-  wire [   TRACKERS-1:0] wbl_pick;
-  wire [   TRACKERS-1:0] snp_pick;
-  wire [   TRACKERS-1:0] snd_pick;
-  wire [   TRACKERS-1:0] rsp_pick;
-  wire [   TRACKERS-1:0] ret_pick;
-  wire                   mrd_any;
-  wire                   wbl_any;
-  wire                   snp_any;
-  wire                   snd_any;
-  wire                   rsp_any;
-  wire                   ret_any;
-  reg  [   TRACKERS-1:0] blocked;
-  reg  [  `BHN_RC_W-1:0] offer_class_reg;
-  reg  [     CORE_W-1:0] offer_src_reg;
-  reg  [`BHN_ADDR_W-1:0] offer_addr_reg;
-
-  // issue offer
-  // The offer is registered, so it is chosen against the sets that will be
-  // in D1 to D3 next cycle: the lookup issued now and those now in D1 and D2.
-  // The bank D3 writes next cycle is the bank of the set now in D2.
-  reg                    offer_valid_reg;
-  reg  [      TRK_W-1:0] offer_id_reg;
-  reg  [   TRACKERS-1:0] offer_pick_reg;
-  reg  [      SET_W-1:0] offer_set_reg;
-  wire                   issue_fire;
-  wire                   offer_taken;
-  wire [      SET_W-1:0] d1_set = blk_set[0+:SET_W];
-  wire [     BANK_W-1:0] d2_bank = blk_set[SET_W+:BANK_W];
-  reg  [      SET_W-1:0] ent_set;
-
-  assign issue_fire = iss_valid && iss_ready;
-
-  // An offer whose entry has parked since it was chosen still blocks its set
-  // for a cycle. Checking the entry here would put every entry's state in
-  // front of the age matrix.
-  assign offer_taken = offer_valid_reg && iss_ready;
-  assign iss_cand = ent_req_iss & ~blocked;
-
-  always @(*) begin
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
-      blocked[i] = (blk_set_valid[0] && (ent_set == d1_set)) ||
-          (blk_set_valid[1] && ((DIR_BANKS == 1) || (ent_set[BANK_W-1:0] == d2_bank))) ||
-          (offer_taken && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
-    end
-  end
-
-  bhn_age_matrix #(
-      .N(TRACKERS)
-  ) u_age (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .alloc(alloc_vec),
-      .req  (iss_cand),
-      .grant(iss_pick)
-  );
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_mrd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_mrd),
-      .advance(mrd_ready),
-      .grant  (mrd_pick),
-      .any    (mrd_any)
-  );
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_wbl_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_wbl),
-      .advance(wbl_req_ready),
-      .grant  (wbl_pick),
-      .any    (wbl_any)
-  );
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_snp_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_snp),
-      .advance(snp_cmd_ready),
-      .grant  (snp_pick),
-      .any    (snp_any)
-  );
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_snd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_snd),
-      .advance(snd_ready),
-      .grant  (snd_pick),
-      .any    (snd_any)
-  );
-
-  // data send
-  // A read that completes for an entry waiting on it goes straight to the
-  // send port when no earlier send is waiting, so the read-done decode
-  // never passes through the round-robin search.
-  wire [TRACKERS-1:0] read_send_vec = mrd_done_vec & ent_want_snd;
-  wire                read_send_any = |read_send_vec;
-  wire [TRACKERS-1:0] snd_take = snd_pick | (read_send_vec & {TRACKERS{!snd_any}});
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_rsp_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_rsp),
-      .advance(rsp_ent_fire),
-      .grant  (rsp_pick),
-      .any    (rsp_any)
-  );
-
-  bhn_tracker_arb #(
-      .N(TRACKERS)
-  ) u_ret_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_req_ret),
-      .advance(1'b1),
-      .grant  (ret_pick),
-      .any    (ret_any)
-  );
-
-  assign ret_fire = ret_any;
-  assign ret_vec  = ret_pick;
-
-  // ==========================================================================
   // Entries
   // ==========================================================================
-  wire              ret_evb_valid;
-  reg  [ EVB_W-1:0] ret_evb_id;
-  reg  [ TRK_W-1:0] ret_id_mux;
-  reg               ret_done_valid_reg;
-  reg  [ TRK_W-1:0] ret_done_id_reg;
-  reg               ret_done_ack_reg;
-  reg  [ ACK_W-1:0] ret_done_ack_id_reg;
-  reg               ret_done_evb_reg;
-  reg  [ EVB_W-1:0] ret_done_evb_id_reg;
-  reg               cack_valid_reg;
-  reg  [CORE_W-1:0] cack_src_reg;
-  reg  [LINE_W-1:0] cack_line_reg;
+  wire [TRACKERS-1:0] iss_grant_vec;
+  wire [TRACKERS-1:0] mrd_grant_vec;
+  wire [TRACKERS-1:0] wbl_grant_vec;
+  wire [TRACKERS-1:0] snp_grant_vec;
+  wire [TRACKERS-1:0] snd_grant_vec;
+  wire [TRACKERS-1:0] rsp_grant_vec;
+  wire [TRACKERS-1:0] ret_grant_vec;
+  wire                ret_to_ack;
+  wire                ret_done_valid;
+  wire [   TRK_W-1:0] ret_done_id;
+  wire                ret_done_ack;
+  wire [   ACK_W-1:0] ret_done_ack_id;
+  wire                ret_done_evb;
+  wire [   EVB_W-1:0] ret_done_evb_id;
+  wire                ack_room;
+  wire                cack_valid_reg;
+  wire [  CORE_W-1:0] cack_src_reg;
+  wire [  LINE_W-1:0] cack_line_reg;
+  wire                unexp_ack;
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_entry
@@ -534,22 +405,22 @@ module bhn_tracker #(
           .cam_wait_kind (cam_wait_kind),
           .cam_wait_id   (cam_wait_id),
           .cam_pred      (alloc_fire && cam_pred_vec[g]),
-          .ret_done_valid(ret_done_valid_reg),
-          .ret_done_id   (ret_done_id_reg),
-          .ret_to_ack    (ret_done_ack_reg),
-          .ret_ack_id    (ret_done_ack_id_reg),
-          .ret_evb_valid (ret_done_evb_reg),
-          .ret_evb_id    (ret_done_evb_id_reg),
-          .ack_end_vec   (ack_end_vec),
+          .ret_done_valid(ret_done_valid),
+          .ret_done_id   (ret_done_id),
+          .ret_to_ack    (ret_done_ack),
+          .ret_ack_id    (ret_done_ack_id),
+          .ret_evb_valid (ret_done_evb),
+          .ret_evb_id    (ret_done_evb_id),
+          .ack_gone_vec  (ack_end_vec | ~ack_valid),
           .evb_end_valid (evb_end_valid),
           .evb_end_id    (evb_end_id),
           .evb_new_valid (evb_new_valid),
           .evb_new_id    (evb_new_id),
           .evb_new_line  (evb_new_line),
-          .iss_grant     (issue_fire && offer_pick_reg[g]),
+          .iss_grant     (iss_grant_vec[g]),
           .d3_hit        (d3_vec[g]),
           .d3_replay     (d3_replay),
-          .d3_fail       (d3_fail),
+          .d3_fail       (d3_failed),
           .d3_way        (d3_way),
           .d3_snp_op     (d3_snp_op),
           .d3_snp_valid  (d3_snp_valid),
@@ -560,20 +431,20 @@ module bhn_tracker #(
           .d3_wb_accept  (d3_wb_accept),
           .d3_need_ack   (d3_need_ack),
           .d3_lock       (d3_lock),
-          .mrd_grant     (mrd_pick[g] && mrd_ready),
+          .mrd_grant     (mrd_grant_vec[g]),
           .mrd_done_hit  (mrd_done_vec[g]),
           .mrd_done_err  (mrd_done_err),
-          .wbl_grant     (wbl_pick[g] && wbl_req_ready),
+          .wbl_grant     (wbl_grant_vec[g]),
           .wbl_idx       (wbl_idx),
-          .snp_grant     (snp_pick[g] && snp_cmd_ready),
+          .snp_grant     (snp_grant_vec[g]),
           .snp_done_hit  (snp_done_vec[g]),
           .snp_done_fwd  (snp_done_fwd),
           .snp_done_dirty(snp_done_dirty),
-          .snd_grant     (snd_take[g] && snd_ready),
+          .snd_grant     (snd_grant_vec[g]),
           .snd_done_hit  (snd_done_vec[g]),
-          .rsp_grant     (rsp_pick[g] && rsp_ent_fire),
+          .rsp_grant     (rsp_grant_vec[g]),
           .dat_done_hit  (dat_done_vec[g]),
-          .ret_grant     (ret_pick[g]),
+          .ret_grant     (ret_grant_vec[g]),
           .ack_room      (ack_room),
           .cack_valid    (cack_valid_reg),
           .cack_src      (cack_src_reg),
@@ -624,313 +495,151 @@ module bhn_tracker #(
   endgenerate
 
   // ==========================================================================
-  // Selected entry fields
+  // Pipeline issue
   // ==========================================================================
-  reg [        TRK_W-1:0] iss_id_mux;
-  reg [    `BHN_RC_W-1:0] iss_class_mux;
-  reg [       CORE_W-1:0] iss_src_mux;
-  reg [  `BHN_ADDR_W-1:0] iss_addr_mux;
-  reg [        TRK_W-1:0] mrd_id_mux;
-  reg [       LINE_W-1:0] mrd_line_mux;
-  reg [        TRK_W-1:0] wbl_id_mux;
-  reg [       LINE_W-1:0] wbl_line_mux;
-  reg [        TRK_W-1:0] snp_id_mux;
-  reg [              2:0] snp_op_mux;
-  reg [    NUM_CORES-1:0] snp_tgt_mux;
-  reg [  `BHN_ADDR_W-1:0] snp_addr_mux;
-  reg [       CORE_W-1:0] snp_src_mux;
-  reg [   `BHN_TAG_W-1:0] snp_tag_mux;
-  reg                     snp_dirty_ok_mux;
-  reg [        TRK_W-1:0] snd_id_mux;
-  reg [       CORE_W-1:0] snd_src_mux;
-  reg [   `BHN_TAG_W-1:0] snd_tag_mux;
-  reg [ `BHN_STATE_W-1:0] snd_state_mux;
-  reg                     snd_err_mux;
-  reg [        TRK_W-1:0] rsp_id_mux;
-  reg [`BHN_RSP_OP_W-1:0] rsp_op_mux;
-  reg [`BHN_STATUS_W-1:0] rsp_status_mux;
-  reg [ `BHN_STATE_W-1:0] rsp_state_mux;
-  reg [       CORE_W-1:0] rsp_src_mux;
-  reg [   `BHN_TAG_W-1:0] rsp_tag_mux;
-  reg [  `BHN_ADDR_W-1:0] rsp_addr_mux;
-  reg [       CORE_W-1:0] ret_src_mux;
-  reg [       LINE_W-1:0] ret_line_mux;
-  reg [        WAY_W-1:0] ret_way_mux;
-  reg                     done_need_wbl_mux;
-  reg [        WBL_W-1:0] done_wbl_mux;
-
-  always @(*) begin
-    iss_id_mux        = {TRK_W{1'b0}};
-    iss_class_mux     = {`BHN_RC_W{1'b0}};
-    iss_src_mux       = {CORE_W{1'b0}};
-    iss_addr_mux      = {`BHN_ADDR_W{1'b0}};
-    mrd_id_mux        = {TRK_W{1'b0}};
-    mrd_line_mux      = {LINE_W{1'b0}};
-    wbl_id_mux        = {TRK_W{1'b0}};
-    wbl_line_mux      = {LINE_W{1'b0}};
-    snp_id_mux        = {TRK_W{1'b0}};
-    snp_op_mux        = 3'd0;
-    snp_tgt_mux       = {NUM_CORES{1'b0}};
-    snp_addr_mux      = {`BHN_ADDR_W{1'b0}};
-    snp_src_mux       = {CORE_W{1'b0}};
-    snp_tag_mux       = {`BHN_TAG_W{1'b0}};
-    snp_dirty_ok_mux  = 1'b0;
-    snd_id_mux        = {TRK_W{1'b0}};
-    snd_src_mux       = {CORE_W{1'b0}};
-    snd_tag_mux       = {`BHN_TAG_W{1'b0}};
-    snd_state_mux     = {`BHN_STATE_W{1'b0}};
-    snd_err_mux       = 1'b0;
-    rsp_id_mux        = {TRK_W{1'b0}};
-    rsp_op_mux        = {`BHN_RSP_OP_W{1'b0}};
-    rsp_status_mux    = {`BHN_STATUS_W{1'b0}};
-    rsp_state_mux     = {`BHN_STATE_W{1'b0}};
-    rsp_src_mux       = {CORE_W{1'b0}};
-    rsp_tag_mux       = {`BHN_TAG_W{1'b0}};
-    rsp_addr_mux      = {`BHN_ADDR_W{1'b0}};
-    ret_src_mux       = {CORE_W{1'b0}};
-    ret_line_mux      = {LINE_W{1'b0}};
-    ret_way_mux       = {WAY_W{1'b0}};
-    ret_evb_id        = {EVB_W{1'b0}};
-    ret_id_mux        = {TRK_W{1'b0}};
-    done_need_wbl_mux = 1'b0;
-    done_wbl_mux      = {WBL_W{1'b0}};
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (iss_pick[i]) begin
-        iss_id_mux    = iss_id_mux | i[TRK_W-1:0];
-        iss_class_mux = iss_class_mux | ent_class[i*`BHN_RC_W+:`BHN_RC_W];
-        iss_src_mux   = iss_src_mux | ent_src[i*CORE_W+:CORE_W];
-        iss_addr_mux  = iss_addr_mux | ent_addr[i*`BHN_ADDR_W+:`BHN_ADDR_W];
-      end
-      if (mrd_pick[i]) begin
-        mrd_id_mux   = mrd_id_mux | i[TRK_W-1:0];
-        mrd_line_mux = mrd_line_mux | ent_line[i*LINE_W+:LINE_W];
-      end
-      if (wbl_pick[i]) begin
-        wbl_id_mux   = wbl_id_mux | i[TRK_W-1:0];
-        wbl_line_mux = wbl_line_mux | ent_line[i*LINE_W+:LINE_W];
-      end
-      if (snp_pick[i]) begin
-        snp_id_mux       = snp_id_mux | i[TRK_W-1:0];
-        snp_op_mux       = snp_op_mux | ent_snp_op[i*3+:3];
-        snp_tgt_mux      = snp_tgt_mux | ent_snp_tgt[i*NUM_CORES+:NUM_CORES];
-        snp_addr_mux     = snp_addr_mux | ent_addr[i*`BHN_ADDR_W+:`BHN_ADDR_W];
-        snp_src_mux      = snp_src_mux | ent_src[i*CORE_W+:CORE_W];
-        snp_tag_mux      = snp_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
-        snp_dirty_ok_mux = snp_dirty_ok_mux | ent_need_wbl[i];
-      end
-      if (snd_take[i]) begin
-        snd_id_mux    = snd_id_mux | i[TRK_W-1:0];
-        snd_src_mux   = snd_src_mux | ent_src[i*CORE_W+:CORE_W];
-        snd_tag_mux   = snd_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
-        snd_state_mux = snd_state_mux | ent_grant_state[i*`BHN_STATE_W+:`BHN_STATE_W];
-        snd_err_mux   = snd_err_mux | ent_rd_err[i];
-      end
-      if (rsp_pick[i]) begin
-        rsp_id_mux     = rsp_id_mux | i[TRK_W-1:0];
-        rsp_op_mux     = rsp_op_mux | ent_rsp_op[i*`BHN_RSP_OP_W+:`BHN_RSP_OP_W];
-        rsp_status_mux = rsp_status_mux | ent_rsp_status[i*`BHN_STATUS_W+:`BHN_STATUS_W];
-        rsp_state_mux  = rsp_state_mux | ent_rsp_state[i*`BHN_STATE_W+:`BHN_STATE_W];
-        rsp_src_mux    = rsp_src_mux | ent_src[i*CORE_W+:CORE_W];
-        rsp_tag_mux    = rsp_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
-        rsp_addr_mux   = rsp_addr_mux | ent_addr[i*`BHN_ADDR_W+:`BHN_ADDR_W];
-      end
-      if (ret_pick[i]) begin
-        ret_src_mux  = ret_src_mux | ent_src[i*CORE_W+:CORE_W];
-        ret_line_mux = ret_line_mux | ent_line[i*LINE_W+:LINE_W];
-        ret_way_mux  = ret_way_mux | ent_way[i*WAY_W+:WAY_W];
-        ret_evb_id   = ret_evb_id | ent_evb_hold_id[i*EVB_W+:EVB_W];
-        ret_id_mux   = ret_id_mux | i[TRK_W-1:0];
-      end
-      if (snp_done_vec[i]) begin
-        done_need_wbl_mux = done_need_wbl_mux | ent_need_wbl[i];
-        done_wbl_mux      = done_wbl_mux | ent_wbl[i*WBL_W+:WBL_W];
-      end
-    end
-  end
+  bhn_tracker_issue #(
+      .NUM_CORES(NUM_CORES),
+      .SETS     (SETS),
+      .TRACKERS (TRACKERS),
+      .DIR_BANKS(DIR_BANKS)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_vec    (alloc_vec),
+      .alloc_bank   (trk_req_addr[9+:BANK_W]),
+      .ent_valid    (ent_valid),
+      .ent_req_iss  (ent_req_iss),
+      .ent_class    (ent_class),
+      .ent_src      (ent_src),
+      .ent_addr     (ent_addr),
+      .iss_grant_vec(iss_grant_vec),
+      .d1_set_valid (blk_set_valid[0]),
+      .d1_set       (blk_set[0+:SET_W]),
+      .iss_valid    (iss_valid),
+      .iss_ready    (iss_ready),
+      .iss_id       (iss_id),
+      .iss_class    (iss_class),
+      .iss_src      (iss_src),
+      .iss_addr     (iss_addr)
+  );
 
   // ==========================================================================
-  // Issue offer register
+  // Memory reads, snoops, write-back lines and data sends
   // ==========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      offer_valid_reg <= 1'b0;
-      offer_pick_reg  <= {TRACKERS{1'b0}};
-    end else begin
-      offer_valid_reg <= |iss_cand;
-      offer_pick_reg  <= iss_pick;
-    end
-  end
-
-  always @(posedge clk) begin
-    offer_id_reg    <= iss_id_mux;
-    offer_set_reg   <= iss_addr_mux[9+:SET_W];
-    offer_class_reg <= iss_class_mux;
-    offer_src_reg   <= iss_src_mux;
-    offer_addr_reg  <= iss_addr_mux;
-  end
-
-  // ==========================================================================
-  // Pipeline, memory read, snoop and data send requests
-  // ==========================================================================
-  // the offered entry may have parked since it was chosen
-  assign iss_valid        = offer_valid_reg && |(offer_pick_reg & ent_req_iss);
-  assign iss_id           = offer_id_reg;
-  assign iss_class        = offer_class_reg;
-  assign iss_src          = offer_src_reg;
-  assign iss_addr         = offer_addr_reg;
-
-  assign mrd_valid        = mrd_any;
-  assign mrd_id           = mrd_id_mux;
-  assign mrd_line         = mrd_line_mux;
-
-  assign snp_cmd_valid    = snp_any;
-  assign snp_cmd_id       = snp_id_mux;
-  assign snp_cmd_op       = snp_op_mux;
-  assign snp_cmd_tgt      = snp_tgt_mux;
-  assign snp_cmd_addr     = snp_addr_mux;
-  assign snp_cmd_rq_node  = snp_src_mux;
-  assign snp_cmd_rq_tag   = snp_tag_mux;
-  assign snp_cmd_dirty_ok = snp_dirty_ok_mux;
-
-  assign snd_valid        = snd_any || read_send_any;
-  assign snd_id           = snd_id_mux;
-  assign snd_node         = snd_src_mux;
-  assign snd_tag          = snd_tag_mux;
-  assign snd_state        = snd_state_mux;
-  assign snd_status       = snd_err_mux ? `BHN_ST_ERR : `BHN_ST_OK;
-
-  // ==========================================================================
-  // Write-back lines and steering
-  // ==========================================================================
-  reg              steer_valid_reg;
-  reg [ TRK_W-1:0] steer_id_reg;
-  reg [ WBL_W-1:0] steer_wbl_reg;
-  reg [LINE_W-1:0] steer_line_reg;
-  reg              wbl_rel_valid_reg;
-  reg [ WBL_W-1:0] wbl_rel_idx_reg;
-
-  assign wbl_req_valid = wbl_any;
-  assign wbl_req_line  = wbl_line_mux;
-
-  // Steering follows the reservation by one cycle, well ahead of any data
-  // for the tag, which needs a response or snoop sent after this point.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      steer_valid_reg   <= 1'b0;
-      wbl_rel_valid_reg <= 1'b0;
-    end else begin
-      steer_valid_reg   <= wbl_any && wbl_req_ready;
-      wbl_rel_valid_reg <= snp_done_valid && done_need_wbl_mux && !snp_done_dirty;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wbl_any && wbl_req_ready) begin
-      steer_id_reg   <= wbl_id_mux;
-      steer_wbl_reg  <= wbl_idx;
-      steer_line_reg <= wbl_line_mux;
-    end
-    if (snp_done_valid) begin
-      wbl_rel_idx_reg <= done_wbl_mux;
-    end
-  end
-
-  assign steer_valid   = steer_valid_reg;
-  assign steer_tag     = {{(`BHN_TAG_W - TRK_W) {1'b0}}, steer_id_reg};
-  assign steer_wbl     = steer_wbl_reg;
-  assign steer_line    = steer_line_reg;
-  assign wbl_rel_valid = wbl_rel_valid_reg;
-  assign wbl_rel_idx   = wbl_rel_idx_reg;
+  bhn_tracker_send #(
+      .NUM_CORES(NUM_CORES),
+      .TRACKERS (TRACKERS),
+      .WBB_LINES(WBB_LINES)
+  ) u_send (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ent_req_mrd     (ent_req_mrd),
+      .ent_req_wbl     (ent_req_wbl),
+      .ent_req_snp     (ent_req_snp),
+      .ent_req_snd     (ent_req_snd),
+      .ent_want_snd    (ent_want_snd),
+      .ent_line        (ent_line),
+      .ent_addr        (ent_addr),
+      .ent_src         (ent_src),
+      .ent_tag         (ent_tag),
+      .ent_snp_op      (ent_snp_op),
+      .ent_snp_tgt     (ent_snp_tgt),
+      .ent_need_wbl    (ent_need_wbl),
+      .ent_wbl         (ent_wbl),
+      .ent_grant_state (ent_grant_state),
+      .ent_rd_err      (ent_rd_err),
+      .mrd_grant_vec   (mrd_grant_vec),
+      .wbl_grant_vec   (wbl_grant_vec),
+      .snp_grant_vec   (snp_grant_vec),
+      .snd_grant_vec   (snd_grant_vec),
+      .mrd_done_vec    (mrd_done_vec),
+      .snp_done_vec    (snp_done_vec),
+      .snp_done_valid  (snp_done_valid),
+      .snp_done_dirty  (snp_done_dirty),
+      .mrd_valid       (mrd_valid),
+      .mrd_ready       (mrd_ready),
+      .mrd_id          (mrd_id),
+      .mrd_line        (mrd_line),
+      .wbl_req_valid   (wbl_req_valid),
+      .wbl_req_ready   (wbl_req_ready),
+      .wbl_req_line    (wbl_req_line),
+      .wbl_idx         (wbl_idx),
+      .wbl_rel_valid   (wbl_rel_valid),
+      .wbl_rel_idx     (wbl_rel_idx),
+      .steer_valid     (steer_valid),
+      .steer_tag       (steer_tag),
+      .steer_wbl       (steer_wbl),
+      .steer_line      (steer_line),
+      .snp_cmd_valid   (snp_cmd_valid),
+      .snp_cmd_ready   (snp_cmd_ready),
+      .snp_cmd_id      (snp_cmd_id),
+      .snp_cmd_op      (snp_cmd_op),
+      .snp_cmd_tgt     (snp_cmd_tgt),
+      .snp_cmd_addr    (snp_cmd_addr),
+      .snp_cmd_rq_node (snp_cmd_rq_node),
+      .snp_cmd_rq_tag  (snp_cmd_rq_tag),
+      .snp_cmd_dirty_ok(snp_cmd_dirty_ok),
+      .snd_valid       (snd_valid),
+      .snd_ready       (snd_ready),
+      .snd_id          (snd_id),
+      .snd_node        (snd_node),
+      .snd_tag         (snd_tag),
+      .snd_state       (snd_state),
+      .snd_status      (snd_status)
+  );
 
   // ==========================================================================
   // Retirement and ack table
   // ==========================================================================
-  reg              late_valid_reg;
-  reg  [ACK_W-1:0] late_id_reg;
-  reg              cnt_fill_reg;
-  wire             ack_cack_hit;
-
-  assign ret_to_ack    = |(ret_vec & ent_to_ack);
-  assign ret_evb_valid = |(ret_vec & ent_evb_hold_valid);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cack_valid_reg <= 1'b0;
-      late_valid_reg <= 1'b0;
-      cnt_fill_reg   <= 1'b0;
-    end else begin
-      cack_valid_reg <= cack_valid;
-      late_valid_reg <= |(ret_vec & ent_to_ack & ent_cack_match);
-      cnt_fill_reg   <= |(ret_vec & ent_filled);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cack_valid) begin
-      cack_src_reg  <= cack_src;
-      cack_line_reg <= cack_line;
-    end
-    late_id_reg <= ack_ins_id;
-  end
-
-  // Retirement notice
-  // Waiters on a retiring tracker act on it one cycle later, which keeps the
-  // retire arbiter off the state of every entry. Until then the retired
-  // entry still counts as the holder of its line.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ret_done_valid_reg <= 1'b0;
-      ret_done_ack_reg   <= 1'b0;
-      ret_done_evb_reg   <= 1'b0;
-    end else begin
-      ret_done_valid_reg <= ret_fire;
-      ret_done_ack_reg   <= ret_to_ack;
-      ret_done_evb_reg   <= ret_evb_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    ret_done_id_reg     <= ret_id_mux;
-    ret_done_ack_id_reg <= ack_ins_id;
-    ret_done_evb_id_reg <= ret_evb_id;
-  end
-
-  bhn_ack_table #(
-      .ENTRIES  (ACK_ENTRIES),
-      .NUM_CORES(NUM_CORES),
-      .SETS     (SETS),
-      .WAYS     (WAYS)
-  ) u_ack_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ins_valid  (ret_to_ack),
-      .ret_valid  (ret_fire),
-      .ins_src    (ret_src_mux),
-      .ins_line   (ret_line_mux),
-      .ins_way    (ret_way_mux),
-      .ins_id     (ack_ins_id),
-      .room       (ack_room),
-      .cack_valid (cack_valid_reg),
-      .cack_src   (cack_src_reg),
-      .cack_line  (cack_line_reg),
-      .cack_hit   (ack_cack_hit),
-      .late_valid (late_valid_reg),
-      .late_id    (late_id_reg),
-      .end_vec    (ack_end_vec),
-      .alock_valid(ack_valid),
-      .alock_set  (alock_set),
-      .alock_way  (alock_way),
-      .ack_line   (ack_line)
+  bhn_tracker_retire #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .TRACKERS   (TRACKERS),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .EVB_ENTRIES(EVB_ENTRIES)
+  ) u_retire (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ent_req_ret       (ent_req_ret),
+      .ent_to_ack        (ent_to_ack),
+      .ent_evb_hold_valid(ent_evb_hold_valid),
+      .ent_evb_hold_id   (ent_evb_hold_id),
+      .ent_cack_match    (ent_cack_match),
+      .ent_filled        (ent_filled),
+      .ent_src           (ent_src),
+      .ent_line          (ent_line),
+      .ent_way           (ent_way),
+      .ret_grant_vec     (ret_grant_vec),
+      .ret_fire          (ret_fire),
+      .ret_to_ack        (ret_to_ack),
+      .ret_done_valid    (ret_done_valid),
+      .ret_done_id       (ret_done_id),
+      .ret_done_ack      (ret_done_ack),
+      .ret_done_ack_id   (ret_done_ack_id),
+      .ret_done_evb      (ret_done_evb),
+      .ret_done_evb_id   (ret_done_evb_id),
+      .cack_valid        (cack_valid),
+      .cack_src          (cack_src),
+      .cack_line         (cack_line),
+      .cack_valid_reg    (cack_valid_reg),
+      .cack_src_reg      (cack_src_reg),
+      .cack_line_reg     (cack_line_reg),
+      .unexp_ack         (unexp_ack),
+      .ack_room          (ack_room),
+      .ack_end_vec       (ack_end_vec),
+      .ack_valid         (ack_valid),
+      .ack_line          (ack_line),
+      .alock_set         (alock_set),
+      .alock_way         (alock_way),
+      .cnt_fill          (cnt_fill)
   );
 
   assign alock_valid = ack_valid;
-  assign cnt_fill    = cnt_fill_reg;
 
   // ==========================================================================
   // Response output and error events
   // ==========================================================================
-  wire unexp_ack = cack_valid_reg && !ack_cack_hit && !(|ent_cack_match);
-
   bhn_tracker_rsp #(
       .NUM_CORES(NUM_CORES),
       .TRACKERS (TRACKERS)
@@ -947,15 +656,14 @@ module bhn_tracker #(
       .ans_src       (ans_src),
       .ans_tag       (ans_tag),
       .ans_addr      (ans_addr),
-      .ent_rsp_valid (rsp_any),
-      .ent_rsp_fire  (rsp_ent_fire),
-      .ent_rsp_op    (rsp_op_mux),
-      .ent_rsp_status(rsp_status_mux),
-      .ent_rsp_state (rsp_state_mux),
-      .ent_rsp_src   (rsp_src_mux),
-      .ent_rsp_tag   (rsp_tag_mux),
-      .ent_rsp_addr  (rsp_addr_mux),
-      .ent_rsp_id    (rsp_id_mux),
+      .ent_req_rsp   (ent_req_rsp),
+      .ent_rsp_op    (ent_rsp_op),
+      .ent_rsp_status(ent_rsp_status),
+      .ent_rsp_state (ent_rsp_state),
+      .ent_src       (ent_src),
+      .ent_tag       (ent_tag),
+      .ent_addr      (ent_addr),
+      .rsp_grant_vec (rsp_grant_vec),
       .rsp_trk_valid (rsp_trk_valid),
       .rsp_trk_ready (rsp_trk_ready),
       .rsp_trk_flit  (rsp_trk_flit),
@@ -968,6 +676,8 @@ module bhn_tracker #(
       .unexp_ack     (unexp_ack),
       .ack_src       (cack_src_reg),
       .ack_line      (cack_line_reg),
+      .req_err_busy  (req_err_busy),
+      .crt_err_busy  (crt_err_busy),
       .err_valid     (err_valid),
       .err_code      (err_code),
       .err_node      (err_node),

@@ -22,6 +22,9 @@ module bhn_tracker_alloc #(
     input  wire                                                 crt_valid,
     output wire                                                 crt_ready,
     input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
+    // an error event of that kind still waits to be logged
+    input  wire                                                 req_err_busy,
+    input  wire                                                 crt_err_busy,
     // entries
     input  wire [                                 TRACKERS-1:0] ent_valid,
     input  wire                                                 ret_fire,
@@ -57,7 +60,7 @@ module bhn_tracker_alloc #(
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
-  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam PREFIX_STEPS = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam RES_W = $clog2(TRACKERS + 1);
   localparam integer TRACKER_TOTAL = TRACKERS;
   localparam [RES_W-1:0] TRACKER_COUNT = TRACKER_TOTAL[RES_W-1:0];
@@ -73,7 +76,7 @@ module bhn_tracker_alloc #(
   reg     [        RES_W-1:0] res_count_reg     [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
   reg                         cnt_retry_reg;
-  reg     [        TRK_W-1:0] alloc_id;
+  reg     [     TRACKERS-1:0] free_below;
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
   reg     [`BHN_STATUS_W-1:0] answer_status;
   wire                        accept;
@@ -82,6 +85,7 @@ module bhn_tracker_alloc #(
   wire                        holds_grant;
   wire                        use_reservation;
   wire                        retry_sent;
+  wire                        crt_take;
   wire                        crt_use;
   wire                        gq_empty;
   wire    [       CORE_W-1:0] gq_head_place;
@@ -100,11 +104,13 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   assign supported = (trk_req_class == `BHN_RC_READ_SHARED) ||
       (trk_req_class == `BHN_RC_READ_UNIQUE) || (trk_req_class == `BHN_RC_UPGRADE) ||
-      (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN);
+      (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN) ||
+      (trk_req_class == `BHN_RC_TX_READ_SH) || (trk_req_class == `BHN_RC_TX_READ_UN) ||
+      (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE);
   assign unreserved_free = (free_count_reg > res_total_reg);
   assign holds_grant = (res_count_reg[trk_req_src] != {RES_W{1'b0}});
   assign accept = trk_req_valid && trk_req_ready;
-  assign trk_req_ready = !rq_full;
+  assign trk_req_ready = !rq_full && !req_err_busy;
 
   assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}});
   assign alloc_fire = accept && supported && (trk_req_granted ? holds_grant : open_to_all);
@@ -127,25 +133,23 @@ module bhn_tracker_alloc #(
     end
   end
 
-  // lowest free entry
+  // Lowest free entry, found by a log-depth prefix OR so that the search
+  // never becomes a chain across every entry.
   always @(*) begin
-    alloc_id = {TRK_W{1'b0}};
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i]) begin
-        alloc_id = i[TRK_W-1:0];
-      end
+    free_below = ~ent_valid << 1;
+    for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
+      free_below = free_below | (free_below << (1 << i));
     end
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      alloc_vec[i] = alloc_fire && (alloc_id == i[TRK_W-1:0]);
-    end
+    alloc_vec = ~ent_valid & ~free_below & {TRACKERS{alloc_fire}};
   end
 
   // A credit return from the core that also spends a grant this cycle needs
   // a second reservation.
-  assign crt_ready = 1'b1;
-  assign crt_use = crt_valid && ((use_reservation && (crt_src == trk_req_src)) ?
+  assign crt_ready = !crt_err_busy;
+  assign crt_take = crt_valid && crt_ready;
+  assign crt_use = crt_take && ((use_reservation && (crt_src == trk_req_src)) ?
       (res_count_reg[crt_src] > RES_ONE) : (res_count_reg[crt_src] != {RES_W{1'b0}}));
-  assign crt_error = crt_valid && !crt_use;
+  assign crt_error = crt_take && !crt_use;
 
   // ==========================================================================
   // Free and reserved tracker counts

@@ -47,14 +47,16 @@ module bhn_tracker_arb #(
   // Pointer moves past the winner when its grant is taken
   // ==========================================================================
   // The positions above the winner are those with a request below them in
-  // the half it was found in.
+  // the half it was found in. A cycle without requests clears the mask,
+  // which no waiting requester can notice, so the wide request OR stays
+  // off the pointer enable.
   assign masked_any  = both_below[N];
   assign above_grant = masked_any ? both_below[N-1:0] : both_below[2*N-1:N];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
-    end else if (advance && any) begin
+    end else if (advance) begin
       mask_reg <= above_grant;
     end
   end

@@ -12,12 +12,10 @@ module bhn_tracker_cam #(
     // line of the entry being placed
     input  wire [                                  `BHN_LINE_W-1:0] cam_line,
     // tracker entries
-    input  wire [                                     TRACKERS-1:0] ent_held,
     input  wire [                                     TRACKERS-1:0] ent_tail,
     input  wire [                         TRACKERS*`BHN_LINE_W-1:0] ent_line,
     // ack table
     input  wire [                                  ACK_ENTRIES-1:0] ack_valid,
-    input  wire [                                  ACK_ENTRIES-1:0] ack_end_vec,
     input  wire [                      ACK_ENTRIES*`BHN_LINE_W-1:0] ack_line,
     // eviction buffer
     input  wire [                                  EVB_ENTRIES-1:0] evb_valid,
@@ -54,11 +52,10 @@ module bhn_tracker_cam #(
   // ==========================================================================
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      trk_hit[i] = ent_held[i] && ent_tail[i] && (ent_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+      trk_hit[i] = ent_tail[i] && (ent_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
     end
     for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
-      ack_hit[i] = ack_valid[i] && !ack_end_vec[i] &&
-          (ack_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+      ack_hit[i] = ack_valid[i] && (ack_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
     end
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
       evb_hit[i] = evb_valid[i] &&
@@ -100,7 +97,9 @@ module bhn_tracker_cam #(
   // Youngest holder wins
   // ==========================================================================
   // A tracker that retires this cycle is still waited on, and its waiters
-  // learn where the line went from the retirement notice next cycle.
+  // learn where the line went from the retirement notice next cycle. An ack
+  // entry that ends this cycle is waited on too, and its waiter wakes on the
+  // free slot next cycle, which keeps the CompAck match out of this search.
   always @(*) begin
     park      = 1'b1;
     wait_kind = WAIT_TRK;

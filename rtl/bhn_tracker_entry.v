@@ -32,7 +32,7 @@ module bhn_tracker_entry #(
     input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
     input  wire                                                     ret_evb_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] ret_evb_id,
-    input  wire [                                  ACK_ENTRIES-1:0] ack_end_vec,
+    input  wire [                                  ACK_ENTRIES-1:0] ack_gone_vec,
     input  wire                                                     evb_end_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
     input  wire                                                     evb_new_valid,
@@ -124,19 +124,35 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Sequencer states
   // ==========================================================================
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_PARK = 4'd2;
-  localparam [3:0] S_READY = 4'd3;
-  localparam [3:0] S_PIPE = 4'd4;
-  localparam [3:0] S_WBL = 4'd5;
-  localparam [3:0] S_SNP = 4'd6;
-  localparam [3:0] S_SNP_WAIT = 4'd7;
-  localparam [3:0] S_DATA = 4'd8;
-  localparam [3:0] S_SEND = 4'd9;
-  localparam [3:0] S_SEND_WAIT = 4'd10;
-  localparam [3:0] S_RSP = 4'd11;
-  localparam [3:0] S_WDATA = 4'd12;
-  localparam [3:0] S_RETIRE = 4'd13;
+  // One-hot, so each resource request is a single flop or a pair of them.
+  localparam STATES = 13;
+  localparam P_IDLE = 0;
+  localparam P_PARK = 1;
+  localparam P_READY = 2;
+  localparam P_PIPE = 3;
+  localparam P_WBL = 4;
+  localparam P_SNP = 5;
+  localparam P_SNP_WAIT = 6;
+  localparam P_DATA = 7;
+  localparam P_SEND = 8;
+  localparam P_SEND_WAIT = 9;
+  localparam P_RSP = 10;
+  localparam P_WDATA = 11;
+  localparam P_RETIRE = 12;
+
+  localparam [STATES-1:0] S_IDLE = {{(STATES - 1) {1'b0}}, 1'b1} << P_IDLE;
+  localparam [STATES-1:0] S_PARK = {{(STATES - 1) {1'b0}}, 1'b1} << P_PARK;
+  localparam [STATES-1:0] S_READY = {{(STATES - 1) {1'b0}}, 1'b1} << P_READY;
+  localparam [STATES-1:0] S_PIPE = {{(STATES - 1) {1'b0}}, 1'b1} << P_PIPE;
+  localparam [STATES-1:0] S_WBL = {{(STATES - 1) {1'b0}}, 1'b1} << P_WBL;
+  localparam [STATES-1:0] S_SNP = {{(STATES - 1) {1'b0}}, 1'b1} << P_SNP;
+  localparam [STATES-1:0] S_SNP_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_SNP_WAIT;
+  localparam [STATES-1:0] S_DATA = {{(STATES - 1) {1'b0}}, 1'b1} << P_DATA;
+  localparam [STATES-1:0] S_SEND = {{(STATES - 1) {1'b0}}, 1'b1} << P_SEND;
+  localparam [STATES-1:0] S_SEND_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_SEND_WAIT;
+  localparam [STATES-1:0] S_RSP = {{(STATES - 1) {1'b0}}, 1'b1} << P_RSP;
+  localparam [STATES-1:0] S_WDATA = {{(STATES - 1) {1'b0}}, 1'b1} << P_WDATA;
+  localparam [STATES-1:0] S_RETIRE = {{(STATES - 1) {1'b0}}, 1'b1} << P_RETIRE;
 
   localparam [1:0] WAIT_TRK = 2'd0;
   localparam [1:0] WAIT_ACK = 2'd1;
@@ -145,8 +161,8 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg [3:0] state_reg;
-  reg [3:0] state_next;
+  reg [STATES-1:0] state_reg;
+  reg [STATES-1:0] state_next;
   reg [1:0] wait_kind_reg;
   reg [1:0] wait_kind_next;
   reg [WAIT_W-1:0] wait_id_reg;
@@ -197,14 +213,19 @@ module bhn_tracker_entry #(
   // Decodes
   // ==========================================================================
   wire [`BHN_LINE_W-1:0] line = addr_reg[`BHN_ADDR_W-1:6];
-  wire is_read = (class_reg == `BHN_RC_READ_SHARED) || (class_reg == `BHN_RC_READ_UNIQUE);
+  wire is_read = (class_reg == `BHN_RC_READ_SHARED) || (class_reg == `BHN_RC_READ_UNIQUE) ||
+      (class_reg == `BHN_RC_TX_READ_SH) || (class_reg == `BHN_RC_TX_READ_UN);
   wire is_write = (class_reg == `BHN_RC_WRITE_BACK) || (class_reg == `BHN_RC_WRITE_CLEAN);
-  wire is_upgrade = (class_reg == `BHN_RC_UPGRADE);
+  wire is_dataless = (class_reg == `BHN_RC_UPGRADE) || (class_reg == `BHN_RC_TX_REG_READ) ||
+      (class_reg == `BHN_RC_TX_REG_WRITE);
+  wire grants_e = (class_reg == `BHN_RC_UPGRADE) || (class_reg == `BHN_RC_TX_REG_WRITE);
 
-  wire alloc_read = (alloc_class == `BHN_RC_READ_SHARED) || (alloc_class == `BHN_RC_READ_UNIQUE);
+  wire alloc_read = (alloc_class == `BHN_RC_READ_SHARED) ||
+      (alloc_class == `BHN_RC_READ_UNIQUE) || (alloc_class == `BHN_RC_TX_READ_SH) ||
+      (alloc_class == `BHN_RC_TX_READ_UN);
 
-  wire before_d3 = (state_reg == S_PARK) || (state_reg == S_READY);
-  wire after_issue = (state_reg != S_IDLE) && !before_d3;
+  wire before_d3 = state_reg[P_PARK] || state_reg[P_READY];
+  wire after_issue = !state_reg[P_IDLE] && !before_d3;
   wire evb_new_match = evb_new_valid && (evb_new_line == line);
   wire read_now = mrd_done_hit && rd_keep_reg;
   wire data_now = rd_done_reg || read_now;
@@ -227,7 +248,7 @@ module bhn_tracker_entry #(
       WAIT_TRK:
       pred_event = ret_done_valid &&
           (ret_done_id == wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]);
-      WAIT_ACK: pred_event = ack_end_vec[wait_id_reg[ACK_W-1:0]];
+      WAIT_ACK: pred_event = ack_gone_vec[wait_id_reg[ACK_W-1:0]];
       default: pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
     endcase
   end
@@ -239,7 +260,7 @@ module bhn_tracker_entry #(
     state_next        = state_reg;
     wait_kind_next    = wait_kind_reg;
     wait_id_next      = wait_id_reg;
-    tail_next         = tail_reg && !cam_pred;
+    tail_next         = tail_reg && !cam_pred && !ret_grant;
     rd_req_next       = rd_req_reg;
     rd_out_next       = rd_out_reg;
     rd_keep_next      = rd_keep_reg;
@@ -276,12 +297,12 @@ module bhn_tracker_entry #(
       acked_next = 1'b1;
     end
 
-    case (state_reg)
+    case (1'b1)
       // The ack or eviction entry taken over from a retired predecessor may
       // already be ending in this cycle.
-      S_PARK: begin
+      state_reg[P_PARK]: begin
         if (pred_event) begin
-          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_end_vec[ret_ack_id]) begin
+          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_gone_vec[ret_ack_id]) begin
             wait_kind_next = WAIT_ACK;
             wait_id_next   = ret_ack_wait;
           end else if ((wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
@@ -297,7 +318,7 @@ module bhn_tracker_entry #(
         end
       end
 
-      S_READY: begin
+      state_reg[P_READY]: begin
         if (evb_new_match) begin
           state_next     = S_PARK;
           wait_kind_next = WAIT_EVB;
@@ -310,7 +331,7 @@ module bhn_tracker_entry #(
         end
       end
 
-      S_PIPE: begin
+      state_reg[P_PIPE]: begin
         if (d3_hit) begin
           if (d3_replay) begin
             rd_req_next  = 1'b0;
@@ -339,11 +360,9 @@ module bhn_tracker_entry #(
               state_next = S_RSP;
             end else if (is_write) begin
               state_next = d3_wb_accept ? S_WBL : S_RSP;
-            end else if (is_upgrade && (d3_status != `BHN_ST_OK)) begin
-              state_next = S_RSP;
             end else if (d3_snp_valid) begin
               state_next = d3_need_wbl ? S_WBL : S_SNP;
-            end else if (is_upgrade) begin
+            end else if (is_dataless) begin
               state_next = S_RSP;
             end else begin
               state_next = S_DATA;
@@ -355,21 +374,21 @@ module bhn_tracker_entry #(
         end
       end
 
-      S_WBL: begin
+      state_reg[P_WBL]: begin
         if (wbl_grant) begin
           state_next = is_write ? S_RSP : S_SNP;
         end
       end
 
-      S_SNP: begin
+      state_reg[P_SNP]: begin
         if (snp_grant) begin
           state_next = S_SNP_WAIT;
         end
       end
 
-      S_SNP_WAIT: begin
+      state_reg[P_SNP_WAIT]: begin
         if (snp_done_hit) begin
-          if (is_upgrade) begin
+          if (is_dataless) begin
             state_next = S_RSP;
           end else if (snp_done_fwd) begin
             state_next   = S_RETIRE;
@@ -393,7 +412,7 @@ module bhn_tracker_entry #(
       end
 
       // The data send is asked for in the cycle the read completes.
-      S_DATA: begin
+      state_reg[P_DATA]: begin
         if (snd_grant) begin
           state_next  = S_SEND_WAIT;
           filled_next = 1'b1;
@@ -402,32 +421,32 @@ module bhn_tracker_entry #(
         end
       end
 
-      S_SEND: begin
+      state_reg[P_SEND]: begin
         if (snd_grant) begin
           state_next  = S_SEND_WAIT;
           filled_next = 1'b1;
         end
       end
 
-      S_SEND_WAIT: begin
+      state_reg[P_SEND_WAIT]: begin
         if (snd_done_hit) begin
           state_next = S_RETIRE;
         end
       end
 
-      S_RSP: begin
+      state_reg[P_RSP]: begin
         if (rsp_grant) begin
           state_next = (rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE;
         end
       end
 
-      S_WDATA: begin
+      state_reg[P_WDATA]: begin
         if (dat_done_hit) begin
           state_next = S_RETIRE;
         end
       end
 
-      S_RETIRE: begin
+      state_reg[P_RETIRE]: begin
         if (ret_grant) begin
           state_next    = S_IDLE;
           need_ack_next = 1'b0;
@@ -441,10 +460,14 @@ module bhn_tracker_entry #(
 
     // New entry, searched for line hazards in its allocation cycle. A read
     // of an idle line asks for memory at once.
+    // An idle entry takes the hazard result every cycle, so only the state
+    // and the flags below wait for the allocation decision.
+    if (state_reg[P_IDLE]) begin
+      wait_kind_next = cam_wait_kind;
+      wait_id_next   = cam_wait_id;
+    end
     if (alloc_hit) begin
       state_next        = cam_park ? S_PARK : S_READY;
-      wait_kind_next    = cam_wait_kind;
-      wait_id_next      = cam_wait_id;
       tail_next         = 1'b1;
       rd_req_next       = !cam_park && alloc_read;
       rd_out_next       = 1'b0;
@@ -497,8 +520,9 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Request fields and pipeline actions
   // ==========================================================================
+  // the request fields load while idle, for the same reason
   always @(posedge clk) begin
-    if (alloc_hit) begin
+    if (state_reg[P_IDLE]) begin
       class_reg <= alloc_class;
       src_reg   <= alloc_src;
       tag_reg   <= alloc_tag;
@@ -524,7 +548,7 @@ module bhn_tracker_entry #(
       end else begin
         rsp_op_reg     <= `BHN_RSP_COMP;
         rsp_status_reg <= d3_status;
-        rsp_state_reg  <= (is_upgrade && (d3_status == `BHN_ST_OK)) ? `BHN_CS_E : `BHN_CS_I;
+        rsp_state_reg  <= grants_e ? `BHN_CS_E : `BHN_CS_I;
       end
     end
   end
@@ -532,10 +556,10 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign valid = (state_reg != S_IDLE);
+  assign valid = !state_reg[P_IDLE];
   assign held = valid;
-  assign parked = (state_reg == S_PARK);
-  assign in_pipe = (state_reg == S_PIPE);
+  assign parked = state_reg[P_PARK];
+  assign in_pipe = state_reg[P_PIPE];
   assign past_d3 = after_issue && !in_pipe;
   assign tail = tail_reg;
   assign wait_kind = wait_kind_reg;
@@ -545,15 +569,15 @@ module bhn_tracker_entry #(
   assign req_tag = tag_reg;
   assign req_addr = addr_reg;
 
-  assign req_iss = (state_reg == S_READY);
+  assign req_iss = state_reg[P_READY];
   assign req_mrd = rd_req_reg && !rd_out_reg;
-  assign req_wbl = (state_reg == S_WBL);
-  assign req_snp = (state_reg == S_SNP);
-  assign req_snd = (state_reg == S_SEND) || ((state_reg == S_DATA) && rd_done_reg);
-  assign want_snd = (state_reg == S_DATA) && rd_keep_reg && !rd_done_reg;
-  assign req_rsp = (state_reg == S_RSP);
+  assign req_wbl = state_reg[P_WBL];
+  assign req_snp = state_reg[P_SNP];
+  assign req_snd = state_reg[P_SEND] || (state_reg[P_DATA] && rd_done_reg);
+  assign want_snd = state_reg[P_DATA] && rd_keep_reg && !rd_done_reg;
+  assign req_rsp = state_reg[P_RSP];
   assign to_ack = need_ack_reg && !acked_reg;
-  assign req_ret = (state_reg == S_RETIRE) && !rd_out_reg && (!to_ack || ack_room);
+  assign req_ret = state_reg[P_RETIRE] && !rd_out_reg && (!to_ack || ack_room);
 
   assign evb_hold_valid = shadow_live || (evb_new_match && after_issue);
   assign evb_hold_id = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;

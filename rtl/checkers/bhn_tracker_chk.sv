@@ -16,6 +16,7 @@ module bhn_tracker_chk #(
     // entries
     input logic [                                     TRACKERS-1:0] ent_valid,
     input logic [                                     TRACKERS-1:0] ent_held,
+    input logic [                                     TRACKERS-1:0] ent_tail,
     input logic [                                     TRACKERS-1:0] ent_parked,
     input logic [                                     TRACKERS-1:0] ent_in_pipe,
     input logic [                                     TRACKERS-1:0] ent_past_d3,
@@ -24,10 +25,11 @@ module bhn_tracker_chk #(
     input logic [                         `BHN_LINE_W*TRACKERS-1:0] ent_line,
     // ack table and eviction buffer
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
+    input logic [                                  ACK_ENTRIES-1:0] ack_end_vec,
     input logic [                      `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
     input logic                                                     ret_to_ack,
-    input logic                                                     ret_done_valid_reg,
-    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] ret_done_id_reg,
+    input logic                                                     ret_done_valid,
+    input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] ret_done_id,
     input logic                                                     ack_room,
     input logic [                                  EVB_ENTRIES-1:0] evb_valid,
     input logic [                      `BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
@@ -75,11 +77,13 @@ module bhn_tracker_chk #(
   logic bad_predecessor;
   logic [RES_W-1:0] free_entries;
   logic [EVB_ENTRIES-1:0] evb_new_last;
+  logic [ACK_ENTRIES-1:0] ack_end_last;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       evb_new_last[e] <= rst_n && evb_new_valid && (evb_new_id == e[EVB_W-1:0]);
     end
+    ack_end_last <= rst_n ? (ack_end_vec & ack_valid) : '0;
   end
 
   always_comb begin
@@ -129,19 +133,20 @@ module bhn_tracker_chk #(
           WAIT_TRK: begin
             for (int j = 0; j < TRACKERS; j++) begin
               if (ent_wait_id[i*WAIT_W+:WAIT_W] == j[WAIT_W-1:0]) begin
-                if ((j == i) || (!ent_held[j] && !(ret_done_valid_reg &&
-                    (ret_done_id_reg == j[$bits(
-                        ret_done_id_reg
+                if ((j == i) || (!ent_held[j] && !(ret_done_valid && (ret_done_id == j[$bits(
+                        ret_done_id
                     )-1:0]))) || (ent_line[j*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
                   bad_predecessor = 1'b1;
                 end
               end
             end
           end
+          // An entry that parked on an ack entry ending in its allocation
+          // cycle wakes on the free slot one cycle later.
           WAIT_ACK: begin
             for (int a = 0; a < ACK_ENTRIES; a++) begin
               if (ent_wait_id[i*WAIT_W+:WAIT_W] == a[WAIT_W-1:0]) begin
-                if (!ack_valid[a] ||
+                if ((!ack_valid[a] && !ack_end_last[a]) ||
                     (ack_line[a*LINE_W+:LINE_W] != ent_line[i*LINE_W+:LINE_W])) begin
                   bad_predecessor = 1'b1;
                 end
@@ -221,6 +226,10 @@ module bhn_tracker_chk #(
   a_read_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) mrd_done_valid |-> ent_valid[mrd_done_id])
   else $error("memory read finished for a freed tracker");
+
+  a_tail_is_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_tail & ~ent_held) == '0)
+  else $error("free entry still marked as the tail of its line");
 
   a_lock_past_d3 :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_valid & ~ent_past_d3) == '0)

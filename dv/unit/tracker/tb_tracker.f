@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
+rtl/bhn_tracker_arb2.v
+rtl/bhn_tracker_pick.v
 rtl/bhn_tracker_fifo.v
 rtl/bhn_age_matrix.v
 rtl/bhn_grant_queue.v
@@ -8,6 +10,9 @@ rtl/bhn_tracker_cam.v
 rtl/bhn_tracker_entry.v
 rtl/bhn_tracker_alloc.v
 rtl/bhn_tracker_rsp.v
+rtl/bhn_tracker_issue.v
+rtl/bhn_tracker_send.v
+rtl/bhn_tracker_retire.v
 rtl/bhn_tracker.v
 rtl/checkers/bhn_tracker_chk.sv
 dv/unit/tracker/tb_tracker.sv

@@ -271,6 +271,8 @@ module tb_tracker;
   int mem_lat_min = 5;
   int mem_lat_max = 30;
   int p_snd_done_delay = 2;
+  int p_tx = 25;  // percent of new requests that are transactional
+  int p_tx_lose = 15;  // percent of transactional lookups that lose
   // 1: an eviction entry leaves evb_valid in the cycle of its end pulse
   int evb_drop_at_end = -1;
   int t_accept_last = 0;
@@ -324,6 +326,8 @@ module tb_tracker;
   bit r_ack_sent[MAXR];
   bit r_final[MAXR];
   bit r_locked[MAXR];
+  bit r_tx_lose[MAXR];
+  bit r_tx_failed[MAXR];
   int r_lock_set[MAXR];
   int r_lock_way[MAXR];
   int r_snp_op[MAXR];
@@ -415,6 +419,10 @@ module tb_tracker;
   int n_dbid = 0;
   int n_upg_fail = 0;
   int n_mem_err = 0;
+  int n_tx_fail = 0;
+  int n_tx_fail_early = 0;
+  int n_tx_reg_ok = 0;
+  int n_tx_data = 0;
   int cov_park_trk = 0;
   int cov_park_ack = 0;
   int cov_park_evb = 0;
@@ -425,6 +433,7 @@ module tb_tracker;
   int cov_shadow = 0;
   int cov_acked_early = 0;
   int cov_late_ack = 0;
+  int cov_ack_gone = 0;
 
   // ==========================================================================
   // Helpers
@@ -469,16 +478,35 @@ module tb_tracker;
   // its CompAck, if any, has been sent
   function automatic bit released(int r);
     if (r_state[r] != R_ACTIVE) return 1;
-    // a Comp waiting in the tracker's output register is already final
+    // a Comp waiting in the tracker's completion or output register is
+    // already final
     if (!r_final[r] && !(rsp_trk_valid && rsp_trk_flit[`BHN_RSP_OP] == `BHN_RSP_COMP &&
-        rsp_trk_flit[`BHN_RSP_TAG] == `BHN_TAG_W'(r)))
+        rsp_trk_flit[`BHN_RSP_TAG] == `BHN_TAG_W'(r)) &&
+        !(u_dut.u_rsp.comp_valid_reg && u_dut.u_rsp.comp_op_reg == `BHN_RSP_COMP &&
+          u_dut.u_rsp.comp_tag_reg == `BHN_TAG_W'(r)))
       return 0;
     if (r_need_ack[r] && !r_ack_sent[r]) return 0;
     return 1;
   endfunction
 
   function automatic bit is_read(int cls);
-    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_READ_UNIQUE);
+    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_READ_UNIQUE) ||
+        (cls == `BHN_RC_TX_READ_SH) || (cls == `BHN_RC_TX_READ_UN);
+  endfunction
+
+  // Upgrade and the registrations carry no data and are answered by Comp
+  function automatic bit is_dataless(int cls);
+    return (cls == `BHN_RC_UPGRADE) || (cls == `BHN_RC_TX_REG_READ) ||
+        (cls == `BHN_RC_TX_REG_WRITE);
+  endfunction
+
+  function automatic bit is_tx(int cls);
+    return (cls == `BHN_RC_TX_READ_SH) || (cls == `BHN_RC_TX_READ_UN) ||
+        (cls == `BHN_RC_TX_REG_READ) || (cls == `BHN_RC_TX_REG_WRITE);
+  endfunction
+
+  function automatic bit is_shared_read(int cls);
+    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_TX_READ_SH);
   endfunction
 
   task automatic finish_request(int r);
@@ -532,107 +560,135 @@ module tb_tracker;
     r_fwd_possible[r] = 1'b0;
     r_snp_op[r] = -1;
 
-    case (r_class[r])
-      `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE: begin
-        d3_need_ack = 1'b1;
-        d3_lock = 1'b1;
-        r_need_ack[r] = 1'b1;
-        if (dir_state[l] == 0 || others == '0) begin
-          r_expect[r] = X_DATA;
-          r_grant[r] = `BHN_CS_E;
-          d3_data_mem = 1'b1;
-          dir_state[l] = 2;
-          dir_owner[l] = c;
-          dir_sharers[l] = NUM_CORES'(1) << c;
-        end else if (dir_state[l] == 1) begin
-          if (r_class[r] == `BHN_RC_READ_SHARED) begin
+    // a transactional requester that loses its conflict fails, entry unchanged
+    if (is_tx(r_class[r]) && (chance(p_tx_lose) || r_tx_lose[r])) begin
+      r_expect[r] = X_COMP;
+      r_status[r] = `BHN_ST_FAIL;
+      r_tx_failed[r] = 1'b1;
+      d3_status = `BHN_ST_FAIL;
+      d3_data_none = 1'b1;
+      n_tx_fail++;
+      if (is_read(r_class[r]) && (rd_out[id] || lb_lidx[id] == l)) n_tx_fail_early++;
+    end else
+      case (r_class[r])
+        `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
+          d3_need_ack = 1'b1;
+          d3_lock = 1'b1;
+          r_need_ack[r] = 1'b1;
+          if (dir_state[l] == 0 || others == '0) begin
             r_expect[r] = X_DATA;
-            r_grant[r] = `BHN_CS_S;
-            d3_data_mem = 1'b1;
-            dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
-          end else begin
-            r_expect[r] = X_SNOOP;
             r_grant[r] = `BHN_CS_E;
-            r_snp_op[r] = `BHN_SNP_INV;
-            d3_snp_valid = 1'b1;
-            d3_snp_op = `BHN_SNP_INV;
-            d3_snp_tgt = others;
             d3_data_mem = 1'b1;
             dir_state[l] = 2;
             dir_owner[l] = c;
             dir_sharers[l] = NUM_CORES'(1) << c;
-          end
-        end else begin
-          r_expect[r] = X_SNOOP;
-          r_fwd_possible[r] = 1'b1;
-          d3_snp_valid = 1'b1;
-          d3_need_wbl = 1'b1;
-          d3_snp_tgt = NUM_CORES'(1) << dir_owner[l];
-          if (r_class[r] == `BHN_RC_READ_SHARED) begin
-            r_grant[r] = `BHN_CS_S;
-            r_snp_op[r] = `BHN_SNP_FWD_SHARED;
-            d3_snp_op = `BHN_SNP_FWD_SHARED;
-            dir_state[l] = 1;
-            dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
+          end else if (dir_state[l] == 1) begin
+            if (is_shared_read(r_class[r])) begin
+              r_expect[r] = X_DATA;
+              r_grant[r] = `BHN_CS_S;
+              d3_data_mem = 1'b1;
+              dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
+            end else begin
+              r_expect[r] = X_SNOOP;
+              r_grant[r] = `BHN_CS_E;
+              r_snp_op[r] = `BHN_SNP_INV;
+              d3_snp_valid = 1'b1;
+              d3_snp_op = `BHN_SNP_INV;
+              d3_snp_tgt = others;
+              d3_data_mem = 1'b1;
+              dir_state[l] = 2;
+              dir_owner[l] = c;
+              dir_sharers[l] = NUM_CORES'(1) << c;
+            end
           end else begin
-            r_grant[r] = `BHN_CS_E;
-            r_snp_op[r] = `BHN_SNP_FWD_UNIQUE;
-            d3_snp_op = `BHN_SNP_FWD_UNIQUE;
-            dir_owner[l] = c;
-            dir_sharers[l] = NUM_CORES'(1) << c;
+            r_expect[r] = X_SNOOP;
+            r_fwd_possible[r] = 1'b1;
+            d3_snp_valid = 1'b1;
+            d3_need_wbl = 1'b1;
+            d3_snp_tgt = NUM_CORES'(1) << dir_owner[l];
+            if (is_shared_read(r_class[r])) begin
+              r_grant[r] = `BHN_CS_S;
+              r_snp_op[r] = `BHN_SNP_FWD_SHARED;
+              d3_snp_op = `BHN_SNP_FWD_SHARED;
+              dir_state[l] = 1;
+              dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
+            end else begin
+              r_grant[r] = `BHN_CS_E;
+              r_snp_op[r] = `BHN_SNP_FWD_UNIQUE;
+              d3_snp_op = `BHN_SNP_FWD_UNIQUE;
+              dir_owner[l] = c;
+              dir_sharers[l] = NUM_CORES'(1) << c;
+            end
+          end
+          d3_grant = 2'(r_grant[r]);
+        end
+
+        `BHN_RC_TX_REG_READ: begin
+          d3_data_none = 1'b1;
+          r_expect[r]  = X_COMP;
+          if (dir_state[l] != 0 && named) begin
+            r_need_ack[r] = 1'b1;
+            d3_need_ack = 1'b1;
+            d3_lock = 1'b1;
+            d3_grant = 2'(dir_state[l] == 2 ? `BHN_CS_E : `BHN_CS_S);
+            n_tx_reg_ok++;
+          end else begin
+            r_status[r] = `BHN_ST_FAIL;
+            d3_status   = `BHN_ST_FAIL;
+            n_upg_fail++;
           end
         end
-        d3_grant = 2'(r_grant[r]);
-      end
 
-      `BHN_RC_UPGRADE: begin
-        if (dir_state[l] != 0 && named) begin
-          r_need_ack[r] = 1'b1;
-          d3_need_ack = 1'b1;
-          d3_lock = 1'b1;
-          r_cstate[r] = `BHN_CS_E;
-          d3_data_none = 1'b1;
-          if (others != '0) begin
-            r_expect[r] = X_SNOOP;
-            r_snp_op[r] = `BHN_SNP_INV;
-            d3_snp_valid = 1'b1;
-            d3_snp_op = `BHN_SNP_INV;
-            d3_snp_tgt = others;
+        `BHN_RC_UPGRADE, `BHN_RC_TX_REG_WRITE: begin
+          if (dir_state[l] != 0 && named) begin
+            r_need_ack[r] = 1'b1;
+            d3_need_ack = 1'b1;
+            d3_lock = 1'b1;
+            d3_grant = `BHN_CS_E;
+            r_cstate[r] = `BHN_CS_E;
+            d3_data_none = 1'b1;
+            if (r_class[r] == `BHN_RC_TX_REG_WRITE) n_tx_reg_ok++;
+            if (others != '0) begin
+              r_expect[r] = X_SNOOP;
+              r_snp_op[r] = `BHN_SNP_INV;
+              d3_snp_valid = 1'b1;
+              d3_snp_op = `BHN_SNP_INV;
+              d3_snp_tgt = others;
+            end else begin
+              r_expect[r] = X_COMP;
+            end
+            dir_state[l]   = 2;
+            dir_owner[l]   = c;
+            dir_sharers[l] = NUM_CORES'(1) << c;
           end else begin
             r_expect[r] = X_COMP;
+            r_status[r] = `BHN_ST_FAIL;
+            d3_status = `BHN_ST_FAIL;
+            d3_data_none = 1'b1;
+            n_upg_fail++;
           end
-          dir_state[l]   = 2;
-          dir_owner[l]   = c;
-          dir_sharers[l] = NUM_CORES'(1) << c;
-        end else begin
-          r_expect[r] = X_COMP;
-          r_status[r] = `BHN_ST_FAIL;
-          d3_status = `BHN_ST_FAIL;
-          d3_data_none = 1'b1;
-          n_upg_fail++;
         end
-      end
 
-      default: begin
-        // WriteBack and WriteClean
-        d3_data_none = 1'b1;
-        if (dir_state[l] == 2 && dir_owner[l] == c) begin
-          r_expect[r] = X_DBID;
-          d3_wb_accept = 1'b1;
-          d3_lock = (r_class[r] == `BHN_RC_WRITE_CLEAN);
-          if (r_class[r] == `BHN_RC_WRITE_BACK) begin
-            dir_state[l]   = 0;
-            dir_sharers[l] = '0;
-          end
-        end else begin
-          r_expect[r] = X_COMP;
-          if (r_class[r] == `BHN_RC_WRITE_BACK) begin
-            dir_sharers[l] = dir_sharers[l] & ~(NUM_CORES'(1) << c);
-            if (dir_sharers[l] == '0) dir_state[l] = 0;
+        default: begin
+          // WriteBack and WriteClean
+          d3_data_none = 1'b1;
+          if (dir_state[l] == 2 && dir_owner[l] == c) begin
+            r_expect[r] = X_DBID;
+            d3_wb_accept = 1'b1;
+            d3_lock = (r_class[r] == `BHN_RC_WRITE_CLEAN);
+            if (r_class[r] == `BHN_RC_WRITE_BACK) begin
+              dir_state[l]   = 0;
+              dir_sharers[l] = '0;
+            end
+          end else begin
+            r_expect[r] = X_COMP;
+            if (r_class[r] == `BHN_RC_WRITE_BACK) begin
+              dir_sharers[l] = dir_sharers[l] & ~(NUM_CORES'(1) << c);
+              if (dir_sharers[l] == '0) dir_state[l] = 0;
+            end
           end
         end
-      end
-    endcase
+      endcase
 
     r_locked[r]   = d3_lock;
     r_d3_cycle[r] = cycle;
@@ -749,6 +805,8 @@ module tb_tracker;
     r_ack_sent[r] = 0;
     r_final[r] = 0;
     r_locked[r] = 0;
+    r_tx_lose[r] = 0;
+    r_tx_failed[r] = 0;
     r_err_expect[r] = 0;
     r_plain[r] = 0;
     r_batch[r] = 0;
@@ -792,6 +850,15 @@ module tb_tracker;
     c = $urandom_range(NUM_CORES - 1);
     l = $urandom_range(LINES - 1);
     if (busy[c][l] || outstanding[c] >= 3) return;
+    if (chance(p_tx)) begin
+      case (cache[c][l])
+        C_I: cls = chance(50) ? `BHN_RC_TX_READ_SH : `BHN_RC_TX_READ_UN;
+        C_M: cls = `BHN_RC_TX_REG_READ;
+        default: cls = chance(50) ? `BHN_RC_TX_REG_READ : `BHN_RC_TX_REG_WRITE;
+      endcase
+      new_request(c, l, cls);
+      return;
+    end
     case (cache[c][l])
       C_I: cls = chance(50) ? `BHN_RC_READ_SHARED : `BHN_RC_READ_UNIQUE;
       C_S: cls = `BHN_RC_UPGRADE;
@@ -864,7 +931,8 @@ module tb_tracker;
         bit miss;
         miss = (dir_state[r_line[r]] == 0);
         decide(r, pipe_id[3]);
-        if (is_read(r_class[r]) && miss && chance(p_evict)) try_evict(r_line[r], -1);
+        if (is_read(r_class[r]) && !r_tx_failed[r] && miss && chance(p_evict))
+          try_evict(r_line[r], -1);
       end
     end
 
@@ -893,7 +961,7 @@ module tb_tracker;
           n_fwd++;
           ack_due[r] = cycle + 1 + $urandom_range(ack_delay_max);
           ack_out[r] = 1;
-        end else if (r_class[r] == `BHN_RC_UPGRADE) begin
+        end else if (is_dataless(r_class[r])) begin
           // Comp follows on RSP
         end
       end
@@ -969,7 +1037,7 @@ module tb_tracker;
     crt_valid = 1'b0;
     if (crt_queue.size() > 0) begin
       crt_valid = 1'b1;
-      crt_src   = CORE_W'(crt_queue.pop_front());
+      crt_src   = CORE_W'(crt_queue[0]);
     end
 
     // neighbours' readiness
@@ -1001,6 +1069,9 @@ module tb_tracker;
   task automatic observe();
     int r;
     int t;
+
+    // credit return handshake
+    if (crt_valid && crt_ready) void'(crt_queue.pop_front());
 
     // request handshake
     if (trk_req_valid && trk_req_ready) begin
@@ -1186,9 +1257,10 @@ module tb_tracker;
              ));
       if (snd_status != (lb_err[t] ? `BHN_ST_ERR : `BHN_ST_OK))
         fail("CompData status differs from the memory read");
-      sd_out[t] = 1;
-      sd_due[t] = cycle + p_snd_done_delay;
+      sd_out[t]  = 1;
+      sd_due[t]  = cycle + p_snd_done_delay;
       t_snd_last = cycle;
+      if (is_tx(r_class[r])) n_tx_data++;
       cache[r_core[r]][r_line[r]] = (r_grant[r] == `BHN_CS_E) ? C_E : C_S;
       r_final[r] = 1;
       n_fill++;
@@ -1274,14 +1346,16 @@ module tb_tracker;
             wd_out[r] = 1;
             wd_due[r] = cycle + 2 + $urandom_range(12);
           end else begin
-            if (!(r_expect[r] == X_COMP || (r_expect[r] == X_SNOOP && r_class[r] == `BHN_RC_UPGRADE)))
+            if (!(r_expect[r] == X_COMP || (r_expect[r] == X_SNOOP && is_dataless(r_class[r]))))
               fail($sformatf("Comp not expected for request %0d", r));
             if (rsp_trk_flit[`BHN_RSP_STATUS] != 2'(r_status[r])) fail("Comp status differs");
             if (rsp_trk_flit[`BHN_RSP_STATE] != 2'(r_cstate[r])) fail("Comp state differs");
             r_final[r] = 1;
-            if (r_class[r] == `BHN_RC_UPGRADE) begin
+            if (r_tx_failed[r]) begin
+              // lost a conflict: the core keeps what it holds
+            end else if (is_dataless(r_class[r])) begin
               if (r_status[r] == `BHN_ST_OK) begin
-                cache[r_core[r]][r_line[r]] = C_E;
+                if (r_class[r] != `BHN_RC_TX_REG_READ) cache[r_core[r]][r_line[r]] = C_E;
                 ack_due[r] = cycle + 1 + $urandom_range(ack_delay_max);
                 ack_out[r] = 1;
               end else begin
@@ -1304,25 +1378,21 @@ module tb_tracker;
 
     // errors
     if (err_valid) begin
-      if (exp_err_code.size() == 0) begin
-        fail($sformatf("unexpected error event code %0h node %0d", err_code, err_node));
+      // events of one cycle may be logged in any order
+      int hit;
+      hit = -1;
+      for (int k = 0; k < exp_err_code.size(); k++) begin
+        if (hit < 0 && err_code == 4'(exp_err_code[k]) && err_node == 6'(exp_err_node[k]) &&
+            err_chan == 2'(exp_err_chan[k]))
+          hit = k;
+      end
+      if (hit < 0) begin
+        fail($sformatf(
+             "unexpected error event code %0h node %0d chan %0d", err_code, err_node, err_chan));
       end else begin
-        int code;
-        int enode;
-        int chan;
-        code  = exp_err_code.pop_front();
-        enode = exp_err_node.pop_front();
-        chan  = exp_err_chan.pop_front();
-        if (err_code != 4'(code) || err_node != 6'(enode) || err_chan != 2'(chan))
-          fail($sformatf(
-               "error event %0h/%0d/%0d, expected %0h/%0d/%0d",
-               err_code,
-               err_node,
-               err_chan,
-               code,
-               enode,
-               chan
-               ));
+        exp_err_code.delete(hit);
+        exp_err_node.delete(hit);
+        exp_err_chan.delete(hit);
       end
     end
 
@@ -1530,6 +1600,7 @@ module tb_tracker;
   task automatic shadow_race();
     int v;
     int w;
+    int x;
     int a;
     int b;
     int c;
@@ -1546,6 +1617,7 @@ module tb_tracker;
     redirect_before = cov_redirect_evb;
     v = 0;
     w = 1;
+    x = 2;
     a = 0;
     b = 1 % NUM_CORES;
     c = 2 % NUM_CORES;
@@ -1559,9 +1631,15 @@ module tb_tracker;
     dir_state[w] = 0;
     dir_sharers[w] = '0;
     cache[d][w] = C_S;
+    dir_state[x] = 0;
+    dir_sharers[x] = '0;
+    cache[d][x] = C_S;
     hold_rsp = 1;
-    // the first failing Upgrade fills the response register
+    // the first two failing Upgrades fill the response and completion
+    // registers
     new_request(d, w, `BHN_RC_UPGRADE);
+    repeat (12) step();
+    new_request(d, x, `BHN_RC_UPGRADE);
     repeat (12) step();
     rb = free_slot();
     new_request(b, v, `BHN_RC_UPGRADE);
@@ -1642,6 +1720,55 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
+  // Directed: transactional read that loses after its early memory read
+  // ==========================================================================
+  // The read of an idle line starts its memory read at allocation. The
+  // lookup then fails, so the data must be dropped, the core answered Comp
+  // FAIL without CompData, and the tracker kept until the read returns.
+  task automatic tx_lose_early(bit read_done_first);
+    int l;
+    int r;
+    int c;
+    int start;
+    int fails_before;
+    bit launched;
+    int saved_replay;
+    saved_replay = p_replay;
+    p_replay = 0;
+    gen_enable = 0;
+    fails_before = n_tx_fail_early;
+    l = -1;
+    c = 2 % NUM_CORES;
+    for (int k = 0; k < LINES; k++) begin
+      if (l < 0 && dir_state[k] == 0 && cache[c][k] == C_I && !busy[c][k]) l = k;
+    end
+    if (l < 0) begin
+      fail("no idle line for the transactional loss test");
+      return;
+    end
+    hold_issue = 1;
+    r = free_slot();
+    new_request(c, l, read_done_first ? `BHN_RC_TX_READ_UN : `BHN_RC_TX_READ_SH);
+    r_tx_lose[r] = 1;
+    start = cycle;
+    launched = 0;
+    while (!launched && cycle - start < 300) begin
+      step();
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (rd_lidx[t] == l && (read_done_first ? (!rd_out[t] && lb_lidx[t] == l) : rd_out[t]))
+          launched = 1;
+      end
+    end
+    if (!launched) fail("early read of the transactional request never launched");
+    hold_issue = 0;
+    drain(5000);
+    if (n_tx_fail_early == fails_before) fail("transactional loss after an early read not seen");
+    if (cache[c][l] != C_I) fail("core installed a line whose transactional read failed");
+    if (u_dut.free_count != TRACKERS) fail("tracker of the failed read not freed");
+    p_replay = saved_replay;
+  endtask
+
+  // ==========================================================================
   // Directed: answers without a tracker
   // ==========================================================================
   task automatic error_cases();
@@ -1659,7 +1786,7 @@ module tb_tracker;
     repeat (6) step();
     // unsupported class
     r = free_slot();
-    new_request(1 % NUM_CORES, 1, `BHN_RC_TX_READ_SH);
+    new_request(1 % NUM_CORES, 1, `BHN_RC_ATOMIC);
     r_err_expect[r] = `BHN_ST_NOTSUP;
     exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
     exp_err_node.push_back(1 % NUM_CORES);
@@ -1686,44 +1813,82 @@ module tb_tracker;
     cycle++;
     repeat (10) step();
     if (exp_err_code.size() != 0) fail("expected error events missing");
+
+    // every source raises an event in each of two cycles: none is lost
+    for (int k = 0; k < 2; k++) begin
+      r = free_slot();
+      new_request(k % NUM_CORES, 2 + k, `BHN_RC_ATOMIC);
+      r_err_expect[r] = `BHN_ST_NOTSUP;
+      exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
+      exp_err_node.push_back(k % NUM_CORES);
+      exp_err_chan.push_back(0);
+      crt_queue.push_back((2 + k) % NUM_CORES);
+      exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+      exp_err_node.push_back((2 + k) % NUM_CORES);
+      exp_err_chan.push_back(0);
+    end
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      drive();
+      cack_valid = 1'b1;
+      cack_src   = CORE_W'((3 + k) % NUM_CORES);
+      cack_line  = line_addr(3) [`BHN_ADDR_W-1:6];
+      exp_err_code.push_back(`BHN_ERR_UNEXP_RSP);
+      exp_err_node.push_back((3 + k) % NUM_CORES);
+      exp_err_chan.push_back(1);
+      #2;
+      observe();
+      cycle++;
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0 || crt_queue.size() > 0) step();
+    repeat (10) step();
+    if (exp_err_code.size() != 0) fail("error events lost when several sources fired together");
   endtask
 
   // ==========================================================================
   // Coverage of internal sequencer paths, sampled from the entries
   // ==========================================================================
   always @(negedge clk) begin
-    if (rst_n && u_dut.late_valid_reg) cov_late_ack++;
+    if (rst_n && u_dut.u_retire.late_valid_reg) cov_late_ack++;
   end
 
   for (genvar e = 0; e < TRACKERS; e++) begin : g_cov
-    logic [3:0] state_prev;
+    logic parked_prev;
+    logic ready_prev;
+    logic in_pipe_prev;
     logic [1:0] kind_prev;
     logic shadow_prev;
     logic acked_prev;
     always @(negedge clk) begin
       if (rst_n) begin
-        if (u_dut.g_entry[e].u_entry.state_reg == 4'd2) begin
-          if (state_prev != 4'd2) begin
+        if (u_dut.g_entry[e].u_entry.parked) begin
+          if (!parked_prev) begin
             case (u_dut.g_entry[e].u_entry.wait_kind_reg)
               2'd0: cov_park_trk++;
               2'd1: cov_park_ack++;
               default: cov_park_evb++;
             endcase
-            if (state_prev == 4'd3) cov_ready_to_park++;
-            if (state_prev == 4'd4) cov_pipe_to_park++;
+            if (ready_prev) cov_ready_to_park++;
+            if (in_pipe_prev) cov_pipe_to_park++;
           end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd1) begin
             cov_redirect_ack++;
           end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd2) begin
             cov_redirect_evb++;
           end
         end
+        if (u_dut.g_entry[e].u_entry.parked &&
+            u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd1 &&
+            !u_dut.ack_valid[u_dut.g_entry[e].u_entry.wait_id_reg])
+          cov_ack_gone++;
         if (u_dut.g_entry[e].u_entry.shadow_valid_reg && !shadow_prev) cov_shadow++;
         if (u_dut.g_entry[e].u_entry.acked_reg && !acked_prev) cov_acked_early++;
       end
-      state_prev  <= u_dut.g_entry[e].u_entry.state_reg;
-      kind_prev   <= u_dut.g_entry[e].u_entry.wait_kind_reg;
+      parked_prev <= u_dut.g_entry[e].u_entry.parked;
+      ready_prev <= u_dut.g_entry[e].u_entry.req_iss;
+      in_pipe_prev <= u_dut.g_entry[e].u_entry.in_pipe;
+      kind_prev <= u_dut.g_entry[e].u_entry.wait_kind_reg;
       shadow_prev <= u_dut.g_entry[e].u_entry.shadow_valid_reg;
-      acked_prev  <= u_dut.g_entry[e].u_entry.acked_reg;
+      acked_prev <= u_dut.g_entry[e].u_entry.acked_reg;
     end
   end
 
@@ -1831,6 +1996,8 @@ module tb_tracker;
     evict_race(0);
     evict_race(1);
     shadow_race();
+    tx_lose_early(0);
+    tx_lose_early(1);
     check_idle();
     $display("eviction race: passed both orders and behind a failed Upgrade");
 
@@ -1851,6 +2018,8 @@ module tb_tracker;
     if (n_replay == 0 && p_replay > 0) fail("no replay was exercised");
     if (n_evict == 0 && p_evict > 0) fail("no eviction was exercised");
     if (n_retry == 0) fail("no RetryAck was exercised");
+    if (n_tx_data == 0 || n_tx_reg_ok == 0 || n_tx_fail == 0)
+      fail("a transactional class outcome was not exercised");
 
     $display("cycles %0d done %0d alloc %0d retry %0d grant %0d crt %0d fill %0d fwd %0d dbid %0d",
              cycle, n_done, n_alloc, n_retry, n_grant, n_crt, n_fill, n_fwd, n_dbid);
@@ -1861,8 +2030,11 @@ module tb_tracker;
         "coverage: park trk %0d ack %0d evb %0d, ready->park %0d, pipe->park %0d, redirect ack %0d evb %0d",
         cov_park_trk, cov_park_ack, cov_park_evb, cov_ready_to_park, cov_pipe_to_park,
         cov_redirect_ack, cov_redirect_evb);
-    $display("coverage: eviction shadow %0d, CompAck before retire %0d, CompAck during retire %0d",
-             cov_shadow, cov_acked_early, cov_late_ack);
+    $display("transactional: data %0d, registrations granted %0d, lost %0d (after early read %0d)",
+             n_tx_data, n_tx_reg_ok, n_tx_fail, n_tx_fail_early);
+    $display(
+        "coverage: eviction shadow %0d, CompAck before retire %0d, CompAck during retire %0d, ack entry ended at allocation %0d",
+        cov_shadow, cov_acked_early, cov_late_ack, cov_ack_gone);
     if (cov_park_trk == 0 || cov_park_ack == 0 || cov_park_evb == 0 || cov_ready_to_park == 0 ||
         cov_redirect_ack == 0 || cov_acked_early == 0)
       fail("a required sequencer path was not exercised");

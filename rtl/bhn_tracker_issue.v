@@ -1,0 +1,164 @@
+// ============================================================================
+// bhn_tracker_issue.v : oldest-first issue offer to the directory pipeline
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_issue #(
+    parameter NUM_CORES = 64,
+    parameter SETS      = 2048,
+    parameter TRACKERS  = 64,
+    parameter DIR_BANKS = 8
+) (
+    input  wire                                                          clk,
+    input  wire                                                          rst_n,
+    // entries
+    input  wire [                                          TRACKERS-1:0] alloc_vec,
+    input  wire [                                          TRACKERS-1:0] ent_valid,
+    input  wire [         ((DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1)-1:0] alloc_bank,
+    input  wire [                                          TRACKERS-1:0] ent_req_iss,
+    input  wire [                                `BHN_RC_W*TRACKERS-1:0] ent_class,
+    input  wire [TRACKERS*((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ent_src,
+    input  wire [                              `BHN_ADDR_W*TRACKERS-1:0] ent_addr,
+    output wire [                                          TRACKERS-1:0] iss_grant_vec,
+    // set in D1
+    input  wire                                                          d1_set_valid,
+    input  wire [                   ((SETS > 1) ? $clog2(SETS) : 1)-1:0] d1_set,
+    // offer
+    output wire                                                          iss_valid,
+    input  wire                                                          iss_ready,
+    output wire [           ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
+    output wire [                                         `BHN_RC_W-1:0] iss_class,
+    output wire [         ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
+    output wire [                                       `BHN_ADDR_W-1:0] iss_addr
+);
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
+
+  reg     [TRACKERS-1:0] blocked;
+  wire    [TRACKERS-1:0] iss_cand;
+  wire    [TRACKERS-1:0] iss_pick;
+  reg     [   SET_W-1:0] ent_set;
+  reg     [  BANK_W-1:0] next_bank;
+  reg     [TRACKERS-1:0] bank_busy_next;
+  reg     [TRACKERS-1:0] bank_busy_reg;
+  reg     [   SET_W-1:0] pick_set_mux;
+
+  reg                    offer_valid_reg;
+  reg     [TRACKERS-1:0] offer_pick_reg;
+  reg     [   SET_W-1:0] offer_set_reg;
+  wire                   offer_taken;
+
+  integer                i;
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+  // The offer is registered, so it is chosen against the sets that will be
+  // in D1 to D3 next cycle: the lookup issued now and those now in D1 and D2.
+  // The bank D3 writes next cycle is the bank of the set now in D2. An offer
+  // whose entry has parked since it was chosen still blocks its set for a
+  // cycle. Checking the entry here would put every entry's state in front
+  // of the age matrix. The pipeline refuses an offer whose set is busy, so
+  // this choice only has to avoid offers that would be refused.
+  assign offer_taken = offer_valid_reg && iss_ready;
+  assign iss_cand    = ent_req_iss & ~blocked;
+
+  always @(*) begin
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
+      blocked[i] = (d1_set_valid && (ent_set == d1_set)) || bank_busy_reg[i] ||
+          (offer_taken && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
+    end
+  end
+
+  // The set now in D1 is in D2 next cycle, so its bank is compared a cycle
+  // early and the wide fan-out of the D2 set stays off the choice.
+  always @(*) begin
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      next_bank = ent_valid[i] ? ent_addr[i*`BHN_ADDR_W+9+:BANK_W] : alloc_bank;
+      bank_busy_next[i] = d1_set_valid && ((DIR_BANKS == 1) || (next_bank == d1_set[BANK_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_busy_reg <= {TRACKERS{1'b0}};
+    end else begin
+      bank_busy_reg <= bank_busy_next;
+    end
+  end
+
+  bhn_age_matrix #(
+      .N(TRACKERS)
+  ) u_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(alloc_vec),
+      .req  (iss_cand),
+      .grant(iss_pick)
+  );
+
+  // ==========================================================================
+  // Offer register
+  // ==========================================================================
+  // Only the choice and its set are registered. The set feeds the
+  // pipeline's bank and row decode, and the other fields are read from the
+  // chosen entry, whose request fields do not change while it waits.
+  always @(*) begin
+    pick_set_mux = {SET_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      if (iss_pick[i]) begin
+        pick_set_mux = pick_set_mux | ent_addr[i*`BHN_ADDR_W+9+:SET_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_pick_reg  <= {TRACKERS{1'b0}};
+    end else begin
+      offer_valid_reg <= |iss_cand;
+      offer_pick_reg  <= iss_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_set_reg <= pick_set_mux;
+  end
+
+  // ==========================================================================
+  // Offered entry fields
+  // ==========================================================================
+  reg [      TRK_W-1:0] iss_id_mux;
+  reg [  `BHN_RC_W-1:0] iss_class_mux;
+  reg [     CORE_W-1:0] iss_src_mux;
+  reg [`BHN_ADDR_W-1:0] iss_addr_mux;
+
+  always @(*) begin
+    iss_id_mux    = {TRK_W{1'b0}};
+    iss_class_mux = {`BHN_RC_W{1'b0}};
+    iss_src_mux   = {CORE_W{1'b0}};
+    iss_addr_mux  = {`BHN_ADDR_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      if (offer_pick_reg[i]) begin
+        iss_id_mux    = iss_id_mux | i[TRK_W-1:0];
+        iss_class_mux = iss_class_mux | ent_class[i*`BHN_RC_W+:`BHN_RC_W];
+        iss_src_mux   = iss_src_mux | ent_src[i*CORE_W+:CORE_W];
+        iss_addr_mux  = iss_addr_mux | ent_addr[i*`BHN_ADDR_W+:`BHN_ADDR_W];
+      end
+    end
+  end
+
+  // the offered entry may have parked since it was chosen
+  assign iss_valid = offer_valid_reg && |(offer_pick_reg & ent_req_iss);
+  assign iss_id = iss_id_mux;
+  assign iss_class = iss_class_mux;
+  assign iss_src = iss_src_mux;
+  assign iss_addr = {iss_addr_mux[`BHN_ADDR_W-1:9+SET_W], offer_set_reg, iss_addr_mux[8:0]};
+  assign iss_grant_vec = offer_pick_reg & {TRACKERS{iss_valid && iss_ready}};
+
+endmodule
