@@ -71,8 +71,23 @@ module bhn_scrubber_chk #(
   a_no_visit_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !scr_valid);
 
+  // A lookup of the set can clear its mark after the scrubber read the
+  // group word, so a visit needs the set to have been marked in this pass.
+  logic [SETS-1:0] seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen <= '0;
+    end else if (scrub_pass_end) begin
+      seen <= spec_set_map;
+    end else begin
+      seen <= seen | spec_set_map;
+    end
+  end
+
   a_visit_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> spec_set_map[scr_set]);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> seen[scr_set] || spec_set_map[
+      scr_set]);
 
   a_urgent_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) scr_urgent |-> scr_valid);
@@ -87,14 +102,18 @@ module bhn_scrubber_chk #(
   // ==========================================================================
   // Passes
   // ==========================================================================
-  // Every set marked when a pass starts is visited before the pass ends.
+  // Every set marked when a pass starts is visited before the pass ends,
+  // unless a lookup cleared its mark first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due <= '0;
     end else if (scrub_pass_end) begin
       due <= spec_set_map;
-    end else if (take) begin
-      due[scr_set] <= 1'b0;
+    end else begin
+      due <= due & spec_set_map;
+      if (take) begin
+        due[scr_set] <= 1'b0;
+      end
     end
   end
 
