@@ -14,8 +14,11 @@
 typedef class bhn_mesh;
 
 typedef struct {
-  op_kind_e kind;
-  line_t    line;
+  op_kind_e  kind;
+  line_t     line;
+  bit [31:0] ts;
+  bit        auto_ts;
+  bit        data_read;
 } core_op_t;
 
 typedef struct {
@@ -77,6 +80,16 @@ class bhn_core;
   longint           retry_wait_max;
   longint           retry_start[int];
 
+  // transaction
+  bhn_tx_ctx        tx;
+  bhn_tx_rec        tx_hist                                         [     $];
+  abort_ent_t       abort_log                                       [     $];
+  longint           aack_q                                          [     $];
+  snp_ent_t         tx_held                                         [     $];
+  bit               abort_ack_hold;
+  bit               remote_commit_fail;
+  longint           remote_abort_at;
+
   function new(int id, bhn_cfg cfg, bhn_sb sb, bhn_rng rng);
     this.id  = id;
     this.cfg = cfg;
@@ -99,19 +112,33 @@ class bhn_core;
     rsp_log.delete();
     last_grant.delete();
     retry_start.delete();
-    reads_out      = 0;
-    next_tag       = 0;
-    snp_hold       = 0;
-    ack_hold       = 0;
-    lenient        = 0;
-    fwd_sent       = 0;
-    retry_wait_max = 0;
+    tx = new;
+    tx_hist.delete();
+    abort_log.delete();
+    aack_q.delete();
+    tx_held.delete();
+    abort_ack_hold     = 0;
+    remote_commit_fail = 0;
+    remote_abort_at    = -1;
+    reads_out          = 0;
+    next_tag           = 0;
+    snp_hold           = 0;
+    ack_hold           = 0;
+    lenient            = 0;
+    fwd_sent           = 0;
+    retry_wait_max     = 0;
     foreach (snp_seen[i]) snp_seen[i] = 0;
   endfunction
 
-  function bit idle();
+  // Nothing queued or in flight, with any transaction live or ended
+  function bit settled();
     return (op_q.size() == 0) && (pend.num() == 0) && (retry_q.size() == 0) &&
-        (snp_q.size() == 0) && (ack_q.size() == 0);
+        (snp_q.size() == 0) && (ack_q.size() == 0) && (aack_q.size() == 0) &&
+        (tx_held.size() == 0) && ((tx.state == TXS_IDLE) || (tx.state == TXS_LIVE));
+  endfunction
+
+  function bit idle();
+    return settled() && (tx.state == TXS_IDLE);
   endfunction
 
   // ==========================================================================
@@ -205,8 +232,32 @@ class bhn_core;
     pend[tag] = r;
     busy[l]   = tag;
     sb.trace(l, $sformatf("core %0d sends %s tag %0d", id, op_name(op), tag));
-    if ((op == `BHN_OP_READ_SHARED) || (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE))
+    if ((op == `BHN_OP_READ_SHARED) || (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE) ||
+        is_tx_req(
+            op
+        ))
       reads_out++;
+
+    // conflict model
+    if (is_tx_req(op)) begin
+      r.txrec = tx.rec;
+      r.iv = sb.tx.open_iv(id, l, 1'b1, is_write_req(op), tx.rec);
+      r.dec = sb.tx.dec_open(
+          id,
+          l,
+          is_write_req(
+              op
+          ),
+          (op == `BHN_OP_TX_REG_READ) || (op == `BHN_OP_TX_REG_WRITE),
+          tx.rec
+      );
+      sb.tx_line[l] = 1'b1;
+      tx.out++;
+      if ((op == `BHN_OP_TX_READ_SH) || (op == `BHN_OP_TX_READ_UN)) sb.tx.note_evidence(id, 1'b0);
+    end else if ((op == `BHN_OP_READ_SHARED) || is_write_req(op)) begin
+      r.iv = sb.tx.open_iv(id, l, 1'b0, is_write_req(op), null);
+    end
+    if (op == `BHN_OP_EVICT) sb.tx.note_evidence(id, 1'b1);
     send_req(r);
     return r;
   endfunction
@@ -231,8 +282,20 @@ class bhn_core;
   // Pick a victim that has no request of its own and send it away
   function bit make_room();
     line_t cand[$];
+    line_t own [$];
     line_t v;
-    foreach (st[l]) if (!busy.exists(l)) cand.push_back(l);
+    foreach (st[l]) begin
+      if (busy.exists(l)) continue;
+      if (tx_running() && in_tx_set(l)) own.push_back(l);
+      else cand.push_back(l);
+    end
+
+    // Only lines of the read or write set are left: the core aborts its
+    // transaction with cause EVICT before any of them leaves
+    if ((cand.size() == 0) && (own.size() > 0) && (tx.state == TXS_LIVE)) begin
+      tx_kill(TXO_SELF, `BHN_CAUSE_EVICT, 1'b1);
+      return 1'b0;
+    end
     if (cand.size() == 0) return 1'b0;
     v = cand[rng.range(cand.size())];
     if (st[v] == CL_M) begin
@@ -257,6 +320,43 @@ class bhn_core;
     logic  [1:0] cur;
     line_t       l;
     l = o.line;
+
+    // speculative ops of a dead transaction are dropped up to its end, and
+    // plain ops run as usual
+    if (tx.skip) begin
+      case (o.kind)
+        OP_TX_BEGIN: tx.skip = 1'b0;
+        OP_TX_LOAD, OP_TX_STORE: return 1'b1;
+        OP_TX_COMMIT, OP_TX_ABORT: begin
+          tx.skip = 1'b0;
+          return 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    case (o.kind)
+      OP_TX_BEGIN:  return tx_try_begin(o);
+      OP_TX_COMMIT: return tx_try_commit();
+      OP_TX_ABORT:  return tx_try_abort();
+      OP_TX_LOAD:   return tx_try_access(l, 1'b0, o.data_read);
+      OP_TX_STORE:  return tx_try_access(l, 1'b1, o.data_read);
+      default:      ;
+    endcase
+
+    // plain ops on the lines of the running transaction
+    if (tx_running() && in_tx_set(l)) begin
+      if (tx.state != TXS_LIVE) return 1'b0;
+      case (o.kind)
+        OP_LOAD:   return tx_try_access(l, 1'b0, 1'b0);
+        OP_STORE:  return tx_try_access(l, 1'b1, 1'b0);
+        OP_WCLEAN: if (tx.write_set.exists(l)) return 1'b1;
+        default: begin
+          if (busy.exists(l)) return 1'b0;
+          tx_kill(TXO_SELF, `BHN_CAUSE_EVICT, 1'b1);
+        end
+      endcase
+    end
+
     if (busy.exists(l)) return 1'b0;
     cur = state(l);
     case (o.kind)
@@ -302,9 +402,18 @@ class bhn_core;
 
     // snoops in arrival order
     while ((snp_q.size() > 0) && (snp_q[0].t <= now) && !snp_hold) begin
-      do_snoop(snp_q[0].f);
+      if (snp_q[0].f[`BHN_SNP_OP] == `BHN_SNP_ABORT) recv_abort(snp_q[0].f);
+      else do_snoop(snp_q[0].f);
       void'(snp_q.pop_front());
     end
+
+    // abort acknowledgements
+    while ((aack_q.size() > 0) && (aack_q[0] <= now) && !abort_ack_hold) begin
+      mesh.send_rsp(id, mk_rsp(`BHN_RSP_ABORT_ACK, id, 0, `BHN_CS_I, 1'b0, 1'b0, '0));
+      void'(aack_q.pop_front());
+    end
+
+    tx_step();
 
     // completion acknowledgements
     while ((ack_q.size() > 0) && (ack_q[0].t <= now) && !ack_hold) begin
@@ -326,6 +435,12 @@ class bhn_core;
   // Inbound RSP
   // ==========================================================================
   function void finish(bhn_req r);
+    if (r.ctl) begin
+      pend.delete(r.tag);
+      return;
+    end
+    if (is_tx_req(r.op) && !r.raw) tx.out--;
+    if ((r.iv != null) && !r.iv.is_tx) r.iv.t1 = now;
     if (!r.raw) sb.req_end(r);
     if ((r.op == `BHN_OP_EVICT) || (r.op == `BHN_OP_WRITE_BACK)) sb.unname(id, r.line);
     pend.delete(r.tag);
@@ -363,9 +478,13 @@ class bhn_core;
         if (now - retry_start[r.tag] > retry_wait_max) retry_wait_max = now - retry_start[r.tag];
         retry_start.delete(r.tag);
       end
-      if (!r.raw && (r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN) && rng.pct(
+      if (!r.raw && (r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN) && (is_tx_req(
+              r.op
+          ) ? !tx_req_live(
+              r
+          ) : rng.pct(
               cfg.crd_ret_pct
-          )) begin
+          ))) begin
         // the request is dropped, so the grant goes back
         sb.trace(r.line, $sformatf("core %0d returns the grant for tag %0d", id, r.tag));
         mesh.send_req(id, mk_req(`BHN_OP_CREDIT_RET, id, 0, '0, 1'b1));
@@ -388,7 +507,14 @@ class bhn_core;
       return;
     end
     r = pend[tag];
-    if (!r.raw && (f[`BHN_RSP_ADDR] != r.addr))
+
+    // the Comp of TxBegin, Commit and Abort carries addr zero (section 7.2)
+    if (r.ctl && (f[`BHN_RSP_ADDR] != 0))
+      sb.error(
+          $sformatf(
+          "core %0d: Comp to %s tag %0d carries addr %h", id, op_name(r.op), tag, f[`BHN_RSP_ADDR]
+          ));
+    if (!r.raw && !r.ctl && (f[`BHN_RSP_ADDR] != r.addr))
       sb.error($sformatf(
                "core %0d: RSP op %0h tag %0d carries addr %h, request had %h",
                id,
@@ -397,6 +523,11 @@ class bhn_core;
                f[`BHN_RSP_ADDR],
                r.addr
                ));
+
+    if (r.ctl) begin
+      recv_ctl(r, f);
+      return;
+    end
 
     if (op == `BHN_RSP_RETRY_ACK) begin
       if (r.retried) sb.error($sformatf("core %0d: second RetryAck tag %0d", id, tag));
@@ -442,6 +573,7 @@ class bhn_core;
           last_grant[l] = CL_E;
           sb.decide(r, `BHN_CS_E);
           sb.note_single_owner(l);
+          sb.tx.grant(id, l, 1'b1, 1'b0);
           if (r.store_after) do_store(l);
           send_ack(r);
         end else if (status == `BHN_ST_FAIL) begin
@@ -485,6 +617,8 @@ class bhn_core;
         if (status != `BHN_ST_OK) sb.error($sformatf("core %0d: Evict status %0d", id, status));
         finish(r);
       end
+      `BHN_OP_TX_READ_SH, `BHN_OP_TX_READ_UN, `BHN_OP_TX_REG_READ, `BHN_OP_TX_REG_WRITE:
+      recv_tx_comp(r, f);
       default: begin
         sb.error($sformatf("core %0d: Comp status %0d for %s %h", id, status, op_name(r.op), l));
         if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE)) reads_out--;
@@ -557,7 +691,8 @@ class bhn_core;
       if (beat == 1) finish(r);
       return;
     end
-    if ((r.op != `BHN_OP_READ_SHARED) && (r.op != `BHN_OP_READ_UNIQUE) || r.retried ||
+    if ((r.op != `BHN_OP_READ_SHARED) && (r.op != `BHN_OP_READ_UNIQUE) &&
+        (r.op != `BHN_OP_TX_READ_SH) && (r.op != `BHN_OP_TX_READ_UN) || r.retried ||
         (r.beats >= 2)) begin
       sb.error($sformatf("core %0d: CompData tag %0d for %s", id, tag, op_name(r.op)));
       return;
@@ -593,10 +728,22 @@ class bhn_core;
     last_fill_time = now;
     if ((r.dstate != `BHN_CS_S) && (r.dstate != `BHN_CS_E))
       sb.error($sformatf("core %0d: CompData state %0d", id, r.dstate));
-    if ((r.op == `BHN_OP_READ_UNIQUE) && (r.dstate != `BHN_CS_E))
-      sb.error($sformatf("core %0d: ReadUnique granted state %0d", id, r.dstate));
+    if (((r.op == `BHN_OP_READ_UNIQUE) || (r.op == `BHN_OP_TX_READ_UN)) && (r.dstate != `BHN_CS_E))
+      sb.error($sformatf("core %0d: %s granted state %0d", id, op_name(r.op), r.dstate));
     if ((state(l) != CL_I) && !(r.reread && (state(l) == CL_S)))
       sb.error($sformatf("core %0d: fill of %h already held", id, l));
+
+    // a write registration granted after its transaction died is dropped
+    // once acknowledged
+    if (is_tx_req(r.op)) sb.tx.dec_close(r.dec, 1'b1, r.contended);
+    if (r.discard) begin
+      if (r.dstatus == `BHN_ST_OK) sb.check_value(id, l, r.data, "late fill");
+      sb.trace(l, $sformatf("core %0d drops the late grant of tag %0d", id, r.tag));
+      if (state(l) != CL_I) set_st(l, CL_I);
+      dat.delete(l);
+      send_ack(r);
+      return;
+    end
     dat[l] = r.data;
     if (r.dstatus == `BHN_ST_OK) begin
       sb.check_value(id, l, r.data, "fill");
@@ -610,8 +757,507 @@ class bhn_core;
     set_st(l, last_grant[l]);
     sb.decide(r, r.dstate);
     if (r.dstate == `BHN_CS_E) sb.note_single_owner(l);
-    if (r.store_after) do_store(l);
+    if (is_tx_req(r.op)) begin
+      tx.touched[l] = 1'b1;
+      if (tx_req_live(r)) begin
+        tx_register(l, r.op == `BHN_OP_TX_READ_UN);
+        if (r.store_after) spec_store(l);
+      end
+    end else begin
+      sb.tx.grant(id, l, r.op == `BHN_OP_READ_UNIQUE, 1'b0);
+      if (tx_running()) tx.touched[l] = 1'b1;
+      if (r.store_after) do_store(l);
+    end
     send_ack(r);
+  endfunction
+
+  // ==========================================================================
+  // Transactions
+  // ==========================================================================
+  function bit tx_running();
+    return (tx.state == TXS_BEGIN) || (tx.state == TXS_LIVE) || (tx.state == TXS_COMMIT);
+  endfunction
+
+  function bit in_tx_set(line_t l);
+    return tx.read_set.exists(l) || tx.write_set.exists(l);
+  endfunction
+
+  function bit tx_req_live(bhn_req r);
+    return (r.txrec != null) && (r.txrec == tx.rec) && (tx.state == TXS_LIVE) &&
+        (tx.rec.outcome == TXO_RUNNING);
+  endfunction
+
+  function bhn_tx_rec tx_last();
+    if (tx_hist.size() == 0) return null;
+    return tx_hist[$];
+  endfunction
+
+  function void tx_doom(string why);
+    if ((tx.rec == null) || tx.rec.doomed) return;
+    tx.rec.doomed     = 1'b1;
+    tx.rec.doomed_why = why;
+  endfunction
+
+  function void tx_register(line_t l, bit write);
+    sb.tx.grant(id, l, write, 1'b1);
+    sb.tx.add_set(id, l, write);
+    if (write) tx.write_set[l] = 1'b1;
+    else tx.read_set[l] = 1'b1;
+  endfunction
+
+  function void spec_store(line_t l);
+    dat[l] = rng.line_data();
+    poison.delete(l);
+    tx.written[l] = 1'b1;
+    sb.trace(l, $sformatf("core %0d stores %h.. speculatively", id, dat[l][63:0]));
+    set_st(l, CL_M);
+  endfunction
+
+  // TxBegin, Commit and Abort carry no line and need no tracker
+  function bhn_req send_ctl(logic [4:0] op, logic [47:0] addr);
+    bhn_req r;
+    int     tag;
+    tag = alloc_tag();
+    if (tag < 0) return null;
+    r         = new;
+    r.op      = op;
+    r.tag     = tag;
+    r.addr    = addr;
+    r.ctl     = 1'b1;
+    r.t_issue = now;
+    r.core    = id;
+    r.txrec   = tx.rec;
+    pend[tag] = r;
+    tx.here_owed++;
+    mesh.send_req(id, mk_req(op, id, tag, addr, 1'b0));
+    return r;
+  endfunction
+
+  // Lines written or registered for writing leave without a message, and
+  // write registrations still in flight are dropped when granted
+  function void tx_discard();
+    foreach (tx.write_set[l]) begin
+      if (state(l) != CL_I) begin
+        sb.trace(l, $sformatf("core %0d discards its speculative line", id));
+        set_st(l, CL_I);
+      end
+      dat.delete(l);
+    end
+    foreach (pend[t])
+    if ((pend[t].op == `BHN_OP_TX_READ_UN) || (pend[t].op == `BHN_OP_TX_REG_WRITE))
+      pend[t].discard = 1'b1;
+    tx.write_set.delete();
+    tx.written.delete();
+    tx.read_set.delete();
+  endfunction
+
+  // The transaction ends here by the core: its own abort (send_here) or an
+  // abort decided by this slice or by another slice
+  function void tx_kill(tx_outcome_e outcome, logic [3:0] cause, bit send_here);
+    tx.rec.outcome = outcome;
+    tx.rec.cause   = cause;
+    if (tx.rec.t_abort < 0) tx.rec.t_abort = now;
+    tx_discard();
+    tx.state = TXS_DEAD;
+    tx.skip  = 1'b1;
+    if (send_here) begin
+      tx.rec.core_abort = 1'b1;
+      void'(send_ctl(`BHN_OP_ABORT, 48'(cause)));
+    end
+    if (tx.remote_at < now + longint'(cfg.remote_lat))
+      tx.remote_at = now + longint'(cfg.remote_lat);
+    sb.note($sformatf(
+            "core %0d ts %h epoch %0d ends: outcome %0d cause %0d",
+            id,
+            tx.rec.ts,
+            tx.rec.epoch,
+            outcome,
+            cause
+            ));
+  endfunction
+
+  function bit tx_try_begin(core_op_t o);
+    bhn_tx_rec rec;
+    if ((tx.state != TXS_IDLE) || (tx.out > 0)) return 1'b0;
+    rec         = new;
+    rec.core    = id;
+    rec.ts      = o.auto_ts ? 32'(cfg.ts_base) + 32'(now) : o.ts;
+    rec.epoch   = tx.next_epoch;
+    rec.t_begin = now;
+    tx.rec      = rec;
+    if (send_ctl(`BHN_OP_TX_BEGIN, {16'h0, rec.ts}) == null) begin
+      tx.rec = null;
+      return 1'b0;
+    end
+    tx.epoch      = rec.epoch;
+    tx.next_epoch = (tx.next_epoch + 1) % 4;
+    tx.read_set.delete();
+    tx.write_set.delete();
+    tx.written.delete();
+    tx.touched.delete();
+    foreach (st[l]) tx.touched[l] = 1'b1;
+    tx.state            = TXS_BEGIN;
+    tx.remote_at        = now + longint'(cfg.remote_lat);
+    tx.remote_fail      = 1'b0;
+    tx.need_slice_abort = 1'b0;
+    tx.remote_abort_t   = -1;
+    if (remote_abort_at >= 0) begin
+      tx.remote_abort_t = remote_abort_at;
+      remote_abort_at   = -1;
+    end else if (rng.pct(cfg.tx_remote_abort_pct)) begin
+      tx.remote_abort_t = now + 20 + longint'(rng.range(400));
+    end
+    tx_hist.push_back(rec);
+    sb.tx.begin_tx(rec);
+    sb.note($sformatf("core %0d TxBegin ts %h epoch %0d", id, rec.ts, rec.epoch));
+    return 1'b1;
+  endfunction
+
+  function bit tx_try_commit();
+    if (tx.state == TXS_BEGIN) return 1'b0;
+    if (tx.state != TXS_LIVE) begin
+      sb.error($sformatf("core %0d: Commit with no transaction running", id));
+      return 1'b1;
+    end
+    if (tx.out > 0) return 1'b0;
+    if (send_ctl(`BHN_OP_COMMIT, '0) == null) return 1'b0;
+    tx.state           = TXS_COMMIT;
+    tx.rec.t_commit    = now;
+    tx.remote_at       = now + longint'(cfg.remote_lat);
+    tx.remote_fail     = remote_commit_fail || rng.pct(cfg.tx_split_pct);
+    remote_commit_fail = 1'b0;
+    sb.tx.commit_tx(id);
+    return 1'b1;
+  endfunction
+
+  function bit tx_try_abort();
+    if (tx.state == TXS_BEGIN) return 1'b0;
+    if (tx.state != TXS_LIVE) begin
+      sb.error($sformatf("core %0d: self-abort with no transaction running", id));
+      return 1'b1;
+    end
+    tx_kill(TXO_SELF, `BHN_CAUSE_SELF, 1'b1);
+    tx.skip = 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Speculative load or store (section 8.4). A registered line lost to a
+  // snoop stalls the core until the Abort that the slice owes arrives.
+  function bit tx_try_access(line_t l, bit store, bit data_read);
+    logic [1:0] cur;
+    if (tx.state == TXS_BEGIN) return 1'b0;
+    if (tx.state != TXS_LIVE) begin
+      sb.error($sformatf("core %0d: speculative access to %h outside a transaction", id, l));
+      return 1'b1;
+    end
+    if (busy.exists(l)) return 1'b0;
+    cur = state(l);
+    if (!store) begin
+      if (in_tx_set(l)) begin
+        if (cur == CL_I) return 1'b0;
+        if (!tx.written.exists(l) && !poison.exists(l)) sb.check_value(id, l, dat[l], "tx load");
+        sb.loads++;
+        return 1'b1;
+      end
+      if ((cur == CL_I) || data_read) return tx_issue_read(`BHN_OP_TX_READ_SH, l, 1'b0, cur);
+      if (reads_out >= cfg.max_reads) return 1'b0;
+      return issue(`BHN_OP_TX_REG_READ, l, 1'b0) != null;
+    end
+    if (tx.write_set.exists(l)) begin
+      if (cur == CL_I) return 1'b0;
+      spec_store(l);
+      return 1'b1;
+    end
+    if (tx.read_set.exists(l) && (cur == CL_I)) return 1'b0;
+    if ((cur == CL_I) || data_read) return tx_issue_read(`BHN_OP_TX_READ_UN, l, 1'b1, cur);
+
+    // memory must hold the committed data before the first speculative store
+    if (cur == CL_M) begin
+      void'(issue(`BHN_OP_WRITE_CLEAN, l, 1'b0));
+      return 1'b0;
+    end
+    if (reads_out >= cfg.max_reads) return 1'b0;
+    return issue(`BHN_OP_TX_REG_WRITE, l, 1'b1) != null;
+  endfunction
+
+  function bit tx_issue_read(logic [4:0] op, line_t l, bit store_after, logic [1:0] cur);
+    bhn_req r;
+    if (reads_out >= cfg.max_reads) return 1'b0;
+    if ((cur == CL_I) && (used() >= cfg.capacity)) begin
+      void'(make_room());
+      return 1'b0;
+    end
+    r = issue(op, l, store_after);
+    if (r == null) return 1'b0;
+    r.reread = (cur != CL_I);
+    return 1'b1;
+  endfunction
+
+  function void tx_step();
+    case (tx.state)
+      TXS_BEGIN: begin
+        if ((tx.here_owed == 0) && (now >= tx.remote_at)) begin
+          tx.state      = TXS_LIVE;
+          tx.rec.t_live = now;
+        end
+      end
+      TXS_LIVE: begin
+        if ((tx.remote_abort_t >= 0) && (now >= tx.remote_abort_t)) begin
+          tx.remote_abort_t = -1;
+          tx_kill(TXO_REMOTE, `BHN_CAUSE_CONFLICT, 1'b1);
+        end
+      end
+      TXS_COMMIT: begin
+        if ((tx.here_owed == 0) && (now >= tx.remote_at) && (aack_q.size() == 0)) tx_end_commit();
+      end
+      TXS_DEAD: begin
+        if ((tx.out == 0) && (tx.here_owed == 0) && (now >= tx.remote_at) &&
+            (aack_q.size() == 0) && (!tx.need_slice_abort || tx.rec.slice_abort))
+          tx_close();
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void tx_end_commit();
+    bhn_tx_rec rec;
+    rec = tx.rec;
+    if (rec.commit_status == int'(`BHN_ST_OK)) begin
+      if (rec.slice_abort)
+        sb.error($sformatf("core %0d: Commit answered OK after an Abort of its epoch", id));
+      if (!tx.remote_fail) begin
+        // the written lines become the committed data
+        foreach (tx.written[l]) begin
+          if (state(l) != CL_M) sb.error($sformatf("core %0d: written line %h lost", id, l));
+          else begin
+            sb.commit_store(id, l, dat[l]);
+          end
+        end
+        rec.outcome = TXO_COMMITTED;
+      end else begin
+        rec.outcome = TXO_REMOTE;
+        rec.cause   = `BHN_CAUSE_CONFLICT;
+        rec.split   = 1'b1;
+        tx_discard();
+      end
+    end else if (rec.commit_status == int'(`BHN_ST_FAIL)) begin
+      // the Abort of this epoch may still be on its way
+      if (!rec.slice_abort) return;
+      if (rec.outcome == TXO_RUNNING) begin
+        rec.outcome = TXO_ABORTED;
+        rec.cause   = rec.slice_cause;
+      end
+      tx_discard();
+    end else begin
+      sb.error($sformatf("core %0d: Commit answered status %0d", id, rec.commit_status));
+      rec.outcome = TXO_ABORTED;
+      tx_discard();
+    end
+    tx_close();
+  endfunction
+
+  function void tx_close();
+    snp_ent_t held[$];
+    tx.rec.t_end = now;
+    sb.tx.end_tx(tx.rec);
+    tx.state = TXS_IDLE;
+    tx.read_set.delete();
+    tx.write_set.delete();
+    tx.written.delete();
+    held = tx_held;
+    tx_held.delete();
+    foreach (held[i]) do_snoop(held[i].f);
+  endfunction
+
+  // Comp to TxBegin, Commit or a core Abort
+  function void recv_ctl(bhn_req r, rsp_flit_t f);
+    logic [3:0] op;
+    logic [1:0] status;
+    bhn_tx_rec rec;
+    op     = f[`BHN_RSP_OP];
+    status = f[`BHN_RSP_STATUS];
+    rec    = r.txrec;
+    finish(r);
+    tx.here_owed--;
+    if (op != `BHN_RSP_COMP) begin
+      sb.error($sformatf("core %0d: %s answered op %0h", id, op_name(r.op), op));
+      return;
+    end
+    case (r.op)
+      `BHN_OP_TX_BEGIN: begin
+        rec.begin_status = int'(status);
+        if (status == `BHN_ST_OK) return;
+        if (status == `BHN_ST_NOTSUP) sb.tx.notsup++;
+        else sb.error($sformatf("core %0d: TxBegin answered status %0d", id, status));
+
+        // no transaction was recorded, so the epoch stays
+        rec.outcome   = TXO_NOTSUP;
+        tx.next_epoch = rec.epoch;
+        tx.state      = TXS_DEAD;
+        tx.skip       = 1'b1;
+        tx.remote_at  = now;
+      end
+      `BHN_OP_COMMIT: begin
+        rec.commit_status = int'(status);
+        if ((status != `BHN_ST_OK) && (status != `BHN_ST_FAIL))
+          sb.error($sformatf("core %0d: Commit answered status %0d", id, status));
+      end
+      default: begin
+        if (status != `BHN_ST_OK)
+          sb.error($sformatf("core %0d: Abort answered status %0d", id, status));
+      end
+    endcase
+  endfunction
+
+  // Comp to a transactional request (table of section 8.4)
+  function void recv_tx_comp(bhn_req r, rsp_flit_t f);
+    logic     [1:0] status;
+    line_t          l;
+    bit             live;
+    core_op_t       again;
+    status = f[`BHN_RSP_STATUS];
+    l      = r.line;
+    live   = tx_req_live(r);
+    reads_out--;
+    sb.tx.dec_close(r.dec, status == `BHN_ST_OK, r.contended);
+
+    // A request type not built yet ends the transaction by a self-abort, so
+    // TxBegin, Commit and Abort keep running. The test fails at its end.
+    if (status == `BHN_ST_NOTSUP) begin
+      sb.tx.notsup_req++;
+      finish(r);
+      if (live) tx_kill(TXO_SELF, `BHN_CAUSE_SELF, 1'b1);
+      return;
+    end
+    if ((r.op == `BHN_OP_TX_READ_SH) || (r.op == `BHN_OP_TX_READ_UN)) begin
+      if (status != `BHN_ST_FAIL) begin
+        sb.error($sformatf("core %0d: %s %h answered Comp status %0d", id, op_name(r.op), l, status
+                 ));
+        finish(r);
+        return;
+      end
+
+      // a failed data read means the transaction has aborted here
+      finish(r);
+      if (live) begin
+        tx.rec.fail_seen    = 1'b1;
+        tx.need_slice_abort = !tx.rec.slice_abort;
+        if (tx.rec.slice_abort) tx_kill(TXO_ABORTED, tx.rec.slice_cause, 1'b0);
+        else begin
+          tx_discard();
+          tx.state = TXS_DEAD;
+          tx.skip  = 1'b1;
+          if (tx.rec.t_abort < 0) tx.rec.t_abort = now;
+        end
+      end
+      return;
+    end
+
+    // TxRegRead, TxRegWrite
+    again.kind      = (r.op == `BHN_OP_TX_REG_WRITE) ? OP_TX_STORE : OP_TX_LOAD;
+    again.line      = l;
+    again.data_read = 1'b1;
+    if (status == `BHN_ST_OK) begin
+      if ((r.op == `BHN_OP_TX_REG_WRITE) && (f[`BHN_RSP_STATE] != `BHN_CS_E))
+        sb.error($sformatf("core %0d: TxRegWrite OK with state %0d", id, f[`BHN_RSP_STATE]));
+      if ((r.op == `BHN_OP_TX_REG_READ) && (f[`BHN_RSP_STATE] != `BHN_CS_I))
+        sb.error($sformatf("core %0d: TxRegRead OK with state %0d", id, f[`BHN_RSP_STATE]));
+      send_ack(r);
+      if (r.discard) begin
+        if (state(l) != CL_I) set_st(l, CL_I);
+        dat.delete(l);
+      end else if (state(l) == CL_I) begin
+        // copy invalidated meanwhile: the grant counts as failed
+        if (live) op_q.push_front(again);
+      end else if (live) begin
+        if (r.op == `BHN_OP_TX_REG_WRITE) begin
+          set_st(l, CL_E);
+          last_grant[l] = CL_E;
+          sb.note_single_owner(l);
+        end
+        tx_register(l, r.op == `BHN_OP_TX_REG_WRITE);
+        if (r.store_after) spec_store(l);
+      end
+    end else if (status == `BHN_ST_FAIL) begin
+      finish(r);
+      if (live) op_q.push_front(again);
+    end else begin
+      sb.error($sformatf("core %0d: %s %h answered status %0d", id, op_name(r.op), l, status));
+      finish(r);
+    end
+  endfunction
+
+  // Abort from the slice (section 9.6)
+  function void recv_abort(snp_flit_t f);
+    logic       [3:0] cause;
+    int               ep;
+    bhn_tx_rec        r;
+    bhn_tx_rec        prev;
+    abort_ent_t       a;
+    line_t            touched[$];
+    cause   = f[`BHN_SNP_CAUSE];
+    ep      = int'(f[`BHN_SNP_EPOCH]);
+    a.t     = now;
+    a.cause = cause;
+    a.epoch = ep;
+    abort_log.push_back(a);
+    aack_q.push_back(now + longint'(cfg.abort_ack_delay));
+    if ((cause != `BHN_CAUSE_CONFLICT) && (cause != `BHN_CAUSE_CAPACITY) &&
+        (cause != `BHN_CAUSE_ATOMIC) && (cause != `BHN_CAUSE_DMA))
+      sb.error($sformatf("core %0d: Abort with cause %0d", id, cause));
+    if ((cause == `BHN_CAUSE_ATOMIC) || (cause == `BHN_CAUSE_DMA))
+      sb.error($sformatf("core %0d: Abort cause %0d with no far atomic or DMA access", id, cause));
+
+    // An Abort for the epoch before may still arrive after the core ended
+    // that transaction by its own Abort and began the next
+    r    = tx_last();
+    prev = (tx_hist.size() > 1) ? tx_hist[tx_hist.size()-2] : null;
+    if ((r != null) && (r.epoch != ep || r.outcome == TXO_NOTSUP) && (prev != null) &&
+        (prev.epoch == ep) && prev.core_abort && !prev.slice_abort)
+      r = prev;
+    if ((r == null) || (r.outcome == TXO_NOTSUP)) begin
+      sb.error($sformatf("core %0d: Abort epoch %0d cause %0d with no transaction", id, ep, cause));
+      return;
+    end
+    if (r.epoch != ep) begin
+      sb.error($sformatf(
+               "core %0d: Abort epoch %0d, its transaction runs in epoch %0d", id, ep, r.epoch));
+      return;
+    end
+    if (r.slice_abort) begin
+      sb.error($sformatf("core %0d: second Abort for epoch %0d", id, ep));
+      return;
+    end
+    if (r.outcome == TXO_COMMITTED) begin
+      sb.error($sformatf("core %0d: Abort for epoch %0d after it committed", id, ep));
+      return;
+    end
+    if (r.commit_status == int'(`BHN_ST_OK))
+      sb.error($sformatf("core %0d: Abort for epoch %0d after Commit was answered OK", id, ep));
+    r.slice_abort = 1'b1;
+    r.slice_cause = cause;
+    if (r.t_abort < 0) r.t_abort = now;
+    foreach (tx.touched[l]) touched.push_back(l);
+    sb.tx.slice_abort(r, cause, touched);
+    sb.note($sformatf("core %0d Abort epoch %0d cause %0d", id, ep, cause));
+    if ((r != tx.rec) || (r.outcome != TXO_RUNNING)) return;
+
+    case (tx.state)
+      TXS_BEGIN, TXS_LIVE: tx_kill(TXO_ABORTED, cause, 1'b0);
+      TXS_COMMIT: begin
+        // Commit already sent, so no Abort goes to the other slices
+        r.outcome = TXO_ABORTED;
+        r.cause   = cause;
+        tx_discard();
+      end
+      TXS_DEAD: begin
+        r.outcome = TXO_ABORTED;
+        r.cause   = cause;
+        if (tx.remote_at < now + longint'(cfg.remote_lat))
+          tx.remote_at = now + longint'(cfg.remote_lat);
+      end
+      default: ;
+    endcase
   endfunction
 
   // ==========================================================================
@@ -645,10 +1291,44 @@ class bhn_core;
     line_data_t        d;
     bit                dirty;
     bit                fwd;
-    op    = f[`BHN_SNP_OP];
-    addr  = f[`BHN_SNP_ADDR];
-    l     = addr[47:6];
-    htag  = int'(f[`BHN_SNP_TAG]);
+    op   = f[`BHN_SNP_OP];
+    addr = f[`BHN_SNP_ADDR];
+    l    = addr[47:6];
+    htag = int'(f[`BHN_SNP_TAG]);
+
+    // lines written by a committing transaction answer once every slice has
+    // answered the Commit
+    if ((tx.state == TXS_COMMIT) && tx.write_set.exists(l)) begin
+      snp_ent_t e;
+      e.f = f;
+      e.t = now;
+      tx_held.push_back(e);
+      sb.trace(l, $sformatf("core %0d holds snoop op %0d until its Commit is answered", id, op));
+      return;
+    end
+    if (htag >= 128) sb.tx.note_evidence(id, 1'b1);
+
+    // A live speculatively written line never leaves as data. Only a
+    // back-invalidation may reach it, because a losing writer is dropped
+    // from the entry without a snoop.
+    if (tx_running() && (tx.rec != null) && (tx.rec.outcome == TXO_RUNNING) && tx.write_set.exists(
+            l
+        )) begin
+      if (htag < 128)
+        sb.error(
+            $sformatf(
+            "core %0d: snoop op %0d tag %0d for %h, a line of its live write set", id, op, htag, l
+            ));
+      tx_doom($sformatf("a snoop of its write-set line %h", l));
+      if (op < 4) snp_seen[op[1:0]]++;
+      sb.snoop_seen(l, int'(op), htag);
+      if (state(l) != CL_I) set_st(l, CL_I);
+      dat.delete(l);
+      tx.write_set.delete(l);
+      tx.written.delete(l);
+      mesh.send_rsp(id, mk_rsp(`BHN_RSP_SNP_RESP, id, htag, `BHN_CS_I, 1'b0, 1'b0, {l, 6'b0}));
+      return;
+    end
     in_wb = wb_st.exists(l);
     cur   = in_wb ? wb_st[l] : state(l);
     d     = in_wb ? wb_dat[l] : (dat.exists(l) ? dat[l] : '0);
@@ -689,8 +1369,15 @@ class bhn_core;
         id, mk_rsp(
         `BHN_RSP_SNP_RESP, id, htag, (nxt == CL_I) ? `BHN_CS_I : `BHN_CS_S, fwd, dirty, {l, 6'b0}));
 
+    if ((nxt == CL_I) && (cur != CL_I) && tx_running() && tx.read_set.exists(
+            l
+        ) && (tx.state != TXS_COMMIT))
+      tx_doom($sformatf("the invalidation of its read-set line %h", l));
     if (nxt != cur) begin
-      if (busy.exists(l) && pend.exists(busy[l])) pend[busy[l]].snooped = 1'b1;
+      if (busy.exists(l) && pend.exists(busy[l])) begin
+        pend[busy[l]].snooped = 1'b1;
+        if (nxt == CL_I) pend[busy[l]].lost = 1'b1;
+      end
       if (in_wb) wb_st[l] = nxt;
       else set_st(l, nxt);
     end

@@ -53,6 +53,13 @@ class bhn_env;
     return 1'b1;
   endfunction
 
+  // Idle except for live transactions that wait for the test
+  function bit settled();
+    if (!mesh.idle() || !mem.idle()) return 1'b0;
+    foreach (cores[i]) if (!cores[i].settled()) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function longint last_move();
     return (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
   endfunction
@@ -89,13 +96,17 @@ class bhn_env;
         s = {
           s,
           $sformatf(
-              "\n  core %0d: ops %0d pend %0d retry %0d snp %0d ack %0d",
+              "\n  core %0d: ops %0d pend %0d retry %0d snp %0d ack %0d tx %0d out %0d owed %0d held %0d",
               i,
               cores[i].op_q.size(),
               cores[i].pend.num(),
               cores[i].retry_q.size(),
               cores[i].snp_q.size(),
-              cores[i].ack_q.size()
+              cores[i].ack_q.size(),
+              cores[i].tx.state,
+              cores[i].tx.out,
+              cores[i].tx.here_owed,
+              cores[i].tx_held.size()
           )
         };
         foreach (cores[i].pend[t])

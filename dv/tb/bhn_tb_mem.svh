@@ -230,6 +230,7 @@ class bhn_axi_mem;
       b.err  = wr_err.exists(a.line);
       b.line = a.line;
       b.d    = d;
+      sb.check_written(a.line, d);
       writes++;
       if (b.err) writes_err++;
       b_q.push_back(b);

@@ -321,6 +321,10 @@ class bhn_mesh;
     logic [63:0] tgt;
     logic [47:0] addr;
     tgt = f[`BHN_SNP_TGT];
+    if (f[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
+      deliver_abort(f);
+      return;
+    end
     sb.snoops++;
     if (f[`BHN_SNP_TAG] >= 128) sb.evict_snoops++;
     if (tgt == 0) sb.error("snoop with an empty target vector");
@@ -330,14 +334,42 @@ class bhn_mesh;
 
     // fields a snoop does not use are zero (interface specification 6.4)
     if ((f[`BHN_SNP_CAUSE] != 0) || (f[`BHN_SNP_EPOCH] != 0))
-      sb.error($sformatf("snoop op %0h carries cause %0h epoch %0h", f[`BHN_SNP_OP],
-                         f[`BHN_SNP_CAUSE], f[`BHN_SNP_EPOCH]));
+      sb.error($sformatf(
+               "snoop op %0h carries cause %0h epoch %0h",
+               f[`BHN_SNP_OP],
+               f[`BHN_SNP_CAUSE],
+               f[`BHN_SNP_EPOCH]
+               ));
     if ((f[`BHN_SNP_OP] == `BHN_SNP_INV) && ((f[`BHN_SNP_RQ_NODE] != 0) || (f[`BHN_SNP_RQ_TAG] != 0)))
-      sb.error($sformatf("SnpInv carries requester %0d tag %0d", f[`BHN_SNP_RQ_NODE],
-                         f[`BHN_SNP_RQ_TAG]));
+      sb.error($sformatf(
+               "SnpInv carries requester %0d tag %0d", f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG]));
     for (int i = 0; i < 64; i++) begin
       if (tgt[i]) begin
         if (i >= cfg.num_cores) sb.error($sformatf("snoop to core %0d out of range", i));
+        else cores[i].recv_snp(f);
+      end
+    end
+  endfunction
+
+  // Abort: fields other than the target vector, cause and epoch are zero
+  // (section 6.4)
+  function void deliver_abort(snp_flit_t f);
+    logic [63:0] tgt;
+    tgt = f[`BHN_SNP_TGT];
+    sb.tx_aborts++;
+    if (tgt == 0) sb.error("Abort with an empty target vector");
+    if ((f[`BHN_SNP_TAG] != 0) || (f[`BHN_SNP_ADDR] != 0) || (f[`BHN_SNP_RQ_NODE] != 0) ||
+        (f[`BHN_SNP_RQ_TAG] != 0))
+      sb.error($sformatf(
+               "Abort carries tag %0d addr %h requester %0d tag %0d",
+               f[`BHN_SNP_TAG],
+               f[`BHN_SNP_ADDR],
+               f[`BHN_SNP_RQ_NODE],
+               f[`BHN_SNP_RQ_TAG]
+               ));
+    for (int i = 0; i < 64; i++) begin
+      if (tgt[i]) begin
+        if (i >= cfg.num_cores) sb.error($sformatf("Abort to core %0d out of range", i));
         else cores[i].recv_snp(f);
       end
     end

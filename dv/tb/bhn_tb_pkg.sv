@@ -6,6 +6,7 @@
 package bhn_tb_pkg;
 
   `include "bhn_tb_util.svh"
+  `include "bhn_tb_tx.svh"
   `include "bhn_tb_sb.svh"
   `include "bhn_tb_core.svh"
   `include "bhn_tb_mesh.svh"

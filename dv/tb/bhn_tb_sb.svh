@@ -31,6 +31,14 @@ class bhn_req;
   logic       [ 1:0] dstatus;
   longint            t_issue;
 
+  // transactions
+  bit                ctl;
+  bit                discard;
+  bit                lost;
+  bhn_tx_rec         txrec;
+  bhn_tx_iv          iv;
+  bhn_tx_dec         dec;
+
   // reference model view at issue
   int                core;
   bit                contended;
@@ -47,44 +55,53 @@ endclass
 // Reference model and scoreboard
 // ============================================================================
 class bhn_sb;
-  bhn_cfg     cfg;
-  bhn_rng     rng;
-  longint     now;
+  bhn_cfg      cfg;
+  bhn_rng      rng;
+  longint      now;
 
   // ==========================================================================
   // Golden line image
   // ==========================================================================
   // The golden value of a line is the last value stored by any core, or the
   // memory image where no core has stored since the last reset.
-  line_data_t golden            [line_t];
-  bit         no_check          [line_t];
+  line_data_t  golden            [line_t];
+  bit          no_check          [line_t];
 
   // ==========================================================================
   // Result counters
   // ==========================================================================
-  int         errors;
-  int         max_errors                  = 20;
-  int         fills;
-  int         fills_err;
-  int         loads;
-  int         stores;
-  int         retries;
-  int         grants;
-  int         credit_returns;
-  int         evict_snoops;
-  int         snoops;
-  int         notsup;
-  int         upgrade_fail;
-  int         upgrade_fail_held;
-  int         wb_nodata;
-  longint     fill_latency;
-  longint     to_ar_latency;
-  longint     from_r_latency;
-  int         mem_fills;
+  int          errors;
+  int          max_errors                  = 20;
+  int          fills;
+  int          fills_err;
+  int          loads;
+  int          stores;
+  int          retries;
+  int          grants;
+  int          credit_returns;
+  int          evict_snoops;
+  int          snoops;
+  int          notsup;
+  int          tx_aborts;
+  int          upgrade_fail;
+  int          upgrade_fail_held;
+  int          wb_nodata;
+  longint      fill_latency;
+  longint      to_ar_latency;
+  longint      from_r_latency;
+  int          mem_fills;
+
+  bhn_tx_model tx;
+
+  // Lines that a transaction has touched since reset. Spec writers leave the
+  // holder set without a snoop, so the decision table of plain requests is
+  // not predicted on them.
+  bit          tx_line           [line_t];
 
   function new(bhn_cfg cfg, bhn_rng rng);
     this.cfg = cfg;
     this.rng = rng;
+    tx       = new(this, cfg);
   endfunction
 
   function void clear_counts();
@@ -100,6 +117,7 @@ class bhn_sb;
     evict_snoops       = 0;
     snoops             = 0;
     notsup             = 0;
+    tx_aborts          = 0;
     upgrade_fail       = 0;
     upgrade_fail_held  = 0;
     wb_nodata          = 0;
@@ -107,6 +125,7 @@ class bhn_sb;
     to_ar_latency      = 0;
     from_r_latency     = 0;
     mem_fills          = 0;
+    tx.clear_counts();
   endfunction
 
   function void error(string msg);
@@ -141,9 +160,36 @@ class bhn_sb;
     line_data_t d;
     d         = rng.line_data();
     golden[l] = d;
+    history[l].push_back(d);
     stores++;
     trace(l, $sformatf("core %0d stores %h..", core, d[63:0]));
     return d;
+  endfunction
+
+  // Data committed by a transaction
+  function void commit_store(int core, line_t l, line_data_t d);
+    golden[l] = d;
+    history[l].push_back(d);
+    stores++;
+    trace(l, $sformatf("core %0d commits %h..", core, d[63:0]));
+  endfunction
+
+  // Every value a line has held since the last reset, so a memory write of
+  // data that was never committed (a speculative store) is caught when it
+  // happens, even if a later write hides it
+  line_data_t history[line_t] [$];
+  bit         imaged [line_t];
+
+  function void check_written(line_t l, line_data_t d);
+    line_data_t q[$];
+    if (no_check.exists(l)) return;
+    if (!imaged.exists(l) && (d === init_pattern(l))) return;
+    if (history.exists(l)) begin
+      q = history[l];
+      foreach (q[i]) if (q[i] === d) return;
+    end
+    error($sformatf("memory write of line %h carries data %h.. that no core committed", l, d[63:0]
+          ));
   endfunction
 
   function void check_value(int core, line_t l, line_data_t d, string what);
@@ -158,7 +204,13 @@ class bhn_sb;
   // Memory image becomes the golden image after a reset of the whole system
   function void reload(ref line_data_t image[line_t]);
     golden.delete();
-    foreach (image[l]) golden[l] = image[l];
+    history.delete();
+    imaged.delete();
+    foreach (image[l]) begin
+      golden[l] = image[l];
+      imaged[l] = 1'b1;
+      history[l].push_back(image[l]);
+    end
   endfunction
 
   // ==========================================================================
@@ -184,6 +236,17 @@ class bhn_sb;
       own_mask[l]   = o;
     end
     note_sharers(l);
+
+    // A speculatively owned copy may overlap a grant to another core when
+    // the slice has already aborted its transaction, and the Abort is still
+    // on its way. The conflict model then requires that transaction not to
+    // commit, so such copies are left out here.
+    for (int c = 0; c < cfg.num_cores; c++) begin
+      if (v[c] && tx.spec_owned(c, l)) begin
+        v[c] = 1'b0;
+        o[c] = 1'b0;
+      end
+    end
     if ((o != 0) && ($countones(v) > 1))
       error($sformatf(
             "line %h: owner %h while valid in %h (core %0d went to %0d)", l, o, v, core, st));
@@ -268,6 +331,8 @@ class bhn_sb;
     active.delete();
     coarse.delete();
     named.delete();
+    tx_line.delete();
+    tx.reset();
   endfunction
 
   // ==========================================================================
@@ -299,7 +364,8 @@ class bhn_sb;
     active[r.line].push_back(r);
 
     // a read may be decided at any time from now on
-    if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE)) begin
+    if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE) ||
+        (r.op == `BHN_OP_TX_READ_SH) || (r.op == `BHN_OP_TX_READ_UN)) begin
       named[r.line] = (named.exists(r.line) ? named[r.line] : '0) | self;
       note_sharers(r.line);
     end
@@ -346,6 +412,7 @@ class bhn_sb;
     named[l] = n;
     if ((cfg.sharer_fmt == 0) && ($countones(n) >= 4)) begin
       coarse[l] = 1'b1;
+      tx.coarse_seen[l] = 1'b1;
       if (active.exists(l)) begin
         bhn_req q[$];
         q = active[l];
@@ -368,7 +435,7 @@ class bhn_sb;
   function void decide(bhn_req r, logic [1:0] grant);
     int    inv;
     string what;
-    if (r.contended || r.raw) return;
+    if (r.contended || r.raw || tx_line.exists(r.line)) return;
     what = $sformatf(
         "core %0d %s %h (holders %h owner %h)",
         r.core,

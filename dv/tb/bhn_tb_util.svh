@@ -12,6 +12,7 @@
 /* verilator lint_off DECLFILENAME */
 
 typedef logic [`BHN_LINE_W-1:0] line_t;
+typedef line_t line_q_t[$];
 typedef logic [511:0] line_data_t;
 typedef logic [`BHN_REQ_W-1:0] req_flit_t;
 typedef logic [`BHN_RSP_W-1:0] rsp_flit_t;
@@ -29,7 +30,12 @@ typedef enum int {
   OP_LOAD,
   OP_STORE,
   OP_WCLEAN,
-  OP_FLUSH
+  OP_FLUSH,
+  OP_TX_BEGIN,
+  OP_TX_LOAD,
+  OP_TX_STORE,
+  OP_TX_COMMIT,
+  OP_TX_ABORT
 } op_kind_e;
 
 // ============================================================================
@@ -85,33 +91,40 @@ class bhn_cfg;
   int slice_id;
 
   // mesh
-  int mesh_lat        = 4;
-  int credit_lat      = 1;
-  int snp_depth       = 4;
-  int rsp_depth       = 4;
-  int dat_depth       = 4;
-  int bp_req          = 0;
-  int bp_rsp_in       = 0;
-  int bp_dat_in       = 0;
-  int bp_snp          = 0;
-  int bp_rsp_out      = 0;
-  int bp_dat_out      = 0;
+  int mesh_lat            = 4;
+  int credit_lat          = 1;
+  int snp_depth           = 4;
+  int rsp_depth           = 4;
+  int dat_depth           = 4;
+  int bp_req              = 0;
+  int bp_rsp_in           = 0;
+  int bp_dat_in           = 0;
+  int bp_snp              = 0;
+  int bp_rsp_out          = 0;
+  int bp_dat_out          = 0;
 
   // memory
-  int mem_lat         = 120;
-  int mem_bp          = 0;
-  int mem_jitter      = 0;
+  int mem_lat             = 120;
+  int mem_bp              = 0;
+  int mem_jitter          = 0;
 
   // cores
-  int capacity        = 8;
-  int max_reads       = 2;
-  int snp_delay       = 0;
-  int ack_delay       = 0;
-  int crd_ret_pct     = 0;
-  int wb_clean_pct    = 0;
+  int capacity            = 8;
+  int max_reads           = 2;
+  int snp_delay           = 0;
+  int ack_delay           = 0;
+  int crd_ret_pct         = 0;
+  int wb_clean_pct        = 0;
+
+  // transactions
+  int remote_lat          = 6;
+  int abort_ack_delay     = 0;
+  int tx_split_pct        = 0;
+  int tx_remote_abort_pct = 0;
+  int ts_base             = 0;
 
   // progress
-  int wd_limit        = 20000;
+  int wd_limit            = 20000;
 
   // extra REQ and RSP latency of single cores
   int req_extra[int];
@@ -186,13 +199,41 @@ endfunction
 
 function automatic string op_name(logic [4:0] op);
   case (op)
-    `BHN_OP_READ_SHARED: return "ReadShared";
-    `BHN_OP_READ_UNIQUE: return "ReadUnique";
-    `BHN_OP_UPGRADE:     return "Upgrade";
-    `BHN_OP_WRITE_BACK:  return "WriteBack";
-    `BHN_OP_WRITE_CLEAN: return "WriteClean";
-    `BHN_OP_EVICT:       return "Evict";
-    `BHN_OP_CREDIT_RET:  return "CreditReturn";
-    default:             return $sformatf("op%0h", op);
+    `BHN_OP_READ_SHARED:  return "ReadShared";
+    `BHN_OP_READ_UNIQUE:  return "ReadUnique";
+    `BHN_OP_UPGRADE:      return "Upgrade";
+    `BHN_OP_WRITE_BACK:   return "WriteBack";
+    `BHN_OP_WRITE_CLEAN:  return "WriteClean";
+    `BHN_OP_EVICT:        return "Evict";
+    `BHN_OP_TX_READ_SH:   return "TxReadShared";
+    `BHN_OP_TX_READ_UN:   return "TxReadUnique";
+    `BHN_OP_TX_REG_READ:  return "TxRegRead";
+    `BHN_OP_TX_REG_WRITE: return "TxRegWrite";
+    `BHN_OP_TX_BEGIN:     return "TxBegin";
+    `BHN_OP_COMMIT:       return "Commit";
+    `BHN_OP_ABORT:        return "Abort";
+    `BHN_OP_CREDIT_RET:   return "CreditReturn";
+    default:              return $sformatf("op%0h", op);
   endcase
+endfunction
+
+function automatic bit is_tx_req(logic [4:0] op);
+  return (op == `BHN_OP_TX_READ_SH) || (op == `BHN_OP_TX_READ_UN) || (op == `BHN_OP_TX_REG_READ) ||
+      (op == `BHN_OP_TX_REG_WRITE);
+endfunction
+
+// Write class of section 9.2 among the requests a core agent sends
+function automatic bit is_write_req(logic [4:0] op);
+  return (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE) || (op == `BHN_OP_TX_READ_UN) ||
+      (op == `BHN_OP_TX_REG_WRITE);
+endfunction
+
+// Transaction a is older than b: (ts_b - ts_a) as a signed 32-bit number is
+// positive, and equal timestamps go to the lower core
+function automatic bit tx_older(bit [31:0] ts_a, int core_a, bit [31:0] ts_b, int core_b);
+  int signed diff;
+  diff = int'(ts_b - ts_a);
+  if (diff > 0) return 1'b1;
+  if (diff == 0) return core_a < core_b;
+  return 1'b0;
 endfunction

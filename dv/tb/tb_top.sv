@@ -315,6 +315,7 @@ module tb;
     if (env != null && models_on) begin
       env.now    = cycle;
       env.sb.now = cycle;
+      env.sb.tx.now = cycle;
       if (!rst_n) begin
         if (!in_reset) env.reset();
         in_reset = 1'b1;
@@ -352,7 +353,7 @@ module tb;
         m_axi_bresp   <= env.mem.o_bresp;
 
         // progress watchdog
-        if (!wd_fired && !env.idle() && (cycle - env.last_move() > longint'(cfg.wd_limit))) begin
+        if (!wd_fired && !env.settled() && (cycle - env.last_move() > longint'(cfg.wd_limit))) begin
           wd_fired = 1'b1;
           env.sb.error($sformatf(
                        "watchdog: no progress for %0d cycles\n%s", cfg.wd_limit, env.pending_text()
@@ -772,7 +773,17 @@ module tb;
     end
   end
 
+  // ==========================================================================
+  // Probe of the top-level checker
+  // ==========================================================================
+  // Worst Abort latency the bound checker has seen, -1 while the checker is
+  // not part of the design
+  integer dut_abort_latency_worst = -1;
+  // always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
+
   `include "bhn_tests.svh"
+  `include "bhn_tests_tx.svh"
+  `include "bhn_tests_txd.svh"
 
   // ==========================================================================
   // Test selection and result
@@ -848,6 +859,11 @@ module tb;
         "SUMMARY retries %0d grants %0d returned %0d notsup %0d upgrade fail %0d (held %0d) wb no data %0d",
         env.sb.retries, env.sb.grants, env.sb.credit_returns, env.sb.notsup, env.sb.upgrade_fail,
         env.sb.upgrade_fail_held, env.sb.wb_nodata);
+    $display(
+        "SUMMARY transactions %0d committed %0d split %0d Aborts received %0d (flits %0d) unexplained %0d older-wins checks %0d decisions %0d",
+        env.sb.tx.recs.size(), env.sb.tx.commits, env.sb.tx.splits, env.sb.tx.aborts_rcvd,
+        env.sb.tx_aborts, env.sb.tx.unexplained, env.sb.tx.older_checked,
+        env.sb.tx.decisions_checked);
     $display("SUMMARY memory reads %0d (error %0d) writes %0d (error %0d) stray RSP %0d",
              env.mem.reads, env.mem.reads_err, env.mem.writes, env.mem.writes_err,
              env.mesh.stray_rsp);
