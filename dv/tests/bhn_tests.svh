@@ -8,6 +8,16 @@
 // ============================================================================
 // Helpers
 // ============================================================================
+// Register offsets of the flush and error-log tests
+localparam logic [11:0] REG_STATUS = 12'h008;
+localparam logic [11:0] REG_FLUSH = 12'h014;
+localparam logic [11:0] REG_IRQ_ENABLE = 12'h018;
+localparam logic [11:0] REG_IRQ_STATUS = 12'h01c;
+localparam logic [11:0] REG_ERR_INFO = 12'h020;
+localparam logic [11:0] REG_ERR_CLEAR = 12'h02c;
+localparam logic [11:0] REG_CNT_LOOKUPS = 12'h048;
+localparam logic [11:0] REG_CNT_EVICTIONS = 12'h04c;
+
 function automatic line_t ln(int set, int tag_value);
   return cfg.make_line(set, tag_value);
 endfunction
@@ -1196,20 +1206,18 @@ task automatic t_malformed();
 endtask
 
 task automatic t_notsup();
-  logic [4:0] ops[$];
-  int         n;
+  int n;
   start();
-  // transactional opcodes and far atomics are contiguous
-  for (int o = int'(`BHN_OP_TX_READ_SH); o <= int'(`BHN_OP_ABORT); o++) ops.push_back(5'(o));
+  // far atomics are contiguous
   n = 0;
-  foreach (ops[k]) begin
-    env.cores[k%NUM_CORES].raw_req(ops[k], k % NUM_CORES, 220 + k, {ln(810 + k, 1), 6'b0}, 1'b0);
+  for (int o = int'(`BHN_OP_ATOM_SWAP); o <= int'(`BHN_OP_ATOM_XOR); o++) begin
+    env.cores[n%NUM_CORES].raw_req(5'(o), n % NUM_CORES, 220 + n, {ln(810 + n, 1), 6'b0}, 1'b0);
     n++;
   end
   wait_idle();
   if (env.sb.notsup != n)
-    env.sb.error($sformatf("%0d NOTSUP answers for %0d requests", env.sb.notsup, n));
-  expect_error_log(`BHN_ERR_NOT_SUPPORT, 0, 2'd0, "transactional opcode", 1'b0);
+    env.sb.error($sformatf("%0d NOTSUP answers for %0d far atomics", env.sb.notsup, n));
+  expect_error_log(`BHN_ERR_NOT_SUPPORT, 0, 2'd0, "far atomic", 1'b0);
   finish_common(1'b0);
 endtask
 
@@ -1253,6 +1261,832 @@ task automatic t_dma_slverr();
   dma_write({ln(830, 1), 6'b0}, resp);
   if (resp != `BHN_AXI_SLVERR) env.sb.error($sformatf("DMA write answered %0d", resp));
   finish_common(1'b0);
+endtask
+
+// ============================================================================
+// Error log
+// ============================================================================
+// Error events of the log tests
+typedef enum int {
+  EV_REQ,
+  EV_RSP,
+  EV_DAT,
+  EV_AXI
+} err_event_e;
+
+typedef struct {
+  err_event_e  kind;
+  int          core;
+  logic [3:0]  code;
+  logic [1:0]  chan;
+  logic [47:0] addr;
+} err_event_t;
+
+int err_tag = 0;
+
+// Raise one event from a core: a reserved REQ opcode, a CompAck that matches
+// no request, or a WriteData line whose tag waits for no data
+function automatic err_event_t raise_error(err_event_e kind, int core, line_t l);
+  err_event_t e;
+  e.kind = kind;
+  e.core = core;
+  case (kind)
+    EV_REQ: begin
+      e.code = `BHN_ERR_BAD_OPCODE;
+      e.chan = 2'd0;
+      e.addr = {l, 6'b0};
+      env.cores[core].raw_req(5'h1f, core, 240 + err_tag, e.addr, 1'b0);
+      err_tag = (err_tag + 1) % 16;
+    end
+    EV_RSP: begin
+      e.code = `BHN_ERR_UNEXP_RSP;
+      e.chan = 2'd1;
+      e.addr = {l, 6'b0};
+      env.mesh.send_rsp(core, mk_rsp(`BHN_RSP_COMP_ACK, core, 9, `BHN_CS_I, 1'b0, 1'b0, e.addr));
+    end
+    default: begin
+      e.code = `BHN_ERR_UNEXP_DAT;
+      e.chan = 2'd2;
+      e.addr = '0;
+      for (int b = 0; b < 2; b++)
+      env.mesh.send_dat(core, mk_dat(`BHN_DAT_WRITE_DATA, core, 99, b[0], `BHN_ST_OK, `BHN_CS_I, '0
+                        ));
+    end
+  endcase
+  return e;
+endfunction
+
+function automatic bit err_matches(logic [31:0] info, logic [47:0] addr, err_event_t e);
+  return (info[5:2] == e.code) && (info[11:6] == 6'(e.core)) && (info[13:12] == e.chan) &&
+      (addr == e.addr);
+endfunction
+
+task automatic read_error_log(output logic [31:0] info, output logic [47:0] addr);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  apb_read(REG_ERR_INFO, info);
+  apb_read(12'h024, lo);
+  apb_read(12'h028, hi);
+  addr = {hi[15:0], lo};
+endtask
+
+// The log holds one of the events given, with overflow as expected, and
+// IRQ_STATUS[0] is set
+task automatic expect_logged(err_event_t q[$], bit overflow, string what);
+  logic [31:0] info;
+  logic [31:0] d;
+  logic [47:0] addr;
+  bit          found;
+  read_error_log(info, addr);
+  found = 1'b0;
+  foreach (q[i]) if (err_matches(info, addr, q[i])) found = 1'b1;
+  if (!info[0]) env.sb.error($sformatf("%s: error log empty", what));
+  else if (!found)
+    env.sb.error($sformatf(
+                 "%s: log holds code %0d node %0d channel %0d addr %h, none of the %0d events",
+                 what,
+                 info[5:2],
+                 info[11:6],
+                 info[13:12],
+                 addr,
+                 q.size()
+                 ));
+  if (info[1] != overflow)
+    env.sb.error($sformatf("%s: overflow %0d, expected %0d", what, info[1], overflow));
+  apb_read(REG_IRQ_STATUS, d);
+  if (!d[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] clear", what));
+endtask
+
+// Clear the log and IRQ_STATUS[0], and check that no event that was waiting
+// in the slice shows up afterwards
+task automatic clear_error_log(string what);
+  logic [31:0] d;
+  apb_write(REG_ERR_CLEAR, 32'h1);
+  apb_write(REG_IRQ_STATUS, 32'h1);
+  wait_cycles(100);
+  apb_read(REG_ERR_INFO, d);
+  if (d[1:0] != 2'b00)
+    env.sb.error(
+        $sformatf(
+        "%s: log reads valid %0d overflow %0d after ERR_CLEAR with no new event", what, d[0], d[1]
+        ));
+  apb_read(REG_IRQ_STATUS, d);
+  if (d[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] set again with no new event", what));
+endtask
+
+// A read of a line whose memory read answers SLVERR
+function automatic err_event_t axi_read_error(int core, line_t l);
+  err_event_t e;
+  e.kind             = EV_AXI;
+  e.core             = 0;
+  e.code             = `BHN_ERR_AXI_READ;
+  e.chan             = 2'd3;
+  e.addr             = {l, 6'b0};
+  env.mem.rd_err[l]  = 1'b1;
+  env.sb.no_check[l] = 1'b1;
+  op(core, OP_LOAD, l);
+  return e;
+endfunction
+
+// Cycles from raising one event to the first ERR_INFO read that shows it
+task automatic error_latency(bit axi, line_t l, output int took);
+  logic   [31:0] d;
+  longint        from;
+  from = cycle;
+  if (axi) void'(axi_read_error(0, l));
+  else void'(raise_error(EV_REQ, 1, l));
+  do apb_read(REG_ERR_INFO, d); while (!d[0] && (cycle - from < 2000));
+  took = int'(cycle - from);
+  if (!d[0]) env.sb.error("calibration event never reached the error log");
+  wait_idle();
+  clear_error_log("calibration event");
+  if (axi) op(0, OP_FLUSH, l);
+  wait_idle();
+endtask
+
+// Back-to-back events of one unit, with the log clear and with it valid
+task automatic t_err_burst();
+  err_event_t q     [$];
+  err_event_t first;
+  line_t      a;
+  longint     apart;
+  start();
+  a = ln(840, 1);
+
+  // two malformed requests in consecutive cycles
+  watch(a);
+  q.push_back(raise_error(EV_REQ, 0, a));
+  q.push_back(raise_error(EV_REQ, 1, a));
+  wait_cycles(100);
+  watch_on = 1'b0;
+  apart    = -1;
+  if (watch_req.exists(32 * 0 + 'h1f) && watch_req.exists(32 * 1 + 'h1f))
+    apart = watch_req[32*1+'h1f] - watch_req[32*0+'h1f];
+  if (apart != 1)
+    env.sb.error($sformatf("the two malformed requests entered %0d cycles apart, not 1", apart));
+  expect_logged(q[0:0], 1'b1, "two malformed requests");
+  clear_error_log("two malformed requests");
+
+  // the same with the log already holding an event
+  first = raise_error(EV_REQ, 2, ln(841, 1));
+  wait_cycles(100);
+  expect_logged('{first}, 1'b0, "single malformed request");
+  apb_write(REG_IRQ_STATUS, 32'h1);
+  q.delete();
+  for (int c = 0; c < 4; c++) q.push_back(raise_error(EV_REQ, c, ln(842, c)));
+  wait_cycles(100);
+  expect_logged('{first}, 1'b1, "four malformed requests after a logged one");
+  clear_error_log("four malformed requests after a logged one");
+
+  // two stray CompAck flits in consecutive cycles
+  q.delete();
+  q.push_back(raise_error(EV_RSP, 2, ln(843, 1)));
+  q.push_back(raise_error(EV_RSP, 3, ln(843, 2)));
+  wait_cycles(100);
+  expect_logged(q[0:0], 1'b1, "two stray CompAck");
+  clear_error_log("two stray CompAck");
+
+  // two stray WriteData lines, four flits back to back
+  q.delete();
+  q.push_back(raise_error(EV_DAT, 1, a));
+  q.push_back(raise_error(EV_DAT, 2, a));
+  wait_cycles(100);
+  expect_logged(q[0:0], 1'b1, "two stray WriteData lines");
+  clear_error_log("two stray WriteData lines");
+
+  // the next event after a clear is logged whole
+  q.delete();
+  q.push_back(raise_error(EV_RSP, 1, ln(844, 3)));
+  wait_cycles(100);
+  expect_logged(q, 1'b0, "event after ERR_CLEAR");
+  clear_error_log("event after ERR_CLEAR");
+
+  op(4, OP_STORE, ln(845, 1));
+  op(5, OP_LOAD, ln(845, 1));
+  wait_idle();
+  finish_common(1'b0);
+endtask
+
+// Events of two units at offsets of zero to six cycles in both orders, so
+// that some of them reach the log in one cycle, with the log clear and with
+// it valid. Every pair sets overflow and leaves one of its own events logged,
+// or, with the log valid, the event logged before it.
+task automatic t_err_units();
+  err_event_e kinds   [3] [2];
+  err_event_t q       [$];
+  err_event_t first;
+  int         n;
+  int         axi_lat;
+  int         req_lat;
+  start();
+  kinds = '{'{EV_REQ, EV_RSP}, '{EV_REQ, EV_DAT}, '{EV_RSP, EV_DAT}};
+  n     = 0;
+  for (int p = 0; p < 3; p++)
+    for (int gap = -6; gap <= 6; gap++)
+      for (int held = 0; held < 2; held++) begin
+        string what;
+        what = $sformatf(
+            "%s then %s %0d cycles later, log %s",
+            kinds[p][gap<0].name(),
+            kinds[p][gap>=0].name(),
+            (gap < 0) ? -gap : gap,
+            held ? "valid" : "clear"
+        );
+        if (held) begin
+          first = raise_error(EV_REQ, 3, ln(850, n));
+          wait_cycles(100);
+          apb_write(REG_IRQ_STATUS, 32'h1);
+        end
+        q.delete();
+        q.push_back(raise_error(kinds[p][gap<0], 1, ln(851, n)));
+        wait_cycles((gap < 0) ? -gap : gap);
+        q.push_back(raise_error(kinds[p][gap>=0], 2, ln(852, n)));
+        wait_cycles(100);
+        if (held) expect_logged('{first}, 1'b1, what);
+        else expect_logged(q, 1'b1, what);
+        clear_error_log(what);
+        n++;
+      end
+
+  // three units in one step
+  q.delete();
+  q.push_back(raise_error(EV_REQ, 0, ln(853, 1)));
+  q.push_back(raise_error(EV_RSP, 1, ln(853, 2)));
+  q.push_back(raise_error(EV_DAT, 2, ln(853, 3)));
+  wait_cycles(100);
+  expect_logged(q, 1'b1, "three units at once");
+  clear_error_log("three units at once");
+
+  // A memory read error and a malformed request. The time each takes to
+  // reach the log is measured first, and the request is then sent at
+  // offsets around the one that makes the two arrive together.
+  error_latency(1'b1, ln(855, 0), axi_lat);
+  error_latency(1'b0, ln(855, 1), req_lat);
+  env.sb.note(
+      $sformatf(
+      "AXI read error logged after %0d cycles, malformed request after %0d", axi_lat, req_lat));
+  for (int gap = axi_lat - req_lat - 10; gap <= axi_lat - req_lat + 10; gap++) begin
+    string what;
+    line_t l;
+    what = $sformatf("AXI read error and a malformed request %0d cycles later", gap);
+    l    = ln(856, gap + 64);
+    q.delete();
+    if (gap < 0) begin
+      q.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
+      wait_cycles(-gap);
+      q.push_back(axi_read_error(0, l));
+    end else begin
+      q.push_back(axi_read_error(0, l));
+      wait_cycles(gap);
+      q.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
+    end
+    wait_idle();
+    expect_logged(q, 1'b1, what);
+    clear_error_log(what);
+    op(0, OP_FLUSH, l);
+    wait_idle();
+  end
+
+  op(4, OP_STORE, ln(854, 1));
+  op(5, OP_LOAD, ln(854, 1));
+  wait_idle();
+  finish_common(1'b0);
+endtask
+
+// ============================================================================
+// Flush
+// ============================================================================
+// A flush of an I way needs only its own lookup
+localparam int FLUSH_IDLE_LIMIT = 40;
+
+function automatic logic [31:0] flush_word(int set, int way, bit go = 1'b1);
+  return {go, 11'b0, 4'(way), 5'b0, 11'(set)};
+endfunction
+
+// Poll STATUS until flush_busy drops, or limit cycles have passed
+task automatic flush_wait(longint from, int limit, output int took);
+  logic [31:0] d;
+  do apb_read(REG_STATUS, d); while (d[1] && (cycle - from < longint'(limit)));
+  took = d[1] ? -1 : int'(cycle - from);
+endtask
+
+// Start a flush of (set, way) and wait for it. took is the number of cycles
+// from the write to the STATUS read that saw flush_busy low, or -1 while the
+// flush is still busy after limit cycles.
+task automatic flush_way(int set, int way, output int took, input int limit = 20000);
+  longint from;
+  apb_write(REG_FLUSH, flush_word(set, way));
+  from = cycle;
+  flush_wait(from, limit, took);
+endtask
+
+// Every way of a set in turn, each expected to finish within limit cycles
+task automatic flush_set(int set, string what, int limit = 20000);
+  int took;
+  for (int w = 0; w < WAYS; w++) begin
+    flush_way(set, w, took, limit);
+    if (took < 0)
+      env.sb.error($sformatf(
+                   "%s: flush of set %0d way %0d busy after %0d cycles", what, set, w, limit));
+  end
+endtask
+
+// Lines of a set that some core holds in the reference model
+function automatic line_q_t held_in_set(int set);
+  line_q_t q;
+  foreach (env.sb.valid_mask[l]) if (cfg.set_of(l) == set) q.push_back(l);
+  return q;
+endfunction
+
+function automatic int reg_delta(logic [31:0] later, logic [31:0] earlier);
+  return int'(later - earlier);
+endfunction
+
+// Flush every way of a set and check what the reference model expects: each
+// holder of each line of the set gets one SnpInv and nothing else, dirty data
+// reaches memory, CNT_EVICTIONS counts the valid ways, and a later read of
+// each line misses and is served from memory. Set and way bits above the
+// build widths are set on the writes, because they must be ignored.
+task automatic flush_and_check(int set, string what, bit exact = 1'b1);
+  line_q_t        lines;
+  int             inv_want [];
+  int             dirty;
+  int             reader;
+  int             high_set;
+  int             high_way;
+  int             took;
+  longint         from;
+  logic    [31:0] ev0;
+  logic    [31:0] ev1;
+  logic    [31:0] lk0;
+  logic    [31:0] lk1;
+  int             writes0;
+
+  // holders before the flush
+  lines    = held_in_set(set);
+  inv_want = new[NUM_CORES];
+  dirty    = 0;
+  foreach (lines[i])
+    foreach (env.cores[c])
+      if (env.cores[c].state(lines[i]) != CL_I) begin
+        inv_want[c]++;
+        if (env.cores[c].state(lines[i]) == CL_M) dirty++;
+      end
+  clear_snoops();
+  apb_read(REG_CNT_EVICTIONS, ev0);
+  apb_read(REG_CNT_LOOKUPS, lk0);
+  writes0  = env.mem.writes;
+  high_set = (SET_W < 11) ? (1 << SET_W) : 0;
+  high_way = ($clog2(WAYS) < 4) ? (1 << $clog2(WAYS)) : 0;
+
+  from     = cycle;
+  for (int w = 0; w < WAYS; w++) begin
+    flush_way(set + high_set, w + high_way, took);
+    if (took < 0) env.sb.error($sformatf("%s: flush of way %0d never finished", what, w));
+  end
+  wait_idle();
+
+  // holders are invalidated and memory holds the newest data
+  foreach (lines[i]) begin
+    foreach (env.cores[c]) expect_state(c, lines[i], CL_I, what);
+    if (env.mem.read(lines[i]) !== env.sb.gold(lines[i]))
+      env.sb.error($sformatf("%s: memory does not hold the newest data of %h", what, lines[i]));
+  end
+  if (exact) foreach (env.cores[c]) expect_snoops(c, inv_want[c], 0, 0, what);
+  else
+    foreach (env.cores[c])
+      if ((env.cores[c].snp_seen[0] < inv_want[c]) || (env.cores[c].snp_seen[1] != 0) ||
+          (env.cores[c].snp_seen[2] != 0))
+        env.sb.error($sformatf(
+                     "%s: core %0d saw %0d SnpInv and %0d forwards for %0d lines",
+                     what,
+                     c,
+                     env.cores[c].snp_seen[0],
+                     env.cores[c].snp_seen[1] + env.cores[c].snp_seen[2],
+                     inv_want[c]
+                     ));
+  if (env.mem.writes - writes0 < dirty)
+    env.sb.error($sformatf(
+                 "%s: %0d memory writes for %0d dirty lines", what, env.mem.writes - writes0, dirty
+                 ));
+  apb_read(REG_CNT_EVICTIONS, ev1);
+  apb_read(REG_CNT_LOOKUPS, lk1);
+  if (reg_delta(ev1, ev0) != lines.size())
+    env.sb.error(
+        $sformatf(
+        "%s: CNT_EVICTIONS rose by %0d for %0d valid ways", what, reg_delta(ev1, ev0), lines.size()
+        ));
+  if (reg_delta(lk1, lk0) < WAYS)
+    env.sb.error($sformatf(
+                 "%s: CNT_LOOKUPS rose by %0d for %0d flushes", what, reg_delta(lk1, lk0), WAYS));
+
+  // a later read of each line misses
+  foreach (lines[i]) begin
+    reader = (i + 1) % NUM_CORES;
+    op(reader, OP_LOAD, lines[i]);
+    wait_idle();
+    expect_grant(reader, lines[i], CL_E, what);
+    if (!env.mem.ar_time.exists(lines[i]) || (env.mem.ar_time[lines[i]] < from))
+      env.sb.error($sformatf(
+                   "%s: read of %h after the flush was not served from memory", what, lines[i]));
+    op(reader, OP_FLUSH, lines[i]);
+    wait_idle();
+  end
+  env.sb.note($sformatf("%s: %0d lines flushed, %0d dirty", what, lines.size(), dirty));
+endtask
+
+// Flushes of an empty set complete at once, raise IRQ_STATUS[1], and drive
+// irq only while IRQ_ENABLE[1] is set
+task automatic t_flush_idle();
+  logic [31:0] d;
+  logic [31:0] lk0;
+  logic [31:0] lk1;
+  int          set;
+  int          took;
+  int          worst;
+  start();
+  set   = 1500 % SETS;
+  worst = 0;
+  apb_expect(REG_FLUSH, 32'h0);
+  apb_read(REG_CNT_LOOKUPS, lk0);
+  for (int w = 0; w < WAYS; w++) begin
+    flush_way(set, w, took, 2000);
+    if (took > worst) worst = took;
+    if ((took < 0) || (took > FLUSH_IDLE_LIMIT))
+      env.sb.error($sformatf(
+                   "flush of I way %0d took %0d cycles, limit %0d", w, took, FLUSH_IDLE_LIMIT));
+    apb_read(REG_IRQ_STATUS, d);
+    if (!d[1]) env.sb.error($sformatf("IRQ_STATUS[1] clear after the flush of way %0d", w));
+    if (irq !== 1'b0) env.sb.error("irq high with IRQ_ENABLE clear");
+    apb_write(REG_IRQ_STATUS, 32'h2);
+    apb_expect(REG_IRQ_STATUS, 32'h0, 32'h2);
+  end
+  env.sb.note($sformatf("flushes of I ways done within %0d cycles of the write", worst));
+  apb_expect(REG_FLUSH, flush_word(set, WAYS - 1, 1'b0));
+  apb_read(REG_CNT_LOOKUPS, lk1);
+  if (reg_delta(lk1, lk0) < WAYS)
+    env.sb.error($sformatf("CNT_LOOKUPS rose by %0d for %0d flushes", reg_delta(lk1, lk0), WAYS));
+  apb_expect(REG_CNT_EVICTIONS, 32'h0);
+  if ((env.sb.snoops != 0) || (env.mem.reads != 0) || (env.mem.writes != 0))
+    env.sb.error($sformatf(
+                 "flushes of I ways caused %0d snoops, %0d memory reads, %0d writes",
+                 env.sb.snoops,
+                 env.mem.reads,
+                 env.mem.writes
+                 ));
+
+  // irq follows IRQ_ENABLE[1]
+  apb_write(REG_IRQ_ENABLE, 32'h2);
+  flush_way(set, 0, took, 2000);
+  wait_cycles(2);
+  if (irq !== 1'b1) env.sb.error("irq low after a flush with IRQ_ENABLE[1] set");
+  apb_write(REG_IRQ_STATUS, 32'h2);
+  wait_cycles(2);
+  if (irq !== 1'b0) env.sb.error("irq still high after IRQ_STATUS[1] was cleared");
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+
+  // a write with start clear only sets the fields, and a write of the start
+  // byte alone flushes the entry they name
+  apb_write(REG_FLUSH, flush_word(set, 1, 1'b0));
+  wait_cycles(20);
+  apb_expect(REG_STATUS, 32'h0, 32'h2);
+  apb_expect(REG_IRQ_STATUS, 32'h0, 32'h2);
+  apb_expect(REG_FLUSH, flush_word(set, 1, 1'b0));
+  apb_read(REG_CNT_LOOKUPS, lk0);
+  apb_write(REG_FLUSH, 32'h8000_0000, 4'b1000);
+  flush_wait(cycle, 2000, took);
+  if (took < 0) env.sb.error("flush started by the start byte alone never finished");
+  apb_expect(REG_IRQ_STATUS, 32'h2, 32'h2);
+  apb_expect(REG_FLUSH, flush_word(set, 1, 1'b0));
+  apb_read(REG_CNT_LOOKUPS, lk1);
+  if (lk1 == lk0) env.sb.error("no lookup for the flush started by the start byte alone");
+  finish_common();
+endtask
+
+// One line in each of the states E, S (three holders) and M, and then a
+// full set of mixed states
+task automatic t_flush_states();
+  int set;
+  int n;
+  start();
+  cfg.capacity = 64;
+  n            = cores_used(4);
+
+  // clean E
+  set          = 1510 % SETS;
+  op(0, OP_LOAD, ln(set, 1));
+  op(n - 1, OP_LOAD, ln(set + 1, 1));
+  wait_idle();
+  flush_and_check(set, "flush of an E line");
+  expect_state(n - 1, ln(set + 1, 1), CL_E, "line of the next set");
+
+  // shared by three cores
+  for (int c = 1; c < n; c++) op(c, OP_LOAD, ln(set, 2));
+  wait_idle();
+  flush_and_check(set, "flush of an S line");
+
+  // shared by up to twelve cores, coarse in the pointer format, where cores
+  // of a group that hold nothing may be snooped as well
+  for (int c = 0; c < cores_used(12); c++) op(c, OP_LOAD, ln(set, 4));
+  wait_idle();
+  flush_and_check(set, "flush of a widely shared line", 1'b0);
+
+  // dirty at one core
+  op(2 % n, OP_STORE, ln(set, 3));
+  wait_idle();
+  flush_and_check(set, "flush of an M line");
+
+  // every way valid, in E, S and M
+  for (int k = 0; k < WAYS; k++) begin
+    line_t l;
+    l = ln(set, 10 + k);
+    case (k % 3)
+      0: op(k, OP_LOAD, l);
+      1: op(k, OP_STORE, l);
+      default: begin
+        op(k, OP_LOAD, l);
+        op(k + 1, OP_LOAD, l);
+      end
+    endcase
+  end
+  wait_idle();
+  if (held_in_set(set).size() != WAYS)
+    env.sb.error($sformatf("%0d lines held in a set of %0d ways", held_in_set(set).size(), WAYS));
+  flush_and_check(set, "flush of a full set");
+  finish_common();
+endtask
+
+// Find the way of a line whose holder keeps the snoop: flush the ways of the
+// set in turn until one stays busy. Returns that way, or -1.
+task automatic flush_find_held(int set, int hold_for, output int way);
+  int took;
+  way = -1;
+  for (int w = 0; (w < WAYS) && (way < 0); w++) begin
+    flush_way(set, w, took, hold_for);
+    if (took < 0) way = w;
+  end
+endtask
+
+// flush_busy and FLUSH.start read as busy until the flush is done, a FLUSH
+// write meanwhile is ignored, and IRQ_STATUS[1] sets only at the end
+task automatic t_flush_busy();
+  logic  [31:0] d;
+  logic  [31:0] ev0;
+  logic  [31:0] ev1;
+  int           set;
+  int           other;
+  int           way;
+  int           took;
+  line_t        a;
+  line_t        b;
+  start();
+  cfg.capacity = 64;
+  set          = 1520 % SETS;
+  other        = (set + 1) % SETS;
+  a            = ln(set, 1);
+  b            = ln(other, 1);
+  op(0, OP_STORE, a);
+  op(1, OP_LOAD, b);
+  wait_idle();
+  clear_snoops();
+  apb_read(REG_CNT_EVICTIONS, ev0);
+
+  env.cores[0].snp_hold = 1'b1;
+  flush_find_held(set, 300, way);
+  if (way < 0) begin
+    env.sb.error("no flush of the set waited for the held snoop");
+    env.cores[0].snp_hold = 1'b0;
+  end else begin
+    apb_expect(REG_STATUS, 32'h2, 32'h2);
+    apb_expect(REG_FLUSH, flush_word(set, way), 32'h800f_07ff);
+    apb_read(REG_IRQ_STATUS, d);
+    if (d[1]) env.sb.error("IRQ_STATUS[1] set while the flush is busy");
+
+    // writes while busy, to every way of another set and with start clear
+    for (int w = 0; w < WAYS; w++) apb_write(REG_FLUSH, flush_word(other, w));
+    apb_write(REG_FLUSH, flush_word(other, 0, 1'b0));
+    apb_expect(REG_FLUSH, flush_word(set, way), 32'h800f_07ff);
+    apb_expect(REG_STATUS, 32'h2, 32'h2);
+    env.cores[0].snp_hold = 1'b0;
+    flush_wait(cycle, 20000, took);
+    if (took < 0) env.sb.error("flush still busy after the snoop was answered");
+    apb_read(REG_IRQ_STATUS, d);
+    if (!d[1]) env.sb.error("IRQ_STATUS[1] clear after the flush ended");
+    apb_expect(REG_FLUSH, flush_word(set, way, 1'b0), 32'h800f_07ff);
+  end
+  wait_idle();
+  apb_read(REG_CNT_EVICTIONS, ev1);
+  if (reg_delta(ev1, ev0) != 1)
+    env.sb.error($sformatf("CNT_EVICTIONS rose by %0d for one flushed line", reg_delta(ev1, ev0)));
+  expect_state(0, a, CL_I, "holder of the flushed line");
+  expect_snoops(0, 1, 0, 0, "holder of the flushed line");
+  if (env.mem.read(a) !== env.sb.gold(a)) env.sb.error("flushed dirty line not in memory");
+  expect_state(1, b, CL_E, "holder of a line in the set written while busy");
+  expect_snoops(1, 0, 0, 0, "holder of a line in the set written while busy");
+  finish_common();
+endtask
+
+// A request for the line arrives while its flush waits for a snoop: it waits
+// and then misses. Random traffic on the set follows while every way is
+// flushed in turn.
+task automatic t_flush_traffic();
+  int     set;
+  int     way;
+  int     took;
+  int     others;
+  int     writer;
+  longint held_at;
+  line_t  a;
+  line_t  pool    [$];
+  start();
+  cfg.capacity = 64;
+  set          = 1530 % SETS;
+  a            = ln(set, 1);
+  others       = (WAYS - 1 < 2) ? WAYS - 1 : 2;
+  op(0, OP_STORE, a);
+  wait_idle();
+  clear_snoops();
+
+  env.cores[0].snp_hold = 1'b1;
+  flush_find_held(set, 300, way);
+  held_at = cycle;
+  if (way < 0) env.sb.error("no flush of the set waited for the held snoop");
+  op(1, OP_LOAD, a);
+  for (int k = 0; k < others; k++) op(2 + k, (k == 0) ? OP_STORE : OP_LOAD, ln(set, 2 + k));
+  wait_cycles(3);
+  writer = 2 + others;
+  op(writer, OP_STORE, a);
+  wait_cycles(300);
+  if (env.cores[1].last_grant.exists(a) || env.cores[writer].last_grant.exists(a))
+    env.sb.error("request for the line served during its flush");
+  env.cores[0].snp_hold = 1'b0;
+  flush_wait(held_at, 20000, took);
+  if (took < 0) env.sb.error("flush still busy after the snoop was answered");
+  wait_idle();
+  expect_grant(1, a, CL_E, "read that waited behind the flush");
+  if (!env.mem.ar_time.exists(a) || (env.mem.ar_time[a] < held_at))
+    env.sb.error("read that waited behind the flush was not served from memory");
+  expect_snoops(0, 1, 0, 0, "holder of the flushed line");
+  expect_state(0, a, CL_I, "holder of the flushed line");
+  expect_state(writer, a, CL_M, "store that waited behind the flush");
+  expect_state(1, a, CL_I, "reader after the later store");
+  if (env.cores[writer].last_fill_time <= env.cores[1].last_fill_time)
+    env.sb.error("the store that waited behind the flush was served before the earlier read");
+
+  // flush the set three times over under random traffic
+  backpressure(10);
+  cfg.snp_delay = 6;
+  cfg.ack_delay = 4;
+  for (int k = 0; k < WAYS + 2; k++) pool.push_back(ln(set, 20 + k));
+  random_ops(cores_used(8), 25, pool, 30, 10, 5);
+  for (int pass = 0; pass < 3; pass++) flush_set(set, $sformatf("flush pass %0d", pass));
+  wait_idle();
+  backpressure(0);
+  finish_common();
+endtask
+
+// A holder drops its line with WriteBack or Evict while every way of the set
+// is flushed, at offsets that put the drop before, during and after the
+// flush of the line's way
+task automatic t_flush_race();
+  int    set;
+  line_t a;
+  start();
+  cfg.capacity = 64;
+  set          = 1570 % SETS;
+  for (int d = 0; d < 6 * WAYS + 12; d += 2) begin
+    a = ln(set, 100 + d);
+    op(0, ((d / 2) % 2 == 0) ? OP_STORE : OP_LOAD, a);
+    wait_idle();
+    fork
+      flush_set(set, $sformatf("flush with the holder dropping its line after %0d cycles", d));
+      begin
+        wait_cycles(d);
+        op(0, OP_FLUSH, a);
+      end
+    join
+    wait_idle();
+    expect_state(0, a, CL_I, "holder that dropped its line during a flush");
+    if (env.mem.read(a) !== env.sb.gold(a))
+      env.sb.error($sformatf("memory does not hold the newest data of %h", a));
+  end
+  env.sb.note($sformatf("%0d WriteBacks answered without data", env.sb.wb_nodata));
+  finish_common();
+endtask
+
+// Flushes while every eviction-buffer entry waits for slow snoop responses
+task automatic t_flush_evb_full();
+  start();
+  cfg.capacity = 64;
+  for (int s = 0; s < 8; s++)
+    for (int k = 0; k < WAYS; k++) op(k, OP_STORE, ln(1580 + s, 16 * s + k + 1));
+  wait_idle();
+  cfg.snp_delay = 60;
+  for (int s = 0; s < 8; s++)
+    for (int k = 0; k < 3; k++) op(WAYS + k, OP_LOAD, ln(1580 + s, 16 * s + 200 + k));
+  wait_cycles(30);
+  for (int s = 0; s < 2; s++) flush_set(1580 + s, "flush while the eviction buffer is full");
+  wait_idle();
+  finish_common();
+endtask
+
+// A flush of a way whose line still waits for CompAck waits for it, and the
+// requester keeps its copy until the back-invalidation
+task automatic t_flush_locked();
+  int    set;
+  int    way;
+  int    took;
+  line_t a;
+  line_t b;
+  start();
+  cfg.capacity          = 64;
+  set                   = 1540 % SETS;
+  a                     = ln(set, 1);
+  env.cores[0].ack_hold = 1'b1;
+  op(0, OP_STORE, a);
+  wait_cycles(cfg.mem_lat + 200);
+  expect_state(0, a, CL_M, "writer before the flush");
+
+  way = -1;
+  for (int w = 0; w < WAYS; w++) begin
+    flush_way(set, w, took, 400);
+    if (took >= 0) continue;
+    if (way >= 0) env.sb.error($sformatf("flushes of ways %0d and %0d both waited", way, w));
+    way = w;
+    expect_state(0, a, CL_M, "writer while its CompAck is held");
+    expect_snoops(0, 0, 0, 0, "writer while its CompAck is held");
+    env.cores[0].ack_hold = 1'b0;
+    flush_wait(cycle, 20000, took);
+    if (took < 0) env.sb.error("flush still busy after the CompAck");
+    else env.sb.note($sformatf("flush of way %0d ended %0d cycles after the CompAck", w, took));
+  end
+  env.cores[0].ack_hold = 1'b0;
+  if (way < 0) env.sb.error("no flush waited for the held CompAck");
+  wait_idle();
+  expect_state(0, a, CL_I, "writer after the flush");
+  expect_snoops(0, 1, 0, 0, "writer after the flush");
+  if (env.mem.read(a) !== env.sb.gold(a)) env.sb.error("stored data did not reach memory");
+  op(1, OP_LOAD, a);
+  wait_idle();
+  expect_grant(1, a, CL_E, "read after the flush");
+
+  // the same while a read of another line of the set waits for memory
+  b          = ln(set, 2);
+  cfg.mem_bp = 100;
+  op(2, OP_LOAD, b);
+  wait_cycles(100);
+  clear_snoops();
+  way = -1;
+  for (int w = 0; w < WAYS; w++) begin
+    flush_way(set, w, took, 400);
+    if (took >= 0) continue;
+    if (way >= 0) env.sb.error($sformatf("flushes of ways %0d and %0d both waited", way, w));
+    way = w;
+    if (env.cores[2].last_grant.exists(b)) env.sb.error("read granted while memory was stalled");
+    expect_snoops(2, 0, 0, 0, "reader while its memory read waits");
+    cfg.mem_bp = 0;
+    flush_wait(cycle, 20000, took);
+    if (took < 0) env.sb.error("flush still busy after the read ended");
+  end
+  cfg.mem_bp = 0;
+  if (way < 0) env.sb.error("no flush waited for the read in progress");
+  wait_idle();
+  expect_grant(2, b, CL_E, "read during the flush");
+  expect_state(2, b, CL_I, "reader after the flush");
+  expect_state(1, a, CL_I, "holder of the other line after the flush");
+  op(3, OP_STORE, b);
+  wait_idle();
+  expect_state(3, b, CL_M, "writer after the flush");
+  finish_common();
+endtask
+
+// Speculative holders of a flushed line are aborted with cause CAPACITY
+task automatic t_flush_capacity();
+  int    set;
+  line_t r;
+  line_t w;
+  start();
+  cfg.capacity = 64;
+  set          = 1550 % SETS;
+  r            = ln(set, 1);
+  w            = ln(set, 2);
+  tx_begin(0, 32'h100);
+  tx_load(0, r);
+  tx_begin(1, 32'h200);
+  tx_store(1, w);
+  tx_wait(0);
+  tx_wait(1);
+  flush_set(set, "flush of speculative lines");
+  tx_commit(0);
+  tx_commit(1);
+  tx_wait(0);
+  tx_wait(1);
+  wait_idle();
+  expect_tx_aborted(0, `BHN_CAUSE_CAPACITY, "speculative reader of a flushed line");
+  expect_tx_aborted(1, `BHN_CAUSE_CAPACITY, "speculative writer of a flushed line");
+  expect_state(0, r, CL_I, "speculative reader of a flushed line");
+  expect_state(1, w, CL_I, "speculative writer of a flushed line");
+  tx_finish();
 endtask
 
 // ============================================================================
@@ -1543,6 +2377,16 @@ task automatic run_test(string name);
     "notsup":             t_notsup();
     "axi_err":            t_axi_err();
     "dma_slverr":         t_dma_slverr();
+    "err_burst":          t_err_burst();
+    "err_units":          t_err_units();
+    "flush_idle":         t_flush_idle();
+    "flush_states":       t_flush_states();
+    "flush_busy":         t_flush_busy();
+    "flush_traffic":      t_flush_traffic();
+    "flush_locked":       t_flush_locked();
+    "flush_race":         t_flush_race();
+    "flush_evb_full":     t_flush_evb_full();
+    "flush_capacity":     t_flush_capacity();
     "mem_read_burst":     t_mem_read_burst();
     "mem_write_order":    t_mem_write_order();
     "random":             t_random();
@@ -1557,10 +2401,6 @@ task automatic run_test(string name);
     "fill_rate_1":        t_fill_rate(1'b0);
     "fill_rate_4":        t_fill_rate(1'b0);
     "writeback_rate":     t_writeback_rate();
-`ifdef BHN_TESTS_TX
     default:              run_test_tx(name);
-`else
-    default:              env.sb.error($sformatf("unknown test %s", name));
-`endif
   endcase
 endtask
