@@ -51,20 +51,40 @@ module bhn_conflict_arb #(
   reg     [     TS_W-1:0] d1_ts_reg;
   reg     [NUM_CORES-1:0] d2_older_reg;
   reg     [NUM_CORES-1:0] d1_older;
-  reg     [     TS_W-1:0] difference;
+  reg                     negative;
   integer                 core;
 
   always @(posedge clk) begin
     d1_ts_reg <= start_ts[d0_src*TS_W+:TS_W];
   end
 
+  // The low 31 bits are compared nibble by nibble, which gives the borrow
+  // into the sign bit of the difference without a 31-cell ripple.
+  function low_below;
+    input [TS_W-2:0] minuend;
+    input [TS_W-2:0] subtrahend;
+    reg     [TS_W-1:0] left;
+    reg     [TS_W-1:0] right;
+    integer            nibble;
+    begin
+      left      = {1'b0, minuend};
+      right     = {1'b0, subtrahend};
+      low_below = 1'b0;
+      for (nibble = 0; nibble < TS_W / 4; nibble = nibble + 1) begin
+        low_below = (left[nibble*4+:4] < right[nibble*4+:4])
+            || ((left[nibble*4+:4] == right[nibble*4+:4]) && low_below);
+      end
+    end
+  endfunction
+
   // Transaction a is older than b when ts_b - ts_a is positive as a signed
   // 32-bit number, and equal timestamps go to the lower core number.
   always @(*) begin
     for (core = 0; core < NUM_CORES; core = core + 1) begin
-      difference = start_ts[core*TS_W+:TS_W] - d1_ts_reg;
-      d1_older[core] = (!difference[TS_W-1] && (difference != {TS_W{1'b0}}))
-          || ((difference == {TS_W{1'b0}}) && (d1_src < core[CORE_W-1:0]));
+      negative = start_ts[core*TS_W+TS_W-1] ^ d1_ts_reg[TS_W-1] ^
+          low_below(start_ts[core*TS_W+:TS_W-1], d1_ts_reg[TS_W-2:0]);
+      d1_older[core] = (start_ts[core*TS_W+:TS_W] == d1_ts_reg) ? (d1_src < core[CORE_W-1:0])
+          : !negative;
     end
   end
 

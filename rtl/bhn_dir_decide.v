@@ -26,7 +26,7 @@ module bhn_dir_decide #(
     input wire                         scrub,
     input wire                         flush,
     input wire [     $clog2(WAYS)-1:0] fl_way,
-    input wire [        `BHN_RC_W-1:0] req_class,
+    input wire [        `BHN_RC_W-1:0] d1_class,
     input wire [$clog2(NUM_CORES)-1:0] src,
     input wire [                  3:0] req_live,
     input wire [        NUM_CORES-1:0] active,
@@ -81,9 +81,10 @@ module bhn_dir_decide #(
     output reg                          spec_rd_set,
     output reg                          spec_wr_set,
     output wire [                  1:0] spec_epoch,
-    output wire [        NUM_CORES-1:0] victim_holders,
+    output reg  [        NUM_CORES-1:0] victim_holders,
     output wire [            TAG_W-1:0] victim_tag,
     output wire                         victim_owner_e,
+    output reg                          abort_any,
     output reg  [        NUM_CORES-1:0] abort_cores,
     output reg  [        NUM_CORES-1:0] abort_false,
     output reg  [     `BHN_CAUSE_W-1:0] abort_cause,
@@ -107,91 +108,156 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Request class
   // ==========================================================================
-  wire request = !evict && !scrub && !flush;
-  wire tx_read_shared = (req_class == `BHN_RC_TX_READ_SH);
-  wire tx_read_unique = (req_class == `BHN_RC_TX_READ_UN);
-  wire tx_reg_read = (req_class == `BHN_RC_TX_REG_READ);
-  wire tx_reg_write = (req_class == `BHN_RC_TX_REG_WRITE);
-  wire transactional = tx_read_shared || tx_read_unique || tx_reg_read || tx_reg_write;
-  wire dma = (req_class == `BHN_RC_DMA_READ) || (req_class == `BHN_RC_DMA_WRITE);
-  wire access_read = (req_class == `BHN_RC_READ_SHARED) || tx_read_shared || tx_reg_read
-      || (req_class == `BHN_RC_DMA_READ);
-  wire access_write = (req_class == `BHN_RC_READ_UNIQUE) || (req_class == `BHN_RC_UPGRADE)
-      || tx_read_unique || tx_reg_write || (req_class == `BHN_RC_ATOMIC)
-      || (req_class == `BHN_RC_DMA_WRITE);
-  wire decided = transactional || (req_class == `BHN_RC_READ_SHARED)
-      || (req_class == `BHN_RC_READ_UNIQUE) || (req_class == `BHN_RC_UPGRADE)
-      || (req_class == `BHN_RC_WRITE_BACK) || (req_class == `BHN_RC_WRITE_CLEAN);
+  // The class is decoded in D1 so the D2 decision starts from flags.
+  wire d1_tx_read_shared = (d1_class == `BHN_RC_TX_READ_SH);
+  wire d1_tx_read_unique = (d1_class == `BHN_RC_TX_READ_UN);
+  wire d1_tx_reg_read = (d1_class == `BHN_RC_TX_REG_READ);
+  wire d1_tx_reg_write = (d1_class == `BHN_RC_TX_REG_WRITE);
+  wire d1_read_shared = (d1_class == `BHN_RC_READ_SHARED);
+  wire d1_read_unique = (d1_class == `BHN_RC_READ_UNIQUE);
+  wire d1_upgrade = (d1_class == `BHN_RC_UPGRADE);
+  wire d1_dma_read = (d1_class == `BHN_RC_DMA_READ);
+  wire d1_dma_write = (d1_class == `BHN_RC_DMA_WRITE);
 
+  reg  tx_read_shared;
+  reg  tx_read_unique;
+  reg  tx_reg_read;
+  reg  tx_reg_write;
+  reg  transactional;
+  reg  dma;
+  reg  access_read;
+  reg  access_write;
+  reg  decided;
+  reg  read_class;
+  reg  upgrade_class;
+  reg  write_back;
+
+  always @(posedge clk) begin
+    tx_read_shared <= d1_tx_read_shared;
+    tx_read_unique <= d1_tx_read_unique;
+    tx_reg_read <= d1_tx_reg_read;
+    tx_reg_write <= d1_tx_reg_write;
+    transactional <= d1_tx_read_shared || d1_tx_read_unique || d1_tx_reg_read || d1_tx_reg_write;
+    dma <= d1_dma_read || d1_dma_write;
+    access_read <= d1_read_shared || d1_tx_read_shared || d1_tx_reg_read || d1_dma_read;
+    access_write   <= d1_read_unique || d1_upgrade || d1_tx_read_unique || d1_tx_reg_write
+        || (d1_class == `BHN_RC_ATOMIC) || d1_dma_write;
+    decided        <= d1_read_shared || d1_read_unique || d1_upgrade
+        || (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN)
+        || d1_tx_read_shared || d1_tx_read_unique || d1_tx_reg_read || d1_tx_reg_write;
+    read_class <= d1_read_shared || d1_read_unique || d1_tx_read_shared || d1_tx_read_unique;
+    upgrade_class <= d1_upgrade || d1_tx_reg_write;
+    write_back <= (d1_class == `BHN_RC_WRITE_BACK);
+  end
+
+  wire request = !evict && !scrub && !flush;
   wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
   wire req_active = (req_live != 4'b0000);
 
   assign spec_epoch = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
 
   // ==========================================================================
+  // Holder and speculation vectors of every way
+  // ==========================================================================
+  // Every way is decoded in parallel, so the hit and the late victim choice
+  // only select finished vectors.
+  wire [WAYS*`BHN_STATE_W-1:0] way_state;
+  wire [             WAYS-1:0] way_coarse;
+  wire [             WAYS-1:0] way_overflow;
+  wire [   WAYS*NUM_CORES-1:0] way_holders;
+  wire [      WAYS*CORE_W-1:0] way_owner;
+  wire [   WAYS*NUM_CORES-1:0] way_readers;
+  wire [   WAYS*NUM_CORES-1:0] way_writer;
+  wire [   WAYS*NUM_CORES-1:0] way_ovf_active;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < WAYS; slot = slot + 1) begin : g_way
+      bhn_dir_vectors #(
+          .NUM_CORES (NUM_CORES),
+          .SHARER_FMT(SHARER_FMT),
+          .TAG_W     (TAG_W),
+          .SLOT_W    (SLOT_W)
+      ) u_vectors (
+          .entry     (row[slot*SLOT_W+:SLOT_W]),
+          .spec_live (spec_live[slot*3+:3]),
+          .wr_live   (wr_live[slot]),
+          .active    (active),
+          .state     (way_state[slot*`BHN_STATE_W+:`BHN_STATE_W]),
+          .coarse    (way_coarse[slot]),
+          .overflow  (way_overflow[slot]),
+          .holders   (way_holders[slot*NUM_CORES+:NUM_CORES]),
+          .owner     (way_owner[slot*CORE_W+:CORE_W]),
+          .readers   (way_readers[slot*NUM_CORES+:NUM_CORES]),
+          .writer    (way_writer[slot*NUM_CORES+:NUM_CORES]),
+          .ovf_active(way_ovf_active[slot*NUM_CORES+:NUM_CORES])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
   // Hit way
   // ==========================================================================
-  reg     [SLOT_W-1:0] hit_entry;
-  reg     [ WAY_W-1:0] hit_way;
-  reg     [       2:0] hit_spec_live;
-  reg     [       2:0] hit_stale_ptr;
-  reg                  hit_wr_live;
-  reg                  hit_wr_dead;
-  reg                  hit_stale_wr;
-  reg                  hit_own_exact;
-  integer              i;
+  reg     [      SLOT_W-1:0] hit_entry;
+  reg     [       WAY_W-1:0] hit_way;
+  reg     [`BHN_STATE_W-1:0] hit_state;
+  reg                        hit_coarse;
+  reg                        hit_overflow;
+  reg     [   NUM_CORES-1:0] hit_holders;
+  reg     [      CORE_W-1:0] hit_owner;
+  reg     [   NUM_CORES-1:0] hit_readers;
+  reg     [   NUM_CORES-1:0] hit_writer;
+  reg     [   NUM_CORES-1:0] hit_ovf_active;
+  reg     [             2:0] hit_stale_ptr;
+  reg                        hit_wr_dead;
+  reg                        hit_stale_wr;
+  reg                        hit_own_exact;
+  reg                        hit_wr_live;
+  reg                        hit_own_writer;
+  integer                    i;
 
   always @(*) begin
-    hit_entry     = {SLOT_W{1'b0}};
-    hit_way       = {WAY_W{1'b0}};
-    hit_spec_live = 3'b000;
-    hit_stale_ptr = 3'b000;
-    hit_wr_live   = 1'b0;
-    hit_wr_dead   = 1'b0;
-    hit_stale_wr  = 1'b0;
-    hit_own_exact = 1'b0;
+    hit_entry      = {SLOT_W{1'b0}};
+    hit_way        = {WAY_W{1'b0}};
+    hit_state      = {`BHN_STATE_W{1'b0}};
+    hit_coarse     = 1'b0;
+    hit_overflow   = 1'b0;
+    hit_holders    = {NUM_CORES{1'b0}};
+    hit_owner      = {CORE_W{1'b0}};
+    hit_readers    = {NUM_CORES{1'b0}};
+    hit_writer     = {NUM_CORES{1'b0}};
+    hit_ovf_active = {NUM_CORES{1'b0}};
+    hit_stale_ptr  = 3'b000;
+    hit_wr_dead    = 1'b0;
+    hit_stale_wr   = 1'b0;
+    hit_own_exact  = 1'b0;
+    hit_wr_live    = 1'b0;
+    hit_own_writer = 1'b0;
     for (i = 0; i < WAYS; i = i + 1) begin
       if (hit[i]) begin
-        hit_entry     = hit_entry | row[i*SLOT_W+:SLOT_W];
-        hit_way       = hit_way | i[WAY_W-1:0];
-        hit_spec_live = hit_spec_live | spec_live[i*3+:3];
-        hit_stale_ptr = hit_stale_ptr | stale_ptr[i*3+:3];
-        hit_wr_live   = hit_wr_live | wr_live[i];
-        hit_wr_dead   = hit_wr_dead | wr_dead[i];
-        hit_stale_wr  = hit_stale_wr | stale_wr[i];
-        hit_own_exact = hit_own_exact | own_exact[i];
+        hit_entry      = hit_entry | row[i*SLOT_W+:SLOT_W];
+        hit_way        = hit_way | i[WAY_W-1:0];
+        hit_state      = hit_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        hit_coarse     = hit_coarse | way_coarse[i];
+        hit_overflow   = hit_overflow | way_overflow[i];
+        hit_holders    = hit_holders | way_holders[i*NUM_CORES+:NUM_CORES];
+        hit_owner      = hit_owner | way_owner[i*CORE_W+:CORE_W];
+        hit_readers    = hit_readers | way_readers[i*NUM_CORES+:NUM_CORES];
+        hit_writer     = hit_writer | way_writer[i*NUM_CORES+:NUM_CORES];
+        hit_ovf_active = hit_ovf_active | way_ovf_active[i*NUM_CORES+:NUM_CORES];
+        hit_stale_ptr  = hit_stale_ptr | stale_ptr[i*3+:3];
+        hit_wr_dead    = hit_wr_dead | wr_dead[i];
+        hit_stale_wr   = hit_stale_wr | stale_wr[i];
+        hit_own_exact  = hit_own_exact | own_exact[i];
+        hit_wr_live    = hit_wr_live | wr_live[i];
+        hit_own_writer = hit_own_writer | (wr_live[i] && (way_owner[i*CORE_W+:CORE_W] == src));
       end
     end
   end
 
-  wire                    hit_any = (hit != {WAYS{1'b0}});
-  wire [`BHN_STATE_W-1:0] hit_state;
-  wire                    hit_coarse;
-  wire                    hit_overflow;
-  wire [   NUM_CORES-1:0] hit_holders;
-  wire [   NUM_CORES-1:0] hit_readers;
-  wire [   NUM_CORES-1:0] hit_writer;
-  wire [   NUM_CORES-1:0] hit_ovf_active;
+  wire hit_any = (hit != {WAYS{1'b0}});
 
-  bhn_dir_vectors #(
-      .NUM_CORES (NUM_CORES),
-      .SHARER_FMT(SHARER_FMT),
-      .TAG_W     (TAG_W),
-      .SLOT_W    (SLOT_W)
-  ) u_hit_vectors (
-      .entry     (hit_entry),
-      .spec_live (hit_spec_live),
-      .wr_live   (hit_wr_live),
-      .active    (active),
-      .state     (hit_state),
-      .coarse    (hit_coarse),
-      .overflow  (hit_overflow),
-      .holders   (hit_holders),
-      .owner     (owner),
-      .readers   (hit_readers),
-      .writer    (hit_writer),
-      .ovf_active(hit_ovf_active)
-  );
+  assign owner = hit_owner;
 
   // ==========================================================================
   // Conflicts
@@ -232,14 +298,19 @@ module bhn_dir_decide #(
 
   // A writer of an aborted epoch, or one that loses here, leaves the E entry
   // empty and is not snooped.
-  wire drop = hit_any && (hit_wr_dead || ((holder_aborts & hit_writer) != {NUM_CORES{1'b0}}));
+  wire holder_any = (holder_aborts != {NUM_CORES{1'b0}});
+  // The table below reads the holders before any drop, and each branch tests
+  // drop late, because the entry it leaves behind is empty.
+  wire writer_loses = arbitrate && (access_read || access_write) && hit_wr_live
+      && !hit_own_writer && !requester_loses;
+  wire drop = hit_any && (hit_wr_dead || writer_loses);
   wire live_hit = hit_any && !drop;
-  wire [NUM_CORES-1:0] holders = live_hit ? hit_holders : {NUM_CORES{1'b0}};
-  wire names_requester = holders[src];
+  wire [NUM_CORES-1:0] holders = hit_holders;
+  wire names_requester = hit_any && holders[src];
   wire [NUM_CORES-1:0] others = holders & ~requester_bit;
   wire any_others = (others != {NUM_CORES{1'b0}});
-  wire hit_e = live_hit && (hit_state == `BHN_DS_E);
-  wire coarse = live_hit && hit_coarse;
+  wire hit_e = hit_any && (hit_state == `BHN_DS_E);
+  wire coarse = hit_any && hit_coarse;
 
   // ==========================================================================
   // Victim, or the way a flush names
@@ -265,61 +336,33 @@ module bhn_dir_decide #(
       .victim_valid(victim_valid)
   );
 
-  wire [  WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
-  wire [  WAYS-1:0] leaving = flush ? flush_way : victim_choice;
-  wire              unlocked_any = (locked != {WAYS{1'b1}});
-  wire              own_false = ((~locked & own_exact) == {WAYS{1'b0}});
+  wire [        WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
+  wire [        WAYS-1:0] leaving = flush ? flush_way : victim_choice;
+  wire                    unlocked_any = (locked != {WAYS{1'b1}});
+  wire                    own_false = ((~locked & own_exact) == {WAYS{1'b0}});
 
-  reg  [SLOT_W-1:0] victim_entry;
-  reg  [       2:0] victim_spec_live;
-  reg               victim_wr_live;
+  reg  [      SLOT_W-1:0] victim_entry;
+  reg  [`BHN_STATE_W-1:0] victim_state;
+  reg  [   NUM_CORES-1:0] victim_exact;
+  reg  [   NUM_CORES-1:0] victim_aborts;
   always @(*) begin
-    victim_entry     = {SLOT_W{1'b0}};
-    victim_spec_live = 3'b000;
-    victim_wr_live   = 1'b0;
+    victim_entry   = {SLOT_W{1'b0}};
+    victim_state   = {`BHN_STATE_W{1'b0}};
+    victim_holders = {NUM_CORES{1'b0}};
+    victim_exact   = {NUM_CORES{1'b0}};
+    victim_aborts  = {NUM_CORES{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (leaving[i]) begin
-        victim_entry     = victim_entry | row[i*SLOT_W+:SLOT_W];
-        victim_spec_live = victim_spec_live | spec_live[i*3+:3];
-        victim_wr_live   = victim_wr_live | wr_live[i];
+        victim_entry = victim_entry | row[i*SLOT_W+:SLOT_W];
+        victim_state = victim_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        victim_holders = victim_holders | way_holders[i*NUM_CORES+:NUM_CORES];
+        victim_exact   = victim_exact | way_readers[i*NUM_CORES+:NUM_CORES]
+            | way_writer[i*NUM_CORES+:NUM_CORES];
+        victim_aborts  = victim_aborts | way_readers[i*NUM_CORES+:NUM_CORES]
+            | way_writer[i*NUM_CORES+:NUM_CORES] | way_ovf_active[i*NUM_CORES+:NUM_CORES];
       end
     end
   end
-
-  wire [`BHN_STATE_W-1:0] victim_state;
-  wire [   NUM_CORES-1:0] victim_readers;
-  wire [   NUM_CORES-1:0] victim_writer;
-  wire [   NUM_CORES-1:0] victim_ovf_active;
-
-  // Only the holder and speculation vectors of the victim are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                    victim_coarse;
-  wire                    victim_overflow;
-  wire [      CORE_W-1:0] victim_owner;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bhn_dir_vectors #(
-      .NUM_CORES (NUM_CORES),
-      .SHARER_FMT(SHARER_FMT),
-      .TAG_W     (TAG_W),
-      .SLOT_W    (SLOT_W)
-  ) u_victim_vectors (
-      .entry     (victim_entry),
-      .spec_live (victim_spec_live),
-      .wr_live   (victim_wr_live),
-      .active    (active),
-      .state     (victim_state),
-      .coarse    (victim_coarse),
-      .overflow  (victim_overflow),
-      .holders   (victim_holders),
-      .owner     (victim_owner),
-      .readers   (victim_readers),
-      .writer    (victim_writer),
-      .ovf_active(victim_ovf_active)
-  );
-
-  wire [NUM_CORES-1:0] victim_exact = victim_readers | victim_writer;
-  wire [NUM_CORES-1:0] victim_aborts = victim_exact | victim_ovf_active;
 
   assign victim_tag     = victim_entry[2+:TAG_W];
   assign victim_owner_e = (victim_state == `BHN_DS_E);
@@ -350,6 +393,7 @@ module bhn_dir_decide #(
     lock        = 1'b0;
     spec_rd_set = 1'b0;
     spec_wr_set = 1'b0;
+    abort_any   = 1'b0;
     abort_cores = {NUM_CORES{1'b0}};
     abort_false = {NUM_CORES{1'b0}};
     abort_cause = `BHN_CAUSE_CAPACITY;
@@ -375,19 +419,21 @@ module bhn_dir_decide #(
         write       = 1'b1;
         insert      = 1'b1;
         fl_evict    = 1'b1;
+        abort_any   = ((flush_way & live_spec) != {WAYS{1'b0}});
         abort_cores = victim_aborts;
         abort_false = victim_aborts & ~victim_exact;
       end
 
     end else if (evict) begin
       // Evict removes the requester, hit or miss
-      if (names_requester) begin
-        op    = ENC_REMOVE;
+      if (drop) begin
         write = 1'b1;
-      end else if (drop) begin
+      end else if (names_requester) begin
+        op    = ENC_REMOVE;
         write = 1'b1;
       end
       if (hit_any && (hit_own_exact || (hit_overflow && req_active))) begin
+        abort_any   = 1'b1;
         abort_cores = requester_bit;
         abort_false = hit_own_exact ? {NUM_CORES{1'b0}} : requester_bit;
       end
@@ -407,152 +453,142 @@ module bhn_dir_decide #(
       // Losing transactional requester
       status      = `BHN_ST_FAIL;
       data_none   = 1'b1;
+      abort_any   = 1'b1;
       abort_cores = requester_bit;
       abort_false = requester_false ? requester_bit : {NUM_CORES{1'b0}};
       abort_cause = `BHN_CAUSE_CONFLICT;
 
     end else begin
       // Requester wins, losing holders are aborted
+      abort_any   = holder_any;
       abort_cores = holder_aborts;
       abort_false = holder_false;
       abort_cause = holder_cause;
       write       = drop;
-      case (req_class)
-
-        // --------------------------------------------------------------------
+      if (read_class) begin
         // Reads
-        // --------------------------------------------------------------------
-        `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
+        write       = 1'b1;
+        touch       = 1'b1;
+        need_ack    = 1'b1;
+        lock        = 1'b1;
+        spec_rd_set = tx_read_shared;
+        spec_wr_set = tx_read_unique;
+        if (!hit_any) begin
+          allocate = 1'b1;
+          op       = ENC_OWNER;
+          data_mem = 1'b1;
+          grant    = `BHN_CS_E;
+          if (!unlocked_any) begin
+            replay = 1'b1;
+          end else if (!victim_found) begin
+            // Every unlocked way holds the requester's own live bits
+            abort_any   = 1'b1;
+            abort_cores = requester_bit;
+            abort_false = own_false ? requester_bit : {NUM_CORES{1'b0}};
+            abort_cause = `BHN_CAUSE_CAPACITY;
+            if (transactional) begin
+              write     = 1'b0;
+              touch     = 1'b0;
+              need_ack  = 1'b0;
+              lock      = 1'b0;
+              allocate  = 1'b0;
+              data_mem  = 1'b0;
+              data_none = 1'b1;
+              grant     = `BHN_CS_I;
+              status    = `BHN_ST_FAIL;
+            end else begin
+              replay = 1'b1;
+            end
+          end else if (victim_valid && !evb_room) begin
+            replay = 1'b1;
+          end else begin
+            insert      = victim_valid;
+            abort_any   = ((victim_choice & live_spec) != {WAYS{1'b0}});
+            abort_cores = victim_aborts;
+            abort_false = victim_aborts & ~victim_exact;
+            abort_cause = `BHN_CAUSE_CAPACITY;
+          end
+        end else if (drop) begin
+          // Entry left empty by the writer's removal
+          op       = ENC_OWNER;
+          data_mem = 1'b1;
+          grant    = `BHN_CS_E;
+        end else if (hit_e && !names_requester) begin
+          snp_valid = 1'b1;
+          snp_tgt   = holders;
+          need_wbl  = 1'b1;
+          if (access_read) begin
+            snp_op = `BHN_SNP_FWD_SHARED;
+            op     = ENC_ADD;
+            grant  = `BHN_CS_S;
+          end else begin
+            snp_op = `BHN_SNP_FWD_UNIQUE;
+            op     = ENC_OWNER;
+            grant  = `BHN_CS_E;
+          end
+        end else if (!any_others) begin
+          op       = ENC_OWNER;
+          data_mem = 1'b1;
+          grant    = `BHN_CS_E;
+        end else if (access_read) begin
+          op       = ENC_ADD;
+          data_mem = 1'b1;
+          grant    = `BHN_CS_S;
+        end else begin
+          op        = ENC_OWNER;
+          data_mem  = 1'b1;
+          grant     = `BHN_CS_E;
+          snp_valid = 1'b1;
+          snp_tgt   = others;
+        end
+      end else if (upgrade_class) begin
+        // Upgrade and speculative write registration
+        data_none = 1'b1;
+        if (names_requester && !coarse && !drop) begin
+          op          = ENC_OWNER;
+          write       = 1'b1;
+          touch       = 1'b1;
+          grant       = `BHN_CS_E;
+          need_ack    = 1'b1;
+          lock        = 1'b1;
+          snp_valid   = any_others;
+          snp_tgt     = others;
+          spec_wr_set = tx_reg_write;
+        end else begin
+          status = `BHN_ST_FAIL;
+        end
+      end else if (tx_reg_read) begin
+        // Speculative read registration
+        data_none = 1'b1;
+        if (names_requester && !drop) begin
+          op          = ENC_MARK;
           write       = 1'b1;
           touch       = 1'b1;
           need_ack    = 1'b1;
           lock        = 1'b1;
-          spec_rd_set = tx_read_shared;
-          spec_wr_set = tx_read_unique;
-          if (!hit_any) begin
-            allocate = 1'b1;
-            op       = ENC_OWNER;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_E;
-            if (!unlocked_any) begin
-              replay = 1'b1;
-            end else if (!victim_found) begin
-              // Every unlocked way holds the requester's own live bits
-              abort_cores = requester_bit;
-              abort_false = own_false ? requester_bit : {NUM_CORES{1'b0}};
-              abort_cause = `BHN_CAUSE_CAPACITY;
-              if (transactional) begin
-                write     = 1'b0;
-                touch     = 1'b0;
-                need_ack  = 1'b0;
-                lock      = 1'b0;
-                allocate  = 1'b0;
-                data_mem  = 1'b0;
-                data_none = 1'b1;
-                grant     = `BHN_CS_I;
-                status    = `BHN_ST_FAIL;
-              end else begin
-                replay = 1'b1;
-              end
-            end else if (victim_valid && !evb_room) begin
-              replay = 1'b1;
-            end else begin
-              insert      = victim_valid;
-              abort_cores = victim_aborts;
-              abort_false = victim_aborts & ~victim_exact;
-              abort_cause = `BHN_CAUSE_CAPACITY;
-            end
-          end else if (hit_e && !names_requester) begin
-            snp_valid = 1'b1;
-            snp_tgt   = holders;
-            need_wbl  = 1'b1;
-            if (access_read) begin
-              snp_op = `BHN_SNP_FWD_SHARED;
-              op     = ENC_ADD;
-              grant  = `BHN_CS_S;
-            end else begin
-              snp_op = `BHN_SNP_FWD_UNIQUE;
-              op     = ENC_OWNER;
-              grant  = `BHN_CS_E;
-            end
-          end else if (!any_others) begin
-            op       = ENC_OWNER;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_E;
-          end else if (access_read) begin
-            op       = ENC_ADD;
-            data_mem = 1'b1;
-            grant    = `BHN_CS_S;
-          end else begin
-            op        = ENC_OWNER;
-            data_mem  = 1'b1;
-            grant     = `BHN_CS_E;
-            snp_valid = 1'b1;
-            snp_tgt   = others;
-          end
+          spec_rd_set = 1'b1;
+        end else begin
+          status = `BHN_ST_FAIL;
         end
-
-        // --------------------------------------------------------------------
-        // Upgrade and speculative write registration
-        // --------------------------------------------------------------------
-        `BHN_RC_UPGRADE, `BHN_RC_TX_REG_WRITE: begin
-          data_none = 1'b1;
-          if (names_requester && !coarse) begin
-            op          = ENC_OWNER;
-            write       = 1'b1;
-            touch       = 1'b1;
-            grant       = `BHN_CS_E;
-            need_ack    = 1'b1;
-            lock        = 1'b1;
-            snp_valid   = any_others;
-            snp_tgt     = others;
-            spec_wr_set = tx_reg_write;
-          end else begin
-            status = `BHN_ST_FAIL;
-          end
+      end else if (write_back) begin
+        // Write-back
+        data_none = 1'b1;
+        if (hit_e && names_requester && !drop) begin
+          op        = ENC_CLEAR;
+          write     = 1'b1;
+          wb_accept = 1'b1;
+        end else if (names_requester && !drop) begin
+          op    = ENC_REMOVE;
+          write = 1'b1;
         end
-
-        // --------------------------------------------------------------------
-        // Speculative read registration
-        // --------------------------------------------------------------------
-        `BHN_RC_TX_REG_READ: begin
-          data_none = 1'b1;
-          if (names_requester) begin
-            op          = ENC_MARK;
-            write       = 1'b1;
-            touch       = 1'b1;
-            need_ack    = 1'b1;
-            lock        = 1'b1;
-            spec_rd_set = 1'b1;
-          end else begin
-            status = `BHN_ST_FAIL;
-          end
-        end
-
-        // --------------------------------------------------------------------
-        // Write-backs
-        // --------------------------------------------------------------------
-        `BHN_RC_WRITE_BACK: begin
-          data_none = 1'b1;
-          if (hit_e && names_requester) begin
-            op        = ENC_CLEAR;
-            write     = 1'b1;
-            wb_accept = 1'b1;
-          end else if (names_requester) begin
-            op    = ENC_REMOVE;
-            write = 1'b1;
-          end
-        end
-
+      end else begin
         // Write-clean, the last class decided here
-        default: begin
-          data_none = 1'b1;
-          if (hit_e && names_requester) begin
-            wb_accept = 1'b1;
-            lock      = 1'b1;
-          end
+        data_none = 1'b1;
+        if (hit_e && names_requester && !drop) begin
+          wb_accept = 1'b1;
+          lock      = 1'b1;
         end
-      endcase
+      end
 
       // Overflow counted the new owner as a reader, so it keeps the bit
       if ((op == ENC_OWNER) && live_hit && hit_overflow && req_active) begin

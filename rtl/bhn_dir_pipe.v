@@ -172,6 +172,7 @@ module bhn_dir_pipe #(
   reg  [        TRK_W-1:0] d1_id_reg;
   reg  [   `BHN_TAG_W-1:0] d1_rqtag_reg;
   reg  [        WAY_W-1:0] d1_fl_way_reg;
+  reg  [    DIR_BANKS-1:0] d1_bank_sel_reg;
 
   reg                      d2_valid_reg;
   reg                      d2_evict_reg;
@@ -179,7 +180,6 @@ module bhn_dir_pipe #(
   reg                      d2_flush_reg;
   reg  [  `BHN_ADDR_W-1:0] d2_addr_reg;
   reg  [       CORE_W-1:0] d2_src_reg;
-  reg  [    `BHN_RC_W-1:0] d2_class_reg;
   reg  [        TRK_W-1:0] d2_id_reg;
   reg  [   `BHN_TAG_W-1:0] d2_rqtag_reg;
   reg  [        WAY_W-1:0] d2_fl_way_reg;
@@ -314,6 +314,15 @@ module bhn_dir_pipe #(
       : {{ADDR_HI_W{1'b0}}, d0_maint_set, 9'd0};
   wire [SET_W-1:0] d0_set = d0_addr[9+:SET_W];
   wire [CORE_W-1:0] d0_src = take_evict ? evq_head_src : iss_src;
+  wire [DIR_BANKS-1:0] d0_bank_sel;
+
+  generate
+    if (DIR_BANKS > 1) begin : g_bank_sel
+      assign d0_bank_sel = {{(DIR_BANKS - 1) {1'b0}}, 1'b1} << d0_set[BANK_W-1:0];
+    end else begin : g_one_bank
+      assign d0_bank_sel = 1'b1;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -428,26 +437,32 @@ module bhn_dir_pipe #(
   end
 
   always @(posedge clk) begin
-    d1_addr_reg   <= d0_addr;
-    d1_src_reg    <= d0_src;
-    d1_class_reg  <= iss_class;
-    d1_id_reg     <= iss_id;
-    d1_rqtag_reg  <= evq_head_tag;
-    d1_fl_way_reg <= fl_way;
+    d1_addr_reg     <= d0_addr;
+    d1_src_reg      <= d0_src;
+    d1_class_reg    <= iss_class;
+    d1_id_reg       <= iss_id;
+    d1_rqtag_reg    <= evq_head_tag;
+    d1_fl_way_reg   <= fl_way;
+    d1_bank_sel_reg <= d0_bank_sel;
   end
 
   // ==========================================================================
   // D1: tag compare, per-way decode, live map, locked ways
   // ==========================================================================
-  wire [ROW_BITS-1:0] d1_row;
+  wire    [ROW_BITS-1:0] d1_row;
 
-  generate
-    if (DIR_BANKS > 1) begin : g_bank_select
-      assign d1_row = bank_rdata[d1_set[BANK_SH-1:0]];
-    end else begin : g_one_bank
-      assign d1_row = bank_rdata[0];
+  // The read bank has its own one-hot register, because the row select
+  // drives every bit of the row and would load the address register.
+  reg     [ROW_BITS-1:0] d1_row_select;
+  integer                read_bank;
+  always @(*) begin
+    d1_row_select = {ROW_BITS{1'b0}};
+    for (read_bank = 0; read_bank < DIR_BANKS; read_bank = read_bank + 1) begin
+      d1_row_select = d1_row_select | (bank_rdata[read_bank] & {ROW_BITS{d1_bank_sel_reg[read_bank]}});
     end
-  endgenerate
+  end
+
+  assign d1_row = d1_row_select;
 
   wire [       WAYS-1:0] d1_hit;
   wire [       WAYS-1:0] d1_way_valid;
@@ -524,7 +539,6 @@ module bhn_dir_pipe #(
   always @(posedge clk) begin
     d2_addr_reg      <= d1_addr_reg;
     d2_src_reg       <= d1_src_reg;
-    d2_class_reg     <= d1_class_reg;
     d2_id_reg        <= d1_id_reg;
     d2_rqtag_reg     <= d1_rqtag_reg;
     d2_fl_way_reg    <= d1_fl_way_reg;
@@ -587,6 +601,7 @@ module bhn_dir_pipe #(
   wire [    NUM_CORES-1:0] victim_holders;
   wire [        TAG_W-1:0] victim_tag;
   wire                     victim_owner_e;
+  wire                     abort_any;
   wire [    NUM_CORES-1:0] abort_cores;
   wire [    NUM_CORES-1:0] abort_false;
   wire [ `BHN_CAUSE_W-1:0] abort_cause;
@@ -601,14 +616,14 @@ module bhn_dir_pipe #(
       .SLOT_W    (SLOT_W)
   ) u_decide (
       .clk            (clk),
-      .d0_src         (d0_src),
+      .d0_src         (iss_src),
       .d1_src         (d1_src_reg),
       .start_ts       (start_ts),
       .evict          (d2_evict_reg),
       .scrub          (d2_scrub_reg),
       .flush          (d2_flush_reg),
       .fl_way         (d2_fl_way_reg),
-      .req_class      (d2_class_reg),
+      .d1_class       (d1_class_reg),
       .src            (d2_src_reg),
       .req_live       (d2_req_live_reg),
       .active         (d2_active_reg),
@@ -658,6 +673,7 @@ module bhn_dir_pipe #(
       .victim_holders (victim_holders),
       .victim_tag     (victim_tag),
       .victim_owner_e (victim_owner_e),
+      .abort_any      (abort_any),
       .abort_cores    (abort_cores),
       .abort_false    (abort_false),
       .abort_cause    (abort_cause),
@@ -684,7 +700,7 @@ module bhn_dir_pipe #(
       d3_write_reg  <= d2_valid_reg && write;
       d3_touch_reg  <= d2_valid_reg && touch;
       d3_insert_reg <= d2_valid_reg && insert;
-      d3_abort_reg  <= d2_valid_reg && (abort_cores != {NUM_CORES{1'b0}});
+      d3_abort_reg  <= d2_valid_reg && abort_any;
       d4_insert_reg <= d3_insert_reg;
     end
   end

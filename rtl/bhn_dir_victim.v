@@ -18,7 +18,6 @@ module bhn_dir_victim #(
 );
 
   localparam WAY_W = $clog2(WAYS);
-  localparam LEVELS = WAY_W;
   localparam NODES = 2 * WAYS - 1;
 
   // ==========================================================================
@@ -46,10 +45,14 @@ module bhn_dir_victim #(
   // ==========================================================================
   // Tree walk restricted to the pool
   // ==========================================================================
+  // Every node's direction is found at once, and a way is reached when each
+  // node above it points its way. This keeps the walk a few gates deep
+  // instead of one multiplexer level per tree level.
   reg     [NODES-1:0] any;
+  reg     [NODES-1:0] reach;
+  reg     [ WAYS-2:0] go_right;
   reg     [ WAYS-1:0] walk;
   integer             node;
-  integer             level;
   always @(*) begin
     for (node = 0; node < WAYS; node = node + 1) begin
       any[WAYS-1+node] = fewest[node];
@@ -57,16 +60,17 @@ module bhn_dir_victim #(
     for (node = WAYS - 2; node >= 0; node = node - 1) begin
       any[node] = any[2*node+1] || any[2*node+2];
     end
-    node = 0;
-    for (level = 0; level < LEVELS; level = level + 1) begin
-      if (plru[node] ? any[2*node+2] : !any[2*node+1]) begin
-        node = 2 * node + 2;
-      end else begin
-        node = 2 * node + 1;
-      end
+    for (node = 0; node < WAYS - 1; node = node + 1) begin
+      go_right[node] = plru[node] ? any[2*node+2] : !any[2*node+1];
     end
-    walk                = {WAYS{1'b0}};
-    walk[node-(WAYS-1)] = 1'b1;
+    reach[0] = 1'b1;
+    for (node = 0; node < WAYS - 1; node = node + 1) begin
+      reach[2*node+1] = reach[node] && !go_right[node];
+      reach[2*node+2] = reach[node] && go_right[node];
+    end
+    for (node = 0; node < WAYS; node = node + 1) begin
+      walk[node] = reach[WAYS-1+node];
+    end
   end
 
   // ==========================================================================

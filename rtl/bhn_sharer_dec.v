@@ -40,7 +40,7 @@ module bhn_sharer_dec #(
   localparam GROUPS_MAX = 16;
   localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
   localparam GROUP_SH = $clog2(GROUP_SIZE);
-  localparam GROUPS = NUM_CORES / GROUP_SIZE;
+  localparam [31:0] SAT_COUNT = (NUM_CORES < 4) ? NUM_CORES : 4;
 
   localparam F0_COARSE = 2 + TAG_W;
   localparam F0_SHARERS = 3 + TAG_W;
@@ -89,14 +89,19 @@ module bhn_sharer_dec #(
       wire overflow = entry[F0_OVF];
       reg [CORE_W-1:0] ptr[0:PTRS-1];
       reg [PTRS-1:0] ptr_live;
-      reg [CNT_W-1:0] group_count;
+      reg [PTRS-1:0] req_match;
+      // Bits above the sixteen groups are zero after the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CORE_W+3:0] req_group = {4'd0, req_core} >> GROUP_SH;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg names_req;
       integer k;
-      integer g;
 
       always @(*) begin
         for (k = 0; k < PTRS; k = k + 1) begin
-          ptr[k]      = entry[F0_SHARERS+k*PTR_W+:CORE_W];
-          ptr_live[k] = live_map[{ptr[k], epoch[2*k+:2]}];
+          ptr[k]       = entry[F0_SHARERS+k*PTR_W+:CORE_W];
+          ptr_live[k]  = live_map[{ptr[k], epoch[2*k+:2]}];
+          req_match[k] = (ptr[k] == req_core);
         end
 
         // holder vector
@@ -115,17 +120,14 @@ module bhn_sharer_dec #(
         if (!valid_entry) begin
           holders = {NUM_CORES{1'b0}};
         end
-        owner       = ptr[0];
+        owner = ptr[0];
 
-        // sharer count
-        group_count = {CNT_W{1'b0}};
-        for (g = 0; g < GROUPS; g = g + 1) begin
-          group_count = group_count + {{(CNT_W - 1) {1'b0}}, groups[g]};
-        end
+        // Holder count for the victim choice, where a coarse entry counts as
+        // four
         if (!valid_entry) begin
           count = {CNT_W{1'b0}};
         end else if (coarse) begin
-          count = group_count << GROUP_SH;
+          count = SAT_COUNT[CNT_W-1:0];
         end else begin
           count = {{(CNT_W - 1) {1'b0}}, ptr_valid[0]} + {{(CNT_W - 1) {1'b0}}, ptr_valid[1]}
               + {{(CNT_W - 1) {1'b0}}, ptr_valid[2]};
@@ -143,13 +145,10 @@ module bhn_sharer_dec #(
         spec_live = spec_rd & ptr_valid & ptr_live & {PTRS{valid_entry}};
         wr_live = valid_entry && spec_wr && ptr_valid[0] && ptr_live[0];
         wr_dead = stale_wr && ptr_valid[0] && dead_map[{ptr[0], epoch[1:0]}];
-        own_exact = wr_live && (ptr[0] == req_core);
-        for (k = 0; k < PTRS; k = k + 1) begin
-          if (spec_live[k] && (ptr[k] == req_core)) begin
-            own_exact = 1'b1;
-          end
-        end
-        own_live = own_exact || (overflow && holders[req_core] && (|req_live));
+        own_exact = (wr_live && req_match[0]) || (|(spec_live & req_match));
+        // The requester is named by a pointer or by its coarse group
+        names_req = coarse ? groups[req_group[3:0]] : (|(ptr_valid & req_match));
+        own_live = own_exact || (overflow && valid_entry && names_req && (|req_live));
       end
 
     end else begin : g_vector
@@ -184,6 +183,9 @@ module bhn_sharer_dec #(
           end
           count = count + {{(CNT_W - 1) {1'b0}}, holders[core]};
         end
+        if (count > SAT_COUNT[CNT_W-1:0]) begin
+          count = SAT_COUNT[CNT_W-1:0];
+        end
 
         has_spec = valid_entry && ((|sptr_valid) || spec_wr);
         stale_ptr = {1'b0, sptr_valid & ~sptr_live & {SPTRS{valid_entry}}};
@@ -201,7 +203,7 @@ module bhn_sharer_dec #(
             own_exact = 1'b1;
           end
         end
-        own_live = own_exact || (overflow && holders[req_core] && (|req_live));
+        own_live = own_exact || (overflow && valid_entry && vector[req_core] && (|req_live));
       end
 
     end

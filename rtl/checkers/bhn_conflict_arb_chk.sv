@@ -5,6 +5,9 @@ module bhn_conflict_arb_chk #(
     parameter NUM_CORES = 64
 ) (
     input wire                         clk,
+    input wire                         rst_n,
+    input wire                         d2_valid,
+    input wire                         arb_enable,
     input wire                         enable,
     input wire                         transactional,
     input wire                         older_wins,
@@ -14,13 +17,33 @@ module bhn_conflict_arb_chk #(
     input wire [        NUM_CORES-1:0] exact,
     input wire                         requester_loses,
     input wire [        NUM_CORES-1:0] holder_aborts,
-    input wire [        NUM_CORES-1:0] holder_false
+    input wire [        NUM_CORES-1:0] holder_false,
+    input wire [     NUM_CORES*32-1:0] start_ts,
+    input wire [                 31:0] d1_ts,
+    input wire [$clog2(NUM_CORES)-1:0] d1_src
 );
 
   default clocking cb @(posedge clk);
   endclocking
+  default disable iff (!rst_n);
 
-  wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+  wire  [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+
+  // ==========================================================================
+  // Older-than vector against a plain signed difference
+  // ==========================================================================
+  logic [NUM_CORES-1:0] reference;
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      logic signed [31:0] difference;
+      difference   = start_ts[c*32+:32] - d1_ts;
+      reference[c] = (difference > 0) || ((difference == 0) && (int'(d1_src) < c));
+    end
+  end
+
+  older_matches_difference :
+  assert property (d2_valid && $past(rst_n) |-> older == $past(reference))
+  else $error("older-than vector differs from the signed timestamp difference");
 
   // ==========================================================================
   // Conflict sets
@@ -30,7 +53,7 @@ module bhn_conflict_arb_chk #(
   else $error("requester conflicts with itself");
 
   no_conflict_when_idle :
-  assert property (enable === 1'b0 |-> conflict == '0 && !requester_loses && holder_aborts == '0)
+  assert property (!arb_enable |-> conflict == '0 && !requester_loses && holder_aborts == '0)
   else $error("conflict decided without an enabled lookup");
 
   exact_within_conflict :
@@ -74,18 +97,25 @@ module bhn_conflict_arb_chk #(
 
 endmodule
 
-bind bhn_conflict_arb bhn_conflict_arb_chk #(
+// Bound in the pipeline, whose reset and D2 valid the arbiter does not see
+bind bhn_dir_pipe bhn_conflict_arb_chk #(
     .NUM_CORES(NUM_CORES)
 ) u_conflict_arb_chk (
     .clk            (clk),
-    .enable         (enable),
-    .transactional  (transactional),
-    .older_wins     (older_wins),
-    .src            (src),
-    .older          (d2_older_reg),
-    .conflict       (conflict),
-    .exact          (exact),
-    .requester_loses(requester_loses),
-    .holder_aborts  (holder_aborts),
-    .holder_false   (holder_false)
+    .rst_n          (rst_n),
+    .d2_valid       (d2_valid_reg),
+    .arb_enable     (u_decide.u_conflict_arb.enable),
+    .enable         (u_decide.u_conflict_arb.enable && d2_valid_reg),
+    .transactional  (u_decide.u_conflict_arb.transactional),
+    .older_wins     (u_decide.u_conflict_arb.older_wins),
+    .src            (u_decide.u_conflict_arb.src),
+    .older          (u_decide.u_conflict_arb.d2_older_reg),
+    .conflict       (u_decide.u_conflict_arb.conflict),
+    .exact          (u_decide.u_conflict_arb.exact),
+    .requester_loses(u_decide.u_conflict_arb.requester_loses),
+    .holder_aborts  (u_decide.u_conflict_arb.holder_aborts),
+    .holder_false   (u_decide.u_conflict_arb.holder_false),
+    .start_ts       (start_ts),
+    .d1_ts          (u_decide.u_conflict_arb.d1_ts_reg),
+    .d1_src         (d1_src_reg)
 );

@@ -180,6 +180,10 @@ module bhn_dir_pipe_chk #(
   assert property (abr_valid |-> abr_cores != '0 && (abr_cores & ~d3_active) == '0)
   else $error("abort request for a core not live in the lookup's snapshot");
 
+  abort_valid_matches :
+  assert property (d3_lookup |-> abr_valid == (abr_cores != '0))
+  else $error("abort request flag does not match its cores");
+
   abort_false_subset :
   assert property (abr_valid |-> (abr_false & ~abr_cores) == '0)
   else $error("false abort outside the aborted cores");

@@ -288,5 +288,5 @@ bind bhn_dir_pipe bhn_sharer_chk #(
     .request      (d3_request),
     .req_aborted  (d3_abort_reg && d3_abort_cores_reg[d3_src_reg]),
     .d2_req_live  (d2_req_live_reg),
-    .d2_write_back(d2_class_reg == `BHN_RC_WRITE_BACK)
+    .d2_write_back(u_decide.write_back)
 );

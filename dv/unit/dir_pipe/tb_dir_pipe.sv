@@ -132,6 +132,15 @@ module tb_dir_pipe #(
     return lo;
   endfunction
 
+  // Holder count of the victim choice: it saturates at four, and a coarse
+  // entry counts as four
+  function automatic int holder_count(entry_t e);
+    int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
+    int n = $countones(holders_of(e));
+    if (e.st != `BHN_DS_I && e.coarse) return sat;
+    return (n > sat) ? sat : n;
+  endfunction
+
   // Victim is an invalid unlocked way first, then fewest sharers under PLRU
   function automatic int pick_victim(int set, bit [WAYS-1:0] locked, output bit found,
                                      output bit holds_line);
@@ -150,12 +159,12 @@ module tb_dir_pipe #(
     pool       = ~locked;
     least      = NUM_CORES + 1;
     for (int w = 0; w < WAYS; w++) begin
-      if (pool[w] && ($countones(holders_of(model_dir[set][w])) < least)) begin
-        least = $countones(holders_of(model_dir[set][w]));
+      if (pool[w] && (holder_count(model_dir[set][w]) < least)) begin
+        least = holder_count(model_dir[set][w]);
       end
     end
     for (int w = 0; w < WAYS; w++) begin
-      fewest[w] = pool[w] && ($countones(holders_of(model_dir[set][w])) == least);
+      fewest[w] = pool[w] && (holder_count(model_dir[set][w]) == least);
     end
     return plru_pick(model_plru[set], fewest);
   endfunction

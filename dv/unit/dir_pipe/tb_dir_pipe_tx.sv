@@ -314,6 +314,15 @@ module tb_dir_pipe_tx #(
     return own[c];
   endfunction
 
+  // Holder count of the victim choice: it saturates at four, and a coarse
+  // entry counts as four
+  function automatic int holder_count(entry_t e);
+    int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
+    int n = $countones(holders_of(e));
+    if (e.st != `BHN_DS_I && e.coarse) return sat;
+    return (n > sat) ? sat : n;
+  endfunction
+
   // kind: 0 all locked, 1 every way the requester's own, 2 free or dead way,
   // 3 valid victim
   function automatic int pick_victim(int set, bit [WAYS-1:0] locked, snap_t s, int r,
@@ -336,11 +345,11 @@ module tb_dir_pipe_tx #(
     end
     if (pool == 0) pool = allowed;
     for (int w = 0; w < WAYS; w++) begin
-      if (pool[w] && $countones(holders_of(model_dir[set][w])) < least)
-        least = $countones(holders_of(model_dir[set][w]));
+      if (pool[w] && holder_count(model_dir[set][w]) < least)
+        least = holder_count(model_dir[set][w]);
     end
     for (int w = 0; w < WAYS; w++)
-    fewest[w] = pool[w] && ($countones(holders_of(model_dir[set][w])) == least);
+    fewest[w] = pool[w] && (holder_count(model_dir[set][w]) == least);
     return plru_pick(model_plru[set], fewest);
   endfunction
 
@@ -629,6 +638,7 @@ module tb_dir_pipe_tx #(
   int    cycle;
   int    cov      [string];
   string last_row;
+  string last_context;
 
   task automatic fail_check(string what);
     errors++;
@@ -777,6 +787,8 @@ module tb_dir_pipe_tx #(
     end
     e = (hit_way >= 0) ? model_dir[set][hit_way] : empty_entry();
     x.way = (hit_way >= 0) ? hit_way : 0;
+    last_context = $sformatf("kind %0d core %0d way %0d before %s, live map %h dead map %h", q.kind,
+                             r, hit_way, show(e), s.live, s.dead);
 
     // step 1 and 2: stale state, then conflicts on the hit entry
     lr    = live_readers(e, s);
@@ -842,7 +854,7 @@ module tb_dir_pipe_tx #(
         x.cause       = `BHN_CAUSE_CAPACITY;
         row           = "evict_capacity_abort";
       end
-      if (hit_way >= 0) model_dir[set][hit_way] = n;
+      if (hit_way >= 0 && x.write) model_dir[set][hit_way] = n;
     end else if (tx && !is_active(s, r)) begin
       row         = "tx_not_active";
       x.status    = `BHN_ST_FAIL;
@@ -1162,7 +1174,8 @@ module tb_dir_pipe_tx #(
     for (int c = 0; c < NUM_CORES && c < 8; c++) begin
       int roll = $urandom_range(99, 0);
       if (tx_active[c] && roll < 3) end_tx(c, roll < 1);
-      else if (!tx_active[c] && roll < 8) begin_tx(c, tx_ts[c] + 32'($urandom_range(40, 1)));
+      else if (!tx_active[c] && roll < 6) begin_tx(c, tx_ts[c] + 32'($urandom_range(40, 1)));
+      else if (!tx_active[c] && roll < 8) begin_tx(c, $urandom());
     end
   endfunction
 
@@ -1268,18 +1281,8 @@ module tb_dir_pipe_tx #(
           if (problem != "")
             fail_check($sformatf("%s: set %0d way %0d: %s", row, wset, w, problem));
           if (!same_entry(got, model_dir[set][w]))
-            fail_check($sformatf(
-                       "%s: set %0d way %0d written %s, model %s",
-                       row,
-                       wset,
-                       w,
-                       show(
-                           got
-                       ),
-                       show(
-                           model_dir[set][w]
-                       )
-                       ));
+            fail_check($sformatf("%s: set %0d way %0d written %s, model %s (%s)", row, wset, w,
+                                 show(got), show(model_dir[set][w]), last_context));
           any_spec |= (got.rd != 0) || got.wr;
         end
         @(posedge clk);

@@ -493,8 +493,19 @@ module tb_sharer #(
 
       if (state !== f.st || (f.st != 0 && tag !== f.tag)) fail_check("decoded state or tag");
       if (dec_holders !== h) fail_check($sformatf("holders %h expected %h", dec_holders, h));
-      if (count !== CNT_W'($countones(h)))
-        fail_check($sformatf("count %0d expected %0d", count, $countones(h)));
+      // holder counts saturate at four, and a coarse entry counts as four
+      begin
+        automatic int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
+        automatic
+        int
+        x_count = (f.st == 0) ? 0 : (f.coarse && SHARER_FMT == 0) ? sat : ($countones(
+            h
+        ) > sat) ? sat : $countones(
+            h
+        );
+        if (count !== CNT_W'(x_count))
+          fail_check($sformatf("count %0d expected %0d", count, x_count));
+      end
       if (f.st == `BHN_DS_E && h[owner] !== 1'b1) fail_check("owner");
       if (has_spec !== x_has) fail_check($sformatf("has_spec %b expected %b", has_spec, x_has));
       if (live_spec !== x_live)
