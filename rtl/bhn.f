@@ -25,6 +25,7 @@ rtl/bhn_mem_port.v
 rtl/bhn_plru.v
 rtl/bhn_popcount.v
 rtl/bhn_ram_1r1w.v
+rtl/bhn_req_queue.v
 rtl/bhn_ram_sp.v
 rtl/bhn_regs.v
 rtl/bhn_scrubber.v

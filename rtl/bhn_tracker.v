@@ -8,6 +8,7 @@ module bhn_tracker #(
     parameter SETS          = 2048,
     parameter WAYS          = 16,
     parameter TRACKERS      = 64,
+    parameter RQ_ENTRIES    = 64,
     parameter ACK_ENTRIES   = 16,
     parameter EVB_ENTRIES   = 8,
     parameter WBB_LINES     = 16,
@@ -27,10 +28,7 @@ module bhn_tracker #(
     input  wire [                                   `BHN_TAG_W-1:0] trk_req_tag,
     input  wire [                                  `BHN_ADDR_W-1:0] trk_req_addr,
     input  wire                                                     trk_req_granted,
-    // Far atomics are answered NOTSUP for now, so the operation is not read.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                              2:0] trk_req_atomic_op,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                                     crt_valid,
     output wire                                                     crt_ready,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
@@ -168,7 +166,8 @@ module bhn_tracker #(
   localparam WAIT_W = (TRK_W > ACK_W) ? ((TRK_W > EVB_W) ? TRK_W : EVB_W) :
       ((ACK_W > EVB_W) ? ACK_W : EVB_W);
   localparam LINE_W = `BHN_LINE_W;
-  localparam RES_W = $clog2(TRACKERS + 1);
+  localparam RES_W = $clog2(TRACKERS + RQ_ENTRIES + 1);
+  localparam QCNT_W = $clog2(RQ_ENTRIES + 1);
 
   // ==========================================================================
   // Entry signals
@@ -219,6 +218,10 @@ module bhn_tracker #(
   // ==========================================================================
   wire                              alloc_fire;
   wire [              TRACKERS-1:0] alloc_vec;
+  wire [             `BHN_RC_W-1:0] alloc_class;
+  wire [                CORE_W-1:0] alloc_src;
+  wire [            `BHN_TAG_W-1:0] alloc_tag;
+  wire [           `BHN_ADDR_W-1:0] alloc_addr;
   wire                              ans_valid;
   wire                              ans_pop;
   wire [         `BHN_RSP_OP_W-1:0] ans_op;
@@ -239,6 +242,10 @@ module bhn_tracker #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 RES_W-1:0] free_count;
   wire [                 RES_W-1:0] res_total;
+  wire [                QCNT_W-1:0] queue_count;
+  wire                              queue_push;
+  wire                              queue_pop;
+  wire                              queue_full;
   wire                              retry;
   wire                              open_to_all;
   wire                              answer;
@@ -253,50 +260,60 @@ module bhn_tracker #(
   bhn_tracker_alloc #(
       .NUM_CORES    (NUM_CORES),
       .TRACKERS     (TRACKERS),
+      .RQ_ENTRIES   (RQ_ENTRIES),
       .GRANT_COUNT_W(GRANT_COUNT_W),
       .RETRY_DEPTH  (RETRY_DEPTH)
   ) u_alloc (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .trk_req_valid   (trk_req_valid),
-      .trk_req_ready   (trk_req_ready),
-      .trk_req_class   (trk_req_class),
-      .trk_req_src     (trk_req_src),
-      .trk_req_tag     (trk_req_tag),
-      .trk_req_addr    (trk_req_addr),
-      .trk_req_granted (trk_req_granted),
-      .crt_valid       (crt_valid),
-      .crt_ready       (crt_ready),
-      .crt_src         (crt_src),
-      .req_err_busy    (req_err_busy),
-      .crt_err_busy    (crt_err_busy),
-      .ent_valid       (ent_valid),
-      .ret_fire        (ret_fire),
-      .alloc_fire      (alloc_fire),
-      .alloc_vec       (alloc_vec),
-      .ans_valid       (ans_valid),
-      .ans_pop         (ans_pop),
-      .ans_op          (ans_op),
-      .ans_status      (ans_status),
-      .ans_src         (ans_src),
-      .ans_tag         (ans_tag),
-      .ans_addr        (ans_addr),
-      .grant_valid     (grant_valid),
-      .grant_pop       (grant_pop),
-      .grant_core      (grant_core),
-      .req_error       (req_error),
-      .req_error_code  (req_error_code),
-      .crt_error       (crt_error),
-      .cnt_retry       (cnt_retry),
-      .free_count      (free_count),
-      .res_total       (res_total),
-      .retry           (retry),
-      .open_to_all     (open_to_all),
-      .answer          (answer),
-      .rq_full         (rq_full),
-      .gq_head_valid   (gq_head_valid),
-      .gq_head_count   (gq_head_count),
-      .gq_owe_saturated(gq_owe_saturated)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trk_req_valid    (trk_req_valid),
+      .trk_req_ready    (trk_req_ready),
+      .trk_req_class    (trk_req_class),
+      .trk_req_src      (trk_req_src),
+      .trk_req_tag      (trk_req_tag),
+      .trk_req_addr     (trk_req_addr),
+      .trk_req_granted  (trk_req_granted),
+      .trk_req_atomic_op(trk_req_atomic_op),
+      .crt_valid        (crt_valid),
+      .crt_ready        (crt_ready),
+      .crt_src          (crt_src),
+      .req_err_busy     (req_err_busy),
+      .crt_err_busy     (crt_err_busy),
+      .ent_valid        (ent_valid),
+      .ret_fire         (ret_fire),
+      .alloc_fire       (alloc_fire),
+      .alloc_vec        (alloc_vec),
+      .alloc_class      (alloc_class),
+      .alloc_src        (alloc_src),
+      .alloc_tag        (alloc_tag),
+      .alloc_addr       (alloc_addr),
+      .ans_valid        (ans_valid),
+      .ans_pop          (ans_pop),
+      .ans_op           (ans_op),
+      .ans_status       (ans_status),
+      .ans_src          (ans_src),
+      .ans_tag          (ans_tag),
+      .ans_addr         (ans_addr),
+      .grant_valid      (grant_valid),
+      .grant_pop        (grant_pop),
+      .grant_core       (grant_core),
+      .req_error        (req_error),
+      .req_error_code   (req_error_code),
+      .crt_error        (crt_error),
+      .cnt_retry        (cnt_retry),
+      .free_count       (free_count),
+      .res_total        (res_total),
+      .queue_count      (queue_count),
+      .queue_push       (queue_push),
+      .queue_pop        (queue_pop),
+      .queue_full       (queue_full),
+      .retry            (retry),
+      .open_to_all      (open_to_all),
+      .answer           (answer),
+      .rq_full          (rq_full),
+      .gq_head_valid    (gq_head_valid),
+      .gq_head_count    (gq_head_count),
+      .gq_owe_saturated (gq_owe_saturated)
   );
 
   // ==========================================================================
@@ -316,7 +333,7 @@ module bhn_tracker #(
       .EVB_ENTRIES(EVB_ENTRIES),
       .WAIT_W     (WAIT_W)
   ) u_cam (
-      .cam_line     (trk_req_addr[`BHN_ADDR_W-1:6]),
+      .cam_line     (alloc_addr[`BHN_ADDR_W-1:6]),
       .ent_tail     (ent_tail),
       .ent_line     (ent_line),
       .ack_valid    (ack_valid),
@@ -397,10 +414,10 @@ module bhn_tracker #(
           .clk           (clk),
           .rst_n         (rst_n),
           .alloc_hit     (alloc_vec[g]),
-          .alloc_class   (trk_req_class),
-          .alloc_src     (trk_req_src),
-          .alloc_tag     (trk_req_tag),
-          .alloc_addr    (trk_req_addr),
+          .alloc_class   (alloc_class),
+          .alloc_src     (alloc_src),
+          .alloc_tag     (alloc_tag),
+          .alloc_addr    (alloc_addr),
           .cam_park      (cam_park),
           .cam_wait_kind (cam_wait_kind),
           .cam_wait_id   (cam_wait_id),
@@ -506,7 +523,7 @@ module bhn_tracker #(
       .clk          (clk),
       .rst_n        (rst_n),
       .alloc_vec    (alloc_vec),
-      .alloc_bank   (trk_req_addr[9+:BANK_W]),
+      .alloc_bank   (alloc_addr[9+:BANK_W]),
       .ent_valid    (ent_valid),
       .ent_req_iss  (ent_req_iss),
       .ent_class    (ent_class),

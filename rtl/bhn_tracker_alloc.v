@@ -1,11 +1,12 @@
 // ============================================================================
-// bhn_tracker_alloc.v : tracker allocation, reservations and credit grants
+// bhn_tracker_alloc.v : places, request queue, reservations and credit grants
 // ============================================================================
 `include "bhn_defs.vh"
 
 module bhn_tracker_alloc #(
     parameter NUM_CORES     = 64,
     parameter TRACKERS      = 64,
+    parameter RQ_ENTRIES    = 64,
     parameter GRANT_COUNT_W = 8,
     parameter RETRY_DEPTH   = 4
 ) (
@@ -19,6 +20,7 @@ module bhn_tracker_alloc #(
     input  wire [                               `BHN_TAG_W-1:0] trk_req_tag,
     input  wire [                              `BHN_ADDR_W-1:0] trk_req_addr,
     input  wire                                                 trk_req_granted,
+    input  wire [                                          2:0] trk_req_atomic_op,
     input  wire                                                 crt_valid,
     output wire                                                 crt_ready,
     input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
@@ -30,6 +32,10 @@ module bhn_tracker_alloc #(
     input  wire                                                 ret_fire,
     output wire                                                 alloc_fire,
     output reg  [                                 TRACKERS-1:0] alloc_vec,
+    output wire [                                `BHN_RC_W-1:0] alloc_class,
+    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
+    output wire [                               `BHN_TAG_W-1:0] alloc_tag,
+    output wire [                              `BHN_ADDR_W-1:0] alloc_addr,
     // answers without a tracker
     output wire                                                 ans_valid,
     input  wire                                                 ans_pop,
@@ -48,8 +54,12 @@ module bhn_tracker_alloc #(
     output wire                                                 crt_error,
     output wire                                                 cnt_retry,
     // state for the bound checker
-    output wire [                     $clog2(TRACKERS + 1)-1:0] free_count,
-    output wire [                     $clog2(TRACKERS + 1)-1:0] res_total,
+    output wire [        $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] free_count,
+    output wire [        $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] res_total,
+    output wire [                   $clog2(RQ_ENTRIES + 1)-1:0] queue_count,
+    output wire                                                 queue_push,
+    output wire                                                 queue_pop,
+    output wire                                                 queue_full,
     output wire                                                 retry,
     output wire                                                 open_to_all,
     output wire                                                 answer,
@@ -61,17 +71,29 @@ module bhn_tracker_alloc #(
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam PREFIX_STEPS = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
-  localparam RES_W = $clog2(TRACKERS + 1);
-  localparam integer TRACKER_TOTAL = TRACKERS;
-  localparam [RES_W-1:0] TRACKER_COUNT = TRACKER_TOTAL[RES_W-1:0];
+  localparam RES_W = $clog2(TRACKERS + RQ_ENTRIES + 1);
+  localparam integer PLACE_TOTAL = TRACKERS + RQ_ENTRIES;
+  localparam [RES_W-1:0] PLACE_COUNT = PLACE_TOTAL[RES_W-1:0];
   localparam [RES_W-1:0] RES_ONE = 1;
   localparam [RES_W-1:0] RES_TWO = 2;
 
   // answer queue entry: op, status, src, tag, addr
   localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
-  localparam RQ_CNT_W = $clog2(RETRY_DEPTH + 1);
+  localparam RQ_CNT_W = $clog2(RETRY_DEPTH + 2);
 
-  reg     [        RES_W-1:0] free_count_reg;
+  // Request queue entry, low bits first: address, tag, source, class, atomic
+  // operation, then five bits kept for the DMA port (a flag and its own
+  // transaction index), which is not built and writes zero.
+  localparam DMA_W = 5;
+  localparam Q_ADDR = 0;
+  localparam Q_TAG = Q_ADDR + `BHN_ADDR_W;
+  localparam Q_SRC = Q_TAG + `BHN_TAG_W;
+  localparam Q_CLASS = Q_SRC + CORE_W;
+  localparam Q_ATOMIC = Q_CLASS + `BHN_RC_W;
+  localparam Q_DMA = Q_ATOMIC + 3;
+  localparam Q_W = Q_DMA + DMA_W;
+
+  reg     [        RES_W-1:0] place_free_reg;
   reg     [        RES_W-1:0] res_total_reg;
   reg     [        RES_W-1:0] res_count_reg     [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
@@ -80,6 +102,11 @@ module bhn_tracker_alloc #(
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
   reg     [`BHN_STATUS_W-1:0] answer_status;
   wire                        accept;
+  wire                        admit;
+  wire                        direct;
+  wire                        tracker_free;
+  wire                        queue_head_valid;
+  wire    [          Q_W-1:0] queue_head;
   wire                        supported;
   wire                        unreserved_free;
   wire                        holds_grant;
@@ -107,18 +134,18 @@ module bhn_tracker_alloc #(
       (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN) ||
       (trk_req_class == `BHN_RC_TX_READ_SH) || (trk_req_class == `BHN_RC_TX_READ_UN) ||
       (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE);
-  assign unreserved_free = (free_count_reg > res_total_reg);
+  assign unreserved_free = (place_free_reg > res_total_reg);
   assign holds_grant = (res_count_reg[trk_req_src] != {RES_W{1'b0}});
   assign accept = trk_req_valid && trk_req_ready;
   assign trk_req_ready = !rq_full && !req_err_busy;
 
   assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}});
-  assign alloc_fire = accept && supported && (trk_req_granted ? holds_grant : open_to_all);
+  assign admit = accept && supported && (trk_req_granted ? holds_grant : open_to_all);
   assign use_reservation = accept && trk_req_granted && holds_grant;
   assign retry = accept && supported && !trk_req_granted && !open_to_all;
   assign req_error = accept && (!supported || (trk_req_granted && !holds_grant));
   assign req_error_code = supported ? `BHN_ERR_BAD_CREDIT : `BHN_ERR_NOT_SUPPORT;
-  assign answer = accept && !alloc_fire;
+  assign answer = accept && !admit;
 
   always @(*) begin
     if (!supported) begin
@@ -132,6 +159,48 @@ module bhn_tracker_alloc #(
       answer_status = `BHN_ST_OK;
     end
   end
+
+  // ==========================================================================
+  // Request queue and tracker allocation
+  // ==========================================================================
+  // A place is a tracker or a queue entry, and the queue never holds more
+  // requests than it has places, so an admitted request always finds room.
+  // The queue head takes a free tracker ahead of a new request, which goes
+  // straight to a tracker only while the queue is empty. Requests therefore
+  // reach the trackers in the order they were admitted, one per cycle.
+  assign tracker_free = ~&ent_valid;
+  assign queue_pop    = queue_head_valid && tracker_free;
+  assign direct       = admit && !queue_head_valid && tracker_free;
+  assign queue_push   = admit && !direct;
+  assign alloc_fire   = queue_pop || direct;
+
+  bhn_req_queue #(
+      .ENTRIES(RQ_ENTRIES),
+      .WIDTH  (Q_W)
+  ) u_req_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queue_push),
+      .push_data({
+        {DMA_W{1'b0}}, trk_req_atomic_op, trk_req_class, trk_req_src, trk_req_tag, trk_req_addr
+      }),
+      .pop(queue_pop),
+      .head_valid(queue_head_valid),
+      .head_data(queue_head),
+      .count(queue_count),
+      .full(queue_full)
+  );
+
+  assign alloc_class = queue_head_valid ? queue_head[Q_CLASS+:`BHN_RC_W] : trk_req_class;
+  assign alloc_src   = queue_head_valid ? queue_head[Q_SRC+:CORE_W] : trk_req_src;
+  assign alloc_tag   = queue_head_valid ? queue_head[Q_TAG+:`BHN_TAG_W] : trk_req_tag;
+  assign alloc_addr  = queue_head_valid ? queue_head[Q_ADDR+:`BHN_ADDR_W] : trk_req_addr;
+
+  // The atomic operation and the DMA field ride along unread until far
+  // atomics and the DMA port are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DMA_W+2:0] unused_queue_head = queue_head[Q_ATOMIC+:DMA_W+3];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lowest free entry, found by a log-depth prefix OR so that the search
   // never becomes a chain across every entry.
@@ -152,8 +221,10 @@ module bhn_tracker_alloc #(
   assign crt_error = crt_take && !crt_use;
 
   // ==========================================================================
-  // Free and reserved tracker counts
+  // Free and reserved place counts
   // ==========================================================================
+  // A request moving from the queue head into a tracker keeps its place, so
+  // only admission takes a place and only a tracker's retirement returns one.
   // The increments are decided late in the cycle, so every stepped count is
   // formed from the register alone and the decision only selects one.
   function automatic [RES_W-1:0] count_step;
@@ -176,13 +247,13 @@ module bhn_tracker_alloc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_count_reg <= TRACKER_COUNT;
+      place_free_reg <= PLACE_COUNT;
       res_total_reg  <= {RES_W{1'b0}};
       for (c = 0; c < NUM_CORES; c = c + 1) begin
         res_count_reg[c] <= {RES_W{1'b0}};
       end
     end else begin
-      free_count_reg <= count_step(free_count_reg, ret_fire, alloc_fire, 1'b0);
+      place_free_reg <= count_step(place_free_reg, ret_fire, admit, 1'b0);
       res_total_reg  <= count_step(res_total_reg, grant_fire, use_reservation, crt_use);
       for (c = 0; c < NUM_CORES; c = c + 1) begin
         res_count_reg[c] <= count_step(
@@ -218,17 +289,35 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // Credit grants
   // ==========================================================================
-  // A core joins the grant queue when its RetryAck leaves, so a CreditGrant
-  // can never overtake the RetryAck it answers. New requests are retried
-  // while any RetryAck still waits, to keep their place behind it.
-  assign grant_fire = gq_head_valid && unreserved_free && !gf_full;
+  // A core joins the grant queue in the cycle after its RetryAck leaves, so
+  // a CreditGrant can never overtake the RetryAck it answers, and the answer
+  // queue's read stays off the grant queue's writes. New requests are
+  // retried until the core has joined, to keep their place behind it. No
+  // grant is decided while an answer waits to leave, and grants leave ahead
+  // of answers, so the order of the two on RSP matches the grant queue.
+  reg              owe_valid_reg;
+  reg [CORE_W-1:0] owe_place_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owe_valid_reg <= 1'b0;
+    end else begin
+      owe_valid_reg <= retry_sent;
+    end
+  end
+
+  always @(posedge clk) begin
+    owe_place_reg <= ans_src;
+  end
+
+  assign grant_fire = gq_head_valid && unreserved_free && !gf_full && rq_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_pending_reg <= {RQ_CNT_W{1'b0}};
     end else begin
       retry_pending_reg <= retry_pending_reg + {{(RQ_CNT_W - 1) {1'b0}}, retry} -
-          {{(RQ_CNT_W - 1) {1'b0}}, retry_sent};
+          {{(RQ_CNT_W - 1) {1'b0}}, owe_valid_reg};
     end
   end
 
@@ -238,8 +327,8 @@ module bhn_tracker_alloc #(
   ) u_grant_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .owe_valid    (retry_sent),
-      .owe_place    (ans_src),
+      .owe_valid    (owe_valid_reg),
+      .owe_place    (owe_place_reg),
       .take         (grant_fire),
       .head_valid   (gq_head_valid),
       .head_place   (gq_head_place),
@@ -279,7 +368,7 @@ module bhn_tracker_alloc #(
   assign ans_valid   = !rq_empty;
   assign grant_valid = !gf_empty;
   assign cnt_retry   = cnt_retry_reg;
-  assign free_count  = free_count_reg;
+  assign free_count  = place_free_reg;
   assign res_total   = res_total_reg;
 
 endmodule

@@ -6,6 +6,7 @@
 -GWAYS=16
 -GSHARER_FMT=0
 -GTRACKERS=64
+-GRQ_ENTRIES=64
 -GEVB_ENTRIES=8
 -GWBB_LINES=16
 -GWOT_ENTRIES=32

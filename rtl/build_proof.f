@@ -6,6 +6,7 @@
 -GWAYS=2
 -GSHARER_FMT=0
 -GTRACKERS=4
+-GRQ_ENTRIES=2
 -GEVB_ENTRIES=2
 -GWBB_LINES=2
 -GWOT_ENTRIES=2

@@ -6,6 +6,7 @@
 -GWAYS=8
 -GSHARER_FMT=1
 -GTRACKERS=24
+-GRQ_ENTRIES=8
 -GEVB_ENTRIES=4
 -GWBB_LINES=8
 -GWOT_ENTRIES=16

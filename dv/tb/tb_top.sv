@@ -25,6 +25,7 @@ module tb;
   localparam int WAYS = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
   localparam int SHARER_FMT = (BUILD == 0) ? 0 : (BUILD == 1) ? 1 : PROOF_SHARER_FMT;
   localparam int TRACKERS = (BUILD == 0) ? 64 : (BUILD == 1) ? 24 : 4;
+  localparam int RQ_ENTRIES = (BUILD == 0) ? 64 : (BUILD == 1) ? 8 : 2;
   localparam int EVB_ENTRIES = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 2;
   localparam int WBB_LINES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
   localparam int WOT_ENTRIES = (BUILD == 0) ? 32 : (BUILD == 1) ? 16 : 2;
@@ -163,6 +164,7 @@ module tb;
       .WAYS       (WAYS),
       .SHARER_FMT (SHARER_FMT),
       .TRACKERS   (TRACKERS),
+      .RQ_ENTRIES (RQ_ENTRIES),
       .EVB_ENTRIES(EVB_ENTRIES),
       .WBB_LINES  (WBB_LINES),
       .WOT_ENTRIES(WOT_ENTRIES),
@@ -776,10 +778,9 @@ module tb;
   // ==========================================================================
   // Probe of the top-level checker
   // ==========================================================================
-  // Worst Abort latency the bound checker has seen, -1 while the checker is
-  // not part of the design
-  integer dut_abort_latency_worst = -1;
-  // always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
+  // Worst Abort latency the bound checker of the top level has seen
+  integer dut_abort_latency_worst;
+  always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
 
   `include "bhn_tests.svh"
   `include "bhn_tests_tx.svh"

@@ -5,6 +5,7 @@
 
 module bhn_tracker_chk #(
     parameter TRACKERS      = 64,
+    parameter RQ_ENTRIES    = 64,
     parameter ACK_ENTRIES   = 16,
     parameter EVB_ENTRIES   = 8,
     parameter GRANT_COUNT_W = 8,
@@ -40,7 +41,6 @@ module bhn_tracker_chk #(
     // allocation and grants
     input logic                                                     answer,
     input logic                                                     rq_full,
-    input logic                                                     alloc_fire,
     input logic                                                     retry,
     input logic                                                     open_to_all,
     input logic                                                     gq_head_valid,
@@ -48,6 +48,11 @@ module bhn_tracker_chk #(
     input logic                                                     gq_owe_saturated,
     input logic [                                        RES_W-1:0] free_count,
     input logic [                                        RES_W-1:0] res_total,
+    input logic [                       $clog2(RQ_ENTRIES + 1)-1:0] queue_count,
+    input logic                                                     queue_push,
+    input logic                                                     queue_pop,
+    input logic                                                     queue_full,
+    input logic                                                     alloc_fire,
     // pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
@@ -190,13 +195,29 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !bad_predecessor)
   else $error("parked entry waits on a dead or foreign holder");
 
-  a_free_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_entries)
-  else $error("free tracker count differs from the entries");
+  // A place is a free tracker or a free request queue entry.
+  a_places_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count == free_entries + RES_W'(RQ_ENTRIES) - RES_W'(queue_count))
+  else $error("free place count differs from the trackers and the request queue");
 
   a_reservations_within_free :
   assert property (@(posedge clk) disable iff (!rst_n) res_total <= free_count)
-  else $error("more reservations than free trackers");
+  else $error("more reservations than free places");
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> (!queue_full || queue_pop))
+  else $error("request queue written while full");
+
+  a_queue_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> (queue_count != '0))
+  else $error("request queue read while empty");
+
+  // A free tracker never waits while the queue holds a request.
+  a_queue_head_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((queue_count != '0) && (free_entries != '0)) |-> queue_pop)
+  else $error("request queue head left waiting beside a free tracker");
 
   a_grant_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) gq_head_valid |-> (gq_head_count != '0))
@@ -208,7 +229,7 @@ module bhn_tracker_chk #(
 
   a_retry_only_without_free :
   assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
-  else $error("RetryAck while an unreserved tracker is free");
+  else $error("RetryAck while an unreserved place is free");
 
   a_alloc_has_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))
@@ -258,6 +279,7 @@ endmodule
 
 bind bhn_tracker bhn_tracker_chk #(
     .TRACKERS     (TRACKERS),
+    .RQ_ENTRIES   (RQ_ENTRIES),
     .ACK_ENTRIES  (ACK_ENTRIES),
     .EVB_ENTRIES  (EVB_ENTRIES),
     .GRANT_COUNT_W(GRANT_COUNT_W),

@@ -17,6 +17,7 @@ module tb_tracker;
   parameter SETS = 2;
   parameter WAYS = 2;
   parameter TRACKERS = 4;
+  parameter RQ_ENTRIES = 2;
   parameter ACK_ENTRIES = 2;
   parameter EVB_ENTRIES = 2;
   parameter WBB_LINES = 2;
@@ -30,6 +31,7 @@ module tb_tracker;
   localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
   localparam LINE_W = `BHN_LINE_W;
+  localparam PLACES = TRACKERS + RQ_ENTRIES;
 
   // line pool: a few sets, several tags each
   localparam SETS_USED = (SETS < 4) ? SETS : 4;
@@ -139,6 +141,7 @@ module tb_tracker;
       .SETS       (SETS),
       .WAYS       (WAYS),
       .TRACKERS   (TRACKERS),
+      .RQ_ENTRIES (RQ_ENTRIES),
       .ACK_ENTRIES(ACK_ENTRIES),
       .EVB_ENTRIES(EVB_ENTRIES),
       .WBB_LINES  (WBB_LINES),
@@ -400,6 +403,9 @@ module tb_tracker;
   // credit returns to send
   int crt_queue[$];
 
+  // admitted requests, in the order they must reach the trackers
+  int admitted[$];
+
   // counters
   int n_alloc = 0;
   int n_retry = 0;
@@ -434,6 +440,9 @@ module tb_tracker;
   int cov_acked_early = 0;
   int cov_late_ack = 0;
   int cov_ack_gone = 0;
+  int cov_granted_to_queue = 0;
+  int cov_queue_full = 0;
+  int cov_queue_alloc = 0;
 
   // ==========================================================================
   // Helpers
@@ -1076,6 +1085,10 @@ module tb_tracker;
     // request handshake
     if (trk_req_valid && trk_req_ready) begin
       r = trk_req_slot;
+      if (u_dut.u_alloc.admit) begin
+        admitted.push_back(r);
+        if (trk_req_granted && u_dut.queue_push) cov_granted_to_queue++;
+      end
       r_seq[r] = seq_counter++;
       trk_req_slot = -1;
       t_accept_last = cycle;
@@ -1085,6 +1098,20 @@ module tb_tracker;
           r_alone[r] = 0;
       end
     end
+
+    // requests reach the trackers in the order they were admitted
+    if (u_dut.alloc_fire) begin
+      if (admitted.size() == 0) begin
+        fail("tracker allocated with no admitted request");
+      end else if (u_dut.alloc_tag != `BHN_TAG_W'(admitted[0])) begin
+        fail($sformatf("request %0d allocated ahead of request %0d", u_dut.alloc_tag, admitted[0]));
+        void'(admitted.pop_front());
+      end else begin
+        void'(admitted.pop_front());
+      end
+      if (u_dut.queue_pop) cov_queue_alloc++;
+    end
+    if (u_dut.queue_full) cov_queue_full++;
 
     // pipeline issue
     iss_taken = 0;
@@ -1487,7 +1514,8 @@ module tb_tracker;
       if (owed[c] != 0) fail($sformatf("core %0d still owed %0d grants", c, owed[c]));
       if (credits[c] != 0) fail($sformatf("core %0d holds %0d unused credits", c, credits[c]));
     end
-    if (u_dut.free_count != TRACKERS) fail("trackers not all free after drain");
+    if (u_dut.free_count != PLACES) fail("places not all free after drain");
+    if (u_dut.queue_count != 0) fail("request queue not empty after drain");
     if (u_dut.res_total != 0) fail("reservations left after drain");
   endtask
 
@@ -1519,7 +1547,7 @@ module tb_tracker;
     while (trk_req_slot >= 0 || present_queue.size() > 0) step();
     repeat (4) step();
     // every tracker busy: these are retried and owed grants in order
-    extra = 2 * NUM_CORES;
+    extra = 2 * NUM_CORES + RQ_ENTRIES;
     for (int k = 0; k < extra; k++) begin
       int c;
       int l;
@@ -1698,7 +1726,7 @@ module tb_tracker;
     t_accept_last = -1;
     while (t_free < 0 && cycle < t_start + 500) begin
       step();
-      if (t_accept_last >= 0 && t_snd_last > t_accept_last && u_dut.free_count == TRACKERS)
+      if (t_accept_last >= 0 && t_snd_last > t_accept_last && u_dut.free_count == PLACES)
         t_free = cycle;
     end
     $display(
@@ -1764,8 +1792,145 @@ module tb_tracker;
     drain(5000);
     if (n_tx_fail_early == fails_before) fail("transactional loss after an early read not seen");
     if (cache[c][l] != C_I) fail("core installed a line whose transactional read failed");
-    if (u_dut.free_count != TRACKERS) fail("tracker of the failed read not freed");
+    if (u_dut.free_count != PLACES) fail("tracker of the failed read not freed");
     p_replay = saved_replay;
+  endtask
+
+  // ==========================================================================
+  // Directed: every place taken
+  // ==========================================================================
+  // With the pipeline held, reads fill every tracker and then the request
+  // queue. The next read must be retried, and once the pipeline runs again
+  // its granted resend must take a freed place and complete.
+  task automatic queue_full_test();
+    int n;
+    int retries_before;
+    int queued_before;
+    int saved_replay;
+    saved_replay = p_replay;
+    p_replay = 0;
+    gen_enable = 0;
+    hold_issue = 1;
+    n = 0;
+    for (int c = 0; c < NUM_CORES && n < PLACES; c++) begin
+      for (int l = 0; l < LINES && n < PLACES; l++) begin
+        if (!busy[c][l] && cache[c][l] == C_I) begin
+          while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+          new_request(c, l, `BHN_RC_READ_SHARED);
+          n++;
+        end
+      end
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (4) step();
+    if (n == PLACES) begin
+      if (u_dut.queue_count != RQ_ENTRIES) fail("request queue not full with every place taken");
+      if (u_dut.free_count != 0) fail("free places left with every place taken");
+    end else begin
+      fail("not enough idle lines to take every place");
+    end
+    retries_before = n_retry;
+    queued_before  = cov_granted_to_queue;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int l = 0; l < LINES; l++) begin
+        if (n < PLACES + 1 && !busy[c][l]) begin
+          new_request(c, l, `BHN_RC_READ_UNIQUE);
+          n++;
+        end
+      end
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (8) step();
+    if (n_retry == retries_before) fail("no RetryAck with every place taken");
+    hold_issue = 0;
+    drain(20000);
+    if (cov_granted_to_queue == queued_before)
+      fail("granted resend did not take a place in the request queue");
+    p_replay = saved_replay;
+  endtask
+
+  // ==========================================================================
+  // Directed: a place frees while a RetryAck cannot leave
+  // ==========================================================================
+  // RSP is held while every place is taken and two more reads are retried.
+  // The first RetryAck waits in the output register and the second in the
+  // answer queue. Trackers then free places, and no grant may be decided
+  // while a RetryAck waits, so on RSP each RetryAck comes before its grant.
+  task automatic retry_held_test();
+    int n;
+    int start;
+    bit early;
+    gen_enable = 0;
+    hold_issue = 1;
+    n = 0;
+    for (int c = 0; c < NUM_CORES && n < PLACES + 2; c++) begin
+      for (int l = 0; l < LINES && n < PLACES + 2; l++) begin
+        if (!busy[c][l] && cache[c][l] == C_I) begin
+          while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+          if (n == PLACES) hold_rsp = 1;
+          new_request(c, l, `BHN_RC_READ_SHARED);
+          n++;
+        end
+      end
+    end
+    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    repeat (4) step();
+    if (n != PLACES + 2) fail("not enough idle lines for the held RetryAck test");
+    if (u_dut.u_alloc.ans_valid == 0) fail("no RetryAck waiting behind the held RSP");
+    hold_issue = 0;
+    start = cycle;
+    early = 0;
+    while (u_dut.free_count == 0 && cycle - start < 2000) begin
+      step();
+      if (u_dut.u_alloc.grant_fire && u_dut.u_alloc.ans_valid) early = 1;
+    end
+    repeat (20) begin
+      step();
+      if (u_dut.u_alloc.grant_fire && u_dut.u_alloc.ans_valid) early = 1;
+    end
+    if (u_dut.u_alloc.ans_valid == 0) fail("RetryAck left while RSP was held");
+    if (u_dut.free_count == 0) fail("no place freed while the RetryAck waited");
+    if (early) fail("grant decided while its RetryAck still waited");
+    hold_rsp = 0;
+    drain(20000);
+  endtask
+
+  // ==========================================================================
+  // Directed: reset in the middle of traffic
+  // ==========================================================================
+  // Reset lands with requests queued, in the pipeline and waiting on memory.
+  // In the first cycle after reset every output must be idle and every place
+  // free, and traffic must then run as from power-up.
+  task automatic reset_midway();
+    gen_enable = 1;
+    repeat (300) step();
+    gen_enable = 0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_model();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // counter pulses of work cut off by the reset are never sent
+    n_fill_pulses = n_fill;
+    n_retry_pulses = n_retry;
+    #2;
+    if (iss_valid || mrd_valid || snp_cmd_valid || snd_valid || rsp_trk_valid || wbl_req_valid ||
+        steer_valid || wbl_rel_valid || err_valid || cnt_fill || cnt_retry)
+      fail("an output is active in the first cycle after reset");
+    if (!trk_req_ready || !crt_ready) fail("request or credit return refused after reset");
+    if (lock_valid != '0 || alock_valid != '0) fail("ways locked after reset");
+    if (u_dut.free_count != PLACES || u_dut.res_total != 0) fail("places not free after reset");
+    // a request in the first cycle after reset
+    new_request(0, 0, `BHN_RC_READ_SHARED);
+    drive();
+    #2;
+    observe();
+    cycle++;
+    gen_enable = 1;
+    repeat (500) step();
+    gen_enable = 0;
+    drain(50000);
+    check_idle();
   endtask
 
   // ==========================================================================
@@ -1893,22 +2058,9 @@ module tb_tracker;
   end
 
   // ==========================================================================
-  // Main
+  // Model and input state at reset
   // ==========================================================================
-  int run_cycles = 4000;
-  int seed_note = 0;
-
-  initial begin
-    void'($value$plusargs("cycles=%d", run_cycles));
-    void'($value$plusargs("evict=%d", p_evict));
-    void'($value$plusargs("replay=%d", p_replay));
-    void'($value$plusargs("stall=%d", p_ready_stall));
-    void'($value$plusargs("issue_stall=%d", p_issue_stall));
-    void'($value$plusargs("ack_delay=%d", ack_delay_max));
-    void'($value$plusargs("mem_max=%d", mem_lat_max));
-    void'($value$plusargs("load=%d", p_new_req));
-    void'($value$plusargs("evb_drop=%d", evb_drop_at_end));
-    if (evb_drop_at_end < 0) evb_drop_at_end = $urandom_range(1);
+  task automatic init_model();
     for (int l = 0; l < LINES; l++) begin
       n_line_reads[l] = 0;
       dir_state[l] = 0;
@@ -1927,7 +2079,20 @@ module tb_tracker;
       outstanding[c] = 0;
       gq_count[c] = 0;
     end
-    for (int k = 0; k < MAXR; k++) r_state[k] = R_FREE;
+    for (int k = 0; k < MAXR; k++) begin
+      r_state[k] = R_FREE;
+      wd_out[k]  = 0;
+      ack_out[k] = 0;
+    end
+    for (int k = 0; k < 256; k++) steer_seen[k] = 0;
+    trk_req_slot = -1;
+    present_queue.delete();
+    crt_queue.delete();
+    gq_place.delete();
+    admitted.delete();
+    exp_err_code.delete();
+    exp_err_node.delete();
+    exp_err_chan.delete();
     for (int t = 0; t < TRACKERS; t++) begin
       trk_owner[t] = 0;
       rd_out[t] = 0;
@@ -1983,6 +2148,27 @@ module tb_tracker;
     evb_valid = '0;
     evb_line = '0;
 
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  int run_cycles = 4000;
+  int seed_note = 0;
+
+  initial begin
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("evict=%d", p_evict));
+    void'($value$plusargs("replay=%d", p_replay));
+    void'($value$plusargs("stall=%d", p_ready_stall));
+    void'($value$plusargs("issue_stall=%d", p_issue_stall));
+    void'($value$plusargs("ack_delay=%d", ack_delay_max));
+    void'($value$plusargs("mem_max=%d", mem_lat_max));
+    void'($value$plusargs("load=%d", p_new_req));
+    void'($value$plusargs("evb_drop=%d", evb_drop_at_end));
+    if (evb_drop_at_end < 0) evb_drop_at_end = $urandom_range(1);
+    init_model();
+
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1999,6 +2185,12 @@ module tb_tracker;
     tx_lose_early(0);
     tx_lose_early(1);
     check_idle();
+    queue_full_test();
+    check_idle();
+    retry_held_test();
+    check_idle();
+    $display("request queue: full for %0d cycles, %0d allocations from it", cov_queue_full,
+             cov_queue_alloc);
     $display("eviction race: passed both orders and behind a failed Upgrade");
 
     phase = 3;
@@ -2011,6 +2203,9 @@ module tb_tracker;
     phase = 4;
     error_cases();
 
+    phase = 5;
+    reset_midway();
+
     if (n_fill_pulses != n_fill)
       fail($sformatf("fill counter %0d, model %0d", n_fill_pulses, n_fill));
     if (n_retry_pulses != n_retry)
@@ -2020,6 +2215,8 @@ module tb_tracker;
     if (n_retry == 0) fail("no RetryAck was exercised");
     if (n_tx_data == 0 || n_tx_reg_ok == 0 || n_tx_fail == 0)
       fail("a transactional class outcome was not exercised");
+    if (cov_queue_full == 0 || cov_queue_alloc == 0 || cov_granted_to_queue == 0)
+      fail("the request queue was not filled, drained and granted into");
 
     $display("cycles %0d done %0d alloc %0d retry %0d grant %0d crt %0d fill %0d fwd %0d dbid %0d",
              cycle, n_done, n_alloc, n_retry, n_grant, n_crt, n_fill, n_fwd, n_dbid);

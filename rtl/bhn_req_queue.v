@@ -1,0 +1,126 @@
+// ============================================================================
+// bhn_req_queue.v : request queue ahead of tracker allocation
+// ============================================================================
+module bhn_req_queue #(
+    parameter ENTRIES = 8,
+    parameter WIDTH   = 74
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           push,
+    input  wire [              WIDTH-1:0] push_data,
+    input  wire                           pop,
+    output wire                           head_valid,
+    output wire [              WIDTH-1:0] head_data,
+    output wire [$clog2(ENTRIES + 1)-1:0] count,
+    output wire                           full
+);
+
+  localparam PTR_W = $clog2(ENTRIES);
+  localparam CNT_W = $clog2(ENTRIES + 1);
+  localparam integer LAST_INDEX = ENTRIES - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam integer ENTRY_TOTAL = ENTRIES;
+  localparam [CNT_W-1:0] ENTRY_COUNT = ENTRY_TOTAL[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+
+  reg              head_valid_reg;
+  reg  [WIDTH-1:0] head_data_reg;
+  reg  [PTR_W-1:0] read_reg;
+  reg  [PTR_W-1:0] write_reg;
+  reg  [CNT_W-1:0] array_count_reg;
+  reg              last_write_reg;
+  reg  [PTR_W-1:0] last_addr_reg;
+  reg  [WIDTH-1:0] last_data_reg;
+
+  wire             head_free;
+  wire             array_has;
+  wire             bypass;
+  wire             array_write;
+  wire             array_take;
+  wire [PTR_W-1:0] read_next;
+  wire [PTR_W-1:0] write_next;
+  wire [WIDTH-1:0] array_rdata;
+  wire [WIDTH-1:0] array_head;
+
+  // ==========================================================================
+  // Head register and array order
+  // ==========================================================================
+  // The oldest request sits in the head register and the rest in the array,
+  // which is read every cycle at the entry after the head, so a popped head
+  // is replaced in the same cycle. An entry written in the previous cycle is
+  // taken from a copy of that write, because the array read of that cycle
+  // raced with it.
+  assign head_free = !head_valid_reg || pop;
+  assign array_has = (array_count_reg != {CNT_W{1'b0}});
+  assign bypass = head_free && !array_has && push;
+  assign array_take = head_free && array_has;
+  assign array_write = push && !bypass;
+
+  assign read_next   = !array_take ? read_reg : ((read_reg == LAST) ? {PTR_W{1'b0}} : read_reg + 1'b1);
+  assign write_next  = !array_write ? write_reg :
+      ((write_reg == LAST) ? {PTR_W{1'b0}} : write_reg + 1'b1);
+  assign array_head = (last_write_reg && (last_addr_reg == read_reg)) ? last_data_reg : array_rdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg  <= 1'b0;
+      read_reg        <= {PTR_W{1'b0}};
+      write_reg       <= {PTR_W{1'b0}};
+      array_count_reg <= {CNT_W{1'b0}};
+      last_write_reg  <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_valid_reg <= array_has || push;
+      end
+      read_reg  <= read_next;
+      write_reg <= write_next;
+      case ({
+        array_write, array_take
+      })
+        2'b10:   array_count_reg <= array_count_reg + CNT_ONE;
+        2'b01:   array_count_reg <= array_count_reg - CNT_ONE;
+        default: array_count_reg <= array_count_reg;
+      endcase
+      last_write_reg <= array_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (array_take) begin
+      head_data_reg <= array_head;
+    end else if (bypass) begin
+      head_data_reg <= push_data;
+    end
+    if (array_write) begin
+      last_addr_reg <= write_reg;
+      last_data_reg <= push_data;
+    end
+  end
+
+  // ==========================================================================
+  // Array
+  // ==========================================================================
+  bhn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_array (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(read_next),
+      .rdata(array_rdata),
+      .we   (array_write),
+      .waddr(write_reg),
+      .wdata(push_data),
+      .wmask({WIDTH{1'b1}})
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign head_valid = head_valid_reg;
+  assign head_data  = head_data_reg;
+  assign count      = array_count_reg + {{(CNT_W - 1) {1'b0}}, head_valid_reg};
+  assign full       = (count == ENTRY_COUNT);
+
+endmodule
