@@ -97,7 +97,8 @@ module bhn_mem_port #(
     output wire [                  3:0] err_code,
     output wire [                  5:0] err_node,
     output wire [                  1:0] err_chan,
-    output wire [      `BHN_ADDR_W-1:0] err_addr
+    output wire [      `BHN_ADDR_W-1:0] err_addr,
+    output wire                         err_lost
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
@@ -422,5 +423,9 @@ module bhn_mem_port #(
   assign err_node  = 6'd0;
   assign err_chan  = CHAN_AXI;
   assign err_addr  = {err_line_reg, {OFFSET_W{1'b0}}};
+
+  // A write error that meets a read error while another write error is held
+  // has no slot left, so it is counted as lost in the error log.
+  assign err_lost  = r_err_reg && hold_valid_reg && w_err_reg;
 
 endmodule

@@ -484,9 +484,10 @@ module bhn_top #(
       .cnt_overflow      (cnt_overflow)
   );
 
-  // No unit reports a dropped error event yet, and the I/O-coherent port on
-  // error port 5 logs nothing.
-  assign err_lost = {ERR_PORTS{1'b0}};
+  // Only the memory port can drop an error event, and the I/O-coherent port
+  // on error port 5 logs nothing.
+  assign err_lost[3:0] = 4'd0;
+  assign err_lost[ERR_PORTS-1:5] = {(ERR_PORTS - 5) {1'b0}};
   assign err_valid[5] = 1'b0;
   assign err_code[4*5+:4] = 4'd0;
   assign err_node[`BHN_NODE_W*5+:`BHN_NODE_W] = {`BHN_NODE_W{1'b0}};
@@ -1060,7 +1061,8 @@ module bhn_top #(
       .err_code         (err_code[4*4+:4]),
       .err_node         (err_node[`BHN_NODE_W*4+:`BHN_NODE_W]),
       .err_chan         (err_chan[2*4+:2]),
-      .err_addr         (err_addr[`BHN_ADDR_W*4+:`BHN_ADDR_W])
+      .err_addr         (err_addr[`BHN_ADDR_W*4+:`BHN_ADDR_W]),
+      .err_lost         (err_lost[4])
   );
 
   // ==========================================================================

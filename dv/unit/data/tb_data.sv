@@ -147,6 +147,10 @@ module tb;
   logic [                      5:0] mem_err_node;
   logic [                      1:0] mem_err_chan;
   logic [          `BHN_ADDR_W-1:0] mem_err_addr;
+  // A lost write error is checked at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             mem_err_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [        `BHN_AXI_ID_W-1:0] m_axi_awid;
   logic [          `BHN_ADDR_W-1:0] m_axi_awaddr;
@@ -374,7 +378,8 @@ module tb;
       .err_code         (mem_err_code),
       .err_node         (mem_err_node),
       .err_chan         (mem_err_chan),
-      .err_addr         (mem_err_addr)
+      .err_addr         (mem_err_addr),
+      .err_lost         (mem_err_lost)
   );
 
   // ==========================================================================
