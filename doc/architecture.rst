@@ -51,27 +51,34 @@ Ingress              ``bhn_ingress``                        receive buffers, cre
                                                             checks, error completions
 Egress               ``bhn_egress``                         transmit credit counters, arbitration, output
                                                             registers for SNP, RSP and DAT
-Tracker              ``bhn_tracker``, ``bhn_tracker_*``,    tracker entries, hazard CAM, retry and grants,
-                     ``bhn_ack_table``,                     oldest-first issue, per-entry sequencing,
-                     ``bhn_grant_queue``,                   CompAck locks
+Tracker              ``bhn_tracker``, ``bhn_tracker_*``,    request queue, tracker entries, hazard CAM, retry
+                     ``bhn_req_queue``,                     and grants, oldest-first issue, per-entry
+                     ``bhn_ack_table``,                     sequencing, CompAck locks
+                     ``bhn_grant_queue``,
                      ``bhn_age_matrix``
-Directory pipeline   ``bhn_dir_pipe``, ``bhn_dir_victim``,  stages D0 to D3, interlocks, locked ways, victim
-                     ``bhn_plru``, ``bhn_evict_queue``,     choice, Evict handling, speculative set map
+Directory pipeline   ``bhn_dir_pipe``, ``bhn_dir_ways``,    stages D0 to D3, interlocks, locked ways, D2
+                     ``bhn_dir_decide``,                    decision, victim choice, Evict handling, scrub
+                     ``bhn_dir_victim``, ``bhn_plru``,      and flush lookups, speculative set map
+                     ``bhn_evict_queue``,
                      ``bhn_spec_set_map``
-Sharer encoding      ``bhn_sharer_dec``, ``bhn_sharer_enc`` entry decode and encode, coarse conversion,
-                                                            stale bits, overflow
+Sharer encoding      ``bhn_sharer_dec``, ``bhn_sharer_enc``, entry decode and encode, holder and speculation
+                     ``bhn_dir_vectors``,                   vectors, coarse conversion, stale bits, overflow
+                     ``bhn_dir_resolve``
+Conflict arbiter     ``bhn_conflict_arb``                   conflict sets, policies, timestamp compare
+Abort engine         ``bhn_tx_engine``, ``bhn_tx_table``,   transaction table, epochs, live and dead maps,
+                     ``bhn_tx_record``, ``bhn_tx_rsp``,     commit window, Abort messages, TxBegin hold
+                     ``bhn_tx_abort``
+Scrubber             ``bhn_scrubber``                       visits of marked sets, scrub passes
 Snoop unit           ``bhn_snoop``, ``bhn_evict_buffer``    snoop flits, response counting, eviction buffer
                                                             and back-invalidation
 Direct transfer      ``bhn_xfer``                           line buffer, steering of inbound data,
                                                             outbound CompData
-Memory port          ``bhn_mem_port``, ``bhn_wb_buffer``,   AXI4 master, write-back buffer, write ordering
-                     ``bhn_write_order``                    table
+Memory port          ``bhn_mem_port``, ``bhn_mem_read``,    AXI4 master, pending reads, write issue,
+                     ``bhn_mem_write``, ``bhn_wb_buffer``,  write-back buffer, write ordering table
+                     ``bhn_write_order``
 Maintenance          ``bhn_maint``                          initialization, flush sequencing
 Registers            ``bhn_regs``                           APB4 registers, error log, counters, interrupt
 DMA port             ``bhn_dma_port``                       AXI4 slave (planned beyond its error stub)
-Abort engine         planned                                transaction table, epochs, live map, Abort
-                                                            messages, scrubber, TxBegin hold
-Conflict arbiter     planned, inside the pipeline           conflict sets, policies, timestamp compare
 Far atomics          planned, inside direct transfer        atomic arithmetic on the line buffer
 RAM wrappers         ``bhn_ram_sp``, ``bhn_ram_1r1w``       the only place a macro is named
 ==================== ====================================== =================================================
@@ -122,19 +129,37 @@ ack table, which keeps the line locked until CompAck arrives.
 4.1 Allocation, retry and grants
 --------------------------------
 
-A request without the granted flag takes a free tracker only if one is free,
-unreserved, and the grant queue is empty. Otherwise the tracker answers RetryAck
-and adds one owed grant for the core. The grant queue holds each owed core once,
-in first-in first-out order, with a count of grants owed. Place NUM_CORES is
-reserved for the DMA port. When a tracker frees, or a reservation is returned,
-while the queue is not empty, the tracker is reserved for the head and a
-CreditGrant is queued. The head's count drops by one, and it moves to the tail if
-it is still owed. RetryAck and CreditGrant leave through one queue, so a grant
-never overtakes the RetryAck that caused it.
+A place is a tracker or an entry of the request queue, and the tracker keeps
+one count of used places: busy trackers, queue entries and reservations. A
+request without the granted flag is taken when that count is below
+TRACKERS + RQ_ENTRIES and no grant is owed. It goes straight to a free tracker
+when the queue is empty, and to the queue tail otherwise. Otherwise the tracker
+answers RetryAck and adds one owed grant for the core.
 
-A granted request uses a tracker reserved for its core, and one without a
-reservation is answered with an error. The RetryAck queue is deep enough that
-the tracker keeps taking requests while RetryAcks wait for RSP credit.
+The request queue holds the request alone (class, source, tag, address and
+atomic operation, with room for a DMA flag and the DMA port's transaction
+index) in arrival order. It is a one-read one-write array in the large build
+and flops in the smaller builds, and its head entry is held in a register so
+that the array's read latency stays hidden. Whenever a tracker is free and the
+queue is not empty, the head is allocated into it within one cycle, through the
+same hazard CAM and early-read logic as a direct allocation. The queue takes a
+new tail in the cycle its head leaves. A request that finds the storage full
+while a tracker is just freeing waits at the REQ head for a cycle, and is never
+retried while a place is free and unreserved (Bayburt-HN Design Review,
+row 27).
+
+The grant queue holds each owed core once, in first-in first-out order, with a
+count of grants owed. Place NUM_CORES is reserved for the DMA port. When a
+place frees, or a reservation is returned, while the grant queue is not empty,
+the place is reserved for the head and a CreditGrant is queued. The head's
+count drops by one, and it moves to the tail if it is still owed. RetryAck and
+CreditGrant leave through one queue, so a grant never overtakes the RetryAck
+that caused it.
+
+A granted request uses a reservation of its core and enters the queue, or a
+free tracker when the queue is empty. One without a reservation is answered
+with an error. The RetryAck queue is deep enough that the tracker keeps taking
+requests while RetryAcks wait for RSP credit.
 
 4.2 Hazard CAM and parking
 --------------------------
@@ -252,6 +277,12 @@ lookup reads a row that holds all earlier writes. A blocked bank makes D0 take
 another source instead of stalling, so the slot is lost only when all waiting
 sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
 
+A scrub visit takes a slot that no other source wants, and an urgent visit
+takes the next slot its set allows, ahead of the Evict queue and the tracker. A
+flush lookup takes a free slot, or the next slot its set allows once it has
+waited 7 cycles. After a flush lookup that found its way locked, the flush
+sequencer waits 16 cycles before it looks up again.
+
 5.3 Victim choice and replay
 ----------------------------
 
@@ -270,7 +301,9 @@ A lookup is replayed, with no change to the arrays, in the cases below:
 - its line entered the eviction buffer after its allocation.
 
 The victim's entry moves to the eviction buffer in D3 with all holders as
-targets, except a speculative writer whose epoch died in an abort.
+targets, except a speculative writer whose epoch died in an abort. A row write
+resolves the stale bits of every way of the row, not only of the way that the
+lookup decides, with the live-map snapshot that D1 took.
 
 5.4 Evict
 ---------
@@ -363,7 +396,9 @@ target vector, home tag, requester node and tag, and address. It expects one
 response per target, counted by the population count of the vector. A response
 with dirty set also waits for its data to reach the write-back buffer. When all
 responses and any dirty data are in, the snoop unit reports done to the tracker
-with whether any responder forwarded and whether dirty data came.
+with whether any responder forwarded and whether dirty data came. Finished
+snoops are reported round robin, trackers and eviction entries each by their
+own pointer, so none waits behind a stream of others.
 
 The eviction buffer takes one insertion per cycle from D3 and never refuses
 one, because the pipeline keeps its own count of free entries less the
@@ -417,29 +452,65 @@ table holds AW. All AXI outputs come from registers.
 9 Transactions
 ==============
 
-The abort engine will hold the transaction table of the Interface Specification,
-section 9.1, one record per core, in flops. It exports the live map, one bit per
-core and epoch, which is set while the core is ACTIVE and the epoch is current,
-and it takes abort requests from D3, each carrying the epoch it kills so that a
-late request cannot touch a later epoch. Abort flits have strict priority over
-snoops in egress.
+9.1 Abort engine
+----------------
 
-A Commit sets the core's record to COMMITTING as soon as it arrives. A Commit
-that reaches the table in cycle t is seen by live-map reads from cycle t+1, and
-its window is every lookup in D1, D2 or D3 in cycle t. The Commit is answered
-only when each lookup of the window has left D3. An abort request from one of
-those lookups wins and the Commit is answered FAIL (Bayburt-HN Design Review,
-row 1).
+The abort engine holds the transaction table of the Interface Specification,
+section 9.1, one record per core, in flops. A record keeps its state, start
+timestamp and epoch, whether an AbortAck is owed, one immediate and one
+deferred answer, and for each of the four epoch values whether it ended in an
+abort and whether its stale bits may still be in the directory. The engine
+exports three vectors from registers: the live map (core c is ACTIVE in epoch
+e), the dead map (epoch e of core c ended in an abort and is not current) and
+the start timestamps. TxBegin, Commit and core Abort arrive from ingress at one
+per cycle, and answers leave through a round-robin choice into one output
+register. Answers to TxBegin, Commit and Abort carry no address, so a record
+keeps only the request tag.
+
+A Commit sets the record to COMMITTING as soon as it arrives. A Commit that
+reaches the table in cycle t is seen by live-map reads from cycle t+1, and its
+window is every lookup in D1, D2 or D3 in cycle t. The Commit is answered no
+earlier than cycle t+3, when each lookup of the window has left D3. An abort
+request from one of those lookups wins and the Commit is answered FAIL
+(Bayburt-HN Design Review, row 1).
+
+Abort requests come from D3 with a core vector, the epoch in which the lookup
+saw each core live, one cause and the subset that only overflow or coarse
+membership made conflict. A request whose epoch is no longer current is
+ignored, so a core is aborted once per epoch however many lookups decide it.
+Pending Aborts wait per core with their cause and killed epoch. Each cycle a
+round-robin leader picks one (cause, epoch) pair, and every pending core with
+that pair goes into the same multicast flit. An AbortAck counts as owed from the
+cycle after egress took the Abort. AbortAck is registered inside the engine, so
+it acts one cycle after ingress presents it.
+
+9.2 Conflict arbiter
+--------------------
 
 The conflict arbiter sits in D1 and D2. The requester's older-than vector, one
 bit per core from a 32-bit signed difference of start timestamps with the core
 number as tie-break, is computed in D0 and D1 from registered timestamps, so only
-the final AND and OR with the conflict set falls in D2.
+the final AND and OR with the conflict set falls in D2. D1 takes one snapshot of
+the live and dead maps for each lookup, and all decisions of that lookup use it.
+
+9.3 Scrubber
+------------
 
 The speculative set map holds one bit per set in ``bhn_spec_set_map``. D3 sets a
 bit when it writes a speculative bit into the set, and a scrub visit clears it
-when none is left. The scrubber keeps a pass parity. Each dead epoch records the
-parity of the pass in which it died, and is clean once the following pass ends.
+when none is left. A scrub visit reads its set and rewrites every way with its
+stale bits resolved. The scrubber finds the next marked set from a summary bit
+per group of 32 sets and then takes the marked sets of a group word one per
+cycle, so unmarked sets cost no slot. A visit uses a free lookup slot, and once
+the period has run out it becomes urgent and takes the next slot that the set
+interlock allows, ahead of the other sources.
+
+A pass ends four cycles after the last visit of the sweep was taken, when its
+D3 write is done, and the scrubber then toggles the pass parity. An epoch that
+ends in cycle T is charged to the pass in progress at T+4, because a lookup that
+saw it live writes its bits by T+3. It is clean at the end of the following pass.
+Between two passes the gap between visits can reach 13 cycles, which is why a
+period below 16 counts as 16.
 
 10 Arrays
 =========
@@ -509,20 +580,22 @@ Last DAT beat to tracker free                          1
 A clean read miss thus holds its tracker for 128 cycles and is answered 129
 cycles after its REQ flit arrives.
 
-In the large build each core keeps one read outstanding, so a core completes one
-fill per round trip. The round trip is the 129 cycles above, two mesh crossings
-of 4 cycles and one cycle in the core, 138 cycles in all, and 64 cores give
-64/138 = 0.46 fills per cycle against a target of 0.45. The target allows a
-round trip of 142 cycles, so the slice has 4 cycles of margin.
+Each core keeps two reads outstanding. In the large build 128 reads meet 64
+trackers and 64 request-queue entries, and in the small build 32 reads meet 24
+trackers and 8 entries, so no read is retried and the queue is never empty. A
+freed tracker takes the queue head within one cycle, so each tracker serves one
+fill per 129 cycles or less. That bounds the large build at 64/129 = 0.496 and
+the small build at 24/129 = 0.186 fills per cycle. In the large build two
+lookups per fill (the read and its Evict) and the scrubber's slot in 64 cycles
+set a lower bound, (1 - 1/64)/2 = 0.492 fills per cycle, against a target of
+0.45. The small build has 0.016 fills per cycle of margin, about 11 cycles of
+tracker time per fill.
 
-In the small build 16 cores keep 32 reads outstanding for 24 trackers, so
-trackers are always full and nearly every read is retried. Each fill then holds
-its tracker for the 128 cycles above plus the grant turnaround: CreditGrant out
-(1), two crossings (8), the core (1) and allocation (2), 12 cycles in all. A
-tracker thus serves one fill per 140 cycles, and 24 trackers give 24/140 = 0.171
-fills per cycle against a target of 0.17. The target allows 141 cycles, so the
-small build has about one cycle of margin. Each cycle added to the steps above
-costs 0.0012 fills per cycle in the small build.
+With one read per core the large build completes one fill per round trip of
+138 cycles (the 129 above, two mesh crossings of 4 cycles and one cycle in the
+core), 64/138 = 0.46 fills per cycle. With four reads per core 256 reads meet
+128 places, every first send is retried, and REQ, which then carries a read, a
+resend and an Evict per fill, caps the large build near 0.33 fills per cycle.
 
 11.3 Pipeline and channel load
 ------------------------------
@@ -534,10 +607,8 @@ Evict, and the scrubber takes at least one slot in 64 cycles.
 Resource                          Large (0.45 fills/cycle)  Small (0.17 fills/cycle)
 ================================= ========================= =========================
 Lookups per cycle, of 1           0.92                      0.36
-REQ flits per cycle, of 1         0.90                      0.51 with one resend
-                                                            per read
-RSP flits out per cycle, of 1     0.45 (Comp of Evict)      0.51 (Comp, RetryAck,
-                                                            CreditGrant)
+REQ flits per cycle, of 1         0.90                      0.34
+RSP flits out per cycle, of 1     0.45 (Comp of Evict)      0.17
 RSP flits in per cycle, of 1      0.45 (CompAck)            0.17
 DAT beats out per cycle, of 1     0.90                      0.34
 AXI R beats per cycle, of 1       0.90                      0.34
@@ -548,9 +619,9 @@ Ack table entries in use          5 of 16                   2 of 8
 The lookup load leaves 8 percent of slots in the large build, so D0 must issue
 in nearly all cycles, and bank conflicts must be avoided by choosing another
 source. REQ leaves room for about one resent read in every 4.5 fills, so the
-large build cannot absorb heavy retry, which is why the fill test keeps one read
-outstanding per core (Bayburt-HN Design Review, rows 6 and 8). The ack table
-estimate uses a CompAck round trip of 11 cycles.
+large build cannot absorb heavy retry, which is why the request queue takes
+reads while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The
+ack table estimate uses a CompAck round trip of 11 cycles.
 
 REQ has 8 receive slots, so at 0.90 flits per cycle the credit loop, from a
 flit entering the slice to the mesh port sending the flit that its returned
@@ -610,12 +681,29 @@ Tracker                One active entry per line, a parked entry waits on a live
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup
-                       or Evict gives exactly one D3 result three cycles later.
-Sharer encoding        Every written entry is well formed, and each encode operation
-                       leaves the holder set it names.
+                       or Evict gives exactly one D3 result three cycles later, one
+                       source per slot, a victim never carries the requester's own live
+                       bits, abort requests name only cores live in the lookup's
+                       snapshot, each flush lookup is answered three cycles later.
+Sharer encoding        Every way of a written row is well formed, ways other than the
+                       decided one gain no holder, each encode operation leaves the
+                       holder set it names, and a request keeps its own live speculative
+                       record unless it aborts its core.
+Conflict arbiter       A core's own bits never conflict, losers are conflicting cores, a
+                       non-transactional requester never loses, and under older-wins a
+                       requester loses only to an older core.
+Abort engine           One state per record, an Abort only for the epoch a record just
+                       left and at most one per core and epoch, no Commit answered while
+                       a lookup of its window can still abort it, answers only to
+                       requests taken, AbortAck owed only after the Abort left.
+Scrubber               A visit at least every period while a set is marked, at most 16
+                       cycles apart while a TxBegin is held, visits only of sets marked
+                       in the pass, every set marked at a pass start visited or
+                       cleared before the pass ends.
 Snoop unit             SNP flits stable and with a target, eviction buffer never
                        overfilled, free and valid counts consistent, responses only for
-                       active snoops.
+                       active snoops, a finished snoop reported within as many cycles
+                       as its group (trackers or eviction entries) has entries.
 Direct transfer        R beats in order with the last beat second, steering tags in range
                        and fresh, beats of one line in order, done only after the data.
 Memory port            AXI payload stable until ready, full write strobes, two W beats
@@ -623,8 +711,12 @@ Memory port            AXI payload stable until ready, full write strobes, two W
                        older writes of its line have their B, no AW while an older write
                        of its line awaits B, no write-back line granted twice.
 Registers              APB setup and access phases, zero wait states, the error log held
-                       until cleared, overflow only with a valid entry, irq as the AND of
-                       status and enable.
+                       until cleared, overflow only with a valid entry, every error event
+                       logged or counted as overflow, irq as the AND of status and enable.
+Maintenance            A flush busy from its start to its end, one flush at a time, and
+                       done only after its eviction entry ended.
+Top level              An Abort on SNP within 12 cycles of the deciding lookup's D0 while
+                       SNP holds a credit and no other Abort waits.
 DMA port               AXI handshakes held until taken, closed until initialization,
                        SLVERR on every response while the port is a stub.
 FIFO                   Count in range, full and empty flags consistent, output held until

@@ -11,7 +11,8 @@ on one state, full queues, errors and resets in mid-operation, and the budgets.
 Each fault was shown with a failing case, and the architecture was changed as
 the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
 found in later cases, rows 20 to 22 while the specification was written, and
-rows 23 to 25 by the protocol models.
+rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
+found by the review of the request queue, which changed rows 8 and 19.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -29,17 +30,17 @@ The table does not record the results of tests or runs.
 ==== ================================== ======== ==================================== ======================
 No.  Failing case                       Severity Fix, or reason for none              Covered by
 ==== ================================== ======== ==================================== ======================
-1    Core A's Commit is answered        high     A Commit marks the core COMMITTING,  commit_abort_race (not
-     committed while a lookup that read          later lookups treat its bits as      yet written), pipeline
-     the live map before it has already          committed, and the Commit is         model (30 steps)
+1    Core A's Commit is answered        high     A Commit marks the core COMMITTING,  commit_abort_race,
+     committed while a lookup that read          later lookups treat its bits as      pipeline model (30
+     the live map before it has already          committed, and the Commit is         steps)
      decided that A loses. The abort is          answered only after every earlier
      dropped, a reader gets stale                lookup has left D3. An abort from
      memory data, and A keeps the only           one of them wins and the Commit is
      new copy with no directory entry.           answered FAIL.
 2    A miss picks as victim a way whose high     Trackers past D3 and ack-table       locked_ways,
-     line still waits for CompAck. The           entries lock their set and way.      flush_locked (not yet
-     back-invalidation overtakes the             Victim choice and flush skip locked  written), pipeline
-     requester's data, which then                ways, and a lookup with no unlocked  model (30 steps)
+     line still waits for CompAck. The           entries lock their set and way.      flush_locked, pipeline
+     back-invalidation overtakes the             Victim choice and flush skip locked  model (30 steps)
+     requester's data, which then                ways, and a lookup with no unlocked
      installs the line with no                   victim is replayed.
      directory entry.
 3    A read launches its memory read at high     A replay drops the early data, and   early_read_drop
@@ -48,12 +49,12 @@ No.  Failing case                       Severity Fix, or reason for none        
      data predates the owner's
      write-back and is returned stale.
 4    Two misses to one set enter D0 in  high     No bypass. D0 holds a lookup while a set_conflict,
-     consecutive cycles. The second              lookup of the same set is in D1, D2  scrub_neighbour (not
-     cannot see the first's entry,               or D3.                               yet written), pipeline
-     picks the same way and overwrites                                                model (30 steps),
-     it.                                                                              pipeline checker
-5    A capacity eviction aborts the     high     Every holder of a victim is          capacity_evict_readers
-     victim's speculative readers but            back-invalidated, except a           (not yet written)
+     consecutive cycles. The second              lookup of the same set is in D1, D2  scrub_neighbour,
+     cannot see the first's entry,               or D3.                               pipeline model (30
+     picks the same way and overwrites                                                steps), pipeline
+     it.                                                                              checker
+5    A capacity eviction aborts the     high     Every holder of a victim is          capacity_evict_readers,
+     victim's speculative readers but            back-invalidated, except a           evict_write_set
      leaves their clean copies cached            speculative writer whose epoch was
      with no directory entry, so a               aborted, and the capacity abort is
      later writer never invalidates              sent as well.
@@ -68,15 +69,19 @@ No.  Failing case                       Severity Fix, or reason for none        
      trackers are full, cap the fill             is answered from D3 and is never
      rate at 0.438 and 0.164 fills per           retried.
      cycle.
-8    With four reads outstanding per    high     The fill targets are measured with   fill_rate, fairness
-     core in the large build nearly              one read outstanding per core in the
-     every read is retried, REQ would            large build and two in the small
-     need 1.35 flits per cycle, and              build. Fairness under retry is
-     fills top out at 0.33 per cycle.            tested separately.
+8    With four reads outstanding per    high     A request queue of request-only      fill_rate, fairness
+     core in the large build nearly              entries ahead of the trackers takes
+     every read is retried, REQ would            requests while no tracker is free,
+     need 1.35 flits per cycle, and              so reads are not retried until every
+     fills top out at 0.33 per cycle.            place is taken. The fill targets are
+                                                 measured with two reads outstanding
+                                                 per core in both builds. Fairness
+                                                 under retry is tested with more
+                                                 requests than places.
 9    Stalling a read behind a same-bank high     D0 takes another source instead of   fill_rate (lookups per
      write gives 0.889 lookups per               stalling. The scrubber visits only   cycle),
      cycle against 0.92 needed. A scrub          sets marked in the speculative set   short_transactions
-     pass over all 2,048 sets at one             map, at one slot in 16 cycles while  (not yet written)
+     pass over all 2,048 sets at one             map, at one slot in 16 cycles while
      slot in 64 cycles takes 131,072             a TxBegin is held.
      cycles and holds TxBegin most of
      the time.
@@ -94,8 +99,8 @@ No.  Failing case                       Severity Fix, or reason for none        
 12   A core granted a retry credit      medium   The core returns an unneeded grant   retry
      aborts and never resends, so the            with CreditReturn.
      reserved tracker is never freed.
-13   A transaction that lives longer    medium   No change. The requirements fix a    timestamp_wrap (not
-     than 2^31 timestamp ticks compares          32-bit timestamp compared modulo     yet written)
+13   A transaction that lives longer    medium   No change. The requirements fix a    timestamp_wrap,
+     than 2^31 timestamp ticks compares          32-bit timestamp compared modulo     tx_wrap
      as younger than newer ones under            2^31, so the window is a rule for
      older-wins.                                 the cores.
 14   A read allocates with its line     high     When a line enters the eviction      evb_after_alloc,
@@ -110,9 +115,9 @@ No.  Failing case                       Severity Fix, or reason for none        
      the newer data.                             Otherwise it gets Comp OK, and the
                                                  core drops the line (WriteBack) or
                                                  keeps what it has (WriteClean).
-16   A line registered for a            high     On abort a core discards every line  abort_late_grant (not
-     speculative write is granted after          registered for a speculative write,  yet written), message
-     its transaction aborted. The core           written or not, including a line     model
+16   A line registered for a            high     On abort a core discards every line  abort_late_grant,
+     speculative write is granted after          registered for a speculative write,  message model
+     its transaction aborted. The core           written or not, including a line
      keeps it, but the directory treats          whose grant arrives after the Abort,
      the aborted writer as holding               which it discards after CompAck.
      nothing and never snoops it.
@@ -122,21 +127,22 @@ No.  Failing case                       Severity Fix, or reason for none        
      R's group read the line again, so           core whose copy was invalidated      build)
      the group bit names R once more.            while a TxRegRead was pending treats
      The Upgrade is granted and R would          its grant as failed, sends CompAck
-     write a line it no longer holds. A          and reads the line again with a
-     registration can meet the same              data read.
+     write a line it no longer holds. A          and reads the line again with a data
+     registration can meet the same              read.
      case.
-18   A core Evicts a clean line that    high     An Evict from a core with a live     evict_spec_reader (not
-     its transaction read                        speculative bit on the line, or with yet written)
+18   A core Evicts a clean line that    high     An Evict from a core with a live     evict_spec_reader
+     its transaction read                        speculative bit on the line, or with
      speculatively. The entry drops the          an ACTIVE transaction while the
      core, and a later writer does not           entry has overflow set, aborts that
      see the conflict.                           core with cause CAPACITY.
-19   The large build cannot reach 0.45  medium   The target is measured with one read fill_rate, fairness
-     fills per cycle once reads are              outstanding per core, and the
-     retried.                                    4-cycle mesh crossing is a stated
-                                                 test condition. Sending granted
-                                                 requests on RSP and backing grants
-                                                 with request-only entries would
-                                                 relieve REQ, and is open.
+19   With two reads outstanding per     high     Request queue ahead of the trackers  fill_rate (two reads
+     core nearly every read is retried.          (64 entries large, 8 small). A place per core)
+     Each fill then costs three REQ              is a tracker or a queue entry, and
+     flits (read, resend, Evict), which          RetryAck is sent only when no
+     caps the large build near 0.33              unreserved place is free. The queue
+     fills per cycle, and a tracker              head takes a freed tracker within
+     reserved for a grant idles for the          one cycle, so trackers never idle
+     grant round trip.                           while work waits.
 20   A forwarding owner's SnpResp is    high     The slice accepts a CompAck at any   compack_overtake,
      delayed behind its SnpData, and             time after the response it closes    message model
      the requester's CompAck arrives             has been sent or requested. A
@@ -167,9 +173,9 @@ No.  Failing case                       Severity Fix, or reason for none        
      writes the line, and the old owner
      still serves loads from its stale
      S copy.
-24   A transactional reader is recorded high     When overflow clears because the     overflow_reader_owner
-     only by the overflow bit. Its own           requester becomes the single owner,  (not yet written),
-     write or upgrade makes it the               the requester keeps a                message model
+24   A transactional reader is recorded high     When overflow clears because the     overflow_reader_owner,
+     only by the overflow bit. Its own           requester becomes the single owner,  message model
+     write or upgrade makes it the               the requester keeps a
      single owner, overflow clears, and          speculative-reader bit while its
      its speculative read is no longer           transaction is ACTIVE.
      recorded, so a later conflicting
@@ -180,4 +186,25 @@ No.  Failing case                       Severity Fix, or reason for none        
      issue a second read under the same          data is discarded when it returns.
      ARID into the same line-buffer
      slot.
+26   The DMA port waits for a tracker   high     DMA accesses take a place in the     not yet written (DMA
+     while the request queue never               same request queue, and count as     port not built)
+     empties under fill traffic. Every           taken when they enter it. The entry
+     freed tracker goes to the queue             layout reserves a DMA flag and the
+     head and the DMA access is never            DMA port's transaction index.
+     accepted, or it takes a tracker
+     ahead of an older core request of
+     the same line.
+27   Two trackers free in one cycle     medium   One count of places (busy trackers,  fairness, retry,
+     while the queue is full and a               queue entries and reservations). The tracker checker
+     grant is owed. One freed place is           queue takes a new tail in the cycle
+     reserved, and a new request is              its head leaves, and a request that
+     retried although the other place            finds the storage momentarily full
+     is free and unreserved, or it must          waits at the REQ head instead of
+     enter a queue that is still full.           being retried.
+28   The fairness test offers more      medium   The fairness test offers more        fairness
+     requests than trackers but fewer            requests than places and checks that
+     than places, so with the request            RetryAck and CreditGrant occur. A
+     queue no request is retried and             full tracker in the requirements is
+     the test passes without any                 read as a tracker unit with no
+     RetryAck.                                   unreserved place.
 ==== ================================== ======== ==================================== ======================

@@ -37,6 +37,7 @@ Parameter       Large   Small   Proof   Meaning
 ``WAYS``        16      8       2       directory ways
 ``SHARER_FMT``  0       1       0 or 1  entry format (section 8.2)
 ``TRACKERS``    64      24      4       request trackers
+``RQ_ENTRIES``  64      8       2       request queue entries (section 11)
 ``EVB_ENTRIES`` 8       4       2       eviction buffer entries
 ``WBB_LINES``   16      8       2       write-back buffer lines
 ``WOT_ENTRIES`` 32      16      2       write ordering table entries
@@ -382,7 +383,8 @@ needs (section 11), and its tag, addr and granted fields are ignored.
 
 The slice answers requests on RSP with the opcodes below. Each outbound RSP
 flit has node set to the destination core, tag to the request tag and addr to
-the request address, except CreditGrant, which has tag and addr zero.
+the request address, except CreditGrant, which has tag and addr zero, and the
+Comp that answers TxBegin, Commit or Abort, which has addr zero.
 
 ======= ============ ===================================================================
 Opcode  Name         Use
@@ -391,9 +393,9 @@ Opcode  Name         Use
                      TxRegWrite and I otherwise.
 0x1     CompDBID     the slice has reserved room for write data. dbid is the tag that
                      the WriteData beats must carry. Status OK.
-0x2     RetryAck     no tracker was free, the request was not taken and will receive
+0x2     RetryAck     no place was free, the request was not taken and will receive
                      a CreditGrant (section 11)
-0x3     CreditGrant  one tracker is reserved for the core
+0x3     CreditGrant  one place is reserved for the core
 ======= ============ ===================================================================
 
 7.3 Snoops and Abort
@@ -875,7 +877,9 @@ own transaction with cause EVICT before it sends the Evict, and drops a
 speculatively written line without WriteBack. An Evict that still finds a live
 speculative bit of its core on the line, or finds overflow set while its core
 has an ACTIVE transaction, aborts that core with cause CAPACITY, because the
-entry would otherwise lose its only record of the speculative read.
+entry would otherwise lose its only record of the speculative read. A
+WriteBack raises no abort, because a core aborts its own transaction before it
+drops a line of its read or write set.
 
 9.5 Scrubber and TxBegin hold
 -----------------------------
@@ -885,8 +889,8 @@ an epoch must be gone before it is reused. A set map holds one bit per set,
 which is set when a speculative bit is written into the set. The scrubber
 visits marked sets in lookup slots left free, resolves their stale bits, and
 clears the mark of a set that has no speculative bit left. It takes at least one
-slot in every P cycles, where P is SCRUB.period, or 64 when the field is zero.
-While any TxBegin is HELD, P is at most 16.
+slot in every P cycles, where P is SCRUB.period, or 64 when the field is zero,
+and a period below 16 counts as 16. While any TxBegin is HELD, P is 16.
 
 A pass is one sweep over the map. An epoch that ends in pass p is clean at the end
 of pass p+1. A TxBegin whose new epoch is not clean is held, so a core can run
@@ -968,9 +972,11 @@ Commit and AbortAck                     A Commit that arrives after the AbortAck
 TxBegin and AbortAck                    TxBegin is held until the AbortAck of the previous transaction
                                         has arrived, in either order.
 Core Abort and slice Abort              Whichever comes first ends the transaction. The other has no
-                                        further effect, and the epoch advances once.
+                                        further effect, and the epoch advances once. When both reach
+                                        the slice in one cycle, the core Abort comes first and no
+                                        Abort is sent.
 DMA and a core on one line              Served in the order taken, the DMA access counting as taken
-                                        when the DMA port presents it. DMA always wins conflicts.
+                                        when it takes a place. DMA always wins conflicts.
 Two DMA transactions, one ID            Responses return in the order the transactions were accepted.
                                         A read and a write are not ordered, even with one ID.
 A flush and a request                   A flush waits until no request holds the way. A request that
@@ -992,22 +998,25 @@ Requests to different lines             Not ordered, and may complete in any ord
 ==========================
 
 Requests other than Evict, TxBegin, Commit, Abort and CreditReturn need a
-tracker. A request without the granted flag takes a tracker only if an
-unreserved tracker is free and no grant is owed. Otherwise the slice answers
-RetryAck and owes the core one grant.
+place. A place is one of the TRACKERS request trackers or one of the
+RQ_ENTRIES entries of the request queue, which holds requests in the order
+they were taken until a tracker frees. RQ_ENTRIES is 64 in the large build, 8
+in the small build and 2 in the proof build. A request without the granted
+flag is taken if a place is free and not reserved, and no grant is owed.
+Otherwise the slice answers RetryAck and owes the core one grant.
 
 Each core that is owed grants holds one place in a first-in first-out grant
-queue, together with a count of grants owed. Each time a tracker frees while the
-queue is not empty, the tracker is reserved for the core at the head, a
-CreditGrant is sent to it, and the core moves to the tail if it is still owed a
-grant. The DMA port holds a place in the same queue when it waits, so no
-requester waits forever. For one core, a CreditGrant is never sent before the
-RetryAck that it answers.
+queue, together with a count of grants owed. Each time a place frees while the
+grant queue is not empty, the place is reserved for the core at the head, a
+CreditGrant is sent to it, and the core moves to the tail if it is still owed
+a grant. The DMA port holds a place in the same grant queue when it waits, so
+no requester waits forever. For one core, a CreditGrant is never sent before
+the RetryAck that it answers.
 
 A core that receives a CreditGrant resends a retried request with granted = 1,
 which uses the reservation. A core that no longer needs the grant, for example
 because its transaction aborted, returns it with CreditReturn. The granted flag
-is ignored on requests that need no tracker.
+is ignored on requests that need no place.
 
 12 Memory port
 ==============
@@ -1057,8 +1066,8 @@ memory), and the line is written to memory and left I in all caches.
 
 Live speculative holders that conflict with a DMA access are aborted with cause
 DMA. Responses with the same ID return in the order the transactions were
-accepted. The DMA port waits for a tracker like a core, with a place in the
-grant queue. Error responses are given in section 14.4.
+accepted. The DMA port takes a place like a core, and waits for one with a
+place in the grant queue. Error responses are given in section 14.4.
 
 14 Errors
 =========
@@ -1138,8 +1147,11 @@ RLAST on the last. Each error transaction is logged with code DMA.
 Errors are recorded in ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI. The log keeps the
 first error until software clears it through ERR_CLEAR, and a later error only
 sets the overflow bit. When several errors occur in one cycle, one of them is
-logged and the others set the overflow bit. The fields logged for each
-channel are given below.
+logged and the others set the overflow bit. An error that a unit cannot report
+at once, because an earlier error of the same unit still waits, is reported
+later. If the unit must drop it, the overflow bit is set at once when the log
+holds an error, and otherwise on the entry logged next. IRQ_STATUS[0] is set in
+both cases. The fields logged for each channel are given below.
 
 ======= ====================================== ===================================
 Channel Node                                   Address
@@ -1196,7 +1208,8 @@ Offset  Name               Access Reset        Fields
 0x008   STATUS             RO     0            [0] init_done, [1] flush_busy
 0x00C   POLICY             RW     0            [0] older_wins, 0 selects requester-wins
 0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
-                                               between scrub slots, 0 for 64
+                                               between scrub slots, 0 for 64, and
+                                               16 for values below 16
 0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
 0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush done, [2] counter wrap
 0x01C   IRQ_STATUS         W1C    0            the same bits
@@ -1243,7 +1256,9 @@ The rules below complete the register map:
   flush_busy is high until the flush is done, and start reads as flush_busy. A
   FLUSH write while flush_busy is set is ignored.
 - A flush of a valid way evicts its entry as in section 8.5. A flush of an I way
-  completes at once.
+  completes at once. A way whose only holder is a speculative writer of an
+  aborted epoch holds nothing, so its flush also completes at once and is not
+  counted in CNT_EVICTIONS.
 - A POLICY write applies as section 9.2 gives.
 
 15.4 Register header
@@ -1278,39 +1293,28 @@ The fill rates hold under the conditions below, and the fill-rate tests of
 - A core sends its next read in the cycle after the last beat of a fill arrives.
 - Reads go to distinct lines, and there are no conflicts and no transactions.
 - Core caches are small enough that every fill displaces a clean line by Evict.
-- Each core keeps one read outstanding in the large build and two in the small
-  build.
+- Each core keeps two reads outstanding.
 - The rate is the number of fills completed in a window divided by the length
   of the window in cycles. The window opens when a fifth of the test's reads
   have completed, closes when four fifths have, and spans at least 2,000 cycles.
 
-One read outstanding per core in the large build keeps the offered load near the
-tracker count. More outstanding reads make most reads retry, and REQ then cannot
-carry the retries and the Evicts. Fairness under retry is tested separately,
-with more requests than trackers.
+With two reads per core the large build offers 128 reads to 64 trackers and
+64 request-queue entries, and the small build 32 reads to 24 trackers and 8
+entries, so no read is retried. Fairness under retry is tested separately, with
+more requests than places.
 
 17 Implementation status
 ========================
 
-The whole protocol above is specified, but some features are not built yet.
+The whole protocol above is specified, but two features are not built yet.
 Until they are, the slice behaves as the table below gives.
 
 ============================== ============================================================
 Feature                        Behaviour until built
 ============================== ============================================================
-Transactional requests         Comp NOTSUP, logged NOT_SUPPORT. This covers TxReadShared,
-                               TxReadUnique, TxRegRead, TxRegWrite, TxBegin, Commit and
-                               Abort. The directory keeps its speculative fields, which
-                               stay zero.
-AbortAck                       Dropped, logged UNEXP_RSP.
-Conflict arbiter, abort engine No conflict is detected and no Abort is sent.
-Scrubber                       SCRUB reads and writes and has no effect.
 Far atomics                    Comp NOTSUP, logged NOT_SUPPORT.
 DMA port                       Each write takes its beats and gets SLVERR, each read gets
                                len+1 SLVERR beats, and nothing is logged.
-Flush                          FLUSH reads and writes, and start has no effect.
-Transaction counters           CNT_ABORT_CONFLICT, CNT_ABORT_CAPACITY, CNT_ABORT_OTHER,
-                               CNT_FALSE_CONFLICT and CNT_OVERFLOW read zero.
 ============================== ============================================================
 
 18 Protocol models

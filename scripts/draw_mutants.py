@@ -27,9 +27,10 @@ TABLE_HEADER = """\
 # ----------------------------------------------------------------------------
 UNITS = [
     ("front", r"bhn_(ingress|egress|regs|maint|dma_port|fifo|ram_sp|ram_1r1w)\.v"),
-    ("tracker", r"bhn_(tracker\w*|ack_table|grant_queue|age_matrix)\.v"),
-    ("pipe", r"bhn_(dir_\w+|sharer_\w+|plru|evict_queue|spec_set_map)\.v"),
-    ("data", r"bhn_(snoop|evict_buffer|popcount|xfer|mem_port|wb_buffer|write_order)\.v"),
+    ("tracker", r"bhn_(tracker\w*|req_queue|ack_table|grant_queue|age_matrix)\.v"),
+    ("pipe", r"bhn_(dir_\w+|sharer_\w+|conflict_arb|plru|evict_queue|spec_set_map)\.v"),
+    ("tx", r"bhn_(tx_\w+|scrubber)\.v"),
+    ("data", r"bhn_(snoop|evict_buffer|popcount|xfer|mem_\w+|wb_buffer|write_order)\.v"),
     ("top", r"bhn_top\.v"),
 ]
 
@@ -139,12 +140,14 @@ def unit_of(path):
     return None
 
 
-def candidates():
+def candidates(files):
     pools = {"control": [], "data": []}
     for path in sorted(glob.glob("rtl/bhn_*.v")):
         unit = unit_of(path)
         if unit is None:
             raise SystemExit(f"{path} belongs to no unit: add it to UNITS")
+        if files and not re.fullmatch(files, os.path.basename(path)):
+            continue
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().split("\n")
         in_block_comment = False
@@ -240,6 +243,8 @@ def main():
     parser.add_argument("--top-test", default="",
                         help="top-level test for lines no unit testbench reads, "
                              "as top:BUILD:NAME")
+    parser.add_argument("--files", default="",
+                        help="draw only from files whose name matches this pattern")
     parser.add_argument("--write-seed", action="store_true")
     args = parser.parse_args()
 
@@ -252,7 +257,7 @@ def main():
 
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
-    pools = candidates()
+    pools = candidates(args.files)
     tests = unit_tests()
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
