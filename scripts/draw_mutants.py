@@ -261,9 +261,13 @@ def main():
     tests = unit_tests()
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
-    # Half control and half datapath, spread over the units by a cap per unit
+    # Half control and half datapath, spread over the units by a cap per unit.
+    # A draw restricted to files without datapath lines takes control lines only.
     drawn = []
-    for kind, share in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+    shares = [("control", args.count // 2), ("data", args.count - args.count // 2)]
+    if args.files and not [line for line in pools["data"] if (line[0], escape(line[3])) not in taken]:
+        shares = [("control", args.count)]
+    for kind, share in shares:
         pool = [line for line in pools[kind] if (line[0], escape(line[3])) not in taken]
         units = sorted({line[2] for line in pool})
         cap = math.ceil(share / max(1, len(units))) + 1
