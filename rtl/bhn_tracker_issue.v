@@ -37,14 +37,13 @@ module bhn_tracker_issue #(
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
 
-  reg     [TRACKERS-1:0] blocked;
   wire    [TRACKERS-1:0] iss_cand;
   wire    [TRACKERS-1:0] iss_pick;
-  reg     [   SET_W-1:0] ent_set;
   reg     [  BANK_W-1:0] next_bank;
   reg     [TRACKERS-1:0] bank_busy_next;
   reg     [TRACKERS-1:0] bank_busy_reg;
   reg     [   SET_W-1:0] pick_set_mux;
+  wire                   set_clash;
 
   reg                    offer_valid_reg;
   reg     [TRACKERS-1:0] offer_pick_reg;
@@ -58,21 +57,16 @@ module bhn_tracker_issue #(
   // ==========================================================================
   // The offer is registered, so it is chosen against the sets that will be
   // in D1 to D3 next cycle: the lookup issued now and those now in D1 and D2.
-  // The bank D3 writes next cycle is the bank of the set now in D2. An offer
-  // whose entry has parked since it was chosen still blocks its set for a
-  // cycle. Checking the entry here would put every entry's state in front
-  // of the age matrix. The pipeline refuses an offer whose set is busy, so
-  // this choice only has to avoid offers that would be refused.
+  // The pipeline refuses an offer whose set is busy, so the choice only has
+  // to avoid offers that would be refused. The bank D3 writes next cycle,
+  // that of the set now in D2, is known a cycle ahead and masks the
+  // candidates. The sets of the lookup issued now and of D1 are compared with
+  // the chosen entry only, and a clash drops this cycle's offer. Comparing
+  // them with every entry would put a wide fan-out in front of the age
+  // matrix. An offer whose entry has parked since it was chosen still counts
+  // as issued for a cycle, which keeps every entry's state out of the choice.
   assign offer_taken = offer_valid_reg && iss_ready;
-  assign iss_cand    = ent_req_iss & ~blocked;
-
-  always @(*) begin
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      ent_set = ent_addr[i*`BHN_ADDR_W+9+:SET_W];
-      blocked[i] = (d1_set_valid && (ent_set == d1_set)) || bank_busy_reg[i] ||
-          (offer_taken && ((ent_set == offer_set_reg) || offer_pick_reg[i]));
-    end
-  end
+  assign iss_cand    = ent_req_iss & ~bank_busy_reg & ~(offer_pick_reg & {TRACKERS{offer_taken}});
 
   // The set now in D1 is in D2 next cycle, so its bank is compared a cycle
   // early and the wide fan-out of the D2 set stays off the choice.
@@ -116,12 +110,15 @@ module bhn_tracker_issue #(
     end
   end
 
+  assign set_clash = (d1_set_valid && (pick_set_mux == d1_set)) ||
+      (offer_taken && (pick_set_mux == offer_set_reg));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
       offer_pick_reg  <= {TRACKERS{1'b0}};
     end else begin
-      offer_valid_reg <= |iss_cand;
+      offer_valid_reg <= |iss_cand && !set_clash;
       offer_pick_reg  <= iss_pick;
     end
   end

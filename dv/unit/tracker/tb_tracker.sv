@@ -441,6 +441,7 @@ module tb_tracker;
   int cov_late_ack = 0;
   int cov_ack_gone = 0;
   int cov_granted_to_queue = 0;
+  int cov_granted_admit = 0;
   int cov_queue_full = 0;
   int cov_queue_alloc = 0;
 
@@ -1087,6 +1088,7 @@ module tb_tracker;
       r = trk_req_slot;
       if (u_dut.u_alloc.admit) begin
         admitted.push_back(r);
+        if (trk_req_granted) cov_granted_admit++;
         if (trk_req_granted && u_dut.queue_push) cov_granted_to_queue++;
       end
       r_seq[r] = seq_counter++;
@@ -1811,6 +1813,8 @@ module tb_tracker;
     p_replay = 0;
     gen_enable = 0;
     hold_issue = 1;
+    // the cores resend every retried read with its grant in this test
+    strict_grant_order = 1;
     n = 0;
     for (int c = 0; c < NUM_CORES && n < PLACES; c++) begin
       for (int l = 0; l < LINES && n < PLACES; l++) begin
@@ -1830,7 +1834,7 @@ module tb_tracker;
       fail("not enough idle lines to take every place");
     end
     retries_before = n_retry;
-    queued_before  = cov_granted_to_queue;
+    queued_before  = cov_granted_admit;
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int l = 0; l < LINES; l++) begin
         if (n < PLACES + 1 && !busy[c][l]) begin
@@ -1844,8 +1848,8 @@ module tb_tracker;
     if (n_retry == retries_before) fail("no RetryAck with every place taken");
     hold_issue = 0;
     drain(20000);
-    if (cov_granted_to_queue == queued_before)
-      fail("granted resend did not take a place in the request queue");
+    strict_grant_order = 0;
+    if (cov_granted_admit == queued_before) fail("granted resend did not take its reserved place");
     p_replay = saved_replay;
   endtask
 
