@@ -18,6 +18,7 @@ COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "tes
 # Only these ends count, every other one is reported and fails the run.
 KILLED = "killed"
 SURVIVED = "survived"
+PROVED = "proved unobservable"
 
 
 def unescape(text):
@@ -165,7 +166,20 @@ def run(command, cwd, log, timeout):
         return None
 
 
+def prove(row, args):
+    """A row whose test is proof:DIR is proved unobservable by DIR/run.sh."""
+    folder = os.path.abspath(os.path.join(args.out, row["id"]))
+    script = os.path.join(row["test"][len("proof:"):], "run.sh")
+    with open(folder + ".log", "w", encoding="utf-8") as log:
+        code = run(["sh", script, folder], os.getcwd(), log, args.timeout)
+    if code == 0:
+        return row, PROVED, f"{script} proves it unobservable"
+    return row, "proof failed", f"{script} exit {code} (not a kill)"
+
+
 def judge(row, args, baseline):
+    if row["test"].startswith("proof:"):
+        return prove(row, args)
     folder = os.path.abspath(os.path.join(args.out, row["id"]))
     make_copy(folder)
     with open(folder + ".log", "w", encoding="utf-8") as log:
@@ -233,7 +247,7 @@ def main():
 
     # Every named test must pass on the unmutated RTL first
     baseline = {}
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows if not row["test"].startswith("proof:")})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [
             pool.submit(judge, {"id": f"baseline_{index}", "test": test}, args, None)
@@ -267,8 +281,10 @@ def main():
     killed = sum(1 for _, state, _ in results if state == KILLED)
     waived = sum(1 for _, state, _ in results if state == "survived, waived")
     survived = sum(1 for _, state, _ in results if state == SURVIVED)
-    other = len(results) - killed - waived - survived
-    print(f"{killed} killed, {survived} survived, {waived} waived, {other} not counted")
+    proved = sum(1 for _, state, _ in results if state == PROVED)
+    other = len(results) - killed - waived - survived - proved
+    print(f"{killed} killed, {proved} proved unobservable, {survived} survived, "
+          f"{waived} waived, {other} not counted")
     return 0 if survived == 0 and other == 0 and waived <= 2 else 1
 
 

@@ -1,0 +1,120 @@
+// ============================================================================
+// miter.sv : scrubber against its M42 mutant, set read only when valid
+// ============================================================================
+module miter #(
+    parameter SETS = 1024
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            init_active,
+    input wire [     5:0] scrub_period,
+    input wire            tx_held,
+    input wire [SETS-1:0] spec_set_map,
+    input wire            scr_ready
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam GROUPS = SETS / 32;
+  localparam GROUP_W = $clog2(GROUPS);
+
+  // ==========================================================================
+  // Two copies on the same inputs
+  // ==========================================================================
+  wire             gold_valid, mutant_valid;
+  wire             gold_urgent, mutant_urgent;
+  wire [SET_W-1:0] gold_set, mutant_set;
+  wire             gold_pass_end, mutant_pass_end;
+  wire             gold_parity, mutant_parity;
+
+  wire [GROUPS-1:0] gold_summary, mutant_summary;
+  wire [GROUP_W-1:0] gold_next_group, mutant_next_group;
+  wire gold_search_done, mutant_search_done;
+  wire [31:0] gold_word, mutant_word;
+  wire [GROUP_W-1:0] gold_word_group, mutant_word_group;
+  wire gold_cand_valid, mutant_cand_valid;
+  wire [SET_W-1:0] gold_cand_set, mutant_cand_set;
+  wire [6:0] gold_gap, mutant_gap;
+  wire gold_parity_state, mutant_parity_state;
+
+  gold_scrubber gold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .scrub_period   (scrub_period),
+      .tx_held        (tx_held),
+      .spec_set_map   (spec_set_map),
+      .scr_valid      (gold_valid),
+      .scr_urgent     (gold_urgent),
+      .scr_set        (gold_set),
+      .scr_ready      (scr_ready),
+      .scrub_pass_end (gold_pass_end),
+      .scrub_parity   (gold_parity),
+      .summary_reg    (gold_summary),
+      .next_group_reg (gold_next_group),
+      .search_done_reg(gold_search_done),
+      .word_reg       (gold_word),
+      .word_group_reg (gold_word_group),
+      .cand_valid_reg (gold_cand_valid),
+      .cand_set_reg   (gold_cand_set),
+      .gap_reg        (gold_gap),
+      .parity_reg     (gold_parity_state)
+  );
+
+  mutant_scrubber mutant (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .scrub_period   (scrub_period),
+      .tx_held        (tx_held),
+      .spec_set_map   (spec_set_map),
+      .scr_valid      (mutant_valid),
+      .scr_urgent     (mutant_urgent),
+      .scr_set        (mutant_set),
+      .scr_ready      (scr_ready),
+      .scrub_pass_end (mutant_pass_end),
+      .scrub_parity   (mutant_parity),
+      .summary_reg    (mutant_summary),
+      .next_group_reg (mutant_next_group),
+      .search_done_reg(mutant_search_done),
+      .word_reg       (mutant_word),
+      .word_group_reg (mutant_word_group),
+      .cand_valid_reg (mutant_cand_valid),
+      .cand_set_reg   (mutant_cand_set),
+      .gap_reg        (mutant_gap),
+      .parity_reg     (mutant_parity_state)
+  );
+
+  // ==========================================================================
+  // Start from reset
+  // ==========================================================================
+  reg reset_seen = 1'b0;
+  initial assume (!rst_n);
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  // ==========================================================================
+  // Equal state and outputs
+  // ==========================================================================
+  // The register under the fault is compared only while its valid bit is set.
+  always @(*) begin
+    if (reset_seen) begin
+      assert (gold_summary == mutant_summary);
+      assert (gold_next_group == mutant_next_group);
+      assert (gold_search_done == mutant_search_done);
+      assert (gold_word == mutant_word);
+      assert (gold_word_group == mutant_word_group);
+      assert (gold_cand_valid == mutant_cand_valid);
+      assert (!gold_cand_valid || gold_cand_set == mutant_cand_set);
+      assert (gold_gap == mutant_gap);
+      assert (gold_parity_state == mutant_parity_state);
+
+      assert (gold_valid == mutant_valid);
+      assert (gold_urgent == mutant_urgent);
+      assert (!gold_valid || gold_set == mutant_set);
+      assert (gold_pass_end == mutant_pass_end);
+      assert (gold_parity == mutant_parity);
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/bhn_conflict_arb.v
+dv/unit/dir_pipe/tb_conflict_arb.sv
