@@ -1240,8 +1240,8 @@ task automatic t_full_tracker_aborts();
   int     retries_meanwhile;
   line_t  shared_lines      [$];
   txd_start();
-  cfg.max_reads   = 4;
-  cfg.capacity    = 8;
+  cfg.max_reads   = 16;
+  cfg.capacity    = 20;
   cfg.crd_ret_pct = 10;
   ntx             = cores_used(8) / 2;
   for (int k = 0; k < ntx; k++) shared_lines.push_back(ln(1800 + k, 1));
@@ -1256,22 +1256,32 @@ task automatic t_full_tracker_aborts();
   for (int k = 0; k < ntx; k++) tx_wait(k);
   txd_clear();
 
-  // the other cores flood the trackers, and once RetryAcks come back the
-  // writers hit the read sets while SNP credits come slowly
-  cfg.bp_snp = 40;
-  for (int c = 2 * ntx; c < NUM_CORES; c++)
-    for (int k = 0; k < 8; k++) op(c, OP_LOAD, ln(1900 + (c * 8 + k) % 128, 10 + c));
-  for (int n = 0; (n < 2000) && (env.sb.retries == 0); n++) @(posedge clk);
+  // the writers hit the read sets while SNP credits come slowly, so the
+  // Aborts wait in the slice, and the AbortAcks are held
+  cfg.bp_snp = 80;
   for (int k = 0; k < ntx; k++) op(ntx + k, OP_STORE, shared_lines[k]);
-  wait_cycles(1000);
+  for (int n = 0; n < 4000; n++) begin
+    txd_ev_t first;
+    int      aborted;
+    aborted = 0;
+    for (int k = 0; k < ntx; k++) if (txd_aborts_to(k, first) != 0) aborted++;
+    if (aborted == ntx) break;
+    @(posedge clk);
+  end
 
-  // every transaction has its Abort, and owes its AbortAck
+  // then the other cores fill every tracker and queue place
+  for (int c = 2 * ntx; c < NUM_CORES; c++)
+    for (int k = 0; k < 16; k++) op(c, OP_LOAD, ln(1900 + (c * 16 + k) % 256, 10 + c));
+  for (int n = 0; (n < 2000) && (env.sb.retries == 0); n++) @(posedge clk);
+  wait_cycles(300);
+
+  // every transaction has exactly one Abort, and owes its AbortAck
   t_first = -1;
   for (int k = 0; k < ntx; k++) begin
     txd_ev_t first;
     int      n;
     n = txd_aborts_to(k, first);
-    if (n != 1) env.sb.error($sformatf("core %0d: %0d Aborts while the trackers were full", k, n));
+    if (n != 1) env.sb.error($sformatf("core %0d: %0d Aborts, expected 1", k, n));
     else if ((t_first < 0) || (first.t < t_first)) t_first = first.t;
   end
 
