@@ -478,9 +478,10 @@ Abort requests come from D3 with a core vector, the epoch in which the lookup
 saw each core live, one cause and the subset that only overflow or coarse
 membership made conflict. A request whose epoch is no longer current is
 ignored, so a core is aborted once per epoch however many lookups decide it.
-Pending Aborts wait per core with their cause and killed epoch. Each cycle a
-round-robin leader picks one (cause, epoch) pair, and every pending core with
-that pair goes into the same multicast flit. An AbortAck counts as owed from the
+Pending Aborts are kept as one core vector for each (cause, epoch) pair, 16
+pairs for the four causes that the slice raises. Each cycle a round-robin
+choice among the non-empty pairs sends all cores of one pair in a single
+multicast flit, so a pending core leaves within 16 flits. An AbortAck counts as owed from the
 cycle after egress took the Abort. AbortAck is registered inside the engine, so
 it acts one cycle after ingress presents it.
 
@@ -532,13 +533,15 @@ Directory                 large            8 banks x 256 x 1024   32 x fakeram7_
 Pseudo-LRU                large            512 x 64, 4 sets/row   4 x fakeregfile_128x64     1,101
 Line buffer               large            128 x 256              4 x fakeregfile_128x64     1,101
 Write-back buffer         large            32 x 256               6 x fakeregfile_32x46        494
+Request queue             large            64 x 128 (74 used)     2 x fakeregfile_64x64          459
 Directory                 small            4 banks x 256 x 512    8 x fakeram7_256x256      22,015
 Pseudo-LRU                small            128 x 64, 8 sets/row   1 x fakeregfile_128x64       275
 Line buffer               small            48 x 256               4 x fakeregfile_64x64        917
 Write-back buffer         small            16 x 256               flops                          \-
+Request queue             small            8 x 74                 flops                          \-
 ========================= ================ ====================== ========================= ============
 
-The total macro area is 90,756 um2 in the large build and 23,207 um2 in the
+The total macro area is 91,215 um2 in the large build and 23,207 um2 in the
 small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
 and the transaction table are flops, because they are searched in parallel.
 

@@ -95,7 +95,22 @@ module bhn_tracker_alloc #(
 
   reg     [        RES_W-1:0] place_free_reg;
   reg     [        RES_W-1:0] res_total_reg;
-  reg     [        RES_W-1:0] res_count_reg     [0:NUM_CORES-1];
+  reg                         unreserved_free_reg;
+  reg     [    NUM_CORES-1:0] res_held_reg;
+  reg     [    NUM_CORES-1:0] res_many_reg;
+  reg     [    NUM_CORES-1:0] res_held_next;
+  reg     [    NUM_CORES-1:0] res_many_next;
+  reg     [    NUM_CORES-1:0] res_up;
+  reg     [    NUM_CORES-1:0] res_use;
+  reg     [    NUM_CORES-1:0] res_return;
+  reg     [              1:0] core_step;
+  reg     [        RES_W-1:0] core_option;
+  reg     [             15:0] free_after;
+  reg     [              3:0] core_held;
+  reg     [              3:0] core_many;
+  reg     [              1:0] place_step;
+  reg     [              1:0] total_step;
+  reg     [        RES_W-1:0] res_count_reg       [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
   reg                         cnt_retry_reg;
   reg     [     TRACKERS-1:0] free_below;
@@ -125,6 +140,8 @@ module bhn_tracker_alloc #(
 
   integer                     i;
   integer                     c;
+  integer                     p;
+  integer                     t;
 
   // ==========================================================================
   // Allocate, retry or answer
@@ -134,8 +151,8 @@ module bhn_tracker_alloc #(
       (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN) ||
       (trk_req_class == `BHN_RC_TX_READ_SH) || (trk_req_class == `BHN_RC_TX_READ_UN) ||
       (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE);
-  assign unreserved_free = (place_free_reg > res_total_reg);
-  assign holds_grant = (res_count_reg[trk_req_src] != {RES_W{1'b0}});
+  assign unreserved_free = unreserved_free_reg;
+  assign holds_grant = res_held_reg[trk_req_src];
   assign accept = trk_req_valid && trk_req_ready;
   assign trk_req_ready = !rq_full && !req_err_busy;
 
@@ -217,7 +234,7 @@ module bhn_tracker_alloc #(
   assign crt_ready = !crt_err_busy;
   assign crt_take = crt_valid && crt_ready;
   assign crt_use = crt_take && ((use_reservation && (crt_src == trk_req_src)) ?
-      (res_count_reg[crt_src] > RES_ONE) : (res_count_reg[crt_src] != {RES_W{1'b0}}));
+      res_many_reg[crt_src] : res_held_reg[crt_src]);
   assign crt_error = crt_take && !crt_use;
 
   // ==========================================================================
@@ -227,8 +244,7 @@ module bhn_tracker_alloc #(
   // only admission takes a place and only a tracker's retirement returns one.
   // The increments are decided late in the cycle, so every stepped count is
   // formed from the register alone and the decision only selects one.
-  function automatic [RES_W-1:0] count_step;
-    input [RES_W-1:0] count;
+  function automatic [1:0] step_option;
     input up;
     input down_first;
     input down_second;
@@ -236,14 +252,86 @@ module bhn_tracker_alloc #(
       case ({
         up, down_first, down_second
       })
-        3'b100:         count_step = count + RES_ONE;
-        3'b010, 3'b001: count_step = count - RES_ONE;
-        3'b111:         count_step = count - RES_ONE;
-        3'b011:         count_step = count - RES_TWO;
-        default:        count_step = count;
+        3'b100:                 step_option = 2'd0;
+        3'b010, 3'b001, 3'b111: step_option = 2'd1;
+        3'b011:                 step_option = 2'd2;
+        default:                step_option = 2'd3;
       endcase
     end
   endfunction
+
+  function automatic [RES_W-1:0] count_option;
+    input [RES_W-1:0] count;
+    input [1:0] option;
+    begin
+      case (option)
+        2'd0:    count_option = count + RES_ONE;
+        2'd1:    count_option = count - RES_ONE;
+        2'd2:    count_option = count - RES_TWO;
+        default: count_option = count;
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    for (c = 0; c < NUM_CORES; c = c + 1) begin
+      res_up[c]     = grant_fire && (gq_head_place == c[CORE_W-1:0]);
+      res_use[c]    = use_reservation && (trk_req_src == c[CORE_W-1:0]);
+      res_return[c] = crt_use && (crt_src == c[CORE_W-1:0]);
+    end
+
+    case ({
+      ret_fire, admit
+    })
+      2'b10:   place_step = 2'd0;
+      2'b01:   place_step = 2'd1;
+      default: place_step = 2'd3;
+    endcase
+
+    total_step = step_option(grant_fire, use_reservation, crt_use);
+  end
+
+  // Flags one cycle ahead
+  // The unreserved-free flag and the per-core reservation flags sit on the
+  // grant and admission paths. Each is formed for every step from the
+  // registers, and the step only selects one, so no compare follows it.
+  always @(*) begin
+    for (p = 0; p < 4; p = p + 1) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        free_after[4*p+t] = (count_option(place_free_reg, p[1:0]) >
+                             count_option(res_total_reg, t[1:0]));
+      end
+    end
+
+    for (c = 0; c < NUM_CORES; c = c + 1) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        core_option  = count_option(res_count_reg[c], t[1:0]);
+        core_held[t] = (core_option != {RES_W{1'b0}});
+        core_many[t] = (core_option > RES_ONE);
+      end
+      core_step        = step_option(res_up[c], res_use[c], res_return[c]);
+      res_held_next[c] = core_held[core_step];
+      res_many_next[c] = core_many[core_step];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unreserved_free_reg <= 1'b1;
+    end else begin
+      unreserved_free_reg <= free_after[{place_step, total_step}];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_held_reg <= {NUM_CORES{1'b0}};
+      res_many_reg <= {NUM_CORES{1'b0}};
+    end else begin
+      res_held_reg <= res_held_next;
+      res_many_reg <= res_many_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -253,15 +341,11 @@ module bhn_tracker_alloc #(
         res_count_reg[c] <= {RES_W{1'b0}};
       end
     end else begin
-      place_free_reg <= count_step(place_free_reg, ret_fire, admit, 1'b0);
-      res_total_reg  <= count_step(res_total_reg, grant_fire, use_reservation, crt_use);
+      place_free_reg <= count_option(place_free_reg, place_step);
+      res_total_reg  <= count_option(res_total_reg, total_step);
       for (c = 0; c < NUM_CORES; c = c + 1) begin
-        res_count_reg[c] <= count_step(
-            res_count_reg[c],
-            grant_fire && (gq_head_place == c[CORE_W-1:0]),
-            use_reservation && (trk_req_src == c[CORE_W-1:0]),
-            crt_use && (crt_src == c[CORE_W-1:0])
-        );
+        res_count_reg[c] <=
+            count_option(res_count_reg[c], step_option(res_up[c], res_use[c], res_return[c]));
       end
     end
   end

@@ -37,13 +37,17 @@ module bhn_tracker_issue #(
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
 
-  wire    [TRACKERS-1:0] iss_cand;
-  wire    [TRACKERS-1:0] iss_pick;
+  wire    [TRACKERS-1:0] stay_cand;
+  wire    [TRACKERS-1:0] stay_pick;
+  wire    [TRACKERS-1:0] move_cand;
+  wire    [TRACKERS-1:0] move_pick;
   reg     [  BANK_W-1:0] next_bank;
   reg     [TRACKERS-1:0] bank_busy_next;
   reg     [TRACKERS-1:0] bank_busy_reg;
-  reg     [   SET_W-1:0] pick_set_mux;
-  wire                   set_clash;
+  reg     [   SET_W-1:0] stay_set_mux;
+  reg     [   SET_W-1:0] move_set_mux;
+  wire                   stay_clash;
+  wire                   move_clash;
 
   reg                    offer_valid_reg;
   reg     [TRACKERS-1:0] offer_pick_reg;
@@ -65,8 +69,12 @@ module bhn_tracker_issue #(
   // them with every entry would put a wide fan-out in front of the age
   // matrix. An offer whose entry has parked since it was chosen still counts
   // as issued for a cycle, which keeps every entry's state out of the choice.
+  // The choice is made both for an offer that stays and for one that is
+  // taken, and the pipeline's ready only selects between the two, because
+  // ready arrives too late to pass through the age matrix.
   assign offer_taken = offer_valid_reg && iss_ready;
-  assign iss_cand    = ent_req_iss & ~bank_busy_reg & ~(offer_pick_reg & {TRACKERS{offer_taken}});
+  assign stay_cand   = ent_req_iss & ~bank_busy_reg;
+  assign move_cand   = stay_cand & ~offer_pick_reg;
 
   // The set now in D1 is in D2 next cycle, so its bank is compared a cycle
   // early and the wide fan-out of the D2 set stays off the choice.
@@ -85,14 +93,25 @@ module bhn_tracker_issue #(
     end
   end
 
+  // Both matrices see the same allocations, so they hold the same order.
   bhn_age_matrix #(
       .N(TRACKERS)
   ) u_age (
       .clk  (clk),
       .rst_n(rst_n),
       .alloc(alloc_vec),
-      .req  (iss_cand),
-      .grant(iss_pick)
+      .req  (stay_cand),
+      .grant(stay_pick)
+  );
+
+  bhn_age_matrix #(
+      .N(TRACKERS)
+  ) u_age_move (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(alloc_vec),
+      .req  (move_cand),
+      .grant(move_pick)
   );
 
   // ==========================================================================
@@ -102,29 +121,36 @@ module bhn_tracker_issue #(
   // pipeline's bank and row decode, and the other fields are read from the
   // chosen entry, whose request fields do not change while it waits.
   always @(*) begin
-    pick_set_mux = {SET_W{1'b0}};
+    stay_set_mux = {SET_W{1'b0}};
+    move_set_mux = {SET_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (iss_pick[i]) begin
-        pick_set_mux = pick_set_mux | ent_addr[i*`BHN_ADDR_W+9+:SET_W];
+      if (stay_pick[i]) begin
+        stay_set_mux = stay_set_mux | ent_addr[i*`BHN_ADDR_W+9+:SET_W];
+      end
+      if (move_pick[i]) begin
+        move_set_mux = move_set_mux | ent_addr[i*`BHN_ADDR_W+9+:SET_W];
       end
     end
   end
 
-  assign set_clash = (d1_set_valid && (pick_set_mux == d1_set)) ||
-      (offer_taken && (pick_set_mux == offer_set_reg));
+  assign stay_clash = d1_set_valid && (stay_set_mux == d1_set);
+  assign move_clash = (d1_set_valid && (move_set_mux == d1_set)) || (move_set_mux == offer_set_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
       offer_pick_reg  <= {TRACKERS{1'b0}};
+    end else if (offer_taken) begin
+      offer_valid_reg <= |move_cand && !move_clash;
+      offer_pick_reg  <= move_pick;
     end else begin
-      offer_valid_reg <= |iss_cand && !set_clash;
-      offer_pick_reg  <= iss_pick;
+      offer_valid_reg <= |stay_cand && !stay_clash;
+      offer_pick_reg  <= stay_pick;
     end
   end
 
   always @(posedge clk) begin
-    offer_set_reg <= pick_set_mux;
+    offer_set_reg <= offer_taken ? move_set_mux : stay_set_mux;
   end
 
   // ==========================================================================

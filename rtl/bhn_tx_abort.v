@@ -20,55 +20,69 @@ module bhn_tx_abort #(
 );
 
   // ==========================================================================
-  // Pending Aborts
+  // Pending Aborts by cause and epoch
   // ==========================================================================
-  reg     [             NUM_CORES-1:0] pend_reg;
-  reg     [`BHN_CAUSE_W*NUM_CORES-1:0] pend_cause_reg;
-  reg     [           2*NUM_CORES-1:0] pend_epoch_reg;
+  // The slice raises only causes CONFLICT, CAPACITY, ATOMIC and DMA, so a
+  // 2-bit cause index and the epoch give 16 codes. Each code keeps its own
+  // core vector, so the flit group is a select of one vector.
+  localparam CODES = 16;
+
+  reg     [CODES*NUM_CORES-1:0] member_reg;
+  reg     [          CODES-1:0] code_busy;
+  reg     [      NUM_CORES-1:0] pend_any;
+  reg     [                1:0] set_index;
 
   // ==========================================================================
-  // Leader and its group
+  // Round robin over busy codes
   // ==========================================================================
-  // A round-robin leader fixes the cause and epoch of the next flit, and
-  // every pending core with the same pair joins it, so no core waits behind
-  // more than one flit per other pending core.
-  wire    [             NUM_CORES-1:0] leader;
-  wire                                 any_pending;
-  reg     [          `BHN_CAUSE_W-1:0] leader_cause;
-  reg     [                       1:0] leader_epoch;
-  reg     [             NUM_CORES-1:0] group;
-  wire                                 load;
+  wire    [          CODES-1:0] code_grant;
+  wire                          any_pending;
+  reg     [      NUM_CORES-1:0] group;
+  reg     [                3:0] grant_code;
+  wire                          load;
 
-  reg                                  out_valid_reg;
-  reg     [             NUM_CORES-1:0] out_tgt_reg;
-  reg     [          `BHN_CAUSE_W-1:0] out_cause_reg;
-  reg     [                       1:0] out_epoch_reg;
+  reg                           out_valid_reg;
+  reg     [      NUM_CORES-1:0] out_tgt_reg;
+  reg     [   `BHN_CAUSE_W-1:0] out_cause_reg;
+  reg     [                1:0] out_epoch_reg;
 
-  integer                              c;
+  integer                       k;
+  integer                       c;
+
+  always @(*) begin
+    case (set_cause)
+      `BHN_CAUSE_CONFLICT: set_index = 2'd0;
+      `BHN_CAUSE_CAPACITY: set_index = 2'd1;
+      `BHN_CAUSE_ATOMIC:   set_index = 2'd2;
+      default:             set_index = 2'd3;
+    endcase
+  end
+
+  always @(*) begin
+    pend_any = {NUM_CORES{1'b0}};
+    for (k = 0; k < CODES; k = k + 1) begin
+      code_busy[k] = |member_reg[NUM_CORES*k+:NUM_CORES];
+      pend_any     = pend_any | member_reg[NUM_CORES*k+:NUM_CORES];
+    end
+  end
 
   bhn_tracker_arb #(
-      .N(NUM_CORES)
-  ) u_leader_arb (
+      .N(CODES)
+  ) u_code_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (pend_reg),
+      .req    (code_busy),
       .advance(load),
-      .grant  (leader),
+      .grant  (code_grant),
       .any    (any_pending)
   );
 
   always @(*) begin
-    leader_cause = {`BHN_CAUSE_W{1'b0}};
-    leader_epoch = 2'd0;
-    for (c = 0; c < NUM_CORES; c = c + 1) begin
-      leader_cause = leader_cause |
-          ({`BHN_CAUSE_W{leader[c]}} & pend_cause_reg[`BHN_CAUSE_W*c+:`BHN_CAUSE_W]);
-      leader_epoch = leader_epoch | ({2{leader[c]}} & pend_epoch_reg[2*c+:2]);
-    end
-    for (c = 0; c < NUM_CORES; c = c + 1) begin
-      group[c] = pend_reg[c] &&
-          (pend_cause_reg[`BHN_CAUSE_W*c+:`BHN_CAUSE_W] == leader_cause) &&
-          (pend_epoch_reg[2*c+:2] == leader_epoch);
+    group      = {NUM_CORES{1'b0}};
+    grant_code = 4'd0;
+    for (k = 0; k < CODES; k = k + 1) begin
+      group      = group | ({NUM_CORES{code_grant[k]}} & member_reg[NUM_CORES*k+:NUM_CORES]);
+      grant_code = grant_code | ({4{code_grant[k]}} & k[3:0]);
     end
   end
 
@@ -77,12 +91,22 @@ module bhn_tx_abort #(
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // A new abort of a core replaces whatever it had pending, so the core
+  // leaves every other code.
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg      <= {NUM_CORES{1'b0}};
+      member_reg    <= {CODES * NUM_CORES{1'b0}};
       out_valid_reg <= 1'b0;
     end else begin
-      pend_reg <= (pend_reg & ~({NUM_CORES{load}} & group)) | set_cores;
+      for (k = 0; k < CODES; k = k + 1) begin
+        for (c = 0; c < NUM_CORES; c = c + 1) begin
+          if (set_cores[c]) begin
+            member_reg[NUM_CORES*k+c] <= ({set_index, set_epochs[2*c+:2]} == k[3:0]);
+          end else if (load && code_grant[k]) begin
+            member_reg[NUM_CORES*k+c] <= 1'b0;
+          end
+        end
+      end
       if (load) begin
         out_valid_reg <= 1'b1;
       end else if (snp_abt_ready) begin
@@ -92,16 +116,15 @@ module bhn_tx_abort #(
   end
 
   always @(posedge clk) begin
-    for (c = 0; c < NUM_CORES; c = c + 1) begin
-      if (set_cores[c]) begin
-        pend_cause_reg[`BHN_CAUSE_W*c+:`BHN_CAUSE_W] <= set_cause;
-        pend_epoch_reg[2*c+:2]                       <= set_epochs[2*c+:2];
-      end
-    end
     if (load) begin
-      out_tgt_reg   <= group;
-      out_cause_reg <= leader_cause;
-      out_epoch_reg <= leader_epoch;
+      out_tgt_reg <= group;
+      case (grant_code[3:2])
+        2'd0:    out_cause_reg <= `BHN_CAUSE_CONFLICT;
+        2'd1:    out_cause_reg <= `BHN_CAUSE_CAPACITY;
+        2'd2:    out_cause_reg <= `BHN_CAUSE_ATOMIC;
+        default: out_cause_reg <= `BHN_CAUSE_DMA;
+      endcase
+      out_epoch_reg <= grant_code[1:0];
     end
   end
 
@@ -120,7 +143,7 @@ module bhn_tx_abort #(
 
   // A core counts as pending until egress takes its flit, so an AbortAck can
   // only match an Abort that has left the slice.
-  assign pending = pend_reg | ({NUM_CORES{out_valid_reg}} & out_tgt_reg);
+  assign pending = pend_any | ({NUM_CORES{out_valid_reg}} & out_tgt_reg);
   assign snp_abt_valid = out_valid_reg;
   assign snp_abt_flit[`BHN_SNP_OP] = `BHN_SNP_ABORT;
   assign snp_abt_flit[`BHN_SNP_TGT] = tgt_wide;
