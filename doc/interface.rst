@@ -1336,8 +1336,8 @@ The models leave the following out:
 
 - the message model runs one line at a time, with one speculative pointer per
   entry, so the large-build pointers and coarse mode are not modelled;
-- neither model has retry, credit grants, DMA, far atomics, errors or reset,
-  and the message model has no directory eviction;
+- neither model has the request queue, retry, credit grants, DMA, far atomics,
+  errors or reset, and the message model has no directory eviction;
 - the pipeline model is explored to a depth of 30 steps only, with one set of
   two ways, so bank choice is not exercised, and memory writes complete at once,
   so write ordering is not exercised.
