@@ -14,18 +14,19 @@ memory support uses.
               |                                                       ^
         +-----v------+     +--------------+     +------------------+  |
         | ingress    |---->| tracker      |<--->| directory        |  |
-        | decode     |     | hazard CAM   |     | pipeline D0..D3  |  |
+        | decode     |     | request queue|     | pipeline D0..D3  |  |
         | checks     |     | ack table    |     | sharer encoding  |  |
-        +------------+     | grant queue  |     | PLRU, victims    |  |
+        +------------+     | grant queue  |     | conflict arbiter |  |
           |      |         +--------------+     +------------------+  |
           |      |            |    |   |           ^    |      |      |
           |      +------------|----|---|-----------+    |      |      |
           |   Evict queue     |    |   |                v      |      |
           |               +---v--+ |   |  +-------------+ +----+---+  |
-          |               |snoop | |   |  | maintenance | | egress |--+
-          |               |evict | |   |  | registers   | +--------+
-          |               |buffer| |   |  +-------------+      ^
-          |               +------+ |   |                       |
+          |               |snoop | |   |  | abort engine| | egress |--+
+          |               |evict | |   |  | scrubber,   | +--------+
+          |               |buffer| |   |  | maintenance,|      ^
+          |               +------+ |   |  | registers   |      |
+          |                        |   |  +-------------+      |
           |                        v   v                       |
           |   AXI4 slave  +---------+ +-----------------+ +----+--------+
           +-------------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
@@ -40,30 +41,39 @@ memory support uses.
   for malformed requests.
 - MOESI-class protocol with reads, upgrades, WriteBack, WriteClean and Evict,
   owner forwarding with write-back of dirty data, and CompAck locking.
-- Transaction trackers (64 large, 24 small) with an address-hazard CAM,
-  in-order parking, an ack table, RetryAck and oldest-first credit grants.
+- Transaction trackers (64 large, 24 small) behind a request queue (64 large,
+  8 small) with an address-hazard CAM, in-order parking, an ack table, and
+  RetryAck with oldest-first credit grants once every place is taken.
 - Early memory read at allocation, dropped on replay, on owner forwarding and
   when the line enters the eviction buffer before the lookup.
 - Four-stage directory pipeline over SRAM macros with a same-set interlock,
-  bank avoidance, locked ways, tree PLRU victim choice and back-invalidation.
+  bank avoidance, locked ways, victim choice that prefers ways without live
+  speculative bits and then the fewest holders, and back-invalidation.
 - Pointer-and-coarse (large) and exact-vector (small) sharer formats in an
-  entry of at most 64 bits, with the speculative fields carried.
+  entry of at most 64 bits, with per-pointer speculative-reader bits and
+  epochs, a speculative-writer flag and an overflow bit.
+- Best-effort transactional memory: TxBegin, Commit, Abort and AbortAck, a
+  transaction table with 32-bit start timestamps and 2-bit epochs, a conflict
+  arbiter with requester-wins or older-wins chosen at run time, Aborts with a
+  cause multicast on SNP ahead of snoops, capacity aborts, stale bits that die
+  lazily, and a scrubber over the sets that carry speculative bits.
 - AXI4 memory port with a write-back buffer filled straight from DAT, a write
   ordering table, and read-after-write and write-after-write ordering.
-- APB4 registers: identification, policy, status, error log, counters and
-  interrupt, with a C header in `sw/bhn_regs.h`.
+- Flush by set and way, and APB4 registers: identification, policy, scrub
+  period, status, an error log that never drops an event silently, counters
+  and interrupt, with a C header in `sw/bhn_regs.h`.
 
 The specification is in `doc/` (interface, microarchitecture and design
 review). Section 17 of the interface specification lists the features that are
-specified but not built yet.
+specified but not built yet: far atomics and the I/O-coherent DMA port.
 
 ## Builds
 
-| Build | Cores | Sets x ways | Sharer format | Trackers |
-|---|---|---|---|---|
-| large | 64 | 2048 x 16 | three 6-bit pointers, 16-bit coarse vector | 64 |
-| small | 16 | 1024 x 8 | 16-bit exact vector, two speculative pointers | 24 |
-| proof | 4 | 2 x 2 | either | 4 |
+| Build | Cores | Sets x ways | Sharer format | Trackers | Request queue |
+|---|---|---|---|---|---|
+| large | 64 | 2048 x 16 | three 6-bit pointers, 16-bit coarse vector | 64 | 64 |
+| small | 16 | 1024 x 8 | 16-bit exact vector, two speculative pointers | 24 | 8 |
+| proof | 4 | 2 x 2 | either | 4 | 2 |
 
 Each build is a set of parameter overrides of `bhn_top` in
 `rtl/build_<build>.f`.
@@ -75,7 +85,7 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make lint` | Verilator `-Wall` and slang on the large, small and proof builds |
 | `make elab` | synthesis lint of the large, small and proof builds: no latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches and the top-level suite on every build, in the simulator |
-| `make mutants-ci` | the mutant runs that have joined CI |
+| `make mutants-ci` | the mutant runs of the units that have joined CI (all of them) |
 | `make model` | the Murphi models (outside CI; installs rumur) |
 | `make synth` | synthesis and timing of the full-size builds (outside CI) |
 
@@ -89,65 +99,61 @@ target that produced it.
 
 | Figure | Large | Small | Target | Make target |
 |---|---|---|---|---|
-| Line fills per cycle, 120-cycle memory, conditions of interface specification section 16 | 0.460 | 0.170 | at least 0.45 / 0.17 | `make test` (test `fill_rate`) |
-| Directory lookups per cycle in the same run | 0.921 | 0.340 | none | `make test` (test `fill_rate`) |
-| Write-backs per cycle, 120-cycle memory | 0.252 | 0.126 | none | `make test` (test `writeback_rate`) |
-| Top-level test runs passed (61 large, 60 small, 42 proof) | 163 of 163 | | all | `make test` |
-| Unit testbench runs passed (seeds 1 to 3) | 21 of 21 | | all | `make test` |
+| Line fills per cycle, 120-cycle memory, conditions of interface specification section 16 (two reads per core) | 0.500 | 0.189 | at least 0.45 / 0.17 | `make test` (test `fill_rate`) |
+| Line fills per cycle with one read per core | 0.460 | 0.115 | none | `make test` (test `fill_rate_1`) |
+| Line fills per cycle with four reads per core | 0.337 | 0.189 | none | `make test` (test `fill_rate_4`) |
+| Directory lookups per cycle at two reads per core | 1.000 | 0.378 | none | `make test` (test `fill_rate`) |
+| Abort on SNP after the deciding lookup's D0, worst case, both policies | 6 cycles | 6 cycles | at most 12 | `make test` (test `abort_latency`) |
+| Top-level test runs passed (proof build: 89 of 89) | 128 of 128 | 127 of 127 | all | `make test` |
+| Unit testbench runs passed (seeds 1 to 3) | 66 of 66 | | all | `make test` |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −70.7 ps | +74.5 ps | at least 0 | `make synth` |
-| Cells / registers | 197,970 / 37,499 | 92,298 / 20,716 | | `make synth` |
-| Mutants killed, of 30 drawn | 26 killed, 2 waived, 2 survived | | 30, at most 2 waived | `make mutants` |
+| Other macros (PLRU, line buffer, write-back buffer, request queue) | 8 x fakeregfile_128x64, 2 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −17.9 ps | +31.8 ps | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run | +10 ps | +4 ps | none | `make synth` |
+| Cells / registers | 291,341 / 49,670 | 118,685 / 25,549 | | `make synth` |
+| Mutants in the table (56 drawn, 2 lines gone), all units run in CI | 49 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Protocol model runs passed (message and pipeline models) | 6 of 6 | | all | `make model` |
-
-The Abort latency target needs the abort and commit engine, which is not built,
-so it has not been measured.
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- Not built yet: transactional memory (TxBegin, Commit, Abort, AbortAck, the
-  conflict arbiter, the abort and commit engine, the live map, epochs and the
-  scrubber), far atomics, the I/O-coherent DMA port (it answers every burst with
-  SLVERR) and flush by set and way. Their requests get the not-supported
-  completion, as interface specification section 17 states.
+- Not built yet: far atomics (answered with the not-supported completion) and
+  the I/O-coherent DMA port (it answers every burst with SLVERR), as interface
+  specification section 17 states. The design review's DMA case (row 26) has no
+  test yet.
 - 533 MHz is not met at the synthesis gate in the large build after three
-  rounds of fixes: the worst setup slack of `make synth` is −70.7 ps there,
-  while the small build meets the clock with +74.5 ps. The failing paths of the
-  large build run from the tracker entries' state through the response and
-  send arbiters into the grant queue and the arbiter pointers (107 endpoints),
-  plus one tracker-to-transfer path (−11.5 ps). The figure uses an ideal clock
-  and estimated wires without sizing or buffering repair. Placement, routing
-  and the equivalence check have not been run, and there is no `make pnr`
-  target yet.
-- Mutants M02 (round-robin pointer of the memory port's pending reads) and M07
-  (line compare of the write ordering table) survive their tests. M02 changes
-  only the order in which ready reads are issued, and M07 only matters when two
-  writes to one line are in flight together, which the tests never create. The
-  data-path share of the mutants stays out of CI until both have a test.
-- The small build meets its fill target with no margin (0.170 against 0.17).
-  With mesh crossings longer than the 4 cycles of the fill-test conditions the
-  large build is expected to fall below 0.45 fills per cycle (design review row
-  19, not measured). Sending granted requests on RSP and backing grants with
-  request-only entries would relieve this and are not built.
-- Line and branch coverage and the SymbiYosys proofs are not set up yet.
-- Design review tests not yet written, all for features not built:
-  commit_abort_race, flush_locked, scrub_neighbour, capacity_evict_readers,
-  short_transactions, timestamp_wrap, abort_late_grant, evict_spec_reader and
-  overflow_reader_owner.
-- The Murphi models run at reduced sizes (one line per message-model run, and
-  request budgets in the pipeline model). Interface specification section 18
-  lists what they leave out.
+  rounds of fixes (tracker arbitration, the directory pipeline, then the Abort
+  grouping, the reservation counts and the tracker's offer): the worst setup
+  slack of `make synth` is −17.9 ps on 2 endpoints, from the ack table's room
+  flag through the tracker's retire choice into the entries' state. The layout
+  estimate of the same run meets the clock by 10 ps, and the small build meets
+  it with +31.8 ps. The figure uses an ideal clock and estimated wires without
+  sizing or buffering repair, and synthesis results move by up to about 100 ps
+  after small unrelated edits. Placement, routing and the equivalence check
+  have not been run, and there is no `make pnr` target yet.
+- Three mutants survive every test and are proved unobservable instead: M42
+  (a reset value of the scrubber's candidate set) and M47 (the holders of an
+  invalid format 1 entry) by SymbiYosys miters, M56 (a generate condition) by
+  sequential equivalence. M47's proof runs at reduced sizes (8 sets) and
+  assumes a reset of at least two cycles. M16 and M25 stay waived.
+- Line and branch coverage and the SymbiYosys proofs of the block are not set
+  up yet.
+- The Murphi models run at reduced sizes and have neither the request queue nor
+  retry. Interface specification section 18 lists what they leave out.
 - The slice counts snoop responses per request and does not check which core
   sent each one.
-- A unit that raises a second error event while its previous one still waits
-  to be logged can lose it without setting the error-log overflow bit.
-- The snoop unit picks finished snoops lowest index first, so under a
-  continuous stream of completions a high index could wait.
 - A snoop response that promises dirty data that never arrives holds its
   tracker for ever. This needs a core that breaks the protocol.
+- The scrubber's hold of a TxBegin while its new epoch is not clean is checked
+  by the engine's unit testbench and bound checker, but no top-level test has
+  reached it.
+- The abort engine sends any cause other than CONFLICT, CAPACITY and ATOMIC
+  as DMA, and no assertion checks that the pipeline raises only these four.
+- The reference model checks older-wins decisions only where no other live
+  transaction could explain an abort, and bounds CNT_FALSE_CONFLICT instead of
+  matching it.
 - The port delays, clock uncertainty and drive in `syn/bhn.sdc` are
   assumptions, and the reset input reaches every control register unbuffered.
 - The testbench's core agents do not forward data from S on a forward snoop,
