@@ -2,13 +2,14 @@
 // bhn_age_matrix.v : oldest-first select by allocation order
 // ============================================================================
 module bhn_age_matrix #(
-    parameter N = 4
+    parameter N     = 4,
+    parameter PORTS = 1
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] alloc,
-    input  wire [N-1:0] req,
-    output reg  [N-1:0] grant
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [      N-1:0] alloc,
+    input  wire [PORTS*N-1:0] req,
+    output reg  [PORTS*N-1:0] grant
 );
 
   // older_reg[i*N+j] is set when entry i was allocated before entry j
@@ -17,6 +18,7 @@ module bhn_age_matrix #(
 
   integer i;
   integer j;
+  integer k;
 
   // ==========================================================================
   // New entry becomes the youngest
@@ -44,14 +46,16 @@ module bhn_age_matrix #(
   end
 
   // ==========================================================================
-  // Oldest requester
+  // Oldest requester of each port
   // ==========================================================================
   always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      grant[i] = req[i];
-      for (j = 0; j < N; j = j + 1) begin
-        if (req[j] && older_reg[j*N+i]) begin
-          grant[i] = 1'b0;
+    for (k = 0; k < PORTS; k = k + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        grant[k*N+i] = req[k*N+i];
+        for (j = 0; j < N; j = j + 1) begin
+          if (req[k*N+j] && older_reg[j*N+i]) begin
+            grant[k*N+i] = 1'b0;
+          end
         end
       end
     end

@@ -93,25 +93,16 @@ module bhn_tracker_issue #(
     end
   end
 
-  // Both matrices see the same allocations, so they hold the same order.
+  // One allocation order serves both choices.
   bhn_age_matrix #(
-      .N(TRACKERS)
+      .N    (TRACKERS),
+      .PORTS(2)
   ) u_age (
       .clk  (clk),
       .rst_n(rst_n),
       .alloc(alloc_vec),
-      .req  (stay_cand),
-      .grant(stay_pick)
-  );
-
-  bhn_age_matrix #(
-      .N(TRACKERS)
-  ) u_age_move (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .alloc(alloc_vec),
-      .req  (move_cand),
-      .grant(move_pick)
+      .req  ({move_cand, stay_cand}),
+      .grant({move_pick, stay_pick})
   );
 
   // ==========================================================================
