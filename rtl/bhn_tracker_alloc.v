@@ -103,7 +103,7 @@ module bhn_tracker_alloc #(
   reg     [    NUM_CORES-1:0] res_up;
   reg     [    NUM_CORES-1:0] res_use;
   reg     [    NUM_CORES-1:0] res_return;
-  reg     [              1:0] core_step;
+  reg     [  2*NUM_CORES-1:0] res_step;
   reg     [        RES_W-1:0] core_option;
   reg     [             15:0] free_after;
   reg     [              3:0] core_held;
@@ -275,9 +275,10 @@ module bhn_tracker_alloc #(
 
   always @(*) begin
     for (c = 0; c < NUM_CORES; c = c + 1) begin
-      res_up[c]     = grant_fire && (gq_head_place == c[CORE_W-1:0]);
-      res_use[c]    = use_reservation && (trk_req_src == c[CORE_W-1:0]);
-      res_return[c] = crt_use && (crt_src == c[CORE_W-1:0]);
+      res_up[c]        = grant_fire && (gq_head_place == c[CORE_W-1:0]);
+      res_use[c]       = use_reservation && (trk_req_src == c[CORE_W-1:0]);
+      res_return[c]    = crt_use && (crt_src == c[CORE_W-1:0]);
+      res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);
     end
 
     case ({
@@ -309,9 +310,8 @@ module bhn_tracker_alloc #(
         core_held[t] = (core_option != {RES_W{1'b0}});
         core_many[t] = (core_option > RES_ONE);
       end
-      core_step        = step_option(res_up[c], res_use[c], res_return[c]);
-      res_held_next[c] = core_held[core_step];
-      res_many_next[c] = core_many[core_step];
+      res_held_next[c] = core_held[res_step[2*c+:2]];
+      res_many_next[c] = core_many[res_step[2*c+:2]];
     end
   end
 
@@ -344,8 +344,7 @@ module bhn_tracker_alloc #(
       place_free_reg <= count_option(place_free_reg, place_step);
       res_total_reg  <= count_option(res_total_reg, total_step);
       for (c = 0; c < NUM_CORES; c = c + 1) begin
-        res_count_reg[c] <=
-            count_option(res_count_reg[c], step_option(res_up[c], res_use[c], res_return[c]));
+        res_count_reg[c] <= count_option(res_count_reg[c], res_step[2*c+:2]);
       end
     end
   end
