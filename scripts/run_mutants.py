@@ -167,11 +167,19 @@ def run(command, cwd, log, timeout):
 
 
 def prove(row, args):
-    """A row whose test is proof:DIR is proved unobservable by DIR/run.sh."""
+    """A row whose test is proof:DIR is proved unobservable by DIR/run.sh.
+
+    The script gets an output folder and the work copy that holds the fault,
+    and compares that copy's RTL with the unmutated RTL of this tree.
+    """
     folder = os.path.abspath(os.path.join(args.out, row["id"]))
+    make_copy(folder)
+    problem, detail = apply(folder, row)
+    if problem:
+        return row, problem, detail
     script = os.path.join(row["test"][len("proof:"):], "run.sh")
     with open(folder + ".log", "w", encoding="utf-8") as log:
-        code = run(["sh", script, folder], os.getcwd(), log, args.timeout)
+        code = run(["sh", script, folder + "_proof", folder], os.getcwd(), log, args.timeout)
     if code == 0:
         return row, PROVED, f"{script} proves it unobservable"
     return row, "proof failed", f"{script} exit {code} (not a kill)"

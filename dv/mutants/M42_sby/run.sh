@@ -1,15 +1,15 @@
 #!/bin/sh
-# Proves mutant row M42 unobservable, run from the repository root
+# Proves mutant row M42 unobservable, run from the repository root with an
+# output folder and the work copy that holds the fault
 set -e
-out=${1:-build/M42_sby}
+out=$1
+mutated=$2
 mkdir -p "$out"
 cp rtl/bhn_scrubber.v "$out/gold.v"
-python3 - "$out" <<'PY'
-import sys
-row = [r.split("\t") for r in open("dv/mutants/mutants.tsv") if r.startswith("M42\t")][0]
-text = open("rtl/bhn_scrubber.v").read()
-assert text.count(row[6] + "\n") == 1, "M42 line not found exactly once"
-open(sys.argv[1] + "/mutant.v", "w").write(text.replace(row[6] + "\n", row[7] + "\n"))
-PY
+cp "$mutated/rtl/bhn_scrubber.v" "$out/mutant.v"
+if cmp -s "$out/gold.v" "$out/mutant.v"; then
+  echo "the work copy holds no fault" >&2
+  exit 1
+fi
 cp dv/mutants/M42_sby/miter.sv dv/mutants/M42_sby/M42.sby "$out/"
 cd "$out" && sby -f M42.sby

@@ -1,7 +1,9 @@
 #!/bin/sh
-# Proves mutant row M47 unobservable, run from the repository root
+# Proves mutant row M47 unobservable, run from the repository root with an
+# output folder and the work copy that holds the fault
 set -e
-out=${1:-build/M47_sby}
+out=$1
+mutated=$2
 here=dv/mutants/M47_sby
 
 # Gold and mutant copies of the decode
@@ -9,13 +11,11 @@ mkdir -p "$out/gold" "$out/mutant"
 cp rtl/*.v rtl/include/*.vh rtl/macros/*.v "$out/"
 cp rtl/bhn_dir_vectors.v "$out/gold/"
 cp $here/build.ys $here/M47.sby "$out/"
-python3 - "$out" <<'PY'
-import sys
-row = [r.split("\t") for r in open("dv/mutants/mutants.tsv") if r.startswith("M47\t")][0]
-text = open("rtl/bhn_dir_vectors.v").read()
-assert text.count(row[6] + "\n") == 1, "M47 line not found exactly once"
-open(sys.argv[1] + "/mutant/bhn_dir_vectors.v", "w").write(text.replace(row[6] + "\n", row[7] + "\n"))
-PY
+cp "$mutated/rtl/bhn_dir_vectors.v" "$out/mutant/"
+if cmp -s "$out/gold/bhn_dir_vectors.v" "$out/mutant/bhn_dir_vectors.v"; then
+  echo "the work copy holds no fault" >&2
+  exit 1
+fi
 
 # Flattened pipelines, then a miter over every port and register
 cd "$out"

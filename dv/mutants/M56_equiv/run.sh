@@ -1,17 +1,17 @@
 #!/bin/sh
-# Proves mutant row M56 unobservable, run from the repository root
+# Proves mutant row M56 unobservable, run from the repository root with an
+# output folder and the work copy that holds the fault
 set -e
-out=${1:-build/M56_equiv}
+out=$1
+mutated=$2
 here=dv/mutants/M56_equiv
 mkdir -p "$out"
-python3 - "$out" <<'PY'
-import sys
-row = [r.split("\t") for r in open("dv/mutants/mutants.tsv") if r.startswith("M56\t")][0]
-text = open("rtl/bhn_tx_abort.v").read()
-assert text.count(row[6] + "\n") == 1, "M56 line not found exactly once"
-open(sys.argv[1] + "/gold.v", "w").write(text)
-open(sys.argv[1] + "/mutant.v", "w").write(text.replace(row[6] + "\n", row[7] + "\n"))
-PY
+cp rtl/bhn_tx_abort.v "$out/gold.v"
+cp "$mutated/rtl/bhn_tx_abort.v" "$out/mutant.v"
+if cmp -s "$out/gold.v" "$out/mutant.v"; then
+  echo "the work copy holds no fault" >&2
+  exit 1
+fi
 cp rtl/bhn_tracker_arb.v rtl/include/bhn_defs.vh "$out/"
 
 # The large and small core counts, each a sequential equivalence proof
