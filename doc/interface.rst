@@ -44,6 +44,7 @@ Parameter       Large   Small   Proof   Meaning
 ``ACK_ENTRIES`` 16      8       2       ack table entries
 ``EVQ_ENTRIES`` 4       4       2       Evict queue entries
 ``DIR_BANKS``   8       4       1       directory banks
+``DMA_ENTRIES`` 4       4       2       DMA transactions in progress (section 13)
 =============== ======= ======= ======= ================================================
 
 The physical address is 48 bits wide. The fields of an address are given below,
@@ -483,9 +484,17 @@ AtomicXor   old XOR operand                            bytes 0 to 7
 =========== ========================================== ==================================
 
 The old value is returned in bytes 0 to 7 of beat 0 of a CompData with state I,
-and the other bytes of that CompData are zero. The requester sends no CompAck
-after an atomic. A far atomic from a core with an active transaction aborts that
-transaction with cause ATOMIC and is answered Comp FAIL without effect.
+and the other bytes of that CompData are zero. The new line is written to
+memory before any later request of the line reads it. The requester sends no
+CompAck after an atomic.
+
+An atomic is a write for conflicts (section 9.2), so it wins against live
+transactions of other cores. A far atomic from a core with an ACTIVE transaction
+aborts that transaction with cause ATOMIC and is answered Comp FAIL without
+effect. An atomic whose memory read fails is answered CompData status ERR with
+all data zero, writes nothing, and leaves the line I in all caches.
+Atomics to different lines proceed in parallel, and atomics to one line are
+served one after another in the order they were taken.
 
 7.7 Message sequences
 ---------------------
@@ -1051,23 +1060,53 @@ line awaits its B response, so writes reach memory in order.
 13 DMA port
 ===========
 
+13.1 Transactions
+-----------------
+
 The AXI4 slave serves I/O-coherent DMA. A transaction must stay within one
 64-byte line of this slice, use burst INCR, or FIXED with a length of one beat,
-and have a size of at most 32 bytes. Exclusive accesses are not supported and
-are answered OKAY, which tells the master that the exclusive access failed.
+and have a size of at most 32 bytes. Narrow and unaligned transfers are served:
+beat k of a transaction addresses the 32-byte half of the line that holds its
+AXI beat address, and read data is returned as that whole half. Up to
+DMA_ENTRIES transactions, reads and writes together, are in progress at once.
 
 A DMA read returns the current data of the line without caching it. If the
-line is held E, the owner is invalidated with SnpInv, and a dirty owner's data is
-returned and written to memory. A line held S or I is read from memory.
+line is held E, the owner is invalidated with SnpInv and the entry is left I, and
+a dirty owner's data is written to memory and returned. A line held S or I is
+read from memory, and its entry does not change.
 
-A DMA write writes the bytes selected by WSTRB. All holders are invalidated
-first, a partial write is merged with the current data (a dirty owner's line or
-memory), and the line is written to memory and left I in all caches.
+A DMA write writes the bytes selected by WSTRB. The port takes all W beats of a
+write before the write takes a place, and takes W beats only for a write
+whose address it has already taken. All holders are then invalidated, a
+partial write is merged with the current data (a dirty owner's line or
+memory), and the line is written to memory and left I in all caches. A write
+whose 64 strobes are all set over its beats does not read memory.
 
 Live speculative holders that conflict with a DMA access are aborted with cause
-DMA. Responses with the same ID return in the order the transactions were
-accepted. The DMA port takes a place like a core, and waits for one with a
-place in the grant queue. Error responses are given in section 14.4.
+DMA, under either policy (section 9.2). The DMA port takes a place like a core,
+and waits for one with a place in the grant queue (section 11). It keeps at
+most one place waiting at a time, and transactions take places in the order
+their address handshakes completed.
+
+13.2 Responses
+--------------
+
+A write is answered once its line has been handed to the write-back buffer, so
+every later read of the line sees it. A read returns its len+1 beats after the
+line has been read, with RLAST on the last. RRESP and BRESP are OKAY, or SLVERR
+when the memory read of the line failed, in which case a write writes nothing.
+
+Responses with the same ID return in the order the transactions were accepted,
+reads among reads and writes among writes. A read and a write are not ordered,
+even with one ID. Responses of different IDs may return in any order. BVALID
+and RVALID, once asserted, stay asserted with stable payload until taken.
+
+Exclusive accesses (AxLOCK = 1) are not supported. An exclusive read is served
+as a normal read and answered OKAY, which tells the master that exclusive
+access failed. An exclusive write takes its beats, writes nothing, takes no
+place and is answered OKAY in its place in the order of its ID.
+AxCACHE, AxPROT and AxQOS are ignored. Error responses are given in section
+14.4.
 
 14 Errors
 =========
@@ -1137,9 +1176,11 @@ nothing else is done.
 
 The DMA port answers DECERR for a transaction whose first line belongs to
 another slice, and SLVERR for one that crosses a line or uses an unsupported
-burst or size. DECERR is checked first. An error write takes all its W beats
-before BRESP, and an error read returns len+1 beats with the error response and
-RLAST on the last. Each error transaction is logged with code DMA.
+burst or size. DECERR is checked first. An error transaction takes no place and
+touches no line. An error write takes all its W beats before BRESP, and an error
+read returns len+1 beats of zero data with the error response and RLAST on the
+last. Both keep their place in the order of their ID. Each error transaction is
+logged with code DMA on channel AXI, with AxADDR as the address.
 
 14.5 Error log
 --------------
@@ -1306,16 +1347,8 @@ more requests than places.
 17 Implementation status
 ========================
 
-The whole protocol above is specified, but two features are not built yet.
-Until they are, the slice behaves as the table below gives.
-
-============================== ============================================================
-Feature                        Behaviour until built
-============================== ============================================================
-Far atomics                    Comp NOTSUP, logged NOT_SUPPORT.
-DMA port                       Each write takes its beats and gets SLVERR, each read gets
-                               len+1 SLVERR beats, and nothing is logged.
-============================== ============================================================
+Every request type of section 7.1 and the DMA port are built in all builds, so
+check 3 of section 14.1 never fails and the slice never answers NOTSUP.
 
 18 Protocol models
 ==================
