@@ -1086,7 +1086,8 @@ Live speculative holders that conflict with a DMA access are aborted with cause
 DMA, under either policy (section 9.2). The DMA port takes a place like a core,
 and waits for one with a place in the grant queue (section 11). It keeps at
 most one place waiting at a time, and transactions take places in the order
-their address handshakes completed.
+they become ready, a read at its address handshake and a write at its last W
+beat.
 
 13.2 Responses
 --------------
