@@ -2123,6 +2123,6 @@ task automatic run_test_txd(string name);
     "tx_begin_after_abort":   t_tx_begin_after_abort();
     "epoch_once":             t_epoch_once();
     "abort_latency":          t_abort_latency();
-    default:                  env.sb.error($sformatf("unknown test %s", name));
+    default:                  run_test_dma(name);
   endcase
 endtask
