@@ -95,7 +95,9 @@ module bhn_conflict_arb #(
   // ==========================================================================
   // Conflict sets
   // ==========================================================================
-  wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+  // A DMA requester has no core, so every holder counts as another core.
+  wire [NUM_CORES-1:0] requester_bit = dma ? {NUM_CORES{1'b0}}
+      : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
   wire [NUM_CORES-1:0] others = ~requester_bit & {NUM_CORES{enable}};
 
   // A DMA read of an E line invalidates the owner, so a live reader that owns

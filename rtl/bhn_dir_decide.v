@@ -118,6 +118,7 @@ module bhn_dir_decide #(
   wire d1_upgrade = (d1_class == `BHN_RC_UPGRADE);
   wire d1_dma_read = (d1_class == `BHN_RC_DMA_READ);
   wire d1_dma_write = (d1_class == `BHN_RC_DMA_WRITE);
+  wire d1_atomic = (d1_class == `BHN_RC_ATOMIC);
 
   reg  tx_read_shared;
   reg  tx_read_unique;
@@ -125,6 +126,9 @@ module bhn_dir_decide #(
   reg  tx_reg_write;
   reg  transactional;
   reg  dma;
+  reg  atomic;
+  reg  invalidate;
+  reg  dma_read;
   reg  access_read;
   reg  access_write;
   reg  decided;
@@ -139,19 +143,28 @@ module bhn_dir_decide #(
     tx_reg_write <= d1_tx_reg_write;
     transactional <= d1_tx_read_shared || d1_tx_read_unique || d1_tx_reg_read || d1_tx_reg_write;
     dma <= d1_dma_read || d1_dma_write;
+    atomic <= d1_atomic;
+    invalidate <= d1_atomic || d1_dma_write;
+    dma_read <= d1_dma_read;
     access_read <= d1_read_shared || d1_tx_read_shared || d1_tx_reg_read || d1_dma_read;
     access_write   <= d1_read_unique || d1_upgrade || d1_tx_read_unique || d1_tx_reg_write
-        || (d1_class == `BHN_RC_ATOMIC) || d1_dma_write;
+        || d1_atomic || d1_dma_write;
     decided        <= d1_read_shared || d1_read_unique || d1_upgrade
         || (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN)
-        || d1_tx_read_shared || d1_tx_read_unique || d1_tx_reg_read || d1_tx_reg_write;
+        || d1_tx_read_shared || d1_tx_read_unique || d1_tx_reg_read || d1_tx_reg_write
+        || d1_atomic || d1_dma_read || d1_dma_write;
     read_class <= d1_read_shared || d1_read_unique || d1_tx_read_shared || d1_tx_read_unique;
     upgrade_class <= d1_upgrade || d1_tx_reg_write;
     write_back <= (d1_class == `BHN_RC_WRITE_BACK);
   end
 
   wire request = !evict && !scrub && !flush;
-  wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+
+  // The class register also holds a stale issue class during Evict and
+  // maintenance lookups, so the DMA flag is qualified with the request.
+  wire dma_request = request && dma;
+  wire [NUM_CORES-1:0] requester_bit = dma_request ? {NUM_CORES{1'b0}}
+      : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
   wire req_active = (req_live != 4'b0000);
 
   assign spec_epoch = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
@@ -271,6 +284,10 @@ module bhn_dir_decide #(
   // An inactive transactional requester fails before any conflict counts
   wire arbitrate = request && decided && hit_any && (!transactional || req_active);
 
+  // So does an atomic from a core with an active transaction
+  wire atomic_fails = atomic && req_active;
+  wire contest = arbitrate && !atomic_fails;
+
   bhn_conflict_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_conflict_arb (
@@ -278,10 +295,10 @@ module bhn_dir_decide #(
       .d0_src         (d0_src),
       .d1_src         (d1_src),
       .start_ts       (start_ts),
-      .enable         (arbitrate),
+      .enable         (contest),
       .access_read    (access_read),
       .access_write   (access_write),
-      .dma            (dma),
+      .dma            (dma_request),
       .transactional  (transactional),
       .older_wins     (older_wins),
       .src            (src),
@@ -301,12 +318,12 @@ module bhn_dir_decide #(
   wire holder_any = (holder_aborts != {NUM_CORES{1'b0}});
   // The table below reads the holders before any drop, and each branch tests
   // drop late, because the entry it leaves behind is empty.
-  wire writer_loses = arbitrate && (access_read || access_write) && hit_wr_live
-      && !hit_own_writer && !requester_loses;
+  wire writer_loses = contest && (access_read || access_write) && hit_wr_live
+      && !(hit_own_writer && !dma_request) && !requester_loses;
   wire drop = hit_any && (hit_wr_dead || writer_loses);
   wire live_hit = hit_any && !drop;
   wire [NUM_CORES-1:0] holders = hit_holders;
-  wire names_requester = hit_any && holders[src];
+  wire names_requester = hit_any && holders[src] && !dma_request;
   wire [NUM_CORES-1:0] others = holders & ~requester_bit;
   wire any_others = (others != {NUM_CORES{1'b0}});
   wire hit_e = hit_any && (hit_state == `BHN_DS_E);
@@ -449,6 +466,14 @@ module bhn_dir_decide #(
       status    = `BHN_ST_FAIL;
       data_none = 1'b1;
 
+    end else if (atomic_fails) begin
+      // Atomic inside the requester's own transaction
+      status      = `BHN_ST_FAIL;
+      data_none   = 1'b1;
+      abort_any   = 1'b1;
+      abort_cores = requester_bit;
+      abort_cause = `BHN_CAUSE_ATOMIC;
+
     end else if (requester_loses) begin
       // Losing transactional requester
       status      = `BHN_ST_FAIL;
@@ -569,6 +594,26 @@ module bhn_dir_decide #(
           spec_rd_set = 1'b1;
         end else begin
           status = `BHN_ST_FAIL;
+        end
+      end else if (invalidate) begin
+        // Atomic and DMA write, every holder invalidated
+        data_mem = 1'b1;
+        if (live_hit) begin
+          op        = ENC_CLEAR;
+          write     = 1'b1;
+          snp_valid = 1'b1;
+          snp_tgt   = holders;
+          need_wbl  = hit_e;
+        end
+      end else if (dma_read) begin
+        // DMA read, only an owner is invalidated
+        data_mem = 1'b1;
+        if (live_hit && hit_e) begin
+          op        = ENC_CLEAR;
+          write     = 1'b1;
+          snp_valid = 1'b1;
+          snp_tgt   = holders;
+          need_wbl  = 1'b1;
         end
       end else if (write_back) begin
         // Write-back

@@ -1,6 +1,8 @@
 // ============================================================================
 // bhn_conflict_arb_chk.sv : conflict arbiter winner and loser assertions
 // ============================================================================
+`include "bhn_defs.vh"
+
 module bhn_conflict_arb_chk #(
     parameter NUM_CORES = 64
 ) (
@@ -10,6 +12,8 @@ module bhn_conflict_arb_chk #(
     input wire                         arb_enable,
     input wire                         enable,
     input wire                         transactional,
+    input wire                         dma,
+    input wire [     `BHN_CAUSE_W-1:0] holder_cause,
     input wire                         older_wins,
     input wire [$clog2(NUM_CORES)-1:0] src,
     input wire [        NUM_CORES-1:0] older,
@@ -27,7 +31,10 @@ module bhn_conflict_arb_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  wire  [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
+
+  wire  [NUM_CORES-1:0] requester_bit = dma ? '0 : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
 
   // ==========================================================================
   // Older-than vector against a plain signed difference
@@ -91,6 +98,14 @@ module bhn_conflict_arb_chk #(
   assert property (enable && older_wins && transactional && holder_aborts != '0 |-> (holder_aborts & ~older) == '0)
   else $error("requester beat an older transaction under older-wins");
 
+  dma_requester_wins :
+  assert property (enable && dma |-> !requester_loses && holder_aborts == conflict)
+  else $error("DMA requester lost or spared a conflicting holder");
+
+  dma_cause :
+  assert property (enable && holder_aborts != '0 |-> holder_cause == (dma ? CAUSE_DMA : CAUSE_CONFLICT))
+  else $error("holder abort cause does not match the requester kind");
+
   false_within_aborts :
   assert property (enable |-> (holder_false & ~holder_aborts) == '0)
   else $error("false conflict outside the aborted holders");
@@ -107,6 +122,8 @@ bind bhn_dir_pipe bhn_conflict_arb_chk #(
     .arb_enable     (u_decide.u_conflict_arb.enable),
     .enable         (u_decide.u_conflict_arb.enable && d2_valid_reg),
     .transactional  (u_decide.u_conflict_arb.transactional),
+    .dma            (u_decide.u_conflict_arb.dma),
+    .holder_cause   (u_decide.u_conflict_arb.holder_cause),
     .older_wins     (u_decide.u_conflict_arb.older_wins),
     .src            (u_decide.u_conflict_arb.src),
     .older          (u_decide.u_conflict_arb.d2_older_reg),

@@ -1,6 +1,8 @@
 // ============================================================================
 // bhn_dir_pipe_chk.sv : directory pipeline interlock and result assertions
 // ============================================================================
+`include "bhn_defs.vh"
+
 module bhn_dir_pipe_chk #(
     parameter NUM_CORES   = 64,
     parameter SETS        = 2048,
@@ -56,7 +58,25 @@ module bhn_dir_pipe_chk #(
     input wire                             fl_ready,
     input wire                             fl_done_valid,
     input wire                             fl_done_retry,
-    input wire                             fl_done_evict
+    input wire                             fl_done_evict,
+    input wire                             d2_request,
+    input wire                             d2_atomic,
+    input wire                             d2_dma,
+    input wire                             d2_invalidate,
+    input wire                             d2_req_active,
+    input wire [    $clog2(NUM_CORES)-1:0] d2_src,
+    input wire [                 WAYS-1:0] d2_hit,
+    input wire                             d2_insert,
+    input wire                             d2_write,
+    input wire [                      2:0] d2_op,
+    input wire [                 WAYS-1:0] d2_target,
+    input wire                             d2_entry_empty,
+    input wire                             d2_need_ack,
+    input wire                             d2_lock,
+    input wire [        `BHN_STATUS_W-1:0] d2_status,
+    input wire                             d2_abort_any,
+    input wire [            NUM_CORES-1:0] d2_abort_cores,
+    input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause
 );
 
   localparam SET_W = $clog2(SETS);
@@ -189,6 +209,54 @@ module bhn_dir_pipe_chk #(
   else $error("false abort outside the aborted cores");
 
   // ==========================================================================
+  // Far atomics and DMA
+  // ==========================================================================
+  localparam [2:0] ENC_KEEP = 3'd0;
+  localparam [2:0] ENC_CLEAR = 3'd4;
+  localparam [`BHN_STATUS_W-1:0] STATUS_OK = `BHN_ST_OK;
+  localparam [`BHN_STATUS_W-1:0] STATUS_FAIL = `BHN_ST_FAIL;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
+
+  wire [NUM_CORES-1:0] d2_src_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src;
+  wire d2_no_line = d2_valid && d2_request && (d2_atomic || d2_invalidate || d2_dma);
+  wire d2_atomic_fails = d2_valid && d2_request && d2_atomic && d2_req_active;
+
+  atomic_dma_no_way :
+  assert property (d2_no_line |-> !d2_allocate && !d2_replay && !d2_insert)
+  else $error("atomic or DMA lookup allocated, replayed or evicted");
+
+  atomic_dma_no_ack :
+  assert property (d2_no_line |-> !d2_need_ack && !d2_lock)
+  else $error("atomic or DMA lookup expects CompAck or locks its way");
+
+  dma_never_fails :
+  assert property (d2_valid && d2_request && d2_dma |-> d2_status == STATUS_OK)
+  else $error("DMA lookup answered with a failure");
+
+  dma_aborts_with_dma :
+  assert property (d2_valid && d2_request && d2_dma && d2_abort_any |-> d2_abort_cause == CAUSE_DMA)
+  else $error("DMA lookup aborted a holder with a cause other than DMA");
+
+  atomic_active_fails :
+  assert property (d2_atomic_fails |-> d2_status == STATUS_FAIL && d2_abort_any
+                   && d2_abort_cores == d2_src_bit && d2_abort_cause == CAUSE_ATOMIC && !d2_write)
+  else $error("atomic of an active core did not fail alone with cause ATOMIC");
+
+  // The hit way is cleared, or was left empty by a dropped writer
+  invalidate_hit_clears :
+  assert property (d2_no_line && d2_invalidate && !d2_atomic_fails && d2_hit != '0
+                   |-> d2_write && d2_target == d2_hit
+                   && (d2_op == ENC_CLEAR || (d2_op == ENC_KEEP && d2_entry_empty)))
+  else $error("atomic or DMA write hit did not leave the way I");
+
+  dma_read_keeps_or_clears :
+  assert property (d2_no_line && !d2_invalidate && d2_write
+                   |-> d2_target == d2_hit
+                   && (d2_op == ENC_CLEAR || (d2_op == ENC_KEEP && d2_entry_empty)))
+  else $error("DMA read wrote anything but an empty way");
+
+  // ==========================================================================
   // Scrub visits and flush lookups
   // ==========================================================================
   scrub_taken_when_asked :
@@ -287,5 +355,23 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .fl_ready       (fl_ready),
     .fl_done_valid  (fl_done_valid),
     .fl_done_retry  (fl_done_retry),
-    .fl_done_evict  (fl_done_evict)
+    .fl_done_evict  (fl_done_evict),
+    .d2_request     (u_decide.request),
+    .d2_atomic      (u_decide.atomic),
+    .d2_dma         (u_decide.dma_request),
+    .d2_invalidate  (u_decide.invalidate),
+    .d2_req_active  (u_decide.req_active),
+    .d2_src         (d2_src_reg),
+    .d2_hit         (d2_hit_reg),
+    .d2_insert      (insert),
+    .d2_write       (write),
+    .d2_op          (op),
+    .d2_target      (target),
+    .d2_entry_empty (entry_chosen == '0),
+    .d2_need_ack    (need_ack),
+    .d2_lock        (lock),
+    .d2_status      (status),
+    .d2_abort_any   (abort_any),
+    .d2_abort_cores (abort_cores),
+    .d2_abort_cause (abort_cause)
 );

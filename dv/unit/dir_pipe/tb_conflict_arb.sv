@@ -60,8 +60,10 @@ module tb_conflict_arb;
   // ==========================================================================
   // One DMA lookup
   // ==========================================================================
-  // The DMA requester is placed on core 0, and no holder below uses core 0.
+  // The DMA port carries src 0, which must not exclude core 0 from the
+  // holders, so dma_src is varied as well.
   int errors;
+  int dma_src = 0;
 
   task automatic lookup(
       input string name, input bit write, input bit line_e, input int owner,
@@ -74,7 +76,7 @@ module tb_conflict_arb;
     access_write  = write;
     dma           = 1'b1;
     transactional = 1'b0;
-    src           = '0;
+    src           = CORE_W'(dma_src);
     readers       = spec_readers;
     writer        = spec_writer;
     ovf_active    = overflow_active;
@@ -116,6 +118,34 @@ module tb_conflict_arb;
     lookup("write S under overflow", 1, 0, 0, '0, '0, 16'h0006, 16'h0006, 16'h0006);
     lookup("write with exact readers", 1, 0, 0, 16'h0030, '0, 16'h0100, 16'h0130, 16'h0100);
     lookup("write E owner without speculation", 1, 1, 9, '0, '0, '0, '0, '0);
+
+    // Core 0 and the core named by src are holders like any other
+    lookup("write, core 0 a live reader", 1, 0, 0, 16'h0001, '0, '0, 16'h0001, '0);
+    lookup("read, core 0 the live writer", 0, 1, 0, '0, 16'h0001, '0, 16'h0001, '0);
+    lookup("read, core 0 the E owner and reader", 0, 1, 0, 16'h0001, '0, '0, 16'h0001, '0);
+    dma_src = 6;
+    lookup("write, src core a live reader", 1, 0, 0, 16'h0040, '0, 16'h0002, 16'h0042, 16'h0002);
+    lookup("read, src core the E owner under overflow", 0, 1, 6, '0, '0, 16'h0040, 16'h0040,
+           16'h0040);
+
+    // Random vectors against the rules of the specification
+    for (int i = 0; i < 2000; i++) begin
+      automatic bit [NUM_CORES-1:0] r = NUM_CORES'($urandom) & NUM_CORES'($urandom);
+      automatic bit [NUM_CORES-1:0] w = '0;
+      automatic bit [NUM_CORES-1:0] o = NUM_CORES'($urandom) & NUM_CORES'($urandom);
+      automatic bit [NUM_CORES-1:0] own, exact_set, all_set;
+      automatic bit is_write = 1'($urandom);
+      automatic bit is_e = 1'($urandom);
+      automatic int owner = $urandom_range(NUM_CORES - 1);
+      dma_src = $urandom_range(NUM_CORES - 1);
+      o &= NUM_CORES'($urandom);
+      if (is_e && $urandom_range(1)) w[owner] = 1'b1;
+      own       = is_e ? (NUM_CORES'(1) << owner) : '0;
+      exact_set = is_write ? (r | w) : (w | (r & own));
+      all_set   = exact_set | (is_write ? o : (o & own));
+      lookup($sformatf("random %0d", i), is_write, is_e, owner, r, w, o, all_set,
+             all_set & ~exact_set);
+    end
 
     if (errors == 0) $display("PASS tb_conflict_arb cores %0d", NUM_CORES);
     else $error("FAIL tb_conflict_arb with %0d errors", errors);

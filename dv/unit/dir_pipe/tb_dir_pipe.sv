@@ -504,7 +504,9 @@ module tb_dir_pipe #(
     if (r < 52) return `BHN_RC_READ_UNIQUE;
     if (r < 68) return `BHN_RC_UPGRADE;
     if (r < 82) return `BHN_RC_WRITE_BACK;
-    if (r < 96) return `BHN_RC_WRITE_CLEAN;
+    if (r < 90) return `BHN_RC_WRITE_CLEAN;
+    if (r < 94) return `BHN_RC_ATOMIC;
+    if (r < 97) return `BHN_RC_DMA_WRITE;
     return `BHN_RC_DMA_READ;
   endfunction
 
@@ -666,6 +668,36 @@ module tb_dir_pipe #(
           row      = "wc_accept";
         end else begin
           row = (hit_way < 0) ? "wc_miss" : "wc_other";
+        end
+      end
+      // Far atomics and DMA writes invalidate every holder, the atomic's own
+      // requester included. A DMA request names no core, so its src is noise.
+      `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE: begin
+        x_mem = 1;
+        if (hit_way >= 0) begin
+          x_snp = 1;
+          x_tgt = h;
+          x_wbl = e_state;
+          for (int c = 0; c < NUM_CORES; c++) if (h[c]) x_owner = c;
+          n   = '0;
+          row = (r.cls == `BHN_RC_ATOMIC) ? "atomic_inv" : "dma_write_inv";
+          if (e.coarse) row = {row, "_coarse"};
+          else if (e_state) row = {row, "_owner"};
+        end else begin
+          row = (r.cls == `BHN_RC_ATOMIC) ? "atomic_miss" : "dma_write_miss";
+        end
+      end
+      `BHN_RC_DMA_READ: begin
+        x_mem = 1;
+        if (hit_way >= 0 && e_state) begin
+          x_snp = 1;
+          x_tgt = h;
+          x_wbl = 1;
+          for (int c = 0; c < NUM_CORES; c++) if (h[c]) x_owner = c;
+          n   = '0;
+          row = "dma_read_owner";
+        end else begin
+          row = (hit_way >= 0) ? "dma_read_shared" : "dma_read_miss";
         end
       end
       default: begin
@@ -1162,7 +1194,33 @@ module tb_dir_pipe #(
     directed_evict(2, 0, "evict_hit");
     directed_evict(2, 0, "evict_miss");
     directed_request(`BHN_RC_UPGRADE, 3, 0, "upgrade_fail_miss");
-    directed_request(`BHN_RC_DMA_WRITE, 3, 0, "unsupported_class");
+    directed_request(4'hC, 3, 0, "unsupported_class");
+
+    // Far atomics and DMA on the now empty line. A DMA request whose src
+    // names the holder must still treat it as another core.
+    directed_request(`BHN_RC_ATOMIC, 3, 0, "atomic_miss");
+    directed_request(`BHN_RC_READ_SHARED, 0, 0, "read_miss");
+    directed_request(`BHN_RC_READ_SHARED, 1, 0, "rs_fwd_shared");
+    directed_request(`BHN_RC_ATOMIC, 1, 0, "atomic_inv");
+    directed_request(`BHN_RC_READ_UNIQUE, 2, 0, "read_miss");
+    directed_request(`BHN_RC_DMA_READ, 2, 0, "dma_read_owner");
+    directed_request(`BHN_RC_DMA_READ, 2, 0, "dma_read_miss");
+    directed_request(`BHN_RC_READ_SHARED, 0, 0, "read_miss");
+    directed_request(`BHN_RC_READ_SHARED, 1, 0, "rs_fwd_shared");
+    directed_request(`BHN_RC_DMA_READ, 0, 0, "dma_read_shared");
+    directed_request(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_inv");
+    directed_request(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_miss");
+    directed_request(`BHN_RC_READ_UNIQUE, 3, 0, "read_miss");
+    directed_request(`BHN_RC_ATOMIC, 3, 0, "atomic_inv_owner");
+    directed_request(`BHN_RC_READ_UNIQUE, 0, 0, "read_miss");
+    directed_request(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_inv_owner");
+    if (coarse) begin
+      directed_request(`BHN_RC_READ_SHARED, 0, 0, "read_miss");
+      directed_request(`BHN_RC_READ_SHARED, 1, 0, "rs_fwd_shared");
+      directed_request(`BHN_RC_READ_SHARED, 2, 0, "rs_shared");
+      directed_request(`BHN_RC_READ_SHARED, 3, 0, "rs_shared");
+      directed_request(`BHN_RC_ATOMIC, 2, 0, "atomic_inv_coarse");
+    end
     for (int k = 1; k <= WAYS; k++) directed_request(`BHN_RC_READ_SHARED, k, k, "read_miss");
     directed_request(`BHN_RC_READ_SHARED, 0, WAYS + 1, "read_miss_evict");
   endtask
@@ -1403,6 +1461,15 @@ module tb_dir_pipe #(
           "wc_other",
           "wc_miss",
           "unsupported_class",
+          "atomic_inv",
+          "atomic_inv_owner",
+          "atomic_miss",
+          "dma_write_inv",
+          "dma_write_inv_owner",
+          "dma_write_miss",
+          "dma_read_owner",
+          "dma_read_shared",
+          "dma_read_miss",
           "evict_hit",
           "evict_miss",
           "replay_evb_full",
@@ -1425,6 +1492,7 @@ module tb_dir_pipe #(
         need.push_back("coarse_conversion");
         need.push_back("evict_hit_coarse");
         need.push_back("ru_inv_coarse");
+        need.push_back("atomic_inv_coarse");
       end
       cov["coarse_conversion"] = coarse_events;
       foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);

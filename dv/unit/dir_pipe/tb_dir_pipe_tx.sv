@@ -762,22 +762,28 @@ module tb_dir_pipe_tx #(
     bit [TAG_W-1:0] tag = q.addr[9+SET_W+:TAG_W];
     int             r = q.src;
     int             hit_way = -1;
-    bit tx, rd_acc, wr_acc, rd_set, wr_set, kept_rd;
+    bit tx, rd_acc, wr_acc, rd_set, wr_set, kept_rd, atomic, dma, dma_rd, atomic_fails;
     bit [1:0] ep;
-    bit [NUM_CORES-1:0] rbit, h, others, lr, lw, ovr, exact, conf;
+    bit [NUM_CORES-1:0] rbit, h, others, lr, lw, ovr, exact, conf, owner_e;
     entry_t e, n;
     string row;
     bit names, is_e, is_coarse;
 
     x = no_result();
+    atomic = (q.kind == `BHN_RC_ATOMIC);
+    dma_rd = (q.kind == `BHN_RC_DMA_READ);
+    dma = dma_rd || (q.kind == `BHN_RC_DMA_WRITE);
+    // A DMA request names no core: every holder is another core
     rbit = '0;
-    rbit[r] = 1'b1;
+    if (!dma) rbit[r] = 1'b1;
     ep = cur_epoch(s, r);
     tx   = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ,
                           `BHN_RC_TX_REG_WRITE};
-    rd_acc = q.kind inside {`BHN_RC_READ_SHARED, `BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
+    atomic_fails = atomic && is_active(s, r);
+    rd_acc = q.kind inside {`BHN_RC_READ_SHARED, `BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ,
+                            `BHN_RC_DMA_READ};
     wr_acc = q.kind inside {`BHN_RC_READ_UNIQUE, `BHN_RC_UPGRADE, `BHN_RC_TX_READ_UN,
-                            `BHN_RC_TX_REG_WRITE};
+                            `BHN_RC_TX_REG_WRITE, `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE};
     rd_set = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
     wr_set = q.kind inside {`BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_WRITE};
 
@@ -796,10 +802,13 @@ module tb_dir_pipe_tx #(
     ovr   = overflow_readers(e, s);
     exact = '0;
     conf  = '0;
-    if (hit_way >= 0 && q.kind < K_EVICT && !(tx && !is_active(s, r))) begin
-      exact = (wr_acc ? (lr | lw) : '0) | (rd_acc ? lw : '0);
+    // a DMA read also invalidates an E owner, so a live reader that owns the
+    // line conflicts with it
+    owner_e = (e.st == `BHN_DS_E) ? holders_of(e) : '0;
+    if (hit_way >= 0 && q.kind < K_EVICT && !(tx && !is_active(s, r)) && !atomic_fails) begin
+      exact = (wr_acc ? (lr | lw) : '0) | (rd_acc ? lw : '0) | (dma_rd ? (lr & owner_e) : '0);
       exact &= ~rbit;
-      conf = exact | ((wr_acc ? ovr : '0) & ~rbit);
+      conf = exact | (((wr_acc ? ovr : '0) | (dma_rd ? (ovr & owner_e) : '0)) & ~rbit);
     end
     e = resolve(e, s);
 
@@ -859,6 +868,12 @@ module tb_dir_pipe_tx #(
       row         = "tx_not_active";
       x.status    = `BHN_ST_FAIL;
       x.data_none = 1;
+    end else if (atomic_fails) begin
+      row         = "atomic_active_fails";
+      x.status    = `BHN_ST_FAIL;
+      x.data_none = 1;
+      x.abort     = rbit;
+      x.cause     = `BHN_CAUSE_ATOMIC;
     end else if (conf != 0 && tx && s.older_wins && (conf & ~older_vector(s, r)) != 0) begin
       bit [NUM_CORES-1:0] beats = conf & ~older_vector(s, r);
       row           = "tx_loses";
@@ -871,7 +886,7 @@ module tb_dir_pipe_tx #(
       // the requester wins every conflict
       x.abort       = conf;
       x.abort_false = conf & ~exact;
-      x.cause       = `BHN_CAUSE_CONFLICT;
+      x.cause       = dma ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
       if ((conf & lw) != 0) e = empty_entry();
       x.write = (hit_way >= 0) && (e.st == `BHN_DS_I) && (model_dir[set][hit_way].st != `BHN_DS_I);
       h = holders_of(e);
@@ -1014,6 +1029,38 @@ module tb_dir_pipe_tx #(
             row      = "wc_accept";
           end else begin
             row = "wc_other";
+          end
+        end
+        // Far atomics and DMA writes invalidate every holder, the atomic's
+        // own requester included, and leave the line I
+        `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE: begin
+          string prefix = atomic ? "atomic" : "dma_write";
+          x.data_mem = 1;
+          if (e.st != `BHN_DS_I) begin
+            x.snp     = 1;
+            x.snp_tgt = h;
+            x.wbl     = is_e;
+            for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
+            x.write = 1;
+            n       = empty_entry();
+            row     = {prefix, is_coarse ? "_inv_coarse" : is_e ? "_inv_owner" : "_inv"};
+          end else begin
+            row = {prefix, (hit_way >= 0) ? "_emptied" : "_miss"};
+          end
+        end
+        `BHN_RC_DMA_READ: begin
+          x.data_mem = 1;
+          if (is_e) begin
+            x.snp     = 1;
+            x.snp_tgt = h;
+            x.wbl     = 1;
+            for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
+            x.write = 1;
+            n       = empty_entry();
+            row     = "dma_read_owner";
+          end else begin
+            row = (e.st != `BHN_DS_I) ? "dma_read_keep" : (hit_way >= 0) ? "dma_read_emptied"
+                : "dma_read_miss";
           end
         end
         default: begin
@@ -1586,6 +1633,11 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, other, WAYS, "miss_free");
     end_tx(other, 1);
     step(`BHN_RC_READ_SHARED, r, WAYS + 1, "miss_dead_way");
+
+    // a full set with no room in the eviction buffer replays the miss
+    evb_free_count <= 0;
+    step(`BHN_RC_READ_SHARED, other, WAYS + 2, "replay_evb_full");
+    evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
     fresh();
   endtask
 
@@ -1628,6 +1680,101 @@ module tb_dir_pipe_tx #(
     fresh();
   endtask
 
+  // Far atomics and DMA: conflicts, the requester's own transaction, the
+  // DMA port's lack of a core, and overflow
+  task automatic directed_atomic_dma();
+    int c0 = 0, c1 = 1, c2 = 2 % NUM_CORES, c3 = 3 % NUM_CORES;
+    int n = (SHARER_FMT == 0) ? 4 : 3;
+    reset_cores();
+
+    // an atomic inside the requester's own transaction fails, hit or miss
+    begin_tx(c0, 10);
+    step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
+    begin_tx(c0, 11);
+    step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
+    step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
+    if (model_dir[hot_set][0].st != `BHN_DS_E) fail_check("failed atomic changed the entry");
+
+    // live readers of other cores lose to an atomic under either policy
+    fresh();
+    older_wins_q = 1;
+    begin_tx(c1, 20);
+    begin_tx(c2, 21);
+    step(`BHN_RC_TX_READ_SH, c1, 0, "miss_free");
+    step(`BHN_RC_TX_READ_SH, c2, 0, (c2 == c1) ? "" : "read_fwd_shared");
+    step(`BHN_RC_ATOMIC, c3, 0, "");
+    if (last_row != "atomic_inv+holders" && last_row != "atomic_inv_owner+holders")
+      fail_check($sformatf("atomic against live readers reached %s", last_row));
+
+    // a live writer is dropped without a snoop
+    begin_tx(c1, 22);
+    step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
+    step(`BHN_RC_ATOMIC, c0, 1, "atomic_emptied+holders");
+    older_wins_q = 0;
+
+    // the requester's own plain E copy is snooped too
+    step(`BHN_RC_READ_UNIQUE, c0, 2, "miss_free");
+    step(`BHN_RC_ATOMIC, c0, 2, "atomic_inv_owner");
+    step(`BHN_RC_ATOMIC, c0, 2, "atomic_miss");
+
+    // a dead writer leaves the entry empty for an atomic and a DMA read
+    begin_tx(c3, 30);
+    step(`BHN_RC_TX_READ_UN, c3, 3, "miss_free");
+    end_tx(c3, 1);
+    step(`BHN_RC_ATOMIC, c1, 3, "atomic_emptied");
+    begin_tx(c3, 31);
+    step(`BHN_RC_TX_READ_UN, c3, 3, "miss_free");
+    end_tx(c3, 1);
+    step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied");
+
+    // DMA src 0 with core 0 a live holder: core 0 is another core
+    fresh();
+    begin_tx(c0, 40);
+    step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
+    step(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_inv_owner+holders");
+    begin_tx(c0, 41);
+    step(`BHN_RC_TX_READ_UN, c0, 1, "miss_free");
+    step(`BHN_RC_DMA_WRITE, 0, 1, "dma_write_emptied+holders");
+    begin_tx(c0, 42);
+    step(`BHN_RC_TX_READ_SH, c0, 2, "miss_free");
+    step(`BHN_RC_DMA_READ, 0, 2, "dma_read_owner+holders");
+    begin_tx(c0, 43);
+    step(`BHN_RC_TX_READ_UN, c0, 3, "miss_free");
+    step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied+holders");
+
+    // a DMA read leaves shared readers alone, a DMA write aborts them
+    fresh();
+    older_wins_q = 1;
+    begin_tx(c0, 50);
+    begin_tx(c1, 51);
+    step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
+    step(`BHN_RC_TX_READ_SH, c1, 0, "read_fwd_shared");
+    step(`BHN_RC_DMA_READ, 0, 0, "dma_read_keep");
+    step(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_inv+holders");
+    step(`BHN_RC_DMA_WRITE, 0, 0, "dma_write_miss");
+    step(`BHN_RC_DMA_READ, 0, 0, "dma_read_miss");
+    older_wins_q = 0;
+
+    // under overflow every active holder counts as a reader
+    fresh();
+    for (int c = 0; c < n; c++) begin_tx(c, 32'(60 + c));
+    step(`BHN_RC_TX_READ_SH, 0, 4, "miss_free");
+    for (int c = 1; c < n; c++)
+      step(`BHN_RC_TX_READ_SH, c, 4, (c == 1) ? "read_fwd_shared" : "read_shared");
+    if (NUM_CORES >= 4 && !model_dir[hot_set][0].ovf) fail_check("overflow not set");
+    step(`BHN_RC_DMA_READ, 0, 4, "dma_read_keep");
+    step(`BHN_RC_DMA_WRITE, 0, 4,
+         (SHARER_FMT == 0) ? "dma_write_inv_coarse+holders" : "dma_write_inv+holders");
+    for (int c = 0; c < n; c++) begin_tx(c, 32'(70 + c));
+    step(`BHN_RC_READ_SHARED, 0, 5, "miss_free");
+    for (int c = 1; c < n; c++)
+      step(`BHN_RC_TX_READ_SH, c, 5, (c == 1) ? "read_fwd_shared" : "read_shared");
+    end_tx(0, 0);
+    step(`BHN_RC_ATOMIC, 0, 5,
+         (SHARER_FMT == 0) ? "atomic_inv_coarse+holders" : "atomic_inv+holders");
+    fresh();
+  endtask
+
   // ==========================================================================
   // Random traffic on a few sets with commits and aborts in flight
   // ==========================================================================
@@ -1649,6 +1796,9 @@ module tb_dir_pipe_tx #(
           `BHN_RC_TX_REG_READ,
           `BHN_RC_TX_REG_READ,
           `BHN_RC_TX_REG_WRITE,
+          `BHN_RC_ATOMIC,
+          `BHN_RC_DMA_READ,
+          `BHN_RC_DMA_WRITE,
           K_EVICT
       };
       hot_set = (i % 3 == 0) ? 1 : 0;
@@ -1733,6 +1883,7 @@ module tb_dir_pipe_tx #(
     directed_overflow();
     directed_victims();
     directed_scrub_flush();
+    directed_atomic_dma();
     random_traffic(LOOKUPS);
 
     begin
@@ -1763,7 +1914,21 @@ module tb_dir_pipe_tx #(
           "wb_accept",
           "wc_accept",
           "miss_evict_capacity+holders",
-          "replay_evb_full"
+          "replay_evb_full",
+          "atomic_active_fails+self",
+          "atomic_emptied+holders",
+          "atomic_emptied",
+          "atomic_inv_owner",
+          "atomic_miss",
+          "dma_write_inv_owner+holders",
+          "dma_write_emptied+holders",
+          "dma_write_inv+holders",
+          "dma_write_miss",
+          "dma_read_owner+holders",
+          "dma_read_emptied+holders",
+          "dma_read_emptied",
+          "dma_read_keep",
+          "dma_read_miss"
       };
       if (NUM_CORES >= 4) begin
         need.push_back("overflow_entered");
