@@ -94,6 +94,9 @@ module bhn_ingress #(
   localparam [RSP_CNT_W-1:0] RSP_CREDITS = RSP_BUF;
   localparam [DAT_CNT_W-1:0] DAT_CREDITS = DAT_BUF;
 
+  // Opcodes 0x0A to 0x0F give atomic operations 0 to 5
+  localparam [2:0] ATOMIC_OP_BASE = 3'd2;
+
   localparam [1:0] CHAN_REQ = 2'd0;
   localparam [1:0] CHAN_RSP = 2'd1;
 
@@ -145,7 +148,7 @@ module bhn_ingress #(
   wire                     head_wrong_slice = (head_addr[8:6] != slice_id);
 
   reg                      head_known;
-  reg                      head_unbuilt;
+  reg                      head_atomic;
   reg                      head_line_request;
   reg  [    `BHN_RC_W-1:0] head_class;
   reg  [       DEST_W-1:0] head_dest;
@@ -155,7 +158,7 @@ module bhn_ingress #(
   // Opcode groups
   always @(*) begin
     head_known        = 1'b1;
-    head_unbuilt      = 1'b0;
+    head_atomic       = 1'b0;
     head_line_request = 1'b0;
     head_class        = `BHN_RC_READ_SHARED;
     case (head_op)
@@ -198,13 +201,13 @@ module bhn_ingress #(
         head_line_request = 1'b1;
         head_class        = `BHN_RC_TX_REG_WRITE;
       end
-      `BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT, `BHN_OP_CREDIT_RET: begin
-      end
-
-      // Far atomics are answered NOTSUP until the atomics unit exists.
       `BHN_OP_ATOM_SWAP, `BHN_OP_ATOM_CAS, `BHN_OP_ATOM_ADD, `BHN_OP_ATOM_AND,
       `BHN_OP_ATOM_OR, `BHN_OP_ATOM_XOR: begin
-        head_unbuilt = 1'b1;
+        head_line_request = 1'b1;
+        head_atomic       = 1'b1;
+        head_class        = `BHN_RC_ATOMIC;
+      end
+      `BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT, `BHN_OP_CREDIT_RET: begin
       end
 
       default: begin
@@ -225,13 +228,13 @@ module bhn_ingress #(
       head_dest[DEST_CMP] = 1'b1;
       head_err_code       = `BHN_ERR_BAD_OPCODE;
       head_status         = `BHN_ST_ERR;
-    end else if (head_unbuilt) begin
-      head_dest[DEST_CMP] = 1'b1;
-      head_err_code       = `BHN_ERR_NOT_SUPPORT;
-      head_status         = `BHN_ST_NOTSUP;
     end else if (head_line_request && head_wrong_slice) begin
       head_dest[DEST_CMP] = 1'b1;
       head_err_code       = `BHN_ERR_WRONG_SLICE;
+      head_status         = `BHN_ST_ERR;
+    end else if (head_atomic && (head_addr[2:0] != 3'd0)) begin
+      head_dest[DEST_CMP] = 1'b1;
+      head_err_code       = `BHN_ERR_MISALIGNED;
       head_status         = `BHN_ST_ERR;
     end else if (head_op == `BHN_OP_EVICT) begin
       head_dest[DEST_EVQ] = 1'b1;
@@ -257,6 +260,7 @@ module bhn_ingress #(
   reg  [              3:0] disp_err_code_reg;
   reg  [`BHN_STATUS_W-1:0] disp_status_reg;
   reg  [`BHN_REQ_OP_W-1:0] disp_op_reg;
+  reg  [              2:0] disp_atomic_op_reg;
 
   wire                     err_queue_ready;
   wire                     rsp_err_log;
@@ -286,14 +290,15 @@ module bhn_ingress #(
 
   always @(posedge clk) begin
     if (req_head_pop) begin
-      disp_class_reg    <= head_class;
-      disp_src_reg      <= head_src;
-      disp_tag_reg      <= req_head_flit[`BHN_REQ_TAG];
-      disp_addr_reg     <= head_addr;
-      disp_granted_reg  <= req_head_flit[`BHN_REQ_GRANTED];
-      disp_err_code_reg <= head_err_code;
-      disp_status_reg   <= head_status;
-      disp_op_reg       <= head_op;
+      disp_class_reg     <= head_class;
+      disp_src_reg       <= head_src;
+      disp_tag_reg       <= req_head_flit[`BHN_REQ_TAG];
+      disp_addr_reg      <= head_addr;
+      disp_granted_reg   <= req_head_flit[`BHN_REQ_GRANTED];
+      disp_err_code_reg  <= head_err_code;
+      disp_status_reg    <= head_status;
+      disp_op_reg        <= head_op;
+      disp_atomic_op_reg <= head_atomic ? head_op[2:0] - ATOMIC_OP_BASE : 3'd0;
     end
   end
 
@@ -303,7 +308,7 @@ module bhn_ingress #(
   assign trk_req_tag       = disp_tag_reg;
   assign trk_req_addr      = disp_addr_reg;
   assign trk_req_granted   = disp_granted_reg;
-  assign trk_req_atomic_op = 3'd0;
+  assign trk_req_atomic_op = disp_atomic_op_reg;
 
   assign evq_in_valid      = disp_dest_reg[DEST_EVQ];
   assign evq_in_src        = disp_src_reg[CORE_W-1:0];

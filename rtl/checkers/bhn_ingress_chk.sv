@@ -29,6 +29,7 @@ module bhn_ingress_chk #(
     input logic [ `BHN_TAG_W-1:0] trk_req_tag,
     input logic [`BHN_ADDR_W-1:0] trk_req_addr,
     input logic                   trk_req_granted,
+    input logic [            2:0] trk_req_atomic_op,
     input logic                   evq_in_valid,
     input logic                   evq_in_ready,
     input logic [     CORE_W-1:0] evq_in_src,
@@ -118,7 +119,7 @@ module bhn_ingress_chk #(
   a_trk_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_req_valid && !trk_req_ready |=> trk_req_valid && $stable(
-      {trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted}
+      {trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted, trk_req_atomic_op}
   ));
 
   a_evq_in_hold :
@@ -152,7 +153,12 @@ module bhn_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_req_valid |-> trk_req_class inside {`BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE,
       `BHN_RC_UPGRADE, `BHN_RC_WRITE_BACK, `BHN_RC_WRITE_CLEAN, `BHN_RC_TX_READ_SH,
-      `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ, `BHN_RC_TX_REG_WRITE});
+      `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ, `BHN_RC_TX_REG_WRITE, `BHN_RC_ATOMIC});
+
+  a_atomic_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> (trk_req_class == `BHN_RC_ATOMIC)
+      ? (trk_req_atomic_op <= 3'd5 && trk_req_addr[2:0] == 3'd0) : (trk_req_atomic_op == 3'd0));
 
   a_rsp_one_consumer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -171,48 +177,49 @@ endmodule
 bind bhn_ingress bhn_ingress_chk #(
     .CORE_W(CORE_W)
 ) u_bhn_ingress_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .init_done       (init_done),
-    .s_req_valid     (s_req_valid),
-    .s_req_credit    (s_req_credit),
-    .s_rsp_valid     (s_rsp_valid),
-    .s_rsp_credit    (s_rsp_credit),
-    .s_dat_valid     (s_dat_valid),
-    .s_dat_credit    (s_dat_credit),
-    .req_owed_reg    (req_owed_reg),
-    .rsp_owed_reg    (rsp_owed_reg),
-    .dat_owed_reg    (dat_owed_reg),
-    .req_buffer_count(req_buffer_count),
-    .req_buffer_ready(req_buffer_ready),
-    .rsp_valid_reg   (rsp_valid_reg),
-    .dat_valid_reg   (dat_valid_reg),
-    .trk_req_valid   (trk_req_valid),
-    .trk_req_ready   (trk_req_ready),
-    .trk_req_class   (trk_req_class),
-    .trk_req_src     (trk_req_src),
-    .trk_req_tag     (trk_req_tag),
-    .trk_req_addr    (trk_req_addr),
-    .trk_req_granted (trk_req_granted),
-    .evq_in_valid    (evq_in_valid),
-    .evq_in_ready    (evq_in_ready),
-    .evq_in_src      (evq_in_src),
-    .evq_in_tag      (evq_in_tag),
-    .evq_in_addr     (evq_in_addr),
-    .crt_valid       (crt_valid),
-    .crt_ready       (crt_ready),
-    .crt_src         (crt_src),
-    .txc_valid       (txc_valid),
-    .txc_ready       (txc_ready),
-    .txc_op          (txc_op),
-    .txc_src         (txc_src),
-    .txc_tag         (txc_tag),
-    .txc_addr        (txc_addr),
-    .aack_valid      (aack_valid),
-    .rsp_valid_reg_in(rsp_valid_reg),
-    .rsp_op_reg      (rsp_flit_reg[`BHN_RSP_OP]),
-    .sresp_valid     (sresp_valid),
-    .cack_valid      (cack_valid),
-    .err_valid       (err_valid),
-    .err_code        (err_code)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_done        (init_done),
+    .s_req_valid      (s_req_valid),
+    .s_req_credit     (s_req_credit),
+    .s_rsp_valid      (s_rsp_valid),
+    .s_rsp_credit     (s_rsp_credit),
+    .s_dat_valid      (s_dat_valid),
+    .s_dat_credit     (s_dat_credit),
+    .req_owed_reg     (req_owed_reg),
+    .rsp_owed_reg     (rsp_owed_reg),
+    .dat_owed_reg     (dat_owed_reg),
+    .req_buffer_count (req_buffer_count),
+    .req_buffer_ready (req_buffer_ready),
+    .rsp_valid_reg    (rsp_valid_reg),
+    .dat_valid_reg    (dat_valid_reg),
+    .trk_req_valid    (trk_req_valid),
+    .trk_req_ready    (trk_req_ready),
+    .trk_req_class    (trk_req_class),
+    .trk_req_src      (trk_req_src),
+    .trk_req_tag      (trk_req_tag),
+    .trk_req_addr     (trk_req_addr),
+    .trk_req_granted  (trk_req_granted),
+    .trk_req_atomic_op(trk_req_atomic_op),
+    .evq_in_valid     (evq_in_valid),
+    .evq_in_ready     (evq_in_ready),
+    .evq_in_src       (evq_in_src),
+    .evq_in_tag       (evq_in_tag),
+    .evq_in_addr      (evq_in_addr),
+    .crt_valid        (crt_valid),
+    .crt_ready        (crt_ready),
+    .crt_src          (crt_src),
+    .txc_valid        (txc_valid),
+    .txc_ready        (txc_ready),
+    .txc_op           (txc_op),
+    .txc_src          (txc_src),
+    .txc_tag          (txc_tag),
+    .txc_addr         (txc_addr),
+    .aack_valid       (aack_valid),
+    .rsp_valid_reg_in (rsp_valid_reg),
+    .rsp_op_reg       (rsp_flit_reg[`BHN_RSP_OP]),
+    .sresp_valid      (sresp_valid),
+    .cack_valid       (cack_valid),
+    .err_valid        (err_valid),
+    .err_code         (err_code)
 );

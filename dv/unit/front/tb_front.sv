@@ -445,6 +445,7 @@ module tb_front;
     logic [3:0]            code;
     logic [1:0]            status;
     logic [3:0]            rc;
+    logic [2:0]            aop;
   } req_expect_t;
 
   function automatic req_expect_t decode_req(input logic [`BHN_REQ_W-1:0] flit);
@@ -456,8 +457,14 @@ module tb_front;
     e.code   = `BHN_ERR_NONE;
     e.status = `BHN_ST_OK;
     // Request classes of the tracker: the four transactional requests take
-    // classes 8 to 11, the others keep their opcode.
+    // classes 8 to 11, far atomics share class 7 and carry their operation,
+    // and the others keep their opcode.
     e.rc     = (op >= 'h06 && op <= 'h09) ? 4'(op + 2) : 4'(op);
+    e.aop    = 3'd0;
+    if (op >= 'h0A && op <= 'h0F) begin
+      e.rc  = `BHN_RC_ATOMIC;
+      e.aop = 3'(op - 'h0A);
+    end
     if (src >= NUM_CORES) begin
       e.dest = TO_DROP;
       e.code = `BHN_ERR_BAD_SOURCE;
@@ -465,13 +472,13 @@ module tb_front;
       e.dest   = TO_CMP;
       e.code   = `BHN_ERR_BAD_OPCODE;
       e.status = `BHN_ST_ERR;
-    end else if (op >= 'h0A && op <= 'h0F) begin
-      e.dest   = TO_CMP;
-      e.code   = `BHN_ERR_NOT_SUPPORT;
-      e.status = `BHN_ST_NOTSUP;
-    end else if (op <= 'h09 && addr[8:6] != SLICE) begin
+    end else if (op <= 'h0F && addr[8:6] != SLICE) begin
       e.dest   = TO_CMP;
       e.code   = `BHN_ERR_WRONG_SLICE;
+      e.status = `BHN_ST_ERR;
+    end else if (op >= 'h0A && op <= 'h0F && addr[2:0] != 0) begin
+      e.dest   = TO_CMP;
+      e.code   = `BHN_ERR_MISALIGNED;
       e.status = `BHN_ST_ERR;
     end else if (op == 'h05) begin
       e.dest = TO_EVQ;
@@ -490,7 +497,8 @@ module tb_front;
     int pick = $urandom_range(99);
     logic [47:0] addr = {$urandom, $urandom};
     flit = '0;
-    if (pick < 55) flit[`BHN_REQ_OP] = 5'($urandom_range(5));
+    if (pick < 45) flit[`BHN_REQ_OP] = 5'($urandom_range(5));
+    else if (pick < 55) flit[`BHN_REQ_OP] = 5'($urandom_range('h0F, 'h0A));
     else if (pick < 70) flit[`BHN_REQ_OP] = `BHN_OP_CREDIT_RET;
     else if (pick < 85) flit[`BHN_REQ_OP] = 5'($urandom_range('h12, 'h06));
     else flit[`BHN_REQ_OP] = 5'($urandom_range(31, 'h14));
@@ -498,6 +506,7 @@ module tb_front;
         6'($urandom_range(63, NUM_CORES));
     flit[`BHN_REQ_TAG] = 8'($urandom);
     if (chance(85)) addr[8:6] = SLICE;
+    if (chance(50)) addr[2:0] = 3'd0;
     flit[`BHN_REQ_ADDR]    = addr;
     flit[`BHN_REQ_GRANTED] = 1'($urandom);
     return flit;
@@ -612,6 +621,8 @@ module tb_front;
   // ==========================================================================
   int req_checked = 0;
   int err_seen = 0;
+  int atomic_checked = 0;
+  int misaligned_seen = 0;
   err_expect_t first_err;
 
   always @(posedge clk) begin
@@ -643,8 +654,9 @@ module tb_front;
           automatic req_expect_t e = exp_trk.pop_front();
           if (trk_req_class != e.rc || trk_req_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
               trk_req_tag != e.flit[`BHN_REQ_TAG] || trk_req_addr != e.flit[`BHN_REQ_ADDR] ||
-              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != 3'd0)
+              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != e.aop)
             fail($sformatf("tracker request mismatch, flit %h", e.flit));
+          if (e.rc == `BHN_RC_ATOMIC) atomic_checked++;
           req_checked++;
         end
       end
@@ -718,6 +730,7 @@ module tb_front;
         automatic err_expect_t want;
         if (err_seen == 0) first_err = got;
         err_seen++;
+        if (ing_err_code == `BHN_ERR_MISALIGNED) misaligned_seen++;
         if (ing_err_chan == 2'd0) begin
           if (exp_err_req.size() == 0) fail("unexpected REQ error");
           else begin
@@ -1385,6 +1398,8 @@ module tb_front;
     $display(
         "traffic: %0d requests checked, %0d errors logged, %0d AW (%0d after their data), %0d AR",
         req_checked, err_seen, aw_sent, w_led, ar_sent);
+    if (atomic_checked == 0) fail("no far atomic reached the tracker");
+    if (misaligned_seen == 0) fail("no misaligned atomic was logged");
 
     // Counters
     for (int index = 0; index < 9; index++)
