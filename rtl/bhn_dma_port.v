@@ -1,12 +1,16 @@
 // ============================================================================
-// bhn_dma_port.v : AXI4 DMA slave answering every burst with SLVERR
+// bhn_dma_port.v : AXI4 I/O-coherent DMA slave
 // ============================================================================
 `include "bhn_defs.vh"
 
-module bhn_dma_port (
-    input wire clk,
-    input wire rst_n,
-    input wire init_done,
+module bhn_dma_port #(
+    parameter DMA_ENTRIES = 4,
+    parameter DMA_W       = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       init_done,
+    input wire [2:0] slice_id,
 
     // AXI4 write address
     input  wire [`BHN_AXI_ID_W-1:0] s_axi_awid,
@@ -53,190 +57,403 @@ module bhn_dma_port (
     output wire [              1:0] s_axi_rresp,
     output wire                     s_axi_rlast,
     output wire                     s_axi_rvalid,
-    input  wire                     s_axi_rready
+    input  wire                     s_axi_rready,
+
+    // Requests to the trackers
+    output wire                   dma_req_valid,
+    input  wire                   dma_req_ready,
+    output wire                   dma_req_write,
+    output wire                   dma_req_full,
+    output wire [      DMA_W-1:0] dma_req_entry,
+    output wire [`BHN_ADDR_W-1:0] dma_req_addr,
+
+    // Write line read by the direct transfer unit
+    input  wire [        DMA_W-1:0] dma_wd_entry,
+    output wire [2*`BHN_BEAT_W-1:0] dma_wd_data,
+    output wire [           64-1:0] dma_wd_strb,
+
+    // Read data and ends from the direct transfer unit
+    input wire                   dma_rd_valid,
+    input wire [      DMA_W-1:0] dma_rd_entry,
+    input wire                   dma_rd_beat,
+    input wire [`BHN_BEAT_W-1:0] dma_rd_data,
+    input wire                   dma_end_valid,
+    input wire [      DMA_W-1:0] dma_end_entry,
+    input wire                   dma_end_err,
+
+    // Error log
+    output wire                   err_valid,
+    output wire [            3:0] err_code,
+    output wire [            5:0] err_node,
+    output wire [            1:0] err_chan,
+    output wire [`BHN_ADDR_W-1:0] err_addr,
+    output wire                   err_lost
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
+  localparam N = DMA_ENTRIES;
   localparam ID_W = `BHN_AXI_ID_W;
-  localparam ADDR_QUEUE = 2;
-  localparam QUEUE_CNT_W = $clog2(ADDR_QUEUE + 1);
-  localparam WDONE_W = 2;
-  localparam [WDONE_W-1:0] WDONE_MAX = {WDONE_W{1'b1}};
+  localparam ADDR_W = `BHN_ADDR_W;
+  localparam LINE_BITS = 2 * `BHN_BEAT_W;
+  localparam LINE_BYTES = LINE_BITS / 8;
+  localparam COUNT_W = $clog2(N + 1);
+  localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
+  localparam [DMA_W-1:0] INDEX_ZERO = {DMA_W{1'b0}};
+  localparam [1:0] CHAN_AXI = 2'd3;
 
-  // The I/O port is not built yet, so addresses, attributes and write data
-  // are accepted and ignored.
+  // Cache, protection and QoS attributes are ignored, exclusive reads are
+  // served as normal reads, and beats are counted by len rather than WLAST.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
-                         s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_awqos,
-                         s_axi_wdata, s_axi_wstrb, s_axi_araddr, s_axi_arsize,
-                         s_axi_arburst, s_axi_arlock, s_axi_arcache, s_axi_arprot,
-                         s_axi_arqos};
-  wire [QUEUE_CNT_W-1:0] aw_queue_count;
-  wire [QUEUE_CNT_W-1:0] ar_queue_count;
+  wire unused_inputs = ^{s_axi_awcache, s_axi_awprot, s_axi_awqos, s_axi_wlast,
+                         s_axi_arlock, s_axi_arcache, s_axi_arprot, s_axi_arqos};
+  wire w_order_in_ready;
+  wire [COUNT_W-1:0] w_order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Write address queue
+  // Entry state
   // ==========================================================================
-  wire aw_queue_ready;
-  wire aw_head_valid;
-  wire [ID_W-1:0] aw_head_id;
-  wire b_load;
+  wire [N-1:0] entry_valid;
+  wire [N-1:0] entry_write;
+  wire [N-1:0] entry_placed;
+  wire [N-1:0] entry_done;
+  wire [N*ID_W-1:0] entry_id;
+  wire [N*ADDR_W-1:0] entry_addr;
+  wire [N*8-1:0] entry_len;
+  wire [N*3-1:0] entry_size;
+  wire [N*2-1:0] entry_resp;
+  wire [N*LINE_BITS-1:0] entry_data;
+  wire [N*LINE_BYTES-1:0] entry_strb;
+  wire [N-1:0] free_vec;
 
-  assign s_axi_awready = init_done && aw_queue_ready;
+  // ==========================================================================
+  // Address checks
+  // ==========================================================================
+  wire [1:0] aw_resp;
+  wire [1:0] ar_resp;
 
-  bhn_fifo #(
-      .DEPTH(ADDR_QUEUE),
-      .WIDTH(ID_W)
-  ) u_aw_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_axi_awvalid && init_done),
-      .in_ready (aw_queue_ready),
-      .in_data  (s_axi_awid),
-      .out_valid(aw_head_valid),
-      .out_ready(b_load),
-      .out_data (aw_head_id),
-      .count    (aw_queue_count)
+  bhn_dma_check u_aw_check (
+      .addr_low(s_axi_awaddr[8:0]),
+      .len     (s_axi_awlen),
+      .size    (s_axi_awsize),
+      .burst   (s_axi_awburst),
+      .slice_id(slice_id),
+      .resp    (aw_resp)
+  );
+
+  bhn_dma_check u_ar_check (
+      .addr_low(s_axi_araddr[8:0]),
+      .len     (s_axi_arlen),
+      .size    (s_axi_arsize),
+      .burst   (s_axi_arburst),
+      .slice_id(slice_id),
+      .resp    (ar_resp)
   );
 
   // ==========================================================================
-  // Write data, counted by burst
+  // Address acceptance
   // ==========================================================================
-  reg  [WDONE_W-1:0] wdone_count_reg;
-  reg  [WDONE_W-1:0] wdone_count_next;
-  reg                wready_reg;
+  reg                 awready_reg;
+  reg                 arready_reg;
+  reg                 turn_ar_reg;
+  reg                 turn_ar_next;
+  reg     [DMA_W-1:0] aw_entry;
+  reg     [DMA_W-1:0] ar_entry;
+  reg     [    N-1:0] aw_onehot;
+  reg     [    N-1:0] ar_onehot;
 
-  // Write data is taken from the first cycle after reset, ahead of its
-  // address if the master sends it first.
-  wire               wlast_taken = s_axi_wvalid && wready_reg && s_axi_wlast;
+  wire                aw_take = s_axi_awvalid && awready_reg;
+  wire                ar_take = s_axi_arvalid && arready_reg;
+  wire                aw_placed = (aw_resp == `BHN_AXI_OKAY) && !s_axi_awlock;
+  wire                ar_placed = (ar_resp == `BHN_AXI_OKAY);
+
+  integer             k;
+
+  // A write takes the lowest free entry and a read the highest, so both
+  // channels can be taken in one cycle whenever two entries are free.
+  always @(*) begin
+    aw_entry  = INDEX_ZERO;
+    ar_entry  = INDEX_ZERO;
+    aw_onehot = {N{1'b0}};
+    ar_onehot = {N{1'b0}};
+    for (k = N - 1; k >= 0; k = k - 1) begin
+      if (!entry_valid[k]) begin
+        aw_entry = k[DMA_W-1:0];
+      end
+    end
+    for (k = 0; k < N; k = k + 1) begin
+      if (!entry_valid[k]) begin
+        ar_entry = k[DMA_W-1:0];
+      end
+    end
+    for (k = 0; k < N; k = k + 1) begin
+      aw_onehot[k] = aw_take && (aw_entry == k[DMA_W-1:0]);
+      ar_onehot[k] = ar_take && (ar_entry == k[DMA_W-1:0]);
+    end
+  end
+
+  // Free entries in the next cycle
+  wire [N-1:0] free_next = (~entry_valid | free_vec) & ~aw_onehot & ~ar_onehot;
+  wire         free_next_one = |free_next;
+  wire         free_next_two = |(free_next & (free_next -{{(N - 1) {1'b0}}, 1'b1}));
+
+  // With one entry left, the turn passes to the other channel after each
+  // handshake, and to a waiting channel while the favoured one is idle.
+  always @(*) begin
+    turn_ar_next = turn_ar_reg;
+    if (aw_take && !ar_take) begin
+      turn_ar_next = 1'b1;
+    end else if (ar_take && !aw_take) begin
+      turn_ar_next = 1'b0;
+    end else if (!aw_take && !ar_take) begin
+      if (turn_ar_reg && !s_axi_arvalid && s_axi_awvalid) begin
+        turn_ar_next = 1'b0;
+      end else if (!turn_ar_reg && !s_axi_awvalid && s_axi_arvalid) begin
+        turn_ar_next = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready_reg <= 1'b0;
+      arready_reg <= 1'b0;
+      turn_ar_reg <= 1'b0;
+    end else begin
+      awready_reg <= init_done && (free_next_two || (free_next_one && !turn_ar_next));
+      arready_reg <= init_done && (free_next_two || (free_next_one && turn_ar_next));
+      turn_ar_reg <= turn_ar_next;
+    end
+  end
+
+  assign s_axi_awready = awready_reg;
+  assign s_axi_arready = arready_reg;
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+  // W beats belong to the oldest write still expecting beats.
+  wire             w_head_valid;
+  wire [DMA_W-1:0] w_head;
+  reg  [      7:0] w_beat_reg;
+
+  wire             w_take = s_axi_wvalid && w_head_valid;
+  wire             w_last_beat = (w_beat_reg == entry_len[8*w_head+:8]);
+  wire             w_last_take = w_take && w_last_beat;
+  wire             w_head_placed = entry_placed[w_head];
+
+  bhn_fifo #(
+      .DEPTH(N),
+      .WIDTH(DMA_W)
+  ) u_w_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_take),
+      .in_ready (w_order_in_ready),
+      .in_data  (aw_entry),
+      .out_valid(w_head_valid),
+      .out_ready(w_last_take),
+      .out_data (w_head),
+      .count    (w_order_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat_reg <= 8'd0;
+    end else if (w_last_take) begin
+      w_beat_reg <= 8'd0;
+    end else if (w_take) begin
+      w_beat_reg <= w_beat_reg + 8'd1;
+    end
+  end
+
+  // Beat k writes the half of the line holding Aligned(start) + k * 2^size
+  wire [2:0] w_size = entry_size[3*w_head+:3];
+  wire [5:0] w_start = entry_addr[ADDR_W*w_head+:6];
+  wire [5:0] w_aligned = w_start & ~((6'd1 << w_size) - 6'd1);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] w_offset = w_aligned + (w_beat_reg[5:0] << w_size);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s_axi_wready = w_head_valid;
+
+  // ==========================================================================
+  // Requests in the order they become ready
+  // ==========================================================================
+  // A read is ready at its address handshake and a write at its last beat.
+  // Both can happen in one cycle, so the queue takes two entries per cycle.
+  reg  [N*DMA_W-1:0] order_reg;
+  reg  [N*DMA_W-1:0] order_next;
+  reg  [COUNT_W-1:0] order_count_reg;
+  reg  [COUNT_W-1:0] order_count_next;
+  reg  [COUNT_W-1:0] order_read_slot;
+
+  wire               push_write = w_last_take && w_head_placed;
+  wire               push_read = ar_take && ar_placed;
+  wire               order_pop = dma_req_valid && dma_req_ready;
+  wire [COUNT_W-1:0] order_kept = order_count_reg - {{(COUNT_W - 1) {1'b0}}, order_pop};
 
   always @(*) begin
-    wdone_count_next = wdone_count_reg + {{(WDONE_W - 1) {1'b0}}, wlast_taken}
-                       - {{(WDONE_W - 1) {1'b0}}, b_load};
+    order_next = order_pop ? (order_reg >> DMA_W) : order_reg;
+    order_read_slot = order_kept + {{(COUNT_W - 1) {1'b0}}, push_write};
+    for (k = 0; k < N; k = k + 1) begin
+      if (push_write && (order_kept == k[COUNT_W-1:0])) begin
+        order_next[DMA_W*k+:DMA_W] = w_head;
+      end
+      if (push_read && (order_read_slot == k[COUNT_W-1:0])) begin
+        order_next[DMA_W*k+:DMA_W] = ar_entry;
+      end
+    end
+    order_count_next = order_read_slot + {{(COUNT_W - 1) {1'b0}}, push_read};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wdone_count_reg <= {WDONE_W{1'b0}};
-      wready_reg      <= 1'b0;
+      order_count_reg <= COUNT_ZERO;
     end else begin
-      wdone_count_reg <= wdone_count_next;
-      wready_reg      <= (wdone_count_next != WDONE_MAX);
-    end
-  end
-
-  assign s_axi_wready = wready_reg;
-
-  // ==========================================================================
-  // Write response
-  // ==========================================================================
-  reg            bvalid_reg;
-  reg [ID_W-1:0] bid_reg;
-
-  assign b_load = aw_head_valid && (wdone_count_reg != {WDONE_W{1'b0}}) &&
-                  (!bvalid_reg || s_axi_bready);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bvalid_reg <= 1'b0;
-    end else if (!bvalid_reg || s_axi_bready) begin
-      bvalid_reg <= b_load;
+      order_count_reg <= order_count_next;
     end
   end
 
   always @(posedge clk) begin
-    if (b_load) begin
-      bid_reg <= aw_head_id;
-    end
+    order_reg <= order_next;
   end
 
-  assign s_axi_bid    = bid_reg;
-  assign s_axi_bresp  = `BHN_AXI_SLVERR;
-  assign s_axi_bvalid = bvalid_reg;
+  assign dma_req_valid = (order_count_reg != COUNT_ZERO);
+  assign dma_req_entry = order_reg[DMA_W-1:0];
+  assign dma_req_write = entry_write[dma_req_entry];
+  assign dma_req_full  = dma_req_write && &entry_strb[LINE_BYTES*dma_req_entry+:LINE_BYTES];
+  assign dma_req_addr  = entry_addr[ADDR_W*dma_req_entry+:ADDR_W];
 
   // ==========================================================================
-  // Read address queue
+  // Write line for the direct transfer unit
   // ==========================================================================
-  wire            ar_queue_ready;
-  wire            ar_head_valid;
-  wire [ID_W-1:0] ar_head_id;
-  wire [     7:0] ar_head_len;
-  wire            burst_load;
+  assign dma_wd_data   = entry_data[LINE_BITS*dma_wd_entry+:LINE_BITS];
+  assign dma_wd_strb   = entry_strb[LINE_BYTES*dma_wd_entry+:LINE_BYTES];
 
-  assign s_axi_arready = init_done && ar_queue_ready;
+  // ==========================================================================
+  // Entry table and responses
+  // ==========================================================================
+  bhn_dma_table #(
+      .DMA_ENTRIES(N),
+      .DMA_W      (DMA_W)
+  ) u_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .aw_alloc_valid (aw_take),
+      .aw_alloc_entry (aw_entry),
+      .aw_alloc_id    (s_axi_awid),
+      .aw_alloc_addr  (s_axi_awaddr),
+      .aw_alloc_len   (s_axi_awlen),
+      .aw_alloc_size  (s_axi_awsize),
+      .aw_alloc_resp  (aw_resp),
+      .aw_alloc_placed(aw_placed),
+      .ar_alloc_valid (ar_take),
+      .ar_alloc_entry (ar_entry),
+      .ar_alloc_id    (s_axi_arid),
+      .ar_alloc_addr  (s_axi_araddr),
+      .ar_alloc_len   (s_axi_arlen),
+      .ar_alloc_size  (s_axi_arsize),
+      .ar_alloc_resp  (ar_resp),
+      .w_valid        (w_take),
+      .w_entry        (w_head),
+      .w_half         (w_offset[5]),
+      .w_data         (s_axi_wdata),
+      .w_strb         (s_axi_wstrb),
+      .w_done_valid   (w_last_take && !w_head_placed),
+      .w_done_entry   (w_head),
+      .dma_rd_valid   (dma_rd_valid),
+      .dma_rd_entry   (dma_rd_entry),
+      .dma_rd_beat    (dma_rd_beat),
+      .dma_rd_data    (dma_rd_data),
+      .dma_end_valid  (dma_end_valid),
+      .dma_end_entry  (dma_end_entry),
+      .dma_end_err    (dma_end_err),
+      .free_vec       (free_vec),
+      .valid          (entry_valid),
+      .write          (entry_write),
+      .placed         (entry_placed),
+      .done           (entry_done),
+      .id             (entry_id),
+      .addr           (entry_addr),
+      .len            (entry_len),
+      .size           (entry_size),
+      .resp           (entry_resp),
+      .line_data      (entry_data),
+      .line_strb      (entry_strb)
+  );
 
-  bhn_fifo #(
-      .DEPTH(ADDR_QUEUE),
-      .WIDTH(ID_W + 8)
-  ) u_ar_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_axi_arvalid && init_done),
-      .in_ready (ar_queue_ready),
-      .in_data  ({s_axi_arid, s_axi_arlen}),
-      .out_valid(ar_head_valid),
-      .out_ready(burst_load),
-      .out_data ({ar_head_id, ar_head_len}),
-      .count    (ar_queue_count)
+  bhn_dma_resp #(
+      .DMA_ENTRIES(N),
+      .DMA_W      (DMA_W)
+  ) u_resp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .aw_alloc_valid(aw_take),
+      .aw_alloc_entry(aw_entry),
+      .aw_alloc_id   (s_axi_awid),
+      .ar_alloc_valid(ar_take),
+      .ar_alloc_entry(ar_entry),
+      .ar_alloc_id   (s_axi_arid),
+      .valid         (entry_valid),
+      .write         (entry_write),
+      .done          (entry_done),
+      .id            (entry_id),
+      .addr          (entry_addr),
+      .len           (entry_len),
+      .size          (entry_size),
+      .resp          (entry_resp),
+      .line_data     (entry_data),
+      .free_vec      (free_vec),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_rid     (s_axi_rid),
+      .s_axi_rdata   (s_axi_rdata),
+      .s_axi_rresp   (s_axi_rresp),
+      .s_axi_rlast   (s_axi_rlast),
+      .s_axi_rvalid  (s_axi_rvalid),
+      .s_axi_rready  (s_axi_rready)
   );
 
   // ==========================================================================
-  // Read burst
+  // Error log
   // ==========================================================================
-  reg             burst_valid_reg;
-  reg  [ID_W-1:0] burst_id_reg;
-  reg  [     7:0] burst_left_reg;
-  reg             rvalid_reg;
-  reg  [ID_W-1:0] rid_reg;
-  reg             rlast_reg;
+  // An AW and an AR error in one cycle log the write and count the read as
+  // lost.
+  reg               err_valid_reg;
+  reg               err_lost_reg;
+  reg  [ADDR_W-1:0] err_addr_reg;
 
-  wire            r_slot_free = !rvalid_reg || s_axi_rready;
-  wire            beat_send = burst_valid_reg && r_slot_free;
-  wire            burst_end = beat_send && (burst_left_reg == 8'd0);
-  assign burst_load = ar_head_valid && (!burst_valid_reg || burst_end);
+  wire              aw_error = aw_take && (aw_resp != `BHN_AXI_OKAY);
+  wire              ar_error = ar_take && (ar_resp != `BHN_AXI_OKAY);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      burst_valid_reg <= 1'b0;
-    end else if (burst_load) begin
-      burst_valid_reg <= 1'b1;
-    end else if (burst_end) begin
-      burst_valid_reg <= 1'b0;
+      err_valid_reg <= 1'b0;
+      err_lost_reg  <= 1'b0;
+    end else begin
+      err_valid_reg <= aw_error || ar_error;
+      err_lost_reg  <= aw_error && ar_error;
     end
   end
 
   always @(posedge clk) begin
-    if (burst_load) begin
-      burst_id_reg   <= ar_head_id;
-      burst_left_reg <= ar_head_len;
-    end else if (beat_send) begin
-      burst_left_reg <= burst_left_reg - 8'd1;
+    if (aw_error) begin
+      err_addr_reg <= s_axi_awaddr;
+    end else if (ar_error) begin
+      err_addr_reg <= s_axi_araddr;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rvalid_reg <= 1'b0;
-      rlast_reg  <= 1'b0;
-    end else if (r_slot_free) begin
-      rvalid_reg <= beat_send;
-      rlast_reg  <= burst_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_send) begin
-      rid_reg <= burst_id_reg;
-    end
-  end
-
-  assign s_axi_rid    = rid_reg;
-  assign s_axi_rdata  = {`BHN_BEAT_W{1'b0}};
-  assign s_axi_rresp  = `BHN_AXI_SLVERR;
-  assign s_axi_rlast  = rlast_reg;
-  assign s_axi_rvalid = rvalid_reg;
+  assign err_valid = err_valid_reg;
+  assign err_code  = `BHN_ERR_DMA;
+  assign err_node  = 6'd0;
+  assign err_chan  = CHAN_AXI;
+  assign err_addr  = err_addr_reg;
+  assign err_lost  = err_lost_reg;
 
 endmodule

@@ -1,16 +1,25 @@
 // ============================================================================
-// bhn_dma_port_chk.sv : AXI4 slave handshake and burst assertions
+// bhn_dma_port_chk.sv : DMA slave handshake, order and entry assertions
 // ============================================================================
 `include "bhn_defs.vh"
 
-module bhn_dma_port_chk (
+module bhn_dma_port_chk #(
+    parameter DMA_ENTRIES = 4,
+    parameter DMA_W       = 2
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     init_done,
     input logic [`BHN_AXI_ID_W-1:0] s_axi_awid,
+    input logic [  `BHN_ADDR_W-1:0] s_axi_awaddr,
     input logic [              7:0] s_axi_awlen,
+    input logic [              2:0] s_axi_awsize,
+    input logic [              1:0] s_axi_awburst,
+    input logic                     s_axi_awlock,
     input logic                     s_axi_awvalid,
     input logic                     s_axi_awready,
+    input logic [  `BHN_BEAT_W-1:0] s_axi_wdata,
+    input logic [`BHN_BEAT_W/8-1:0] s_axi_wstrb,
     input logic                     s_axi_wlast,
     input logic                     s_axi_wvalid,
     input logic                     s_axi_wready,
@@ -19,14 +28,37 @@ module bhn_dma_port_chk (
     input logic                     s_axi_bvalid,
     input logic                     s_axi_bready,
     input logic [`BHN_AXI_ID_W-1:0] s_axi_arid,
+    input logic [  `BHN_ADDR_W-1:0] s_axi_araddr,
     input logic [              7:0] s_axi_arlen,
+    input logic [              2:0] s_axi_arsize,
+    input logic [              1:0] s_axi_arburst,
+    input logic                     s_axi_arlock,
     input logic                     s_axi_arvalid,
     input logic                     s_axi_arready,
     input logic [`BHN_AXI_ID_W-1:0] s_axi_rid,
+    input logic [  `BHN_BEAT_W-1:0] s_axi_rdata,
     input logic [              1:0] s_axi_rresp,
     input logic                     s_axi_rlast,
     input logic                     s_axi_rvalid,
-    input logic                     s_axi_rready
+    input logic                     s_axi_rready,
+    input logic                     dma_req_valid,
+    input logic                     dma_req_ready,
+    input logic                     dma_req_write,
+    input logic                     dma_req_full,
+    input logic [        DMA_W-1:0] dma_req_entry,
+    input logic [  `BHN_ADDR_W-1:0] dma_req_addr,
+    input logic                     dma_rd_valid,
+    input logic [        DMA_W-1:0] dma_rd_entry,
+    input logic                     dma_end_valid,
+    input logic [        DMA_W-1:0] dma_end_entry,
+    input logic                     err_valid,
+    input logic                     err_lost,
+    input logic [  DMA_ENTRIES-1:0] entry_valid,
+    input logic [  DMA_ENTRIES-1:0] entry_write,
+    input logic [        DMA_W-1:0] aw_entry,
+    input logic [        DMA_W-1:0] ar_entry,
+    input logic [        DMA_W-1:0] b_entry,
+    input logic [        DMA_W-1:0] r_entry
 );
 
   // ==========================================================================
@@ -35,19 +67,19 @@ module bhn_dma_port_chk (
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
-      {s_axi_awid, s_axi_awlen}
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awlock}
   ));
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
-      {s_axi_arid, s_axi_arlen}
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_arlock}
   ));
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
-      s_axi_wlast
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
 
   // ==========================================================================
@@ -56,97 +88,233 @@ module bhn_dma_port_chk (
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
-      s_axi_bid
+      {s_axi_bid, s_axi_bresp}
   ));
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
-      {s_axi_rid, s_axi_rlast}
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk)
+      !rst_n |=> !s_axi_awready && !s_axi_arready && !s_axi_wready && !s_axi_bvalid &&
+      !s_axi_rvalid && !dma_req_valid && !err_valid);
 
   a_closed_until_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> !s_axi_awready && !s_axi_arready);
 
-  a_bresp_slverr :
+  a_no_bexokay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid |-> s_axi_bresp == `BHN_AXI_SLVERR);
+      s_axi_bvalid |-> s_axi_bresp != `BHN_AXI_EXOKAY);
 
-  a_rresp_slverr :
+  a_no_rexokay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid |-> s_axi_rresp == `BHN_AXI_SLVERR);
+      s_axi_rvalid |-> s_axi_rresp != `BHN_AXI_EXOKAY);
+
+  a_lost_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) err_lost |-> err_valid);
 
   // ==========================================================================
-  // Burst bookkeeping
+  // Tracker requests
+  // ==========================================================================
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_req_valid && !dma_req_ready |=> dma_req_valid && $stable(
+      {dma_req_entry, dma_req_write, dma_req_full, dma_req_addr}
+  ));
+
+  // ==========================================================================
+  // Transaction bookkeeping
   // ==========================================================================
   typedef struct packed {
     logic [`BHN_AXI_ID_W-1:0] id;
+    logic [DMA_W-1:0]         entry;
     logic [7:0]               len;
   } burst_t;
 
-  burst_t ar_pending[$];
-  burst_t aw_pending[$];
-  int     r_beat;
-  int     w_bursts;
+  burst_t                   w_expect   [          $];
+  burst_t                   b_pending  [          $];
+  burst_t                   r_pending  [          $];
+  logic   [DMA_ENTRIES-1:0] sent;
+  int                       w_beat;
+  int                       r_beat     [DMA_ENTRIES];
+  int                       open_count;
+
+  function automatic int find_id(ref burst_t list[$], input logic [`BHN_AXI_ID_W-1:0] id);
+    for (int k = 0; k < list.size(); k++) begin
+      if (list[k].id == id) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_pending.delete();
-      aw_pending.delete();
-      r_beat   <= 0;
-      w_bursts <= 0;
+      w_expect.delete();
+      b_pending.delete();
+      r_pending.delete();
+      sent       <= '0;
+      w_beat     <= 0;
+      open_count <= 0;
+      for (int e = 0; e < DMA_ENTRIES; e++) begin
+        r_beat[e] <= 0;
+      end
     end else begin
-      if (s_axi_arvalid && s_axi_arready) begin
-        ar_pending.push_back('{id: s_axi_arid, len: s_axi_arlen});
-      end
+      int opened;
+      int closed;
+      int slot;
+      opened = 0;
+      closed = 0;
+
       if (s_axi_awvalid && s_axi_awready) begin
-        aw_pending.push_back('{id: s_axi_awid, len: s_axi_awlen});
+        if (entry_valid[aw_entry]) begin
+          $error("write taken into busy DMA entry %0d", aw_entry);
+        end
+        w_expect.push_back('{id: s_axi_awid, entry: aw_entry, len: s_axi_awlen});
+        b_pending.push_back('{id: s_axi_awid, entry: aw_entry, len: s_axi_awlen});
+        opened++;
       end
-      if (s_axi_rvalid && s_axi_rready) begin
-        if (ar_pending.size() == 0) begin
-          $error("R beat with no read burst outstanding");
+      if (s_axi_arvalid && s_axi_arready) begin
+        if (entry_valid[ar_entry]) begin
+          $error("read taken into busy DMA entry %0d", ar_entry);
+        end
+        if (s_axi_awvalid && s_axi_awready && (aw_entry == ar_entry)) begin
+          $error("write and read taken into one DMA entry %0d", ar_entry);
+        end
+        r_pending.push_back('{id: s_axi_arid, entry: ar_entry, len: s_axi_arlen});
+        opened++;
+      end
+
+      // W beats only while a taken write expects them, counted by len
+      if (s_axi_wready && (w_expect.size() == 0)) begin
+        $error("WREADY with no write expecting beats");
+      end
+      if (s_axi_wvalid && s_axi_wready && (w_expect.size() != 0)) begin
+        if (w_beat == int'(w_expect[0].len)) begin
+          void'(w_expect.pop_front());
+          w_beat <= 0;
         end else begin
-          if (s_axi_rid != ar_pending[0].id) begin
-            $error("RID %0h, expected %0h", s_axi_rid, ar_pending[0].id);
+          w_beat <= w_beat + 1;
+        end
+      end
+
+      // B in acceptance order per ID
+      if (s_axi_bvalid && s_axi_bready) begin
+        slot = find_id(b_pending, s_axi_bid);
+        if (slot < 0) begin
+          $error("B with ID %0h and no write of that ID open", s_axi_bid);
+        end else begin
+          if (b_pending[slot].entry != b_entry) begin
+            $error("B for ID %0h from entry %0d ahead of older entry %0d", s_axi_bid, b_entry,
+                   b_pending[slot].entry);
           end
-          if (s_axi_rlast != (r_beat == int'(ar_pending[0].len))) begin
-            $error("RLAST %0b on beat %0d of a burst of %0d", s_axi_rlast, r_beat,
-                   int'(ar_pending[0].len) + 1);
+          b_pending.delete(slot);
+          closed++;
+        end
+      end
+
+      // R in acceptance order per ID, RLAST on beat len
+      if (s_axi_rvalid && s_axi_rready) begin
+        slot = find_id(r_pending, s_axi_rid);
+        if (slot < 0) begin
+          $error("R with ID %0h and no read of that ID open", s_axi_rid);
+        end else begin
+          if (r_pending[slot].entry != r_entry) begin
+            $error("R for ID %0h from entry %0d ahead of older entry %0d", s_axi_rid, r_entry,
+                   r_pending[slot].entry);
+          end
+          if (s_axi_rlast != (r_beat[r_entry] == int'(r_pending[slot].len))) begin
+            $error("RLAST %0b on beat %0d of a burst of %0d", s_axi_rlast, r_beat[r_entry],
+                   int'(r_pending[slot].len) + 1);
           end
           if (s_axi_rlast) begin
-            void'(ar_pending.pop_front());
-            r_beat <= 0;
+            r_pending.delete(slot);
+            r_beat[r_entry] <= 0;
+            closed++;
           end else begin
-            r_beat <= r_beat + 1;
+            r_beat[r_entry] <= r_beat[r_entry] + 1;
           end
         end
       end
-      if (s_axi_bvalid && s_axi_bready) begin
-        if (aw_pending.size() == 0 || w_bursts == 0) begin
-          $error("B response before its address and data were taken");
+
+      open_count <= open_count + opened - closed;
+
+      // Requests and ends
+      if (dma_req_valid) begin
+        if (!entry_valid[dma_req_entry] || sent[dma_req_entry]) begin
+          $error("tracker request for DMA entry %0d, which is free or already sent", dma_req_entry);
+        end
+        if (dma_req_write != entry_write[dma_req_entry]) begin
+          $error("tracker request direction differs from DMA entry %0d", dma_req_entry);
+        end
+      end
+      if (dma_rd_valid && !(sent[dma_rd_entry] && !entry_write[dma_rd_entry])) begin
+        $error("read data for DMA entry %0d, which has no read at the home node", dma_rd_entry);
+      end
+      if (dma_end_valid && !sent[dma_end_entry]) begin
+        $error("end for DMA entry %0d, which never went to the home node", dma_end_entry);
+      end
+      for (int e = 0; e < DMA_ENTRIES; e++) begin
+        if ((dma_req_valid && dma_req_ready && (int'(dma_req_entry) == e)) ||
+            (sent[e] && !(dma_end_valid && (int'(dma_end_entry) == e)))) begin
+          sent[e] <= 1'b1;
         end else begin
-          if (s_axi_bid != aw_pending[0].id) begin
-            $error("BID %0h, expected %0h", s_axi_bid, aw_pending[0].id);
-          end
-          void'(aw_pending.pop_front());
+          sent[e] <= 1'b0;
         end
       end
-      w_bursts <= w_bursts + int'(s_axi_wvalid && s_axi_wready && s_axi_wlast)
-                  - int'(s_axi_bvalid && s_axi_bready);
     end
   end
 
+  // An address channel waiting alone with an entry free is taken within two
+  // cycles, whatever the turn between the channels says.
+  int aw_alone;
+  int ar_alone;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_alone <= 0;
+      ar_alone <= 0;
+    end else begin
+      aw_alone <= (init_done && s_axi_awvalid && !s_axi_awready && !s_axi_arvalid &&
+                   !(&entry_valid)) ? aw_alone + 1 : 0;
+      ar_alone <= (init_done && s_axi_arvalid && !s_axi_arready && !s_axi_awvalid &&
+                   !(&entry_valid)) ? ar_alone + 1 : 0;
+    end
+  end
+
+  a_alone_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_alone <= 2 && ar_alone <= 2);
+
+  // Entries in use match the transactions between address and last response
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_count <= DMA_ENTRIES && open_count == $countones(
+      entry_valid
+  ));
+
 endmodule
 
-bind bhn_dma_port bhn_dma_port_chk u_bhn_dma_port_chk (
+bind bhn_dma_port bhn_dma_port_chk #(
+    .DMA_ENTRIES(DMA_ENTRIES),
+    .DMA_W      (DMA_W)
+) u_bhn_dma_port_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .init_done    (init_done),
     .s_axi_awid   (s_axi_awid),
+    .s_axi_awaddr (s_axi_awaddr),
     .s_axi_awlen  (s_axi_awlen),
+    .s_axi_awsize (s_axi_awsize),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awlock (s_axi_awlock),
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
+    .s_axi_wdata  (s_axi_wdata),
+    .s_axi_wstrb  (s_axi_wstrb),
     .s_axi_wlast  (s_axi_wlast),
     .s_axi_wvalid (s_axi_wvalid),
     .s_axi_wready (s_axi_wready),
@@ -155,12 +323,35 @@ bind bhn_dma_port bhn_dma_port_chk u_bhn_dma_port_chk (
     .s_axi_bvalid (s_axi_bvalid),
     .s_axi_bready (s_axi_bready),
     .s_axi_arid   (s_axi_arid),
+    .s_axi_araddr (s_axi_araddr),
     .s_axi_arlen  (s_axi_arlen),
+    .s_axi_arsize (s_axi_arsize),
+    .s_axi_arburst(s_axi_arburst),
+    .s_axi_arlock (s_axi_arlock),
     .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_rid    (s_axi_rid),
+    .s_axi_rdata  (s_axi_rdata),
     .s_axi_rresp  (s_axi_rresp),
     .s_axi_rlast  (s_axi_rlast),
     .s_axi_rvalid (s_axi_rvalid),
-    .s_axi_rready (s_axi_rready)
+    .s_axi_rready (s_axi_rready),
+    .dma_req_valid(dma_req_valid),
+    .dma_req_ready(dma_req_ready),
+    .dma_req_write(dma_req_write),
+    .dma_req_full (dma_req_full),
+    .dma_req_entry(dma_req_entry),
+    .dma_req_addr (dma_req_addr),
+    .dma_rd_valid (dma_rd_valid),
+    .dma_rd_entry (dma_rd_entry),
+    .dma_end_valid(dma_end_valid),
+    .dma_end_entry(dma_end_entry),
+    .err_valid    (err_valid),
+    .err_lost     (err_lost),
+    .entry_valid  (entry_valid),
+    .entry_write  (entry_write),
+    .aw_entry     (aw_entry),
+    .ar_entry     (ar_entry),
+    .b_entry      (u_resp.b_entry_reg),
+    .r_entry      (u_resp.r_out_entry_reg)
 );
