@@ -6,77 +6,107 @@ module bhn_xfer #(
     parameter NUM_CORES   = 64,
     parameter TRACKERS    = 64,
     parameter EVB_ENTRIES = 8,
-    parameter WBB_LINES   = 16
+    parameter WBB_LINES   = 16,
+    parameter DMA_ENTRIES = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // ------------------------------------------------------------------------
     // Memory read data
     // ------------------------------------------------------------------------
-    input  wire                         rd_valid,
-    output wire                         rd_ready,
-    input  wire [ $clog2(TRACKERS)-1:0] rd_id,
-    input  wire                         rd_last,
-    input  wire [      `BHN_BEAT_W-1:0] rd_data,
-    input  wire                         rd_err,
-    output wire                         mrd_done_valid,
-    output wire [ $clog2(TRACKERS)-1:0] mrd_done_id,
-    output wire                         mrd_done_err,
+    input  wire                           rd_valid,
+    output wire                           rd_ready,
+    input  wire [   $clog2(TRACKERS)-1:0] rd_id,
+    input  wire                           rd_last,
+    input  wire [        `BHN_BEAT_W-1:0] rd_data,
+    input  wire                           rd_err,
+    output wire                           mrd_done_valid,
+    output wire [   $clog2(TRACKERS)-1:0] mrd_done_id,
+    output wire                           mrd_done_err,
     // ------------------------------------------------------------------------
     // CompData send requests
     // ------------------------------------------------------------------------
-    input  wire                         snd_valid,
-    output wire                         snd_ready,
-    input  wire [ $clog2(TRACKERS)-1:0] snd_id,
-    input  wire [$clog2(NUM_CORES)-1:0] snd_node,
-    input  wire [       `BHN_TAG_W-1:0] snd_tag,
-    input  wire [     `BHN_STATE_W-1:0] snd_state,
-    input  wire [    `BHN_STATUS_W-1:0] snd_status,
-    output wire                         snd_done_valid,
-    output wire [ $clog2(TRACKERS)-1:0] snd_done_id,
+    input  wire                           snd_valid,
+    output wire                           snd_ready,
+    input  wire [   $clog2(TRACKERS)-1:0] snd_id,
+    input  wire [  $clog2(NUM_CORES)-1:0] snd_node,
+    input  wire [         `BHN_TAG_W-1:0] snd_tag,
+    input  wire [       `BHN_STATE_W-1:0] snd_state,
+    input  wire [      `BHN_STATUS_W-1:0] snd_status,
+    output wire                           snd_done_valid,
+    output wire [   $clog2(TRACKERS)-1:0] snd_done_id,
     // ------------------------------------------------------------------------
     // DAT to egress
     // ------------------------------------------------------------------------
-    output wire                         dat_xfr_valid,
-    input  wire                         dat_xfr_ready,
-    output wire [       `BHN_DAT_W-1:0] dat_xfr_flit,
+    output wire                           dat_xfr_valid,
+    input  wire                           dat_xfr_ready,
+    output wire [         `BHN_DAT_W-1:0] dat_xfr_flit,
     // ------------------------------------------------------------------------
     // DAT from ingress
     // ------------------------------------------------------------------------
-    input  wire                         dat_in_valid,
-    input  wire [       `BHN_DAT_W-1:0] dat_in_flit,
+    input  wire                           dat_in_valid,
+    input  wire [         `BHN_DAT_W-1:0] dat_in_flit,
     // ------------------------------------------------------------------------
     // Steering, tracker and eviction ports
     // ------------------------------------------------------------------------
-    input  wire                         trk_steer_valid,
-    input  wire [       `BHN_TAG_W-1:0] trk_steer_tag,
-    input  wire [$clog2(WBB_LINES)-1:0] trk_steer_wbl,
-    input  wire                         evb_steer_valid,
-    input  wire [       `BHN_TAG_W-1:0] evb_steer_tag,
-    input  wire [$clog2(WBB_LINES)-1:0] evb_steer_wbl,
-    input  wire                         trk_wbl_rel_valid,
-    input  wire [$clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
-    input  wire                         evb_wbl_rel_valid,
-    input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    input  wire                           trk_steer_valid,
+    input  wire [         `BHN_TAG_W-1:0] trk_steer_tag,
+    input  wire [  $clog2(WBB_LINES)-1:0] trk_steer_wbl,
+    input  wire                           trk_steer_opnd,
+    input  wire                           evb_steer_valid,
+    input  wire [         `BHN_TAG_W-1:0] evb_steer_tag,
+    input  wire [  $clog2(WBB_LINES)-1:0] evb_steer_wbl,
+    input  wire                           trk_wbl_rel_valid,
+    input  wire [  $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input  wire                           evb_wbl_rel_valid,
+    input  wire [  $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
     // ------------------------------------------------------------------------
     // WB line data, commit and completion
     // ------------------------------------------------------------------------
-    output wire                         wbw_valid,
-    output wire [$clog2(WBB_LINES)-1:0] wbw_idx,
-    output wire                         wbw_beat,
-    output wire [      `BHN_BEAT_W-1:0] wbw_data,
-    output wire                         wbl_commit_valid,
-    output wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
-    output wire                         dat_done_valid,
-    output wire [       `BHN_TAG_W-1:0] dat_done_tag,
+    output wire                           wbw_valid,
+    output wire [  $clog2(WBB_LINES)-1:0] wbw_idx,
+    output wire                           wbw_beat,
+    output wire [        `BHN_BEAT_W-1:0] wbw_data,
+    output wire                           wbl_commit_valid,
+    output wire [  $clog2(WBB_LINES)-1:0] wbl_commit_idx,
+    output wire                           dat_done_valid,
+    output wire [         `BHN_TAG_W-1:0] dat_done_tag,
+    // ------------------------------------------------------------------------
+    // Line operations
+    // ------------------------------------------------------------------------
+    input  wire                           lop_valid,
+    output wire                           lop_ready,
+    input  wire [   $clog2(TRACKERS)-1:0] lop_id,
+    input  wire [                    1:0] lop_kind,
+    input  wire                           lop_err,
+    input  wire [                    2:0] lop_aop,
+    input  wire [                    2:0] lop_word,
+    input  wire [  $clog2(NUM_CORES)-1:0] lop_node,
+    input  wire [         `BHN_TAG_W-1:0] lop_tag,
+    input  wire [  $clog2(WBB_LINES)-1:0] lop_wbl,
+    output wire                           lop_done_valid,
+    output wire [   $clog2(TRACKERS)-1:0] lop_done_id,
+    // ------------------------------------------------------------------------
+    // DMA port data
+    // ------------------------------------------------------------------------
+    output wire [$clog2(DMA_ENTRIES)-1:0] dma_wd_entry,
+    input  wire [                  511:0] dma_wd_data,
+    input  wire [                   63:0] dma_wd_strb,
+    output wire                           dma_rd_valid,
+    output wire [$clog2(DMA_ENTRIES)-1:0] dma_rd_entry,
+    output wire                           dma_rd_beat,
+    output wire [        `BHN_BEAT_W-1:0] dma_rd_data,
+    output wire                           dma_end_valid,
+    output wire [$clog2(DMA_ENTRIES)-1:0] dma_end_entry,
+    output wire                           dma_end_err,
     // ------------------------------------------------------------------------
     // Error events
     // ------------------------------------------------------------------------
-    output wire                         err_valid,
-    output wire [                  3:0] err_code,
-    output wire [                  5:0] err_node,
-    output wire [                  1:0] err_chan,
-    output wire [      `BHN_ADDR_W-1:0] err_addr
+    output wire                           err_valid,
+    output wire [                    3:0] err_code,
+    output wire [                    5:0] err_node,
+    output wire [                    1:0] err_chan,
+    output wire [        `BHN_ADDR_W-1:0] err_addr
 );
 
   localparam CORE_W = $clog2(NUM_CORES);
@@ -88,6 +118,7 @@ module bhn_xfer #(
   localparam DAT_W = `BHN_DAT_W;
   localparam NODE_W = `BHN_NODE_W;
   localparam OUT_DEPTH = 4;
+  localparam ROW_W = $clog2(TRACKERS * 2);
   localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
   localparam [31:0] TRK_WORD = TRACKERS;
   localparam [TAG_W-1:0] TRK_TAGS = TRK_WORD[TAG_W-1:0];
@@ -96,10 +127,10 @@ module bhn_xfer #(
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  // Memory data is the only writer for now, so read data is never stalled.
-  // In the cycle a line's last beat is written, an idle read port reads its
-  // first beat ahead of the send request, which usually arrives in that
-  // same cycle.
+  // Memory data is the only writer, so read data is never stalled. In the
+  // cycle a line's last beat is written, an idle read port reads its first
+  // beat ahead of the send request, which usually arrives in that same
+  // cycle.
   reg               lb_read;
   reg               early_read;
   reg               early_hit;
@@ -108,14 +139,27 @@ module bhn_xfer #(
   wire              read_beat = snd_beat_reg || early_hit;
   wire [BEAT_W-1:0] lb_rdata;
   wire              rd_line_done = rd_valid && rd_last;
+  wire              lop_read;
+  wire [ ROW_W-1:0] lop_row;
+  reg  [ ROW_W-1:0] lb_raddr;
+
+  always @(*) begin
+    if (lop_read) begin
+      lb_raddr = lop_row;
+    end else if (lb_read) begin
+      lb_raddr = {snd_id_reg, read_beat};
+    end else begin
+      lb_raddr = {rd_id, 1'b0};
+    end
+  end
 
   bhn_ram_1r1w #(
       .DEPTH(TRACKERS * 2),
       .WIDTH(BEAT_W)
   ) u_line_buffer (
       .clk  (clk),
-      .re   (lb_read || early_read),
-      .raddr(lb_read ? {snd_id_reg, read_beat} : {rd_id, 1'b0}),
+      .re   (lb_read || early_read || lop_read),
+      .raddr(lb_raddr),
       .rdata(lb_rdata),
       .we   (rd_valid),
       .waddr({rd_id, rd_last}),
@@ -155,17 +199,37 @@ module bhn_xfer #(
   reg                            pend_beat_reg;
   reg                            out_item;
   reg                            out_room;
+  reg                            out_room_two;
+  wire                           lop_item;
+  wire                           lop_new;
+  wire                           lop_needs_room;
+  wire                           lop_mid;
+  reg                            lop_grant;
+  reg                            lop_turn_reg;
+  reg                            seq_start;
 
   // A send taken in the cycle of the early read finds its first beat on the
   // read data, so it goes out now and the sequencer reads the second beat.
   // Room is counted with the beat in flight so the output FIFO never
   // overflows.
+  //
+  // Sends and line operations take the read port one line at a time, so
+  // the two beats of each CompData enter the queue back to back. The line
+  // in progress keeps the port, and a new line alternates between the two
+  // when both wait. A waiting atomic with the turn holds off new sends until
+  // the queue has room for both of its beats.
   always @(*) begin
-    early_hit  = snd_new_reg && early_valid_reg && (snd_id_reg == early_id_reg);
-    out_item   = pend_valid_reg || early_hit;
-    out_room   = ({1'b0, out_count} + out_item < OUT_DEPTH);
-    lb_read    = snd_valid_reg && out_room;
-    early_read = rd_line_done && !lb_read && out_room;
+    early_hit = snd_new_reg && early_valid_reg && (snd_id_reg == early_id_reg);
+    out_item = pend_valid_reg || early_hit || lop_item;
+    out_room = ({1'b0, out_count} + out_item < OUT_DEPTH);
+    out_room_two = ({1'b0, out_count} + out_item + 1'b1 < OUT_DEPTH);
+    lop_grant = lop_new && (!lop_needs_room || out_room_two) &&
+        !(snd_valid_reg && read_beat && out_room) &&
+        (lop_turn_reg || !(snd_valid_reg && !read_beat && out_room));
+    seq_start = snd_valid_reg && !read_beat && out_room && !lop_mid && !lop_grant &&
+        !(lop_new && lop_turn_reg);
+    lb_read = (snd_valid_reg && read_beat && out_room && !lop_mid) || seq_start;
+    early_read = rd_line_done && !lb_read && !lop_read && out_room;
   end
 
   wire snd_take = snd_valid && snd_ready;
@@ -179,7 +243,13 @@ module bhn_xfer #(
       snd_beat_reg    <= 1'b0;
       early_valid_reg <= 1'b0;
       pend_valid_reg  <= 1'b0;
+      lop_turn_reg    <= 1'b0;
     end else begin
+      if (seq_start && lop_new) begin
+        lop_turn_reg <= 1'b1;
+      end else if (lop_grant) begin
+        lop_turn_reg <= 1'b0;
+      end
       snd_new_reg     <= snd_take;
       early_valid_reg <= early_read;
       pend_valid_reg  <= lb_read;
@@ -218,7 +288,8 @@ module bhn_xfer #(
   // ==========================================================================
   // CompData flit
   // ==========================================================================
-  reg [DAT_W-1:0] send_flit;
+  reg  [DAT_W-1:0] send_flit;
+  wire [DAT_W-1:0] lop_flit;
 
   always @(*) begin
     send_flit              = {DAT_W{1'b0}};
@@ -237,6 +308,9 @@ module bhn_xfer #(
       send_flit[`BHN_DAT_STATE]  = pend_state_reg;
     end
     send_flit[`BHN_DAT_DATA] = lb_rdata;
+    if (lop_item) begin
+      send_flit = lop_flit;
+    end
   end
 
   // ==========================================================================
@@ -330,6 +404,7 @@ module bhn_xfer #(
   wire [`BHN_DAT_OP_W-1:0] din_op = din_flit_reg[`BHN_DAT_OP];
   wire [TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
   wire din_beat = din_flit_reg[`BHN_DAT_BEAT];
+  wire [BEAT_W-1:0] din_data = din_flit_reg[`BHN_DAT_DATA];
   wire [NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
   wire din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) || (din_op == `BHN_DAT_SNP_DATA);
 
@@ -337,6 +412,7 @@ module bhn_xfer #(
   // Steering table
   // ==========================================================================
   reg [STEER_N-1:0] st_valid_reg;
+  reg [STEER_N-1:0] st_opnd_reg;
   reg [STEER_N-1:0] st_beat0_reg;
   reg [STEER_N-1:0] st_beat1_reg;
   reg [WBB_W-1:0] st_wbl_reg[0:STEER_N-1];
@@ -350,6 +426,7 @@ module bhn_xfer #(
   end
 
   wire din_steered = |(din_sel_reg & st_valid_reg);
+  wire din_opnd = |(din_sel_reg & st_opnd_reg);
   wire din_seen = |(din_sel_reg & (din_beat ? st_beat1_reg : st_beat0_reg));
   wire din_other = |(din_sel_reg & (din_beat ? st_beat0_reg : st_beat1_reg));
   wire din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
@@ -360,6 +437,7 @@ module bhn_xfer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       st_valid_reg <= {STEER_N{1'b0}};
+      st_opnd_reg  <= {STEER_N{1'b0}};
       st_beat0_reg <= {STEER_N{1'b0}};
       st_beat1_reg <= {STEER_N{1'b0}};
     end else begin
@@ -367,6 +445,7 @@ module bhn_xfer #(
         if (trk_steer_sel[i] || evb_steer_sel[i]) begin
           // new steering
           st_valid_reg[i] <= 1'b1;
+          st_opnd_reg[i]  <= trk_steer_sel[i] && trk_steer_opnd;
           st_beat0_reg[i] <= 1'b0;
           st_beat1_reg[i] <= 1'b0;
         end else if (din_hit_vec[i] && din_last) begin
@@ -382,8 +461,9 @@ module bhn_xfer #(
           if (din_hit_vec[i] && !din_beat) begin
             st_beat0_reg[i] <= 1'b1;
           end
-          if ((trk_wbl_rel_valid && (st_wbl_reg[i] == trk_wbl_rel_idx)) ||
-              (evb_wbl_rel_valid && (st_wbl_reg[i] == evb_wbl_rel_idx))) begin
+          // An operand entry holds no line, so a release never matches it.
+          if (!st_opnd_reg[i] && ((trk_wbl_rel_valid && (st_wbl_reg[i] == trk_wbl_rel_idx)) ||
+              (evb_wbl_rel_valid && (st_wbl_reg[i] == evb_wbl_rel_idx)))) begin
             st_valid_reg[i] <= 1'b0;
           end
         end
@@ -402,17 +482,33 @@ module bhn_xfer #(
     end
   end
 
-  assign wbw_valid = din_hit;
-  assign wbw_idx   = din_wbl;
-  assign wbw_beat  = din_beat;
-  assign wbw_data  = din_flit_reg[`BHN_DAT_DATA];
+  // ==========================================================================
+  // Write-back line and operand writes
+  // ==========================================================================
+  // Beat 0 of an operand carries bytes 0 to 15, and beat 1 is dropped.
+  wire              din_wbw = din_hit && !din_opnd;
+  wire              opnd_we = din_hit && din_opnd && !din_beat;
+  wire [ TRK_W-1:0] opnd_waddr = din_tag[TRK_W-1:0];
+  wire              lop_wbw_valid;
+  wire [ WBB_W-1:0] lop_wbw_idx;
+  wire              lop_wbw_beat;
+  wire [BEAT_W-1:0] lop_wbw_data;
+
+  assign wbw_valid = din_wbw || lop_wbw_valid;
+  assign wbw_idx   = din_wbw ? din_wbl : lop_wbw_idx;
+  assign wbw_beat  = din_wbw ? din_beat : lop_wbw_beat;
+  assign wbw_data  = din_wbw ? din_data : lop_wbw_data;
 
   // ==========================================================================
   // Line completion
   // ==========================================================================
-  reg             done_valid_reg;
-  reg [TAG_W-1:0] done_tag_reg;
-  reg [WBB_W-1:0] done_wbl_reg;
+  reg              done_valid_reg;
+  reg              done_opnd_reg;
+  reg  [TAG_W-1:0] done_tag_reg;
+  reg  [WBB_W-1:0] done_wbl_reg;
+  wire             din_commit = done_valid_reg && !done_opnd_reg;
+  wire             lop_commit_valid;
+  wire [WBB_W-1:0] lop_commit_idx;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -424,15 +520,71 @@ module bhn_xfer #(
 
   always @(posedge clk) begin
     if (din_last) begin
-      done_tag_reg <= din_tag;
-      done_wbl_reg <= din_wbl;
+      done_opnd_reg <= din_opnd;
+      done_tag_reg  <= din_tag;
+      done_wbl_reg  <= din_wbl;
     end
   end
 
   assign dat_done_valid   = done_valid_reg;
   assign dat_done_tag     = done_tag_reg;
-  assign wbl_commit_valid = done_valid_reg;
-  assign wbl_commit_idx   = done_wbl_reg;
+  assign wbl_commit_valid = din_commit || lop_commit_valid;
+  assign wbl_commit_idx   = din_commit ? done_wbl_reg : lop_commit_idx;
+
+  // ==========================================================================
+  // Line operations
+  // ==========================================================================
+  bhn_xfer_lineop #(
+      .NUM_CORES  (NUM_CORES),
+      .TRACKERS   (TRACKERS),
+      .WBB_LINES  (WBB_LINES),
+      .DMA_ENTRIES(DMA_ENTRIES)
+  ) u_lineop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lop_valid     (lop_valid),
+      .lop_ready     (lop_ready),
+      .lop_id        (lop_id),
+      .lop_kind      (lop_kind),
+      .lop_err       (lop_err),
+      .lop_aop       (lop_aop),
+      .lop_word      (lop_word),
+      .lop_node      (lop_node),
+      .lop_tag       (lop_tag),
+      .lop_wbl       (lop_wbl),
+      .lop_done_valid(lop_done_valid),
+      .lop_done_id   (lop_done_id),
+      .opnd_we       (opnd_we),
+      .opnd_waddr    (opnd_waddr),
+      .opnd_wdata    (din_data[127:0]),
+      .slot_new      (lop_new),
+      .slot_room     (lop_needs_room),
+      .slot_mid      (lop_mid),
+      .slot_grant    (lop_grant),
+      .slot_read     (lop_read),
+      .slot_row      (lop_row),
+      .lb_rdata      (lb_rdata),
+      .item_valid    (lop_item),
+      .item_flit     (lop_flit),
+      .wbw_busy      (din_wbw),
+      .wbw_valid     (lop_wbw_valid),
+      .wbw_idx       (lop_wbw_idx),
+      .wbw_beat      (lop_wbw_beat),
+      .wbw_data      (lop_wbw_data),
+      .commit_busy   (din_commit),
+      .commit_valid  (lop_commit_valid),
+      .commit_idx    (lop_commit_idx),
+      .dma_wd_entry  (dma_wd_entry),
+      .dma_wd_data   (dma_wd_data),
+      .dma_wd_strb   (dma_wd_strb),
+      .dma_rd_valid  (dma_rd_valid),
+      .dma_rd_entry  (dma_rd_entry),
+      .dma_rd_beat   (dma_rd_beat),
+      .dma_rd_data   (dma_rd_data),
+      .dma_end_valid (dma_end_valid),
+      .dma_end_entry (dma_end_entry),
+      .dma_end_err   (dma_end_err)
+  );
 
   // ==========================================================================
   // Error events

@@ -10,6 +10,8 @@ rtl/bhn_tracker_arb.v
 rtl/bhn_mem_read.v
 rtl/bhn_mem_write.v
 rtl/bhn_mem_port.v
+rtl/bhn_atomic_alu.v
+rtl/bhn_xfer_lineop.v
 rtl/bhn_xfer.v
 rtl/bhn_evict_buffer.v
 rtl/bhn_popcount.v
