@@ -14,7 +14,8 @@ module bhn_tracker #(
     parameter WBB_LINES     = 16,
     parameter DIR_BANKS     = 8,
     parameter GRANT_COUNT_W = 8,
-    parameter RETRY_DEPTH   = 4
+    parameter RETRY_DEPTH   = 4,
+    parameter DMA_ENTRIES   = 4
 ) (
     input  wire                                                     clk,
     input  wire                                                     rst_n,
@@ -32,6 +33,12 @@ module bhn_tracker #(
     input  wire                                                     crt_valid,
     output wire                                                     crt_ready,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
+    input  wire                                                     dma_req_valid,
+    output wire                                                     dma_req_ready,
+    input  wire                                                     dma_req_write,
+    input  wire                                                     dma_req_full,
+    input  wire [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
+    input  wire [                                  `BHN_ADDR_W-1:0] dma_req_addr,
     input  wire                                                     cack_valid,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
     input  wire [                                  `BHN_LINE_W-1:0] cack_line,
@@ -126,6 +133,7 @@ module bhn_tracker #(
     output wire                                                     wbl_rel_valid,
     output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_rel_idx,
     output wire                                                     steer_valid,
+    output wire                                                     steer_opnd,
     output wire [                                   `BHN_TAG_W-1:0] steer_tag,
     output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] steer_wbl,
     output wire [                                  `BHN_LINE_W-1:0] steer_line,
@@ -140,6 +148,18 @@ module bhn_tracker #(
     output wire [                                `BHN_STATUS_W-1:0] snd_status,
     input  wire                                                     snd_done_valid,
     input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_done_id,
+    output wire                                                     lop_valid,
+    input  wire                                                     lop_ready,
+    output wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] lop_id,
+    output wire [                                              1:0] lop_kind,
+    output wire                                                     lop_err,
+    output wire [                                              2:0] lop_aop,
+    output wire [                                              2:0] lop_word,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] lop_node,
+    output wire [                                   `BHN_TAG_W-1:0] lop_tag,
+    output wire [    ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] lop_wbl,
+    input  wire                                                     lop_done_valid,
+    input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] lop_done_id,
     // ------------------------------------------------------------------------
     // Error log and counters
     // ------------------------------------------------------------------------
@@ -187,10 +207,14 @@ module bhn_tracker #(
   wire [       CORE_W*TRACKERS-1:0] ent_src;
   wire [   `BHN_TAG_W*TRACKERS-1:0] ent_tag;
   wire [  `BHN_ADDR_W*TRACKERS-1:0] ent_addr;
+  wire [            3*TRACKERS-1:0] ent_aop;
   wire [       LINE_W*TRACKERS-1:0] ent_line;
   wire [              TRACKERS-1:0] ent_req_iss;
   wire [              TRACKERS-1:0] ent_req_mrd;
   wire [              TRACKERS-1:0] ent_req_wbl;
+  wire [              TRACKERS-1:0] ent_wbl_steer;
+  wire [              TRACKERS-1:0] ent_req_opnd;
+  wire [              TRACKERS-1:0] ent_req_lop;
   wire [              TRACKERS-1:0] ent_req_snp;
   wire [              TRACKERS-1:0] ent_req_snd;
   wire [              TRACKERS-1:0] ent_want_snd;
@@ -209,6 +233,7 @@ module bhn_tracker #(
   wire [    NUM_CORES*TRACKERS-1:0] ent_snp_tgt;
   wire [ `BHN_STATE_W*TRACKERS-1:0] ent_grant_state;
   wire [              TRACKERS-1:0] ent_rd_err;
+  wire [              TRACKERS-1:0] ent_op_err;
   wire [`BHN_RSP_OP_W*TRACKERS-1:0] ent_rsp_op;
   wire [`BHN_STATUS_W*TRACKERS-1:0] ent_rsp_status;
   wire [ `BHN_STATE_W*TRACKERS-1:0] ent_rsp_state;
@@ -222,6 +247,7 @@ module bhn_tracker #(
   wire [                CORE_W-1:0] alloc_src;
   wire [            `BHN_TAG_W-1:0] alloc_tag;
   wire [           `BHN_ADDR_W-1:0] alloc_addr;
+  wire [                       2:0] alloc_aop;
   wire                              ans_valid;
   wire                              ans_pop;
   wire [         `BHN_RSP_OP_W-1:0] ans_op;
@@ -253,6 +279,12 @@ module bhn_tracker #(
   wire                              gq_head_valid;
   wire [         GRANT_COUNT_W-1:0] gq_head_count;
   wire                              gq_owe_saturated;
+  wire                              gq_head_dma;
+  wire                              dma_take;
+  wire                              dma_refuse;
+  wire                              dma_owe;
+  wire                              dma_queued;
+  wire                              dma_reserved;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -262,7 +294,8 @@ module bhn_tracker #(
       .TRACKERS     (TRACKERS),
       .RQ_ENTRIES   (RQ_ENTRIES),
       .GRANT_COUNT_W(GRANT_COUNT_W),
-      .RETRY_DEPTH  (RETRY_DEPTH)
+      .RETRY_DEPTH  (RETRY_DEPTH),
+      .DMA_ENTRIES  (DMA_ENTRIES)
   ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -274,6 +307,12 @@ module bhn_tracker #(
       .trk_req_addr     (trk_req_addr),
       .trk_req_granted  (trk_req_granted),
       .trk_req_atomic_op(trk_req_atomic_op),
+      .dma_req_valid    (dma_req_valid),
+      .dma_req_ready    (dma_req_ready),
+      .dma_req_write    (dma_req_write),
+      .dma_req_full     (dma_req_full),
+      .dma_req_entry    (dma_req_entry),
+      .dma_req_addr     (dma_req_addr),
       .crt_valid        (crt_valid),
       .crt_ready        (crt_ready),
       .crt_src          (crt_src),
@@ -287,6 +326,7 @@ module bhn_tracker #(
       .alloc_src        (alloc_src),
       .alloc_tag        (alloc_tag),
       .alloc_addr       (alloc_addr),
+      .alloc_aop        (alloc_aop),
       .ans_valid        (ans_valid),
       .ans_pop          (ans_pop),
       .ans_op           (ans_op),
@@ -313,7 +353,13 @@ module bhn_tracker #(
       .rq_full          (rq_full),
       .gq_head_valid    (gq_head_valid),
       .gq_head_count    (gq_head_count),
-      .gq_owe_saturated (gq_owe_saturated)
+      .gq_owe_saturated (gq_owe_saturated),
+      .gq_head_dma      (gq_head_dma),
+      .dma_take         (dma_take),
+      .dma_refuse       (dma_refuse),
+      .dma_owe          (dma_owe),
+      .dma_queued       (dma_queued),
+      .dma_reserved     (dma_reserved)
   );
 
   // ==========================================================================
@@ -359,6 +405,7 @@ module bhn_tracker #(
   reg     [TRACKERS-1:0] snp_done_vec;
   reg     [TRACKERS-1:0] snd_done_vec;
   reg     [TRACKERS-1:0] dat_done_vec;
+  reg     [TRACKERS-1:0] lop_done_vec;
 
   // A refused upgrade or registration and a transactional request that
   // lost its conflict come back with status FAIL, which ends them as a
@@ -374,6 +421,7 @@ module bhn_tracker #(
       snp_done_vec[i] = snp_done_valid && (snp_done_id == i[TRK_W-1:0]);
       snd_done_vec[i] = snd_done_valid && (snd_done_id == i[TRK_W-1:0]);
       dat_done_vec[i] = dat_done_valid && (dat_done_tag == i[`BHN_TAG_W-1:0]);
+      lop_done_vec[i] = lop_done_valid && (lop_done_id == i[TRK_W-1:0]);
     end
   end
 
@@ -385,6 +433,8 @@ module bhn_tracker #(
   wire [TRACKERS-1:0] wbl_grant_vec;
   wire [TRACKERS-1:0] snp_grant_vec;
   wire [TRACKERS-1:0] snd_grant_vec;
+  wire [TRACKERS-1:0] opnd_grant_vec;
+  wire [TRACKERS-1:0] lop_grant_vec;
   wire [TRACKERS-1:0] rsp_grant_vec;
   wire [TRACKERS-1:0] ret_grant_vec;
   wire                ret_to_ack;
@@ -418,6 +468,7 @@ module bhn_tracker #(
           .alloc_src     (alloc_src),
           .alloc_tag     (alloc_tag),
           .alloc_addr    (alloc_addr),
+          .alloc_aop     (alloc_aop),
           .cam_park      (cam_park),
           .cam_wait_kind (cam_wait_kind),
           .cam_wait_id   (cam_wait_id),
@@ -459,6 +510,9 @@ module bhn_tracker #(
           .snp_done_dirty(snp_done_dirty),
           .snd_grant     (snd_grant_vec[g]),
           .snd_done_hit  (snd_done_vec[g]),
+          .opnd_grant    (opnd_grant_vec[g]),
+          .lop_grant     (lop_grant_vec[g]),
+          .lop_done_hit  (lop_done_vec[g]),
           .rsp_grant     (rsp_grant_vec[g]),
           .dat_done_hit  (dat_done_vec[g]),
           .ret_grant     (ret_grant_vec[g]),
@@ -478,13 +532,17 @@ module bhn_tracker #(
           .req_src       (ent_src[g*CORE_W+:CORE_W]),
           .req_tag       (ent_tag[g*`BHN_TAG_W+:`BHN_TAG_W]),
           .req_addr      (ent_addr[g*`BHN_ADDR_W+:`BHN_ADDR_W]),
+          .req_aop       (ent_aop[g*3+:3]),
           .req_iss       (ent_req_iss[g]),
           .req_mrd       (ent_req_mrd[g]),
           .req_wbl       (ent_req_wbl[g]),
+          .wbl_steer     (ent_wbl_steer[g]),
           .req_snp       (ent_req_snp[g]),
           .req_snd       (ent_req_snd[g]),
           .want_snd      (ent_want_snd[g]),
           .req_rsp       (ent_req_rsp[g]),
+          .req_opnd      (ent_req_opnd[g]),
+          .req_lop       (ent_req_lop[g]),
           .req_ret       (ent_req_ret[g]),
           .to_ack        (ent_to_ack[g]),
           .evb_hold_valid(ent_evb_hold_valid[g]),
@@ -499,6 +557,7 @@ module bhn_tracker #(
           .snp_tgt       (ent_snp_tgt[g*NUM_CORES+:NUM_CORES]),
           .grant_state   (ent_grant_state[g*`BHN_STATE_W+:`BHN_STATE_W]),
           .rd_err        (ent_rd_err[g]),
+          .op_err        (ent_op_err[g]),
           .rsp_op        (ent_rsp_op[g*`BHN_RSP_OP_W+:`BHN_RSP_OP_W]),
           .rsp_status    (ent_rsp_status[g*`BHN_STATUS_W+:`BHN_STATUS_W]),
           .rsp_state     (ent_rsp_state[g*`BHN_STATE_W+:`BHN_STATE_W])
@@ -555,6 +614,11 @@ module bhn_tracker #(
       .ent_req_snp     (ent_req_snp),
       .ent_req_snd     (ent_req_snd),
       .ent_want_snd    (ent_want_snd),
+      .ent_wbl_steer   (ent_wbl_steer),
+      .ent_req_opnd    (ent_req_opnd),
+      .ent_req_lop     (ent_req_lop),
+      .ent_class       (ent_class),
+      .ent_aop         (ent_aop),
       .ent_line        (ent_line),
       .ent_addr        (ent_addr),
       .ent_src         (ent_src),
@@ -565,10 +629,13 @@ module bhn_tracker #(
       .ent_wbl         (ent_wbl),
       .ent_grant_state (ent_grant_state),
       .ent_rd_err      (ent_rd_err),
+      .ent_op_err      (ent_op_err),
       .mrd_grant_vec   (mrd_grant_vec),
       .wbl_grant_vec   (wbl_grant_vec),
       .snp_grant_vec   (snp_grant_vec),
       .snd_grant_vec   (snd_grant_vec),
+      .opnd_grant_vec  (opnd_grant_vec),
+      .lop_grant_vec   (lop_grant_vec),
       .mrd_done_vec    (mrd_done_vec),
       .snp_done_vec    (snp_done_vec),
       .snp_done_valid  (snp_done_valid),
@@ -584,6 +651,7 @@ module bhn_tracker #(
       .wbl_rel_valid   (wbl_rel_valid),
       .wbl_rel_idx     (wbl_rel_idx),
       .steer_valid     (steer_valid),
+      .steer_opnd      (steer_opnd),
       .steer_tag       (steer_tag),
       .steer_wbl       (steer_wbl),
       .steer_line      (steer_line),
@@ -602,7 +670,17 @@ module bhn_tracker #(
       .snd_node        (snd_node),
       .snd_tag         (snd_tag),
       .snd_state       (snd_state),
-      .snd_status      (snd_status)
+      .snd_status      (snd_status),
+      .lop_valid       (lop_valid),
+      .lop_ready       (lop_ready),
+      .lop_id          (lop_id),
+      .lop_kind        (lop_kind),
+      .lop_err         (lop_err),
+      .lop_aop         (lop_aop),
+      .lop_word        (lop_word),
+      .lop_node        (lop_node),
+      .lop_tag         (lop_tag),
+      .lop_wbl         (lop_wbl)
   );
 
   // ==========================================================================

@@ -8,68 +8,86 @@ module bhn_tracker_alloc #(
     parameter TRACKERS      = 64,
     parameter RQ_ENTRIES    = 64,
     parameter GRANT_COUNT_W = 8,
-    parameter RETRY_DEPTH   = 4
+    parameter RETRY_DEPTH   = 4,
+    parameter DMA_ENTRIES   = 4
 ) (
-    input  wire                                                 clk,
-    input  wire                                                 rst_n,
+    input  wire                                                     clk,
+    input  wire                                                     rst_n,
     // requests and credit returns
-    input  wire                                                 trk_req_valid,
-    output wire                                                 trk_req_ready,
-    input  wire [                                `BHN_RC_W-1:0] trk_req_class,
-    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
-    input  wire [                               `BHN_TAG_W-1:0] trk_req_tag,
-    input  wire [                              `BHN_ADDR_W-1:0] trk_req_addr,
-    input  wire                                                 trk_req_granted,
-    input  wire [                                          2:0] trk_req_atomic_op,
-    input  wire                                                 crt_valid,
-    output wire                                                 crt_ready,
-    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
+    input  wire                                                     trk_req_valid,
+    output wire                                                     trk_req_ready,
+    input  wire [                                    `BHN_RC_W-1:0] trk_req_class,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
+    input  wire [                                   `BHN_TAG_W-1:0] trk_req_tag,
+    input  wire [                                  `BHN_ADDR_W-1:0] trk_req_addr,
+    input  wire                                                     trk_req_granted,
+    input  wire [                                              2:0] trk_req_atomic_op,
+    input  wire                                                     dma_req_valid,
+    output wire                                                     dma_req_ready,
+    input  wire                                                     dma_req_write,
+    input  wire                                                     dma_req_full,
+    input  wire [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
+    input  wire [                                  `BHN_ADDR_W-1:0] dma_req_addr,
+    input  wire                                                     crt_valid,
+    output wire                                                     crt_ready,
+    input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] crt_src,
     // an error event of that kind still waits to be logged
-    input  wire                                                 req_err_busy,
-    input  wire                                                 crt_err_busy,
+    input  wire                                                     req_err_busy,
+    input  wire                                                     crt_err_busy,
     // entries
-    input  wire [                                 TRACKERS-1:0] ent_valid,
-    input  wire                                                 ret_fire,
-    output wire                                                 alloc_fire,
-    output reg  [                                 TRACKERS-1:0] alloc_vec,
-    output wire [                                `BHN_RC_W-1:0] alloc_class,
-    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
-    output wire [                               `BHN_TAG_W-1:0] alloc_tag,
-    output wire [                              `BHN_ADDR_W-1:0] alloc_addr,
+    input  wire [                                     TRACKERS-1:0] ent_valid,
+    input  wire                                                     ret_fire,
+    output wire                                                     alloc_fire,
+    output reg  [                                     TRACKERS-1:0] alloc_vec,
+    output wire [                                    `BHN_RC_W-1:0] alloc_class,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
+    output wire [                                   `BHN_TAG_W-1:0] alloc_tag,
+    output wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
+    output wire [                                              2:0] alloc_aop,
     // answers without a tracker
-    output wire                                                 ans_valid,
-    input  wire                                                 ans_pop,
-    output wire [                            `BHN_RSP_OP_W-1:0] ans_op,
-    output wire [                            `BHN_STATUS_W-1:0] ans_status,
-    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ans_src,
-    output wire [                               `BHN_TAG_W-1:0] ans_tag,
-    output wire [                              `BHN_ADDR_W-1:0] ans_addr,
+    output wire                                                     ans_valid,
+    input  wire                                                     ans_pop,
+    output wire [                                `BHN_RSP_OP_W-1:0] ans_op,
+    output wire [                                `BHN_STATUS_W-1:0] ans_status,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ans_src,
+    output wire [                                   `BHN_TAG_W-1:0] ans_tag,
+    output wire [                                  `BHN_ADDR_W-1:0] ans_addr,
     // credit grants
-    output wire                                                 grant_valid,
-    input  wire                                                 grant_pop,
-    output wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] grant_core,
+    output wire                                                     grant_valid,
+    input  wire                                                     grant_pop,
+    output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] grant_core,
     // errors and counters
-    output wire                                                 req_error,
-    output wire [                                          3:0] req_error_code,
-    output wire                                                 crt_error,
-    output wire                                                 cnt_retry,
+    output wire                                                     req_error,
+    output wire [                                              3:0] req_error_code,
+    output wire                                                     crt_error,
+    output wire                                                     cnt_retry,
     // state for the bound checker
-    output wire [        $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] free_count,
-    output wire [        $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] res_total,
-    output wire [                   $clog2(RQ_ENTRIES + 1)-1:0] queue_count,
-    output wire                                                 queue_push,
-    output wire                                                 queue_pop,
-    output wire                                                 queue_full,
-    output wire                                                 retry,
-    output wire                                                 open_to_all,
-    output wire                                                 answer,
-    output wire                                                 rq_full,
-    output wire                                                 gq_head_valid,
-    output wire [                            GRANT_COUNT_W-1:0] gq_head_count,
-    output wire                                                 gq_owe_saturated
+    output wire [            $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] free_count,
+    output wire [            $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] res_total,
+    output wire [                       $clog2(RQ_ENTRIES + 1)-1:0] queue_count,
+    output wire                                                     queue_push,
+    output wire                                                     queue_pop,
+    output wire                                                     queue_full,
+    output wire                                                     retry,
+    output wire                                                     open_to_all,
+    output wire                                                     answer,
+    output wire                                                     rq_full,
+    output wire                                                     gq_head_valid,
+    output wire [                                GRANT_COUNT_W-1:0] gq_head_count,
+    output wire                                                     gq_owe_saturated,
+    output wire                                                     gq_head_dma,
+    output wire                                                     dma_take,
+    output wire                                                     dma_refuse,
+    output wire                                                     dma_owe,
+    output wire                                                     dma_queued,
+    output wire                                                     dma_reserved
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
+  localparam PLACE_W = $clog2(NUM_CORES + 1);
+  localparam integer DMA_INDEX = NUM_CORES;
+  localparam [PLACE_W-1:0] DMA_PLACE = DMA_INDEX[PLACE_W-1:0];
   localparam PREFIX_STEPS = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam RES_W = $clog2(TRACKERS + RQ_ENTRIES + 1);
   localparam integer PLACE_TOTAL = TRACKERS + RQ_ENTRIES;
@@ -81,17 +99,14 @@ module bhn_tracker_alloc #(
   localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
   localparam RQ_CNT_W = $clog2(RETRY_DEPTH + 2);
 
-  // Request queue entry, low bits first: address, tag, source, class, atomic
-  // operation, then five bits kept for the DMA port (a flag and its own
-  // transaction index), which is not built and writes zero.
-  localparam DMA_W = 5;
+  // Request queue entry, low bits first: address, tag, source, class and
+  // atomic operation. A DMA request names its entry in the tag.
   localparam Q_ADDR = 0;
   localparam Q_TAG = Q_ADDR + `BHN_ADDR_W;
   localparam Q_SRC = Q_TAG + `BHN_TAG_W;
   localparam Q_CLASS = Q_SRC + CORE_W;
   localparam Q_ATOMIC = Q_CLASS + `BHN_RC_W;
-  localparam Q_DMA = Q_ATOMIC + 3;
-  localparam Q_W = Q_DMA + DMA_W;
+  localparam Q_W = Q_ATOMIC + 3;
 
   reg     [        RES_W-1:0] place_free_reg;
   reg     [        RES_W-1:0] res_total_reg;
@@ -112,11 +127,29 @@ module bhn_tracker_alloc #(
   reg     [              1:0] total_step;
   reg     [        RES_W-1:0] res_count_reg       [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
+  reg                         owe_core_reg;
+  reg                         owe_valid_reg;
+  reg     [      PLACE_W-1:0] owe_place_reg;
+  reg                         dma_turn_reg;
+  reg                         dma_owe_reg;
+  reg                         dma_queued_reg;
+  reg                         dma_res_reg;
   reg                         cnt_retry_reg;
   reg     [     TRACKERS-1:0] free_below;
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
   reg     [`BHN_STATUS_W-1:0] answer_status;
   wire                        accept;
+  wire                        dma_room;
+  wire                        dma_go;
+  wire                        dma_use;
+  wire                        dma_grant;
+  wire                        admit_any;
+  wire    [          Q_W-1:0] new_request;
+  wire    [          Q_W-1:0] dma_request;
+  wire    [          Q_W-1:0] core_request;
+  wire    [          Q_W-1:0] alloc_entry;
+  reg     [   `BHN_TAG_W-1:0] dma_tag;
+  reg     [    `BHN_RC_W-1:0] dma_class;
   wire                        admit;
   wire                        direct;
   wire                        tracker_free;
@@ -130,7 +163,7 @@ module bhn_tracker_alloc #(
   wire                        crt_take;
   wire                        crt_use;
   wire                        gq_empty;
-  wire    [       CORE_W-1:0] gq_head_place;
+  wire    [      PLACE_W-1:0] gq_head_place;
   wire                        grant_fire;
   wire                        gf_full;
   wire                        gf_empty;
@@ -150,19 +183,73 @@ module bhn_tracker_alloc #(
       (trk_req_class == `BHN_RC_READ_UNIQUE) || (trk_req_class == `BHN_RC_UPGRADE) ||
       (trk_req_class == `BHN_RC_WRITE_BACK) || (trk_req_class == `BHN_RC_WRITE_CLEAN) ||
       (trk_req_class == `BHN_RC_TX_READ_SH) || (trk_req_class == `BHN_RC_TX_READ_UN) ||
-      (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE);
+      (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE) ||
+      (trk_req_class == `BHN_RC_ATOMIC);
   assign unreserved_free = unreserved_free_reg;
   assign holds_grant = res_held_reg[trk_req_src];
   assign accept = trk_req_valid && trk_req_ready;
-  assign trk_req_ready = !rq_full && !req_err_busy;
+  assign trk_req_ready = !rq_full && !req_err_busy && !dma_go;
 
-  assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}});
+  assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}}) &&
+      !dma_owe_reg && !dma_queued_reg;
   assign admit = accept && supported && (trk_req_granted ? holds_grant : open_to_all);
   assign use_reservation = accept && trk_req_granted && holds_grant;
   assign retry = accept && supported && !trk_req_granted && !open_to_all;
   assign req_error = accept && (!supported || (trk_req_granted && !holds_grant));
   assign req_error_code = supported ? `BHN_ERR_BAD_CREDIT : `BHN_ERR_NOT_SUPPORT;
   assign answer = accept && !admit;
+
+  // ==========================================================================
+  // DMA requests
+  // ==========================================================================
+  // The DMA port takes a place like a core request without a grant. When
+  // it finds none it joins the grant queue as place NUM_CORES, at most once,
+  // and its held request is taken with the reservation made for it.
+  // A DMA request is looked at from its second cycle on, and REQ may go in
+  // its first, so the two take turns when both wait. The choice therefore
+  // comes from registers alone and stays off both valids, which feed the
+  // hazard search through the allocation fields. A DMA request that finds
+  // no place never holds up REQ.
+  assign dma_room = dma_res_reg || open_to_all;
+  assign dma_go = dma_turn_reg && dma_room;
+  assign dma_req_ready = dma_go;
+  assign dma_take = dma_req_valid && dma_go;
+  assign dma_refuse = dma_req_valid && dma_turn_reg && !dma_room;
+  assign dma_owe = dma_owe_reg && !retry_sent;
+  assign dma_use = dma_take && dma_res_reg;
+  assign admit_any = admit || dma_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_turn_reg   <= 1'b0;
+      dma_owe_reg    <= 1'b0;
+      dma_queued_reg <= 1'b0;
+      dma_res_reg    <= 1'b0;
+    end else begin
+      dma_turn_reg <= dma_req_valid && !dma_take;
+      if (dma_owe) begin
+        dma_owe_reg <= 1'b0;
+      end else if (dma_refuse && !dma_queued_reg) begin
+        dma_owe_reg <= 1'b1;
+      end
+      if (dma_owe) begin
+        dma_queued_reg <= 1'b1;
+      end else if (dma_grant) begin
+        dma_queued_reg <= 1'b0;
+      end
+      if (dma_grant) begin
+        dma_res_reg <= 1'b1;
+      end else if (dma_use) begin
+        dma_res_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    dma_tag            = {`BHN_TAG_W{1'b0}};
+    dma_tag[DMA_W-1:0] = dma_req_entry;
+    dma_class          = dma_req_write ? `BHN_RC_DMA_WRITE : `BHN_RC_DMA_READ;
+  end
 
   always @(*) begin
     if (!supported) begin
@@ -186,10 +273,15 @@ module bhn_tracker_alloc #(
   // straight to a tracker only while the queue is empty. Requests therefore
   // reach the trackers in the order they were admitted, one per cycle.
   assign tracker_free = ~&ent_valid;
-  assign queue_pop    = queue_head_valid && tracker_free;
-  assign direct       = admit && !queue_head_valid && tracker_free;
-  assign queue_push   = admit && !direct;
-  assign alloc_fire   = queue_pop || direct;
+  assign queue_pop = queue_head_valid && tracker_free;
+  assign direct = admit_any && !queue_head_valid && tracker_free;
+  assign queue_push = admit_any && !direct;
+  assign alloc_fire = queue_pop || direct;
+
+  // new request: the DMA port's in its turn, the REQ head's otherwise
+  assign dma_request = {{2'b00, dma_req_full}, dma_class, {CORE_W{1'b0}}, dma_tag, dma_req_addr};
+  assign core_request = {trk_req_atomic_op, trk_req_class, trk_req_src, trk_req_tag, trk_req_addr};
+  assign new_request = dma_go ? dma_request : core_request;
 
   bhn_req_queue #(
       .ENTRIES(RQ_ENTRIES),
@@ -198,9 +290,7 @@ module bhn_tracker_alloc #(
       .clk(clk),
       .rst_n(rst_n),
       .push(queue_push),
-      .push_data({
-        {DMA_W{1'b0}}, trk_req_atomic_op, trk_req_class, trk_req_src, trk_req_tag, trk_req_addr
-      }),
+      .push_data(new_request),
       .pop(queue_pop),
       .head_valid(queue_head_valid),
       .head_data(queue_head),
@@ -208,16 +298,16 @@ module bhn_tracker_alloc #(
       .full(queue_full)
   );
 
-  assign alloc_class = queue_head_valid ? queue_head[Q_CLASS+:`BHN_RC_W] : trk_req_class;
-  assign alloc_src   = queue_head_valid ? queue_head[Q_SRC+:CORE_W] : trk_req_src;
-  assign alloc_tag   = queue_head_valid ? queue_head[Q_TAG+:`BHN_TAG_W] : trk_req_tag;
-  assign alloc_addr  = queue_head_valid ? queue_head[Q_ADDR+:`BHN_ADDR_W] : trk_req_addr;
-
-  // The atomic operation and the DMA field ride along unread until far
-  // atomics and the DMA port are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DMA_W+2:0] unused_queue_head = queue_head[Q_ATOMIC+:DMA_W+3];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The three sources are selected in one level, from registers only, so
+  // the REQ fields pass a single gate on their way to the hazard search.
+  assign alloc_entry = ({Q_W{queue_head_valid}} & queue_head) |
+      ({Q_W{!queue_head_valid && dma_go}} & dma_request) |
+      ({Q_W{!queue_head_valid && !dma_go}} & core_request);
+  assign alloc_class = alloc_entry[Q_CLASS+:`BHN_RC_W];
+  assign alloc_src = alloc_entry[Q_SRC+:CORE_W];
+  assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];
+  assign alloc_addr = alloc_entry[Q_ADDR+:`BHN_ADDR_W];
+  assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
   // Lowest free entry, found by a log-depth prefix OR so that the search
   // never becomes a chain across every entry.
@@ -275,21 +365,21 @@ module bhn_tracker_alloc #(
 
   always @(*) begin
     for (c = 0; c < NUM_CORES; c = c + 1) begin
-      res_up[c]        = grant_fire && (gq_head_place == c[CORE_W-1:0]);
+      res_up[c]        = grant_fire && (gq_head_place == c[PLACE_W-1:0]);
       res_use[c]       = use_reservation && (trk_req_src == c[CORE_W-1:0]);
       res_return[c]    = crt_use && (crt_src == c[CORE_W-1:0]);
       res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);
     end
 
     case ({
-      ret_fire, admit
+      ret_fire, admit_any
     })
       2'b10:   place_step = 2'd0;
       2'b01:   place_step = 2'd1;
       default: place_step = 2'd3;
     endcase
 
-    total_step = step_option(grant_fire, use_reservation, crt_use);
+    total_step = step_option(grant_fire, use_reservation || dma_use, crt_use);
   end
 
   // Flags one cycle ahead
@@ -378,34 +468,38 @@ module bhn_tracker_alloc #(
   // retried until the core has joined, to keep their place behind it. No
   // grant is decided while an answer waits to leave, and grants leave ahead
   // of answers, so the order of the two on RSP matches the grant queue.
-  reg              owe_valid_reg;
-  reg [CORE_W-1:0] owe_place_reg;
-
+  // The DMA port joins in a cycle in which no RetryAck leaves. Its owed
+  // place counts as queued from then on, so no request overtakes it.
   always @(posedge clk) begin
     if (!rst_n) begin
+      owe_core_reg  <= 1'b0;
       owe_valid_reg <= 1'b0;
     end else begin
-      owe_valid_reg <= retry_sent;
+      owe_core_reg  <= retry_sent;
+      owe_valid_reg <= retry_sent || dma_owe;
     end
   end
 
   always @(posedge clk) begin
-    owe_place_reg <= ans_src;
+    owe_place_reg <= retry_sent ? {{(PLACE_W - CORE_W) {1'b0}}, ans_src} : DMA_PLACE;
   end
 
-  assign grant_fire = gq_head_valid && unreserved_free && !gf_full && rq_empty;
+  // The DMA port's grant is only a reservation and sends no flit.
+  assign grant_fire  = gq_head_valid && unreserved_free && !gf_full && rq_empty;
+  assign dma_grant   = grant_fire && gq_head_dma;
+  assign gq_head_dma = (gq_head_place == DMA_PLACE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_pending_reg <= {RQ_CNT_W{1'b0}};
     end else begin
       retry_pending_reg <= retry_pending_reg + {{(RQ_CNT_W - 1) {1'b0}}, retry} -
-          {{(RQ_CNT_W - 1) {1'b0}}, owe_valid_reg};
+          {{(RQ_CNT_W - 1) {1'b0}}, owe_core_reg};
     end
   end
 
   bhn_grant_queue #(
-      .PLACES (NUM_CORES),
+      .PLACES (NUM_CORES + 1),
       .COUNT_W(GRANT_COUNT_W)
   ) u_grant_queue (
       .clk          (clk),
@@ -426,8 +520,8 @@ module bhn_tracker_alloc #(
   ) u_grant_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (grant_fire),
-      .push_data(gq_head_place),
+      .push     (grant_fire && !gq_head_dma),
+      .push_data(gq_head_place[CORE_W-1:0]),
       .pop      (grant_pop),
       .head     (grant_core),
       .empty    (gf_empty),
@@ -448,10 +542,12 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign ans_valid   = !rq_empty;
+  assign ans_valid = !rq_empty;
   assign grant_valid = !gf_empty;
-  assign cnt_retry   = cnt_retry_reg;
-  assign free_count  = place_free_reg;
-  assign res_total   = res_total_reg;
+  assign cnt_retry = cnt_retry_reg;
+  assign dma_queued = dma_queued_reg;
+  assign dma_reserved = dma_res_reg;
+  assign free_count = place_free_reg;
+  assign res_total = res_total_reg;
 
 endmodule

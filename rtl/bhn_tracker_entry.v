@@ -20,6 +20,7 @@ module bhn_tracker_entry #(
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
     input  wire [                                   `BHN_TAG_W-1:0] alloc_tag,
     input  wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
+    input  wire [                                              2:0] alloc_aop,
     // hazard search result for the request being allocated
     input  wire                                                     cam_park,
     input  wire [                                              1:0] cam_wait_kind,
@@ -65,6 +66,9 @@ module bhn_tracker_entry #(
     input  wire                                                     snp_done_dirty,
     input  wire                                                     snd_grant,
     input  wire                                                     snd_done_hit,
+    input  wire                                                     opnd_grant,
+    input  wire                                                     lop_grant,
+    input  wire                                                     lop_done_hit,
     input  wire                                                     rsp_grant,
     input  wire                                                     dat_done_hit,
     input  wire                                                     ret_grant,
@@ -86,14 +90,18 @@ module bhn_tracker_entry #(
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] req_src,
     output wire [                                   `BHN_TAG_W-1:0] req_tag,
     output wire [                                  `BHN_ADDR_W-1:0] req_addr,
+    output wire [                                              2:0] req_aop,
     // resource requests
     output wire                                                     req_iss,
     output wire                                                     req_mrd,
     output wire                                                     req_wbl,
+    output wire                                                     wbl_steer,
     output wire                                                     req_snp,
     output wire                                                     req_snd,
     output wire                                                     want_snd,
     output wire                                                     req_rsp,
+    output wire                                                     req_opnd,
+    output wire                                                     req_lop,
     output wire                                                     req_ret,
     // retirement
     output wire                                                     to_ack,
@@ -110,6 +118,7 @@ module bhn_tracker_entry #(
     output wire [                                    NUM_CORES-1:0] snp_tgt,
     output wire [                                 `BHN_STATE_W-1:0] grant_state,
     output wire                                                     rd_err,
+    output wire                                                     op_err,
     output wire [                                `BHN_RSP_OP_W-1:0] rsp_op,
     output wire [                                `BHN_STATUS_W-1:0] rsp_status,
     output wire [                                 `BHN_STATE_W-1:0] rsp_state
@@ -125,7 +134,7 @@ module bhn_tracker_entry #(
   // Sequencer states
   // ==========================================================================
   // One-hot, so each resource request is a single flop or a pair of them.
-  localparam STATES = 13;
+  localparam STATES = 18;
   localparam P_IDLE = 0;
   localparam P_PARK = 1;
   localparam P_READY = 2;
@@ -139,6 +148,11 @@ module bhn_tracker_entry #(
   localparam P_RSP = 10;
   localparam P_WDATA = 11;
   localparam P_RETIRE = 12;
+  localparam P_OPND = 13;
+  localparam P_MEM = 14;
+  localparam P_RWBL = 15;
+  localparam P_LOP = 16;
+  localparam P_LOP_WAIT = 17;
 
   localparam [STATES-1:0] S_IDLE = {{(STATES - 1) {1'b0}}, 1'b1} << P_IDLE;
   localparam [STATES-1:0] S_PARK = {{(STATES - 1) {1'b0}}, 1'b1} << P_PARK;
@@ -153,6 +167,11 @@ module bhn_tracker_entry #(
   localparam [STATES-1:0] S_RSP = {{(STATES - 1) {1'b0}}, 1'b1} << P_RSP;
   localparam [STATES-1:0] S_WDATA = {{(STATES - 1) {1'b0}}, 1'b1} << P_WDATA;
   localparam [STATES-1:0] S_RETIRE = {{(STATES - 1) {1'b0}}, 1'b1} << P_RETIRE;
+  localparam [STATES-1:0] S_OPND = {{(STATES - 1) {1'b0}}, 1'b1} << P_OPND;
+  localparam [STATES-1:0] S_MEM = {{(STATES - 1) {1'b0}}, 1'b1} << P_MEM;
+  localparam [STATES-1:0] S_RWBL = {{(STATES - 1) {1'b0}}, 1'b1} << P_RWBL;
+  localparam [STATES-1:0] S_LOP = {{(STATES - 1) {1'b0}}, 1'b1} << P_LOP;
+  localparam [STATES-1:0] S_LOP_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_LOP_WAIT;
 
   localparam [1:0] WAIT_TRK = 2'd0;
   localparam [1:0] WAIT_ACK = 2'd1;
@@ -199,6 +218,7 @@ module bhn_tracker_entry #(
   reg [CORE_W-1:0] src_reg;
   reg [`BHN_TAG_W-1:0] tag_reg;
   reg [`BHN_ADDR_W-1:0] addr_reg;
+  reg [2:0] aop_reg;
   reg [WAY_W-1:0] way_reg;
   reg [WBL_W-1:0] wbl_reg;
   reg need_wbl_reg;
@@ -219,6 +239,27 @@ module bhn_tracker_entry #(
   wire is_dataless = (class_reg == `BHN_RC_UPGRADE) || (class_reg == `BHN_RC_TX_REG_READ) ||
       (class_reg == `BHN_RC_TX_REG_WRITE);
   wire grants_e = (class_reg == `BHN_RC_UPGRADE) || (class_reg == `BHN_RC_TX_REG_WRITE);
+  wire is_atomic = (class_reg == `BHN_RC_ATOMIC);
+  wire is_dma_read = (class_reg == `BHN_RC_DMA_READ);
+  wire is_dma_write = (class_reg == `BHN_RC_DMA_WRITE);
+  wire is_dma = is_dma_read || is_dma_write;
+  wire is_line_op = is_atomic || is_dma;
+
+  // A DMA write carries its full-line flag in the low operation bit.
+  wire full_write = is_dma_write && aop_reg[0];
+  wire op_reads = is_line_op && !full_write;
+
+  // Sequence of a line operation once its snoop, if any, is done
+  reg [STATES-1:0] op_next;
+  always @(*) begin
+    if (is_atomic) begin
+      op_next = S_OPND;
+    end else if (full_write) begin
+      op_next = S_RWBL;
+    end else begin
+      op_next = S_MEM;
+    end
+  end
 
   wire alloc_read = (alloc_class == `BHN_RC_READ_SHARED) ||
       (alloc_class == `BHN_RC_READ_UNIQUE) || (alloc_class == `BHN_RC_TX_READ_SH) ||
@@ -364,6 +405,9 @@ module bhn_tracker_entry #(
               state_next = d3_need_wbl ? S_WBL : S_SNP;
             end else if (is_dataless) begin
               state_next = S_RSP;
+            end else if (is_line_op) begin
+              state_next  = op_next;
+              rd_req_next = op_reads;
             end else begin
               state_next = S_DATA;
               if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg) || shadow_valid_reg) begin
@@ -390,6 +434,11 @@ module bhn_tracker_entry #(
         if (snp_done_hit) begin
           if (is_dataless) begin
             state_next = S_RSP;
+          end else if (is_line_op) begin
+            // An atomic or DMA request reads only now, behind any dirty
+            // data the snoop wrote back.
+            state_next  = op_next;
+            rd_req_next = op_reads;
           end else if (snp_done_fwd) begin
             state_next   = S_RETIRE;
             filled_next  = 1'b1;
@@ -442,6 +491,40 @@ module bhn_tracker_entry #(
 
       state_reg[P_WDATA]: begin
         if (dat_done_hit) begin
+          state_next = is_atomic ? S_MEM : S_RETIRE;
+        end
+      end
+
+      // Line operations
+      // The result line is reserved only after the entry's own read is
+      // back, because the memory port holds a read of a line while a
+      // write-back line of that line is reserved.
+      state_reg[P_OPND]: begin
+        if (opnd_grant) begin
+          state_next = S_RSP;
+        end
+      end
+
+      state_reg[P_MEM]: begin
+        if (rd_done_reg) begin
+          state_next = (rd_err_reg || is_dma_read) ? S_LOP : S_RWBL;
+        end
+      end
+
+      state_reg[P_RWBL]: begin
+        if (wbl_grant) begin
+          state_next = S_LOP;
+        end
+      end
+
+      state_reg[P_LOP]: begin
+        if (lop_grant) begin
+          state_next = S_LOP_WAIT;
+        end
+      end
+
+      state_reg[P_LOP_WAIT]: begin
+        if (lop_done_hit) begin
           state_next = S_RETIRE;
         end
       end
@@ -527,6 +610,7 @@ module bhn_tracker_entry #(
       src_reg   <= alloc_src;
       tag_reg   <= alloc_tag;
       addr_reg  <= alloc_addr;
+      aop_reg   <= alloc_aop;
     end
     if (wbl_grant) begin
       wbl_reg <= wbl_idx;
@@ -541,7 +625,7 @@ module bhn_tracker_entry #(
         rsp_op_reg     <= `BHN_RSP_COMP;
         rsp_status_reg <= (d3_status == `BHN_ST_OK) ? `BHN_ST_FAIL : d3_status;
         rsp_state_reg  <= `BHN_CS_I;
-      end else if (is_write && d3_wb_accept) begin
+      end else if ((is_write && d3_wb_accept) || is_atomic) begin
         rsp_op_reg     <= `BHN_RSP_COMP_DBID;
         rsp_status_reg <= `BHN_ST_OK;
         rsp_state_reg  <= `BHN_CS_I;
@@ -568,14 +652,18 @@ module bhn_tracker_entry #(
   assign req_src = src_reg;
   assign req_tag = tag_reg;
   assign req_addr = addr_reg;
+  assign req_aop = aop_reg;
 
   assign req_iss = state_reg[P_READY];
   assign req_mrd = rd_req_reg && !rd_out_reg;
-  assign req_wbl = state_reg[P_WBL];
+  assign req_wbl = state_reg[P_WBL] || state_reg[P_RWBL];
+  assign wbl_steer = state_reg[P_WBL];
   assign req_snp = state_reg[P_SNP];
   assign req_snd = state_reg[P_SEND] || (state_reg[P_DATA] && rd_done_reg);
   assign want_snd = state_reg[P_DATA] && rd_keep_reg && !rd_done_reg;
   assign req_rsp = state_reg[P_RSP];
+  assign req_opnd = state_reg[P_OPND];
+  assign req_lop = state_reg[P_LOP];
   assign to_ack = need_ack_reg && !acked_reg;
   assign req_ret = state_reg[P_RETIRE] && !rd_out_reg && (!to_ack || ack_room);
 
@@ -593,6 +681,7 @@ module bhn_tracker_entry #(
   assign snp_tgt = snp_tgt_reg;
   assign grant_state = grant_reg;
   assign rd_err = read_now ? mrd_done_err : rd_err_reg;
+  assign op_err = rd_err_reg;
   assign rsp_op = rsp_op_reg;
   assign rsp_status = rsp_status_reg;
   assign rsp_state = rsp_state_reg;

@@ -16,6 +16,11 @@ module bhn_tracker_send #(
     input  wire [                                          TRACKERS-1:0] ent_req_snp,
     input  wire [                                          TRACKERS-1:0] ent_req_snd,
     input  wire [                                          TRACKERS-1:0] ent_want_snd,
+    input  wire [                                          TRACKERS-1:0] ent_wbl_steer,
+    input  wire [                                          TRACKERS-1:0] ent_req_opnd,
+    input  wire [                                          TRACKERS-1:0] ent_req_lop,
+    input  wire [                                `BHN_RC_W*TRACKERS-1:0] ent_class,
+    input  wire [                                        3*TRACKERS-1:0] ent_aop,
     input  wire [                              TRACKERS*`BHN_LINE_W-1:0] ent_line,
     input  wire [                              `BHN_ADDR_W*TRACKERS-1:0] ent_addr,
     input  wire [TRACKERS*((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ent_src,
@@ -26,11 +31,14 @@ module bhn_tracker_send #(
     input  wire [TRACKERS*((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] ent_wbl,
     input  wire [                             `BHN_STATE_W*TRACKERS-1:0] ent_grant_state,
     input  wire [                                          TRACKERS-1:0] ent_rd_err,
+    input  wire [                                          TRACKERS-1:0] ent_op_err,
     // grants to the entries
     output wire [                                          TRACKERS-1:0] mrd_grant_vec,
     output wire [                                          TRACKERS-1:0] wbl_grant_vec,
     output wire [                                          TRACKERS-1:0] snp_grant_vec,
     output wire [                                          TRACKERS-1:0] snd_grant_vec,
+    output wire [                                          TRACKERS-1:0] opnd_grant_vec,
+    output wire [                                          TRACKERS-1:0] lop_grant_vec,
     // completions
     input  wire [                                          TRACKERS-1:0] mrd_done_vec,
     input  wire [                                          TRACKERS-1:0] snp_done_vec,
@@ -49,6 +57,7 @@ module bhn_tracker_send #(
     output wire                                                          wbl_rel_valid,
     output wire [         ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] wbl_rel_idx,
     output wire                                                          steer_valid,
+    output wire                                                          steer_opnd,
     output wire [                                        `BHN_TAG_W-1:0] steer_tag,
     output wire [         ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] steer_wbl,
     output wire [                                       `BHN_LINE_W-1:0] steer_line,
@@ -69,13 +78,28 @@ module bhn_tracker_send #(
     output wire [         ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] snd_node,
     output wire [                                        `BHN_TAG_W-1:0] snd_tag,
     output wire [                                      `BHN_STATE_W-1:0] snd_state,
-    output wire [                                     `BHN_STATUS_W-1:0] snd_status
+    output wire [                                     `BHN_STATUS_W-1:0] snd_status,
+    // line operations
+    output wire                                                          lop_valid,
+    input  wire                                                          lop_ready,
+    output wire [           ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] lop_id,
+    output wire [                                                   1:0] lop_kind,
+    output wire                                                          lop_err,
+    output wire [                                                   2:0] lop_aop,
+    output wire [                                                   2:0] lop_word,
+    output wire [         ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] lop_node,
+    output wire [                                        `BHN_TAG_W-1:0] lop_tag,
+    output wire [         ((WBB_LINES > 1) ? $clog2(WBB_LINES) : 1)-1:0] lop_wbl
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
   localparam LINE_W = `BHN_LINE_W;
+
+  localparam [1:0] KIND_ATOMIC = 2'd0;
+  localparam [1:0] KIND_DMA_WRITE = 2'd1;
+  localparam [1:0] KIND_DMA_READ = 2'd2;
 
   wire    [TRACKERS-1:0] mrd_pick;
   wire    [TRACKERS-1:0] wbl_pick;
@@ -86,6 +110,11 @@ module bhn_tracker_send #(
   wire                   snp_any;
   wire                   snd_any;
   wire                   wbl_fire;
+  wire    [TRACKERS-1:0] opnd_pick;
+  wire    [TRACKERS-1:0] lop_pick;
+  wire                   opnd_any;
+  wire                   lop_any;
+  wire                   opnd_fire;
 
   integer                i;
 
@@ -127,6 +156,32 @@ module bhn_tracker_send #(
       .valid(snp_any),
       .pick (snp_pick),
       .grant(snp_grant_vec)
+  );
+
+  // An operand steer uses the steering port only in a cycle that no
+  // write-back reservation steers.
+  bhn_tracker_pick #(
+      .N(TRACKERS)
+  ) u_opnd_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ent_req_opnd),
+      .ready(!wbl_fire),
+      .valid(opnd_any),
+      .pick (opnd_pick),
+      .grant(opnd_grant_vec)
+  );
+
+  bhn_tracker_pick #(
+      .N(TRACKERS)
+  ) u_lop_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ent_req_lop),
+      .ready(lop_ready),
+      .valid(lop_any),
+      .pick (lop_pick),
+      .grant(lop_grant_vec)
   );
 
   // The data send arbiter fills a holding register, so the send port is
@@ -185,6 +240,17 @@ module bhn_tracker_send #(
   reg                    read_err_mux;
   reg                    done_need_wbl_mux;
   reg [       WBL_W-1:0] done_wbl_mux;
+  reg                    wbl_steer_mux;
+  reg [       TRK_W-1:0] opnd_id_mux;
+  reg [      LINE_W-1:0] opnd_line_mux;
+  reg [       TRK_W-1:0] lop_id_mux;
+  reg [   `BHN_RC_W-1:0] lop_class_mux;
+  reg                    lop_err_mux;
+  reg [             2:0] lop_aop_mux;
+  reg [             2:0] lop_word_mux;
+  reg [      CORE_W-1:0] lop_node_mux;
+  reg [  `BHN_TAG_W-1:0] lop_tag_mux;
+  reg [       WBL_W-1:0] lop_wbl_mux;
 
   always @(*) begin
     mrd_id_mux        = {TRK_W{1'b0}};
@@ -210,14 +276,40 @@ module bhn_tracker_send #(
     read_err_mux      = 1'b0;
     done_need_wbl_mux = 1'b0;
     done_wbl_mux      = {WBL_W{1'b0}};
+    wbl_steer_mux     = 1'b0;
+    opnd_id_mux       = {TRK_W{1'b0}};
+    opnd_line_mux     = {LINE_W{1'b0}};
+    lop_id_mux        = {TRK_W{1'b0}};
+    lop_class_mux     = {`BHN_RC_W{1'b0}};
+    lop_err_mux       = 1'b0;
+    lop_aop_mux       = 3'd0;
+    lop_word_mux      = 3'd0;
+    lop_node_mux      = {CORE_W{1'b0}};
+    lop_tag_mux       = {`BHN_TAG_W{1'b0}};
+    lop_wbl_mux       = {WBL_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
       if (mrd_pick[i]) begin
         mrd_id_mux   = mrd_id_mux | i[TRK_W-1:0];
         mrd_line_mux = mrd_line_mux | ent_line[i*LINE_W+:LINE_W];
       end
       if (wbl_pick[i]) begin
-        wbl_id_mux   = wbl_id_mux | i[TRK_W-1:0];
+        wbl_id_mux = wbl_id_mux | i[TRK_W-1:0];
         wbl_line_mux = wbl_line_mux | ent_line[i*LINE_W+:LINE_W];
+        wbl_steer_mux = wbl_steer_mux | ent_wbl_steer[i];
+      end
+      if (opnd_pick[i]) begin
+        opnd_id_mux   = opnd_id_mux | i[TRK_W-1:0];
+        opnd_line_mux = opnd_line_mux | ent_line[i*LINE_W+:LINE_W];
+      end
+      if (lop_pick[i]) begin
+        lop_id_mux    = lop_id_mux | i[TRK_W-1:0];
+        lop_class_mux = lop_class_mux | ent_class[i*`BHN_RC_W+:`BHN_RC_W];
+        lop_err_mux   = lop_err_mux | ent_op_err[i];
+        lop_aop_mux   = lop_aop_mux | ent_aop[i*3+:3];
+        lop_word_mux  = lop_word_mux | ent_addr[i*`BHN_ADDR_W+3+:3];
+        lop_node_mux  = lop_node_mux | ent_src[i*CORE_W+:CORE_W];
+        lop_tag_mux   = lop_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
+        lop_wbl_mux   = lop_wbl_mux | ent_wbl[i*WBL_W+:WBL_W];
       end
       if (snp_pick[i]) begin
         snp_id_mux       = snp_id_mux | i[TRK_W-1:0];
@@ -305,6 +397,7 @@ module bhn_tracker_send #(
   // Write-back lines and steering
   // ==========================================================================
   reg              steer_valid_reg;
+  reg              steer_opnd_reg;
   reg [ TRK_W-1:0] steer_id_reg;
   reg [ WBL_W-1:0] steer_wbl_reg;
   reg [LINE_W-1:0] steer_line_reg;
@@ -312,16 +405,19 @@ module bhn_tracker_send #(
   reg [ WBL_W-1:0] wbl_rel_idx_reg;
 
   assign wbl_req_valid = wbl_any;
-  assign wbl_req_line  = wbl_line_mux;
+  assign wbl_req_line = wbl_line_mux;
 
-  // Steering follows the reservation by one cycle, well ahead of any data
-  // for the tag, which needs a response or snoop sent after this point.
+  // Steering follows the reservation or operand grant by one cycle, well
+  // ahead of any data for the tag, which needs a response or snoop sent
+  // after this point. A result line of a line operation is not steered.
+  assign opnd_fire = opnd_any && !wbl_fire;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       steer_valid_reg   <= 1'b0;
       wbl_rel_valid_reg <= 1'b0;
     end else begin
-      steer_valid_reg   <= wbl_fire;
+      steer_valid_reg   <= (wbl_fire && wbl_steer_mux) || opnd_fire;
       wbl_rel_valid_reg <= snp_done_valid && done_need_wbl_mux && !snp_done_dirty;
     end
   end
@@ -331,6 +427,11 @@ module bhn_tracker_send #(
       steer_id_reg   <= wbl_id_mux;
       steer_wbl_reg  <= wbl_idx;
       steer_line_reg <= wbl_line_mux;
+      steer_opnd_reg <= 1'b0;
+    end else begin
+      steer_id_reg   <= opnd_id_mux;
+      steer_line_reg <= opnd_line_mux;
+      steer_opnd_reg <= 1'b1;
     end
     if (snp_done_valid) begin
       wbl_rel_idx_reg <= done_wbl_mux;
@@ -338,10 +439,34 @@ module bhn_tracker_send #(
   end
 
   assign steer_valid   = steer_valid_reg;
+  assign steer_opnd    = steer_opnd_reg;
   assign steer_tag     = {{(`BHN_TAG_W - TRK_W) {1'b0}}, steer_id_reg};
   assign steer_wbl     = steer_wbl_reg;
   assign steer_line    = steer_line_reg;
   assign wbl_rel_valid = wbl_rel_valid_reg;
   assign wbl_rel_idx   = wbl_rel_idx_reg;
+
+  // ==========================================================================
+  // Line operations
+  // ==========================================================================
+  reg [1:0] lop_kind_mux;
+
+  always @(*) begin
+    case (lop_class_mux)
+      `BHN_RC_DMA_WRITE: lop_kind_mux = KIND_DMA_WRITE;
+      `BHN_RC_DMA_READ:  lop_kind_mux = KIND_DMA_READ;
+      default:           lop_kind_mux = KIND_ATOMIC;
+    endcase
+  end
+
+  assign lop_valid = lop_any;
+  assign lop_id    = lop_id_mux;
+  assign lop_kind  = lop_kind_mux;
+  assign lop_err   = lop_err_mux;
+  assign lop_aop   = lop_aop_mux;
+  assign lop_word  = lop_word_mux;
+  assign lop_node  = lop_node_mux;
+  assign lop_tag   = lop_tag_mux;
+  assign lop_wbl   = lop_wbl_mux;
 
 endmodule

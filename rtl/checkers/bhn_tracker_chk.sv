@@ -24,6 +24,11 @@ module bhn_tracker_chk #(
     input logic [                                   2*TRACKERS-1:0] ent_wait_kind,
     input logic [                              WAIT_W*TRACKERS-1:0] ent_wait_id,
     input logic [                         `BHN_LINE_W*TRACKERS-1:0] ent_line,
+    input logic [                           `BHN_RC_W*TRACKERS-1:0] ent_class,
+    input logic [                                     TRACKERS-1:0] ent_req_rsp,
+    input logic [                                     TRACKERS-1:0] ent_req_snd,
+    input logic [                                     TRACKERS-1:0] ent_filled,
+    input logic [                                     TRACKERS-1:0] ent_to_ack,
     // ack table and eviction buffer
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
     input logic [                                  ACK_ENTRIES-1:0] ack_end_vec,
@@ -53,12 +58,23 @@ module bhn_tracker_chk #(
     input logic                                                     queue_pop,
     input logic                                                     queue_full,
     input logic                                                     alloc_fire,
+    input logic                                                     trk_req_valid,
+    input logic                                                     trk_req_ready,
+    input logic                                                     dma_req_valid,
+    input logic                                                     gq_head_dma,
+    input logic                                                     dma_take,
+    input logic                                                     dma_refuse,
+    input logic                                                     dma_owe,
+    input logic                                                     dma_queued,
+    input logic                                                     dma_reserved,
     // pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
     input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
     input logic                                                     d3_valid,
     input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] d3_id,
+    input logic                                                     d3_fail,
+    input logic [                                              1:0] d3_status,
     input logic                                                     mrd_done_valid,
     input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_done_id,
     input logic [                                     TRACKERS-1:0] lock_valid,
@@ -177,6 +193,22 @@ module bhn_tracker_chk #(
     end
   end
 
+  // ==========================================================================
+  // Atomics and DMA requests
+  // ==========================================================================
+  // A DMA request never answers on RSP or sends CompData, and no line
+  // operation counts a fill or waits for CompAck.
+  logic [TRACKERS-1:0] ent_dma;
+  logic [TRACKERS-1:0] ent_line_op;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      ent_dma[i] = (ent_class[i*`BHN_RC_W+:`BHN_RC_W] == `BHN_RC_DMA_READ) ||
+          (ent_class[i*`BHN_RC_W+:`BHN_RC_W] == `BHN_RC_DMA_WRITE);
+      ent_line_op[i] = ent_dma[i] || (ent_class[i*`BHN_RC_W+:`BHN_RC_W] == `BHN_RC_ATOMIC);
+    end
+  end
+
   always_comb begin
     free_entries = '0;
     for (int i = 0; i < TRACKERS; i++) begin
@@ -230,6 +262,51 @@ module bhn_tracker_chk #(
   a_retry_only_without_free :
   assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
   else $error("RetryAck while an unreserved place is free");
+
+  // The DMA port waits in the grant queue as one more place.
+  a_open_has_place :
+  assert property (@(posedge clk) disable iff (!rst_n) open_to_all |-> (free_count > res_total))
+  else $error("requests admitted without a free unreserved place");
+
+  a_dma_refuse_only_without_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_refuse |-> !open_to_all)
+  else $error("DMA request refused while an unreserved place is free");
+
+  a_dma_take_has_place :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_take |-> (dma_reserved || open_to_all))
+  else $error("DMA request taken without a place");
+
+  a_dma_owe_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_owe |-> !(dma_queued || dma_reserved))
+  else $error("DMA port queued for a second grant");
+
+  a_dma_owes_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gq_head_valid && gq_head_dma) |-> (gq_head_count == GRANT_COUNT_W'(1)))
+  else $error("DMA port owed more than one grant");
+
+  a_dma_reserved_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_reserved |-> dma_req_valid)
+  else $error("DMA reservation held without a waiting request");
+
+  a_one_new_request :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_take |-> !(trk_req_valid && trk_req_ready))
+  else $error("REQ and DMA requests taken in one cycle");
+
+  a_dma_no_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ent_req_rsp | ent_req_snd) & ent_dma & ent_valid) == '0)
+  else $error("response or data send for a DMA request");
+
+  a_line_op_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ent_filled | ent_to_ack) & ent_line_op & ent_valid) == '0)
+  else $error("atomic or DMA request counts a fill or waits for CompAck");
+
+  a_dma_never_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d3_valid && ent_dma[d3_id]) |-> (!d3_fail && (d3_status == `BHN_ST_OK)))
+  else $error("lookup of a DMA request failed");
 
   a_alloc_has_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))

@@ -160,6 +160,12 @@ module tb_tracker;
       .crt_valid        (crt_valid),
       .crt_ready        (crt_ready),
       .crt_src          (crt_src),
+      .dma_req_valid    (1'b0),
+      .dma_req_ready    (),
+      .dma_req_write    (1'b0),
+      .dma_req_full     (1'b0),
+      .dma_req_entry    (2'd0),
+      .dma_req_addr     ({`BHN_ADDR_W{1'b0}}),
       .cack_valid       (cack_valid),
       .cack_src         (cack_src),
       .cack_line        (cack_line),
@@ -233,6 +239,7 @@ module tb_tracker;
       .wbl_rel_valid    (wbl_rel_valid),
       .wbl_rel_idx      (wbl_rel_idx),
       .steer_valid      (steer_valid),
+      .steer_opnd       (),
       .steer_tag        (steer_tag),
       .steer_wbl        (steer_wbl),
       .steer_line       (steer_line),
@@ -247,6 +254,18 @@ module tb_tracker;
       .snd_status       (snd_status),
       .snd_done_valid   (snd_done_valid),
       .snd_done_id      (snd_done_id),
+      .lop_valid        (),
+      .lop_ready        (1'b1),
+      .lop_id           (),
+      .lop_kind         (),
+      .lop_err          (),
+      .lop_aop          (),
+      .lop_word         (),
+      .lop_node         (),
+      .lop_tag          (),
+      .lop_wbl          (),
+      .lop_done_valid   (1'b0),
+      .lop_done_id      ({TRK_W{1'b0}}),
       .err_valid        (err_valid),
       .err_code         (err_code),
       .err_node         (err_node),
@@ -1953,9 +1972,9 @@ module tb_tracker;
     exp_err_chan.push_back(0);
     while (trk_req_slot >= 0 || present_queue.size() > 0) step();
     repeat (6) step();
-    // unsupported class
+    // a class that never comes from REQ
     r = free_slot();
-    new_request(1 % NUM_CORES, 1, `BHN_RC_ATOMIC);
+    new_request(1 % NUM_CORES, 1, `BHN_RC_DMA_WRITE);
     r_err_expect[r] = `BHN_ST_NOTSUP;
     exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
     exp_err_node.push_back(1 % NUM_CORES);
@@ -1986,7 +2005,7 @@ module tb_tracker;
     // every source raises an event in each of two cycles: none is lost
     for (int k = 0; k < 2; k++) begin
       r = free_slot();
-      new_request(k % NUM_CORES, 2 + k, `BHN_RC_ATOMIC);
+      new_request(k % NUM_CORES, 2 + k, `BHN_RC_DMA_WRITE);
       r_err_expect[r] = `BHN_ST_NOTSUP;
       exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
       exp_err_node.push_back(k % NUM_CORES);

@@ -1,0 +1,1266 @@
+// ============================================================================
+// tb_tracker_lop.sv : tracker far atomics and DMA requests testbench
+// ============================================================================
+`include "bhn_defs.vh"
+
+// The model keeps its bookkeeping in int and compares it with the sized
+// protocol constants, so width warnings are turned off for this file.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module tb_tracker_lop;
+
+  // ==========================================================================
+  // Build
+  // ==========================================================================
+  parameter NUM_CORES = 4;
+  parameter SETS = 2;
+  parameter WAYS = 2;
+  parameter TRACKERS = 4;
+  parameter RQ_ENTRIES = 2;
+  parameter ACK_ENTRIES = 2;
+  parameter EVB_ENTRIES = 2;
+  parameter WBB_LINES = 4;
+  parameter DIR_BANKS = 1;
+  parameter DMA_ENTRIES = 4;
+
+  localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
+  localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
+  localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
+  localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
+  localparam LINE_W = `BHN_LINE_W;
+  // enough lines to hold every place with a different one
+  localparam LINES = (TRACKERS + RQ_ENTRIES + 2 > 8) ? TRACKERS + RQ_ENTRIES + 2 : 8;
+  localparam MAXR = 256;
+
+  // request kinds
+  localparam int K_READ = 0;
+  localparam int K_ATOMIC = 1;
+  localparam int K_DMA_READ = 2;
+  localparam int K_DMA_WRITE = 3;
+
+  // directory states
+  localparam int D_I = 0;
+  localparam int D_S = 1;
+  localparam int D_E = 2;
+
+  // write-back line states
+  localparam int W_FREE = 0;
+  localparam int W_HELD = 1;
+  localparam int W_COMMIT = 2;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic trk_req_valid = 1'b0, trk_req_ready, trk_req_granted = 1'b0;
+  logic [`BHN_RC_W-1:0] trk_req_class = '0;
+  logic [CORE_W-1:0] trk_req_src = '0;
+  logic [`BHN_TAG_W-1:0] trk_req_tag = '0;
+  logic [`BHN_ADDR_W-1:0] trk_req_addr = '0;
+  logic [2:0] trk_req_atomic_op = '0;
+  logic dma_req_valid = 1'b0, dma_req_ready, dma_req_write = 1'b0, dma_req_full = 1'b0;
+  logic [DMA_W-1:0] dma_req_entry = '0;
+  logic [`BHN_ADDR_W-1:0] dma_req_addr = '0;
+  logic crt_ready;
+  logic cack_valid = 1'b0;
+  logic [CORE_W-1:0] cack_src = '0;
+  logic [LINE_W-1:0] cack_line = '0;
+  logic rsp_trk_valid, rsp_trk_ready = 1'b1;
+  logic [`BHN_RSP_W-1:0] rsp_trk_flit;
+  logic iss_valid, iss_ready = 1'b0;
+  logic [TRK_W-1:0] iss_id;
+  logic [`BHN_RC_W-1:0] iss_class;
+  logic [CORE_W-1:0] iss_src;
+  logic [`BHN_ADDR_W-1:0] iss_addr;
+  logic d3_valid = 1'b0, d3_fail = 1'b0, d3_snp_valid = 1'b0, d3_need_wbl = 1'b0;
+  logic d3_need_ack = 1'b0;
+  logic [TRK_W-1:0] d3_id = '0;
+  logic [2:0] d3_snp_op = '0;
+  logic [NUM_CORES-1:0] d3_snp_tgt = '0;
+  logic [1:0] d3_grant = '0, d3_status = '0;
+  logic [TRACKERS-1:0] lock_valid;
+  logic [TRACKERS*SET_W-1:0] lock_set;
+  logic [TRACKERS*WAY_W-1:0] lock_way;
+  logic [ACK_ENTRIES-1:0] alock_valid;
+  logic [ACK_ENTRIES*SET_W-1:0] alock_set;
+  logic [ACK_ENTRIES*WAY_W-1:0] alock_way;
+  logic snp_cmd_valid, snp_cmd_ready = 1'b0, snp_cmd_dirty_ok;
+  logic [TRK_W-1:0] snp_cmd_id;
+  logic [2:0] snp_cmd_op;
+  logic [NUM_CORES-1:0] snp_cmd_tgt;
+  logic [`BHN_ADDR_W-1:0] snp_cmd_addr;
+  logic [CORE_W-1:0] snp_cmd_rq_node;
+  logic [`BHN_TAG_W-1:0] snp_cmd_rq_tag;
+  logic snp_done_valid = 1'b0, snp_done_fwd = 1'b0, snp_done_dirty = 1'b0;
+  logic [TRK_W-1:0] snp_done_id = '0;
+  logic mrd_valid, mrd_ready = 1'b0, mrd_done_valid = 1'b0, mrd_done_err = 1'b0;
+  logic [TRK_W-1:0] mrd_id, mrd_done_id = '0;
+  logic [LINE_W-1:0] mrd_line;
+  logic wbl_req_valid, wbl_req_ready = 1'b0, wbl_rel_valid, steer_valid, steer_opnd;
+  logic [LINE_W-1:0] wbl_req_line, steer_line;
+  logic [WBL_W-1:0] wbl_idx = '0, wbl_rel_idx, steer_wbl;
+  logic [`BHN_TAG_W-1:0] steer_tag;
+  logic dat_done_valid = 1'b0;
+  logic [`BHN_TAG_W-1:0] dat_done_tag = '0;
+  logic snd_valid, snd_ready = 1'b0, snd_done_valid = 1'b0;
+  logic [TRK_W-1:0] snd_id, snd_done_id = '0;
+  logic [CORE_W-1:0] snd_node;
+  logic [`BHN_TAG_W-1:0] snd_tag;
+  logic [1:0] snd_state, snd_status;
+  logic lop_valid, lop_ready = 1'b0, lop_err, lop_done_valid = 1'b0;
+  logic [TRK_W-1:0] lop_id, lop_done_id = '0;
+  logic [1:0] lop_kind;
+  logic [2:0] lop_aop, lop_word;
+  logic [CORE_W-1:0] lop_node;
+  logic [`BHN_TAG_W-1:0] lop_tag;
+  logic [WBL_W-1:0] lop_wbl;
+  logic err_valid;
+  logic [3:0] err_code;
+  logic [5:0] err_node;
+  logic [1:0] err_chan;
+  logic [`BHN_ADDR_W-1:0] err_addr;
+  logic cnt_fill, cnt_retry;
+
+  bhn_tracker #(
+      .NUM_CORES  (NUM_CORES),
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .TRACKERS   (TRACKERS),
+      .RQ_ENTRIES (RQ_ENTRIES),
+      .ACK_ENTRIES(ACK_ENTRIES),
+      .EVB_ENTRIES(EVB_ENTRIES),
+      .WBB_LINES  (WBB_LINES),
+      .DIR_BANKS  (DIR_BANKS),
+      .DMA_ENTRIES(DMA_ENTRIES)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trk_req_valid    (trk_req_valid),
+      .trk_req_ready    (trk_req_ready),
+      .trk_req_class    (trk_req_class),
+      .trk_req_src      (trk_req_src),
+      .trk_req_tag      (trk_req_tag),
+      .trk_req_addr     (trk_req_addr),
+      .trk_req_granted  (trk_req_granted),
+      .trk_req_atomic_op(trk_req_atomic_op),
+      .crt_valid        (1'b0),
+      .crt_ready        (crt_ready),
+      .crt_src          ({CORE_W{1'b0}}),
+      .dma_req_valid    (dma_req_valid),
+      .dma_req_ready    (dma_req_ready),
+      .dma_req_write    (dma_req_write),
+      .dma_req_full     (dma_req_full),
+      .dma_req_entry    (dma_req_entry),
+      .dma_req_addr     (dma_req_addr),
+      .cack_valid       (cack_valid),
+      .cack_src         (cack_src),
+      .cack_line        (cack_line),
+      .rsp_trk_valid    (rsp_trk_valid),
+      .rsp_trk_ready    (rsp_trk_ready),
+      .rsp_trk_flit     (rsp_trk_flit),
+      .iss_valid        (iss_valid),
+      .iss_ready        (iss_ready),
+      .iss_id           (iss_id),
+      .iss_class        (iss_class),
+      .iss_src          (iss_src),
+      .iss_addr         (iss_addr),
+      .blk_set_valid    (3'b000),
+      .blk_set          ({(3 * SET_W) {1'b0}}),
+      .blk_bank_valid   (1'b0),
+      .blk_bank         ({BANK_W{1'b0}}),
+      .d3_valid         (d3_valid),
+      .d3_id            (d3_id),
+      .d3_replay        (1'b0),
+      .d3_fail          (d3_fail),
+      .d3_way           ({WAY_W{1'b0}}),
+      .d3_snp_op        (d3_snp_op),
+      .d3_snp_valid     (d3_snp_valid),
+      .d3_snp_tgt       (d3_snp_tgt),
+      .d3_owner         ({CORE_W{1'b0}}),
+      .d3_need_wbl      (d3_need_wbl),
+      .d3_data_mem      (1'b1),
+      .d3_data_none     (1'b0),
+      .d3_grant         (d3_grant),
+      .d3_status        (d3_status),
+      .d3_wb_accept     (1'b0),
+      .d3_need_ack      (d3_need_ack),
+      .d3_lock          (1'b0),
+      .lock_valid       (lock_valid),
+      .lock_set         (lock_set),
+      .lock_way         (lock_way),
+      .alock_valid      (alock_valid),
+      .alock_set        (alock_set),
+      .alock_way        (alock_way),
+      .snp_cmd_valid    (snp_cmd_valid),
+      .snp_cmd_ready    (snp_cmd_ready),
+      .snp_cmd_id       (snp_cmd_id),
+      .snp_cmd_op       (snp_cmd_op),
+      .snp_cmd_tgt      (snp_cmd_tgt),
+      .snp_cmd_addr     (snp_cmd_addr),
+      .snp_cmd_rq_node  (snp_cmd_rq_node),
+      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
+      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
+      .snp_done_valid   (snp_done_valid),
+      .snp_done_id      (snp_done_id),
+      .snp_done_fwd     (snp_done_fwd),
+      .snp_done_dirty   (snp_done_dirty),
+      .evb_valid        ({EVB_ENTRIES{1'b0}}),
+      .evb_line         ({(EVB_ENTRIES * LINE_W) {1'b0}}),
+      .evb_new_valid    (1'b0),
+      .evb_new_id       ({EVB_W{1'b0}}),
+      .evb_new_line     ({LINE_W{1'b0}}),
+      .evb_end_valid    (1'b0),
+      .evb_end_id       ({EVB_W{1'b0}}),
+      .mrd_valid        (mrd_valid),
+      .mrd_ready        (mrd_ready),
+      .mrd_id           (mrd_id),
+      .mrd_line         (mrd_line),
+      .mrd_done_valid   (mrd_done_valid),
+      .mrd_done_id      (mrd_done_id),
+      .mrd_done_err     (mrd_done_err),
+      .wbl_req_valid    (wbl_req_valid),
+      .wbl_req_ready    (wbl_req_ready),
+      .wbl_req_line     (wbl_req_line),
+      .wbl_idx          (wbl_idx),
+      .wbl_rel_valid    (wbl_rel_valid),
+      .wbl_rel_idx      (wbl_rel_idx),
+      .steer_valid      (steer_valid),
+      .steer_opnd       (steer_opnd),
+      .steer_tag        (steer_tag),
+      .steer_wbl        (steer_wbl),
+      .steer_line       (steer_line),
+      .dat_done_valid   (dat_done_valid),
+      .dat_done_tag     (dat_done_tag),
+      .snd_valid        (snd_valid),
+      .snd_ready        (snd_ready),
+      .snd_id           (snd_id),
+      .snd_node         (snd_node),
+      .snd_tag          (snd_tag),
+      .snd_state        (snd_state),
+      .snd_status       (snd_status),
+      .snd_done_valid   (snd_done_valid),
+      .snd_done_id      (snd_done_id),
+      .lop_valid        (lop_valid),
+      .lop_ready        (lop_ready),
+      .lop_id           (lop_id),
+      .lop_kind         (lop_kind),
+      .lop_err          (lop_err),
+      .lop_aop          (lop_aop),
+      .lop_word         (lop_word),
+      .lop_node         (lop_node),
+      .lop_tag          (lop_tag),
+      .lop_wbl          (lop_wbl),
+      .lop_done_valid   (lop_done_valid),
+      .lop_done_id      (lop_done_id),
+      .err_valid        (err_valid),
+      .err_code         (err_code),
+      .err_node         (err_node),
+      .err_chan         (err_chan),
+      .err_addr         (err_addr),
+      .cnt_fill         (cnt_fill),
+      .cnt_retry        (cnt_retry)
+  );
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  int cycle = 0;
+  int errors = 0;
+
+  // knobs
+  int p_stall = 20;
+  int mem_lat_min = 3;
+  int mem_lat_max = 20;
+  bit hold_mem = 0;
+  bit rsp_always = 0;
+
+  // requests
+  int r_next = 0;
+  int r_kind[MAXR];
+  int r_core[MAXR];
+  int r_line[MAXR];
+  int r_word[MAXR];
+  int r_aop[MAXR];
+  int r_entry[MAXR];
+  bit r_full[MAXR];
+  bit r_active[MAXR];
+  bit r_mem_err[MAXR];
+  bit r_granted[MAXR];
+  bit r_done[MAXR];
+  int r_trk[MAXR];
+  bit r_looked[MAXR];
+  bit r_snooped[MAXR];
+  bit r_need_wbl[MAXR];
+  bit r_snp_done[MAXR];
+  bit r_dirty[MAXR];
+  bit r_opnd[MAXR];
+  bit r_dbid[MAXR];
+  bit r_operand_in[MAXR];
+  bit r_fail[MAXR];
+
+  // directory and memory, by line
+  int dir_state[LINES];
+  int dir_owner[LINES];
+  bit [NUM_CORES-1:0] dir_sharers[LINES];
+  bit line_dirty[LINES];
+  int mem_ver[LINES];
+  int latest[LINES];
+  int taken_q[LINES][$];
+  int looked_q[LINES][$];
+
+  // presentation queues
+  int req_q[$];
+  int dma_q[$];
+  int retry_q[NUM_CORES][$];
+  int dma_r[DMA_ENTRIES];
+  int req_cur = -1;
+  int dma_cur = -1;
+
+  // pipeline stand-in
+  int pipe_id[3];
+  bit pipe_v[3];
+
+  // memory reads: slot by tracker id
+  bit rd_out[TRACKERS];
+  bit rd_served[TRACKERS];
+  int rd_due[TRACKERS];
+  int rd_line[TRACKERS];
+  int rd_r[TRACKERS];
+  int lb_ver[TRACKERS];
+  int lb_r[TRACKERS];
+
+  // write-back lines
+  int wbl_state[WBB_LINES];
+  int wbl_line_of[WBB_LINES];
+  int wbl_due[WBB_LINES];
+  int wbl_ver[WBB_LINES];
+  int wbl_user[WBB_LINES];
+  int steer_kind[TRACKERS];  // 0 none, 1 write-back line, 2 operand
+  int steer_idx[TRACKERS];
+
+  // delayed answers
+  int snp_due[TRACKERS];
+  bit snp_out[TRACKERS];
+  int wd_due[TRACKERS];
+  bit wd_out[TRACKERS];
+  int sd_due[TRACKERS];
+  bit sd_out[TRACKERS];
+  int lop_due[TRACKERS];
+  bit lop_out[TRACKERS];
+  int ack_due[MAXR];
+  bit ack_out[MAXR];
+  int dirty_wd_due[TRACKERS];
+  bit dirty_wd_out[TRACKERS];
+
+  // events and coverage
+  int grant_log[$];  // core number, or NUM_CORES for the DMA port
+  int n_fill_pulses = 0;
+  int n_retry_pulses = 0;
+  int n_fill = 0;
+  int n_retry = 0;
+  int n_atomic = 0;
+  int n_atomic_fail = 0;
+  int n_atomic_err = 0;
+  int n_dma_read = 0;
+  int n_dma_write = 0;
+  int n_dma_err = 0;
+  int n_dirty = 0;
+  int n_dma_refused = 0;
+  int n_both_wait = 0;
+  int max_atomic_overlap = 0;
+  int req_streak = 0;
+  int max_req_streak = 0;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic [`BHN_ADDR_W-1:0] line_addr(int l);
+    logic [`BHN_ADDR_W-1:0] a;
+    a = '0;
+    a[9+:SET_W] = l % SETS;
+    a[20+:8] = 8'h40 + l;
+    return a;
+  endfunction
+
+  function automatic int lidx_of(logic [LINE_W-1:0] line);
+    for (int l = 0; l < LINES; l++) begin
+      if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic bit is_dma(int r);
+    return (r_kind[r] == K_DMA_READ) || (r_kind[r] == K_DMA_WRITE);
+  endfunction
+
+  // request held by a tracker, from its stored class and tag
+  function automatic int r_of(int id);
+    logic [ `BHN_RC_W-1:0] cls;
+    logic [`BHN_TAG_W-1:0] tag;
+    cls = u_dut.ent_class[id*`BHN_RC_W+:`BHN_RC_W];
+    tag = u_dut.ent_tag[id*`BHN_TAG_W+:`BHN_TAG_W];
+    if ((cls == `BHN_RC_DMA_READ) || (cls == `BHN_RC_DMA_WRITE)) return dma_r[tag];
+    return tag;
+  endfunction
+
+  function automatic int free_dma_entry();
+    for (int e = 0; e < DMA_ENTRIES; e++) begin
+      if (dma_r[e] < 0) return e;
+    end
+    return -1;
+  endfunction
+
+  function automatic int next_ver(int l);
+    latest[l] = latest[l] + 1;
+    return latest[l];
+  endfunction
+
+  // ==========================================================================
+  // Request creation
+  // ==========================================================================
+  function automatic int new_r(int kind, int core, int l);
+    int r;
+    r = r_next;
+    r_next = (r_next + 1) % MAXR;
+    if (!r_done[r]) $error("request slot %0d reused before it finished", r);
+    r_kind[r] = kind;
+    r_core[r] = core;
+    r_line[r] = l;
+    r_word[r] = $urandom_range(7);
+    r_aop[r] = $urandom_range(5);
+    r_entry[r] = -1;
+    r_full[r] = 1'b0;
+    r_active[r] = 1'b0;
+    r_mem_err[r] = 1'b0;
+    r_granted[r] = 1'b0;
+    r_done[r] = 1'b0;
+    r_trk[r] = -2;
+    r_looked[r] = 1'b0;
+    r_snooped[r] = 1'b0;
+    r_need_wbl[r] = 1'b0;
+    r_snp_done[r] = 1'b0;
+    r_dirty[r] = 1'b0;
+    r_opnd[r] = 1'b0;
+    r_dbid[r] = 1'b0;
+    r_operand_in[r] = 1'b0;
+    r_fail[r] = 1'b0;
+    ack_out[r] = 1'b0;
+    return r;
+  endfunction
+
+  task automatic core_req(int kind, int core, int l, bit active = 0, bit mem_err = 0);
+    int r;
+    r = new_r(kind, core, l);
+    r_active[r] = active;
+    r_mem_err[r] = mem_err;
+    req_q.push_back(r);
+  endtask
+
+  task automatic dma_req(bit write, bit full, int l, bit mem_err = 0);
+    int r;
+    r = new_r(write ? K_DMA_WRITE : K_DMA_READ, 0, l);
+    r_full[r]    = write && full;
+    r_mem_err[r] = mem_err;
+    dma_q.push_back(r);
+  endtask
+
+  // ==========================================================================
+  // Directory decision at D3
+  // ==========================================================================
+  task automatic decide(int id);
+    int r;
+    int l;
+    bit [NUM_CORES-1:0] holders;
+    r = r_of(id);
+    l = r_line[r];
+    if (r_looked[r]) fail($sformatf("request %0d looked up twice", r));
+    r_looked[r] = 1'b1;
+    r_trk[r] = id;
+    looked_q[l].push_back(r);
+    d3_valid     <= 1'b1;
+    d3_id        <= id;
+    d3_fail      <= 1'b0;
+    d3_status    <= `BHN_ST_OK;
+    d3_snp_valid <= 1'b0;
+    d3_snp_op    <= `BHN_SNP_INV;
+    d3_snp_tgt   <= '0;
+    d3_need_wbl  <= 1'b0;
+    d3_need_ack  <= 1'b0;
+    d3_grant     <= `BHN_CS_I;
+    holders = (dir_state[l] == D_E) ? (1 << dir_owner[l]) : dir_sharers[l];
+    case (r_kind[r])
+      K_READ: begin
+        d3_need_ack <= 1'b1;
+        if (dir_state[l] == D_E && dir_owner[l] != r_core[r]) begin
+          // the owner forwards and keeps a shared copy
+          d3_snp_valid <= 1'b1;
+          d3_snp_op    <= `BHN_SNP_FWD_SHARED;
+          d3_snp_tgt   <= holders;
+          d3_need_wbl  <= 1'b1;
+          d3_grant     <= `BHN_CS_S;
+          r_snooped[r] = 1'b1;
+          r_need_wbl[r] = 1'b1;
+          r_dirty[r] = line_dirty[l];
+          line_dirty[l] = 1'b0;
+          dir_state[l] = D_S;
+          dir_sharers[l] = holders | (1 << r_core[r]);
+        end else if (dir_state[l] == D_I) begin
+          d3_grant <= `BHN_CS_E;
+          dir_state[l]  = D_E;
+          dir_owner[l]  = r_core[r];
+          line_dirty[l] = chance(50);
+        end else begin
+          d3_grant <= `BHN_CS_S;
+          if (dir_state[l] == D_S) dir_sharers[l] |= (1 << r_core[r]);
+        end
+      end
+      K_ATOMIC, K_DMA_WRITE, K_DMA_READ: begin
+        if (r_kind[r] == K_ATOMIC && r_active[r]) begin
+          d3_fail   <= 1'b1;
+          d3_status <= `BHN_ST_FAIL;
+          r_fail[r] = 1'b1;
+        end else if ((r_kind[r] != K_DMA_READ && holders != 0) ||
+                     (r_kind[r] == K_DMA_READ && dir_state[l] == D_E)) begin
+          d3_snp_valid <= 1'b1;
+          d3_snp_tgt   <= holders;
+          d3_need_wbl  <= (dir_state[l] == D_E);
+          r_snooped[r] = 1'b1;
+          r_need_wbl[r] = (dir_state[l] == D_E);
+          r_dirty[r] = (dir_state[l] == D_E) && line_dirty[l];
+          line_dirty[l] = 1'b0;
+          dir_state[l] = D_I;
+          dir_sharers[l] = '0;
+        end
+      end
+      default: fail("unknown request kind");
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Checks on the DUT's outputs, one cycle
+  // ==========================================================================
+  task automatic observe();
+    int r;
+    int l;
+    int id;
+    logic [`BHN_RSP_OP_W-1:0] op;
+    int node;
+    int tag;
+    int busy_atomics;
+
+    // REQ and DMA requests taken
+    if (trk_req_valid && trk_req_ready) begin
+      r = req_cur;
+      taken_q[r_line[r]].push_back(r);
+      req_cur = -1;
+    end
+    if (dma_req_valid && dma_req_ready) begin
+      r = dma_cur;
+      taken_q[r_line[r]].push_back(r);
+      dma_cur = -1;
+      if (trk_req_valid && trk_req_ready) fail("REQ and DMA requests taken in one cycle");
+    end
+
+    // REQ goes first at most once while a DMA request with a place waits
+    if (!dma_req_valid || dma_req_ready) req_streak = 0;
+    else if (trk_req_valid && trk_req_ready && u_dut.u_alloc.dma_room) begin
+      req_streak++;
+      if (req_streak > max_req_streak) max_req_streak = req_streak;
+    end
+    if (dma_req_valid && trk_req_valid) n_both_wait++;
+    if (u_dut.dma_refuse) n_dma_refused++;
+
+    // places reserved by the grant queue, in its order
+    if (u_dut.u_alloc.grant_fire) grant_log.push_back(u_dut.u_alloc.gq_head_place);
+
+    // pipeline issue
+    if (iss_valid && iss_ready) begin
+      r = r_of(iss_id);
+      if (is_dma(r) && iss_src != 0) fail("DMA request issued with a nonzero source");
+      pipe_v[0]  = 1'b1;
+      pipe_id[0] = iss_id;
+    end
+
+    // memory reads
+    if (mrd_valid && mrd_ready) begin
+      id = mrd_id;
+      r  = r_of(id);
+      if (rd_out[id]) fail($sformatf("second read for tracker %0d while one is out", id));
+      if (lidx_of(mrd_line) != r_line[r]) fail("memory read of the wrong line");
+      if (r_kind[r] == K_DMA_WRITE && r_full[r]) fail("full DMA write read memory");
+      // Only core reads read early, and they drop that data after a dirty snoop.
+      if (r_kind[r] != K_READ && !r_looked[r]) fail("atomic or DMA read before its lookup");
+      if (r_kind[r] != K_READ && r_snooped[r] && !r_snp_done[r])
+        fail("atomic or DMA read before its snoop finished");
+      rd_out[id]    = 1'b1;
+      rd_served[id] = 1'b0;
+      rd_line[id]   = r_line[r];
+      rd_r[id]      = r;
+      rd_due[id]    = cycle + $urandom_range(mem_lat_max, mem_lat_min);
+    end
+
+    // write-back reservations and releases
+    if (wbl_req_valid && wbl_req_ready) begin
+      if (wbl_state[wbl_idx] != W_FREE) fail("reservation of a busy write-back line");
+      wbl_state[wbl_idx]   = W_HELD;
+      wbl_line_of[wbl_idx] = lidx_of(wbl_req_line);
+    end
+    if (wbl_rel_valid) begin
+      if (wbl_state[wbl_rel_idx] != W_HELD) fail("release of a line that is not held");
+      wbl_state[wbl_rel_idx] = W_FREE;
+    end
+
+    // steering
+    if (steer_valid) begin
+      id = steer_tag;
+      r  = r_of(id);
+      if (steer_opnd) begin
+        if (r_kind[r] != K_ATOMIC || r_fail[r]) fail("operand steer for a request without one");
+        if (r_snooped[r] && !r_snp_done[r]) fail("operand steer before the snoop finished");
+        steer_kind[id] = 2;
+        r_opnd[r] = 1'b1;
+      end else begin
+        if (!r_need_wbl[r] || r_snp_done[r]) fail("steer of a line that is not a snoop line");
+        if (wbl_state[steer_wbl] != W_HELD || wbl_line_of[steer_wbl] != r_line[r])
+          fail("steering to a write-back line that is not reserved");
+        steer_kind[id] = 1;
+        steer_idx[id]  = steer_wbl;
+      end
+    end
+
+    // snoop commands
+    if (snp_cmd_valid && snp_cmd_ready) begin
+      id = snp_cmd_id;
+      r  = r_of(id);
+      if (!r_snooped[r]) fail("snoop for a request whose lookup needed none");
+      if (snp_cmd_dirty_ok != r_need_wbl[r]) fail("snoop dirty_ok differs from need_wbl");
+      if (r_need_wbl[r] && steer_kind[id] != 1) fail("snoop sent before its line was steered");
+      snp_out[id] = 1'b1;
+      snp_due[id] = cycle + 3 + $urandom_range(8);
+      if (r_dirty[r]) begin
+        dirty_wd_out[id] = 1'b1;
+        dirty_wd_due[id] = snp_due[id] - 2;
+      end
+    end
+
+    // responses
+    if (rsp_trk_valid && rsp_trk_ready) begin
+      op   = rsp_trk_flit[`BHN_RSP_OP];
+      node = rsp_trk_flit[`BHN_RSP_NODE];
+      tag  = rsp_trk_flit[`BHN_RSP_TAG];
+      case (op)
+        `BHN_RSP_RETRY_ACK: begin
+          r = tag;
+          if (is_dma(r) || r_core[r] != node) fail("RetryAck names no core request");
+          n_retry++;
+          begin
+            int found[$];
+            found = taken_q[r_line[r]].find_last_index(x) with (x == r);
+            if (found.size() == 0) fail("RetryAck for a request never taken");
+            else taken_q[r_line[r]].delete(found[0]);
+          end
+          retry_q[node].push_back(r);
+        end
+        `BHN_RSP_CRD_GRANT: begin
+          if (retry_q[node].size() == 0) fail("CreditGrant to a core owed nothing");
+          else begin
+            r = retry_q[node].pop_front();
+            r_granted[r] = 1'b1;
+            req_q.push_front(r);
+          end
+        end
+        `BHN_RSP_COMP_DBID: begin
+          r = tag;
+          if (r_kind[r] != K_ATOMIC || r_core[r] != node || r_fail[r] || r_done[r] ||
+              !r_looked[r] || r_dbid[r])
+            fail("CompDBID names no atomic waiting for one");
+          else begin
+            id = rsp_trk_flit[`BHN_RSP_DBID];
+            if (id != r_trk[r]) fail("CompDBID dbid is not the tracker number");
+            if (!r_opnd[r] || steer_kind[id] != 2) fail("CompDBID before the operand steer");
+            r_dbid[r]  = 1'b1;
+            wd_out[id] = 1'b1;
+            wd_due[id] = cycle + 2 + $urandom_range(6);
+          end
+        end
+        `BHN_RSP_COMP: begin
+          r = tag;
+          if (r_kind[r] != K_ATOMIC || r_core[r] != node || !r_fail[r] || r_done[r] || !r_looked[r])
+            fail("Comp names no failed atomic");
+          else begin
+            if (rsp_trk_flit[`BHN_RSP_STATUS] != `BHN_ST_FAIL) fail("failed atomic not FAIL");
+            r_done[r] = 1'b1;
+            n_atomic_fail++;
+          end
+        end
+        default: fail($sformatf("unexpected response opcode %0h", op));
+      endcase
+    end
+
+    // data sends for reads
+    if (snd_valid && snd_ready) begin
+      id = snd_id;
+      r  = r_of(id);
+      if (r_kind[r] != K_READ) fail("CompData send for a request that is not a read");
+      if (snd_tag != r || snd_node != r_core[r]) fail("CompData to the wrong requester");
+      if (lb_r[id] != r || lb_ver[id] != latest[r_line[r]]) fail("read returned stale data");
+      if (snd_status != `BHN_ST_OK) fail("CompData status of a good read is not OK");
+      sd_out[id] = 1'b1;
+      sd_due[id] = cycle + 2;
+    end
+
+    // line operations
+    if (lop_valid && lop_ready) begin
+      id = lop_id;
+      r  = r_of(id);
+      l  = r_line[r];
+      if (r_trk[r] != id) begin
+        fail($sformatf(
+             "line operation from tracker %0d (class %0h tag %0d), request %0d of tracker %0d",
+             id,
+             u_dut.ent_class[id*`BHN_RC_W+:`BHN_RC_W],
+             u_dut.ent_tag[id*`BHN_TAG_W+:`BHN_TAG_W],
+             r,
+             r_trk[r]
+             ));
+      end
+      case (r_kind[r])
+        K_ATOMIC: begin
+          if (lop_kind != 2'd0) fail("atomic line operation of the wrong kind");
+          if (!r_operand_in[r]) fail("atomic line operation before its operand");
+          if (lop_aop != r_aop[r] || lop_word != r_word[r]) fail("atomic operation or word differ");
+          if (lop_node != r_core[r] || lop_tag != r) fail("atomic requester differs");
+        end
+        K_DMA_WRITE: begin
+          if (lop_kind != 2'd1) fail("DMA write line operation of the wrong kind");
+          if (lop_tag != r_entry[r]) fail("DMA write entry differs");
+        end
+        K_DMA_READ: begin
+          if (lop_kind != 2'd2) fail("DMA read line operation of the wrong kind");
+          if (lop_tag != r_entry[r]) fail("DMA read entry differs");
+        end
+        default: fail("line operation for a read");
+      endcase
+      if (r_snooped[r] && !r_snp_done[r]) fail("line operation before the snoop finished");
+      if (lop_err != (r_mem_err[r] && !(r_kind[r] == K_DMA_WRITE && r_full[r])))
+        fail("line operation error flag differs from the memory read");
+      if (!(r_kind[r] == K_DMA_WRITE && r_full[r])) begin
+        if (lb_r[id] != r || rd_out[id]) fail("line operation without its memory data");
+        else if (lb_ver[id] != latest[l]) fail("line operation on stale data");
+      end
+      if (r_kind[r] != K_DMA_READ && !lop_err) begin
+        if (wbl_state[lop_wbl] != W_HELD || wbl_line_of[lop_wbl] != l)
+          fail("result line not reserved for the line");
+        wbl_state[lop_wbl] = W_COMMIT;
+        wbl_ver[lop_wbl]   = next_ver(l);
+        wbl_due[lop_wbl]   = -1;
+        wbl_user[lop_wbl]  = id;
+      end
+      lop_out[id] = 1'b1;
+      lop_due[id] = cycle + 2 + $urandom_range(5);
+      if (r_mem_err[r]) begin
+        if (r_kind[r] == K_ATOMIC) n_atomic_err++;
+        else n_dma_err++;
+      end
+    end
+
+    // fills
+    if (cnt_fill) n_fill_pulses++;
+    if (cnt_retry) n_retry_pulses++;
+    if (err_valid) fail("unexpected error event");
+
+    // atomics between lookup and retirement
+    busy_atomics = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (u_dut.ent_valid[t] && u_dut.ent_past_d3[t] &&
+          u_dut.ent_class[t*`BHN_RC_W+:`BHN_RC_W] == `BHN_RC_ATOMIC)
+        busy_atomics++;
+    end
+    if (busy_atomics > max_atomic_overlap) max_atomic_overlap = busy_atomics;
+  endtask
+
+  // ==========================================================================
+  // Neighbour answers and new inputs, one cycle
+  // ==========================================================================
+  task automatic respond();
+    int r;
+    bit sent;
+
+    // pipeline stand-in, three stages
+    d3_valid <= 1'b0;
+    if (pipe_v[2]) decide(pipe_id[2]);
+    pipe_v[2]  = pipe_v[1];
+    pipe_id[2] = pipe_id[1];
+    pipe_v[1]  = pipe_v[0];
+    pipe_id[1] = pipe_id[0];
+    pipe_v[0]  = 1'b0;
+    iss_ready <= !chance(p_stall);
+
+    // memory: a read waits while a write-back line of its line is busy
+    mrd_done_valid <= 1'b0;
+    sent = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      bit blocked;
+      blocked = 1'b0;
+      for (int w = 0; w < WBB_LINES; w++) begin
+        if (wbl_state[w] != W_FREE && wbl_line_of[w] == rd_line[t]) blocked = 1'b1;
+      end
+      if (rd_out[t] && !rd_served[t] && blocked) rd_due[t] = rd_due[t] + 1;
+      if (rd_out[t] && !rd_served[t] && !blocked && cycle >= rd_due[t] && !hold_mem && !sent) begin
+        sent = 1'b1;
+        rd_out[t] = 1'b0;
+        r = rd_r[t];
+        lb_ver[t] = mem_ver[rd_line[t]];
+        lb_r[t] = r;
+        mrd_done_valid <= 1'b1;
+        mrd_done_id    <= t;
+        mrd_done_err   <= r_mem_err[r];
+      end
+    end
+    mrd_ready <= !chance(p_stall);
+
+    // write-back lines: a committed line reaches memory a little later
+    for (int w = 0; w < WBB_LINES; w++) begin
+      if (wbl_state[w] == W_COMMIT && wbl_due[w] >= 0 && cycle >= wbl_due[w]) begin
+        mem_ver[wbl_line_of[w]] = wbl_ver[w];
+        wbl_state[w] = W_FREE;
+      end
+    end
+    begin
+      int free_w;
+      free_w = -1;
+      for (int w = WBB_LINES - 1; w >= 0; w--) begin
+        if (wbl_state[w] == W_FREE) free_w = w;
+      end
+      wbl_req_ready <= (free_w >= 0) && !chance(p_stall);
+      wbl_idx       <= (free_w >= 0) ? free_w : 0;
+    end
+
+    // snoop unit: dirty data lands in its line before the snoop is done
+    snp_done_valid <= 1'b0;
+    dat_done_valid <= 1'b0;
+    sent = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (dirty_wd_out[t] && cycle >= dirty_wd_due[t] && !sent) begin
+        sent = 1'b1;
+        dirty_wd_out[t] = 1'b0;
+        r = r_of(t);
+        dat_done_valid <= 1'b1;
+        dat_done_tag   <= t;
+        wbl_state[steer_idx[t]] = W_COMMIT;
+        wbl_due[steer_idx[t]]   = cycle + 2 + $urandom_range(6);
+        wbl_ver[steer_idx[t]]   = next_ver(r_line[r]);
+        n_dirty++;
+      end
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (wd_out[t] && cycle >= wd_due[t] && !sent) begin
+        sent = 1'b1;
+        wd_out[t] = 1'b0;
+        r = r_of(t);
+        r_operand_in[r] = 1'b1;
+        dat_done_valid <= 1'b1;
+        dat_done_tag   <= t;
+      end
+    end
+    sent = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (snp_out[t] && cycle >= snp_due[t] && !dirty_wd_out[t] && !sent) begin
+        sent = 1'b1;
+        snp_out[t] = 1'b0;
+        r = r_of(t);
+        r_snp_done[r] = 1'b1;
+        snp_done_valid <= 1'b1;
+        snp_done_id    <= t;
+        snp_done_fwd   <= (r_kind[r] == K_READ);
+        snp_done_dirty <= r_dirty[r];
+        if (r_kind[r] == K_READ) begin
+          ack_out[r] = 1'b1;
+          ack_due[r] = cycle + 3 + $urandom_range(10);
+          n_fill++;
+        end
+      end
+    end
+    snp_cmd_ready  <= !chance(p_stall);
+
+    // data sends
+    snd_done_valid <= 1'b0;
+    sent = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (sd_out[t] && cycle >= sd_due[t] && !sent) begin
+        sent = 1'b1;
+        sd_out[t] = 1'b0;
+        r = r_of(t);
+        snd_done_valid <= 1'b1;
+        snd_done_id    <= t;
+        ack_out[r] = 1'b1;
+        ack_due[r] = cycle + 3 + $urandom_range(10);
+        n_fill++;
+      end
+    end
+    snd_ready <= !chance(p_stall);
+
+    // line operations finish
+    lop_done_valid <= 1'b0;
+    sent = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (lop_out[t] && cycle >= lop_due[t] && !sent) begin
+        sent = 1'b1;
+        lop_out[t] = 1'b0;
+        r = r_of(t);
+        lop_done_valid <= 1'b1;
+        lop_done_id    <= t;
+        for (int w = 0; w < WBB_LINES; w++) begin
+          if (wbl_state[w] == W_COMMIT && wbl_due[w] < 0 && wbl_user[w] == t)
+            wbl_due[w] = cycle + 2 + $urandom_range(6);
+        end
+        r_done[r] = 1'b1;
+        if (r_kind[r] == K_ATOMIC) n_atomic++;
+        else if (r_kind[r] == K_DMA_READ) n_dma_read++;
+        else n_dma_write++;
+        if (is_dma(r)) dma_r[r_entry[r]] = -1;
+      end
+    end
+    lop_ready  <= !chance(p_stall);
+
+    // CompAck from read requesters
+    cack_valid <= 1'b0;
+    for (int q = 0; q < MAXR; q++) begin
+      if (ack_out[q] && cycle >= ack_due[q]) begin
+        ack_out[q] = 1'b0;
+        r_done[q]  = 1'b1;
+        cack_valid <= 1'b1;
+        cack_src   <= r_core[q];
+        cack_line  <= line_addr(r_line[q]) [`BHN_ADDR_W-1:6];
+        break;
+      end
+    end
+
+    rsp_trk_ready <= rsp_always || !chance(p_stall);
+
+    // REQ head
+    if (req_cur < 0 && req_q.size() > 0) req_cur = req_q.pop_front();
+    if (req_cur >= 0) begin
+      r = req_cur;
+      trk_req_valid     <= 1'b1;
+      trk_req_class     <= (r_kind[r] == K_ATOMIC) ? `BHN_RC_ATOMIC : `BHN_RC_READ_SHARED;
+      trk_req_src       <= r_core[r];
+      trk_req_tag       <= r;
+      trk_req_addr      <= line_addr(r_line[r]) | (r_word[r] << 3);
+      trk_req_granted   <= r_granted[r];
+      trk_req_atomic_op <= (r_kind[r] == K_ATOMIC) ? r_aop[r] : 3'd0;
+    end else begin
+      trk_req_valid <= 1'b0;
+    end
+
+    // DMA port
+    if (dma_cur < 0 && dma_q.size() > 0 && free_dma_entry() >= 0) begin
+      dma_cur = dma_q.pop_front();
+      r_entry[dma_cur] = free_dma_entry();
+      dma_r[r_entry[dma_cur]] = dma_cur;
+    end
+    if (dma_cur >= 0) begin
+      r = dma_cur;
+      dma_req_valid <= 1'b1;
+      dma_req_write <= (r_kind[r] == K_DMA_WRITE);
+      dma_req_full  <= r_full[r];
+      dma_req_entry <= r_entry[r];
+      dma_req_addr  <= line_addr(r_line[r]) | (r_word[r] << 3);
+    end else begin
+      dma_req_valid <= 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      observe();
+      respond();
+      cycle++;
+    end
+  end
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+  function automatic bit quiet();
+    if (req_q.size() != 0 || dma_q.size() != 0 || req_cur >= 0 || dma_cur >= 0) return 0;
+    for (int c = 0; c < NUM_CORES; c++) if (retry_q[c].size() != 0) return 0;
+    if (u_dut.ent_valid != '0 || u_dut.alock_valid != '0) return 0;
+    for (int w = 0; w < WBB_LINES; w++) if (wbl_state[w] != W_FREE) return 0;
+    return 1;
+  endfunction
+
+  task automatic drain(string name);
+    int start;
+    start = cycle;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: did not finish", name));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int r = 0; r < MAXR; r++) begin
+      if (!r_done[r]) fail($sformatf("%s: request %0d never finished", name, r));
+      r_done[r] = 1'b1;
+    end
+    check_lines(name);
+  endtask
+
+  // Every line was looked up in the order its requests were taken.
+  task automatic check_lines(string name);
+    for (int l = 0; l < LINES; l++) begin
+      if (taken_q[l].size() != looked_q[l].size()) begin
+        fail($sformatf(
+             "%s: line %0d taken %0d requests, looked up %0d",
+             name,
+             l,
+             taken_q[l].size(),
+             looked_q[l].size()
+             ));
+      end else begin
+        for (int k = 0; k < taken_q[l].size(); k++) begin
+          if (taken_q[l][k] != looked_q[l][k])
+            fail($sformatf("%s: line %0d request %0d looked up out of order", name, l, k));
+        end
+      end
+      taken_q[l].delete();
+      looked_q[l].delete();
+    end
+  endtask
+
+  task automatic set_line(int l, int state, int owner, bit [NUM_CORES-1:0] sharers, bit dirty);
+    dir_state[l]   = state;
+    dir_owner[l]   = owner;
+    dir_sharers[l] = sharers;
+    line_dirty[l]  = dirty;
+  endtask
+
+  // atomics: miss, shared hit, clean and dirty owner, each operation
+  task automatic atomic_cases();
+    for (int k = 0; k < 8; k++) begin
+      case (k % 4)
+        0: set_line(k, D_I, 0, '0, 0);
+        1: set_line(k, D_S, 0, 4'b0110, 0);
+        2: set_line(k, D_E, 2, '0, 0);
+        default: set_line(k, D_E, 3, '0, 1);
+      endcase
+      core_req(K_ATOMIC, k % NUM_CORES, k);
+    end
+    drain("atomics");
+    // the requester itself among the holders
+    set_line(0, D_E, 1, '0, 1);
+    set_line(1, D_S, 0, 4'b0011, 0);
+    core_req(K_ATOMIC, 1, 0);
+    core_req(K_ATOMIC, 0, 1);
+    drain("atomics on own lines");
+  endtask
+
+  task automatic failure_cases();
+    // atomic from a core with an active transaction
+    set_line(2, D_E, 3, '0, 1);
+    core_req(K_ATOMIC, 1, 2, 1);
+    core_req(K_ATOMIC, 2, 3, 1);
+    drain("atomic FAIL");
+    if (dir_state[2] != D_E) fail("failed atomic changed the directory");
+    // memory read errors
+    set_line(4, D_E, 0, '0, 1);
+    core_req(K_ATOMIC, 3, 4, 0, 1);
+    core_req(K_ATOMIC, 2, 5, 0, 1);
+    dma_req(0, 0, 6, 1);
+    dma_req(1, 0, 7, 1);
+    drain("memory read errors");
+  endtask
+
+  task automatic dma_cases();
+    set_line(0, D_E, 1, '0, 1);
+    set_line(1, D_E, 2, '0, 0);
+    set_line(2, D_S, 0, 4'b1010, 0);
+    set_line(3, D_I, 0, '0, 0);
+    for (int l = 0; l < 4; l++) dma_req(0, 0, l);
+    drain("DMA reads");
+    set_line(0, D_E, 1, '0, 1);
+    set_line(1, D_E, 2, '0, 0);
+    set_line(2, D_S, 0, 4'b1010, 0);
+    set_line(3, D_I, 0, '0, 0);
+    set_line(4, D_E, 3, '0, 1);
+    set_line(5, D_S, 0, 4'b0101, 0);
+    for (int l = 0; l < 6; l++) dma_req(1, l >= 3, l);
+    drain("DMA writes");
+  endtask
+
+  // Every tracker and queue place is held by reads whose memory data is
+  // held back. Two cores are retried, then the DMA port, then a third core,
+  // and the places freed later go to them in that order.
+  task automatic dma_full_set();
+    int order[$];
+    int retries;
+    retries = n_retry;
+    hold_mem = 1;
+    rsp_always = 1;
+    for (int k = 0; k < TRACKERS + RQ_ENTRIES; k++) begin
+      set_line(k, D_I, 0, '0, 0);
+      core_req(K_READ, k % NUM_CORES, k);
+    end
+    while (req_q.size() != 0 || req_cur >= 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    core_req(K_ATOMIC, 0, TRACKERS + RQ_ENTRIES);
+    repeat (12) @(posedge clk);
+    core_req(K_ATOMIC, 1, TRACKERS + RQ_ENTRIES + 1);
+    repeat (12) @(posedge clk);
+    dma_req(0, 0, 0);
+    repeat (12) @(posedge clk);
+    if (!u_dut.dma_queued) fail("DMA port not waiting in the grant queue");
+    core_req(K_ATOMIC, 2, 1);
+    repeat (12) @(posedge clk);
+    if (n_retry != retries + 3)
+      fail($sformatf("expected three RetryAcks, saw %0d", n_retry - retries));
+    grant_log.delete();
+    hold_mem = 0;
+    drain("DMA behind a full tracker set");
+    rsp_always = 0;
+    order = '{0, 1, NUM_CORES, 2};
+    if (grant_log.size() != 4) fail($sformatf("expected four grants, saw %0d", grant_log.size()));
+    else
+      for (int k = 0; k < 4; k++)
+        if (grant_log[k] != order[k])
+          fail($sformatf("grant %0d went to place %0d, not %0d", k, grant_log[k], order[k]));
+  endtask
+
+  // Core requests and DMA requests to one line
+  task automatic same_line_mix();
+    set_line(0, D_I, 0, '0, 0);
+    for (int k = 0; k < 3; k++) begin
+      core_req(K_READ, k % NUM_CORES, 0);
+      dma_req(k % 2, k == 1, 0);
+      core_req(K_ATOMIC, (k + 1) % NUM_CORES, 0);
+      dma_req(0, 0, 0);
+    end
+    drain("DMA and cores on one line");
+  endtask
+
+  task automatic atomics_one_line();
+    set_line(5, D_E, 1, '0, 1);
+    for (int k = 0; k < 2 * NUM_CORES; k++) core_req(K_ATOMIC, k % NUM_CORES, 5);
+    drain("atomics to one line");
+  endtask
+
+  task automatic atomics_many_lines();
+    max_atomic_overlap = 0;
+    for (int k = 0; k < TRACKERS; k++) begin
+      set_line(k, D_I, 0, '0, 0);
+      core_req(K_ATOMIC, k % NUM_CORES, k);
+    end
+    drain("atomics to distinct lines");
+    if (max_atomic_overlap < 2) fail("atomics to distinct lines never overlapped");
+  endtask
+
+  task automatic random_mix(int count);
+    for (int k = 0; k < count; k++) begin
+      int l;
+      int kind;
+      l = $urandom_range(LINES - 1);
+      kind = $urandom_range(9);
+      if (kind < 3) core_req(K_READ, $urandom_range(NUM_CORES - 1), l);
+      else if (kind < 6) core_req(K_ATOMIC, $urandom_range(NUM_CORES - 1), l, chance(5), chance(5));
+      else dma_req(kind >= 8, chance(50), l, chance(5));
+      if (chance(30)) repeat ($urandom_range(8)) @(posedge clk);
+      while (req_q.size() > 2 * TRACKERS || dma_q.size() > 2 * DMA_ENTRIES) @(posedge clk);
+    end
+    drain("random mix");
+  endtask
+
+  task automatic reset_model();
+    for (int r = 0; r < MAXR; r++) begin
+      r_kind[r]  = -1;
+      r_done[r]  = 1'b1;
+      r_trk[r]   = -2;
+      ack_out[r] = 1'b0;
+    end
+    for (int l = 0; l < LINES; l++) begin
+      set_line(l, D_I, 0, '0, 0);
+      mem_ver[l] = 0;
+      latest[l]  = 0;
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      rd_out[t] = 0;
+      lb_r[t] = -1;
+      steer_kind[t] = 0;
+      snp_out[t] = 0;
+      wd_out[t] = 0;
+      sd_out[t] = 0;
+      lop_out[t] = 0;
+      dirty_wd_out[t] = 0;
+    end
+    for (int w = 0; w < WBB_LINES; w++) wbl_state[w] = W_FREE;
+    for (int e = 0; e < DMA_ENTRIES; e++) dma_r[e] = -1;
+    for (int s = 0; s < 3; s++) pipe_v[s] = 0;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  initial begin
+    void'($value$plusargs("stall=%d", p_stall));
+    reset_model();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    atomic_cases();
+    failure_cases();
+    dma_cases();
+    dma_full_set();
+    same_line_mix();
+    atomics_one_line();
+    atomics_many_lines();
+    random_mix(300);
+
+    if (n_retry_pulses != n_retry)
+      fail($sformatf("retry counter %0d, RetryAcks %0d", n_retry_pulses, n_retry));
+    if (n_fill_pulses != n_fill)
+      fail($sformatf("fill counter %0d, reads served %0d", n_fill_pulses, n_fill));
+    if (n_atomic == 0 || n_atomic_fail == 0 || n_atomic_err == 0)
+      fail("an atomic outcome was not seen");
+    if (n_dma_read == 0 || n_dma_write == 0 || n_dma_err == 0) fail("a DMA outcome was not seen");
+    if (n_dirty == 0 || n_dma_refused == 0 || n_both_wait == 0)
+      fail("a sequence was not exercised");
+    if (max_req_streak > 1) fail("REQ went first twice while the DMA port waited");
+
+    $display("cycles %0d atomics %0d failed %0d read errors %0d", cycle, n_atomic, n_atomic_fail,
+             n_atomic_err);
+    $display("DMA reads %0d writes %0d read errors %0d refused cycles %0d", n_dma_read,
+             n_dma_write, n_dma_err, n_dma_refused);
+    $display("dirty snoops %0d, fills %0d, RetryAcks %0d, both waiting %0d cycles", n_dirty,
+             n_fill, n_retry, n_both_wait);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    #(10 * 200000);
+    $error("watchdog: simulation cycle limit");
+    $finish;
+  end
+
+endmodule
