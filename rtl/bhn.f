@@ -11,6 +11,9 @@ rtl/bhn_conflict_arb.v
 rtl/bhn_dir_decide.v
 rtl/bhn_dir_pipe.v
 rtl/bhn_dir_victim.v
+rtl/bhn_dma_check.v
+rtl/bhn_dma_table.v
+rtl/bhn_dma_resp.v
 rtl/bhn_dma_port.v
 rtl/bhn_egress.v
 rtl/bhn_evict_buffer.v
@@ -52,5 +55,7 @@ rtl/bhn_tx_abort.v
 rtl/bhn_tx_engine.v
 rtl/bhn_wb_buffer.v
 rtl/bhn_write_order.v
+rtl/bhn_atomic_alu.v
+rtl/bhn_xfer_lineop.v
 rtl/bhn_xfer.v
 rtl/bhn_top.v

@@ -15,7 +15,8 @@ module bhn_top #(
     parameter WOT_ENTRIES = 32,
     parameter ACK_ENTRIES = 16,
     parameter EVQ_ENTRIES = 4,
-    parameter DIR_BANKS   = 8
+    parameter DIR_BANKS   = 8,
+    parameter DMA_ENTRIES = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -159,6 +160,7 @@ module bhn_top #(
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam CNT_INC_W = $clog2(NUM_CORES + 1);
   localparam ERR_PORTS = 8;
+  localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
 
   // PLRU packing, shared with the PLRU array
   `include "bhn_plru_pack.vh"
@@ -380,6 +382,37 @@ module bhn_top #(
   wire [          `BHN_STATUS_W-1:0] snd_status;
   wire                               snd_done_valid;
   wire [                  TRK_W-1:0] snd_done_id;
+  wire                               trk_steer_opnd;
+
+  // line operations and the DMA port
+  wire                               lop_valid;
+  wire                               lop_ready;
+  wire [                  TRK_W-1:0] lop_id;
+  wire [                        1:0] lop_kind;
+  wire                               lop_err;
+  wire [                        2:0] lop_aop;
+  wire [                        2:0] lop_word;
+  wire [                 CORE_W-1:0] lop_node;
+  wire [             `BHN_TAG_W-1:0] lop_tag;
+  wire [                  WBL_W-1:0] lop_wbl;
+  wire                               lop_done_valid;
+  wire [                  TRK_W-1:0] lop_done_id;
+  wire                               dma_req_valid;
+  wire                               dma_req_ready;
+  wire                               dma_req_write;
+  wire                               dma_req_full;
+  wire [                  DMA_W-1:0] dma_req_entry;
+  wire [            `BHN_ADDR_W-1:0] dma_req_addr;
+  wire [                  DMA_W-1:0] dma_wd_entry;
+  wire [          2*`BHN_BEAT_W-1:0] dma_wd_data;
+  wire [        2*`BHN_BEAT_W/8-1:0] dma_wd_strb;
+  wire                               dma_rd_valid;
+  wire [                  DMA_W-1:0] dma_rd_entry;
+  wire                               dma_rd_beat;
+  wire [            `BHN_BEAT_W-1:0] dma_rd_data;
+  wire                               dma_end_valid;
+  wire [                  DMA_W-1:0] dma_end_entry;
+  wire                               dma_end_err;
 
   // registers, errors and counters
   wire                               older_wins;
@@ -484,15 +517,9 @@ module bhn_top #(
       .cnt_overflow      (cnt_overflow)
   );
 
-  // Only the memory port can drop an error event, and the I/O-coherent port
-  // on error port 5 logs nothing.
+  // Only the memory port and the DMA port can drop an error event.
   assign err_lost[3:0] = 4'd0;
-  assign err_lost[ERR_PORTS-1:5] = {(ERR_PORTS - 5) {1'b0}};
-  assign err_valid[5] = 1'b0;
-  assign err_code[4*5+:4] = 4'd0;
-  assign err_node[`BHN_NODE_W*5+:`BHN_NODE_W] = {`BHN_NODE_W{1'b0}};
-  assign err_chan[2*5+:2] = 2'd0;
-  assign err_addr[`BHN_ADDR_W*5+:`BHN_ADDR_W] = {`BHN_ADDR_W{1'b0}};
+  assign err_lost[ERR_PORTS-1:6] = {(ERR_PORTS - 6) {1'b0}};
 
   // ==========================================================================
   // Ingress and egress
@@ -601,7 +628,8 @@ module bhn_top #(
       .ACK_ENTRIES(ACK_ENTRIES),
       .EVB_ENTRIES(EVB_ENTRIES),
       .WBB_LINES  (WBB_LINES),
-      .DIR_BANKS  (DIR_BANKS)
+      .DIR_BANKS  (DIR_BANKS),
+      .DMA_ENTRIES(DMA_ENTRIES)
   ) u_tracker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -616,6 +644,12 @@ module bhn_top #(
       .crt_valid        (crt_valid),
       .crt_ready        (crt_ready),
       .crt_src          (crt_src),
+      .dma_req_valid    (dma_req_valid),
+      .dma_req_ready    (dma_req_ready),
+      .dma_req_write    (dma_req_write),
+      .dma_req_full     (dma_req_full),
+      .dma_req_entry    (dma_req_entry),
+      .dma_req_addr     (dma_req_addr),
       .cack_valid       (cack_valid),
       .cack_src         (cack_src),
       .cack_line        (cack_line),
@@ -692,6 +726,7 @@ module bhn_top #(
       .steer_tag        (trk_steer_tag),
       .steer_wbl        (trk_steer_wbl),
       .steer_line       (trk_steer_line),
+      .steer_opnd       (trk_steer_opnd),
       .dat_done_valid   (dat_done_valid),
       .dat_done_tag     (dat_done_tag),
       .snd_valid        (snd_valid),
@@ -703,6 +738,18 @@ module bhn_top #(
       .snd_status       (snd_status),
       .snd_done_valid   (snd_done_valid),
       .snd_done_id      (snd_done_id),
+      .lop_valid        (lop_valid),
+      .lop_ready        (lop_ready),
+      .lop_id           (lop_id),
+      .lop_kind         (lop_kind),
+      .lop_err          (lop_err),
+      .lop_aop          (lop_aop),
+      .lop_word         (lop_word),
+      .lop_node         (lop_node),
+      .lop_tag          (lop_tag),
+      .lop_wbl          (lop_wbl),
+      .lop_done_valid   (lop_done_valid),
+      .lop_done_id      (lop_done_id),
       .err_valid        (err_valid[1]),
       .err_code         (err_code[4*1+:4]),
       .err_node         (err_node[`BHN_NODE_W*1+:`BHN_NODE_W]),
@@ -930,7 +977,8 @@ module bhn_top #(
       .NUM_CORES  (NUM_CORES),
       .TRACKERS   (TRACKERS),
       .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES)
+      .WBB_LINES  (WBB_LINES),
+      .DMA_ENTRIES(DMA_ENTRIES)
   ) u_xfer (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -960,6 +1008,7 @@ module bhn_top #(
       .trk_steer_valid  (trk_steer_valid),
       .trk_steer_tag    (trk_steer_tag),
       .trk_steer_wbl    (trk_steer_wbl),
+      .trk_steer_opnd   (trk_steer_opnd),
       .evb_steer_valid  (evb_steer_valid),
       .evb_steer_tag    (evb_steer_tag),
       .evb_steer_wbl    (evb_steer_wbl),
@@ -975,6 +1024,28 @@ module bhn_top #(
       .wbl_commit_idx   (wbl_commit_idx),
       .dat_done_valid   (dat_done_valid),
       .dat_done_tag     (dat_done_tag),
+      .lop_valid        (lop_valid),
+      .lop_ready        (lop_ready),
+      .lop_id           (lop_id),
+      .lop_kind         (lop_kind),
+      .lop_err          (lop_err),
+      .lop_aop          (lop_aop),
+      .lop_word         (lop_word),
+      .lop_node         (lop_node),
+      .lop_tag          (lop_tag),
+      .lop_wbl          (lop_wbl),
+      .lop_done_valid   (lop_done_valid),
+      .lop_done_id      (lop_done_id),
+      .dma_wd_entry     (dma_wd_entry),
+      .dma_wd_data      (dma_wd_data),
+      .dma_wd_strb      (dma_wd_strb),
+      .dma_rd_valid     (dma_rd_valid),
+      .dma_rd_entry     (dma_rd_entry),
+      .dma_rd_beat      (dma_rd_beat),
+      .dma_rd_data      (dma_rd_data),
+      .dma_end_valid    (dma_end_valid),
+      .dma_end_entry    (dma_end_entry),
+      .dma_end_err      (dma_end_err),
       .err_valid        (err_valid[3]),
       .err_code         (err_code[4*3+:4]),
       .err_node         (err_node[`BHN_NODE_W*3+:`BHN_NODE_W]),
@@ -1068,10 +1139,13 @@ module bhn_top #(
   // ==========================================================================
   // I/O-coherent port
   // ==========================================================================
-  bhn_dma_port u_dma_port (
+  bhn_dma_port #(
+      .DMA_ENTRIES(DMA_ENTRIES)
+  ) u_dma_port (
       .clk          (clk),
       .rst_n        (rst_n),
       .init_done    (init_done),
+      .slice_id     (slice_id),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -1108,7 +1182,29 @@ module bhn_top #(
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready)
+      .s_axi_rready (s_axi_rready),
+      .dma_req_valid(dma_req_valid),
+      .dma_req_ready(dma_req_ready),
+      .dma_req_write(dma_req_write),
+      .dma_req_full (dma_req_full),
+      .dma_req_entry(dma_req_entry),
+      .dma_req_addr (dma_req_addr),
+      .dma_wd_entry (dma_wd_entry),
+      .dma_wd_data  (dma_wd_data),
+      .dma_wd_strb  (dma_wd_strb),
+      .dma_rd_valid (dma_rd_valid),
+      .dma_rd_entry (dma_rd_entry),
+      .dma_rd_beat  (dma_rd_beat),
+      .dma_rd_data  (dma_rd_data),
+      .dma_end_valid(dma_end_valid),
+      .dma_end_entry(dma_end_entry),
+      .dma_end_err  (dma_end_err),
+      .err_valid    (err_valid[5]),
+      .err_lost     (err_lost[5]),
+      .err_code     (err_code[4*5+:4]),
+      .err_node     (err_node[`BHN_NODE_W*5+:`BHN_NODE_W]),
+      .err_chan     (err_chan[2*5+:2]),
+      .err_addr     (err_addr[`BHN_ADDR_W*5+:`BHN_ADDR_W])
   );
 
 endmodule

@@ -13,4 +13,5 @@
 -GACK_ENTRIES=16
 -GEVQ_ENTRIES=4
 -GDIR_BANKS=8
+-GDMA_ENTRIES=4
 -f rtl/bhn.f

@@ -13,4 +13,5 @@
 -GACK_ENTRIES=2
 -GEVQ_ENTRIES=2
 -GDIR_BANKS=1
+-GDMA_ENTRIES=2
 -f rtl/bhn.f

@@ -13,4 +13,5 @@
 -GACK_ENTRIES=8
 -GEVQ_ENTRIES=4
 -GDIR_BANKS=4
+-GDMA_ENTRIES=4
 -f rtl/bhn.f

@@ -4,11 +4,9 @@ rtl/bhn_maint.v
 rtl/bhn_ingress.v
 rtl/bhn_egress.v
 rtl/bhn_regs.v
-rtl/bhn_dma_port.v
 rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_ingress_chk.sv
 rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_regs_chk.sv
 rtl/checkers/bhn_maint_chk.sv
-rtl/checkers/bhn_dma_port_chk.sv
 dv/unit/front/tb_front.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_front.sv : unit testbench for ingress, egress, registers and DMA port
+// tb_front.sv : unit testbench for ingress, egress and registers
 // ============================================================================
 `include "bhn_defs.vh"
 
@@ -170,27 +170,6 @@ module tb_front;
   logic [           143:0] tb_err_addr;
   logic [   CNT_INC_W-1:0] cnt_inc           [9];
 
-  logic [             7:0] awid;
-  logic [             7:0] awlen;
-  logic                    awvalid;
-  logic                    awready;
-  logic                    wlast;
-  logic                    wvalid;
-  logic                    wready;
-  logic [             7:0] bid;
-  logic [             1:0] bresp;
-  logic                    bvalid;
-  logic                    bready;
-  logic [             7:0] arid;
-  logic [             7:0] arlen;
-  logic                    arvalid;
-  logic                    arready;
-  logic [             7:0] rid;
-  logic [           255:0] rdata;
-  logic [             1:0] rresp;
-  logic                    rlast;
-  logic                    rvalid;
-  logic                    rready;
 
   assign err_valid = {tb_err_valid, ing_err_valid};
   assign err_lost  = {tb_err_lost, 1'b0};
@@ -372,49 +351,6 @@ module tb_front;
       .cnt_abort_other   (cnt_inc[6]),
       .cnt_false_conflict(cnt_inc[7]),
       .cnt_overflow      (cnt_inc[8][0])
-  );
-
-  bhn_dma_port u_dma_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .s_axi_awid   (awid),
-      .s_axi_awaddr ('0),
-      .s_axi_awlen  (awlen),
-      .s_axi_awsize (3'd5),
-      .s_axi_awburst(2'b01),
-      .s_axi_awlock (1'b0),
-      .s_axi_awcache(4'd0),
-      .s_axi_awprot (3'd0),
-      .s_axi_awqos  (4'd0),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
-      .s_axi_wdata  ('0),
-      .s_axi_wstrb  ('1),
-      .s_axi_wlast  (wlast),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
-      .s_axi_arid   (arid),
-      .s_axi_araddr ('0),
-      .s_axi_arlen  (arlen),
-      .s_axi_arsize (3'd5),
-      .s_axi_arburst(2'b01),
-      .s_axi_arlock (1'b0),
-      .s_axi_arcache(4'd0),
-      .s_axi_arprot (3'd0),
-      .s_axi_arqos  (4'd0),
-      .s_axi_arvalid(arvalid),
-      .s_axi_arready(arready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready)
   );
 
   // ==========================================================================
@@ -1067,108 +1003,6 @@ module tb_front;
   endtask
 
   // ==========================================================================
-  // DMA requester
-  // ==========================================================================
-  // Write bursts are planned by whichever channel starts them first, so write
-  // data can lead its address as AXI allows.
-  int aw_sent = 0;
-  int w_bursts_sent = 0;
-  int b_seen = 0;
-  int ar_sent = 0;
-  int r_beats_expected = 0;
-  int r_beats_seen = 0;
-  int w_led = 0;
-  logic [7:0] aw_owed[$];
-  logic [7:0] w_owed[$];
-  bit aw_is_new;
-  bit w_active;
-  int w_len;
-  int w_beat;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      awvalid <= 1'b0;
-      arvalid <= 1'b0;
-      wvalid  <= 1'b0;
-      bready  <= 1'b0;
-      rready  <= 1'b0;
-      w_active = 0;
-      w_beat   = 0;
-      aw_owed.delete();
-      w_owed.delete();
-    end else begin
-      bready <= chance(70);
-      rready <= chance(70);
-      if (bvalid && bready) begin
-        b_seen++;
-        if (bresp != `BHN_AXI_SLVERR) fail("BRESP is not SLVERR");
-      end
-      if (rvalid && rready) begin
-        r_beats_seen++;
-        if (rresp != `BHN_AXI_SLVERR) fail("RRESP is not SLVERR");
-      end
-
-      // Write address
-      if (awvalid && awready) begin
-        aw_sent++;
-        if (aw_is_new) w_owed.push_back(awlen);
-      end
-      if (!awvalid || awready) begin
-        awvalid <= 1'b0;
-        if (aw_owed.size() > 0 && chance(50)) begin
-          awvalid <= 1'b1;
-          awid    <= 8'($urandom);
-          awlen   <= aw_owed.pop_front();
-          aw_is_new = 0;
-        end else if (aw_owed.size() == 0 && traffic_on && chance(10)) begin
-          awvalid <= 1'b1;
-          awid    <= 8'($urandom);
-          awlen   <= 8'($urandom_range(3));
-          aw_is_new = 1;
-        end
-      end
-
-      // Write data
-      if (wvalid && wready) begin
-        if (wlast) begin
-          w_active = 0;
-          w_bursts_sent++;
-        end else begin
-          w_beat++;
-        end
-      end
-      if (!wvalid || wready) begin
-        if (!w_active) begin
-          if (w_owed.size() > 0) begin
-            w_active = 1;
-            w_len    = int'(w_owed.pop_front());
-            w_beat   = 0;
-          end else if (traffic_on && chance(3)) begin
-            w_active = 1;
-            w_len    = $urandom_range(3);
-            w_beat   = 0;
-            w_led++;
-            aw_owed.push_back(8'(w_len));
-          end
-        end
-        wvalid <= w_active && chance(60);
-        wlast  <= (w_beat == w_len);
-      end
-
-      // Read address
-      if (arvalid && arready) begin
-        ar_sent++;
-        r_beats_expected += int'(arlen) + 1;
-      end
-      if (!arvalid || arready) begin
-        arvalid <= traffic_on && chance(10);
-        arid    <= 8'($urandom);
-        arlen   <= 8'($urandom_range(3));
-      end
-    end
-  end
-
-  // ==========================================================================
   // APB requester
   // ==========================================================================
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
@@ -1391,13 +1225,7 @@ module tb_front;
     repeat (5) @(posedge clk);
     check_drained();
     check_credits_home();
-    if (b_seen != aw_sent || w_bursts_sent != aw_sent)
-      fail($sformatf("DMA writes: %0d AW, %0d W bursts, %0d B", aw_sent, w_bursts_sent, b_seen));
-    if (r_beats_seen != r_beats_expected)
-      fail($sformatf("DMA reads: %0d R beats, expected %0d", r_beats_seen, r_beats_expected));
-    $display(
-        "traffic: %0d requests checked, %0d errors logged, %0d AW (%0d after their data), %0d AR",
-        req_checked, err_seen, aw_sent, w_led, ar_sent);
+    $display("traffic: %0d requests checked, %0d errors logged", req_checked, err_seen);
     if (atomic_checked == 0) fail("no far atomic reached the tracker");
     if (misaligned_seen == 0) fail("no misaligned atomic was logged");
 
@@ -1583,16 +1411,9 @@ module tb_front;
     wait (init_done);
     repeat (20) @(posedge clk);
     check_credits_home();
-    aw_sent = 0;
-    w_bursts_sent = 0;
-    b_seen = 0;
-    ar_sent = 0;
-    r_beats_expected = 0;
-    r_beats_seen = 0;
     run_traffic(TRAFFIC_CYCLES / 2);
     check_drained();
     check_credits_home();
-    if (b_seen != aw_sent || r_beats_seen != r_beats_expected) fail("DMA counts after reset");
 
     if (errors == 0) $display("PASS tb_front");
     else $error("FAIL tb_front: %0d errors", errors);
