@@ -26,11 +26,12 @@ TABLE_HEADER = """\
 # Units and their own testbenches
 # ----------------------------------------------------------------------------
 UNITS = [
-    ("front", r"bhn_(ingress|egress|regs|maint|dma_port|fifo|ram_sp|ram_1r1w)\.v"),
+    ("front", r"bhn_(ingress|egress|regs|maint|fifo|ram_sp|ram_1r1w)\.v"),
     ("tracker", r"bhn_(tracker\w*|req_queue|ack_table|grant_queue|age_matrix)\.v"),
     ("pipe", r"bhn_(dir_\w+|sharer_\w+|conflict_arb|plru|evict_queue|spec_set_map)\.v"),
     ("tx", r"bhn_(tx_\w+|scrubber)\.v"),
-    ("data", r"bhn_(snoop|evict_buffer|popcount|xfer|mem_\w+|wb_buffer|write_order)\.v"),
+    ("data", r"bhn_(snoop|evict_buffer|popcount|xfer\w*|atomic_alu|mem_\w+|wb_buffer|write_order)\.v"),
+    ("dma", r"bhn_dma_\w+\.v"),
     ("top", r"bhn_top\.v"),
 ]
 
@@ -70,7 +71,7 @@ OPERATORS = [
 
 DATA = re.compile(
     r"data|addr|tag|flit|line|set|way|mask|beat|node|src|dbid|entry|vec|"
-    r"sharer|owner|tgt|status|resp|code|_id\b|idx|index|op\b|class",
+    r"sharer|owner|tgt|status|resp|code|_id\b|idx|index|op\b|class|value|operand",
     re.IGNORECASE,
 )
 CONTROL = re.compile(
@@ -262,11 +263,13 @@ def main():
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
     # Half control and half datapath, spread over the units by a cap per unit.
-    # A draw restricted to files without datapath lines takes control lines only.
+    # A draw restricted to files without lines of one class takes the other only.
     drawn = []
     shares = [("control", args.count // 2), ("data", args.count - args.count // 2)]
     if args.files and not [line for line in pools["data"] if (line[0], escape(line[3])) not in taken]:
         shares = [("control", args.count)]
+    if args.files and not [line for line in pools["control"] if (line[0], escape(line[3])) not in taken]:
+        shares = [("data", args.count)]
     for kind, share in shares:
         pool = [line for line in pools[kind] if (line[0], escape(line[3])) not in taken]
         units = sorted({line[2] for line in pool})
