@@ -680,6 +680,12 @@ an error of the core.
 - After sending Commit, a core holds its snoop responses for speculatively
   written lines until all slices have answered the Commit. If the transaction
   committed it then answers from the line, and otherwise it answers I.
+- A core sends TxBegin only when none of its far atomics is outstanding, and
+  sends a far atomic inside a transaction only after all slices have answered
+  its TxBegin. Whether such an atomic takes effect is decided at its lookup, so
+  an atomic that reaches its lookup after the slice aborted the transaction
+  takes effect, and the core learns which case occurred from the answer,
+  CompData or Comp FAIL.
 
 The required behaviour of a core for one line is given below. "Pending"
 means that a request for the line is outstanding.
@@ -1065,10 +1071,16 @@ line awaits its B response, so writes reach memory in order.
 
 The AXI4 slave serves I/O-coherent DMA. A transaction must stay within one
 64-byte line of this slice, use burst INCR, or FIXED with a length of one beat,
-and have a size of at most 32 bytes. Narrow and unaligned transfers are served:
-beat k of a transaction addresses the 32-byte half of the line that holds its
-AXI beat address, and read data is returned as that whole half. Up to
-DMA_ENTRIES transactions, reads and writes together, are in progress at once.
+and have a size of at most 32 bytes. It stays within its line when
+Aligned(AxADDR, size) modulo 64, plus (len+1) times 2^size, is at most 64.
+Narrow and unaligned transfers are served: beat k of a transaction addresses
+the 32-byte half of the line that holds its AXI beat address, and read data is
+returned as that whole half.
+
+Each transaction accepted on AW or AR, error and exclusive ones included, holds
+one of DMA_ENTRIES entries from its address handshake to its last R beat or its
+B handshake, so up to DMA_ENTRIES transactions, reads and writes together, are
+in progress at once.
 
 A DMA read returns the current data of the line without caching it. If the
 line is held E, the owner is invalidated with SnpInv and the entry is left I, and
@@ -1099,8 +1111,10 @@ when the memory read of the line failed, in which case a write writes nothing.
 
 Responses with the same ID return in the order the transactions were accepted,
 reads among reads and writes among writes. A read and a write are not ordered,
-even with one ID. Responses of different IDs may return in any order. BVALID
-and RVALID, once asserted, stay asserted with stable payload until taken.
+even with one ID. Responses of different IDs may return in any order, but the
+R beats of one transaction are never interleaved with those of another. BVALID
+and RVALID, once asserted, stay asserted with stable payload until taken. R
+beats answered SLVERR carry zero data.
 
 Exclusive accesses (AxLOCK = 1) are not supported. An exclusive read is served
 as a normal read and answered OKAY, which tells the master that exclusive
@@ -1181,7 +1195,9 @@ burst or size. DECERR is checked first. An error transaction takes no place and
 touches no line. An error write takes all its W beats before BRESP, and an error
 read returns len+1 beats of zero data with the error response and RLAST on the
 last. Both keep their place in the order of their ID. Each error transaction is
-logged with code DMA on channel AXI, with AxADDR as the address.
+logged with code DMA on channel AXI, with AxADDR as the address. A transaction
+answered SLVERR because its memory read failed is logged only once, as
+AXI_READ by the memory read (section 14.3).
 
 14.5 Error log
 --------------
@@ -1289,7 +1305,10 @@ The rules below complete the register map:
   counts each event, also when several occur in one cycle.
 - CNT_LOOKUPS counts each lookup of a request, an Evict, the scrubber or a
   flush, including lookups that are replayed, and not the writes of
-  initialization.
+  initialization. Far atomics and DMA accesses count as requests.
+- CNT_FILLS counts reads of cores only, so far atomics and DMA reads are not
+  counted. An atomic or DMA access never evicts a way, so it is not counted in
+  CNT_EVICTIONS.
 - IRQ_STATUS[0] is set by each error event, logged or not. IRQ_STATUS[1] is set
   when a flush completes. A W1C clear and a set in the same cycle leave the bit
   set. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
