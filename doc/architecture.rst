@@ -41,8 +41,7 @@ The units and their connections are shown below.
                           +---------+ | line buffer     |  | WB buffer   |    master
                                       +-----------------+  +-------------+
 
-Each unit is one or more modules with the prefix ``bhn_``, listed below. The
-units marked as planned are specified but not yet built.
+Each unit is one or more modules with the prefix ``bhn_``, listed below.
 
 ==================== ====================================== =================================================
 Unit                 Modules                                Job
@@ -71,15 +70,16 @@ Abort engine         ``bhn_tx_engine``, ``bhn_tx_table``,   transaction table, e
 Scrubber             ``bhn_scrubber``                       visits of marked sets, scrub passes
 Snoop unit           ``bhn_snoop``, ``bhn_evict_buffer``    snoop flits, response counting, eviction buffer
                                                             and back-invalidation
-Direct transfer      ``bhn_xfer``                           line buffer, steering of inbound data,
-                                                            outbound CompData
+Direct transfer      ``bhn_xfer``, ``bhn_xfer_lineop``,     line buffer, steering of inbound data,
+                     ``bhn_atomic_alu``                     outbound CompData, operand array, line
+                                                            operations of far atomics and DMA accesses
 Memory port          ``bhn_mem_port``, ``bhn_mem_read``,    AXI4 master, pending reads, write issue,
                      ``bhn_mem_write``, ``bhn_wb_buffer``,  write-back buffer, write ordering table
                      ``bhn_write_order``
 Maintenance          ``bhn_maint``                          initialization, flush sequencing
 Registers            ``bhn_regs``                           APB4 registers, error log, counters, interrupt
-DMA port             ``bhn_dma_port``                       AXI4 slave (planned beyond its error stub)
-Far atomics          planned, inside direct transfer        atomic arithmetic on the line buffer
+DMA port             ``bhn_dma_port``, ``bhn_dma_check``,   AXI4 slave, address checks, transaction entries
+                     ``bhn_dma_table``, ``bhn_dma_resp``    with their line buffers, response order per ID
 RAM wrappers         ``bhn_ram_sp``, ``bhn_ram_1r1w``       the only place a macro is named
 ==================== ====================================== =================================================
 
@@ -108,7 +108,7 @@ consumers:
 
 - the tracker, for each request that needs a tracker, with its request class;
 - the Evict queue of the pipeline, for Evict;
-- the abort engine, for TxBegin, Commit and Abort, once it is built.
+- the abort engine, for TxBegin, Commit and Abort.
 
 CreditReturn goes to the tracker on its own port. The head of REQ waits until
 its consumer takes it. Inbound RSP and DAT are never held. SnpResp goes to the
@@ -122,6 +122,13 @@ result from D3. The entry then sends snoops through the snoop unit, reserves
 write-back space, requests memory data, and sends the answer, and it frees when
 the last outbound beat has left. A request that needs CompAck then moves to the
 ack table, which keeps the line locked until CompAck arrives.
+
+The DMA port is a second source of requests. It checks each AXI transaction,
+keeps it in one of its entries, collects the write data, and then asks the
+tracker for a place with class DMA read or DMA write, the entry index as tag and
+source zero. From there a DMA access runs through the tracker and the pipeline
+like a core request, and the direct-transfer unit returns its data or merges its
+write. A far atomic arrives on REQ and takes the same path with class atomic.
 
 4 Tracker
 =========
@@ -137,8 +144,8 @@ when the queue is empty, and to the queue tail otherwise. Otherwise the tracker
 answers RetryAck and adds one owed grant for the core.
 
 The request queue holds the request alone (class, source, tag, address and
-atomic operation, with room for a DMA flag and the DMA port's transaction
-index) in arrival order. It is a one-read one-write array in the large build
+atomic operation) in arrival order. A DMA access carries its entry index in
+the tag and its full-line flag in the atomic operation field. It is a one-read one-write array in the large build
 and flops in the smaller builds, and its head entry is held in a register so
 that the array's read latency stays hidden. Whenever a tracker is free and the
 queue is not empty, the head is allocated into it within one cycle, through the
@@ -160,6 +167,14 @@ A granted request uses a reservation of its core and enters the queue, or a
 free tracker when the queue is empty. One without a reservation is answered
 with an error. The RetryAck queue is deep enough that the tracker keeps taking
 requests while RetryAcks wait for RSP credit.
+
+The DMA port offers one request at a time and holds it until it is taken. It is
+taken under the same rule as an ungranted core request. Otherwise place
+NUM_CORES joins the grant queue once, and when a place is reserved for it the
+waiting request is taken with that reservation and no CreditGrant is sent. One
+request is allocated per cycle, and the REQ head and the DMA port take turns
+when both wait, so neither can hold the other off (Bayburt-HN Design Review,
+row 26).
 
 4.2 Hazard CAM and parking
 --------------------------
@@ -188,8 +203,10 @@ A read whose line is idle at allocation requests its memory read at once, beside
 the lookup, with ARID equal to the tracker number. The early data is dropped when
 an owner supplies the line, when the request is an upgrade or registration, when
 it fails, when it is replayed, or when its line enters the eviction buffer before
-it has passed D3. An entry that parked or was replayed reads memory only after
-its lookup says that data comes from memory. An entry never frees, and never
+it has passed D3, and it is read again behind the write when a snoop brings
+dirty data. An entry that parked or was replayed reads memory only after its
+lookup says that data comes from memory. Far atomics and DMA accesses never
+read early. An entry never frees, and never
 issues a second read, while a read is outstanding, so a line-buffer slot is never
 written by a stale read.
 
@@ -219,7 +236,21 @@ Read                             If the owner forwarded, the requester already h
                                  Otherwise use the early data or read memory now, send
                                  CompData and wait until both beats have left. In either case
                                  count a fill and free into the ack table.
+Far atomic fails                 Send Comp FAIL, free.
+Far atomic                       After any snoop, read memory, steer the tag as an operand and
+                                 send CompDBID. Once the read and the operand are in, reserve a
+                                 write-back line, ask for the line operation and free when it
+                                 is done.
+DMA write                        After any snoop, read memory unless the write covers the whole
+                                 line, reserve a write-back line once the read is in, ask for the
+                                 line operation and free when it is done.
+DMA read                         After any snoop, read memory, ask for the line operation and
+                                 free when it is done.
 ================================ ==============================================================
+
+A line operation's write-back line is reserved only after the entry's own
+memory read is in, because the memory port holds a read while a write-back line
+of its line is reserved, and an earlier reservation would deadlock the entry.
 
 The tracker accepts a CompAck for a request that is still active, because a
 forwarding owner's SnpResp can arrive after the requester's CompAck. Such an
@@ -416,12 +447,11 @@ of an entry wakes its waiter. An entry with no targets ends at once.
 
 The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows,
 row slot*2+beat, in one ``bhn_ram_1r1w``. AXI read data is written into the slot
-of its ARID. Once the atomics and the DMA port are built, inbound DAT for atomics
-and DMA snapshots, DMA write data and atomic results share the write port, and
-inbound DAT always wins because it is always sunk. Outbound CompData, DMA read
-data, atomic reads and copies into the write-back buffer share the read port. A
-small output queue absorbs the read latency, so egress sees the two beats of a
-line back to back.
+of its ARID, which is the only writer. Outbound CompData and the line
+operations of section 8.4 share the read port one line at a time and take turns
+when both wait, so the two beats of each CompData enter the output queue back
+to back. A small output queue absorbs the read latency, so egress sees the two
+beats of a line back to back.
 
 8.2 Steering
 ------------
@@ -437,6 +467,11 @@ that is not steered is dropped and logged. This keeps write-back data out of the
 line buffer, whose ports would otherwise carry each byte twice (Bayburt-HN
 Design Review, row 11).
 
+A far atomic steers its tag as an operand instead. Bytes 0 to 15 of WriteData
+beat 0 are written into that tag's row of the operand array, TRACKERS rows of
+128 bits, beat 1 is dropped, and nothing is committed. A release of a
+write-back line never clears an operand entry.
+
 8.3 Memory port
 ---------------
 
@@ -446,8 +481,67 @@ therefore never holds up reads of other lines. The write-back buffer has
 WBB_LINES lines, a free list and two reservation ports. A committed line is
 written with AWID equal to its index and frees when its last W beat is accepted.
 Its address then stays in the write ordering table until the B response, and a
-write of a line waits while an older write of that line is in the table. A full
-table holds AW. All AXI outputs come from registers.
+write of a line waits while an older write of that line is in the table, and a
+committed line waits for the lines of its address committed before it, so the
+writes of one line reach memory in commit order. A full table holds AW. All AXI
+outputs come from registers.
+
+8.4 Line operations
+-------------------
+
+A far atomic, a DMA write and a DMA read end in a line operation of
+``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
+any, is in its line-buffer slot and, for a write, a write-back line is reserved.
+The engine takes one operation at a time, each about six cycles. It reads both
+rows of the slot in consecutive cycles, an atomic's word first.
+
+============== ====================================================================
+Operation      Work
+============== ====================================================================
+Far atomic     Reads the operand row, computes the new word in ``bhn_atomic_alu``,
+               sends CompData with the old value in the cycle after the word is
+               read, and writes the line with the new word to the write-back line.
+DMA write      Merges the entry's write data by its strobes into the line and
+               writes it to the write-back line.
+DMA read       Delivers both rows to the DMA port's entry.
+============== ====================================================================
+
+An atomic starts only when the output queue has room for both CompData beats.
+Results are written in cycles that inbound DAT leaves free, because inbound DAT
+is always sunk, and the line is then committed. The engine reports done to the
+tracker only after the commit, and the tracker keeps its line busy until then,
+so a later request of the line reads memory behind the new data. A failed
+memory read makes an atomic answer CompData status ERR and a DMA access answer
+SLVERR, and nothing is written.
+
+8.5 DMA port
+------------
+
+The DMA port keeps DMA_ENTRIES entries in flops. An entry holds one AXI
+transaction from its address handshake to its last response: ID, address,
+length, size, response, a 64-byte line buffer with 64 byte strobes, and done
+and error flags. Every accepted transaction takes an entry, and only good
+transactions other than exclusive writes are offered to the tracker.
+``bhn_dma_check`` answers each address as it is presented, DECERR before SLVERR.
+
+AWREADY and ARREADY are registered. Each is high when an entry will be free in
+the next cycle, and with one entry left the two channels take turns. A write
+takes the lowest free entry and a read the highest, so both channels can be
+taken in one cycle. A first-in first-out queue of entry indices names the
+write that owns the W channel, and WREADY is high exactly while it is not
+empty. Beat k of a transaction uses the half of the line that holds
+Aligned(AxADDR) + k * 2^size.
+
+Requests reach the tracker in the order transactions become ready, through a
+queue that can take a read at its address handshake and a write at its last W
+beat in the same cycle. The line-operation engine reads a write's line and
+strobes combinationally and writes a read's two halves into the entry.
+``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
+direction not yet answered, and picks round robin among finished entries with
+none, separately for B and R. B and R each leave through one output register, so
+a transaction never overtakes an older one of its ID, and the beats of a read
+leave together. An AW and an AR error in one cycle log the write on error port
+5 and set err_lost for the read.
 
 9 Transactions
 ==============
@@ -533,17 +627,21 @@ Directory                 large            8 banks x 256 x 1024   32 x fakeram7_
 Pseudo-LRU                large            512 x 64, 4 sets/row   4 x fakeregfile_128x64     1,101
 Line buffer               large            128 x 256              4 x fakeregfile_128x64     1,101
 Write-back buffer         large            32 x 256               6 x fakeregfile_32x46        494
-Request queue             large            64 x 128 (74 used)     2 x fakeregfile_64x64          459
+Request queue             large            64 x 128 (69 used)     2 x fakeregfile_64x64          459
+Operand array             large            64 x 128               2 x fakeregfile_64x64          459
 Directory                 small            4 banks x 256 x 512    8 x fakeram7_256x256      22,015
 Pseudo-LRU                small            128 x 64, 8 sets/row   1 x fakeregfile_128x64       275
 Line buffer               small            48 x 256               4 x fakeregfile_64x64        917
 Write-back buffer         small            16 x 256               flops                          \-
-Request queue             small            8 x 74                 flops                          \-
+Request queue             small            8 x 67                 flops                          \-
+Operand array             small            24 x 128               flops                          \-
 ========================= ================ ====================== ========================= ============
 
-The total macro area is 91,215 um2 in the large build and 23,207 um2 in the
+The total macro area is 91,674 um2 in the large build and 23,207 um2 in the
 small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
-and the transaction table are flops, because they are searched in parallel.
+and the transaction table are flops, because they are searched in parallel. The
+DMA port's entries, four lines with their strobes, are flops as well, because
+the line-operation engine reads them combinationally.
 
 11 Budgets
 ==========
@@ -708,7 +806,10 @@ Snoop unit             SNP flits stable and with a target, eviction buffer never
                        active snoops, a finished snoop reported within as many cycles
                        as its group (trackers or eviction entries) has entries.
 Direct transfer        R beats in order with the last beat second, steering tags in range
-                       and fresh, beats of one line in order, done only after the data.
+                       and fresh, beats of one line in order, done only after the data,
+                       no write-back write for an operand tag, one done per line
+                       operation and only after its commit, DMA read beats before the
+                       end of their entry, the output queue never overfilled.
 Memory port            AXI payload stable until ready, full write strobes, two W beats
                        per AW with WLAST on the second, one read per ARID, no AR before
                        older writes of its line have their B, no AW while an older write
@@ -720,8 +821,12 @@ Maintenance            A flush busy from its start to its end, one flush at a ti
                        done only after its eviction entry ended.
 Top level              An Abort on SNP within 12 cycles of the deciding lookup's D0 while
                        SNP holds a credit and no other Abort waits.
-DMA port               AXI handshakes held until taken, closed until initialization,
-                       SLVERR on every response while the port is a stub.
+DMA port               AXI payload held until taken, no address ready in reset or before
+                       initialization, WREADY only while a taken write expects beats,
+                       B and R in acceptance order per ID and direction, RLAST exactly
+                       on beat len, entries in use equal to open transactions, tracker
+                       requests only for an entry not yet sent, read data and ends only
+                       for an entry sent to the tracker.
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
