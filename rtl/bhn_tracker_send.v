@@ -428,7 +428,7 @@ module bhn_tracker_send #(
       steer_wbl_reg  <= wbl_idx;
       steer_line_reg <= wbl_line_mux;
       steer_opnd_reg <= 1'b0;
-    end else begin
+    end else if (opnd_fire) begin
       steer_id_reg   <= opnd_id_mux;
       steer_line_reg <= opnd_line_mux;
       steer_opnd_reg <= 1'b1;
