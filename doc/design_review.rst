@@ -12,7 +12,8 @@ Each fault was shown with a failing case, and the architecture was changed as
 the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
 found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
-found by the review of the request queue, which changed rows 8 and 19.
+found by the review of the request queue, which changed rows 8 and 19, and
+rows 29 to 38 by the review of the far atomic and DMA plan.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -186,12 +187,12 @@ No.  Failing case                       Severity Fix, or reason for none        
      issue a second read under the same          data is discarded when it returns.
      ARID into the same line-buffer
      slot.
-26   The DMA port waits for a tracker   high     DMA accesses take a place in the     not yet written (DMA
-     while the request queue never               same request queue, and count as     port not built)
-     empties under fill traffic. Every           taken when they enter it. The entry
-     freed tracker goes to the queue             layout reserves a DMA flag and the
-     head and the DMA access is never            DMA port's transaction index.
-     accepted, or it takes a tracker
+26   The DMA port waits for a tracker   high     DMA accesses take a place in the     dma_places, tracker
+     while the request queue never               same request queue, and count as     checker
+     empties under fill traffic. Every           taken when they enter it. The DMA
+     freed tracker goes to the queue             port waits in the grant queue when
+     head and the DMA access is never            no place is free, and its entry
+     accepted, or it takes a tracker             index travels in the request tag.
      ahead of an older core request of
      the same line.
 27   Two trackers free in one cycle     medium   One count of places (busy trackers,  fairness, retry,
@@ -207,4 +208,44 @@ No.  Failing case                       Severity Fix, or reason for none        
      queue no request is retried and             full tracker in the requirements is
      the test passes without any                 read as a tracker unit with no
      RetryAck.                                   unreserved place.
+29   A DMA read of a dirty line reads   high     Far atomics and DMA accesses never   dma_read_dirty
+     memory early. The SnpInv to the             read early, and a read that a snoop
+     M owner never forwards, so the              answered with dirty data is made
+     early data, older than the                  again behind that write.
+     owner's stores, would be returned.
+30   An atomic or DMA access misses     high     The eviction-insertion match of row  not yet written for
+     after its line was chosen as a              14 applies to every class that       atomics and DMA
+     victim and reads memory before              reads memory, so the read is made    (evb_after_alloc for
+     the victim's dirty data is held.            after D3 behind the eviction.        reads)
+31   A full-line DMA write reads        high     The result line is reserved after    dma_full_after_dirty
+     nothing, so no read orders it               the snoop, and a committed line
+     behind the owner's dirty data,              waits for the lines of its address
+     which could reach memory after              committed before it.
+     the DMA data.
+32   Whether an atomic belongs to a     medium   A core sends TxBegin only when none  atomic_tx
+     transaction depends on when it is           of its atomics is outstanding, and
+     looked up, because TxBegin,                 an atomic inside a transaction only
+     Commit and Abort do not queue               after every TxBegin answer. The
+     behind requests.                            answer tells the core the outcome.
+33   "Live owner" is undefined for an   medium   A live owner is an E owner that      dma_read_dirty,
+     ordinary owner, so its dirty data           remains a holder after the stale     atomic_ops
+     could be dropped or a DMA read              and conflict steps of the lookup.
+     could leave it in M unrecorded.
+34   An unaligned INCR burst that       low      The line-crossing check uses the     dma_errors
+     stays in its line by its beat               aligned start address.
+     addresses is refused when
+     measured from AxADDR.
+35   A DMA memory-read error could be   low      It is logged once, as AXI_READ, and  dma_mem_err
+     logged twice, and its read data             its R beats carry zero data.
+     is unstated.
+36   The DMA port's limits are open:    low      Every accepted transaction holds an  dma_ids, dma_errors
+     entries for error and exclusive             entry until its last response, and
+     transactions, when an entry                 R beats of one transaction are never
+     frees, R interleaving.                      interleaved with another's.
+37   Counters are undefined for         low      CNT_FILLS counts core reads only,    atomic_ops, dma_random
+     atomics and DMA accesses.                   CNT_LOOKUPS counts atomics and DMA
+                                                 accesses, CNT_EVICTIONS neither.
+38   The Microarchitecture still        low      Sections 4, 8 and 10 describe the    none, documentation
+     describes atomics on the line               line operations, the operand array
+     buffer and the DMA port as a stub.          and the DMA port.
 ==== ================================== ======== ==================================== ======================
