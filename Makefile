@@ -10,7 +10,7 @@ SLANG          ?= slang
 JOBS           ?= $(shell nproc)
 UNIT_SEEDS     ?= 3
 UNIT_TIMEOUT   ?= 300
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1500
 
 LINT_BUILDS    := large small proof proof_fmt1
 ELAB_BUILDS    := large small proof
@@ -21,7 +21,7 @@ WAIVERS        := rtl/lint/verilator.vlt
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 
 # Units whose mutants run in CI, added as each unit's own tests pass
-CI_MUTANT_UNITS := front,tracker,pipe,data,tx
+CI_MUTANT_UNITS := front,tracker,pipe,data,tx,dma
 
 include tools/tools.mk
 include tools/synth.mk
