@@ -129,62 +129,49 @@ module bhn_dma_port #(
   wire [N-1:0] free_vec;
 
   // ==========================================================================
-  // Address checks
-  // ==========================================================================
-  wire [1:0] aw_resp;
-  wire [1:0] ar_resp;
-
-  bhn_dma_check u_aw_check (
-      .addr_low(s_axi_awaddr[8:0]),
-      .len     (s_axi_awlen),
-      .size    (s_axi_awsize),
-      .burst   (s_axi_awburst),
-      .slice_id(slice_id),
-      .resp    (aw_resp)
-  );
-
-  bhn_dma_check u_ar_check (
-      .addr_low(s_axi_araddr[8:0]),
-      .len     (s_axi_arlen),
-      .size    (s_axi_arsize),
-      .burst   (s_axi_arburst),
-      .slice_id(slice_id),
-      .resp    (ar_resp)
-  );
-
-  // ==========================================================================
   // Address acceptance
   // ==========================================================================
-  reg                 awready_reg;
-  reg                 arready_reg;
-  reg                 turn_ar_reg;
-  reg                 turn_ar_next;
-  reg     [DMA_W-1:0] aw_entry;
-  reg     [DMA_W-1:0] ar_entry;
-  reg     [    N-1:0] aw_onehot;
-  reg     [    N-1:0] ar_onehot;
+  reg awready_reg;
+  reg arready_reg;
+  reg turn_ar_reg;
+  reg turn_ar_next;
+  reg [DMA_W-1:0] aw_entry;
+  reg [DMA_W-1:0] ar_entry;
+  reg [N-1:0] aw_onehot;
+  reg [N-1:0] ar_onehot;
+  reg [N-1:0] hold_onehot;
+  reg aw_hold_valid_reg;
+  reg ar_hold_valid_reg;
+  reg [DMA_W-1:0] aw_hold_entry_reg;
+  reg [DMA_W-1:0] ar_hold_entry_reg;
 
-  wire                aw_take = s_axi_awvalid && awready_reg;
-  wire                ar_take = s_axi_arvalid && arready_reg;
-  wire                aw_placed = (aw_resp == `BHN_AXI_OKAY) && !s_axi_awlock;
-  wire                ar_placed = (ar_resp == `BHN_AXI_OKAY);
+  wire aw_take = s_axi_awvalid && awready_reg;
+  wire ar_take = s_axi_arvalid && arready_reg;
+  wire [N-1:0] entry_busy = entry_valid | hold_onehot;
 
-  integer             k;
+  integer k;
 
   // A write takes the lowest free entry and a read the highest, so both
-  // channels can be taken in one cycle whenever two entries are free.
+  // channels can be taken in one cycle whenever two entries are free. An
+  // entry is busy from the handshake, while its address waits in the holding
+  // register.
   always @(*) begin
-    aw_entry  = INDEX_ZERO;
-    ar_entry  = INDEX_ZERO;
-    aw_onehot = {N{1'b0}};
-    ar_onehot = {N{1'b0}};
+    aw_entry    = INDEX_ZERO;
+    ar_entry    = INDEX_ZERO;
+    aw_onehot   = {N{1'b0}};
+    ar_onehot   = {N{1'b0}};
+    hold_onehot = {N{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      hold_onehot[k] = (aw_hold_valid_reg && (aw_hold_entry_reg == k[DMA_W-1:0])) ||
+                       (ar_hold_valid_reg && (ar_hold_entry_reg == k[DMA_W-1:0]));
+    end
     for (k = N - 1; k >= 0; k = k - 1) begin
-      if (!entry_valid[k]) begin
+      if (!(entry_valid[k] || hold_onehot[k])) begin
         aw_entry = k[DMA_W-1:0];
       end
     end
     for (k = 0; k < N; k = k + 1) begin
-      if (!entry_valid[k]) begin
+      if (!(entry_valid[k] || hold_onehot[k])) begin
         ar_entry = k[DMA_W-1:0];
       end
     end
@@ -195,7 +182,7 @@ module bhn_dma_port #(
   end
 
   // Free entries in the next cycle
-  wire [N-1:0] free_next = (~entry_valid | free_vec) & ~aw_onehot & ~ar_onehot;
+  wire [N-1:0] free_next = (~entry_busy | free_vec) & ~aw_onehot & ~ar_onehot;
   wire         free_next_one = |free_next;
   wire         free_next_two = |(free_next & (free_next -{{(N - 1) {1'b0}}, 1'b1}));
 
@@ -232,9 +219,87 @@ module bhn_dma_port #(
   assign s_axi_arready = arready_reg;
 
   // ==========================================================================
+  // Address holding registers
+  // ==========================================================================
+  // The address channels arrive late in the cycle, so a taken address is
+  // checked and written into its entry one cycle after the handshake.
+  reg [  ID_W-1:0] aw_hold_id_reg;
+  reg [ADDR_W-1:0] aw_hold_addr_reg;
+  reg [       7:0] aw_hold_len_reg;
+  reg [       2:0] aw_hold_size_reg;
+  reg [       1:0] aw_hold_burst_reg;
+  reg              aw_hold_lock_reg;
+  reg [  ID_W-1:0] ar_hold_id_reg;
+  reg [ADDR_W-1:0] ar_hold_addr_reg;
+  reg [       7:0] ar_hold_len_reg;
+  reg [       2:0] ar_hold_size_reg;
+  reg [       1:0] ar_hold_burst_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_hold_valid_reg <= 1'b0;
+      ar_hold_valid_reg <= 1'b0;
+    end else begin
+      aw_hold_valid_reg <= aw_take;
+      ar_hold_valid_reg <= ar_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_take) begin
+      aw_hold_entry_reg <= aw_entry;
+      aw_hold_id_reg    <= s_axi_awid;
+      aw_hold_addr_reg  <= s_axi_awaddr;
+      aw_hold_len_reg   <= s_axi_awlen;
+      aw_hold_size_reg  <= s_axi_awsize;
+      aw_hold_burst_reg <= s_axi_awburst;
+      aw_hold_lock_reg  <= s_axi_awlock;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take) begin
+      ar_hold_entry_reg <= ar_entry;
+      ar_hold_id_reg    <= s_axi_arid;
+      ar_hold_addr_reg  <= s_axi_araddr;
+      ar_hold_len_reg   <= s_axi_arlen;
+      ar_hold_size_reg  <= s_axi_arsize;
+      ar_hold_burst_reg <= s_axi_arburst;
+    end
+  end
+
+  // ==========================================================================
+  // Address checks
+  // ==========================================================================
+  wire [1:0] aw_resp;
+  wire [1:0] ar_resp;
+
+  bhn_dma_check u_aw_check (
+      .addr_low(aw_hold_addr_reg[8:0]),
+      .len     (aw_hold_len_reg),
+      .size    (aw_hold_size_reg),
+      .burst   (aw_hold_burst_reg),
+      .slice_id(slice_id),
+      .resp    (aw_resp)
+  );
+
+  bhn_dma_check u_ar_check (
+      .addr_low(ar_hold_addr_reg[8:0]),
+      .len     (ar_hold_len_reg),
+      .size    (ar_hold_size_reg),
+      .burst   (ar_hold_burst_reg),
+      .slice_id(slice_id),
+      .resp    (ar_resp)
+  );
+
+  wire             aw_placed = (aw_resp == `BHN_AXI_OKAY) && !aw_hold_lock_reg;
+  wire             ar_placed = (ar_resp == `BHN_AXI_OKAY);
+
+  // ==========================================================================
   // Write data
   // ==========================================================================
-  // W beats belong to the oldest write still expecting beats.
+  // W beats belong to the oldest write still expecting beats, from the cycle
+  // after its entry is written.
   wire             w_head_valid;
   wire [DMA_W-1:0] w_head;
   reg  [      7:0] w_beat_reg;
@@ -250,9 +315,9 @@ module bhn_dma_port #(
   ) u_w_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_take),
+      .in_valid (aw_hold_valid_reg),
       .in_ready (w_order_in_ready),
-      .in_data  (aw_entry),
+      .in_data  (aw_hold_entry_reg),
       .out_valid(w_head_valid),
       .out_ready(w_last_take),
       .out_data (w_head),
@@ -283,30 +348,31 @@ module bhn_dma_port #(
   // Requests in the order they become ready
   // ==========================================================================
   // A read is ready at its address handshake and a write at its last beat.
-  // Both can happen in one cycle, so the queue takes two entries per cycle.
+  // A read leaves the holding register one cycle after its handshake, so it
+  // goes ahead of a write whose last beat is taken in that cycle.
   reg  [N*DMA_W-1:0] order_reg;
   reg  [N*DMA_W-1:0] order_next;
   reg  [COUNT_W-1:0] order_count_reg;
   reg  [COUNT_W-1:0] order_count_next;
-  reg  [COUNT_W-1:0] order_read_slot;
+  reg  [COUNT_W-1:0] order_write_slot;
 
   wire               push_write = w_last_take && w_head_placed;
-  wire               push_read = ar_take && ar_placed;
+  wire               push_read = ar_hold_valid_reg && ar_placed;
   wire               order_pop = dma_req_valid && dma_req_ready;
   wire [COUNT_W-1:0] order_kept = order_count_reg - {{(COUNT_W - 1) {1'b0}}, order_pop};
 
   always @(*) begin
     order_next = order_pop ? (order_reg >> DMA_W) : order_reg;
-    order_read_slot = order_kept + {{(COUNT_W - 1) {1'b0}}, push_write};
+    order_write_slot = order_kept + {{(COUNT_W - 1) {1'b0}}, push_read};
     for (k = 0; k < N; k = k + 1) begin
-      if (push_write && (order_kept == k[COUNT_W-1:0])) begin
+      if (push_read && (order_kept == k[COUNT_W-1:0])) begin
+        order_next[DMA_W*k+:DMA_W] = ar_hold_entry_reg;
+      end
+      if (push_write && (order_write_slot == k[COUNT_W-1:0])) begin
         order_next[DMA_W*k+:DMA_W] = w_head;
       end
-      if (push_read && (order_read_slot == k[COUNT_W-1:0])) begin
-        order_next[DMA_W*k+:DMA_W] = ar_entry;
-      end
     end
-    order_count_next = order_read_slot + {{(COUNT_W - 1) {1'b0}}, push_read};
+    order_count_next = order_write_slot + {{(COUNT_W - 1) {1'b0}}, push_write};
   end
 
   always @(posedge clk) begin
@@ -342,20 +408,20 @@ module bhn_dma_port #(
   ) u_table (
       .clk            (clk),
       .rst_n          (rst_n),
-      .aw_alloc_valid (aw_take),
-      .aw_alloc_entry (aw_entry),
-      .aw_alloc_id    (s_axi_awid),
-      .aw_alloc_addr  (s_axi_awaddr),
-      .aw_alloc_len   (s_axi_awlen),
-      .aw_alloc_size  (s_axi_awsize),
+      .aw_alloc_valid (aw_hold_valid_reg),
+      .aw_alloc_entry (aw_hold_entry_reg),
+      .aw_alloc_id    (aw_hold_id_reg),
+      .aw_alloc_addr  (aw_hold_addr_reg),
+      .aw_alloc_len   (aw_hold_len_reg),
+      .aw_alloc_size  (aw_hold_size_reg),
       .aw_alloc_resp  (aw_resp),
       .aw_alloc_placed(aw_placed),
-      .ar_alloc_valid (ar_take),
-      .ar_alloc_entry (ar_entry),
-      .ar_alloc_id    (s_axi_arid),
-      .ar_alloc_addr  (s_axi_araddr),
-      .ar_alloc_len   (s_axi_arlen),
-      .ar_alloc_size  (s_axi_arsize),
+      .ar_alloc_valid (ar_hold_valid_reg),
+      .ar_alloc_entry (ar_hold_entry_reg),
+      .ar_alloc_id    (ar_hold_id_reg),
+      .ar_alloc_addr  (ar_hold_addr_reg),
+      .ar_alloc_len   (ar_hold_len_reg),
+      .ar_alloc_size  (ar_hold_size_reg),
       .ar_alloc_resp  (ar_resp),
       .w_valid        (w_take),
       .w_entry        (w_head),
@@ -391,12 +457,12 @@ module bhn_dma_port #(
   ) u_resp (
       .clk           (clk),
       .rst_n         (rst_n),
-      .aw_alloc_valid(aw_take),
-      .aw_alloc_entry(aw_entry),
-      .aw_alloc_id   (s_axi_awid),
-      .ar_alloc_valid(ar_take),
-      .ar_alloc_entry(ar_entry),
-      .ar_alloc_id   (s_axi_arid),
+      .aw_alloc_valid(aw_hold_valid_reg),
+      .aw_alloc_entry(aw_hold_entry_reg),
+      .aw_alloc_id   (aw_hold_id_reg),
+      .ar_alloc_valid(ar_hold_valid_reg),
+      .ar_alloc_entry(ar_hold_entry_reg),
+      .ar_alloc_id   (ar_hold_id_reg),
       .valid         (entry_valid),
       .write         (entry_write),
       .done          (entry_done),
@@ -428,8 +494,8 @@ module bhn_dma_port #(
   reg               err_lost_reg;
   reg  [ADDR_W-1:0] err_addr_reg;
 
-  wire              aw_error = aw_take && (aw_resp != `BHN_AXI_OKAY);
-  wire              ar_error = ar_take && (ar_resp != `BHN_AXI_OKAY);
+  wire              aw_error = aw_hold_valid_reg && (aw_resp != `BHN_AXI_OKAY);
+  wire              ar_error = ar_hold_valid_reg && (ar_resp != `BHN_AXI_OKAY);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -443,9 +509,9 @@ module bhn_dma_port #(
 
   always @(posedge clk) begin
     if (aw_error) begin
-      err_addr_reg <= s_axi_awaddr;
+      err_addr_reg <= aw_hold_addr_reg;
     end else if (ar_error) begin
-      err_addr_reg <= s_axi_araddr;
+      err_addr_reg <= ar_hold_addr_reg;
     end
   end
 

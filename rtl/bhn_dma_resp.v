@@ -178,12 +178,14 @@ module bhn_dma_resp #(
   reg  [ DMA_W-1:0] r_entry_reg;
   reg  [       7:0] r_beat_reg;
   reg  [ DMA_W-1:0] r_last_reg;
-  reg               rvalid_reg;
-  reg  [  ID_W-1:0] rid_reg;
-  reg  [BEAT_W-1:0] rdata_reg;
-  reg  [       1:0] rresp_reg;
-  reg               rlast_reg;
-  reg  [ DMA_W-1:0] r_out_entry_reg;
+  reg  [       1:0] r_count_reg;
+  reg               r_write_slot_reg;
+  reg               r_read_slot_reg;
+  reg  [  ID_W-1:0] rid_reg                                                                  [0:1];
+  reg  [BEAT_W-1:0] rdata_reg                                                                [0:1];
+  reg  [       1:0] rresp_reg                                                                [0:1];
+  reg               rlast_reg                                                                [0:1];
+  reg  [ DMA_W-1:0] r_out_entry_reg                                                          [0:1];
 
   wire [   DMA_W:0] r_choice = round_robin(eligible & ~write, r_last_reg);
   wire              r_found = r_choice[DMA_W];
@@ -200,7 +202,10 @@ module bhn_dma_resp #(
   wire [BEAT_W-1:0] r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset[5]+:BEAT_W];
   wire              r_last_beat = (r_beat_reg == len[8*r_entry_reg+:8]);
 
-  wire              r_load = r_busy_reg && (!rvalid_reg || s_axi_rready);
+  // RREADY arrives late, so beats go through two output slots and a beat is
+  // loaded whenever a slot was free at the start of the cycle.
+  wire              r_load = r_busy_reg && (r_count_reg != 2'd2);
+  wire              r_pop = (r_count_reg != 2'd0) && s_axi_rready;
   wire              r_pick = r_found && (!r_busy_reg || (r_load && r_last_beat));
 
   always @(posedge clk) begin
@@ -226,28 +231,38 @@ module bhn_dma_resp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rvalid_reg <= 1'b0;
-    end else if (!rvalid_reg || s_axi_rready) begin
-      rvalid_reg <= r_busy_reg;
+      r_count_reg      <= 2'd0;
+      r_write_slot_reg <= 1'b0;
+      r_read_slot_reg  <= 1'b0;
+    end else begin
+      r_count_reg <= r_count_reg + {1'b0, r_load} - {1'b0, r_pop};
+      if (r_load) begin
+        r_write_slot_reg <= !r_write_slot_reg;
+      end
+      if (r_pop) begin
+        r_read_slot_reg <= !r_read_slot_reg;
+      end
     end
   end
 
   // Error answers carry zero data
   always @(posedge clk) begin
     if (r_load) begin
-      rid_reg         <= id[ID_W*r_entry_reg+:ID_W];
-      rdata_reg       <= (r_resp == `BHN_AXI_OKAY) ? r_half_data : {BEAT_W{1'b0}};
-      rresp_reg       <= r_resp;
-      rlast_reg       <= r_last_beat;
-      r_out_entry_reg <= r_entry_reg;
+      rid_reg[r_write_slot_reg]         <= id[ID_W*r_entry_reg+:ID_W];
+      rdata_reg[r_write_slot_reg]       <= (r_resp == `BHN_AXI_OKAY) ? r_half_data : {BEAT_W{1'b0}};
+      rresp_reg[r_write_slot_reg]       <= r_resp;
+      rlast_reg[r_write_slot_reg]       <= r_last_beat;
+      r_out_entry_reg[r_write_slot_reg] <= r_entry_reg;
     end
   end
 
-  assign s_axi_rid    = rid_reg;
-  assign s_axi_rdata  = rdata_reg;
-  assign s_axi_rresp  = rresp_reg;
-  assign s_axi_rlast  = rlast_reg;
-  assign s_axi_rvalid = rvalid_reg;
+  wire [DMA_W-1:0] r_out_entry = r_out_entry_reg[r_read_slot_reg];
+
+  assign s_axi_rid    = rid_reg[r_read_slot_reg];
+  assign s_axi_rdata  = rdata_reg[r_read_slot_reg];
+  assign s_axi_rresp  = rresp_reg[r_read_slot_reg];
+  assign s_axi_rlast  = rlast_reg[r_read_slot_reg];
+  assign s_axi_rvalid = (r_count_reg != 2'd0);
 
   // ==========================================================================
   // Picks and frees
@@ -259,7 +274,7 @@ module bhn_dma_resp #(
       assign picked_now[e] = (b_pick && (b_pick_entry == INDEX)) ||
                              (r_pick && (r_pick_entry == INDEX));
       assign free_vec[e] = (bvalid_reg && s_axi_bready && (b_entry_reg == INDEX)) ||
-                           (rvalid_reg && s_axi_rready && rlast_reg && (r_out_entry_reg == INDEX));
+                           (r_pop && s_axi_rlast && (r_out_entry == INDEX));
     end
   endgenerate
 

@@ -54,6 +54,7 @@ module bhn_dma_port_chk #(
     input logic                     err_valid,
     input logic                     err_lost,
     input logic [  DMA_ENTRIES-1:0] entry_valid,
+    input logic [  DMA_ENTRIES-1:0] entry_held,
     input logic [  DMA_ENTRIES-1:0] entry_write,
     input logic [        DMA_W-1:0] aw_entry,
     input logic [        DMA_W-1:0] ar_entry,
@@ -171,7 +172,7 @@ module bhn_dma_port_chk #(
       closed = 0;
 
       if (s_axi_awvalid && s_axi_awready) begin
-        if (entry_valid[aw_entry]) begin
+        if (entry_valid[aw_entry] || entry_held[aw_entry]) begin
           $error("write taken into busy DMA entry %0d", aw_entry);
         end
         w_expect.push_back('{id: s_axi_awid, entry: aw_entry, len: s_axi_awlen});
@@ -179,7 +180,7 @@ module bhn_dma_port_chk #(
         opened++;
       end
       if (s_axi_arvalid && s_axi_arready) begin
-        if (entry_valid[ar_entry]) begin
+        if (entry_valid[ar_entry] || entry_held[ar_entry]) begin
           $error("read taken into busy DMA entry %0d", ar_entry);
         end
         if (s_axi_awvalid && s_axi_awready && (aw_entry == ar_entry)) begin
@@ -280,20 +281,24 @@ module bhn_dma_port_chk #(
       ar_alone <= 0;
     end else begin
       aw_alone <= (init_done && s_axi_awvalid && !s_axi_awready && !s_axi_arvalid &&
-                   !(&entry_valid)) ? aw_alone + 1 : 0;
+                   !(&(entry_valid | entry_held))) ? aw_alone + 1 : 0;
       ar_alone <= (init_done && s_axi_arvalid && !s_axi_arready && !s_axi_awvalid &&
-                   !(&entry_valid)) ? ar_alone + 1 : 0;
+                   !(&(entry_valid | entry_held))) ? ar_alone + 1 : 0;
     end
   end
 
   a_alone_taken :
   assert property (@(posedge clk) disable iff (!rst_n) aw_alone <= 2 && ar_alone <= 2);
 
+  // A held address is written into a free entry
+  a_held_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_held & entry_valid) == '0);
+
   // Entries in use match the transactions between address and last response
   a_entry_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_count <= DMA_ENTRIES && open_count == $countones(
-      entry_valid
+      entry_valid | entry_held
   ));
 
 endmodule
@@ -349,9 +354,10 @@ bind bhn_dma_port bhn_dma_port_chk #(
     .err_valid    (err_valid),
     .err_lost     (err_lost),
     .entry_valid  (entry_valid),
+    .entry_held   (hold_onehot),
     .entry_write  (entry_write),
     .aw_entry     (aw_entry),
     .ar_entry     (ar_entry),
     .b_entry      (u_resp.b_entry_reg),
-    .r_entry      (u_resp.r_out_entry_reg)
+    .r_entry      (u_resp.r_out_entry)
 );

@@ -511,7 +511,7 @@ module tb_dma_port;
     count = 0;
     match = 1'b0;
     foreach (err_expect[q]) begin
-      if (err_expect[q].cycle == cycle - 1) begin
+      if (err_expect[q].cycle == cycle - 2) begin
         count++;
         if (err_expect[q].addr == err_addr) match = 1'b1;
       end
@@ -529,7 +529,7 @@ module tb_dma_port;
       if (err_lost) fail("err_lost without err_valid");
       if (count != 0) fail($sformatf("%0d error transactions never logged", count));
     end
-    while (err_expect.size() != 0 && err_expect[0].cycle <= cycle - 1) begin
+    while (err_expect.size() != 0 && err_expect[0].cycle <= cycle - 2) begin
       void'(err_expect.pop_front());
     end
   endtask
