@@ -16,6 +16,7 @@ module bhn_grant_queue #(
     output wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] head_place,
     output wire [                            COUNT_W-1:0] head_count,
     output wire                                           empty,
+    output wire [                 $clog2(PLACES + 1)-1:0] count,
     output wire                                           owe_saturated
 );
 
@@ -35,11 +36,6 @@ module bhn_grant_queue #(
   reg     [PLACE_W-1:0] head_id_reg;
   reg     [PLACE_W-1:0] head_id_next;
   reg     [ PLACES-1:0] more_owed;
-  reg                   head_more;
-  reg     [COUNT_W-1:0] head_owed;
-  reg     [COUNT_W-1:0] owe_owed;
-  reg                   owe_queued;
-  reg     [PLACE_W-1:0] next_place;
 
   wire    [PLACE_W-1:0] head_id;
   wire                  head_owe;
@@ -61,41 +57,24 @@ module bhn_grant_queue #(
   // ==========================================================================
   // The head's place is kept in its own register, so a take decides the
   // requeue from one flag per place instead of two chained table reads.
-  // PLACES need not be a power of two, so every table is read through a
-  // compare per place and never past its end.
   always @(*) begin
-    head_more  = 1'b0;
-    head_owed  = {COUNT_W{1'b0}};
-    owe_owed   = {COUNT_W{1'b0}};
-    owe_queued = 1'b0;
-    next_place = {PLACE_W{1'b0}};
     for (p = 0; p < PLACES; p = p + 1) begin
       more_owed[p] = (owed_reg[p] > ONE);
-      if (head_id_reg == p[PLACE_W-1:0]) begin
-        head_more = more_owed[p];
-        head_owed = owed_reg[p];
-      end
-      if (owe_place == p[PLACE_W-1:0]) begin
-        owe_owed   = owed_reg[p];
-        owe_queued = queued_reg[p];
-      end
-      if (head_plus_one == p[PLACE_W-1:0]) begin
-        next_place = place_reg[p];
-      end
     end
   end
 
   assign head_id = head_id_reg;
   assign empty = (count_reg == {CNT_W{1'b0}});
+  assign count = count_reg;
   assign head_valid = !empty;
   assign head_place = head_id;
-  assign head_count = head_owed;
-  assign owe_saturated = owe_valid && (owe_owed == MAX_OWED);
+  assign head_count = owed_reg[head_id];
+  assign owe_saturated = owe_valid && (owed_reg[owe_place] == MAX_OWED);
 
   assign do_take = take && head_valid;
   assign head_owe = owe_valid && (owe_place == head_id);
-  assign push_new = owe_valid && !owe_queued;
-  assign push_again = do_take && (head_more || head_owe);
+  assign push_new = owe_valid && !queued_reg[owe_place];
+  assign push_again = do_take && (more_owed[head_id] || head_owe);
 
   assign tail_plus_one = (tail_reg == LAST) ? {PLACE_W{1'b0}} : tail_reg + 1'b1;
   assign tail_plus_two = (tail_plus_one == LAST) ? {PLACE_W{1'b0}} : tail_plus_one + 1'b1;
@@ -162,13 +141,11 @@ module bhn_grant_queue #(
   end
 
   always @(posedge clk) begin
-    for (p = 0; p < PLACES; p = p + 1) begin
-      if (push_new && (tail_reg == p[PLACE_W-1:0])) begin
-        place_reg[p] <= owe_place;
-      end
-      if (push_again && (again_slot == p[PLACE_W-1:0])) begin
-        place_reg[p] <= head_id;
-      end
+    if (push_new) begin
+      place_reg[tail_reg] <= owe_place;
+    end
+    if (push_again) begin
+      place_reg[again_slot] <= head_id;
     end
   end
 
@@ -184,7 +161,7 @@ module bhn_grant_queue #(
     head_id_next = head_id_reg;
     if (do_take) begin
       if (tail_reg != head_plus_one) begin
-        head_id_next = next_place;
+        head_id_next = place_reg[head_plus_one];
       end else if (owe_valid) begin
         head_id_next = owe_place;
       end

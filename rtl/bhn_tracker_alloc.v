@@ -85,9 +85,7 @@ module bhn_tracker_alloc #(
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
-  localparam PLACE_W = $clog2(NUM_CORES + 1);
-  localparam integer DMA_INDEX = NUM_CORES;
-  localparam [PLACE_W-1:0] DMA_PLACE = DMA_INDEX[PLACE_W-1:0];
+  localparam GQ_CNT_W = $clog2(NUM_CORES + 1);
   localparam PREFIX_STEPS = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam RES_W = $clog2(TRACKERS + RQ_ENTRIES + 1);
   localparam integer PLACE_TOTAL = TRACKERS + RQ_ENTRIES;
@@ -128,12 +126,13 @@ module bhn_tracker_alloc #(
   reg     [        RES_W-1:0] res_count_reg       [0:NUM_CORES-1];
   reg     [     RQ_CNT_W-1:0] retry_pending_reg;
   reg                         owe_core_reg;
-  reg                         owe_valid_reg;
-  reg     [      PLACE_W-1:0] owe_place_reg;
+  reg     [       CORE_W-1:0] owe_place_reg;
   reg                         dma_turn_reg;
   reg                         dma_owe_reg;
   reg                         dma_queued_reg;
   reg                         dma_res_reg;
+  reg                         dma_join_reg;
+  reg     [     GQ_CNT_W-1:0] dma_ahead_reg;
   reg                         cnt_retry_reg;
   reg     [     TRACKERS-1:0] free_below;
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
@@ -145,7 +144,8 @@ module bhn_tracker_alloc #(
   wire                        dma_grant;
   wire                        admit_any;
   wire    [          Q_W-1:0] new_request;
-  wire    [          Q_W-1:0] dma_request;
+  reg     [          Q_W-1:0] dma_request_reg;
+  reg                         queue_select_reg;
   wire    [          Q_W-1:0] core_request;
   wire    [          Q_W-1:0] alloc_entry;
   reg     [   `BHN_TAG_W-1:0] dma_tag;
@@ -163,7 +163,12 @@ module bhn_tracker_alloc #(
   wire                        crt_take;
   wire                        crt_use;
   wire                        gq_empty;
-  wire    [      PLACE_W-1:0] gq_head_place;
+  wire    [     GQ_CNT_W-1:0] gq_count;
+  wire                        gq_queue_valid;
+  wire    [       CORE_W-1:0] gq_queue_place;
+  wire    [GRANT_COUNT_W-1:0] gq_queue_count;
+  wire                        gq_take;
+  wire                        dma_first;
   wire                        grant_fire;
   wire                        gf_full;
   wire                        gf_empty;
@@ -251,6 +256,14 @@ module bhn_tracker_alloc #(
     dma_class          = dma_req_write ? `BHN_RC_DMA_WRITE : `BHN_RC_DMA_READ;
   end
 
+  // The DMA fields reach the hazard search from a copy taken one cycle
+  // earlier. It matches the port's request whenever dma_go is set, because
+  // the turn needs a request that waited a cycle and the port holds a waiting
+  // request unchanged.
+  always @(posedge clk) begin
+    dma_request_reg <= {{2'b00, dma_req_full}, dma_class, {CORE_W{1'b0}}, dma_tag, dma_req_addr};
+  end
+
   always @(*) begin
     if (!supported) begin
       answer_op     = `BHN_RSP_COMP;
@@ -279,9 +292,8 @@ module bhn_tracker_alloc #(
   assign alloc_fire = queue_pop || direct;
 
   // new request: the DMA port's in its turn, the REQ head's otherwise
-  assign dma_request = {{2'b00, dma_req_full}, dma_class, {CORE_W{1'b0}}, dma_tag, dma_req_addr};
   assign core_request = {trk_req_atomic_op, trk_req_class, trk_req_src, trk_req_tag, trk_req_addr};
-  assign new_request = dma_go ? dma_request : core_request;
+  assign new_request = dma_go ? dma_request_reg : core_request;
 
   bhn_req_queue #(
       .ENTRIES(RQ_ENTRIES),
@@ -300,9 +312,20 @@ module bhn_tracker_alloc #(
 
   // The three sources are selected in one level, from registers only, so
   // the REQ fields pass a single gate on their way to the hazard search.
-  assign alloc_entry = ({Q_W{queue_head_valid}} & queue_head) |
-      ({Q_W{!queue_head_valid && dma_go}} & dma_request) |
-      ({Q_W{!queue_head_valid && !dma_go}} & core_request);
+  // The queue's select is a copy of its head-valid flag, formed from the
+  // queue count, because that flag alone has too many loads to drive it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_select_reg <= 1'b0;
+    end else begin
+      queue_select_reg <= queue_push || (queue_head_valid && !queue_pop) ||
+          (queue_count > {{($clog2(RQ_ENTRIES + 1) - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  assign alloc_entry = ({Q_W{queue_select_reg}} & queue_head) |
+      ({Q_W{!queue_select_reg && dma_go}} & dma_request_reg) |
+      ({Q_W{!queue_select_reg && !dma_go}} & core_request);
   assign alloc_class = alloc_entry[Q_CLASS+:`BHN_RC_W];
   assign alloc_src = alloc_entry[Q_SRC+:CORE_W];
   assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];
@@ -365,7 +388,7 @@ module bhn_tracker_alloc #(
 
   always @(*) begin
     for (c = 0; c < NUM_CORES; c = c + 1) begin
-      res_up[c]        = grant_fire && (gq_head_place == c[PLACE_W-1:0]);
+      res_up[c]        = gq_take && (gq_queue_place == c[CORE_W-1:0]);
       res_use[c]       = use_reservation && (trk_req_src == c[CORE_W-1:0]);
       res_return[c]    = crt_use && (crt_src == c[CORE_W-1:0]);
       res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);
@@ -468,26 +491,54 @@ module bhn_tracker_alloc #(
   // retried until the core has joined, to keep their place behind it. No
   // grant is decided while an answer waits to leave, and grants leave ahead
   // of answers, so the order of the two on RSP matches the grant queue.
-  // The DMA port joins in a cycle in which no RetryAck leaves. Its owed
-  // place counts as queued from then on, so no request overtakes it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      owe_core_reg  <= 1'b0;
-      owe_valid_reg <= 1'b0;
+      owe_core_reg <= 1'b0;
     end else begin
-      owe_core_reg  <= retry_sent;
-      owe_valid_reg <= retry_sent || dma_owe;
+      owe_core_reg <= retry_sent;
     end
   end
 
   always @(posedge clk) begin
-    owe_place_reg <= retry_sent ? {{(PLACE_W - CORE_W) {1'b0}}, ans_src} : DMA_PLACE;
+    owe_place_reg <= ans_src;
+  end
+
+  // ==========================================================================
+  // DMA position in the grant queue
+  // ==========================================================================
+  // The DMA port waits beside the core queue, which keeps a power-of-two
+  // number of places. It joins in a cycle in which no RetryAck leaves, the
+  // cycle after it owes, and counts the places then queued ahead of it. The
+  // head taken in that cycle is one of them, and a requeued head goes behind
+  // it. Each later take from the queue head passes one of them, and with
+  // none left the next grant is the DMA port's reservation.
+  assign dma_first = dma_queued_reg && !dma_join_reg && (dma_ahead_reg == {GQ_CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_join_reg <= 1'b0;
+    end else begin
+      dma_join_reg <= dma_owe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_ahead_reg <= {GQ_CNT_W{1'b0}};
+    end else if (dma_join_reg) begin
+      dma_ahead_reg <= gq_count - {{(GQ_CNT_W - 1) {1'b0}}, gq_take};
+    end else if (gq_take && (dma_ahead_reg != {GQ_CNT_W{1'b0}})) begin
+      dma_ahead_reg <= dma_ahead_reg - {{(GQ_CNT_W - 1) {1'b0}}, 1'b1};
+    end
   end
 
   // The DMA port's grant is only a reservation and sends no flit.
-  assign grant_fire  = gq_head_valid && unreserved_free && !gf_full && rq_empty;
-  assign dma_grant   = grant_fire && gq_head_dma;
-  assign gq_head_dma = (gq_head_place == DMA_PLACE);
+  assign gq_head_valid = gq_queue_valid || dma_first;
+  assign gq_head_dma = dma_first;
+  assign gq_head_count = dma_first ? {{(GRANT_COUNT_W - 1) {1'b0}}, 1'b1} : gq_queue_count;
+  assign grant_fire = gq_head_valid && unreserved_free && !gf_full && rq_empty;
+  assign gq_take = grant_fire && !dma_first;
+  assign dma_grant = grant_fire && dma_first;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -499,18 +550,19 @@ module bhn_tracker_alloc #(
   end
 
   bhn_grant_queue #(
-      .PLACES (NUM_CORES + 1),
+      .PLACES (NUM_CORES),
       .COUNT_W(GRANT_COUNT_W)
   ) u_grant_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .owe_valid    (owe_valid_reg),
+      .owe_valid    (owe_core_reg),
       .owe_place    (owe_place_reg),
-      .take         (grant_fire),
-      .head_valid   (gq_head_valid),
-      .head_place   (gq_head_place),
-      .head_count   (gq_head_count),
+      .take         (gq_take),
+      .head_valid   (gq_queue_valid),
+      .head_place   (gq_queue_place),
+      .head_count   (gq_queue_count),
       .empty        (gq_empty),
+      .count        (gq_count),
       .owe_saturated(gq_owe_saturated)
   );
 
@@ -520,8 +572,8 @@ module bhn_tracker_alloc #(
   ) u_grant_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (grant_fire && !gq_head_dma),
-      .push_data(gq_head_place[CORE_W-1:0]),
+      .push     (gq_take),
+      .push_data(gq_queue_place),
       .pop      (grant_pop),
       .head     (grant_core),
       .empty    (gf_empty),

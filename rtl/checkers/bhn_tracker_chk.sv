@@ -4,6 +4,8 @@
 `include "bhn_defs.vh"
 
 module bhn_tracker_chk #(
+    parameter NUM_CORES     = 64,
+    parameter DMA_ENTRIES   = 4,
     parameter TRACKERS      = 64,
     parameter RQ_ENTRIES    = 64,
     parameter ACK_ENTRIES   = 16,
@@ -61,12 +63,23 @@ module bhn_tracker_chk #(
     input logic                                                     trk_req_valid,
     input logic                                                     trk_req_ready,
     input logic                                                     dma_req_valid,
+    input logic                                                     dma_req_write,
+    input logic                                                     dma_req_full,
+    input logic [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
+    input logic [                                  `BHN_ADDR_W-1:0] dma_req_addr,
+    input logic                                                     dma_go,
+    input logic                                                     queue_head_valid,
+    input logic                                                     queue_select,
     input logic                                                     gq_head_dma,
     input logic                                                     dma_take,
     input logic                                                     dma_refuse,
     input logic                                                     dma_owe,
     input logic                                                     dma_queued,
     input logic                                                     dma_reserved,
+    input logic                                                     dma_join,
+    input logic [                        $clog2(NUM_CORES + 1)-1:0] dma_ahead,
+    input logic [                        $clog2(NUM_CORES + 1)-1:0] gq_count,
+    input logic                                                     gq_take,
     // pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
@@ -263,7 +276,8 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
   else $error("RetryAck while an unreserved place is free");
 
-  // The DMA port waits in the grant queue as one more place.
+  // The DMA port waits beside the grant queue with a count of the places
+  // ahead of it.
   a_open_has_place :
   assert property (@(posedge clk) disable iff (!rst_n) open_to_all |-> (free_count > res_total))
   else $error("requests admitted without a free unreserved place");
@@ -282,8 +296,50 @@ module bhn_tracker_chk #(
 
   a_dma_owes_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gq_head_valid && gq_head_dma) |-> (gq_head_count == GRANT_COUNT_W'(1)))
+      (gq_head_valid && gq_head_dma) |-> (gq_head_count == GRANT_COUNT_W'(1)) &&
+      dma_queued && !dma_reserved)
   else $error("DMA port owed more than one grant");
+
+  a_dma_ahead_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_queued && !dma_join) |-> (dma_ahead <= gq_count))
+  else $error("DMA port counts more places ahead than are queued");
+
+  a_dma_ahead_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_queued && !dma_join && !gq_head_dma) |=>
+      (dma_ahead == $past(
+      dma_ahead
+  ) - $past(
+      gq_take
+  )))
+  else $error("DMA position moved without a grant from the queue head");
+
+  a_dma_joins_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_join |=> (dma_ahead == $past(
+      gq_count
+  ) - $past(
+      gq_take
+  )))
+  else $error("DMA port joined ahead of or behind its place");
+
+  a_dma_waits_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
+  else $error("DMA port granted with places ahead of it");
+
+  a_queue_select_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
+  else $error("allocation select differs from the request queue head");
+
+  // The allocation takes the DMA fields from a copy of the previous cycle
+  a_dma_copy_current :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_go |-> $past(
+      dma_req_valid
+  ) && $stable(
+      {dma_req_write, dma_req_full, dma_req_entry, dma_req_addr}
+  ))
+  else $error("DMA request taken from a stale copy");
 
   a_dma_reserved_waits :
   assert property (@(posedge clk) disable iff (!rst_n) dma_reserved |-> dma_req_valid)
@@ -355,6 +411,8 @@ module bhn_tracker_chk #(
 endmodule
 
 bind bhn_tracker bhn_tracker_chk #(
+    .NUM_CORES    (NUM_CORES),
+    .DMA_ENTRIES  (DMA_ENTRIES),
     .TRACKERS     (TRACKERS),
     .RQ_ENTRIES   (RQ_ENTRIES),
     .ACK_ENTRIES  (ACK_ENTRIES),
@@ -362,4 +420,13 @@ bind bhn_tracker bhn_tracker_chk #(
     .GRANT_COUNT_W(GRANT_COUNT_W),
     .WAIT_W       (WAIT_W),
     .RES_W        (RES_W)
-) u_tracker_chk (.*);
+) u_tracker_chk (
+    .*,
+    .dma_join (u_alloc.dma_join_reg),
+    .dma_ahead(u_alloc.dma_ahead_reg),
+    .gq_count (u_alloc.gq_count),
+    .gq_take  (u_alloc.gq_take),
+    .dma_go   (u_alloc.dma_go),
+    .queue_head_valid(u_alloc.queue_head_valid),
+    .queue_select(u_alloc.queue_select_reg)
+);

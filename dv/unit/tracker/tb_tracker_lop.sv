@@ -588,7 +588,9 @@ module tb_tracker_lop;
     if (u_dut.dma_refuse) n_dma_refused++;
 
     // places reserved by the grant queue, in its order
-    if (u_dut.u_alloc.grant_fire) grant_log.push_back(u_dut.u_alloc.gq_head_place);
+    if (u_dut.u_alloc.grant_fire) begin
+      grant_log.push_back(u_dut.gq_head_dma ? NUM_CORES : int'(u_dut.u_alloc.gq_queue_place));
+    end
 
     // pipeline issue
     if (iss_valid && iss_ready) begin
