@@ -169,9 +169,13 @@ with an error. The RetryAck queue is deep enough that the tracker keeps taking
 requests while RetryAcks wait for RSP credit.
 
 The DMA port offers one request at a time and holds it until it is taken. It is
-taken under the same rule as an ungranted core request. Otherwise place
-NUM_CORES joins the grant queue once, and when a place is reserved for it the
-waiting request is taken with that reservation and no CreditGrant is sent. One
+taken under the same rule as an ungranted core request. Otherwise the port
+waits beside the grant queue with a count of the cores queued ahead of it,
+which each grant to the queue head lowers by one. A head that is put back goes
+to the tail, behind the port, so this is exactly a place in the queue. Once
+the count is zero, the next freed place is reserved for the port, its waiting
+request is taken with that reservation, and no CreditGrant is sent. The queue
+itself keeps one place per core, so its tables stay a power of two deep. One
 request is allocated per cycle, and the REQ head and the DMA port take turns
 when both wait, so neither can hold the other off (Bayburt-HN Design Review,
 row 26).
@@ -522,7 +526,9 @@ transaction from its address handshake to its last response: ID, address,
 length, size, response, a 64-byte line buffer with 64 byte strobes, and done
 and error flags. Every accepted transaction takes an entry, and only good
 transactions other than exclusive writes are offered to the tracker.
-``bhn_dma_check`` answers each address as it is presented, DECERR before SLVERR.
+Each address is taken into a holding register, and ``bhn_dma_check`` answers it
+there in the next cycle, DECERR before SLVERR, while its entry is written. The
+entry counts as taken from the handshake.
 
 AWREADY and ARREADY are registered. Each is high when an entry will be free in
 the next cycle, and with one entry left the two channels take turns. A write
@@ -538,9 +544,9 @@ beat in the same cycle. The line-operation engine reads a write's line and
 strobes combinationally and writes a read's two halves into the entry.
 ``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
 direction not yet answered, and picks round robin among finished entries with
-none, separately for B and R. B and R each leave through one output register, so
-a transaction never overtakes an older one of its ID, and the beats of a read
-leave together. An AW and an AR error in one cycle log the write on error port
+none, separately for B and R. B leaves through one output register and R through
+two, so RREADY never reaches the wide data registers. A transaction never
+overtakes an older one of its ID, and the beats of a read leave together. An AW and an AR error in one cycle log the write on error port
 5 and set err_lost for the read.
 
 9 Transactions
