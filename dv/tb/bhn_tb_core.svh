@@ -13,12 +13,21 @@
 
 typedef class bhn_mesh;
 
+// A far atomic ignores kind. With cas_hit the compare value is the golden
+// word when the request leaves, and offset makes the address misaligned.
 typedef struct {
   op_kind_e  kind;
   line_t     line;
   bit [31:0] ts;
   bit        auto_ts;
   bit        data_read;
+  bit        atomic;
+  bit [2:0]  aop;
+  bit [2:0]  word;
+  bit [2:0]  offset;
+  bit [63:0] operand;
+  bit [63:0] swap;
+  bit        cas_hit;
 } core_op_t;
 
 typedef struct {
@@ -90,6 +99,11 @@ class bhn_core;
   bit               remote_commit_fail;
   longint           remote_abort_at;
 
+  // transactions that sent a far atomic while live, and how it was answered
+  bhn_tx_rec        atomic_live                                     [     $];
+  bhn_tx_rec        atomic_failed                                   [     $];
+  bhn_tx_rec        atomic_done                                     [     $];
+
   function new(int id, bhn_cfg cfg, bhn_sb sb, bhn_rng rng);
     this.id  = id;
     this.cfg = cfg;
@@ -117,6 +131,9 @@ class bhn_core;
     abort_log.delete();
     aack_q.delete();
     tx_held.delete();
+    atomic_live.delete();
+    atomic_failed.delete();
+    atomic_done.delete();
     abort_ack_hold     = 0;
     remote_commit_fail = 0;
     remote_abort_at    = -1;
@@ -320,6 +337,7 @@ class bhn_core;
     logic  [1:0] cur;
     line_t       l;
     l = o.line;
+    if (o.atomic) return try_atomic(o);
 
     // speculative ops of a dead transaction are dropped up to its end, and
     // plain ops run as usual
@@ -478,7 +496,7 @@ class bhn_core;
         if (now - retry_start[r.tag] > retry_wait_max) retry_wait_max = now - retry_start[r.tag];
         retry_start.delete(r.tag);
       end
-      if (!r.raw && (r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN) && (is_tx_req(
+      if (!r.raw && !r.atomic && (r.op != `BHN_OP_WRITE_BACK) && (r.op != `BHN_OP_WRITE_CLEAN) && (is_tx_req(
               r.op
           ) ? !tx_req_live(
               r
@@ -549,7 +567,8 @@ class bhn_core;
 
     if (r.retried) sb.error($sformatf("core %0d: answer to tag %0d while retried", id, tag));
 
-    if (op == `BHN_RSP_COMP) recv_comp(r, f);
+    if (r.atomic) recv_atomic_rsp(r, f);
+    else if (op == `BHN_RSP_COMP) recv_comp(r, f);
     else if (op == `BHN_RSP_COMP_DBID) recv_dbid(r, f);
     else sb.error($sformatf("core %0d: unexpected RSP op %0h tag %0d", id, op, tag));
   endfunction
@@ -689,6 +708,10 @@ class bhn_core;
     r = pend[tag];
     if (r.raw) begin
       if (beat == 1) finish(r);
+      return;
+    end
+    if (r.atomic) begin
+      recv_atomic_dat(r, f);
       return;
     end
     if ((r.op != `BHN_OP_READ_SHARED) && (r.op != `BHN_OP_READ_UNIQUE) &&
@@ -878,7 +901,7 @@ class bhn_core;
 
   function bit tx_try_begin(core_op_t o);
     bhn_tx_rec rec;
-    if ((tx.state != TXS_IDLE) || (tx.out > 0)) return 1'b0;
+    if ((tx.state != TXS_IDLE) || (tx.out > 0) || atomic_pending()) return 1'b0;
     rec         = new;
     rec.core    = id;
     rec.ts      = o.auto_ts ? 32'(cfg.ts_base) + 32'(now) : o.ts;
@@ -919,7 +942,7 @@ class bhn_core;
       sb.error($sformatf("core %0d: Commit with no transaction running", id));
       return 1'b1;
     end
-    if (tx.out > 0) return 1'b0;
+    if ((tx.out > 0) || atomic_pending()) return 1'b0;
     if (send_ctl(`BHN_OP_COMMIT, '0) == null) return 1'b0;
     tx.state           = TXS_COMMIT;
     tx.rec.t_commit    = now;
@@ -931,7 +954,7 @@ class bhn_core;
   endfunction
 
   function bit tx_try_abort();
-    if (tx.state == TXS_BEGIN) return 1'b0;
+    if ((tx.state == TXS_BEGIN) || atomic_pending()) return 1'b0;
     if (tx.state != TXS_LIVE) begin
       sb.error($sformatf("core %0d: self-abort with no transaction running", id));
       return 1'b1;
@@ -1205,8 +1228,8 @@ class bhn_core;
     if ((cause != `BHN_CAUSE_CONFLICT) && (cause != `BHN_CAUSE_CAPACITY) &&
         (cause != `BHN_CAUSE_ATOMIC) && (cause != `BHN_CAUSE_DMA))
       sb.error($sformatf("core %0d: Abort with cause %0d", id, cause));
-    if ((cause == `BHN_CAUSE_ATOMIC) || (cause == `BHN_CAUSE_DMA))
-      sb.error($sformatf("core %0d: Abort cause %0d with no far atomic or DMA access", id, cause));
+    if ((cause == `BHN_CAUSE_DMA) && (now > sb.dma_until))
+      sb.error($sformatf("core %0d: Abort cause DMA with no DMA access", id));
 
     // An Abort for the epoch before may still arrive after the core ended
     // that transaction by its own Abort and began the next
@@ -1224,6 +1247,9 @@ class bhn_core;
                "core %0d: Abort epoch %0d, its transaction runs in epoch %0d", id, ep, r.epoch));
       return;
     end
+    if ((cause == `BHN_CAUSE_ATOMIC) && !sent_atomic_live(r))
+      sb.error($sformatf(
+               "core %0d: Abort cause ATOMIC for epoch %0d, which sent no far atomic", id, ep));
     if (r.slice_abort) begin
       sb.error($sformatf("core %0d: second Abort for epoch %0d", id, ep));
       return;
@@ -1258,6 +1284,197 @@ class bhn_core;
       end
       default: ;
     endcase
+  endfunction
+
+  // ==========================================================================
+  // Far atomics
+  // ==========================================================================
+  // The slice fails an atomic whose lookup finds the transaction live. A core
+  // holds its atomic back in TxBegin and Commit, and holds TxBegin, Commit and
+  // its own Abort back while an atomic is out, so a retried atomic still meets
+  // the transaction it left from. Aborts on their way and the remote aborts of
+  // other slices are the only races left.
+  function bit atomic_pending();
+    foreach (pend[t]) if (pend[t].atomic) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit try_atomic(core_op_t o);
+    bhn_req r;
+    int     tag;
+    line_t  l;
+    l = o.line;
+    if (busy.exists(l) || (tx.state == TXS_BEGIN) || (tx.state == TXS_COMMIT)) return 1'b0;
+    tag = alloc_tag();
+    if (tag < 0) return 1'b0;
+    r         = new;
+    r.op      = `BHN_OP_ATOM_SWAP + 5'(o.aop);
+    r.tag     = tag;
+    r.line    = l;
+    r.addr    = {l, o.word, o.offset};
+    r.t_issue = now;
+    r.core    = id;
+    r.atomic  = 1'b1;
+    r.aop     = o.aop;
+    r.operand = (o.cas_hit && (o.aop == 3'd1)) ? sb.word_of(sb.gold(l), int'(o.word)) : o.operand;
+    r.swap    = o.swap;
+    r.tx_live = (tx.state == TXS_LIVE);
+    r.txrec   = tx.rec;
+    if (r.tx_live) atomic_live.push_back(tx.rec);
+    sb.req_start(r);
+    pend[tag] = r;
+    busy[l]   = tag;
+    if (o.offset == 0) r.iv = sb.tx.open_iv(id, l, 1'b0, 1'b1, null);
+    sb.trace(l, $sformatf(
+             "core %0d sends atomic op %0d tag %0d addr %h operand %h swap %h",
+             id,
+             o.aop,
+             tag,
+             r.addr,
+             r.operand,
+             r.swap
+             ));
+    send_req(r);
+    return 1'b1;
+  endfunction
+
+  function bit sent_atomic_live(bhn_tx_rec t);
+    foreach (atomic_live[i]) if (atomic_live[i] == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void recv_atomic_rsp(bhn_req r, rsp_flit_t f);
+    logic [3:0] op;
+    logic [1:0] status;
+    op     = f[`BHN_RSP_OP];
+    status = f[`BHN_RSP_STATUS];
+    if ((op == `BHN_RSP_COMP) && (status == `BHN_ST_FAIL)) begin
+      if (!r.tx_live || (r.addr[2:0] != 0))
+        sb.error($sformatf(
+                 "core %0d: atomic %h answered Comp FAIL with no live transaction", id, r.addr));
+      else atomic_failed.push_back(r.txrec);
+      sb.atomics_fail++;
+      finish(r);
+    end else if ((op == `BHN_RSP_COMP) && (status == `BHN_ST_ERR)) begin
+      if (r.addr[2:0] == 0)
+        sb.error($sformatf("core %0d: aligned atomic %h answered Comp ERR", id, r.addr));
+      sb.atomics_misaligned++;
+      finish(r);
+    end else if ((op == `BHN_RSP_COMP_DBID) && (status == `BHN_ST_OK) && !r.dbid_seen &&
+                 (r.addr[2:0] == 0)) begin
+      bit read_err;
+      r.dbid_seen = 1'b1;
+      read_err    = (mesh.mem != null) && mesh.mem.rd_err.exists(r.line);
+      sb.tx.grant(id, r.line, 1'b1, 1'b0);
+      sb.atomic_ready(r, read_err);
+      if (!read_err) mesh.home_lines++;
+      send_operand(r, int'(f[`BHN_RSP_DBID]));
+    end else begin
+      sb.error(
+          $sformatf(
+          "core %0d: atomic %h tag %0d answered op %0h status %0d", id, r.addr, r.tag, op, status));
+      if (op == `BHN_RSP_COMP) finish(r);
+    end
+  endfunction
+
+  // Operand in beat 0 (CAS: compare value in bytes 0 to 7, swap value in bytes
+  // 8 to 15). The slice ignores the other bytes, so they carry noise.
+  function void send_operand(bhn_req r, int dbid);
+    line_data_t d;
+    d         = rng.line_data();
+    d[63:0]   = r.operand;
+    d[127:64] = (r.aop == 3'd1) ? r.swap : d[127:64];
+    for (int b = 0; b < 2; b++)
+    mesh.send_dat(id, mk_dat(
+                  `BHN_DAT_WRITE_DATA, id, dbid, b[0], `BHN_ST_OK, `BHN_CS_I, d[b*256+:256]));
+  endfunction
+
+  // CompData: the old word in bytes 0 to 7 of beat 0, zero elsewhere, state I
+  function void recv_atomic_dat(bhn_req r, dat_flit_t f);
+    int               beat;
+    logic       [1:0] want;
+    line_data_t       zero;
+    beat = int'(f[`BHN_DAT_BEAT]);
+    if (r.beats >= 2) begin
+      sb.error($sformatf("core %0d: third CompData beat for atomic tag %0d", id, r.tag));
+      return;
+    end
+    if (beat != r.beats) sb.error($sformatf("core %0d: CompData beat %0d out of order", id, beat));
+    if (r.beats == 0) begin
+      r.dstate  = f[`BHN_DAT_STATE];
+      r.dstatus = f[`BHN_DAT_STATUS];
+    end else if ((r.dstate != f[`BHN_DAT_STATE]) || (r.dstatus != f[`BHN_DAT_STATUS])) begin
+      sb.error($sformatf("core %0d: CompData beats disagree on state or status", id));
+    end
+    r.data[beat*256+:256] = f[`BHN_DAT_DATA];
+    r.beats++;
+    if (r.beats < 2) return;
+
+    want = r.exp_err ? `BHN_ST_ERR : `BHN_ST_OK;
+    zero = '0;
+    if (!r.dbid_seen)
+      sb.error($sformatf("core %0d: atomic tag %0d got CompData with no CompDBID", id, r.tag));
+    if ((r.dstatus != want) || (r.dstate != `BHN_CS_I))
+      sb.error($sformatf(
+               "core %0d: atomic %h CompData status %0d state %0d, expected status %0d state I",
+               id,
+               r.addr,
+               r.dstatus,
+               r.dstate,
+               want
+               ));
+    if (r.data[511:64] !== zero[511:64])
+      sb.error($sformatf("core %0d: atomic %h CompData has data beyond the old value", id, r.addr));
+    if (r.exp_err) begin
+      if (r.data[63:0] !== 64'h0)
+        sb.error($sformatf(
+                 "core %0d: atomic %h CompData ERR carries data %h", id, r.addr, r.data[63:0]));
+      sb.atomics_err++;
+    end else begin
+      if (!sb.no_check.exists(r.line) && (r.data[63:0] !== r.exp_old))
+        sb.error($sformatf(
+                 "core %0d: atomic op %0d %h returned old value %h, expected %h",
+                 id,
+                 r.aop,
+                 r.addr,
+                 r.data[63:0],
+                 r.exp_old
+                 ));
+      sb.atomics++;
+    end
+
+    // a dead speculative writer is dropped without a snoop and goes to I
+    // when its Abort arrives
+    if ((state(r.line) != CL_I) && !(r.tx_live && tx.write_set.exists(r.line)))
+      sb.error($sformatf(
+               "core %0d: line %h still held in %0d after its atomic", id, r.line, state(r.line)));
+    if (r.tx_live) atomic_done.push_back(r.txrec);
+    finish(r);
+  endfunction
+
+  // The transaction of an atomic answered Comp FAIL was aborted with cause
+  // ATOMIC, and one that was served had been aborted before it
+  function void atomic_checks();
+    foreach (atomic_failed[i]) begin
+      bhn_tx_rec t;
+      t = atomic_failed[i];
+      if (!t.slice_abort || (t.slice_cause != `BHN_CAUSE_ATOMIC))
+        sb.error($sformatf(
+                 "core %0d ts %h: atomic answered Comp FAIL, transaction Abort %0d cause %0d",
+                 id,
+                 t.ts,
+                 t.slice_abort,
+                 t.slice_cause
+                 ));
+    end
+    foreach (atomic_done[i]) begin
+      if (!atomic_done[i].slice_abort && !atomic_done[i].core_abort)
+        sb.error($sformatf(
+                 "core %0d ts %h: atomic from a live transaction served, and the transaction was not aborted",
+                 id,
+                 atomic_done[i].ts
+                 ));
+    end
   endfunction
 
   // ==========================================================================

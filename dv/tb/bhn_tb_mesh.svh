@@ -201,6 +201,7 @@ class bhn_mesh;
       last_move = now;
     end
     if (rsp_valid) begin
+      note_rsp(rsp_flit);
       if (rsp_held == 0) sb.error("RSP flit sent with no credit");
       else rsp_held--;
       rsp_free.push_back(now + longint'(cfg.credit_lat));
@@ -208,6 +209,7 @@ class bhn_mesh;
       last_move = now;
     end
     if (dat_valid) begin
+      note_dat(dat_flit);
       if (dat_held == 0) sb.error("DAT flit sent with no credit");
       else dat_held--;
       dat_free.push_back(now + longint'(cfg.credit_lat));
@@ -278,6 +280,7 @@ class bhn_mesh;
     if ((req_q.size() > 0) && (req_q[0].t <= now) && (cr_req > 0) && !rng.pct(cfg.bp_req)) begin
       o_req_valid = 1'b1;
       o_req_flit  = req_flit_t'(req_q[0].f);
+      note_req(o_req_flit);
       void'(req_q.pop_front());
       cr_req--;
       last_move = now;
@@ -312,6 +315,38 @@ class bhn_mesh;
     // RSP and DAT are always sunk, so their credits come back quickly
     if (starve_rsp == 64) sb.error("RSP into the slice has had no credit for 64 cycles");
     if (starve_dat == 64) sb.error("DAT into the slice has had no credit for 64 cycles");
+  endfunction
+
+  // ==========================================================================
+  // Far atomics seen at the slice ports
+  // ==========================================================================
+  function bhn_req atomic_of(int node, int tag);
+    bhn_req r;
+    if ((node >= cfg.num_cores) || !cores[node].pend.exists(tag)) return null;
+    r = cores[node].pend[tag];
+    return r.atomic ? r : null;
+  endfunction
+
+  // REQ takes every flit it is given, in the order given. CreditReturn and
+  // the transaction requests carry tags too, so the opcode must match.
+  function void note_req(req_flit_t f);
+    bhn_req r;
+    r = atomic_of(int'(f[`BHN_REQ_SRC]), int'(f[`BHN_REQ_TAG]));
+    if ((r != null) && (f[`BHN_REQ_OP] == r.op) && (r.addr[2:0] == 0)) sb.atomic_taken(r);
+  endfunction
+
+  function void note_rsp(rsp_flit_t f);
+    bhn_req r;
+    r = atomic_of(int'(f[`BHN_RSP_NODE]), int'(f[`BHN_RSP_TAG]));
+    if ((r != null) && ((f[`BHN_RSP_OP] == `BHN_RSP_RETRY_ACK) || (f[`BHN_RSP_OP] == `BHN_RSP_COMP)))
+      sb.atomic_dropped(r);
+  endfunction
+
+  function void note_dat(dat_flit_t f);
+    bhn_req r;
+    if ((f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) || f[`BHN_DAT_BEAT]) return;
+    r = atomic_of(int'(f[`BHN_DAT_NODE]), int'(f[`BHN_DAT_TAG]));
+    if (r != null) sb.atomic_served(r);
   endfunction
 
   // ==========================================================================

@@ -39,6 +39,18 @@ class bhn_req;
   bhn_tx_iv          iv;
   bhn_tx_dec         dec;
 
+  // far atomics
+  bit                atomic;
+  logic       [ 2:0] aop;
+  logic       [63:0] operand;
+  logic       [63:0] swap;
+  bit                tx_live;
+  bit                dbid_seen;
+  bit                exp_err;
+  logic       [63:0] exp_old;
+  line_data_t        exp_base;
+  line_data_t        exp_line;
+
   // reference model view at issue
   int                core;
   bit                contended;
@@ -64,14 +76,14 @@ class bhn_sb;
   // ==========================================================================
   // The golden value of a line is the last value stored by any core, or the
   // memory image where no core has stored since the last reset.
-  line_data_t  golden            [line_t];
-  bit          no_check          [line_t];
+  line_data_t  golden             [line_t];
+  bit          no_check           [line_t];
 
   // ==========================================================================
   // Result counters
   // ==========================================================================
   int          errors;
-  int          max_errors                  = 20;
+  int          max_errors                   = 20;
   int          fills;
   int          fills_err;
   int          loads;
@@ -90,13 +102,21 @@ class bhn_sb;
   longint      to_ar_latency;
   longint      from_r_latency;
   int          mem_fills;
+  int          atomics;
+  int          atomics_err;
+  int          atomics_fail;
+  int          atomics_misaligned;
+
+  // The DMA model keeps this ahead of now while a DMA access may still abort
+  // a transaction
+  longint      dma_until                    = -1;
 
   bhn_tx_model tx;
 
   // Lines that a transaction has touched since reset. Spec writers leave the
   // holder set without a snoop, so the decision table of plain requests is
   // not predicted on them.
-  bit          tx_line           [line_t];
+  bit          tx_line            [line_t];
 
   function new(bhn_cfg cfg, bhn_rng rng);
     this.cfg = cfg;
@@ -125,6 +145,10 @@ class bhn_sb;
     to_ar_latency      = 0;
     from_r_latency     = 0;
     mem_fills          = 0;
+    atomics            = 0;
+    atomics_err        = 0;
+    atomics_fail       = 0;
+    atomics_misaligned = 0;
     tx.clear_counts();
   endfunction
 
@@ -166,12 +190,13 @@ class bhn_sb;
     return d;
   endfunction
 
-  // Data committed by a transaction
+  // Data committed by a transaction, or a DMA write seen on its way to memory
   function void commit_store(int core, line_t l, line_data_t d);
     golden[l] = d;
     history[l].push_back(d);
     stores++;
     trace(l, $sformatf("core %0d commits %h..", core, d[63:0]));
+    atomic_rebase(l);
   endfunction
 
   // Every value a line has held since the last reset, so a memory write of
@@ -183,6 +208,10 @@ class bhn_sb;
   function void check_written(line_t l, line_data_t d);
     line_data_t q[$];
     if (no_check.exists(l)) return;
+    if (atom_unwritten.exists(
+            l
+        ) && (atom_unwritten[l].size() > 0) && (d === atom_unwritten[l][0].exp_line))
+      void'(atom_unwritten[l].pop_front());
     if (!imaged.exists(l) && (d === init_pattern(l))) return;
     if (history.exists(l)) begin
       q = history[l];
@@ -333,6 +362,9 @@ class bhn_sb;
     named.delete();
     tx_line.delete();
     tx.reset();
+    atom_order.delete();
+    atom_unwritten.delete();
+    dma_until = -1;
   endfunction
 
   // ==========================================================================
@@ -517,5 +549,166 @@ class bhn_sb;
       end
       default: ;
     endcase
+  endfunction
+  // ==========================================================================
+  // Line updates by far atomics and DMA writes
+  // ==========================================================================
+  function logic [63:0] word_of(line_data_t d, int w);
+    return d[w*64+:64];
+  endfunction
+
+  function line_data_t with_word(line_data_t d, int w, logic [63:0] v);
+    line_data_t n;
+    n           = d;
+    n[w*64+:64] = v;
+    return n;
+  endfunction
+
+  // Bytes whose strobe is set come from d, the others from base
+  function line_data_t merge_bytes(line_data_t base, line_data_t d, logic [63:0] strb);
+    line_data_t n;
+    for (int k = 0; k < 64; k++) n[k*8+:8] = strb[k] ? d[k*8+:8] : base[k*8+:8];
+    return n;
+  endfunction
+
+  // A value that memory may receive from now on
+  function void note_version(line_t l, line_data_t d);
+    history[l].push_back(d);
+  endfunction
+
+  function void set_golden(line_t l, line_data_t d);
+    golden[l] = d;
+  endfunction
+
+  function logic [63:0] atomic_value(logic [2:0] aop, logic [63:0] old, logic [63:0] operand,
+                                     logic [63:0] swap);
+    case (aop)
+      3'd0:    return operand;
+      3'd1:    return (old == operand) ? swap : old;
+      3'd2:    return old + operand;
+      3'd3:    return old & operand;
+      3'd4:    return old | operand;
+      3'd5:    return old ^ operand;
+      default: return old;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Far atomics
+  // ==========================================================================
+  // CompDBID leaves only after every holder has answered its SnpInv, and a
+  // read taken before the atomic has sent its CompAck by then. No core can
+  // read or store the line until the atomic ends, so the golden line here is
+  // the line the slice operates on, and the new line becomes golden at once.
+  // A later atomic of the line gets its CompDBID only after this one has
+  // taken its operand, even while this CompData still waits for a DAT credit.
+  function void atomic_ready(bhn_req r, bit read_err);
+    int w;
+    w          = int'(r.addr[5:3]);
+    r.exp_err  = read_err;
+    r.exp_base = gold(r.line);
+    r.exp_old  = word_of(r.exp_base, w);
+    r.exp_line = with_word(r.exp_base, w, atomic_value(r.aop, r.exp_old, r.operand, r.swap));
+    if (!read_err && !no_check.exists(r.line)) begin
+      note_version(r.line, r.exp_line);
+      set_golden(r.line, r.exp_line);
+      atom_unwritten[r.line].push_back(r);
+    end
+    trace(r.line, $sformatf(
+          "core %0d atomic op %0d word %0d: old %h new %h",
+          r.core,
+          r.aop,
+          w,
+          r.exp_old,
+          word_of(
+              r.exp_line, w
+          )
+          ));
+  endfunction
+
+  // A DMA write enters the golden image when memory receives it, which can be
+  // after the CompDBID of an atomic served behind it. Memory receives the
+  // writes of one line in order, so a commit that finds atomics not yet
+  // written went before them, and they are taken again on its line.
+  bhn_req atom_unwritten[line_t][$];
+
+  function void atomic_rebase(line_t l);
+    line_data_t base;
+    bhn_req     q    [$];
+    if (!atom_unwritten.exists(l) || (atom_unwritten[l].size() == 0)) return;
+
+    // a DMA write that changes no byte looks like the atomic's own line
+    if (golden[l] === atom_unwritten[l][0].exp_line) begin
+      void'(atom_unwritten[l].pop_front());
+      return;
+    end
+    q    = atom_unwritten[l];
+    base = golden[l];
+    foreach (q[i]) begin
+      int w;
+      w = int'(q[i].addr[5:3]);
+      q[i].exp_base = base;
+      q[i].exp_old = word_of(base, w);
+      q[i].exp_line =
+          with_word(base, w, atomic_value(q[i].aop, q[i].exp_old, q[i].operand, q[i].swap));
+      note_version(l, q[i].exp_line);
+      base = q[i].exp_line;
+      trace(l, $sformatf("core %0d atomic taken again: old %h", q[i].core, q[i].exp_old));
+    end
+    golden[l] = base;
+  endfunction
+
+  // Atomics of one line are served in the order REQ took them. A request
+  // answered RetryAck was not taken and joins again when it is resent.
+  bhn_req atom_order[line_t][$];
+
+  function void atomic_taken(bhn_req r);
+    atom_order[r.line].push_back(r);
+  endfunction
+
+  function void atomic_dropped(bhn_req r);
+    bhn_req q[$];
+    if (!atom_order.exists(r.line)) return;
+    q = atom_order[r.line];
+    foreach (q[i]) begin
+      if (q[i] == r) begin
+        q.delete(i);
+        break;
+      end
+    end
+    if (q.size() == 0) atom_order.delete(r.line);
+    else atom_order[r.line] = q;
+  endfunction
+
+  // CompData of an atomic leaves the slice. An earlier atomic sent from a
+  // live transaction may still be answered Comp FAIL, so only it may stay
+  // ahead.
+  function void atomic_served(bhn_req r);
+    bhn_req q     [$];
+    bit     found;
+    found = 1'b0;
+    if (atom_order.exists(r.line)) q = atom_order[r.line];
+    foreach (q[i]) begin
+      if (q[i] == r) begin
+        found = 1'b1;
+        break;
+      end
+      if (!q[i].tx_live)
+        error($sformatf(
+              "line %h: atomic of core %0d tag %0d served before the earlier atomic of core %0d tag %0d",
+              r.line,
+              r.core,
+              r.tag,
+              q[i].core,
+              q[i].tag
+              ));
+    end
+    if (!found)
+      error($sformatf("atomic of core %0d tag %0d served, but REQ never took it", r.core, r.tag));
+    atomic_dropped(r);
+    if (!r.dbid_seen) begin
+      error($sformatf("atomic of core %0d tag %0d: CompData before CompDBID", r.core, r.tag));
+      return;
+    end
   endfunction
 endclass
