@@ -17,6 +17,7 @@ class bhn_env;
   bhn_sb      sb;
   bhn_mesh    mesh;
   bhn_axi_mem mem;
+  bhn_dma     dma;
   bhn_core    cores[];
   longint     now;
 
@@ -26,6 +27,7 @@ class bhn_env;
     sb       = new(cfg, rng);
     mesh     = new(cfg, rng, sb);
     mem      = new(cfg, rng, sb);
+    dma      = new(cfg, sb, mem, seed);
     cores    = new[cfg.num_cores];
     foreach (cores[i]) begin
       cores[i]      = new(i, cfg, sb, rng);
@@ -42,26 +44,29 @@ class bhn_env;
   function void reset();
     mesh.reset();
     mem.reset();
+    dma.reset();
     foreach (cores[i]) cores[i].reset();
     sb.reset_holders();
     sb.reload(mem.img);
   endfunction
 
   function bit idle();
-    if (!mesh.idle() || !mem.idle()) return 1'b0;
+    if (!mesh.idle() || !mem.idle() || !dma.idle()) return 1'b0;
     foreach (cores[i]) if (!cores[i].idle()) return 1'b0;
     return 1'b1;
   endfunction
 
   // Idle except for live transactions that wait for the test
   function bit settled();
-    if (!mesh.idle() || !mem.idle()) return 1'b0;
+    if (!mesh.idle() || !mem.idle() || !dma.idle()) return 1'b0;
     foreach (cores[i]) if (!cores[i].settled()) return 1'b0;
     return 1'b1;
   endfunction
 
   function longint last_move();
-    return (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
+    longint t;
+    t = (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
+    return (dma.last_move > t) ? dma.last_move : t;
   endfunction
 
   // Push every line out of every cache
@@ -81,9 +86,10 @@ class bhn_env;
   function string pending_text();
     string s;
     s = $sformatf(
-        "mesh idle %0d mem idle %0d home lines %0d landed %0d rd %0d aw %0d w %0d b %0d",
+        "mesh idle %0d mem idle %0d dma open %0d home lines %0d landed %0d rd %0d aw %0d w %0d b %0d",
         mesh.idle(),
         mem.idle(),
+        dma.open,
         mesh.home_lines,
         mem.landed,
         mem.rd_q.size(),

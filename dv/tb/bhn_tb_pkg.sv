@@ -11,6 +11,7 @@ package bhn_tb_pkg;
   `include "bhn_tb_core.svh"
   `include "bhn_tb_mesh.svh"
   `include "bhn_tb_mem.svh"
+  `include "bhn_tb_dma.svh"
   `include "bhn_tb_env.svh"
 
 endpackage

@@ -4,8 +4,7 @@
 
 // The models run as class methods in the clocked process and update their
 // own state with blocking assignments. The module is named tb for the run
-// scripts. Register reads keep only the fields a check needs, and the DMA
-// read data is not looked at while the DMA port answers SLVERR.
+// scripts. Register reads keep only the fields a check needs.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */
@@ -32,6 +31,7 @@ module tb;
   localparam int ACK_ENTRIES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
   localparam int EVQ_ENTRIES = (BUILD == 0) ? 4 : (BUILD == 1) ? 4 : 2;
   localparam int DIR_BANKS = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 1;
+  localparam int DMA_ENTRIES = (BUILD == 2) ? 2 : 4;
   localparam int SET_W = $clog2(SETS);
 
   // ==========================================================================
@@ -170,7 +170,8 @@ module tb;
       .WOT_ENTRIES(WOT_ENTRIES),
       .ACK_ENTRIES(ACK_ENTRIES),
       .EVQ_ENTRIES(EVQ_ENTRIES),
-      .DIR_BANKS  (DIR_BANKS)
+      .DIR_BANKS  (DIR_BANKS),
+      .DMA_ENTRIES(DMA_ENTRIES)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -333,6 +334,15 @@ module tb;
                      m_axi_arburst, m_axi_rready, m_axi_awvalid, m_axi_awid, m_axi_awaddr,
                      m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_wvalid, m_axi_wdata,
                      m_axi_wstrb, m_axi_wlast, m_axi_bready);
+        env.dma.tick(cycle, s_axi_arready, s_axi_awready, s_axi_wready, s_axi_rvalid, s_axi_rid,
+                     s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_bvalid, s_axi_bid, s_axi_bresp);
+
+        // DMA requests taken and ended inside the slice, which fix the order
+        // of a DMA access among the core requests of its line
+        if (dut.dma_req_valid && dut.dma_req_ready)
+          env.dma.taken(int'(dut.dma_req_entry), dut.dma_req_addr, dut.dma_req_write);
+        if (dut.dma_end_valid) env.dma.ended(int'(dut.dma_end_entry), dut.dma_end_err);
+
         s_req_valid   <= env.mesh.o_req_valid;
         s_req_flit    <= env.mesh.o_req_flit;
         s_rsp_valid   <= env.mesh.o_rsp_valid;
@@ -353,6 +363,7 @@ module tb;
         m_axi_bvalid  <= env.mem.o_bvalid;
         m_axi_bid     <= 8'(env.mem.o_bid);
         m_axi_bresp   <= env.mem.o_bresp;
+        drive_dma();
 
         // progress watchdog
         if (!wd_fired && !env.settled() && (cycle - env.last_move() > longint'(cfg.wd_limit))) begin
@@ -390,6 +401,48 @@ module tb;
     m_axi_bvalid  <= 1'b0;
     m_axi_bid     <= '0;
     m_axi_bresp   <= '0;
+    s_axi_arvalid <= 1'b0;
+    s_axi_awvalid <= 1'b0;
+    s_axi_wvalid  <= 1'b0;
+    s_axi_rready  <= 1'b0;
+    s_axi_bready  <= 1'b0;
+  endtask
+
+  // DMA master outputs. An idle channel keeps its payload, and AxCACHE, AxPROT
+  // and AxQOS change with each transaction because the slave ignores them.
+  task automatic drive_dma();
+    s_axi_arvalid <= env.dma.o_arvalid;
+    s_axi_awvalid <= env.dma.o_awvalid;
+    s_axi_wvalid  <= env.dma.o_wvalid;
+    s_axi_rready  <= env.dma.o_rready;
+    s_axi_bready  <= env.dma.o_bready;
+    if (env.dma.o_arvalid) begin
+      s_axi_arid    <= 8'(env.dma.o_ar.id);
+      s_axi_araddr  <= env.dma.o_ar.addr;
+      s_axi_arlen   <= 8'(env.dma.o_ar.len);
+      s_axi_arsize  <= 3'(env.dma.o_ar.size);
+      s_axi_arburst <= env.dma.o_ar.burst;
+      s_axi_arlock  <= env.dma.o_ar.lock;
+      s_axi_arcache <= 4'(env.dma.o_ar.num);
+      s_axi_arprot  <= 3'(env.dma.o_ar.num);
+      s_axi_arqos   <= 4'(env.dma.o_ar.num);
+    end
+    if (env.dma.o_awvalid) begin
+      s_axi_awid    <= 8'(env.dma.o_aw.id);
+      s_axi_awaddr  <= env.dma.o_aw.addr;
+      s_axi_awlen   <= 8'(env.dma.o_aw.len);
+      s_axi_awsize  <= 3'(env.dma.o_aw.size);
+      s_axi_awburst <= env.dma.o_aw.burst;
+      s_axi_awlock  <= env.dma.o_aw.lock;
+      s_axi_awcache <= 4'(env.dma.o_aw.num);
+      s_axi_awprot  <= 3'(env.dma.o_aw.num);
+      s_axi_awqos   <= 4'(env.dma.o_aw.num);
+    end
+    if (env.dma.o_wvalid) begin
+      s_axi_wdata <= env.dma.o_wdata;
+      s_axi_wstrb <= env.dma.o_wstrb;
+      s_axi_wlast <= env.dma.o_wlast;
+    end
   endtask
 
   // ==========================================================================
@@ -524,91 +577,31 @@ module tb;
   endtask
 
   // ==========================================================================
-  // DMA master, single line transfers only
+  // DMA master
   // ==========================================================================
-  task automatic dma_read(input logic [47:0] addr, output logic [1:0] resp);
-    int n;
-    @(posedge clk);
-    s_axi_arvalid <= 1'b1;
-    s_axi_arid    <= 8'h5;
-    s_axi_araddr  <= addr;
-    s_axi_arlen   <= 8'd1;
-    s_axi_arsize  <= 3'd5;
-    s_axi_arburst <= 2'b01;
-    s_axi_rready  <= 1'b1;
-    n = 0;
-    do begin
+  task automatic dma_wait(bhn_dma_txn t, int limit = 100000);
+    longint from;
+    from = cycle;
+    while (!t.done) begin
       @(posedge clk);
-      n++;
-    end while (!s_axi_arready && n < 1000);
-    s_axi_arvalid <= 1'b0;
-    resp = `BHN_AXI_OKAY;
-    for (int b = 0; b < 2; b++) begin
-      n = 0;
-      do begin
-        @(posedge clk);
-        n++;
-      end while (!s_axi_rvalid && n < 2000);
-      if (!s_axi_rvalid) begin
-        env.sb.error("DMA read got no R beat");
+      if (wd_fired || (cycle - from > longint'(limit))) begin
+        env.sb.error($sformatf("%s not answered after %0d cycles", t.text(), cycle - from));
         break;
       end
-      if (s_axi_rid != 8'h5) env.sb.error("DMA read RID");
-      if (s_axi_rresp != `BHN_AXI_OKAY) resp = s_axi_rresp;
-      if (s_axi_rlast != (b == 1)) env.sb.error("DMA read RLAST");
     end
-    s_axi_rready <= 1'b0;
   endtask
 
-  task automatic dma_write(input logic [47:0] addr, output logic [1:0] resp);
-    int n;
-    bit aw_done;
-    bit w_done;
-    int beat;
-    @(posedge clk);
-    s_axi_awvalid <= 1'b1;
-    s_axi_awid    <= 8'h6;
-    s_axi_awaddr  <= addr;
-    s_axi_awlen   <= 8'd1;
-    s_axi_awsize  <= 3'd5;
-    s_axi_awburst <= 2'b01;
-    s_axi_wvalid  <= 1'b1;
-    s_axi_wdata   <= {8{32'hD0A0_0000}};
-    s_axi_wstrb   <= '1;
-    s_axi_wlast   <= 1'b0;
-    s_axi_bready  <= 1'b1;
-    aw_done = 0;
-    w_done  = 0;
-    beat    = 0;
-    n       = 0;
-    while (!(aw_done && w_done) && n < 2000) begin
+  // Until the master has nothing queued or open
+  task automatic dma_drain(int limit = 200000);
+    longint from;
+    from = cycle;
+    while (!env.dma.idle()) begin
       @(posedge clk);
-      n++;
-      if (s_axi_awvalid && s_axi_awready) begin
-        aw_done = 1;
-        s_axi_awvalid <= 1'b0;
-      end
-      if (s_axi_wvalid && s_axi_wready) begin
-        beat++;
-        if (beat == 2) begin
-          w_done = 1;
-          s_axi_wvalid <= 1'b0;
-        end else begin
-          s_axi_wlast <= 1'b1;
-        end
+      if (wd_fired || (cycle - from > longint'(limit))) begin
+        env.sb.error($sformatf("DMA master still busy after %0d cycles", cycle - from));
+        break;
       end
     end
-    n = 0;
-    do begin
-      @(posedge clk);
-      n++;
-    end while (!s_axi_bvalid && n < 2000);
-    if (!s_axi_bvalid) env.sb.error("DMA write got no B response");
-    if (s_axi_bid != 8'h6) env.sb.error("DMA write BID");
-    resp = s_axi_bresp;
-    s_axi_bready  <= 1'b0;
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
   endtask
 
   // ==========================================================================
@@ -622,11 +615,6 @@ module tb;
     rst_n <= 1'b0;
     s_apb_psel    <= 1'b0;
     s_apb_penable <= 1'b0;
-    s_axi_arvalid <= 1'b0;
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
-    s_axi_rready  <= 1'b0;
-    s_axi_bready  <= 1'b0;
     repeat (n) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -785,6 +773,8 @@ module tb;
   `include "bhn_tests.svh"
   `include "bhn_tests_tx.svh"
   `include "bhn_tests_txd.svh"
+  `include "bhn_tests_dma.svh"
+  `include "bhn_tests_atomic.svh"
 
   // ==========================================================================
   // Test selection and result
@@ -839,8 +829,10 @@ module tb;
     max_cycles = 400000;
     if ($value$plusargs("MAX_CYCLES=%d", v)) max_cycles = v;
     build_cfg();
-    slice_id = 3'(cfg.slice_id);
-    env      = new(cfg, 64'(seed));
+    slice_id         = 3'(cfg.slice_id);
+    env              = new(cfg, 64'(seed));
+    env.dma.init_min = SETS / DIR_BANKS;
+    env.dma.entries  = DMA_ENTRIES;
     if ($value$plusargs("TRACE_SET=%d", v)) env.sb.trace_set = int'(v);
     env.mem.order_note = $test$plusargs("MEM_ORDER_NOTE");
     if ($value$plusargs("TRACE_LINE=%h", v)) begin
@@ -868,6 +860,10 @@ module tb;
     $display("SUMMARY memory reads %0d (error %0d) writes %0d (error %0d) stray RSP %0d",
              env.mem.reads, env.mem.reads_err, env.mem.writes, env.mem.writes_err,
              env.mesh.stray_rsp);
+    $display(
+        "SUMMARY DMA reads %0d writes %0d (entered the golden image %0d) port errors %0d memory errors %0d exclusive %0d most open %0d live losers %0d",
+        env.dma.reads_done, env.dma.writes_done, env.dma.applied_seen, env.dma.errors_seen,
+        env.dma.mem_err_seen, env.dma.excl_seen, env.dma.open_most, env.dma.losers.size());
     if (env.sb.errors == 0) begin
       $display("TEST PASSED %s cycles %0d fills %0d predicted %0d", name, cycle, env.sb.fills,
                env.sb.predicted);

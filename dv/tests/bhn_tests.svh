@@ -1205,22 +1205,6 @@ task automatic t_malformed();
   finish_common(1'b0);
 endtask
 
-task automatic t_notsup();
-  int n;
-  start();
-  // far atomics are contiguous
-  n = 0;
-  for (int o = int'(`BHN_OP_ATOM_SWAP); o <= int'(`BHN_OP_ATOM_XOR); o++) begin
-    env.cores[n%NUM_CORES].raw_req(5'(o), n % NUM_CORES, 220 + n, {ln(810 + n, 1), 6'b0}, 1'b0);
-    n++;
-  end
-  wait_idle();
-  if (env.sb.notsup != n)
-    env.sb.error($sformatf("%0d NOTSUP answers for %0d far atomics", env.sb.notsup, n));
-  expect_error_log(`BHN_ERR_NOT_SUPPORT, 0, 2'd0, "far atomic", 1'b0);
-  finish_common(1'b0);
-endtask
-
 task automatic t_axi_err();
   line_t        a;
   line_t        b;
@@ -1250,16 +1234,6 @@ task automatic t_axi_err();
   apb_expect(12'h01c, 32'h0, 32'h1);
   wait_cycles(2);
   if (irq !== 1'b0) env.sb.error("irq still high after IRQ_STATUS was cleared");
-  finish_common(1'b0);
-endtask
-
-task automatic t_dma_slverr();
-  logic [1:0] resp;
-  start();
-  dma_read({ln(830, 1), 6'b0}, resp);
-  if (resp != `BHN_AXI_SLVERR) env.sb.error($sformatf("DMA read answered %0d", resp));
-  dma_write({ln(830, 1), 6'b0}, resp);
-  if (resp != `BHN_AXI_SLVERR) env.sb.error($sformatf("DMA write answered %0d", resp));
   finish_common(1'b0);
 endtask
 
@@ -2174,7 +2148,7 @@ task automatic t_random_errors();
       env.mesh.send_rsp(c, mk_rsp(`BHN_RSP_COMP_ACK, c, 9, `BHN_CS_I, 1'b0, 1'b0, {ln(951, n), 6'b0}
                         ));
       default:
-      env.cores[c].raw_req(`BHN_OP_ATOM_SWAP, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
+      env.cores[c].raw_req(`BHN_OP_ATOM_SWAP, c, 240 + (n % 16), {pool[n%8], 6'b000100}, 1'b0, 1'b0);
     endcase
   end
   wait_idle();
@@ -2374,9 +2348,7 @@ task automatic run_test(string name);
     "evb_full":           t_evb_full();
     "wbb_full":           t_wbb_full();
     "malformed":          t_malformed();
-    "notsup":             t_notsup();
     "axi_err":            t_axi_err();
-    "dma_slverr":         t_dma_slverr();
     "err_burst":          t_err_burst();
     "err_units":          t_err_units();
     "flush_idle":         t_flush_idle();
