@@ -87,7 +87,7 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Operation register
   // ==========================================================================
-  // One operation is held from its request to its done pulse, about six
+  // One operation is held from its request to its done pulse, about seven
   // cycles without contention.
   reg               op_valid_reg;
   reg  [ TRK_W-1:0] op_id_reg;
@@ -101,6 +101,10 @@ module bhn_xfer_lineop #(
   reg  [       1:0] reads_reg;
   reg               x_valid_reg;
   reg               x_second_reg;
+  reg               y_valid_reg;
+  reg               y_second_reg;
+  reg  [       3:0] y_replace_reg;
+  reg               y_beat_reg;
   reg  [       1:0] pend_reg;
   reg               commit_need_reg;
   reg               rd_valid_reg;
@@ -157,20 +161,19 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Result of each beat
   // ==========================================================================
+  // The beat read, its old word and the operand are registered before the
+  // ALU and the merge, because the word select, the ALU and the merge did not
+  // fit one cycle behind the line buffer.
   reg     [      63:0] old_value;
+  reg     [BEAT_W-1:0] line_beat_reg;
+  reg     [      63:0] old_value_reg;
+  reg     [     127:0] operand_reg;
   wire    [      63:0] new_value;
-  reg     [BEAT_W-1:0] atomic_beat;
+  reg     [BEAT_W-1:0] base_beat;
   reg     [BEAT_W-1:0] strobe_mask;
   reg     [BEAT_W-1:0] merged_beat;
   reg     [BEAT_W-1:0] result;
   integer              k;
-
-  bhn_atomic_alu u_alu (
-      .op       (op_aop_reg),
-      .old_value(old_value),
-      .operand  (operand),
-      .new_value(new_value)
-  );
 
   always @(*) begin
     old_value = lb_rdata[63:0];
@@ -179,28 +182,41 @@ module bhn_xfer_lineop #(
         old_value = lb_rdata[k*64+:64];
       end
     end
+  end
 
-    // word replaced on the first read only
-    atomic_beat = lb_rdata;
-    for (k = 0; k < 4; k = k + 1) begin
-      if (!x_second_reg && (op_word_reg[1:0] == k[1:0])) begin
-        atomic_beat[k*64+:64] = new_value;
-      end
+  always @(posedge clk) begin
+    if (x_valid_reg) begin
+      line_beat_reg <= lb_rdata;
+      old_value_reg <= old_value;
+      operand_reg   <= operand;
+      y_second_reg  <= x_second_reg;
+      y_replace_reg <= (op_atomic && !x_second_reg) ? 4'b0001 << op_word_reg[1:0] : 4'b0000;
+      y_beat_reg    <= x_beat;
     end
+  end
 
+  bhn_atomic_alu u_alu (
+      .op       (op_aop_reg),
+      .old_value(old_value_reg),
+      .operand  (operand_reg),
+      .new_value(new_value)
+  );
+
+  always @(*) begin
     // DMA strobes select the written bytes
     for (k = 0; k < 32; k = k + 1) begin
-      strobe_mask[k*8+:8] = {8{dma_wd_strb[{x_beat, k[4:0]}]}};
+      strobe_mask[k*8+:8] = {8{dma_wd_strb[{y_beat_reg, k[4:0]}]}};
     end
-    merged_beat = ((x_beat ? dma_wd_data[511:256] : dma_wd_data[255:0]) & strobe_mask) |
-        (lb_rdata & ~strobe_mask);
+    merged_beat = ((y_beat_reg ? dma_wd_data[511:256] : dma_wd_data[255:0]) & strobe_mask) |
+        (line_beat_reg & ~strobe_mask);
+    base_beat = op_dma_write ? merged_beat : line_beat_reg;
 
-    if (op_atomic) begin
-      result = atomic_beat;
-    end else if (op_dma_write) begin
-      result = merged_beat;
-    end else begin
-      result = lb_rdata;
+    // an atomic's word, replaced on the first read only
+    result = base_beat;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (y_replace_reg[k]) begin
+        result[k*64+:64] = new_value;
+      end
     end
   end
 
@@ -208,10 +224,10 @@ module bhn_xfer_lineop #(
   reg [BEAT_W-1:0] beat1_reg;
 
   always @(posedge clk) begin
-    if (x_valid_reg && !x_beat) begin
+    if (y_valid_reg && !y_beat_reg) begin
       beat0_reg <= result;
     end
-    if (x_valid_reg && x_beat) begin
+    if (y_valid_reg && y_beat_reg) begin
       beat1_reg <= result;
     end
   end
@@ -256,13 +272,14 @@ module bhn_xfer_lineop #(
   // Sequence
   // ==========================================================================
   wire finish = op_valid_reg && (reads_reg == 2'd2) && !x_valid_reg && (pend_reg == 2'b00) &&
-      (!commit_need_reg || commit_now);
+      !y_valid_reg && (!commit_need_reg || commit_now);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_reg    <= 1'b0;
       reads_reg       <= 2'd0;
       x_valid_reg     <= 1'b0;
+      y_valid_reg     <= 1'b0;
       pend_reg        <= 2'b00;
       commit_need_reg <= 1'b0;
       rd_valid_reg    <= 1'b0;
@@ -270,7 +287,8 @@ module bhn_xfer_lineop #(
       end_valid_reg   <= 1'b0;
     end else begin
       x_valid_reg    <= slot_read;
-      rd_valid_reg   <= x_valid_reg && op_dma_read;
+      y_valid_reg    <= x_valid_reg;
+      rd_valid_reg   <= y_valid_reg && op_dma_read;
       done_valid_reg <= finish;
       end_valid_reg  <= finish && !op_atomic;
 
@@ -283,14 +301,14 @@ module bhn_xfer_lineop #(
         reads_reg <= reads_reg + 2'd1;
       end
 
-      if (x_valid_reg && op_writes) begin
-        pend_reg[x_beat] <= 1'b1;
+      if (y_valid_reg && op_writes) begin
+        pend_reg[y_beat_reg] <= 1'b1;
       end
       if (write_now) begin
         pend_reg[write_beat] <= 1'b0;
       end
 
-      if (x_valid_reg && x_second_reg && op_writes) begin
+      if (y_valid_reg && y_second_reg && op_writes) begin
         commit_need_reg <= 1'b1;
       end else if (commit_now) begin
         commit_need_reg <= 1'b0;
@@ -312,8 +330,8 @@ module bhn_xfer_lineop #(
     if (slot_read) begin
       x_second_reg <= slot_mid;
     end
-    if (x_valid_reg) begin
-      rd_beat_reg <= x_beat;
+    if (y_valid_reg) begin
+      rd_beat_reg <= y_beat_reg;
     end
   end
 
