@@ -64,9 +64,8 @@ module bhn_scrubber #(
   // ==========================================================================
   // Group search
   // ==========================================================================
-  reg  [   GROUP_W-1:0] next_group_reg;
+  reg  [    GROUPS-1:0] group_mask_reg;
   reg                   search_done_reg;
-  reg  [    GROUPS-1:0] group_mask;
   wire [    GROUPS-1:0] group_candidates;
   reg  [  2*GROUPS-1:0] group_below;
   wire [    GROUPS-1:0] group_first;
@@ -75,17 +74,17 @@ module bhn_scrubber #(
   reg  [GROUP_SIZE-1:0] found_word;
   wire                  last_group;
 
+  // The groups still to search are kept as a mask rather than a group
+  // number, because a compare against the number sat ahead of the whole
+  // search.
   always @(*) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      group_mask[g] = (g >= next_group_reg);
-    end
     group_below = {{GROUPS{1'b0}}, group_candidates} << 1;
     for (g = 0; g < GROUP_STEPS; g = g + 1) begin
       group_below = group_below | (group_below << (1 << g));
     end
   end
 
-  assign group_candidates = summary_reg & group_mask;
+  assign group_candidates = summary_reg & group_mask_reg;
   assign group_first = group_candidates & ~group_below[GROUPS-1:0];
   assign group_found = |group_candidates;
 
@@ -116,6 +115,9 @@ module bhn_scrubber #(
   wire [  GROUP_SIZE-1:0] word_rest;
   reg  [    OFFSET_W-1:0] first_offset;
   wire                    word_any;
+  reg  [2*GROUP_SIZE-1:0] tree_none;
+  reg  [2*GROUP_SIZE-1:0] tree_one;
+  wire                    word_single;
   wire                    emit;
   wire                    load_word;
 
@@ -139,6 +141,24 @@ module bhn_scrubber #(
   assign word_rest  = word_reg & ~word_first;
   assign word_any   = |word_reg;
 
+  // The last set is found by its own tree of (none, exactly one) pairs
+  // rather than from the rest of the word, because the word load waits on
+  // it and the priority search behind the rest is long.
+  always @(*) begin
+    tree_none = {2 * GROUP_SIZE{1'b0}};
+    tree_one  = {2 * GROUP_SIZE{1'b0}};
+    for (g = 0; g < GROUP_SIZE; g = g + 1) begin
+      tree_none[GROUP_SIZE+g] = !word_reg[g];
+      tree_one[GROUP_SIZE+g]  = word_reg[g];
+    end
+    for (g = GROUP_SIZE - 1; g >= 1; g = g - 1) begin
+      tree_none[g] = tree_none[2*g] && tree_none[2*g+1];
+      tree_one[g]  = (tree_one[2*g] && tree_none[2*g+1]) || (tree_none[2*g] && tree_one[2*g+1]);
+    end
+  end
+
+  assign word_single = tree_one[1];
+
   generate
     if (GROUPS > 1) begin : g_set_groups
       assign emit_set = {word_group_reg, first_offset};
@@ -149,7 +169,7 @@ module bhn_scrubber #(
 
   assign take = cand_valid_reg && scr_ready && !init_active;
   assign emit = word_any && (!cand_valid_reg || take);
-  assign load_word = !search_done_reg && (!word_any || (emit && (word_rest == {GROUP_SIZE{1'b0}})));
+  assign load_word = !search_done_reg && (!word_any || (emit && word_single));
 
   // ==========================================================================
   // Slot rate and pass end
@@ -173,7 +193,7 @@ module bhn_scrubber #(
   always @(posedge clk) begin
     if (!rst_n) begin
       summary_reg     <= {GROUPS{1'b0}};
-      next_group_reg  <= {GROUP_W{1'b0}};
+      group_mask_reg  <= {GROUPS{1'b1}};
       search_done_reg <= 1'b0;
       word_reg        <= {GROUP_SIZE{1'b0}};
       word_group_reg  <= {GROUP_W{1'b0}};
@@ -185,12 +205,12 @@ module bhn_scrubber #(
       summary_reg <= summary_next;
 
       if (pass_end) begin
-        next_group_reg  <= {GROUP_W{1'b0}};
+        group_mask_reg  <= {GROUPS{1'b1}};
         search_done_reg <= 1'b0;
         parity_reg      <= !parity_reg;
       end else if (load_word) begin
         if (group_found) begin
-          next_group_reg  <= found_group + 1'b1;
+          group_mask_reg  <= group_below[GROUPS-1:0];
           search_done_reg <= last_group;
         end else begin
           search_done_reg <= 1'b1;
