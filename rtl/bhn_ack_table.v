@@ -46,6 +46,7 @@ module bhn_ack_table #(
   reg     [      WAY_W-1:0] way_reg   [0:ENTRIES-1];
 
   reg     [    ENTRIES-1:0] match_vec;
+  reg     [    ENTRIES-1:0] match_reg;
   reg     [    ENTRIES-1:0] late_vec;
   reg     [    ENTRIES-1:0] ins_vec;
   reg     [    ENTRIES-1:0] fill_vec;
@@ -72,7 +73,7 @@ module bhn_ack_table #(
 
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      match_vec[e] = cack_valid && valid_reg[e] && (src_reg[e] == cack_src) &&
+      match_vec[e] = cack_valid && valid_reg[e] && !match_reg[e] && (src_reg[e] == cack_src) &&
           (line_reg[e] == cack_line);
       late_vec[e] = late_valid && (late_id == e[ACK_W-1:0]);
       ins_vec[e] = ins_valid && (ins_id == e[ACK_W-1:0]);
@@ -80,8 +81,18 @@ module bhn_ack_table #(
     end
   end
 
+  // A matched entry ends one cycle after its CompAck, which keeps the compare
+  // off the wake-up of every waiting tracker. It no longer matches meanwhile.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg <= {ENTRIES{1'b0}};
+    end else begin
+      match_reg <= match_vec;
+    end
+  end
+
   assign cack_hit  = |match_vec;
-  assign end_vec   = match_vec | late_vec;
+  assign end_vec   = match_reg | late_vec;
 
   // ==========================================================================
   // Room for an insertion

@@ -516,7 +516,6 @@ module bhn_tracker #(
           .rsp_grant     (rsp_grant_vec[g]),
           .dat_done_hit  (dat_done_vec[g]),
           .ret_grant     (ret_grant_vec[g]),
-          .ack_room      (ack_room),
           .cack_valid    (cack_valid_reg),
           .cack_src      (cack_src_reg),
           .cack_line     (cack_line_reg),

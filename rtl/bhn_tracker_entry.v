@@ -72,7 +72,6 @@ module bhn_tracker_entry #(
     input  wire                                                     rsp_grant,
     input  wire                                                     dat_done_hit,
     input  wire                                                     ret_grant,
-    input  wire                                                     ack_room,
     // registered CompAck
     input  wire                                                     cack_valid,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] cack_src,
@@ -529,13 +528,6 @@ module bhn_tracker_entry #(
         end
       end
 
-      state_reg[P_RETIRE]: begin
-        if (ret_grant) begin
-          state_next    = S_IDLE;
-          need_ack_next = 1'b0;
-        end
-      end
-
       default: begin
         state_next = state_reg;
       end
@@ -561,6 +553,14 @@ module bhn_tracker_entry #(
       acked_next        = 1'b0;
       filled_next       = 1'b0;
       lock_next         = 1'b0;
+    end
+
+    // Retirement changes only its own two state bits, which keeps the late
+    // retire grant off the logic of every other bit.
+    if (state_reg[P_RETIRE] && ret_grant) begin
+      state_next[P_RETIRE] = 1'b0;
+      state_next[P_IDLE]   = 1'b1;
+      need_ack_next        = 1'b0;
     end
   end
 
@@ -665,7 +665,7 @@ module bhn_tracker_entry #(
   assign req_opnd = state_reg[P_OPND];
   assign req_lop = state_reg[P_LOP];
   assign to_ack = need_ack_reg && !acked_reg;
-  assign req_ret = state_reg[P_RETIRE] && !rd_out_reg && (!to_ack || ack_room);
+  assign req_ret = state_reg[P_RETIRE] && !rd_out_reg;
 
   assign evb_hold_valid = shadow_live || (evb_new_match && after_issue);
   assign evb_hold_id = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;

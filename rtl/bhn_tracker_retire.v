@@ -58,6 +58,11 @@ module bhn_tracker_retire #(
   localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
   localparam LINE_W = `BHN_LINE_W;
 
+  wire    [TRACKERS-1:0] plain_req;
+  wire    [TRACKERS-1:0] room_pick;
+  wire                   room_any;
+  wire    [TRACKERS-1:0] plain_pick;
+  wire                   plain_any;
   wire    [TRACKERS-1:0] ret_pick;
   wire                   ret_any;
   wire                   ret_evb_valid;
@@ -67,22 +72,41 @@ module bhn_tracker_retire #(
   integer                i;
 
   // ==========================================================================
-  // Retire arbiter
+  // Retire arbiters
   // ==========================================================================
+  // An entry that still owes an ack-table entry retires only with room. One
+  // arbiter searches every retiring entry and a second only those that owe
+  // none, and the room flag picks a grant, so the flag stays off the priority
+  // search. Each pointer moves only when its own grant is used.
+  assign plain_req = ent_req_ret & ~ent_to_ack;
+
   bhn_tracker_arb2 #(
       .N(TRACKERS)
   ) u_ret_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (ent_req_ret),
-      .advance(1'b1),
-      .grant  (ret_pick),
-      .any    (ret_any)
+      .advance(ack_room),
+      .grant  (room_pick),
+      .any    (room_any)
   );
 
+  bhn_tracker_arb2 #(
+      .N(TRACKERS)
+  ) u_plain_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (plain_req),
+      .advance(!ack_room),
+      .grant  (plain_pick),
+      .any    (plain_any)
+  );
+
+  assign ret_pick      = ack_room ? room_pick : plain_pick;
+  assign ret_any       = ack_room ? room_any : plain_any;
   assign ret_fire      = ret_any;
   assign ret_grant_vec = ret_pick;
-  assign ret_to_ack    = |(ret_pick & ent_to_ack);
+  assign ret_to_ack    = ack_room && |(room_pick & ent_to_ack);
   assign ret_evb_valid = |(ret_pick & ent_evb_hold_valid);
 
   reg [CORE_W-1:0] ret_src_mux;
