@@ -271,6 +271,12 @@ locked-way mask from them, and a locked way is never chosen as a victim or
 flushed. The lock closes the race in which a victim is chosen while its line
 still waits for CompAck (Bayburt-HN Design Review, row 2).
 
+Two retire arbiters run side by side, one over every entry ready to end and one
+over those that take no ack-table entry, and the registered room flag of the
+ack table picks which grant is used, so the late room flag never reaches the
+entries' state logic. A CompAck match is registered, and its ack-table entry
+ends one cycle after the CompAck.
+
 5 Directory pipeline
 ====================
 
@@ -496,8 +502,10 @@ outputs come from registers.
 A far atomic, a DMA write and a DMA read end in a line operation of
 ``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
 any, is in its line-buffer slot and, for a write, a write-back line is reserved.
-The engine takes one operation at a time, each about six cycles. It reads both
-rows of the slot in consecutive cycles, an atomic's word first.
+The engine takes one operation at a time, each about seven cycles. It reads
+both rows of the slot in consecutive cycles, an atomic's word first, and
+registers each row with the old word and the operand before it computes, so
+the arithmetic has a cycle of its own.
 
 ============== ====================================================================
 Operation      Work
