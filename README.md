@@ -57,6 +57,18 @@ memory support uses.
   arbiter with requester-wins or older-wins chosen at run time, Aborts with a
   cause multicast on SNP ahead of snoops, capacity aborts, stale bits that die
   lazily, and a scrubber over the sets that carry speculative bits.
+- Far atomics (swap, compare-and-swap, add, and, or, xor on aligned 8-byte
+  words) executed at the home node once every cached copy is invalidated,
+  with the operand in an array indexed by tracker, a line-operation engine
+  that returns the old value and writes the new line through the write-back
+  buffer, atomics to different lines in flight together and same-line atomics
+  served in the order taken.
+- I/O-coherent AXI4 256-bit DMA slave with DMA_ENTRIES transactions in
+  progress (4 large and small), narrow and unaligned transfers within a line,
+  writes merged by WSTRB with the current line, responses in order per ID,
+  DECERR and SLVERR for transactions it does not serve, and exclusive accesses
+  answered OKAY. DMA accesses take places like a core, invalidate the holders,
+  and always win conflicts, aborting live transactions with cause DMA.
 - AXI4 memory port with a write-back buffer filled straight from DAT, a write
   ordering table, and read-after-write and write-after-write ordering.
 - Flush by set and way, and APB4 registers: identification, policy, scrub
@@ -64,16 +76,15 @@ memory support uses.
   and interrupt, with a C header in `sw/bhn_regs.h`.
 
 The specification is in `doc/` (interface, microarchitecture and design
-review). Section 17 of the interface specification lists the features that are
-specified but not built yet: far atomics and the I/O-coherent DMA port.
+review). Every feature it specifies is built.
 
 ## Builds
 
-| Build | Cores | Sets x ways | Sharer format | Trackers | Request queue |
-|---|---|---|---|---|---|
-| large | 64 | 2048 x 16 | three 6-bit pointers, 16-bit coarse vector | 64 | 64 |
-| small | 16 | 1024 x 8 | 16-bit exact vector, two speculative pointers | 24 | 8 |
-| proof | 4 | 2 x 2 | either | 4 | 2 |
+| Build | Cores | Sets x ways | Sharer format | Trackers | Request queue | DMA entries |
+|---|---|---|---|---|---|---|
+| large | 64 | 2048 x 16 | three 6-bit pointers, 16-bit coarse vector | 64 | 64 | 4 |
+| small | 16 | 1024 x 8 | 16-bit exact vector, two speculative pointers | 24 | 8 | 4 |
+| proof | 4 | 2 x 2 | either | 4 | 2 | 2 |
 
 Each build is a set of parameter overrides of `bhn_top` in
 `rtl/build_<build>.f`.
@@ -119,10 +130,25 @@ target that produced it.
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- Not built yet: far atomics (answered with the not-supported completion) and
-  the I/O-coherent DMA port (it answers every burst with SLVERR), as interface
-  specification section 17 states. The design review's DMA case (row 26) has no
-  test yet.
+- The line-operation engine serves one far atomic or DMA access at a time,
+  about seven cycles each, which caps atomics and DMA accesses together near
+  0.14 lines per cycle. No requirement sets a rate for them, and no test
+  measures one.
+- A line operation writes its result only in cycles that inbound DAT leaves
+  free, and an atomic's operand steering yields to write-back steering, so
+  under unbroken write-back traffic either can wait without a fixed bound.
+- When an AW and an AR error of the DMA port fall in one cycle, the read's
+  event is dropped from the error log with the overflow bit set, which the
+  interface specification (section 14.5) allows, instead of being reported
+  later.
+- The eviction race of design review row 30 (an atomic or DMA access whose
+  line becomes a victim after allocation) is handled by the same tracker logic
+  as for reads and tested there, but no directed test builds it for atomics or
+  DMA accesses.
+- The DMA reference model places each DMA access in the golden order at two
+  internal handshakes of the slice (the tracker taking the request and the
+  line operation ending), so those two signal names are part of the
+  testbench's view of the design.
 - 533 MHz is not met at the synthesis gate in the large build after three
   rounds of fixes (tracker arbitration, the directory pipeline, then the Abort
   grouping, the reservation counts and the tracker's offer): the worst setup
