@@ -27,7 +27,7 @@ module miter #(
   wire             gold_parity, mutant_parity;
 
   wire [GROUPS-1:0] gold_summary, mutant_summary;
-  wire [GROUP_W-1:0] gold_next_group, mutant_next_group;
+  wire [GROUPS-1:0] gold_group_mask, mutant_group_mask;
   wire gold_search_done, mutant_search_done;
   wire [31:0] gold_word, mutant_word;
   wire [GROUP_W-1:0] gold_word_group, mutant_word_group;
@@ -50,7 +50,7 @@ module miter #(
       .scrub_pass_end (gold_pass_end),
       .scrub_parity   (gold_parity),
       .summary_reg    (gold_summary),
-      .next_group_reg (gold_next_group),
+      .group_mask_reg (gold_group_mask),
       .search_done_reg(gold_search_done),
       .word_reg       (gold_word),
       .word_group_reg (gold_word_group),
@@ -74,7 +74,7 @@ module miter #(
       .scrub_pass_end (mutant_pass_end),
       .scrub_parity   (mutant_parity),
       .summary_reg    (mutant_summary),
-      .next_group_reg (mutant_next_group),
+      .group_mask_reg (mutant_group_mask),
       .search_done_reg(mutant_search_done),
       .word_reg       (mutant_word),
       .word_group_reg (mutant_word_group),
@@ -100,7 +100,7 @@ module miter #(
   always @(*) begin
     if (reset_seen) begin
       assert (gold_summary == mutant_summary);
-      assert (gold_next_group == mutant_next_group);
+      assert (gold_group_mask == mutant_group_mask);
       assert (gold_search_done == mutant_search_done);
       assert (gold_word == mutant_word);
       assert (gold_word_group == mutant_word_group);
