@@ -115,15 +115,15 @@ target that produced it.
 | Line fills per cycle with four reads per core | 0.337 | 0.189 | none | `make test` (test `fill_rate_4`) |
 | Directory lookups per cycle at two reads per core | 1.000 | 0.378 | none | `make test` (test `fill_rate`) |
 | Abort on SNP after the deciding lookup's D0, worst case, both policies | 6 cycles | 6 cycles | at most 12 | `make test` (test `abort_latency`) |
-| Top-level test runs passed (proof build: 89 of 89) | 128 of 128 | 127 of 127 | all | `make test` |
-| Unit testbench runs passed (seeds 1 to 3) | 66 of 66 | | all | `make test` |
+| Top-level test runs passed (proof build: 123 of 123) | 161 of 161 | 160 of 160 | all | `make test` |
+| Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
-| Other macros (PLRU, line buffer, write-back buffer, request queue) | 8 x fakeregfile_128x64, 2 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −17.9 ps | +31.8 ps | at least 0 | `make synth` |
-| Setup slack by the layout estimate of the same run | +10 ps | +4 ps | none | `make synth` |
-| Cells / registers | 291,341 / 49,670 | 118,685 / 25,549 | | `make synth` |
-| Mutants in the table (56 drawn, 2 lines gone), all units run in CI | 49 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −70.9 ps (2 endpoints) | −17.7 ps (20 endpoints) | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run | +2 ps | +7 ps | none | `make synth` |
+| Cells / registers | 318,158 / 55,077 | 150,521 / 33,564 | | `make synth` |
+| Mutants in the table (69 drawn, 4 lines gone), all units run in CI | 60 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Protocol model runs passed (message and pipeline models) | 6 of 6 | | all | `make model` |
 
 ## Known issues
@@ -149,16 +149,20 @@ Each line gives an open item and its reason. None of them fails CI.
   internal handshakes of the slice (the tracker taking the request and the
   line operation ending), so those two signal names are part of the
   testbench's view of the design.
-- 533 MHz is not met at the synthesis gate in the large build after three
-  rounds of fixes (tracker arbitration, the directory pipeline, then the Abort
-  grouping, the reservation counts and the tracker's offer): the worst setup
-  slack of `make synth` is −17.9 ps on 2 endpoints, from the ack table's room
-  flag through the tracker's retire choice into the entries' state. The layout
-  estimate of the same run meets the clock by 10 ps, and the small build meets
-  it with +31.8 ps. The figure uses an ideal clock and estimated wires without
-  sizing or buffering repair, and synthesis results move by up to about 100 ps
-  after small unrelated edits. Placement, routing and the equivalence check
-  have not been run, and there is no `make pnr` target yet.
+- 533 MHz is not met at the synthesis gate. Before far atomics and the DMA
+  port the large build missed by 17.9 ps and the small build met the clock.
+  The new units first brought −186.7 ps (large) and −129.8 ps (small), and two
+  rounds of fixes (address holding registers in the DMA port, the DMA port's
+  place beside the grant queue, a registered stage in the line operations, the
+  scrubber's group mask, two retire arbiters) bring `make synth` to −70.9 ps on
+  2 endpoints in the large build (a tracker entry's state into the issue
+  offer, and a write-back line flag into an entry) and −17.7 ps on 20
+  endpoints in the small build (the grant queue's count into the tracker). The
+  layout estimate of the same run meets the clock in both (+2 ps and +7 ps).
+  The figure uses an ideal clock and estimated wires without sizing or
+  buffering repair, and synthesis results move by up to about 100 ps after
+  small unrelated edits. Placement, routing and the equivalence check have not
+  been run, and there is no `make pnr` target yet.
 - Three mutants survive every test and are proved unobservable instead: M42
   (a reset value of the scrubber's candidate set) and M47 (the holders of an
   invalid format 1 entry) by SymbiYosys miters, M56 (a generate condition) by
