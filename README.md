@@ -170,8 +170,16 @@ Each line gives an open item and its reason. None of them fails CI.
   assumes a reset of at least two cycles. M16 and M25 stay waived.
 - Line and branch coverage and the SymbiYosys proofs of the block are not set
   up yet.
-- The Murphi models run at reduced sizes and have neither the request queue nor
-  retry. Interface specification section 18 lists what they leave out.
+- The Murphi models run at reduced sizes and have neither the request queue,
+  retry, far atomics nor DMA. Interface specification section 18 lists what
+  they leave out.
+- The tracker's two retire arbiters bound the wait of an entry that takes no
+  ack-table entry at about twice the number of trackers in grants, not once,
+  and no unit test measures that bound.
+- The 64-bit add of the atomic ALU synthesizes as a ripple of about 1.5 ns,
+  so the line operation's compute stage meets the clock with little margin
+  (its paths passed in the last run and missed by 22 to 36 ps in two earlier
+  ones).
 - The slice counts snoop responses per request and does not check which core
   sent each one.
 - A snoop response that promises dirty data that never arrives holds its
