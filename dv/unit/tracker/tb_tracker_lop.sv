@@ -81,7 +81,7 @@ module tb_tracker_lop;
   logic [CORE_W-1:0] iss_src;
   logic [`BHN_ADDR_W-1:0] iss_addr;
   logic d3_valid = 1'b0, d3_fail = 1'b0, d3_snp_valid = 1'b0, d3_need_wbl = 1'b0;
-  logic d3_need_ack = 1'b0;
+  logic d3_need_ack = 1'b0, d3_replay = 1'b0;
   logic [TRK_W-1:0] d3_id = '0;
   logic [2:0] d3_snp_op = '0;
   logic [NUM_CORES-1:0] d3_snp_tgt = '0;
@@ -128,6 +128,11 @@ module tb_tracker_lop;
   logic [1:0] err_chan;
   logic [`BHN_ADDR_W-1:0] err_addr;
   logic cnt_fill, cnt_retry;
+  logic [EVB_ENTRIES-1:0] evb_valid = '0;
+  logic [EVB_ENTRIES*LINE_W-1:0] evb_line = '0;
+  logic evb_new_valid = 1'b0, evb_end_valid = 1'b0;
+  logic [EVB_W-1:0] evb_new_id = '0, evb_end_id = '0;
+  logic [LINE_W-1:0] evb_new_line = '0;
 
   bhn_tracker #(
       .NUM_CORES  (NUM_CORES),
@@ -178,7 +183,7 @@ module tb_tracker_lop;
       .blk_bank         ({BANK_W{1'b0}}),
       .d3_valid         (d3_valid),
       .d3_id            (d3_id),
-      .d3_replay        (1'b0),
+      .d3_replay        (d3_replay),
       .d3_fail          (d3_fail),
       .d3_way           ({WAY_W{1'b0}}),
       .d3_snp_op        (d3_snp_op),
@@ -212,13 +217,13 @@ module tb_tracker_lop;
       .snp_done_id      (snp_done_id),
       .snp_done_fwd     (snp_done_fwd),
       .snp_done_dirty   (snp_done_dirty),
-      .evb_valid        ({EVB_ENTRIES{1'b0}}),
-      .evb_line         ({(EVB_ENTRIES * LINE_W) {1'b0}}),
-      .evb_new_valid    (1'b0),
-      .evb_new_id       ({EVB_W{1'b0}}),
-      .evb_new_line     ({LINE_W{1'b0}}),
-      .evb_end_valid    (1'b0),
-      .evb_end_id       ({EVB_W{1'b0}}),
+      .evb_valid        (evb_valid),
+      .evb_line         (evb_line),
+      .evb_new_valid    (evb_new_valid),
+      .evb_new_id       (evb_new_id),
+      .evb_new_line     (evb_new_line),
+      .evb_end_valid    (evb_end_valid),
+      .evb_end_id       (evb_end_id),
       .mrd_valid        (mrd_valid),
       .mrd_ready        (mrd_ready),
       .mrd_id           (mrd_id),
@@ -281,6 +286,9 @@ module tb_tracker_lop;
   int mem_lat_max = 20;
   bit hold_mem = 0;
   bit rsp_always = 0;
+  int p_evict = 0;
+  int evb_hold_max = 30;
+  bit evict_in_pipe = 0;
 
   // requests
   int r_next = 0;
@@ -305,6 +313,7 @@ module tb_tracker_lop;
   bit r_dbid[MAXR];
   bit r_operand_in[MAXR];
   bit r_fail[MAXR];
+  bit r_raced[MAXR];
 
   // directory and memory, by line
   int dir_state[LINES];
@@ -315,6 +324,16 @@ module tb_tracker_lop;
   int latest[LINES];
   int taken_q[LINES][$];
   int looked_q[LINES][$];
+
+  // eviction buffer stand-in, by entry
+  bit evb_open[EVB_ENTRIES];
+  int evb_lidx[EVB_ENTRIES];
+  int evb_born[EVB_ENTRIES];
+  int evb_end_at[EVB_ENTRIES];
+  int evb_write_at[EVB_ENTRIES];  // -1 once written, or for a clean victim
+  int evb_data[EVB_ENTRIES];
+  int evb_shown[EVB_ENTRIES];
+  bit replay_due[TRACKERS];
 
   // presentation queues
   int req_q[$];
@@ -378,6 +397,12 @@ module tb_tracker_lop;
   int max_atomic_overlap = 0;
   int req_streak = 0;
   int max_req_streak = 0;
+  int n_race[3];  // by kind: atomic, DMA read, DMA write
+  int n_race_done[3];
+  int n_race_pipe = 0;
+  int n_race_dirty = 0;
+  int n_replay = 0;
+  int n_evict = 0;
 
   // ==========================================================================
   // Helpers
@@ -432,6 +457,33 @@ module tb_tracker_lop;
     return latest[l];
   endfunction
 
+  function automatic bit evb_holds(int l);
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      if (evb_open[e] && evb_lidx[e] == l) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A victim must be present and unlocked, with no write of it in flight.
+  function automatic bit victim_ok(int l);
+    if (dir_state[l] == D_I || evb_holds(l)) return 0;
+    for (int w = 0; w < WBB_LINES; w++) begin
+      if (wbl_state[w] != W_FREE && wbl_line_of[w] == l) return 0;
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      int held;
+      held = lidx_of(u_dut.ent_line[t*LINE_W+:LINE_W]);
+      if (u_dut.ent_valid[t] && u_dut.ent_past_d3[t] && held == l) return 0;
+    end
+    for (int a = 0; a < ACK_ENTRIES; a++) begin
+      if (u_dut.alock_valid[a] && lidx_of(u_dut.ack_line[a*LINE_W+:LINE_W]) == l) return 0;
+    end
+    for (int r = 0; r < MAXR; r++) begin
+      if (!r_done[r] && r_looked[r] && r_line[r] == l) return 0;
+    end
+    return 1;
+  endfunction
+
   // ==========================================================================
   // Request creation
   // ==========================================================================
@@ -461,6 +513,7 @@ module tb_tracker_lop;
     r_dbid[r] = 1'b0;
     r_operand_in[r] = 1'b0;
     r_fail[r] = 1'b0;
+    r_raced[r] = 1'b0;
     ack_out[r] = 1'b0;
     return r;
   endfunction
@@ -553,6 +606,131 @@ module tb_tracker_lop;
     endcase
   endtask
 
+  // Replay of a lookup whose line entered the eviction buffer while it was
+  // in flight, with no change to the directory
+  task automatic replay(int id);
+    replay_due[id] = 1'b0;
+    n_replay++;
+    d3_valid     <= 1'b1;
+    d3_id        <= id;
+    d3_replay    <= 1'b1;
+    d3_fail      <= 1'b0;
+    d3_status    <= `BHN_ST_OK;
+    d3_snp_valid <= 1'b0;
+    d3_need_wbl  <= 1'b0;
+    d3_need_ack  <= 1'b0;
+    d3_grant     <= `BHN_CS_I;
+  endtask
+
+  // ==========================================================================
+  // Eviction buffer stand-in, one cycle
+  // ==========================================================================
+  function automatic bit line_in_pipe(int l);
+    for (int s = 1; s < 3; s++) begin
+      if (pipe_v[s] && r_line[r_of(pipe_id[s])] == l) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A victim is taken only from the lines of atomic and DMA entries that have
+  // not passed D3, so every insertion builds the race. The issue slot of the
+  // insertion cycle is withheld, as the set interlock of the pipeline does.
+  // That interlock also keeps a victim's own lookups out of D1 to D3, so a
+  // line in flight is chosen only with +evict_in_pipe, and its lookups are
+  // then replayed. The tracker checker treats such a lookup as a second
+  // active holder of the line.
+  task automatic eviction(int busy_line);
+    int free_e;
+    int pick;
+    int l;
+    int r;
+    bit dirty;
+    bit in_pipe;
+    bit free_line;
+    bit ended;
+    logic [EVB_ENTRIES-1:0] valid_vec;
+    logic [EVB_ENTRIES*LINE_W-1:0] line_vec;
+
+    // victim data, then the end of its entry
+    evb_new_valid <= 1'b0;
+    evb_end_valid <= 1'b0;
+    ended = 1'b0;
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      if (evb_open[e] && evb_write_at[e] >= 0 && cycle >= evb_write_at[e]) begin
+        mem_ver[evb_lidx[e]] = evb_data[e];
+        evb_write_at[e] = -1;
+      end
+      if (evb_open[e] && evb_write_at[e] < 0 && cycle >= evb_end_at[e] && !ended) begin
+        ended = 1'b1;
+        evb_open[e] = 1'b0;
+        evb_end_valid <= 1'b1;
+        evb_end_id    <= e;
+      end
+    end
+
+    // new victim
+    free_e = -1;
+    for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
+      if (!evb_open[e]) free_e = e;
+    end
+    pick = -1;
+    if (free_e >= 0 && p_evict > 0) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t]) begin
+          r = r_of(t);
+          l = r_line[r];
+          if (r_kind[r] != K_READ && l != busy_line) begin
+            free_line = victim_ok(l) && (evict_in_pipe || !line_in_pipe(l));
+            if (free_line && chance(p_evict)) pick = l;
+          end
+        end
+      end
+    end
+    if (pick >= 0) begin
+      l = pick;
+      dirty = (dir_state[l] == D_E) && line_dirty[l];
+      evb_open[free_e] = 1'b1;
+      evb_lidx[free_e] = l;
+      evb_born[free_e] = cycle;
+      evb_end_at[free_e] = cycle + 2 + $urandom_range(evb_hold_max);
+      evb_write_at[free_e] = -1;
+      if (dirty) begin
+        evb_data[free_e] = next_ver(l);
+        evb_write_at[free_e] = cycle + 1 + $urandom_range(evb_end_at[free_e] - cycle - 2);
+      end
+      set_line(l, D_I, 0, '0, 0);
+      evb_new_valid <= 1'b1;
+      evb_new_id    <= free_e;
+      evb_new_line  <= line_addr(l) [`BHN_ADDR_W-1:6];
+      iss_ready     <= 1'b0;
+      n_evict++;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t] && r_line[r_of(t)] == l) begin
+          r = r_of(t);
+          in_pipe = (pipe_v[1] && pipe_id[1] == t) || (pipe_v[2] && pipe_id[2] == t);
+          if (in_pipe) replay_due[t] = 1'b1;
+          if (r_kind[r] != K_READ) begin
+            r_raced[r] = 1'b1;
+            n_race[r_kind[r]-1]++;
+            if (in_pipe) n_race_pipe++;
+            if (dirty) n_race_dirty++;
+          end
+        end
+      end
+    end
+
+    // entries become visible the cycle after their insertion
+    valid_vec = '0;
+    line_vec  = '0;
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      valid_vec[e] = evb_open[e] && (evb_born[e] < cycle);
+      if (valid_vec[e]) evb_shown[e] = evb_lidx[e];
+      line_vec[e*LINE_W+:LINE_W] = line_addr(evb_shown[e]) [`BHN_ADDR_W-1:6];
+    end
+    evb_valid <= valid_vec;
+    evb_line  <= line_vec;
+  endtask
+
   // ==========================================================================
   // Checks on the DUT's outputs, one cycle
   // ==========================================================================
@@ -611,6 +789,8 @@ module tb_tracker_lop;
       if (r_kind[r] != K_READ && !r_looked[r]) fail("atomic or DMA read before its lookup");
       if (r_kind[r] != K_READ && r_snooped[r] && !r_snp_done[r])
         fail("atomic or DMA read before its snoop finished");
+      if (r_kind[r] != K_READ && evb_holds(r_line[r]))
+        fail($sformatf("request %0d read line %0d before its eviction ended", r, r_line[r]));
       rd_out[id]    = 1'b1;
       rd_served[id] = 1'b0;
       rd_line[id]   = r_line[r];
@@ -761,6 +941,9 @@ module tb_tracker_lop;
         default: fail("line operation for a read");
       endcase
       if (r_snooped[r] && !r_snp_done[r]) fail("line operation before the snoop finished");
+      if (evb_holds(l))
+        fail($sformatf("request %0d line operation before the eviction of line %0d ended", r, l));
+      if (r_raced[r]) n_race_done[r_kind[r]-1]++;
       if (lop_err != (r_mem_err[r] && !(r_kind[r] == K_DMA_WRITE && r_full[r])))
         fail("line operation error flag differs from the memory read");
       if (!(r_kind[r] == K_DMA_WRITE && r_full[r])) begin
@@ -803,17 +986,25 @@ module tb_tracker_lop;
   // ==========================================================================
   task automatic respond();
     int r;
+    int busy_line;
     bit sent;
 
     // pipeline stand-in, three stages
-    d3_valid <= 1'b0;
-    if (pipe_v[2]) decide(pipe_id[2]);
+    d3_valid  <= 1'b0;
+    d3_replay <= 1'b0;
+    busy_line = -1;
+    if (pipe_v[2]) begin
+      busy_line = r_line[r_of(pipe_id[2])];
+      if (replay_due[pipe_id[2]]) replay(pipe_id[2]);
+      else decide(pipe_id[2]);
+    end
     pipe_v[2]  = pipe_v[1];
     pipe_id[2] = pipe_id[1];
     pipe_v[1]  = pipe_v[0];
     pipe_id[1] = pipe_id[0];
     pipe_v[0]  = 1'b0;
     iss_ready <= !chance(p_stall);
+    eviction(busy_line);
 
     // memory: a read waits while a write-back line of its line is busy
     mrd_done_valid <= 1'b0;
@@ -1006,6 +1197,7 @@ module tb_tracker_lop;
     for (int c = 0; c < NUM_CORES; c++) if (retry_q[c].size() != 0) return 0;
     if (u_dut.ent_valid != '0 || u_dut.alock_valid != '0) return 0;
     for (int w = 0; w < WBB_LINES; w++) if (wbl_state[w] != W_FREE) return 0;
+    for (int e = 0; e < EVB_ENTRIES; e++) if (evb_open[e]) return 0;
     return 1;
   endfunction
 
@@ -1190,6 +1382,32 @@ module tb_tracker_lop;
     drain("random mix");
   endtask
 
+  // Lines of atomic and DMA requests are chosen as victims between
+  // allocation and lookup, from an owner that may be dirty or from sharers.
+  task automatic eviction_races(int rounds);
+    p_evict = 30;
+    for (int round = 0; round < rounds; round++) begin
+      for (int k = 0; k < 3; k++) begin
+        int l;
+        int state;
+        l = (3 * round + k) % LINES;
+        state = $urandom_range(2);
+        case (state)
+          0: set_line(l, D_E, $urandom_range(NUM_CORES - 1), '0, 1);
+          1: set_line(l, D_E, $urandom_range(NUM_CORES - 1), '0, 0);
+          default: set_line(l, D_S, 0, 4'b0101 << $urandom_range(1), 0);
+        endcase
+        case ((round + k) % 3)
+          0: core_req(K_ATOMIC, $urandom_range(NUM_CORES - 1), l);
+          1: dma_req(0, 0, l);
+          default: dma_req(1, chance(50), l);
+        endcase
+      end
+      drain("eviction races");
+    end
+    p_evict = 0;
+  endtask
+
   task automatic reset_model();
     for (int r = 0; r < MAXR; r++) begin
       r_kind[r]  = -1;
@@ -1211,6 +1429,11 @@ module tb_tracker_lop;
       sd_out[t] = 0;
       lop_out[t] = 0;
       dirty_wd_out[t] = 0;
+      replay_due[t] = 0;
+    end
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      evb_open[e]  = 0;
+      evb_shown[e] = 0;
     end
     for (int w = 0; w < WBB_LINES; w++) wbl_state[w] = W_FREE;
     for (int e = 0; e < DMA_ENTRIES; e++) dma_r[e] = -1;
@@ -1222,6 +1445,7 @@ module tb_tracker_lop;
   // ==========================================================================
   initial begin
     void'($value$plusargs("stall=%d", p_stall));
+    evict_in_pipe = $test$plusargs("evict_in_pipe");
     reset_model();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1234,7 +1458,10 @@ module tb_tracker_lop;
     same_line_mix();
     atomics_one_line();
     atomics_many_lines();
+    eviction_races(24);
+    p_evict = 5;
     random_mix(300);
+    p_evict = 0;
 
     if (n_retry_pulses != n_retry)
       fail($sformatf("retry counter %0d, RetryAcks %0d", n_retry_pulses, n_retry));
@@ -1246,6 +1473,13 @@ module tb_tracker_lop;
     if (n_dirty == 0 || n_dma_refused == 0 || n_both_wait == 0)
       fail("a sequence was not exercised");
     if (max_req_streak > 1) fail("REQ went first twice while the DMA port waited");
+    for (int k = 0; k < 3; k++) begin
+      if (n_race[k] == 0 || n_race_done[k] == 0)
+        fail($sformatf("eviction race never built or finished for request kind %0d", k + 1));
+    end
+    if (n_race_dirty == 0) fail("eviction race with a dirty victim never built");
+    if (evict_in_pipe && (n_race_pipe == 0 || n_replay == 0))
+      fail("eviction race in the pipeline never built");
 
     $display("cycles %0d atomics %0d failed %0d read errors %0d", cycle, n_atomic, n_atomic_fail,
              n_atomic_err);
@@ -1253,6 +1487,10 @@ module tb_tracker_lop;
              n_dma_write, n_dma_err, n_dma_refused);
     $display("dirty snoops %0d, fills %0d, RetryAcks %0d, both waiting %0d cycles", n_dirty,
              n_fill, n_retry, n_both_wait);
+    $display("evictions %0d, races atomic %0d DMA read %0d DMA write %0d, in pipeline %0d",
+             n_evict, n_race[0], n_race[1], n_race[2], n_race_pipe);
+    $display("races finished %0d %0d %0d, dirty victims %0d, replays %0d", n_race_done[0],
+             n_race_done[1], n_race_done[2], n_race_dirty, n_replay);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
