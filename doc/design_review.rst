@@ -213,10 +213,10 @@ No.  Failing case                       Severity Fix, or reason for none        
      M owner never forwards, so the              answered with dirty data is made
      early data, older than the                  again behind that write.
      owner's stores, would be returned.
-30   An atomic or DMA access misses     high     The eviction-insertion match of row  not yet written for
-     after its line was chosen as a              14 applies to every class that       atomics and DMA
-     victim and reads memory before              reads memory, so the read is made    (evb_after_alloc for
-     the victim's dirty data is held.            after D3 behind the eviction.        reads)
+30   An atomic or DMA access misses     high     The eviction-insertion match of row  tracker unit test
+     after its line was chosen as a              14 applies to every class that       (before issue),
+     victim and reads memory before              reads memory, so the read is made    evb_after_alloc for
+     the victim's dirty data is held.            after D3 behind the eviction.        reads
 31   A full-line DMA write reads        high     The result line is reserved after    dma_full_after_dirty
      nothing, so no read orders it               the snoop, and a committed line
      behind the owner's dirty data,              waits for the lines of its address

@@ -142,9 +142,12 @@ Each line gives an open item and its reason. None of them fails CI.
   interface specification (section 14.5) allows, instead of being reported
   later.
 - The eviction race of design review row 30 (an atomic or DMA access whose
-  line becomes a victim after allocation) is handled by the same tracker logic
-  as for reads and tested there, but no directed test builds it for atomics or
-  DMA accesses.
+  line becomes a victim after allocation) is built by the tracker's unit
+  testbench only while the entry waits for issue, and by no top-level test.
+  With an eviction inserted while the entry's lookup is in flight, which the
+  set interlock keeps from arising in the slice, the tracker checker's
+  one-active-entry-per-line assertion fires, so that variant stays behind a
+  testbench option that is off.
 - The DMA reference model places each DMA access in the golden order at two
   internal handshakes of the slice (the tracker taking the request and the
   line operation ending), so those two signal names are part of the
