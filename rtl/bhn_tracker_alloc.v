@@ -208,8 +208,8 @@ module bhn_tracker_alloc #(
   // DMA requests
   // ==========================================================================
   // The DMA port takes a place like a core request without a grant. When
-  // it finds none it joins the grant queue as place NUM_CORES, at most once,
-  // and its held request is taken with the reservation made for it.
+  // it finds none it waits beside the grant queue, at most once, and its
+  // held request is taken with the reservation made for it.
   // A DMA request is looked at from its second cycle on, and REQ may go in
   // its first, so the two take turns when both wait. The choice therefore
   // comes from registers alone and stays off both valids, which feed the
