@@ -62,6 +62,7 @@ module bhn_ingress #(
     output wire                  sresp_valid,
     output wire [`BHN_RSP_W-1:0] sresp_flit,
     output wire                  dat_in_valid,
+    input  wire                  dat_in_ready,
     output wire [`BHN_DAT_W-1:0] dat_in_flit,
 
     // Error completions to egress
@@ -397,27 +398,33 @@ module bhn_ingress #(
   assign rsp_err_log = rsp_valid_reg && (rsp_node_bad || !rsp_known);
 
   // ==========================================================================
-  // DAT receive register
+  // DAT receive buffer
   // ==========================================================================
-  reg                  dat_valid_reg;
-  reg [`BHN_DAT_W-1:0] dat_flit_reg;
+  // A flit normally leaves in the cycle after it arrives. A line operation
+  // can hold it for a few cycles, and the credit returns when it leaves.
+  wire                 dat_pop = dat_in_valid && dat_in_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dat_valid_reg <= 1'b0;
-    end else begin
-      dat_valid_reg <= s_dat_valid;
-    end
-  end
+  // The credit loop keeps the buffer from overflowing, so its ready and count
+  // are left to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 dat_buffer_ready;
+  wire [DAT_CNT_W-1:0] dat_buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (s_dat_valid) begin
-      dat_flit_reg <= s_dat_flit;
-    end
-  end
-
-  assign dat_in_valid = dat_valid_reg;
-  assign dat_in_flit  = dat_flit_reg;
+  bhn_fifo #(
+      .DEPTH(DAT_BUF),
+      .WIDTH(`BHN_DAT_W)
+  ) u_dat_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_dat_valid),
+      .in_ready (dat_buffer_ready),
+      .in_data  (s_dat_flit),
+      .out_valid(dat_in_valid),
+      .out_ready(dat_in_ready),
+      .out_data (dat_in_flit),
+      .count    (dat_buffer_count)
+  );
 
   // ==========================================================================
   // Error log port
@@ -469,7 +476,7 @@ module bhn_ingress #(
   // REQ credits are held back until the directory is initialized.
   wire req_credit_send = init_done && ((req_owed_reg != {REQ_CNT_W{1'b0}}) || req_head_pop);
   wire rsp_credit_send = (rsp_owed_reg != {RSP_CNT_W{1'b0}}) || rsp_valid_reg;
-  wire dat_credit_send = (dat_owed_reg != {DAT_CNT_W{1'b0}}) || dat_valid_reg;
+  wire dat_credit_send = (dat_owed_reg != {DAT_CNT_W{1'b0}}) || dat_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -484,7 +491,7 @@ module bhn_ingress #(
                         - {{(REQ_CNT_W - 1) {1'b0}}, req_credit_send};
       rsp_owed_reg   <= rsp_owed_reg + {{(RSP_CNT_W - 1) {1'b0}}, rsp_valid_reg}
                         - {{(RSP_CNT_W - 1) {1'b0}}, rsp_credit_send};
-      dat_owed_reg   <= dat_owed_reg + {{(DAT_CNT_W - 1) {1'b0}}, dat_valid_reg}
+      dat_owed_reg   <= dat_owed_reg + {{(DAT_CNT_W - 1) {1'b0}}, dat_pop}
                         - {{(DAT_CNT_W - 1) {1'b0}}, dat_credit_send};
       req_credit_reg <= req_credit_send;
       rsp_credit_reg <= rsp_credit_send;

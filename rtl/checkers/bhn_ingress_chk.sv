@@ -21,7 +21,8 @@ module bhn_ingress_chk #(
     input logic [            3:0] req_buffer_count,
     input logic                   req_buffer_ready,
     input logic                   rsp_valid_reg,
-    input logic                   dat_valid_reg,
+    input logic [            2:0] dat_buffer_count,
+    input logic                   dat_buffer_ready,
     input logic                   trk_req_valid,
     input logic                   trk_req_ready,
     input logic [  `BHN_RC_W-1:0] trk_req_class,
@@ -101,7 +102,7 @@ module bhn_ingress_chk #(
 
   a_dat_credits_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(dat_owed_reg) + int'(s_dat_credit) + dat_mesh_credits + int'(dat_valid_reg)
+      int'(dat_owed_reg) + int'(s_dat_credit) + dat_mesh_credits + int'(dat_buffer_count)
       == DAT_BUF);
 
   a_req_owed_range :
@@ -109,6 +110,9 @@ module bhn_ingress_chk #(
 
   a_req_buffer_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_buffer_ready);
+
+  a_dat_buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> dat_buffer_ready);
 
   a_req_credit_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) s_req_credit |-> $past(init_done));
@@ -192,7 +196,8 @@ bind bhn_ingress bhn_ingress_chk #(
     .req_buffer_count (req_buffer_count),
     .req_buffer_ready (req_buffer_ready),
     .rsp_valid_reg    (rsp_valid_reg),
-    .dat_valid_reg    (dat_valid_reg),
+    .dat_buffer_count (dat_buffer_count),
+    .dat_buffer_ready (dat_buffer_ready),
     .trk_req_valid    (trk_req_valid),
     .trk_req_ready    (trk_req_ready),
     .trk_req_class    (trk_req_class),

@@ -256,6 +256,7 @@ module tb_front;
       .sresp_valid      (sresp_valid),
       .sresp_flit       (sresp_flit),
       .dat_in_valid     (dat_in_valid),
+      .dat_in_ready     (1'b1),
       .dat_in_flit      (dat_in_flit),
       .rsp_err_valid    (rsp_err_valid),
       .rsp_err_ready    (rsp_err_ready),
