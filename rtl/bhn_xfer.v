@@ -45,6 +45,7 @@ module bhn_xfer #(
     // DAT from ingress
     // ------------------------------------------------------------------------
     input  wire                           dat_in_valid,
+    output wire                           dat_in_ready,
     input  wire [         `BHN_DAT_W-1:0] dat_in_flit,
     // ------------------------------------------------------------------------
     // Steering, tracker and eviction ports
@@ -379,23 +380,28 @@ module bhn_xfer #(
   // ==========================================================================
   // Inbound DAT stage
   // ==========================================================================
-  // Status and state of inbound write data are not used.
-  reg               din_valid_reg;
-  reg [STEER_N-1:0] din_sel_reg;
+  // Status and state of inbound write data are not used. A line operation
+  // that has waited its limit holds inbound DAT in the receive buffer.
+  reg                din_valid_reg;
+  reg  [STEER_N-1:0] din_sel_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [  DAT_W-1:0] din_flit_reg;
+  reg  [  DAT_W-1:0] din_flit_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire               lop_dat_hold;
+  wire               dat_in_take = dat_in_valid && dat_in_ready;
+
+  assign dat_in_ready = !lop_dat_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       din_valid_reg <= 1'b0;
     end else begin
-      din_valid_reg <= dat_in_valid;
+      din_valid_reg <= dat_in_take;
     end
   end
 
   always @(posedge clk) begin
-    if (dat_in_valid) begin
+    if (dat_in_take) begin
       din_flit_reg <= dat_in_flit;
       din_sel_reg  <= in_sel;
     end
@@ -574,6 +580,7 @@ module bhn_xfer #(
       .commit_busy   (din_commit),
       .commit_valid  (lop_commit_valid),
       .commit_idx    (lop_commit_idx),
+      .dat_hold      (lop_dat_hold),
       .dma_wd_entry  (dma_wd_entry),
       .dma_wd_data   (dma_wd_data),
       .dma_wd_strb   (dma_wd_strb),

@@ -57,6 +57,7 @@ module bhn_xfer_lineop #(
     input  wire                           commit_busy,
     output wire                           commit_valid,
     output wire [  $clog2(WBB_LINES)-1:0] commit_idx,
+    output wire                           dat_hold,
     // ------------------------------------------------------------------------
     // DMA port
     // ------------------------------------------------------------------------
@@ -83,6 +84,10 @@ module bhn_xfer_lineop #(
   localparam [1:0] KIND_ATOMIC = 2'd0;
   localparam [1:0] KIND_DMA_WRITE = 2'd1;
   localparam [1:0] KIND_DMA_READ = 2'd2;
+  localparam LOST_LIMIT = 4;
+  localparam LOST_W = $clog2(LOST_LIMIT + 1);
+  localparam [31:0] LOST_WORD = LOST_LIMIT;
+  localparam [LOST_W-1:0] LOST_FULL = LOST_WORD[LOST_W-1:0];
 
   // ==========================================================================
   // Operation register
@@ -256,7 +261,8 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Write-back line write and commit
   // ==========================================================================
-  // Inbound DAT is never stalled, so these writes take the cycles it leaves.
+  // These writes take the cycles that inbound DAT leaves free, until the
+  // operation has lost LOST_LIMIT cycles to it.
   wire write_beat = !pend_reg[0];
   wire write_now = (pend_reg != 2'b00) && !wbw_busy;
   wire commit_now = commit_need_reg && (pend_reg == 2'b00) && !commit_busy;
@@ -267,6 +273,38 @@ module bhn_xfer_lineop #(
   assign wbw_data     = write_beat ? beat1_reg : beat0_reg;
   assign commit_valid = commit_now;
   assign commit_idx   = op_wbl_reg;
+
+  // ==========================================================================
+  // Bounded wait behind inbound DAT
+  // ==========================================================================
+  // After LOST_LIMIT lost cycles inbound DAT is held in its receive buffer.
+  // A hold leaves the write port free of inbound DAT in the next cycle and the
+  // commit port free in the cycle after that, so two writes take two holds,
+  // and a last write or a blocked commit after a hold needs none.
+  reg [LOST_W-1:0] lost_reg;
+  reg hold_reg;
+  wire results_out = (pend_reg != 2'b00) || commit_need_reg;
+  wire lost = (pend_reg != 2'b00) ? wbw_busy : (commit_need_reg && commit_busy);
+  wire lost_full = (lost_reg == LOST_FULL);
+  wire hold_write = (pend_reg == 2'b11) || ((pend_reg != 2'b00) && !hold_reg);
+  wire hold_commit = (pend_reg == 2'b00) && commit_need_reg && commit_busy && !hold_reg;
+  wire hold = lost_full && results_out && (hold_write || hold_commit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_reg <= {LOST_W{1'b0}};
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= hold;
+      if (take) begin
+        lost_reg <= {LOST_W{1'b0}};
+      end else if (lost && !lost_full) begin
+        lost_reg <= lost_reg + 1'b1;
+      end
+    end
+  end
+
+  assign dat_hold = hold;
 
   // ==========================================================================
   // Sequence

@@ -24,3 +24,4 @@ rtl/checkers/bhn_tracker_chk.sv
 rtl/checkers/bhn_tx_engine_chk.sv
 rtl/checkers/bhn_tx_record_chk.sv
 rtl/checkers/bhn_xfer_chk.sv
+rtl/checkers/bhn_xfer_lineop_chk.sv

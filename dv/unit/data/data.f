@@ -18,5 +18,6 @@ rtl/bhn_popcount.v
 rtl/bhn_snoop.v
 rtl/checkers/bhn_mem_port_chk.sv
 rtl/checkers/bhn_xfer_chk.sv
+rtl/checkers/bhn_xfer_lineop_chk.sv
 rtl/checkers/bhn_snoop_chk.sv
 dv/unit/data/tb_data.sv

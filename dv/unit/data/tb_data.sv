@@ -121,6 +121,7 @@ module tb;
   logic                             dat_xfr_ready = 1'b0;
   logic [           `BHN_DAT_W-1:0] dat_xfr_flit;
   logic                             dat_in_valid = 1'b0;
+  logic                             dat_in_ready;
   logic [           `BHN_DAT_W-1:0] dat_in_flit;
   logic                             trk_steer_valid = 1'b0;
   logic [           `BHN_TAG_W-1:0] trk_steer_tag;
@@ -276,6 +277,7 @@ module tb;
       .dat_xfr_ready    (dat_xfr_ready),
       .dat_xfr_flit     (dat_xfr_flit),
       .dat_in_valid     (dat_in_valid),
+      .dat_in_ready     (dat_in_ready),
       .dat_in_flit      (dat_in_flit),
       .trk_steer_valid  (trk_steer_valid),
       .trk_steer_tag    (trk_steer_tag),
@@ -706,6 +708,11 @@ module tb;
   // ==========================================================================
   logic [`BHN_RSP_W-1:0] rsp_q[$];
   logic [`BHN_DAT_W-1:0] dat_q[$];
+
+  // No line operation runs here, so inbound DAT is never held.
+  always @(posedge clk) begin
+    if (rst_n && !dat_in_ready) fail("inbound DAT held without a line operation");
+  end
 
   always @(posedge clk) begin
     #1;

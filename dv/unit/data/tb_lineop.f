@@ -9,4 +9,5 @@ rtl/bhn_xfer_lineop.v
 rtl/bhn_xfer.v
 rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_xfer_chk.sv
+rtl/checkers/bhn_xfer_lineop_chk.sv
 dv/unit/data/tb_lineop.sv

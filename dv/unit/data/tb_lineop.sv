@@ -21,6 +21,9 @@ module tb_lineop #(
   localparam ATOMIC_TAG = 128;
   localparam DRAIN_CYCLES = 400;
   localparam LOP_WAIT_LIMIT = 100;
+  localparam LOP_RESULT_BOUND = 9;
+  localparam FLOOD_LINES = WBB_LINES - 2;
+  localparam FLOOD_OPS = 24;
   localparam KIND_ATOMIC = 0;
   localparam KIND_DMA_WRITE = 1;
   localparam KIND_DMA_READ = 2;
@@ -73,6 +76,7 @@ module tb_lineop #(
   logic                     dat_xfr_ready = 1'b0;
   logic [        DAT_W-1:0] dat_xfr_flit;
   logic                     dat_in_valid = 1'b0;
+  logic                     dat_in_ready;
   logic [        DAT_W-1:0] dat_in_flit;
   logic                     trk_steer_valid = 1'b0;
   logic [   `BHN_TAG_W-1:0] trk_steer_tag;
@@ -152,6 +156,7 @@ module tb_lineop #(
       .dat_xfr_ready    (dat_xfr_ready),
       .dat_xfr_flit     (dat_xfr_flit),
       .dat_in_valid     (dat_in_valid),
+      .dat_in_ready     (dat_in_ready),
       .dat_in_flit      (dat_in_flit),
       .trk_steer_valid  (trk_steer_valid),
       .trk_steer_tag    (trk_steer_tag),
@@ -289,14 +294,20 @@ module tb_lineop #(
   // ==========================================================================
   // Inbound DAT, one flit per cycle
   // ==========================================================================
-  logic [DAT_W-1:0] dat_q[$];
+  // A flit that is not taken stays on the port, as it would in the receive
+  // buffer.
+  logic [DAT_W-1:0] dat_q     [$];
+  bit               dat_taken;
 
   always @(posedge clk) begin
+    dat_taken = dat_in_valid && dat_in_ready;
     #1;
-    dat_in_valid = 1'b0;
-    if (rst_n && dat_q.size() != 0) begin
-      dat_in_valid = 1'b1;
-      dat_in_flit  = dat_q.pop_front();
+    if (dat_taken || !dat_in_valid) begin
+      dat_in_valid = 1'b0;
+      if (rst_n && dat_q.size() != 0) begin
+        dat_in_valid = 1'b1;
+        dat_in_flit  = dat_q.pop_front();
+      end
     end
   end
 
@@ -411,6 +422,13 @@ module tb_lineop #(
   int lop_wait = 0;
   int lop_wait_max = 0;
   bit dat_in_last = 1'b0;
+  int result_wait = 0;
+  int result_wait_max = 0;
+  int dat_holds = 0;
+  int flood_cycles = 0;
+  int flood_dat_cycles = 0;
+  int flood_lost = 0;
+  bit flood_on = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -424,6 +442,15 @@ module tb_lineop #(
       else lop_wait = 0;
       if (lop_wait > lop_wait_max) lop_wait_max = lop_wait;
       dat_in_last = dat_in_valid;
+      if (u_xfer.u_lineop.results_out) result_wait++;
+      else result_wait = 0;
+      if (result_wait > result_wait_max) result_wait_max = result_wait;
+      if (!dat_in_ready) dat_holds++;
+      if (flood_on) begin
+        flood_cycles++;
+        if (dat_in_valid) flood_dat_cycles++;
+        if (u_xfer.u_lineop.lost) flood_lost++;
+      end
     end
   end
 
@@ -833,6 +860,68 @@ module tb_lineop #(
     join
   endtask
 
+  // Write-back lines back to back on inbound DAT while far atomics and DMA
+  // writes run, so their results wait for the limit and then hold DAT.
+  task automatic flood_line(input int tag);
+    logic [511:0] data;
+    int           idx;
+    int           prior;
+    while (flood_on) begin
+      data = random_line();
+      wbl_take(idx);
+      steer(tag, idx, 1'b0);
+      prior              = wb_commits[idx];
+      wb_expect[idx]     = data;
+      wb_expect_on[idx]  = 1'b1;
+      dat_done_seen[tag] = 1'b0;
+      dat_q.push_back(make_dat($urandom_range(0, NUM_CORES - 1), tag, 0, data[255:0]));
+      dat_q.push_back(make_dat($urandom_range(0, NUM_CORES - 1), tag, 1, data[511:256]));
+      while (!dat_done_seen[tag]) @(posedge clk);
+      expect_commit(idx, prior, $sformatf("flood %0d", tag));
+      wbl_free(idx);
+    end
+  endtask
+
+  task automatic flood_phase();
+    int holds_before;
+    int wait_before;
+    holds_before    = dat_holds;
+    wait_before     = result_wait_max;
+    result_wait_max = 0;
+    flood_on        = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < FLOOD_LINES; k++) begin
+          automatic int tag = TRACKERS / 2 + k;
+          fork
+            flood_line(tag);
+          join_none
+        end
+        wait fork;
+      end
+      begin
+        repeat (40) @(posedge clk);
+        for (int k = 0; k < FLOOD_OPS; k++) begin
+          automatic int id = k % (TRACKERS / 2);
+          case (k % 3)
+            0: op_dma_write(id, 1, 1'b0);
+            1: op_dma_write(id, 0, 1'b0);
+            default:
+            op_atomic(id, $urandom_range(0, 5), $urandom_range(0, 7), $urandom_range(0, 1), 1'b0);
+          endcase
+        end
+        flood_on = 1'b0;
+      end
+    join
+    $display("unbroken DAT: %0d of %0d cycles with a flit, %0d cycles lost, %0d holds,",
+             flood_dat_cycles, flood_cycles, flood_lost, dat_holds - holds_before);
+    $display("  results outstanding at most %0d cycles (bound %0d)", result_wait_max,
+             LOP_RESULT_BOUND);
+    if (dat_holds == holds_before) fail("unbroken DAT never made a line operation hold it");
+    if (flood_dat_cycles * 10 < flood_cycles * 9) fail("inbound DAT was not unbroken");
+    if (wait_before > result_wait_max) result_wait_max = wait_before;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -851,6 +940,9 @@ module tb_lineop #(
     if (cov_cas_hit < 8 || cov_cas_miss < 8) fail("CAS hit and miss not run at every word");
     $display("directed phase: %0d atomics, %0d sends, %0d writes, cycle %0d", atomics_done,
              sends_done, writes_done, cycle);
+
+    if (FLOOD_LINES >= 4) flood_phase();
+    else $display("unbroken DAT phase not run: %0d write-back lines", WBB_LINES);
 
     // random phase, half of it with gaps in the memory data
     fork
@@ -890,6 +982,8 @@ module tb_lineop #(
     // get the read port soon after the queue drains.
     if (lop_wait_max > LOP_WAIT_LIMIT)
       fail($sformatf("line operation waited %0d cycles for the read port", lop_wait_max));
+    if (result_wait_max > LOP_RESULT_BOUND)
+      fail($sformatf("line operation results outstanding %0d cycles", result_wait_max));
     if (cov_port_contend == 0 || cov_wbw_wait == 0 || cov_queue_full == 0 || cov_dat_full_rate == 0)
       fail("an overlap case was never reached");
     if (errors == 0) $display("PASS");
