@@ -208,6 +208,7 @@ module bhn_top #(
   wire                               sresp_valid;
   wire [             `BHN_RSP_W-1:0] sresp_flit;
   wire                               dat_in_valid;
+  wire                               dat_in_ready;
   wire [             `BHN_DAT_W-1:0] dat_in_flit;
 
   // egress sources
@@ -570,6 +571,7 @@ module bhn_top #(
       .sresp_valid      (sresp_valid),
       .sresp_flit       (sresp_flit),
       .dat_in_valid     (dat_in_valid),
+      .dat_in_ready     (dat_in_ready),
       .dat_in_flit      (dat_in_flit),
       .rsp_err_valid    (rsp_err_valid),
       .rsp_err_ready    (rsp_err_ready),
@@ -1004,6 +1006,7 @@ module bhn_top #(
       .dat_xfr_ready    (dat_xfr_ready),
       .dat_xfr_flit     (dat_xfr_flit),
       .dat_in_valid     (dat_in_valid),
+      .dat_in_ready     (dat_in_ready),
       .dat_in_flit      (dat_in_flit),
       .trk_steer_valid  (trk_steer_valid),
       .trk_steer_tag    (trk_steer_tag),
