@@ -115,6 +115,7 @@ module bhn_tracker_send #(
   wire                   opnd_any;
   wire                   lop_any;
   wire                   opnd_fire;
+  reg                    opnd_turn_reg;
 
   integer                i;
 
@@ -140,7 +141,7 @@ module bhn_tracker_send #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (ent_req_wbl),
-      .ready(wbl_req_ready),
+      .ready(wbl_req_ready && !opnd_turn_reg),
       .valid(wbl_any),
       .pick (wbl_pick),
       .grant(wbl_grant_vec)
@@ -158,8 +159,9 @@ module bhn_tracker_send #(
       .grant(snp_grant_vec)
   );
 
-  // An operand steer uses the steering port only in a cycle that no
-  // write-back reservation steers.
+  // An operand steer uses the steering port in a cycle that no write-back
+  // reservation takes. One that has lost a cycle to a reservation has the
+  // port in the next, and the reservation waits.
   bhn_tracker_pick #(
       .N(TRACKERS)
   ) u_opnd_pick (
@@ -212,7 +214,7 @@ module bhn_tracker_send #(
   );
 
   assign mrd_grant_vec = mrd_pick & {TRACKERS{mrd_ready}};
-  assign wbl_fire      = wbl_any && wbl_req_ready;
+  assign wbl_fire      = wbl_any && wbl_req_ready && !opnd_turn_reg;
 
   // ==========================================================================
   // Selected entry fields
@@ -404,13 +406,21 @@ module bhn_tracker_send #(
   reg              wbl_rel_valid_reg;
   reg [ WBL_W-1:0] wbl_rel_idx_reg;
 
-  assign wbl_req_valid = wbl_any;
+  assign wbl_req_valid = wbl_any && !opnd_turn_reg;
   assign wbl_req_line = wbl_line_mux;
 
   // Steering follows the reservation or operand grant by one cycle, well
   // ahead of any data for the tag, which needs a response or snoop sent
   // after this point. A result line of a line operation is not steered.
   assign opnd_fire = opnd_any && !wbl_fire;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opnd_turn_reg <= 1'b0;
+    end else begin
+      opnd_turn_reg <= opnd_any && wbl_fire;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -395,6 +395,11 @@ module tb_tracker_lop;
   int n_dma_refused = 0;
   int n_both_wait = 0;
   int max_atomic_overlap = 0;
+  int n_opnd_lost = 0;
+  int opnd_wait = 0;
+  int opnd_wait_max = 0;
+  int wbl_run = 0;
+  int wbl_run_max = 0;
   int req_streak = 0;
   int max_req_streak = 0;
   int n_race[3];  // by kind: atomic, DMA read, DMA write
@@ -1189,6 +1194,19 @@ module tb_tracker_lop;
     end
   end
 
+  // An operand steer waits at most one cycle behind write-back reservations.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_send.opnd_any && u_dut.u_send.wbl_fire) n_opnd_lost++;
+      if (u_dut.u_send.opnd_any && !u_dut.u_send.opnd_fire) opnd_wait++;
+      else opnd_wait = 0;
+      if (opnd_wait > opnd_wait_max) opnd_wait_max = opnd_wait;
+      if (u_dut.u_send.wbl_fire) wbl_run++;
+      else wbl_run = 0;
+      if (wbl_run > wbl_run_max) wbl_run_max = wbl_run;
+    end
+  end
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -1367,6 +1385,25 @@ module tb_tracker_lop;
     if (max_atomic_overlap < 2) fail("atomics to distinct lines never overlapped");
   endtask
 
+  // Atomics and full DMA writes on distinct lines, queued beyond the
+  // trackers, so reservations run back to back while operands are steered.
+  task automatic steer_contention(int rounds);
+    int lost_before;
+    lost_before = n_opnd_lost;
+    for (int round = 0; round < rounds; round++) begin
+      for (int k = 0; k < 4; k++) begin
+        int l;
+        l = (4 * round + k) % LINES;
+        set_line(l, D_I, 0, '0, 0);
+        if (k % 2 == 0) core_req(K_ATOMIC, $urandom_range(NUM_CORES - 1), l);
+        else dma_req(1, 1, l);
+      end
+      while (req_q.size() > 2 * TRACKERS || dma_q.size() > 2 * DMA_ENTRIES) @(posedge clk);
+    end
+    drain("operand steers behind reservations");
+    if (n_opnd_lost == lost_before) fail("an operand steer never met a reservation");
+  endtask
+
   task automatic random_mix(int count);
     for (int k = 0; k < count; k++) begin
       int l;
@@ -1458,6 +1495,7 @@ module tb_tracker_lop;
     same_line_mix();
     atomics_one_line();
     atomics_many_lines();
+    steer_contention(40);
     eviction_races(24);
     p_evict = 5;
     random_mix(300);
@@ -1473,6 +1511,7 @@ module tb_tracker_lop;
     if (n_dirty == 0 || n_dma_refused == 0 || n_both_wait == 0)
       fail("a sequence was not exercised");
     if (max_req_streak > 1) fail("REQ went first twice while the DMA port waited");
+    if (opnd_wait_max > 1) fail($sformatf("operand steer waited %0d cycles", opnd_wait_max));
     for (int k = 0; k < 3; k++) begin
       if (n_race[k] == 0 || n_race_done[k] == 0)
         fail($sformatf("eviction race never built or finished for request kind %0d", k + 1));
@@ -1491,6 +1530,9 @@ module tb_tracker_lop;
              n_evict, n_race[0], n_race[1], n_race[2], n_race_pipe);
     $display("races finished %0d %0d %0d, dirty victims %0d, replays %0d", n_race_done[0],
              n_race_done[1], n_race_done[2], n_race_dirty, n_replay);
+    $display(
+        "operand steers behind a reservation %0d cycles, longest wait %0d, longest reservation run %0d",
+        n_opnd_lost, opnd_wait_max, wbl_run_max);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
