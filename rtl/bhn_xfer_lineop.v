@@ -166,13 +166,12 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Result of each beat
   // ==========================================================================
-  // The beat read, its old word and the operand are registered before the
-  // ALU and the merge, because the word select, the ALU and the merge did not
-  // fit one cycle behind the line buffer.
+  // The beat read is registered before the merge, and the ALU registers the
+  // old word and the operand, because the word select, the ALU and the merge
+  // did not fit one cycle behind the line buffer.
   reg     [      63:0] old_value;
   reg     [BEAT_W-1:0] line_beat_reg;
-  reg     [      63:0] old_value_reg;
-  reg     [     127:0] operand_reg;
+  wire                 alu_load = x_valid_reg && !x_second_reg;
   wire    [      63:0] new_value;
   reg     [BEAT_W-1:0] base_beat;
   reg     [BEAT_W-1:0] strobe_mask;
@@ -192,8 +191,6 @@ module bhn_xfer_lineop #(
   always @(posedge clk) begin
     if (x_valid_reg) begin
       line_beat_reg <= lb_rdata;
-      old_value_reg <= old_value;
-      operand_reg   <= operand;
       y_second_reg  <= x_second_reg;
       y_replace_reg <= (op_atomic && !x_second_reg) ? 4'b0001 << op_word_reg[1:0] : 4'b0000;
       y_beat_reg    <= x_beat;
@@ -201,10 +198,12 @@ module bhn_xfer_lineop #(
   end
 
   bhn_atomic_alu u_alu (
-      .op       (op_aop_reg),
-      .old_value(old_value_reg),
-      .operand  (operand_reg),
-      .new_value(new_value)
+      .clk        (clk),
+      .load       (alu_load),
+      .op         (op_aop_reg),
+      .line_word  (old_value),
+      .operand_row(operand),
+      .new_value  (new_value)
   );
 
   always @(*) begin
