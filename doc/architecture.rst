@@ -482,6 +482,11 @@ beat 0 are written into that tag's row of the operand array, TRACKERS rows of
 128 bits, beat 1 is dropped, and nothing is committed. A release of a
 write-back line never clears an operand entry.
 
+The tracker's steering port serves write-back reservations first. An operand
+steer that loses a cycle to a reservation takes the port in the next cycle,
+and the reservation waits for that cycle, so an operand steer waits at most one
+cycle.
+
 8.3 Memory port
 ---------------
 
@@ -505,7 +510,10 @@ any, is in its line-buffer slot and, for a write, a write-back line is reserved.
 The engine takes one operation at a time, each about seven cycles. It reads
 both rows of the slot in consecutive cycles, an atomic's word first, and
 registers each row with the old word and the operand before it computes, so
-the arithmetic has a cycle of its own.
+the arithmetic has a cycle of its own. The 64-bit add of ``bhn_atomic_alu`` is
+split at bit 32. The low half is added while the row is registered, and the high
+half is added with the registered carry in the next cycle, so each half is a
+32-bit add whatever adder synthesis chooses.
 
 ============== ====================================================================
 Operation      Work
@@ -519,12 +527,19 @@ DMA read       Delivers both rows to the DMA port's entry.
 ============== ====================================================================
 
 An atomic starts only when the output queue has room for both CompData beats.
-Results are written in cycles that inbound DAT leaves free, because inbound DAT
-is always sunk, and the line is then committed. The engine reports done to the
-tracker only after the commit, and the tracker keeps its line busy until then,
-so a later request of the line reads memory behind the new data. A failed
-memory read makes an atomic answer CompData status ERR and a DMA access answer
-SLVERR, and nothing is written.
+Inbound DAT has the write-back line port and the commit port first, so the two
+result rows are written, and the line is then committed, in cycles that
+inbound DAT leaves free. A cycle in which a result row or the commit waits
+because inbound DAT holds its port is a lost cycle. Once an operation has lost
+LOST_LIMIT = 4 cycles, the engine holds inbound DAT in the ingress receive
+buffer by taking ``dat_in_ready`` low for one cycle ahead of each row write and
+of a commit that still needs a port, at most twice per operation. The bound
+that this gives is derived in section 11.7.
+
+The engine reports done to the tracker only after the commit, and the tracker
+keeps its line busy until then, so a later request of the line reads memory
+behind the new data. A failed memory read makes an atomic answer CompData
+status ERR and a DMA access answer SLVERR, and nothing is written.
 
 8.5 DMA port
 ------------
@@ -776,6 +791,40 @@ a TxBegin is held it takes 16M. Because only marked sets are visited, a pass is
 short when few sets carry speculative bits, which avoids the 131,072-cycle pass
 that a sweep of all 2,048 sets would take (Bayburt-HN Design Review, row 9).
 
+11.7 Line operations behind inbound DAT
+---------------------------------------
+
+The results of a line operation are outstanding from the cycle its first row
+is ready to be written until its commit. Under unbroken inbound write data this
+time is bounded as listed below.
+
+========================================================= =========
+Step                                                      Cycles
+========================================================= =========
+Two row writes and the commit, without inbound DAT        3
+Lost cycles before the engine holds inbound DAT           4
+First hold to a free write or commit port                 1
+A commit that finds its port taken once more after a hold 1
+Results outstanding, at most                              9
+========================================================= =========
+
+A hold stops inbound DAT for one cycle, so the port is free of it in the next
+cycle and the commit port in the cycle after that. Two row writes therefore
+need two holds, and a last row or a blocked commit needs one. Inbound DAT
+delays the done of a far atomic or a DMA access, and with it the B response of
+a DMA write, by at most 6 cycles. The CompData of an atomic leaves before its
+results are written, so it is not delayed. Together with the one cycle of
+section 8.2 for the operand steer, no far atomic or DMA write waits without
+bound for inbound write data.
+
+Inbound DAT loses at most two cycles to each line operation, which lasts at
+least 11 cycles when it holds, so the DAT channel keeps at least 9 cycles in 11.
+A held flit stays in its receive slot and its credit returns when it leaves,
+so the sender sees at most two cycles of credit delay per line operation
+(Bayburt-HN Interface Specification, section 5.1). The line-operation checker
+asserts the bound of 9 cycles and at most two holds per operation, and the
+checker of the tracker's send arbiters asserts the operand steer's one cycle.
+
 12 Checkers
 ===========
 
@@ -792,7 +841,8 @@ Ingress and egress     Receive buffers never overflow, credits are conserved and
 Tracker                One active entry per line, a parked entry waits on a live
                        predecessor, grant counts never underflow or overflow, RetryAck
                        only with no unreserved tracker free, D3 results only for entries
-                       in the pipeline, locks only past D3, ack-table room.
+                       in the pipeline, locks only past D3, ack-table room, an operand
+                       steer served in the cycle after it first waits.
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup
@@ -823,7 +873,11 @@ Direct transfer        R beats in order with the last beat second, steering tags
                        and fresh, beats of one line in order, done only after the data,
                        no write-back write for an operand tag, one done per line
                        operation and only after its commit, DMA read beats before the
-                       end of their entry, the output queue never overfilled.
+                       end of their entry, the output queue never overfilled, line
+                       operation results outstanding at most 9 cycles, inbound DAT held
+                       only after 4 lost cycles and at most twice per operation, a hold
+                       frees the write port in the next cycle and the commit port in the
+                       cycle after.
 Memory port            AXI payload stable until ready, full write strobes, two W beats
                        per AW with WLAST on the second, one read per ARID, no AR before
                        older writes of its line have their B, no AW while an older write
