@@ -202,6 +202,14 @@ RSP and DAT are always sunk. The slice accepts inbound RSP and DAT flits at one
 per cycle on each channel without regard to the state of REQ or SNP, so these
 channels can never be blocked by requests.
 
+A DAT flit normally leaves its receive slot in the cycle after it arrives.
+While a far atomic or a DMA write stores its result, the slice can keep DAT
+flits in their slots for one cycle at a time, at most two cycles for each such
+operation, and returns each credit when its flit leaves. This wait is bounded
+and does not depend on REQ or SNP, so DAT stays always sunk in the sense above.
+A sender that keeps every credit in use sees the wait as credits returned up to
+two cycles later.
+
 5.2 Ordering
 ------------
 
@@ -1363,6 +1371,12 @@ With two reads per core the large build offers 128 reads to 64 trackers and
 64 request-queue entries, and the small build 32 reads to 24 trackers and 8
 entries, so no read is retried. Fairness under retry is tested separately, with
 more requests than places.
+
+Unbroken inbound write data adds at most 1 cycle to the CompDBID of a far
+atomic and at most 6 cycles to each far atomic and DMA access, which the slice
+executes one at a time, so a DMA write alone in the slice has its B response at
+most 6 cycles later than without that data, and no far atomic or DMA write is
+held back by inbound data without bound.
 
 17 Implementation status
 ========================
