@@ -19,6 +19,8 @@ const
   STAMP_HALF : 2;
   NUM_EPOCHS : 4;
   NOW        : 0;
+  ATOMIC_ON  : 0;
+  DMA_ON     : 0;
 
 type
   Core      : 0..NUM_CORES-1;
@@ -33,7 +35,8 @@ type
   DirState   : enum { D_I, D_S, D_E };
   ReqOp      : enum { READ_SHARED, READ_UNIQUE, UPGRADE, WRITE_BACK,
                       WRITE_CLEAN, EVICT, TX_READ_SHARED, TX_READ_UNIQUE,
-                      TX_REG_READ, TX_REG_WRITE };
+                      TX_REG_READ, TX_REG_WRITE, ATOMIC, DMA_READ,
+                      DMA_WRITE_FULL, DMA_WRITE_PART };
   CtlOp      : enum { TX_BEGIN, COMMIT, SELF_ABORT };
   SnpOp      : enum { SNP_INV, SNP_FWD_SHARED, SNP_FWD_UNIQUE };
   Outcome    : enum { OUT_COMMITTED, OUT_ABORTED };
@@ -82,6 +85,13 @@ type
     grant : CacheState;
   end;
 
+  -- DMA requests and answers, one slot per line: the written value of a
+  -- full write, the read data of a read
+  DmaMsg : record
+    op  : ReqOp;
+    val : Value;
+  end;
+
   Channels : record
     req     : array [Core] of array [Line] of ReqMsg;
     rsp     : array [Core] of array [Line] of RspMsg;
@@ -95,6 +105,8 @@ type
     ctlrsp  : array [Core] of CtlRsp;
     abort   : array [Core] of Epoch;
     abtack  : array [Core] of boolean;
+    dmareq  : array [Line] of DmaMsg;
+    dmarsp  : array [Line] of DmaMsg;
   end;
 
   -- --------------------------------------------------------------------------
@@ -127,6 +139,10 @@ type
     wait_wr   : boolean;
     need_ack  : boolean;
     ack_seen  : boolean;
+    dma       : boolean;
+    dma_val   : Value;
+    dbid_sent : boolean;
+    opnd_in   : boolean;
   end;
 
   AckEntry : record
@@ -177,6 +193,7 @@ var
   ctx     : array [Core] of CoreTxState;
   golden  : array [Line] of Value;
   older   : array [Core] of array [Core] of boolean;
+  dmapend : array [Line] of ReqOp;
 
 -- ============================================================================
 -- Helpers
@@ -200,7 +217,7 @@ end;
 function write_op(op : ReqOp) : boolean;
 begin
   return op = READ_UNIQUE | op = UPGRADE | op = TX_READ_UNIQUE |
-         op = TX_REG_WRITE;
+         op = TX_REG_WRITE | op = ATOMIC;
 end;
 
 -- Timestamp a is older than b when b - a, taken modulo the stamp range, lies
@@ -526,6 +543,20 @@ begin
   end;
 end;
 
+-- Far atomics and DMA writes leave the line I in every cache.
+procedure clear_entry(l : Line);
+begin
+  for d : Core do
+    dir[l].holder[d] := false;
+  end;
+  dir[l].st := D_I;
+  dir[l].ovf := false;
+  dir[l].spec_wr := false;
+  for p : PtrIndex do
+    clear_ptr(l, p);
+  end;
+end;
+
 -- ============================================================================
 -- Home: conflict detection
 -- ============================================================================
@@ -555,6 +586,17 @@ begin
   return spec_writer(l, d);
 end;
 
+-- A DMA read invalidates an owner, so it also conflicts with an owner that
+-- is a live speculative reader.
+function dma_conflicts(l : Line; op : ReqOp; d : Core) : boolean;
+begin
+  if op = DMA_READ then
+    return spec_writer(l, d) |
+           (dir[l].st = D_E & dir[l].holder[d] & spec_reader(l, d));
+  end;
+  return spec_reader(l, d) | spec_writer(l, d);
+end;
+
 -- ============================================================================
 -- Home: request lookup, decision and entry write
 -- ============================================================================
@@ -566,6 +608,14 @@ var
 begin
   -- transactional request from a dead transaction
   if tx_op(op) & !live(r, e) then
+    send_rsp(r, l, false, false);
+    return;
+  end;
+
+  -- a far atomic from a core with an ACTIVE transaction aborts it (cause
+  -- ATOMIC) and has no effect
+  if op = ATOMIC & htx[r].st = H_ACTIVE then
+    home_abort(r);
     send_rsp(r, l, false, false);
     return;
   end;
@@ -616,6 +666,9 @@ begin
   trk[l].wait_wr := false;
   trk[l].need_ack := false;
   trk[l].ack_seen := false;
+  trk[l].dma := false;
+  trk[l].dbid_sent := false;
+  trk[l].opnd_in := false;
   for d : Core do
     trk[l].wait[d] := SW_NONE;
   end;
@@ -706,8 +759,60 @@ begin
       trk[l].busy := false;
     end;
 
+  -- far atomics: every holder is invalidated, the requester included
+  elsif op = ATOMIC then
+    trk[l].busy := true;
+    for d : Core do
+      if dir[l].holder[d] then
+        send_snp(d, l, SNP_INV, r);
+        trk[l].wait[d] := SW_RESP;
+      end;
+    end;
+    clear_entry(l);
+
   else
     error "unexpected request class at lookup";
+  end;
+end;
+
+-- DMA accesses always win conflicts (cause DMA). A read snoops only an owner
+-- and leaves an S entry as it is; a write invalidates every holder.
+procedure dma_lookup(l : Line; op : ReqOp; v : Value);
+begin
+  for d : Core do
+    if dma_conflicts(l, op, d) then
+      home_abort(d);
+    end;
+  end;
+  clean_entry(l);
+
+  trk[l].busy := true;
+  trk[l].rq := 0;
+  trk[l].op := op;
+  trk[l].fwd_done := false;
+  trk[l].need_data := false;
+  trk[l].send_comp := false;
+  trk[l].wait_wr := false;
+  trk[l].need_ack := false;
+  trk[l].ack_seen := false;
+  trk[l].dma := true;
+  trk[l].dbid_sent := false;
+  trk[l].opnd_in := false;
+  if op = DMA_WRITE_FULL then
+    trk[l].dma_val := v;
+  end;
+  for d : Core do
+    trk[l].wait[d] := SW_NONE;
+  end;
+
+  if op != DMA_READ | dir[l].st = D_E then
+    for d : Core do
+      if dir[l].holder[d] then
+        send_snp(d, l, SNP_INV, 0);
+        trk[l].wait[d] := SW_RESP;
+      end;
+    end;
+    clear_entry(l);
   end;
 end;
 
@@ -834,6 +939,20 @@ ruleset c : Core; l : Line do
     cache[c][l].pend := TX_REG_WRITE;
     net.req[c][l].op := TX_REG_WRITE;
     net.req[c][l].epoch := ctx[c].epoch;
+  end;
+
+  -- A plain core sends atomics outside transactions, a transactional core
+  -- inside one, which the home answers Comp FAIL while it is ACTIVE.
+  rule "core Atomic"
+    ATOMIC_ON = 1 &
+    pend_count(c) < MAX_PEND &
+    ((plain_core(c) & ctx[c].st = TX_IDLE) |
+     (tx_core(c) & ctx[c].st = TX_ACTIVE)) &
+    isundefined(cache[c][l].pend) & !cache[c][l].spec_wr
+  ==>
+  begin
+    cache[c][l].pend := ATOMIC;
+    net.req[c][l].op := ATOMIC;
   end;
 
 end;
@@ -977,12 +1096,22 @@ ruleset c : Core; l : Line do
   ==>
   var
     m : RspMsg;
+    keep : boolean;
   begin
     m := net.rsp[c][l];
     undefine net.rsp[c][l];
+    keep := false;
     alias cl : cache[c][l] do
     if isundefined(cl.pend) then
       error "Comp with no request outstanding";
+    elsif cl.pend = ATOMIC then
+      if m.dbid then
+        assert isundefined(net.wdata[c][l]) "second WriteData";
+        net.wdata[c][l] := 0;
+        keep := true;
+      else
+        assert !m.ok "Comp OK to an atomic";
+      end;
     elsif cl.pend = WRITE_BACK then
       if m.dbid then
         assert cl.st = C_M "CompDBID for a WriteBack without dirty data";
@@ -1020,10 +1149,13 @@ ruleset c : Core; l : Line do
           end;
         end;
         send_ack(c, l);
-      else
+      elsif cl.pend = UPGRADE then
         cl.st := C_I;
         undefine cl.val;
       end;
+      -- A registration refused because the transaction is already dead at
+      -- the home leaves the entry naming the core, so the core keeps any
+      -- copy it still holds. An M copy holds the only current data.
     elsif cl.pend = TX_REG_READ then
       assert !m.dbid "CompDBID to a registration";
       if m.ok then
@@ -1032,16 +1164,15 @@ ruleset c : Core; l : Line do
           cl.read_val := cl.val;
         end;
         send_ack(c, l);
-      else
-        cl.st := C_I;
-        undefine cl.val;
       end;
     elsif cl.pend = TX_READ_SHARED | cl.pend = TX_READ_UNIQUE then
       assert !m.ok & !m.dbid "Comp OK to a transactional read";
     else
       error "Comp to a read";
     end;
-    undefine cl.pend;
+    if !keep then
+      undefine cl.pend;
+    end;
     end;
   end;
 
@@ -1079,6 +1210,10 @@ ruleset c : Core; l : Line do
         end;
       end;
       send_ack(c, l);
+      undefine cl.pend;
+    elsif cl.pend = ATOMIC then
+      assert cl.st = C_I "atomic requester still holds the line";
+      assert m.grant = C_I "atomic CompData with a state other than I";
       undefine cl.pend;
     else
       error "CompData to a request that takes none";
@@ -1269,12 +1404,19 @@ ruleset c : Core; l : Line do
   ==>
   begin
     alias t : trk[l] do
-    if !t.busy | !t.wait_wr | t.rq != c then
-      error "WriteData not expected";
+    if t.busy & !t.dma & t.op = ATOMIC then
+      if t.rq != c | !t.dbid_sent | t.opnd_in then
+        error "operand not expected";
+      end;
+      t.opnd_in := true;
+    else
+      if !t.busy | !t.wait_wr | t.rq != c then
+        error "WriteData not expected";
+      end;
+      mem[l] := net.wdata[c][l];
+      t.wait_wr := false;
     end;
-    mem[l] := net.wdata[c][l];
     undefine net.wdata[c][l];
-    t.wait_wr := false;
     end;
   end;
 
@@ -1300,7 +1442,7 @@ end;
 ruleset l : Line do
 
   rule "tracker completes"
-    trk[l].busy & !trk[l].wait_wr &
+    trk[l].busy & !trk[l].dma & trk[l].op != ATOMIC & !trk[l].wait_wr &
     forall d : Core do trk[l].wait[d] = SW_NONE end
   ==>
   var
@@ -1321,6 +1463,94 @@ ruleset l : Line do
     trk[l].busy := false;
   end;
 
+  -- The operand is steered and CompDBID sent once every snoop has ended.
+  rule "atomic sends CompDBID"
+    trk[l].busy & !trk[l].dma & trk[l].op = ATOMIC & !trk[l].dbid_sent &
+    forall d : Core do trk[l].wait[d] = SW_NONE end
+  ==>
+  begin
+    send_rsp(trk[l].rq, l, true, true);
+    trk[l].dbid_sent := true;
+  end;
+
+  -- The line operation reads memory, which holds any dirty data by now,
+  -- writes the new value and frees the tracker.
+  rule "atomic line operation"
+    trk[l].busy & !trk[l].dma & trk[l].op = ATOMIC & trk[l].opnd_in
+  ==>
+  var
+    old : Value;
+  begin
+    assert mem[l] = golden[l] "atomic read stale data";
+    old := mem[l];
+    mem[l] := next_value(old);
+    golden[l] := mem[l];
+    send_dat(trk[l].rq, l, old, C_I);
+    undefine trk[l];
+    trk[l].busy := false;
+  end;
+
+  rule "DMA line operation"
+    trk[l].busy & trk[l].dma &
+    forall d : Core do trk[l].wait[d] = SW_NONE end
+  ==>
+  begin
+    assert isundefined(net.dmarsp[l].op) "second DMA answer";
+    net.dmarsp[l].op := trk[l].op;
+    if trk[l].op = DMA_READ then
+      assert mem[l] = golden[l] "DMA read returned stale data";
+      net.dmarsp[l].val := mem[l];
+    elsif trk[l].op = DMA_WRITE_FULL then
+      mem[l] := trk[l].dma_val;
+      golden[l] := mem[l];
+    else
+      assert mem[l] = golden[l] "partial DMA write merged with stale data";
+      mem[l] := next_value(mem[l]);
+      golden[l] := mem[l];
+    end;
+    undefine trk[l];
+    trk[l].busy := false;
+  end;
+
+  -- The DMA agent keeps at most one access per line in progress.
+  rule "DMA read"
+    DMA_ON = 1 & isundefined(dmapend[l])
+  ==>
+  begin
+    dmapend[l] := DMA_READ;
+    net.dmareq[l].op := DMA_READ;
+  end;
+
+  rule "DMA partial write"
+    DMA_ON = 1 & isundefined(dmapend[l])
+  ==>
+  begin
+    dmapend[l] := DMA_WRITE_PART;
+    net.dmareq[l].op := DMA_WRITE_PART;
+  end;
+
+  rule "home takes DMA request"
+    !isundefined(net.dmareq[l].op) & !trk[l].busy & !acktab[l].valid
+  ==>
+  var
+    m : DmaMsg;
+  begin
+    m := net.dmareq[l];
+    undefine net.dmareq[l];
+    dma_lookup(l, m.op, m.val);
+    forget_outcomes();
+  end;
+
+  rule "DMA receives answer"
+    !isundefined(net.dmarsp[l].op)
+  ==>
+  begin
+    assert !isundefined(dmapend[l]) & dmapend[l] = net.dmarsp[l].op
+           "DMA answer with no access outstanding";
+    undefine net.dmarsp[l];
+    undefine dmapend[l];
+  end;
+
   -- Scrub visit: rewrite an idle entry with its stale bits cleared. Visits
   -- are modelled only while a TxBegin waits for them, to keep the state
   -- space small; every lookup also clears stale bits.
@@ -1337,6 +1567,19 @@ ruleset l : Line do
   begin
     clean_entry(l);
     forget_outcomes();
+  end;
+
+end;
+
+ruleset l : Line; v : Value do
+
+  rule "DMA full write"
+    DMA_ON = 1 & isundefined(dmapend[l])
+  ==>
+  begin
+    dmapend[l] := DMA_WRITE_FULL;
+    net.dmareq[l].op := DMA_WRITE_FULL;
+    net.dmareq[l].val := v;
   end;
 
 end;
@@ -1447,6 +1690,7 @@ ruleset p : Policy do
       trk[l].busy := false;
       undefine acktab[l];
       acktab[l].valid := false;
+      undefine dmapend[l];
     end;
     for c : Core do
       htx[c].st := H_IDLE;
@@ -1567,7 +1811,9 @@ invariant "no two live transactions in conflict"
   end end end;
 
 liveness "the system can always drain"
-  forall l : Line do !trk[l].busy & !acktab[l].valid end &
+  forall l : Line do
+    !trk[l].busy & !acktab[l].valid & isundefined(dmapend[l])
+  end &
   forall c : Core do
     isundefined(net.abort[c]) & !net.abtack[c] &
     forall l : Line do isundefined(cache[c][l].pend) end

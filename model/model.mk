@@ -11,6 +11,7 @@ MODEL_RUMUR  := --pack-state off --set-capacity 1073741824
 # Runs: model file and the constants each run overrides
 # ============================================================================
 MODEL_RUNS := msg_plain msg_tx_requester msg_tx_older msg_mixed \
+              msg_atomic msg_dma msg_atomic_dma \
               pipe_plain pipe_tx
 
 # Words of the form --option=value go to rumur, -liveness drops the liveness
@@ -22,6 +23,15 @@ MODEL_msg_tx_requester := bhn_msg  MODE=1 NUM_LINES=1 NUM_VALUES=2 POLICIES=1 TI
 MODEL_msg_tx_older     := bhn_msg  MODE=1 NUM_LINES=1 NUM_VALUES=2 POLICIES=2 TICKS=1 \
                           SELF_ABORT_ON=0 -liveness
 MODEL_msg_mixed        := bhn_msg  MODE=2 NUM_LINES=1 NUM_VALUES=3 POLICIES=1 TICKS=0
+# Far atomics and DMA together beside a live transaction (MODE=2 with both
+# on) ran past MODEL_LIMIT, so they are checked beside a transaction one at a
+# time and together only with two plain cores.
+MODEL_msg_atomic       := bhn_msg  MODE=2 NUM_LINES=1 NUM_VALUES=2 POLICIES=1 TICKS=0 \
+                          ATOMIC_ON=1
+MODEL_msg_dma          := bhn_msg  MODE=2 NUM_LINES=1 NUM_VALUES=2 POLICIES=1 TICKS=0 \
+                          DMA_ON=1
+MODEL_msg_atomic_dma   := bhn_msg  MODE=0 NUM_LINES=1 NUM_VALUES=2 POLICIES=1 TICKS=0 \
+                          ATOMIC_ON=1 DMA_ON=1
 MODEL_pipe_plain       := bhn_pipe TX_ON=0 REQ_BUDGET=3 REQ_BUDGET1=1 \
                           --deadlock-detection=stuck
 MODEL_pipe_tx          := bhn_pipe TX_ON=1 REQ_BUDGET=2 REQ_BUDGET1=1 \
