@@ -678,6 +678,11 @@ an error of the core.
 - A core whose copy was invalidated while its Upgrade, TxRegRead or TxRegWrite
   was outstanding, and that then receives Comp OK, sends CompAck, treats the
   request as failed and requests the line again with a data read.
+- A core keeps any copy it still holds when its TxRegRead or TxRegWrite is
+  answered Comp FAIL. The slice answers a registration of a transaction that it
+  has already aborted with Comp FAIL and leaves the entry naming the core, for
+  example after a far atomic inside the transaction, so an M copy may hold the
+  only current data.
 - A transaction registers the first speculative read of each line, with
   TxReadShared or, when the line is held, TxRegRead. It registers the first
   speculative write with TxReadUnique or, when the line is held, TxRegWrite. This
@@ -715,8 +720,9 @@ pending Upgrade  Comp OK, copy invalidated meanwhile  CompAck, then ReadUnique
 pending Upgrade  Comp FAIL                            ReadUnique, pending
 pending Reg      Comp OK, copy still held             keep the state (E after TxRegWrite), CompAck
 pending Reg      Comp OK, copy invalidated meanwhile  CompAck, then TxReadShared or TxReadUnique
-pending Reg      Comp FAIL                            TxReadShared or TxReadUnique if the
-                                                      transaction is still live
+pending Reg      Comp FAIL                            keep the state, then TxReadShared or
+                                                      TxReadUnique if the transaction is still
+                                                      live
 S or E           replacement                          Evict and drop at once (I), pending until Comp
 M                replacement                          WriteBack, pending, keep the data
 pending WB       CompDBID                             WriteData from the copy held, I
@@ -1399,12 +1405,31 @@ cycle by cycle with two trackers, the hazard CAM, locked ways, the eviction
 buffer, the ack table, the Evict queue, the early memory read and the Commit
 window, and checks coverage, data versions and deadlock.
 
+The message model also has far atomics and a DMA agent with reads, full-line
+writes and partial writes. They are checked with one line and two cores, one
+plain and one transactional, which is the smallest size at which an atomic or
+a DMA access meets both a core and a live transaction. An atomic is modelled as
+an increment of the line's value with an abstract operand, and a partial DMA
+write as a change that depends on the old value, so the model catches an
+operation on stale data as well as stale data returned. A transactional core
+sends atomics inside its transaction, so the model also covers the Comp FAIL
+and the ATOMIC abort of section 7.6.
+
 The models leave the following out:
 
 - the message model runs one line at a time, with one speculative pointer per
   entry, so the large-build pointers and coarse mode are not modelled;
-- neither model has the request queue, retry, credit grants, DMA, far atomics,
-  errors or reset, and the message model has no directory eviction;
+- neither model has the request queue, retry, credit grants, errors or reset,
+  the message model has no directory eviction, and the pipeline model has no
+  far atomics or DMA;
+- far atomics and DMA accesses beside a live transaction are checked in
+  separate runs, because the run with both took longer than five minutes, and
+  together only with two plain cores;
+- the DMA agent keeps at most one access per line, so the response order per
+  AXI ID, the DMA_ENTRIES limit, the wait in the grant queue, exclusive
+  accesses and narrow transfers are not modelled, and the line operations run
+  in a step each, so the one-at-a-time engine and its wait behind inbound DAT
+  are not modelled;
 - the pipeline model is explored to a depth of 30 steps only, with one set of
   two ways, so bank choice is not exercised, and memory writes complete at once,
   so write ordering is not exercised.
@@ -1424,6 +1449,8 @@ Section    Rule
 8.4        A core serves no load or store from a line after sending WriteBack.
 8.4        A core holds snoop responses on speculatively written lines from
            Commit until every slice has answered.
+8.4        A core keeps its copy when its TxRegRead or TxRegWrite is answered
+           Comp FAIL.
 9.1        A core sends TxBegin only when no request of the previous transaction
            is outstanding and any self-abort has been answered.
 9.1, 9.6   Each transaction advances the epoch once at each slice, and Abort
