@@ -1,0 +1,36 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs under dv/formal
+# ============================================================================
+# Every folder dv/formal/<name>/ that holds <name>.sby is one proof. Each proof
+# writes one result line, and the summary fails unless every line says PASS.
+
+FORMAL_DIR     := dv/formal
+FORMAL_OUT     := $(OUT)/formal
+FORMAL_JOBS    ?= $(JOBS)
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS  := $(sort $(foreach folder,$(wildcard $(FORMAL_DIR)/*/), \
+                    $(if $(wildcard $(folder)$(notdir $(patsubst %/,%,$(folder))).sby), \
+                      $(notdir $(patsubst %/,%,$(folder))))))
+
+.PHONY: formal formal-all
+
+# The proofs run in a sub-make, so they are parallel without a -j on the
+# command line.
+formal:
+	@rm -rf $(FORMAL_OUT)
+	@mkdir -p $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
+	@echo "proof                    status reach                                  wall"
+	@cat $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(proof).result) 2>/dev/null; \
+	passed=$$(cat $(FORMAL_OUT)/*.result 2>/dev/null | awk '$$2 == "PASS"' | wc -l); \
+	echo "formal: $$passed of $(words $(FORMAL_PROOFS)) proofs passed"; \
+	test -n "$(FORMAL_PROOFS)" && test "$$passed" -eq $(words $(FORMAL_PROOFS))
+
+formal-all: $(addprefix formal-,$(FORMAL_PROOFS))
+
+# A failed proof still ends its job with status 0, so the others finish and
+# the summary counts it.
+formal-%:
+	@$(PYTHON) $(FORMAL_DIR)/run_proof.py --sby $(FORMAL_DIR)/$*/$*.sby \
+	  --out $(FORMAL_OUT)/$* --timeout $(FORMAL_TIMEOUT) \
+	  --result $(FORMAL_OUT)/$*.result > /dev/null || true
