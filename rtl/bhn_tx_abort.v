@@ -26,6 +26,10 @@ module bhn_tx_abort #(
   // 2-bit cause index and the epoch give 16 codes. Each code keeps its own
   // core vector, so the flit group is a select of one vector.
   localparam CODES = 16;
+  localparam [1:0] INDEX_CONFLICT = 2'd0;
+  localparam [1:0] INDEX_CAPACITY = 2'd1;
+  localparam [1:0] INDEX_ATOMIC = 2'd2;
+  localparam [1:0] INDEX_DMA = 2'd3;
 
   reg     [CODES*NUM_CORES-1:0] member_reg;
   reg     [          CODES-1:0] code_busy;
@@ -49,12 +53,16 @@ module bhn_tx_abort #(
   integer                       k;
   integer                       c;
 
+  // Every cause has its own index. Any other cause still aborts its cores,
+  // whose records have already left the epoch, and is sent as CONFLICT, the
+  // cause of an ordinary loser. The engine checker flags such a cause.
   always @(*) begin
     case (set_cause)
-      `BHN_CAUSE_CONFLICT: set_index = 2'd0;
-      `BHN_CAUSE_CAPACITY: set_index = 2'd1;
-      `BHN_CAUSE_ATOMIC:   set_index = 2'd2;
-      default:             set_index = 2'd3;
+      `BHN_CAUSE_CONFLICT: set_index = INDEX_CONFLICT;
+      `BHN_CAUSE_CAPACITY: set_index = INDEX_CAPACITY;
+      `BHN_CAUSE_ATOMIC:   set_index = INDEX_ATOMIC;
+      `BHN_CAUSE_DMA:      set_index = INDEX_DMA;
+      default:             set_index = INDEX_CONFLICT;
     endcase
   end
 
@@ -119,10 +127,10 @@ module bhn_tx_abort #(
     if (load) begin
       out_tgt_reg <= group;
       case (grant_code[3:2])
-        2'd0:    out_cause_reg <= `BHN_CAUSE_CONFLICT;
-        2'd1:    out_cause_reg <= `BHN_CAUSE_CAPACITY;
-        2'd2:    out_cause_reg <= `BHN_CAUSE_ATOMIC;
-        default: out_cause_reg <= `BHN_CAUSE_DMA;
+        INDEX_CONFLICT: out_cause_reg <= `BHN_CAUSE_CONFLICT;
+        INDEX_CAPACITY: out_cause_reg <= `BHN_CAUSE_CAPACITY;
+        INDEX_ATOMIC:   out_cause_reg <= `BHN_CAUSE_ATOMIC;
+        default:        out_cause_reg <= `BHN_CAUSE_DMA;
       endcase
       out_epoch_reg <= grant_code[1:0];
     end

@@ -17,6 +17,7 @@ module bhn_tx_engine_chk #(
     input logic [          4*NUM_CORES-1:0] live_map,
     input logic [          4*NUM_CORES-1:0] dead_map,
     input logic [            NUM_CORES-1:0] slice_abort,
+    input logic [         `BHN_CAUSE_W-1:0] abr_cause,
     input logic [            NUM_CORES-1:0] abort_pending,
     input logic [$clog2(NUM_CORES + 1)-1:0] cnt_abort_other
 );
@@ -60,6 +61,25 @@ module bhn_tx_engine_chk #(
   a_abort_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       (slice_abort != '0) && (abort_pending == '0) |-> ##2 snp_abt_valid);
+
+  // ==========================================================================
+  // Abort causes
+  // ==========================================================================
+  // Any other cause would leave as CONFLICT
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_CAPACITY = `BHN_CAUSE_CAPACITY;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
+
+  a_slice_cause_encoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slice_abort != '0) |-> abr_cause inside {CAUSE_CONFLICT, CAUSE_CAPACITY, CAUSE_ATOMIC,
+                                                CAUSE_DMA});
+
+  a_abort_flit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_abt_valid |-> snp_abt_flit[`BHN_SNP_CAUSE] inside {CAUSE_CONFLICT, CAUSE_CAPACITY,
+                                                            CAUSE_ATOMIC, CAUSE_DMA});
 
   a_live_excludes_dead :
   assert property (@(posedge clk) disable iff (!rst_n) (live_map & dead_map) == '0);
@@ -119,6 +139,7 @@ bind bhn_tx_engine bhn_tx_engine_chk #(
     .live_map       (live_map),
     .dead_map       (dead_map),
     .slice_abort    (slice_abort),
+    .abr_cause      (abr_cause),
     .abort_pending  (abort_pending),
     .cnt_abort_other(cnt_abort_other)
 );
