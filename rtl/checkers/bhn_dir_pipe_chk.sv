@@ -208,6 +208,17 @@ module bhn_dir_pipe_chk #(
   assert property (abr_valid |-> (abr_false & ~abr_cores) == '0)
   else $error("false abort outside the aborted cores");
 
+  // The abort engine encodes exactly these four causes
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_CAPACITY = `BHN_CAUSE_CAPACITY;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
+
+  abort_cause_encoded :
+  assert property (d2_valid && d2_abort_any |-> d2_abort_cause inside
+                   {CAUSE_CONFLICT, CAUSE_CAPACITY, CAUSE_ATOMIC, CAUSE_DMA})
+  else $error("lookup raised an abort cause the abort engine does not encode");
+
   // ==========================================================================
   // Far atomics and DMA
   // ==========================================================================
@@ -215,8 +226,6 @@ module bhn_dir_pipe_chk #(
   localparam [2:0] ENC_CLEAR = 3'd4;
   localparam [`BHN_STATUS_W-1:0] STATUS_OK = `BHN_ST_OK;
   localparam [`BHN_STATUS_W-1:0] STATUS_FAIL = `BHN_ST_FAIL;
-  localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
-  localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
 
   wire [NUM_CORES-1:0] d2_src_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src;
   wire d2_no_line = d2_valid && d2_request && (d2_atomic || d2_invalidate || d2_dma);
