@@ -98,6 +98,49 @@ module bhn_conflict_arb_chk #(
   assert property (enable && older_wins && transactional && holder_aborts != '0 |-> (holder_aborts & ~older) == '0)
   else $error("requester beat an older transaction under older-wins");
 
+  // The transaction that is older than every other one in the contest, by
+  // the timestamps that D1 compared, never loses. With live transactions
+  // less than 2^31 ticks apart this is the oldest live one.
+  logic [NUM_CORES*32-1:0] d2_start_ts;
+  logic [            31:0] d2_requester_ts;
+
+  always_ff @(posedge clk) begin
+    d2_start_ts     <= start_ts;
+    d2_requester_ts <= d1_ts;
+  end
+
+  function automatic logic older_than(logic [31:0] ts_a, int core_a, logic [31:0] ts_b,
+                                      int core_b);
+    logic signed [31:0] difference;
+    difference = ts_b - ts_a;
+    return (difference > 0) || ((difference == 0) && (core_a < core_b));
+  endfunction
+
+  logic                 requester_oldest;
+  logic [NUM_CORES-1:0] holder_oldest;
+  always_comb begin
+    requester_oldest = 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (conflict[c] && !older_than(d2_requester_ts, int'(src), d2_start_ts[c*32+:32], c)) begin
+        requester_oldest = 1'b0;
+      end
+      holder_oldest[c] = conflict[c] && older_than(d2_start_ts[c*32+:32], c, d2_requester_ts,
+                                                   int'(src));
+      for (int d = 0; d < NUM_CORES; d++) begin
+        if (d != c && conflict[d] && !older_than(d2_start_ts[c*32+:32], c, d2_start_ts[d*32+:32],
+                                                 d)) begin
+          holder_oldest[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  oldest_live_never_loses :
+  assert property (enable && older_wins && transactional && !dma && $past(rst_n)
+                   |-> !(requester_oldest && requester_loses)
+                   && (holder_aborts & holder_oldest) == '0)
+  else $error("the oldest transaction of a contest lost under older-wins");
+
   dma_requester_wins :
   assert property (enable && dma |-> !requester_loses && holder_aborts == conflict)
   else $error("DMA requester lost or spared a conflicting holder");
