@@ -78,6 +78,14 @@ def run(sby, out, timeout):
         process = subprocess.Popen(command, cwd=os.path.dirname(os.path.abspath(sby)),
                                    stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        # The solvers run in their own session, so they are ended with the
+        # whole group on a time-out and when this run is stopped.
+        def stop(number, frame):
+            os.killpg(process.pid, signal.SIGKILL)
+            sys.exit(128 + number)
+
+        signal.signal(signal.SIGTERM, stop)
+        signal.signal(signal.SIGINT, stop)
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
