@@ -67,6 +67,35 @@ def proof_kind(path):
 # ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
+def descendants(root):
+    children = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open("/proc/%s/stat" % entry, encoding="utf-8") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+                children.setdefault(int(fields[1]), []).append(int(entry))
+            except OSError:
+                pass
+    found = []
+    waiting = [root]
+    while waiting:
+        pid = waiting.pop()
+        found.append(pid)
+        waiting.extend(children.get(pid, []))
+    return found
+
+
+def end_tree(root):
+    # The engines start sessions of their own, so each process of the tree
+    # is ended by its number.
+    for pid in descendants(root):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except OSError:
+            pass
+
+
 def run(sby, out, timeout):
     if shutil.which("sby") is None:
         return "ERROR", "sby not found"
@@ -78,10 +107,8 @@ def run(sby, out, timeout):
         process = subprocess.Popen(command, cwd=os.path.dirname(os.path.abspath(sby)),
                                    stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        # The solvers run in their own session, so they are ended with the
-        # whole group on a time-out and when this run is stopped.
         def stop(number, frame):
-            os.killpg(process.pid, signal.SIGKILL)
+            end_tree(process.pid)
             sys.exit(128 + number)
 
         signal.signal(signal.SIGTERM, stop)
@@ -89,7 +116,7 @@ def run(sby, out, timeout):
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            end_tree(process.pid)
             process.wait()
             return "TIMEOUT", "no result within %d s" % timeout
     with open(os.path.abspath(out) + ".log", encoding="utf-8", errors="replace") as log:
