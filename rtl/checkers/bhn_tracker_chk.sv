@@ -31,6 +31,8 @@ module bhn_tracker_chk #(
     input logic [                                     TRACKERS-1:0] ent_req_snd,
     input logic [                                     TRACKERS-1:0] ent_filled,
     input logic [                                     TRACKERS-1:0] ent_to_ack,
+    input logic [                                     TRACKERS-1:0] ent_req_ret,
+    input logic [                                     TRACKERS-1:0] ret_grant_vec,
     // ack table and eviction buffer
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
     input logic [                                  ACK_ENTRIES-1:0] ack_end_vec,
@@ -407,6 +409,45 @@ module bhn_tracker_chk #(
   a_answer_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) answer |-> !rq_full)
   else $error("retry queue overflow");
+
+  // ==========================================================================
+  // Retire wait
+  // ==========================================================================
+  // An entry that takes no ack-table entry retires within 2*TRACKERS-1
+  // cycles of asking, and one that takes an entry within TRACKERS cycles in
+  // which the ack table has room.
+  localparam integer RETIRE_PLAIN_BOUND = 2 * TRACKERS - 1;
+  localparam integer RETIRE_ROOM_BOUND = TRACKERS;
+
+  logic [$clog2(2*TRACKERS+1)-1:0] retire_plain_wait[TRACKERS];
+  logic [$clog2(2*TRACKERS+1)-1:0] retire_room_wait [TRACKERS];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (!rst_n || !ent_req_ret[i] || ret_grant_vec[i]) begin
+        retire_plain_wait[i] <= '0;
+        retire_room_wait[i]  <= '0;
+      end else if (ent_to_ack[i]) begin
+        if (ack_room) retire_room_wait[i] <= retire_room_wait[i] + 1'b1;
+      end else begin
+        retire_plain_wait[i] <= retire_plain_wait[i] + 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar i = 0; i < TRACKERS; i++) begin : g_retire_wait
+      a_retire_plain_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(retire_plain_wait[i]) < RETIRE_PLAIN_BOUND)
+      else $error("entry %0d waited past the retire bound without an ack-table entry", i);
+
+      a_retire_room_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(retire_room_wait[i]) < RETIRE_ROOM_BOUND)
+      else $error("entry %0d waited past the retire bound in cycles with ack-table room", i);
+    end
+  endgenerate
 
 endmodule
 
