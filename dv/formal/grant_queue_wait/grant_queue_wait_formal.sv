@@ -1,0 +1,91 @@
+// ============================================================================
+// grant_queue_wait_formal.sv : takes ahead of an owed place, as a counter
+// ============================================================================
+module grant_queue_wait_formal #(
+    parameter PLACES  = 4,
+    parameter COUNT_W = 8
+) (
+    input wire                                           clk,
+    input wire                                           rst_n,
+    input wire                                           owe_valid,
+    input wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
+    input wire                                           take
+);
+
+  localparam PLACE_W = (PLACES > 1) ? $clog2(PLACES) : 1;
+  localparam WAIT_W = $clog2(PLACES + 1);
+
+  // Bound of the Microarchitecture, section 4.1
+  localparam integer TAKE_BOUND = PLACES - 1;
+
+  wire               head_valid;
+  wire [PLACE_W-1:0] head_place;
+  wire               owe_saturated;
+
+  bhn_grant_queue #(
+      .PLACES (PLACES),
+      .COUNT_W(COUNT_W)
+  ) u_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .owe_valid    (owe_valid),
+      .owe_place    (owe_place),
+      .take         (take),
+      .head_valid   (head_valid),
+      .head_place   (head_place),
+      .head_count   (),
+      .empty        (),
+      .count        (),
+      .owe_saturated(owe_saturated)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Reset comes first, and no count is driven past its limit, which the
+  // tracker checker asserts.
+  reg started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (!owe_saturated);
+  end
+
+  // ==========================================================================
+  // Takes of other places while one place is owed
+  // ==========================================================================
+  (* anyconst *) reg [PLACE_W-1:0] watched;
+
+  wire do_take = take && head_valid;
+  wire served = do_take && (head_place == watched);
+  wire owe_new = owe_valid && (owe_place == watched);
+
+  reg [COUNT_W:0] owed;
+  reg [WAIT_W-1:0] wait_takes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed       <= {(COUNT_W + 1) {1'b0}};
+      wait_takes <= {WAIT_W{1'b0}};
+    end else begin
+      owed <= owed + owe_new - served;
+      if (served || (owed == {(COUNT_W + 1) {1'b0}})) begin
+        wait_takes <= {WAIT_W{1'b0}};
+      end else if (do_take) begin
+        wait_takes <= wait_takes + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      assert (wait_takes <= TAKE_BOUND);
+      assert (!served || (owed != {(COUNT_W + 1) {1'b0}}) || owe_new);
+    end
+  end
+
+endmodule
