@@ -82,6 +82,9 @@ module bhn_tracker_chk #(
     input logic [                        $clog2(NUM_CORES + 1)-1:0] dma_ahead,
     input logic [                        $clog2(NUM_CORES + 1)-1:0] gq_count,
     input logic                                                     gq_take,
+    input logic                                                     gq_owe_valid,
+    input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_owe_place,
+    input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_head_place,
     // pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
@@ -449,6 +452,39 @@ module bhn_tracker_chk #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Grant wait
+  // ==========================================================================
+  // A core owed a grant is served before NUM_CORES-1 takes of other cores
+  // from the grant queue.
+  logic [GRANT_COUNT_W:0]           grant_owed[NUM_CORES];
+  logic [$clog2(NUM_CORES+1)-1:0]   grant_wait[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!rst_n) begin
+        grant_owed[c] <= '0;
+        grant_wait[c] <= '0;
+      end else begin
+        grant_owed[c] <= grant_owed[c] + (gq_owe_valid && (int'(gq_owe_place) == c))
+            - (gq_take && (int'(gq_head_place) == c));
+        if ((gq_take && (int'(gq_head_place) == c)) || (grant_owed[c] == '0)) begin
+          grant_wait[c] <= '0;
+        end else if (gq_take) begin
+          grant_wait[c] <= grant_wait[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_grant_wait
+      a_grant_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(grant_wait[c]) < NUM_CORES)
+      else $error("core %0d waited past NUM_CORES-1 grants to other cores", c);
+    end
+  endgenerate
+
 endmodule
 
 bind bhn_tracker bhn_tracker_chk #(
@@ -467,6 +503,9 @@ bind bhn_tracker bhn_tracker_chk #(
     .dma_ahead(u_alloc.dma_ahead_reg),
     .gq_count (u_alloc.gq_count),
     .gq_take  (u_alloc.gq_take),
+    .gq_owe_valid(u_alloc.owe_core_reg),
+    .gq_owe_place(u_alloc.owe_place_reg),
+    .gq_head_place(u_alloc.gq_queue_place),
     .dma_go   (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
     .queue_select(u_alloc.queue_select_reg)
