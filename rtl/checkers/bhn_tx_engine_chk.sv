@@ -4,7 +4,8 @@
 `include "bhn_defs.vh"
 
 module bhn_tx_engine_chk #(
-    parameter NUM_CORES = 64
+    parameter NUM_CORES = 64,
+    parameter SETS      = 2048
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -19,6 +20,9 @@ module bhn_tx_engine_chk #(
     input logic [            NUM_CORES-1:0] slice_abort,
     input logic [         `BHN_CAUSE_W-1:0] abr_cause,
     input logic [            NUM_CORES-1:0] abort_pending,
+    input logic [            NUM_CORES-1:0] held,
+    input logic                             aack_valid,
+    input logic [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] aack_src,
     input logic [$clog2(NUM_CORES + 1)-1:0] cnt_abort_other
 );
 
@@ -120,13 +124,55 @@ module bhn_tx_engine_chk #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Held TxBegin
+  // ==========================================================================
+  // The wait counts cycles in which the core has no Abort waiting to leave
+  // and owes no AbortAck. Its bound is proved at 2 sets only.
+  localparam integer HOLD_BOUND = 58;
+
+  generate
+    for (c = 0; c < NUM_CORES; c = c + 1) begin : g_hold
+      logic       ack_owed;
+      logic [5:0] hold_wait;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ack_owed <= 1'b0;
+        end else if (abort_sent && abort_tgt[c]) begin
+          ack_owed <= 1'b1;
+        end else if (aack_valid && (int'(aack_src) == c)) begin
+          ack_owed <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !held[c]) begin
+          hold_wait <= '0;
+        end else if (!abort_pending[c] && !ack_owed && (int'(hold_wait) < HOLD_BOUND)) begin
+          hold_wait <= hold_wait + 1'b1;
+        end
+      end
+
+      c_hold_counted :
+      cover property (@(posedge clk) disable iff (!rst_n) hold_wait != '0);
+
+      if (SETS == 2) begin : g_proved
+        a_hold_wait :
+        assert property (@(posedge clk) disable iff (!rst_n) int'(hold_wait) < HOLD_BOUND)
+        else $error("TxBegin of core %0d held past the proved bound", c);
+      end
+    end
+  endgenerate
+
   c_multicast :
   cover property (@(posedge clk) disable iff (!rst_n) abort_sent && ($countones(abort_tgt) > 1));
 
 endmodule
 
 bind bhn_tx_engine bhn_tx_engine_chk #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES),
+    .SETS     (SETS)
 ) u_bhn_tx_engine_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -141,5 +187,8 @@ bind bhn_tx_engine bhn_tx_engine_chk #(
     .slice_abort    (slice_abort),
     .abr_cause      (abr_cause),
     .abort_pending  (abort_pending),
+    .held           (u_table.held),
+    .aack_valid     (aack_valid_reg),
+    .aack_src       (aack_src_reg),
     .cnt_abort_other(cnt_abort_other)
 );
