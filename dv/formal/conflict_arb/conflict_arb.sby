@@ -3,7 +3,7 @@
 # ============================================================================
 [options]
 mode prove
-depth 4
+depth 3
 
 [engines]
 smtbmc yices
