@@ -31,6 +31,8 @@ module bhn_tracker_chk #(
     input logic [                                     TRACKERS-1:0] ent_req_snd,
     input logic [                                     TRACKERS-1:0] ent_filled,
     input logic [                                     TRACKERS-1:0] ent_to_ack,
+    input logic [                                     TRACKERS-1:0] ent_req_ret,
+    input logic [                                     TRACKERS-1:0] ret_grant_vec,
     // ack table and eviction buffer
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
     input logic [                                  ACK_ENTRIES-1:0] ack_end_vec,
@@ -80,6 +82,9 @@ module bhn_tracker_chk #(
     input logic [                        $clog2(NUM_CORES + 1)-1:0] dma_ahead,
     input logic [                        $clog2(NUM_CORES + 1)-1:0] gq_count,
     input logic                                                     gq_take,
+    input logic                                                     gq_owe_valid,
+    input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_owe_place,
+    input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_head_place,
     // pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
@@ -408,6 +413,78 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) answer |-> !rq_full)
   else $error("retry queue overflow");
 
+  // ==========================================================================
+  // Retire wait
+  // ==========================================================================
+  // An entry that takes no ack-table entry retires within 2*TRACKERS-1
+  // cycles of asking, and one that takes an entry within TRACKERS cycles in
+  // which the ack table has room.
+  localparam integer RETIRE_PLAIN_BOUND = 2 * TRACKERS - 1;
+  localparam integer RETIRE_ROOM_BOUND = TRACKERS;
+
+  logic [$clog2(2*TRACKERS+1)-1:0] retire_plain_wait[TRACKERS];
+  logic [$clog2(2*TRACKERS+1)-1:0] retire_room_wait [TRACKERS];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (!rst_n || !ent_req_ret[i] || ret_grant_vec[i]) begin
+        retire_plain_wait[i] <= '0;
+        retire_room_wait[i]  <= '0;
+      end else if (ent_to_ack[i]) begin
+        if (ack_room) retire_room_wait[i] <= retire_room_wait[i] + 1'b1;
+      end else begin
+        retire_plain_wait[i] <= retire_plain_wait[i] + 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar i = 0; i < TRACKERS; i++) begin : g_retire_wait
+      a_retire_plain_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(retire_plain_wait[i]) < RETIRE_PLAIN_BOUND)
+      else $error("entry %0d waited past the retire bound without an ack-table entry", i);
+
+      a_retire_room_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(retire_room_wait[i]) < RETIRE_ROOM_BOUND)
+      else $error("entry %0d waited past the retire bound in cycles with ack-table room", i);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Grant wait
+  // ==========================================================================
+  // A core owed a grant is served before NUM_CORES-1 takes of other cores
+  // from the grant queue.
+  logic [GRANT_COUNT_W:0]           grant_owed[NUM_CORES];
+  logic [$clog2(NUM_CORES+1)-1:0]   grant_wait[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!rst_n) begin
+        grant_owed[c] <= '0;
+        grant_wait[c] <= '0;
+      end else begin
+        grant_owed[c] <= grant_owed[c] + (gq_owe_valid && (int'(gq_owe_place) == c))
+            - (gq_take && (int'(gq_head_place) == c));
+        if ((gq_take && (int'(gq_head_place) == c)) || (grant_owed[c] == '0)) begin
+          grant_wait[c] <= '0;
+        end else if (gq_take) begin
+          grant_wait[c] <= grant_wait[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_grant_wait
+      a_grant_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(grant_wait[c]) < NUM_CORES)
+      else $error("core %0d waited past NUM_CORES-1 grants to other cores", c);
+    end
+  endgenerate
+
 endmodule
 
 bind bhn_tracker bhn_tracker_chk #(
@@ -426,6 +503,9 @@ bind bhn_tracker bhn_tracker_chk #(
     .dma_ahead(u_alloc.dma_ahead_reg),
     .gq_count (u_alloc.gq_count),
     .gq_take  (u_alloc.gq_take),
+    .gq_owe_valid(u_alloc.owe_core_reg),
+    .gq_owe_place(u_alloc.owe_place_reg),
+    .gq_head_place(u_alloc.gq_queue_place),
     .dma_go   (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
     .queue_select(u_alloc.queue_select_reg)
