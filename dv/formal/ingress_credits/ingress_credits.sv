@@ -1,0 +1,112 @@
+// ============================================================================
+// ingress_credits.sv : receive credits conserved, buffers never overflow
+// ============================================================================
+`include "bhn_defs.vh"
+
+module ingress_credits_props #(
+    parameter REQ_BUF   = 8,
+    parameter RSP_BUF   = 4,
+    parameter DAT_BUF   = 4,
+    parameter REQ_CNT_W = 4,
+    parameter RSP_CNT_W = 3,
+    parameter DAT_CNT_W = 3
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 s_req_valid,
+    input wire                 s_req_credit,
+    input wire                 s_rsp_valid,
+    input wire                 s_rsp_credit,
+    input wire                 s_dat_valid,
+    input wire                 s_dat_credit,
+    input wire [REQ_CNT_W-1:0] req_buffer_count,
+    input wire [REQ_CNT_W-1:0] req_owed,
+    input wire                 rsp_buffered,
+    input wire [RSP_CNT_W-1:0] rsp_owed,
+    input wire                 dat_buffered,
+    input wire [DAT_CNT_W-1:0] dat_owed
+);
+
+  localparam HELD_W = 5;
+
+  // ==========================================================================
+  // Reset for two cycles at the start
+  // ==========================================================================
+  reg [1:0] reset_cycles = 2'd0;
+
+  always @(posedge clk) begin
+    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
+  end
+
+  always @(*) begin
+    assume (rst_n == (reset_cycles >= 2'd2));
+  end
+
+  // ==========================================================================
+  // Credits held by the mesh, which sends only while it holds one
+  // ==========================================================================
+  reg [HELD_W-1:0] req_held;
+  reg [HELD_W-1:0] rsp_held;
+  reg [HELD_W-1:0] dat_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_held <= {HELD_W{1'b0}};
+      rsp_held <= {HELD_W{1'b0}};
+      dat_held <= {HELD_W{1'b0}};
+    end else begin
+      req_held <= req_held + s_req_credit - s_req_valid;
+      rsp_held <= rsp_held + s_rsp_credit - s_rsp_valid;
+      dat_held <= dat_held + s_dat_credit - s_dat_valid;
+    end
+  end
+
+  always @(*) begin
+    if (!rst_n || (req_held == 0)) assume (!s_req_valid);
+    if (!rst_n || (rsp_held == 0)) assume (!s_rsp_valid);
+    if (!rst_n || (dat_held == 0)) assume (!s_dat_valid);
+  end
+
+  // ==========================================================================
+  // Every slot is with the mesh, in a buffer, owed or on the credit wire
+  // ==========================================================================
+  wire [HELD_W-1:0] req_total = req_held + req_buffer_count + req_owed + s_req_credit;
+  wire [HELD_W-1:0] rsp_total = rsp_held + rsp_buffered + rsp_owed + s_rsp_credit;
+  wire [HELD_W-1:0] dat_total = dat_held + dat_buffered + dat_owed + s_dat_credit;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_req_conserved : assert (req_total == REQ_BUF);
+      a_rsp_conserved : assert (rsp_total == RSP_BUF);
+      a_dat_conserved : assert (dat_total == DAT_BUF);
+      a_req_in_range : assert (req_held <= REQ_BUF);
+      a_rsp_in_range : assert (rsp_held <= RSP_BUF);
+      a_dat_in_range : assert (dat_held <= DAT_BUF);
+    end
+  end
+
+endmodule
+
+bind bhn_ingress ingress_credits_props #(
+    .REQ_BUF  (REQ_BUF),
+    .RSP_BUF  (RSP_BUF),
+    .DAT_BUF  (DAT_BUF),
+    .REQ_CNT_W(REQ_CNT_W),
+    .RSP_CNT_W(RSP_CNT_W),
+    .DAT_CNT_W(DAT_CNT_W)
+) u_credits_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_req_valid     (s_req_valid),
+    .s_req_credit    (s_req_credit),
+    .s_rsp_valid     (s_rsp_valid),
+    .s_rsp_credit    (s_rsp_credit),
+    .s_dat_valid     (s_dat_valid),
+    .s_dat_credit    (s_dat_credit),
+    .req_buffer_count(req_buffer_count),
+    .req_owed        (req_owed_reg),
+    .rsp_buffered    (rsp_valid_reg),
+    .rsp_owed        (rsp_owed_reg),
+    .dat_buffered    (dat_valid_reg),
+    .dat_owed        (dat_owed_reg)
+);
