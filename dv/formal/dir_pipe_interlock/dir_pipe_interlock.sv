@@ -4,26 +4,34 @@
 `include "bhn_defs.vh"
 
 module dir_pipe_interlock_props #(
-    parameter SETS = 2
+    parameter SETS     = 2,
+    parameter TRACKERS = 4
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    d1_valid,
-    input wire                    d2_valid,
-    input wire                    d3_valid,
-    input wire [$clog2(SETS)-1:0] d1_set,
-    input wire [$clog2(SETS)-1:0] d2_set,
-    input wire [$clog2(SETS)-1:0] d3_set,
-    input wire                    d0_valid,
-    input wire [$clog2(SETS)-1:0] d0_set,
-    input wire                    iss_valid,
-    input wire                    iss_ready,
-    input wire [ `BHN_ADDR_W-1:0] iss_addr,
-    input wire                    evb_ins_valid,
-    input wire [ `BHN_LINE_W-1:0] evb_ins_line
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        d1_valid,
+    input wire                        d2_valid,
+    input wire                        d3_valid,
+    input wire [    $clog2(SETS)-1:0] d1_set,
+    input wire [    $clog2(SETS)-1:0] d2_set,
+    input wire [    $clog2(SETS)-1:0] d3_set,
+    input wire                        d0_valid,
+    input wire [    $clog2(SETS)-1:0] d0_set,
+    input wire                        iss_valid,
+    input wire                        iss_ready,
+    input wire [     `BHN_ADDR_W-1:0] iss_addr,
+    input wire                        evb_ins_valid,
+    input wire [     `BHN_LINE_W-1:0] evb_ins_line,
+    input wire                        d3_flush,
+    input wire [     `BHN_ADDR_W-1:0] d3_addr,
+    input wire [$clog2(TRACKERS)-1:0] iss_id,
+    input wire                        d3_result,
+    input wire [$clog2(TRACKERS)-1:0] d3_id
 );
 
   localparam SET_W = $clog2(SETS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam LINE_W = `BHN_LINE_W;
 
   // ==========================================================================
   // Reset at the start
@@ -41,11 +49,37 @@ module dir_pipe_interlock_props #(
   // ==========================================================================
   // Lookups in flight never share a set
   // ==========================================================================
-  wire [SET_W-1:0] iss_set = iss_addr[9+:SET_W];
-  wire [SET_W-1:0] ins_set = evb_ins_line[3+:SET_W];
+  wire [ SET_W-1:0] iss_set = iss_addr[9+:SET_W];
+  wire [ SET_W-1:0] ins_set = evb_ins_line[3+:SET_W];
+
+  // ==========================================================================
+  // Tracker lookups issued in the last three cycles
+  // ==========================================================================
+  reg  [       3:1] issued;
+  reg  [ TRK_W-1:0] issued_id                        [1:3];
+  reg  [LINE_W-1:0] issued_line                      [1:3];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= 3'b000;
+    end else begin
+      issued <= {issued[2:1], iss_valid && iss_ready};
+    end
+    issued_id[1]   <= iss_id;
+    issued_id[2]   <= issued_id[1];
+    issued_id[3]   <= issued_id[2];
+    issued_line[1] <= iss_addr[6+:LINE_W];
+    issued_line[2] <= issued_line[1];
+    issued_line[3] <= issued_line[2];
+  end
 
   always @(posedge clk) begin
     if (reset_seen && rst_n) begin
+      a_result_three_after_issue : assert (d3_result == issued[3]);
+      a_result_id :
+      assert (!d3_result || (d3_id == issued_id[3] && d3_addr[6+:LINE_W] == issued_line[3]));
+      a_insert_not_own_line :
+      assert (!evb_ins_valid || d3_flush || (evb_ins_line != d3_addr[6+:LINE_W]));
       a_d1_d2 : assert (!(d1_valid && d2_valid) || (d1_set != d2_set));
       a_d1_d3 : assert (!(d1_valid && d3_valid) || (d1_set != d3_set));
       a_d2_d3 : assert (!(d2_valid && d3_valid) || (d2_set != d3_set));
@@ -212,7 +246,8 @@ module dir_pipe_interlock #(
 endmodule
 
 bind bhn_dir_pipe dir_pipe_interlock_props #(
-    .SETS(SETS)
+    .SETS    (SETS),
+    .TRACKERS(TRACKERS)
 ) u_interlock_props (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -228,5 +263,10 @@ bind bhn_dir_pipe dir_pipe_interlock_props #(
     .iss_ready    (iss_ready),
     .iss_addr     (iss_addr),
     .evb_ins_valid(evb_ins_valid),
-    .evb_ins_line (evb_ins_line)
+    .evb_ins_line (evb_ins_line),
+    .d3_flush     (d3_flush_reg),
+    .d3_addr      (d3_addr_reg),
+    .iss_id       (iss_id),
+    .d3_result    (d3_valid),
+    .d3_id        (d3_id)
 );
