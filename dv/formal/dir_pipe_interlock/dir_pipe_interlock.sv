@@ -75,6 +75,8 @@ module dir_pipe_interlock_props #(
 
   always @(posedge clk) begin
     if (reset_seen && rst_n) begin
+      a_issue_in_d1 : assert (!issued[1] || (d1_valid && (d1_set == issued_line[1][3+:SET_W])));
+      a_issue_in_d2 : assert (!issued[2] || (d2_valid && (d2_set == issued_line[2][3+:SET_W])));
       a_result_three_after_issue : assert (d3_result == issued[3]);
       a_result_id :
       assert (!d3_result || (d3_id == issued_id[3] && d3_addr[6+:LINE_W] == issued_line[3]));
