@@ -288,7 +288,6 @@ module tb_tracker_lop;
   bit rsp_always = 0;
   int p_evict = 0;
   int evb_hold_max = 30;
-  bit evict_in_pipe = 0;
 
   // requests
   int r_next = 0;
@@ -333,7 +332,6 @@ module tb_tracker_lop;
   int evb_write_at[EVB_ENTRIES];  // -1 once written, or for a clean victim
   int evb_data[EVB_ENTRIES];
   int evb_shown[EVB_ENTRIES];
-  bit replay_due[TRACKERS];
 
   // presentation queues
   int req_q[$];
@@ -399,9 +397,7 @@ module tb_tracker_lop;
   int max_req_streak = 0;
   int n_race[3];  // by kind: atomic, DMA read, DMA write
   int n_race_done[3];
-  int n_race_pipe = 0;
   int n_race_dirty = 0;
-  int n_replay = 0;
   int n_evict = 0;
 
   // ==========================================================================
@@ -606,22 +602,6 @@ module tb_tracker_lop;
     endcase
   endtask
 
-  // Replay of a lookup whose line entered the eviction buffer while it was
-  // in flight, with no change to the directory
-  task automatic replay(int id);
-    replay_due[id] = 1'b0;
-    n_replay++;
-    d3_valid     <= 1'b1;
-    d3_id        <= id;
-    d3_replay    <= 1'b1;
-    d3_fail      <= 1'b0;
-    d3_status    <= `BHN_ST_OK;
-    d3_snp_valid <= 1'b0;
-    d3_need_wbl  <= 1'b0;
-    d3_need_ack  <= 1'b0;
-    d3_grant     <= `BHN_CS_I;
-  endtask
-
   // ==========================================================================
   // Eviction buffer stand-in, one cycle
   // ==========================================================================
@@ -636,16 +616,13 @@ module tb_tracker_lop;
   // not passed D3, so every insertion builds the race. The issue slot of the
   // insertion cycle is withheld, as the set interlock of the pipeline does.
   // That interlock also keeps a victim's own lookups out of D1 to D3, so a
-  // line in flight is chosen only with +evict_in_pipe, and its lookups are
-  // then replayed. The tracker checker treats such a lookup as a second
-  // active holder of the line.
+  // line in flight is never chosen.
   task automatic eviction(int busy_line);
     int free_e;
     int pick;
     int l;
     int r;
     bit dirty;
-    bit in_pipe;
     bit free_line;
     bit ended;
     logic [EVB_ENTRIES-1:0] valid_vec;
@@ -680,7 +657,7 @@ module tb_tracker_lop;
           r = r_of(t);
           l = r_line[r];
           if (r_kind[r] != K_READ && l != busy_line) begin
-            free_line = victim_ok(l) && (evict_in_pipe || !line_in_pipe(l));
+            free_line = victim_ok(l) && !line_in_pipe(l);
             if (free_line && chance(p_evict)) pick = l;
           end
         end
@@ -707,12 +684,9 @@ module tb_tracker_lop;
       for (int t = 0; t < TRACKERS; t++) begin
         if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t] && r_line[r_of(t)] == l) begin
           r = r_of(t);
-          in_pipe = (pipe_v[1] && pipe_id[1] == t) || (pipe_v[2] && pipe_id[2] == t);
-          if (in_pipe) replay_due[t] = 1'b1;
           if (r_kind[r] != K_READ) begin
             r_raced[r] = 1'b1;
             n_race[r_kind[r]-1]++;
-            if (in_pipe) n_race_pipe++;
             if (dirty) n_race_dirty++;
           end
         end
@@ -995,8 +969,7 @@ module tb_tracker_lop;
     busy_line = -1;
     if (pipe_v[2]) begin
       busy_line = r_line[r_of(pipe_id[2])];
-      if (replay_due[pipe_id[2]]) replay(pipe_id[2]);
-      else decide(pipe_id[2]);
+      decide(pipe_id[2]);
     end
     pipe_v[2]  = pipe_v[1];
     pipe_id[2] = pipe_id[1];
@@ -1429,7 +1402,6 @@ module tb_tracker_lop;
       sd_out[t] = 0;
       lop_out[t] = 0;
       dirty_wd_out[t] = 0;
-      replay_due[t] = 0;
     end
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       evb_open[e]  = 0;
@@ -1445,7 +1417,6 @@ module tb_tracker_lop;
   // ==========================================================================
   initial begin
     void'($value$plusargs("stall=%d", p_stall));
-    evict_in_pipe = $test$plusargs("evict_in_pipe");
     reset_model();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1478,8 +1449,6 @@ module tb_tracker_lop;
         fail($sformatf("eviction race never built or finished for request kind %0d", k + 1));
     end
     if (n_race_dirty == 0) fail("eviction race with a dirty victim never built");
-    if (evict_in_pipe && (n_race_pipe == 0 || n_replay == 0))
-      fail("eviction race in the pipeline never built");
 
     $display("cycles %0d atomics %0d failed %0d read errors %0d", cycle, n_atomic, n_atomic_fail,
              n_atomic_err);
@@ -1487,10 +1456,10 @@ module tb_tracker_lop;
              n_dma_write, n_dma_err, n_dma_refused);
     $display("dirty snoops %0d, fills %0d, RetryAcks %0d, both waiting %0d cycles", n_dirty,
              n_fill, n_retry, n_both_wait);
-    $display("evictions %0d, races atomic %0d DMA read %0d DMA write %0d, in pipeline %0d",
-             n_evict, n_race[0], n_race[1], n_race[2], n_race_pipe);
-    $display("races finished %0d %0d %0d, dirty victims %0d, replays %0d", n_race_done[0],
-             n_race_done[1], n_race_done[2], n_race_dirty, n_replay);
+    $display("evictions %0d, races atomic %0d DMA read %0d DMA write %0d", n_evict, n_race[0],
+             n_race[1], n_race[2]);
+    $display("races finished %0d %0d %0d, dirty victims %0d", n_race_done[0], n_race_done[1],
+             n_race_done[2], n_race_dirty);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
