@@ -1,22 +1,30 @@
 // ============================================================================
-// bhn_top_chk.sv : abort latency probe from lookup to SNP
+// bhn_top_chk.sv : abort latency and eviction race checks
 // ============================================================================
 `include "bhn_defs.vh"
 
 module bhn_top_chk #(
-    parameter NUM_CORES = 64
+    parameter NUM_CORES = 64,
+    parameter TRACKERS  = 64
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   m_snp_valid,
-    input logic [            2:0] m_snp_op,
-    input logic [  NUM_CORES-1:0] m_snp_tgt,
-    input logic [            1:0] m_snp_epoch,
-    input logic                   m_snp_credit,
-    input logic                   abr_valid,
-    input logic [  NUM_CORES-1:0] abr_cores,
-    input logic [2*NUM_CORES-1:0] abr_epochs,
-    input logic [4*NUM_CORES-1:0] live_map
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            m_snp_valid,
+    input logic [                     2:0] m_snp_op,
+    input logic [           NUM_CORES-1:0] m_snp_tgt,
+    input logic [                     1:0] m_snp_epoch,
+    input logic                            m_snp_credit,
+    input logic                            abr_valid,
+    input logic [           NUM_CORES-1:0] abr_cores,
+    input logic [         2*NUM_CORES-1:0] abr_epochs,
+    input logic [         4*NUM_CORES-1:0] live_map,
+    input logic [           NUM_CORES-1:0] abort_decided,
+    input logic [         2*NUM_CORES-1:0] abort_decided_epochs,
+    input logic                            evb_ins_valid,
+    input logic [         `BHN_LINE_W-1:0] evb_ins_line,
+    input logic [            TRACKERS-1:0] ent_valid,
+    input logic [            TRACKERS-1:0] ent_in_pipe,
+    input logic [`BHN_LINE_W*TRACKERS-1:0] ent_line
 );
 
   // Limit from lookup to SNP, and the cycles from D0 to the abort request
@@ -126,26 +134,95 @@ module bhn_top_chk #(
     end
   end
 
+  // ==========================================================================
+  // Aborts that took effect, timed from their lookup's D0
+  // ==========================================================================
+  // A record starts where the abort engine accepts a lookup's request, so a
+  // request for an epoch that has already ended starts nothing.
+  logic [NUM_CORES-1:0] decided_valid;
+  logic [NUM_CORES-1:0] decided_clean;
+  logic [1:0] decided_epoch[NUM_CORES];
+  int decided_age[NUM_CORES];
+  logic [NUM_CORES-1:0] decided_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_valid <= '0;
+      decided_clean <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (abort_decided[core] && !(decided_valid[core] &&
+                                     decided_epoch[core] == abort_decided_epochs[2*core+:2])) begin
+          decided_valid[core] <= 1'b1;
+          decided_clean[core] <= (snp_credits > 0);
+          decided_epoch[core] <= abort_decided_epochs[2*core+:2];
+          decided_age[core]   <= int'(D0_TO_D3) + 1;
+        end else if (decided_valid[core]) begin
+          if (snp_abort && snp_abort_tgt[core] && snp_abort_epoch == decided_epoch[core]) begin
+            decided_valid[core] <= 1'b0;
+          end
+          if (snp_credits <= 0 || (snp_abort && !snp_abort_tgt[core])) begin
+            decided_clean[core] <= 1'b0;
+          end
+          decided_age[core] <= decided_age[core] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      decided_late[core] = decided_valid[core] && decided_clean[core] &&
+          (decided_age[core] > LATENCY_LIMIT);
+    end
+  end
+
+  // ==========================================================================
+  // An eviction never takes a line whose lookup is in flight
+  // ==========================================================================
+  logic [TRACKERS-1:0] victim_in_flight;
+
+  always_comb begin
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      victim_in_flight[entry] = ent_valid[entry] && ent_in_pipe[entry] &&
+          (ent_line[entry*`BHN_LINE_W+:`BHN_LINE_W] == evb_ins_line);
+    end
+  end
+
   a_abort_latency :
   assert property (@(posedge clk) disable iff (!rst_n) !latency_violation);
 
   a_abort_latency_worst :
   assert property (@(posedge clk) disable iff (!rst_n) abort_latency_worst <= LATENCY_LIMIT);
 
+  a_abort_decided_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) decided_late == '0);
+
+  a_victim_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> victim_in_flight == '0);
+
 endmodule
 
 bind bhn_top bhn_top_chk #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES),
+    .TRACKERS (TRACKERS)
 ) u_top_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .m_snp_valid (m_snp_valid),
-    .m_snp_op    (m_snp_flit[`BHN_SNP_OP]),
-    .m_snp_tgt   (m_snp_flit[3+:NUM_CORES]),
-    .m_snp_epoch (m_snp_flit[`BHN_SNP_EPOCH]),
-    .m_snp_credit(m_snp_credit),
-    .abr_valid   (abr_valid),
-    .abr_cores   (abr_cores),
-    .abr_epochs  (abr_epochs),
-    .live_map    (live_map)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_snp_valid         (m_snp_valid),
+    .m_snp_op            (m_snp_flit[`BHN_SNP_OP]),
+    .m_snp_tgt           (m_snp_flit[3+:NUM_CORES]),
+    .m_snp_epoch         (m_snp_flit[`BHN_SNP_EPOCH]),
+    .m_snp_credit        (m_snp_credit),
+    .abr_valid           (abr_valid),
+    .abr_cores           (abr_cores),
+    .abr_epochs          (abr_epochs),
+    .live_map            (live_map),
+    .abort_decided       (u_tx_engine.slice_abort),
+    .abort_decided_epochs(u_tx_engine.slice_abort_epochs),
+    .evb_ins_valid       (evb_ins_valid),
+    .evb_ins_line        (evb_ins_line),
+    .ent_valid           (u_tracker.ent_valid),
+    .ent_in_pipe         (u_tracker.ent_in_pipe),
+    .ent_line            (u_tracker.ent_line)
 );
