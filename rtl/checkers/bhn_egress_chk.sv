@@ -75,6 +75,48 @@ module bhn_egress_chk #(
       dat_credits >= 0 && dat_credits <= DAT_CREDIT_MAX);
 
   // ==========================================================================
+  // Credits at the mesh port
+  // ==========================================================================
+  // A credit given and not yet spent by a flit on the port is held either by
+  // the counter or by the flit in the output register.
+  int snp_port_held;
+  int rsp_port_held;
+  int dat_port_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_port_held <= 0;
+      rsp_port_held <= 0;
+      dat_port_held <= 0;
+    end else begin
+      snp_port_held <= snp_port_held + int'(m_snp_credit) - int'(m_snp_valid);
+      rsp_port_held <= rsp_port_held + int'(m_rsp_credit) - int'(m_rsp_valid);
+      dat_port_held <= dat_port_held + int'(m_dat_credit) - int'(m_dat_valid);
+    end
+  end
+
+  a_snp_port_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> snp_port_held > 0);
+
+  a_rsp_port_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_port_held > 0);
+
+  a_dat_port_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> dat_port_held > 0);
+
+  a_snp_port_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_credits + int'(m_snp_valid) == snp_port_held);
+
+  a_rsp_port_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_credits + int'(m_rsp_valid) == rsp_port_held);
+
+  a_dat_port_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_credits + int'(m_dat_valid) == dat_port_held);
+
+  // ==========================================================================
   // One flit per channel, registered
   // ==========================================================================
   a_snp_one_taken :
