@@ -76,7 +76,11 @@ module bhn_dir_pipe_chk #(
     input wire [        `BHN_STATUS_W-1:0] d2_status,
     input wire                             d2_abort_any,
     input wire [            NUM_CORES-1:0] d2_abort_cores,
-    input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause
+    input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause,
+    input wire [         $clog2(SETS)-1:0] iss_set,
+    input wire [          `BHN_LINE_W-1:0] evb_ins_line,
+    input wire [          `BHN_LINE_W-1:0] d3_line,
+    input wire                             d3_flush
 );
 
   localparam SET_W = $clog2(SETS);
@@ -102,6 +106,20 @@ module bhn_dir_pipe_chk #(
   set_d2_d3 :
   assert property (d2_valid && d3_lookup |-> d2_set != d3_set)
   else $error("one set in D2 and D3");
+
+  issue_set_free :
+  assert property (iss_valid && iss_ready |->
+      !(d1_valid && d1_set == iss_set) && !(d2_valid && d2_set == iss_set) &&
+      !(d3_lookup && d3_set == iss_set))
+  else $error("tracker lookup issued for a set in flight");
+
+  victim_from_d3 :
+  assert property (evb_ins_valid |-> d3_lookup && evb_ins_line[3+:SET_W] == d3_set)
+  else $error("victim not of the set in D3");
+
+  victim_not_own_line :
+  assert property (evb_ins_valid && !d3_flush |-> evb_ins_line != d3_line)
+  else $error("victim is the line of its own lookup");
 
   bank_read_write :
   assert property (d0_valid && d3_write |-> ((d0_set ^ d3_set) & BANK_MASK) != '0)
@@ -373,5 +391,9 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d2_status      (status),
     .d2_abort_any   (abort_any),
     .d2_abort_cores (abort_cores),
-    .d2_abort_cause (abort_cause)
+    .d2_abort_cause (abort_cause),
+    .iss_set        (iss_addr[9+:SET_W]),
+    .evb_ins_line   (evb_ins_line),
+    .d3_line        (d3_addr_reg[6+:`BHN_LINE_W]),
+    .d3_flush       (d3_flush_reg)
 );
