@@ -381,6 +381,26 @@ module bhn_mem_port_chk #(
     ar_waited = (ar_wait < 0) || !write_pending[ar_wait%SERIAL_WINDOW];
   end
 
+  // At the port: an AR issues in the first cycle of its ARVALID, and no write
+  // of its line may then wait for AWREADY or for its B.
+  logic ar_waiting;
+  logic ar_line_written;
+
+  always_ff @(posedge clk) begin
+    ar_waiting <= rst_n && m_axi_arvalid && !m_axi_arready;
+  end
+
+  always_comb begin
+    ar_line_written = m_axi_awvalid && (m_axi_awaddr[6+:LINE_W] == m_axi_araddr[6+:LINE_W]);
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == m_axi_araddr[6+:LINE_W])) ar_line_written = 1'b1;
+    end
+  end
+
+  a_ar_issue_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !ar_waiting |-> !ar_line_written);
+
   a_ar_after_older_writes :
   assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_waited);
 
