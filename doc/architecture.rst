@@ -163,6 +163,12 @@ count drops by one, and it moves to the tail if it is still owed. RetryAck and
 CreditGrant leave through one queue, so a grant never overtakes the RetryAck
 that caused it.
 
+Because the grant queue holds each core once and a head that is still owed goes
+to the tail, a core that is owed a grant is served before NUM_CORES - 1 takes
+of other cores from the queue. Each take needs a free unreserved place and
+room on RSP, so the wait in cycles depends on trackers freeing and on cores
+using or returning their reservations.
+
 A granted request uses a reservation of its core and enters the queue, or a
 free tracker when the queue is empty. One without a reservation is answered
 with an error. The RetryAck queue is deep enough that the tracker keeps taking
@@ -276,6 +282,15 @@ over those that take no ack-table entry, and the registered room flag of the
 ack table picks which grant is used, so the late room flag never reaches the
 entries' state logic. A CompAck match is registered, and its ack-table entry
 ends one cycle after the CompAck.
+
+An entry that asks to retire keeps its request until it is granted. One of the
+two arbiters grants in every cycle with a request, and each arbiter serves a
+waiting entry before TRACKERS of its own grants, because its pointer moves only
+when its grant is used. An entry that takes no ack-table entry waits in both,
+so it is granted within 2 x TRACKERS - 1 cycles of asking. An entry that takes
+an ack-table entry waits in the first arbiter only and is granted within
+TRACKERS cycles in which the ack table has room, so its wait in cycles also
+depends on CompAcks freeing ack-table entries.
 
 5 Directory pipeline
 ====================
@@ -589,7 +604,10 @@ ignored, so a core is aborted once per epoch however many lookups decide it.
 Pending Aborts are kept as one core vector for each (cause, epoch) pair, 16
 pairs for the four causes that the slice raises. Each cycle a round-robin
 choice among the non-empty pairs sends all cores of one pair in a single
-multicast flit, so a pending core leaves within 16 flits. An AbortAck counts as owed from the
+multicast flit, so a pending core leaves within 16 flits. Each of the four
+causes has its own index. Any other cause, which the pipeline never raises,
+still aborts its cores as CONFLICT, because their records have already left
+the epoch, and the engine's checker flags it. An AbortAck counts as owed from the
 cycle after egress took the Abort. AbortAck is registered inside the engine, so
 it acts one cycle after ingress presents it.
 
@@ -776,6 +794,13 @@ a TxBegin is held it takes 16M. Because only marked sets are visited, a pass is
 short when few sets carry speculative bits, which avoids the 131,072-cycle pass
 that a sweep of all 2,048 sets would take (Bayburt-HN Design Review, row 9).
 
+A held TxBegin waits for the end of the pass after the one its epoch was
+charged to, so it waits up to two passes and the charge delay. With 2 sets, a
+held TxBegin is released after at most 57 cycles in which no Abort of its core
+waits to leave, when the pipeline takes an urgent visit by its fourth urgent
+cycle and the core answers an Abort at once (section 13). The bound grows with
+the number of marked sets, and larger builds have no proved figure.
+
 12 Checkers
 ===========
 
@@ -792,25 +817,29 @@ Ingress and egress     Receive buffers never overflow, credits are conserved and
 Tracker                One active entry per line, a parked entry waits on a live
                        predecessor, grant counts never underflow or overflow, RetryAck
                        only with no unreserved tracker free, D3 results only for entries
-                       in the pipeline, locks only past D3, ack-table room.
+                       in the pipeline, locks only past D3, ack-table room, the retire
+                       and grant waits of sections 4.1 and 4.5.
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup
                        or Evict gives exactly one D3 result three cycles later, one
                        source per slot, a victim never carries the requester's own live
                        bits, abort requests name only cores live in the lookup's
-                       snapshot, each flush lookup is answered three cycles later.
+                       snapshot, each flush lookup is answered three cycles later, abort
+                       causes only CONFLICT, CAPACITY, ATOMIC and DMA.
 Sharer encoding        Every way of a written row is well formed, ways other than the
                        decided one gain no holder, each encode operation leaves the
                        holder set it names, and a request keeps its own live speculative
                        record unless it aborts its core.
 Conflict arbiter       A core's own bits never conflict, losers are conflicting cores, a
-                       non-transactional requester never loses, and under older-wins a
-                       requester loses only to an older core.
+                       non-transactional requester never loses, under older-wins a
+                       requester loses only to an older core, and the oldest transaction
+                       of a contest never loses.
 Abort engine           One state per record, an Abort only for the epoch a record just
                        left and at most one per core and epoch, no Commit answered while
                        a lookup of its window can still abort it, answers only to
-                       requests taken, AbortAck owed only after the Abort left.
+                       requests taken, AbortAck owed only after the Abort left, slice
+                       aborts and Abort flits only with the four causes it encodes.
 Scrubber               A visit at least every period while a set is marked, at most 16
                        cycles apart while a TxBegin is held, visits only of sets marked
                        in the pass, every set marked at a pass start visited or
@@ -844,3 +873,93 @@ DMA port               AXI payload held until taken, no address ready in reset o
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
+
+13 Proofs
+=========
+
+13.1 Method
+-----------
+
+The properties in this section are proved with SymbiYosys on the RTL, either at
+the proof build sizes (4 cores, 2 sets of 2 ways, 4 trackers) or on one unit
+alone. A formal wrapper around the unit drives every input freely in every
+cycle and states its assumptions about the environment. A bounded
+wait is written as a counter that must stay below its bound, so every property
+is a safety property, and the proofs hold for traces of any length by
+k-induction or by property-directed reachability (pdr). Each property also has
+a concurrent twin in the unit's bound checker, which every simulation
+evaluates. The twin of the held TxBegin bound is active at 2 sets only.
+
+``make formal`` runs every proof in parallel, prints for each its status,
+whether it is unbounded and its wall time, and fails unless every proof passes.
+A proof that ends undecided, errors or runs past its time limit of 600 s fails.
+
+13.2 Results
+------------
+
+The proofs and their results are listed below. The wall times were measured
+by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
+average near 77, and the whole run took 3 min 6 s.
+
+================= ================================================ ============== =========== ========
+Proof             Property                                         Reach          Assumptions Time
+================= ================================================ ============== =========== ========
+conflict_arb      Every conflict between the requester and a live  unbounded,     A1 to A4    185 s
+                  holder aborts one of them, and a holder is       k-induction,
+                  aborted only on a conflict. Non-transactional    depth 3
+                  and DMA requesters always win, and so does a
+                  transactional requester under requester-wins.
+                  A holder is aborted with cause DMA for a DMA
+                  requester and CONFLICT otherwise. Under
+                  older-wins the oldest live transaction never
+                  loses to another transaction, including across
+                  the timestamp wrap.
+abort_cause       The D2 decision raises aborts only with cause    unbounded,     none        5 s
+                  CONFLICT, CAPACITY, ATOMIC or DMA, the four that k-induction,
+                  the abort engine encodes.                        depth 1
+retire_wait       A retiring entry without an ack-table entry is   unbounded,     A5          3 s
+                  granted within 2 x TRACKERS - 1 cycles, and one  pdr
+                  with an ack-table entry within TRACKERS cycles
+                  with room (section 4.5).
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          82 s
+                  PLACES - 1 takes of other places (section 4.1).  pdr
+tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    53 s
+                  cycles in which no Abort of its core waits to    pdr
+                  leave (section 11.6).
+================= ================================================ ============== =========== ========
+
+The wrappers start every proof from reset. The assumptions are listed below.
+
+==== ==========================================================================
+Name Assumption
+==== ==========================================================================
+A1   The start timestamps are constant for the trace, while the requester,
+     the access and the holder vectors change in every cycle.
+A2   Every live transaction started less than 2^31 ticks after a common base
+     that may lie anywhere on the 32-bit circle, the rule of the Interface
+     Specification, section 9.2.
+A3   Speculative bits reach the arbiter only for live transactions, and a
+     transactional requester is live.
+A4   A DMA access is never transactional.
+A5   An entry that asks to retire keeps asking, with the same ack-table need,
+     until it is granted.
+A6   No owed count of the grant queue saturates, which the tracker checker
+     asserts. The count is 2 bits wide in the proof, because only saturation
+     depends on its width.
+A7   The pipeline takes an urgent scrub visit by its fourth urgent cycle,
+     which the set interlock allows.
+A8   The core answers an Abort with AbortAck as soon as the Abort has left the
+     slice.
+A9   Initialization is over. The proof has 2 sets, and other cores may hold
+     TxBegins at any time.
+==== ==========================================================================
+
+Three bounds have no proof. The grant wait inside the tracker's allocation,
+with the DMA port's place beside the grant queue, and the retire wait of the
+two-level arbiters of builds above 16 trackers (tried at 24) did not finish
+within 900 s of pdr. The held TxBegin bound is proved at 2 sets only.
+
+The bounds in cycles also need the environment to move. Trackers must free and
+cores must use or return their reservations for grants to be made, CompAcks
+must arrive for an entry that takes an ack-table entry, and Aborts must leave
+on SNP for a held TxBegin.
