@@ -109,8 +109,7 @@ module bhn_conflict_arb_chk #(
     d2_requester_ts <= d1_ts;
   end
 
-  function automatic logic older_than(logic [31:0] ts_a, int core_a, logic [31:0] ts_b,
-                                      int core_b);
+  function automatic logic older_than(logic [31:0] ts_a, int core_a, logic [31:0] ts_b, int core_b);
     logic signed [31:0] difference;
     difference = ts_b - ts_a;
     return (difference > 0) || ((difference == 0) && (core_a < core_b));
@@ -124,11 +123,12 @@ module bhn_conflict_arb_chk #(
       if (conflict[c] && !older_than(d2_requester_ts, int'(src), d2_start_ts[c*32+:32], c)) begin
         requester_oldest = 1'b0;
       end
-      holder_oldest[c] = conflict[c] && older_than(d2_start_ts[c*32+:32], c, d2_requester_ts,
-                                                   int'(src));
+      holder_oldest[c] = conflict[c] &&
+          older_than(d2_start_ts[c*32+:32], c, d2_requester_ts, int'(src));
       for (int d = 0; d < NUM_CORES; d++) begin
-        if (d != c && conflict[d] && !older_than(d2_start_ts[c*32+:32], c, d2_start_ts[d*32+:32],
-                                                 d)) begin
+        if (d != c && conflict[d] && !older_than(
+                d2_start_ts[c*32+:32], c, d2_start_ts[d*32+:32], d
+            )) begin
           holder_oldest[c] = 1'b0;
         end
       end
@@ -136,9 +136,9 @@ module bhn_conflict_arb_chk #(
   end
 
   oldest_live_never_loses :
-  assert property (enable && older_wins && transactional && !dma && $past(rst_n)
-                   |-> !(requester_oldest && requester_loses)
-                   && (holder_aborts & holder_oldest) == '0)
+  assert property (enable && older_wins && transactional && !dma && $past(
+      rst_n
+  ) |-> !(requester_oldest && requester_loses) && (holder_aborts & holder_oldest) == '0)
   else $error("the oldest transaction of a contest lost under older-wins");
 
   dma_requester_wins :

@@ -457,8 +457,8 @@ module bhn_tracker_chk #(
   // ==========================================================================
   // A core owed a grant is served before NUM_CORES-1 takes of other cores
   // from the grant queue.
-  logic [GRANT_COUNT_W:0]           grant_owed[NUM_CORES];
-  logic [$clog2(NUM_CORES+1)-1:0]   grant_wait[NUM_CORES];
+  logic [        GRANT_COUNT_W:0] grant_owed[NUM_CORES];
+  logic [$clog2(NUM_CORES+1)-1:0] grant_wait[NUM_CORES];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin

@@ -7,23 +7,23 @@ module bhn_tx_engine_chk #(
     parameter NUM_CORES = 64,
     parameter SETS      = 2048
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             rsp_txe_valid,
-    input logic                             rsp_txe_ready,
-    input logic [           `BHN_RSP_W-1:0] rsp_txe_flit,
-    input logic                             snp_abt_valid,
-    input logic                             snp_abt_ready,
-    input logic [           `BHN_SNP_W-1:0] snp_abt_flit,
-    input logic [          4*NUM_CORES-1:0] live_map,
-    input logic [          4*NUM_CORES-1:0] dead_map,
-    input logic [            NUM_CORES-1:0] slice_abort,
-    input logic [         `BHN_CAUSE_W-1:0] abr_cause,
-    input logic [            NUM_CORES-1:0] abort_pending,
-    input logic [            NUM_CORES-1:0] held,
-    input logic                             aack_valid,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 rsp_txe_valid,
+    input logic                                                 rsp_txe_ready,
+    input logic [                               `BHN_RSP_W-1:0] rsp_txe_flit,
+    input logic                                                 snp_abt_valid,
+    input logic                                                 snp_abt_ready,
+    input logic [                               `BHN_SNP_W-1:0] snp_abt_flit,
+    input logic [                              4*NUM_CORES-1:0] live_map,
+    input logic [                              4*NUM_CORES-1:0] dead_map,
+    input logic [                                NUM_CORES-1:0] slice_abort,
+    input logic [                             `BHN_CAUSE_W-1:0] abr_cause,
+    input logic [                                NUM_CORES-1:0] abort_pending,
+    input logic [                                NUM_CORES-1:0] held,
+    input logic                                                 aack_valid,
     input logic [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] aack_src,
-    input logic [$clog2(NUM_CORES + 1)-1:0] cnt_abort_other
+    input logic [                    $clog2(NUM_CORES + 1)-1:0] cnt_abort_other
 );
 
   wire [`BHN_TGT_W-1:0] tgt_all = snp_abt_flit[`BHN_SNP_TGT];
