@@ -31,12 +31,12 @@ module conflict_arb_formal #(
   // The start timestamps are held for the whole trace. Every live transaction
   // started within 2^31 ticks after base, which may sit anywhere on the
   // 32-bit circle, so the live window can span the wrap.
-  (* anyconst *) reg [NUM_CORES*TS_W-1:0] start_ts;
-  (* anyconst *) reg [TS_W-1:0] base;
+  (* anyconst *)reg [NUM_CORES*TS_W-1:0] start_ts;
+  (* anyconst *)reg [          TS_W-1:0] base;
 
-  reg [CORE_W-1:0] d1_src_reg;
-  reg [CORE_W-1:0] d2_src_reg;
-  reg [       1:0] cycles = 2'd0;
+  reg [        CORE_W-1:0] d1_src_reg;
+  reg [        CORE_W-1:0] d2_src_reg;
+  reg [               1:0] cycles = 2'd0;
 
   always @(posedge clk) begin
     d1_src_reg <= d0_src;
@@ -44,10 +44,10 @@ module conflict_arb_formal #(
     if (cycles != 2'd2) cycles <= cycles + 2'd1;
   end
 
-  wire                 requester_loses;
-  wire                 requester_false;
-  wire [NUM_CORES-1:0] holder_aborts;
-  wire [NUM_CORES-1:0] holder_false;
+  wire                    requester_loses;
+  wire                    requester_false;
+  wire [   NUM_CORES-1:0] holder_aborts;
+  wire [   NUM_CORES-1:0] holder_false;
   wire [`BHN_CAUSE_W-1:0] holder_cause;
 
   bhn_conflict_arb #(
@@ -96,9 +96,9 @@ module conflict_arb_formal #(
   // ==========================================================================
   reg [NUM_CORES-1:0] others;
   reg [NUM_CORES-1:0] conflict;
-  reg [CORE_W-1:0]    oldest;
-  reg [TS_W-1:0]      oldest_age;
-  reg [TS_W-1:0]      age;
+  reg [   CORE_W-1:0] oldest;
+  reg [     TS_W-1:0] oldest_age;
+  reg [     TS_W-1:0] age;
   reg                 any_live;
 
   always @(*) begin
@@ -108,7 +108,7 @@ module conflict_arb_formal #(
     if (enable && access_write) conflict = conflict | readers | writer | ovf_active;
     if (enable && access_read) conflict = conflict | writer;
     if (enable && access_read && dma) conflict = conflict | ((readers | ovf_active) & e_owner);
-    conflict = conflict & others;
+    conflict   = conflict & others;
 
     oldest     = {CORE_W{1'b0}};
     oldest_age = {TS_W{1'b1}};
@@ -148,8 +148,11 @@ module conflict_arb_formal #(
 
     // oldest live transaction never loses to another transaction
     if (contest && any_live) begin
-      if (oldest == d2_src_reg) assert (!requester_loses);
-      else assert (!holder_aborts[oldest]);
+      if (oldest == d2_src_reg) begin
+        assert (!requester_loses);
+      end else begin
+        assert (!holder_aborts[oldest]);
+      end
     end
   end
 

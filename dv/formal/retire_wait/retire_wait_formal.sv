@@ -114,13 +114,13 @@ module retire_wait_formal #(
   // Every cycle counts for an entry that takes no ack-table entry, because
   // one of the two arbiters grants in every cycle with a request. An entry
   // that takes one counts only cycles in which the ack table has room.
-  (* anyconst *) reg [TRK_W-1:0] watched;
+  (* anyconst *)reg  [   TRK_W-1:0] watched;
 
   wire [TRACKERS-1:0] watched_bit = {{(TRACKERS - 1) {1'b0}}, 1'b1} << watched;
   wire                asking = |(watched_bit & ent_req_ret & ~ret_grant_vec);
   wire                needs_room = |(watched_bit & ent_to_ack);
-  reg [WAIT_W-1:0] plain_wait;
-  reg [WAIT_W-1:0] room_wait;
+  reg  [  WAIT_W-1:0] plain_wait;
+  reg  [  WAIT_W-1:0] room_wait;
 
   always @(posedge clk) begin
     if (!rst_n || !asking) begin

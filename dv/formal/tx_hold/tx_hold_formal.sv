@@ -7,23 +7,23 @@ module tx_hold_formal #(
     parameter SETS       = 2,
     parameter HOLD_BOUND = 58
 ) (
-    input wire                                       clk,
-    input wire                                       rst_n,
+    input wire                  clk,
+    input wire                  rst_n,
     // the core's requests and the slice's aborts of it
-    input wire                                       req_valid,
-    input wire                                       req_begin,
-    input wire                                       req_commit,
-    input wire [                   `BHN_TAG_W-1:0] req_tag,
-    input wire [                    `BHN_TS_W-1:0] req_ts,
-    input wire                                       abr_valid,
-    input wire [                              1:0] abr_epoch,
-    input wire                                       abort_pending,
-    input wire                                       ans_take,
+    input wire                  req_valid,
+    input wire                  req_begin,
+    input wire                  req_commit,
+    input wire [`BHN_TAG_W-1:0] req_tag,
+    input wire [ `BHN_TS_W-1:0] req_ts,
+    input wire                  abr_valid,
+    input wire [           1:0] abr_epoch,
+    input wire                  abort_pending,
+    input wire                  ans_take,
     // the rest of the slice
-    input wire                                       other_held,
-    input wire [                              5:0] scrub_period,
-    input wire [                         SETS-1:0] spec_set_map,
-    input wire                                       scr_ready
+    input wire                  other_held,
+    input wire [           5:0] scrub_period,
+    input wire [      SETS-1:0] spec_set_map,
+    input wire                  scr_ready
 );
 
   // HOLD_BOUND is the bound of the Microarchitecture, section 11.6, at two
