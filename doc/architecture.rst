@@ -899,12 +899,12 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
-average near 77, and the whole run took 3 min 6 s.
+average near 60, and the whole run took 2 min 37 s.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
 ================= ================================================ ============== =========== ========
-conflict_arb      Every conflict between the requester and a live  unbounded,     A1 to A4    185 s
+conflict_arb      Every conflict between the requester and a live  unbounded,     A1 to A4    157 s
                   holder aborts one of them, and a holder is       k-induction,
                   aborted only on a conflict. Non-transactional    depth 3
                   and DMA requesters always win, and so does a
@@ -914,16 +914,16 @@ conflict_arb      Every conflict between the requester and a live  unbounded,   
                   older-wins the oldest live transaction never
                   loses to another transaction, including across
                   the timestamp wrap.
-abort_cause       The D2 decision raises aborts only with cause    unbounded,     none        5 s
+abort_cause       The D2 decision raises aborts only with cause    unbounded,     none        4 s
                   CONFLICT, CAPACITY, ATOMIC or DMA, the four that k-induction,
                   the abort engine encodes.                        depth 1
-retire_wait       A retiring entry without an ack-table entry is   unbounded,     A5          3 s
+retire_wait       A retiring entry without an ack-table entry is   unbounded,     A5          2 s
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          82 s
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          57 s
                   PLACES - 1 takes of other places (section 4.1).  pdr
-tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    53 s
+tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
 ================= ================================================ ============== =========== ========
