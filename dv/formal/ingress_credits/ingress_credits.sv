@@ -23,7 +23,7 @@ module ingress_credits_props #(
     input wire [REQ_CNT_W-1:0] req_owed,
     input wire                 rsp_buffered,
     input wire [RSP_CNT_W-1:0] rsp_owed,
-    input wire                 dat_buffered,
+    input wire [DAT_CNT_W-1:0] dat_buffer_count,
     input wire [DAT_CNT_W-1:0] dat_owed
 );
 
@@ -72,7 +72,7 @@ module ingress_credits_props #(
   // ==========================================================================
   wire [HELD_W-1:0] req_total = req_held + req_buffer_count + req_owed + s_req_credit;
   wire [HELD_W-1:0] rsp_total = rsp_held + rsp_buffered + rsp_owed + s_rsp_credit;
-  wire [HELD_W-1:0] dat_total = dat_held + dat_buffered + dat_owed + s_dat_credit;
+  wire [HELD_W-1:0] dat_total = dat_held + dat_buffer_count + dat_owed + s_dat_credit;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -107,6 +107,6 @@ bind bhn_ingress ingress_credits_props #(
     .req_owed        (req_owed_reg),
     .rsp_buffered    (rsp_valid_reg),
     .rsp_owed        (rsp_owed_reg),
-    .dat_buffered    (dat_valid_reg),
+    .dat_buffer_count(dat_buffer_count),
     .dat_owed        (dat_owed_reg)
 );
