@@ -1431,7 +1431,7 @@ class bhn_core;
                  "core %0d: atomic %h CompData ERR carries data %h", id, r.addr, r.data[63:0]));
       sb.atomics_err++;
     end else begin
-      if (!sb.no_check.exists(r.line) && (r.data[63:0] !== r.exp_old))
+      if (!sb.no_check.exists(r.line) && !sb.atomic_old_ok(r, r.data[63:0]))
         sb.error($sformatf(
                  "core %0d: atomic op %0d %h returned old value %h, expected %h",
                  id,

@@ -61,12 +61,15 @@ class bhn_dma_txn;
   logic       [255:0] rdata     [$];
   logic       [  1:0] rresp     [$];
 
-  // reference model view at the request, and at the end in the slice
-  int                 hist_from;
-  bit                 taken;
-  bit                 ended;
-  bit                 end_err;
-  line_data_t         end_line;
+  // place among the DMA writes of the line: the write's own number, or the
+  // writes a read follows (n_hi above n_lo when a write of the line became
+  // ready in the read's address cycle)
+  int                 wr_num         = -1;
+  int                 n_lo;
+  int                 n_hi;
+  longint             t_first_r      = -1;
+
+  // reference model view at the request
   bhn_tx_rec          holders   [$];
   bhn_tx_iv           iv;
 
@@ -154,6 +157,7 @@ class bhn_dma;
   int                 mem_err_seen;
   int                 excl_seen;
   int                 applied_seen;
+  int                 reads_checked;
   int                 open_most;
   dma_loser_t         losers        [$];
 
@@ -195,8 +199,7 @@ class bhn_dma;
     w_q.delete();
     rd_out.delete();
     wr_out.delete();
-    pend.delete();
-    slot.delete();
+    addressed.delete();
     foreach (all[i]) if (!all[i].done && (all[i].iv != null)) all[i].iv.t1 = now;
     all.delete();
     open           = 0;
@@ -351,16 +354,6 @@ class bhn_dma;
     return m;
   endfunction
 
-  // Values a line held from the request of t onwards
-  function void versions(bhn_dma_txn t, ref line_data_t q[$]);
-    q.delete();
-    if (t.hist_from < 0) q.push_back(init_pattern(t.line));
-    if (sb.history.exists(t.line))
-      for (int i = (t.hist_from < 0) ? 0 : t.hist_from; i < sb.history[t.line].size(); i++)
-      q.push_back(sb.history[t.line][i]);
-    if (q.size() == 0) q.push_back(sb.gold(t.line));
-  endfunction
-
   // ==========================================================================
   // Request and response
   // ==========================================================================
@@ -368,12 +361,21 @@ class bhn_dma;
     t.requested = 1'b1;
     t.t_req     = now;
     sb.trace(t.line, $sformatf("%s requested", t.text()));
-    t.hist_from = sb.history.exists(t.line) ? sb.history[t.line].size() - 1 : -1;
     if (t.bad()) return;
     t.mem_err = mem.rd_err.exists(t.line) && (!t.write || (t.wmask != '1));
     if (t.lock && t.write) return;
-    pend.push_back(t);
     t.iv = sb.tx.open_iv(-1, t.line, 1'b0, t.write, null);
+
+    // order among the DMA writes of the line
+    if (!t.write) begin
+      bhn_world q[$];
+      sb.worlds_of(t.line, q);
+      t.n_lo = sb.dma_count(t.line);
+      t.n_hi = t.n_lo;
+      addressed.push_back(t);
+    end else if (!t.mem_err && !sb.no_check.exists(t.line)) begin
+      t.wr_num = sb.dma_write_ready(t.line, t.wline, t.wmask);
+    end
 
     // live holders the access conflicts with
     foreach (sb.tx.set_write[c]) begin
@@ -420,17 +422,15 @@ class bhn_dma;
     if (t.mem_err && (t.resp != `BHN_AXI_SLVERR))
       sb.error($sformatf("%s: its memory read failed, answered %0d", t.text(), t.resp));
 
-    // the slice ends a served transaction before its response
-    drop_pending(t);
-    if (!t.bad() && !t.lock && !t.ended) begin
-      sb.error($sformatf("%s answered before the slice ended it", t.text()));
+    // a write has taken effect by its B
+    if (t.write) begin
+      if ((t.wr_num < 0) || (t.resp != `BHN_AXI_OKAY)) return;
+      if (!sb.dma_write_done(t.line, t.wr_num))
+        sb.error($sformatf("%s: no line value of the model holds it at its B", t.text()));
+      t.applied = 1'b1;
+      applied_seen++;
       return;
     end
-    if (t.ended && (t.end_err != t.mem_err))
-      sb.error($sformatf(
-               "%s: memory read error %0d at its end, expected %0d", t.text(), t.end_err, t.mem_err
-               ));
-    if (t.write) return;
 
     // read data: zero for an error, one version of the line otherwise
     if (t.bad() || (t.mem_err && (t.resp == `BHN_AXI_SLVERR))) begin
@@ -439,105 +439,29 @@ class bhn_dma;
       return;
     end
     if (t.mem_err || sb.no_check.exists(t.line)) return;
-
-    // the line the slice held at the end, exactly
-    if (t.ended) begin
-      foreach (t.rdata[k])
-      if (t.rdata[k] !== t.end_line[(t.beat_addr(k)/32)*256+:256])
-        sb.error($sformatf(
-                 "%s: beat %0d reads %h.., the line held %h.. when the slice ended it",
-                 t.text(),
-                 k,
-                 t.rdata[k][63:0],
-                 t.end_line[(t.beat_addr(
-                     k
-                 )/32)*256+:64]
-                 ));
-      return;
-    end
     begin
-      line_data_t q   [$];
-      bit         hit;
-      versions(t, q);
-      hit = 1'b0;
-      foreach (q[v]) begin
-        bit same;
-        same = 1'b1;
-        foreach (t.rdata[k]) if (t.rdata[k] !== q[v][(t.beat_addr(k)/32)*256+:256]) same = 1'b0;
-        if (same) hit = 1'b1;
-      end
-      if (!hit)
+      int halves[$];
+      foreach (t.rdata[k]) halves.push_back(t.beat_addr(k) / 32);
+      reads_checked++;
+      if (!sb.dma_read_ok(t.line, t.n_lo, t.n_hi, t.t_req, t.t_first_r, t.rdata, halves))
         sb.error($sformatf(
-                 "%s: data %h.. is no value the line held from the request (newest %h..)",
+                 "%s: data %h.. is no value the line held between AR (cycle %0d) and R (cycle %0d) after %0d DMA writes (golden now %h..)",
                  t.text(),
                  t.rdata[0][63:0],
-                 q[q.size()-1][(t.beat_addr(
+                 t.t_req,
+                 t.t_first_r,
+                 t.n_lo,
+                 sb.gold(
+                     t.line
+                 )[(t.beat_addr(
                      0
                  )/32)*256+:64]
                  ));
     end
   endfunction
 
-  // ==========================================================================
-  // Requests taken and ended by the slice
-  // ==========================================================================
-  // The tracker takes DMA requests in the order they became ready, and a
-  // request carries AxADDR, so the oldest waiting one of that address is
-  // the one taken.
-  bhn_dma_txn pend[$];
-  bhn_dma_txn slot[int];
-
-  function void drop_pending(bhn_dma_txn t);
-    foreach (pend[i]) begin
-      if (pend[i] == t) begin
-        pend.delete(i);
-        return;
-      end
-    end
-  endfunction
-
-  function void taken(int entry, logic [47:0] a, bit write);
-    foreach (pend[i]) begin
-      if (pend[i].taken || (pend[i].addr != a) || (pend[i].write != write)) continue;
-      pend[i].taken = 1'b1;
-      slot[entry]   = pend[i];
-      sb.trace(pend[i].line, $sformatf("DMA %0d taken as entry %0d", pend[i].num, entry));
-      return;
-    end
-    sb.error($sformatf("slice took a DMA %s of %h that is not waiting", write ? "write" : "read", a
-             ));
-  endfunction
-
-  // From the lookup of a DMA access until it ends no core can hold or change
-  // its line, so a write merges into the golden line of now and a read
-  // returns it. A speculative writer that lost is left out, because it
-  // drops the line only when its Abort arrives.
-  function void ended(int entry, bit err);
-    bhn_dma_txn t;
-    if (!slot.exists(entry)) begin
-      sb.error($sformatf("slice ended DMA entry %0d, which holds no request", entry));
-      return;
-    end
-    t = slot[entry];
-    slot.delete(entry);
-    t.ended   = 1'b1;
-    t.end_err = err;
-    if (sb.valid_mask.exists(t.line)) begin
-      for (int c = 0; c < cfg.num_cores; c++) begin
-        if (sb.tx.spec_owned(c, t.line)) continue;
-        if (t.write ? sb.valid_mask[t.line][c] : sb.own_mask[t.line][c])
-          sb.error($sformatf("%s ended while core %0d still holds the line", t.text(), c));
-      end
-    end
-    t.end_line = sb.gold(t.line);
-    if (!t.write || err || sb.no_check.exists(t.line)) return;
-    t.end_line = merge(t.end_line, t);
-    sb.note_version(t.line, t.end_line);
-    sb.set_golden(t.line, t.end_line);
-    t.applied = 1'b1;
-    applied_seen++;
-    sb.trace(t.line, $sformatf("DMA %0d merged %h..", t.num, t.end_line[63:0]));
-  endfunction
+  // Reads whose address was taken in this cycle
+  bhn_dma_txn addressed[$];
 
   // ==========================================================================
   // Per-cycle work, with the slave outputs sampled at this edge
@@ -588,6 +512,11 @@ class bhn_dma;
       last_move = now;
     end
 
+    // a write of the line that became ready in a read's address cycle may
+    // go either side of it
+    foreach (addressed[i]) addressed[i].n_hi = sb.dma_count(addressed[i].line);
+    addressed.delete();
+
     // responses
     if (rvalid && o_rready) take_r(rid, rdata, rresp, rlast);
     if (bvalid && o_bready) take_b(bid, bresp);
@@ -606,6 +535,10 @@ class bhn_dma;
       foreach (q[k]) q[k].contended = 1'b1;
     end
     if (open > 0) sb.dma_until = now + DMA_ABORT_SLACK;
+    sb.held_floor = now;
+    foreach (all[i])
+    if (!all[i].write && all[i].addr_done && !all[i].done && (all[i].t_req < sb.held_floor))
+      sb.held_floor = all[i].t_req;
     prune();
 
     // next values, held until taken
@@ -665,6 +598,7 @@ class bhn_dma;
     end
     x = rd_out[int'(rid)][0];
     k = x.rdata.size();
+    if (k == 0) x.t_first_r = now;
     x.rdata.push_back(rdata);
     x.rresp.push_back(rresp);
     if (k == 0) x.resp = rresp;
@@ -698,6 +632,12 @@ class bhn_dma;
   // End of test
   // ==========================================================================
   function void final_checks();
+    sb.note($sformatf(
+            "DMA reads checked %0d, writes taken at B %0d, most candidate values of one line %0d",
+            reads_checked,
+            applied_seen,
+            sb.worlds_most
+            ));
     foreach (losers[i]) begin
       dma_loser_t x;
       x = losers[i];

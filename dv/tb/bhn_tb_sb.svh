@@ -48,6 +48,7 @@ class bhn_req;
   bit                dbid_seen;
   bit                exp_err;
   logic       [63:0] exp_old;
+  int                uid;
   line_data_t        exp_base;
   line_data_t        exp_line;
 
@@ -62,6 +63,48 @@ class bhn_req;
   int                n_fwd_shared;
   int                n_fwd_unique;
 endclass
+
+// ============================================================================
+// One candidate value of a line
+// ============================================================================
+// A DMA write takes effect at some instant between its last W beat and its B
+// response, so a line can hold one of several values. Each candidate carries
+// the number of DMA writes of the line it has taken, and the old word each
+// atomic in flight read from it.
+class bhn_world;
+  line_data_t        val;
+  int                applied;
+  logic       [63:0] olds   [int];
+
+  function bhn_world copy();
+    bhn_world w;
+    w         = new;
+    w.val     = val;
+    w.applied = applied;
+    foreach (olds[k]) w.olds[k] = olds[k];
+    return w;
+  endfunction
+
+  function bit same(bhn_world w);
+    if ((w.val !== val) || (w.applied != applied) || (w.olds.size() != olds.size())) return 1'b0;
+    foreach (olds[k]) if (!w.olds.exists(k) || (w.olds[k] !== olds[k])) return 1'b0;
+    return 1'b1;
+  endfunction
+endclass
+
+// Interval in which a candidate value was held, open while t_to is negative
+typedef struct {
+  line_data_t val;
+  int         applied;
+  longint     t_from;
+  longint     t_to;
+} line_rec_t;
+
+// DMA write as it merges into a line
+typedef struct {
+  line_data_t data;
+  logic [63:0] mask;
+} dma_merge_t;
 
 // ============================================================================
 // Reference model and scoreboard
@@ -182,21 +225,54 @@ class bhn_sb;
 
   function line_data_t store(int core, line_t l);
     line_data_t d;
-    d         = rng.line_data();
-    golden[l] = d;
-    history[l].push_back(d);
+    d = rng.line_data();
+    replace(l, d);
     stores++;
     trace(l, $sformatf("core %0d stores %h..", core, d[63:0]));
     return d;
   endfunction
 
-  // Data committed by a transaction, or a DMA write seen on its way to memory
+  // Data committed by a transaction. Atomics not yet written to memory were
+  // served after the commit, so they are taken again on the committed line.
   function void commit_store(int core, line_t l, line_data_t d);
-    golden[l] = d;
-    history[l].push_back(d);
+    bhn_world q    [$];
+    bhn_world n    [$];
+    bhn_req   later[$];
     stores++;
     trace(l, $sformatf("core %0d commits %h..", core, d[63:0]));
-    atomic_rebase(l);
+    note_version(l, d);
+    if (atom_unwritten.exists(l)) later = atom_unwritten[l];
+
+    // a line that looks like the first atomic's own line was written by it
+    if ((later.size() > 0) && (d === later[0].exp_line)) begin
+      void'(atom_unwritten[l].pop_front());
+      later.delete();
+    end
+
+    worlds_of(l, q);
+    foreach (q[i]) begin
+      bhn_world   w;
+      line_data_t base;
+      w    = q[i].copy();
+      base = d;
+      foreach (later[k]) begin
+        int         word;
+        logic [63:0] old;
+        word = int'(later[k].addr[5:3]);
+        old  = word_of(base, word);
+        w.olds[later[k].uid] = old;
+        base = with_word(base, word, atomic_value(later[k].aop, old, later[k].operand, later[k].swap));
+        note_version(l, base);
+        if (i == 0) begin
+          later[k].exp_old  = old;
+          later[k].exp_line = base;
+          trace(l, $sformatf("core %0d atomic taken again: old %h", later[k].core, old));
+        end
+      end
+      w.val = base;
+      n.push_back(w);
+    end
+    set_worlds(l, n);
   endfunction
 
   // Every value a line has held since the last reset, so a memory write of
@@ -217,17 +293,28 @@ class bhn_sb;
       q = history[l];
       foreach (q[i]) if (q[i] === d) return;
     end
+    if (dma_reachable(l, d)) begin
+      note_version(l, d);
+      return;
+    end
     error($sformatf("memory write of line %h carries data %h.. that no core committed", l, d[63:0]
           ));
   endfunction
 
   function void check_value(int core, line_t l, line_data_t d, string what);
-    line_data_t g;
     if (no_check.exists(l)) return;
-    g = gold(l);
-    if (d !== g)
+    if (!observe(l, d))
       error($sformatf(
-            "core %0d %s line %h: data %h.. expected %h..", core, what, l, d[63:0], g[63:0]));
+            "core %0d %s line %h: data %h.. expected %h.. (%0d candidates)",
+            core,
+            what,
+            l,
+            d[63:0],
+            gold(
+                l
+            ) [63:0],
+            worlds[l].size()
+            ));
   endfunction
 
   // Memory image becomes the golden image after a reset of the whole system
@@ -235,11 +322,218 @@ class bhn_sb;
     golden.delete();
     history.delete();
     imaged.delete();
+    worlds.delete();
+    held.delete();
+    dma_w.delete();
     foreach (image[l]) begin
       golden[l] = image[l];
       imaged[l] = 1'b1;
       history[l].push_back(image[l]);
     end
+  endfunction
+
+  // ==========================================================================
+  // Candidate values
+  // ==========================================================================
+  // A line joins on first use with one candidate, its golden value. Each
+  // observation of the line keeps the candidates that agree with it, and the
+  // golden value is the first candidate left.
+  localparam int MAX_WORLDS = 64;
+
+  bhn_world   worlds    [line_t] [$];
+  line_rec_t  held      [line_t] [$];
+  dma_merge_t dma_w     [line_t] [$];
+  int         next_uid                  = 1;
+  int         worlds_most               = 1;
+
+  // Closed intervals that end before this cycle are dropped. The DMA model
+  // keeps it at the address handshake of its oldest open read.
+  longint     held_floor                = -1;
+
+  function int dma_count(line_t l);
+    return dma_w.exists(l) ? dma_w[l].size() : 0;
+  endfunction
+
+  function line_data_t dma_apply(line_t l, line_data_t v, int k);
+    return merge_bytes(v, dma_w[l][k].data, dma_w[l][k].mask);
+  endfunction
+
+  function void worlds_of(line_t l, ref bhn_world q[$]);
+    if (!worlds.exists(l)) begin
+      bhn_world  w;
+      line_rec_t r;
+      w         = new;
+      w.val     = gold(l);
+      w.applied = dma_count(l);
+      worlds[l].push_back(w);
+      r.val     = w.val;
+      r.applied = w.applied;
+      r.t_from  = -1;
+      r.t_to    = -1;
+      held[l].push_back(r);
+    end
+    q = worlds[l];
+  endfunction
+
+  // Each candidate may also have taken the DMA writes it has not taken yet,
+  // in the order they became ready
+  function void expand(line_t l, ref bhn_world q[$]);
+    bhn_world x[$];
+    foreach (q[i]) begin
+      bhn_world w;
+      w = q[i];
+      x.push_back(w);
+      for (int k = w.applied; k < dma_count(l); k++) begin
+        w         = w.copy();
+        w.val     = dma_apply(l, w.val, k);
+        w.applied = k + 1;
+        x.push_back(w);
+      end
+    end
+    q = x;
+  endfunction
+
+  function void set_worlds(line_t l, bhn_world q[$]);
+    bhn_world  u[$];
+    line_rec_t h[$];
+    foreach (q[i]) begin
+      bit dup;
+      dup = 1'b0;
+      foreach (u[j]) if (u[j].same(q[i])) dup = 1'b1;
+      if (!dup) u.push_back(q[i]);
+    end
+    if (u.size() > MAX_WORLDS) begin
+      error($sformatf(
+            "line %h: %0d candidate values, the reference model keeps %0d", l, u.size(), MAX_WORLDS
+            ));
+      while (u.size() > MAX_WORLDS) void'(u.pop_back());
+    end
+    worlds[l] = u;
+    golden[l] = u[0].val;
+    if (u.size() > worlds_most) worlds_most = u.size();
+
+    // close the intervals of values no candidate holds, open the new ones
+    if (held.exists(l)) h = held[l];
+    foreach (h[i]) begin
+      bit kept;
+      if (h[i].t_to >= 0) continue;
+      kept = 1'b0;
+      foreach (u[j]) if ((u[j].val === h[i].val) && (u[j].applied == h[i].applied)) kept = 1'b1;
+      if (!kept) h[i].t_to = now;
+    end
+    foreach (u[j]) begin
+      bit        found;
+      line_rec_t r;
+      found = 1'b0;
+      foreach (h[i])
+      if ((h[i].t_to < 0) && (u[j].val === h[i].val) && (u[j].applied == h[i].applied))
+        found = 1'b1;
+      if (found) continue;
+      r.val     = u[j].val;
+      r.applied = u[j].applied;
+      r.t_from  = now;
+      r.t_to    = -1;
+      h.push_back(r);
+      note_version(l, r.val);
+    end
+    while ((h.size() > 0) && (h[0].t_to >= 0) && (h[0].t_to < held_floor)) void'(h.pop_front());
+    held[l] = h;
+  endfunction
+
+  // Keep the candidates that hold d
+  function bit observe(line_t l, line_data_t d);
+    bhn_world q   [$];
+    bhn_world keep[$];
+    int       n;
+    worlds_of(l, q);
+    n = q.size();
+    expand(l, q);
+    foreach (q[i]) if (q[i].val === d) keep.push_back(q[i]);
+    if (keep.size() == 0) return 1'b0;
+    if ((keep.size() != n) || (q.size() != n)) set_worlds(l, keep);
+    return 1'b1;
+  endfunction
+
+  // A store replaces the whole line in every candidate
+  function void replace(line_t l, line_data_t d);
+    bhn_world q[$];
+    bhn_world n[$];
+    worlds_of(l, q);
+    foreach (q[i]) begin
+      bhn_world w;
+      w     = q[i].copy();
+      w.val = d;
+      n.push_back(w);
+    end
+    set_worlds(l, n);
+  endfunction
+
+  // ==========================================================================
+  // DMA writes
+  // ==========================================================================
+  // A DMA write becomes ready at its last W beat and takes effect before its
+  // B response. Writes of one line take effect in the order they became
+  // ready. The number returned orders the write among them.
+  function int dma_write_ready(line_t l, line_data_t d, logic [63:0] mask);
+    bhn_world   q[$];
+    dma_merge_t m;
+    worlds_of(l, q);
+    m.data = d;
+    m.mask = mask;
+    dma_w[l].push_back(m);
+    return dma_w[l].size() - 1;
+  endfunction
+
+  // At B the write has taken effect in every candidate
+  function bit dma_write_done(line_t l, int k);
+    bhn_world q   [$];
+    bhn_world keep[$];
+    worlds_of(l, q);
+    expand(l, q);
+    foreach (q[i]) if (q[i].applied > k) keep.push_back(q[i]);
+    if (keep.size() == 0) return 1'b0;
+    set_worlds(l, keep);
+    return 1'b1;
+  endfunction
+
+  // A DMA write reaches memory before its B, so a candidate with pending
+  // writes taken is a value memory may receive
+  function bit dma_reachable(line_t l, line_data_t d);
+    line_rec_t h[$];
+    if (!held.exists(l)) return 1'b0;
+    h = held[l];
+    foreach (h[i]) begin
+      line_data_t v;
+      v = h[i].val;
+      for (int k = h[i].applied; k < dma_count(l); k++) begin
+        v = dma_apply(l, v, k);
+        if (v === d) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A DMA read ordered after the first n writes of its line: one line value
+  // held at some instant from t_from to t_to, with exactly those writes taken
+  function bit dma_read_ok(line_t l, int n_lo, int n_hi, longint t_from, longint t_to,
+                           ref logic [255:0] beats[$], input int halves[$]);
+    line_rec_t h[$];
+    if (!held.exists(l)) return 1'b0;
+    h = held[l];
+    foreach (h[i]) begin
+      if ((h[i].t_from > t_to) || ((h[i].t_to >= 0) && (h[i].t_to < t_from))) continue;
+      for (int n = n_lo; n <= n_hi; n++) begin
+        line_data_t v;
+        bit         same;
+        if (h[i].applied > n) continue;
+        v = h[i].val;
+        for (int k = h[i].applied; k < n; k++) v = dma_apply(l, v, k);
+        same = 1'b1;
+        foreach (beats[b]) if (beats[b] !== v[halves[b]*256+:256]) same = 1'b0;
+        if (same) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ==========================================================================
@@ -576,10 +870,6 @@ class bhn_sb;
     history[l].push_back(d);
   endfunction
 
-  function void set_golden(line_t l, line_data_t d);
-    golden[l] = d;
-  endfunction
-
   function logic [63:0] atomic_value(logic [2:0] aop, logic [63:0] old, logic [63:0] operand,
                                      logic [63:0] swap);
     case (aop)
@@ -603,60 +893,73 @@ class bhn_sb;
   // A later atomic of the line gets its CompDBID only after this one has
   // taken its operand, even while this CompData still waits for a DAT credit.
   function void atomic_ready(bhn_req r, bit read_err);
-    int w;
-    w          = int'(r.addr[5:3]);
-    r.exp_err  = read_err;
+    int       w;
+    bhn_world q[$];
+    bhn_world n[$];
+    w         = int'(r.addr[5:3]);
+    r.uid     = next_uid++;
+    r.exp_err = read_err;
     r.exp_base = gold(r.line);
     r.exp_old  = word_of(r.exp_base, w);
     r.exp_line = with_word(r.exp_base, w, atomic_value(r.aop, r.exp_old, r.operand, r.swap));
     if (!read_err && !no_check.exists(r.line)) begin
-      note_version(r.line, r.exp_line);
-      set_golden(r.line, r.exp_line);
+      worlds_of(r.line, q);
+      expand(r.line, q);
+      foreach (q[i]) begin
+        bhn_world   x;
+        logic [63:0] old;
+        x          = q[i].copy();
+        old        = word_of(x.val, w);
+        x.olds[r.uid] = old;
+        x.val      = with_word(x.val, w, atomic_value(r.aop, old, r.operand, r.swap));
+        n.push_back(x);
+      end
+      set_worlds(r.line, n);
+      r.exp_old  = worlds[r.line][0].olds[r.uid];
+      r.exp_line = worlds[r.line][0].val;
       atom_unwritten[r.line].push_back(r);
     end
     trace(r.line, $sformatf(
-          "core %0d atomic op %0d word %0d: old %h new %h",
+          "core %0d atomic op %0d word %0d: old %h new %h (%0d candidates)",
           r.core,
           r.aop,
           w,
           r.exp_old,
           word_of(
               r.exp_line, w
-          )
+          ),
+          n.size()
           ));
   endfunction
 
-  // A DMA write enters the golden image when memory receives it, which can be
-  // after the CompDBID of an atomic served behind it. Memory receives the
-  // writes of one line in order, so a commit that finds atomics not yet
-  // written went before them, and they are taken again on its line.
-  bhn_req atom_unwritten[line_t][$];
-
-  function void atomic_rebase(line_t l);
-    line_data_t base;
-    bhn_req     q    [$];
-    if (!atom_unwritten.exists(l) || (atom_unwritten[l].size() == 0)) return;
-
-    // a DMA write that changes no byte looks like the atomic's own line
-    if (golden[l] === atom_unwritten[l][0].exp_line) begin
-      void'(atom_unwritten[l].pop_front());
-      return;
-    end
-    q    = atom_unwritten[l];
-    base = golden[l];
+  // The old word returned by an atomic keeps the candidates that gave it
+  function bit atomic_old_ok(bhn_req r, logic [63:0] seen);
+    bhn_world q   [$];
+    bhn_world keep[$];
+    bit       known;
+    if (!worlds.exists(r.line)) return seen === r.exp_old;
+    q     = worlds[r.line];
+    known = 1'b0;
     foreach (q[i]) begin
-      int w;
-      w = int'(q[i].addr[5:3]);
-      q[i].exp_base = base;
-      q[i].exp_old = word_of(base, w);
-      q[i].exp_line =
-          with_word(base, w, atomic_value(q[i].aop, q[i].exp_old, q[i].operand, q[i].swap));
-      note_version(l, q[i].exp_line);
-      base = q[i].exp_line;
-      trace(l, $sformatf("core %0d atomic taken again: old %h", q[i].core, q[i].exp_old));
+      bhn_world x;
+      if (!q[i].olds.exists(r.uid)) begin
+        keep.push_back(q[i]);
+        continue;
+      end
+      known = 1'b1;
+      if (q[i].olds[r.uid] !== seen) continue;
+      x = q[i].copy();
+      x.olds.delete(r.uid);
+      keep.push_back(x);
     end
-    golden[l] = base;
+    if (!known) return seen === r.exp_old;
+    if (keep.size() == 0) return 1'b0;
+    set_worlds(r.line, keep);
+    return 1'b1;
   endfunction
+
+  // Atomics whose new line memory has not received yet
+  bhn_req atom_unwritten[line_t][$];
 
   // Atomics of one line are served in the order REQ took them. A request
   // answered RetryAck was not taken and joins again when it is resent.

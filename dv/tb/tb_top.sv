@@ -337,12 +337,6 @@ module tb;
         env.dma.tick(cycle, s_axi_arready, s_axi_awready, s_axi_wready, s_axi_rvalid, s_axi_rid,
                      s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_bvalid, s_axi_bid, s_axi_bresp);
 
-        // DMA requests taken and ended inside the slice, which fix the order
-        // of a DMA access among the core requests of its line
-        if (dut.dma_req_valid && dut.dma_req_ready)
-          env.dma.taken(int'(dut.dma_req_entry), dut.dma_req_addr, dut.dma_req_write);
-        if (dut.dma_end_valid) env.dma.ended(int'(dut.dma_end_entry), dut.dma_end_err);
-
         s_req_valid   <= env.mesh.o_req_valid;
         s_req_flit    <= env.mesh.o_req_flit;
         s_rsp_valid   <= env.mesh.o_rsp_valid;

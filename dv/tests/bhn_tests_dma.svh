@@ -264,7 +264,6 @@ task automatic t_dma_read_dirty();
     dma_wait(t);
     if (t.resp != `BHN_AXI_OKAY) env.sb.error($sformatf("%s answered %0d", t.text(), t.resp));
     wait_idle();
-    if (!t.ended) env.sb.error($sformatf("%s was never ended by the slice", t.text()));
   end
   dma_finish();
 endtask
