@@ -769,6 +769,7 @@ module tb;
   `include "bhn_tests_txd.svh"
   `include "bhn_tests_dma.svh"
   `include "bhn_tests_atomic.svh"
+  `include "bhn_tests_lineop.svh"
 
   // ==========================================================================
   // Test selection and result
