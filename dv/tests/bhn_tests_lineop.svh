@@ -33,6 +33,27 @@ task automatic lineop_tx_begin_times(int core, ref longint lat[$]);
   end
 endtask
 
+// Eviction snoops of a line sent from t0 to t1
+function automatic int lineop_evictions(line_t l, longint t0, longint t1);
+  int n;
+  n = 0;
+  foreach (txd_snp_out[i])
+  if ((txd_snp_out[i].op != int'(`BHN_SNP_ABORT)) && (txd_snp_out[i].tag >= 128) &&
+      (txd_snp_out[i].addr[47:6] == l) && (txd_snp_out[i].t >= t0) && (txd_snp_out[i].t <= t1))
+    n++;
+  return n;
+endfunction
+
+// Cycle of the last REQ of a core with this tag before t, -1 when none
+function automatic longint lineop_req_before(int core, int tag, longint t);
+  longint found;
+  found = -1;
+  foreach (txd_req_in[i])
+  if ((txd_req_in[i].node == core) && (txd_req_in[i].tag == tag) && (txd_req_in[i].t < t))
+    found = txd_req_in[i].t;
+  return found;
+endfunction
+
 // ============================================================================
 // TxBegin held for the scrubber
 // ============================================================================
@@ -140,11 +161,109 @@ task automatic t_scrub_hold();
 endtask
 
 // ============================================================================
+// Victim of a waiting far atomic or DMA access
+// ============================================================================
+// Line a sits in a full set with one dirty holder, and every other way has
+// two holders, so a miss in the set picks a as its victim. New lines of the
+// set are then read while an atomic or DMA access of a arrives, at a range
+// of offsets, so the eviction of a falls before, during and after the wait
+// of the access. In the busy rounds a ReadUnique with a slow snoop answer
+// holds a first. Values are checked by the reference model, and a core reads
+// a at the end of each round.
+task automatic t_lineop_evict();
+  int ways;
+  int raced;
+  int rounds;
+  atomic_start();
+  dma_knobs(0);
+  txd_clear();
+  ways   = WAYS;
+  raced  = 0;
+  rounds = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int offset = -6; offset <= 18; offset += 3) begin
+        int         set;
+        int         tag0;
+        line_t      a;
+        bhn_dma_txn t;
+        set  = (600 + 7 * rounds) % SETS;
+        tag0 = 40 + 40 * rounds;
+        a    = ln(set, tag0);
+
+        // a dirty in core 1, the other ways shared by cores 2 and 3
+        op(1, OP_STORE, a);
+        for (int w = 1; w < ways; w++) begin
+          op(2, OP_LOAD, ln(set, tag0 + w));
+          op(3, OP_LOAD, ln(set, tag0 + w));
+        end
+        wait_idle();
+        txd_clear();
+
+        // a busy line: core 2 takes a while its snoop to core 1 is slow
+        if (busy == 1) begin
+          cfg.snp_delay = 40;
+          op(2, OP_STORE, a);
+          wait_cycles(12);
+        end
+
+        // misses that need victims, and the access of a at an offset
+        if (offset < 0) wait_cycles(-offset);
+        for (int w = 0; w < ways; w++) begin
+          int reader;
+          reader = (NUM_CORES > 4) ? 4 + w % (NUM_CORES - 4) : 3;
+          op(reader, OP_LOAD, ln(set, tag0 + ways + w));
+        end
+        if (offset > 0) wait_cycles(offset);
+        t = null;
+        case (kind)
+          0:       atomic(0, AOP_ADD, a, offset & 7);
+          1:       t = env.dma.read(1, dma_at(a));
+          default: t = env.dma.write(1, dma_at(a, 8), 1, 4, DMA_INCR, 1'b0, STRB_RANDOM);
+        endcase
+        if (t != null) dma_wait(t);
+        wait_idle();
+        cfg.snp_delay = 0;
+
+        // the eviction of a fell in the life of the access
+        if (kind == 0) begin
+          foreach (txd_dat_out[i]) begin
+            longint req;
+            if ((txd_dat_out[i].node != 0) || (txd_dat_out[i].op != int'(`BHN_DAT_COMP_DATA)))
+              continue;
+            req = lineop_req_before(0, txd_dat_out[i].tag, txd_dat_out[i].t);
+            if ((req >= 0) && (lineop_evictions(a, req, txd_dat_out[i].t) > 0)) raced++;
+          end
+        end else if (lineop_evictions(a, t.t_req, t.t_done) > 0) begin
+          raced++;
+        end
+
+        // the line the slice left, read back by a core
+        op(5 % NUM_CORES, OP_LOAD, a);
+        wait_idle();
+        env.flush_all();
+        wait_idle();
+        rounds++;
+      end
+    end
+  end
+  env.sb.note($sformatf(
+              "lineop_evict: %0d rounds, %0d with the line evicted while its access was in progress",
+              rounds,
+              raced
+              ));
+  if (raced == 0) env.sb.error("no round evicted the line of a waiting atomic or DMA access");
+  atomic_checks();
+  dma_finish();
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_test_lineop(string name);
   case (name)
-    "scrub_hold": t_scrub_hold();
-    default:      env.sb.error($sformatf("unknown test %s", name));
+    "scrub_hold":   t_scrub_hold();
+    "lineop_evict": t_lineop_evict();
+    default:        env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
