@@ -13,6 +13,18 @@
 // section 9.5)
 localparam int SCRUB_HOLD_SLACK = 64;
 
+// Longest time from a far atomic's REQ to its CompData, and from a DMA
+// write's last W beat to its B, under unbroken inbound write data (Interface
+// Specification, sections 7.6 and 13.2). Until the specification gives its
+// figure, the limit is the memory latency of the test and the normal
+// completion time, with a generous margin.
+localparam int LINEOP_MEM_LAT = 16;
+localparam int LINEOP_NORMAL = 200;
+localparam int LINEOP_WAIT_LIMIT = 4 * (LINEOP_MEM_LAT + LINEOP_NORMAL);
+
+// Share of cycles with inbound DAT that makes the write-back traffic unbroken
+localparam int LINEOP_DAT_PCT = 90;
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -258,12 +270,175 @@ task automatic t_lineop_evict();
 endtask
 
 // ============================================================================
+// Line operations under unbroken write-back traffic
+// ============================================================================
+// Storm cores hold many dirty lines and send WriteBack and WriteClean back
+// to back, so inbound DAT carries a flit in nearly every cycle. Far atomics
+// and DMA writes of other lines are issued during the storm, and each must
+// finish within LINEOP_WAIT_LIMIT.
+int     lineop_dat_cycles;
+longint lineop_last_dat;
+bit     lineop_window;
+
+int     lineop_dat_slice[int];
+
+always @(posedge clk) begin
+  if (rst_n && lineop_window && s_dat_valid) begin
+    lineop_dat_cycles++;
+    lineop_last_dat = cycle;
+    lineop_dat_slice[int'(cycle/256)]++;
+  end
+end
+
+task automatic t_lineop_wb_storm();
+  int         storm_cores;
+  int         per_core;
+  int         first_storm;
+  int         n_atomic;
+  int         n_dma;
+  int         over;
+  longint     worst;
+  longint     window_start;
+  int         budget;
+  int         issued;
+  int         next_core;
+  int         sent      [int];
+  longint     window;
+  line_t      mine      [int] [$];
+  bhn_dma_txn dma_q     [$];
+  atomic_start();
+  dma_knobs(0);
+  cfg.mem_lat    = LINEOP_MEM_LAT;
+  cfg.mesh_lat   = 1;
+  first_storm    = 2;
+  storm_cores    = NUM_CORES - first_storm;
+  per_core       = (NUM_CORES >= 64) ? 40 : (NUM_CORES >= 16) ? 96 : 64;
+  cfg.capacity   = per_core + 8;
+  cfg.max_reads  = 4;
+  n_atomic       = 24;
+  n_dma          = 24;
+  budget         = TRACKERS;
+
+  // storm cores make their lines dirty
+  for (int c = first_storm; c < NUM_CORES; c++) begin
+    for (int k = 0; k < per_core; k++) begin
+      line_t l;
+      l = ln((k * NUM_CORES + c) % SETS, 100 + (k * NUM_CORES + c) / SETS);
+      mine[c].push_back(l);
+      op(c, OP_STORE, l);
+    end
+  end
+  wait_idle(400000);
+  txd_clear();
+
+  // the storm, fed so that its requests stay within the places and none is
+  // retried, with an atomic or DMA write of an idle line every 8 cycles
+  lineop_dat_cycles = 0;
+  lineop_dat_slice.delete();
+  lineop_last_dat = cycle;
+  window_start    = cycle;
+  lineop_window   = 1'b1;
+  issued          = 0;
+  next_core       = first_storm;
+  for (int c = first_storm; c < NUM_CORES; c++) sent[c] = 0;
+  for (int step = 0; ; step++) begin
+    int out;
+    int left;
+    out  = 0;
+    left = 0;
+    for (int c = first_storm; c < NUM_CORES; c++) begin
+      out += env.cores[c].op_q.size() + env.cores[c].pend.num();
+      left += mine[c].size() - sent[c];
+    end
+    for (int k = 0; (k < storm_cores) && (out < budget) && (left > 0); k++) begin
+      int c;
+      c         = next_core;
+      next_core = (next_core + 1 < NUM_CORES) ? next_core + 1 : first_storm;
+      if (sent[c] >= mine[c].size()) continue;
+      op(c, ((c + sent[c]) % 2 == 0) ? OP_FLUSH : OP_WCLEAN, mine[c][sent[c]]);
+      sent[c]++;
+      out++;
+      left--;
+    end
+    if ((step >= 200) && (step % 8 == 0) && (issued < n_atomic + n_dma)) begin
+      line_t l;
+      l = ln((1900 + issued) % SETS, 3000 + issued);
+      if (issued % 2 == 0) atomic(0, AOP_ADD, l, issued % 8);
+      else dma_q.push_back(env.dma.write(issued % 4, dma_at(l, 16 * (issued % 4)), 0, 4, DMA_INCR,
+                                         1'b0, STRB_RANDOM));
+      issued++;
+    end
+    if ((left == 0) && (issued == n_atomic + n_dma)) break;
+    @(posedge clk);
+  end
+  foreach (dma_q[i]) dma_wait(dma_q[i], 400000);
+  wait_idle(400000);
+  lineop_window = 1'b0;
+
+  // the window ends with the last write-back data
+  window = lineop_last_dat - window_start + 1;
+
+  begin
+    string prof;
+    prof = "";
+    foreach (lineop_dat_slice[k]) prof = {prof, $sformatf(" %0d:%0d", k * 256, lineop_dat_slice[k])};
+    env.sb.note($sformatf("inbound DAT flits per 256 cycles from cycle%s", prof));
+  end
+
+  // completion times at the ports
+  worst = 0;
+  over  = 0;
+  foreach (txd_dat_out[i]) begin
+    longint req;
+    longint took;
+    if ((txd_dat_out[i].node != 0) || (txd_dat_out[i].op != int'(`BHN_DAT_COMP_DATA))) continue;
+    req = lineop_req_before(0, txd_dat_out[i].tag, txd_dat_out[i].t);
+    if (req < 0) continue;
+    took = txd_dat_out[i].t - req;
+    if (took > worst) worst = took;
+    if (took > LINEOP_WAIT_LIMIT) over++;
+  end
+  foreach (dma_q[i]) begin
+    longint took;
+    took = dma_q[i].t_done - dma_q[i].t_req;
+    if (took > worst) worst = took;
+    if (took > LINEOP_WAIT_LIMIT) over++;
+  end
+  env.sb.note($sformatf(
+              "lineop_wb_storm: inbound DAT in %0d of %0d window cycles (%0d%%), slowest line operation %0d cycles, %0d over the limit %0d",
+              lineop_dat_cycles,
+              window,
+              (100 * lineop_dat_cycles) / window,
+              worst,
+              over,
+              LINEOP_WAIT_LIMIT
+              ));
+  if (100 * lineop_dat_cycles < LINEOP_DAT_PCT * window)
+    env.sb.error($sformatf(
+                 "inbound DAT in %0d of %0d cycles, below %0d%%, so the traffic was not unbroken",
+                 lineop_dat_cycles,
+                 window,
+                 LINEOP_DAT_PCT
+                 ));
+  if (over > 0)
+    env.sb.error($sformatf(
+                 "%0d atomics or DMA writes took longer than %0d cycles (slowest %0d)",
+                 over,
+                 LINEOP_WAIT_LIMIT,
+                 worst
+                 ));
+  atomic_checks();
+  dma_finish();
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_test_lineop(string name);
   case (name)
-    "scrub_hold":   t_scrub_hold();
-    "lineop_evict": t_lineop_evict();
-    default:        env.sb.error($sformatf("unknown test %s", name));
+    "scrub_hold":      t_scrub_hold();
+    "lineop_evict":    t_lineop_evict();
+    "lineop_wb_storm": t_lineop_wb_storm();
+    default:           env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
