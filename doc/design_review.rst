@@ -13,7 +13,8 @@ the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
 found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
 found by the review of the request queue, which changed rows 8 and 19, and
-rows 29 to 38 by the review of the far atomic and DMA plan.
+rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was found by
+a top-level test.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -22,11 +23,12 @@ of the Bayburt-HN Interface Specification and the Bayburt-HN
 Microarchitecture.
 
 The failing cases, their fixes and their coverage are listed below. Coverage
-names a top-level test, a protocol model run by ``make model``, a bound checker,
-or the synthesis run. Tests marked "not yet written" are still to be written,
-most of them for features that are not built yet. The pipeline model is
-explored to a depth of 30 steps, and the message model runs one line at a time.
-The table does not record the results of tests or runs.
+names a top-level test of the test list, a unit testbench, a protocol model run
+by ``make model``, a bound checker, or the synthesis run. Every named test
+passed in the last run of ``make test``, and every named model run in the last
+run of ``make model``, unless the row says that the case is open. The pipeline
+model is explored to a depth of 30 steps, and the message model runs one line
+at a time.
 
 ==== ================================== ======== ==================================== ======================
 No.  Failing case                       Severity Fix, or reason for none              Covered by
@@ -81,14 +83,14 @@ No.  Failing case                       Severity Fix, or reason for none        
                                                  requests than places.
 9    Stalling a read behind a same-bank high     D0 takes another source instead of   fill_rate (lookups per
      write gives 0.889 lookups per               stalling. The scrubber visits only   cycle),
-     cycle against 0.92 needed. A scrub          sets marked in the speculative set   short_transactions
-     pass over all 2,048 sets at one             map, at one slot in 16 cycles while
-     slot in 64 cycles takes 131,072             a TxBegin is held.
+     cycle against 0.92 needed. A scrub          sets marked in the speculative set   short_transactions,
+     pass over all 2,048 sets at one             map, at one slot in 16 cycles while  scrub_hold (TxBegin
+     slot in 64 cycles takes 131,072             a TxBegin is held.                   held at the top level)
      cycles and holds TxBegin most of
      the time.
-10   Live-map lookups, the              high     D1 does the tag compare, live-map    make synth
-     fewest-holders minimum and the              lookups, holder counts and locked
-     pseudo-LRU walk in series in D2             mask. The older-than vector is
+10   Live-map lookups, the              high     D1 does the tag compare, live-map    make synth. Open:
+     fewest-holders minimum and the              lookups, holder counts and locked    synthesis misses the
+     pseudo-LRU walk in series in D2             mask. The older-than vector is       1.875 ns clock
      need about 2.3 ns, and the                  computed in D0 and D1. D2 keeps hit
      older-wins compares after the live          select, victim choice and the
      map 2.2 ns.                                 decisions.
@@ -110,9 +112,9 @@ No.  Failing case                       Severity Fix, or reason for none        
      the set evicts the line from a              match drops its early data, parks
      dirty owner, and the early data is          behind the eviction entry and reads
      stale.                                      memory again after the entry ends.
-15   A WriteBack parked behind a DMA    high     A WriteBack or WriteClean gets       wb_parked, wb_race
-     write or atomic of the same line            CompDBID only if its lookup finds
-     later writes its older data over            the sender still the owner.
+15   A WriteBack parked behind a DMA    high     A WriteBack or WriteClean gets       wb_parked, wb_race,
+     write or atomic of the same line            CompDBID only if its lookup finds    dma_wb_parked,
+     later writes its older data over            the sender still the owner.          atomic_wb_parked
      the newer data.                             Otherwise it gets Comp OK, and the
                                                  core drops the line (WriteBack) or
                                                  keeps what it has (WriteClean).
@@ -213,10 +215,12 @@ No.  Failing case                       Severity Fix, or reason for none        
      M owner never forwards, so the              answered with dirty data is made
      early data, older than the                  again behind that write.
      owner's stores, would be returned.
-30   An atomic or DMA access misses     high     The eviction-insertion match of row  tracker unit test
-     after its line was chosen as a              14 applies to every class that       (before issue),
-     victim and reads memory before              reads memory, so the read is made    evb_after_alloc for
-     the victim's dirty data is held.            after D3 behind the eviction.        reads
+30   An atomic or DMA access misses     high     The eviction-insertion match of row  lineop_evict, tracker
+     after its line was chosen as a              14 applies to every class that       unit test (before
+     victim and reads memory before              reads memory, so the read is made    issue), evb_after_alloc
+     the victim's dirty data is held.            after D3 behind the eviction.        for reads. Open for an
+                                                                                      eviction that meets a
+                                                                                      lookup in flight
 31   A full-line DMA write reads        high     The result line is reserved after    dma_full_after_dirty
      nothing, so no read orders it               the snoop, and a committed line
      behind the owner's dirty data,              waits for the lines of its address
@@ -248,4 +252,10 @@ No.  Failing case                       Severity Fix, or reason for none        
 38   The Microarchitecture still        low      Sections 4, 8 and 10 describe the    none, documentation
      describes atomics on the line               line operations, the operand array
      buffer and the DMA port as a stub.          and the DMA port.
+39   Under unbroken write-back traffic  high     Open. The slice gives line           lineop_wb_storm, a
+     a far atomic or DMA write waits             operations no fixed bound on this    known issue in the
+     for a free inbound DAT cycle, and           wait yet.                            large build
+     an atomic's operand steering
+     yields to write-back steering, so
+     neither has a bound on its wait.
 ==== ================================== ======== ==================================== ======================
