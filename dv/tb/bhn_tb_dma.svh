@@ -440,10 +440,12 @@ class bhn_dma;
     end
     if (t.mem_err || sb.no_check.exists(t.line)) return;
     begin
-      int halves[$];
+      int         halves[$];
+      line_data_t newest;
       foreach (t.rdata[k]) halves.push_back(t.beat_addr(k) / 32);
       reads_checked++;
-      if (!sb.dma_read_ok(t.line, t.n_lo, t.n_hi, t.t_req, t.t_first_r, t.rdata, halves))
+      if (!sb.dma_read_ok(t.line, t.n_lo, t.n_hi, t.t_req, t.t_first_r, t.rdata, halves)) begin
+        newest = sb.gold(t.line);
         sb.error($sformatf(
                  "%s: data %h.. is no value the line held between AR (cycle %0d) and R (cycle %0d) after %0d DMA writes (golden now %h..)",
                  t.text(),
@@ -451,12 +453,9 @@ class bhn_dma;
                  t.t_req,
                  t.t_first_r,
                  t.n_lo,
-                 sb.gold(
-                     t.line
-                 )[(t.beat_addr(
-                     0
-                 )/32)*256+:64]
+                 newest[halves[0]*256+:64]
                  ));
+      end
     end
   endfunction
 

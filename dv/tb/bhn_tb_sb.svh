@@ -302,19 +302,19 @@ class bhn_sb;
   endfunction
 
   function void check_value(int core, line_t l, line_data_t d, string what);
+    line_data_t g;
     if (no_check.exists(l)) return;
-    if (!observe(l, d))
-      error($sformatf(
-            "core %0d %s line %h: data %h.. expected %h.. (%0d candidates)",
-            core,
-            what,
-            l,
-            d[63:0],
-            gold(
-                l
-            ) [63:0],
-            worlds[l].size()
-            ));
+    if (observe(l, d)) return;
+    g = gold(l);
+    error($sformatf(
+          "core %0d %s line %h: data %h.. expected %h.. (%0d candidates)",
+          core,
+          what,
+          l,
+          d[63:0],
+          g[63:0],
+          worlds[l].size()
+          ));
   endfunction
 
   // Memory image becomes the golden image after a reset of the whole system
@@ -516,7 +516,7 @@ class bhn_sb;
   // A DMA read ordered after the first n writes of its line: one line value
   // held at some instant from t_from to t_to, with exactly those writes taken
   function bit dma_read_ok(line_t l, int n_lo, int n_hi, longint t_from, longint t_to,
-                           ref logic [255:0] beats[$], input int halves[$]);
+                           input logic [255:0] beats[$], input int halves[$]);
     line_rec_t h[$];
     if (!held.exists(l)) return 1'b0;
     h = held[l];
