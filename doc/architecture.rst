@@ -844,3 +844,87 @@ DMA port               AXI payload held until taken, no address ready in reset o
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
+
+13 Proofs
+=========
+
+13.1 Top-level proofs
+---------------------
+
+The properties below are proved with SymbiYosys on the proof build, with no
+further reduction of its sizes. Each proof
+is a folder in ``dv/formal`` that holds its ``.sby`` file, its wrapper and its
+file list, and the slice-level proofs share the environment in
+``dv/formal/bhn_top_env.sv``. A proof is unbounded when k-induction closes at
+the depth given, and bounded when it checks every trace from reset up to that
+depth. Each property is also a concurrent assertion of a bound checker, so
+every top-level test checks it in simulation.
+
+The slice-level environment encodes the rules below:
+
+- the mesh sends a flit only while it holds a credit returned in an earlier
+  cycle, and keeps at most 4 credits at the slice on each transmit channel
+  (Interface Specification, section 5.1);
+- the memory takes AR, AW and W beats at any time, returns the two R beats of
+  each ARID from the cycle after its AR, holds R and B until taken, and
+  answers B only after both the AW and the last W beat of a write;
+- the DMA slave and APB are idle, the strap is static, and reset lasts two
+  cycles;
+- REQ, RSP and DAT flits are otherwise free, so the core rules of the
+  Interface Specification, section 8.4, are not assumed.
+
+The 256-bit data of the line buffer, the write-back buffer, the memory read
+path, the line operations and the DMA entries is cut and left free, because no
+property depends on it. With the memory answering in the cycle after AR, a read
+miss from reset has its REQ flit in cycle 5, its AR in cycle 9 and its last
+CompData beat on ``m_dat`` in cycle 18, which is step 20 of a proof that starts
+in reset. The first eviction insertion is reachable at step 23. Beyond about
+25 steps the slice-level proofs no longer finish in a few minutes, so those
+properties are also proved at the units that own them.
+
+The eviction race of the Bayburt-HN Design Review, row 30, is closed by two
+proofs. The pipeline proof shows, with every input free, that no two lookups
+of one set are in D1 to D3, that a tracker lookup is never issued for a set in
+flight, that each tracker result returns three cycles after its issue, and
+that a victim comes from the set in D3 and is never the line of its own
+lookup. The tracker proof assumes exactly these facts at its pipeline ports and
+shows that no eviction insertion meets an entry whose lookup is in flight.
+
+The proofs are listed below. Run times are the processor time of one
+``sby -f`` run, because the wall time on a shared machine varies with its load.
+
+========================== ============================================= ============= ============================================ ========
+Proof                      Property                                      Depth         Assumptions                                  Run time
+========================== ============================================= ============= ============================================ ========
+dir_pipe_interlock         No two lookups of one set in D1 to D3, no     unbounded,    none, every pipeline input free              3 s
+                           issue of a set in D1 to D3, each tracker      k = 6
+                           result three cycles after its issue, a victim
+                           from D3's set and never its own lookup's line
+tracker_evict_in_flight    No eviction insertion meets a tracker entry   unbounded,    pipeline timing and interlock as             24 s
+                           whose lookup is in flight                     k = 16        dir_pipe_interlock proves them, other
+                                                                                       tracker inputs free
+top_evict_race             The same at the slice                         bounded, 25   slice environment                            40 s
+top_one_active_line        One active tracker, ack-table entry or        bounded, 21   slice environment                            85 s
+                           eviction entry per line
+tx_engine_abort_latency    An Abort that the abort engine accepts is on  unbounded,    abort requests, TxBegin, Commit, Abort and   10 s
+                           SNP within 12 cycles of its lookup's D0,      k = 20        AbortAck free, snoop flits held until taken,
+                           unless SNP has no spare credit or another                   at most 31 SNP credits at the slice
+                           Abort leaves first
+ingress_credits            REQ, RSP and DAT credits held by the mesh,    unbounded,    the mesh sends only with a credit            1 s
+                           buffered, owed or on the credit wire add up   k = 8
+                           to 8, 4 and 4
+egress_credits             A flit leaves on SNP, RSP or DAT only with a  unbounded,    at most 31 credits at the slice              1 s
+                           credit, and each counter equals the credits   k = 8
+                           given less the flits sent
+mem_port_read_after_write  An AR of a line never issues while a write    bounded, 12   one read per ARID, write-back lines          9 s
+                           of the line waits for AWREADY or for its B                  reserved, written, then committed or
+                                                                                       released, memory as above
+========================== ============================================= ============= ============================================ ========
+
+The abort proof also passes with a limit of 6 cycles and fails with 5, which
+agrees with section 11.5. Within the 12 steps of the memory-port proof a read
+of a line is taken while a write of that line awaits its B (step 10), but the
+AR that follows the B is not reached, so that proof shows the read held and
+not its later issue. Exclusive ownership at the mesh ports and exactly
+one answer per accepted request have no proof yet, because the slice-level
+proofs end before a second request of a line can complete.
