@@ -910,6 +910,7 @@ tx_engine_abort_latency    An Abort that the abort engine accepts is on  unbound
                            SNP within 12 cycles of its lookup's D0,      k = 20        AbortAck free, snoop flits held until taken,
                            unless SNP has no spare credit or another                   at most 31 SNP credits at the slice
                            Abort leaves first
+top_abort_latency          The same at the slice                         bounded, 25   slice environment                            30 s
 ingress_credits            REQ, RSP and DAT credits held by the mesh,    unbounded,    the mesh sends only with a credit            1 s
                            buffered, owed or on the credit wire add up   k = 8
                            to 8, 4 and 4
