@@ -293,8 +293,8 @@ class bhn_mesh;
         cr_rsp--;
         last_move = now;
       end
-      if (cr_rsp == 0) starve_rsp++;
-      else starve_rsp = 0;
+      if (o_rsp_valid || (cr_rsp > 0)) starve_rsp = 0;
+      else starve_rsp++;
     end else begin
       starve_rsp = 0;
     end
@@ -306,13 +306,13 @@ class bhn_mesh;
         cr_dat--;
         last_move = now;
       end
-      if (cr_dat == 0) starve_dat++;
-      else starve_dat = 0;
+      if (o_dat_valid || (cr_dat > 0)) starve_dat = 0;
+      else starve_dat++;
     end else begin
       starve_dat = 0;
     end
 
-    // RSP and DAT are always sunk, so their credits come back quickly
+    // RSP and DAT are always sunk, so a due flit never waits long for a credit
     if (starve_rsp == 64) sb.error("RSP into the slice has had no credit for 64 cycles");
     if (starve_dat == 64) sb.error("DAT into the slice has had no credit for 64 cycles");
   endfunction

@@ -14,10 +14,11 @@
 localparam int SCRUB_HOLD_SLACK = 64;
 
 // Longest time from a far atomic's REQ to its CompData, and from a DMA
-// write's last W beat to its B, under unbroken inbound write data (Interface
-// Specification, sections 7.6 and 13.2). Until the specification gives its
-// figure, the limit is the memory latency of the test and the normal
-// completion time, with a generous margin.
+// write's last W beat to its B, under unbroken inbound write data. Inbound
+// data adds at most a few cycles to each line operation (Interface
+// Specification, section 16), but operations of other cores queue ahead, so
+// the limit is the memory latency of the test and the normal completion time
+// with a margin for that queue.
 localparam int LINEOP_MEM_LAT = 16;
 localparam int LINEOP_NORMAL = 200;
 localparam int LINEOP_WAIT_LIMIT = 4 * (LINEOP_MEM_LAT + LINEOP_NORMAL);
