@@ -296,8 +296,142 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Sequencer
   // ==========================================================================
+  // The state is one-hot, so each state bit is formed on its own: it is held
+  // unless its state is left, and set by the transitions into it. A late
+  // grant or completion then reaches only the bit of its own state and the
+  // bits it may enter, instead of running through a choice over every state.
+  // Where a state may go is decided from early fields and registers alone.
+  wire park_to_ack = (wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_gone_vec[ret_ack_id];
+  wire park_to_evb = (wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
+      !(evb_end_valid && (evb_end_id == ret_evb_id));
+  wire park_wake = pred_event && !park_to_ack && !park_to_evb && !evb_new_match;
+
+  reg [STATES-1:0] pipe_to;
+  reg [STATES-1:0] snp_to;
+  reg [STATES-1:0] leave;
+  reg [STATES-1:0] enter;
+
   always @(*) begin
-    state_next        = state_reg;
+    // D3 result
+    if (d3_replay) begin
+      pipe_to = shadow_live ? S_PARK : S_READY;
+    end else if (d3_fail) begin
+      pipe_to = S_RSP;
+    end else if (is_write) begin
+      pipe_to = d3_wb_accept ? S_WBL : S_RSP;
+    end else if (d3_snp_valid) begin
+      pipe_to = d3_need_wbl ? S_WBL : S_SNP;
+    end else if (is_dataless) begin
+      pipe_to = S_RSP;
+    end else if (is_line_op) begin
+      pipe_to = op_next;
+    end else begin
+      pipe_to = S_DATA;
+    end
+
+    // snoop done
+    if (is_dataless) begin
+      snp_to = S_RSP;
+    end else if (is_line_op) begin
+      snp_to = op_next;
+    end else if (snp_done_fwd) begin
+      snp_to = S_RETIRE;
+    end else begin
+      snp_to = S_DATA;
+    end
+
+    leave = {STATES{1'b0}};
+    enter = {STATES{1'b0}};
+    if (state_reg[P_PARK] && park_wake) begin
+      leave[P_PARK] = 1'b1;
+      enter         = enter | S_READY;
+    end
+    if (state_reg[P_READY] && (evb_new_match || iss_grant)) begin
+      leave[P_READY] = 1'b1;
+      enter          = enter | (evb_new_match ? S_PARK : S_PIPE);
+    end
+    if (state_reg[P_PIPE] && d3_hit) begin
+      leave[P_PIPE] = 1'b1;
+      enter         = enter | pipe_to;
+    end
+    if (state_reg[P_WBL] && wbl_grant) begin
+      leave[P_WBL] = 1'b1;
+      enter        = enter | (is_write ? S_RSP : S_SNP);
+    end
+    if (state_reg[P_SNP] && snp_grant) begin
+      leave[P_SNP] = 1'b1;
+      enter        = enter | S_SNP_WAIT;
+    end
+    if (state_reg[P_SNP_WAIT] && snp_done_hit) begin
+      leave[P_SNP_WAIT] = 1'b1;
+      enter             = enter | snp_to;
+    end
+    // The data send is asked for in the cycle the read completes.
+    if (state_reg[P_DATA] && (snd_grant || data_now)) begin
+      leave[P_DATA] = 1'b1;
+      enter         = enter | (snd_grant ? S_SEND_WAIT : S_SEND);
+    end
+    if (state_reg[P_SEND] && snd_grant) begin
+      leave[P_SEND] = 1'b1;
+      enter         = enter | S_SEND_WAIT;
+    end
+    if (state_reg[P_SEND_WAIT] && snd_done_hit) begin
+      leave[P_SEND_WAIT] = 1'b1;
+      enter              = enter | S_RETIRE;
+    end
+    if (state_reg[P_RSP] && rsp_grant) begin
+      leave[P_RSP] = 1'b1;
+      enter        = enter | ((rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE);
+    end
+    if (state_reg[P_WDATA] && dat_done_hit) begin
+      leave[P_WDATA] = 1'b1;
+      enter          = enter | (is_atomic ? S_MEM : S_RETIRE);
+    end
+    // Line operations
+    // The result line is reserved only after the entry's own read is
+    // back, because the memory port holds a read of a line while a
+    // write-back line of that line is reserved.
+    if (state_reg[P_OPND] && opnd_grant) begin
+      leave[P_OPND] = 1'b1;
+      enter         = enter | S_RSP;
+    end
+    if (state_reg[P_MEM] && rd_done_reg) begin
+      leave[P_MEM] = 1'b1;
+      enter        = enter | ((rd_err_reg || is_dma_read) ? S_LOP : S_RWBL);
+    end
+    if (state_reg[P_RWBL] && wbl_grant) begin
+      leave[P_RWBL] = 1'b1;
+      enter         = enter | S_LOP;
+    end
+    if (state_reg[P_LOP] && lop_grant) begin
+      leave[P_LOP] = 1'b1;
+      enter        = enter | S_LOP_WAIT;
+    end
+    if (state_reg[P_LOP_WAIT] && lop_done_hit) begin
+      leave[P_LOP_WAIT] = 1'b1;
+      enter             = enter | S_RETIRE;
+    end
+    // Retirement changes only its own two state bits, which keeps the late
+    // retire grant off the logic of every other bit.
+    if (state_reg[P_RETIRE] && ret_grant) begin
+      leave[P_RETIRE] = 1'b1;
+      enter           = enter | S_IDLE;
+    end
+
+    // A new entry, searched for line hazards in its allocation cycle, is
+    // idle, so the allocation decision changes only its first three bits.
+    state_next = (state_reg & ~leave) | enter;
+    if (alloc_hit) begin
+      state_next[P_IDLE]  = 1'b0;
+      state_next[P_PARK]  = cam_park;
+      state_next[P_READY] = !cam_park;
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer flags
+  // ==========================================================================
+  always @(*) begin
     wait_kind_next    = wait_kind_reg;
     wait_id_next      = wait_id_reg;
     tail_next         = tail_reg && !cam_pred && !ret_grant;
@@ -342,32 +476,26 @@ module bhn_tracker_entry #(
       // already be ending in this cycle.
       state_reg[P_PARK]: begin
         if (pred_event) begin
-          if ((wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_gone_vec[ret_ack_id]) begin
+          if (park_to_ack) begin
             wait_kind_next = WAIT_ACK;
             wait_id_next   = ret_ack_wait;
-          end else if ((wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
-                       !(evb_end_valid && (evb_end_id == ret_evb_id))) begin
+          end else if (park_to_evb) begin
             wait_kind_next = WAIT_EVB;
             wait_id_next   = ret_evb_wait;
           end else if (evb_new_match) begin
             wait_kind_next = WAIT_EVB;
             wait_id_next   = evb_new_wait;
-          end else begin
-            state_next = S_READY;
           end
         end
       end
 
       state_reg[P_READY]: begin
         if (evb_new_match) begin
-          state_next     = S_PARK;
           wait_kind_next = WAIT_EVB;
           wait_id_next   = evb_new_wait;
           rd_req_next    = 1'b0;
           rd_keep_next   = 1'b0;
           rd_done_next   = 1'b0;
-        end else if (iss_grant) begin
-          state_next = S_PIPE;
         end
       end
 
@@ -378,13 +506,10 @@ module bhn_tracker_entry #(
             rd_keep_next = 1'b0;
             rd_done_next = 1'b0;
             if (shadow_live) begin
-              state_next              = S_PARK;
               wait_kind_next          = WAIT_EVB;
               wait_id_next            = {WAIT_W{1'b0}};
               wait_id_next[EVB_W-1:0] = shadow_id_reg;
               shadow_valid_next       = 1'b0;
-            end else begin
-              state_next = S_READY;
             end
           end else begin
             lock_next     = d3_lock;
@@ -396,20 +521,12 @@ module bhn_tracker_entry #(
               rd_keep_next = 1'b0;
               rd_done_next = 1'b0;
             end
-            if (d3_fail) begin
-              state_next = S_RSP;
-            end else if (is_write) begin
-              state_next = d3_wb_accept ? S_WBL : S_RSP;
-            end else if (d3_snp_valid) begin
-              state_next = d3_need_wbl ? S_WBL : S_SNP;
-            end else if (is_dataless) begin
-              state_next = S_RSP;
-            end else if (is_line_op) begin
-              state_next  = op_next;
-              rd_req_next = op_reads;
-            end else begin
-              state_next = S_DATA;
-              if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg) || shadow_valid_reg) begin
+            // Without a snoop, a line operation reads now, and a read reads
+            // now unless its early read is still good.
+            if (!(d3_fail || is_write || d3_snp_valid || is_dataless)) begin
+              if (is_line_op) begin
+                rd_req_next = op_reads;
+              end else if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg) || shadow_valid_reg) begin
                 rd_req_next = 1'b1;
               end
             end
@@ -417,29 +534,13 @@ module bhn_tracker_entry #(
         end
       end
 
-      state_reg[P_WBL]: begin
-        if (wbl_grant) begin
-          state_next = is_write ? S_RSP : S_SNP;
-        end
-      end
-
-      state_reg[P_SNP]: begin
-        if (snp_grant) begin
-          state_next = S_SNP_WAIT;
-        end
-      end
-
       state_reg[P_SNP_WAIT]: begin
-        if (snp_done_hit) begin
-          if (is_dataless) begin
-            state_next = S_RSP;
-          end else if (is_line_op) begin
+        if (snp_done_hit && !is_dataless) begin
+          if (is_line_op) begin
             // An atomic or DMA request reads only now, behind any dirty
             // data the snoop wrote back.
-            state_next  = op_next;
             rd_req_next = op_reads;
           end else if (snp_done_fwd) begin
-            state_next   = S_RETIRE;
             filled_next  = 1'b1;
             rd_req_next  = 1'b0;
             rd_keep_next = 1'b0;
@@ -447,7 +548,6 @@ module bhn_tracker_entry #(
           end else begin
             // Dirty data without a forward means memory is older than the
             // owner's line, so the read is made again behind the write.
-            state_next = S_DATA;
             if (snp_done_dirty) begin
               rd_req_next  = 1'b1;
               rd_keep_next = 1'b0;
@@ -459,92 +559,24 @@ module bhn_tracker_entry #(
         end
       end
 
-      // The data send is asked for in the cycle the read completes.
-      state_reg[P_DATA]: begin
+      state_reg[P_DATA], state_reg[P_SEND]: begin
         if (snd_grant) begin
-          state_next  = S_SEND_WAIT;
           filled_next = 1'b1;
-        end else if (data_now) begin
-          state_next = S_SEND;
-        end
-      end
-
-      state_reg[P_SEND]: begin
-        if (snd_grant) begin
-          state_next  = S_SEND_WAIT;
-          filled_next = 1'b1;
-        end
-      end
-
-      state_reg[P_SEND_WAIT]: begin
-        if (snd_done_hit) begin
-          state_next = S_RETIRE;
-        end
-      end
-
-      state_reg[P_RSP]: begin
-        if (rsp_grant) begin
-          state_next = (rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE;
-        end
-      end
-
-      state_reg[P_WDATA]: begin
-        if (dat_done_hit) begin
-          state_next = is_atomic ? S_MEM : S_RETIRE;
-        end
-      end
-
-      // Line operations
-      // The result line is reserved only after the entry's own read is
-      // back, because the memory port holds a read of a line while a
-      // write-back line of that line is reserved.
-      state_reg[P_OPND]: begin
-        if (opnd_grant) begin
-          state_next = S_RSP;
-        end
-      end
-
-      state_reg[P_MEM]: begin
-        if (rd_done_reg) begin
-          state_next = (rd_err_reg || is_dma_read) ? S_LOP : S_RWBL;
-        end
-      end
-
-      state_reg[P_RWBL]: begin
-        if (wbl_grant) begin
-          state_next = S_LOP;
-        end
-      end
-
-      state_reg[P_LOP]: begin
-        if (lop_grant) begin
-          state_next = S_LOP_WAIT;
-        end
-      end
-
-      state_reg[P_LOP_WAIT]: begin
-        if (lop_done_hit) begin
-          state_next = S_RETIRE;
         end
       end
 
       default: begin
-        state_next = state_reg;
       end
     endcase
 
     // New entry, searched for line hazards in its allocation cycle. A read
     // of an idle line asks for memory at once.
-    // An idle entry takes the hazard result every cycle, so only the state
-    // and the flags below wait for the allocation decision.
+    // An idle entry takes the hazard result every cycle, and its flags are
+    // kept clear while it is idle, so only the state, the tail flag and the
+    // read request wait for the allocation decision.
     if (state_reg[P_IDLE]) begin
-      wait_kind_next = cam_wait_kind;
-      wait_id_next   = cam_wait_id;
-    end
-    if (alloc_hit) begin
-      state_next        = cam_park ? S_PARK : S_READY;
-      tail_next         = 1'b1;
-      rd_req_next       = !cam_park && alloc_read;
+      wait_kind_next    = cam_wait_kind;
+      wait_id_next      = cam_wait_id;
       rd_out_next       = 1'b0;
       rd_keep_next      = 1'b0;
       rd_done_next      = 1'b0;
@@ -554,13 +586,13 @@ module bhn_tracker_entry #(
       filled_next       = 1'b0;
       lock_next         = 1'b0;
     end
+    if (alloc_hit) begin
+      tail_next   = 1'b1;
+      rd_req_next = !cam_park && alloc_read;
+    end
 
-    // Retirement changes only its own two state bits, which keeps the late
-    // retire grant off the logic of every other bit.
     if (state_reg[P_RETIRE] && ret_grant) begin
-      state_next[P_RETIRE] = 1'b0;
-      state_next[P_IDLE]   = 1'b1;
-      need_ack_next        = 1'b0;
+      need_ack_next = 1'b0;
     end
   end
 

@@ -430,3 +430,38 @@ bind bhn_tracker bhn_tracker_chk #(
     .queue_head_valid(u_alloc.queue_head_valid),
     .queue_select(u_alloc.queue_select_reg)
 );
+
+// ============================================================================
+// One entry: its sequencer forms each state bit on its own, which relies on
+// the state being one-hot and on allocation finding the entry idle. It sits
+// in this file so that every list naming the tracker checker binds it too.
+// ============================================================================
+/* verilator lint_off DECLFILENAME */
+module bhn_tracker_entry_chk #(
+    parameter STATES = 18
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [STATES-1:0] state_reg,
+    input logic              alloc_hit
+);
+
+  a_entry_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(state_reg))
+  else $error("tracker entry state is not one-hot");
+
+  a_entry_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_hit |-> state_reg[0])
+  else $error("allocation of a tracker entry that is not idle");
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bhn_tracker_entry bhn_tracker_entry_chk #(
+    .STATES(STATES)
+) u_tracker_entry_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .state_reg(state_reg),
+    .alloc_hit(alloc_hit)
+);
