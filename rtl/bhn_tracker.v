@@ -57,9 +57,9 @@ module bhn_tracker #(
     output wire [                                    `BHN_RC_W-1:0] iss_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
     output wire [                                  `BHN_ADDR_W-1:0] iss_addr,
-    // The offer is chosen a cycle ahead, so only the set now in D1 is read.
-    // The set in D2 is the one D1 held a cycle earlier, and the set in D3 is
-    // past by the time the offer is seen.
+    // The offer is chosen a cycle ahead, so only the bank of the set now in
+    // D1 is read: it is the bank D3 writes when the offer is seen. The
+    // pipeline refuses an offer whose set is in D1 to D3.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                              2:0] blk_set_valid,
     input  wire [            3*((SETS > 1) ? $clog2(SETS) : 1)-1:0] blk_set,
@@ -210,6 +210,7 @@ module bhn_tracker #(
   wire [            3*TRACKERS-1:0] ent_aop;
   wire [       LINE_W*TRACKERS-1:0] ent_line;
   wire [              TRACKERS-1:0] ent_req_iss;
+  wire [              TRACKERS-1:0] ent_iss_park;
   wire [              TRACKERS-1:0] ent_req_mrd;
   wire [              TRACKERS-1:0] ent_req_wbl;
   wire [              TRACKERS-1:0] ent_wbl_steer;
@@ -243,6 +244,7 @@ module bhn_tracker #(
   // ==========================================================================
   wire                              alloc_fire;
   wire [              TRACKERS-1:0] alloc_vec;
+  wire [              TRACKERS-1:0] free_pick;
   wire [             `BHN_RC_W-1:0] alloc_class;
   wire [                CORE_W-1:0] alloc_src;
   wire [            `BHN_TAG_W-1:0] alloc_tag;
@@ -322,6 +324,7 @@ module bhn_tracker #(
       .ret_fire         (ret_fire),
       .alloc_fire       (alloc_fire),
       .alloc_vec        (alloc_vec),
+      .free_pick        (free_pick),
       .alloc_class      (alloc_class),
       .alloc_src        (alloc_src),
       .alloc_tag        (alloc_tag),
@@ -533,6 +536,7 @@ module bhn_tracker #(
           .req_addr      (ent_addr[g*`BHN_ADDR_W+:`BHN_ADDR_W]),
           .req_aop       (ent_aop[g*3+:3]),
           .req_iss       (ent_req_iss[g]),
+          .iss_park      (ent_iss_park[g]),
           .req_mrd       (ent_req_mrd[g]),
           .req_wbl       (ent_req_wbl[g]),
           .wbl_steer     (ent_wbl_steer[g]),
@@ -580,16 +584,17 @@ module bhn_tracker #(
   ) u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .alloc_vec    (alloc_vec),
+      .free_pick    (free_pick),
       .alloc_bank   (alloc_addr[9+:BANK_W]),
       .ent_valid    (ent_valid),
       .ent_req_iss  (ent_req_iss),
+      .ent_iss_park (ent_iss_park),
       .ent_class    (ent_class),
       .ent_src      (ent_src),
       .ent_addr     (ent_addr),
       .iss_grant_vec(iss_grant_vec),
       .d1_set_valid (blk_set_valid[0]),
-      .d1_set       (blk_set[0+:SET_W]),
+      .d1_bank      (blk_set[0+:BANK_W]),
       .iss_valid    (iss_valid),
       .iss_ready    (iss_ready),
       .iss_id       (iss_id),

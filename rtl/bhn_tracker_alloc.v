@@ -39,6 +39,7 @@ module bhn_tracker_alloc #(
     input  wire                                                     ret_fire,
     output wire                                                     alloc_fire,
     output reg  [                                     TRACKERS-1:0] alloc_vec,
+    output reg  [                                     TRACKERS-1:0] free_pick,
     output wire [                                    `BHN_RC_W-1:0] alloc_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
     output wire [                                   `BHN_TAG_W-1:0] alloc_tag,
@@ -333,13 +334,16 @@ module bhn_tracker_alloc #(
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
   // Lowest free entry, found by a log-depth prefix OR so that the search
-  // never becomes a chain across every entry.
+  // never becomes a chain across every entry. It is also given out before
+  // the allocation decision, for the age order, which may mark it youngest
+  // in every cycle because only it can be allocated next.
   always @(*) begin
     free_below = ~ent_valid << 1;
     for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
       free_below = free_below | (free_below << (1 << i));
     end
-    alloc_vec = ~ent_valid & ~free_below & {TRACKERS{alloc_fire}};
+    free_pick = ~ent_valid & ~free_below;
+    alloc_vec = free_pick & {TRACKERS{alloc_fire}};
   end
 
   // A credit return from the core that also spends a grant this cycle needs

@@ -92,6 +92,7 @@ module bhn_tracker_entry #(
     output wire [                                              2:0] req_aop,
     // resource requests
     output wire                                                     req_iss,
+    output wire                                                     iss_park,
     output wire                                                     req_mrd,
     output wire                                                     req_wbl,
     output wire                                                     wbl_steer,
@@ -687,6 +688,7 @@ module bhn_tracker_entry #(
   assign req_aop = aop_reg;
 
   assign req_iss = state_reg[P_READY];
+  assign iss_park = state_reg[P_READY] && evb_new_match;
   assign req_mrd = rd_req_reg && !rd_out_reg;
   assign req_wbl = state_reg[P_WBL] || state_reg[P_RWBL];
   assign wbl_steer = state_reg[P_WBL];

@@ -12,17 +12,19 @@ module bhn_tracker_issue #(
     input  wire                                                          clk,
     input  wire                                                          rst_n,
     // entries
-    input  wire [                                          TRACKERS-1:0] alloc_vec,
+    // lowest free entry, the only one that can be allocated this cycle
+    input  wire [                                          TRACKERS-1:0] free_pick,
     input  wire [                                          TRACKERS-1:0] ent_valid,
     input  wire [         ((DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1)-1:0] alloc_bank,
     input  wire [                                          TRACKERS-1:0] ent_req_iss,
+    input  wire [                                          TRACKERS-1:0] ent_iss_park,
     input  wire [                                `BHN_RC_W*TRACKERS-1:0] ent_class,
     input  wire [TRACKERS*((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] ent_src,
     input  wire [                              `BHN_ADDR_W*TRACKERS-1:0] ent_addr,
     output wire [                                          TRACKERS-1:0] iss_grant_vec,
-    // set in D1
+    // bank of the set in D1
     input  wire                                                          d1_set_valid,
-    input  wire [                   ((SETS > 1) ? $clog2(SETS) : 1)-1:0] d1_set,
+    input  wire [         ((DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1)-1:0] d1_bank,
     // offer
     output wire                                                          iss_valid,
     input  wire                                                          iss_ready,
@@ -46,8 +48,6 @@ module bhn_tracker_issue #(
   reg     [TRACKERS-1:0] bank_busy_reg;
   reg     [   SET_W-1:0] stay_set_mux;
   reg     [   SET_W-1:0] move_set_mux;
-  wire                   stay_clash;
-  wire                   move_clash;
 
   reg                    offer_valid_reg;
   reg     [TRACKERS-1:0] offer_pick_reg;
@@ -59,16 +59,16 @@ module bhn_tracker_issue #(
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  // The offer is registered, so it is chosen against the sets that will be
-  // in D1 to D3 next cycle: the lookup issued now and those now in D1 and D2.
-  // The pipeline refuses an offer whose set is busy, so the choice only has
-  // to avoid offers that would be refused. The bank D3 writes next cycle,
-  // that of the set now in D2, is known a cycle ahead and masks the
-  // candidates. The sets of the lookup issued now and of D1 are compared with
-  // the chosen entry only, and a clash drops this cycle's offer. Comparing
-  // them with every entry would put a wide fan-out in front of the age
-  // matrix. An offer whose entry has parked since it was chosen still counts
-  // as issued for a cycle, which keeps every entry's state out of the choice.
+  // The offer is registered, so it is chosen a cycle ahead. The bank D3
+  // writes next cycle, that of the set now in D2, is known a cycle ahead and
+  // masks the candidates, so a younger entry is offered in place of one whose
+  // bank is busy. A set in D1 to D3 is left to the pipeline, which refuses
+  // an offer whose set is busy as if there were none, and the refused entry
+  // is chosen again. Comparing those sets here would follow the age matrix
+  // with a set selection and a compare, or give the sets a load on every
+  // entry. A chosen entry that parks in this cycle is not offered, so the
+  // offer's valid flag leaves from a register and no entry's state is read
+  // behind it.
   // The choice is made both for an offer that stays and for one that is
   // taken, and the pipeline's ready only selects between the two, because
   // ready arrives too late to pass through the age matrix.
@@ -81,7 +81,7 @@ module bhn_tracker_issue #(
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
       next_bank = ent_valid[i] ? ent_addr[i*`BHN_ADDR_W+9+:BANK_W] : alloc_bank;
-      bank_busy_next[i] = d1_set_valid && ((DIR_BANKS == 1) || (next_bank == d1_set[BANK_W-1:0]));
+      bank_busy_next[i] = d1_set_valid && ((DIR_BANKS == 1) || (next_bank == d1_bank));
     end
   end
 
@@ -93,14 +93,17 @@ module bhn_tracker_issue #(
     end
   end
 
-  // One allocation order serves both choices.
+  // One allocation order serves both choices. The entry that may be
+  // allocated is made the youngest whether or not it is, which leaves the
+  // order of the busy entries alone and keeps the allocation decision off
+  // the matrix.
   bhn_age_matrix #(
       .N    (TRACKERS),
       .PORTS(2)
   ) u_age (
       .clk  (clk),
       .rst_n(rst_n),
-      .alloc(alloc_vec),
+      .alloc(free_pick),
       .req  ({move_cand, stay_cand}),
       .grant({move_pick, stay_pick})
   );
@@ -108,9 +111,9 @@ module bhn_tracker_issue #(
   // ==========================================================================
   // Offer register
   // ==========================================================================
-  // Only the choice and its set are registered. The set feeds the
-  // pipeline's bank and row decode, and the other fields are read from the
-  // chosen entry, whose request fields do not change while it waits.
+  // Only the choice, its set and its valid flag are registered. The set
+  // feeds the pipeline's bank and row decode, and the other fields are read
+  // from the chosen entry, whose request fields do not change while it waits.
   always @(*) begin
     stay_set_mux = {SET_W{1'b0}};
     move_set_mux = {SET_W{1'b0}};
@@ -124,18 +127,15 @@ module bhn_tracker_issue #(
     end
   end
 
-  assign stay_clash = d1_set_valid && (stay_set_mux == d1_set);
-  assign move_clash = (d1_set_valid && (move_set_mux == d1_set)) || (move_set_mux == offer_set_reg);
-
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
       offer_pick_reg  <= {TRACKERS{1'b0}};
     end else if (offer_taken) begin
-      offer_valid_reg <= |move_cand && !move_clash;
+      offer_valid_reg <= |(move_pick & ~ent_iss_park);
       offer_pick_reg  <= move_pick;
     end else begin
-      offer_valid_reg <= |stay_cand && !stay_clash;
+      offer_valid_reg <= |(stay_pick & ~ent_iss_park);
       offer_pick_reg  <= stay_pick;
     end
   end
@@ -167,8 +167,7 @@ module bhn_tracker_issue #(
     end
   end
 
-  // the offered entry may have parked since it was chosen
-  assign iss_valid = offer_valid_reg && |(offer_pick_reg & ent_req_iss);
+  assign iss_valid = offer_valid_reg;
   assign iss_id = iss_id_mux;
   assign iss_class = iss_class_mux;
   assign iss_src = iss_src_mux;

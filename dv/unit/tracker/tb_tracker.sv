@@ -923,7 +923,12 @@ module tb_tracker;
     blk_set = {SET_W'(pipe_set[3]), SET_W'(pipe_set[2]), SET_W'(pipe_set[1])};
     blk_bank_valid = pipe_v[3];
     blk_bank = BANK_W'(pipe_set[3] % DIR_BANKS);
+    // Like the pipeline, refuse an offer whose set is in D1 to D3. The bank
+    // D3 writes is the tracker's to avoid, and is checked at issue.
     iss_ready = !hold_issue && !chance(p_issue_stall);
+    for (int s = 1; s <= 3; s++) begin
+      if (pipe_v[s] && pipe_set[s] == int'(iss_addr[9+:SET_W])) iss_ready = 0;
+    end
 
     // eviction buffer contents as of this cycle
     for (int e = 0; e < EVB_ENTRIES; e++) begin
