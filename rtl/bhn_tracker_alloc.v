@@ -286,9 +286,13 @@ module bhn_tracker_alloc #(
   // The queue head takes a free tracker ahead of a new request, which goes
   // straight to a tracker only while the queue is empty. Requests therefore
   // reach the trackers in the order they were admitted, one per cycle.
+  // In the DMA port's turn only its request goes straight to a tracker, and
+  // a granted REQ request taken in a turn the port cannot use enters the
+  // empty queue and is allocated a cycle later. The allocation fields are
+  // thus selected by registers, not by whether the port finds a place.
   assign tracker_free = ~&ent_valid;
   assign queue_pop = queue_head_valid && tracker_free;
-  assign direct = admit_any && !queue_head_valid && tracker_free;
+  assign direct = (dma_turn_reg ? dma_take : admit) && !queue_head_valid && tracker_free;
   assign queue_push = admit_any && !direct;
   assign alloc_fire = queue_pop || direct;
 
@@ -313,6 +317,7 @@ module bhn_tracker_alloc #(
 
   // The three sources are selected in one level, from registers only, so
   // the REQ fields pass a single gate on their way to the hazard search.
+  // The DMA port's copy is selected in its turn, whether or not it goes.
   // The queue's select is a copy of its head-valid flag, formed from the
   // queue count, because that flag alone has too many loads to drive it.
   always @(posedge clk) begin
@@ -325,8 +330,8 @@ module bhn_tracker_alloc #(
   end
 
   assign alloc_entry = ({Q_W{queue_select_reg}} & queue_head) |
-      ({Q_W{!queue_select_reg && dma_go}} & dma_request_reg) |
-      ({Q_W{!queue_select_reg && !dma_go}} & core_request);
+      ({Q_W{!queue_select_reg && dma_turn_reg}} & dma_request_reg) |
+      ({Q_W{!queue_select_reg && !dma_turn_reg}} & core_request);
   assign alloc_class = alloc_entry[Q_CLASS+:`BHN_RC_W];
   assign alloc_src = alloc_entry[Q_SRC+:CORE_W];
   assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];
