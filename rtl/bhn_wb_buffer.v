@@ -57,26 +57,44 @@ module bhn_wb_buffer #(
   // ==========================================================================
   // Free list picks
   // ==========================================================================
+  // The trackers take the lowest free line and the eviction buffer the
+  // highest. Both picks are kept one-hot, found by log-depth prefix ORs, so
+  // the grants and the address writes need no encoder and no compare of the
+  // two line numbers. The numbers are encoded only for the ports.
+  localparam PREFIX_STEPS = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
+
   reg     [WBB_LINES-1:0] valid_reg;
   reg     [WBB_LINES-1:0] valid_next;
   reg     [   LINE_W-1:0] addr_reg     [0:WBB_LINES-1];
   reg                     evb_turn_reg;
 
+  wire    [WBB_LINES-1:0] free_now = ~valid_reg;
+  reg     [WBB_LINES-1:0] free_below;
+  reg     [WBB_LINES-1:0] free_above;
+  reg     [WBB_LINES-1:0] low_pick;
+  reg     [WBB_LINES-1:0] high_pick;
   reg     [    WBB_W-1:0] low_idx;
   reg     [    WBB_W-1:0] high_idx;
   integer                 i;
 
   always @(*) begin
-    low_idx  = {WBB_W{1'b0}};
-    high_idx = {WBB_W{1'b0}};
-    for (i = WBB_LINES - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        low_idx = i[WBB_W-1:0];
-      end
+    free_below = free_now << 1;
+    free_above = free_now >> 1;
+    for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
+      free_below = free_below | (free_below << (1 << i));
+      free_above = free_above | (free_above >> (1 << i));
     end
+    low_pick  = free_now & ~free_below;
+    high_pick = free_now & ~free_above;
+
+    low_idx   = {WBB_W{1'b0}};
+    high_idx  = {WBB_W{1'b0}};
     for (i = 0; i < WBB_LINES; i = i + 1) begin
-      if (!valid_reg[i]) begin
-        high_idx = i[WBB_W-1:0];
+      if (low_pick[i]) begin
+        low_idx = low_idx | i[WBB_W-1:0];
+      end
+      if (high_pick[i]) begin
+        high_idx = high_idx | i[WBB_W-1:0];
       end
     end
   end
@@ -85,9 +103,10 @@ module bhn_wb_buffer #(
   // Reservation grants
   // ==========================================================================
   // With one line left and both ports asking, the grant alternates so that
-  // neither the trackers nor the eviction buffer can starve the other.
-  wire any_free = ~&valid_reg;
-  wire two_free = any_free && (low_idx != high_idx);
+  // neither the trackers nor the eviction buffer can starve the other. Two
+  // lines are free when a free line lies above the lowest.
+  wire any_free = |free_now;
+  wire two_free = |(free_now & free_below);
   wire contend = trk_wbl_req_valid && evb_wbl_req_valid && !two_free;
 
   assign trk_wbl_req_ready = any_free && !(contend && evb_turn_reg);
@@ -115,13 +134,8 @@ module bhn_wb_buffer #(
       free_vec[wdone_idx] = 1'b1;
     end
 
-    valid_next = valid_reg & ~free_vec;
-    if (trk_take) begin
-      valid_next[low_idx] = 1'b1;
-    end
-    if (evb_take) begin
-      valid_next[high_idx] = 1'b1;
-    end
+    valid_next = (valid_reg & ~free_vec) | (low_pick & {WBB_LINES{trk_take}}) |
+        (high_pick & {WBB_LINES{evb_take}});
   end
 
   always @(posedge clk) begin
@@ -137,12 +151,17 @@ module bhn_wb_buffer #(
   end
 
   // Free lines take the offered addresses in every cycle, so the late grant
-  // only sets the valid bit. With one line left it keeps the granted port's.
+  // only sets the valid bit. The lowest takes the trackers' line and the
+  // highest the eviction buffer's. With one line left it takes the line of
+  // the port that the grant rule favours, which needs the two valids and the
+  // turn but not the grant itself.
+  wire evb_first = evb_wbl_req_valid && (!trk_wbl_req_valid || evb_turn_reg);
+
   always @(posedge clk) begin
-    if (any_free) begin
-      addr_reg[low_idx] <= trk_wbl_req_line;
-      if (evb_take || two_free) begin
-        addr_reg[high_idx] <= evb_wbl_req_line;
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      if (low_pick[i] || high_pick[i]) begin
+        addr_reg[i] <= (high_pick[i] && (!low_pick[i] || evb_first)) ? evb_wbl_req_line :
+            trk_wbl_req_line;
       end
     end
   end
