@@ -360,21 +360,23 @@ module bhn_dir_decide #(
 
   reg  [      SLOT_W-1:0] victim_entry;
   reg  [`BHN_STATE_W-1:0] victim_state;
-  reg  [   NUM_CORES-1:0] victim_exact;
+  // The leaving way is one-hot, so a victim holder whose only live bits are
+  // overflow bits is selected per way, and its abort counts as false.
+  reg  [   NUM_CORES-1:0] victim_false;
   reg  [   NUM_CORES-1:0] victim_aborts;
   always @(*) begin
     victim_entry   = {SLOT_W{1'b0}};
     victim_state   = {`BHN_STATE_W{1'b0}};
     victim_holders = {NUM_CORES{1'b0}};
-    victim_exact   = {NUM_CORES{1'b0}};
+    victim_false   = {NUM_CORES{1'b0}};
     victim_aborts  = {NUM_CORES{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (leaving[i]) begin
         victim_entry = victim_entry | row[i*SLOT_W+:SLOT_W];
         victim_state = victim_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
         victim_holders = victim_holders | way_holders[i*NUM_CORES+:NUM_CORES];
-        victim_exact   = victim_exact | way_readers[i*NUM_CORES+:NUM_CORES]
-            | way_writer[i*NUM_CORES+:NUM_CORES];
+        victim_false   = victim_false | (way_ovf_active[i*NUM_CORES+:NUM_CORES]
+            & ~way_readers[i*NUM_CORES+:NUM_CORES] & ~way_writer[i*NUM_CORES+:NUM_CORES]);
         victim_aborts  = victim_aborts | way_readers[i*NUM_CORES+:NUM_CORES]
             | way_writer[i*NUM_CORES+:NUM_CORES] | way_ovf_active[i*NUM_CORES+:NUM_CORES];
       end
@@ -388,6 +390,14 @@ module bhn_dir_decide #(
   // Decision
   // ==========================================================================
   reg allocate;
+  // Which vector the aborts take. The decision below sets these flags, and
+  // the vectors are selected once after it, so the late victim choice and
+  // the conflict vectors pass one level of selection instead of the whole
+  // decision.
+  reg abort_victim;
+  reg abort_holders;
+  reg abort_requester;
+  reg abort_req_false;
 
   always @(*) begin
     op          = ENC_KEEP;
@@ -411,8 +421,10 @@ module bhn_dir_decide #(
     spec_rd_set = 1'b0;
     spec_wr_set = 1'b0;
     abort_any   = 1'b0;
-    abort_cores = {NUM_CORES{1'b0}};
-    abort_false = {NUM_CORES{1'b0}};
+    abort_victim    = 1'b0;
+    abort_holders   = 1'b0;
+    abort_requester = 1'b0;
+    abort_req_false = 1'b0;
     abort_cause = `BHN_CAUSE_CAPACITY;
     fl_retry    = 1'b0;
     fl_evict    = 1'b0;
@@ -436,9 +448,8 @@ module bhn_dir_decide #(
         write       = 1'b1;
         insert      = 1'b1;
         fl_evict    = 1'b1;
-        abort_any   = ((flush_way & live_spec) != {WAYS{1'b0}});
-        abort_cores = victim_aborts;
-        abort_false = victim_aborts & ~victim_exact;
+        abort_any    = ((flush_way & live_spec) != {WAYS{1'b0}});
+        abort_victim = 1'b1;
       end
 
     end else if (evict) begin
@@ -450,9 +461,9 @@ module bhn_dir_decide #(
         write = 1'b1;
       end
       if (hit_any && (hit_own_exact || (hit_overflow && req_active))) begin
-        abort_any   = 1'b1;
-        abort_cores = requester_bit;
-        abort_false = hit_own_exact ? {NUM_CORES{1'b0}} : requester_bit;
+        abort_any       = 1'b1;
+        abort_requester = 1'b1;
+        abort_req_false = !hit_own_exact;
       end
 
     end else if (!decided) begin
@@ -470,25 +481,24 @@ module bhn_dir_decide #(
       // Atomic inside the requester's own transaction
       status      = `BHN_ST_FAIL;
       data_none   = 1'b1;
-      abort_any   = 1'b1;
-      abort_cores = requester_bit;
-      abort_cause = `BHN_CAUSE_ATOMIC;
+      abort_any       = 1'b1;
+      abort_requester = 1'b1;
+      abort_cause     = `BHN_CAUSE_ATOMIC;
 
     end else if (requester_loses) begin
       // Losing transactional requester
       status      = `BHN_ST_FAIL;
       data_none   = 1'b1;
-      abort_any   = 1'b1;
-      abort_cores = requester_bit;
-      abort_false = requester_false ? requester_bit : {NUM_CORES{1'b0}};
-      abort_cause = `BHN_CAUSE_CONFLICT;
+      abort_any       = 1'b1;
+      abort_requester = 1'b1;
+      abort_req_false = requester_false;
+      abort_cause     = `BHN_CAUSE_CONFLICT;
 
     end else begin
       // Requester wins, losing holders are aborted
-      abort_any   = holder_any;
-      abort_cores = holder_aborts;
-      abort_false = holder_false;
-      abort_cause = holder_cause;
+      abort_any     = holder_any;
+      abort_holders = 1'b1;
+      abort_cause   = holder_cause;
       write       = drop;
       if (read_class) begin
         // Reads
@@ -507,10 +517,11 @@ module bhn_dir_decide #(
             replay = 1'b1;
           end else if (!victim_found) begin
             // Every unlocked way holds the requester's own live bits
-            abort_any   = 1'b1;
-            abort_cores = requester_bit;
-            abort_false = own_false ? requester_bit : {NUM_CORES{1'b0}};
-            abort_cause = `BHN_CAUSE_CAPACITY;
+            abort_any       = 1'b1;
+            abort_holders   = 1'b0;
+            abort_requester = 1'b1;
+            abort_req_false = own_false;
+            abort_cause     = `BHN_CAUSE_CAPACITY;
             if (transactional) begin
               write     = 1'b0;
               touch     = 1'b0;
@@ -528,10 +539,10 @@ module bhn_dir_decide #(
             replay = 1'b1;
           end else begin
             insert      = victim_valid;
-            abort_any   = ((victim_choice & live_spec) != {WAYS{1'b0}});
-            abort_cores = victim_aborts;
-            abort_false = victim_aborts & ~victim_exact;
-            abort_cause = `BHN_CAUSE_CAPACITY;
+            abort_any     = ((victim_choice & live_spec) != {WAYS{1'b0}});
+            abort_holders = 1'b0;
+            abort_victim  = 1'b1;
+            abort_cause   = `BHN_CAUSE_CAPACITY;
           end
         end else if (drop) begin
           // Entry left empty by the writer's removal
@@ -647,6 +658,15 @@ module bhn_dir_decide #(
       lock   = 1'b0;
       insert = 1'b0;
     end
+  end
+
+  always @(*) begin
+    abort_cores = ({NUM_CORES{abort_victim}} & victim_aborts) |
+        ({NUM_CORES{abort_holders}} & holder_aborts) |
+        ({NUM_CORES{abort_requester}} & requester_bit);
+    abort_false = ({NUM_CORES{abort_victim}} & victim_false) |
+        ({NUM_CORES{abort_holders}} & holder_false) |
+        ({NUM_CORES{abort_requester && abort_req_false}} & requester_bit);
   end
 
   // ==========================================================================

@@ -76,11 +76,23 @@ module bhn_dir_victim #(
   // ==========================================================================
   // Invalid way first, then a dead writer's way, lowest index
   // ==========================================================================
+  // The lowest way of each pool is found by log-depth prefix ORs rather than
+  // by a subtraction, whose borrow would run across every way.
+  localparam PREFIX_STEPS = (WAYS > 1) ? $clog2(WAYS) : 1;
+
+  reg [WAYS-1:0] free_below;
+  reg [WAYS-1:0] dead_below;
   reg [WAYS-1:0] free_first;
   reg [WAYS-1:0] dead_first;
   always @(*) begin
-    free_first = free_ways & ~(free_ways - 1'b1);
-    dead_first = dead_ways & ~(dead_ways - 1'b1);
+    free_below = free_ways << 1;
+    dead_below = dead_ways << 1;
+    for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
+      free_below = free_below | (free_below << (1 << i));
+      dead_below = dead_below | (dead_below << (1 << i));
+    end
+    free_first = free_ways & ~free_below;
+    dead_first = dead_ways & ~dead_below;
     if (free_ways != {WAYS{1'b0}}) begin
       victim = free_first;
     end else if (dead_ways != {WAYS{1'b0}}) begin
