@@ -373,6 +373,7 @@ module bhn_tracker #(
   wire [            WAIT_W-1:0] cam_wait_id;
   wire [          TRACKERS-1:0] cam_pred_vec;
   wire [       ACK_ENTRIES-1:0] ack_end_vec;
+  wire [       ACK_ENTRIES-1:0] ack_gone_vec;
   wire [       ACK_ENTRIES-1:0] ack_valid;
   wire [ACK_ENTRIES*LINE_W-1:0] ack_line;
 
@@ -441,6 +442,7 @@ module bhn_tracker #(
   wire [TRACKERS-1:0] rsp_grant_vec;
   wire [TRACKERS-1:0] ret_grant_vec;
   wire                ret_to_ack;
+  wire                ret_ack_live;
   wire                ret_done_valid;
   wire [   TRK_W-1:0] ret_done_id;
   wire                ret_done_ack;
@@ -452,6 +454,12 @@ module bhn_tracker #(
   wire [  CORE_W-1:0] cack_src_reg;
   wire [  LINE_W-1:0] cack_line_reg;
   wire                unexp_ack;
+
+  // Whether a retired tracker's ack entry is still live is looked up once
+  // here, so the entries' wake logic reads one flag instead of each
+  // selecting from the ack table.
+  assign ack_gone_vec = ack_end_vec | ~ack_valid;
+  assign ret_ack_live = ret_done_ack && !ack_gone_vec[ret_done_ack_id];
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_entry
@@ -478,11 +486,11 @@ module bhn_tracker #(
           .cam_pred      (alloc_fire && cam_pred_vec[g]),
           .ret_done_valid(ret_done_valid),
           .ret_done_id   (ret_done_id),
-          .ret_to_ack    (ret_done_ack),
+          .ret_ack_live  (ret_ack_live),
           .ret_ack_id    (ret_done_ack_id),
           .ret_evb_valid (ret_done_evb),
           .ret_evb_id    (ret_done_evb_id),
-          .ack_gone_vec  (ack_end_vec | ~ack_valid),
+          .ack_gone_vec  (ack_gone_vec),
           .evb_end_valid (evb_end_valid),
           .evb_end_id    (evb_end_id),
           .evb_new_valid (evb_new_valid),

@@ -29,7 +29,8 @@ module bhn_tracker_entry #(
     // predecessor events, retirement notice of the previous cycle
     input  wire                                                     ret_done_valid,
     input  wire [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] ret_done_id,
-    input  wire                                                     ret_to_ack,
+    // the retired tracker took an ack entry that is not ending in this cycle
+    input  wire                                                     ret_ack_live,
     input  wire [((ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1)-1:0] ret_ack_id,
     input  wire                                                     ret_evb_valid,
     input  wire [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] ret_evb_id,
@@ -302,7 +303,7 @@ module bhn_tracker_entry #(
   // grant or completion then reaches only the bit of its own state and the
   // bits it may enter, instead of running through a choice over every state.
   // Where a state may go is decided from early fields and registers alone.
-  wire park_to_ack = (wait_kind_reg == WAIT_TRK) && ret_to_ack && !ack_gone_vec[ret_ack_id];
+  wire park_to_ack = (wait_kind_reg == WAIT_TRK) && ret_ack_live;
   wire park_to_evb = (wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
       !(evb_end_valid && (evb_end_id == ret_evb_id));
   wire park_wake = pred_event && !park_to_ack && !park_to_evb && !evb_new_match;
