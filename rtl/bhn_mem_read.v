@@ -95,10 +95,8 @@ module bhn_mem_read #(
   // it holds the read back directly.
   reg trk_resv_valid_reg;
   reg [WBB_W-1:0] trk_resv_idx_reg;
-  reg [LINE_W-1:0] trk_resv_line_reg;
   reg evb_resv_valid_reg;
   reg [WBB_W-1:0] evb_resv_idx_reg;
-  reg [LINE_W-1:0] evb_resv_line_reg;
   wire [WBB_LINES-1:0] trk_resv_vec =
       trk_resv_valid_reg ? (LINE_ONE << trk_resv_idx_reg) : {WBB_LINES{1'b0}};
   wire [WBB_LINES-1:0] evb_resv_vec =
@@ -116,12 +114,10 @@ module bhn_mem_read #(
 
   always @(posedge clk) begin
     if (trk_wbl_req_valid && trk_wbl_req_ready) begin
-      trk_resv_idx_reg  <= trk_wbl_idx;
-      trk_resv_line_reg <= trk_wbl_req_line;
+      trk_resv_idx_reg <= trk_wbl_idx;
     end
     if (evb_wbl_req_valid && evb_wbl_req_ready) begin
-      evb_resv_idx_reg  <= evb_wbl_idx;
-      evb_resv_line_reg <= evb_wbl_req_line;
+      evb_resv_idx_reg <= evb_wbl_idx;
     end
   end
 
@@ -165,6 +161,11 @@ module bhn_mem_read #(
   // ==========================================================================
 
   reg [PEND_ENTRIES-1:0] pend_ready;
+  reg [PEND_ENTRIES-1:0] trk_resv_match_reg;
+  reg [PEND_ENTRIES-1:0] evb_resv_match_reg;
+  reg [PEND_ENTRIES-1:0] trk_resv_match_next;
+  reg [PEND_ENTRIES-1:0] evb_resv_match_next;
+  reg [LINE_W-1:0] pend_line_next;
   reg [WBB_LINES-1:0] pend_resv_vec[0:PEND_ENTRIES-1];
   reg [PEND_W:0] pend_free_count;
   reg [PEND_W-1:0] pend_free_idx;
@@ -177,9 +178,8 @@ module bhn_mem_read #(
     pend_free_count = {(PEND_W + 1) {1'b0}};
     pend_free_idx   = {PEND_W{1'b0}};
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
-      pend_resv_vec[i] =
-          ((trk_resv_line_reg == pend_line_reg[i]) ? trk_resv_vec : {WBB_LINES{1'b0}}) |
-          ((evb_resv_line_reg == pend_line_reg[i]) ? evb_resv_vec : {WBB_LINES{1'b0}});
+      pend_resv_vec[i] = (trk_resv_match_reg[i] ? trk_resv_vec : {WBB_LINES{1'b0}}) |
+          (evb_resv_match_reg[i] ? evb_resv_vec : {WBB_LINES{1'b0}});
       pend_ready[i] = pend_valid_reg[i] && !(|pend_wb_dep_reg[i]) && !(|pend_wot_dep_reg[i]) &&
           !(|pend_resv_vec[i]);
       if (!pend_valid_reg[i]) begin
@@ -262,6 +262,25 @@ module bhn_mem_read #(
       pend_id_reg[pend_free_idx]   <= mrd_id_reg;
       pend_line_reg[pend_free_idx] <= mrd_line_reg;
     end
+  end
+
+  // Each pending line is compared with the lines being reserved as both are
+  // written, and the flags are read with the reservations a cycle later, so
+  // no line compare lies before the choice of the next AR. A flag is only
+  // read while its reservation is valid, which makes the line the one
+  // offered in the cycle it was granted.
+  always @(*) begin
+    for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
+      pend_line_next = (mrd_valid_reg && (pend_free_idx == i[PEND_W-1:0])) ? mrd_line_reg :
+          pend_line_reg[i];
+      trk_resv_match_next[i] = (trk_wbl_req_line == pend_line_next);
+      evb_resv_match_next[i] = (evb_wbl_req_line == pend_line_next);
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_resv_match_reg <= trk_resv_match_next;
+    evb_resv_match_reg <= evb_resv_match_next;
   end
 
   // wait sets, cleared as lines free and moved as lines issue
