@@ -154,6 +154,7 @@ module bhn_tracker_alloc #(
   wire                        admit;
   wire                        direct;
   wire                        tracker_free;
+  reg                         tracker_free_reg;
   wire                        queue_head_valid;
   wire    [          Q_W-1:0] queue_head;
   wire                        supported;
@@ -290,7 +291,7 @@ module bhn_tracker_alloc #(
   // a granted REQ request taken in a turn the port cannot use enters the
   // empty queue and is allocated a cycle later. The allocation fields are
   // thus selected by registers, not by whether the port finds a place.
-  assign tracker_free = ~&ent_valid;
+  assign tracker_free = tracker_free_reg;
   assign queue_pop = queue_head_valid && tracker_free;
   assign direct = (dma_turn_reg ? dma_take : admit) && !queue_head_valid && tracker_free;
   assign queue_push = admit_any && !direct;
@@ -349,6 +350,20 @@ module bhn_tracker_alloc #(
     end
     free_pick = ~ent_valid & ~free_below;
     alloc_vec = free_pick & {TRACKERS{alloc_fire}};
+  end
+
+  // Whether a tracker is free is kept in a register, formed from this
+  // cycle's retirement and allocation, so the allocation decision does not
+  // wait for a search of every entry. A retiring tracker is free next cycle,
+  // and an allocation takes the last free one only when no second is free.
+  wire two_free = |(~ent_valid & free_below);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracker_free_reg <= 1'b1;
+    end else begin
+      tracker_free_reg <= ret_fire || (tracker_free_reg && !(alloc_fire && !two_free));
+    end
   end
 
   // A credit return from the core that also spends a grant this cycle needs

@@ -68,6 +68,7 @@ module bhn_tracker_chk #(
     input logic [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
     input logic [                                  `BHN_ADDR_W-1:0] dma_req_addr,
     input logic                                                     dma_go,
+    input logic                                                     tracker_free,
     input logic                                                     queue_head_valid,
     input logic                                                     queue_select,
     input logic                                                     gq_head_dma,
@@ -328,6 +329,10 @@ module bhn_tracker_chk #(
       (dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
   else $error("DMA port granted with places ahead of it");
 
+  a_tracker_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
+  else $error("free tracker flag differs from the entries");
+
   a_queue_select_copy :
   assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
   else $error("allocation select differs from the request queue head");
@@ -428,7 +433,8 @@ bind bhn_tracker bhn_tracker_chk #(
     .gq_take  (u_alloc.gq_take),
     .dma_go   (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
-    .queue_select(u_alloc.queue_select_reg)
+    .queue_select(u_alloc.queue_select_reg),
+    .tracker_free(u_alloc.tracker_free_reg)
 );
 
 // ============================================================================
