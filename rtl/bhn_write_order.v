@@ -39,7 +39,6 @@ module bhn_write_order #(
   localparam WBB_W = $clog2(WBB_LINES);
   localparam WOT_W = $clog2(WOT_ENTRIES);
   localparam LINE_W = `BHN_LINE_W;
-  localparam [WOT_ENTRIES-1:0] ENTRY_ONE = {{(WOT_ENTRIES - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Entries
@@ -56,13 +55,22 @@ module bhn_write_order #(
   // Free entry pick
   // ==========================================================================
   reg     [      WOT_W-1:0] free_idx;
+  reg     [WOT_ENTRIES-1:0] free_below;
+  reg     [WOT_ENTRIES-1:0] free_pick;
   integer                   i;
 
+  // The lowest free entry is a one-hot pick from a log-depth prefix OR, so
+  // the search is no chain across every entry and the writes need no decode.
   always @(*) begin
-    free_idx = {WOT_W{1'b0}};
-    for (i = WOT_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        free_idx = i[WOT_W-1:0];
+    free_below = ~valid_reg << 1;
+    for (i = 0; i < WOT_W; i = i + 1) begin
+      free_below = free_below | (free_below << (1 << i));
+    end
+    free_pick = ~valid_reg & ~free_below;
+    free_idx  = {WOT_W{1'b0}};
+    for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+      if (free_pick[i]) begin
+        free_idx = free_idx | i[WOT_W-1:0];
       end
     end
   end
@@ -123,14 +131,10 @@ module bhn_write_order #(
         older_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
-      valid_reg <= (valid_reg & ~b_match) |
-          (alloc_valid ? (ENTRY_ONE << free_idx) : {WOT_ENTRIES{1'b0}});
+      valid_reg <= (valid_reg & ~b_match) | (alloc_valid ? free_pick : {WOT_ENTRIES{1'b0}});
       retired_reg <= b_match;
       for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-        older_reg[i] <= older_reg[i] & ~b_match;
-      end
-      if (!full) begin
-        older_reg[free_idx] <= alloc_older;
+        older_reg[i] <= free_pick[i] ? alloc_older : (older_reg[i] & ~b_match);
       end
     end
   end
@@ -138,9 +142,11 @@ module bhn_write_order #(
   // The free entry takes the offered write in every cycle, whether or not it
   // is issued, so that the late issue decision only sets the valid bit.
   always @(posedge clk) begin
-    if (!full) begin
-      line_reg[free_idx] <= alloc_line;
-      id_reg[free_idx]   <= alloc_id;
+    for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+      if (free_pick[i]) begin
+        line_reg[i] <= alloc_line;
+        id_reg[i]   <= alloc_id;
+      end
     end
   end
 
