@@ -178,7 +178,10 @@ request is taken with that reservation, and no CreditGrant is sent. The queue
 itself keeps one place per core, so its tables stay a power of two deep. One
 request is allocated per cycle, and the REQ head and the DMA port take turns
 when both wait, so neither can hold the other off (Bayburt-HN Design Review,
-row 26).
+row 26). The allocation fields are selected by registers alone: in the DMA
+port's turn only its request goes straight to a tracker, and a granted REQ
+request taken in a turn the port cannot use enters the empty request queue
+and is allocated one cycle later.
 
 4.2 Hazard CAM and parking
 --------------------------
@@ -218,10 +221,16 @@ written by a stale read.
 --------------
 
 Each entry runs its own small sequencer, so entries progress independently.
-Shared resources (pipeline issue, snoop commands, memory reads, write-back
-reservations, data sends, RSP output, ack-table insertion) are granted by
-arbiters. Pipeline issue is oldest first through an age matrix, and the others
-are round robin. The D3 result drives the sequence below.
+Its state is one-hot, and each state bit is formed from the transitions into
+and out of its own state, so a late grant or completion reaches only the bits
+of its state and of the states it may enter. Shared resources (pipeline
+issue, snoop commands, memory reads, write-back reservations, data sends, RSP
+output, ack-table insertion) are granted by arbiters. Pipeline issue is oldest
+first through an age matrix, and the others are round robin. The issue offer
+is chosen a cycle ahead among the ready entries whose bank D3 will not write,
+and registered with its valid flag; a chosen entry that parks in that cycle is
+not offered. The pipeline refuses an offer whose set is in D1 to D3, and the
+entry is chosen again. The D3 result drives the sequence below.
 
 ================================ ==============================================================
 D3 result                        Sequence
@@ -311,12 +320,13 @@ take slots as the Interface Specification, section 9.5, gives. An Evict is
 issued only when its completion queue has room.
 
 A source is eligible only if its set is not in D1, D2 or D3 and its bank is not
-the bank that D3 writes in this cycle. The pipeline exports both, registered, so
-the tracker offers only its oldest entry that passes both checks. Because no two
-lookups of one set are in flight together, the pipeline needs no bypass, and each
-lookup reads a row that holds all earlier writes. A blocked bank makes D0 take
-another source instead of stalling, so the slot is lost only when all waiting
-sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
+the bank that D3 writes in this cycle. The pipeline exports both, registered,
+and the tracker offers its oldest entry whose bank passes; an offer whose set
+is busy is refused like no offer, and the tracker offers that entry again.
+Because no two lookups of one set are in flight together, the pipeline needs no
+bypass, and each lookup reads a row that holds all earlier writes. A blocked
+bank makes D0 take another source instead of stalling, so the slot is lost only
+when all waiting sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
 
 A scrub visit takes a slot that no other source wants, and an urgent visit
 takes the next slot its set allows, ahead of the Evict queue and the tracker. A
@@ -671,8 +681,27 @@ the live-map selections and the holder counts, which run side by side. D0 has
 lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
 series in one stage, so D1 registers the per-way masks and the result of
 comparing every pair of ways' holder counts, and D2 only masks and selects
-(Bayburt-HN Design Review, row 10). The synthesis timing run of the
-full-size design (``make synth``) checks these budgets.
+(Bayburt-HN Design Review, row 10). D2 picks the victim's lowest free or dead
+way by prefix ORs, and selects the abort vectors once, after the decision.
+
+The tracker keeps its late signals, the grants of its arbiters, the
+pipeline's ready and the allocation decision, off wide logic. Each grant or
+completion reaches only the state bits of its own state and of the states it
+may enter (section 4.4). The issue offer, its set and its valid flag are
+registers, so neither a set compare nor an entry's state follows the age
+matrix. The allocation fields are selected by registers (section 4.1), a
+register tells whether a tracker is free, the age matrix takes the free entry
+before the allocation decision, and an idle entry keeps its flags clear, so
+the decision reaches only three state bits, the tail flag and the read request
+of each entry. A retired tracker's ack entry is looked up once for all its
+waiters. In the memory port the free-line picks of the write-back buffer and
+the write ordering table are one-hot prefix ORs, and a pending read's line is
+compared with a new reservation as both are written, so no line compare lies
+before the choice of the next AR. The synthesis timing run of the
+full-size design (``make synth``) checks these budgets. Its worst slack moves
+by up to some 100 ps after small unrelated edits, because the tool trades
+spare time for area, so a path is fixed in RTL rather than left to the next
+run.
 
 11.2 Fill rate
 --------------
