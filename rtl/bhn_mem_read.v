@@ -149,7 +149,28 @@ module bhn_mem_read #(
   // The staged read bypasses only with no match at all, so the decision does
   // not wait for this cycle's frees, moves and B retirements. A read held
   // back by one of those is ready from the pending table a cycle later.
-  wire mrd_clean = !(|mrd_wb_match) && !(|lookup_wot_match);
+  // Whether it is clean is decided as it is staged, from the lines held and
+  // offered then, so no line compare lies before the AR choice: a line held
+  // now was held or offered for reservation then, and a line in the write
+  // ordering table was a held line first, so an empty table then suffices.
+  // The dependencies of a read that is not clean still come from the compares
+  // made now.
+  reg mrd_clean_reg;
+  reg [WBB_LINES-1:0] new_wb_match;
+
+  always @(*) begin
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:LINE_W] == mrd_line);
+    end
+  end
+
+  always @(posedge clk) begin
+    mrd_clean_reg <= !(|new_wb_match) && wot_empty &&
+        !(trk_wbl_req_valid && (trk_wbl_req_line == mrd_line)) &&
+        !(evb_wbl_req_valid && (evb_wbl_req_line == mrd_line));
+  end
+
+  wire mrd_clean = mrd_clean_reg;
 
   // A new read goes straight to AR when no older read waits and no write is
   // held, in flight or being reserved. The new line is not compared, because
