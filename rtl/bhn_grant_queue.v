@@ -10,6 +10,8 @@ module bhn_grant_queue #(
     // retried request: one more grant owed
     input  wire                                           owe_valid,
     input  wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
+    // the place that owe_place names in the next cycle
+    input  wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place_next,
     // head served with one grant
     input  wire                                           take,
     output wire                                           head_valid,
@@ -36,6 +38,7 @@ module bhn_grant_queue #(
   reg     [PLACE_W-1:0] head_id_reg;
   reg     [PLACE_W-1:0] head_id_next;
   reg     [ PLACES-1:0] more_owed;
+  reg                   owe_queued_reg;
 
   wire    [PLACE_W-1:0] head_id;
   wire                  head_owe;
@@ -73,7 +76,7 @@ module bhn_grant_queue #(
 
   assign do_take = take && head_valid;
   assign head_owe = owe_valid && (owe_place == head_id);
-  assign push_new = owe_valid && !queued_reg[owe_place];
+  assign push_new = owe_valid && !owe_queued_reg;
   assign push_again = do_take && (more_owed[head_id] || head_owe);
 
   assign tail_plus_one = (tail_reg == LAST) ? {PLACE_W{1'b0}} : tail_reg + 1'b1;
@@ -110,6 +113,21 @@ module bhn_grant_queue #(
           queued_reg[p] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Whether the owing place is queued is looked up a cycle ahead, from the
+  // place named next and this cycle's membership changes, so a new owe
+  // decides its push without a selection over every place.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owe_queued_reg <= 1'b0;
+    end else if (do_take && (head_id == owe_place_next)) begin
+      owe_queued_reg <= push_again;
+    end else if (owe_valid && (owe_place == owe_place_next)) begin
+      owe_queued_reg <= 1'b1;
+    end else begin
+      owe_queued_reg <= queued_reg[owe_place_next];
     end
   end
 

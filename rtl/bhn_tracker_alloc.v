@@ -577,17 +577,18 @@ module bhn_tracker_alloc #(
       .PLACES (NUM_CORES),
       .COUNT_W(GRANT_COUNT_W)
   ) u_grant_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .owe_valid    (owe_core_reg),
-      .owe_place    (owe_place_reg),
-      .take         (gq_take),
-      .head_valid   (gq_queue_valid),
-      .head_place   (gq_queue_place),
-      .head_count   (gq_queue_count),
-      .empty        (gq_empty),
-      .count        (gq_count),
-      .owe_saturated(gq_owe_saturated)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .owe_valid     (owe_core_reg),
+      .owe_place     (owe_place_reg),
+      .owe_place_next(ans_src),
+      .take          (gq_take),
+      .head_valid    (gq_queue_valid),
+      .head_place    (gq_queue_place),
+      .head_count    (gq_queue_count),
+      .empty         (gq_empty),
+      .count         (gq_count),
+      .owe_saturated (gq_owe_saturated)
   );
 
   bhn_tracker_fifo #(

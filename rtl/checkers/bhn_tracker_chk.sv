@@ -461,6 +461,27 @@ module bhn_tracker_entry_chk #(
   else $error("allocation of a tracker entry that is not idle");
 
 endmodule
+
+// ============================================================================
+// Grant queue: an owing place's membership is looked up a cycle ahead.
+// ============================================================================
+module bhn_grant_queue_chk #(
+    parameter PLACES = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           owe_valid,
+    input logic [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
+    input logic                                           owe_queued_reg,
+    input logic [                             PLACES-1:0] queued_reg
+);
+
+  a_owe_queued_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_valid |-> (owe_queued_reg == queued_reg[owe_place]))
+  else $error("owing place's queue membership looked up wrongly");
+
+endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind bhn_tracker_entry bhn_tracker_entry_chk #(
@@ -470,4 +491,15 @@ bind bhn_tracker_entry bhn_tracker_entry_chk #(
     .rst_n    (rst_n),
     .state_reg(state_reg),
     .alloc_hit(alloc_hit)
+);
+
+bind bhn_grant_queue bhn_grant_queue_chk #(
+    .PLACES(PLACES)
+) u_grant_queue_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .owe_valid     (owe_valid),
+    .owe_place     (owe_place),
+    .owe_queued_reg(owe_queued_reg),
+    .queued_reg    (queued_reg)
 );
