@@ -154,20 +154,25 @@ module bhn_mem_read #(
   // now was held or offered for reservation then, and a line in the write
   // ordering table was a held line first, so an empty table then suffices.
   // The dependencies of a read that is not clean still come from the compares
-  // made now.
+  // made now. The new line arrives late from the trackers' arbiter, so only
+  // its low CLEAN_BITS bits are compared: a line that differs only above them
+  // is merely taken for held, and the read waits a cycle in the table.
+  localparam CLEAN_BITS = (LINE_W < 12) ? LINE_W : 12;
+
   reg mrd_clean_reg;
   reg [WBB_LINES-1:0] new_wb_match;
+  wire [CLEAN_BITS-1:0] new_key = mrd_line[CLEAN_BITS-1:0];
+  wire new_trk_match = trk_wbl_req_valid && (trk_wbl_req_line[CLEAN_BITS-1:0] == new_key);
+  wire new_evb_match = evb_wbl_req_valid && (evb_wbl_req_line[CLEAN_BITS-1:0] == new_key);
 
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
-      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:LINE_W] == mrd_line);
+      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:CLEAN_BITS] == new_key);
     end
   end
 
   always @(posedge clk) begin
-    mrd_clean_reg <= !(|new_wb_match) && wot_empty &&
-        !(trk_wbl_req_valid && (trk_wbl_req_line == mrd_line)) &&
-        !(evb_wbl_req_valid && (evb_wbl_req_line == mrd_line));
+    mrd_clean_reg <= !(|new_wb_match) && wot_empty && !new_trk_match && !new_evb_match;
   end
 
   wire mrd_clean = mrd_clean_reg;
