@@ -89,7 +89,6 @@ module bhn_mem_write #(
   wire                      w_queue_in_ready;
   wire    [  WBB_LINES-1:0] cm_grant;
   reg                       w_beat_reg;
-  reg     [      WBB_W-1:0] w_idx_reg;
 
   // A committed line is staged for a cycle, so its compares start from
   // registers. The line stays held in its WB line meanwhile.
@@ -269,12 +268,24 @@ module bhn_mem_write #(
   // ==========================================================================
   // W channel
   // ==========================================================================
+  // Two output registers take turns: the W channel shows the one named by
+  // the read turn, and the FIFO fills the one named by the write turn once it
+  // is empty. A register therefore loads only by its own full flag, and
+  // WREADY, which arrives late from the port, only clears that flag and
+  // moves the read turn instead of enabling every data bit. The FIFO refills
+  // a register in the cycle after it is taken, while the other is shown, so
+  // a beat still leaves in every cycle.
   wire                w_fifo_valid;
   wire [W_FIFO_W-1:0] w_fifo_out;
-  reg                 w_valid_reg;
-  reg  [  BEAT_W-1:0] w_data_reg;
-  reg                 w_last_reg;
-  wire                w_load = w_fifo_valid && (!w_valid_reg || m_axi_wready);
+  reg  [         1:0] w_full_reg;
+  reg                 w_rd_reg;
+  reg                 w_wr_reg;
+  reg  [  BEAT_W-1:0] w_data_reg    [0:1];
+  reg  [         1:0] w_last_reg;
+  reg  [   WBB_W-1:0] w_idx_reg     [0:1];
+  wire                w_valid = w_full_reg[w_rd_reg];
+  wire                w_take = w_valid && m_axi_wready;
+  wire                w_load = w_fifo_valid && !w_full_reg[w_wr_reg];
 
   bhn_fifo #(
       .DEPTH(W_FIFO_DEPTH),
@@ -293,31 +304,38 @@ module bhn_mem_write #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_valid_reg <= 1'b0;
-    end else if (w_load) begin
-      w_valid_reg <= 1'b1;
-    end else if (m_axi_wready) begin
-      w_valid_reg <= 1'b0;
+      w_full_reg <= 2'b00;
+      w_rd_reg   <= 1'b0;
+      w_wr_reg   <= 1'b0;
+    end else begin
+      if (w_take) begin
+        w_full_reg[w_rd_reg] <= 1'b0;
+        w_rd_reg             <= !w_rd_reg;
+      end
+      if (w_load) begin
+        w_full_reg[w_wr_reg] <= 1'b1;
+        w_wr_reg             <= !w_wr_reg;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (w_load) begin
-      w_idx_reg  <= w_fifo_out[W_FIFO_W-1-:WBB_W];
-      w_last_reg <= w_fifo_out[BEAT_W];
-      w_data_reg <= w_fifo_out[BEAT_W-1:0];
+      w_idx_reg[w_wr_reg]  <= w_fifo_out[W_FIFO_W-1-:WBB_W];
+      w_last_reg[w_wr_reg] <= w_fifo_out[BEAT_W];
+      w_data_reg[w_wr_reg] <= w_fifo_out[BEAT_W-1:0];
     end
   end
 
-  assign w_done       = w_valid_reg && m_axi_wready && w_last_reg;
-  assign m_axi_wdata  = w_data_reg;
+  assign w_done       = w_take && w_last_reg[w_rd_reg];
+  assign m_axi_wdata  = w_data_reg[w_rd_reg];
   assign m_axi_wstrb  = {(BEAT_W / 8) {1'b1}};
-  assign m_axi_wlast  = w_last_reg;
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wlast  = w_last_reg[w_rd_reg];
+  assign m_axi_wvalid = w_valid;
 
   assign issue_id_vec = cm_grant;
   assign lookup_line  = commit_line_reg;
   assign w_read_beat  = w_beat_reg;
-  assign w_done_idx   = w_idx_reg;
+  assign w_done_idx   = w_idx_reg[w_rd_reg];
 
 endmodule
