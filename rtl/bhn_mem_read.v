@@ -149,33 +149,7 @@ module bhn_mem_read #(
   // The staged read bypasses only with no match at all, so the decision does
   // not wait for this cycle's frees, moves and B retirements. A read held
   // back by one of those is ready from the pending table a cycle later.
-  // Whether it is clean is decided as it is staged, from the lines held and
-  // offered then, so no line compare lies before the AR choice: a line held
-  // now was held or offered for reservation then, and a line in the write
-  // ordering table was a held line first, so an empty table then suffices.
-  // The dependencies of a read that is not clean still come from the compares
-  // made now. The new line arrives late from the trackers' arbiter, so only
-  // its low CLEAN_BITS bits are compared: a line that differs only above them
-  // is merely taken for held, and the read waits a cycle in the table.
-  localparam CLEAN_BITS = (LINE_W < 12) ? LINE_W : 12;
-
-  reg mrd_clean_reg;
-  reg [WBB_LINES-1:0] new_wb_match;
-  wire [CLEAN_BITS-1:0] new_key = mrd_line[CLEAN_BITS-1:0];
-  wire new_trk_match = trk_wbl_req_valid && (trk_wbl_req_line[CLEAN_BITS-1:0] == new_key);
-  wire new_evb_match = evb_wbl_req_valid && (evb_wbl_req_line[CLEAN_BITS-1:0] == new_key);
-
-  always @(*) begin
-    for (i = 0; i < WBB_LINES; i = i + 1) begin
-      new_wb_match[i] = wb_line_valid[i] && (wb_line_addr[i*LINE_W+:CLEAN_BITS] == new_key);
-    end
-  end
-
-  always @(posedge clk) begin
-    mrd_clean_reg <= !(|new_wb_match) && wot_empty && !new_trk_match && !new_evb_match;
-  end
-
-  wire mrd_clean = mrd_clean_reg;
+  wire mrd_clean = !(|mrd_wb_match) && !(|lookup_wot_match);
 
   // A new read goes straight to AR when no older read waits and no write is
   // held, in flight or being reserved. The new line is not compared, because
