@@ -695,11 +695,11 @@ before the allocation decision, and an idle entry keeps its flags clear, so
 the decision reaches only three state bits, the tail flag and the read request
 of each entry. A retired tracker's ack entry is looked up once for all its
 waiters. In the memory port the free-line picks of the write-back buffer and
-the write ordering table are one-hot prefix ORs, and a pending read's line is
-compared with a new reservation as both are written, so no line compare lies
-before the choice of the next AR. The synthesis timing run of the
-full-size design (``make synth``) checks these budgets. Its worst slack moves
-by up to some 100 ps after small unrelated edits, because the tool trades
+the write ordering table are one-hot prefix ORs, a pending read's line is
+compared with a new reservation as both are written, and two W output
+registers take turns, so WREADY enables no data bit. The synthesis timing run
+of the full-size design (``make synth``) checks these budgets. Its worst slack
+moves by up to some 100 ps after small unrelated edits, because the tool trades
 spare time for area, so a path is fixed in RTL rather than left to the next
 run.
 
