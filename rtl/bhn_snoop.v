@@ -159,6 +159,7 @@ module bhn_snoop #(
   reg [CORE_W-1:0] cmd_rq_node_reg;
   reg [TAG_W-1:0] cmd_rq_tag_reg;
   reg cmd_dirty_ok_reg;
+  reg cmd_any_reg;
   reg evb_turn_reg;
   wire snp_fifo_ready;
 
@@ -195,6 +196,7 @@ module bhn_snoop #(
       cmd_rq_node_reg  <= snp_cmd_rq_node;
       cmd_rq_tag_reg   <= snp_cmd_rq_tag;
       cmd_dirty_ok_reg <= snp_cmd_dirty_ok;
+      cmd_any_reg      <= |snp_cmd_tgt;
     end
   end
 
@@ -205,7 +207,11 @@ module bhn_snoop #(
   wire [    IDX_W-1:0] launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
       ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
   wire launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
-  wire launch_send = launch && (|launch_tgt);
+  // Whether the launch has a target is known ahead for both sources, as a
+  // flag of the registered command and from the victim's target count, so
+  // the queue's write does not wait for an OR over the chosen vector.
+  wire launch_any = launch_cmd ? cmd_any_reg : (evs_count != {CNT_W{1'b0}});
+  wire launch_send = launch && launch_any;
   reg [SNP_W-1:0] launch_flit;
 
   always @(*) begin

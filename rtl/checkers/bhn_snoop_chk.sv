@@ -4,7 +4,8 @@
 `include "bhn_defs.vh"
 module bhn_snoop_chk #(
     parameter TRACKERS    = 64,
-    parameter EVB_ENTRIES = 8
+    parameter EVB_ENTRIES = 8,
+    parameter NUM_CORES   = 64
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -24,6 +25,8 @@ module bhn_snoop_chk #(
     input logic                                    evb_end_valid,
     input logic [         $clog2(EVB_ENTRIES)-1:0] evb_end_id,
     input logic                                    launch,
+    input logic                                    launch_any,
+    input logic [                   NUM_CORES-1:0] launch_tgt,
     input logic [$clog2(TRACKERS+EVB_ENTRIES)-1:0] launch_idx,
     input logic [        TRACKERS+EVB_ENTRIES-1:0] active_reg,
     input logic                                    evb_wbl_req_valid,
@@ -161,6 +164,11 @@ module bhn_snoop_chk #(
       evb_new_valid |-> !evb_valid[evb_new_id] &&
       (!evb_held[evb_new_id] || (evb_end_valid && (evb_end_id == evb_new_id))));
 
+  // The launch's target flag is known ahead of its vector
+  a_launch_any :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> (launch_any == (|launch_tgt)))
+  else $error("snoop launch target flag differs from its vector");
+
   a_evb_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       evb_end_valid |-> evb_held[evb_end_id] && !evb_valid[evb_end_id]);
@@ -178,5 +186,6 @@ endmodule
 
 bind bhn_snoop bhn_snoop_chk #(
     .TRACKERS   (TRACKERS),
-    .EVB_ENTRIES(EVB_ENTRIES)
+    .EVB_ENTRIES(EVB_ENTRIES),
+    .NUM_CORES  (NUM_CORES)
 ) u_snoop_chk (.*);
