@@ -39,6 +39,7 @@ module bhn_tracker_alloc #(
     input  wire                                                     ret_fire,
     output wire                                                     alloc_fire,
     output reg  [                                     TRACKERS-1:0] alloc_vec,
+    output reg  [                                     TRACKERS-1:0] free_pick,
     output wire [                                    `BHN_RC_W-1:0] alloc_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] alloc_src,
     output wire [                                   `BHN_TAG_W-1:0] alloc_tag,
@@ -153,6 +154,7 @@ module bhn_tracker_alloc #(
   wire                        admit;
   wire                        direct;
   wire                        tracker_free;
+  reg                         tracker_free_reg;
   wire                        queue_head_valid;
   wire    [          Q_W-1:0] queue_head;
   wire                        supported;
@@ -285,9 +287,13 @@ module bhn_tracker_alloc #(
   // The queue head takes a free tracker ahead of a new request, which goes
   // straight to a tracker only while the queue is empty. Requests therefore
   // reach the trackers in the order they were admitted, one per cycle.
-  assign tracker_free = ~&ent_valid;
+  // In the DMA port's turn only its request goes straight to a tracker, and
+  // a granted REQ request taken in a turn the port cannot use enters the
+  // empty queue and is allocated a cycle later. The allocation fields are
+  // thus selected by registers, not by whether the port finds a place.
+  assign tracker_free = tracker_free_reg;
   assign queue_pop = queue_head_valid && tracker_free;
-  assign direct = admit_any && !queue_head_valid && tracker_free;
+  assign direct = (dma_turn_reg ? dma_take : admit) && !queue_head_valid && tracker_free;
   assign queue_push = admit_any && !direct;
   assign alloc_fire = queue_pop || direct;
 
@@ -312,6 +318,7 @@ module bhn_tracker_alloc #(
 
   // The three sources are selected in one level, from registers only, so
   // the REQ fields pass a single gate on their way to the hazard search.
+  // The DMA port's copy is selected in its turn, whether or not it goes.
   // The queue's select is a copy of its head-valid flag, formed from the
   // queue count, because that flag alone has too many loads to drive it.
   always @(posedge clk) begin
@@ -324,8 +331,8 @@ module bhn_tracker_alloc #(
   end
 
   assign alloc_entry = ({Q_W{queue_select_reg}} & queue_head) |
-      ({Q_W{!queue_select_reg && dma_go}} & dma_request_reg) |
-      ({Q_W{!queue_select_reg && !dma_go}} & core_request);
+      ({Q_W{!queue_select_reg && dma_turn_reg}} & dma_request_reg) |
+      ({Q_W{!queue_select_reg && !dma_turn_reg}} & core_request);
   assign alloc_class = alloc_entry[Q_CLASS+:`BHN_RC_W];
   assign alloc_src = alloc_entry[Q_SRC+:CORE_W];
   assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];
@@ -333,13 +340,30 @@ module bhn_tracker_alloc #(
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
   // Lowest free entry, found by a log-depth prefix OR so that the search
-  // never becomes a chain across every entry.
+  // never becomes a chain across every entry. It is also given out before
+  // the allocation decision, for the age order, which may mark it youngest
+  // in every cycle because only it can be allocated next.
   always @(*) begin
     free_below = ~ent_valid << 1;
     for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
       free_below = free_below | (free_below << (1 << i));
     end
-    alloc_vec = ~ent_valid & ~free_below & {TRACKERS{alloc_fire}};
+    free_pick = ~ent_valid & ~free_below;
+    alloc_vec = free_pick & {TRACKERS{alloc_fire}};
+  end
+
+  // Whether a tracker is free is kept in a register, formed from this
+  // cycle's retirement and allocation, so the allocation decision does not
+  // wait for a search of every entry. A retiring tracker is free next cycle,
+  // and an allocation takes the last free one only when no second is free.
+  wire two_free = |(~ent_valid & free_below);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracker_free_reg <= 1'b1;
+    end else begin
+      tracker_free_reg <= ret_fire || (tracker_free_reg && !(alloc_fire && !two_free));
+    end
   end
 
   // A credit return from the core that also spends a grant this cycle needs
@@ -553,17 +577,18 @@ module bhn_tracker_alloc #(
       .PLACES (NUM_CORES),
       .COUNT_W(GRANT_COUNT_W)
   ) u_grant_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .owe_valid    (owe_core_reg),
-      .owe_place    (owe_place_reg),
-      .take         (gq_take),
-      .head_valid   (gq_queue_valid),
-      .head_place   (gq_queue_place),
-      .head_count   (gq_queue_count),
-      .empty        (gq_empty),
-      .count        (gq_count),
-      .owe_saturated(gq_owe_saturated)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .owe_valid     (owe_core_reg),
+      .owe_place     (owe_place_reg),
+      .owe_place_next(ans_src),
+      .take          (gq_take),
+      .head_valid    (gq_queue_valid),
+      .head_place    (gq_queue_place),
+      .head_count    (gq_queue_count),
+      .empty         (gq_empty),
+      .count         (gq_count),
+      .owe_saturated (gq_owe_saturated)
   );
 
   bhn_tracker_fifo #(

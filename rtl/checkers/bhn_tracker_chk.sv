@@ -70,6 +70,7 @@ module bhn_tracker_chk #(
     input logic [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
     input logic [                                  `BHN_ADDR_W-1:0] dma_req_addr,
     input logic                                                     dma_go,
+    input logic                                                     tracker_free,
     input logic                                                     queue_head_valid,
     input logic                                                     queue_select,
     input logic                                                     gq_head_dma,
@@ -333,6 +334,10 @@ module bhn_tracker_chk #(
       (dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
   else $error("DMA port granted with places ahead of it");
 
+  a_tracker_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
+  else $error("free tracker flag differs from the entries");
+
   a_queue_select_copy :
   assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
   else $error("allocation select differs from the request queue head");
@@ -508,5 +513,73 @@ bind bhn_tracker bhn_tracker_chk #(
     .gq_head_place(u_alloc.gq_queue_place),
     .dma_go   (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
-    .queue_select(u_alloc.queue_select_reg)
+    .queue_select(u_alloc.queue_select_reg),
+    .tracker_free(u_alloc.tracker_free_reg)
+);
+
+// ============================================================================
+// One entry: its sequencer forms each state bit on its own, which relies on
+// the state being one-hot and on allocation finding the entry idle. It sits
+// in this file so that every list naming the tracker checker binds it too.
+// ============================================================================
+/* verilator lint_off DECLFILENAME */
+module bhn_tracker_entry_chk #(
+    parameter STATES = 18
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [STATES-1:0] state_reg,
+    input logic              alloc_hit
+);
+
+  a_entry_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(state_reg))
+  else $error("tracker entry state is not one-hot");
+
+  a_entry_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_hit |-> state_reg[0])
+  else $error("allocation of a tracker entry that is not idle");
+
+endmodule
+
+// ============================================================================
+// Grant queue: an owing place's membership is looked up a cycle ahead.
+// ============================================================================
+module bhn_grant_queue_chk #(
+    parameter PLACES = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           owe_valid,
+    input logic [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
+    input logic                                           owe_queued_reg,
+    input logic [                             PLACES-1:0] queued_reg
+);
+
+  a_owe_queued_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_valid |-> (owe_queued_reg == queued_reg[owe_place]))
+  else $error("owing place's queue membership looked up wrongly");
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bhn_tracker_entry bhn_tracker_entry_chk #(
+    .STATES(STATES)
+) u_tracker_entry_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .state_reg(state_reg),
+    .alloc_hit(alloc_hit)
+);
+
+bind bhn_grant_queue bhn_grant_queue_chk #(
+    .PLACES(PLACES)
+) u_grant_queue_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .owe_valid     (owe_valid),
+    .owe_place     (owe_place),
+    .owe_queued_reg(owe_queued_reg),
+    .queued_reg    (queued_reg)
 );
