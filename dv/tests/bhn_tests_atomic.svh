@@ -347,6 +347,120 @@ task automatic t_atomic_tx();
   tx_finish();
 endtask
 
+// The atomic of a live transaction is answered Comp FAIL and its Abort is
+// held at the core, which still sees the transaction live and registers its
+// first load of the M line. The slice refuses the TxRegRead and must keep the
+// core as owner, so a ReadShared that trails on REQ is forwarded from the
+// dirty copy. Core 1 follows the requester rules of section 8.4 and reads the
+// line once more with TxReadShared after the refusal, because its transaction
+// is still live. That read is also refused, and is a step the scenario does
+// not have.
+task automatic t_atomic_fail_keeps_copy();
+  line_t         x;
+  logic   [63:0] previous;
+  int            reg_key;
+  int            retry_key;
+  int            read_key;
+  int            ack_key;
+  longint        from;
+  bit            fwd_queued;
+  int            fwd_before;
+  atomic_start();
+  tx_set_policy(1'b0);
+  x = ln(1730, 5);
+
+  // committed owner in M, memory stale
+  tx_begin_auto(1);
+  tx_store(1, x);
+  tx_commit(1);
+  wait_idle();
+  expect_state(1, x, CL_M, "owner after its committed transaction");
+  if (env.mem.read(x) === env.sb.gold(x))
+    env.sb.error("memory already holds the committed data, so a stale read would pass");
+  previous   = gold_word(x, 2);
+  fwd_before = env.cores[1].fwd_sent;
+  clear_snoops();
+  watch(x);
+
+  // ReadShared trails on REQ, Abort held at the core
+  cfg.req_extra[0]      = 400;
+  env.cores[1].snp_hold = 1'b1;
+  op(0, OP_LOAD, x);
+  tx_begin_auto(1);
+  atomic(1, AOP_ADD, x, 2);
+  tx_load(1, x);
+  tx_commit(1);
+
+  // the ReadShared enters, and its forward queues behind the Abort
+  read_key = 32 * 0 + int'(`BHN_OP_READ_SHARED);
+  from     = cycle;
+  while (!watch_req.exists(read_key) && (cycle - from < 2000)) @(posedge clk);
+  if (!watch_req.exists(read_key)) env.sb.error("ReadShared of core 0 never reached the slice");
+  from       = cycle;
+  fwd_queued = 1'b0;
+  while (!fwd_queued && (cycle - from < 400)) begin
+    @(posedge clk);
+    foreach (env.cores[1].snp_q[i])
+    if (env.cores[1].snp_q[i].f[`BHN_SNP_OP] != `BHN_SNP_ABORT) fwd_queued = 1'b1;
+  end
+  if (env.cores[1].snp_q.size() == 0) env.sb.error("no Abort held at core 1");
+  else if (env.cores[1].snp_q[0].f[`BHN_SNP_OP] != `BHN_SNP_ABORT)
+    env.sb.error("the first snoop held at core 1 is not its Abort");
+  if (fwd_queued) env.sb.note("SnpFwdShared queued behind the Abort at core 1");
+  else env.sb.note("no snoop reached core 1 before its Abort was released");
+  expect_state(1, x, CL_M, "owner after the refused TxRegRead");
+  foreach (env.cores[1].pend[t])
+    if (env.cores[1].pend[t].op == `BHN_OP_TX_REG_READ)
+      env.sb.error("TxRegRead of core 1 still unanswered when its Abort was released");
+
+  // Abort and forward reach the core
+  env.cores[1].snp_hold = 1'b0;
+  wait_idle();
+  cfg.req_extra.delete();
+  watch_on  = 1'b0;
+
+  // the race took place: TxRegRead refused before the ReadShared entered
+  reg_key   = 32 * 1 + int'(`BHN_OP_TX_REG_READ);
+  retry_key = 32 * 1 + int'(`BHN_OP_TX_READ_SH);
+  ack_key   = 16 * 1 + int'(`BHN_RSP_COMP_ACK);
+  if (!watch_req.exists(reg_key)) begin
+    env.sb.error("TxRegRead of core 1 never reached the slice");
+  end else if (watch_req.exists(read_key)) begin
+    if (watch_req[reg_key] >= watch_req[read_key])
+      env.sb.error($sformatf(
+                   "TxRegRead at %0d did not enter before the ReadShared at %0d",
+                   watch_req[reg_key],
+                   watch_req[read_key]
+                   ));
+    else
+      env.sb.note($sformatf(
+                  "TxRegRead at %0d entered before the ReadShared at %0d",
+                  watch_req[reg_key],
+                  watch_req[read_key]
+                  ));
+  end
+  if (watch_req.exists(retry_key))
+    env.sb.note($sformatf("TxReadShared of core 1 entered at %0d", watch_req[retry_key]));
+  if (watch_rsp.exists(ack_key))
+    env.sb.error("core 1 sent CompAck for the line, so a registration was granted");
+  expect_tx_aborted(1, `BHN_CAUSE_ATOMIC, "transaction of the failed atomic");
+  if (gold_word(x, 2) !== previous) env.sb.error("the failed atomic changed the line");
+
+  // forwarded from the dirty copy
+  expect_snoops(1, 0, 1, 0, "owner after the ReadShared");
+  expect_snoops(0, 0, 0, 0, "reader");
+  if (env.cores[1].fwd_sent - fwd_before != 1)
+    env.sb.error($sformatf(
+                 "core 1 forwarded %0d times, expected once", env.cores[1].fwd_sent - fwd_before));
+  expect_state(1, x, CL_S, "owner after the forward");
+  expect_state(0, x, CL_S, "reader");
+  expect_grant(0, x, CL_S, "reader");
+  if (env.mem.read(x) !== env.sb.gold(x))
+    env.sb.error("the forwarded dirty line did not reach memory");
+  atomic_checks(1);
+  tx_finish();
+endtask
+
 // ============================================================================
 // Errors
 // ============================================================================
@@ -507,14 +621,15 @@ endtask
 // ============================================================================
 task automatic run_test_atomic(string name);
   case (name)
-    "atomic_ops":        t_atomic_ops();
-    "atomic_one_line":   t_atomic_one_line();
-    "atomic_lines":      t_atomic_lines();
-    "atomic_tx":         t_atomic_tx();
-    "atomic_misaligned": t_atomic_misaligned();
-    "atomic_mem_err":    t_atomic_mem_err();
-    "atomic_wb_parked":  t_atomic_wb_parked();
-    "atomic_random":     t_atomic_random();
-    default:             env.sb.error($sformatf("unknown test %s", name));
+    "atomic_ops":             t_atomic_ops();
+    "atomic_one_line":        t_atomic_one_line();
+    "atomic_lines":           t_atomic_lines();
+    "atomic_tx":              t_atomic_tx();
+    "atomic_fail_keeps_copy": t_atomic_fail_keeps_copy();
+    "atomic_misaligned":      t_atomic_misaligned();
+    "atomic_mem_err":         t_atomic_mem_err();
+    "atomic_wb_parked":       t_atomic_wb_parked();
+    "atomic_random":          t_atomic_random();
+    default:                  env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
