@@ -13,7 +13,8 @@ the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
 found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
 found by the review of the request queue, which changed rows 8 and 19, and
-rows 29 to 38 by the review of the far atomic and DMA plan.
+rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was
+found by the message model with far atomics.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -248,4 +249,15 @@ No.  Failing case                       Severity Fix, or reason for none        
 38   The Microarchitecture still        low      Sections 4, 8 and 10 describe the    none, documentation
      describes atomics on the line               line operations, the operand array
      buffer and the DMA port as a stub.          and the DMA port.
+39   A far atomic aborts its            high     A core keeps any copy it still holds atomic_fail_keeps_copy,
+     transaction with cause ATOMIC, and          when its TxRegRead or TxRegWrite is  message model
+     its Comp FAIL reaches the core              answered Comp FAIL. The slice
+     before the Abort. The core still            refuses a registration of a
+     sees the transaction live, sends            transaction it has aborted and
+     TxRegRead for a line it holds in            leaves the entry naming the core.
+     M, is answered Comp FAIL and drops
+     the line. The entry still names
+     the core, so a later forward finds
+     no data and the reader gets stale
+     memory data.
 ==== ================================== ======== ==================================== ======================
