@@ -461,6 +461,81 @@ task automatic t_atomic_fail_keeps_copy();
   tx_finish();
 endtask
 
+// The same race on the first speculative store. The core cleans its M line
+// with WriteClean, and its TxRegWrite is then refused while the Abort is held.
+// The core keeps E, and after the Abort it stores without a message, so the
+// entry must still name it and a later read must be forwarded from the dirty
+// copy. Core 1 reads the line once more with TxReadUnique after the refusal,
+// as the requester rules of section 8.4 ask of a live transaction.
+task automatic t_atomic_fail_keeps_owner();
+  line_t  x;
+  int     reg_key;
+  int     clean_key;
+  int     ack_key;
+  longint from;
+  int     fwd_before;
+  atomic_start();
+  tx_set_policy(1'b0);
+  x = ln(1731, 5);
+
+  // owner in M
+  op(1, OP_STORE, x);
+  wait_idle();
+  expect_state(1, x, CL_M, "owner after its store");
+  clear_snoops();
+  watch(x);
+
+  // TxRegWrite refused with the Abort held at the core
+  env.cores[1].snp_hold = 1'b1;
+  tx_begin_auto(1);
+  atomic(1, AOP_ADD, x, 4);
+  tx_store(1, x);
+  tx_commit(1);
+  reg_key = 32 * 1 + int'(`BHN_OP_TX_REG_WRITE);
+  from    = cycle;
+  while ((!watch_req.exists(
+      reg_key
+  ) || (env.cores[1].pend.num() != 0)) && (cycle - from < 2000))
+    @(posedge clk);
+  if (!watch_req.exists(reg_key)) env.sb.error("TxRegWrite of core 1 never reached the slice");
+  if (env.cores[1].pend.num() != 0)
+    env.sb.error("core 1 still has requests outstanding 2000 cycles after its atomic");
+  if (env.cores[1].snp_q.size() == 0) env.sb.error("no Abort held at core 1");
+  else if (env.cores[1].snp_q[0].f[`BHN_SNP_OP] != `BHN_SNP_ABORT)
+    env.sb.error("the first snoop held at core 1 is not its Abort");
+  expect_state(1, x, CL_E, "owner after the refused TxRegWrite");
+
+  // Abort, then a store without a message
+  env.cores[1].snp_hold = 1'b0;
+  wait_idle();
+  watch_on  = 1'b0;
+  clean_key = 32 * 1 + int'(`BHN_OP_WRITE_CLEAN);
+  ack_key   = 16 * 1 + int'(`BHN_RSP_COMP_ACK);
+  if (!watch_req.exists(clean_key)) env.sb.error("core 1 sent no WriteClean before TxRegWrite");
+  if (watch_rsp.exists(ack_key))
+    env.sb.error("core 1 sent CompAck for the line, so a registration was granted");
+  expect_tx_aborted(1, `BHN_CAUSE_ATOMIC, "transaction of the failed atomic");
+  expect_state(1, x, CL_E, "owner after its Abort");
+  fwd_before = env.cores[1].fwd_sent;
+  op(1, OP_STORE, x);
+  wait_idle();
+  expect_state(1, x, CL_M, "owner after the store that follows the Abort");
+
+  // forwarded from the dirty copy
+  op(0, OP_LOAD, x);
+  wait_idle();
+  expect_snoops(1, 0, 1, 0, "owner after the ReadShared");
+  if (env.cores[1].fwd_sent - fwd_before != 1)
+    env.sb.error($sformatf(
+                 "core 1 forwarded %0d times, expected once", env.cores[1].fwd_sent - fwd_before));
+  expect_state(1, x, CL_S, "owner after the forward");
+  expect_grant(0, x, CL_S, "reader");
+  if (env.mem.read(x) !== env.sb.gold(x))
+    env.sb.error("the forwarded dirty line did not reach memory");
+  atomic_checks(1);
+  tx_finish();
+endtask
+
 // ============================================================================
 // Errors
 // ============================================================================
@@ -621,15 +696,16 @@ endtask
 // ============================================================================
 task automatic run_test_atomic(string name);
   case (name)
-    "atomic_ops":             t_atomic_ops();
-    "atomic_one_line":        t_atomic_one_line();
-    "atomic_lines":           t_atomic_lines();
-    "atomic_tx":              t_atomic_tx();
-    "atomic_fail_keeps_copy": t_atomic_fail_keeps_copy();
-    "atomic_misaligned":      t_atomic_misaligned();
-    "atomic_mem_err":         t_atomic_mem_err();
-    "atomic_wb_parked":       t_atomic_wb_parked();
-    "atomic_random":          t_atomic_random();
-    default:                  env.sb.error($sformatf("unknown test %s", name));
+    "atomic_ops":              t_atomic_ops();
+    "atomic_one_line":         t_atomic_one_line();
+    "atomic_lines":            t_atomic_lines();
+    "atomic_tx":               t_atomic_tx();
+    "atomic_fail_keeps_copy":  t_atomic_fail_keeps_copy();
+    "atomic_fail_keeps_owner": t_atomic_fail_keeps_owner();
+    "atomic_misaligned":       t_atomic_misaligned();
+    "atomic_mem_err":          t_atomic_mem_err();
+    "atomic_wb_parked":        t_atomic_wb_parked();
+    "atomic_random":           t_atomic_random();
+    default:                   env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
