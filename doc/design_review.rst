@@ -250,8 +250,8 @@ No.  Failing case                       Severity Fix, or reason for none        
      describes atomics on the line               line operations, the operand array
      buffer and the DMA port as a stub.          and the DMA port.
 39   A far atomic aborts its            high     A core keeps any copy it still holds atomic_fail_keeps_copy,
-     transaction with cause ATOMIC, and          when its TxRegRead or TxRegWrite is  message model
-     its Comp FAIL reaches the core              answered Comp FAIL. The slice
+     transaction with cause ATOMIC, and          when its TxRegRead or TxRegWrite is  atomic_fail_keeps_owner,
+     its Comp FAIL reaches the core              answered Comp FAIL. The slice        message model
      before the Abort. The core still            refuses a registration of a
      sees the transaction live, sends            transaction it has aborted and
      TxRegRead for a line it holds in            leaves the entry naming the core.
