@@ -14,7 +14,7 @@ found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
 found by the review of the request queue, which changed rows 8 and 19, and
 rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was found by
-a top-level test.
+a top-level test, and row 40 by the message model with far atomics.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -252,10 +252,22 @@ No.  Failing case                       Severity Fix, or reason for none        
 38   The Microarchitecture still        low      Sections 4, 8 and 10 describe the    none, documentation
      describes atomics on the line               line operations, the operand array
      buffer and the DMA port as a stub.          and the DMA port.
-39   Under unbroken write-back traffic  high     Open. The slice gives line           lineop_wb_storm, a
-     a far atomic or DMA write waits             operations no fixed bound on this    known issue in the
-     for a free inbound DAT cycle, and           wait yet.                            large build
-     an atomic's operand steering
-     yields to write-back steering, so
-     neither has a bound on its wait.
+39   Under unbroken write-back traffic  high     A line operation that has lost four  lineop_wb_storm
+     a far atomic or DMA write waited            cycles to inbound DAT holds the next (large), tb_lineop,
+     for a free inbound DAT cycle, and           flit in its receive slot for one     tb_tracker_lop
+     an atomic's operand steering                cycle, and an operand steer takes
+     yielded to write-back steering,             the steering port in the cycle after
+     so neither had a bound on its               it loses one (Microarchitecture,
+     wait.                                       sections 8.2, 8.4 and 11.7).
+40   A far atomic aborts its            high     A core keeps any copy it still holds atomic_fail_keeps_copy,
+     transaction with cause ATOMIC, and          when its TxRegRead or TxRegWrite is  atomic_fail_keeps_owner,
+     its Comp FAIL reaches the core              answered Comp FAIL. The slice        message model
+     before the Abort. The core still            refuses a registration of a
+     sees the transaction live, sends            transaction it has aborted and
+     TxRegRead for a line it holds in            leaves the entry naming the core.
+     M, is answered Comp FAIL and drops
+     the line. The entry still names
+     the core, so a later forward finds
+     no data and the reader gets stale
+     memory data.
 ==== ================================== ======== ==================================== ======================
