@@ -60,8 +60,9 @@ Directory pipeline   ``bhn_dir_pipe``, ``bhn_dir_ways``,    stages D0 to D3, int
                      ``bhn_dir_victim``, ``bhn_plru``,      and flush lookups, speculative set map
                      ``bhn_evict_queue``,
                      ``bhn_spec_set_map``
-Sharer encoding      ``bhn_sharer_dec``, ``bhn_sharer_enc``, entry decode and encode, holder and speculation
-                     ``bhn_dir_vectors``,                   vectors, coarse conversion, stale bits, overflow
+Sharer encoding      ``bhn_sharer_dec``,                    entry decode and encode, holder and speculation
+                     ``bhn_sharer_enc``,                    vectors, coarse conversion, stale bits, overflow
+                     ``bhn_dir_vectors``,
                      ``bhn_dir_resolve``
 Conflict arbiter     ``bhn_conflict_arb``                   conflict sets, policies, timestamp compare
 Abort engine         ``bhn_tx_engine``, ``bhn_tx_table``,   transaction table, epochs, live and dead maps,
