@@ -25,6 +25,7 @@ CI_MUTANT_UNITS := front,tracker,pipe,data,tx,dma
 
 include tools/tools.mk
 include tools/synth.mk
+include dv/coverage/coverage.mk
 
 .DEFAULT_GOAL := help
 .PHONY: help lint elab test model mutants mutants-ci versions clean
@@ -36,6 +37,7 @@ help:
 	@echo "make lint        Verilator and slang on the large, small and proof builds"
 	@echo "make elab        synthesis lint of the large and small builds"
 	@echo "make test        unit testbenches and top-level tests"
+	@echo "make coverage    line, branch and cover-bin coverage in Verilator"
 	@echo "make model       protocol models (outside CI)"
 	@echo "make mutants     every row of $(MUTANT_TABLE)"
 	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"

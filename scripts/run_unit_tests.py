@@ -8,12 +8,18 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
 import time
 
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 # ----------------------------------------------------------------------------
@@ -80,9 +86,47 @@ def discover():
 
 
 # ----------------------------------------------------------------------------
+# Verilator builds
+# ----------------------------------------------------------------------------
+def verilator_build(bench, args):
+    """Build one testbench with Verilator, once for all its seeds."""
+    if bench["problem"]:
+        return bench, None, bench["problem"]
+    obj = os.path.join(args.out, "obj", bench["unit"], bench["name"])
+    log_path = os.path.join(args.out, bench["unit"], f"{bench['name']}.build.log")
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    command = ["verilator"] + VERILATOR_FLAGS
+    if args.coverage:
+        command += COVERAGE_FLAGS
+    command += ["--top-module", bench["top"], "-Mdir", obj, "-o", "Vtb", "-j", "1",
+                "-f", bench["list"]]
+    if not bench["listed"]:
+        command.append(bench["bench"])
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL)
+    if result.returncode != 0:
+        return bench, None, f"Verilator build failed, see {log_path}"
+    return bench, os.path.join(obj, "Vtb"), ""
+
+
+def coverage_file(bench, seed, out):
+    return os.path.abspath(os.path.join(out, "cov", f"{bench['name']}.s{seed}.dat"))
+
+
+def verilator_command(bench, seed, out, coverage):
+    command = [bench["binary"], f"+verilator+seed+{seed}"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{coverage_file(bench, seed, out)}")
+    return command
+
+
+# ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-def run_one(bench, template, seed, out, timeout):
+def run_one(bench, template, seed, out, timeout, coverage=False):
     label = f"{bench['unit']}/{bench['name']} seed {seed}"
     log_path = os.path.join(out, bench["unit"], f"{bench['name']}.s{seed}.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
@@ -90,11 +134,14 @@ def run_one(bench, template, seed, out, timeout):
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(bench["problem"] + "\n")
         return label, False, bench["problem"], 0.0
-    command = shlex.split(
-        template.format(list=bench["list"], top=bench["top"], seed=seed)
-    )
-    if not bench["listed"]:
-        command.append(bench["bench"])
+    if template is None:
+        command = verilator_command(bench, seed, out, coverage)
+    else:
+        command = shlex.split(
+            template.format(list=bench["list"], top=bench["top"], seed=seed)
+        )
+        if not bench["listed"]:
+            command.append(bench["bench"])
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(" ".join(shlex.quote(word) for word in command) + "\n")
@@ -117,6 +164,8 @@ def run_one(bench, template, seed, out, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             passed, detail = False, f"wall-clock time-out after {timeout} s"
+    if passed and coverage and not os.path.exists(coverage_file(bench, seed, out)):
+        passed, detail = False, "no coverage file written"
     return label, passed, detail, time.monotonic() - start
 
 
@@ -126,13 +175,29 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--seeds", type=int, default=3, help="seeds 1 to N")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--sim", default="",
+                        help="verilator builds each testbench with Verilator, "
+                        "otherwise BHN_SIM_CMD runs them")
+    parser.add_argument("--coverage", action="store_true",
+                        help="with --sim verilator, count lines, branches and covergroups")
     args = parser.parse_args()
 
-    template = os.environ.get("BHN_SIM_CMD")
-    if not template:
-        print("BHN_SIM_CMD is not set, so no testbench can run")
-        print("0 passed, 1 failed")
-        return 1
+    if args.sim == "verilator":
+        template = None
+        if shutil.which("verilator") is None:
+            print("verilator not found, so no testbench can run")
+            print("0 passed, 1 failed")
+            return 1
+    else:
+        template = os.environ.get("BHN_SIM_CMD")
+        if not template:
+            print("BHN_SIM_CMD is not set, so no testbench can run")
+            print("0 passed, 1 failed")
+            return 1
+        if args.coverage:
+            print("--coverage needs --sim verilator, so no testbench can run")
+            print("0 passed, 1 failed")
+            return 1
     benches = discover()
     if not benches:
         print("no testbench found under dv/unit/")
@@ -140,9 +205,25 @@ def main():
         return 1
 
     passed = failed = known = 0
+    if template is None:
+        if args.coverage:
+            shutil.rmtree(os.path.join(args.out, "cov"), ignore_errors=True)
+            os.makedirs(os.path.join(args.out, "cov"))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            built = list(pool.map(lambda bench: verilator_build(bench, args), benches))
+        benches = []
+        for bench, binary, problem in built:
+            print(f"{bench['unit'] + '/' + bench['name'] + ' build':36s} "
+                  f"{'ok' if binary else 'FAIL: ' + problem}", flush=True)
+            bench["binary"] = binary
+            if binary is None and not bench["problem"]:
+                bench["problem"] = problem
+            benches.append(bench)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
-            pool.submit(run_one, bench, template, seed, args.out, args.timeout): bench
+            pool.submit(run_one, bench, template, seed, args.out, args.timeout,
+                        args.coverage): bench
             for bench in benches
             for seed in range(1, args.seeds + 1)
         }

@@ -10,6 +10,9 @@ line 'TEST PASSED'. Runs listed in dv/tests/known_issues.list are reported as
 KNOWN and do not fail the run.
 
 With --sim verilator the testbench is built once per build with Verilator.
+With --coverage as well, the build counts lines, branches and covergroups, and
+each run writes its coverage data to cov/<test>.<build>.s<seed>.dat under the
+output folder. A run that leaves no coverage file fails.
 Any other simulator name runs the command template of BHN_SIM_CMD (fields
 {list}, {top} and {seed}), and BHN_SIM_RANDOM_INIT ({seed}, {dut}) is added
 for tests that start from a random state. The Makefile sets both.
@@ -29,6 +32,8 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BUILDS = {"large": 0, "small": 1, "proof": 2}
 TIMEOUT = 600
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+UNOPTIMIZED_SIZE = 8 * 1024 * 1024
 
 
 # -----------------------------------------------------------------------------
@@ -114,16 +119,40 @@ def verilator_build(args, build, out):
     obj = os.path.join(out, f"obj_{build}")
     log = os.path.join(out, f"build_{build}.log")
     command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+        "verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
         "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(args.jobs),
-    ] + design_args(args, build)
+    ]
+    if args.coverage:
+        command += COVERAGE_FLAGS
+    command += design_args(args, build)
     start = time.time()
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            makefile = slow_build_makefile(os.path.join(ROOT, obj))
+            result = subprocess.run(["make", "-C", obj, "-f", makefile, "-j", str(args.jobs)],
+                                    cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     print(f"build {build}: {'ok' if result.returncode == 0 else 'FAILED'} "
           f"({time.time() - start:.0f} s, {log})", flush=True)
     return os.path.join(obj, "Vtb") if result.returncode == 0 else None
+
+
+def slow_build_makefile(obj):
+    """Verilator's makefile, with the largest sources compiled unoptimized.
+
+    The tests are inlined into one coroutine of the tb module, several
+    hundred thousand lines long, which the optimizer takes far longer to
+    compile than the whole design. That file holds testbench code only.
+    """
+    path = os.path.join(obj, "Vtb_unoptimized.mk")
+    large = [os.path.splitext(name)[0] + ".o" for name in sorted(os.listdir(obj))
+             if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > UNOPTIMIZED_SIZE]
+    with open(path, "w") as handle:
+        handle.write("include Vtb.mk\n")
+        for name in large:
+            handle.write(f"{name}: OPT_FAST = -O0\n")
+    return os.path.basename(path)
 
 
 def run_command(args, build, name, seed, options, binary):
@@ -139,9 +168,15 @@ def run_command(args, build, name, seed, options, binary):
                 seed=seed, dut="bhn_top"))
         return command + plusargs
     command = [binary] + plusargs + [f"+verilator+seed+{seed}"]
+    if args.coverage:
+        command.append(f"+verilator+coverage+file+{coverage_file(args, build, name, seed)}")
     if random_init:
         command.append("+verilator+rand+reset+2")
     return command
+
+
+def coverage_file(args, build, name, seed):
+    return os.path.join(os.path.abspath(args.out), "cov", f"{name}.{build}.s{seed}.dat")
 
 
 def run_one(args, build, name, seed, options, binary, out):
@@ -166,6 +201,9 @@ def run_one(args, build, name, seed, options, binary, out):
         detail = f"wall-clock time-out after {TIMEOUT} s"
     elif not passed and not detail:
         detail = f"exit {code}, no TEST PASSED line"
+    if passed and args.coverage and not os.path.exists(coverage_file(args, build, name, seed)):
+        passed = False
+        detail = "no coverage file written"
     rate = re.search(r"^fill_rate build.*$", text, re.M)
     return name, build, seed, passed, time.time() - start, detail, rate.group(0) if rate else ""
 
@@ -185,7 +223,13 @@ def main():
     parser.add_argument("--design", default="rtl/sim.f", help="file list of the design")
     parser.add_argument("--no-checkers", action="store_true",
                         help="leave out the bound checkers of rtl/checkers")
+    parser.add_argument("--coverage", action="store_true",
+                        help="with --sim verilator, count lines, branches and covergroups")
     args = parser.parse_args()
+    if args.coverage and args.sim != "verilator":
+        print(f"--coverage needs --sim verilator, not {args.sim}: no test can run")
+        print("0 passed, 1 failed")
+        return 1
 
     if args.sim == "verilator":
         if shutil.which("verilator") is None:
@@ -213,6 +257,9 @@ def main():
             return 1
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
+    if args.coverage:
+        shutil.rmtree(os.path.join(out, "cov"), ignore_errors=True)
+        os.makedirs(os.path.join(out, "cov"))
 
     jobs = []
     for build in builds:
@@ -234,8 +281,10 @@ def main():
     failed = 0
     passed = 0
     if args.sim == "verilator":
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            built = pool.map(lambda build: verilator_build(args, build, out), builds)
+            binaries = dict(zip(builds, built))
         for build in builds:
-            binaries[build] = verilator_build(args, build, out)
             if binaries[build] is None:
                 count = sum(1 for job in jobs if job[0] == build)
                 print(f"FAIL build {build}: {count} tests not run")
