@@ -15,9 +15,14 @@ import sys
 import time
 
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
+# The testbench models loop over every way and core, and Verilator's default
+# unrolling of those loops took over 9 GB for one directory pipeline testbench.
+# The benches are small and short, so their C++ is compiled unoptimized, which
+# compiles about six times faster.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique",
+    "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "4",
+    "-MAKEFLAGS", "OPT_FAST=-O0",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
@@ -55,6 +60,16 @@ def known_issues(folder):
                 if words and not words[0].startswith("#"):
                     issues[words[0]] = words[1].strip() if len(words) > 1 else ""
     return issues
+
+
+def listed_benches(path):
+    benches = set()
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 2 and not words[0].startswith("#") and words[1] != "none":
+                benches.add(words[0])
+    return benches
 
 
 def discover():
@@ -95,6 +110,7 @@ def verilator_build(bench, args):
     obj = os.path.join(args.out, "obj", bench["unit"], bench["name"])
     log_path = os.path.join(args.out, bench["unit"], f"{bench['name']}.build.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    os.makedirs(obj, exist_ok=True)
     command = ["verilator"] + VERILATOR_FLAGS
     if args.coverage:
         command += COVERAGE_FLAGS
@@ -180,6 +196,8 @@ def main():
                         "otherwise BHN_SIM_CMD runs them")
     parser.add_argument("--coverage", action="store_true",
                         help="with --sim verilator, count lines, branches and covergroups")
+    parser.add_argument("--only", help="run only the testbenches that this list (name, "
+                        "builds, reason) joins to a build other than none")
     args = parser.parse_args()
 
     if args.sim == "verilator":
@@ -203,6 +221,12 @@ def main():
         print("no testbench found under dv/unit/")
         print("0 passed, 1 failed")
         return 1
+    if args.only:
+        wanted = listed_benches(args.only)
+        skipped = [bench["name"] for bench in benches if bench["name"] not in wanted]
+        benches = [bench for bench in benches if bench["name"] in wanted]
+        if skipped:
+            print(f"not run, {args.only} joins them to no build: {' '.join(skipped)}")
 
     passed = failed = known = 0
     if template is None:

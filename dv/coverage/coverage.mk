@@ -33,7 +33,8 @@ coverage: coverage-unit coverage-top
 coverage-unit:
 	@mkdir -p $(COVERAGE_OUT)
 	($(PYTHON) scripts/run_unit_tests.py --sim verilator --coverage \
-	  --out $(COVERAGE_OUT)/unit --jobs $(JOBS) --seeds $(UNIT_SEEDS) \
+	  --only dv/coverage/units.list --out $(COVERAGE_OUT)/unit --jobs $(JOBS) \
+	  --seeds $(UNIT_SEEDS) \
 	  --timeout $(COVERAGE_TIMEOUT); \
 	  echo $$? > $(COVERAGE_OUT)/unit.status) 2>&1 | tee $(COVERAGE_OUT)/unit.log
 
@@ -41,5 +42,5 @@ coverage-top:
 	@mkdir -p $(COVERAGE_OUT)
 	($(PYTHON) dv/scripts/run_tests.py --sim verilator --coverage \
 	  --build large,small --tests all \
-	  --jobs $(JOBS) --out $(COVERAGE_OUT)/top; \
+	  --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) --out $(COVERAGE_OUT)/top; \
 	  echo $$? > $(COVERAGE_OUT)/top.status) 2>&1 | tee $(COVERAGE_OUT)/top.log

@@ -143,7 +143,9 @@ def slow_build_makefile(obj):
 
     The tests are inlined into one coroutine of the tb module, several
     hundred thousand lines long, which the optimizer takes far longer to
-    compile than the whole design. That file holds testbench code only.
+    compile than the whole design. That file holds testbench code only. The
+    precompiled header is built optimized, so these files read the header as
+    text.
     """
     path = os.path.join(obj, "Vtb_unoptimized.mk")
     large = [os.path.splitext(name)[0] + ".o" for name in sorted(os.listdir(obj))
@@ -152,6 +154,7 @@ def slow_build_makefile(obj):
         handle.write("include Vtb.mk\n")
         for name in large:
             handle.write(f"{name}: OPT_FAST = -O0\n")
+            handle.write(f"{name}: VK_PCH_I_FAST = -include Vtb__pch.h\n")
     return os.path.basename(path)
 
 
@@ -186,7 +189,7 @@ def run_one(args, build, name, seed, options, binary, out):
     try:
         with open(log, "w") as handle:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT)
+                                    timeout=args.timeout)
         code = result.returncode
     except subprocess.TimeoutExpired:
         code = "timeout"
@@ -198,7 +201,7 @@ def run_one(args, build, name, seed, options, binary, out):
     if match:
         detail = match.group(1)[:150]
     if code == "timeout":
-        detail = f"wall-clock time-out after {TIMEOUT} s"
+        detail = f"wall-clock time-out after {args.timeout} s"
     elif not passed and not detail:
         detail = f"exit {code}, no TEST PASSED line"
     if passed and args.coverage and not os.path.exists(coverage_file(args, build, name, seed)):
@@ -225,6 +228,9 @@ def main():
                         help="leave out the bound checkers of rtl/checkers")
     parser.add_argument("--coverage", action="store_true",
                         help="with --sim verilator, count lines, branches and covergroups")
+    parser.add_argument("--timeout", type=int, default=TIMEOUT, help="seconds per run")
+    parser.add_argument("--prebuilt", action="store_true",
+                        help="with --sim verilator, run on the binaries of an earlier build")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         print(f"--coverage needs --sim verilator, not {args.sim}: no test can run")
@@ -280,7 +286,17 @@ def main():
     binaries = {}
     failed = 0
     passed = 0
-    if args.sim == "verilator":
+    if args.sim == "verilator" and args.prebuilt:
+        for build in builds:
+            binary = os.path.join(out, f"obj_{build}", "Vtb")
+            binaries[build] = binary if os.path.exists(binary) else None
+            print(f"build {build}: {'prebuilt ' + binary if binaries[build] else 'MISSING'}")
+            if binaries[build] is None:
+                count = sum(1 for job in jobs if job[0] == build)
+                print(f"FAIL build {build}: {count} tests not run")
+                failed += count
+        jobs = [job for job in jobs if binaries.get(job[0])]
+    elif args.sim == "verilator":
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
             built = pool.map(lambda build: verilator_build(args, build, out), builds)
             binaries = dict(zip(builds, built))
