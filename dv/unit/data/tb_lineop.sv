@@ -278,12 +278,20 @@ module tb_lineop #(
   bit mrd_done_seen[TRACKERS];
   bit mrd_done_e   [TRACKERS];
 
-  task automatic fill(input int id, input logic [511:0] data, input logic [1:0] err);
+  task automatic fill_start(input int id, input logic [511:0] data, input logic [1:0] err);
     mrd_done_seen[id] = 1'b0;
     fill_q.push_back({id[TRK_W-1:0], 1'b0, data[255:0], err[0]});
     fill_q.push_back({id[TRK_W-1:0], 1'b1, data[511:256], err[1]});
+  endtask
+
+  task automatic fill_wait(input int id, input logic [1:0] err);
     while (!mrd_done_seen[id]) @(posedge clk);
     if (mrd_done_e[id] != err[1]) fail($sformatf("fill %0d: error flag %0d", id, mrd_done_e[id]));
+  endtask
+
+  task automatic fill(input int id, input logic [511:0] data, input logic [1:0] err);
+    fill_start(id, data, err);
+    fill_wait(id, err);
   endtask
 
   // ==========================================================================
@@ -630,6 +638,7 @@ module tb_lineop #(
     logic [511:0] beat0_junk;
     logic [ 63:0] old_value;
     logic [511:0] expect_line;
+    logic [  1:0] fill_err;
     int           node;
     int           tag;
     int           idx;
@@ -644,16 +653,17 @@ module tb_lineop #(
     node              = $urandom_range(0, NUM_CORES - 1);
     tag               = ATOMIC_TAG + id;
 
-    // operand and line arrive in either order
+    // Operand and line arrive in either order. The fill is queued before the
+    // gap and awaited after the operand, not forked beside it, because a
+    // nested fork in a task that runs in several threads at once sees one
+    // shared copy of the task's variables in Verilator.
     steer(id, $urandom_range(0, WBB_LINES - 1), 1'b1);
     dat_done_seen[id] = 1'b0;
-    fork
-      fill(id, data, err ? 2'($urandom_range(1, 3)) : 2'b00);
-      begin
-        idle(0, 10);
-        send_line(id, {beat0_junk[511:256], beat0_junk[255:0]});
-      end
-    join
+    fill_err          = err ? 2'($urandom_range(1, 3)) : 2'b00;
+    fill_start(id, data, fill_err);
+    idle(0, 10);
+    send_line(id, {beat0_junk[511:256], beat0_junk[255:0]});
+    fill_wait(id, fill_err);
     while (!dat_done_seen[id]) @(posedge clk);
 
     comp_beats[tag] = 0;
