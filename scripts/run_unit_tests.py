@@ -108,6 +108,8 @@ def verilator_build(bench, args):
     if bench["problem"]:
         return bench, None, bench["problem"]
     obj = os.path.join(args.out, "obj", bench["unit"], bench["name"])
+    if args.reuse and os.path.exists(os.path.join(obj, "Vtb")):
+        return bench, os.path.join(obj, "Vtb"), ""
     log_path = os.path.join(args.out, bench["unit"], f"{bench['name']}.build.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     os.makedirs(obj, exist_ok=True)
@@ -196,6 +198,8 @@ def main():
                         "otherwise BHN_SIM_CMD runs them")
     parser.add_argument("--coverage", action="store_true",
                         help="with --sim verilator, count lines, branches and covergroups")
+    parser.add_argument("--reuse", action="store_true",
+                        help="with --sim verilator, keep the binaries of an earlier build")
     parser.add_argument("--only", help="run only the testbenches that this list (name, "
                         "builds, reason) joins to a build other than none")
     args = parser.parse_args()
