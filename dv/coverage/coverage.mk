@@ -8,12 +8,11 @@ COVERAGE_TIMEOUT  ?= 600
 COVERAGE_ARGS     ?=
 COVERAGE_REPORT   := dv/coverage/coverage_report.py
 
-.PHONY: coverage coverage-unit coverage-top
-.NOTPARALLEL: coverage
+.PHONY: coverage coverage-runs coverage-unit coverage-top
 
 # Each part keeps its exit status, so that both builds are reported even when
 # a run failed, and the figures and statuses together decide.
-coverage: coverage-unit coverage-top
+coverage: coverage-runs
 	@status=0; \
 	for build in $(COVERAGE_BUILDS); do \
 	  $(PYTHON) $(COVERAGE_REPORT) --build $$build $(COVERAGE_ARGS) \
@@ -29,6 +28,11 @@ coverage: coverage-unit coverage-top
 	done; \
 	if [ $$status = 0 ]; then echo "coverage: pass"; else echo "coverage: FAIL"; fi; \
 	exit $$status
+
+# The unit builds run beside the top-level builds, whose largest source file
+# compiles alone near the end.
+coverage-runs:
+	@$(MAKE) --no-print-directory -j2 coverage-unit coverage-top
 
 coverage-unit:
 	@mkdir -p $(COVERAGE_OUT)
