@@ -844,3 +844,102 @@ DMA port               AXI payload held until taken, no address ready in reset o
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
+
+13 Coverage
+===========
+
+Line and branch coverage are measured in Verilator by ``make coverage``,
+because the simulator of ``make test`` counts neither. Verilator builds the
+top-level testbench once for each shipped build and each unit testbench once,
+with line and covergroup counting on. Every test and seed of the top-level
+suite and every seed of the unit testbenches then run on those binaries, and
+each run writes its own coverage data. The data of all runs of a build are
+merged, and the figures are taken over the synthesizable RTL in ``rtl/``. The
+bound checkers and the macro models are left out, because neither is logic of
+the slice. A test that fails, a run that crashes or times out, or a data file
+that cannot be read fails ``make coverage`` as well.
+
+13.1 Lines and branches
+-----------------------
+
+A line is a source line of a procedural block, and it is covered when a block
+that contains it ran in at least one run. Continuous assignments carry no line
+of their own, so the line figure is over the procedural code. A branch is one
+arm of a decision. The arms that Verilator counts are listed below.
+
+============================== ===================================================
+Decision                       Arms counted
+============================== ===================================================
+``if`` with or without else    The taken and the not-taken arm, also when the
+                               else is empty
+``if`` ... ``else if`` chain   Each arm, and the final else whether written or not
+``case``                       Each item, ``default`` included where written
+Conditional operator           The true and the false operand
+============================== ===================================================
+
+A ``case`` without ``default`` has no arm for the values that it does not list.
+Points are merged over instances and runs, so an arm of a module that is
+instantiated several times is covered when any instance took it. Logic that a
+build does not elaborate, such as the other sharer format, has no points in
+that build.
+
+13.2 Unit testbenches
+---------------------
+
+A unit testbench counts toward a shipped build when its design under test has
+that build's parameters. Its points count only where the top-level testbench of
+the build has the same point. The testbenches at proof sizes or at sizes of no
+shipped build run in ``make test`` only. The assignment is listed below, with
+the reason for each row in ``dv/coverage/units.list``.
+
+========================================================== ===============
+Unit testbenches                                           Build
+========================================================== ===============
+``tb_dir_pipe``, ``tb_dir_pipe_tx``, ``tb_dir_victim``,    large
+``tb_sharer``, ``tb_lineop_large``, ``tb_scrubber``,
+``tb_tx``
+``tb_dir_pipe_small``, ``tb_dir_pipe_tx_small``,           small
+``tb_sharer_small``, ``tb_lineop``, ``tb_data``,
+``tb_front``, ``tb_conflict_arb``, ``tb_scrubber_small``,
+``tb_tx_small``
+``tb_dma_port``                                            large and small
+Proof-size testbenches, ``tb_snoop_done``,                 none
+``tb_tracker``, ``tb_tracker_lop``
+========================================================== ===============
+
+13.3 Cover bins
+---------------
+
+The covergroups of the testbench are counted in the same runs. Every bin must
+be hit in each build, or be waived with a reason in
+``dv/tests/cover_waivers.list``. When that list is missing, or the data hold no
+covergroup, the check fails. The cover properties of the bound checkers are
+counted as well, and their hits are reported without a target.
+
+13.4 Figures
+------------
+
+The target is at least 90 percent of the lines and at least 90 percent of the
+branches of each shipped build. The figures below were measured with the full
+top-level suite (every test, seeds 1 to 3 where the list asks for seeds) and
+the unit testbenches of section 13.2 (seeds 1 to 3).
+
+====== ======================== ======================== ==================
+Build  Lines                    Branches                 Make target
+====== ======================== ======================== ==================
+large  3,320 of 3,376 (98.3 %)  1,339 of 1,368 (97.9 %)  ``make coverage``
+small  3,267 of 3,313 (98.6 %)  1,326 of 1,347 (98.4 %)  ``make coverage``
+====== ======================== ======================== ==================
+
+Every top-level test and unit testbench run of these measurements passed in
+Verilator.
+
+13.5 Exclusions
+---------------
+
+Lines and arms that cannot be reached in a build are listed with their reasons
+in ``dv/coverage/exclusions.list``, by file and line, line range or pattern.
+An entry that matches no point of a build that it names fails the report, so
+the list cannot go stale. The list is empty, because both builds meet the
+target without exclusions, and the remaining misses are listed by
+``make coverage`` in ``missed.txt`` of each build's output folder.
