@@ -133,6 +133,7 @@ def measure(points, exclusions, where):
     lines = {}
     branches = {}
     bins = {}
+    properties = {}
     cache = {}
     for fields, count in points:
         kind = fields["t"]
@@ -141,6 +142,10 @@ def measure(points, exclusions, where):
             if not name:
                 raise Failure(f"{where}: cover bin without a name")
             bins[name] = bins.get(name, 0) + count
+            continue
+        if kind == "user":
+            name = f"{os.path.normpath(fields.get('f', ''))}:{fields.get('l', '')} {fields.get('o', '')}"
+            properties[name] = properties.get(name, 0) + count
             continue
         if kind not in ("line", "branch"):
             raise Failure(f"{where}: unexpected point type '{kind}'")
@@ -159,7 +164,7 @@ def measure(points, exclusions, where):
             if not excluded(exclusions, path, line, cache):
                 key = (path, line, fields["n"], fields["o"])
                 branches[key] = branches.get(key, 0) + count
-    return lines, branches, bins
+    return lines, branches, bins, properties
 
 
 def waiver_for(name, waivers):
@@ -214,6 +219,11 @@ def run(args):
             raise Failure(f"no coverage data of unit testbench {bench} in {args.unit}")
     exclusions = read_exclusions(args.exclusions, args.build)
 
+    # The merge skips lines that it cannot read, so every input is read here first
+    for path in top + unit:
+        if not parse_data(path):
+            raise Failure(f"{path}: no coverage point")
+
     # Merge, then annotate the merged data
     os.makedirs(args.out, exist_ok=True)
     top_data = os.path.join(args.out, "top.dat")
@@ -233,9 +243,9 @@ def run(args):
 
     # The top-level testbench elaborates every point of the build. Unit points
     # elsewhere come from other sizes and are left out.
-    lines, branches, bins = measure(parse_data(top_data), exclusions, top_data)
+    lines, branches, bins, properties = measure(parse_data(top_data), exclusions, top_data)
     if unit:
-        unit_lines, unit_branches, _ = measure(parse_data(unit_data), exclusions, unit_data)
+        unit_lines, unit_branches, _, _ = measure(parse_data(unit_data), exclusions, unit_data)
         dropped = 0
         for table, extra in ((lines, unit_lines), (branches, unit_branches)):
             for key, count in extra.items():
@@ -262,6 +272,12 @@ def run(args):
             for path, line, column, comment in sorted(
                     key for key, count in branches.items() if not count):
                 handle.write(f"branch {path}:{line}:{column} {comment}\n")
+    # Cover properties of the checkers are reported, not judged
+    hit = sum(1 for count in properties.values() if count)
+    print(f"{args.build:6} cover properties {hit} of {len(properties)} hit (reported only)")
+    for name, count in sorted(properties.items()):
+        if not count:
+            print(f"  unhit cover property {name}")
     for entry in exclusions:
         if not entry["used"]:
             print(f"{entry['where']}: exclusion matches no point of build {args.build}")
