@@ -13,5 +13,6 @@ package bhn_tb_pkg;
   `include "bhn_tb_mem.svh"
   `include "bhn_tb_dma.svh"
   `include "bhn_tb_env.svh"
+  `include "bhn_tb_cov.svh"
 
 endpackage

@@ -770,6 +770,8 @@ module tb;
   integer dut_abort_latency_worst;
   always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
 
+  `include "bhn_tb_cov_mon.svh"
+
   `include "bhn_tests.svh"
   `include "bhn_tests_tx.svh"
   `include "bhn_tests_txd.svh"

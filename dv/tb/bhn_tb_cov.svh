@@ -1,0 +1,910 @@
+// ============================================================================
+// bhn_tb_cov.svh : functional cover points of the test plan
+// ============================================================================
+
+// Lint follows class members only inside their own class, so members
+// set or read through handles are reported as unused or undriven, and so are
+// the flit fields a function leaves alone. Constructor arguments take the
+// names of the members they set. Class files are named for the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+
+// ============================================================================
+// Bin values
+// ============================================================================
+localparam int COV_STATE_INVALID = 0;
+localparam int COV_STATE_SHARED = 1;
+localparam int COV_STATE_EXCLUSIVE = 2;
+
+localparam int COV_FORMAT_POINTER_TO_COARSE = 0;
+localparam int COV_FORMAT_OVERFLOW_SET = 1;
+localparam int COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER = 2;
+localparam int COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED = 3;
+
+localparam int COV_CLASS_NONE = -1;
+localparam int COV_CLASS_PLAIN = 0;
+localparam int COV_CLASS_TRANSACTIONAL_READ = 1;
+localparam int COV_CLASS_TRANSACTIONAL_WRITE = 2;
+localparam int COV_CLASS_DMA = 3;
+localparam int COV_CLASS_ATOMIC = 4;
+
+localparam int COV_OUTCOME_WON = 0;
+localparam int COV_OUTCOME_LOST = 1;
+localparam int COV_OUTCOME_FALSE_CONFLICT = 2;
+
+localparam int COV_CORNER_COMMIT_RACING_ABORT = 0;
+localparam int COV_CORNER_EVICTION_IN_LIVE_WRITE_SET = 1;
+localparam int COV_CORNER_TIMESTAMP_WRAPAROUND = 2;
+localparam int COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS = 3;
+localparam int COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING = 4;
+
+localparam int COV_RETRY_WITH_EVERY_PLACE_TAKEN = 0;
+localparam int COV_RETRY_CREDIT_GRANT = 1;
+localparam int COV_RETRY_GRANTED_REQUEST = 2;
+localparam int COV_RETRY_CREDIT_RETURN = 3;
+
+localparam int COV_FLUSH_INVALID = 0;
+localparam int COV_FLUSH_SHARED = 1;
+localparam int COV_FLUSH_EXCLUSIVE = 2;
+localparam int COV_FLUSH_LIVE_SPECULATIVE = 3;
+
+localparam int COV_RESET_CORE_REQUESTS = 0;
+localparam int COV_RESET_TRANSACTIONS = 1;
+localparam int COV_RESET_DMA_TRANSFERS = 2;
+
+// ============================================================================
+// Covergroups
+// ============================================================================
+// Request opcode against the state of its line in the reference model when
+// the request enters REQ
+covergroup request_lookup with function sample (int op_value, int state_value);
+  opcode: coverpoint op_value {
+    bins read_shared = {0};
+    bins read_unique = {1};
+    bins upgrade = {2};
+    bins write_back = {3};
+    bins write_clean = {4};
+    bins evict = {5};
+    bins tx_read_shared = {6};
+    bins tx_read_unique = {7};
+    bins tx_reg_read = {8};
+    bins tx_reg_write = {9};
+    bins atomic = {[10 : 15]};
+  }
+  directory_state: coverpoint state_value {
+    bins invalid = {COV_STATE_INVALID};
+    bins shared = {COV_STATE_SHARED};
+    bins exclusive = {COV_STATE_EXCLUSIVE};
+  }
+  opcode_by_state: cross opcode, directory_state;
+endgroup
+
+covergroup sharer_format with function sample (int change);
+  transition: coverpoint change {
+    bins pointer_to_coarse = {COV_FORMAT_POINTER_TO_COARSE};
+    bins overflow_set = {COV_FORMAT_OVERFLOW_SET};
+    bins overflow_cleared_by_scrubber = {COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER};
+    bins speculative_pointers_exhausted = {COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED};
+  }
+endgroup
+
+covergroup conflict_decision with function sample (int policy_value, int class_value,
+                                                   int outcome_value);
+  policy: coverpoint policy_value {
+    bins requester_wins = {0};
+    bins older_wins = {1};
+  }
+  requester: coverpoint class_value {
+    bins plain = {COV_CLASS_PLAIN};
+    bins transactional_read = {COV_CLASS_TRANSACTIONAL_READ};
+    bins transactional_write = {COV_CLASS_TRANSACTIONAL_WRITE};
+    bins dma = {COV_CLASS_DMA};
+    bins atomic = {COV_CLASS_ATOMIC};
+  }
+  outcome: coverpoint outcome_value {
+    bins won = {COV_OUTCOME_WON};
+    bins lost = {COV_OUTCOME_LOST};
+    bins false_conflict = {COV_OUTCOME_FALSE_CONFLICT};
+  }
+  policy_by_requester_by_outcome: cross policy, requester, outcome;
+endgroup
+
+covergroup abort_cause with function sample (int cause_value);
+  cause: coverpoint cause_value {
+    bins none = {0};
+    bins conflict = {1};
+    bins capacity = {2};
+    bins atomic = {3};
+    bins dma = {4};
+    bins self_abort = {5};
+    bins evict = {6};
+  }
+endgroup
+
+covergroup corner_case with function sample (int corner_value);
+  scenario: coverpoint corner_value {
+    bins commit_racing_abort = {COV_CORNER_COMMIT_RACING_ABORT};
+    bins eviction_in_live_write_set = {COV_CORNER_EVICTION_IN_LIVE_WRITE_SET};
+    bins timestamp_wraparound = {COV_CORNER_TIMESTAMP_WRAPAROUND};
+    bins coarse_overflow_with_speculative_bits = {COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS};
+    bins full_tracker_with_aborts_pending = {COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING};
+  }
+endgroup
+
+covergroup retry_grant with function sample (int step_value);
+  step: coverpoint step_value {
+    bins retry_with_every_place_taken = {COV_RETRY_WITH_EVERY_PLACE_TAKEN};
+    bins credit_grant = {COV_RETRY_CREDIT_GRANT};
+    bins granted_request = {COV_RETRY_GRANTED_REQUEST};
+    bins credit_return = {COV_RETRY_CREDIT_RETURN};
+  }
+endgroup
+
+covergroup dma_response with function sample (int write_value, int response_value);
+  direction: coverpoint write_value {
+    bins read = {0};
+    bins write = {1};
+  }
+  response: coverpoint response_value {
+    bins okay = {0};
+    bins exclusive_okay = {1};
+    bins slave_error = {2};
+    bins decode_error = {3};
+  }
+  direction_by_response: cross direction, response;
+endgroup
+
+covergroup atomic_operation with function sample (int op_value, int compare_value);
+  opcode: coverpoint op_value {
+    bins swap = {10};
+    bins compare_and_swap = {11};
+    bins add = {12};
+    bins bitwise_and = {13};
+    bins bitwise_or = {14};
+    bins bitwise_xor = {15};
+  }
+  compare: coverpoint compare_value {
+    bins miss = {0};
+    bins hit = {1};
+  }
+endgroup
+
+covergroup flush_entry with function sample (int state_value);
+  entry_state: coverpoint state_value {
+    bins invalid = {COV_FLUSH_INVALID};
+    bins shared = {COV_FLUSH_SHARED};
+    bins exclusive = {COV_FLUSH_EXCLUSIVE};
+    bins live_speculative = {COV_FLUSH_LIVE_SPECULATIVE};
+  }
+endgroup
+
+covergroup error_log with function sample (int code_value, int overflow_value);
+  code: coverpoint code_value {
+    bins bad_opcode = {1};
+    bins wrong_slice = {2};
+    bins misaligned = {3};
+    bins bad_source = {4};
+    bins not_supported = {5};
+    bins transaction_state = {6};
+    bins unexpected_response = {7};
+    bins unexpected_data = {8};
+    bins memory_read = {9};
+    bins memory_write = {10};
+    bins dma = {11};
+    bins bad_credit = {12};
+  }
+  overflow: coverpoint overflow_value {bins raised = {1};}
+endgroup
+
+covergroup reset_traffic with function sample (int open_value);
+  in_flight: coverpoint open_value {
+    bins core_requests = {COV_RESET_CORE_REQUESTS};
+    bins transactions = {COV_RESET_TRANSACTIONS};
+    bins dma_transfers = {COV_RESET_DMA_TRANSFERS};
+  }
+endgroup
+
+// ============================================================================
+// Request seen at the ports
+// ============================================================================
+class bhn_cov_req;
+  int          core;
+  int          tag;
+  logic [ 4:0] op;
+  line_t       line;
+  longint      t_in;
+  longint      t_out;
+  bit          older_wins;
+  int          klass;
+  bit   [63:0] true_conflict;
+  bit   [63:0] overflow_only;
+  bit          failed;
+  bit          have_compare;
+  logic [63:0] compare;
+endclass
+
+typedef struct {
+  longint      t;
+  logic [3:0]  cause;
+  bit   [63:0] cores;
+} cov_abort_t;
+
+// ============================================================================
+// Monitor and sampling
+// ============================================================================
+// Fed once per cycle with the flits and handshakes at the slice ports. The
+// reference model supplies the line holders and the live transactional
+// sets, and never the slice's own state.
+class bhn_cov;
+  bhn_env                env;
+  bhn_cfg                cfg;
+  longint                now;
+
+  request_lookup         request_lookup_cg;
+  sharer_format          sharer_format_cg;
+  conflict_decision      conflict_decision_cg;
+  abort_cause            abort_cause_cg;
+  corner_case            corner_case_cg;
+  retry_grant            retry_grant_cg;
+  dma_response           dma_response_cg;
+  atomic_operation       atomic_operation_cg;
+  flush_entry            flush_entry_cg;
+  error_log              error_log_cg;
+  reset_traffic          reset_traffic_cg;
+
+  // Hits by point name, printed with +COVER_REPORT
+  int unsigned           hits             [string];
+
+  // An abort is judged once every Abort it could cause has left SNP
+  localparam longint SETTLE = 32;
+  localparam longint LOSS_LEAD = 6;
+  localparam longint RACE_WINDOW = 24;
+  localparam longint SNAPSHOT_AGE = 512;
+
+  bhn_cov_req            open             [int];
+  bhn_cov_req            settling         [$];
+  int                    dbid_owner       [int];
+  cov_abort_t            aborts           [$];
+  bhn_cov_req            dma_reads        [int] [$];
+  bhn_cov_req            dma_writes       [int] [$];
+  bit                    overflowed       [line_t];
+  bit                    capacity_set     [int] [line_t];
+  longint                capacity_at      [int];
+
+  // Port accounting
+  bit                    older_wins;
+  int                    grants_owed;
+  int                    grants_held;
+  int                    aborts_owed;
+  int                    dma_open;
+  bit                    last_rst_n;
+  bit          [63:0]    tx_active;
+
+  // Flush in progress
+  bit                    flush_open;
+  bit                    flush_judged;
+
+  function new(bhn_env env);
+    this.env             = env;
+    cfg                  = env.cfg;
+    request_lookup_cg    = new;
+    sharer_format_cg     = new;
+    conflict_decision_cg = new;
+    abort_cause_cg       = new;
+    corner_case_cg       = new;
+    retry_grant_cg       = new;
+    dma_response_cg      = new;
+    atomic_operation_cg  = new;
+    flush_entry_cg       = new;
+    error_log_cg         = new;
+    reset_traffic_cg     = new;
+    clear();
+  endfunction
+
+  function void clear();
+    open.delete();
+    settling.delete();
+    dbid_owner.delete();
+    aborts.delete();
+    dma_reads.delete();
+    dma_writes.delete();
+    overflowed.delete();
+    capacity_set.delete();
+    capacity_at.delete();
+    older_wins   = 1'b0;
+    grants_owed  = 0;
+    grants_held  = 0;
+    aborts_owed  = 0;
+    dma_open     = 0;
+    tx_active    = '0;
+    flush_open   = 1'b0;
+    flush_judged = 1'b0;
+  endfunction
+
+  function void hit(string name);
+    if (hits.exists(name)) hits[name]++;
+    else hits[name] = 1;
+  endfunction
+
+  // ==========================================================================
+  // Sampling with the report names
+  // ==========================================================================
+  function string opcode_name(int op_value);
+    string names[11] = '{
+        "read_shared",
+        "read_unique",
+        "upgrade",
+        "write_back",
+        "write_clean",
+        "evict",
+        "tx_read_shared",
+        "tx_read_unique",
+        "tx_reg_read",
+        "tx_reg_write",
+        "atomic"
+    };
+    return names[(op_value > 10) ? 10 : op_value];
+  endfunction
+
+  function void sample_lookup(int op_value, int state_value);
+    string states[3] = '{"invalid", "shared", "exclusive"};
+    request_lookup_cg.sample(op_value, state_value);
+    hit({"request_lookup.opcode_by_state.", opcode_name(op_value), "_x_", states[state_value]});
+  endfunction
+
+  function void sample_format(int change);
+    string names[4] = '{
+        "pointer_to_coarse",
+        "overflow_set",
+        "overflow_cleared_by_scrubber",
+        "speculative_pointers_exhausted"
+    };
+    sharer_format_cg.sample(change);
+    hit({"sharer_format.transition.", names[change]});
+  endfunction
+
+  function void sample_conflict(bit policy_value, int class_value, int outcome_value);
+    string policies[2] = '{"requester_wins", "older_wins"};
+    string classes[5] = '{
+        "plain", "transactional_read", "transactional_write", "dma", "atomic"
+    };
+    string outcomes[3] = '{"won", "lost", "false_conflict"};
+    conflict_decision_cg.sample(int'(policy_value), class_value, outcome_value);
+    hit({
+        "conflict_decision.policy_by_requester_by_outcome.",
+        policies[policy_value],
+        "_x_",
+        classes[class_value],
+        "_x_",
+        outcomes[outcome_value]
+    });
+  endfunction
+
+  function void sample_abort(int cause_value);
+    string names[7] = '{"none", "conflict", "capacity", "atomic", "dma", "self_abort", "evict"};
+    abort_cause_cg.sample(cause_value);
+    if (cause_value < 7) hit({"abort_cause.cause.", names[cause_value]});
+  endfunction
+
+  function void sample_corner(int corner_value);
+    string names[5] = '{
+        "commit_racing_abort",
+        "eviction_in_live_write_set",
+        "timestamp_wraparound",
+        "coarse_overflow_with_speculative_bits",
+        "full_tracker_with_aborts_pending"
+    };
+    corner_case_cg.sample(corner_value);
+    hit({"corner_case.scenario.", names[corner_value]});
+  endfunction
+
+  function void sample_retry(int step_value);
+    string names[4] = '{
+        "retry_with_every_place_taken", "credit_grant", "granted_request", "credit_return"
+    };
+    retry_grant_cg.sample(step_value);
+    hit({"retry_grant.step.", names[step_value]});
+  endfunction
+
+  function void sample_dma(bit write, logic [1:0] resp);
+    string directions[2] = '{"read", "write"};
+    string responses[4] = '{"okay", "exclusive_okay", "slave_error", "decode_error"};
+    dma_response_cg.sample(int'(write), int'(resp));
+    hit({"dma_response.direction_by_response.", directions[write], "_x_", responses[resp]});
+  endfunction
+
+  function void sample_atomic(logic [4:0] op, int compare_value);
+    string names[6] = '{
+        "swap", "compare_and_swap", "add", "bitwise_and", "bitwise_or", "bitwise_xor"
+    };
+    atomic_operation_cg.sample(int'(op), compare_value);
+    hit({"atomic_operation.opcode.", names[int'(op)-10]});
+    if (compare_value == 0) hit("atomic_operation.compare.miss");
+    if (compare_value == 1) hit("atomic_operation.compare.hit");
+  endfunction
+
+  function void sample_flush(int state_value);
+    string names[4] = '{"invalid", "shared", "exclusive", "live_speculative"};
+    flush_entry_cg.sample(state_value);
+    hit({"flush_entry.entry_state.", names[state_value]});
+  endfunction
+
+  function void sample_error(int code_value, bit overflow);
+    string names[13] = '{
+        "",
+        "bad_opcode",
+        "wrong_slice",
+        "misaligned",
+        "bad_source",
+        "not_supported",
+        "transaction_state",
+        "unexpected_response",
+        "unexpected_data",
+        "memory_read",
+        "memory_write",
+        "dma",
+        "bad_credit"
+    };
+    error_log_cg.sample(code_value, int'(overflow));
+    if ((code_value >= 1) && (code_value <= 12)) hit({"error_log.code.", names[code_value]});
+    if (overflow) hit("error_log.overflow.raised");
+  endfunction
+
+  function void sample_reset(int open_value);
+    string names[3] = '{"core_requests", "transactions", "dma_transfers"};
+    reset_traffic_cg.sample(open_value);
+    hit({"reset_traffic.in_flight.", names[open_value]});
+  endfunction
+
+  function void report();
+    foreach (hits[name]) $display("COVER %s %0d", name, hits[name]);
+  endfunction
+
+  // ==========================================================================
+  // Reference model views
+  // ==========================================================================
+  function bit live(int core);
+    return env.sb.tx.live_uncommitted(core);
+  endfunction
+
+  function bit [63:0] holders(line_t l);
+    return env.sb.valid_mask.exists(l) ? env.sb.valid_mask[l] : '0;
+  endfunction
+
+  function bit [63:0] owners(line_t l);
+    return env.sb.own_mask.exists(l) ? env.sb.own_mask[l] : '0;
+  endfunction
+
+  function bit live_in_set(int core, line_t l, bit write_only);
+    if (!live(core) || !env.sb.tx.in_set(core, l)) return 1'b0;
+    return !write_only || env.sb.tx.set_write[core][l];
+  endfunction
+
+  // Cores whose live sets conflict with an access of the given class
+  function bit [63:0] conflicting(int core, line_t l, int klass, bit write);
+    bit [63:0] found;
+    bit [63:0] own;
+    found = '0;
+    own   = owners(l);
+    for (int c = 0; c < cfg.num_cores; c++) begin
+      if (c == core) continue;
+      if (write) found[c] = live_in_set(c, l, 1'b0);
+      else found[c] = live_in_set(c, l, 1'b1) || ((klass == COV_CLASS_DMA) && own[c] &&
+                                                   live_in_set(c, l, 1'b0));
+    end
+    return found;
+  endfunction
+
+  // Live cores that only overflow or a coarse group can make conflict
+  function bit [63:0] overflow_candidates(int core, line_t l, bit [63:0] true_set);
+    bit [63:0] found;
+    found = '0;
+    if (!overflowed.exists(l) && !env.sb.coarse.exists(l)) return found;
+    for (int c = 0; c < cfg.num_cores; c++)
+    if ((c != core) && !true_set[c] && env.sb.tx.cur.exists(c) && live(c)) found[c] = 1'b1;
+    return found;
+  endfunction
+
+  function int request_class(logic [4:0] op);
+    case (op)
+      `BHN_OP_READ_SHARED, `BHN_OP_READ_UNIQUE, `BHN_OP_UPGRADE: return COV_CLASS_PLAIN;
+      `BHN_OP_TX_READ_SH, `BHN_OP_TX_REG_READ:                   return COV_CLASS_TRANSACTIONAL_READ;
+      `BHN_OP_TX_READ_UN, `BHN_OP_TX_REG_WRITE:                  return COV_CLASS_TRANSACTIONAL_WRITE;
+      default:
+      return ((op >= `BHN_OP_ATOM_SWAP) && (op <= `BHN_OP_ATOM_XOR)) ? COV_CLASS_ATOMIC :
+          COV_CLASS_NONE;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Cycle and reset
+  // ==========================================================================
+  function void clock(longint t, bit rst_n);
+    now = t;
+    if (!rst_n && last_rst_n) begin
+      if (open.num() > 0) sample_reset(COV_RESET_CORE_REQUESTS);
+      if (tx_active != 0) sample_reset(COV_RESET_TRANSACTIONS);
+      if (dma_open > 0) sample_reset(COV_RESET_DMA_TRANSFERS);
+    end
+    if (!rst_n) clear();
+    last_rst_n = rst_n;
+    if (!rst_n) return;
+
+    while ((settling.size() > 0) && (settling[0].t_out + SETTLE <= now)) judge(settling.pop_front());
+    while ((aborts.size() > 0) && (aborts[0].t + 8192 < now)) void'(aborts.pop_front());
+  endfunction
+
+  // ==========================================================================
+  // Inbound REQ
+  // ==========================================================================
+  function void req_in(req_flit_t f);
+    logic       [ 4:0] op;
+    int                core;
+    int                tag;
+    logic       [47:0] addr;
+    line_t             l;
+    bhn_cov_req        r;
+    op   = f[`BHN_REQ_OP];
+    core = int'(f[`BHN_REQ_SRC]);
+    tag  = int'(f[`BHN_REQ_TAG]);
+    addr = f[`BHN_REQ_ADDR];
+    l    = addr[47:6];
+    if (core >= cfg.num_cores) return;
+
+    // grants
+    if (op == `BHN_OP_CREDIT_RET) begin
+      if (grants_held > 0) grants_held--;
+      sample_retry(COV_RETRY_CREDIT_RETURN);
+      return;
+    end
+    if (f[`BHN_REQ_GRANTED] && (op <= `BHN_OP_ATOM_XOR) && (op != `BHN_OP_EVICT)) begin
+      if (grants_held > 0) grants_held--;
+      sample_retry(COV_RETRY_GRANTED_REQUEST);
+    end
+
+    // transaction control
+    if (op == `BHN_OP_ABORT) begin
+      sample_abort(int'(addr[3:0]));
+      tx_active[core] = 1'b0;
+    end
+    if (op == `BHN_OP_TX_BEGIN) wraparound(core, addr[31:0]);
+    if (op > `BHN_OP_ABORT) return;
+
+    r            = new;
+    r.core       = core;
+    r.tag        = tag;
+    r.op         = op;
+    r.line       = l;
+    r.t_in       = now;
+    r.older_wins = older_wins;
+    r.klass      = COV_CLASS_NONE;
+    open[core*256+tag] = r;
+    if ((op > `BHN_OP_ATOM_XOR) || (addr[8:6] != 3'(cfg.slice_id))) return;
+
+    // directory state and conflict sets
+    begin
+      bit [63:0] self;
+      int        state_value;
+      self        = 64'd1 << core;
+      state_value = ((owners(l) & ~self) != 0) ? COV_STATE_EXCLUSIVE :
+          ((holders(l) & ~self) != 0) ? COV_STATE_SHARED : COV_STATE_INVALID;
+      sample_lookup(int'(op), state_value);
+    end
+    r.klass = request_class(op);
+    if (r.klass != COV_CLASS_NONE) begin
+      bit write;
+      write = (r.klass != COV_CLASS_TRANSACTIONAL_READ) && (op != `BHN_OP_READ_SHARED);
+      r.true_conflict = conflicting(core, l, r.klass, write);
+      if (write) r.overflow_only = overflow_candidates(core, l, r.true_conflict);
+    end
+  endfunction
+
+  // Two live transactions whose order as unsigned timestamps differs from
+  // the signed difference of section 9.2
+  function void wraparound(int core, bit [31:0] ts);
+    foreach (env.sb.tx.cur[c]) begin
+      bhn_tx_rec o;
+      o = env.sb.tx.cur[c];
+      if ((c == core) || (o == null) || (o.outcome != TXO_RUNNING) || (o.ts == ts)) continue;
+      if ((ts < o.ts) != tx_older(ts, core, o.ts, c)) begin
+        sample_corner(COV_CORNER_TIMESTAMP_WRAPAROUND);
+        return;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Inbound RSP and DAT
+  // ==========================================================================
+  function void rsp_in(rsp_flit_t f);
+    logic [3:0] op;
+    int         key;
+    op  = f[`BHN_RSP_OP];
+    key = int'(f[`BHN_RSP_NODE]) * 256 + int'(f[`BHN_RSP_TAG]);
+    if (op == `BHN_RSP_ABORT_ACK) begin
+      if (aborts_owed > 0) aborts_owed--;
+    end else if (op == `BHN_RSP_COMP_ACK) begin
+      line_t l;
+      l = line_t'(f[`BHN_RSP_ADDR] >> 6);
+      if (open.exists(key) && (open[key].line == l)) close(key);
+      holders_changed(l);
+    end
+  endfunction
+
+  function void dat_in(dat_flit_t f);
+    int                 dbid;
+    bhn_cov_req         r;
+    logic       [255:0] data;
+    if ((f[`BHN_DAT_OP] != `BHN_DAT_WRITE_DATA) || f[`BHN_DAT_BEAT]) return;
+    dbid = int'(f[`BHN_DAT_TAG]);
+    if (!dbid_owner.exists(dbid)) return;
+    if (open.exists(dbid_owner[dbid])) begin
+      data           = f[`BHN_DAT_DATA];
+      r              = open[dbid_owner[dbid]];
+      r.have_compare = 1'b1;
+      r.compare      = data[63:0];
+    end
+    dbid_owner.delete(dbid);
+  endfunction
+
+  // Holder counts after a grant, checked once its CompAck is in
+  function void holders_changed(line_t l);
+    bit [63:0] held;
+    int        count;
+    int        speculative;
+    bit        holder_speculative;
+    held               = holders(l);
+    count              = $countones(held);
+    speculative        = 0;
+    holder_speculative = 1'b0;
+    for (int c = 0; c < cfg.num_cores; c++) begin
+      if (!live_in_set(c, l, 1'b0)) continue;
+      speculative++;
+      if (held[c]) holder_speculative = 1'b1;
+    end
+    if ((count <= 1) && (owners(l) == held)) overflowed.delete(l);
+    if (cfg.sharer_fmt == 0) begin
+      if (count >= 4) sample_format(COV_FORMAT_POINTER_TO_COARSE);
+      if ((count >= 4) && holder_speculative) begin
+        overflowed[l] = 1'b1;
+        sample_format(COV_FORMAT_OVERFLOW_SET);
+        sample_corner(COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS);
+      end
+    end else if (speculative >= 3) begin
+      overflowed[l] = 1'b1;
+      sample_format(COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED);
+      sample_format(COV_FORMAT_OVERFLOW_SET);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Outbound SNP, RSP and DAT
+  // ==========================================================================
+  function void snp_out(snp_flit_t f);
+    bit    [63:0] targets;
+    logic  [ 3:0] cause;
+    line_t        l;
+    targets = f[`BHN_SNP_TGT];
+    if (f[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
+      cov_abort_t a;
+      cause = f[`BHN_SNP_CAUSE];
+      a.t     = now;
+      a.cause = cause;
+      a.cores = targets;
+      aborts.push_back(a);
+      aborts_owed += $countones(targets);
+      tx_active &= ~targets;
+      for (int c = 0; c < cfg.num_cores; c++) begin
+        bit lines[line_t];
+        if (!targets[c] || (cause != `BHN_CAUSE_CAPACITY)) continue;
+        lines.delete();
+        capacity_at[c] = now;
+        if (env.sb.tx.set_write.exists(c) && live(c)) lines = env.sb.tx.set_write[c];
+        capacity_set[c] = lines;
+      end
+      sample_abort(int'(cause));
+      return;
+    end
+    if ((f[`BHN_SNP_OP] != `BHN_SNP_INV) || (f[`BHN_SNP_TAG] < 128)) return;
+
+    // eviction snoop: a directory victim or a flush
+    l = line_t'(f[`BHN_SNP_ADDR] >> 6);
+    begin
+      bit written;
+      bit speculative;
+      written     = 1'b0;
+      speculative = 1'b0;
+      for (int c = 0; c < cfg.num_cores; c++) begin
+        bit recent;
+        if (!targets[c]) continue;
+        recent = capacity_at.exists(c) && (now - capacity_at[c] <= SNAPSHOT_AGE) &&
+            capacity_set[c].exists(l);
+        if (live_in_set(c, l, 1'b1) || (recent && capacity_set[c][l])) written = 1'b1;
+        if (live_in_set(c, l, 1'b0) || recent) speculative = 1'b1;
+      end
+      if (written) sample_corner(COV_CORNER_EVICTION_IN_LIVE_WRITE_SET);
+      if (flush_open && !flush_judged) begin
+        flush_judged = 1'b1;
+        if (speculative) sample_flush(COV_FLUSH_LIVE_SPECULATIVE);
+        else if ((owners(l) & targets) != 0) sample_flush(COV_FLUSH_EXCLUSIVE);
+        else sample_flush(COV_FLUSH_SHARED);
+      end
+    end
+  endfunction
+
+  function void rsp_out(rsp_flit_t f);
+    logic [3:0] op;
+    int         key;
+    op  = f[`BHN_RSP_OP];
+    key = int'(f[`BHN_RSP_NODE]) * 256 + int'(f[`BHN_RSP_TAG]);
+    case (op)
+      `BHN_RSP_RETRY_ACK: begin
+        if ((grants_owed == 0) && (grants_held == 0) && (dma_open == 0)) begin
+          sample_retry(COV_RETRY_WITH_EVERY_PLACE_TAKEN);
+          if (aborts_owed > 0) sample_corner(COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING);
+        end
+        grants_owed++;
+        open.delete(key);
+      end
+      `BHN_RSP_CRD_GRANT: begin
+        if (grants_owed > 0) grants_owed--;
+        grants_held++;
+        sample_retry(COV_RETRY_CREDIT_GRANT);
+      end
+      `BHN_RSP_COMP_DBID: begin
+        if (open.exists(key) && (open[key].klass == COV_CLASS_ATOMIC))
+          dbid_owner[int'(f[`BHN_RSP_DBID])] = key;
+        else if (open.exists(key)) close(key);
+      end
+      `BHN_RSP_COMP: begin
+        if (!open.exists(key)) return;
+        open[key].failed = (f[`BHN_RSP_STATUS] == `BHN_ST_FAIL);
+        if ((open[key].op == `BHN_OP_TX_BEGIN) && (f[`BHN_RSP_STATUS] == `BHN_ST_OK))
+          tx_active[open[key].core] = 1'b1;
+        if (open[key].op == `BHN_OP_COMMIT) begin
+          tx_active[open[key].core] = 1'b0;
+          commit_race(open[key]);
+        end
+        close(key);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void dat_out(dat_flit_t f);
+    int                 key;
+    bhn_cov_req         r;
+    logic       [255:0] data;
+    if (f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) return;
+    key = int'(f[`BHN_DAT_NODE]) * 256 + int'(f[`BHN_DAT_TAG]);
+    if (!open.exists(key)) return;
+    r = open[key];
+    if ((r.klass == COV_CLASS_ATOMIC) && !f[`BHN_DAT_BEAT] &&
+        (f[`BHN_DAT_STATUS] == `BHN_ST_OK)) begin
+      data = f[`BHN_DAT_DATA];
+      if (r.op != `BHN_OP_ATOM_CAS) sample_atomic(r.op, -1);
+      else if (r.have_compare) sample_atomic(r.op, int'(data[63:0] == r.compare));
+    end
+    if (f[`BHN_DAT_BEAT]) close(key);
+  endfunction
+
+  // A Commit and an Abort of one core that crossed between the core and the
+  // slice: the Abort left SNP shortly before the Commit entered REQ, or
+  // before it was answered
+  function void commit_race(bhn_cov_req r);
+    foreach (aborts[i]) begin
+      if (!aborts[i].cores[r.core]) continue;
+      if ((aborts[i].t >= r.t_in - RACE_WINDOW) && (aborts[i].t <= now)) begin
+        sample_corner(COV_CORNER_COMMIT_RACING_ABORT);
+        return;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Conflict outcome
+  // ==========================================================================
+  function void close(int key);
+    bhn_cov_req r;
+    r = open[key];
+    open.delete(key);
+    r.t_out = now;
+    if ((r.klass != COV_CLASS_NONE) && ((r.true_conflict | r.overflow_only) != 0))
+      settling.push_back(r);
+  endfunction
+
+  // The Aborts that left SNP from the request's entry until it settled show
+  // who lost. A DMA access aborts its losers with cause DMA, any other
+  // requester with cause CONFLICT.
+  function void judge(bhn_cov_req r);
+    bit   [63:0] aborted;
+    logic [ 3:0] cause;
+    cause   = (r.klass == COV_CLASS_DMA) ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
+    aborted = '0;
+    foreach (aborts[i])
+    if ((aborts[i].t >= r.t_in) && (aborts[i].t <= r.t_out + SETTLE) && (aborts[i].cause == cause))
+      aborted |= aborts[i].cores;
+    if (r.failed) begin
+      if ((r.klass == COV_CLASS_TRANSACTIONAL_READ) || (r.klass == COV_CLASS_TRANSACTIONAL_WRITE))
+        if (lost_here(r))
+          sample_conflict(r.older_wins, r.klass, (r.true_conflict != 0) ? COV_OUTCOME_LOST :
+                                                    COV_OUTCOME_FALSE_CONFLICT);
+      return;
+    end
+
+    // one decision can abort true and false holders together
+    if ((aborted & r.true_conflict) != 0) sample_conflict(r.older_wins, r.klass, COV_OUTCOME_WON);
+    if ((aborted & r.overflow_only) != 0)
+      sample_conflict(r.older_wins, r.klass, COV_OUTCOME_FALSE_CONFLICT);
+  endfunction
+
+  // A requester that loses gets its Abort within a few cycles of its Comp
+  // FAIL. An Abort well before the FAIL came from an earlier lookup, and the
+  // request then failed only because its transaction had ended.
+  function bit lost_here(bhn_cov_req r);
+    foreach (aborts[i])
+    if (aborts[i].cores[r.core] && (aborts[i].cause == `BHN_CAUSE_CONFLICT) &&
+        (aborts[i].t >= r.t_out - LOSS_LEAD) && (aborts[i].t <= r.t_out + SETTLE))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // DMA slave
+  // ==========================================================================
+  function void dma_address(bit write, int id, logic [47:0] addr, bit lock);
+    bhn_cov_req r;
+    r            = new;
+    r.core       = -1;
+    r.line       = addr[47:6];
+    r.t_in       = now;
+    r.older_wins = older_wins;
+    r.klass      = COV_CLASS_DMA;
+    dma_open++;
+    if (!lock && (addr[8:6] == 3'(cfg.slice_id))) begin
+      r.true_conflict = conflicting(-1, r.line, COV_CLASS_DMA, write);
+      if (write) r.overflow_only = overflow_candidates(-1, r.line, r.true_conflict);
+    end
+    if (write) dma_writes[id].push_back(r);
+    else dma_reads[id].push_back(r);
+  endfunction
+
+  function void dma_response_seen(bit write, int id, logic [1:0] resp);
+    bhn_cov_req r;
+    sample_dma(write, resp);
+    if (dma_open > 0) dma_open--;
+    if (write && dma_writes.exists(id) && (dma_writes[id].size() > 0))
+      r = dma_writes[id].pop_front();
+    else if (!write && dma_reads.exists(id) && (dma_reads[id].size() > 0))
+      r = dma_reads[id].pop_front();
+    if ((r == null) || (resp != 2'b00)) return;
+    r.t_out = now;
+    if ((r.true_conflict | r.overflow_only) != 0) settling.push_back(r);
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  function void register_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                                logic [3:0] strb, logic [31:0] rdata);
+    case ({addr[11:2], 2'b00})
+      12'h00C: if (write && strb[0]) older_wins = wdata[0];
+      12'h014: begin
+        if (write && strb[3] && wdata[31]) begin
+          flush_open   = 1'b1;
+          flush_judged = 1'b0;
+        end
+      end
+      12'h008: begin
+        if (!write && !rdata[1] && flush_open) begin
+          if (!flush_judged) sample_flush(COV_FLUSH_INVALID);
+          flush_open = 1'b0;
+        end
+      end
+      12'h020: if (!write && rdata[0]) sample_error(int'(rdata[5:2]), rdata[1]);
+      default: ;
+    endcase
+  endfunction
+endclass
