@@ -148,6 +148,7 @@ class bhn_tx_model;
   int        exp_conflict;
   int        exp_capacity;
   int        exp_other;
+  int        exp_dma;
   int        unexplained;
   int        explained;
   int        older_losses;
@@ -191,6 +192,7 @@ class bhn_tx_model;
     exp_conflict  = 0;
     exp_capacity  = 0;
     exp_other     = 0;
+    exp_dma       = 0;
     unexplained   = 0;
     explained     = 0;
     older_losses  = 0;
@@ -420,6 +422,10 @@ class bhn_tx_model;
     case (cause)
       `BHN_CAUSE_CONFLICT: exp_conflict++;
       `BHN_CAUSE_CAPACITY: exp_capacity++;
+      `BHN_CAUSE_DMA: begin
+        exp_other++;
+        exp_dma++;
+      end
       default:             exp_other++;
     endcase
     if (cause == `BHN_CAUSE_CONFLICT) begin
@@ -559,12 +565,14 @@ class bhn_tx_model;
                "CNT_ABORT_CAPACITY %0d, the cores received %0d", cnt_capacity, exp_capacity));
     if (cnt_other != other)
       sb.error($sformatf("CNT_ABORT_OTHER %0d, the model expects %0d", cnt_other, other));
-    if ((cnt_false < unexplained) || (cnt_false > cnt_conflict + cnt_capacity))
+    // A DMA write under overflow aborts with cause DMA, and such an abort
+    // counts as false too
+    if ((cnt_false < unexplained) || (cnt_false > cnt_conflict + cnt_capacity + exp_dma))
       sb.error($sformatf(
                "CNT_FALSE_CONFLICT %0d outside [%0d, %0d]: %0d CONFLICT aborts had no true conflict",
                cnt_false,
                unexplained,
-               cnt_conflict + cnt_capacity,
+               cnt_conflict + cnt_capacity + exp_dma,
                unexplained
                ));
   endfunction
