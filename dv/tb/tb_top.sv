@@ -777,6 +777,7 @@ module tb;
   `include "bhn_tests_txd.svh"
   `include "bhn_tests_dma.svh"
   `include "bhn_tests_atomic.svh"
+  `include "bhn_tests_cover.svh"
 
   // ==========================================================================
   // Test selection and result

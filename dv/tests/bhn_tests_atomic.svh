@@ -515,6 +515,6 @@ task automatic run_test_atomic(string name);
     "atomic_mem_err":    t_atomic_mem_err();
     "atomic_wb_parked":  t_atomic_wb_parked();
     "atomic_random":     t_atomic_random();
-    default:             env.sb.error($sformatf("unknown test %s", name));
+    default:             run_test_cover(name);
   endcase
 endtask

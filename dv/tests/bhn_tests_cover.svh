@@ -1,0 +1,152 @@
+// ============================================================================
+// bhn_tests_cover.svh : directed tests for the remaining cover points
+// ============================================================================
+
+// ============================================================================
+// Writers of an overflowed line
+// ============================================================================
+// Speculative readers overflow the entry (coarse mode in format 0, a third
+// speculative reader in format 1), and a core with a live transaction also
+// holds the line outside it. A plain store, a DMA write and a far atomic then
+// write the line under each policy. Non-transactional writers always win, so
+// every holder is aborted, the plain holder only through overflow.
+localparam int COVER_WRITER_PLAIN = 0;
+localparam int COVER_WRITER_DMA = 1;
+localparam int COVER_WRITER_ATOMIC = 2;
+
+task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
+  line_t      x;
+  int         readers[$];
+  int         plain_holder;
+  int         writer;
+  int         losers [$];
+  logic [3:0] cause;
+  bhn_dma_txn t;
+  string      what;
+  x            = ln(900 + round, 1);
+  readers      = '{0, 1, 2};
+  plain_holder = (SHARER_FMT == 0) ? 4 : 3;
+  writer       = (SHARER_FMT == 0) ? 12 : 5;
+  losers       = '{0, 1, 2, plain_holder};
+  cause        = (writer_kind == COVER_WRITER_DMA) ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
+  what         = $sformatf(
+      "%s, %s writer",
+      older_wins ? "older-wins" : "requester-wins",
+      (writer_kind == COVER_WRITER_PLAIN) ? "plain" :
+      (writer_kind == COVER_WRITER_DMA) ? "DMA" : "atomic"
+  );
+  tx_set_policy(older_wins);
+
+  // overflowed entry
+  txd_clear();
+  txd_cnt_mark();
+  foreach (readers[k]) begin
+    tx_begin(readers[k], 32'h100 * 32'(round + 1) + 32'(k));
+    tx_load(readers[k], x);
+    tx_wait(readers[k]);
+  end
+  tx_begin(plain_holder, 32'h100 * 32'(round + 1) + 32'h10);
+  op(plain_holder, OP_LOAD, x);
+  tx_wait(plain_holder);
+  txd_quiet();
+  txd_cnt_read();
+  txd_expect_cnt(TXD_CNT_OVERFLOW, 1, 1, {what, ": speculative readers overflow the entry"});
+
+  // write
+  txd_clear();
+  txd_cnt_mark();
+  case (writer_kind)
+    COVER_WRITER_PLAIN: op(writer, OP_STORE, x);
+    COVER_WRITER_DMA: begin
+      t = env.dma.write(1, dma_at(x));
+      dma_wait(t);
+      dma_expect_resp(t, `BHN_AXI_OKAY, what);
+    end
+    default: atomic(writer, AOP_ADD, x, 0);
+  endcase
+  txd_quiet();
+  foreach (losers[k])
+  txd_expect_abort(losers[k], cause, txd_epoch(losers[k]), $sformatf(
+                   "%s: holder %0d", what, losers[k]));
+  txd_expect_no_abort(writer, what);
+
+  foreach (losers[k]) tx_commit(losers[k]);
+  foreach (losers[k]) tx_wait(losers[k]);
+  txd_quiet();
+  txd_cnt_read();
+  foreach (losers[k])
+  txd_expect_outcome(losers[k], 1'b0, cause, $sformatf("%s: holder %0d", what, losers[k]));
+  txd_expect_cnt(TXD_CNT_FALSE, 1, losers.size(), what);
+  env.flush_all();
+  wait_idle();
+endtask
+
+task automatic t_overflow_writers();
+  txd_start();
+  dma_knobs(0);
+  atomics_sent = 0;
+  for (int policy = 0; policy < 2; policy++)
+  for (int kind = 0; kind < 3; kind++) cover_overflow_round(policy[0], kind, 3 * policy + kind);
+  dma_drain();
+  atomic_checks();
+  tx_finish();
+  env.dma.final_checks();
+endtask
+
+// ============================================================================
+// Registration overtaken by a store
+// ============================================================================
+// Core a holds the line in S and registers it with TxRegRead (round 0) or
+// TxRegWrite (round 1) over a slow REQ path. Core b's Upgrade takes the line
+// meanwhile, so the registration finds another owner and fails, and core a
+// reads the line again inside its transaction.
+task automatic t_registration_overtaken();
+  txd_start();
+  for (int round = 0; round < 2; round++) begin
+    int         a;
+    int         b;
+    line_t      x;
+    logic [4:0] registration;
+    string      what;
+    a            = txd_core(0);
+    b            = txd_core(1);
+    x            = ln(940 + round, 1);
+    registration = round ? `BHN_OP_TX_REG_WRITE : `BHN_OP_TX_REG_READ;
+    what         = $sformatf("%s overtaken by an Upgrade", txd_op_name(registration));
+    op(a, OP_LOAD, x);
+    wait_idle();
+    op(b, OP_LOAD, x);
+    wait_idle();
+
+    txd_clear();
+    tx_begin(a, 32'h40 + 32'(round));
+    tx_wait(a);
+    cfg.req_extra[a] = 300;
+    if (round == 0) tx_load(a, x);
+    else tx_store(a, x);
+    wait_cycles(20);
+    op(b, OP_STORE, x);
+    tx_wait(a);
+    cfg.req_extra.delete(a);
+    txd_expect_status(a, registration, x, `BHN_ST_FAIL, what);
+    if (txd_comp_status(b, `BHN_OP_UPGRADE, x) != int'(`BHN_ST_OK))
+      env.sb.error($sformatf("%s: the Upgrade of core %0d was not granted", what, b));
+
+    tx_commit(a);
+    tx_wait(a);
+    wait_idle();
+    expect_tx_committed(a, what);
+  end
+  tx_finish();
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_test_cover(string name);
+  case (name)
+    "overflow_writers":       t_overflow_writers();
+    "registration_overtaken": t_registration_overtaken();
+    default:                  env.sb.error($sformatf("unknown test %s", name));
+  endcase
+endtask
