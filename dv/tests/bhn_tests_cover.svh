@@ -94,48 +94,79 @@ task automatic t_overflow_writers();
 endtask
 
 // ============================================================================
-// Registration overtaken by a store
+// Requests overtaken on the way
 // ============================================================================
-// Core a holds the line in S and registers it with TxRegRead (round 0) or
-// TxRegWrite (round 1) over a slow REQ path. Core b's Upgrade takes the line
-// meanwhile, so the registration finds another owner and fails, and core a
-// reads the line again inside its transaction.
-task automatic t_registration_overtaken();
+// Core a sends a request over a slow REQ path, and core b takes the line in
+// the meantime, so the request finds another holder at its lookup. Each round
+// gives a's hold before the request, its operation, b's operation and the
+// answer a must get.
+typedef struct {
+  logic [4:0] opcode;
+  bit         a_dirty;
+  op_kind_e   a_op;
+  bit         a_in_tx;
+  op_kind_e   b_op;
+  logic [1:0] answer;
+} cover_overtake_t;
+
+task automatic t_requests_overtaken();
+  cover_overtake_t rounds[$];
+  rounds = '{
+      '{`BHN_OP_TX_REG_READ, 1'b0, OP_TX_LOAD, 1'b1, OP_STORE, `BHN_ST_FAIL},
+      '{`BHN_OP_TX_REG_WRITE, 1'b0, OP_TX_STORE, 1'b1, OP_STORE, `BHN_ST_FAIL},
+      '{`BHN_OP_UPGRADE, 1'b0, OP_STORE, 1'b0, OP_STORE, `BHN_ST_FAIL},
+      '{`BHN_OP_EVICT, 1'b0, OP_FLUSH, 1'b0, OP_STORE, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_BACK, 1'b1, OP_FLUSH, 1'b0, OP_LOAD, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_BACK, 1'b1, OP_FLUSH, 1'b0, OP_STORE, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_CLEAN, 1'b1, OP_WCLEAN, 1'b0, OP_LOAD, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_CLEAN, 1'b1, OP_WCLEAN, 1'b0, OP_STORE, `BHN_ST_OK}
+  };
   txd_start();
-  for (int round = 0; round < 2; round++) begin
-    int         a;
-    int         b;
-    line_t      x;
-    logic [4:0] registration;
-    string      what;
-    a            = txd_core(0);
-    b            = txd_core(1);
-    x            = ln(940 + round, 1);
-    registration = round ? `BHN_OP_TX_REG_WRITE : `BHN_OP_TX_REG_READ;
-    what         = $sformatf("%s overtaken by an Upgrade", txd_op_name(registration));
-    op(a, OP_LOAD, x);
-    wait_idle();
-    op(b, OP_LOAD, x);
-    wait_idle();
+  foreach (rounds[n]) begin
+    int              a;
+    int              b;
+    line_t           x;
+    cover_overtake_t r;
+    string           what;
+    r    = rounds[n];
+    a    = txd_core(0);
+    b    = txd_core(1);
+    x    = ln(940 + n, 1);
+    what = $sformatf("round %0d: %s overtaken by core %0d", n, txd_op_name(r.opcode), b);
 
+    // a holds M, or a and b hold S
+    if (r.a_dirty) begin
+      op(a, OP_STORE, x);
+    end else begin
+      op(a, OP_LOAD, x);
+      wait_idle();
+      op(b, OP_LOAD, x);
+    end
+    wait_idle();
+    if (r.a_in_tx) begin
+      tx_begin(a, 32'h40 + 32'(n));
+      tx_wait(a);
+    end
+
+    // b's request is decided long before a's arrives
     txd_clear();
-    tx_begin(a, 32'h40 + 32'(round));
-    tx_wait(a);
     cfg.req_extra[a] = 300;
-    if (round == 0) tx_load(a, x);
-    else tx_store(a, x);
+    if (r.a_in_tx) tx_push(a, r.a_op, x, '0, 1'b0);
+    else op(a, r.a_op, x);
     wait_cycles(20);
-    op(b, OP_STORE, x);
+    op(b, r.b_op, x);
     tx_wait(a);
+    txd_quiet();
     cfg.req_extra.delete(a);
-    txd_expect_status(a, registration, x, `BHN_ST_FAIL, what);
-    if (txd_comp_status(b, `BHN_OP_UPGRADE, x) != int'(`BHN_ST_OK))
-      env.sb.error($sformatf("%s: the Upgrade of core %0d was not granted", what, b));
-
-    tx_commit(a);
-    tx_wait(a);
+    txd_expect_status(a, r.opcode, x, r.answer, what);
+    if (r.a_in_tx) begin
+      tx_commit(a);
+      tx_wait(a);
+      wait_idle();
+      expect_tx_committed(a, what);
+    end
+    env.flush_all();
     wait_idle();
-    expect_tx_committed(a, what);
   end
   tx_finish();
 endtask
@@ -145,8 +176,8 @@ endtask
 // ============================================================================
 task automatic run_test_cover(string name);
   case (name)
-    "overflow_writers":       t_overflow_writers();
-    "registration_overtaken": t_registration_overtaken();
-    default:                  env.sb.error($sformatf("unknown test %s", name));
+    "overflow_writers":   t_overflow_writers();
+    "requests_overtaken": t_requests_overtaken();
+    default:              env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
