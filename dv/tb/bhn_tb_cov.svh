@@ -71,7 +71,12 @@ covergroup request_lookup with function sample (int op_value, int state_value);
     bins tx_read_unique = {7};
     bins tx_reg_read = {8};
     bins tx_reg_write = {9};
-    bins atomic = {[10 : 15]};
+    bins atomic_swap = {10};
+    bins atomic_compare_and_swap = {11};
+    bins atomic_add = {12};
+    bins atomic_and = {13};
+    bins atomic_or = {14};
+    bins atomic_xor = {15};
   }
   directory_state: coverpoint state_value {
     bins invalid = {COV_STATE_INVALID};
@@ -332,7 +337,7 @@ class bhn_cov;
   // Sampling with the report names
   // ==========================================================================
   function string opcode_name(int op_value);
-    string names[11] = '{
+    string names[16] = '{
         "read_shared",
         "read_unique",
         "upgrade",
@@ -343,9 +348,14 @@ class bhn_cov;
         "tx_read_unique",
         "tx_reg_read",
         "tx_reg_write",
-        "atomic"
+        "atomic_swap",
+        "atomic_compare_and_swap",
+        "atomic_add",
+        "atomic_and",
+        "atomic_or",
+        "atomic_xor"
     };
-    return names[(op_value > 10) ? 10 : op_value];
+    return names[op_value];
   endfunction
 
   function void sample_lookup(int op_value, int state_value);
