@@ -265,6 +265,7 @@ class bhn_cov;
   // An abort is judged once every Abort it could cause has left SNP
   localparam longint SETTLE = 32;
   localparam longint LOSS_LEAD = 6;
+  localparam longint THREAT_LEAD = 256;
   localparam longint RACE_WINDOW = 24;
   localparam longint SNAPSHOT_AGE = 512;
 
@@ -275,6 +276,7 @@ class bhn_cov;
   bhn_cov_req            dma_reads        [int] [$];
   bhn_cov_req            dma_writes       [int] [$];
   bit                    overflowed       [line_t];
+  longint                threatened       [int] [$];
   bit                    capacity_set     [int] [line_t];
   longint                capacity_at      [int];
 
@@ -316,6 +318,7 @@ class bhn_cov;
     dma_reads.delete();
     dma_writes.delete();
     overflowed.delete();
+    threatened.delete();
     capacity_set.delete();
     capacity_at.delete();
     older_wins   = 1'b0;
@@ -544,6 +547,9 @@ class bhn_cov;
 
     while ((settling.size() > 0) && (settling[0].t_out + SETTLE <= now)) judge(settling.pop_front());
     while ((aborts.size() > 0) && (aborts[0].t + 8192 < now)) void'(aborts.pop_front());
+    foreach (threatened[c])
+    while ((threatened[c].size() > 0) && (threatened[c][0] + 8192 < now))
+      void'(threatened[c].pop_front());
   endfunction
 
   // ==========================================================================
@@ -606,9 +612,30 @@ class bhn_cov;
     if (r.klass != COV_CLASS_NONE) begin
       bit write;
       write = (r.klass != COV_CLASS_TRANSACTIONAL_READ) && (op != `BHN_OP_READ_SHARED);
-      r.true_conflict = conflicting(core, l, r.klass, write);
+      r.true_conflict = conflicting(core, l, r.klass, write) | in_flight(core, l, write);
       if (write) r.overflow_only = overflow_candidates(core, l, r.true_conflict);
+      threaten(r.true_conflict | r.overflow_only);
     end
+  endfunction
+
+  // Transactional requests of other cores already past REQ for the line,
+  // which their lookups may register before this request's lookup
+  function bit [63:0] in_flight(int core, line_t l, bit write);
+    bit [63:0] found;
+    found = '0;
+    foreach (open[key]) begin
+      bhn_cov_req o;
+      o = open[key];
+      if ((o.core == core) || (o.line != l) || !live(o.core)) continue;
+      if (o.klass == COV_CLASS_TRANSACTIONAL_WRITE) found[o.core] = 1'b1;
+      if ((o.klass == COV_CLASS_TRANSACTIONAL_READ) && write) found[o.core] = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Transactions that a request entering now may abort
+  function void threaten(bit [63:0] cores);
+    for (int c = 0; c < cfg.num_cores; c++) if (cores[c]) threatened[c].push_back(now);
   endfunction
 
   // Two live transactions whose order as unsigned timestamps differs from
@@ -821,6 +848,10 @@ class bhn_cov;
     r = open[key];
     open.delete(key);
     r.t_out = now;
+
+    // a policy write while the request was in progress leaves its decision
+    // under either policy
+    if (older_wins != r.older_wins) return;
     if ((r.klass != COV_CLASS_NONE) && ((r.true_conflict | r.overflow_only) != 0))
       settling.push_back(r);
   endfunction
@@ -851,13 +882,20 @@ class bhn_cov;
   endfunction
 
   // A requester that loses gets its Abort within a few cycles of its Comp
-  // FAIL. An Abort well before the FAIL came from an earlier lookup, and the
-  // request then failed only because its transaction had ended.
+  // FAIL. The loss is not counted when another request that entered shortly
+  // before or since this one could have aborted the same transaction, because
+  // the request then may have failed only because its transaction had ended.
   function bit lost_here(bhn_cov_req r);
-    foreach (aborts[i])
-    if (aborts[i].cores[r.core] && (aborts[i].cause == `BHN_CAUSE_CONFLICT) &&
-        (aborts[i].t >= r.t_out - LOSS_LEAD) && (aborts[i].t <= r.t_out + SETTLE))
+    foreach (aborts[i]) begin
+      if (!aborts[i].cores[r.core] || (aborts[i].cause != `BHN_CAUSE_CONFLICT)) continue;
+      if ((aborts[i].t < r.t_out - LOSS_LEAD) || (aborts[i].t > r.t_out + SETTLE)) continue;
+      if (threatened.exists(r.core))
+        foreach (threatened[r.core][k])
+        if ((threatened[r.core][k] >= r.t_in - THREAT_LEAD) &&
+            (threatened[r.core][k] <= aborts[i].t))
+          return 1'b0;
       return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -876,6 +914,7 @@ class bhn_cov;
     if (!lock && (addr[8:6] == 3'(cfg.slice_id))) begin
       r.true_conflict = conflicting(-1, r.line, COV_CLASS_DMA, write);
       if (write) r.overflow_only = overflow_candidates(-1, r.line, r.true_conflict);
+      threaten(r.true_conflict | r.overflow_only);
     end
     if (write) dma_writes[id].push_back(r);
     else dma_reads[id].push_back(r);
