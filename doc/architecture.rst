@@ -844,3 +844,78 @@ DMA port               AXI payload held until taken, no address ready in reset o
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
+
+13 Cover points
+===============
+
+The top-level testbench carries covergroups for the cases of the test plan.
+They are sampled at each clock edge from the slice ports, read as the models
+read them, and from the reference model's view of lines and transactions, so
+no signal inside the slice is read. A point is named
+covergroup.coverpoint.bin, and a bin of a cross joins the bins it crosses with
+``_x_``. ``make coverage`` merges the runs of each build and fails on a point
+that is neither hit nor listed, with its reason, in the cover waiver list of
+the testbench. Each waiver reason comes from the Bayburt-HN Interface
+Specification or from the entry formats of section 6.
+
+Most points are one flit or handshake. The others are judged as follows:
+
+- The directory state that a request finds is the holder set of the core
+  agents, with its owner, when the request enters REQ. For a request that
+  meets no other request on its line this is the entry that its lookup reads.
+- A sharer-format transition is counted at the CompAck after a grant, from
+  the holders of the line: four in format 0 (coarse), four with a live
+  speculative reader among them (overflow), or three cores with live
+  speculative reads in format 1 (speculative pointers exhausted, overflow).
+- A conflict decision is judged from the Aborts that leave SNP from the
+  request's entry until 32 cycles after its answer. At entry the model names
+  the live transactions whose sets, or whose transactional requests already
+  past REQ, conflict with the request and, where the line may be coarse or
+  overflowed, the other ACTIVE transactions. The requester won when a
+  transaction of the first group is aborted, and lost when an Abort of its
+  own transaction leaves SNP between six cycles before its Comp FAIL and 32
+  cycles after it. An abort of the second group, or a loss with the first
+  group empty, is a false conflict. A loss is not counted when another
+  request that entered between 256 cycles before it and the Abort could also
+  have aborted the requester, and no decision is counted for a request during
+  which POLICY was written.
+- A RetryAck while no grant is owed or held and no DMA transaction is open
+  shows that every tracker and request-queue entry is taken (Interface
+  Specification, section 11).
+- The state of a flushed entry is read from the eviction snoop that the flush
+  sends, and an entry that sends none is I.
+- Error codes are counted when software reads them from ERR_INFO.
+
+The cover points and the tests that reach them on the large and small builds
+are listed below.
+
+================================================ ======================================== ==================================
+Point                                            Shows                                    Tests
+================================================ ======================================== ==================================
+request_lookup.opcode_by_state                   each line request opcode against I, S or random, tx_random, atomic_ops,
+                                                 E found at lookup                        requests_overtaken
+sharer_format.transition                         pointer to coarse (large), overflow set, overflow_spec, overflow_writers
+                                                 speculative pointers exhausted (small)
+conflict_decision.policy_by_requester_by_outcome both policies, each requester class,     policy_matrix, tx_random_older,
+                                                 won, lost and false conflict             tx_wrap, dma_vs_tx, atomic_tx,
+                                                                                          overflow_writers
+abort_cause.cause                                CONFLICT, CAPACITY, ATOMIC and DMA on    tx_capacity, atomic_tx, dma_vs_tx,
+                                                 SNP, SELF and EVICT on REQ               self_abort_evict
+corner_case.scenario                             Commit racing an Abort, eviction of a    commit_abort_race,
+                                                 written line, timestamp wraparound,      evict_write_set, timestamp_wrap,
+                                                 coarse overflow with speculative bits    overflow_spec, full_tracker_aborts
+                                                 (large), full tracker with Aborts owed
+retry_grant.step                                 RetryAck with every place taken,         retry, fairness,
+                                                 CreditGrant, granted request,            full_tracker_aborts
+                                                 CreditReturn
+dma_response.direction_by_response               OKAY, SLVERR and DECERR on R and B       dma_errors, dma_mem_err
+atomic_operation.opcode, .compare                each atomic opcode, compare-and-swap hit atomic_ops
+                                                 and miss
+flush_entry.entry_state                          flush of an I, S, E and live speculative flush_states, flush_capacity
+                                                 entry
+error_log.code, .overflow                        each code of ERR_INFO, and the overflow  malformed, axi_err, err_units,
+                                                 bit                                      atomic_misaligned,
+                                                                                          tx_begin_after_abort, dma_errors
+reset_traffic.in_flight                          reset with core requests, transactions   reset_mid, tx_reset_mid,
+                                                 or DMA transfers in progress             dma_reset_mid
+================================================ ======================================== ==================================
