@@ -886,14 +886,13 @@ class bhn_cov;
   // before or since this one could have aborted the same transaction, because
   // the request then may have failed only because its transaction had ended.
   function bit lost_here(bhn_cov_req r);
+    longint times[$];
+    if (threatened.exists(r.core)) times = threatened[r.core];
     foreach (aborts[i]) begin
       if (!aborts[i].cores[r.core] || (aborts[i].cause != `BHN_CAUSE_CONFLICT)) continue;
       if ((aborts[i].t < r.t_out - LOSS_LEAD) || (aborts[i].t > r.t_out + SETTLE)) continue;
-      if (threatened.exists(r.core))
-        foreach (threatened[r.core][k])
-        if ((threatened[r.core][k] >= r.t_in - THREAT_LEAD) &&
-            (threatened[r.core][k] <= aborts[i].t))
-          return 1'b0;
+      foreach (times[k])
+      if ((times[k] >= r.t_in - THREAT_LEAD) && (times[k] <= aborts[i].t)) return 1'b0;
       return 1'b1;
     end
     return 1'b0;
