@@ -764,12 +764,15 @@ module tb;
   integer dut_abort_latency_worst;
   always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
 
+  `include "bhn_tb_cov_mon.svh"
+
   `include "bhn_tests.svh"
   `include "bhn_tests_tx.svh"
   `include "bhn_tests_txd.svh"
   `include "bhn_tests_dma.svh"
   `include "bhn_tests_atomic.svh"
   `include "bhn_tests_lineop.svh"
+  `include "bhn_tests_cover.svh"
 
   // ==========================================================================
   // Test selection and result

@@ -440,6 +440,6 @@ task automatic run_test_lineop(string name);
     "scrub_hold":      t_scrub_hold();
     "lineop_evict":    t_lineop_evict();
     "lineop_wb_storm": t_lineop_wb_storm();
-    default:           env.sb.error($sformatf("unknown test %s", name));
+    default:           run_test_cover(name);
   endcase
 endtask
