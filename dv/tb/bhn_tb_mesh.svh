@@ -293,7 +293,7 @@ class bhn_mesh;
         cr_rsp--;
         last_move = now;
       end
-      if (cr_rsp == 0) starve_rsp++;
+      if ((cr_rsp == 0) && !o_rsp_valid) starve_rsp++;
       else starve_rsp = 0;
     end else begin
       starve_rsp = 0;
@@ -306,13 +306,14 @@ class bhn_mesh;
         cr_dat--;
         last_move = now;
       end
-      if (cr_dat == 0) starve_dat++;
+      if ((cr_dat == 0) && !o_dat_valid) starve_dat++;
       else starve_dat = 0;
     end else begin
       starve_dat = 0;
     end
 
-    // RSP and DAT are always sunk, so their credits come back quickly
+    // RSP and DAT are always sunk, so their credits come back quickly. A
+    // cycle that sends the last credit's flit is not a cycle without credit.
     if (starve_rsp == 64) sb.error("RSP into the slice has had no credit for 64 cycles");
     if (starve_dat == 64) sb.error("DAT into the slice has had no credit for 64 cycles");
   endfunction
