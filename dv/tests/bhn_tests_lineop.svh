@@ -25,6 +25,20 @@ localparam int LINEOP_WAIT_LIMIT = 4 * (LINEOP_MEM_LAT + LINEOP_NORMAL);
 // Share of cycles with inbound DAT that makes the write-back traffic unbroken
 localparam int LINEOP_DAT_PCT = 90;
 
+// Longest time without Comp, CompDBID or CreditGrant while grants are owed and
+// some place is not reserved. A free place is reserved once the answers queued
+// ahead of its grant have left, at most 4 (Interface Specification, section
+// 11), and each answer leaves within 8 cycles, because tracker answers take
+// turns with completions and egress serves four sources in turn. A place in
+// use answers or frees within a lookup, a write-back line turn of the write
+// ordering entry's hold and the line's own (Microarchitecture, section 11.4)
+// and a retirement wait (Microarchitecture, section 4.5).
+localparam int STORM_ANSWERS = 4 * 8;
+localparam int STORM_LOOKUP = 2 + 4;
+localparam int STORM_WBL_TURN = (LINEOP_MEM_LAT + 4) + 16;
+localparam int STORM_RETIRE = 2 * TRACKERS - 1;
+localparam int STORM_GAP_LIMIT = STORM_ANSWERS + STORM_LOOKUP + STORM_WBL_TURN + STORM_RETIRE;
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -270,12 +284,84 @@ task automatic t_lineop_evict();
 endtask
 
 // ============================================================================
+// Place progress at the ports
+// ============================================================================
+// A RetryAck owes its core a grant, and a CreditGrant pays it and reserves a
+// place until a granted request or a CreditReturn uses it. While grants are
+// owed and some place is not reserved, that place is free or in use, so Comp,
+// CompDBID or CreditGrant must keep leaving. The longest gap between them in
+// that state is measured, and so is the longest stretch with every place
+// reserved, in which the slice waits for the cores to resend.
+bit     storm_watch;
+int     storm_owed;
+int     storm_reserved;
+longint storm_last_progress;
+longint storm_gap_worst;
+longint storm_gap_end;
+longint storm_full_start;
+longint storm_full_worst;
+int     storm_rsp_slice   [int];
+int     storm_retry_slice [int];
+
+task automatic storm_progress_start();
+  storm_rsp_slice.delete();
+  storm_retry_slice.delete();
+  storm_owed          = 0;
+  storm_reserved      = 0;
+  storm_last_progress = cycle;
+  storm_gap_worst     = 0;
+  storm_gap_end       = cycle;
+  storm_full_start    = cycle;
+  storm_full_worst    = 0;
+  storm_watch         = 1'b1;
+endtask
+
+always @(posedge clk) begin
+  if (rst_n && storm_watch) begin
+    int opc;
+    if (s_req_valid) begin
+      opc = int'(s_req_flit[`BHN_REQ_OP]);
+      if (opc == int'(`BHN_OP_CREDIT_RET)) storm_reserved--;
+      else if (s_req_flit[`BHN_REQ_GRANTED] && (opc <= int'(`BHN_OP_ATOM_XOR)) &&
+               (opc != int'(`BHN_OP_EVICT)))
+        storm_reserved--;
+    end
+    if (m_rsp_valid) begin
+      opc = int'(m_rsp_flit[`BHN_RSP_OP]);
+      storm_rsp_slice[int'(cycle/256)]++;
+      if (opc == int'(`BHN_RSP_RETRY_ACK)) begin
+        storm_retry_slice[int'(cycle/256)]++;
+        storm_owed++;
+      end else begin
+        storm_last_progress = cycle;
+      end
+      if (opc == int'(`BHN_RSP_CRD_GRANT)) begin
+        storm_owed--;
+        storm_reserved++;
+      end
+    end
+
+    if ((storm_owed == 0) || (storm_reserved >= TRACKERS + RQ_ENTRIES))
+      storm_last_progress = cycle;
+    if (cycle - storm_last_progress > storm_gap_worst) begin
+      storm_gap_worst = cycle - storm_last_progress;
+      storm_gap_end   = cycle;
+    end
+
+    if ((storm_owed == 0) || (storm_reserved < TRACKERS + RQ_ENTRIES)) storm_full_start = cycle;
+    if (cycle - storm_full_start > storm_full_worst) storm_full_worst = cycle - storm_full_start;
+  end
+end
+
+// ============================================================================
 // Line operations under unbroken write-back traffic
 // ============================================================================
 // Storm cores hold many dirty lines and send WriteBack and WriteClean back
 // to back, so inbound DAT carries a flit in nearly every cycle. Far atomics
 // and DMA writes of other lines are issued during the storm, and each must
-// finish within LINEOP_WAIT_LIMIT.
+// finish within LINEOP_WAIT_LIMIT. In retry_storm the cores queue every
+// request at once, so most are retried, and the check is instead that Comp,
+// CompDBID or CreditGrant keep leaving while grants are owed.
 int     lineop_dat_cycles;
 longint lineop_last_dat;
 bit     lineop_window;
@@ -290,7 +376,7 @@ always @(posedge clk) begin
   end
 end
 
-task automatic t_lineop_wb_storm();
+task automatic t_lineop_wb_storm(bit paced);
   int         storm_cores;
   int         per_core;
   int         first_storm;
@@ -317,7 +403,7 @@ task automatic t_lineop_wb_storm();
   cfg.max_reads  = 4;
   n_atomic       = 24;
   n_dma          = 24;
-  budget         = TRACKERS;
+  budget         = paced ? TRACKERS : NUM_CORES * per_core;
 
   // storm cores make their lines dirty
   for (int c = first_storm; c < NUM_CORES; c++) begin
@@ -331,8 +417,10 @@ task automatic t_lineop_wb_storm();
   wait_idle(400000);
   txd_clear();
 
-  // the storm, fed so that its requests stay within the places and none is
-  // retried, with an atomic or DMA write of an idle line every 8 cycles
+  // the storm, fed so that its requests stay within the places, or queued
+  // all at once when not paced, with an atomic or DMA write of an idle line
+  // every 8 cycles
+  storm_progress_start();
   lineop_dat_cycles = 0;
   lineop_dat_slice.delete();
   lineop_last_dat = cycle;
@@ -374,6 +462,7 @@ task automatic t_lineop_wb_storm();
   foreach (dma_q[i]) dma_wait(dma_q[i], 400000);
   wait_idle(400000);
   lineop_window = 1'b0;
+  storm_watch   = 1'b0;
 
   // the window ends with the last write-back data
   window = lineop_last_dat - window_start + 1;
@@ -413,20 +502,56 @@ task automatic t_lineop_wb_storm();
               over,
               LINEOP_WAIT_LIMIT
               ));
-  if (100 * lineop_dat_cycles < LINEOP_DAT_PCT * window)
-    env.sb.error($sformatf(
-                 "inbound DAT in %0d of %0d cycles, below %0d%%, so the traffic was not unbroken",
-                 lineop_dat_cycles,
-                 window,
-                 LINEOP_DAT_PCT
-                 ));
-  if (over > 0)
-    env.sb.error($sformatf(
-                 "%0d atomics or DMA writes took longer than %0d cycles (slowest %0d)",
-                 over,
-                 LINEOP_WAIT_LIMIT,
-                 worst
-                 ));
+  begin
+    string prof;
+    prof = "";
+    foreach (storm_rsp_slice[k])
+    prof = {
+      prof,
+      $sformatf(
+          " %0d:%0d/%0d",
+          k * 256,
+          storm_retry_slice.exists(k) ? storm_retry_slice[k] : 0,
+          storm_rsp_slice[k]
+      )
+    };
+    env.sb.note($sformatf("outbound RetryAck of all RSP flits per 256 cycles from cycle%s", prof));
+  end
+  env.sb.note($sformatf(
+              "longest time without Comp, CompDBID or CreditGrant while grants were owed and a place was not reserved: %0d cycles, ending at cycle %0d, limit %0d",
+              storm_gap_worst,
+              storm_gap_end,
+              STORM_GAP_LIMIT
+              ));
+  env.sb.note($sformatf(
+              "longest time with every place reserved while grants were owed: %0d cycles",
+              storm_full_worst
+              ));
+  if (!paced) begin
+    if (env.sb.retries == 0) env.sb.error("the storm caused no RetryAck");
+    if (storm_gap_worst > STORM_GAP_LIMIT)
+      env.sb.error($sformatf(
+                   "no place freed for %0d cycles up to cycle %0d while grants were owed, limit %0d",
+                   storm_gap_worst,
+                   storm_gap_end,
+                   STORM_GAP_LIMIT
+                   ));
+  end else begin
+    if (100 * lineop_dat_cycles < LINEOP_DAT_PCT * window)
+      env.sb.error($sformatf(
+                   "inbound DAT in %0d of %0d cycles, below %0d%%, so the traffic was not unbroken",
+                   lineop_dat_cycles,
+                   window,
+                   LINEOP_DAT_PCT
+                   ));
+    if (over > 0)
+      env.sb.error($sformatf(
+                   "%0d atomics or DMA writes took longer than %0d cycles (slowest %0d)",
+                   over,
+                   LINEOP_WAIT_LIMIT,
+                   worst
+                   ));
+  end
   atomic_checks();
   dma_finish();
 endtask
@@ -438,7 +563,8 @@ task automatic run_test_lineop(string name);
   case (name)
     "scrub_hold":      t_scrub_hold();
     "lineop_evict":    t_lineop_evict();
-    "lineop_wb_storm": t_lineop_wb_storm();
+    "lineop_wb_storm": t_lineop_wb_storm(1'b1);
+    "retry_storm":     t_lineop_wb_storm(1'b0);
     default:           env.sb.error($sformatf("unknown test %s", name));
   endcase
 endtask
