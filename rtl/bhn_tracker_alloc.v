@@ -170,6 +170,8 @@ module bhn_tracker_alloc #(
   wire                        gq_take;
   wire                        dma_first;
   wire                        grant_fire;
+  wire                        grant_ready;
+  reg                         grant_hold_reg;
   wire                        gf_full;
   wire                        gf_empty;
   wire                        rq_empty;
@@ -193,7 +195,7 @@ module bhn_tracker_alloc #(
   assign unreserved_free = unreserved_free_reg;
   assign holds_grant = res_held_reg[trk_req_src];
   assign accept = trk_req_valid && trk_req_ready;
-  assign trk_req_ready = !rq_full && !req_err_busy && !dma_go;
+  assign trk_req_ready = !rq_full && !req_err_busy && !dma_go && !grant_hold_reg;
 
   assign open_to_all = unreserved_free && gq_empty && (retry_pending_reg == {RQ_CNT_W{1'b0}}) &&
       !dma_owe_reg && !dma_queued_reg;
@@ -536,9 +538,21 @@ module bhn_tracker_alloc #(
   assign gq_head_valid = gq_queue_valid || dma_first;
   assign gq_head_dma = dma_first;
   assign gq_head_count = dma_first ? {{(GRANT_COUNT_W - 1) {1'b0}}, 1'b1} : gq_queue_count;
-  assign grant_fire = gq_head_valid && unreserved_free && !gf_full && rq_empty;
+  assign grant_ready = gq_head_valid && unreserved_free && !gf_full;
+  assign grant_fire = grant_ready && rq_empty;
   assign gq_take = grant_fire && !dma_first;
   assign dma_grant = grant_fire && dma_first;
+
+  // REQ is held in the cycle after a grant could be decided. A request
+  // without a grant taken then would be retried and refill the answer queue,
+  // and an unbroken run of them would keep the grant from ever being decided.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_hold_reg <= 1'b0;
+    end else begin
+      grant_hold_reg <= grant_ready;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
