@@ -174,6 +174,19 @@ free tracker when the queue is empty. One without a reservation is answered
 with an error. The RetryAck queue is deep enough that the tracker keeps taking
 requests while RetryAcks wait for RSP credit.
 
+A grant is decided only while the RetryAck queue is empty, so that the order
+of RetryAck and CreditGrant on RSP matches the grant queue. A grant can be
+decided when the grant queue has a head, a place is free and unreserved, and
+the two-entry grant output has room. In the cycle after such a cycle the
+tracker takes no request from REQ, so the RetryAck queue, four entries deep,
+drains, and the grant is decided after at most four answers have left.
+Without the hold, new requests arriving in every cycle are each retried
+because a grant is owed, the RetryAck queue never empties, and every grant
+waits with all places free until REQ falls quiet. The hold is a register, so
+it adds no path from the grant queue to REQ acceptance. During a run of grants
+REQ stays held until every free place is reserved. Only granted requests lose
+time to this, because any other request taken then would be retried.
+
 The DMA port offers one request at a time and holds it until it is taken. It is
 taken under the same rule as an ungranted core request. Otherwise the port
 waits beside the grant queue with a count of the cores queued ahead of it,
@@ -867,8 +880,10 @@ Tracker                One active entry per line, a parked entry waits on a live
                        predecessor, grant counts never underflow or overflow, RetryAck
                        only with no unreserved tracker free, D3 results only for entries
                        in the pipeline, locks only past D3, ack-table room, the retire
-                       and grant waits of sections 4.1 and 4.5, an operand steer served
-                       in the cycle after it first waits.
+                       and grant waits of sections 4.1 and 4.5, a grant that can be
+                       decided waits for at most four answers and no request is taken
+                       meanwhile, an operand steer served in the cycle after it first
+                       waits.
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup

@@ -1042,6 +1042,16 @@ a grant. The DMA port holds a place in the same grant queue when it waits, so
 no requester waits forever. For one core, a CreditGrant is never sent before
 the RetryAck that it answers.
 
+New requests never hold off a grant. While a grant is owed and a place is free
+and not reserved, the slice takes no request from REQ until the place is
+reserved. The reservation waits only for the RetryAck and error answers already
+queued in the slice, at most four. A run of new requests that are each answered
+RetryAck therefore cannot keep a free place from its CreditGrant. Once every
+place is reserved, the slice waits for the granted requests and CreditReturns.
+A core that sends new requests while it holds a grant delays its own granted
+request behind them on REQ (section 5.2), and its reserved place stays unused
+meanwhile.
+
 A core that receives a CreditGrant resends a retried request with granted = 1,
 which uses the reservation. A core that no longer needs the grant, for example
 because its transaction aborted, returns it with CreditReturn. The granted flag
