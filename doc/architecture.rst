@@ -754,9 +754,11 @@ tracker time per fill.
 
 With one read per core the large build completes one fill per round trip of
 138 cycles (the 129 above, two mesh crossings of 4 cycles and one cycle in the
-core), 64/138 = 0.46 fills per cycle. With four reads per core 256 reads meet
-128 places, every first send is retried, and REQ, which then carries a read, a
-resend and an Evict per fill, caps the large build near 0.33 fills per cycle.
+core), 64/138 = 0.46 fills per cycle. With four reads per core the first
+sends exceed the 128 places and are retried. Grants are decided as places free
+(section 4.1), so the retried reads are served without REQ carrying a resend
+for every fill, and the trackers again bound the large build at 64/129 fills
+per cycle.
 
 11.3 Pipeline and channel load
 ------------------------------
