@@ -62,10 +62,14 @@ def read_exclusions(path, build):
     return exclusions
 
 
-def read_waivers(path):
+def read_waivers(path, build):
     waivers = {}
-    for number, (name, reason) in list_rows(path, 2):
-        waivers[name] = {"where": f"{path}:{number}", "reason": reason, "used": False}
+    for number, (name, builds, reason) in list_rows(path, 3):
+        for word in builds.split(","):
+            if word not in BUILDS + ("all",):
+                raise Failure(f"{path}:{number}: unknown build '{word}'")
+        if build in builds.split(",") or builds == "all":
+            waivers[name] = {"where": f"{path}:{number}", "reason": reason, "used": False}
     return waivers
 
 
@@ -292,7 +296,7 @@ def run(args):
     if not bins:
         print(f"{args.build:6} cover bins cannot be checked: no covergroup in the data")
         return 1
-    waivers = read_waivers(args.waivers)
+    waivers = read_waivers(args.waivers, args.build)
     unhit = []
     waived = 0
     for name, count in sorted(bins.items()):
