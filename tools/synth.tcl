@@ -92,11 +92,17 @@ read_rtl {*}$rtl_options {*}$sources
 
 read_sdc $sdc_file
 
+# A gate-level testbench that reads internal nets names them in
+# SYNTH_KEEP_NETS. They keep their names and get no buffers.
+if {[info exists ::env(SYNTH_KEEP_NETS)] && [string trim $::env(SYNTH_KEEP_NETS)] ne ""} {
+  set_dont_touch [get_nets $::env(SYNTH_KEEP_NETS)]
+}
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 set start_seconds [clock seconds]
-synthesize -effort medium
+synthesize -effort medium -stages [file join $out_dir stages]
 set synth_seconds [expr {[clock seconds] - $start_seconds}]
 
 # ----------------------------------------------------------------------------

@@ -1,0 +1,63 @@
+# ============================================================================
+# pnr.mk : laypnr layout of the large and small builds
+# ============================================================================
+# The stock OpenROAD-flow-scripts Makefile runs on the settings in
+# syn/layout/config.mk, with laypnr as its OpenROAD and the netlist of
+# make synth in place of its own synthesis. BUILD picks one build.
+PNR_BUILDS       := large small
+PNR_RUN_BUILDS    = $(or $(BUILD),$(PNR_BUILDS))
+PNR_CONFIG       := syn/layout/config.mk
+PNR_FLOW_HOME    ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+PNR_EXE          ?= $(shell command -v laypnr)
+PNR_CORES        ?= 4
+PNR_TIMEOUT      ?= 10800
+PNR_DIR           = $(or $(OUT),build)/pnr
+PNR_REPORT        = tools/pnr_report.py
+PNR_SYNTH_INPUTS := $(wildcard rtl/*.v rtl/include/*) $(SYNTH_SDC) $(SYNTH_SCRIPT)
+
+# $(call PNR_FOLDER,build,kind): results, reports or logs of the flow
+PNR_FOLDER        = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
+.NOTPARALLEL: pnr
+
+# ----------------------------------------------------------------------------
+# Verdict
+# ----------------------------------------------------------------------------
+# Every build is laid out and reported before any is judged.
+pnr: $(addprefix pnr-,$(PNR_RUN_BUILDS))
+	@$(PYTHON) $(PNR_REPORT) \
+	  $(foreach build,$(PNR_RUN_BUILDS),--build $(build) $(call PNR_FOLDER,$(build),reports) \
+	    $(PNR_DIR)/$(build)/exit_code)
+
+# ----------------------------------------------------------------------------
+# Netlist
+# ----------------------------------------------------------------------------
+# A build's netlist is made again when the RTL, its list or the constraints
+# change.
+$(SYNTH_DIR)/%/netlist.v: $(PNR_SYNTH_INPUTS) rtl/build_%.f
+	$(MAKE) synth-$* SYNTH_THREADS=$(PNR_CORES)
+
+# ----------------------------------------------------------------------------
+# One build
+# ----------------------------------------------------------------------------
+# Each run starts from an empty folder, so every stage runs once on the
+# current netlist. The flow's exit code is kept for the verdict.
+$(addprefix pnr-,$(PNR_BUILDS)): pnr-%: $(SYNTH_DIR)/%/netlist.v
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*: laypnr in $(PNR_DIR)/$*, log in $(PNR_DIR)/$*/flow.log"
+	@start=$$(date +%s); \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp timeout $(PNR_TIMEOUT) \
+	  $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  BUILD=$* \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath $<) \
+	  NUM_CORES=$(PNR_CORES) \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1; \
+	code=$$?; \
+	echo $$code > $(PNR_DIR)/$*/exit_code; \
+	echo "pnr $*: flow exit $$code after $$(( $$(date +%s) - start )) s"; \
+	test $$code = 0 || tail -n 20 $(PNR_DIR)/$*/flow.log
