@@ -25,6 +25,9 @@ CI_MUTANT_UNITS := front,tracker,pipe,data,tx,dma
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
+include tools/gatesim.mk
 
 .DEFAULT_GOAL := help
 .PHONY: help lint elab test model mutants mutants-ci versions clean
@@ -39,6 +42,9 @@ help:
 	@echo "make model       protocol models (outside CI)"
 	@echo "make mutants     every row of $(MUTANT_TABLE)"
 	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"
+	@echo "make pnr         layout of the large and small builds (BUILD=large or small for one)"
+	@echo "make equiv       equivalence of the routed netlists with the RTL (BUILD= for one)"
+	@echo "make gatesim     top-level tests on the small build's netlist"
 	@echo "make versions    tool versions"
 	@echo "make clean       remove $(OUT)/"
 
