@@ -49,7 +49,7 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-CORE_UTILIZATION_large := 40
+CORE_UTILIZATION_large := 50
 CORE_UTILIZATION_small := 40
 export CORE_UTILIZATION = $(CORE_UTILIZATION_$(BUILD))
 export CORE_ASPECT_RATIO = 1
@@ -61,5 +61,10 @@ export MACRO_PLACE_HALO = 2 2
 # Timing repair and reports
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT  = 100
+
+# Hold is repaired on estimated wires. The routed, extracted BC corner
+# came out 10 ps worse on register-to-register paths, so repair keeps
+# 20 ps in hand.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL      = $(LAYOUT_DIR)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
