@@ -55,7 +55,13 @@ export CORE_UTILIZATION = $(CORE_UTILIZATION_$(BUILD))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# The large build's register files were placed 5 um apart with their pin
+# edges facing, and the router could not close there (1563 violations, most
+# on M4). Its halo is widened to leave channels for those pins.
+MACRO_PLACE_HALO_large := 6 6
+MACRO_PLACE_HALO_small := 2 2
+export MACRO_PLACE_HALO = $(MACRO_PLACE_HALO_$(BUILD))
 
 # ----------------------------------------------------------------------------
 # Timing repair and reports
