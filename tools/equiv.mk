@@ -39,7 +39,7 @@ equiv: $(addprefix equiv-,$(EQUIV_RUN_BUILDS))
 	    *) verdict="no result (exit $$code)"; status=1 ;; \
 	  esac; \
 	  echo "equiv $$build: $$verdict, routed netlist against the RTL, log in $$dir/eqcheck.log"; \
-	  grep -h -i -m 3 '^pass\|^fail\|^result' $$dir/eqcheck.log 2>/dev/null | sed 's/^/  /'; \
+	  grep -h -m 1 'Verdict:' $$dir/eqcheck.log 2>/dev/null | sed 's/.*Verdict: /  /'; \
 	done; \
 	exit $$status
 
