@@ -163,6 +163,12 @@ count drops by one, and it moves to the tail if it is still owed. RetryAck and
 CreditGrant leave through one queue, so a grant never overtakes the RetryAck
 that caused it.
 
+Because the grant queue holds each core once and a head that is still owed goes
+to the tail, a core that is owed a grant is served before NUM_CORES - 1 takes
+of other cores from the queue. Each take needs a free unreserved place and
+room on RSP, so the wait in cycles depends on trackers freeing and on cores
+using or returning their reservations.
+
 A granted request uses a reservation of its core and enters the queue, or a
 free tracker when the queue is empty. One without a reservation is answered
 with an error. The RetryAck queue is deep enough that the tracker keeps taking
@@ -178,7 +184,10 @@ request is taken with that reservation, and no CreditGrant is sent. The queue
 itself keeps one place per core, so its tables stay a power of two deep. One
 request is allocated per cycle, and the REQ head and the DMA port take turns
 when both wait, so neither can hold the other off (Bayburt-HN Design Review,
-row 26).
+row 26). The allocation fields are selected by registers alone: in the DMA
+port's turn only its request goes straight to a tracker, and a granted REQ
+request taken in a turn the port cannot use enters the empty request queue
+and is allocated one cycle later.
 
 4.2 Hazard CAM and parking
 --------------------------
@@ -218,10 +227,16 @@ written by a stale read.
 --------------
 
 Each entry runs its own small sequencer, so entries progress independently.
-Shared resources (pipeline issue, snoop commands, memory reads, write-back
-reservations, data sends, RSP output, ack-table insertion) are granted by
-arbiters. Pipeline issue is oldest first through an age matrix, and the others
-are round robin. The D3 result drives the sequence below.
+Its state is one-hot, and each state bit is formed from the transitions into
+and out of its own state, so a late grant or completion reaches only the bits
+of its state and of the states it may enter. Shared resources (pipeline
+issue, snoop commands, memory reads, write-back reservations, data sends, RSP
+output, ack-table insertion) are granted by arbiters. Pipeline issue is oldest
+first through an age matrix, and the others are round robin. The issue offer
+is chosen a cycle ahead among the ready entries whose bank D3 will not write,
+and registered with its valid flag; a chosen entry that parks in that cycle is
+not offered. The pipeline refuses an offer whose set is in D1 to D3, and the
+entry is chosen again. The D3 result drives the sequence below.
 
 ================================ ==============================================================
 D3 result                        Sequence
@@ -277,6 +292,15 @@ ack table picks which grant is used, so the late room flag never reaches the
 entries' state logic. A CompAck match is registered, and its ack-table entry
 ends one cycle after the CompAck.
 
+An entry that asks to retire keeps its request until it is granted. One of the
+two arbiters grants in every cycle with a request, and each arbiter serves a
+waiting entry before TRACKERS of its own grants, because its pointer moves only
+when its grant is used. An entry that takes no ack-table entry waits in both,
+so it is granted within 2 x TRACKERS - 1 cycles of asking. An entry that takes
+an ack-table entry waits in the first arbiter only and is granted within
+TRACKERS cycles in which the ack table has room, so its wait in cycles also
+depends on CompAcks freeing ack-table entries.
+
 5 Directory pipeline
 ====================
 
@@ -311,12 +335,13 @@ take slots as the Interface Specification, section 9.5, gives. An Evict is
 issued only when its completion queue has room.
 
 A source is eligible only if its set is not in D1, D2 or D3 and its bank is not
-the bank that D3 writes in this cycle. The pipeline exports both, registered, so
-the tracker offers only its oldest entry that passes both checks. Because no two
-lookups of one set are in flight together, the pipeline needs no bypass, and each
-lookup reads a row that holds all earlier writes. A blocked bank makes D0 take
-another source instead of stalling, so the slot is lost only when all waiting
-sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
+the bank that D3 writes in this cycle. The pipeline exports both, registered,
+and the tracker offers its oldest entry whose bank passes; an offer whose set
+is busy is refused like no offer, and the tracker offers that entry again.
+Because no two lookups of one set are in flight together, the pipeline needs no
+bypass, and each lookup reads a row that holds all earlier writes. A blocked
+bank makes D0 take another source instead of stalling, so the slot is lost only
+when all waiting sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
 
 A scrub visit takes a slot that no other source wants, and an urgent visit
 takes the next slot its set allows, ahead of the Evict queue and the tracker. A
@@ -482,6 +507,11 @@ beat 0 are written into that tag's row of the operand array, TRACKERS rows of
 128 bits, beat 1 is dropped, and nothing is committed. A release of a
 write-back line never clears an operand entry.
 
+The tracker's steering port serves write-back reservations first. An operand
+steer that loses a cycle to a reservation takes the port in the next cycle,
+and the reservation waits for that cycle, so an operand steer waits at most one
+cycle.
+
 8.3 Memory port
 ---------------
 
@@ -505,7 +535,10 @@ any, is in its line-buffer slot and, for a write, a write-back line is reserved.
 The engine takes one operation at a time, each about seven cycles. It reads
 both rows of the slot in consecutive cycles, an atomic's word first, and
 registers each row with the old word and the operand before it computes, so
-the arithmetic has a cycle of its own.
+the arithmetic has a cycle of its own. The 64-bit add of ``bhn_atomic_alu`` is
+split at bit 32. The low half is added while the row is registered, and the high
+half is added with the registered carry in the next cycle, so each half is a
+32-bit add whatever adder synthesis chooses.
 
 ============== ====================================================================
 Operation      Work
@@ -519,12 +552,19 @@ DMA read       Delivers both rows to the DMA port's entry.
 ============== ====================================================================
 
 An atomic starts only when the output queue has room for both CompData beats.
-Results are written in cycles that inbound DAT leaves free, because inbound DAT
-is always sunk, and the line is then committed. The engine reports done to the
-tracker only after the commit, and the tracker keeps its line busy until then,
-so a later request of the line reads memory behind the new data. A failed
-memory read makes an atomic answer CompData status ERR and a DMA access answer
-SLVERR, and nothing is written.
+Inbound DAT has the write-back line port and the commit port first, so the two
+result rows are written, and the line is then committed, in cycles that
+inbound DAT leaves free. A cycle in which a result row or the commit waits
+because inbound DAT holds its port is a lost cycle. Once an operation has lost
+LOST_LIMIT = 4 cycles, the engine holds inbound DAT in the ingress receive
+buffer by taking ``dat_in_ready`` low for one cycle ahead of each row write and
+of a commit that still needs a port, at most twice per operation. The bound
+that this gives is derived in section 11.7.
+
+The engine reports done to the tracker only after the commit, and the tracker
+keeps its line busy until then, so a later request of the line reads memory
+behind the new data. A failed memory read makes an atomic answer CompData
+status ERR and a DMA access answer SLVERR, and nothing is written.
 
 8.5 DMA port
 ------------
@@ -589,7 +629,10 @@ ignored, so a core is aborted once per epoch however many lookups decide it.
 Pending Aborts are kept as one core vector for each (cause, epoch) pair, 16
 pairs for the four causes that the slice raises. Each cycle a round-robin
 choice among the non-empty pairs sends all cores of one pair in a single
-multicast flit, so a pending core leaves within 16 flits. An AbortAck counts as owed from the
+multicast flit, so a pending core leaves within 16 flits. Each of the four
+causes has its own index. Any other cause, which the pipeline never raises,
+still aborts its cores as CONFLICT, because their records have already left
+the epoch, and the engine's checker flags it. An AbortAck counts as owed from the
 cycle after egress took the Abort. AbortAck is registered inside the engine, so
 it acts one cycle after ingress presents it.
 
@@ -671,8 +714,27 @@ the live-map selections and the holder counts, which run side by side. D0 has
 lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
 series in one stage, so D1 registers the per-way masks and the result of
 comparing every pair of ways' holder counts, and D2 only masks and selects
-(Bayburt-HN Design Review, row 10). The synthesis timing run of the
-full-size design (``make synth``) checks these budgets.
+(Bayburt-HN Design Review, row 10). D2 picks the victim's lowest free or dead
+way by prefix ORs, and selects the abort vectors once, after the decision.
+
+The tracker keeps its late signals, the grants of its arbiters, the
+pipeline's ready and the allocation decision, off wide logic. Each grant or
+completion reaches only the state bits of its own state and of the states it
+may enter (section 4.4). The issue offer, its set and its valid flag are
+registers, so neither a set compare nor an entry's state follows the age
+matrix. The allocation fields are selected by registers (section 4.1), a
+register tells whether a tracker is free, the age matrix takes the free entry
+before the allocation decision, and an idle entry keeps its flags clear, so
+the decision reaches only three state bits, the tail flag and the read request
+of each entry. A retired tracker's ack entry is looked up once for all its
+waiters. In the memory port the free-line picks of the write-back buffer and
+the write ordering table are one-hot prefix ORs, a pending read's line is
+compared with a new reservation as both are written, and two W output
+registers take turns, so WREADY enables no data bit. The synthesis timing run
+of the full-size design (``make synth``) checks these budgets. Its worst slack
+moves by up to some 100 ps after small unrelated edits, because the tool trades
+spare time for area, so a path is fixed in RTL rather than left to the next
+run.
 
 11.2 Fill rate
 --------------
@@ -776,6 +838,47 @@ a TxBegin is held it takes 16M. Because only marked sets are visited, a pass is
 short when few sets carry speculative bits, which avoids the 131,072-cycle pass
 that a sweep of all 2,048 sets would take (Bayburt-HN Design Review, row 9).
 
+A held TxBegin waits for the end of the pass after the one its epoch was
+charged to, so it waits up to two passes and the charge delay. With 2 sets, a
+held TxBegin is released after at most 57 cycles in which no Abort of its core
+waits to leave, when the pipeline takes an urgent visit by its fourth urgent
+cycle and the core answers an Abort at once (section 13). The bound grows with
+the number of marked sets, and larger builds have no proved figure.
+
+11.7 Line operations behind inbound DAT
+---------------------------------------
+
+The results of a line operation are outstanding from the cycle its first row
+is ready to be written until its commit. Under unbroken inbound write data this
+time is bounded as listed below.
+
+========================================================= =========
+Step                                                      Cycles
+========================================================= =========
+Two row writes and the commit, without inbound DAT        3
+Lost cycles before the engine holds inbound DAT           4
+First hold to a free write or commit port                 1
+A commit that finds its port taken once more after a hold 1
+Results outstanding, at most                              9
+========================================================= =========
+
+A hold stops inbound DAT for one cycle, so the port is free of it in the next
+cycle and the commit port in the cycle after that. Two row writes therefore
+need two holds, and a last row or a blocked commit needs one. Inbound DAT
+delays the done of a far atomic or a DMA access, and with it the B response of
+a DMA write, by at most 6 cycles. The CompData of an atomic leaves before its
+results are written, so it is not delayed. Together with the one cycle of
+section 8.2 for the operand steer, no far atomic or DMA write waits without
+bound for inbound write data.
+
+Inbound DAT loses at most two cycles to each line operation, which lasts at
+least 11 cycles when it holds, so the DAT channel keeps at least 9 cycles in 11.
+A held flit stays in its receive slot and its credit returns when it leaves,
+so the sender sees at most two cycles of credit delay per line operation
+(Bayburt-HN Interface Specification, section 5.1). The line-operation checker
+asserts the bound of 9 cycles and at most two holds per operation, and the
+checker of the tracker's send arbiters asserts the operand steer's one cycle.
+
 12 Checkers
 ===========
 
@@ -792,25 +895,30 @@ Ingress and egress     Receive buffers never overflow, credits are conserved and
 Tracker                One active entry per line, a parked entry waits on a live
                        predecessor, grant counts never underflow or overflow, RetryAck
                        only with no unreserved tracker free, D3 results only for entries
-                       in the pipeline, locks only past D3, ack-table room.
+                       in the pipeline, locks only past D3, ack-table room, the retire
+                       and grant waits of sections 4.1 and 4.5, an operand steer served
+                       in the cycle after it first waits.
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup
                        or Evict gives exactly one D3 result three cycles later, one
                        source per slot, a victim never carries the requester's own live
                        bits, abort requests name only cores live in the lookup's
-                       snapshot, each flush lookup is answered three cycles later.
+                       snapshot, each flush lookup is answered three cycles later, abort
+                       causes only CONFLICT, CAPACITY, ATOMIC and DMA.
 Sharer encoding        Every way of a written row is well formed, ways other than the
                        decided one gain no holder, each encode operation leaves the
                        holder set it names, and a request keeps its own live speculative
                        record unless it aborts its core.
 Conflict arbiter       A core's own bits never conflict, losers are conflicting cores, a
-                       non-transactional requester never loses, and under older-wins a
-                       requester loses only to an older core.
+                       non-transactional requester never loses, under older-wins a
+                       requester loses only to an older core, and the oldest transaction
+                       of a contest never loses.
 Abort engine           One state per record, an Abort only for the epoch a record just
                        left and at most one per core and epoch, no Commit answered while
                        a lookup of its window can still abort it, answers only to
-                       requests taken, AbortAck owed only after the Abort left.
+                       requests taken, AbortAck owed only after the Abort left, slice
+                       aborts and Abort flits only with the four causes it encodes.
 Scrubber               A visit at least every period while a set is marked, at most 16
                        cycles apart while a TxBegin is held, visits only of sets marked
                        in the pass, every set marked at a pass start visited or
@@ -823,7 +931,11 @@ Direct transfer        R beats in order with the last beat second, steering tags
                        and fresh, beats of one line in order, done only after the data,
                        no write-back write for an operand tag, one done per line
                        operation and only after its commit, DMA read beats before the
-                       end of their entry, the output queue never overfilled.
+                       end of their entry, the output queue never overfilled, line
+                       operation results outstanding at most 9 cycles, inbound DAT held
+                       only after 4 lost cycles and at most twice per operation, a hold
+                       frees the write port in the next cycle and the commit port in the
+                       cycle after.
 Memory port            AXI payload stable until ready, full write strobes, two W beats
                        per AW with WLAST on the second, one read per ARID, no AR before
                        older writes of its line have their B, no AW while an older write
@@ -844,3 +956,175 @@ DMA port               AXI payload held until taken, no address ready in reset o
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
 ====================== ==================================================================
+
+13 Proofs
+=========
+
+13.1 Method
+-----------
+
+The properties in this section are proved with SymbiYosys on the RTL, either at
+the proof build sizes (4 cores, 2 sets of 2 ways, 4 trackers) or on one unit
+alone. A formal wrapper around the unit drives every input freely in every
+cycle and states its assumptions about the environment. A bounded
+wait is written as a counter that must stay below its bound, so every property
+is a safety property, and the proofs hold for traces of any length by
+k-induction or by property-directed reachability (pdr). Each property also has
+a concurrent twin in the unit's bound checker, which every simulation
+evaluates. The twin of the held TxBegin bound is active at 2 sets only.
+
+``make formal`` runs every proof in parallel, prints for each its status,
+whether it is unbounded and its wall time, and fails unless every proof passes.
+A proof that ends undecided, errors or runs past its time limit of 600 s fails.
+
+13.2 Results
+------------
+
+The proofs and their results are listed below. The wall times were measured
+by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
+average near 60, and the whole run took 2 min 37 s.
+
+================= ================================================ ============== =========== ========
+Proof             Property                                         Reach          Assumptions Time
+================= ================================================ ============== =========== ========
+conflict_arb      Every conflict between the requester and a live  unbounded,     A1 to A4    157 s
+                  holder aborts one of them, and a holder is       k-induction,
+                  aborted only on a conflict. Non-transactional    depth 3
+                  and DMA requesters always win, and so does a
+                  transactional requester under requester-wins.
+                  A holder is aborted with cause DMA for a DMA
+                  requester and CONFLICT otherwise. Under
+                  older-wins the oldest live transaction never
+                  loses to another transaction, including across
+                  the timestamp wrap.
+abort_cause       The D2 decision raises aborts only with cause    unbounded,     none        4 s
+                  CONFLICT, CAPACITY, ATOMIC or DMA, the four that k-induction,
+                  the abort engine encodes.                        depth 1
+retire_wait       A retiring entry without an ack-table entry is   unbounded,     A5          2 s
+                  granted within 2 x TRACKERS - 1 cycles, and one  pdr
+                  with an ack-table entry within TRACKERS cycles
+                  with room (section 4.5).
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          57 s
+                  PLACES - 1 takes of other places (section 4.1).  pdr
+tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
+                  cycles in which no Abort of its core waits to    pdr
+                  leave (section 11.6).
+================= ================================================ ============== =========== ========
+
+The wrappers start every proof from reset. The assumptions are listed below.
+
+==== ==========================================================================
+Name Assumption
+==== ==========================================================================
+A1   The start timestamps are constant for the trace, while the requester,
+     the access and the holder vectors change in every cycle.
+A2   Every live transaction started less than 2^31 ticks after a common base
+     that may lie anywhere on the 32-bit circle, the rule of the Interface
+     Specification, section 9.2.
+A3   Speculative bits reach the arbiter only for live transactions, and a
+     transactional requester is live.
+A4   A DMA access is never transactional.
+A5   An entry that asks to retire keeps asking, with the same ack-table need,
+     until it is granted.
+A6   No owed count of the grant queue saturates, which the tracker checker
+     asserts. The count is 2 bits wide in the proof, because only saturation
+     depends on its width.
+A7   The pipeline takes an urgent scrub visit by its fourth urgent cycle,
+     which the set interlock allows.
+A8   The core answers an Abort with AbortAck as soon as the Abort has left the
+     slice.
+A9   Initialization is over. The proof has 2 sets, and other cores may hold
+     TxBegins at any time.
+==== ==========================================================================
+
+Three bounds have no proof. The grant wait inside the tracker's allocation,
+with the DMA port's place beside the grant queue, and the retire wait of the
+two-level arbiters of builds above 16 trackers (tried at 24) did not finish
+within 900 s of pdr. The held TxBegin bound is proved at 2 sets only.
+
+The bounds in cycles also need the environment to move. Trackers must free and
+cores must use or return their reservations for grants to be made, CompAcks
+must arrive for an entry that takes an ack-table entry, and Aborts must leave
+on SNP for a held TxBegin.
+
+13.3 Top-level proofs
+---------------------
+
+The properties below are proved with SymbiYosys on the proof build, with no
+further reduction of its sizes. Each proof
+is a folder in ``dv/formal`` that holds its ``.sby`` file, its wrapper and its
+file list, and the slice-level proofs share the environment in
+``dv/formal/bhn_top_env.sv``. A proof is unbounded when k-induction closes at
+the depth given, and bounded when it checks every trace from reset up to that
+depth. Each property is also a concurrent assertion of a bound checker, so
+every top-level test checks it in simulation.
+
+The slice-level environment encodes the rules below:
+
+- the mesh sends a flit only while it holds a credit returned in an earlier
+  cycle, and keeps at most 4 credits at the slice on each transmit channel
+  (Interface Specification, section 5.1);
+- the memory takes AR, AW and W beats at any time, returns the two R beats of
+  each ARID from the cycle after its AR, holds R and B until taken, and
+  answers B only after both the AW and the last W beat of a write;
+- the DMA slave and APB are idle, the strap is static, and reset lasts two
+  cycles;
+- REQ, RSP and DAT flits are otherwise free, so the core rules of the
+  Interface Specification, section 8.4, are not assumed.
+
+The 256-bit data of the line buffer, the write-back buffer, the memory read
+path, the line operations and the DMA entries is cut and left free, because no
+property depends on it. With the memory answering in the cycle after AR, a read
+miss from reset has its REQ flit in cycle 5, its AR in cycle 9 and its last
+CompData beat on ``m_dat`` in cycle 18, which is step 20 of a proof that starts
+in reset. The first eviction insertion is reachable at step 23. Beyond about
+25 steps the slice-level proofs no longer finish in a few minutes, so those
+properties are also proved at the units that own them.
+
+The eviction race of the Bayburt-HN Design Review, row 30, is closed by two
+proofs. The pipeline proof shows, with every input free, that no two lookups
+of one set are in D1 to D3, that a tracker lookup is never issued for a set in
+flight, that each tracker result returns three cycles after its issue, and
+that a victim comes from the set in D3 and is never the line of its own
+lookup. The tracker proof assumes exactly these facts at its pipeline ports and
+shows that no eviction insertion meets an entry whose lookup is in flight.
+
+The proofs are listed below. Run times are the processor time of one
+``sby -f`` run, because the wall time on a shared machine varies with its load.
+
+========================== ============================================= ============= ============================================ ========
+Proof                      Property                                      Depth         Assumptions                                  Run time
+========================== ============================================= ============= ============================================ ========
+dir_pipe_interlock         No two lookups of one set in D1 to D3, no     unbounded,    none, every pipeline input free              3 s
+                           issue of a set in D1 to D3, each tracker      k = 6
+                           result three cycles after its issue, a victim
+                           from D3's set and never its own lookup's line
+tracker_evict_in_flight    No eviction insertion meets a tracker entry   unbounded,    pipeline timing and interlock as             24 s
+                           whose lookup is in flight                     k = 16        dir_pipe_interlock proves them, other
+                                                                                       tracker inputs free
+top_evict_race             The same at the slice                         bounded, 25   slice environment                            40 s
+top_one_active_line        One active tracker, ack-table entry or        bounded, 21   slice environment                            85 s
+                           eviction entry per line
+tx_engine_abort_latency    An Abort that the abort engine accepts is on  unbounded,    abort requests, TxBegin, Commit, Abort and   10 s
+                           SNP within 12 cycles of its lookup's D0,      k = 20        AbortAck free, snoop flits held until taken,
+                           unless SNP has no spare credit or another                   at most 31 SNP credits at the slice
+                           Abort leaves first
+top_abort_latency          The same at the slice                         bounded, 25   slice environment                            30 s
+ingress_credits            REQ, RSP and DAT credits held by the mesh,    unbounded,    the mesh sends only with a credit            1 s
+                           buffered, owed or on the credit wire add up   k = 8
+                           to 8, 4 and 4
+egress_credits             A flit leaves on SNP, RSP or DAT only with a  unbounded,    at most 31 credits at the slice              1 s
+                           credit, and each counter equals the credits   k = 8
+                           given less the flits sent
+mem_port_read_after_write  An AR of a line never issues while a write    bounded, 12   one read per ARID, write-back lines          9 s
+                           of the line waits for AWREADY or for its B                  reserved, written, then committed or
+                                                                                       released, memory as above
+========================== ============================================= ============= ============================================ ========
+
+The abort proof also passes with a limit of 6 cycles and fails with 5, which
+agrees with section 11.5. Within the 12 steps of the memory-port proof a read
+of a line is taken while a write of that line awaits its B (step 10), but the
+AR that follows the B is not reached, so that proof shows the read held and
+not its later issue. Exclusive ownership at the mesh ports and exactly
+one answer per accepted request have no proof yet, because the slice-level
+proofs end before a second request of a line can complete.

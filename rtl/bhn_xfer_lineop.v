@@ -57,6 +57,7 @@ module bhn_xfer_lineop #(
     input  wire                           commit_busy,
     output wire                           commit_valid,
     output wire [  $clog2(WBB_LINES)-1:0] commit_idx,
+    output wire                           dat_hold,
     // ------------------------------------------------------------------------
     // DMA port
     // ------------------------------------------------------------------------
@@ -83,6 +84,10 @@ module bhn_xfer_lineop #(
   localparam [1:0] KIND_ATOMIC = 2'd0;
   localparam [1:0] KIND_DMA_WRITE = 2'd1;
   localparam [1:0] KIND_DMA_READ = 2'd2;
+  localparam LOST_LIMIT = 4;
+  localparam LOST_W = $clog2(LOST_LIMIT + 1);
+  localparam [31:0] LOST_WORD = LOST_LIMIT;
+  localparam [LOST_W-1:0] LOST_FULL = LOST_WORD[LOST_W-1:0];
 
   // ==========================================================================
   // Operation register
@@ -161,13 +166,12 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Result of each beat
   // ==========================================================================
-  // The beat read, its old word and the operand are registered before the
-  // ALU and the merge, because the word select, the ALU and the merge did not
-  // fit one cycle behind the line buffer.
+  // The beat read is registered before the merge, and the ALU registers the
+  // old word and the operand, because the word select, the ALU and the merge
+  // did not fit one cycle behind the line buffer.
   reg     [      63:0] old_value;
   reg     [BEAT_W-1:0] line_beat_reg;
-  reg     [      63:0] old_value_reg;
-  reg     [     127:0] operand_reg;
+  wire                 alu_load = x_valid_reg && !x_second_reg;
   wire    [      63:0] new_value;
   reg     [BEAT_W-1:0] base_beat;
   reg     [BEAT_W-1:0] strobe_mask;
@@ -187,8 +191,6 @@ module bhn_xfer_lineop #(
   always @(posedge clk) begin
     if (x_valid_reg) begin
       line_beat_reg <= lb_rdata;
-      old_value_reg <= old_value;
-      operand_reg   <= operand;
       y_second_reg  <= x_second_reg;
       y_replace_reg <= (op_atomic && !x_second_reg) ? 4'b0001 << op_word_reg[1:0] : 4'b0000;
       y_beat_reg    <= x_beat;
@@ -196,10 +198,12 @@ module bhn_xfer_lineop #(
   end
 
   bhn_atomic_alu u_alu (
-      .op       (op_aop_reg),
-      .old_value(old_value_reg),
-      .operand  (operand_reg),
-      .new_value(new_value)
+      .clk        (clk),
+      .load       (alu_load),
+      .op         (op_aop_reg),
+      .line_word  (old_value),
+      .operand_row(operand),
+      .new_value  (new_value)
   );
 
   always @(*) begin
@@ -256,7 +260,8 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Write-back line write and commit
   // ==========================================================================
-  // Inbound DAT is never stalled, so these writes take the cycles it leaves.
+  // These writes take the cycles that inbound DAT leaves free, until the
+  // operation has lost LOST_LIMIT cycles to it.
   wire write_beat = !pend_reg[0];
   wire write_now = (pend_reg != 2'b00) && !wbw_busy;
   wire commit_now = commit_need_reg && (pend_reg == 2'b00) && !commit_busy;
@@ -267,6 +272,38 @@ module bhn_xfer_lineop #(
   assign wbw_data     = write_beat ? beat1_reg : beat0_reg;
   assign commit_valid = commit_now;
   assign commit_idx   = op_wbl_reg;
+
+  // ==========================================================================
+  // Bounded wait behind inbound DAT
+  // ==========================================================================
+  // After LOST_LIMIT lost cycles inbound DAT is held in its receive buffer.
+  // A hold leaves the write port free of inbound DAT in the next cycle and the
+  // commit port free in the cycle after that, so two writes take two holds,
+  // and a last write or a blocked commit after a hold needs none.
+  reg [LOST_W-1:0] lost_reg;
+  reg hold_reg;
+  wire results_out = (pend_reg != 2'b00) || commit_need_reg;
+  wire lost = (pend_reg != 2'b00) ? wbw_busy : (commit_need_reg && commit_busy);
+  wire lost_full = (lost_reg == LOST_FULL);
+  wire hold_write = (pend_reg == 2'b11) || ((pend_reg != 2'b00) && !hold_reg);
+  wire hold_commit = (pend_reg == 2'b00) && commit_need_reg && commit_busy && !hold_reg;
+  wire hold = lost_full && results_out && (hold_write || hold_commit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_reg <= {LOST_W{1'b0}};
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= hold;
+      if (take) begin
+        lost_reg <= {LOST_W{1'b0}};
+      end else if (lost && !lost_full) begin
+        lost_reg <= lost_reg + 1'b1;
+      end
+    end
+  end
+
+  assign dat_hold = hold;
 
   // ==========================================================================
   // Sequence

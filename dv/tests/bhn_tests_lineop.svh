@@ -1,0 +1,445 @@
+// ============================================================================
+// bhn_tests_lineop.svh : TxBegin hold, victim races and line-operation waits
+// ============================================================================
+
+// Register reads keep only the fields a check needs
+/* verilator lint_off UNUSEDSIGNAL */
+
+// ============================================================================
+// Limits
+// ============================================================================
+// Longest wait of a held TxBegin beyond two passes at one visit in 16 cycles,
+// for the pass end, the epoch charge and the answer (Interface Specification,
+// section 9.5)
+localparam int SCRUB_HOLD_SLACK = 64;
+
+// Longest time from a far atomic's REQ to its CompData, and from a DMA
+// write's last W beat to its B, under unbroken inbound write data. Inbound
+// data adds at most a few cycles to each line operation (Interface
+// Specification, section 16), but operations of other cores queue ahead, so
+// the limit is the memory latency of the test and the normal completion time
+// with a margin for that queue.
+localparam int LINEOP_MEM_LAT = 16;
+localparam int LINEOP_NORMAL = 200;
+localparam int LINEOP_WAIT_LIMIT = 4 * (LINEOP_MEM_LAT + LINEOP_NORMAL);
+
+// Share of cycles with inbound DAT that makes the write-back traffic unbroken
+localparam int LINEOP_DAT_PCT = 90;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+// Answer time of every TxBegin of a core, from its REQ to its Comp at the
+// slice ports
+task automatic lineop_tx_begin_times(int core, ref longint lat[$]);
+  lat.delete();
+  foreach (txd_req_in[i]) begin
+    longint t;
+    int     s;
+    if ((txd_req_in[i].op != int'(`BHN_OP_TX_BEGIN)) || (txd_req_in[i].node != core)) continue;
+    s = txd_answer(i, t);
+    if (s != int'(`BHN_ST_OK)) begin
+      env.sb.error($sformatf("core %0d TxBegin at %0d answered %0d", core, txd_req_in[i].t, s));
+      continue;
+    end
+    lat.push_back(t - txd_req_in[i].t);
+  end
+endtask
+
+// Eviction snoops of a line sent from t0 to t1
+function automatic int lineop_evictions(line_t l, longint t0, longint t1);
+  int n;
+  n = 0;
+  foreach (txd_snp_out[i])
+  if ((txd_snp_out[i].op != int'(`BHN_SNP_ABORT)) && (txd_snp_out[i].tag >= 128) &&
+      (txd_snp_out[i].addr[47:6] == l) && (txd_snp_out[i].t >= t0) && (txd_snp_out[i].t <= t1))
+    n++;
+  return n;
+endfunction
+
+// Cycle of the last REQ of a core with this tag before t, -1 when none
+function automatic longint lineop_req_before(int core, int tag, longint t);
+  longint found;
+  found = -1;
+  foreach (txd_req_in[i])
+  if ((txd_req_in[i].node == core) && (txd_req_in[i].tag == tag) && (txd_req_in[i].t < t))
+    found = txd_req_in[i].t;
+  return found;
+endfunction
+
+// ============================================================================
+// TxBegin held for the scrubber
+// ============================================================================
+// Flood cores keep transactions live over many sets, so a scrub pass is long
+// even with free slots, and SCRUB.period is set to its slowest value. Core 0
+// then runs short transactions back to back and comes round to an epoch that
+// is not clean, so its TxBegin is held. The first two transactions read x0
+// and x1, and when the same epochs come round another core writes each line,
+// which a stale reader bit must not turn into an abort.
+task automatic t_scrub_hold();
+  int     flood_cores;
+  int     per_core;
+  int     marked;
+  int     writer;
+  int     held;
+  longint fastest;
+  longint worst;
+  longint bound;
+  longint lat   [$];
+  line_t  x     [2];
+  txd_start();
+  apb_write(12'h010, 32'd63);
+  flood_cores    = (NUM_CORES > 16) ? 16 : NUM_CORES - 2;
+  per_core       = (SETS >= 1024) ? 24 : 1;
+  writer         = NUM_CORES - 1;
+  cfg.capacity   = per_core + 8;
+  cfg.max_reads  = 4;
+  cfg.remote_lat = 1;
+  x[0]           = ln(SETS - 1, 9);
+  x[1]           = ln(SETS - 2, 9);
+
+  // long transactions over sets of their own
+  marked = 2;
+  for (int c = 1; c <= flood_cores; c++) begin
+    tx_begin(c, 32'h100 + 32'(c));
+    for (int k = 0; k < per_core; k++) tx_load(c, ln(((c - 1) * per_core + k) % SETS, 5 + c));
+    marked += per_core;
+  end
+  for (int c = 1; c <= flood_cores; c++) tx_wait(c, 200000);
+  if (marked > SETS) marked = SETS;
+
+  // short transactions of core 0, reads of x0 and x1 first
+  txd_clear();
+  for (int round = 0; round < 4; round++) begin
+    tx_begin(0, 32'h1000 + 32'(round));
+    if (round < 2) tx_load(0, x[round]);
+    tx_commit(0);
+  end
+  for (int round = 4; round < 12; round++) begin
+    tx_begin(0, 32'h1000 + 32'(round));
+    if (round < 6) begin
+      tx_wait(0, 200000);
+      op(writer, OP_STORE, x[round-4]);
+      tx_wait(writer, 200000);
+      txd_expect_no_abort(0, $sformatf("stale reader bit of x%0d, same epoch value", round - 4));
+    end
+    tx_commit(0);
+  end
+  tx_wait(0, 200000);
+  foreach (env.cores[0].tx_hist[i])
+  if (env.cores[0].tx_hist[i].outcome != TXO_COMMITTED)
+    env.sb.error($sformatf("core 0 transaction %0d did not commit", i));
+
+  // answer times: the fastest is the unheld answer, held ones come later
+  // but within two passes at one visit in 16 cycles
+  lineop_tx_begin_times(0, lat);
+  fastest = 0;
+  worst   = 0;
+  foreach (lat[i]) begin
+    if ((i == 0) || (lat[i] < fastest)) fastest = lat[i];
+    if (lat[i] > worst) worst = lat[i];
+  end
+  held = 0;
+  foreach (lat[i]) if (lat[i] > fastest + 8) held++;
+  bound = 2 * 16 * (marked + 1) + SCRUB_HOLD_SLACK;
+  env.sb.note($sformatf(
+              "scrub_hold: %0d of %0d TxBegin held, answers %0d to %0d cycles, %0d marked sets, bound %0d",
+              held,
+              lat.size(),
+              fastest,
+              worst,
+              marked,
+              bound
+              ));
+  if (lat.size() != 12)
+    env.sb.error($sformatf("core 0 sent %0d TxBegin, expected 12", lat.size()));
+  if (held == 0) env.sb.error("no TxBegin of core 0 was held, so the hold was not reached");
+  if (worst > bound)
+    env.sb.error($sformatf(
+                 "a TxBegin was answered after %0d cycles, %0d marked sets allow %0d",
+                 worst,
+                 marked,
+                 bound
+                 ));
+
+  // the flood transactions end too
+  for (int c = 1; c <= flood_cores; c++) tx_commit(c);
+  for (int c = 1; c <= flood_cores; c++) tx_wait(c, 200000);
+  foreach (env.cores[c])
+  foreach (env.cores[c].tx_hist[i])
+  if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
+    env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
+  apb_write(12'h010, 32'h0);
+  tx_finish();
+endtask
+
+// ============================================================================
+// Victim of a waiting far atomic or DMA access
+// ============================================================================
+// Line a sits in a full set with one dirty holder, and every other way has
+// two holders, so a miss in the set picks a as its victim. New lines of the
+// set are then read while an atomic or DMA access of a arrives, at a range
+// of offsets, so the eviction of a falls before, during and after the wait
+// of the access. In the busy rounds a ReadUnique with a slow snoop answer
+// holds a first. Values are checked by the reference model, and a core reads
+// a at the end of each round.
+task automatic t_lineop_evict();
+  int ways;
+  int raced;
+  int rounds;
+  atomic_start();
+  dma_knobs(0);
+  txd_clear();
+  ways   = WAYS;
+  raced  = 0;
+  rounds = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int offset = -6; offset <= 18; offset += 3) begin
+        int         set;
+        int         tag0;
+        line_t      a;
+        bhn_dma_txn t;
+        set  = (600 + 7 * rounds) % SETS;
+        tag0 = 40 + 40 * rounds;
+        a    = ln(set, tag0);
+
+        // a dirty in core 1, the other ways shared by cores 2 and 3
+        op(1, OP_STORE, a);
+        for (int w = 1; w < ways; w++) begin
+          op(2, OP_LOAD, ln(set, tag0 + w));
+          op(3, OP_LOAD, ln(set, tag0 + w));
+        end
+        wait_idle();
+        txd_clear();
+
+        // a busy line: core 2 takes a while its snoop to core 1 is slow
+        if (busy == 1) begin
+          cfg.snp_delay = 40;
+          op(2, OP_STORE, a);
+          wait_cycles(12);
+        end
+
+        // misses that need victims, and the access of a at an offset
+        if (offset < 0) wait_cycles(-offset);
+        for (int w = 0; w < ways; w++) begin
+          int reader;
+          reader = (NUM_CORES > 4) ? 4 + w % (NUM_CORES - 4) : 3;
+          op(reader, OP_LOAD, ln(set, tag0 + ways + w));
+        end
+        if (offset > 0) wait_cycles(offset);
+        t = null;
+        case (kind)
+          0:       atomic(0, AOP_ADD, a, offset & 7);
+          1:       t = env.dma.read(1, dma_at(a));
+          default: t = env.dma.write(1, dma_at(a, 8), 1, 4, DMA_INCR, 1'b0, STRB_RANDOM);
+        endcase
+        if (t != null) dma_wait(t);
+        wait_idle();
+        cfg.snp_delay = 0;
+
+        // the eviction of a fell in the life of the access
+        if (kind == 0) begin
+          foreach (txd_dat_out[i]) begin
+            longint req;
+            if ((txd_dat_out[i].node != 0) || (txd_dat_out[i].op != int'(`BHN_DAT_COMP_DATA)))
+              continue;
+            req = lineop_req_before(0, txd_dat_out[i].tag, txd_dat_out[i].t);
+            if ((req >= 0) && (lineop_evictions(a, req, txd_dat_out[i].t) > 0)) raced++;
+          end
+        end else if (lineop_evictions(a, t.t_req, t.t_done) > 0) begin
+          raced++;
+        end
+
+        // the line the slice left, read back by a core
+        op(5 % NUM_CORES, OP_LOAD, a);
+        wait_idle();
+        env.flush_all();
+        wait_idle();
+        rounds++;
+      end
+    end
+  end
+  env.sb.note($sformatf(
+              "lineop_evict: %0d rounds, %0d with the line evicted while its access was in progress",
+              rounds,
+              raced
+              ));
+  if (raced == 0) env.sb.error("no round evicted the line of a waiting atomic or DMA access");
+  atomic_checks();
+  dma_finish();
+endtask
+
+// ============================================================================
+// Line operations under unbroken write-back traffic
+// ============================================================================
+// Storm cores hold many dirty lines and send WriteBack and WriteClean back
+// to back, so inbound DAT carries a flit in nearly every cycle. Far atomics
+// and DMA writes of other lines are issued during the storm, and each must
+// finish within LINEOP_WAIT_LIMIT.
+int     lineop_dat_cycles;
+longint lineop_last_dat;
+bit     lineop_window;
+
+int     lineop_dat_slice[int];
+
+always @(posedge clk) begin
+  if (rst_n && lineop_window && s_dat_valid) begin
+    lineop_dat_cycles++;
+    lineop_last_dat = cycle;
+    lineop_dat_slice[int'(cycle/256)]++;
+  end
+end
+
+task automatic t_lineop_wb_storm();
+  int         storm_cores;
+  int         per_core;
+  int         first_storm;
+  int         n_atomic;
+  int         n_dma;
+  int         over;
+  longint     worst;
+  longint     window_start;
+  int         budget;
+  int         issued;
+  int         next_core;
+  int         sent      [int];
+  longint     window;
+  line_t      mine      [int] [$];
+  bhn_dma_txn dma_q     [$];
+  atomic_start();
+  dma_knobs(0);
+  cfg.mem_lat    = LINEOP_MEM_LAT;
+  cfg.mesh_lat   = 1;
+  first_storm    = 2;
+  storm_cores    = NUM_CORES - first_storm;
+  per_core       = (NUM_CORES >= 64) ? 40 : (NUM_CORES >= 16) ? 96 : 64;
+  cfg.capacity   = per_core + 8;
+  cfg.max_reads  = 4;
+  n_atomic       = 24;
+  n_dma          = 24;
+  budget         = TRACKERS;
+
+  // storm cores make their lines dirty
+  for (int c = first_storm; c < NUM_CORES; c++) begin
+    for (int k = 0; k < per_core; k++) begin
+      line_t l;
+      l = ln((k * NUM_CORES + c) % SETS, 100 + (k * NUM_CORES + c) / SETS);
+      mine[c].push_back(l);
+      op(c, OP_STORE, l);
+    end
+  end
+  wait_idle(400000);
+  txd_clear();
+
+  // the storm, fed so that its requests stay within the places and none is
+  // retried, with an atomic or DMA write of an idle line every 8 cycles
+  lineop_dat_cycles = 0;
+  lineop_dat_slice.delete();
+  lineop_last_dat = cycle;
+  window_start    = cycle;
+  lineop_window   = 1'b1;
+  issued          = 0;
+  next_core       = first_storm;
+  for (int c = first_storm; c < NUM_CORES; c++) sent[c] = 0;
+  for (int step = 0; ; step++) begin
+    int out;
+    int left;
+    out  = 0;
+    left = 0;
+    for (int c = first_storm; c < NUM_CORES; c++) begin
+      out += env.cores[c].op_q.size() + env.cores[c].pend.num();
+      left += mine[c].size() - sent[c];
+    end
+    for (int k = 0; (k < storm_cores) && (out < budget) && (left > 0); k++) begin
+      int c;
+      c         = next_core;
+      next_core = (next_core + 1 < NUM_CORES) ? next_core + 1 : first_storm;
+      if (sent[c] >= mine[c].size()) continue;
+      op(c, ((c + sent[c]) % 2 == 0) ? OP_FLUSH : OP_WCLEAN, mine[c][sent[c]]);
+      sent[c]++;
+      out++;
+      left--;
+    end
+    if ((step >= 200) && (step % 8 == 0) && (issued < n_atomic + n_dma)) begin
+      line_t l;
+      l = ln((1900 + issued) % SETS, 3000 + issued);
+      if (issued % 2 == 0) atomic(0, AOP_ADD, l, issued % 8);
+      else dma_q.push_back(env.dma.write(issued % 4, dma_at(l, 16 * (issued % 4)), 0, 4, DMA_INCR,
+                                         1'b0, STRB_RANDOM));
+      issued++;
+    end
+    if ((left == 0) && (issued == n_atomic + n_dma)) break;
+    @(posedge clk);
+  end
+  foreach (dma_q[i]) dma_wait(dma_q[i], 400000);
+  wait_idle(400000);
+  lineop_window = 1'b0;
+
+  // the window ends with the last write-back data
+  window = lineop_last_dat - window_start + 1;
+
+  begin
+    string prof;
+    prof = "";
+    foreach (lineop_dat_slice[k]) prof = {prof, $sformatf(" %0d:%0d", k * 256, lineop_dat_slice[k])};
+    env.sb.note($sformatf("inbound DAT flits per 256 cycles from cycle%s", prof));
+  end
+
+  // completion times at the ports
+  worst = 0;
+  over  = 0;
+  foreach (txd_dat_out[i]) begin
+    longint req;
+    longint took;
+    if ((txd_dat_out[i].node != 0) || (txd_dat_out[i].op != int'(`BHN_DAT_COMP_DATA))) continue;
+    req = lineop_req_before(0, txd_dat_out[i].tag, txd_dat_out[i].t);
+    if (req < 0) continue;
+    took = txd_dat_out[i].t - req;
+    if (took > worst) worst = took;
+    if (took > LINEOP_WAIT_LIMIT) over++;
+  end
+  foreach (dma_q[i]) begin
+    longint took;
+    took = dma_q[i].t_done - dma_q[i].t_req;
+    if (took > worst) worst = took;
+    if (took > LINEOP_WAIT_LIMIT) over++;
+  end
+  env.sb.note($sformatf(
+              "lineop_wb_storm: inbound DAT in %0d of %0d window cycles (%0d%%), slowest line operation %0d cycles, %0d over the limit %0d",
+              lineop_dat_cycles,
+              window,
+              (100 * lineop_dat_cycles) / window,
+              worst,
+              over,
+              LINEOP_WAIT_LIMIT
+              ));
+  if (100 * lineop_dat_cycles < LINEOP_DAT_PCT * window)
+    env.sb.error($sformatf(
+                 "inbound DAT in %0d of %0d cycles, below %0d%%, so the traffic was not unbroken",
+                 lineop_dat_cycles,
+                 window,
+                 LINEOP_DAT_PCT
+                 ));
+  if (over > 0)
+    env.sb.error($sformatf(
+                 "%0d atomics or DMA writes took longer than %0d cycles (slowest %0d)",
+                 over,
+                 LINEOP_WAIT_LIMIT,
+                 worst
+                 ));
+  atomic_checks();
+  dma_finish();
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_test_lineop(string name);
+  case (name)
+    "scrub_hold":      t_scrub_hold();
+    "lineop_evict":    t_lineop_evict();
+    "lineop_wb_storm": t_lineop_wb_storm();
+    default:           env.sb.error($sformatf("unknown test %s", name));
+  endcase
+endtask
