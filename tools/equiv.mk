@@ -2,8 +2,8 @@
 # equiv.mk : eqcheck of the routed netlist against the RTL
 # ============================================================================
 # The reference is written by gatesyn ref from the build's file list, the
-# candidate is the routed netlist of make pnr, and the stages that make
-# synth leaves guide the search. eqcheck refuses inputs in its own folder,
+# candidate is the routed netlist of make pnr (or of make synth), and the
+# stages that make synth leaves guide the search. eqcheck refuses inputs in its own folder,
 # so the job runs in build/equiv/<build> with its inputs in in/.
 EQUIV_BUILDS     := large small
 EQUIV_RUN_BUILDS  = $(or $(BUILD),$(EQUIV_BUILDS))
@@ -17,8 +17,10 @@ EQUIV_SPACE      := $(subst ,, )
 EQUIV_LIB_LIST    = $(subst $(EQUIV_SPACE),$(EQUIV_COMMA)$(EQUIV_SPACE),$(strip \
                       $(foreach lib,$(EQUIV_LIBS),'$(realpath $(lib))')))
 
-# $(call EQUIV_NETLIST,build): the routed netlist of the build
-EQUIV_NETLIST     = $(call PNR_FOLDER,$(1),results)/6_final.v
+# $(call EQUIV_NETLIST,build): the routed netlist of the build, or with
+# EQUIV_FROM=synth the netlist of make synth
+EQUIV_FROM       ?= routed
+EQUIV_NETLIST     = $(if $(filter synth,$(EQUIV_FROM)),$(SYNTH_DIR)/$(1)/netlist.v,$(call PNR_FOLDER,$(1),results)/6_final.v)
 
 .PHONY: equiv $(addprefix equiv-,$(EQUIV_BUILDS))
 .NOTPARALLEL: equiv
@@ -38,7 +40,7 @@ equiv: $(addprefix equiv-,$(EQUIV_RUN_BUILDS))
 	    2) verdict="no answer"; status=1 ;; \
 	    *) verdict="no result (exit $$code)"; status=1 ;; \
 	  esac; \
-	  echo "equiv $$build: $$verdict, routed netlist against the RTL, log in $$dir/eqcheck.log"; \
+	  echo "equiv $$build: $$verdict, $(EQUIV_FROM) netlist against the RTL, log in $$dir/eqcheck.log"; \
 	  grep -h -m 1 'Verdict:' $$dir/eqcheck.log 2>/dev/null | sed 's/.*Verdict: /  /'; \
 	done; \
 	exit $$status
@@ -48,7 +50,7 @@ equiv: $(addprefix equiv-,$(EQUIV_RUN_BUILDS))
 # ----------------------------------------------------------------------------
 $(addprefix equiv-,$(EQUIV_BUILDS)): equiv-%:
 	@test -f $(call EQUIV_NETLIST,$*) || \
-	  { echo "equiv $*: no routed netlist, run make pnr BUILD=$* first"; exit 1; }
+	  { echo "equiv $*: no $(EQUIV_FROM) netlist at $(call EQUIV_NETLIST,$*)"; exit 1; }
 	@test -d $(SYNTH_DIR)/$*/stages || \
 	  { echo "equiv $*: no synthesis stages in $(SYNTH_DIR)/$*/stages"; exit 1; }
 	@rm -rf $(EQUIV_DIR)/$*
