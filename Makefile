@@ -27,6 +27,9 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include tools/pnr.mk
+include tools/equiv.mk
+include tools/gatesim.mk
 
 .DEFAULT_GOAL := help
 .PHONY: help lint elab test model mutants mutants-ci versions clean
@@ -43,6 +46,9 @@ help:
 	@echo "make model       protocol models (outside CI)"
 	@echo "make mutants     every row of $(MUTANT_TABLE)"
 	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"
+	@echo "make pnr         layout of the large and small builds (BUILD=large or small for one)"
+	@echo "make equiv       equivalence of the routed netlists with the RTL (BUILD= for one)"
+	@echo "make gatesim     top-level tests on the small build's netlist"
 	@echo "make versions    tool versions"
 	@echo "make clean       remove $(OUT)/"
 
