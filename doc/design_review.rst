@@ -14,7 +14,8 @@ found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
 found by the review of the request queue, which changed rows 8 and 19, and
 rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was found by
-a top-level test, and row 40 by the message model with far atomics.
+a top-level test, row 40 by the message model with far atomics, and row 41 by a
+top-level test that queues far more requests than there are places.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -218,9 +219,10 @@ No.  Failing case                       Severity Fix, or reason for none        
 30   An atomic or DMA access misses     high     The eviction-insertion match of row  lineop_evict, tracker
      after its line was chosen as a              14 applies to every class that       unit test (before
      victim and reads memory before              reads memory, so the read is made    issue), evb_after_alloc
-     the victim's dirty data is held.            after D3 behind the eviction.        for reads. Open for an
-                                                                                      eviction that meets a
-                                                                                      lookup in flight
+     the victim's dirty data is held.            after D3 behind the eviction.        for reads, proofs
+                                                                                      dir_pipe_interlock and
+                                                                                      tracker_evict_in_flight
+                                                                                      for a lookup in flight
 31   A full-line DMA write reads        high     The result line is reserved after    dma_full_after_dirty
      nothing, so no read orders it               the snoop, and a committed line
      behind the owner's dirty data,              waits for the lines of its address
@@ -270,4 +272,11 @@ No.  Failing case                       Severity Fix, or reason for none        
      the core, so a later forward finds
      no data and the reader gets stale
      memory data.
+41   With every place taken and a REQ   high     The tracker holds REQ for one cycle  retry_storm, tracker
+     flit in every cycle, each new               after a grant could be decided, so   allocation checker
+     request queues a RetryAck, the              the grant leaves behind at most four
+     RetryAck queue never empties, and           queued answers (Microarchitecture,
+     no credit grant is decided, so              section 4.1).
+     freed places stay unreserved
+     until the cores stop sending.
 ==== ================================== ======== ==================================== ======================
