@@ -412,9 +412,13 @@ module bhn_tracker_alloc #(
 
   always @(*) begin
     for (c = 0; c < NUM_CORES; c = c + 1) begin
+      // Each core reads its own flags, so neither the source's reservation
+      // nor the credit return's needs a selection over every core.
       res_up[c]        = gq_take && (gq_queue_place == c[CORE_W-1:0]);
-      res_use[c]       = use_reservation && (trk_req_src == c[CORE_W-1:0]);
-      res_return[c]    = crt_use && (crt_src == c[CORE_W-1:0]);
+      res_use[c]       = accept && trk_req_granted && (trk_req_src == c[CORE_W-1:0]) &&
+          res_held_reg[c];
+      res_return[c]    = crt_take && (crt_src == c[CORE_W-1:0]) &&
+          (res_use[c] ? res_many_reg[c] : res_held_reg[c]);
       res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);
     end
 
