@@ -158,13 +158,20 @@ module bhn_dir_decide #(
     write_back <= (d1_class == `BHN_RC_WRITE_BACK);
   end
 
+  // The requester's core is decoded in D1 as well, so D2 reads a one-hot
+  // vector instead of decoding and selecting by the core number.
+  reg [NUM_CORES-1:0] src_bit;
+
+  always @(posedge clk) begin
+    src_bit <= {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d1_src;
+  end
+
   wire request = !evict && !scrub && !flush;
 
   // The class register also holds a stale issue class during Evict and
   // maintenance lookups, so the DMA flag is qualified with the request.
   wire dma_request = request && dma;
-  wire [NUM_CORES-1:0] requester_bit = dma_request ? {NUM_CORES{1'b0}}
-      : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+  wire [NUM_CORES-1:0] requester_bit = dma_request ? {NUM_CORES{1'b0}} : src_bit;
   wire req_active = (req_live != 4'b0000);
 
   assign spec_epoch = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
@@ -323,7 +330,7 @@ module bhn_dir_decide #(
   wire drop = hit_any && (hit_wr_dead || writer_loses);
   wire live_hit = hit_any && !drop;
   wire [NUM_CORES-1:0] holders = hit_holders;
-  wire names_requester = hit_any && holders[src] && !dma_request;
+  wire names_requester = hit_any && ((holders & src_bit) != {NUM_CORES{1'b0}}) && !dma_request;
   wire [NUM_CORES-1:0] others = holders & ~requester_bit;
   wire any_others = (others != {NUM_CORES{1'b0}});
   wire hit_e = hit_any && (hit_state == `BHN_DS_E);
