@@ -681,8 +681,9 @@ the live-map selections and the holder counts, which run side by side. D0 has
 lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
 series in one stage, so D1 registers the per-way masks and the result of
 comparing every pair of ways' holder counts, and D2 only masks and selects
-(Bayburt-HN Design Review, row 10). D2 picks the victim's lowest free or dead
-way by prefix ORs, and selects the abort vectors once, after the decision.
+(Bayburt-HN Design Review, row 10). D1 also decodes the requester's core
+into a one-hot vector. D2 picks the victim's lowest free or dead way by prefix
+ORs, and selects the abort vectors once, after the decision.
 
 The tracker keeps its late signals, the grants of its arbiters, the
 pipeline's ready and the allocation decision, off wide logic. Each grant or
@@ -693,15 +694,16 @@ matrix. The allocation fields are selected by registers (section 4.1), a
 register tells whether a tracker is free, the age matrix takes the free entry
 before the allocation decision, and an idle entry keeps its flags clear, so
 the decision reaches only three state bits, the tail flag and the read request
-of each entry. A retired tracker's ack entry is looked up once for all its
-waiters. In the memory port the free-line picks of the write-back buffer and
-the write ordering table are one-hot prefix ORs, a pending read's line is
-compared with a new reservation as both are written, and two W output
-registers take turns, so WREADY enables no data bit. The synthesis timing run
-of the full-size design (``make synth``) checks these budgets. Its worst slack
-moves by up to some 100 ps after small unrelated edits, because the tool trades
-spare time for area, so a path is fixed in RTL rather than left to the next
-run.
+of each entry. Each core's reservation count reads only that core's flags. A
+retired tracker's ack entry is looked up once for all its waiters. In the
+memory port the free-line picks of the write-back buffer and the write
+ordering table are one-hot prefix ORs, a pending read's line is compared with a
+new reservation as both are written, and two W output registers take turns, so
+WREADY enables no data bit. The snoop unit knows whether a launch has a target
+before it selects the target vector. The synthesis timing run of the full-size
+design (``make synth``) checks these budgets. Its worst slack moves by up to
+some 100 ps after small unrelated edits, because the tool trades spare time for
+area, so a path is fixed in RTL rather than left to the next run.
 
 11.2 Fill rate
 --------------
