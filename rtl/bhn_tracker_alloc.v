@@ -147,6 +147,9 @@ module bhn_tracker_alloc #(
   wire    [          Q_W-1:0] new_request;
   reg     [          Q_W-1:0] dma_request_reg;
   reg                         queue_select_reg;
+  reg                         dma_select_reg;
+  reg                         core_select_reg;
+  wire                        queue_select_next;
   wire    [          Q_W-1:0] core_request;
   wire    [          Q_W-1:0] alloc_entry;
   reg     [   `BHN_TAG_W-1:0] dma_tag;
@@ -321,18 +324,25 @@ module bhn_tracker_alloc #(
   // The DMA port's copy is selected in its turn, whether or not it goes.
   // The queue's select is a copy of its head-valid flag, formed from the
   // queue count, because that flag alone has too many loads to drive it.
+  // The other two selects are registers of their own as well, so each field
+  // passes one gate behind a register.
+  assign queue_select_next = queue_push || (queue_head_valid && !queue_pop) ||
+      (queue_count > {{($clog2(RQ_ENTRIES + 1) - 1) {1'b0}}, 1'b1});
+
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_select_reg <= 1'b0;
+      dma_select_reg   <= 1'b0;
+      core_select_reg  <= 1'b1;
     end else begin
-      queue_select_reg <= queue_push || (queue_head_valid && !queue_pop) ||
-          (queue_count > {{($clog2(RQ_ENTRIES + 1) - 1) {1'b0}}, 1'b1});
+      queue_select_reg <= queue_select_next;
+      dma_select_reg   <= !queue_select_next && dma_req_valid && !dma_take;
+      core_select_reg  <= !queue_select_next && !(dma_req_valid && !dma_take);
     end
   end
 
   assign alloc_entry = ({Q_W{queue_select_reg}} & queue_head) |
-      ({Q_W{!queue_select_reg && dma_turn_reg}} & dma_request_reg) |
-      ({Q_W{!queue_select_reg && !dma_turn_reg}} & core_request);
+      ({Q_W{dma_select_reg}} & dma_request_reg) | ({Q_W{core_select_reg}} & core_request);
   assign alloc_class = alloc_entry[Q_CLASS+:`BHN_RC_W];
   assign alloc_src = alloc_entry[Q_SRC+:CORE_W];
   assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];

@@ -77,11 +77,15 @@ module bhn_tracker_issue #(
   assign move_cand   = stay_cand & ~offer_pick_reg;
 
   // The set now in D1 is in D2 next cycle, so its bank is compared a cycle
-  // early and the wide fan-out of the D2 set stays off the choice.
+  // early and the wide fan-out of the D2 set stays off the choice. An idle
+  // entry may be allocated the new request, whose bank is compared once.
+  wire alloc_bank_busy = d1_set_valid && ((DIR_BANKS == 1) || (alloc_bank == d1_bank));
+
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      next_bank = ent_valid[i] ? ent_addr[i*`BHN_ADDR_W+9+:BANK_W] : alloc_bank;
-      bank_busy_next[i] = d1_set_valid && ((DIR_BANKS == 1) || (next_bank == d1_bank));
+      next_bank = ent_addr[i*`BHN_ADDR_W+9+:BANK_W];
+      bank_busy_next[i] = ent_valid[i] ?
+          (d1_set_valid && ((DIR_BANKS == 1) || (next_bank == d1_bank))) : alloc_bank_busy;
     end
   end
 

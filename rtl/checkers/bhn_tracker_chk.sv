@@ -69,6 +69,9 @@ module bhn_tracker_chk #(
     input logic [                                  `BHN_ADDR_W-1:0] dma_req_addr,
     input logic                                                     dma_go,
     input logic                                                     tracker_free,
+    input logic                                                     dma_turn,
+    input logic                                                     dma_select,
+    input logic                                                     core_select,
     input logic                                                     queue_head_valid,
     input logic                                                     queue_select,
     input logic                                                     gq_head_dma,
@@ -333,6 +336,12 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
   else $error("free tracker flag differs from the entries");
 
+  a_source_selects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_select == (!queue_select && dma_turn)) &&
+      (core_select == (!queue_select && !dma_turn)))
+  else $error("allocation source selects differ from the queue select and the DMA turn");
+
   a_queue_select_copy :
   assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
   else $error("allocation select differs from the request queue head");
@@ -434,7 +443,10 @@ bind bhn_tracker bhn_tracker_chk #(
     .dma_go   (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
     .queue_select(u_alloc.queue_select_reg),
-    .tracker_free(u_alloc.tracker_free_reg)
+    .tracker_free(u_alloc.tracker_free_reg),
+    .dma_turn    (u_alloc.dma_turn_reg),
+    .dma_select  (u_alloc.dma_select_reg),
+    .core_select (u_alloc.core_select_reg)
 );
 
 // ============================================================================
