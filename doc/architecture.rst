@@ -550,11 +550,9 @@ The engine takes one operation at a time, each about seven cycles. It reads
 both rows of the slot in consecutive cycles, an atomic's word first, and
 registers each row with the old word and the operand before it computes, so
 the arithmetic has a cycle of its own. The 64-bit add of ``bhn_atomic_alu`` is
-a carry select at bit 32. Both halves and a second high half with a carry in
-are added in parallel, and the low carry picks the high half, so the add is one
-32-bit adder and a select whatever adder synthesis chooses. Nothing is added in
-the cycle of the line-buffer read, which leaves that cycle to the read and the
-word select.
+split at bit 32. The low half is added while the row is registered, and the high
+half is added with the registered carry in the next cycle, so each half is a
+32-bit add whatever adder synthesis chooses.
 
 ============== ====================================================================
 Operation      Work

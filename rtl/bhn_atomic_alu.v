@@ -19,17 +19,20 @@ module bhn_atomic_alu (
   localparam HALF_W = 32;
 
   // ==========================================================================
-  // Input register
+  // Input register and low half of the add
   // ==========================================================================
-  // The word comes straight from the line buffer's read, so nothing but the
-  // register sits behind it.
-  reg [ 63:0] old_value_reg;
-  reg [127:0] operand_reg;
+  // The add is split at bit 32 with the carry registered, so each half is a
+  // 32-bit add in its own cycle whatever adder synthesis picks.
+  wire [HALF_W:0] low_sum = {1'b0, line_word[HALF_W-1:0]} + {1'b0, operand_row[HALF_W-1:0]};
+  reg  [    63:0] old_value_reg;
+  reg  [   127:0] operand_reg;
+  reg  [HALF_W:0] low_sum_reg;
 
   always @(posedge clk) begin
     if (load) begin
       old_value_reg <= line_word;
       operand_reg   <= operand_row;
+      low_sum_reg   <= low_sum;
     end
   end
 
@@ -41,15 +44,9 @@ module bhn_atomic_alu (
   // Compare value in the low word, swap value in the high word
   wire [63:0] value = operand_reg[63:0];
   wire [63:0] swap_value = operand_reg[127:64];
-
-  // Carry-select add of two 32-bit halves, so the add is one 32-bit adder and
-  // a select whatever adder synthesis picks.
-  wire [HALF_W:0] low_sum = {1'b0, old_value[HALF_W-1:0]} + {1'b0, value[HALF_W-1:0]};
-  wire [HALF_W-1:0] high_sum_carry_clear = old_value[63:HALF_W] + value[63:HALF_W];
-  wire [HALF_W-1:0] high_sum_carry_set = old_value[63:HALF_W] + value[63:HALF_W] +
-      {{(HALF_W - 1) {1'b0}}, 1'b1};
-  wire [HALF_W-1:0] high_sum = low_sum[HALF_W] ? high_sum_carry_set : high_sum_carry_clear;
-  wire [63:0] sum = {high_sum, low_sum[HALF_W-1:0]};
+  wire [HALF_W-1:0] high_sum = old_value[63:HALF_W] + value[63:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, low_sum_reg[HALF_W]};
+  wire [63:0] sum = {high_sum, low_sum_reg[HALF_W-1:0]};
 
   // Codes 6 and 7 never reach the slice, and they leave the word unchanged.
   always @(*) begin
