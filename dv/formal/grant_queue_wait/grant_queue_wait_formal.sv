@@ -9,6 +9,7 @@ module grant_queue_wait_formal #(
     input wire                                           rst_n,
     input wire                                           owe_valid,
     input wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
+    input wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place_next,
     input wire                                           take
 );
 
@@ -26,17 +27,18 @@ module grant_queue_wait_formal #(
       .PLACES (PLACES),
       .COUNT_W(COUNT_W)
   ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .owe_valid    (owe_valid),
-      .owe_place    (owe_place),
-      .take         (take),
-      .head_valid   (head_valid),
-      .head_place   (head_place),
-      .head_count   (),
-      .empty        (),
-      .count        (),
-      .owe_saturated(owe_saturated)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .owe_valid     (owe_valid),
+      .owe_place     (owe_place),
+      .owe_place_next(owe_place_next),
+      .take          (take),
+      .head_valid    (head_valid),
+      .head_place    (head_place),
+      .head_count    (),
+      .empty         (),
+      .count         (),
+      .owe_saturated (owe_saturated)
   );
 
   // ==========================================================================
@@ -50,9 +52,19 @@ module grant_queue_wait_formal #(
     started <= 1'b1;
   end
 
+  // The source names its place one cycle ahead.
+  reg               named_known = 1'b0;
+  reg [PLACE_W-1:0] named_place;
+
+  always @(posedge clk) begin
+    named_known <= 1'b1;
+    named_place <= owe_place_next;
+  end
+
   always @(*) begin
     if (!started) assume (!rst_n);
     assume (!owe_saturated);
+    if (named_known) assume (owe_place == named_place);
   end
 
   // ==========================================================================
