@@ -1024,8 +1024,10 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          57 s
-                  PLACES - 1 takes of other places (section 4.1).  pdr
+grant_queue_wait  A place owed a grant is served before            left out of    A6          no answer
+                  PLACES - 1 takes of other places (section 4.1).  the run                    in 600 s
+                  Proved unbounded by pdr before the grant queue
+                  looked up the owing place a cycle ahead.
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
