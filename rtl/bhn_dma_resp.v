@@ -223,7 +223,14 @@ module bhn_dma_resp #(
   always @(posedge clk) begin
     if (r_pick) begin
       r_entry_reg <= r_pick_entry;
-      r_beat_reg  <= 8'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat_reg <= 8'd0;
+    end else if (r_pick) begin
+      r_beat_reg <= 8'd0;
     end else if (r_load) begin
       r_beat_reg <= r_beat_reg + 8'd1;
     end
