@@ -92,12 +92,6 @@ read_rtl {*}$rtl_options {*}$sources
 
 read_sdc $sdc_file
 
-# A gate-level testbench that reads internal nets names them in
-# SYNTH_KEEP_NETS. They keep their names and get no buffers.
-if {[info exists ::env(SYNTH_KEEP_NETS)] && [string trim $::env(SYNTH_KEEP_NETS)] ne ""} {
-  set_dont_touch [get_nets $::env(SYNTH_KEEP_NETS)]
-}
-
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
