@@ -98,6 +98,107 @@ of the two row counts, which the top level computes. ``init_done`` is the
 registered inverse of ``init_active``. It enables the REQ credits in ingress and
 the DMA port, and it is visible in STATUS.
 
+2.1 Registers without reset
+---------------------------
+
+Every valid bit, state, count and pointer is reset. The registers without a
+reset hold data: flit and request fields, stage fields of a pipeline, queue
+and table storage, captured error details and line data. Each is written no
+later than the valid bit, state or count that qualifies it, and is read only
+while that qualifier is set, so its value from before the first write is never
+used. This leaves about 27,900 register bits of the small build's netlist
+(``make synth``) without reset gating.
+
+``make gatesim`` measures what stays unknown when the reset is held for 8
+cycles with every other input unknown. In the small build the reset testbench
+of the gate-level run finds 25,875 unknown register bits in 843 registers, and
+the reset check of the synthesis tools counts 27,167 bits in 712 registers,
+counting only bits that an output depends on. The reset check carries
+unknown values through the logic more pessimistically than the cell models,
+so it also counts stage fields that the simulation resolves, such as the D3
+decision fields of the directory pipeline. The registers
+without reset are listed by unit in the table below, with the bits that the
+reset testbench finds unknown and the reset registers that qualify them.
+
+==================== ====== ============================================= ==========================================
+Unit                 Bits   Registers without reset                       Qualified by
+==================== ====== ============================================= ==========================================
+Ingress              1,971  REQ and DAT receive buffers, error            buffer and queue counts,
+                            completion queue, dispatch fields             ``disp_dest_reg``,
+                            (``disp_*``), error details (``err_*``),      ``err_valid_reg``, ``rsp_valid_reg``
+                            RSP flit
+Egress               433    SNP, RSP and DAT output flits                 ``snp_valid_reg``, ``rsp_valid_reg``,
+                                                                          ``dat_valid_reg``
+Tracker              4,067  entry fields (address, tag, source, class,    entry state (one-hot, reset to free),
+                            atomic operation, way, write-back line,       queue counts and head valid,
+                            snoop targets and operation, grant, response  ``last_write_reg``, ``offer_valid_reg``,
+                            operation, status and state), request queue   ``owe_core_reg``, DMA select,
+                            head, bypass and flop array, retry and grant  ack table valid bits, ``cack_valid_reg``,
+                            queue storage, issue set, DMA request word,   ``comp_valid_reg``, error valid bits,
+                            owed place, ack table lines, CompAck and      ``snd_hold_valid_reg``,
+                            retire IDs, response flit, error details,     ``steer_valid_reg``
+                            send holding fields, steer IDs
+Directory pipeline   554    D1 to D3 stage fields (address, request tag,  ``d1_valid_reg``, ``d2_valid_reg``,
+                            fill way, bank select, pseudo-LRU row, D2     ``d3_valid_reg``, ``d3_flush_reg``,
+                            decode and compare results, D3 decision),     Evict queue counts
+                            timestamps of the conflict arbiter, flush
+                            set bits, Evict queue storage
+Snoop unit           679    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
+                            completions, response flit and select, error  ``evs_done_valid_reg``,
+                            details, snoop FIFO storage, eviction buffer  ``rsp_valid_reg``, ``err_valid_reg``,
+                            line, targets, holder count, write-back line  FIFO count, eviction buffer entry state
+                            and its steer, release and end IDs            and its steer, release and end valid bits
+Direct transfer      5,763  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
+                            and pending fields, steering write-back       ``pend_valid_reg``, ``st_valid_reg``,
+                            lines, completion fields, output FIFO         ``done_valid_reg``, FIFO count,
+                            storage, line operation fields, beats and     ``op_valid_reg``, ``x_valid_reg``,
+                            ALU registers, operand array                  ``y_valid_reg``, ``rd_valid_reg``
+Memory port          8,600  AR, R and B fields, memory read and pending   ``ar_valid_reg``, ``r_valid_reg``,
+                            read lines and IDs, reservation match flags,  ``b_valid_reg``, ``mrd_valid_reg``,
+                            read line buffer, commit line, write data     ``pend_valid_reg``, reservation valid
+                            FIFO and queue, W pending beat and slots,     bits, ``commit_valid_reg``, FIFO counts,
+                            write-back buffer addresses and lines,        ``w_pending_reg``, ``w_full_reg``,
+                            write-order lines and IDs, error, hold and    write-back and write-order valid bits,
+                            moved lines                                   ``err_valid_reg``, ``hold_valid_reg``,
+                                                                          ``moved_valid_reg``
+DMA port             3,347  AW and AR holding registers, entry fields,    ``aw_hold_valid_reg``,
+                            strobes and line data, request order queue,   ``ar_hold_valid_reg``, entry
+                            R and B response slots and the R entry, W     ``valid_reg``, ``order_count_reg``,
+                            order FIFO storage, error address             ``r_count_reg``, ``r_busy_reg``,
+                                                                          ``bvalid_reg``, FIFO count
+Abort engine         383    transaction record tags and status, Abort     ``imm_valid_reg``, ``def_valid_reg``,
+                            and response output fields, AbortAck source,  ``out_valid_reg``, ``aack_valid_reg``,
+                            error details                                 error valid bits
+Maintenance          15     flush set, way and eviction buffer entry      flush ``state_reg``
+Registers            63     error log input, copy of ``slice_id``         ``err_in_valid_reg``; ``slice_id`` is
+                                                                          static
+==================== ====== ============================================= ==========================================
+
+Some of these registers have names of control registers but hold data, as
+listed below.
+
+============================================ ==============================================================
+Register                                     Content
+============================================ ==============================================================
+``rsp_state_reg`` (tracker entry)            coherence state that the response grants
+``snd_state_reg``, ``pend_state_reg``        state field of an outbound CompData flit
+(direct transfer)
+``count_reg`` (eviction buffer)              holder count of the entry, loaded into the snoop unit's reset
+                                             response counter when its snoops are sent
+``d3_snp_valid_reg`` (directory pipeline)    D3 result that the request needs snoops
+``order_reg`` (DMA port)                     entry numbers in the request order queue
+``r_entry_reg`` (DMA response)               entry of the read burst in progress
+``last_addr_reg`` (request queue)            array address of the last write, for the read bypass
+``place_reg`` (grant queue)                  places held in the queue
+``placed_reg``, ``write_reg`` (DMA table)    attributes of the transaction in the entry
+============================================ ==============================================================
+
+The large build holds the same kinds of register. Its request queue, operand
+array, and write-back buffer lines are macros, and it adds the registered
+tile select of the pseudo-LRU wrapper, which follows each read. There, the
+reset testbench finds 30,662 unknown bits and the reset check 33,363 bits in
+1,405 registers (``make gatesim BUILD=large``).
+
 3 Request flow
 ==============
 
