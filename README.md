@@ -103,7 +103,7 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make synth` | synthesis and timing of the full-size builds (outside CI) |
 | `make pnr` | synthesis, placement and routing of one build (`BUILD=large` or `small`), judged at the WC and BC corners (outside CI) |
 | `make equiv` | equivalence of the routed netlist, or with `EQUIV_FROM=synth` the synthesized one, with the RTL (outside CI) |
-| `make gatesim` | the smoke, random and reset_mid tests on the small build's synthesized netlist from unknown register values (outside CI) |
+| `make gatesim` | top-level tests on the synthesized netlist, or with `GATESIM_FROM=routed` the routed one, from unknown register values: smoke, random and reset_mid on the small build, smoke on `BUILD=large`, and the registers that reset leaves unknown (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal
 and mutants-ci, and prints the time of each step. The tools that run each step
@@ -139,15 +139,16 @@ target that produced it.
 | Core area / utilization | not routed | 114,307.5 um2 / 47.5 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 1,563 to 1,660 router violations, two attempts | 0 / 0 / 0 | 0 | `make pnr` |
 | Equivalence of the netlist with the RTL | synthesized netlist equivalent, 50 macros compared at their pins | routed netlist equivalent | equivalent | `make equiv` |
-| Gate-level tests from unknown register values (smoke, random, reset_mid) | | 3 of 3 | all | `make gatesim` |
+| Gate-level tests from unknown register values on the synthesized netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim` |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check | 30,662 / 33,363 | 25,875 / 27,167 | no control register (see Microarchitecture section 2.1) | `make gatesim` |
 | Mutants in the table (69 drawn, 4 lines gone), all units run in CI | 60 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Protocol model runs passed (message and pipeline models) | 9 of 9 | | all | `make model` |
 | CI run on a clean clone with an empty HOME | 26 min on 6 cores (test 7 min, coverage 14 min, formal 1.5 min, mutants 3 min) and 72 min on 2 cores, both with the grant-queue proof failing before it was left out | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
-The routed small-build figures, the equivalence and the gate-level result were
-measured on the tree before the last tracker and directory timing changes, and
-the large build's layout on the tree before the line-operation and tracker
-changes of the same work.
+The routed small-build figures and the equivalence were measured on the tree
+before the last tracker and directory timing changes, and the large build's
+layout on the tree before the line-operation and tracker changes of the same
+work.
 
 ## Known issues
 
@@ -175,11 +176,9 @@ Each line gives an open item and its reason. None of them fails CI.
   assumptions written beside each value.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
-  top-level checker, so the abort-latency test cannot run at gate level. Its
-  netlist keeps eight internal DMA handshake nets by name, which the testbench
-  no longer reads. With every other input unknown, 27,175 bits in 713 data
-  registers stay unknown after reset (printed by `make gatesim`); the list was
-  not reviewed register by register.
+  top-level checker, so the abort-latency test cannot run at gate level. It
+  has run on synthesized netlists only, since no routed netlist of the
+  current tree exists yet.
 - The line-operation engine serves one far atomic or DMA access at a time,
   about seven cycles each, which caps atomics and DMA accesses together near
   0.14 lines per cycle. No requirement sets a rate for them, and no test
