@@ -170,7 +170,7 @@ Abort engine         383    transaction record tags and status, Abort     ``imm_
                             and response output fields, AbortAck source,  ``out_valid_reg``, ``aack_valid_reg``,
                             error details                                 error valid bits
 Maintenance          15     flush set, way and eviction buffer entry      flush ``state_reg``
-Registers            63     error log input, copy of ``slice_id``         ``err_in_valid_reg``; ``slice_id`` is
+Registers            63     error log input, copy of ``slice_id``         ``err_in_valid_reg``, and ``slice_id`` is
                                                                           static
 ==================== ====== ============================================= ==========================================
 
