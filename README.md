@@ -139,7 +139,7 @@ target that produced it.
 | Core area / utilization | not routed | 114,307.5 um2 / 47.5 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 1,563 to 1,660 router violations, two attempts | 0 / 0 / 0 | 0 | `make pnr` |
 | Equivalence of the netlist with the RTL | synthesized netlist equivalent, 50 macros compared at their pins | routed netlist equivalent | equivalent | `make equiv` |
-| Gate-level tests from unknown register values on the synthesized netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim` |
+| Gate-level tests from unknown register values, synthesized / routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 / not routed | 3 of 3 / 3 of 3 | all | `make gatesim`, with `GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check | 30,662 / 33,363 | 25,875 / 27,167 | no control register (see Microarchitecture section 2.1) | `make gatesim` |
 | Mutants in the table (69 drawn, 4 lines gone), all units run in CI | 60 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Protocol model runs passed (message and pipeline models) | 9 of 9 | | all | `make model` |
@@ -176,9 +176,9 @@ Each line gives an open item and its reason. None of them fails CI.
   assumptions written beside each value.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
-  top-level checker, so the abort-latency test cannot run at gate level. It
-  has run on synthesized netlists only, since no routed netlist of the
-  current tree exists yet.
+  top-level checker, so the abort-latency test cannot run at gate level. The
+  large build's routed netlist has not been run, because that build does not
+  route cleanly yet.
 - The line-operation engine serves one far atomic or DMA access at a time,
   about seven cycles each, which caps atomics and DMA accesses together near
   0.14 lines per cycle. No requirement sets a rate for them, and no test
