@@ -17,9 +17,10 @@ module bhn_dma_check (
   localparam [2:0] SIZE_MAX = 3'd5;
   localparam [14:0] LINE_BYTES = 15'd64;
 
+  `include "bhn_dma_addr.vh"
+
   // Span from the aligned start to the end of the last beat
-  wire [ 5:0] align_mask = ~((6'd1 << size) - 6'd1);
-  wire [ 5:0] aligned_offset = addr_low[5:0] & align_mask;
+  wire [ 5:0] aligned_offset = bhn_dma_aligned(addr_low[5:0], size);
   wire [14:0] span = {6'd0, {1'b0, len} + 9'd1} << size;
   wire [14:0] last_end = {9'd0, aligned_offset} + span;
 

@@ -103,6 +103,8 @@ module bhn_dma_port #(
   localparam [DMA_W-1:0] INDEX_ZERO = {DMA_W{1'b0}};
   localparam [1:0] CHAN_AXI = 2'd3;
 
+  `include "bhn_dma_addr.vh"
+
   // Cache, protection and QoS attributes are ignored, exclusive reads are
   // served as normal reads, and beats are counted by len rather than WLAST.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -337,9 +339,8 @@ module bhn_dma_port #(
   // Beat k writes the half of the line holding Aligned(start) + k * 2^size
   wire [2:0] w_size = entry_size[3*w_head+:3];
   wire [5:0] w_start = entry_addr[ADDR_W*w_head+:6];
-  wire [5:0] w_aligned = w_start & ~((6'd1 << w_size) - 6'd1);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] w_offset = w_aligned + (w_beat_reg[5:0] << w_size);
+  wire [5:0] w_offset = bhn_dma_beat_offset(w_start, w_size, w_beat_reg[5:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_axi_wready = w_head_valid;

@@ -53,6 +53,8 @@ module bhn_dma_resp #(
   localparam N = DMA_ENTRIES;
   localparam [DMA_W-1:0] INDEX_ZERO = {DMA_W{1'b0}};
 
+  `include "bhn_dma_addr.vh"
+
   // ==========================================================================
   // Round-robin pick, first candidate after the last one served
   // ==========================================================================
@@ -194,9 +196,8 @@ module bhn_dma_resp #(
   // Beat k reads the half of the line holding Aligned(start) + k * 2^size
   wire [       2:0] r_size = size[3*r_entry_reg+:3];
   wire [       5:0] r_start = addr[ADDR_W*r_entry_reg+:6];
-  wire [       5:0] r_aligned = r_start & ~((6'd1 << r_size) - 6'd1);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       5:0] r_offset = r_aligned + (r_beat_reg[5:0] << r_size);
+  wire [       5:0] r_offset = bhn_dma_beat_offset(r_start, r_size, r_beat_reg[5:0]);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [       1:0] r_resp = resp[2*r_entry_reg+:2];
   wire [BEAT_W-1:0] r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset[5]+:BEAT_W];
