@@ -7,6 +7,7 @@ OUT            ?= build
 PYTHON         ?= python3
 VERILATOR      ?= verilator
 SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 JOBS           ?= $(shell nproc)
 UNIT_SEEDS     ?= 3
 UNIT_TIMEOUT   ?= 300
@@ -38,7 +39,7 @@ include tools/gatesim.mk
 .NOTPARALLEL: test
 
 help:
-	@echo "make lint        Verilator and slang on the large, small and proof builds"
+	@echo "make lint        Verilator and slang on the large, small and proof builds, formatting"
 	@echo "make elab        synthesis lint of the large and small builds"
 	@echo "make test        unit testbenches and top-level tests"
 	@echo "make formal      SymbiYosys proofs of dv/formal, in parallel"
@@ -71,14 +72,27 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 SLANG_LINT     := $(SLANG) --top $(TOP) -Wextra -Werror --error-limit 0 -q
 
 lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) \
-      $(addprefix lint-slang-,$(LINT_BUILDS))
-	@echo "lint: pass ($(LINT_BUILDS))"
+      $(addprefix lint-slang-,$(LINT_BUILDS)) lint-format
+	@echo "lint: pass ($(LINT_BUILDS), formatting)"
 
 lint-verilator-%:
 	$(VERILATOR_LINT) $(WAIVERS) $(call VLT_LIST,$*) $(MACRO_FILES) $(CHECKER_FILES)
 
 lint-slang-%:
 	$(SLANG_LINT) $(call SLANG_LIST,$*) $(MACRO_FILES) $(CHECKER_FILES)
+
+# Every RTL, macro model and checker file must be left unchanged by the
+# formatter with its default style.
+FORMAT_FILES := $(sort $(wildcard rtl/*.v)) $(MACRO_FILES) $(CHECKER_FILES)
+
+lint-format:
+	@$(VERIBLE_FORMAT) --version > /dev/null
+	@failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || \
+	    { echo "lint-format: $$file differs from the formatter's output"; failed=1; }; \
+	done; \
+	test $$failed = 0 && echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # ============================================================================
 # Synthesis lint
@@ -165,6 +179,7 @@ endif
 versions:
 	@$(VERILATOR) --version
 	@$(SLANG) --version
+	@$(VERIBLE_FORMAT) --version | head -n 1
 	@$(TOOL_VERSIONS)
 	@$(PYTHON) --version
 
