@@ -497,10 +497,14 @@ memory before any later request of the line reads it. The requester sends no
 CompAck after an atomic.
 
 An atomic is a write for conflicts (section 9.2), so it wins against live
-transactions of other cores. A far atomic from a core with an ACTIVE transaction
-aborts that transaction with cause ATOMIC and is answered Comp FAIL without
-effect. An atomic whose memory read fails is answered CompData status ERR with
-all data zero, writes nothing, and leaves the line I in all caches.
+transactions of other cores. A far atomic whose lookup finds its core's
+transaction ACTIVE aborts that transaction with cause ATOMIC and is answered
+Comp FAIL without effect. An abort that an earlier lookup decided counts as done
+at that lookup, before its Abort is on SNP, so an atomic whose lookup comes after
+it finds the transaction ended and is performed as if the core had no
+transaction (section 10). An atomic whose memory read fails is answered
+CompData status ERR with all data zero, writes nothing, and leaves the line I
+in all caches.
 Atomics to different lines proceed in parallel, and atomics to one line are
 served one after another in the order they were taken.
 
@@ -696,9 +700,10 @@ an error of the core.
 - A core sends TxBegin only when none of its far atomics is outstanding, and
   sends a far atomic inside a transaction only after all slices have answered
   its TxBegin. Whether such an atomic takes effect is decided at its lookup, so
-  an atomic that reaches its lookup after the slice aborted the transaction
-  takes effect, and the core learns which case occurred from the answer,
-  CompData or Comp FAIL.
+  an atomic that reaches its lookup after the slice decided to abort the
+  transaction, for any cause, takes effect, even when the Abort is not yet on
+  SNP. The core learns which case occurred from the answer, CompData or
+  Comp FAIL, and accepts the answer and the Abort in either order.
 
 The required behaviour of a core for one line is given below. "Pending"
 means that a request for the line is outstanding.
@@ -734,6 +739,8 @@ any              far atomic                           Atomic request, pending
 pending atomic   CompDBID                             WriteData with the operand
 pending atomic   CompData                             old value in bytes 0 to 7, no CompAck
 pending atomic   Comp FAIL                            no effect, the transaction has aborted
+pending atomic   CompData inside a transaction        old value, the atomic took effect and the
+                                                      transaction has ended
 any              RetryAck                             wait for CreditGrant (section 11)
 any              Abort of the current epoch           as section 9.6 gives
 S or E           SnpInv                               I, SnpResp I
@@ -951,12 +958,17 @@ Code   Name       Raised by
 0x2    CAPACITY   the slice, for a directory eviction or flush of a line with live
                   speculative bits, an Evict that drops a speculative record, or a
                   transactional miss whose set has no way it may evict
-0x3    ATOMIC     the slice, for a far atomic from a core with an ACTIVE transaction
+0x3    ATOMIC     the slice, for a far atomic whose lookup finds its core's transaction
+                  ACTIVE
 0x4    DMA        the slice, for a holder that conflicts with a DMA access
 0x5    SELF       the core, for an explicit abort
 0x6    EVICT      the core, when its cache drops a line of its read or write set
 0x7-F  reserved
 ====== ========== ====================================================================
+
+An Abort with cause ATOMIC is sent only together with Comp FAIL to a far atomic
+of the same core, and an atomic performed inside a transaction always follows
+the end of that transaction (section 10).
 
 A transactional request that misses in a set where each way it may evict
 carries its own live speculative bits aborts its own transaction with cause
@@ -1000,6 +1012,13 @@ Commit and AbortAck                     A Commit that arrives after the AbortAck
                                         transaction finds the record IDLE and is answered FAIL.
 TxBegin and AbortAck                    TxBegin is held until the AbortAck of the previous transaction
                                         has arrived, in either order.
+Conflict abort and far atomic of one    The first of the two lookups decides, as given below.
+core
+Core Abort and far atomic of one core   The atomic is performed if the core Abort reaches the slice
+                                        before the atomic's lookup, and is answered Comp FAIL
+                                        otherwise. An Abort with cause ATOMIC follows only if the
+                                        atomic's lookup ended the transaction before the core Abort
+                                        arrived.
 Core Abort and slice Abort              Whichever comes first ends the transaction. The other has no
                                         further effect, and the epoch advances once. When both reach
                                         the slice in one cycle, the core Abort comes first and no
@@ -1022,6 +1041,27 @@ Memory read after a write               A memory read waits for all earlier writ
                                         acknowledged, so it always returns the newest data.
 Requests to different lines             Not ordered, and may complete in any order.
 ======================================= ==============================================================
+
+A core's conflict abort and its own far atomic meet as follows. Core C has an
+ACTIVE transaction with a live speculative bit on line A, and sends a far atomic
+to line B. A request of another core or of the DMA port to line A makes C lose
+a conflict. Lookups are made one at a time, and an abort counts as done at the
+lookup that decides it, before its Abort is on SNP. The two orders of the
+lookups have the outcomes below.
+
+- The lookup of line A comes first. It aborts C with cause CONFLICT, or DMA for
+  the DMA port. The atomic's lookup finds the transaction ended, so the atomic is
+  performed as if C had no transaction: CompDBID, WriteData, CompData with the
+  old value, and line B is left I in all caches.
+- The atomic's lookup comes first. It aborts C with cause ATOMIC, and the
+  atomic is answered Comp FAIL without effect. The later lookup of line A aborts
+  nothing, because the transaction has ended, so C receives one Abort.
+
+The same holds when the lookup of line A aborts C with cause CAPACITY. In no
+order is Comp FAIL to the atomic paired with an Abort of another cause, and an
+atomic is never performed while its transaction stays ACTIVE. The Abort on SNP
+and the atomic's answer on RSP or DAT are not ordered (section 5.2), and the
+core accepts them in either order.
 
 11 Retry and credit grants
 ==========================
