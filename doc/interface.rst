@@ -1057,11 +1057,13 @@ lookups have the outcomes below.
   atomic is answered Comp FAIL without effect. The later lookup of line A aborts
   nothing, because the transaction has ended, so C receives one Abort.
 
-The same holds when the lookup of line A aborts C with cause CAPACITY. In no
-order is Comp FAIL to the atomic paired with an Abort of another cause, and an
-atomic is never performed while its transaction stays ACTIVE. The Abort on SNP
-and the atomic's answer on RSP or DAT are not ordered (section 5.2), and the
-core accepts them in either order.
+The same holds when the lookup of line A aborts C with cause CAPACITY, and for
+two far atomics of C to different lines: the first lookup aborts C with cause
+ATOMIC and its atomic is answered Comp FAIL, and the later atomic is performed.
+In no order is Comp FAIL to the atomic paired with an Abort of another cause,
+and an atomic is never performed while its transaction stays ACTIVE. The Abort
+on SNP and the atomic's answer on RSP or DAT are not ordered (section 5.2), and
+the core accepts them in either order.
 
 11 Retry and credit grants
 ==========================
