@@ -61,6 +61,7 @@ module bhn_dir_decide #(
     output reg                          insert,
     output reg                          replay,
     output reg                          fail,
+    output wire                         atomic_fail,
     output reg                          snp_valid,
     output reg  [    `BHN_SNP_OP_W-1:0] snp_op,
     output reg  [        NUM_CORES-1:0] snp_tgt,
@@ -294,6 +295,8 @@ module bhn_dir_decide #(
   // So does an atomic from a core with an active transaction
   wire atomic_fails = atomic && req_active;
   wire contest = arbitrate && !atomic_fails;
+
+  assign atomic_fail = request && atomic_fails;
 
   bhn_conflict_arb #(
       .NUM_CORES(NUM_CORES)

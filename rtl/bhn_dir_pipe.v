@@ -578,6 +578,7 @@ module bhn_dir_pipe #(
   wire                     insert;
   wire                     replay;
   wire                     fail;
+  wire                     atomic_fail;
   wire                     snp_valid;
   wire [`BHN_SNP_OP_W-1:0] snp_op;
   wire [    NUM_CORES-1:0] snp_tgt;
@@ -650,6 +651,7 @@ module bhn_dir_pipe #(
       .insert         (insert),
       .replay         (replay),
       .fail           (fail),
+      .atomic_fail    (atomic_fail),
       .snp_valid      (snp_valid),
       .snp_op         (snp_op),
       .snp_tgt        (snp_tgt),
@@ -681,6 +683,19 @@ module bhn_dir_pipe #(
       .fl_evict       (fl_evict)
   );
 
+  // Atomic behind an abort of its own core
+  // An abort decided by an earlier lookup reaches the live map only after the
+  // lookups one and two behind it have taken their D1 snapshot. An atomic that
+  // saw its core live there looks up again when the core's epoch has ended in
+  // an abort since, either in the dead map or by the request now in D3, so it
+  // is performed rather than failed. The check ends at D3 registers and stays
+  // out of the decision.
+  wire [3:0] d2_req_dead = dead_map[d2_src_reg*4+:4];
+  wire d2_req_ended = ((d2_req_dead & d2_req_live_reg) != 4'b0000)
+      || (d3_abort_reg && d3_abort_cores_reg[d2_src_reg]);
+  wire atomic_retry = atomic_fail && d2_req_ended;
+  wire d2_replay = replay || atomic_retry;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       d3_valid_reg  <= 1'b0;
@@ -700,7 +715,7 @@ module bhn_dir_pipe #(
       d3_write_reg  <= d2_valid_reg && write;
       d3_touch_reg  <= d2_valid_reg && touch;
       d3_insert_reg <= d2_valid_reg && insert;
-      d3_abort_reg  <= d2_valid_reg && abort_any;
+      d3_abort_reg  <= d2_valid_reg && abort_any && !atomic_retry;
       d4_insert_reg <= d3_insert_reg;
     end
   end
@@ -723,7 +738,7 @@ module bhn_dir_pipe #(
     d3_spec_rd_reg        <= spec_rd_set;
     d3_spec_wr_reg        <= spec_wr_set;
     d3_spec_epoch_reg     <= spec_epoch;
-    d3_replay_reg         <= replay;
+    d3_replay_reg         <= d2_replay;
     d3_fail_reg           <= fail;
     d3_snp_valid_reg      <= snp_valid;
     d3_snp_op_reg         <= snp_op;

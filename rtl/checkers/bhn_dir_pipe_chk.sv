@@ -52,6 +52,8 @@ module bhn_dir_pipe_chk #(
     input wire                             abr_valid,
     input wire [            NUM_CORES-1:0] abr_cores,
     input wire [            NUM_CORES-1:0] abr_false,
+    input wire [         `BHN_CAUSE_W-1:0] abr_cause,
+    input wire                             d2_atomic_retry,
     input wire                             scr_valid,
     input wire                             scr_ready,
     input wire                             fl_valid,
@@ -214,12 +216,16 @@ module bhn_dir_pipe_chk #(
   logic [NUM_CORES-1:0] d3_active;
   always_ff @(posedge clk) d3_active <= d2_active;
 
+  // An atomic that looks up again keeps its cores but drops the request
+  logic d3_atomic_retry;
+  always_ff @(posedge clk) d3_atomic_retry <= d2_valid && d2_atomic_retry;
+
   abort_only_live :
   assert property (abr_valid |-> abr_cores != '0 && (abr_cores & ~d3_active) == '0)
   else $error("abort request for a core not live in the lookup's snapshot");
 
   abort_valid_matches :
-  assert property (d3_lookup |-> abr_valid == (abr_cores != '0))
+  assert property (d3_lookup && !d3_atomic_retry |-> abr_valid == (abr_cores != '0))
   else $error("abort request flag does not match its cores");
 
   abort_false_subset :
@@ -264,6 +270,34 @@ module bhn_dir_pipe_chk #(
   dma_aborts_with_dma :
   assert property (d2_valid && d2_request && d2_dma && d2_abort_any |-> d2_abort_cause == CAUSE_DMA)
   else $error("DMA lookup aborted a holder with a cause other than DMA");
+
+  // An atomic behind an abort of its own core looks up again and raises no
+  // abort, and an ATOMIC request never names a core that one of the two
+  // requests before it named.
+  logic [NUM_CORES-1:0] abr_prev_1;
+  logic [NUM_CORES-1:0] abr_prev_2;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abr_prev_1 <= '0;
+      abr_prev_2 <= '0;
+    end else begin
+      abr_prev_1 <= abr_valid ? abr_cores : '0;
+      abr_prev_2 <= abr_prev_1;
+    end
+  end
+
+  atomic_retry_only_failing :
+  assert property (d2_valid && d2_atomic_retry |-> d2_atomic_fails)
+  else $error("atomic looked up again although its core was not live");
+
+  atomic_retry_no_abort :
+  assert property (d2_valid && d2_atomic_retry |=> !abr_valid)
+  else $error("atomic looked up again and still raised an abort");
+
+  atomic_abort_first :
+  assert property (abr_valid && abr_cause == CAUSE_ATOMIC
+                   |-> (abr_cores & (abr_prev_1 | abr_prev_2)) == '0)
+  else $error("ATOMIC abort requested behind an abort of the same core");
 
   atomic_active_fails :
   assert property (d2_atomic_fails |-> d2_status == STATUS_FAIL && d2_abort_any
@@ -376,6 +410,8 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .abr_valid      (abr_valid),
     .abr_cores      (abr_cores),
     .abr_false      (abr_false),
+    .abr_cause      (abr_cause),
+    .d2_atomic_retry(atomic_retry),
     .scr_valid      (scr_valid),
     .scr_ready      (scr_ready),
     .fl_valid       (fl_valid),

@@ -17,6 +17,7 @@ module bhn_top_chk #(
     input logic                            abr_valid,
     input logic [           NUM_CORES-1:0] abr_cores,
     input logic [         2*NUM_CORES-1:0] abr_epochs,
+    input logic [        `BHN_CAUSE_W-1:0] abr_cause,
     input logic [         4*NUM_CORES-1:0] live_map,
     input logic [           NUM_CORES-1:0] abort_decided,
     input logic [         2*NUM_CORES-1:0] abort_decided_epochs,
@@ -198,6 +199,33 @@ module bhn_top_chk #(
   a_abort_decided_latency :
   assert property (@(posedge clk) disable iff (!rst_n) decided_late == '0);
 
+  // ==========================================================================
+  // An atomic never fails behind an abort of its own core
+  // ==========================================================================
+  // A lookup sees in D1 every slice abort taken three or more cycles before
+  // its own D3, and an atomic behind a nearer one looks up again. An ATOMIC
+  // request therefore never follows a slice abort of its core by one or two
+  // cycles, which would answer the atomic Comp FAIL under another cause.
+  localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
+
+  logic [NUM_CORES-1:0] decided_1;
+  logic [NUM_CORES-1:0] decided_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_1 <= '0;
+      decided_2 <= '0;
+    end else begin
+      decided_1 <= abort_decided;
+      decided_2 <= decided_1;
+    end
+  end
+
+  a_atomic_not_behind_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abr_valid && (abr_cause == CAUSE_ATOMIC) |-> (abr_cores & (decided_1 | decided_2)) == '0)
+  else $error("ATOMIC abort requested for a core that a slice abort has just ended");
+
   a_victim_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> victim_in_flight == '0);
 
@@ -217,6 +245,7 @@ bind bhn_top bhn_top_chk #(
     .abr_valid           (abr_valid),
     .abr_cores           (abr_cores),
     .abr_epochs          (abr_epochs),
+    .abr_cause           (abr_cause),
     .live_map            (live_map),
     .abort_decided       (u_tx_engine.slice_abort),
     .abort_decided_epochs(u_tx_engine.slice_abort_epochs),
