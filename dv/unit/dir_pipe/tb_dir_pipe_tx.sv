@@ -140,6 +140,7 @@ module tb_dir_pipe_tx #(
     bit [31:0]            ts[NUM_CORES];
     bit [31:0]            req_ts;
     bit                   older_wins;
+    bit [NUM_CORES*4-1:0] dead_d2;
   } snap_t;
 
   function automatic bit is_live(snap_t s, int c, bit [1:0] ep);
@@ -868,6 +869,11 @@ module tb_dir_pipe_tx #(
       row         = "tx_not_active";
       x.status    = `BHN_ST_FAIL;
       x.data_none = 1;
+    end else if (atomic_fails && s.dead_d2[r*4+ep]) begin
+      // Section 7.6: the transaction ended in an abort after the snapshot, so
+      // the atomic looks up again and is performed then
+      row      = "atomic_behind_abort";
+      x.replay = 1;
     end else if (atomic_fails) begin
       row         = "atomic_active_fails";
       x.status    = `BHN_ST_FAIL;
@@ -1199,8 +1205,9 @@ module tb_dir_pipe_tx #(
     random_map_step();
     tick();
 
-    // D2: policy and eviction-buffer room at the decision
+    // D2: policy, eviction-buffer room and the dead map at the decision
     s.older_wins = older_wins;
+    s.dead_d2    = dead_map;
     room = evb_free_count > 0;
     random_map_step();
     tick();
