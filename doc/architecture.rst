@@ -378,7 +378,9 @@ A lookup is replayed, with no change to the arrays, in the cases below:
 - all ways of the set are locked;
 - a victim is needed while the eviction buffer has no free entry, counting
   insertions still in flight;
-- its line entered the eviction buffer after its allocation.
+- its line entered the eviction buffer after its allocation;
+- it is a far atomic whose core's transaction ended in an abort after the D1
+  snapshot (section 9.2).
 
 The victim's entry moves to the eviction buffer in D3 with all holders as
 targets, except a speculative writer whose epoch died in an abort. A row write
@@ -658,6 +660,25 @@ bit per core from a 32-bit signed difference of start timestamps with the core
 number as tie-break, is computed in D0 and D1 from registered timestamps, so only
 the final AND and OR with the conflict set falls in D2. D1 takes one snapshot of
 the live and dead maps for each lookup, and all decisions of that lookup use it.
+
+An abort request leaves D3 one cycle after its decision, and the engine's maps
+show it one cycle later, so the two lookups behind the deciding one still see
+the aborted core live in their snapshots. For every request but a far atomic
+this is harmless, because the engine ignores a second abort of an epoch and
+speculative bits written for the dead epoch are stale at once. An atomic,
+however, would be answered Comp FAIL while its core receives an Abort of
+another cause, which the Interface Specification, section 10, rules out. D2
+therefore checks whether the requester's snapshot epoch has since ended in an
+abort, from the dead map it receives in D2 and from the abort request that D3
+holds in the same cycle. An atomic that would fail on an ended epoch is
+replayed with no abort request, and its next lookup finds the core not live
+and performs it. The check reads only registers and ends at the D3 result and
+abort-request registers, so the D2 decision path is unchanged. A core Abort
+taken while the atomic is in D2 or D3 is not seen, and the atomic is then
+answered Comp FAIL with no ATOMIC Abort, as the specification allows. The
+pipeline checker asserts that an ATOMIC request never names a core that one of
+the two requests before it named, and the top-level checker that it never
+follows a slice abort of its core by one or two cycles.
 
 9.3 Scrubber
 ------------
