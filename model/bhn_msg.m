@@ -44,6 +44,7 @@ type
                       TX_ABORT_WAIT };
   HomeTx     : enum { H_IDLE, H_ACTIVE, H_ABORTING };
   SnpWait    : enum { SW_NONE, SW_RESP, SW_DATA, SW_DATA_FIRST };
+  AbortRx    : enum { AR_NONE, AR_ATOMIC, AR_OTHER };
 
   -- --------------------------------------------------------------------------
   -- Messages, one slot per core and line (or per core for transaction control)
@@ -104,6 +105,7 @@ type
     ctl     : array [Core] of CtlMsg;
     ctlrsp  : array [Core] of CtlRsp;
     abort   : array [Core] of Epoch;
+    abort_atomic : array [Core] of boolean;
     abtack  : array [Core] of boolean;
     dmareq  : array [Line] of DmaMsg;
     dmarsp  : array [Line] of DmaMsg;
@@ -194,6 +196,10 @@ var
   golden  : array [Line] of Value;
   older   : array [Core] of array [Core] of boolean;
   dmapend : array [Line] of ReqOp;
+  -- What a core has seen of its current or last transaction's end: the cause
+  -- of the home's Abort, and whether an atomic was answered Comp FAIL
+  abort_rx   : array [Core] of AbortRx;
+  atomic_failed : array [Core] of boolean;
 
 -- ============================================================================
 -- Helpers
@@ -338,10 +344,11 @@ begin
   net.ack[c][l] := true;
 end;
 
-procedure send_abort(c : Core; e : Epoch);
+procedure send_abort(c : Core; e : Epoch; atomic : boolean);
 begin
   assert isundefined(net.abort[c]) "second Abort in flight";
   net.abort[c] := e;
+  net.abort_atomic[c] := atomic;
 end;
 
 procedure send_ctlrsp(c : Core; ok : boolean; e : Epoch);
@@ -410,11 +417,12 @@ begin
 end;
 
 -- The abort is decided here: the epoch advances, the dead epoch records its
--- outcome and the core waits for AbortAck.
-procedure home_abort(c : Core);
+-- outcome and the core waits for AbortAck. A later lookup already finds the
+-- transaction ended, before the Abort reaches the core.
+procedure home_abort(c : Core; atomic : boolean);
 begin
   outcome[c][hepoch[c]] := OUT_ABORTED;
-  send_abort(c, hepoch[c]);
+  send_abort(c, hepoch[c], atomic);
   advance_epoch(c);
   htx[c].st := H_ABORTING;
   undefine htx[c].stamp;
@@ -612,10 +620,11 @@ begin
     return;
   end;
 
-  -- a far atomic from a core with an ACTIVE transaction aborts it (cause
-  -- ATOMIC) and has no effect
+  -- a far atomic whose lookup finds its core's transaction ACTIVE aborts it
+  -- (cause ATOMIC) and has no effect. After an abort by an earlier lookup it
+  -- is performed below.
   if op = ATOMIC & htx[r].st = H_ACTIVE then
-    home_abort(r);
+    home_abort(r, true);
     send_rsp(r, l, false, false);
     return;
   end;
@@ -645,11 +654,11 @@ begin
     if requester_wins then
       for d : Core do
         if conflicts(l, r, op, d) then
-          home_abort(d);
+          home_abort(d, false);
         end;
       end;
     else
-      home_abort(r);
+      home_abort(r, false);
       send_rsp(r, l, false, false);
       return;
     end;
@@ -781,7 +790,7 @@ procedure dma_lookup(l : Line; op : ReqOp; v : Value);
 begin
   for d : Core do
     if dma_conflicts(l, op, d) then
-      home_abort(d);
+      home_abort(d, false);
     end;
   end;
   clean_entry(l);
@@ -1004,6 +1013,8 @@ ruleset c : Core do
         end;
       end;
     end;
+    abort_rx[c] := AR_NONE;
+    atomic_failed[c] := false;
     ctx[c].st := TX_BEGIN_WAIT;
     ctx[c].stamp := NOW;
     net.ctl[c].op := TX_BEGIN;
@@ -1111,6 +1122,10 @@ ruleset c : Core; l : Line do
         keep := true;
       else
         assert !m.ok "Comp OK to an atomic";
+        assert tx_core(c) "Comp FAIL to an atomic outside a transaction";
+        assert abort_rx[c] != AR_OTHER
+               "atomic answered Comp FAIL, transaction aborted with another cause";
+        atomic_failed[c] := true;
       end;
     elsif cl.pend = WRITE_BACK then
       if m.dbid then
@@ -1212,6 +1227,7 @@ ruleset c : Core; l : Line do
       send_ack(c, l);
       undefine cl.pend;
     elsif cl.pend = ATOMIC then
+      assert htx[c].st != H_ACTIVE "atomic performed while its transaction is ACTIVE";
       assert cl.st = C_I "atomic requester still holds the line";
       assert m.grant = C_I "atomic CompData with a state other than I";
       undefine cl.pend;
@@ -1279,9 +1295,19 @@ ruleset c : Core do
   ==>
   var
     e : Epoch;
+    atomic : boolean;
   begin
     e := net.abort[c];
+    atomic := net.abort_atomic[c];
     undefine net.abort[c];
+    undefine net.abort_atomic[c];
+    -- Outside TX_BEGIN_WAIT the Abort belongs to the core's latest
+    -- transaction, because the home holds a new TxBegin until AbortAck.
+    if ATOMIC_ON = 1 & ctx[c].st != TX_BEGIN_WAIT then
+      assert atomic | !atomic_failed[c]
+             "atomic answered Comp FAIL, transaction aborted with another cause";
+      abort_rx[c] := atomic ? AR_ATOMIC : AR_OTHER;
+    end;
     if (ctx[c].st = TX_ACTIVE | ctx[c].st = TX_COMMIT_WAIT) &
        ctx[c].epoch = e then
       assert ctx[c].st = TX_ACTIVE | isundefined(ctx[c].home_ans) |
@@ -1672,6 +1698,8 @@ ruleset p : Policy do
         net.ack[c][l] := false;
       end;
       net.abtack[c] := false;
+      abort_rx[c] := AR_NONE;
+      atomic_failed[c] := false;
     end;
     for l : Line do
       undefine dir[l];
@@ -1801,6 +1829,14 @@ invariant "live write set covered by the entry"
      dir[l].ptr[0].valid & dir[l].ptr[0].core = c &
      dir[l].ptr[0].epoch = ctx[c].epoch)
   end end;
+
+-- Comp FAIL to an atomic comes with the Abort of cause ATOMIC and with no
+-- other, once the core has seen both answers of its ended transaction
+invariant "atomic failure paired with an ATOMIC abort"
+  forall c : Core do
+    (ctx[c].st = TX_IDLE & !core_pending(c) & isundefined(net.abort[c])) ->
+    ((abort_rx[c] = AR_ATOMIC) = atomic_failed[c])
+  end;
 
 invariant "no two live transactions in conflict"
   forall l : Line do forall a : Core do forall b : Core do
