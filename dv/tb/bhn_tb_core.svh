@@ -1453,7 +1453,8 @@ class bhn_core;
   endfunction
 
   // The transaction of an atomic answered Comp FAIL was aborted with cause
-  // ATOMIC, and one that was served had been aborted before it
+  // ATOMIC, and one that was served had been aborted before it. An Abort with
+  // cause ATOMIC comes only with Comp FAIL to an atomic of its transaction.
   function void atomic_checks();
     foreach (atomic_failed[i]) begin
       bhn_tx_rec t;
@@ -1473,6 +1474,18 @@ class bhn_core;
                  "core %0d ts %h: atomic from a live transaction served, and the transaction was not aborted",
                  id,
                  atomic_done[i].ts
+                 ));
+    end
+    foreach (tx_hist[i]) begin
+      bit failed;
+      if (!tx_hist[i].slice_abort || (tx_hist[i].slice_cause != `BHN_CAUSE_ATOMIC)) continue;
+      failed = 1'b0;
+      foreach (atomic_failed[k]) if (atomic_failed[k] == tx_hist[i]) failed = 1'b1;
+      if (!failed)
+        sb.error($sformatf(
+                 "core %0d ts %h: Abort cause ATOMIC, and no atomic of the transaction answered Comp FAIL",
+                 id,
+                 tx_hist[i].ts
                  ));
     end
   endfunction

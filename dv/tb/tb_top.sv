@@ -758,6 +758,69 @@ module tb;
   end
 
   // ==========================================================================
+  // Messages to one core at the slice ports
+  // ==========================================================================
+  // Every SNP flit that names out_core and every RSP and DAT flit addressed to
+  // it, in the cycle it leaves the slice, so a race test can read the order
+  // in which the slice answered
+  localparam int OUT_SNP = 0;
+  localparam int OUT_RSP = 1;
+  localparam int OUT_DAT = 2;
+
+  typedef struct {
+    longint      t;
+    int          chan;
+    int          op;
+    int          status;
+    int          cause;
+    int          epoch;
+    int          tag;
+    logic [47:0] addr;
+  } out_msg_t;
+
+  int       out_core = -1;
+  out_msg_t out_log       [$];
+
+  always @(posedge clk) begin
+    if ((out_core >= 0) && rst_n) begin
+      out_msg_t    m;
+      logic [63:0] targets;
+      m.t     = cycle;
+      targets = m_snp_flit[`BHN_SNP_TGT];
+      if (m_snp_valid && targets[out_core]) begin
+        m.chan   = OUT_SNP;
+        m.op     = int'(m_snp_flit[`BHN_SNP_OP]);
+        m.status = 0;
+        m.cause  = int'(m_snp_flit[`BHN_SNP_CAUSE]);
+        m.epoch  = int'(m_snp_flit[`BHN_SNP_EPOCH]);
+        m.tag    = int'(m_snp_flit[`BHN_SNP_TAG]);
+        m.addr   = m_snp_flit[`BHN_SNP_ADDR];
+        out_log.push_back(m);
+      end
+      if (m_rsp_valid && (m_rsp_flit[`BHN_RSP_NODE] == 6'(out_core))) begin
+        m.chan   = OUT_RSP;
+        m.op     = int'(m_rsp_flit[`BHN_RSP_OP]);
+        m.status = int'(m_rsp_flit[`BHN_RSP_STATUS]);
+        m.cause  = 0;
+        m.epoch  = 0;
+        m.tag    = int'(m_rsp_flit[`BHN_RSP_TAG]);
+        m.addr   = m_rsp_flit[`BHN_RSP_ADDR];
+        out_log.push_back(m);
+      end
+      if (m_dat_valid && (m_dat_flit[`BHN_DAT_NODE] == 6'(out_core))) begin
+        m.chan   = OUT_DAT;
+        m.op     = int'(m_dat_flit[`BHN_DAT_OP]);
+        m.status = int'(m_dat_flit[`BHN_DAT_STATUS]);
+        m.cause  = 0;
+        m.epoch  = 0;
+        m.tag    = int'(m_dat_flit[`BHN_DAT_TAG]);
+        m.addr   = '0;
+        out_log.push_back(m);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Probe of the top-level checker
   // ==========================================================================
   // Worst Abort latency the bound checker of the top level has seen
