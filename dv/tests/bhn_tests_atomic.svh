@@ -643,6 +643,269 @@ task automatic t_atomic_wb_parked();
 endtask
 
 // ============================================================================
+// Own conflict abort
+// ============================================================================
+// The far atomic of core 0 reaches the slice near the conflict abort of its
+// own transaction, which core 1 causes on line x of the transaction. Each
+// shape runs at every offset in [-OWN_REACH, OWN_REACH], the cycles by which
+// the message that lets the atomic look up trails the one that lets the
+// conflicting request look up, so the sweep runs from a lookup well before
+// the abort to one well after it.
+localparam int OWN_READER = 0;  // store of core 1 to x of the read set
+localparam int OWN_WRITER = 1;  // atomic of core 1 to x of the write set
+localparam int OWN_PARKED = 2;  // atomic of core 1 waits for core 0's CompAck of x
+localparam int OWN_WAITING = 3;  // atomic of core 0 waits for core 2's CompAck of y
+localparam int OWN_DMA = 4;  // DMA write to x of the read set
+localparam int OWN_SHAPES = 5;
+localparam int OWN_REACH = 12;
+localparam int OWN_SETTLE = 30;
+
+// The DMA write is queued at the AXI slave, and takes its place this many
+// cycles later than a REQ of a core queued in the same cycle
+localparam int OWN_DMA_LEAD = 0;
+
+function automatic int own_max0(int v);
+  return (v > 0) ? v : 0;
+endfunction
+
+task automatic own_wait(int core, string what, bit acks);
+  longint from;
+  from = cycle;
+  while (acks ? (env.cores[core].ack_q.size() == 0) : !env.cores[core].settled()) begin
+    @(posedge clk);
+    if (cycle - from > 20000) begin
+      env.sb.error($sformatf("core %0d: %s never happened", core, what));
+      break;
+    end
+  end
+endtask
+
+// Answer of the atomic and Aborts of core 0, as they left the slice
+typedef struct {
+  int     aborts;
+  int     cause;
+  longint t_abort;
+  longint t_fail;
+  longint t_dbid;
+  longint t_data;
+} own_seen_t;
+
+function automatic own_seen_t own_read_log(line_t y, int word);
+  own_seen_t s;
+  int        tag;
+  s.aborts  = 0;
+  s.cause   = 0;
+  s.t_abort = -1;
+  s.t_fail  = -1;
+  s.t_dbid  = -1;
+  s.t_data  = -1;
+  tag       = -1;
+  foreach (out_log[i]) begin
+    out_msg_t m;
+    m = out_log[i];
+    if ((m.chan == OUT_SNP) && (m.op == int'(`BHN_SNP_ABORT))) begin
+      s.aborts++;
+      if (s.t_abort < 0) begin
+        s.t_abort = m.t;
+        s.cause   = m.cause;
+      end
+    end
+    if ((m.chan == OUT_RSP) && (m.addr == {y, 3'(word), 3'b0})) begin
+      tag = m.tag;
+      if ((m.op == int'(`BHN_RSP_COMP)) && (m.status == int'(`BHN_ST_FAIL))) s.t_fail = m.t;
+      if (m.op == int'(`BHN_RSP_COMP_DBID)) s.t_dbid = m.t;
+    end
+    if ((m.chan == OUT_DAT) && (m.tag == tag) && (s.t_data < 0)) s.t_data = m.t;
+  end
+  return s;
+endfunction
+
+// One meeting. Returns 1 when the atomic was served, 0 when it failed.
+task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output bit served);
+  int                word;
+  logic       [63:0] operand;
+  logic       [63:0] old_word;
+  own_seen_t         s;
+  bit                failed;
+  string             what;
+  bhn_dma_txn        dma;
+  int                lead;
+  word    = (offset + OWN_REACH) % 8;
+  operand = {env.rng.next(), env.rng.next()};
+  what    = $sformatf("shape %0d offset %0d", shape, offset);
+  served  = 1'b0;
+
+  // transaction of core 0 holds x
+  env.cores[0].ack_hold = (shape == OWN_PARKED);
+  tx_begin_auto(0);
+  if ((shape == OWN_READER) || (shape == OWN_WAITING) || (shape == OWN_DMA)) tx_load(0, x);
+  else tx_store(0, x);
+  if (shape == OWN_PARKED) begin
+    longint from;
+    from = cycle;
+    while (!env.cores[0].busy.exists(x) && (cycle - from < 20000)) @(posedge clk);
+    atomic(1, AOP_SWAP, x, word ^ 1);
+    own_wait(0, "the grant of x", 1'b1);
+  end else begin
+    atomic_wait_registered(0, x, shape == OWN_WRITER);
+    own_wait(0, "the CompAck of x", 1'b0);
+    wait_cycles(OWN_SETTLE);
+  end
+
+  // a read of y by core 2 holds the line
+  if (shape == OWN_WAITING) begin
+    env.cores[2].ack_hold = 1'b1;
+    op(2, OP_LOAD, y);
+    own_wait(2, "the grant of y", 1'b1);
+  end
+  old_word = gold_word(y, word);
+  out_log.delete();
+  out_core = 0;
+
+  // the meeting
+  case (shape)
+    OWN_READER, OWN_WRITER: begin
+      cfg.req_extra[0] = own_max0(offset);
+      cfg.req_extra[1] = own_max0(-offset);
+      if (shape == OWN_READER) op(1, OP_STORE, x);
+      else atomic(1, AOP_SWAP, x, word ^ 1);
+      atomic_value(0, AOP_ADD, y, word, operand);
+    end
+    OWN_PARKED: begin
+      cfg.req_extra[0] = own_max0(offset);
+      cfg.rsp_extra[0] = own_max0(-offset);
+      atomic_value(0, AOP_ADD, y, word, operand);
+      env.cores[0].ack_hold = 1'b0;
+    end
+    OWN_DMA: begin
+      lead = offset + OWN_DMA_LEAD;
+      if (lead < 0) begin
+        atomic_value(0, AOP_ADD, y, word, operand);
+        wait_cycles(-lead);
+        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
+      end else begin
+        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
+        wait_cycles(lead);
+        atomic_value(0, AOP_ADD, y, word, operand);
+      end
+    end
+    default: begin
+      atomic_value(0, AOP_ADD, y, word, operand);
+      wait_cycles(OWN_SETTLE);
+      cfg.rsp_extra[2] = own_max0(offset);
+      cfg.req_extra[1] = own_max0(-offset);
+      op(1, OP_STORE, x);
+      env.cores[2].ack_hold = 1'b0;
+    end
+  endcase
+  tx_commit(0);
+  wait_idle();
+  out_core = -1;
+  cfg.req_extra.delete();
+  cfg.rsp_extra.delete();
+
+  // answer and abort at the ports
+  s      = own_read_log(y, word);
+  failed = (s.t_fail >= 0);
+  served = (s.t_data >= 0);
+  if (failed == served)
+    env.sb.error($sformatf("%s: atomic failed %0d and served %0d", what, failed, served));
+  if (failed && (s.t_dbid >= 0)) env.sb.error($sformatf("%s: CompDBID and Comp FAIL", what));
+  if (served && (s.t_dbid < 0)) env.sb.error($sformatf("%s: CompData with no CompDBID", what));
+  if (s.aborts != 1)
+    env.sb.error($sformatf("%s: %0d Aborts sent to core 0, expected one", what, s.aborts));
+  env.sb.note($sformatf(
+              "%s: %s, Abort cause %0d at %0d, Comp FAIL at %0d, CompDBID at %0d, CompData at %0d",
+              what,
+              served ? "served" : "failed",
+              s.cause,
+              s.t_abort,
+              s.t_fail,
+              s.t_dbid,
+              s.t_data
+              ));
+
+  // The first of the two lookups decides (Interface Specification section
+  // 10). An atomic that finds the transaction ACTIVE is answered Comp FAIL
+  // without effect and aborts it with cause ATOMIC. After the conflict abort
+  // the atomic is performed as without a transaction. Either way the core
+  // gets one Abort, and the Abort and the answer may come in either order.
+  if (failed) begin
+    if (s.cause != int'(`BHN_CAUSE_ATOMIC))
+      env.sb.error(
+          $sformatf(
+          "%s: atomic answered Comp FAIL, transaction aborted with cause %0d", what, s.cause));
+    if (gold_word(y, word) !== old_word)
+      env.sb.error($sformatf("%s: a failed atomic changed y", what));
+  end
+  if (served) begin
+    if (s.cause != ((shape == OWN_DMA) ? int'(`BHN_CAUSE_DMA) : int'(`BHN_CAUSE_CONFLICT)))
+      env.sb.error($sformatf("%s: atomic served, transaction aborted with cause %0d", what, s.cause
+                   ));
+    if (gold_word(y, word) !== old_word + operand)
+      env.sb.error(
+          $sformatf(
+          "%s: y holds %h after the add, expected %h", what, gold_word(y, word), old_word + operand
+          ));
+  end
+
+  // y read back, then every line home and memory checked
+  op(3 % NUM_CORES, OP_LOAD, y);
+  wait_idle();
+  atomic_flush_round();
+  if (env.mem.read(y) !== env.sb.gold(y)) env.sb.error($sformatf("%s: memory of y differs", what));
+  if (env.mem.read(x) !== env.sb.gold(x)) env.sb.error($sformatf("%s: memory of x differs", what));
+endtask
+
+task automatic t_atomic_own_abort();
+  line_t x;
+  line_t y;
+  atomic_start();
+  tx_set_policy(1'b0);
+  x = ln(1740, 5);
+  y = ln(1741, 5);
+  for (int shape = 0; shape < OWN_SHAPES; shape++) begin
+    int served;
+    int failed;
+    int first_served;
+    int last_failed;
+    bit got;
+    served       = 0;
+    failed       = 0;
+    first_served = OWN_REACH + 1;
+    last_failed  = -OWN_REACH - 1;
+    for (int offset = -OWN_REACH; offset <= OWN_REACH; offset++) begin
+      own_abort_round(shape, offset, x, y, got);
+      if (got) begin
+        served++;
+        if (offset < first_served) first_served = offset;
+      end else begin
+        failed++;
+        last_failed = offset;
+      end
+    end
+    env.sb.note($sformatf(
+                "shape %0d: atomic failed at %0d offsets, served at %0d, last failed %0d, first served %0d",
+                shape,
+                failed,
+                served,
+                last_failed,
+                first_served
+                ));
+    if ((served == 0) || (failed == 0))
+      env.sb.error($sformatf(
+                   "shape %0d: the atomic was %s at every offset, so the sweep never crossed the abort",
+                   shape,
+                   (served == 0) ? "failed" : "served"
+                   ));
+  end
+  dma_drain();
+  atomic_checks(env.sb.atomics_fail);
+  tx_finish();
+  env.dma.final_checks();
+endtask
+
+// ============================================================================
 // Random
 // ============================================================================
 // Loads, stores, flushes, transactions and atomics on a small pool. An atomic
@@ -705,6 +968,7 @@ task automatic run_test_atomic(string name);
     "atomic_misaligned":       t_atomic_misaligned();
     "atomic_mem_err":          t_atomic_mem_err();
     "atomic_wb_parked":        t_atomic_wb_parked();
+    "atomic_own_abort":        t_atomic_own_abort();
     "atomic_random":           t_atomic_random();
     default:                   run_test_lineop(name);
   endcase
