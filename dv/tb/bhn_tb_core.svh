@@ -1453,13 +1453,20 @@ class bhn_core;
   endfunction
 
   // The transaction of an atomic answered Comp FAIL was aborted with cause
-  // ATOMIC, and one that was served had been aborted before it. An Abort with
-  // cause ATOMIC comes only with Comp FAIL to an atomic of its transaction.
+  // ATOMIC, or by the core's own Abort where the slice sent none, and one that
+  // was served had been aborted before it. An Abort with cause ATOMIC comes
+  // only with Comp FAIL to an atomic of its transaction, and the first such
+  // lookup ends the transaction, so a later atomic of it is served.
   function void atomic_checks();
     foreach (atomic_failed[i]) begin
       bhn_tx_rec t;
       t = atomic_failed[i];
-      if (!t.slice_abort || (t.slice_cause != `BHN_CAUSE_ATOMIC))
+      for (int k = 0; k < i; k++)
+      if (atomic_failed[k] == t)
+        sb.error($sformatf(
+                 "core %0d ts %h: a second atomic of the transaction answered Comp FAIL", id, t.ts
+                 ));
+      if (t.slice_abort ? (t.slice_cause != `BHN_CAUSE_ATOMIC) : !t.core_abort)
         sb.error($sformatf(
                  "core %0d ts %h: atomic answered Comp FAIL, transaction Abort %0d cause %0d",
                  id,

@@ -645,24 +645,23 @@ endtask
 // ============================================================================
 // Own conflict abort
 // ============================================================================
-// The far atomic of core 0 reaches the slice near the conflict abort of its
-// own transaction, which core 1 causes on line x of the transaction. Each
-// shape runs at every offset in [-OWN_REACH, OWN_REACH], the cycles by which
-// the message that lets the atomic look up trails the one that lets the
-// conflicting request look up, so the sweep runs from a lookup well before
-// the abort to one well after it.
+// The far atomic of core 0 reaches the slice near the abort of its own
+// transaction. In the first five shapes core 1 or the DMA port takes line x
+// of the transaction from core 0, in the sixth a second atomic of core 0 ends
+// the transaction, and in the last the core's own Abort does. Each shape runs
+// at every offset in [-OWN_REACH, OWN_REACH], the cycles by which the message
+// that lets the atomic look up trails the one that ends the transaction, so
+// the sweep runs from a lookup well before the abort to one well after it.
 localparam int OWN_READER = 0;  // store of core 1 to x of the read set
 localparam int OWN_WRITER = 1;  // atomic of core 1 to x of the write set
 localparam int OWN_PARKED = 2;  // atomic of core 1 waits for core 0's CompAck of x
 localparam int OWN_WAITING = 3;  // atomic of core 0 waits for core 2's CompAck of y
 localparam int OWN_DMA = 4;  // DMA write to x of the read set
-localparam int OWN_SHAPES = 5;
+localparam int OWN_TWO = 5;  // atomic of core 0 to z ends the transaction instead
+localparam int OWN_SELF = 6;  // Abort of core 0 itself ends the transaction instead
+localparam int OWN_SHAPES = 7;
 localparam int OWN_REACH = 12;
 localparam int OWN_SETTLE = 30;
-
-// The DMA write is queued at the AXI slave, and takes its place this many
-// cycles later than a REQ of a core queued in the same cycle
-localparam int OWN_DMA_LEAD = 0;
 
 function automatic int own_max0(int v);
   return (v > 0) ? v : 0;
@@ -720,26 +719,50 @@ function automatic own_seen_t own_read_log(line_t y, int word);
   return s;
 endfunction
 
-// One meeting. Returns 1 when the atomic was served, 0 when it failed.
-task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output bit served);
+// Expected answer of an atomic at the ports, and its effect on its word
+function automatic void own_check_answer(string what, own_seen_t s, line_t l, int word,
+                                         logic [63:0] old_word, logic [63:0] operand,
+                                         output bit served);
+  bit failed;
+  failed = (s.t_fail >= 0);
+  served = (s.t_data >= 0);
+  if (failed == served)
+    env.sb.error($sformatf("%s: atomic failed %0d and served %0d", what, failed, served));
+  if (failed && (s.t_dbid >= 0)) env.sb.error($sformatf("%s: CompDBID and Comp FAIL", what));
+  if (served && (s.t_dbid < 0)) env.sb.error($sformatf("%s: CompData with no CompDBID", what));
+  if (failed && (gold_word(l, word) !== old_word))
+    env.sb.error($sformatf("%s: a failed atomic changed its word", what));
+  if (served && (gold_word(l, word) !== old_word + operand))
+    env.sb.error(
+        $sformatf(
+        "%s: word holds %h after the add, expected %h", what, gold_word(l, word), old_word + operand
+        ));
+endfunction
+
+// One meeting. Returns 1 when the atomic to y was served, 0 when it failed.
+task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t z,
+                               output bit served);
   int                word;
   logic       [63:0] operand;
+  logic       [63:0] operand_z;
   logic       [63:0] old_word;
+  logic       [63:0] old_z;
   own_seen_t         s;
-  bit                failed;
+  own_seen_t         sz;
+  bit                served_z;
   string             what;
   bhn_dma_txn        dma;
-  int                lead;
-  word    = (offset + OWN_REACH) % 8;
-  operand = {env.rng.next(), env.rng.next()};
-  what    = $sformatf("shape %0d offset %0d", shape, offset);
-  served  = 1'b0;
+  word                  = (offset + OWN_REACH) % 8;
+  operand               = {env.rng.next(), env.rng.next()};
+  operand_z             = {env.rng.next(), env.rng.next()};
+  what                  = $sformatf("shape %0d offset %0d", shape, offset);
+  served                = 1'b0;
 
   // transaction of core 0 holds x
   env.cores[0].ack_hold = (shape == OWN_PARKED);
   tx_begin_auto(0);
-  if ((shape == OWN_READER) || (shape == OWN_WAITING) || (shape == OWN_DMA)) tx_load(0, x);
-  else tx_store(0, x);
+  if ((shape == OWN_WRITER) || (shape == OWN_PARKED)) tx_store(0, x);
+  else tx_load(0, x);
   if (shape == OWN_PARKED) begin
     longint from;
     from = cycle;
@@ -759,6 +782,7 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output
     own_wait(2, "the grant of y", 1'b1);
   end
   old_word = gold_word(y, word);
+  old_z    = gold_word(z, word);
   out_log.delete();
   out_core = 0;
 
@@ -777,25 +801,38 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output
       atomic_value(0, AOP_ADD, y, word, operand);
       env.cores[0].ack_hold = 1'b0;
     end
-    OWN_DMA: begin
-      lead = offset + OWN_DMA_LEAD;
-      if (lead < 0) begin
-        atomic_value(0, AOP_ADD, y, word, operand);
-        wait_cycles(-lead);
-        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
-      end else begin
-        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
-        wait_cycles(lead);
-        atomic_value(0, AOP_ADD, y, word, operand);
-      end
-    end
-    default: begin
+    OWN_WAITING: begin
       atomic_value(0, AOP_ADD, y, word, operand);
       wait_cycles(OWN_SETTLE);
       cfg.rsp_extra[2] = own_max0(offset);
       cfg.req_extra[1] = own_max0(-offset);
       op(1, OP_STORE, x);
       env.cores[2].ack_hold = 1'b0;
+    end
+    OWN_DMA: begin
+      if (offset < 0) begin
+        atomic_value(0, AOP_ADD, y, word, operand);
+        wait_cycles(-offset);
+        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
+      end else begin
+        dma = env.dma.write(1, dma_at(x), 1, 5, DMA_INCR, 1'b0, STRB_ALL);
+        wait_cycles(offset);
+        atomic_value(0, AOP_ADD, y, word, operand);
+      end
+    end
+    OWN_TWO: begin
+      if (offset <= 0) atomic_value(0, AOP_ADD, y, word, operand);
+      else atomic_value(0, AOP_ADD, z, word, operand_z);
+      wait_cycles((offset < 0) ? -offset : offset);
+      if (offset <= 0) atomic_value(0, AOP_ADD, z, word, operand_z);
+      else atomic_value(0, AOP_ADD, y, word, operand);
+    end
+    default: begin
+      // the core's own Abort leaves 1 to 2 * OWN_REACH + 1 cycles after the
+      // atomic, because one sent in the same cycle goes first
+      atomic_value(0, AOP_ADD, y, word, operand);
+      @(posedge clk);
+      env.cores[0].tx.remote_abort_t = cycle + longint'(offset + OWN_REACH + 1);
     end
   endcase
   tx_commit(0);
@@ -804,20 +841,14 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output
   cfg.req_extra.delete();
   cfg.rsp_extra.delete();
 
-  // answer and abort at the ports
-  s      = own_read_log(y, word);
-  failed = (s.t_fail >= 0);
-  served = (s.t_data >= 0);
-  if (failed == served)
-    env.sb.error($sformatf("%s: atomic failed %0d and served %0d", what, failed, served));
-  if (failed && (s.t_dbid >= 0)) env.sb.error($sformatf("%s: CompDBID and Comp FAIL", what));
-  if (served && (s.t_dbid < 0)) env.sb.error($sformatf("%s: CompData with no CompDBID", what));
-  if (s.aborts != 1)
-    env.sb.error($sformatf("%s: %0d Aborts sent to core 0, expected one", what, s.aborts));
+  // answers and Aborts at the ports
+  s = own_read_log(y, word);
+  own_check_answer(what, s, y, word, old_word, operand, served);
   env.sb.note($sformatf(
-              "%s: %s, Abort cause %0d at %0d, Comp FAIL at %0d, CompDBID at %0d, CompData at %0d",
+              "%s: %s, %0d Aborts, cause %0d at %0d, Comp FAIL at %0d, CompDBID at %0d, CompData at %0d",
               what,
               served ? "served" : "failed",
+              s.aborts,
               s.cause,
               s.t_abort,
               s.t_fail,
@@ -827,43 +858,69 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, output
 
   // The first of the two lookups decides (Interface Specification section
   // 10). An atomic that finds the transaction ACTIVE is answered Comp FAIL
-  // without effect and aborts it with cause ATOMIC. After the conflict abort
-  // the atomic is performed as without a transaction. Either way the core
-  // gets one Abort, and the Abort and the answer may come in either order.
-  if (failed) begin
-    if (s.cause != int'(`BHN_CAUSE_ATOMIC))
-      env.sb.error(
-          $sformatf(
-          "%s: atomic answered Comp FAIL, transaction aborted with cause %0d", what, s.cause));
-    if (gold_word(y, word) !== old_word)
-      env.sb.error($sformatf("%s: a failed atomic changed y", what));
-  end
-  if (served) begin
-    if (s.cause != ((shape == OWN_DMA) ? int'(`BHN_CAUSE_DMA) : int'(`BHN_CAUSE_CONFLICT)))
-      env.sb.error($sformatf("%s: atomic served, transaction aborted with cause %0d", what, s.cause
-                   ));
-    if (gold_word(y, word) !== old_word + operand)
-      env.sb.error(
-          $sformatf(
-          "%s: y holds %h after the add, expected %h", what, gold_word(y, word), old_word + operand
-          ));
-  end
+  // without effect and aborts it with cause ATOMIC, and one that looks up
+  // after the abort is performed as without a transaction. The core gets one
+  // Abort, unless its own Abort ended the transaction first, and the Abort
+  // and the answer may come in either order.
+  case (shape)
+    OWN_TWO: begin
+      sz = own_read_log(z, word);
+      own_check_answer({what, ", second line"}, sz, z, word, old_z, operand_z, served_z);
+      if (served == served_z)
+        env.sb.error($sformatf(
+                     "%s: %0d of two atomics served, expected one", what, served + served_z));
+      if ((s.aborts != 1) || (s.cause != int'(`BHN_CAUSE_ATOMIC)))
+        env.sb.error($sformatf(
+                     "%s: %0d Aborts, the first with cause %0d, expected one with cause ATOMIC",
+                     what,
+                     s.aborts,
+                     s.cause
+                     ));
+    end
+    OWN_SELF: begin
+      if (served && (s.aborts != 0))
+        env.sb.error($sformatf(
+                     "%s: atomic served after the core Abort, and the slice sent an Abort too", what
+                     ));
+      if (!served && ((s.aborts > 1) || ((s.aborts == 1) && (s.cause != int'(`BHN_CAUSE_ATOMIC)))))
+        env.sb.error($sformatf(
+                     "%s: atomic answered Comp FAIL, %0d Aborts, the first with cause %0d",
+                     what,
+                     s.aborts,
+                     s.cause
+                     ));
+    end
+    default: begin
+      if (s.aborts != 1)
+        env.sb.error($sformatf("%s: %0d Aborts sent to core 0, expected one", what, s.aborts));
+      if (!served && (s.cause != int'(`BHN_CAUSE_ATOMIC)))
+        env.sb.error(
+            $sformatf(
+            "%s: atomic answered Comp FAIL, transaction aborted with cause %0d", what, s.cause));
+      if (served && (s.cause != ((shape == OWN_DMA) ? int'(`BHN_CAUSE_DMA) : int'(`BHN_CAUSE_CONFLICT))))
+        env.sb.error($sformatf(
+                     "%s: atomic served, transaction aborted with cause %0d", what, s.cause));
+    end
+  endcase
 
   // y read back, then every line home and memory checked
   op(3 % NUM_CORES, OP_LOAD, y);
   wait_idle();
   atomic_flush_round();
   if (env.mem.read(y) !== env.sb.gold(y)) env.sb.error($sformatf("%s: memory of y differs", what));
+  if (env.mem.read(z) !== env.sb.gold(z)) env.sb.error($sformatf("%s: memory of z differs", what));
   if (env.mem.read(x) !== env.sb.gold(x)) env.sb.error($sformatf("%s: memory of x differs", what));
 endtask
 
 task automatic t_atomic_own_abort();
   line_t x;
   line_t y;
+  line_t z;
   atomic_start();
   tx_set_policy(1'b0);
   x = ln(1740, 5);
   y = ln(1741, 5);
+  z = ln(1742, 5);
   for (int shape = 0; shape < OWN_SHAPES; shape++) begin
     int served;
     int failed;
@@ -875,7 +932,7 @@ task automatic t_atomic_own_abort();
     first_served = OWN_REACH + 1;
     last_failed  = -OWN_REACH - 1;
     for (int offset = -OWN_REACH; offset <= OWN_REACH; offset++) begin
-      own_abort_round(shape, offset, x, y, got);
+      own_abort_round(shape, offset, x, y, z, got);
       if (got) begin
         served++;
         if (offset < first_served) first_served = offset;
