@@ -752,6 +752,7 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
   bit                served_z;
   string             what;
   bhn_dma_txn        dma;
+  bit                hold;
   word                  = (offset + OWN_REACH) % 8;
   operand               = {env.rng.next(), env.rng.next()};
   operand_z             = {env.rng.next(), env.rng.next()};
@@ -784,7 +785,13 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
   old_word = gold_word(y, word);
   old_z    = gold_word(z, word);
   out_log.delete();
-  out_core = 0;
+  out_core              = 0;
+
+  // At odd offsets core 0 holds its snoops until its atomic is answered, so
+  // it takes the answer before the Abort. Not with a second atomic, which may
+  // need a back-invalidation of x that core 0 would hold too.
+  hold                  = (offset % 2 != 0) && (shape < OWN_TWO);
+  env.cores[0].snp_hold = hold;
 
   // the meeting
   case (shape)
@@ -835,6 +842,14 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
       env.cores[0].tx.remote_abort_t = cycle + longint'(offset + OWN_REACH + 1);
     end
   endcase
+  if (hold) begin
+    longint from;
+    from = cycle;
+    wait_cycles(2);
+    while (env.cores[0].atomic_pending() && (cycle - from < 20000)) @(posedge clk);
+    if (env.cores[0].atomic_pending()) env.sb.error($sformatf("%s: atomic never answered", what));
+    env.cores[0].snp_hold = 1'b0;
+  end
   tx_commit(0);
   wait_idle();
   out_core = -1;
