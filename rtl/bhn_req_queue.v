@@ -38,6 +38,8 @@ module bhn_req_queue #(
   wire             bypass;
   wire             array_write;
   wire             array_take;
+  wire [CNT_W-1:0] count_up;
+  wire [CNT_W-1:0] count_down;
   wire [PTR_W-1:0] read_next;
   wire [PTR_W-1:0] write_next;
   wire [WIDTH-1:0] array_rdata;
@@ -62,6 +64,12 @@ module bhn_req_queue #(
       ((write_reg == LAST) ? {PTR_W{1'b0}} : write_reg + 1'b1);
   assign array_head = (last_write_reg && (last_addr_reg == read_reg)) ? last_data_reg : array_rdata;
 
+  // The push is decided late in the cycle, behind the dispatch decode and the
+  // admission, so the count's stepped values are formed from the register
+  // alone and the push and the take only select one.
+  assign count_up   = array_count_reg + CNT_ONE;
+  assign count_down = array_count_reg - CNT_ONE;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       head_valid_reg  <= 1'b0;
@@ -78,8 +86,8 @@ module bhn_req_queue #(
       case ({
         array_write, array_take
       })
-        2'b10:   array_count_reg <= array_count_reg + CNT_ONE;
-        2'b01:   array_count_reg <= array_count_reg - CNT_ONE;
+        2'b10:   array_count_reg <= count_up;
+        2'b01:   array_count_reg <= count_down;
         default: array_count_reg <= array_count_reg;
       endcase
       last_write_reg <= array_write;
