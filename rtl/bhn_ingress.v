@@ -28,6 +28,7 @@ module bhn_ingress #(
     input  wire                   trk_req_ready,
     output wire [  `BHN_RC_W-1:0] trk_req_class,
     output wire [     CORE_W-1:0] trk_req_src,
+    output wire [  NUM_CORES-1:0] trk_req_src_hot,
     output wire [ `BHN_TAG_W-1:0] trk_req_tag,
     output wire [`BHN_ADDR_W-1:0] trk_req_addr,
     output wire                   trk_req_granted,
@@ -262,6 +263,17 @@ module bhn_ingress #(
   reg  [`BHN_STATUS_W-1:0] disp_status_reg;
   reg  [`BHN_REQ_OP_W-1:0] disp_op_reg;
   reg  [              2:0] disp_atomic_op_reg;
+  // The source again, one bit per core, decoded before the register so the
+  // tracker's reservation lookup needs no decode or selection by number
+  reg  [    NUM_CORES-1:0] disp_src_hot_reg;
+  reg  [    NUM_CORES-1:0] head_src_hot;
+  integer                  hot_core;
+
+  always @(*) begin
+    for (hot_core = 0; hot_core < NUM_CORES; hot_core = hot_core + 1) begin
+      head_src_hot[hot_core] = (head_src[CORE_W-1:0] == hot_core[CORE_W-1:0]);
+    end
+  end
 
   wire                     err_queue_ready;
   wire                     rsp_err_log;
@@ -293,6 +305,7 @@ module bhn_ingress #(
     if (req_head_pop) begin
       disp_class_reg     <= head_class;
       disp_src_reg       <= head_src;
+      disp_src_hot_reg   <= head_src_hot;
       disp_tag_reg       <= req_head_flit[`BHN_REQ_TAG];
       disp_addr_reg      <= head_addr;
       disp_granted_reg   <= req_head_flit[`BHN_REQ_GRANTED];
@@ -306,6 +319,7 @@ module bhn_ingress #(
   assign trk_req_valid     = disp_dest_reg[DEST_TRK];
   assign trk_req_class     = disp_class_reg;
   assign trk_req_src       = disp_src_reg[CORE_W-1:0];
+  assign trk_req_src_hot   = disp_src_hot_reg;
   assign trk_req_tag       = disp_tag_reg;
   assign trk_req_addr      = disp_addr_reg;
   assign trk_req_granted   = disp_granted_reg;

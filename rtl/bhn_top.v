@@ -182,6 +182,7 @@ module bhn_top #(
   wire                               trk_req_ready;
   wire [              `BHN_RC_W-1:0] trk_req_class;
   wire [                 CORE_W-1:0] trk_req_src;
+  wire [              NUM_CORES-1:0] trk_req_src_hot;
   wire [             `BHN_TAG_W-1:0] trk_req_tag;
   wire [            `BHN_ADDR_W-1:0] trk_req_addr;
   wire                               trk_req_granted;
@@ -545,6 +546,7 @@ module bhn_top #(
       .trk_req_ready    (trk_req_ready),
       .trk_req_class    (trk_req_class),
       .trk_req_src      (trk_req_src),
+      .trk_req_src_hot  (trk_req_src_hot),
       .trk_req_tag      (trk_req_tag),
       .trk_req_addr     (trk_req_addr),
       .trk_req_granted  (trk_req_granted),
@@ -639,6 +641,7 @@ module bhn_top #(
       .trk_req_ready    (trk_req_ready),
       .trk_req_class    (trk_req_class),
       .trk_req_src      (trk_req_src),
+      .trk_req_src_hot  (trk_req_src_hot),
       .trk_req_tag      (trk_req_tag),
       .trk_req_addr     (trk_req_addr),
       .trk_req_granted  (trk_req_granted),

@@ -18,6 +18,7 @@ module bhn_tracker_alloc #(
     output wire                                                     trk_req_ready,
     input  wire [                                    `BHN_RC_W-1:0] trk_req_class,
     input  wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
+    input  wire [                                    NUM_CORES-1:0] trk_req_src_hot,
     input  wire [                                   `BHN_TAG_W-1:0] trk_req_tag,
     input  wire [                                  `BHN_ADDR_W-1:0] trk_req_addr,
     input  wire                                                     trk_req_granted,
@@ -198,7 +199,9 @@ module bhn_tracker_alloc #(
       (trk_req_class == `BHN_RC_TX_REG_READ) || (trk_req_class == `BHN_RC_TX_REG_WRITE) ||
       (trk_req_class == `BHN_RC_ATOMIC);
   assign unreserved_free = unreserved_free_reg;
-  assign holds_grant = res_held_reg[trk_req_src];
+  // The source's reservation is read through its one-hot copy, so the
+  // admission waits for no decode or selection by the core number.
+  assign holds_grant = |(res_held_reg & trk_req_src_hot);
   assign accept = trk_req_valid && trk_req_ready;
   assign trk_req_ready = !rq_full && !req_err_busy && !dma_go && !grant_hold_reg;
 
@@ -427,8 +430,7 @@ module bhn_tracker_alloc #(
       // Each core reads its own flags, so neither the source's reservation
       // nor the credit return's needs a selection over every core.
       res_up[c]        = gq_take && (gq_queue_place == c[CORE_W-1:0]);
-      res_use[c]       = accept && trk_req_granted && (trk_req_src == c[CORE_W-1:0]) &&
-          res_held_reg[c];
+      res_use[c]       = accept && trk_req_granted && trk_req_src_hot[c] && res_held_reg[c];
       res_return[c]    = crt_take && (crt_src == c[CORE_W-1:0]) &&
           (res_use[c] ? res_many_reg[c] : res_held_reg[c]);
       res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);

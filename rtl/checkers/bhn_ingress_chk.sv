@@ -4,7 +4,8 @@
 `include "bhn_defs.vh"
 
 module bhn_ingress_chk #(
-    parameter CORE_W = 6
+    parameter NUM_CORES = 64,
+    parameter CORE_W    = 6
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -27,6 +28,7 @@ module bhn_ingress_chk #(
     input logic                   trk_req_ready,
     input logic [  `BHN_RC_W-1:0] trk_req_class,
     input logic [     CORE_W-1:0] trk_req_src,
+    input logic [  NUM_CORES-1:0] trk_req_src_hot,
     input logic [ `BHN_TAG_W-1:0] trk_req_tag,
     input logic [`BHN_ADDR_W-1:0] trk_req_addr,
     input logic                   trk_req_granted,
@@ -126,6 +128,11 @@ module bhn_ingress_chk #(
       {trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted, trk_req_atomic_op}
   ));
 
+  a_trk_req_src_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> trk_req_src_hot == (NUM_CORES'(1) << trk_req_src))
+  else $error("one-hot source of the tracker request differs from its number");
+
   a_evq_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       evq_in_valid && !evq_in_ready |=> evq_in_valid && $stable(
@@ -179,7 +186,8 @@ module bhn_ingress_chk #(
 endmodule
 
 bind bhn_ingress bhn_ingress_chk #(
-    .CORE_W(CORE_W)
+    .NUM_CORES(NUM_CORES),
+    .CORE_W   (CORE_W)
 ) u_bhn_ingress_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -202,6 +210,7 @@ bind bhn_ingress bhn_ingress_chk #(
     .trk_req_ready    (trk_req_ready),
     .trk_req_class    (trk_req_class),
     .trk_req_src      (trk_req_src),
+    .trk_req_src_hot  (trk_req_src_hot),
     .trk_req_tag      (trk_req_tag),
     .trk_req_addr     (trk_req_addr),
     .trk_req_granted  (trk_req_granted),

@@ -63,6 +63,7 @@ module tb_front;
   logic                    trk_req_ready;
   logic [   `BHN_RC_W-1:0] trk_req_class;
   logic [      CORE_W-1:0] trk_req_src;
+  logic [   NUM_CORES-1:0] trk_req_src_hot;
   logic [  `BHN_TAG_W-1:0] trk_req_tag;
   logic [ `BHN_ADDR_W-1:0] trk_req_addr;
   logic                    trk_req_granted;
@@ -230,6 +231,7 @@ module tb_front;
       .trk_req_ready    (trk_req_ready),
       .trk_req_class    (trk_req_class),
       .trk_req_src      (trk_req_src),
+      .trk_req_src_hot  (trk_req_src_hot),
       .trk_req_tag      (trk_req_tag),
       .trk_req_addr     (trk_req_addr),
       .trk_req_granted  (trk_req_granted),
@@ -591,7 +593,8 @@ module tb_front;
           automatic req_expect_t e = exp_trk.pop_front();
           if (trk_req_class != e.rc || trk_req_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
               trk_req_tag != e.flit[`BHN_REQ_TAG] || trk_req_addr != e.flit[`BHN_REQ_ADDR] ||
-              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != e.aop)
+              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != e.aop ||
+              trk_req_src_hot != (NUM_CORES'(1) << trk_req_src))
             fail($sformatf("tracker request mismatch, flit %h", e.flit));
           if (e.rc == `BHN_RC_ATOMIC) atomic_checked++;
           req_checked++;

@@ -153,6 +153,7 @@ module tb_tracker;
       .trk_req_ready    (trk_req_ready),
       .trk_req_class    (trk_req_class),
       .trk_req_src      (trk_req_src),
+      .trk_req_src_hot  (NUM_CORES'(1) << trk_req_src),
       .trk_req_tag      (trk_req_tag),
       .trk_req_addr     (trk_req_addr),
       .trk_req_granted  (trk_req_granted),
