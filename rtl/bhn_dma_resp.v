@@ -177,6 +177,7 @@ module bhn_dma_resp #(
   reg               r_busy_reg;
   reg  [ DMA_W-1:0] r_entry_reg;
   reg  [       7:0] r_beat_reg;
+  reg  [       5:0] r_offset_reg;
   reg  [ DMA_W-1:0] r_last_reg;
   reg  [       1:0] r_count_reg;
   reg               r_write_slot_reg;
@@ -191,15 +192,15 @@ module bhn_dma_resp #(
   wire              r_found = r_choice[DMA_W];
   wire [ DMA_W-1:0] r_pick_entry = r_choice[DMA_W-1:0];
 
-  // Beat k reads the half of the line holding Aligned(start) + k * 2^size
+  // Beat k reads the half of the line holding Aligned(start) + k * 2^size.
+  // That offset is kept in a register, set to Aligned(start) at the pick and
+  // stepped by 2^size with each beat, so the data select waits for no add.
   wire [       2:0] r_size = size[3*r_entry_reg+:3];
-  wire [       5:0] r_start = addr[ADDR_W*r_entry_reg+:6];
-  wire [       5:0] r_aligned = r_start & ~((6'd1 << r_size) - 6'd1);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       5:0] r_offset = r_aligned + (r_beat_reg[5:0] << r_size);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       2:0] r_pick_size = size[3*r_pick_entry+:3];
+  wire [       5:0] r_pick_start = addr[ADDR_W*r_pick_entry+:6];
+  wire [       5:0] r_pick_aligned = r_pick_start & ~((6'd1 << r_pick_size) - 6'd1);
   wire [       1:0] r_resp = resp[2*r_entry_reg+:2];
-  wire [BEAT_W-1:0] r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset[5]+:BEAT_W];
+  wire [BEAT_W-1:0] r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset_reg[5]+:BEAT_W];
   wire              r_last_beat = (r_beat_reg == len[8*r_entry_reg+:8]);
 
   // RREADY arrives late, so beats go through two output slots and a beat is
@@ -222,10 +223,12 @@ module bhn_dma_resp #(
 
   always @(posedge clk) begin
     if (r_pick) begin
-      r_entry_reg <= r_pick_entry;
-      r_beat_reg  <= 8'd0;
+      r_entry_reg  <= r_pick_entry;
+      r_beat_reg   <= 8'd0;
+      r_offset_reg <= r_pick_aligned;
     end else if (r_load) begin
-      r_beat_reg <= r_beat_reg + 8'd1;
+      r_beat_reg   <= r_beat_reg + 8'd1;
+      r_offset_reg <= r_offset_reg + (6'd1 << r_size);
     end
   end
 
