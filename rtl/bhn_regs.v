@@ -411,18 +411,23 @@ module bhn_regs #(
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg [31:0] value_reg;
-      wire [32:0] sum = {1'b0, value_reg} +
-          {{(33 - CNT_INC_W) {1'b0}}, cnt_inc_reg[CNT_INC_W*counter+:CNT_INC_W]};
+      wire [CNT_INC_W-1:0] inc = cnt_inc_reg[CNT_INC_W*counter+:CNT_INC_W];
+      wire [31:0] sum = value_reg + {{(32 - CNT_INC_W) {1'b0}}, inc};
+      // The wrap is read from the register and the small increment, not from
+      // the carry out of the 32-bit add: the count wraps when every bit above
+      // the increment's width is set and the low bits carry out.
+      wire [CNT_INC_W:0] low_sum = {1'b0, value_reg[CNT_INC_W-1:0]} + {1'b0, inc};
+      wire wrap = (&value_reg[31:CNT_INC_W]) && low_sum[CNT_INC_W];
 
       always @(posedge clk) begin
         if (!rst_n || cnt_clear_reg) begin
           value_reg <= 32'd0;
         end else begin
-          value_reg <= sum[31:0];
+          value_reg <= sum;
         end
       end
 
-      assign counter_wrap[counter] = sum[32] && !cnt_clear_reg;
+      assign counter_wrap[counter] = wrap && !cnt_clear_reg;
       assign counter_value[32*counter+:32] = value_reg;
     end
   endgenerate
