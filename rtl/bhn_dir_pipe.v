@@ -260,6 +260,15 @@ module bhn_dir_pipe #(
   wire [        SET_W-1:0] d2_set = d2_addr_reg[9+:SET_W];
   wire [        SET_W-1:0] d3_set = d3_addr_reg[9+:SET_W];
 
+  // D0's search for sets in D1 to D3 reads copies of the stage sets that
+  // nothing else reads. The sets themselves load the tag compares, the array
+  // and live-map addresses and the lookups of other units, and their buffer
+  // trees took a quarter of the cycle ahead of the source choice. The copies
+  // are kept, so synthesis does not join them with the address registers.
+  (* keep *)reg  [        SET_W-1:0] d1_blk_set_reg;
+  (* keep *)reg  [        SET_W-1:0] d2_blk_set_reg;
+  (* keep *)reg  [        SET_W-1:0] d3_blk_set_reg;
+
   // ==========================================================================
   // D0: source choice and array read
   // ==========================================================================
@@ -280,9 +289,9 @@ module bhn_dir_pipe #(
     for (source = 0; source < 4; source = source + 1) begin : g_blocked
       wire [SET_W-1:0] set = (source == 0) ? iss_set : (source == 1) ? evq_set
           : (source == 2) ? scr_set : fl_set;
-      assign blocked[source] = (d1_valid_reg && (d1_set == set))
-          || (d2_valid_reg && (d2_set == set)) || (d3_valid_reg && (d3_set == set))
-          || (d3_write_reg && (((d3_set ^ set) & BANK_MASK) == {SET_W{1'b0}}));
+      assign blocked[source] = (d1_valid_reg && (d1_blk_set_reg == set))
+          || (d2_valid_reg && (d2_blk_set_reg == set)) || (d3_valid_reg && (d3_blk_set_reg == set))
+          || (d3_write_reg && (((d3_blk_set_reg ^ set) & BANK_MASK) == {SET_W{1'b0}}));
     end
   endgenerate
 
@@ -438,6 +447,7 @@ module bhn_dir_pipe #(
 
   always @(posedge clk) begin
     d1_addr_reg     <= d0_addr;
+    d1_blk_set_reg  <= d0_set;
     d1_src_reg      <= d0_src;
     d1_class_reg    <= iss_class;
     d1_id_reg       <= iss_id;
@@ -538,6 +548,7 @@ module bhn_dir_pipe #(
 
   always @(posedge clk) begin
     d2_addr_reg      <= d1_addr_reg;
+    d2_blk_set_reg   <= d1_blk_set_reg;
     d2_src_reg       <= d1_src_reg;
     d2_id_reg        <= d1_id_reg;
     d2_rqtag_reg     <= d1_rqtag_reg;
@@ -707,6 +718,7 @@ module bhn_dir_pipe #(
 
   always @(posedge clk) begin
     d3_addr_reg           <= d2_addr_reg;
+    d3_blk_set_reg        <= d2_blk_set_reg;
     d3_src_reg            <= d2_src_reg;
     d3_id_reg             <= d2_id_reg;
     d3_rqtag_reg          <= d2_rqtag_reg;
