@@ -411,8 +411,15 @@ module bhn_regs #(
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg [31:0] value_reg;
+      // The high half's next value is kept in a register, one above the high
+      // half of the cycle before, so a count adds only in its low 16 bits and
+      // the carry out selects the high half. The high half changes only on
+      // that carry, and the low half, then below the increment, cannot carry
+      // again in the next cycle, so the register is current whenever it is
+      // selected. The increment is at most CNT_INC_W bits, far below 16.
+      reg [15:0] high_next_reg;
       wire [CNT_INC_W-1:0] inc = cnt_inc_reg[CNT_INC_W*counter+:CNT_INC_W];
-      wire [31:0] sum = value_reg + {{(32 - CNT_INC_W) {1'b0}}, inc};
+      wire [16:0] low_half_sum = {1'b0, value_reg[15:0]} + {{(17 - CNT_INC_W) {1'b0}}, inc};
       // The wrap is read from the register and the small increment, not from
       // the carry out of the 32-bit add: the count wraps when every bit above
       // the increment's width is set and the low bits carry out.
@@ -421,9 +428,11 @@ module bhn_regs #(
 
       always @(posedge clk) begin
         if (!rst_n || cnt_clear_reg) begin
-          value_reg <= 32'd0;
+          value_reg     <= 32'd0;
+          high_next_reg <= 16'd1;
         end else begin
-          value_reg <= sum;
+          value_reg     <= {low_half_sum[16] ? high_next_reg : value_reg[31:16], low_half_sum[15:0]};
+          high_next_reg <= value_reg[31:16] + 16'd1;
         end
       end
 
