@@ -171,11 +171,10 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // The beat read is registered before the merge, and the ALU registers the
   // old word and the operand, because the word select, the ALU and the merge
-  // did not fit one cycle behind the line buffer. The ALU adds in pieces in
-  // the next cycle (Y) and joins them in the cycle after (Z), when the new
-  // word is written into the beat register that Y filled with the row as
-  // read, so an atomic's first row is ready one cycle after a DMA row would
-  // be.
+  // did not fit one cycle behind the line buffer. The ALU computes the new
+  // word in the next cycle (Y) and registers it, and the cycle after (Z)
+  // writes it into the beat register that Y filled with the row as read, so
+  // an atomic's first row is ready one cycle after a DMA row would be.
   reg     [      63:0] old_value;
   reg     [BEAT_W-1:0] line_beat_reg;
   wire                 alu_load = x_valid_reg && !x_second_reg;
