@@ -546,19 +546,13 @@ outputs come from registers.
 A far atomic, a DMA write and a DMA read end in a line operation of
 ``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
 any, is in its line-buffer slot and, for a write, a write-back line is reserved.
-The engine takes one operation at a time, each about seven cycles, and eight
-for an atomic. It reads both rows of the slot in consecutive cycles, an
-atomic's word first, and registers each row (X) together with the atomic's
-selected old word and its operand, so no arithmetic follows the line-buffer
-read and the word select. ``bhn_atomic_alu`` computes from those registers in
-the next cycle (Y): it adds the two words in four 16-bit pieces, each with its
-carry out, and forms the swap, compare-and-swap and logical results, and
-registers them. In the cycle after that (Z) it joins the pieces with their
-carries, each piece taking at most a 16-bit increment, and the engine writes
-the new word into the row that Y registered unchanged. The atomic's second row
-is registered in that same cycle, so both result rows of an atomic are ready
-together, one cycle later than the first row of a DMA write, and no cycle holds
-more than a 16-bit add whatever adder synthesis chooses.
+The engine takes one operation at a time, each about seven cycles. It reads
+both rows of the slot in consecutive cycles, an atomic's word first, and
+registers each row with the old word and the operand before it computes, so
+the arithmetic has a cycle of its own. The 64-bit add of ``bhn_atomic_alu`` is
+split at bit 32. The low half is added while the row is registered, and the high
+half is added with the registered carry in the next cycle, so each half is a
+32-bit add whatever adder synthesis chooses.
 
 ============== ====================================================================
 Operation      Work
@@ -613,9 +607,10 @@ strobes combinationally and writes a read's two halves into the entry.
 ``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
 direction not yet answered, and picks round robin among finished entries with
 none, separately for B and R. B leaves through one output register and R through
-two, so RREADY never reaches the wide data registers. The line offset of the R beat
-being formed is a register, set to Aligned(AxADDR) when the read is picked and
-stepped by 2^size with each beat, so the data select waits for no add. A transaction never
+two, so RREADY never reaches the wide data registers. The line offset of the
+R beat being formed is a register, set to Aligned(AxADDR) when the read is
+picked and stepped by 2^size with each beat, so the data select waits for no
+add. A transaction never
 overtakes an older one of its ID, and the beats of a read leave together. An AW and an AR error in one cycle log the write on error port
 5 and set err_lost for the read.
 
@@ -763,18 +758,15 @@ once for all its waiters. In the memory port the free-line picks of the
 write-back buffer and the write ordering table are one-hot prefix ORs, a pending
 read's line is compared with a new reservation as both are written, and two W
 output registers take turns, so WREADY enables no data bit. The snoop unit knows
-whether a launch has a target before it selects the target vector. The
-line-operation engine registers the word that it selects from the line-buffer
-row before the atomic arithmetic, which adds in 16-bit pieces in one cycle and
-joins their carries in the next (section 8.4). The DMA port keeps the line
-offset of the read beat it sends in a register, stepped with each beat, so the
-read data select waits for no add, and a statistics counter adds only in its low
-16 bits, whose carry selects a register holding its high half plus one, and
-reads its wrap from its high bits and the carry of its low bits, so no 32-bit
-add sits in a counter's cycle. The synthesis timing run of the full-size design
-(``make synth``) checks these budgets. Its worst slack moves by up to some 100
-ps after small unrelated edits, because the tool trades spare time for area, so
-a path is fixed in RTL rather than left to the next run.
+whether a launch has a target before it selects the target vector. The DMA port
+keeps the line offset of the read beat it sends in a register, stepped with each
+beat, so the read data select waits for no add, and a statistics counter adds
+only in its low 16 bits, whose carry selects a register holding its high half
+plus one, and reads its wrap from its high bits and the carry of its low bits,
+so no 32-bit add sits in a counter's cycle. The synthesis timing run of the
+full-size design (``make synth``) checks these budgets. Its worst slack moves by
+up to some 100 ps after small unrelated edits, because the tool trades spare
+time for area, so a path is fixed in RTL rather than left to the next run.
 
 11.2 Fill rate
 --------------
@@ -891,12 +883,7 @@ the number of marked sets, and larger builds have no proved figure.
 ---------------------------------------
 
 The results of a line operation are outstanding from the cycle its first row
-is ready to be written until its commit. An atomic's rows are both ready in
-the cycle after its second row is read, because its new word is written into
-the first row in that cycle (section 8.4), so the cycle that the atomic's
-arithmetic adds comes before its results are outstanding: the bound below holds
-for atomics and DMA writes alike, and only an atomic's done, and with it the
-tracker's line, comes one cycle later. Under unbroken inbound write data this
+is ready to be written until its commit. Under unbroken inbound write data this
 time is bounded as listed below.
 
 ========================================================= =========
@@ -919,8 +906,7 @@ section 8.2 for the operand steer, no far atomic or DMA write waits without
 bound for inbound write data.
 
 Inbound DAT loses at most two cycles to each line operation, which lasts at
-least 11 cycles when it holds (12 for an atomic), so the DAT channel keeps at
-least 9 cycles in 11.
+least 11 cycles when it holds, so the DAT channel keeps at least 9 cycles in 11.
 A held flit stays in its receive slot and its credit returns when it leaves,
 so the sender sees at most two cycles of credit delay per line operation
 (Bayburt-HN Interface Specification, section 5.1). The line-operation checker

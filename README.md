@@ -181,8 +181,8 @@ Each line gives an open item and its reason. None of them fails CI.
   registers stay unknown after reset (printed by `make gatesim`); the list was
   not reviewed register by register.
 - The line-operation engine serves one far atomic or DMA access at a time,
-  about seven cycles each and eight for an atomic, which caps atomics and DMA
-  accesses together near 0.13 to 0.14 lines per cycle. No requirement sets a rate for them, and no test
+  about seven cycles each, which caps atomics and DMA accesses together near
+  0.14 lines per cycle. No requirement sets a rate for them, and no test
   measures one.
 - The bound on a line operation's wait behind inbound write data is shown at
   the top level by `lineop_wb_storm` in the large build only (slowest
