@@ -253,21 +253,21 @@ module bhn_ingress #(
   // ==========================================================================
   // REQ dispatch register
   // ==========================================================================
-  reg  [       DEST_W-1:0] disp_dest_reg;
-  reg  [    `BHN_RC_W-1:0] disp_class_reg;
-  reg  [  `BHN_NODE_W-1:0] disp_src_reg;
-  reg  [   `BHN_TAG_W-1:0] disp_tag_reg;
-  reg  [  `BHN_ADDR_W-1:0] disp_addr_reg;
-  reg                      disp_granted_reg;
-  reg  [              3:0] disp_err_code_reg;
-  reg  [`BHN_STATUS_W-1:0] disp_status_reg;
-  reg  [`BHN_REQ_OP_W-1:0] disp_op_reg;
-  reg  [              2:0] disp_atomic_op_reg;
+  reg     [       DEST_W-1:0] disp_dest_reg;
+  reg     [    `BHN_RC_W-1:0] disp_class_reg;
+  reg     [  `BHN_NODE_W-1:0] disp_src_reg;
+  reg     [   `BHN_TAG_W-1:0] disp_tag_reg;
+  reg     [  `BHN_ADDR_W-1:0] disp_addr_reg;
+  reg                         disp_granted_reg;
+  reg     [              3:0] disp_err_code_reg;
+  reg     [`BHN_STATUS_W-1:0] disp_status_reg;
+  reg     [`BHN_REQ_OP_W-1:0] disp_op_reg;
+  reg     [              2:0] disp_atomic_op_reg;
   // The source again, one bit per core, decoded before the register so the
   // tracker's reservation lookup needs no decode or selection by number
-  reg  [    NUM_CORES-1:0] disp_src_hot_reg;
-  reg  [    NUM_CORES-1:0] head_src_hot;
-  integer                  hot_core;
+  reg     [    NUM_CORES-1:0] disp_src_hot_reg;
+  reg     [    NUM_CORES-1:0] head_src_hot;
+  integer                     hot_core;
 
   always @(*) begin
     for (hot_core = 0; hot_core < NUM_CORES; hot_core = hot_core + 1) begin
@@ -275,10 +275,10 @@ module bhn_ingress #(
     end
   end
 
-  wire                     err_queue_ready;
-  wire                     rsp_err_log;
-  wire                     disp_taken;
-  wire                     disp_log;
+  wire err_queue_ready;
+  wire rsp_err_log;
+  wire disp_taken;
+  wire disp_log;
 
   // An error completion or a dropped request waits while the RSP side logs
   // an error, so the single error port never loses an event.

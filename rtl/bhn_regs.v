@@ -431,7 +431,7 @@ module bhn_regs #(
           value_reg     <= 32'd0;
           high_next_reg <= 16'd1;
         end else begin
-          value_reg     <= {low_half_sum[16] ? high_next_reg : value_reg[31:16], low_half_sum[15:0]};
+          value_reg <= {low_half_sum[16] ? high_next_reg : value_reg[31:16], low_half_sum[15:0]};
           high_next_reg <= value_reg[31:16] + 16'd1;
         end
       end

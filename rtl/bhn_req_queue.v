@@ -67,7 +67,7 @@ module bhn_req_queue #(
   // The push is decided late in the cycle, behind the dispatch decode and the
   // admission, so the count's stepped values are formed from the register
   // alone and the push and the take only select one.
-  assign count_up   = array_count_reg + CNT_ONE;
+  assign count_up = array_count_reg + CNT_ONE;
   assign count_down = array_count_reg - CNT_ONE;
 
   always @(posedge clk) begin
