@@ -131,9 +131,9 @@ target that produced it.
 | Proofs passed at the proof build or on one unit (9 unbounded, 4 bounded at depths 12 to 25, one left out) | 13 of 13 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −87.7 ps (8 endpoints) | +31.2 ps | at least 0 | `make synth` |
-| Setup slack by the layout estimate of the same run | +23 ps | +1 ps | none | `make synth` |
-| Cells / registers | 318,529 / 56,206 | 155,316 / 34,643 | | `make synth` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −71.8 ps (8 endpoints) | +28.1 ps | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run | +3 ps | +23 ps | none | `make synth` |
+| Cells / registers | 319,452 / 56,453 | 156,478 / 34,839 | | `make synth` |
 | Routed setup WNS / TNS at WC | not routed (see known issues) | +45.1 ps / 0 ps | at least 0 | `make pnr` |
 | Routed hold WNS at BC | not routed | +2.8 ps | at least 0 | `make pnr` |
 | Core area / utilization | not routed | 114,307.5 um2 / 47.5 % | | `make pnr` |
@@ -153,14 +153,23 @@ changes of the same work.
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate. `make synth` gives −87.7 ps (8 endpoints) in the
-  large build and +31.2 ps in the small build (the line operation's word select into the low half of the atomic add, and the ingress dispatch into the request queue's count). The best figures
-  measured in the rounds of RTL fixes were +32.8 ps (large) and +29.4 ps (small) on the tracker timing work before it was merged with the line-operation and grant changes. The layout estimate of
-  the same runs meets the clock, and the routed small build meets it at WC
-  with +45.1 ps, but the synthesis figure moves by up to about 100 ps after
-  small unrelated edits, so the failing paths need another round of RTL
-  work, most of all a pipeline stage between the atomic arithmetic and the
-  result merge of the line operation.
+- 533 MHz is not met at the synthesis gate. `make synth` gives −71.8 ps
+  (8 endpoints) in the large build and +28.1 ps in the small build. The
+  large build fails on the write ordering table's valid flags into the write
+  queue's full and count flags of the memory port (−71.8 ps), the line
+  operation's word select into the low half of the atomic add (−25.5 ps),
+  and the directory decision from D2 into D3's write flag and abort vectors
+  (−16.5 ps). A register between the word select and the add was built and
+  passed the line-operation unit testbenches and every other top-level test,
+  but `dma_atomic_random` failed on the large build with seed 2 (a line's
+  data differed from the reference model's), so it was taken out again; the
+  cause is not known. The request queue's count, the admission's source
+  lookup, the DMA read offset, the counters and D0's set search no longer
+  appear among the paths within 100 ps of the clock. The layout estimate of
+  the same runs meets the clock, and the routed small build met it at WC
+  with +45.1 ps before these changes, but the synthesis figure moves by up to
+  about 100 ps after small unrelated edits, so the failing paths need another
+  round of RTL work.
 - The large build does not route cleanly. Two layout attempts (macro halo of
   2 um and of 6 um) left 1,563 and 1,660 router violations, nearly all on
   metal 4 at the pins of the register-file macros of the pseudo-LRU, line
