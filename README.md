@@ -160,9 +160,10 @@ Each line gives an open item and its reason. None of them fails CI.
   operation's word select into the low half of the atomic add (−25.5 ps),
   and the directory decision from D2 into D3's write flag and abort vectors
   (−16.5 ps). A register between the word select and the add was built and
-  passed the line-operation unit testbenches and every other top-level test,
-  but `dma_atomic_random` failed on the large build with seed 2 (a line's
-  data differed from the reference model's), so it was taken out again; the
+  passed the line-operation unit testbenches and the atomic, DMA,
+  line-operation, fill-rate, smoke and random tests of all builds but one
+  run, `dma_atomic_random` on the large build with seed 2, where a line's
+  data differed from the reference model's. It was taken out again, and the
   cause is not known. The request queue's count, the admission's source
   lookup, the DMA read offset, the counters and D0's set search no longer
   appear among the paths within 100 ps of the clock. The layout estimate of
