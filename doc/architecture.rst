@@ -710,7 +710,10 @@ strobes combinationally and writes a read's two halves into the entry.
 ``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
 direction not yet answered, and picks round robin among finished entries with
 none, separately for B and R. B leaves through one output register and R through
-two, so RREADY never reaches the wide data registers. A transaction never
+two, so RREADY never reaches the wide data registers. The line offset of the
+R beat being formed is a register, set to Aligned(AxADDR) when the read is
+picked and stepped by 2^size with each beat, so the data select waits for no
+add. A transaction never
 overtakes an older one of its ID, and the beats of a read leave together. An AW and an AR error in one cycle log the write on error port
 5 and set err_lost for the read.
 
@@ -852,27 +855,40 @@ series in one stage, so D1 registers the per-way masks and the result of
 comparing every pair of ways' holder counts, and D2 only masks and selects
 (Bayburt-HN Design Review, row 10). D1 also decodes the requester's core
 into a one-hot vector. D2 picks the victim's lowest free or dead way by prefix
-ORs, and selects the abort vectors once, after the decision.
+ORs, and selects the abort vectors once, after the decision. D0's search for
+sets held in D1 to D3 and for the bank that D3 writes reads copies of the
+stage sets kept for it alone, so the buffer trees of the address registers,
+which load the tag compares, the array addresses and other units' lookups, do
+not come before the source choice and the array enables.
 
-The tracker keeps its late signals, the grants of its arbiters, the
-pipeline's ready and the allocation decision, off wide logic. Each grant or
-completion reaches only the state bits of its own state and of the states it
-may enter (section 4.4). The issue offer, its set and its valid flag are
-registers, so neither a set compare nor an entry's state follows the age
-matrix. The allocation fields are selected by registers (section 4.1), a
-register tells whether a tracker is free, the age matrix takes the free entry
-before the allocation decision, and an idle entry keeps its flags clear, so
-the decision reaches only three state bits, the tail flag and the read request
-of each entry. Each core's reservation count reads only that core's flags. A
-retired tracker's ack entry is looked up once for all its waiters. In the
-memory port the free-line picks of the write-back buffer and the write
-ordering table are one-hot prefix ORs, a pending read's line is compared with a
-new reservation as both are written, and two W output registers take turns, so
-WREADY enables no data bit. The snoop unit knows whether a launch has a target
-before it selects the target vector. The synthesis timing run of the full-size
-design (``make synth``) checks these budgets. Its worst slack moves by up to
-some 100 ps after small unrelated edits, because the tool trades spare time for
-area, so a path is fixed in RTL rather than left to the next run.
+The tracker keeps its late signals, the grants of its arbiters, the pipeline's
+ready and the allocation decision, off wide logic. Each grant or completion
+reaches only the state bits of its own state and of the states it may enter
+(section 4.4). The issue offer, its set and its valid flag are registers, so
+neither a set compare nor an entry's state follows the age matrix. The
+allocation fields are selected by registers (section 4.1), a register tells
+whether a tracker is free, the age matrix takes the free entry before the
+allocation decision, and an idle entry keeps its flags clear, so the decision
+reaches only three state bits, the tail flag and the read request of each entry.
+Each core's reservation count reads only that core's flags, and the ingress
+dispatch register carries the request's source as one bit per core beside its
+number, decoded before the register, so admission reads the source's reservation
+without a decode or a selection by the core number. The request queue forms its
+count's stepped values from the register alone, and the push, decided behind the
+dispatch decode, only selects one. A retired tracker's ack entry is looked up
+once for all its waiters. In the memory port the free-line picks of the
+write-back buffer and the write ordering table are one-hot prefix ORs, a pending
+read's line is compared with a new reservation as both are written, and two W
+output registers take turns, so WREADY enables no data bit. The snoop unit knows
+whether a launch has a target before it selects the target vector. The DMA port
+keeps the line offset of the read beat it sends in a register, stepped with each
+beat, so the read data select waits for no add, and a statistics counter adds
+only in its low 16 bits, whose carry selects a register holding its high half
+plus one, and reads its wrap from its high bits and the carry of its low bits,
+so no 32-bit add sits in a counter's cycle. The synthesis timing run of the
+full-size design (``make synth``) checks these budgets. Its worst slack moves by
+up to some 100 ps after small unrelated edits, because the tool trades spare
+time for area, so a path is fixed in RTL rather than left to the next run.
 
 11.2 Fill rate
 --------------
