@@ -17,6 +17,7 @@ rtl/bhn_tracker_send.v
 rtl/bhn_tracker_retire.v
 rtl/bhn_tracker.v
 rtl/checkers/bhn_tracker_chk.sv
+rtl/checkers/bhn_tracker_answer_chk.sv
 rtl/checkers/bhn_tracker_alloc_chk.sv
 rtl/checkers/bhn_req_queue_chk.sv
 dv/unit/tracker/tb_tracker.sv
