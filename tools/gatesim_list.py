@@ -78,6 +78,7 @@ module bhn_gate_probe (
     input wire [{msb}:0] controls
 );
   integer abort_latency_worst;
+  integer abort_ignored_count;
   reg     reset_shown;
 
   initial begin

@@ -764,6 +764,10 @@ module tb;
   integer dut_abort_latency_worst;
   always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
 
+  // Abort requests that the engine ignored, as the same checker counts them
+  integer dut_abort_ignored;
+  always @(*) dut_abort_ignored = dut.u_top_chk.abort_ignored_count;
+
   `include "bhn_tb_cov_mon.svh"
 
   `include "bhn_tests.svh"

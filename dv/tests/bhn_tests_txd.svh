@@ -1976,6 +1976,47 @@ task automatic t_epoch_once();
 endtask
 
 // ============================================================================
+// Abort requests the engine ignores
+// ============================================================================
+// Three cores write three lines that one transaction has read, in one cycle.
+// Their lookups pass the pipeline back to back and each finds the core live in
+// the same epoch, so the first aborts it and the engine ignores the later
+// requests of that epoch. The top-level checker starts no latency record for
+// an ignored request, and exactly one Abort is sent.
+task automatic t_abort_ignored();
+  int      a;
+  int      ignored;
+  int      flits;
+  line_t   x       [3];
+  txd_ev_t first;
+  txd_start();
+  a = txd_core(0);
+  for (int i = 0; i < 3; i++) x[i] = ln(2700 + i, 1);
+
+  txd_clear();
+  ignored = dut_abort_ignored;
+  tx_begin(a, 32'h20);
+  for (int i = 0; i < 3; i++) tx_load(a, x[i]);
+  tx_wait(a);
+  for (int i = 0; i < 3; i++) op(txd_core(i + 1), OP_STORE, x[i]);
+  txd_quiet();
+  tx_commit(a);
+  tx_wait(a);
+  txd_quiet();
+
+  flits = txd_aborts_to(a, first);
+  if (flits != 1) env.sb.error($sformatf("%0d Abort flits for one transaction", flits));
+  txd_expect_outcome(a, 1'b0, `BHN_CAUSE_CONFLICT, "transaction written by three cores");
+  if ($isunknown(dut_abort_ignored) || (dut_abort_ignored < 0)) begin
+    env.sb.error("the top-level checker probe is not present, so ignored requests cannot be shown");
+  end else begin
+    $display("abort_ignored requests ignored by the engine: %0d", dut_abort_ignored - ignored);
+    if (dut_abort_ignored == ignored) env.sb.error("the engine ignored no abort request");
+  end
+  tx_finish();
+endtask
+
+// ============================================================================
 // Abort latency
 // ============================================================================
 // Cycles from the arrival of the deciding request at s_req to the Abort on
@@ -2122,6 +2163,7 @@ task automatic run_test_txd(string name);
     "self_abort_evict":       t_self_abort_evict();
     "tx_begin_after_abort":   t_tx_begin_after_abort();
     "epoch_once":             t_epoch_once();
+    "abort_ignored":          t_abort_ignored();
     "abort_latency":          t_abort_latency();
     default:                  run_test_dma(name);
   endcase

@@ -54,7 +54,11 @@ module bhn_top_chk #(
   // One record per core. A request for a new epoch replaces the record, a
   // request for the same epoch keeps the older lookup, and a record is
   // dropped when the core starts a new transaction, because an abort that
-  // had effect leaves before the core can be ACTIVE again.
+  // had effect leaves before the core can be ACTIVE again. The engine takes a
+  // request for a core only while the core's record is ACTIVE or COMMITTING
+  // in the request's epoch and no core Abort of the core arrives in the same
+  // cycle (abort_decided), and ignores it otherwise. An ignored request
+  // starts no record, because no Abort will answer it.
   logic [NUM_CORES-1:0] wait_valid;
   logic [1:0] wait_epoch[NUM_CORES];
   longint wait_d0[NUM_CORES];
@@ -65,6 +69,7 @@ module bhn_top_chk #(
   integer abort_latency_worst;
   integer abort_latency_worst_all;
   integer abort_latency_count;
+  integer abort_ignored_count;
 
   wire snp_abort = m_snp_valid && m_snp_op == `BHN_SNP_ABORT;
   wire [NUM_CORES-1:0] snp_abort_tgt = m_snp_tgt;
@@ -80,11 +85,13 @@ module bhn_top_chk #(
       abort_latency_worst     <= 0;
       abort_latency_worst_all <= 0;
       abort_latency_count     <= 0;
+      abort_ignored_count     <= 0;
       latency_violation       <= 1'b0;
     end else begin
       automatic int   worst = abort_latency_worst;
       automatic int   worst_all = abort_latency_worst_all;
       automatic int   count = abort_latency_count;
+      automatic int   ignored = abort_ignored_count;
       automatic logic violation = 1'b0;
 
       cycle        <= cycle + 1;
@@ -116,10 +123,12 @@ module bhn_top_chk #(
           end
         end
 
-        // New request
-        if (abr_valid && abr_cores[core] &&
-            !(wait_valid[core] && !matched && !started &&
-              wait_epoch[core] == abr_epochs[2*core+:2])) begin
+        // New request, unless the engine ignores it
+        if (abr_valid && abr_cores[core] && !abort_decided[core]) begin
+          ignored++;
+        end else if (abr_valid && abr_cores[core] &&
+                     !(wait_valid[core] && !matched && !started &&
+                       wait_epoch[core] == abr_epochs[2*core+:2])) begin
           wait_valid[core] <= 1'b1;
           wait_epoch[core] <= abr_epochs[2*core+:2];
           wait_d0[core]    <= cycle - D0_TO_D3;
@@ -130,6 +139,7 @@ module bhn_top_chk #(
       abort_latency_worst     <= worst;
       abort_latency_worst_all <= worst_all;
       abort_latency_count     <= count;
+      abort_ignored_count     <= ignored;
       latency_violation       <= violation;
     end
   end
@@ -197,6 +207,9 @@ module bhn_top_chk #(
 
   a_abort_decided_latency :
   assert property (@(posedge clk) disable iff (!rst_n) decided_late == '0);
+
+  c_abort_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) abr_valid && ((abr_cores & ~abort_decided) != '0));
 
   a_victim_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> victim_in_flight == '0);
