@@ -312,15 +312,19 @@ module bhn_tracker_answer_chk #(
       end
     end
 
-    if (queue_head_valid && (queue_head[48+:TAG_W] == watch_tag) &&
-        (queue_head[56+:CORE_W] == watch_src)) begin
+    // DMA accesses carry source zero and their entry as the tag
+    if (queue_head_valid && !is_dma(
+            queue_head[56+CORE_W+:RC_W]
+        ) && (queue_head[48+:TAG_W] == watch_tag) && (queue_head[56+:CORE_W] == watch_src)) begin
       holders++;
       if ((queue_head[56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
     end
     for (int slot = 0; slot < RQ_ENTRIES; slot++) begin
       automatic int age = (slot - int'(queue_read) + RQ_ENTRIES) % RQ_ENTRIES;
-      if ((age < int'(queue_array_count)) && (queue_rows[slot][48+:TAG_W] == watch_tag) &&
-          (queue_rows[slot][56+:CORE_W] == watch_src)) begin
+      if ((age < int'(queue_array_count)) && !is_dma(
+              queue_rows[slot][56+CORE_W+:RC_W]
+          ) && (queue_rows[slot][48+:TAG_W] == watch_tag) &&
+              (queue_rows[slot][56+:CORE_W] == watch_src)) begin
         holders++;
         if ((queue_rows[slot][56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) begin
           class_wrong = 1'b1;
