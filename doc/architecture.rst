@@ -917,7 +917,8 @@ Tracker                One active entry per line, a parked entry waits on a live
                        and grant waits of sections 4.1 and 4.5, a grant that can be
                        decided waits for at most four answers and no request is taken
                        meanwhile, an operand steer served in the cycle after it first
-                       waits.
+                       waits, exactly one answer per request taken and none to a request
+                       that is not open, a request held in one place until its answer.
 Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the bank D3
                        writes, no lookup during initialization, a victim is one unlocked
                        way, the eviction buffer is never overfilled, each issued lookup
@@ -966,7 +967,8 @@ Registers              APB setup and access phases, zero wait states, the error 
 Maintenance            A flush busy from its start to its end, one flush at a time, and
                        done only after its eviction entry ended.
 Top level              An Abort on SNP within 12 cycles of the deciding lookup's D0 while
-                       SNP holds a credit and no other Abort waits.
+                       SNP holds a credit and no other Abort waits, timed only for abort
+                       requests that the abort engine takes.
 DMA port               AXI payload held until taken, no address ready in reset or before
                        initialization, WREADY only while a taken write expects beats,
                        B and R in acceptance order per ID and direction, RLAST exactly
@@ -1141,15 +1143,48 @@ egress_credits             A flit leaves on SNP, RSP or DAT only with a  unbound
 mem_port_read_after_write  An AR of a line never issues while a write    bounded, 12   one read per ARID, write-back lines          9 s
                            of the line waits for AWREADY or for its B                  reserved, written, then committed or
                                                                                        released, memory as above
+tracker_one_answer         Each request the tracker takes gets exactly   unbounded,    a core reuses a tag only after its answer,   113 s
+                           one answer, no answer goes to a request that  k = 3         WriteData only after its CompDBID and a
+                           is not open, and an open request is held in                 send done only after its send has left the
+                           exactly one place until its answer                          tracker, DMA port idle, other inputs free
 ========================== ============================================= ============= ============================================ ========
 
 The abort proof also passes with a limit of 6 cycles and fails with 5, which
 agrees with section 11.5. Within the 12 steps of the memory-port proof a read
 of a line is taken while a write of that line awaits its B (step 10), but the
 AR that follows the B is not reached, so that proof shows the read held and
-not its later issue. Exclusive ownership at the mesh ports and exactly
-one answer per accepted request have no proof yet, because the slice-level
-proofs end before a second request of a line can complete.
+not its later issue. Exclusive ownership at the mesh ports has no proof
+yet, because the slice-level proofs end before a second request of a line can
+complete.
+
+The answer proof watches one request, whose source and tag are chosen freely
+and fixed for the trace, and counts its answers. The answers are listed
+below, and CreditGrant answers no request.
+
+============================ ==================================================
+Request                      Answer that ends it
+============================ ==================================================
+retried or malformed         RetryAck, or Comp with status ERR or NOTSUP
+read                         CompData sent by the slice, or the snoop result
+                             that reports the owner forwarded the line
+WriteBack, WriteClean        CompDBID, or Comp
+Upgrade, registration        Comp
+far atomic                   the line operation that returns the old value, or
+                             Comp FAIL (its CompDBID is not an answer)
+============================ ==================================================
+
+A request is held in exactly one place until its answer: the answer queue, the
+request queue head or array, a tracker entry in a state before its answer, the
+completion register, the response register or the data send register. The
+induction closes with helper invariants that the tracker's answer checker
+also asserts in simulation. Each entry state is one-hot and allowed for its class, only
+atomics and accepted writes are answered CompDBID, every holding register
+matches the entry it came from, the queue and answer queue counts agree with
+their pointers, and the free place count equals the places less the busy
+trackers and queued requests. The proof covers the requests that reach the
+tracker. Requests that ingress answers itself (malformed requests, Evict,
+TxBegin, Commit and Abort) and DMA accesses are outside it. Property-directed
+reachability on the property alone gave no answer within 1,200 s.
 
 14 Coverage
 ===========

@@ -11,6 +11,9 @@ smtbmc yices
 [script]
 read_slang --top bhn_tracker -f files.f
 prep -top bhn_tracker
+# The watched source and tag are left undriven and become constants here.
+# The only undefined values besides them are out-of-range selects and idle
+# memory write data, which no reachable state reads.
 setundef -undriven -anyconst
 memory_map
 opt -fast

@@ -161,11 +161,9 @@ module tracker_one_answer_props #(
   reg fwd_answer;
   integer entry;
   integer fwd_index;
-  reg [2:0] fwd_slot;
   integer check_index;
   reg [2:0] check_slot;
   integer hold_index;
-  reg [2:0] hold_slot;
   integer op_index;
   reg [2:0] op_slot;
 

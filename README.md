@@ -128,7 +128,7 @@ target that produced it.
 | Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,405 of 3,457 (98.5 %) | 3,350 of 3,394 (98.7 %) | at least 90 % | `make coverage` |
 | Branch coverage, same runs | 1,352 of 1,380 (98.0 %) | 1,339 of 1,359 (98.5 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
-| Proofs passed at the proof build or on one unit (9 unbounded, 4 bounded at depths 12 to 25, one left out) | 13 of 13 | | all | `make formal` |
+| Proofs passed at the proof build or on one unit (10 unbounded, 4 bounded at depths 12 to 25, one left out) | 14 of 14 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
 | Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −87.7 ps (8 endpoints) | +31.2 ps | at least 0 | `make synth` |
@@ -208,12 +208,11 @@ Each line gives an open item and its reason. None of them fails CI.
 - The DMA reference model checks at the ports only, so the order of a DMA
   access against core requests taken between its address (or last W beat) and
   the cycle it takes its place is not checked.
-- Exclusive ownership at the mesh ports and exactly one answer per accepted
-  request have no proof. The slice-level proofs end at about 25 cycles from
-  reset, before a second request of a line can complete. The slice-level
-  proofs of the eviction race, one active holder per line and the abort
-  latency are bounded at depths 25, 21 and 25, assume no core rules and keep
-  DMA and APB idle. The memory port's read-after-write proof is bounded at
+- Exclusive ownership at the mesh ports has no proof. The slice-level proofs
+  end at about 25 cycles from reset, before a second request of a line can
+  complete. The slice-level proofs of the eviction race, one active holder
+  per line and the abort latency are bounded at depths 25, 21 and 25, assume
+  no core rules and keep DMA and APB idle. The memory port's read-after-write proof is bounded at
   depth 12 and never reaches a read's AR after its write's B.
 - The grant wait is proved for the grant queue alone, with 2-bit grant counts;
   the allocation-level proof with the DMA port's place did not finish in 1,200
@@ -221,9 +220,14 @@ Each line gives an open item and its reason. None of them fails CI.
   arbiters of more than 16 trackers have no proof (a 24-tracker run did not
   finish in 900 s). The held-TxBegin bound of 57 counted cycles is proved at
   2 sets only, and its checker twin runs only in the proof build.
-- The top-level checker's abort-latency assertion drops a record only when the
-  core starts a new transaction, so an abort request that the engine ignores
-  could make it fail falsely. No test has done so.
+- Exactly one answer per request is proved at the tracker only, with the DMA
+  port idle, a core that reuses a tag only after its answer, and WriteData and
+  send completions that follow their CompDBID and send. Requests that ingress
+  answers itself (malformed requests, Evict, TxBegin, Commit and Abort) and
+  DMA accesses have no such proof, and neither does the answer's arrival,
+  which needs the pipeline, memory and cores to move. The simulation twin
+  keeps its own copy of the request queue rows, because the queue array is a
+  macro in the large build, and it watches one request at a time.
 - The tracker's replay of an entry whose line enters the eviction buffer after
   its lookup was issued is proved unreachable (design review row 30) and is
   exercised by no test.
