@@ -21,6 +21,7 @@ rtl/checkers/bhn_snoop_chk.sv
 rtl/checkers/bhn_top_chk.sv
 rtl/checkers/bhn_req_queue_chk.sv
 rtl/checkers/bhn_tracker_chk.sv
+rtl/checkers/bhn_tracker_line_chk.sv
 rtl/checkers/bhn_tracker_alloc_chk.sv
 rtl/checkers/bhn_tracker_send_chk.sv
 rtl/checkers/bhn_tx_engine_chk.sv
