@@ -1002,7 +1002,8 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
-average near 60, and the whole run took 2 min 37 s.
+average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
+timed later by ``run_proof.py`` alone at a load average near 30.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1024,10 +1025,8 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            left out of    A6          no answer
-                  PLACES - 1 takes of other places (section 4.1).  the run                    in 600 s
-                  Proved unbounded by pdr before the grant queue
-                  looked up the owing place a cycle ahead.
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          341 s
+                  PLACES - 1 takes of other places (section 4.1).  pdr
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
@@ -1050,7 +1049,8 @@ A5   An entry that asks to retire keeps asking, with the same ack-table need,
      until it is granted.
 A6   No owed count of the grant queue saturates, which the tracker checker
      asserts. The count is 2 bits wide in the proof, because only saturation
-     depends on its width.
+     depends on its width. The owing place is registered from the place
+     named a cycle ahead, as the tracker's allocation drives it.
 A7   The pipeline takes an urgent scrub visit by its fourth urgent cycle,
      which the set interlock allows.
 A8   The core answers an Abort with AbortAck as soon as the Abort has left the

@@ -12,10 +12,8 @@ FORMAL_FOUND   := $(sort $(foreach folder,$(wildcard $(FORMAL_DIR)/*/), \
                     $(if $(wildcard $(folder)$(notdir $(patsubst %/,%,$(folder))).sby), \
                       $(notdir $(patsubst %/,%,$(folder))))))
 
-# Proofs left out of the run, each with its reason. grant_queue_wait gives no
-# answer within 600 s of pdr since the grant queue looks up the owing place a
-# cycle ahead; its simulation twin in the tracker checker still runs.
-FORMAL_LEFT_OUT := grant_queue_wait
+# Proofs left out of the run, each with its reason.
+FORMAL_LEFT_OUT :=
 FORMAL_PROOFS  := $(filter-out $(FORMAL_LEFT_OUT),$(FORMAL_FOUND))
 
 .PHONY: formal formal-all

@@ -8,7 +8,6 @@ module grant_queue_wait_formal #(
     input wire                                           clk,
     input wire                                           rst_n,
     input wire                                           owe_valid,
-    input wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
     input wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place_next,
     input wire                                           take
 );
@@ -19,6 +18,7 @@ module grant_queue_wait_formal #(
   // Bound of the Microarchitecture, section 4.1
   localparam integer TAKE_BOUND = PLACES - 1;
 
+  reg  [PLACE_W-1:0] owe_place;
   wire               head_valid;
   wire [PLACE_W-1:0] head_place;
   wire               owe_saturated;
@@ -52,19 +52,15 @@ module grant_queue_wait_formal #(
     started <= 1'b1;
   end
 
-  // The source names its place one cycle ahead.
-  reg               named_known = 1'b0;
-  reg [PLACE_W-1:0] named_place;
-
+  // The owing place is registered from the place named a cycle ahead,
+  // without reset, as the tracker's allocation drives it.
   always @(posedge clk) begin
-    named_known <= 1'b1;
-    named_place <= owe_place_next;
+    owe_place <= owe_place_next;
   end
 
   always @(*) begin
     if (!started) assume (!rst_n);
     assume (!owe_saturated);
-    if (named_known) assume (owe_place == named_place);
   end
 
   // ==========================================================================
