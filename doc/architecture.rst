@@ -1111,6 +1111,33 @@ that a victim comes from the set in D3 and is never the line of its own
 lookup. The tracker proof assumes exactly these facts at its pipeline ports and
 shows that no eviction insertion meets an entry whose lookup is in flight.
 
+One active holder per line is also proved at the tracker, with the hazard CAM,
+allocation, parking, the ack table and the eviction buffer in the proof and
+every other port free. Besides the pipeline facts above, it assumes rules of
+the directory that the tracker cannot see. A victim is never the line of a
+locked tracker or of an ack-table entry, because a locked way is never chosen
+and holds its locker's line. A victim is never a line already in the eviction
+buffer, because an evicted line leaves the directory and returns only through
+a lookup that waits behind its eviction entry. A lookup that takes an
+ack-table entry also locks its way, an insertion finds a free eviction entry,
+and an invalidation answer names an entry whose snoop has left.
+
+The induction closes at k = 1 with helper invariants over the holders of each
+line. Every line with busy trackers has one tail, its youngest tracker, and
+nothing waits on it. Each holder has at most one waiter. A parked tracker
+waits on the next older tracker of its line, and only the oldest busy tracker
+of a line is active or waits on an ack-table entry, an eviction entry or a
+tracker that retired in the last cycle. Such a waiter sees no other holder of
+its line, and the retirement notice names the only ack-table and eviction
+entries of the retired line. An active tracker meets an eviction entry of its
+line only past D3 and then holds it as its shadow, and a tracker that takes an
+ack-table entry is locked and has no shadow. The age order of the busy
+trackers is total and transitive, and the pipeline holds exactly the lookups
+of the last three cycles. The line checker asserts these invariants and the
+directory rules above in every top-level test. It is bound at the slice, not
+at the tracker, because the pipeline and eviction-buffer models of the
+tracker's unit testbenches do not follow those rules.
+
 The proofs are listed below. Run times are the processor time of one
 ``sby -f`` run, because the wall time on a shared machine varies with its load.
 
@@ -1125,6 +1152,11 @@ tracker_evict_in_flight    No eviction insertion meets a tracker entry   unbound
                            whose lookup is in flight                     k = 16        dir_pipe_interlock proves them, other
                                                                                        tracker inputs free
 top_evict_race             The same at the slice                         bounded, 25   slice environment                            40 s
+tracker_one_active_line    One active tracker per line. It never meets   unbounded,    pipeline timing and interlock as             82 s
+                           an ack-table entry of its line, and meets an  k = 1         dir_pipe_interlock proves them, the
+                           eviction entry of its line only past D3 as                  directory rules above, eviction buffer in
+                           its shadow. No two ack-table entries hold one               the proof, other tracker inputs free
+                           line
 top_one_active_line        One active tracker, ack-table entry or        bounded, 21   slice environment                            85 s
                            eviction entry per line
 tx_engine_abort_latency    An Abort that the abort engine accepts is on  unbounded,    abort requests, TxBegin, Commit, Abort and   10 s
