@@ -1003,7 +1003,8 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
 average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
-timed later by ``run_proof.py`` alone at a load average near 30.
+timed later in a full run with two jobs at a load average near 45, which took
+18 min.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1025,7 +1026,7 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          341 s
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          466 s
                   PLACES - 1 takes of other places (section 4.1).  pdr
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
@@ -1152,7 +1153,7 @@ tracker_evict_in_flight    No eviction insertion meets a tracker entry   unbound
                            whose lookup is in flight                     k = 16        dir_pipe_interlock proves them, other
                                                                                        tracker inputs free
 top_evict_race             The same at the slice                         bounded, 25   slice environment                            40 s
-tracker_one_active_line    One active tracker per line. It never meets   unbounded,    pipeline timing and interlock as             82 s
+tracker_one_active_line    One active tracker per line. It never meets   unbounded,    pipeline timing and interlock as             107 s
                            an ack-table entry of its line, and meets an  k = 1         dir_pipe_interlock proves them, the
                            eviction entry of its line only past D3 as                  directory rules above, eviction buffer in
                            its shadow. No two ack-table entries hold one               the proof, other tracker inputs free
