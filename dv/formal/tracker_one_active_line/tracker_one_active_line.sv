@@ -26,77 +26,77 @@ module tracker_one_active_line_formal #(
     parameter DIR_BANKS   = 1,
     parameter DMA_ENTRIES = 2
 ) (
-    input wire                                   clk,
-    input wire                                   rst_n,
-    input wire                                   trk_req_valid,
-    input wire [                  `BHN_RC_W-1:0] trk_req_class,
-    input wire [          $clog2(NUM_CORES)-1:0] trk_req_src,
-    input wire [                 `BHN_TAG_W-1:0] trk_req_tag,
-    input wire [                `BHN_ADDR_W-1:0] trk_req_addr,
-    input wire                                   trk_req_granted,
-    input wire [                            2:0] trk_req_atomic_op,
-    input wire                                   crt_valid,
-    input wire [          $clog2(NUM_CORES)-1:0] crt_src,
-    input wire                                   dma_req_valid,
-    input wire                                   dma_req_write,
-    input wire                                   dma_req_full,
-    input wire [        $clog2(DMA_ENTRIES)-1:0] dma_req_entry,
-    input wire [                `BHN_ADDR_W-1:0] dma_req_addr,
-    input wire                                   cack_valid,
-    input wire [          $clog2(NUM_CORES)-1:0] cack_src,
-    input wire [                `BHN_LINE_W-1:0] cack_line,
-    input wire                                   rsp_trk_ready,
-    input wire                                   iss_ready,
-    input wire [                            2:0] blk_set_valid,
-    input wire [             3*$clog2(SETS)-1:0] blk_set,
-    input wire                                   blk_bank_valid,
-    input wire                                   d3_valid,
-    input wire [           $clog2(TRACKERS)-1:0] d3_id,
-    input wire                                   d3_replay,
-    input wire                                   d3_fail,
-    input wire [               $clog2(WAYS)-1:0] d3_way,
-    input wire [                            2:0] d3_snp_op,
-    input wire                                   d3_snp_valid,
-    input wire [                  NUM_CORES-1:0] d3_snp_tgt,
-    input wire [          $clog2(NUM_CORES)-1:0] d3_owner,
-    input wire                                   d3_data_mem,
-    input wire                                   d3_data_none,
-    input wire                                   d3_need_wbl,
-    input wire [                            1:0] d3_grant,
-    input wire [                            1:0] d3_status,
-    input wire                                   d3_wb_accept,
-    input wire                                   d3_need_ack,
-    input wire                                   d3_lock,
-    input wire                                   snp_cmd_ready,
-    input wire                                   snp_done_valid,
-    input wire [           $clog2(TRACKERS)-1:0] snp_done_id,
-    input wire                                   snp_done_fwd,
-    input wire                                   snp_done_dirty,
-    input wire                                   evb_ins_valid,
-    input wire [                `BHN_LINE_W-1:0] evb_ins_line,
-    input wire [                  NUM_CORES-1:0] evb_ins_tgt,
-    input wire                                   evb_ins_owner_e,
-    input wire [        $clog2(NUM_CORES+1)-1:0] evb_ins_count,
-    input wire                                   evb_wbl_req_ready,
-    input wire [          $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    input wire                                   evs_ready,
-    input wire                                   evs_done_valid,
-    input wire [        $clog2(EVB_ENTRIES)-1:0] evs_done_id,
-    input wire                                   evs_done_dirty,
-    input wire                                   mrd_ready,
-    input wire                                   mrd_done_valid,
-    input wire [           $clog2(TRACKERS)-1:0] mrd_done_id,
-    input wire                                   mrd_done_err,
-    input wire                                   wbl_req_ready,
-    input wire [          $clog2(WBB_LINES)-1:0] wbl_idx,
-    input wire                                   dat_done_valid,
-    input wire [                 `BHN_TAG_W-1:0] dat_done_tag,
-    input wire                                   snd_ready,
-    input wire                                   snd_done_valid,
-    input wire [           $clog2(TRACKERS)-1:0] snd_done_id,
-    input wire                                   lop_ready,
-    input wire                                   lop_done_valid,
-    input wire [           $clog2(TRACKERS)-1:0] lop_done_id
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           trk_req_valid,
+    input wire [          `BHN_RC_W-1:0] trk_req_class,
+    input wire [  $clog2(NUM_CORES)-1:0] trk_req_src,
+    input wire [         `BHN_TAG_W-1:0] trk_req_tag,
+    input wire [        `BHN_ADDR_W-1:0] trk_req_addr,
+    input wire                           trk_req_granted,
+    input wire [                    2:0] trk_req_atomic_op,
+    input wire                           crt_valid,
+    input wire [  $clog2(NUM_CORES)-1:0] crt_src,
+    input wire                           dma_req_valid,
+    input wire                           dma_req_write,
+    input wire                           dma_req_full,
+    input wire [$clog2(DMA_ENTRIES)-1:0] dma_req_entry,
+    input wire [        `BHN_ADDR_W-1:0] dma_req_addr,
+    input wire                           cack_valid,
+    input wire [  $clog2(NUM_CORES)-1:0] cack_src,
+    input wire [        `BHN_LINE_W-1:0] cack_line,
+    input wire                           rsp_trk_ready,
+    input wire                           iss_ready,
+    input wire [                    2:0] blk_set_valid,
+    input wire [     3*$clog2(SETS)-1:0] blk_set,
+    input wire                           blk_bank_valid,
+    input wire                           d3_valid,
+    input wire [   $clog2(TRACKERS)-1:0] d3_id,
+    input wire                           d3_replay,
+    input wire                           d3_fail,
+    input wire [       $clog2(WAYS)-1:0] d3_way,
+    input wire [                    2:0] d3_snp_op,
+    input wire                           d3_snp_valid,
+    input wire [          NUM_CORES-1:0] d3_snp_tgt,
+    input wire [  $clog2(NUM_CORES)-1:0] d3_owner,
+    input wire                           d3_data_mem,
+    input wire                           d3_data_none,
+    input wire                           d3_need_wbl,
+    input wire [                    1:0] d3_grant,
+    input wire [                    1:0] d3_status,
+    input wire                           d3_wb_accept,
+    input wire                           d3_need_ack,
+    input wire                           d3_lock,
+    input wire                           snp_cmd_ready,
+    input wire                           snp_done_valid,
+    input wire [   $clog2(TRACKERS)-1:0] snp_done_id,
+    input wire                           snp_done_fwd,
+    input wire                           snp_done_dirty,
+    input wire                           evb_ins_valid,
+    input wire [        `BHN_LINE_W-1:0] evb_ins_line,
+    input wire [          NUM_CORES-1:0] evb_ins_tgt,
+    input wire                           evb_ins_owner_e,
+    input wire [$clog2(NUM_CORES+1)-1:0] evb_ins_count,
+    input wire                           evb_wbl_req_ready,
+    input wire [  $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    input wire                           evs_ready,
+    input wire                           evs_done_valid,
+    input wire [$clog2(EVB_ENTRIES)-1:0] evs_done_id,
+    input wire                           evs_done_dirty,
+    input wire                           mrd_ready,
+    input wire                           mrd_done_valid,
+    input wire [   $clog2(TRACKERS)-1:0] mrd_done_id,
+    input wire                           mrd_done_err,
+    input wire                           wbl_req_ready,
+    input wire [  $clog2(WBB_LINES)-1:0] wbl_idx,
+    input wire                           dat_done_valid,
+    input wire [         `BHN_TAG_W-1:0] dat_done_tag,
+    input wire                           snd_ready,
+    input wire                           snd_done_valid,
+    input wire [   $clog2(TRACKERS)-1:0] snd_done_id,
+    input wire                           lop_ready,
+    input wire                           lop_done_valid,
+    input wire [   $clog2(TRACKERS)-1:0] lop_done_id
 );
 
   wire [            EVB_ENTRIES-1:0] evb_valid;
@@ -310,53 +310,52 @@ module tracker_one_active_line_props #(
     parameter EVB_ENTRIES = 2,
     parameter WAIT_W      = 2
 ) (
-    input wire                             clk,
-    input wire                             rst_n,
-    input wire                             iss_valid,
-    input wire                             iss_ready,
-    input wire [     $clog2(TRACKERS)-1:0] iss_id,
-    input wire [          `BHN_ADDR_W-1:0] iss_addr,
-    input wire                             d3_valid,
-    input wire [     $clog2(TRACKERS)-1:0] d3_id,
-    input wire                             d3_replay,
-    input wire                             d3_need_ack,
-    input wire                             d3_lock,
-    input wire [          EVB_ENTRIES-1:0] evb_valid,
-    input wire [`BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
-    input wire                             evb_new_valid,
-    input wire [  $clog2(EVB_ENTRIES)-1:0] evb_new_id,
-    input wire [          `BHN_LINE_W-1:0] evb_new_line,
-    input wire                             evb_end_valid,
-    input wire [  $clog2(EVB_ENTRIES)-1:0] evb_end_id,
-    input wire [             TRACKERS-1:0] ent_valid,
-    input wire [             TRACKERS-1:0] ent_parked,
-    input wire [             TRACKERS-1:0] ent_in_pipe,
-    input wire [             TRACKERS-1:0] ent_past_d3,
-    input wire [             TRACKERS-1:0] ent_tail,
-    input wire [  `BHN_LINE_W*TRACKERS-1:0] ent_line,
-    input wire [           2*TRACKERS-1:0] ent_wait_kind,
-    input wire [      WAIT_W*TRACKERS-1:0] ent_wait_id,
-    input wire [             TRACKERS-1:0] ent_to_ack,
-    input wire [             TRACKERS-1:0] ent_evb_hold_valid,
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire                                    iss_valid,
+    input wire                                    iss_ready,
+    input wire [            $clog2(TRACKERS)-1:0] iss_id,
+    input wire [                 `BHN_ADDR_W-1:0] iss_addr,
+    input wire                                    d3_valid,
+    input wire [            $clog2(TRACKERS)-1:0] d3_id,
+    input wire                                    d3_replay,
+    input wire                                    d3_need_ack,
+    input wire                                    d3_lock,
+    input wire [                 EVB_ENTRIES-1:0] evb_valid,
+    input wire [     `BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
+    input wire                                    evb_new_valid,
+    input wire [         $clog2(EVB_ENTRIES)-1:0] evb_new_id,
+    input wire [                 `BHN_LINE_W-1:0] evb_new_line,
+    input wire                                    evb_end_valid,
+    input wire [         $clog2(EVB_ENTRIES)-1:0] evb_end_id,
+    input wire [                    TRACKERS-1:0] ent_valid,
+    input wire [                    TRACKERS-1:0] ent_parked,
+    input wire [                    TRACKERS-1:0] ent_in_pipe,
+    input wire [                    TRACKERS-1:0] ent_past_d3,
+    input wire [                    TRACKERS-1:0] ent_tail,
+    input wire [        `BHN_LINE_W*TRACKERS-1:0] ent_line,
+    input wire [                  2*TRACKERS-1:0] ent_wait_kind,
+    input wire [             WAIT_W*TRACKERS-1:0] ent_wait_id,
+    input wire [                    TRACKERS-1:0] ent_to_ack,
+    input wire [                    TRACKERS-1:0] ent_evb_hold_valid,
     input wire [TRACKERS*$clog2(EVB_ENTRIES)-1:0] ent_evb_hold_id,
-    input wire [             TRACKERS-1:0] lock_valid,
-    input wire [          ACK_ENTRIES-1:0] ack_valid,
-    input wire [          ACK_ENTRIES-1:0] ack_end_vec,
-    input wire [`BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
-    input wire                             ack_room,
-    input wire                             ret_done_valid,
-    input wire [     $clog2(TRACKERS)-1:0] ret_done_id,
-    input wire                             ret_done_ack,
-    input wire [  $clog2(ACK_ENTRIES)-1:0] ret_done_ack_id,
-    input wire                             ret_done_evb,
-    input wire [  $clog2(EVB_ENTRIES)-1:0] ret_done_evb_id,
-    input wire [    TRACKERS*TRACKERS-1:0] older,
-    input wire [             TRACKERS-1:0] offer_pick,
-    input wire                             offer_valid,
-    input wire [         $clog2(SETS)-1:0] offer_set,
-    input wire [          TRACKERS*18-1:0] ent_state,
-    input wire                             tracker_free,
-    input wire [             TRACKERS-1:0] ent_need_ack
+    input wire [                    TRACKERS-1:0] lock_valid,
+    input wire [                 ACK_ENTRIES-1:0] ack_valid,
+    input wire [     `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
+    input wire                                    ack_room,
+    input wire                                    ret_done_valid,
+    input wire [            $clog2(TRACKERS)-1:0] ret_done_id,
+    input wire                                    ret_done_ack,
+    input wire [         $clog2(ACK_ENTRIES)-1:0] ret_done_ack_id,
+    input wire                                    ret_done_evb,
+    input wire [         $clog2(EVB_ENTRIES)-1:0] ret_done_evb_id,
+    input wire [           TRACKERS*TRACKERS-1:0] older,
+    input wire [                    TRACKERS-1:0] offer_pick,
+    input wire                                    offer_valid,
+    input wire [                $clog2(SETS)-1:0] offer_set,
+    input wire [                 TRACKERS*18-1:0] ent_state,
+    input wire                                    tracker_free,
+    input wire [                    TRACKERS-1:0] ent_need_ack
 );
 
   localparam SET_W = $clog2(SETS);
@@ -468,19 +467,18 @@ module tracker_one_active_line_props #(
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      active[i]   = ent_valid[i] && !ent_parked[i];
-      ready[i]    = ent_state[i*18+P_READY];
-      wait_trk[i] = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_TRK);
-      wait_ack[i] = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_ACK);
-      wait_evb[i] = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_EVB);
-      pred[i]     = ent_wait_id[i*WAIT_W+:TRK_W];
-      pred_ack[i] = ent_wait_id[i*WAIT_W+:ACK_W];
-      pred_evb[i] = ent_wait_id[i*WAIT_W+:EVB_W];
-      hold_id[i]  = ent_evb_hold_id[i*EVB_W+:EVB_W];
+      active[i]    = ent_valid[i] && !ent_parked[i];
+      ready[i]     = ent_state[i*18+P_READY];
+      wait_trk[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_TRK);
+      wait_ack[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_ACK);
+      wait_evb[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_EVB);
+      pred[i]      = ent_wait_id[i*WAIT_W+:TRK_W];
+      pred_ack[i]  = ent_wait_id[i*WAIT_W+:ACK_W];
+      pred_evb[i]  = ent_wait_id[i*WAIT_W+:EVB_W];
+      hold_id[i]   = ent_evb_hold_id[i*EVB_W+:EVB_W];
       // Head of its line's chain: waits on an ack or eviction entry, or on
       // a tracker that retired last cycle.
-      wait_head[i] = wait_ack[i] || wait_evb[i] ||
-          (wait_trk[i] && !ent_valid[pred[i]]);
+      wait_head[i] = wait_ack[i] || wait_evb[i] || (wait_trk[i] && !ent_valid[pred[i]]);
     end
     notice_line = `TRK_LINE(ret_done_id);
   end
@@ -543,8 +541,11 @@ module tracker_one_active_line_props #(
       // An active entry meets an eviction entry of its line only past D3,
       // and then it keeps that entry as its shadow.
       for (j = 0; j < EVB_ENTRIES; j = j + 1) begin
-        if (active[i] && evb_valid[j] && (`EVB_LINE(j) == `TRK_LINE(i)) &&
-            !(ent_past_d3[i] && ent_evb_hold_valid[i] && (hold_id[i] == j))) begin
+        if (active[i] && evb_valid[j] && (
+            `EVB_LINE(j)
+            ==
+            `TRK_LINE(i)
+            ) && !(ent_past_d3[i] && ent_evb_hold_valid[i] && (hold_id[i] == j))) begin
           active_evb = 1'b1;
         end
       end
@@ -579,8 +580,13 @@ module tracker_one_active_line_props #(
           tail_pair = 1'b1;
         end
         if (ent_tail[j] && wait_trk[i] && (pred[i] == j)) tail_waited = 1'b1;
-        if ((j != i) && ent_tail[i] && ent_valid[j] && (`TRK_LINE(j) == `TRK_LINE(i)) &&
-            !`OLDER(j, i)) begin
+        if ((j != i) && ent_tail[i] && ent_valid[j] && (
+            `TRK_LINE(j)
+            ==
+            `TRK_LINE(i)
+            ) && !
+            `OLDER(j, i)
+            ) begin
           tail_not_youngest = 1'b1;
         end
       end
@@ -599,8 +605,11 @@ module tracker_one_active_line_props #(
     head_not_oldest   = 1'b0;
     for (i = 0; i < TRACKERS; i = i + 1) begin
       if (ent_parked[i] && (ent_wait_kind[i*2+:2] == 2'd3)) wait_kind_bad = 1'b1;
-      if (wait_trk[i] && ((pred[i] == i) || (`TRK_LINE(pred[i]) != `TRK_LINE(i)) ||
-                          !(ent_valid[pred[i]] || (ret_done_valid && (ret_done_id == pred[i]))))) begin
+      if (wait_trk[i] && ((pred[i] == i) || (
+          `TRK_LINE(pred[i])
+          !=
+          `TRK_LINE(i)
+          ) || !(ent_valid[pred[i]] || (ret_done_valid && (ret_done_id == pred[i]))))) begin
         trk_pred_bad = 1'b1;
       end
       if (wait_trk[i] && ent_valid[pred[i]] && !`OLDER(pred[i], i)) pred_not_older = 1'b1;
@@ -614,7 +623,10 @@ module tracker_one_active_line_props #(
           if (active[i] && !`OLDER(i, j)) active_not_oldest = 1'b1;
           if (wait_head[i] && !`OLDER(i, j)) head_not_oldest = 1'b1;
           if (wait_trk[i] && ent_valid[pred[i]] && (j != pred[i]) &&
-              `OLDER(pred[i], j) && `OLDER(j, i)) begin
+              `OLDER(pred[i], j)
+              &&
+              `OLDER(j, i)
+              ) begin
             pred_not_next = 1'b1;
           end
         end
@@ -632,7 +644,11 @@ module tracker_one_active_line_props #(
           if (wait_ack[i] && (pred_ack[i] != j)) ack_wait_bad = 1'b1;
           if (wait_evb[i]) evb_wait_bad = 1'b1;
         end
-        if (wait_ack[i] && (pred_ack[i] == j) && ack_valid[j] && (`ACK_LINE(j) != `TRK_LINE(i))) begin
+        if (wait_ack[i] && (pred_ack[i] == j) && ack_valid[j] && (
+            `ACK_LINE(j)
+            !=
+            `TRK_LINE(i)
+            )) begin
           ack_wait_bad = 1'b1;
         end
       end
@@ -642,8 +658,11 @@ module tracker_one_active_line_props #(
           if (wait_evb[i] && (pred_evb[i] != j)) evb_wait_bad = 1'b1;
         end
       end
-      if (wait_evb[i] && !((evb_valid[pred_evb[i]] && (`EVB_LINE(pred_evb[i]) == `TRK_LINE(i))) ||
-                           (evb_end_valid && (evb_end_id == pred_evb[i])))) begin
+      if (wait_evb[i] && !((evb_valid[pred_evb[i]] && (
+          `EVB_LINE(pred_evb[i])
+          ==
+          `TRK_LINE(i)
+          )) || (evb_end_valid && (evb_end_id == pred_evb[i])))) begin
         evb_wait_bad = 1'b1;
       end
     end
@@ -655,26 +674,30 @@ module tracker_one_active_line_props #(
     notice_bad = 1'b0;
     if (ret_done_valid) begin
       if (ent_valid[ret_done_id]) notice_bad = 1'b1;
-      if (ret_done_ack && !(ack_valid[ret_done_ack_id] && (`ACK_LINE(ret_done_ack_id) == notice_line))) begin
+      if (ret_done_ack && !(ack_valid[ret_done_ack_id] && (
+          `ACK_LINE(ret_done_ack_id)
+          == notice_line))) begin
         notice_bad = 1'b1;
       end
-      if (ret_done_evb &&
-          !((evb_valid[ret_done_evb_id] && (`EVB_LINE(ret_done_evb_id) == notice_line)) ||
-            (evb_end_valid && (evb_end_id == ret_done_evb_id)))) begin
+      if (ret_done_evb && !((evb_valid[ret_done_evb_id] && (
+          `EVB_LINE(ret_done_evb_id)
+          == notice_line)) || (evb_end_valid && (evb_end_id == ret_done_evb_id)))) begin
         notice_bad = 1'b1;
       end
       for (i = 0; i < TRACKERS; i = i + 1) begin
         if (active[i] && (`TRK_LINE(i) == notice_line)) notice_bad = 1'b1;
       end
       for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
-        if (ack_valid[i] && (`ACK_LINE(i) == notice_line) &&
-            !(ret_done_ack && (ret_done_ack_id == i))) begin
+        if (ack_valid[i] && (
+            `ACK_LINE(i)
+            == notice_line) && !(ret_done_ack && (ret_done_ack_id == i))) begin
           notice_bad = 1'b1;
         end
       end
       for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
-        if (evb_valid[i] && (`EVB_LINE(i) == notice_line) &&
-            !(ret_done_evb && (ret_done_evb_id == i))) begin
+        if (evb_valid[i] && (
+            `EVB_LINE(i)
+            == notice_line) && !(ret_done_evb && (ret_done_evb_id == i))) begin
           notice_bad = 1'b1;
         end
       end
@@ -690,8 +713,13 @@ module tracker_one_active_line_props #(
       // one idle cycle, which nothing reads.
       if (ent_evb_hold_valid[i] && ent_valid[i]) begin
         if (!ent_past_d3[i] || lock_valid[i]) hold_bad = 1'b1;
-        if (!((evb_valid[hold_id[i]] && (`EVB_LINE(hold_id[i]) == `TRK_LINE(i))) ||
-              (evb_new_valid && (evb_new_id == hold_id[i]) && (evb_new_line == `TRK_LINE(i))))) begin
+        if (!((evb_valid[hold_id[i]] && (
+            `EVB_LINE(hold_id[i])
+            ==
+            `TRK_LINE(i)
+            )) || (evb_new_valid && (evb_new_id == hold_id[i]) && (evb_new_line ==
+            `TRK_LINE(i)
+            )))) begin
           hold_bad = 1'b1;
         end
       end
@@ -710,7 +738,12 @@ module tracker_one_active_line_props #(
         end
         for (k = 0; k < TRACKERS; k = k + 1) begin
           if (ent_valid[i] && ent_valid[j] && ent_valid[k] && (i != k) &&
-              `OLDER(i, j) && `OLDER(j, k) && !`OLDER(i, k)) begin
+              `OLDER(i, j)
+              &&
+              `OLDER(j, k)
+              && !
+              `OLDER(i, k)
+              ) begin
             age_chain_bad = 1'b1;
           end
         end
@@ -770,8 +803,9 @@ module tracker_one_active_line_props #(
           if (`TRK_LINE(i) != issued_line[stage]) line_kept[i] = 1'b0;
         end
       end
-      victim_in_flight[i] = evb_new_valid && ent_valid[i] && ent_in_pipe[i] &&
-          (`TRK_LINE(i) == evb_new_line);
+      victim_in_flight[i] = evb_new_valid && ent_valid[i] && ent_in_pipe[i] && (
+      `TRK_LINE(i)
+      == evb_new_line);
     end
   end
 
@@ -829,51 +863,50 @@ bind bhn_tracker tracker_one_active_line_props #(
     .EVB_ENTRIES(EVB_ENTRIES),
     .WAIT_W     (WAIT_W)
 ) u_one_active_props (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .iss_valid         (iss_valid),
-    .iss_ready         (iss_ready),
-    .iss_id            (iss_id),
-    .iss_addr          (iss_addr),
-    .d3_valid          (d3_valid),
-    .d3_id             (d3_id),
-    .d3_replay         (d3_replay),
-    .d3_need_ack       (d3_need_ack),
-    .d3_lock           (d3_lock),
-    .evb_valid         (evb_valid),
-    .evb_line          (evb_line),
-    .evb_new_valid     (evb_new_valid),
-    .evb_new_id        (evb_new_id),
-    .evb_new_line      (evb_new_line),
-    .evb_end_valid     (evb_end_valid),
-    .evb_end_id        (evb_end_id),
-    .ent_valid         (ent_valid),
-    .ent_parked        (ent_parked),
-    .ent_in_pipe       (ent_in_pipe),
-    .ent_past_d3       (ent_past_d3),
-    .ent_tail          (ent_tail),
-    .ent_line          (ent_line),
-    .ent_wait_kind     (ent_wait_kind),
-    .ent_wait_id       (ent_wait_id),
-    .ent_to_ack        (ent_to_ack),
+    .clk(clk),
+    .rst_n(rst_n),
+    .iss_valid(iss_valid),
+    .iss_ready(iss_ready),
+    .iss_id(iss_id),
+    .iss_addr(iss_addr),
+    .d3_valid(d3_valid),
+    .d3_id(d3_id),
+    .d3_replay(d3_replay),
+    .d3_need_ack(d3_need_ack),
+    .d3_lock(d3_lock),
+    .evb_valid(evb_valid),
+    .evb_line(evb_line),
+    .evb_new_valid(evb_new_valid),
+    .evb_new_id(evb_new_id),
+    .evb_new_line(evb_new_line),
+    .evb_end_valid(evb_end_valid),
+    .evb_end_id(evb_end_id),
+    .ent_valid(ent_valid),
+    .ent_parked(ent_parked),
+    .ent_in_pipe(ent_in_pipe),
+    .ent_past_d3(ent_past_d3),
+    .ent_tail(ent_tail),
+    .ent_line(ent_line),
+    .ent_wait_kind(ent_wait_kind),
+    .ent_wait_id(ent_wait_id),
+    .ent_to_ack(ent_to_ack),
     .ent_evb_hold_valid(ent_evb_hold_valid),
-    .ent_evb_hold_id   (ent_evb_hold_id),
-    .lock_valid        (lock_valid),
-    .ack_valid         (ack_valid),
-    .ack_end_vec       (ack_end_vec),
-    .ack_line          (ack_line),
-    .ack_room          (ack_room),
-    .ret_done_valid    (ret_done_valid),
-    .ret_done_id       (ret_done_id),
-    .ret_done_ack      (ret_done_ack),
-    .ret_done_ack_id   (ret_done_ack_id),
-    .ret_done_evb      (ret_done_evb),
-    .ret_done_evb_id   (ret_done_evb_id),
-    .older             (u_issue.u_age.older_reg),
-    .offer_pick        (u_issue.offer_pick_reg),
-    .offer_valid       (u_issue.offer_valid_reg),
-    .offer_set         (u_issue.offer_set_reg),
-    .tracker_free      (u_alloc.tracker_free_reg),
+    .ent_evb_hold_id(ent_evb_hold_id),
+    .lock_valid(lock_valid),
+    .ack_valid(ack_valid),
+    .ack_line(ack_line),
+    .ack_room(ack_room),
+    .ret_done_valid(ret_done_valid),
+    .ret_done_id(ret_done_id),
+    .ret_done_ack(ret_done_ack),
+    .ret_done_ack_id(ret_done_ack_id),
+    .ret_done_evb(ret_done_evb),
+    .ret_done_evb_id(ret_done_evb_id),
+    .older(u_issue.u_age.older_reg),
+    .offer_pick(u_issue.offer_pick_reg),
+    .offer_valid(u_issue.offer_valid_reg),
+    .offer_set(u_issue.offer_set_reg),
+    .tracker_free(u_alloc.tracker_free_reg),
     .ent_need_ack({
       g_entry[3].u_entry.need_ack_reg,
       g_entry[2].u_entry.need_ack_reg,
