@@ -1003,8 +1003,7 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
 average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
-timed later in a full run with two jobs at a load average near 45, which took
-18 min.
+timed later by ``run_proof.py`` alone.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1026,8 +1025,9 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          466 s
-                  PLACES - 1 takes of other places (section 4.1).  pdr
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          4 s
+                  PLACES - 1 takes of other places (section 4.1).  k-induction,
+                                                                   depth 3
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
@@ -1059,6 +1059,13 @@ A8   The core answers an Abort with AbortAck as soon as the Abort has left the
 A9   Initialization is over. The proof has 2 sets, and other cores may hold
      TxBegins at any time.
 ==== ==========================================================================
+
+The grant-queue induction rests on helper invariants that the line checker
+also asserts in every top-level test. The queued places sit once each in the
+slots from the head, a place is queued exactly while it is owed, the head's
+place is kept beside its slot, and the owing place's membership copy is
+current. For each queued place, the takes of other places since it was last
+served plus its position in the queue stay below PLACES.
 
 Three bounds have no proof. The grant wait inside the tracker's allocation,
 with the DMA port's place beside the grant queue, and the retire wait of the

@@ -1,5 +1,5 @@
 // ============================================================================
-// bhn_tracker_line_chk.sv : line holder chains and their invariants
+// bhn_tracker_line_chk.sv : line holder chains and grant queue invariants
 // ============================================================================
 `include "bhn_defs.vh"
 
@@ -608,4 +608,133 @@ bind bhn_tracker_entry bhn_tracker_entry_line_chk u_tracker_entry_line_chk (
     .rst_n       (rst_n),
     .need_ack_reg(need_ack_reg),
     .past_d3     (past_d3)
+);
+
+// ============================================================================
+// Grant queue: slots, owed counts and the wait of each queued place
+// ============================================================================
+/* verilator lint_off DECLFILENAME */
+module bhn_grant_queue_shape_chk #(
+    parameter PLACES  = 4,
+    parameter COUNT_W = 8,
+    parameter PLACE_W = (PLACES > 1) ? $clog2(PLACES) : 1,
+    parameter CNT_W   = $clog2(PLACES + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               owe_valid,
+    input logic [PLACE_W-1:0] owe_place,
+    input logic               do_take,
+    input logic               head_owe,
+    input logic [PLACE_W-1:0] head_id,
+    input logic [PLACE_W-1:0] head_reg,
+    input logic [PLACE_W-1:0] tail_reg,
+    input logic [  CNT_W-1:0] count_reg,
+    input logic [ PLACES-1:0] queued_reg,
+    input logic               owe_queued_reg,
+    input logic [COUNT_W-1:0] owed_reg      [PLACES],
+    input logic [PLACE_W-1:0] place_reg     [PLACES]
+);
+
+  localparam logic [COUNT_W-1:0] MAX_OWED = '1;
+
+  // ==========================================================================
+  // Slots from the head
+  // ==========================================================================
+  // The place count is a power of two, so the slot pointers wrap by
+  // truncation.
+  logic              shape_bad;
+  logic [PLACES-1:0] in_slots;
+  logic [ CNT_W-1:0] position  [PLACES];
+
+  always_comb begin
+    shape_bad = (count_reg > CNT_W'(PLACES)) ||
+        (head_reg + PLACE_W'(count_reg) != tail_reg) ||
+        ((count_reg != '0) && (head_id != place_reg[head_reg]));
+    in_slots = '0;
+    for (int p = 0; p < PLACES; p++) position[p] = '0;
+    for (int k = 0; k < PLACES; k++) begin
+      logic [PLACE_W-1:0] slot;
+      slot = head_reg + PLACE_W'(k);
+      if (k < int'(count_reg)) begin
+        if (in_slots[place_reg[slot]]) shape_bad = 1'b1;
+        in_slots[place_reg[slot]] = 1'b1;
+        position[place_reg[slot]] = CNT_W'(k);
+      end
+      if (queued_reg[k] != (owed_reg[k] != '0)) shape_bad = 1'b1;
+    end
+    if (in_slots != queued_reg) shape_bad = 1'b1;
+  end
+
+  // ==========================================================================
+  // Owed grants and takes of other places per place
+  // ==========================================================================
+  logic [COUNT_W:0] owed_count[PLACES];
+  logic [  CNT_W:0] wait_takes[PLACES];
+  logic             count_bad;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PLACES; p++) begin
+      logic owe_new;
+      logic served;
+      owe_new = owe_valid && (owe_place == PLACE_W'(p)) && (owed_reg[p] != MAX_OWED) &&
+          !(do_take && (head_id == PLACE_W'(p)));
+      served = do_take && (head_id == PLACE_W'(p)) && !head_owe;
+      if (!rst_n) begin
+        owed_count[p] <= '0;
+        wait_takes[p] <= '0;
+      end else begin
+        owed_count[p] <= owed_count[p] + owe_new - served;
+        if ((do_take && (head_id == PLACE_W'(p))) || !queued_reg[p]) begin
+          wait_takes[p] <= '0;
+        end else if (do_take) begin
+          wait_takes[p] <= wait_takes[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    count_bad = 1'b0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (owed_count[p] != {1'b0, owed_reg[p]}) count_bad = 1'b1;
+      if (queued_reg[p] && (int'(wait_takes[p]) + int'(position[p]) > PLACES - 1)) count_bad = 1'b1;
+    end
+  end
+
+  a_grant_queue_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) !shape_bad)
+  else $error("grant queue slots, queued flags, owed counts or head place disagree");
+
+  a_grant_queue_owe_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) $isunknown(
+      owe_place
+  ) || (owe_queued_reg == queued_reg[owe_place]))
+  else $error("owing place's queue membership copy is stale");
+
+  a_grant_queue_position :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad)
+  else $error("owed count or takes ahead plus queue position of a place out of bound");
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bhn_grant_queue bhn_grant_queue_shape_chk #(
+    .PLACES (PLACES),
+    .COUNT_W(COUNT_W)
+) u_grant_queue_shape_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .owe_valid     (owe_valid),
+    .owe_place     (owe_place),
+    .do_take       (do_take),
+    .head_owe      (head_owe),
+    .head_id       (head_id),
+    .head_reg      (head_reg),
+    .tail_reg      (tail_reg),
+    .count_reg     (count_reg),
+    .queued_reg    (queued_reg),
+    .owe_queued_reg(owe_queued_reg),
+    .owed_reg      (owed_reg),
+    .place_reg     (place_reg)
 );

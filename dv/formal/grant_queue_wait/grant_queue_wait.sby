@@ -1,16 +1,15 @@
 # ============================================================================
-# grant_queue_wait.sby : grant queue order, proof build sizes, pdr
+# grant_queue_wait.sby : grant queue order, proof build sizes, k-induction
 # ============================================================================
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_verilog bhn_grant_queue.v
-read_verilog -formal -sv grant_queue_wait_formal.sv
-chparam -set COUNT_W 2 grant_queue_wait_formal
+read_slang -G COUNT_W=2 --top grant_queue_wait_formal bhn_grant_queue.v grant_queue_wait_formal.sv
 prep -top grant_queue_wait_formal
 flatten
 memory_map
