@@ -1142,9 +1142,9 @@ line only past D3 and then holds it as its shadow, and a tracker that takes an
 ack-table entry is locked and has no shadow. The age order of the busy
 trackers is total and transitive, and the pipeline holds exactly the lookups
 of the last three cycles. The line checker asserts these invariants and the
-directory rules above in every top-level test. It is bound at the slice, not
-at the tracker, because the pipeline and eviction-buffer models of the
-tracker's unit testbenches do not follow those rules.
+rules above on victims and locks in every top-level test. It is bound at the
+slice, not at the tracker, because the pipeline and eviction-buffer models of
+the tracker's unit testbenches do not follow those rules.
 
 The proofs are listed below. Run times are the processor time of one
 ``sby -f`` run, because the wall time on a shared machine varies with its load.
