@@ -1142,7 +1142,8 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
-average near 60, and the whole run took 2 min 37 s.
+average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
+timed later by ``run_proof.py`` alone.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1164,10 +1165,9 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            left out of    A6          no answer
-                  PLACES - 1 takes of other places (section 4.1).  the run                    in 600 s
-                  Proved unbounded by pdr before the grant queue
-                  looked up the owing place a cycle ahead.
+grant_queue_wait  A place owed a grant is served before            unbounded,     A6          4 s
+                  PLACES - 1 takes of other places (section 4.1).  k-induction,
+                                                                   depth 3
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
@@ -1190,7 +1190,8 @@ A5   An entry that asks to retire keeps asking, with the same ack-table need,
      until it is granted.
 A6   No owed count of the grant queue saturates, which the tracker checker
      asserts. The count is 2 bits wide in the proof, because only saturation
-     depends on its width.
+     depends on its width. The owing place is registered from the place
+     named a cycle ahead, as the tracker's allocation drives it.
 A7   The pipeline takes an urgent scrub visit by its fourth urgent cycle,
      which the set interlock allows.
 A8   The core answers an Abort with AbortAck as soon as the Abort has left the
@@ -1198,6 +1199,13 @@ A8   The core answers an Abort with AbortAck as soon as the Abort has left the
 A9   Initialization is over. The proof has 2 sets, and other cores may hold
      TxBegins at any time.
 ==== ==========================================================================
+
+The grant-queue induction rests on helper invariants that the line checker
+also asserts in every top-level test. The queued places sit once each in the
+slots from the head, a place is queued exactly while it is owed, the head's
+place is kept beside its slot, and the owing place's membership copy is
+current. For each queued place, the takes of other places since it was last
+served plus its position in the queue stay below PLACES.
 
 Three bounds have no proof. The grant wait inside the tracker's allocation,
 with the DMA port's place beside the grant queue, and the retire wait of the
@@ -1251,6 +1259,33 @@ that a victim comes from the set in D3 and is never the line of its own
 lookup. The tracker proof assumes exactly these facts at its pipeline ports and
 shows that no eviction insertion meets an entry whose lookup is in flight.
 
+One active holder per line is also proved at the tracker, with the hazard CAM,
+allocation, parking, the ack table and the eviction buffer in the proof and
+every other port free. Besides the pipeline facts above, it assumes rules of
+the directory that the tracker cannot see. A victim is never the line of a
+locked tracker or of an ack-table entry, because a locked way is never chosen
+and holds its locker's line. A victim is never a line already in the eviction
+buffer, because an evicted line leaves the directory and returns only through
+a lookup that waits behind its eviction entry. A lookup that takes an
+ack-table entry also locks its way, an insertion finds a free eviction entry,
+and an invalidation answer names an entry whose snoop has left.
+
+The induction closes at k = 1 with helper invariants over the holders of each
+line. Every line with busy trackers has one tail, its youngest tracker, and
+nothing waits on it. Each holder has at most one waiter. A parked tracker
+waits on the next older tracker of its line, and only the oldest busy tracker
+of a line is active or waits on an ack-table entry, an eviction entry or a
+tracker that retired in the last cycle. Such a waiter sees no other holder of
+its line, and the retirement notice names the only ack-table and eviction
+entries of the retired line. An active tracker meets an eviction entry of its
+line only past D3 and then holds it as its shadow, and a tracker that takes an
+ack-table entry is locked and has no shadow. The age order of the busy
+trackers is total and transitive, and the pipeline holds exactly the lookups
+of the last three cycles. The line checker asserts these invariants and the
+rules above on victims and locks in every top-level test. It is bound at the
+slice, not at the tracker, because the pipeline and eviction-buffer models of
+the tracker's unit testbenches do not follow those rules.
+
 The proofs are listed below. Run times are the processor time of one
 ``sby -f`` run, because the wall time on a shared machine varies with its load.
 
@@ -1265,6 +1300,11 @@ tracker_evict_in_flight    No eviction insertion meets a tracker entry   unbound
                            whose lookup is in flight                     k = 16        dir_pipe_interlock proves them, other
                                                                                        tracker inputs free
 top_evict_race             The same at the slice                         bounded, 25   slice environment                            40 s
+tracker_one_active_line    One active tracker per line. It never meets   unbounded,    pipeline timing and interlock as             107 s
+                           an ack-table entry of its line, and meets an  k = 1         dir_pipe_interlock proves them, the
+                           eviction entry of its line only past D3 as                  directory rules above, eviction buffer in
+                           its shadow. No two ack-table entries hold one               the proof, other tracker inputs free
+                           line
 top_one_active_line        One active tracker, ack-table entry or        bounded, 21   slice environment                            85 s
                            eviction entry per line
 tx_engine_abort_latency    An Abort that the abort engine accepts is on  unbounded,    abort requests, TxBegin, Commit, Abort and   10 s
