@@ -93,7 +93,7 @@ module bhn_xfer_lineop #(
   // Operation register
   // ==========================================================================
   // One operation is held from its request to its done pulse, about seven
-  // cycles without contention.
+  // cycles without contention and eight for an atomic.
   reg               op_valid_reg;
   reg  [ TRK_W-1:0] op_id_reg;
   reg  [       1:0] op_kind_reg;
@@ -110,6 +110,9 @@ module bhn_xfer_lineop #(
   reg               y_second_reg;
   reg  [       3:0] y_replace_reg;
   reg               y_beat_reg;
+  reg               z_valid_reg;
+  reg  [       3:0] z_replace_reg;
+  reg               z_beat_reg;
   reg  [       1:0] pend_reg;
   reg               commit_need_reg;
   reg               rd_valid_reg;
@@ -168,7 +171,10 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // The beat read is registered before the merge, and the ALU registers the
   // old word and the operand, because the word select, the ALU and the merge
-  // did not fit one cycle behind the line buffer.
+  // did not fit one cycle behind the line buffer. The ALU computes the new
+  // word in the next cycle (Y) and registers it, and the cycle after (Z)
+  // writes it into the beat register that Y filled with the row as read, so
+  // an atomic's first row is ready one cycle after a DMA row would be.
   reg     [      63:0] old_value;
   reg     [BEAT_W-1:0] line_beat_reg;
   wire                 alu_load = x_valid_reg && !x_second_reg;
@@ -177,7 +183,10 @@ module bhn_xfer_lineop #(
   reg     [BEAT_W-1:0] strobe_mask;
   reg     [BEAT_W-1:0] merged_beat;
   reg     [BEAT_W-1:0] result;
+  // Y holds an atomic's first row, whose word the ALU gives in Z
+  wire                 y_patch = (y_replace_reg != 4'b0000);
   integer              k;
+  integer              w;
 
   always @(*) begin
     old_value = lb_rdata[63:0];
@@ -214,25 +223,35 @@ module bhn_xfer_lineop #(
     merged_beat = ((y_beat_reg ? dma_wd_data[511:256] : dma_wd_data[255:0]) & strobe_mask) |
         (line_beat_reg & ~strobe_mask);
     base_beat = op_dma_write ? merged_beat : line_beat_reg;
-
-    // an atomic's word, replaced on the first read only
-    result = base_beat;
-    for (k = 0; k < 4; k = k + 1) begin
-      if (y_replace_reg[k]) begin
-        result[k*64+:64] = new_value;
-      end
-    end
+    result    = base_beat;
   end
 
   reg [BEAT_W-1:0] beat0_reg;
   reg [BEAT_W-1:0] beat1_reg;
 
+  // An atomic's word is replaced in Z, in the row of its first read. The
+  // second row is written in the same cycle, into the other beat register.
   always @(posedge clk) begin
     if (y_valid_reg && !y_beat_reg) begin
       beat0_reg <= result;
     end
     if (y_valid_reg && y_beat_reg) begin
       beat1_reg <= result;
+    end
+    for (w = 0; w < 4; w = w + 1) begin
+      if (z_valid_reg && z_replace_reg[w] && !z_beat_reg) begin
+        beat0_reg[w*64+:64] <= new_value;
+      end
+      if (z_valid_reg && z_replace_reg[w] && z_beat_reg) begin
+        beat1_reg[w*64+:64] <= new_value;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (y_valid_reg) begin
+      z_replace_reg <= y_replace_reg;
+      z_beat_reg    <= y_beat_reg;
     end
   end
 
@@ -309,7 +328,7 @@ module bhn_xfer_lineop #(
   // Sequence
   // ==========================================================================
   wire finish = op_valid_reg && (reads_reg == 2'd2) && !x_valid_reg && (pend_reg == 2'b00) &&
-      !y_valid_reg && (!commit_need_reg || commit_now);
+      !y_valid_reg && !z_valid_reg && (!commit_need_reg || commit_now);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -317,6 +336,7 @@ module bhn_xfer_lineop #(
       reads_reg       <= 2'd0;
       x_valid_reg     <= 1'b0;
       y_valid_reg     <= 1'b0;
+      z_valid_reg     <= 1'b0;
       pend_reg        <= 2'b00;
       commit_need_reg <= 1'b0;
       rd_valid_reg    <= 1'b0;
@@ -325,6 +345,7 @@ module bhn_xfer_lineop #(
     end else begin
       x_valid_reg    <= slot_read;
       y_valid_reg    <= x_valid_reg;
+      z_valid_reg    <= y_valid_reg && y_patch;
       rd_valid_reg   <= y_valid_reg && op_dma_read;
       done_valid_reg <= finish;
       end_valid_reg  <= finish && !op_atomic;
@@ -338,8 +359,11 @@ module bhn_xfer_lineop #(
         reads_reg <= reads_reg + 2'd1;
       end
 
-      if (y_valid_reg && op_writes) begin
+      if (y_valid_reg && !y_patch && op_writes) begin
         pend_reg[y_beat_reg] <= 1'b1;
+      end
+      if (z_valid_reg && op_writes) begin
+        pend_reg[z_beat_reg] <= 1'b1;
       end
       if (write_now) begin
         pend_reg[write_beat] <= 1'b0;
