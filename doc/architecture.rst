@@ -649,13 +649,15 @@ outputs come from registers.
 A far atomic, a DMA write and a DMA read end in a line operation of
 ``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
 any, is in its line-buffer slot and, for a write, a write-back line is reserved.
-The engine takes one operation at a time, each about seven cycles. It reads
-both rows of the slot in consecutive cycles, an atomic's word first, and
-registers each row with the old word and the operand before it computes, so
-the arithmetic has a cycle of its own. The 64-bit add of ``bhn_atomic_alu`` is
-split at bit 32. The low half is added while the row is registered, and the high
-half is added with the registered carry in the next cycle, so each half is a
-32-bit add whatever adder synthesis chooses.
+The engine takes one operation at a time, each about seven cycles, and one
+more for an atomic. It reads both rows of the slot in consecutive cycles, an
+atomic's word first. ``bhn_atomic_alu`` registers the selected old word and the
+operand row (X), adds them in 16-bit pieces and forms the logical results from
+those registers in the next cycle (Y), and joins the pieces with their carries
+in the cycle after (Z). In Z the engine writes the new word into the row that Y
+registered as read, while the second row goes to the other beat register. No
+cycle holds more than the word select behind the line-buffer read, or more than
+a 16-bit add, whatever adder synthesis chooses.
 
 ============== ====================================================================
 Operation      Work

@@ -1,12 +1,6 @@
 // ============================================================================
 // bhn_atomic_alu.v : far atomic arithmetic on one 64-bit word
 // ============================================================================
-// Three stages. The cycle of load (X) registers the old word and the operand
-// row as they come from the word select. The next cycle (Y) adds the words in
-// 16-bit pieces and forms the logical results, all from those registers, and
-// registers them. In the cycle after that (Z) new_value joins the pieces with
-// their carries, from registers, and is valid until the next load. No
-// arithmetic follows the line-buffer read or the word select.
 module bhn_atomic_alu (
     input  wire         clk,
     input  wire         load,
@@ -24,7 +18,7 @@ module bhn_atomic_alu (
   localparam [2:0] OP_XOR = 3'd5;
 
   // ==========================================================================
-  // Input registers
+  // X: old word and operand row from the word select
   // ==========================================================================
   reg [ 63:0] old_value_reg;
   reg [127:0] operand_reg;

@@ -190,7 +190,7 @@ Each line gives an open item and its reason. None of them fails CI.
   large build's routed netlist has not been run, because that build does not
   route cleanly yet.
 - The line-operation engine serves one far atomic or DMA access at a time,
-  about seven cycles each, which caps atomics and DMA accesses together near
+  about seven cycles each and eight for an atomic, which caps atomics and DMA accesses together near
   0.14 lines per cycle. No requirement sets a rate for them, and no test
   measures one.
 - The bound on a line operation's wait behind inbound write data is shown at
