@@ -51,6 +51,7 @@ class bhn_req;
   int                uid;
   line_data_t        exp_base;
   line_data_t        exp_line;
+  line_data_t        exp_lines[$];
 
   // reference model view at issue
   int                core;
@@ -284,10 +285,17 @@ class bhn_sb;
   function void check_written(line_t l, line_data_t d);
     line_data_t q[$];
     if (no_check.exists(l)) return;
-    if (atom_unwritten.exists(
-            l
-        ) && (atom_unwritten[l].size() > 0) && (d === atom_unwritten[l][0].exp_line))
-      void'(atom_unwritten[l].pop_front());
+    // An atomic taken while the line had several candidate values (a DMA
+    // write still without its B) is written when memory receives the result
+    // of any of them, not only of the first.
+    if (atom_unwritten.exists(l) && (atom_unwritten[l].size() > 0)) begin
+      bit written;
+      written = (d === atom_unwritten[l][0].exp_line);
+      foreach (atom_unwritten[l][0].exp_lines[i]) begin
+        if (d === atom_unwritten[l][0].exp_lines[i]) written = 1'b1;
+      end
+      if (written) void'(atom_unwritten[l].pop_front());
+    end
     if (!imaged.exists(l) && (d === init_pattern(l))) return;
     if (history.exists(l)) begin
       q = history[l];
@@ -917,6 +925,7 @@ class bhn_sb;
       set_worlds(r.line, n);
       r.exp_old  = worlds[r.line][0].olds[r.uid];
       r.exp_line = worlds[r.line][0].val;
+      foreach (n[i]) r.exp_lines.push_back(n[i].val);
       atom_unwritten[r.line].push_back(r);
     end
     trace(r.line, $sformatf(
