@@ -4,10 +4,11 @@
 # =============================================================================
 """Run the top-level tests of dv/tests/tests.list on one simulator and build.
 
-Each test runs once per seed when it is marked random, and once with seed 1
-otherwise. A run passes when the simulator exits with 0 and the log holds the
-line 'TEST PASSED'. Runs listed in dv/tests/known_issues.list are reported as
-KNOWN and do not fail the run.
+Each test runs once per seed when it is marked random (seeds=all), and once
+with seed 1 otherwise, and also with every seed of its extra_seeds option. A
+run passes when the simulator exits with 0 and the log holds the line 'TEST
+PASSED'. Failing runs of a test and build listed in dv/tests/known_issues.list
+are reported as KNOWN and do not fail the run.
 
 With --sim verilator the testbench is built once per build with Verilator.
 With --coverage as well, the build counts lines, branches and covergroups, and
@@ -58,8 +59,29 @@ def read_tests(path):
             for build in words[1].split(","):
                 if build not in BUILDS:
                     sys.exit(f"{path}:{number}: unknown build '{build}'")
+            try:
+                options["extra_seeds"] = [int(seed) for seed in
+                                          options.get("extra_seeds", "").split(",") if seed]
+            except ValueError:
+                sys.exit(f"{path}:{number}: extra_seeds must be a list of numbers")
             tests.append((words[0], words[1].split(","), options))
     return tests
+
+
+def seed_counts(text, builds):
+    """--seeds as one count, or as build=count pairs for every build run."""
+    if text.isdigit():
+        return {build: int(text) for build in builds}
+    counts = {}
+    for pair in text.split(","):
+        build, _, count = pair.partition("=")
+        if build not in BUILDS or not count.isdigit():
+            sys.exit(f"--seeds: expected N or build=N pairs, not '{text}'")
+        counts[build] = int(count)
+    missing = set(builds) - set(counts)
+    if missing:
+        sys.exit(f"--seeds gives no count for build {', '.join(sorted(missing))}")
+    return counts
 
 
 def read_known(path):
@@ -121,7 +143,7 @@ def verilator_build(args, build, out):
     command = [
         "verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-        "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(args.jobs),
+        "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(build_jobs(args)),
     ]
     if args.coverage:
         command += COVERAGE_FLAGS
@@ -131,11 +153,16 @@ def verilator_build(args, build, out):
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
         if result.returncode == 0:
             makefile = slow_build_makefile(os.path.join(ROOT, obj))
-            result = subprocess.run(["make", "-C", obj, "-f", makefile, "-j", str(args.jobs)],
+            result = subprocess.run(["make", "-C", obj, "-f", makefile, "-j", str(build_jobs(args))],
                                     cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     print(f"build {build}: {'ok' if result.returncode == 0 else 'FAILED'} "
           f"({time.time() - start:.0f} s, {log})", flush=True)
     return os.path.join(obj, "Vtb") if result.returncode == 0 else None
+
+
+def build_jobs(args):
+    """The builds compile side by side and share the job count."""
+    return max(1, args.jobs // len(args.build.split(",")))
 
 
 def slow_build_makefile(obj):
@@ -220,7 +247,12 @@ def main():
                         help="verilator, or the name of the simulator of BHN_SIM_CMD")
     parser.add_argument("--build", default="small", help="large, small, proof or a list")
     parser.add_argument("--tests", default="all")
-    parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--seeds", default="3",
+                        help="seeds 1 to N of random tests, or build=N pairs")
+    parser.add_argument("--seed-list",
+                        help="run exactly these seeds, for example 4,10, in place of --seeds")
+    parser.add_argument("--random-only", action="store_true",
+                        help="run only the tests marked seeds=all")
     parser.add_argument("--out", default="build/dv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
     parser.add_argument("--design", default="rtl/sim.f", help="file list of the design")
@@ -271,11 +303,20 @@ def main():
     for build in builds:
         if build not in BUILDS:
             sys.exit(f"unknown build {build}")
+    counts = seed_counts(args.seeds, builds)
+    for build in builds:
         for name, test_builds, options in tests:
             if build not in test_builds or (wanted and name not in wanted):
                 continue
-            seeds = range(1, args.seeds + 1) if options.get("seeds") == "all" else [1]
-            for seed in seeds:
+            random = options.get("seeds") == "all"
+            if args.random_only and not random:
+                continue
+            if args.seed_list:
+                seeds = [int(seed) for seed in args.seed_list.split(",")]
+            else:
+                seeds = set(range(1, counts[build] + 1) if random else [1])
+                seeds |= set(options["extra_seeds"])
+            for seed in sorted(seeds):
                 jobs.append((build, name, seed, options))
 
     if not jobs:
@@ -310,6 +351,8 @@ def main():
         for build in builds:
             binaries[build] = write_list(args, build, out)
 
+    known_runs = []
+    failed_runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, args, build, name, seed, options, binaries.get(build), out)
                    for build, name, seed, options in jobs]
@@ -322,15 +365,22 @@ def main():
             elif reason:
                 state = "KNOWN"
                 detail = f"{detail} [known issue: {reason}]"
+                known_runs.append((name, build, seed))
             else:
                 state = "FAIL"
                 failed += 1
+                failed_runs.append((name, build, seed))
             extra = f" {rate}" if ok and rate else ""
             if ok and reason:
                 extra += " [passes, still listed as a known issue]"
             print(f"{state:5} {name:18} {build:5} seed {seed:<3} {seconds:6.1f} s"
                   f"{extra}{'  ' + detail if not ok else ''}", flush=True)
 
+    for label, runs in (("known issue", known_runs), ("failed", failed_runs)):
+        for name, build, seed in sorted(runs):
+            print(f"{label}: {name} {build} seed {seed}")
+    if known_runs:
+        print(f"{len(known_runs)} runs failed as listed known issues, not counted")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
