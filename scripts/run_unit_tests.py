@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_unit_tests.py : run every unit testbench in the simulator
+# run_unit_tests.py : run the unit testbenches in parallel
 # ============================================================================
 import argparse
 import concurrent.futures
@@ -202,6 +202,8 @@ def main():
                         help="with --sim verilator, keep the binaries of an earlier build")
     parser.add_argument("--only", help="run only the testbenches that this list (name, "
                         "builds, reason) joins to a build other than none")
+    parser.add_argument("--except", dest="skip", help="run only the testbenches that this "
+                        "list does not join to a build")
     args = parser.parse_args()
 
     if args.sim == "verilator":
@@ -231,6 +233,16 @@ def main():
         benches = [bench for bench in benches if bench["name"] in wanted]
         if skipped:
             print(f"not run, {args.only} joins them to no build: {' '.join(skipped)}")
+    if args.skip:
+        joined = listed_benches(args.skip)
+        skipped = [bench["name"] for bench in benches if bench["name"] in joined]
+        benches = [bench for bench in benches if bench["name"] not in joined]
+        if skipped:
+            print(f"not run, {args.skip} joins them to a build: {' '.join(skipped)}")
+    if not benches:
+        print("no testbench is left to run")
+        print("0 passed, 1 failed")
+        return 1
 
     passed = failed = known = 0
     if template is None:
