@@ -143,7 +143,7 @@ def verilator_build(args, build, out):
     command = [
         "verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-        "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(build_jobs(args)),
+        "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(build_jobs(args, build)),
     ]
     if args.coverage:
         command += COVERAGE_FLAGS
@@ -153,16 +153,18 @@ def verilator_build(args, build, out):
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
         if result.returncode == 0:
             makefile = slow_build_makefile(os.path.join(ROOT, obj))
-            result = subprocess.run(["make", "-C", obj, "-f", makefile, "-j", str(build_jobs(args))],
+            result = subprocess.run(["make", "-C", obj, "-f", makefile, "-j", str(build_jobs(args, build))],
                                     cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     print(f"build {build}: {'ok' if result.returncode == 0 else 'FAILED'} "
           f"({time.time() - start:.0f} s, {log})", flush=True)
     return os.path.join(obj, "Vtb") if result.returncode == 0 else None
 
 
-def build_jobs(args):
+def build_jobs(args, build):
     """The builds compile side by side and share the job count."""
-    return max(1, args.jobs // len(args.build.split(",")))
+    builds = args.build.split(",")
+    share, rest = divmod(args.jobs, len(builds))
+    return max(1, share + (builds.index(build) < rest))
 
 
 def slow_build_makefile(obj):
