@@ -14,7 +14,6 @@ MUTANT_TIMEOUT ?= 1500
 
 LINT_BUILDS    := large small proof proof_fmt1
 ELAB_BUILDS    := large small proof
-TEST_BUILDS    := large small proof
 MACRO_FILES    := $(sort $(wildcard rtl/macros/*.v))
 CHECKER_FILES  := $(sort $(wildcard rtl/checkers/*.sv))
 WAIVERS        := rtl/lint/verilator.vlt
@@ -32,7 +31,7 @@ include tools/equiv.mk
 include tools/gatesim.mk
 
 .DEFAULT_GOAL := help
-.PHONY: help lint elab test model mutants mutants-ci versions clean
+.PHONY: help lint elab test sweep model mutants mutants-ci versions clean
 
 # Each test part runs its own simulations in parallel
 .NOTPARALLEL: test
@@ -40,9 +39,10 @@ include tools/gatesim.mk
 help:
 	@echo "make lint        Verilator and slang on the large, small and proof builds"
 	@echo "make elab        synthesis lint of the large and small builds"
-	@echo "make test        unit testbenches and top-level tests"
+	@echo "make test        unit testbenches and top-level tests, with coverage counts"
+	@echo "make sweep       random tests on seeds 1 to 10 (large, small) and 1 to 30 (proof)"
 	@echo "make formal      SymbiYosys proofs of dv/formal, in parallel"
-	@echo "make coverage    line, branch and cover-bin coverage in Verilator"
+	@echo "make coverage    line, branch and cover-bin figures from the counts of make test"
 	@echo "make model       protocol models (outside CI)"
 	@echo "make mutants     every row of $(MUTANT_TABLE)"
 	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"
@@ -94,29 +94,58 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-# Each part writes one "N passed, N failed" line, or a failure if it printed
-# none, and the total decides.
-TEST_PARTS := unit $(addprefix top_,$(TEST_BUILDS))
+# Every test runs once. The large and small builds' suites and the unit
+# testbenches that join their coverage run in Verilator and leave the counts
+# that make coverage reads. The proof build's suite and the other unit
+# testbenches run in the simulator. Each part writes one "N passed, N failed"
+# line, or a failure if it printed none, and the total decides.
+COVERAGE_UNITS := dv/coverage/units.list
+TEST_PARTS     := unit_cov top_cov unit top_proof
+TEST_OUT       := $(OUT)/test
 
 test: $(addprefix test-,$(TEST_PARTS))
-	@cat $(foreach part,$(TEST_PARTS),$(OUT)/test/$(part).summary) | awk \
+	@cat $(foreach part,$(TEST_PARTS),$(TEST_OUT)/$(part).summary) | awk \
 	  '{ passed += $$1; failed += $$3 } \
 	   END { printf "%d passed, %d failed\n", passed, failed; \
 	         exit (failed != 0 || NR != $(words $(TEST_PARTS))) }'
 
-test-unit:
-	@mkdir -p $(OUT)/test
-	($(PYTHON) scripts/run_unit_tests.py --out $(OUT)/test/unit \
-	  --jobs $(JOBS) --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT); \
-	  echo $$? > $(OUT)/test/unit.status) 2>&1 | tee $(OUT)/test/unit.log
-	@$(call summarize,$(OUT)/test/unit)
+# $(call run_part,part,command)
+define run_part
+@mkdir -p $(TEST_OUT)
+($(2); echo $$? > $(TEST_OUT)/$(1).status) 2>&1 | tee $(TEST_OUT)/$(1).log
+@$(call summarize,$(TEST_OUT)/$(1))
+endef
 
-test-top_%:
-	@mkdir -p $(OUT)/test
-	($(PYTHON) dv/scripts/run_tests.py --sim $(SIM) --build $* --tests all \
-	  --jobs $(JOBS) --out $(OUT)/test/top_$*; \
-	  echo $$? > $(OUT)/test/top_$*.status) 2>&1 | tee $(OUT)/test/top_$*.log
-	@$(call summarize,$(OUT)/test/top_$*)
+test-unit_cov:
+	$(call run_part,unit_cov,$(PYTHON) scripts/run_unit_tests.py --sim verilator --coverage \
+	  --only $(COVERAGE_UNITS) --out $(TEST_OUT)/unit_cov --jobs $(JOBS) \
+	  --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT))
+
+test-top_cov:
+	$(call run_part,top_cov,$(PYTHON) dv/scripts/run_tests.py --sim verilator --coverage \
+	  --build $(COVERAGE_BUILD_LIST) --tests all --jobs $(JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) --out $(TEST_OUT)/top_cov)
+
+test-unit:
+	$(call run_part,unit,$(PYTHON) scripts/run_unit_tests.py --sim $(SIM) \
+	  --except $(COVERAGE_UNITS) --out $(TEST_OUT)/unit --jobs $(JOBS) \
+	  --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT))
+
+test-top_proof:
+	$(call run_part,top_proof,$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) \
+	  --build proof --tests all --jobs $(JOBS) --out $(TEST_OUT)/top_proof)
+
+# Seed sweep, outside CI: the random tests on many seeds in the simulator.
+# SWEEP_TESTS narrows it to a list of tests.
+SWEEP_SEEDS ?= large=10,small=10,proof=30
+SWEEP_TESTS ?= all
+
+sweep:
+	@mkdir -p $(OUT)/sweep
+	($(PYTHON) dv/scripts/run_tests.py --sim $(SIM) --build large,small,proof \
+	  --random-only --tests $(SWEEP_TESTS) --seeds $(SWEEP_SEEDS) --jobs $(JOBS) \
+	  --out $(OUT)/sweep; echo $$? > $(OUT)/sweep/status) 2>&1 | tee $(OUT)/sweep/sweep.log
+	@exit $$(cat $(OUT)/sweep/status)
 
 # $(call summarize,part): the last count line of the part's log, with one
 # failure added where the line is missing or the exit status disagrees
