@@ -1154,16 +1154,29 @@ proofs end before a second request of a line can complete.
 14 Coverage
 ===========
 
-Line and branch coverage are measured in Verilator by ``make coverage``,
-because the simulator of ``make test`` counts neither. Verilator builds the
-top-level testbench once for each shipped build and each unit testbench once,
-with line and covergroup counting on. Every test and seed of the top-level
-suite and every seed of the unit testbenches then run on those binaries, and
-each run writes its own coverage data. The data of all runs of a build are
-merged, and the figures are taken over the synthesizable RTL in ``rtl/``. The
-bound checkers and the macro models are left out, because neither is logic of
-the slice. A test that fails, a run that crashes or times out, or a data file
-that cannot be read fails ``make coverage`` as well.
+Line and branch coverage are counted in Verilator, because the simulator
+counts neither. Every test runs once in ``make test``, either in Verilator with
+line and covergroup counting on or in the simulator without counts, as listed
+below.
+
+=========================================================== ========== =======
+Suite                                                       Runs in    Counted
+=========================================================== ========== =======
+Top-level suite of the large and small builds               Verilator  yes
+Unit testbenches that join a shipped build (section 14.2)   Verilator  yes
+Top-level suite of the proof build                          simulator  no
+Other unit testbenches                                      simulator  no
+=========================================================== ========== =======
+
+Verilator builds the top-level testbench once for each shipped build and each
+counted unit testbench once. Every test and seed then runs on those binaries,
+and each run writes its own coverage data into the output folder of
+``make test``. ``make coverage`` runs no test. It merges the data of all runs
+of a build, and the figures are taken over the synthesizable RTL in ``rtl/``.
+The bound checkers and the macro models are left out, because neither is
+logic of the slice. ``make coverage`` fails when the data of ``make test`` are
+missing, when a counted part of ``make test`` failed, or when a data file
+cannot be read. A counted run that leaves no data file fails ``make test``.
 
 14.1 Lines and branches
 -----------------------
@@ -1195,8 +1208,8 @@ that build.
 A unit testbench counts toward a shipped build when its design under test has
 that build's parameters. Its points count only where the top-level testbench of
 the build has the same point. The testbenches at proof sizes or at sizes of no
-shipped build run in ``make test`` only. The assignment is listed below, with
-the reason for each row in ``dv/coverage/units.list``.
+shipped build run in the simulator and are not counted. The assignment is
+listed below, with the reason for each row in ``dv/coverage/units.list``.
 
 ========================================================== ===============
 Unit testbenches                                           Build
