@@ -6,12 +6,13 @@ import argparse
 import concurrent.futures
 import glob
 import os
-import re
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+
+from run_unit_tests import MODULE, file_list_for, strip_comments
 
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 
@@ -115,16 +116,12 @@ def apply(folder, row):
 # ----------------------------------------------------------------------------
 def unit_bench(test):
     unit, name = test[len("unit:"):].split("/", 1)
-    folder = os.path.join("dv", "unit", unit)
-    bench = os.path.join(folder, name + ".sv")
-    lists = sorted(glob.glob(os.path.join(folder, "*.f")))
-    chosen = [path for path in lists if os.path.basename(path) in (name + ".f", name[3:] + ".f")]
-    file_list = (chosen or lists)[0] if (chosen or len(lists) == 1) else None
+    bench = os.path.join("dv", "unit", unit, name + ".sv")
+    file_list, _ = file_list_for(bench)
     with open(bench, encoding="utf-8") as handle:
-        text = re.sub(r"//[^\n]*", "", handle.read())
-    top = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE).group(1)
+        top = MODULE.search(strip_comments(handle.read())).group(1)
     with open(file_list, encoding="utf-8") as handle:
-        listed = os.path.basename(bench) in handle.read()
+        listed = os.path.basename(bench) in strip_comments(handle.read())
     return bench, file_list, top, listed
 
 
