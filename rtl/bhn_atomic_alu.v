@@ -43,12 +43,12 @@ module bhn_atomic_alu (
   localparam PIECE_W = 16;
   localparam PIECES = 64 / PIECE_W;
 
-  reg [PIECES*(PIECE_W+1)-1:0] piece_reg;
-  reg [                  63:0] logic_reg;
-  reg                          add_reg;
-  reg [                  63:0] logic_value;
-  integer                      n;
-  integer                      m;
+  reg     [PIECES*(PIECE_W+1)-1:0] piece_reg;
+  reg     [                  63:0] logic_reg;
+  reg                              add_reg;
+  reg     [                  63:0] logic_value;
+  integer                          n;
+  integer                          m;
 
   // Codes 6 and 7 never reach the slice, and they leave the word unchanged.
   always @(*) begin

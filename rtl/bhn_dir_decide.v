@@ -410,34 +410,34 @@ module bhn_dir_decide #(
   reg abort_req_false;
 
   always @(*) begin
-    op          = ENC_KEEP;
-    write       = 1'b0;
-    touch       = 1'b0;
-    allocate    = 1'b0;
-    insert      = 1'b0;
-    replay      = 1'b0;
-    fail        = 1'b0;
-    snp_valid   = 1'b0;
-    snp_op      = `BHN_SNP_INV;
-    snp_tgt     = {NUM_CORES{1'b0}};
-    need_wbl    = 1'b0;
-    data_mem    = 1'b0;
-    data_none   = 1'b0;
-    grant       = `BHN_CS_I;
-    status      = `BHN_ST_OK;
-    wb_accept   = 1'b0;
-    need_ack    = 1'b0;
-    lock        = 1'b0;
-    spec_rd_set = 1'b0;
-    spec_wr_set = 1'b0;
-    abort_any   = 1'b0;
+    op              = ENC_KEEP;
+    write           = 1'b0;
+    touch           = 1'b0;
+    allocate        = 1'b0;
+    insert          = 1'b0;
+    replay          = 1'b0;
+    fail            = 1'b0;
+    snp_valid       = 1'b0;
+    snp_op          = `BHN_SNP_INV;
+    snp_tgt         = {NUM_CORES{1'b0}};
+    need_wbl        = 1'b0;
+    data_mem        = 1'b0;
+    data_none       = 1'b0;
+    grant           = `BHN_CS_I;
+    status          = `BHN_ST_OK;
+    wb_accept       = 1'b0;
+    need_ack        = 1'b0;
+    lock            = 1'b0;
+    spec_rd_set     = 1'b0;
+    spec_wr_set     = 1'b0;
+    abort_any       = 1'b0;
     abort_victim    = 1'b0;
     abort_holders   = 1'b0;
     abort_requester = 1'b0;
     abort_req_false = 1'b0;
-    abort_cause = `BHN_CAUSE_CAPACITY;
-    fl_retry    = 1'b0;
-    fl_evict    = 1'b0;
+    abort_cause     = `BHN_CAUSE_CAPACITY;
+    fl_retry        = 1'b0;
+    fl_evict        = 1'b0;
 
     if (scrub) begin
       // Scrub visit, every way resolved in D3
@@ -454,10 +454,10 @@ module bhn_dir_decide #(
       end else if (!evb_room) begin
         fl_retry = 1'b1;
       end else begin
-        op          = ENC_CLEAR;
-        write       = 1'b1;
-        insert      = 1'b1;
-        fl_evict    = 1'b1;
+        op           = ENC_CLEAR;
+        write        = 1'b1;
+        insert       = 1'b1;
+        fl_evict     = 1'b1;
         abort_any    = ((flush_way & live_spec) != {WAYS{1'b0}});
         abort_victim = 1'b1;
       end
@@ -489,16 +489,16 @@ module bhn_dir_decide #(
 
     end else if (atomic_fails) begin
       // Atomic inside the requester's own transaction
-      status      = `BHN_ST_FAIL;
-      data_none   = 1'b1;
+      status          = `BHN_ST_FAIL;
+      data_none       = 1'b1;
       abort_any       = 1'b1;
       abort_requester = 1'b1;
       abort_cause     = `BHN_CAUSE_ATOMIC;
 
     end else if (requester_loses) begin
       // Losing transactional requester
-      status      = `BHN_ST_FAIL;
-      data_none   = 1'b1;
+      status          = `BHN_ST_FAIL;
+      data_none       = 1'b1;
       abort_any       = 1'b1;
       abort_requester = 1'b1;
       abort_req_false = requester_false;
@@ -509,7 +509,7 @@ module bhn_dir_decide #(
       abort_any     = holder_any;
       abort_holders = 1'b1;
       abort_cause   = holder_cause;
-      write       = drop;
+      write         = drop;
       if (read_class) begin
         // Reads
         write       = 1'b1;
@@ -548,7 +548,7 @@ module bhn_dir_decide #(
           end else if (victim_valid && !evb_room) begin
             replay = 1'b1;
           end else begin
-            insert      = victim_valid;
+            insert        = victim_valid;
             abort_any     = ((victim_choice & live_spec) != {WAYS{1'b0}});
             abort_holders = 1'b0;
             abort_victim  = 1'b1;

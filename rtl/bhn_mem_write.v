@@ -280,9 +280,9 @@ module bhn_mem_write #(
   reg  [         1:0] w_full_reg;
   reg                 w_rd_reg;
   reg                 w_wr_reg;
-  reg  [  BEAT_W-1:0] w_data_reg    [0:1];
+  reg  [  BEAT_W-1:0] w_data_reg                                     [0:1];
   reg  [         1:0] w_last_reg;
-  reg  [   WBB_W-1:0] w_idx_reg     [0:1];
+  reg  [   WBB_W-1:0] w_idx_reg                                      [0:1];
   wire                w_valid = w_full_reg[w_rd_reg];
   wire                w_take = w_valid && m_axi_wready;
   wire                w_load = w_fifo_valid && !w_full_reg[w_wr_reg];

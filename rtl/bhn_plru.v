@@ -20,7 +20,7 @@ module bhn_plru #(
   // ==========================================================================
   // Row packing
   // ==========================================================================
-`include "bhn_plru_pack.vh"
+  `include "bhn_plru_pack.vh"
 
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);

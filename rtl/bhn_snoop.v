@@ -217,9 +217,9 @@ module bhn_snoop #(
   always @(*) begin
     launch_flit = {SNP_W{1'b0}};
     if (launch_cmd) begin
-      launch_flit[`BHN_SNP_OP]      = cmd_op_reg;
-      launch_flit[`BHN_SNP_TAG]     = {{(TAG_W - TRK_W) {1'b0}}, cmd_id_reg};
-      launch_flit[`BHN_SNP_ADDR]    = cmd_addr_reg;
+      launch_flit[`BHN_SNP_OP]   = cmd_op_reg;
+      launch_flit[`BHN_SNP_TAG]  = {{(TAG_W - TRK_W) {1'b0}}, cmd_id_reg};
+      launch_flit[`BHN_SNP_ADDR] = cmd_addr_reg;
       if (cmd_op_reg != `BHN_SNP_INV) begin
         launch_flit[`BHN_SNP_RQ_NODE] = {{(NODE_W - CORE_W) {1'b0}}, cmd_rq_node_reg};
         launch_flit[`BHN_SNP_RQ_TAG]  = cmd_rq_tag_reg;

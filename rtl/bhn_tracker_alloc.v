@@ -332,7 +332,9 @@ module bhn_tracker_alloc #(
   // The other two selects are registers of their own as well, so each field
   // passes one gate behind a register.
   assign queue_select_next = queue_push || (queue_head_valid && !queue_pop) ||
-      (queue_count > {{($clog2(RQ_ENTRIES + 1) - 1) {1'b0}}, 1'b1});
+      (queue_count > {{($clog2(
+      RQ_ENTRIES + 1
+  ) - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -429,8 +431,8 @@ module bhn_tracker_alloc #(
     for (c = 0; c < NUM_CORES; c = c + 1) begin
       // Each core reads its own flags, so neither the source's reservation
       // nor the credit return's needs a selection over every core.
-      res_up[c]        = gq_take && (gq_queue_place == c[CORE_W-1:0]);
-      res_use[c]       = accept && trk_req_granted && trk_req_src_hot[c] && res_held_reg[c];
+      res_up[c] = gq_take && (gq_queue_place == c[CORE_W-1:0]);
+      res_use[c] = accept && trk_req_granted && trk_req_src_hot[c] && res_held_reg[c];
       res_return[c]    = crt_take && (crt_src == c[CORE_W-1:0]) &&
           (res_use[c] ? res_many_reg[c] : res_held_reg[c]);
       res_step[2*c+:2] = step_option(res_up[c], res_use[c], res_return[c]);

@@ -65,7 +65,7 @@ module bhn_wb_buffer #(
 
   reg     [WBB_LINES-1:0] valid_reg;
   reg     [WBB_LINES-1:0] valid_next;
-  reg     [   LINE_W-1:0] addr_reg     [0:WBB_LINES-1];
+  reg     [   LINE_W-1:0] addr_reg              [0:WBB_LINES-1];
   reg                     evb_turn_reg;
 
   wire    [WBB_LINES-1:0] free_now = ~valid_reg;

@@ -47,9 +47,9 @@ module bhn_write_order #(
   // entry keeps the set of older entries with its ID, and only an entry whose
   // set is empty can be retired by a B of that ID.
   reg     [WOT_ENTRIES-1:0] valid_reg;
-  reg     [     LINE_W-1:0] line_reg  [0:WOT_ENTRIES-1];
-  reg     [      WBB_W-1:0] id_reg    [0:WOT_ENTRIES-1];
-  reg     [WOT_ENTRIES-1:0] older_reg [0:WOT_ENTRIES-1];
+  reg     [     LINE_W-1:0] line_reg   [0:WOT_ENTRIES-1];
+  reg     [      WBB_W-1:0] id_reg     [0:WOT_ENTRIES-1];
+  reg     [WOT_ENTRIES-1:0] older_reg  [0:WOT_ENTRIES-1];
 
   // ==========================================================================
   // Free entry pick
@@ -131,7 +131,7 @@ module bhn_write_order #(
         older_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
-      valid_reg <= (valid_reg & ~b_match) | (alloc_valid ? free_pick : {WOT_ENTRIES{1'b0}});
+      valid_reg   <= (valid_reg & ~b_match) | (alloc_valid ? free_pick : {WOT_ENTRIES{1'b0}});
       retired_reg <= b_match;
       for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
         older_reg[i] <= free_pick[i] ? alloc_older : (older_reg[i] & ~b_match);

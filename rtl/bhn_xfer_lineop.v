@@ -223,7 +223,7 @@ module bhn_xfer_lineop #(
     merged_beat = ((y_beat_reg ? dma_wd_data[511:256] : dma_wd_data[255:0]) & strobe_mask) |
         (line_beat_reg & ~strobe_mask);
     base_beat = op_dma_write ? merged_beat : line_beat_reg;
-    result    = base_beat;
+    result = base_beat;
   end
 
   reg [BEAT_W-1:0] beat0_reg;

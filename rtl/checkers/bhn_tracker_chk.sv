@@ -513,20 +513,20 @@ bind bhn_tracker bhn_tracker_chk #(
     .RES_W        (RES_W)
 ) u_tracker_chk (
     .*,
-    .dma_join (u_alloc.dma_join_reg),
-    .dma_ahead(u_alloc.dma_ahead_reg),
-    .gq_count (u_alloc.gq_count),
-    .gq_take  (u_alloc.gq_take),
-    .gq_owe_valid(u_alloc.owe_core_reg),
-    .gq_owe_place(u_alloc.owe_place_reg),
-    .gq_head_place(u_alloc.gq_queue_place),
-    .dma_go   (u_alloc.dma_go),
+    .dma_join        (u_alloc.dma_join_reg),
+    .dma_ahead       (u_alloc.dma_ahead_reg),
+    .gq_count        (u_alloc.gq_count),
+    .gq_take         (u_alloc.gq_take),
+    .gq_owe_valid    (u_alloc.owe_core_reg),
+    .gq_owe_place    (u_alloc.owe_place_reg),
+    .gq_head_place   (u_alloc.gq_queue_place),
+    .dma_go          (u_alloc.dma_go),
     .queue_head_valid(u_alloc.queue_head_valid),
-    .queue_select(u_alloc.queue_select_reg),
-    .tracker_free(u_alloc.tracker_free_reg),
-    .dma_turn    (u_alloc.dma_turn_reg),
-    .dma_select  (u_alloc.dma_select_reg),
-    .core_select (u_alloc.core_select_reg)
+    .queue_select    (u_alloc.queue_select_reg),
+    .tracker_free    (u_alloc.tracker_free_reg),
+    .dma_turn        (u_alloc.dma_turn_reg),
+    .dma_select      (u_alloc.dma_select_reg),
+    .core_select     (u_alloc.core_select_reg)
 );
 
 // ============================================================================
