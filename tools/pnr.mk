@@ -28,7 +28,7 @@ PNR_FOLDER        = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base
 pnr: $(addprefix pnr-,$(PNR_RUN_BUILDS))
 	@$(PYTHON) $(PNR_REPORT) \
 	  $(foreach build,$(PNR_RUN_BUILDS),--build $(build) $(call PNR_FOLDER,$(build),reports) \
-	    $(PNR_DIR)/$(build)/exit_code)
+	    $(call PNR_FOLDER,$(build),results) $(PNR_DIR)/$(build)/exit_code)
 
 # ----------------------------------------------------------------------------
 # Netlist

@@ -25,6 +25,13 @@ SIGNOFF_FIELDS = (
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 
+# laypnr names the buffers of hold repair hold<N>, as OpenROAD's resizer
+# does. The routed netlist leaves out fillers, taps and other cells without
+# logic.
+HOLD_BUFFER = re.compile(r"hold\d+")
+NETLIST_KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "endmodule"}
+INSTANCE = re.compile(r"\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+
 
 class ReportError(Exception):
     pass
@@ -77,6 +84,24 @@ def read_route_drc(path):
     return count
 
 
+def read_netlist(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    instances = 0
+    hold_buffers = 0
+    with path.open() as netlist:
+        for line in netlist:
+            match = INSTANCE.match(line)
+            if not match or match.group(1) in NETLIST_KEYWORDS:
+                continue
+            instances += 1
+            if HOLD_BUFFER.fullmatch(match.group(2)):
+                hold_buffers += 1
+    if instances == 0:
+        raise ReportError(f"{path}: no instances found")
+    return instances, hold_buffers
+
+
 def read_exit_code(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing, the flow did not finish")
@@ -89,12 +114,13 @@ def read_exit_code(path):
 # ----------------------------------------------------------------------------
 # One build
 # ----------------------------------------------------------------------------
-def judge(build, reports, exit_file):
+def judge(build, reports, results, exit_file):
     code = read_exit_code(exit_file)
     if code != 0:
         raise ReportError(f"{build}: the flow exited with {code}")
     figures, macros = read_signoff(reports / "6_signoff.rpt")
     figures["drc_violations"] = read_route_drc(reports / "5_route_drc.rpt")
+    instances, hold_buffers = read_netlist(results / "6_final.v")
 
     rows = [
         ("setup WNS at WC", f"{figures['setup_wns_wc_ps']:.1f} ps"),
@@ -110,6 +136,8 @@ def judge(build, reports, exit_file):
         ("unrouted nets", f"{int(figures['unrouted_nets'])}"),
         ("router DRC violations", f"{figures['drc_violations']}"),
         ("antenna violations", f"{int(figures['antenna_violations'])}"),
+        ("instances", f"{instances}"),
+        ("hold buffers", f"{hold_buffers} ({100.0 * hold_buffers / instances:.1f} % of instances)"),
     ]
 
     misses = []
@@ -126,15 +154,15 @@ def judge(build, reports, exit_file):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", nargs=3, action="append", required=True,
-                        metavar=("NAME", "REPORTS", "EXIT_CODE"))
+    parser.add_argument("--build", nargs=4, action="append", required=True,
+                        metavar=("NAME", "REPORTS", "RESULTS", "EXIT_CODE"))
     args = parser.parse_args()
 
     status = 0
-    for name, reports, exit_file in args.build:
+    for name, reports, results, exit_file in args.build:
         print(f"pnr {name}")
         try:
-            rows, misses = judge(name, Path(reports), Path(exit_file))
+            rows, misses = judge(name, Path(reports), Path(results), Path(exit_file))
         except ReportError as error:
             print(f"  no result: {error}")
             status = 1
