@@ -49,19 +49,35 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-CORE_UTILIZATION_large := 50
-CORE_UTILIZATION_small := 40
-export CORE_UTILIZATION = $(CORE_UTILIZATION_$(BUILD))
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+# The small build is sized by utilization and its macros are placed by the
+# macro placer.
+ifeq ($(BUILD),large)
+# The large build's macros are placed by macro_place_large.tcl: the 32
+# directory arrays in a row along the bottom and the top core edges, each
+# with a 12 um channel at its pin edge, and the 18 register files in a
+# column along the west and the east edges, pins facing the core. The
+# automatic placement before it put register files 5 um apart with their
+# pin edges facing, and the router left 1563 violations there, most on M4.
+# The core is 725.22 by 479.52 um, 39 percent used by the netlist, so the
+# row fits the width and the columns fit the band between the rows. The
+# height is a multiple of eight rows, which puts the top row on the M4
+# track grid. The macro placer finds no macro left to place, so its halo
+# has no effect.
+export DIE_AREA          = 0 0 729.54 483.84
+export CORE_AREA         = 2.16 2.16 727.38 481.68
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_large.tcl
+export MACRO_PLACE_HALO  = 6 6
 
-# The large build's register files were placed 5 um apart with their pin
-# edges facing, and the router could not close there (1563 violations, most
-# on M4). Its halo is widened to leave channels for those pins.
-MACRO_PLACE_HALO_large := 6 6
-MACRO_PLACE_HALO_small := 2 2
-export MACRO_PLACE_HALO = $(MACRO_PLACE_HALO_$(BUILD))
+# The rows and columns take the top, bottom and corner lengths of the core
+# edges, so the ports are placed on the west and east edges only.
+export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:*
+else
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export MACRO_PLACE_HALO  = 2 2
+endif
+export PLACE_DENSITY    = 0.60
 
 # ----------------------------------------------------------------------------
 # Timing repair and reports
