@@ -57,11 +57,12 @@ set_clock_uncertainty -hold $clock_uncertainty_hold [all_clocks]
 #                     of the period after the pin
 #   output_delay_min  the pin reaches the neighbour's register straight,
 #                     through 5 percent of the period of wire and input
-#                     buffer, as the inputs of this block do
+#                     buffer, as the inputs of this block do, and that
+#                     register's hold time is taken as nil
 set input_delay_max    [expr {0.40 * $clock_period}]
 set input_delay_min    [expr {0.05 * $clock_period}]
 set output_delay_max   [expr {0.40 * $clock_period}]
-set output_delay_min   [expr {-0.05 * $clock_period}]
+set output_delay_min   [expr {0.05 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
