@@ -33,7 +33,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 #                 least 5 percent of the period after the neighbour's
 #                 clock, clear of hold at the late registers of WC, and an
 #                 output, which has the same 5 percent on the far side, clear
-#                 of hold at the early registers of BC
+#                 of hold at the early registers of BC. The large build's
+#                 tree is longer (about 580 ps at WC), so its inputs take
+#                 hold buffers at WC
 set mesh_latency             340
 
 create_clock -name clk_mesh -period $clock_period
