@@ -14,8 +14,9 @@ found in later cases, rows 20 to 22 while the specification was written, and
 rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
 found by the review of the request queue, which changed rows 8 and 19, and
 rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was found by
-a top-level test, row 40 by the message model with far atomics, and row 41 by a
-top-level test that queues far more requests than there are places.
+a top-level test, row 40 by the message model with far atomics, row 41 by a
+top-level test that queues far more requests than there are places, and row 42
+by a seed sweep of the random tests.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
@@ -279,4 +280,14 @@ No.  Failing case                       Severity Fix, or reason for none        
      no credit grant is decided, so              section 4.1).
      freed places stay unreserved
      until the cores stop sending.
+42   A lookup decides in D2 that core   high     An abort counts from the lookup that atomic_own_abort,
+     C loses a conflict. C's own far             decides it. D2 checks, from          atomic_random seed 4,
+     atomic looks up one or two cycles           registers, whether the requester's   dma_atomic_random
+     later, still sees C's transaction           epoch has just ended by an abort in  seed 10, directory
+     ACTIVE in its D1 snapshot, and is           D3 or in the dead map, and such an   pipeline and top-level
+     answered Comp FAIL, while the               atomic looks up again and is         checkers, message
+     engine drops its ATOMIC abort               performed (Interface Specification,  model
+     because the CONFLICT abort ended            section 10, Microarchitecture,
+     the epoch. The core sees Comp FAIL          section 5.3).
+     with an Abort of another cause.
 ==== ================================== ======== ==================================== ======================
