@@ -1323,10 +1323,12 @@ egress_credits             A flit leaves on SNP, RSP or DAT only with a  unbound
 mem_port_read_after_write  An AR of a line never issues while a write    bounded, 12   one read per ARID, write-back lines          9 s
                            of the line waits for AWREADY or for its B                  reserved, written, then committed or
                                                                                        released, memory as above
-tracker_one_answer         Each request the tracker takes gets exactly   unbounded,    a core reuses a tag only after its answer,   113 s
+tracker_one_answer         Each request the tracker takes gets exactly   unbounded,    a core reuses a tag only after its answer,   46 s
                            one answer, no answer goes to a request that  k = 3         WriteData only after its CompDBID and a
                            is not open, and an open request is held in                 send done only after its send has left the
-                           exactly one place until its answer                          tracker, DMA port idle, other inputs free
+                           exactly one place until its answer                          tracker, the source's one-hot copy agrees
+                                                                                       with its number, DMA port idle, other
+                                                                                       inputs free
 ========================== ============================================= ============= ============================================ ========
 
 The abort proof also passes with a limit of 6 cycles and fails with 5, which

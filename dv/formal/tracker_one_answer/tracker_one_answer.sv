@@ -16,6 +16,7 @@ module tracker_one_answer_props #(
     input wire                                                   trk_req_ready,
     input wire [                                  `BHN_RC_W-1:0] trk_req_class,
     input wire [                          $clog2(NUM_CORES)-1:0] trk_req_src,
+    input wire [                                  NUM_CORES-1:0] trk_req_src_hot,
     input wire [                                 `BHN_TAG_W-1:0] trk_req_tag,
     input wire                                                   dma_req_valid,
     // answers
@@ -114,6 +115,9 @@ module tracker_one_answer_props #(
   always @(*) begin
     assume (rst_n == (reset_cycles >= 2'd2));
     assume (!dma_req_valid);
+
+    // Ingress sends the source as a number and as one bit per core
+    if (trk_req_valid) assume (trk_req_src_hot == ({{(NUM_CORES - 1) {1'b0}}, 1'b1} << trk_req_src));
   end
 
   // ==========================================================================
@@ -489,6 +493,7 @@ bind bhn_tracker tracker_one_answer_props #(
     .trk_req_ready(trk_req_ready),
     .trk_req_class(trk_req_class),
     .trk_req_src(trk_req_src),
+    .trk_req_src_hot(trk_req_src_hot),
     .trk_req_tag(trk_req_tag),
     .dma_req_valid(dma_req_valid),
     .rsp_trk_valid(rsp_trk_valid),
