@@ -133,59 +133,65 @@ target that produced it.
 | Proofs passed at the proof build or on one unit (10 unbounded, 4 bounded at depths 12 to 25, one left out) | 14 of 14 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −71.8 ps (8 endpoints) | +28.1 ps | at least 0 | `make synth` |
-| Setup slack by the layout estimate of the same run | +3 ps | +23 ps | none | `make synth` |
-| Cells / registers | 319,452 / 56,453 | 156,478 / 34,839 | | `make synth` |
-| Routed setup WNS / TNS at WC | not routed (see known issues) | +45.1 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | not routed | +2.8 ps | at least 0 | `make pnr` |
-| Core area / utilization | not routed | 114,307.5 um2 / 47.5 % | | `make pnr` |
-| Router DRC violations / antenna violations / unrouted nets | 1,563 to 1,660 router violations, two attempts | 0 / 0 / 0 | 0 | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −17.5 ps (1 endpoint) | −106.8 ps (29 endpoints) | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run | +3 ps | +4 ps | none | `make synth` |
+| Cells / registers | 318,964 / 56,557 | 152,036 / 34,943 | | `make synth` |
+| Routed setup WNS / TNS at WC | not routed (see known issues) | +168.5 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | not routed | +0.6 ps | at least 0 | `make pnr` |
+| Core area / utilization | not routed | 114,179.8 um2 / 47.3 % | | `make pnr` |
+| Router DRC violations / antenna violations / unrouted nets | not routed: 84 router violations, still falling, when the run with the edge floorplan was stopped in detailed routing | 0 / 0 / 0 | 0 | `make pnr` |
 | Equivalence of the netlist with the RTL | synthesized netlist equivalent, 50 macros compared at their pins | routed netlist equivalent | equivalent | `make equiv` |
 | Gate-level tests from unknown register values, synthesized / routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 / not routed | 3 of 3 / 3 of 3 | all | `make gatesim`, with `GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check | 30,662 / 33,363 | 25,875 / 27,167 | no control register (see Microarchitecture section 2.1) | `make gatesim` |
-| Mutants in the table (69 drawn, 4 lines gone), all units run in CI | 60 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Protocol model runs passed (message and pipeline models) | 9 of 9 | | all | `make model` |
 | CI run on a clean clone with an empty HOME | 26 min on 6 cores (test 7 min, coverage 14 min, formal 1.5 min, mutants 3 min) and 72 min on 2 cores, both with the grant-queue proof failing before it was left out | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
-The routed small-build figures and the equivalence were measured on the tree
-before the last tracker and directory timing changes, and the large build's
-layout on the tree before the line-operation and tracker changes of the same
-work.
+The synthesis figures were measured on the final RTL, the large build with the
+port constraints before their virtual clock and the small build with them,
+which leaves register-to-register paths unchanged. The routed small-build
+figures, its equivalence and its routed gate-level tests were measured on the
+tree before the directory pipeline's atomic replay, the atomic ALU stage and
+the last timing changes, with the port constraints before the virtual clock.
+The large build's layout figures are from the edge floorplan and the current
+constraints, on the tree before the atomic ALU stage.
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate. `make synth` gives −71.8 ps
-  (8 endpoints) in the large build and +28.1 ps in the small build. The
-  large build fails on the write ordering table's valid flags into the write
-  queue's full and count flags of the memory port (−71.8 ps), the line
-  operation's word select into the low half of the atomic add (−25.5 ps),
-  and the directory decision from D2 into D3's write flag and abort vectors
-  (−16.5 ps). A register between the word select and the add was built and
-  passed the line-operation unit testbenches and the atomic, DMA,
-  line-operation, fill-rate, smoke and random tests of all builds but one
-  run, `dma_atomic_random` on the large build with seed 2, where a line's
-  data differed from the reference model's. It was taken out again, and the
-  cause is not known. The request queue's count, the admission's source
+- 533 MHz is not met at the synthesis gate. `make synth` on the final RTL
+  gives −17.5 ps on one endpoint in the large build (the write ordering
+  table's valid flags into the write queue's full flag of the memory port)
+  and −106.8 ps on 29 endpoints in the small build (the maintenance unit's
+  initialization flag, unbuffered with a fanout over 100, into the
+  scrubber's word and group registers). The layout estimate of the same runs
+  meets the clock by +3 ps and +4 ps. The atomic ALU now adds from registers
+  in 16-bit pieces, and the request queue's count, the admission's source
   lookup, the DMA read offset, the counters and D0's set search no longer
-  appear among the paths within 100 ps of the clock. The layout estimate of
-  the same runs meets the clock, and the routed small build met it at WC
-  with +45.1 ps before these changes, but the synthesis figure moves by up to
-  about 100 ps after small unrelated edits, so the failing paths need another
-  round of RTL work.
-- The large build does not route cleanly. Two layout attempts (macro halo of
-  2 um and of 6 um) left 1,563 and 1,660 router violations, nearly all on
-  metal 4 at the pins of the register-file macros of the pseudo-LRU, line
-  buffer and write-back buffer, which are placed close together with their pin
-  edges facing. The second run also stopped at parasitic extraction. There is
-  no reduced-size or unit-by-unit layout of the large build yet, and its
-  equivalence was checked on the synthesized netlist only.
-- The routed small build holds about 79,000 hold buffers in 249,000 instances,
-  because the port delays of `syn/bhn.sdc` count from the clock edge at the
-  `clk` port, so the 300 to 520 ps clock-tree latency at WC becomes hold
-  repair. The port delays, clock uncertainty and drive in `syn/bhn.sdc` are
-  assumptions written beside each value.
+  appear among the paths within 100 ps of the clock. The synthesis figure
+  moves by up to about 100 ps after small unrelated edits (the small build
+  gave +28.1 ps and the large −71.8 ps on the tree before the directory
+  pipeline's atomic replay and the ALU stage), so the two paths above need a
+  registered copy of the flag at the far end.
+- The large build is not routed. With the directory macros in rows along the
+  bottom and top edges and the register files in two columns between them
+  (`syn/layout/macro_place_large.tcl`), the run passed the clock tree (skew
+  12.8 ps), placement and global routing and was stopped in detailed routing
+  at 84 router violations, still falling. Global routing overflowed on 14,636
+  gcell edges, mostly on M6 over the directory rows at x = 250 to 350 um, and
+  setup after global routing was −28.6 ps at the inputs of bank 0. The next
+  change is to move part of the directory arrays into columns at the west and
+  east edges, or to widen the channels near the middle of the rows. The large
+  build's equivalence was checked on the synthesized netlist only.
+- The port constraints give the neighbours' registers one clock latency of
+  340 ps through a virtual clock, and hold uses 10 ps of uncertainty. The
+  large build's tree is about 580 ps at WC, so its inputs still take hold
+  buffers (17,881, about 5 % of instances, before detailed routing). A
+  latency for each corner would remove most of them. The small build has not
+  been laid out with these constraints, and its routed figures in the table
+  come from the earlier constraints, under which hold repair added about
+  79,000 buffers in an earlier run.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
   top-level checker, so the abort-latency test cannot run at gate level. The
@@ -219,7 +225,14 @@ Each line gives an open item and its reason. None of them fails CI.
 - The DMA reference model checks at the ports only, so the order of a DMA
   access against core requests taken between its address (or last W beat) and
   the cycle it takes its place is not checked.
-- Exclusive ownership at the mesh ports has no proof. The slice-level proofs
+- One active holder per line is proved unbounded at the tracker (k-induction),
+  assuming directory rules the tracker cannot see: a victim is never a locked
+  line, an ack-table line or a line already in the eviction buffer, and a
+  lookup that takes an ack-table entry locks its way. The line checker asserts
+  these rules in every top-level test, but the directory pipeline has no proof
+  of them, and the line checker runs only at the slice, because the tracker's
+  unit testbenches do not follow its pipeline and eviction-buffer rules.
+  Exclusive ownership at the mesh ports has no proof. The slice-level proofs
   end at about 25 cycles from reset, before a second request of a line can
   complete. The slice-level proofs of the eviction race, one active holder
   per line and the abort latency are bounded at depths 25, 21 and 25, assume
@@ -261,8 +274,9 @@ Each line gives an open item and its reason. None of them fails CI.
   only in Verilator. A difference between Verilator and the simulator on those
   is seen only by `make sweep`, which runs the random tests alone.
   Verilator 5.052 shares a task's variables across concurrent calls when the
-  task contains a nested fork. The line-operation testbench avoids the
-  pattern, and the other testbenches were not checked for it one by one.
+  task contains a nested fork. Every testbench file under `dv/` was searched
+  for a task with a fork that is called from concurrent processes, and none
+  was found.
 - `scrub_hold` reaches the TxBegin hold in the large and small builds only,
   because the two sets of the proof build make a scrub pass too short.
 - `atomic_fail_keeps_copy` cannot force the message model's counterexample
@@ -285,13 +299,11 @@ Each line gives an open item and its reason. None of them fails CI.
   matching it.
 - The testbench's core agents do not forward data from S on a forward snoop,
   which no current test reaches.
-- The grant-queue wait proof is left out of `make formal`: since the grant queue looks up the owing place a cycle ahead, pdr gives no answer within 600 s and a 24-step bounded run none within 380 s. Its simulation twin in the tracker checker runs in every test.
-- `atomic_random` with seed 4 on the large build and `dma_atomic_random` with
-  seed 10 on the small build fail ("atomic answered Comp FAIL, transaction
-  Abort 1 cause 1"), because a conflict abort and a far atomic of the same core
-  can meet in the pipeline. Both seeds run in the suite as extra seeds and are
-  listed in `dv/tests/known_issues.list`. The list names a test and a build,
-  not a seed, so any other failing seed of those two runs is also taken as
-  known.
-- Verible formatting of eight RTL files differs from what the files hold, and `make lint` does not check formatting yet.
+- `dv/tests/known_issues.list` names a test and a build, not a seed, so any
+  failing seed of a listed test and build is taken as known.
+- A core Abort that reaches the slice while the core's far atomic is in D2 or
+  D3 leaves the atomic answered Comp FAIL with no Abort of cause ATOMIC, which
+  interface specification section 10 allows. The replay of an atomic behind
+  its core's slice abort has no cover point. `atomic_own_abort` and the extra
+  seed 4 of `atomic_random` exercise it.
 - The 2-core figure of `.ci/run` was measured on two pinned cores of a busy machine, where its formal step failed on the grant-queue proof that is now left out.
