@@ -130,7 +130,7 @@ target that produced it.
 | Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,405 of 3,457 (98.5 %) | 3,350 of 3,394 (98.7 %) | at least 90 % | `make coverage` |
 | Branch coverage, same runs | 1,352 of 1,380 (98.0 %) | 1,339 of 1,359 (98.5 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
-| Proofs passed at the proof build or on one unit (10 unbounded, 4 bounded at depths 12 to 25, one left out) | 14 of 14 | | all | `make formal` |
+| Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
 | Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −17.5 ps (1 endpoint) | −106.8 ps (29 endpoints) | at least 0 | `make synth` |
@@ -144,8 +144,9 @@ target that produced it.
 | Gate-level tests from unknown register values, synthesized / routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 / not routed | 3 of 3 / 3 of 3 | all | `make gatesim`, with `GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check | 30,662 / 33,363 | 25,875 / 27,167 | no control register (see Microarchitecture section 2.1) | `make gatesim` |
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
-| Protocol model runs passed (message and pipeline models) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME | 26 min on 6 cores (test 7 min, coverage 14 min, formal 1.5 min, mutants 3 min) and 72 min on 2 cores, both with the grant-queue proof failing before it was left out | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
+| Seed sweep in the simulator, seeds 1 to 10 (large, small) and 1 to 30 (proof), partial: the first 223 runs of the large build, stopped to free the machine | 223 of 223 (`tx_policy` seed 1 first stopped at the 600 s wall-clock limit on the loaded machine and passed when run alone) | not run | all | `make sweep` |
+| Protocol model runs passed (message and pipeline models; the seven message runs after the atomic-abort rule were run one at a time on one thread with the limit raised to 900 s, `msg_tx_older` taking 322 s and `msg_tx_requester` 292 s) | 9 of 9 | | all | `make model` |
+| CI run on a clean clone with an empty HOME | final tree: lint 178 s, elab 13 s and the counted unit testbenches of `make test` passed, the run not finished when this table was written (see known issues); earlier tree, with each top-level test run twice: 26 min on 6 cores and 72 min on 2 cores | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 The synthesis figures were measured on the final RTL, the large build with the
 port constraints before their virtual clock and the small build with them,
@@ -287,8 +288,10 @@ Each line gives an open item and its reason. None of them fails CI.
   delayed by holding snoops at the core, not in the mesh.
 - The Murphi models run at reduced sizes and have neither the request queue
   nor retry. Far atomics and DMA are in the message model at one line and two
-  cores, beside a live transaction one at a time. `msg_tx_older` takes about
-  290 s of its 300 s limit with two threads. Interface specification section
+  cores, beside a live transaction one at a time. On one thread
+  `msg_tx_older` takes 322 s, past the 300 s limit, and `make model` with
+  its own threads and limit was not run again after the atomic-abort rule
+  joined the message model. Interface specification section
   18 lists what the models leave out.
 - The slice counts snoop responses per request and does not check which core
   sent each one.
@@ -299,6 +302,12 @@ Each line gives an open item and its reason. None of them fails CI.
   matching it.
 - The testbench's core agents do not forward data from S on a forward snoop,
   which no current test reaches.
+- `make sweep` has not run to its end on the final tree. Its 1,300 or so
+  runs take several hours in the simulator (a large-build random run takes
+  about 60 to 180 s), and only the first 223 runs of the large build were
+  made, all passing. `dma_random` seeds 4 to 10, `dma_atomic_random` and
+  `atomic_random` of the large build and every run of the small and proof
+  builds are still to be swept.
 - `dv/tests/known_issues.list` names a test and a build, not a seed, so any
   failing seed of a listed test and build is taken as known.
 - A core Abort that reaches the slice while the core's far atomic is in D2 or
@@ -306,4 +315,14 @@ Each line gives an open item and its reason. None of them fails CI.
   interface specification section 10 allows. The replay of an atomic behind
   its core's slice abort has no cover point. `atomic_own_abort` and the extra
   seed 4 of `atomic_random` exercise it.
-- The 2-core figure of `.ci/run` was measured on two pinned cores of a busy machine, where its formal step failed on the grant-queue proof that is now left out.
+- `.ci/run` with each test run once has no complete time yet. On the final
+  tree it was started on six pinned cores of a machine busy with other runs
+  and had passed lint, elab and the counted unit testbenches after 45
+  minutes, most of which went to Verilator builds. The parts were also run
+  one by one: `make mutants-ci` and `make formal` passed on the final RTL,
+  and `make test` with the same structure passed 550 of 550 runs in 115
+  minutes at three jobs on the tree before the atomic race fix, with the
+  top-level Verilator builds taking about an hour each under that load. A
+  2-core run was started and stopped before its end. The 2-core time is
+  therefore not known, and the Verilator build of the top-level testbench is
+  the part to cut if it passes 120 minutes.
