@@ -317,9 +317,11 @@ Each line gives an open item and its reason. None of them fails CI.
   seed 4 of `atomic_random` exercise it.
 - `.ci/run` with each test run once has no complete time yet. On the final
   tree it was started on six pinned cores of a machine busy with other runs
-  and had passed lint, elab and the counted unit testbenches after 45
-  minutes, most of which went to Verilator builds. The parts were also run
-  one by one: `make mutants-ci` and `make formal` passed on the final RTL,
+  had passed lint, elab and the counted unit testbenches when this was
+  written, most of its time going to Verilator builds. The parts were also
+  run one by one: `make mutants-ci` passed on the final RTL, and every proof
+  of `make formal` passed on it, the answer proof rerun alone after its
+  assumption on the request source was added,
   and `make test` with the same structure passed 550 of 550 runs in 115
   minutes at three jobs on the tree before the atomic race fix, with the
   top-level Verilator builds taking about an hour each under that load. A
