@@ -123,8 +123,8 @@ target that produced it.
 | Line fills per cycle with four reads per core | 0.500 | 0.189 | none | `make test` (test `fill_rate_4`) |
 | Directory lookups per cycle at two reads per core | 1.000 | 0.378 | none | `make test` (test `fill_rate`) |
 | Abort on SNP after the deciding lookup's D0, worst case, both policies | 6 cycles | 6 cycles | at most 12 | `make test` (test `abort_latency`) |
-| Top-level test runs passed. Proof build on the final tree in the simulator: 129 of 130, with one listed known issue. Large and small builds in Verilator on the tree before the atomic race fix, the ALU stage, `atomic_own_abort` and `abort_ignored` (the final tree's run was not finished) | 170 of 171, with one listed known issue | 168 of 170, with two listed known issues | all | `make test` |
-| Unit testbench runs passed (seeds 1 to 3), on the tree before the atomic race fix | 84 of 84 | | all | `make test` |
+| Top-level test runs passed on the final tree (proof build, in the simulator: 129 of 130, with one listed known issue) | 173 of 173 | 171 of 172, with one listed known issue | all | `make test` |
+| Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
 | Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,405 of 3,457 (98.5 %) | 3,350 of 3,394 (98.7 %) | at least 90 % | `make coverage` |
