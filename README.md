@@ -127,8 +127,8 @@ target that produced it.
 | Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,405 of 3,457 (98.5 %) | 3,350 of 3,394 (98.7 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,352 of 1,380 (98.0 %) | 1,339 of 1,359 (98.5 %) | at least 90 % | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,443 of 3,495 (98.5 %) | 3,388 of 3,432 (98.7 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,362 of 1,390 (98.0 %) | 1,349 of 1,369 (98.5 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
@@ -146,7 +146,7 @@ target that produced it.
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep in the simulator, seeds 1 to 10 (large, small) and 1 to 30 (proof), partial: the first 223 runs of the large build, stopped to free the machine | 223 of 223 (`tx_policy` seed 1 first stopped at the 600 s wall-clock limit on the loaded machine and passed when run alone) | not run | all | `make sweep` |
 | Protocol model runs passed (message and pipeline models; the seven message runs after the atomic-abort rule were run one at a time on one thread with the limit raised to 900 s, `msg_tx_older` taking 322 s and `msg_tx_requester` 292 s) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME | final tree: lint 178 s, elab 13 s and the counted unit testbenches of `make test` passed, the run not finished when this table was written (see known issues); earlier tree, with each top-level test run twice: 26 min on 6 cores and 72 min on 2 cores | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
+| CI run on a clean clone with an empty HOME | final tree, started on 6 pinned cores of a machine busy with other runs and given all 8 after 23 minutes: lint 178 s, elab 13 s, test 3,460 s, coverage 45 s, formal 156 s, all passing, with mutants-ci still running when this table was written (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 The synthesis figures were measured on the final RTL, the large build with the
 port constraints before their virtual clock and the small build with them,
@@ -315,16 +315,11 @@ Each line gives an open item and its reason. None of them fails CI.
   interface specification section 10 allows. The replay of an atomic behind
   its core's slice abort has no cover point. `atomic_own_abort` and the extra
   seed 4 of `atomic_random` exercise it.
-- `.ci/run` with each test run once has no complete time yet. On the final
-  tree it was started on six pinned cores of a machine busy with other runs
-  had passed lint, elab and the counted unit testbenches when this was
-  written, most of its time going to Verilator builds. The parts were also
-  run one by one: `make mutants-ci` passed on the final RTL, and every proof
-  of `make formal` passed on it, the answer proof rerun alone after its
-  assumption on the request source was added,
-  and `make test` with the same structure passed 550 of 550 runs in 115
-  minutes at three jobs on the tree before the atomic race fix, with the
-  top-level Verilator builds taking about an hour each under that load. A
-  2-core run was started and stopped before its end. The 2-core time is
-  therefore not known, and the Verilator build of the top-level testbench is
-  the part to cut if it passes 120 minutes.
+- `.ci/run` with each test run once has no clean time yet. On the final tree
+  it started on six pinned cores of a machine busy with a seed sweep and a
+  2-core run, and was given all eight cores after 23 minutes. Its test step
+  took 3,460 s, most of it in Verilator builds, and the C++ of the
+  top-level testbench holds one file of 28 MB that compiles on one core for
+  about 15 minutes. The 2-core run was stopped before its end, so the 2-core
+  time is not known, and that file is the part to split if CI passes 120
+  minutes there.
