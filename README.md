@@ -320,6 +320,6 @@ Each line gives an open item and its reason. None of them fails CI.
   2-core run, and was given all eight cores after 23 minutes. Its test step
   took 3,460 s, most of it in Verilator builds, and the C++ of the
   top-level testbench holds one file of 28 MB that compiles on one core for
-  about 15 minutes. The 2-core run was stopped before its end, so the 2-core
+  about ten minutes. The 2-core run was stopped before its end, so the 2-core
   time is not known, and that file is the part to split if CI passes 120
   minutes there.
