@@ -50,6 +50,7 @@ module bhn_write_order #(
   reg     [     LINE_W-1:0] line_reg   [0:WOT_ENTRIES-1];
   reg     [      WBB_W-1:0] id_reg     [0:WOT_ENTRIES-1];
   reg     [WOT_ENTRIES-1:0] older_reg  [0:WOT_ENTRIES-1];
+  reg                       full_reg;
 
   // ==========================================================================
   // Free entry pick
@@ -76,7 +77,7 @@ module bhn_write_order #(
   end
 
   assign alloc_idx = free_idx;
-  assign full      = &valid_reg;
+  assign full      = full_reg;
   assign empty     = ~|valid_reg;
 
   // ==========================================================================
@@ -123,14 +124,21 @@ module bhn_write_order #(
   // ==========================================================================
   // Entry update
   // ==========================================================================
+  // The full flag is registered, because the AW issue that it gates also
+  // loads the write beat queue. A table with one free entry fills on an
+  // allocation, and any retirement leaves a free entry.
+  wire full_next = !retire_valid && (alloc_valid ? &(valid_reg | free_pick) : &valid_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      full_reg    <= 1'b0;
       valid_reg   <= {WOT_ENTRIES{1'b0}};
       retired_reg <= {WOT_ENTRIES{1'b0}};
       for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
         older_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
+      full_reg    <= full_next;
       valid_reg   <= (valid_reg & ~b_match) | (alloc_valid ? free_pick : {WOT_ENTRIES{1'b0}});
       retired_reg <= b_match;
       for (i = 0; i < WOT_ENTRIES; i = i + 1) begin

@@ -41,6 +41,8 @@ module bhn_mem_port_chk #(
 
     input logic [ $clog2(TRACKERS)-1:0] ar_next_id,
     input logic                         aw_issue,
+    input logic                         wot_full,
+    input logic [      WOT_ENTRIES-1:0] wot_valid_reg,
     input logic [$clog2(WBB_LINES)-1:0] issue_idx,
     input logic [      `BHN_LINE_W-1:0] issue_line,
     input logic                         w_pending_reg,
@@ -227,6 +229,9 @@ module bhn_mem_port_chk #(
 
   a_shadow_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> free_slot >= 0);
+
+  a_wot_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) wot_full == (&wot_valid_reg));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -497,6 +502,7 @@ bind bhn_mem_port bhn_mem_port_chk #(
 ) u_mem_port_chk (
     .*,
     .cm_valid_reg   (u_mem_write.cm_valid_reg),
+    .wot_valid_reg  (u_write_order.valid_reg),
     .w_pending_reg  (u_mem_write.w_pending_reg),
     .w_fifo_in_ready(u_mem_write.w_fifo_in_ready),
     .mrd_valid_reg  (u_mem_read.mrd_valid_reg),
