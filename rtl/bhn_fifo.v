@@ -18,10 +18,10 @@ module bhn_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [31:0] DEPTH_WORD = DEPTH;
   localparam [31:0] LAST_WORD = DEPTH - 1;
   localparam [PTR_W-1:0] PTR_LAST = LAST_WORD[PTR_W-1:0];
-  localparam [CNT_W-1:0] CNT_FULL = DEPTH_WORD[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_LAST = LAST_WORD[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Pointers and count
@@ -54,14 +54,19 @@ module bhn_fifo #(
       rd_ptr_next = (rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
     end
 
+    // The flags are decoded from the current count and only selected by
+    // push and pop, which can arrive late.
+    full_next  = full_reg;
+    empty_next = empty_reg;
     if (push && !pop) begin
       count_next = count_reg + 1'b1;
+      full_next  = (count_reg == CNT_LAST);
+      empty_next = 1'b0;
     end else if (pop && !push) begin
       count_next = count_reg - 1'b1;
+      full_next  = 1'b0;
+      empty_next = (count_reg == CNT_ONE);
     end
-
-    full_next  = (count_next == CNT_FULL);
-    empty_next = (count_next == {CNT_W{1'b0}});
   end
 
   always @(posedge clk) begin
