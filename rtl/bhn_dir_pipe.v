@@ -298,22 +298,35 @@ module bhn_dir_pipe #(
   wire iss_blocked = blocked[0];
   wire evq_blocked = blocked[1];
 
+  // Arbitration waits on its own registered copy of the initialization flag,
+  // because the flag also drives every RAM input mux. The first slot is
+  // granted one cycle after initialization ends.
+  reg  arb_init_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arb_init_reg <= 1'b1;
+    end else begin
+      arb_init_reg <= init_active;
+    end
+  end
+
   // An urgent scrub visit, or a flush that has waited long enough, takes the
   // slot ahead of the Evict queue and the tracker. Otherwise the Evict queue
   // and tracker alternate, and flush and scrub use the slots they leave.
-  wire want_scrub = !init_active && scr_valid && !blocked[2];
-  wire want_flush = !init_active && fl_valid && !blocked[3];
+  wire want_scrub = !arb_init_reg && scr_valid && !blocked[2];
+  wire want_flush = !arb_init_reg && fl_valid && !blocked[3];
   wire urgent_scrub = want_scrub && scr_urgent;
   wire flush_first = want_flush && (fl_wait_reg == FLUSH_PATIENCE);
   wire preempt = urgent_scrub || flush_first;
-  wire want_evict = !init_active && evq_head_valid && !evq_blocked;
-  wire want_tracker = !init_active && iss_valid && !iss_blocked;
+  wire want_evict = !arb_init_reg && evq_head_valid && !evq_blocked;
+  wire want_tracker = !arb_init_reg && iss_valid && !iss_blocked;
   wire take_evict = !preempt && want_evict && (!want_tracker || turn_evict_reg);
   wire take_tracker = !preempt && want_tracker && !take_evict;
   wire take_flush = want_flush && !urgent_scrub && (flush_first || (!want_evict && !want_tracker));
   wire take_scrub = want_scrub && (urgent_scrub || (!want_flush && !want_evict && !want_tracker));
 
-  assign iss_ready = !init_active && !iss_blocked && !(want_evict && turn_evict_reg) && !preempt;
+  assign iss_ready = !arb_init_reg && !iss_blocked && !(want_evict && turn_evict_reg) && !preempt;
   assign scr_ready = take_scrub;
   assign fl_ready  = take_flush;
 

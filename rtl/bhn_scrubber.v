@@ -167,7 +167,19 @@ module bhn_scrubber #(
     end
   endgenerate
 
-  assign take = cand_valid_reg && scr_ready && !init_active;
+  // The directory initialization flag is registered here, because it fans
+  // out across the die. Visits start one cycle after initialization ends.
+  reg init_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_hold_reg <= 1'b1;
+    end else begin
+      init_hold_reg <= init_active;
+    end
+  end
+
+  assign take = cand_valid_reg && scr_ready && !init_hold_reg;
   assign emit = word_any && (!cand_valid_reg || take);
   assign load_word = !search_done_reg && (!word_any || (emit && word_single));
 
@@ -242,7 +254,7 @@ module bhn_scrubber #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign scr_valid      = cand_valid_reg && !init_active;
+  assign scr_valid      = cand_valid_reg && !init_hold_reg;
   assign scr_urgent     = scr_valid && (gap_reg >= urgent_gap);
   assign scr_set        = cand_set_reg;
   assign scrub_pass_end = pass_end;
