@@ -96,7 +96,10 @@ of each directory bank, and the initial value to pseudo-LRU row ``init_row``,
 each only while the row exists. ``bhn_maint`` counts to ``INIT_ROWS``, the larger
 of the two row counts, which the top level computes. ``init_done`` is the
 registered inverse of ``init_active``. It enables the REQ credits in ingress and
-the DMA port, and it is visible in STATUS.
+the DMA port, and it is visible in STATUS. The pipeline's source arbitration and
+the scrubber each read their own registered copy of ``init_active``, because the
+flag itself drives every array input multiplexer. They see the end of
+initialization one cycle later, in the cycle in which ``init_done`` rises.
 
 2.1 Registers without reset
 ---------------------------
@@ -881,7 +884,10 @@ dispatch decode, only selects one. A retired tracker's ack entry is looked up
 once for all its waiters. In the memory port the free-line picks of the
 write-back buffer and the write ordering table are one-hot prefix ORs, a pending
 read's line is compared with a new reservation as both are written, and two W
-output registers take turns, so WREADY enables no data bit. The snoop unit knows
+output registers take turns, so WREADY enables no data bit. The write ordering
+table's full flag is a register, and every FIFO decodes its next full and empty
+flags from its count, so the AW issue and a FIFO's push and pop only select
+them. The snoop unit knows
 whether a launch has a target before it selects the target vector. The DMA port
 keeps the line offset of the read beat it sends in a register, stepped with each
 beat, so the read data select waits for no add, and a statistics counter adds
