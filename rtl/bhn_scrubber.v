@@ -123,6 +123,9 @@ module bhn_scrubber #(
 
   reg                     cand_valid_reg;
   reg  [       SET_W-1:0] cand_set_reg;
+  reg                     spare_valid_reg;
+  reg  [       SET_W-1:0] spare_set_reg;
+  wire                    cand_free;
   wire [       SET_W-1:0] emit_set;
   wire                    take;
 
@@ -179,8 +182,12 @@ module bhn_scrubber #(
     end
   end
 
+  // A spare register behind the candidate takes a set that the pipeline has
+  // not yet accepted, so the word and group search advance on registers alone
+  // and the pipeline's late slot decision only moves sets between the two.
   assign take = cand_valid_reg && scr_ready && !init_hold_reg;
-  assign emit = word_any && (!cand_valid_reg || take);
+  assign cand_free = !cand_valid_reg || take;
+  assign emit = word_any && !spare_valid_reg;
   assign load_word = !search_done_reg && (!word_any || (emit && word_single));
 
   // ==========================================================================
@@ -197,7 +204,8 @@ module bhn_scrubber #(
   assign period_limit = (tx_held && (period > PERIOD_HELD)) ? PERIOD_HELD : period;
   assign urgent_gap = (period_limit > URGENT_LEAD) ? period_limit - URGENT_LEAD : {GAP_W{1'b0}};
 
-  assign pass_end = search_done_reg && !word_any && !cand_valid_reg && (gap_reg >= VISIT_DONE);
+  assign pass_end = search_done_reg && !word_any && !cand_valid_reg && !spare_valid_reg &&
+      (gap_reg >= VISIT_DONE);
 
   // ==========================================================================
   // Registers
@@ -211,6 +219,7 @@ module bhn_scrubber #(
       word_group_reg  <= {GROUP_W{1'b0}};
       cand_valid_reg  <= 1'b0;
       cand_set_reg    <= {SET_W{1'b0}};
+      spare_valid_reg <= 1'b0;
       gap_reg         <= GAP_MAX;
       parity_reg      <= 1'b0;
     end else begin
@@ -236,11 +245,16 @@ module bhn_scrubber #(
         word_reg <= word_rest;
       end
 
-      if (emit) begin
-        cand_valid_reg <= 1'b1;
-        cand_set_reg   <= emit_set;
-      end else if (take) begin
-        cand_valid_reg <= 1'b0;
+      if (cand_free) begin
+        if (spare_valid_reg || emit) begin
+          cand_valid_reg <= 1'b1;
+          cand_set_reg   <= spare_valid_reg ? spare_set_reg : emit_set;
+        end else begin
+          cand_valid_reg <= 1'b0;
+        end
+        spare_valid_reg <= 1'b0;
+      end else if (emit) begin
+        spare_valid_reg <= 1'b1;
       end
 
       if (take) begin
@@ -248,6 +262,12 @@ module bhn_scrubber #(
       end else if (gap_reg != GAP_MAX) begin
         gap_reg <= gap_reg + 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      spare_set_reg <= emit_set;
     end
   end
 

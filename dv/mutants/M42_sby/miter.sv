@@ -33,6 +33,9 @@ module miter #(
   wire [GROUP_W-1:0] gold_word_group, mutant_word_group;
   wire gold_cand_valid, mutant_cand_valid;
   wire [SET_W-1:0] gold_cand_set, mutant_cand_set;
+  wire gold_spare_valid, mutant_spare_valid;
+  wire [SET_W-1:0] gold_spare_set, mutant_spare_set;
+  wire gold_init_hold, mutant_init_hold;
   wire [6:0] gold_gap, mutant_gap;
   wire gold_parity_state, mutant_parity_state;
 
@@ -56,6 +59,9 @@ module miter #(
       .word_group_reg (gold_word_group),
       .cand_valid_reg (gold_cand_valid),
       .cand_set_reg   (gold_cand_set),
+      .spare_valid_reg(gold_spare_valid),
+      .spare_set_reg  (gold_spare_set),
+      .init_hold_reg  (gold_init_hold),
       .gap_reg        (gold_gap),
       .parity_reg     (gold_parity_state)
   );
@@ -80,6 +86,9 @@ module miter #(
       .word_group_reg (mutant_word_group),
       .cand_valid_reg (mutant_cand_valid),
       .cand_set_reg   (mutant_cand_set),
+      .spare_valid_reg(mutant_spare_valid),
+      .spare_set_reg  (mutant_spare_set),
+      .init_hold_reg  (mutant_init_hold),
       .gap_reg        (mutant_gap),
       .parity_reg     (mutant_parity_state)
   );
@@ -106,6 +115,9 @@ module miter #(
       assert (gold_word_group == mutant_word_group);
       assert (gold_cand_valid == mutant_cand_valid);
       assert (!gold_cand_valid || gold_cand_set == mutant_cand_set);
+      assert (gold_spare_valid == mutant_spare_valid);
+      assert (!gold_spare_valid || gold_spare_set == mutant_spare_set);
+      assert (gold_init_hold == mutant_init_hold);
       assert (gold_gap == mutant_gap);
       assert (gold_parity_state == mutant_parity_state);
 
