@@ -797,9 +797,12 @@ bit when it writes a speculative bit into the set, and a scrub visit clears it
 when none is left. A scrub visit reads its set and rewrites every way with its
 stale bits resolved. The scrubber finds the next marked set from a summary bit
 per group of 32 sets and then takes the marked sets of a group word one per
-cycle, so unmarked sets cost no slot. A visit uses a free lookup slot, and once
-the period has run out it becomes urgent and takes the next slot that the set
-interlock allows, ahead of the other sources.
+cycle, so unmarked sets cost no slot. The offered set sits in a candidate
+register with a spare register behind it, so the word and group search advance
+on registers alone and the slot decision only moves sets between the two. A
+visit uses a free lookup slot, and once the period has run out it becomes
+urgent and takes the next slot that the set interlock allows, ahead of the
+other sources.
 
 A pass ends four cycles after the last visit of the sweep was taken, when its
 D3 write is done, and the scrubber then toggles the pass parity. An epoch that
