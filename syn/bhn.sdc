@@ -18,37 +18,39 @@ set clock_uncertainty_setup  50
 set clock_uncertainty_hold   10
 
 create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup $clock_uncertainty_setup [get_clocks clk]
+set_clock_uncertainty -hold $clock_uncertainty_hold [get_clocks clk]
 
+# ----------------------------------------------------------------------------
+# Neighbour clock
+# ----------------------------------------------------------------------------
 # The neighbours in the mesh, the memory controller and the DMA agent are
-# clocked from the same tree as this block, so their registers see about
-# the same insertion delay. The port delays count from clk_mesh, a virtual
-# clock whose source latency stands for that delay, and clk takes the same
-# value as its ideal latency until its tree is built. A port path then
-# sees no latency before the tree, and the tree's own latency on this side
-# after it.
+# clocked from the same tree as this block, so their registers see the
+# insertion delay of this block's own registers at every corner. The port
+# delays therefore count from the arrival of clk at one register of this
+# block, given as -reference_pin. Before the tree is built that arrival is
+# the ideal edge, as at every other register, and behind the tree it is the
+# propagated arrival at each corner.
 #
-#   mesh_latency  one value for both corners: the small build's clock tree
-#                 reached its registers after 230 to 260 ps at BC and 330
-#                 to 430 ps at WC. 340 ps keeps an input, which arrives at
-#                 least 5 percent of the period after the neighbour's
-#                 clock, clear of hold at the late registers of WC, and an
-#                 output, which has the same 5 percent on the far side, clear
-#                 of hold at the early registers of BC. The large build's
-#                 tree is longer (about 580 ps at WC), so its inputs take
-#                 hold buffers at WC
-set mesh_latency             340
-
-create_clock -name clk_mesh -period $clock_period
-set_clock_latency $mesh_latency [get_clocks clk]
-set_clock_latency -source $mesh_latency [get_clocks clk_mesh]
-set_clock_uncertainty -setup $clock_uncertainty_setup [all_clocks]
-set_clock_uncertainty -hold $clock_uncertainty_hold [all_clocks]
+# clk has no ideal latency. The layout's timer counts a reference pin
+# without it before the tree, so a latency on clk would shift every port
+# path by its value until then.
+#
+#   reference_register  a one-bit control register of the APB register
+#                       file, present in every build. The trailing * takes
+#                       the suffix that synthesis adds to a register's
+#                       name. In a layout of the small build its clock
+#                       arrived within 1 ps of the median register at both
+#                       corners (332 ps at WC, 203 ps at BC), and every
+#                       register's within 15 ps of it
+set reference_register u_regs.flush_start_reg
+set reference_pin      [get_pins $reference_register*/CLK]
 
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 # Every mesh, AXI and APB port meets a register of the neighbour on the far
-# side, clocked by clk_mesh.
+# side, clocked as the reference register is.
 #
 #   input_delay_max   the neighbour's clock-to-output, logic and wire use
 #                     40 percent of the period before the pin
@@ -68,10 +70,10 @@ set output_delay_min   [expr {0.05 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk_mesh $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk_mesh $data_inputs
-set_output_delay -max $output_delay_max -clock clk_mesh [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_mesh [all_outputs]
+set_input_delay  -max $input_delay_max  -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Reset before placement
