@@ -233,9 +233,9 @@ below.
 Encoding   Value   Meaning
 ========== ======= =================================================================
 status     0       OK
-status     1       FAIL: the request had no effect, or a Commit was aborted
-status     2       ERR: malformed request, or memory data with a read error
-status     3       NOTSUP: the request type is not supported by this build
+status     1       FAIL. The request had no effect, or a Commit was aborted.
+status     2       ERR. The request was malformed, or memory data had a read error.
+status     3       NOTSUP. The request type is not supported by this build.
 state      0       I
 state      1       S
 state      2       E
@@ -277,10 +277,10 @@ node        [9:4]    destination core of an outbound flit, sending core of an in
 tag         [17:10]  requester tag, or the home tag in a SnpResp
 status      [19:18]  status of an outbound flit, zero from cores
 state       [21:20]  state granted by Comp, or state left after a snoop in a SnpResp
-fwd         [22]     SnpResp: the responder sent CompData to the requester
-dirty       [23]     SnpResp: the responder also sends the line to the slice
+fwd         [22]     set in a SnpResp when the responder sent CompData to the requester
+dirty       [23]     set in a SnpResp when the responder also sends the line to the slice
 addr        [71:24]  address of the request or snoop
-dbid        [79:72]  CompDBID: the tag for the write data
+dbid        [79:72]  tag for the write data, in a CompDBID
 =========== ======== ======================================================================
 
 6.4 SNP flit
@@ -295,11 +295,11 @@ Field       Bits       Meaning
 op          [2:0]      opcode (section 7.3)
 tgt         [66:3]     target vector, bit n names core n
 tag         [74:67]    home tag, zero for Abort
-rq_node     [80:75]    forwards: the requester that receives CompData, otherwise zero
-rq_tag      [88:81]    forwards: the requester tag for CompData, otherwise zero
+rq_node     [80:75]    requester that receives CompData in a forward, otherwise zero
+rq_tag      [88:81]    requester tag for CompData in a forward, otherwise zero
 addr        [136:89]   line address in [47:6], bits [5:0] carry no meaning. Zero for Abort.
-cause       [140:137]  Abort: cause code (section 9.6), otherwise zero
-epoch       [142:141]  Abort: the transaction epoch that is aborted, otherwise zero
+cause       [140:137]  cause code of an Abort (section 9.6), otherwise zero
+epoch       [142:141]  transaction epoch that an Abort kills, otherwise zero
 =========== ========== ====================================================================
 
 6.5 DAT flit
@@ -314,11 +314,11 @@ fields are listed below.
 Field       Bits       Meaning
 =========== ========== ====================================================================
 op          [2:0]      opcode (section 7.5)
-node        [8:3]      CompData: the requester. WriteData and SnpData: the sending core.
-tag         [16:9]     CompData: requester tag. WriteData: dbid. SnpData: home tag.
+node        [8:3]      requester in CompData, sending core in WriteData and SnpData
+tag         [16:9]     requester tag in CompData, dbid in WriteData, home tag in SnpData
 beat        [17]       beat number
-status      [19:18]    CompData: OK, or ERR for data with a memory read error
-state       [21:20]    CompData: state granted, otherwise zero
+status      [19:18]    status of a CompData, OK or ERR for data with a memory read error
+state       [21:20]    state granted by a CompData, otherwise zero
 data        [277:22]   beat data
 =========== ========== ====================================================================
 
@@ -583,12 +583,13 @@ The small build (format 1) names each holder in a 16-bit vector. The proof
 build follows the format it is built with, and in format 0 its fourth sharer
 also switches the entry to the coarse vector, with one core per group.
 
-Each entry also records speculation:
+Each entry also records speculation in the fields below.
 
-- a speculative-reader bit and a 2-bit epoch per pointer (format 0), or two
-  speculative pointers each holding a core, a valid bit and an epoch (format 1);
-- a speculative-writer flag, which applies to the owner;
-- an overflow bit, which makes all holders count as speculative readers.
+- Format 0 has a speculative-reader bit and a 2-bit epoch per pointer, and
+  format 1 has two speculative pointers, each holding a core, a valid bit and
+  an epoch.
+- A speculative-writer flag applies to the owner.
+- An overflow bit makes all holders count as speculative readers.
 
 8.3 Directory transitions
 -------------------------
@@ -656,7 +657,7 @@ The following rules complete the table:
 - Dirty data from a forwarding owner goes to memory as well, so the line is
   clean in memory whenever the state is S.
 - The slice sends CompData, or Comp for an Upgrade or TxRegWrite, only after all
-  SnpResp of the request has arrived, and after the dirty data, if any, is held
+  SnpResp of the request have arrived, and after the dirty data, if any, is held
   for memory.
 - A read request whose data comes from memory and whose memory read fails is
   answered with CompData status ERR (section 14.3). The entry changes as for
@@ -843,7 +844,7 @@ and after a self-abort only when every slice has answered its Abort.
 -------------
 
 Each access is classed as a read or a write. A read conflicts with the live
-speculative writer of another core. A write conflicts with all live
+speculative writer of another core. A write conflicts with every live
 speculative reader and the live speculative writer of other cores, and under
 overflow also with each holder whose core has an ACTIVE transaction. The
 classes are listed below.
@@ -868,8 +869,8 @@ The winner of a conflict is chosen by POLICY.older_wins as follows:
 
 Transaction a is older than b when (ts_b - ts_a), taken as a signed 32-bit
 number, is positive. Equal timestamps are ordered by core number, the lower
-first. Live transactions must start less than 2^31 timestamp ticks apart, and
-this is a rule for the cores.
+first. Cores must start live transactions less than 2^31 timestamp ticks
+apart.
 
 All losers are aborted. A requester that loses is aborted with cause CONFLICT
 and its request is answered Comp FAIL. Holders that lose are aborted with cause
@@ -905,8 +906,8 @@ holder set is emptied or replaced by a single owner. Under overflow each holder
 with an ACTIVE transaction counts as a speculative reader. When overflow clears
 because the requester becomes the single owner, the requester keeps a
 speculative-reader bit if its transaction is ACTIVE, because overflow counted it
-as a reader. An abort that only
-overflow or coarse-group membership caused is counted in CNT_FALSE_CONFLICT.
+as a reader. An abort that only overflow or coarse-group membership caused is
+counted in CNT_FALSE_CONFLICT.
 
 A core whose cache must drop a line of its live read or write set aborts its
 own transaction with cause EVICT before it sends the Evict, and drops a
@@ -937,15 +938,16 @@ up to three transactions within one pass without a hold.
 
 The slice aborts a core by sending Abort on SNP with the cause and the epoch it
 kills, and the core answers AbortAck. Aborts have strict priority over snoops on
-SNP. A core that receives an Abort for its current transaction must:
+SNP. A core that receives an Abort for its current transaction must follow
+the rules below.
 
-- discard all speculatively written lines and all lines registered for a
-  speculative write, written or not, including a line whose grant arrives after
-  the Abort, which is discarded after its CompAck;
-- keep its clean lines that were only speculatively read;
-- answer AbortAck, and send Abort with the same cause to the other slices
-  unless it has already sent Commit;
-- answer later transactional grants and failures as in section 8.4.
+- It discards all speculatively written lines and all lines registered for a
+  speculative write, written or not. A line whose grant arrives after the Abort
+  is discarded after its CompAck.
+- It keeps its clean lines that were only speculatively read.
+- It answers AbortAck, and sends Abort with the same cause to the other slices
+  unless it has already sent Commit.
+- It answers later transactional grants and failures as section 8.4 gives.
 
 An Abort whose epoch is not the core's current one is answered AbortAck and has
 no other effect. The cause codes are listed below.
@@ -1051,15 +1053,16 @@ lookups have the outcomes below.
 
 - The lookup of line A comes first. It aborts C with cause CONFLICT, or DMA for
   the DMA port. The atomic's lookup finds the transaction ended, so the atomic is
-  performed as if C had no transaction: CompDBID, WriteData, CompData with the
-  old value, and line B is left I in all caches.
+  performed as if C had no transaction. C receives CompDBID, sends WriteData
+  and receives CompData with the old value, and line B is left I in all caches.
 - The atomic's lookup comes first. It aborts C with cause ATOMIC, and the
   atomic is answered Comp FAIL without effect. The later lookup of line A aborts
   nothing, because the transaction has ended, so C receives one Abort.
 
 The same holds when the lookup of line A aborts C with cause CAPACITY, and for
-two far atomics of C to different lines: the first lookup aborts C with cause
-ATOMIC and its atomic is answered Comp FAIL, and the later atomic is performed.
+two far atomics of C to different lines. In that case the first lookup aborts
+C with cause ATOMIC and its atomic is answered Comp FAIL, and the later atomic is
+performed.
 In no order is Comp FAIL to the atomic paired with an Abort of another cause,
 and an atomic is never performed while its transaction stays ACTIVE. The Abort
 on SNP and the atomic's answer on RSP or DAT are not ordered (section 5.2), and
@@ -1070,9 +1073,8 @@ the core accepts them in either order.
 
 Requests other than Evict, TxBegin, Commit, Abort and CreditReturn need a
 place. A place is one of the TRACKERS request trackers or one of the
-RQ_ENTRIES entries of the request queue, which holds requests in the order
-they were taken until a tracker frees. RQ_ENTRIES is 64 in the large build, 8
-in the small build and 2 in the proof build. A request without the granted
+RQ_ENTRIES entries of the request queue (section 2), which holds requests in
+the order they were taken until a tracker frees. A request without the granted
 flag is taken if a place is free and not reserved, and no grant is owed.
 Otherwise the slice answers RetryAck and owes the core one grant.
 
@@ -1467,23 +1469,23 @@ operation on stale data as well as stale data returned. A transactional core
 sends atomics inside its transaction, so the model also covers the Comp FAIL
 and the ATOMIC abort of section 7.6.
 
-The models leave the following out:
+The models leave out the parts listed below.
 
-- the message model runs one line at a time, with one speculative pointer per
-  entry, so the large-build pointers and coarse mode are not modelled;
-- neither model has the request queue, retry, credit grants, errors or reset,
-  the message model has no directory eviction, and the pipeline model has no
-  far atomics or DMA;
-- far atomics and DMA accesses beside a live transaction are checked in
+- The message model runs one line at a time, with one speculative pointer per
+  entry, so the large-build pointers and coarse mode are not modelled.
+- Neither model has the request queue, retry, credit grants, errors or reset.
+  The message model has no directory eviction, and the pipeline model has no
+  far atomics or DMA.
+- Far atomics and DMA accesses beside a live transaction are checked in
   separate runs, because the run with both took longer than five minutes, and
-  together only with two plain cores;
-- the DMA agent keeps at most one access per line, so the response order per
+  together only with two plain cores.
+- The DMA agent keeps at most one access per line, so the response order per
   AXI ID, the DMA_ENTRIES limit, the wait in the grant queue, exclusive
-  accesses and narrow transfers are not modelled, and the line operations run
-  in a step each, so the one-at-a-time engine and its wait behind inbound DAT
-  are not modelled;
-- the pipeline model is explored to a depth of 30 steps only, with one set of
-  two ways, so bank choice is not exercised, and memory writes complete at once,
+  accesses and narrow transfers are not modelled. The line operations run in
+  a step each, so the one-at-a-time engine and its wait behind inbound DAT are
+  not modelled.
+- The pipeline model is explored to a depth of 30 steps only, with one set of
+  two ways, so bank choice is not exercised. Memory writes complete at once,
   so write ordering is not exercised.
 
 The rules that the models forced are stated in this specification, in the
