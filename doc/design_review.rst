@@ -2,27 +2,33 @@
 Bayburt-HN Design Review
 ========================
 
-1 Result
+1 Review
 ========
 
 The architecture was reviewed against the requirements before design work. The
-review worked concrete cases through the plan step by step: operations that meet
-on one state, full queues, errors and resets in mid-operation, and the budgets.
-Each fault was shown with a failing case, and the architecture was changed as
-the table gives. Rows 1 to 13 are the faults of that review. Rows 14 to 19 were
-found in later cases, rows 20 to 22 while the specification was written, and
-rows 23 to 25 by the protocol models. Rows 26 to 28 are the faults
-found by the review of the request queue, which changed rows 8 and 19, and
-rows 29 to 38 by the review of the far atomic and DMA plan. Row 39 was found by
-a top-level test, row 40 by the message model with far atomics, row 41 by a
-top-level test that queues far more requests than there are places, and row 42
-by a seed sweep of the random tests.
+review worked concrete cases through the architecture step by step. The cases
+covered operations that meet on one state, full queues, errors and resets in
+mid-operation, and the budgets. Each fault was shown with a failing case, and
+the architecture was changed as the table of section 3 gives. Rows 1 to 13 are
+the faults of that review. Rows 14 to 19 were found in later cases, rows 20 to
+22 while the specification was written, and rows 23 to 25 by the protocol
+models. Rows 26 to 28 are the faults found by the review of the request queue,
+which changed rows 8 and 19, and rows 29 to 38 by the review of the far atomic
+and DMA design. Row 39 was found by a top-level test, row 40 by the message
+model with far atomics, row 41 by a top-level test that queues far more requests
+than there are places, and row 42 by a seed sweep of the random tests.
+
+2 Severity
+==========
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
 rule for the cores, or holds only under a stated condition. The fixes are part
 of the Bayburt-HN Interface Specification and the Bayburt-HN
 Microarchitecture.
+
+3 Faults and fixes
+==================
 
 The failing cases, their fixes and their coverage are listed below. Coverage
 names a top-level test of the test list, a unit testbench, a protocol model run
@@ -90,10 +96,10 @@ No.  Failing case                       Severity Fix, or reason for none        
      slot in 64 cycles takes 131,072             a TxBegin is held.                   held at the top level)
      cycles and holds TxBegin most of
      the time.
-10   Live-map lookups, the              high     D1 does the tag compare, live-map    make synth. Open:
-     fewest-holders minimum and the              lookups, holder counts and locked    synthesis misses the
-     pseudo-LRU walk in series in D2             mask. The older-than vector is       1.875 ns clock
-     need about 2.3 ns, and the                  computed in D0 and D1. D2 keeps hit
+10   Live-map lookups, the              high     D1 does the tag compare, live-map    make synth. Open,
+     fewest-holders minimum and the              lookups, holder counts and locked    because synthesis
+     pseudo-LRU walk in series in D2             mask. The older-than vector is       misses the 1.875 ns
+     need about 2.3 ns, and the                  computed in D0 and D1. D2 keeps hit  clock
      older-wins compares after the live          select, victim choice and the
      map 2.2 ns.                                 decisions.
 11   Write-back lines held until the B  medium   Write-back data goes from DAT        wbb_full, raw_wot,
