@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_scrubber.f : scrubber testbench sources
+// ============================================================================
 rtl/bhn_scrubber.v
 rtl/checkers/bhn_scrubber_chk.sv
 dv/unit/tx/tb_scrubber.sv

@@ -92,9 +92,9 @@ module tb_scrubber #(
       visit_clear[0] = ($urandom_range(0, 99) >= keep_rate);
       // D3 of other lookups marks sets, never the one a visit clears
       if (traffic_on && $urandom_range(0, 99) < mark_rate) begin
-        int s;
-        s = $urandom_range(0, SETS - 1);
-        if (!(visit_valid[3] && visit_set[3] == s)) spec_set_map[s] <= 1'b1;
+        int marked_set;
+        marked_set = $urandom_range(0, SETS - 1);
+        if (!(visit_valid[3] && visit_set[3] == marked_set)) spec_set_map[marked_set] <= 1'b1;
       end
     end
   end

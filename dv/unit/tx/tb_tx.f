@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_tx.f : transaction engine testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
 rtl/bhn_popcount.v

@@ -141,9 +141,9 @@ module tb_tx #(
 
   state_t         m_state        [NUM_CORES];
   bit      [ 1:0] m_epoch        [NUM_CORES];
-  bit      [31:0] m_ts           [NUM_CORES];
-  bit      [ 7:0] m_def_tag      [NUM_CORES];
-  bit      [47:0] m_def_addr     [NUM_CORES];
+  bit      [31:0] m_timestamp    [NUM_CORES];
+  bit      [ 7:0] m_deferred_tag [NUM_CORES];
+  bit      [47:0] m_deferred_addr[NUM_CORES];
   longint         m_commit_at    [NUM_CORES];
   bit             m_wait         [NUM_CORES];
   bit      [ 3:0] m_wait_cause   [NUM_CORES];
@@ -165,7 +165,7 @@ module tb_tx #(
   bit             txc_ready_seen;
   bit             auto_ack = 1;
 
-  longint exp_conflict, exp_capacity, exp_other, exp_false;
+  longint expected_conflict, expected_capacity, expected_other, expected_false;
   longint got_conflict, got_capacity, got_other, got_false;
 
   // Table rows exercised
@@ -201,7 +201,7 @@ module tb_tx #(
     for (int c = 0; c < NUM_CORES; c++) begin
       m_state[c] = IDLE;
       m_epoch[c] = 0;
-      m_ts[c] = 0;
+      m_timestamp[c] = 0;
       m_wait[c] = 0;
       m_owed[c] = 0;
       m_commit_at[c] = 0;
@@ -222,29 +222,29 @@ module tb_tx #(
     return m_wait[c] || m_owed[c];
   endfunction
 
-  function automatic bit live_state(state_t s);
-    return (s == ACTIVE) || (s == COMMITTING);
+  function automatic bit live_state(state_t state);
+    return (state == ACTIVE) || (state == COMMITTING);
   endfunction
 
   task automatic push_answer(int c, bit [7:0] tag, bit [1:0] status, bit [47:0] addr,
                              longint earliest);
-    answer_t a;
-    a.tag = tag;
-    a.status = status;
-    a.addr = addr;
-    a.earliest = earliest;
-    a.waited = 0;
-    m_answers[c].push_back(a);
+    answer_t answer;
+    answer.tag = tag;
+    answer.status = status;
+    answer.addr = addr;
+    answer.earliest = earliest;
+    answer.waited = 0;
+    m_answers[c].push_back(answer);
   endtask
 
   task automatic push_error(bit [3:0] code, int node, bit [1:0] chan, bit [47:0] addr);
-    error_t e;
-    e.code = code;
-    e.node = node[5:0];
-    e.chan = chan;
-    e.addr = addr;
-    e.at   = cycle;
-    m_errors[chan].push_back(e);
+    error_t entry;
+    entry.code = code;
+    entry.node = node[5:0];
+    entry.chan = chan;
+    entry.addr = addr;
+    entry.at   = cycle;
+    m_errors[chan].push_back(entry);
   endtask
 
   task automatic end_epoch(int c, bit aborted);
@@ -279,17 +279,17 @@ module tb_tx #(
     end
 
     for (int c = 0; c < NUM_CORES; c++) begin
-      state_t s;
+      state_t state;
       bit [1:0] epoch_start;
-      s = m_state[c];
+      state = m_state[c];
       epoch_start = m_epoch[c];
 
       // AbortAck
       if (ack_late_valid && ack_late_src == c) begin
         if (m_owed[c]) begin
           m_owed[c] = 0;
-          if (s == ABORTING) begin
-            s = IDLE;
+          if (state == ABORTING) begin
+            state = IDLE;
             row_hits[ROW_ABORTING_ACK]++;
           end else begin
             row_hits[ROW_HELD_ACK]++;
@@ -302,18 +302,18 @@ module tb_tx #(
 
       // TxBegin, Commit, core Abort
       if (txc_taken && txc_src == c) begin
-        case (s)
+        case (state)
           IDLE: begin
             if (txc_op == `BHN_OP_TX_BEGIN) begin
-              m_ts[c] = txc_addr[31:0];
+              m_timestamp[c] = txc_addr[31:0];
               if (clean_start[c]) begin
-                s = ACTIVE;
+                state = ACTIVE;
                 push_answer(c, txc_tag, `BHN_ST_OK, txc_addr, cycle);
                 row_hits[ROW_IDLE_BEGIN_CLEAN]++;
               end else begin
-                s = HELD;
-                m_def_tag[c] = txc_tag;
-                m_def_addr[c] = txc_addr;
+                state = HELD;
+                m_deferred_tag[c] = txc_tag;
+                m_deferred_addr[c] = txc_addr;
                 row_hits[ROW_IDLE_BEGIN_DIRTY]++;
               end
             end else if (txc_op == `BHN_OP_COMMIT) begin
@@ -330,25 +330,25 @@ module tb_tx #(
               push_error(`BHN_ERR_TX_STATE, c, 2'd0, txc_addr);
               row_hits[ROW_ACTIVE_BEGIN]++;
             end else if (txc_op == `BHN_OP_COMMIT) begin
-              s = COMMITTING;
-              m_def_tag[c] = txc_tag;
-              m_def_addr[c] = txc_addr;
+              state = COMMITTING;
+              m_deferred_tag[c] = txc_tag;
+              m_deferred_addr[c] = txc_addr;
               m_commit_at[c] = cycle;
               row_hits[ROW_ACTIVE_COMMIT]++;
             end else begin
-              s = IDLE;
+              state = IDLE;
               end_epoch(c, 1);
               push_answer(c, txc_tag, `BHN_ST_OK, txc_addr, cycle);
-              exp_other++;
+              expected_other++;
               row_hits[ROW_ACTIVE_ABORT]++;
             end
           end
           ABORTING: begin
             if (txc_op == `BHN_OP_TX_BEGIN) begin
-              m_ts[c] = txc_addr[31:0];
-              s = HELD;
-              m_def_tag[c] = txc_tag;
-              m_def_addr[c] = txc_addr;
+              m_timestamp[c] = txc_addr[31:0];
+              state = HELD;
+              m_deferred_tag[c] = txc_tag;
+              m_deferred_addr[c] = txc_addr;
               row_hits[ROW_ABORTING_BEGIN]++;
             end else if (txc_op == `BHN_OP_COMMIT) begin
               push_answer(c, txc_tag, `BHN_ST_FAIL, txc_addr, cycle);
@@ -361,16 +361,20 @@ module tb_tx #(
           default: begin
             push_answer(c, txc_tag, `BHN_ST_ERR, txc_addr, cycle);
             push_error(`BHN_ERR_TX_STATE, c, 2'd0, txc_addr);
-            row_hits[(s==HELD)?ROW_HELD_REQ : ROW_COMMIT_REQ]++;
+            row_hits[(state==HELD)?ROW_HELD_REQ : ROW_COMMIT_REQ]++;
           end
         endcase
       end
 
       // Slice abort request
       if (abr_valid && abr_cores[c]) begin
-        if (live_state(state_start[c]) && live_state(s) && abr_epochs[2*c+:2] == epoch_start) begin
-          if (s == COMMITTING) begin
-            push_answer(c, m_def_tag[c], `BHN_ST_FAIL, m_def_addr[c], cycle);
+        if (live_state(
+                state_start[c]
+            ) && live_state(
+                state
+            ) && abr_epochs[2*c+:2] == epoch_start) begin
+          if (state == COMMITTING) begin
+            push_answer(c, m_deferred_tag[c], `BHN_ST_FAIL, m_deferred_addr[c], cycle);
             row_hits[ROW_COMMIT_ABORTED]++;
             case (cycle - m_commit_at[c])
               0: row_hits[ROW_RACE_0]++;
@@ -380,7 +384,7 @@ module tb_tx #(
           end else begin
             row_hits[ROW_ACTIVE_SLICE_ABORT]++;
           end
-          s = ABORTING;
+          state = ABORTING;
           m_wait[c] = 1;
           m_wait_cause[c] = abr_cause;
           m_wait_epoch[c] = epoch_start;
@@ -396,26 +400,26 @@ module tb_tx #(
       end
 
       // Commit window end and held TxBegin release
-      if (state_start[c] == COMMITTING && s == COMMITTING && cycle - m_commit_at[c] == 2) begin
-        s = IDLE;
+      if (state_start[c] == COMMITTING && state == COMMITTING && cycle - m_commit_at[c] == 2) begin
+        state = IDLE;
         end_epoch(c, 0);
-        push_answer(c, m_def_tag[c], `BHN_ST_OK, m_def_addr[c], m_commit_at[c] + 3);
+        push_answer(c, m_deferred_tag[c], `BHN_ST_OK, m_deferred_addr[c], m_commit_at[c] + 3);
         row_hits[ROW_COMMIT_DONE]++;
-      end else if (state_start[c] == HELD && s == HELD && !owed_start[c] && clean_start[c]) begin
-        s = ACTIVE;
-        push_answer(c, m_def_tag[c], `BHN_ST_OK, m_def_addr[c], cycle);
+      end else if (state_start[c] == HELD && state == HELD && !owed_start[c] && clean_start[c]) begin
+        state = ACTIVE;
+        push_answer(c, m_deferred_tag[c], `BHN_ST_OK, m_deferred_addr[c], cycle);
         row_hits[ROW_HELD_RELEASE]++;
       end
-      m_state[c] = s;
+      m_state[c] = state;
     end
 
     // Counters
     case (abr_cause)
-      `BHN_CAUSE_CONFLICT: exp_conflict += aborted_now;
-      `BHN_CAUSE_CAPACITY: exp_capacity += aborted_now;
-      default: exp_other += aborted_now;
+      `BHN_CAUSE_CONFLICT: expected_conflict += aborted_now;
+      `BHN_CAUSE_CAPACITY: expected_capacity += aborted_now;
+      default: expected_other += aborted_now;
     endcase
-    exp_false += false_now;
+    expected_false += false_now;
 
     // Epoch charges, then pass end
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -431,7 +435,7 @@ module tb_tx #(
       end
     end
 
-    // Abort latency: with nothing waiting, the flit is valid two cycles on
+    // With nothing waiting, an Abort flit is valid two cycles after its decision
     if (!any_wait_before) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (decided_now[c]) latency_due.push_back(cycle + 2);
@@ -452,19 +456,21 @@ module tb_tx #(
     any_held = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int e = 0; e < 4; e++) begin
-        bit exp_live;
-        bit exp_dead;
-        exp_live = (m_state[c] == ACTIVE) && (m_epoch[c] == e);
-        exp_dead = m_aborted[c][e] && !(live_state(m_state[c]) && m_epoch[c] == e);
-        if (live_map[4*c+e] !== exp_live)
+        bit expected_live;
+        bit expected_dead;
+        expected_live = (m_state[c] == ACTIVE) && (m_epoch[c] == e);
+        expected_dead = m_aborted[c][e] && !(live_state(m_state[c]) && m_epoch[c] == e);
+        if (live_map[4*c+e] !== expected_live)
           fail($sformatf(
-               "live_map core %0d epoch %0d is %b, model %b", c, e, live_map[4*c+e], exp_live));
-        if (dead_map[4*c+e] !== exp_dead)
+               "live_map core %0d epoch %0d is %b, model %b", c, e, live_map[4*c+e], expected_live
+               ));
+        if (dead_map[4*c+e] !== expected_dead)
           fail($sformatf(
-               "dead_map core %0d epoch %0d is %b, model %b", c, e, dead_map[4*c+e], exp_dead));
+               "dead_map core %0d epoch %0d is %b, model %b", c, e, dead_map[4*c+e], expected_dead
+               ));
       end
-      if (m_state[c] != IDLE && start_ts[32*c+:32] !== m_ts[c])
-        fail($sformatf("start_ts core %0d is %h, model %h", c, start_ts[32*c+:32], m_ts[c]));
+      if (m_state[c] != IDLE && start_ts[32*c+:32] !== m_timestamp[c])
+        fail($sformatf("start_ts core %0d is %h, model %h", c, start_ts[32*c+:32], m_timestamp[c]));
       any_held |= (m_state[c] == HELD);
     end
     if (tx_held !== any_held) fail($sformatf("tx_held %b, model %b", tx_held, any_held));
@@ -821,10 +827,10 @@ module tb_tx #(
     auto_ack = 1;
   endtask
 
-  task automatic wait_state(int c, state_t st, int limit);
-    for (int k = 0; k < limit && m_state[c] != st; k++) idle(1);
-    if (m_state[c] != st)
-      fail($sformatf("core %0d never reached state %s, in %s", c, st.name(), m_state[c].name()));
+  task automatic wait_state(int c, state_t state, int limit);
+    for (int k = 0; k < limit && m_state[c] != state; k++) idle(1);
+    if (m_state[c] != state)
+      fail($sformatf("core %0d never reached state %s, in %s", c, state.name(), m_state[c].name()));
   endtask
 
   // Commit raced by an abort request k cycles after it is taken
@@ -1007,26 +1013,26 @@ module tb_tx #(
       if (m_wait[c]) fail($sformatf("core %0d still owed an Abort", c));
     end
     if (m_errors[0].size() + m_errors[1].size() != 0) fail("error events missing");
-    if (got_conflict != exp_conflict || got_capacity != exp_capacity ||
-        got_other != exp_other || got_false != exp_false)
+    if (got_conflict != expected_conflict || got_capacity != expected_capacity ||
+        got_other != expected_other || got_false != expected_false)
       fail($sformatf(
            "counters %0d %0d %0d %0d, model %0d %0d %0d %0d",
            got_conflict,
            got_capacity,
            got_other,
            got_false,
-           exp_conflict,
-           exp_capacity,
-           exp_other,
-           exp_false
+           expected_conflict,
+           expected_capacity,
+           expected_other,
+           expected_false
            ));
   endtask
 
   task automatic clear_counts();
-    exp_conflict = 0;
-    exp_capacity = 0;
-    exp_other = 0;
-    exp_false = 0;
+    expected_conflict = 0;
+    expected_capacity = 0;
+    expected_other = 0;
+    expected_false = 0;
     got_conflict = 0;
     got_capacity = 0;
     got_other = 0;

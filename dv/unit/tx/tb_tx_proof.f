@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_tx_proof.f : transaction engine testbench sources, proof build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
 rtl/bhn_popcount.v

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_tx_small.f : transaction engine testbench sources, small build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
 rtl/bhn_popcount.v
