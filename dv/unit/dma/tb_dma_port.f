@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dma_port.f : DMA port testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_dma_check.v

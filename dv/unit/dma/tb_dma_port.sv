@@ -5,7 +5,7 @@
 module tb_dma_port;
 
   parameter DMA_ENTRIES = 4;
-  parameter PHASE_TXNS = 1000;
+  parameter PHASE_TRANSACTIONS = 1000;
   parameter [2:0] SLICE = 3'd5;
   parameter STALL_LIMIT = 4000;
 
@@ -39,9 +39,9 @@ module tb_dma_port;
     end
   end
 
-  task automatic fail(input string msg);
+  task automatic fail(input string message);
     errors++;
-    $error("%0d: %s", cycle, msg);
+    $error("%0d: %s", cycle, message);
   endtask
 
   // ==========================================================================
@@ -188,16 +188,16 @@ module tb_dma_port;
     bit              hn_err;
     bit              ended;
     int              beats;
-  } txn_t;
+  } transaction_t;
 
-  txn_t txn     [  $];
-  int   aw_list [  $];
-  int   ar_list [  $];
-  int   b_expect[256] [$];
-  int   r_expect[256] [$];
+  transaction_t phase_transactions[  $];
+  int           aw_list           [  $];
+  int           ar_list           [  $];
+  int           b_expect          [256] [$];
+  int           r_expect          [256] [$];
 
-  // Address checks as the specification states them, on byte addresses
-  function automatic bit [1:0] model_check(input txn_t t);
+  // Address checks on byte addresses
+  function automatic bit [1:0] model_check(input transaction_t t);
     longint unsigned bytes;
     longint unsigned first;
     longint unsigned last;
@@ -212,7 +212,7 @@ module tb_dma_port;
   endfunction
 
   // Byte address of beat k
-  function automatic longint unsigned beat_addr(input txn_t t, input int k);
+  function automatic longint unsigned beat_addr(input transaction_t t, input int k);
     longint unsigned bytes;
     bytes = longint'(1) << t.size;
     if (k == 0) return t.addr;
@@ -227,7 +227,7 @@ module tb_dma_port;
     return value;
   endfunction
 
-  function automatic bit [1:0] expected_resp(input txn_t t);
+  function automatic bit [1:0] expected_resp(input transaction_t t);
     if (t.check != OKAY) return t.check;
     if (t.write && t.lock) return OKAY;
     return t.hn_err ? SLVERR : OKAY;
@@ -242,22 +242,22 @@ module tb_dma_port;
   int n_narrow = 0;
   int n_both_taken = 0;
   int n_lost = 0;
-  int n_end_err = 0;
+  int n_end_error = 0;
   int n_done = 0;
-  int wrong_slice_pct = 5;
+  int wrong_slice_percent = 5;
 
-  function automatic txn_t random_txn();
-    txn_t t;
-    int   kind;
-    int   offset;
-    int   room;
+  function automatic transaction_t random_transaction();
+    transaction_t t;
+    int kind;
+    int offset;
+    int room;
     t = '{default: 0};
     t.write = $urandom_range(0, 1);
     kind = $urandom_range(0, 99);
     t.id = (kind < 90) ? ID_W'($urandom_range(0, 3)) : ID_W'($urandom);
     t.addr = {$urandom, $urandom};
     t.addr[ADDR_W-1:12] = ADDR_W'($urandom_range(0, 3));
-    t.addr[8:6] = ($urandom_range(0, 99) < wrong_slice_pct) ? 3'($urandom) : SLICE;
+    t.addr[8:6] = ($urandom_range(0, 99) < wrong_slice_percent) ? 3'($urandom) : SLICE;
     t.lock = ($urandom_range(0, 9) == 0);
     kind = $urandom_range(0, 99);
     if (kind < 15) begin
@@ -291,7 +291,7 @@ module tb_dma_port;
   endfunction
 
   task automatic start_phase(input int count);
-    txn.delete();
+    phase_transactions.delete();
     aw_list.delete();
     ar_list.delete();
     for (int k = 0; k < 256; k++) begin
@@ -299,16 +299,16 @@ module tb_dma_port;
       r_expect[k].delete();
     end
     for (int k = 0; k < count; k++) begin
-      txn.push_back(random_txn());
-      if (txn[k].write) begin
+      phase_transactions.push_back(random_transaction());
+      if (phase_transactions[k].write) begin
         aw_list.push_back(k);
       end else begin
         ar_list.push_back(k);
       end
-      if (txn[k].check != OKAY) n_error++;
-      if (txn[k].lock) n_lock++;
-      if (txn[k].full_line) n_full++;
-      if (txn[k].size < 5) n_narrow++;
+      if (phase_transactions[k].check != OKAY) n_error++;
+      if (phase_transactions[k].lock) n_lock++;
+      if (phase_transactions[k].full_line) n_full++;
+      if (phase_transactions[k].size < 5) n_narrow++;
     end
   endtask
 
@@ -331,18 +331,18 @@ module tb_dma_port;
   int     w_pos;
   int     w_beat;
   int     answered;
-  ready_t req_expect    [          $];
-  error_t err_expect    [          $];
-  int     hn_txn        [DMA_ENTRIES];
-  bit     hn_busy       [DMA_ENTRIES];
-  int     hn_due        [DMA_ENTRIES];
+  ready_t req_expect        [          $];
+  error_t error_expect      [          $];
+  int     hn_transaction    [DMA_ENTRIES];
+  bit     hn_busy           [DMA_ENTRIES];
+  int     hn_due            [DMA_ENTRIES];
   int     hn_state;
   int     hn_entry;
   int     hn_wait;
-  int     b_ready_pct;
-  int     r_ready_pct;
-  int     req_ready_pct;
-  int     valid_pct;
+  int     b_ready_percent;
+  int     r_ready_percent;
+  int     req_ready_percent;
+  int     valid_percent;
   int     hn_delay_max;
 
   localparam HN_IDLE = 0;
@@ -359,7 +359,7 @@ module tb_dma_port;
     answered = 0;
     hn_state = HN_IDLE;
     req_expect.delete();
-    err_expect.delete();
+    error_expect.delete();
     for (int e = 0; e < DMA_ENTRIES; e++) begin
       hn_busy[e] = 1'b0;
     end
@@ -382,17 +382,18 @@ module tb_dma_port;
       k = aw_list[aw_pos];
       aw_pos++;
       aw_taken++;
-      b_expect[txn[k].id].push_back(k);
-      if (txn[k].check != OKAY) err_expect.push_back('{addr: txn[k].addr, cycle: cycle});
+      b_expect[phase_transactions[k].id].push_back(k);
+      if (phase_transactions[k].check != OKAY)
+        error_expect.push_back('{addr: phase_transactions[k].addr, cycle: cycle});
       if (arvalid && arready) n_both_taken++;
     end
     if (arvalid && arready) begin
       k = ar_list[ar_pos];
       ar_pos++;
-      r_expect[txn[k].id].push_back(k);
-      if (txn[k].check != OKAY) begin
-        err_expect.push_back('{addr: txn[k].addr, cycle: cycle});
-        txn[k].ended = 1'b1;
+      r_expect[phase_transactions[k].id].push_back(k);
+      if (phase_transactions[k].check != OKAY) begin
+        error_expect.push_back('{addr: phase_transactions[k].addr, cycle: cycle});
+        phase_transactions[k].ended = 1'b1;
       end else begin
         req_expect.push_back('{index: k, cycle: cycle});
       end
@@ -406,21 +407,21 @@ module tb_dma_port;
     if (!(wvalid && wready)) return;
     k = aw_list[w_pos];
     if (w_pos >= aw_taken) fail($sformatf("W beat of write %0d taken before its address", k));
-    where = beat_addr(txn[k], w_beat);
+    where = beat_addr(phase_transactions[k], w_beat);
     half  = (where >> 5) & 1;
     for (int b = 0; b < 32; b++) begin
       if (wstrb[b]) begin
-        txn[k].line[8*(32*half+b)+:8] = wdata[8*b+:8];
-        txn[k].strb[32*half+b] = 1'b1;
+        phase_transactions[k].line[8*(32*half+b)+:8] = wdata[8*b+:8];
+        phase_transactions[k].strb[32*half+b] = 1'b1;
       end
     end
-    if (w_beat == int'(txn[k].len)) begin
+    if (w_beat == int'(phase_transactions[k].len)) begin
       w_pos++;
       w_beat = 0;
-      if (txn[k].placed) begin
+      if (phase_transactions[k].placed) begin
         req_expect.push_back('{index: k, cycle: cycle});
       end else begin
-        txn[k].ended = 1'b1;
+        phase_transactions[k].ended = 1'b1;
       end
     end else begin
       w_beat++;
@@ -437,9 +438,16 @@ module tb_dma_port;
         fail($sformatf("B with ID %0h and no open write of that ID", bid));
       end else begin
         k = b_expect[bid].pop_front();
-        if (!txn[k].ended) fail($sformatf("B for write %0d before it finished", k));
-        if (bresp != expected_resp(txn[k])) begin
-          fail($sformatf("BRESP %0d for write %0d, expected %0d", bresp, k, expected_resp(txn[k])));
+        if (!phase_transactions[k].ended) fail($sformatf("B for write %0d before it finished", k));
+        if (bresp != expected_resp(phase_transactions[k])) begin
+          fail($sformatf(
+               "BRESP %0d for write %0d, expected %0d",
+               bresp,
+               k,
+               expected_resp(
+                   phase_transactions[k]
+               )
+               ));
         end
         answered++;
       end
@@ -450,22 +458,30 @@ module tb_dma_port;
         fail($sformatf("R with ID %0h and no open read of that ID", rid));
       end else begin
         k = r_expect[rid][0];
-        if (!txn[k].ended) fail($sformatf("R for read %0d before it finished", k));
-        half = (beat_addr(txn[k], txn[k].beats) >> 5) & 1;
-        expect_data = (expected_resp(txn[k]) == OKAY) ? txn[k].line[BEAT_W*half+:BEAT_W] : '0;
-        if (rresp != expected_resp(txn[k])) begin
-          fail($sformatf("RRESP %0d for read %0d, expected %0d", rresp, k, expected_resp(txn[k])));
+        if (!phase_transactions[k].ended) fail($sformatf("R for read %0d before it finished", k));
+        half = (beat_addr(phase_transactions[k], phase_transactions[k].beats) >> 5) & 1;
+        expect_data = (expected_resp(phase_transactions[k]) == OKAY) ?
+            phase_transactions[k].line[BEAT_W*half+:BEAT_W] : '0;
+        if (rresp != expected_resp(phase_transactions[k])) begin
+          fail(
+              $sformatf(
+              "RRESP %0d for read %0d, expected %0d", rresp, k, expected_resp(phase_transactions[k])
+              ));
         end
         if (rdata != expect_data) begin
-          fail($sformatf("RDATA of beat %0d of read %0d differs", txn[k].beats, k));
+          fail($sformatf("RDATA of beat %0d of read %0d differs", phase_transactions[k].beats, k));
         end
-        if (rlast != (txn[k].beats == int'(txn[k].len))) begin
+        if (rlast != (phase_transactions[k].beats == int'(phase_transactions[k].len))) begin
           fail($sformatf(
-               "RLAST %0b on beat %0d of read %0d with len %0d", rlast, txn[k].beats, k, txn[k].len
+               "RLAST %0b on beat %0d of read %0d with len %0d",
+               rlast,
+               phase_transactions[k].beats,
+               k,
+               phase_transactions[k].len
                ));
         end
-        txn[k].beats++;
-        if (rlast || txn[k].beats > int'(txn[k].len)) begin
+        phase_transactions[k].beats++;
+        if (rlast || phase_transactions[k].beats > int'(phase_transactions[k].len)) begin
           void'(r_expect[rid].pop_front());
           answered++;
         end
@@ -482,8 +498,8 @@ module tb_dma_port;
     found = -1;
     for (int q = 0; q < req_expect.size(); q++) begin
       if (req_expect[q].cycle != req_expect[0].cycle) break;
-      if (txn[req_expect[q].index].addr == req_addr &&
-          txn[req_expect[q].index].write == req_write && found < 0) begin
+      if (phase_transactions[req_expect[q].index].addr == req_addr &&
+          phase_transactions[req_expect[q].index].write == req_write && found < 0) begin
         found = q;
       end
     end
@@ -496,13 +512,13 @@ module tb_dma_port;
     end
     k = req_expect[found].index;
     req_expect.delete(found);
-    if (req_full != (txn[k].write && (&txn[k].strb))) begin
+    if (req_full != (phase_transactions[k].write && (&phase_transactions[k].strb))) begin
       fail($sformatf("full flag %0b for transaction %0d", req_full, k));
     end
     if (hn_busy[req_entry]) fail($sformatf("entry %0d sent twice", req_entry));
     hn_busy[req_entry] = 1'b1;
-    hn_txn[req_entry]  = k;
-    hn_due[req_entry]  = cycle + $urandom_range(1, hn_delay_max);
+    hn_transaction[req_entry] = k;
+    hn_due[req_entry] = cycle + $urandom_range(1, hn_delay_max);
   endtask
 
   task automatic observe_errors();
@@ -510,10 +526,10 @@ module tb_dma_port;
     bit match;
     count = 0;
     match = 1'b0;
-    foreach (err_expect[q]) begin
-      if (err_expect[q].cycle == cycle - 2) begin
+    foreach (error_expect[q]) begin
+      if (error_expect[q].cycle == cycle - 2) begin
         count++;
-        if (err_expect[q].addr == err_addr) match = 1'b1;
+        if (error_expect[q].addr == err_addr) match = 1'b1;
       end
     end
     if (err_valid) begin
@@ -529,8 +545,8 @@ module tb_dma_port;
       if (err_lost) fail("err_lost without err_valid");
       if (count != 0) fail($sformatf("%0d error transactions never logged", count));
     end
-    while (err_expect.size() != 0 && err_expect[0].cycle <= cycle - 2) begin
-      void'(err_expect.pop_front());
+    while (error_expect.size() != 0 && error_expect[0].cycle <= cycle - 2) begin
+      void'(error_expect.pop_front());
     end
   endtask
 
@@ -558,30 +574,30 @@ module tb_dma_port;
         end
         if (pick >= 0) begin
           hn_entry = pick;
-          k = hn_txn[pick];
-          txn[k].hn_err = ($urandom_range(0, 9) == 0);
-          if (txn[k].write) begin
+          k = hn_transaction[pick];
+          phase_transactions[k].hn_err = ($urandom_range(0, 9) == 0);
+          if (phase_transactions[k].write) begin
             wd_entry <= DMA_W'(pick);
             hn_state = HN_WRITE;
           end else begin
-            txn[k].line[0+:BEAT_W] = random_beat();
-            txn[k].line[BEAT_W+:BEAT_W] = random_beat();
+            phase_transactions[k].line[0+:BEAT_W] = random_beat();
+            phase_transactions[k].line[BEAT_W+:BEAT_W] = random_beat();
             rd_valid <= 1'b1;
             rd_entry <= DMA_W'(pick);
             rd_beat  <= 1'b0;
-            rd_data  <= txn[k].line[0+:BEAT_W];
+            rd_data  <= phase_transactions[k].line[0+:BEAT_W];
             hn_state = HN_READ1;
             hn_wait  = $urandom_range(0, 2);
           end
         end
       end
       HN_WRITE: begin
-        k = hn_txn[hn_entry];
-        if (wd_strb != txn[k].strb) begin
+        k = hn_transaction[hn_entry];
+        if (wd_strb != phase_transactions[k].strb) begin
           fail($sformatf("write strobes of transaction %0d differ", k));
         end
         for (int b = 0; b < 64; b++) begin
-          if (txn[k].strb[b] && wd_data[8*b+:8] != txn[k].line[8*b+:8]) begin
+          if (phase_transactions[k].strb[b] && wd_data[8*b+:8] != phase_transactions[k].line[8*b+:8]) begin
             fail($sformatf("write byte %0d of transaction %0d differs", b, k));
             break;
           end
@@ -590,11 +606,11 @@ module tb_dma_port;
         hn_wait  = $urandom_range(0, 3);
       end
       HN_READ1: begin
-        k = hn_txn[hn_entry];
+        k = hn_transaction[hn_entry];
         rd_valid <= 1'b1;
         rd_entry <= DMA_W'(hn_entry);
         rd_beat  <= 1'b1;
-        rd_data  <= txn[k].line[BEAT_W+:BEAT_W];
+        rd_data  <= phase_transactions[k].line[BEAT_W+:BEAT_W];
         hn_state = HN_END;
         if ($urandom_range(0, 1) == 0) begin
           end_now(k);
@@ -603,7 +619,7 @@ module tb_dma_port;
         end
       end
       HN_END: begin
-        end_now(hn_txn[hn_entry]);
+        end_now(hn_transaction[hn_entry]);
       end
       default: hn_state = HN_IDLE;
     endcase
@@ -612,9 +628,9 @@ module tb_dma_port;
   task automatic end_now(input int k);
     end_valid <= 1'b1;
     end_entry <= DMA_W'(hn_entry);
-    end_err   <= txn[k].hn_err;
-    if (txn[k].hn_err) n_end_err++;
-    txn[k].ended = 1'b1;
+    end_err   <= phase_transactions[k].hn_err;
+    if (phase_transactions[k].hn_err) n_end_error++;
+    phase_transactions[k].ended = 1'b1;
     hn_busy[hn_entry] = 1'b0;
     hn_state = HN_IDLE;
   endtask
@@ -622,7 +638,7 @@ module tb_dma_port;
   // ==========================================================================
   // AXI master
   // ==========================================================================
-  function automatic bit [31:0] legal_lanes(input txn_t t, input int k);
+  function automatic bit [31:0] legal_lanes(input transaction_t t, input int k);
     longint unsigned where;
     longint unsigned bytes;
     bit [31:0] lanes;
@@ -641,52 +657,52 @@ module tb_dma_port;
     // Write address
     if (!awvalid || awready) begin
       awvalid <= 1'b0;
-      if (aw_pos < aw_list.size() && $urandom_range(0, 99) < valid_pct) begin
+      if (aw_pos < aw_list.size() && $urandom_range(0, 99) < valid_percent) begin
         k = aw_list[aw_pos];
         awvalid <= 1'b1;
-        awid    <= txn[k].id;
-        awaddr  <= txn[k].addr;
-        awlen   <= txn[k].len;
-        awsize  <= txn[k].size;
-        awburst <= txn[k].burst;
-        awlock  <= txn[k].lock;
+        awid    <= phase_transactions[k].id;
+        awaddr  <= phase_transactions[k].addr;
+        awlen   <= phase_transactions[k].len;
+        awsize  <= phase_transactions[k].size;
+        awburst <= phase_transactions[k].burst;
+        awlock  <= phase_transactions[k].lock;
       end
     end
     // Read address
     if (!arvalid || arready) begin
       arvalid <= 1'b0;
-      if (ar_pos < ar_list.size() && $urandom_range(0, 99) < valid_pct) begin
+      if (ar_pos < ar_list.size() && $urandom_range(0, 99) < valid_percent) begin
         k = ar_list[ar_pos];
         arvalid <= 1'b1;
-        arid    <= txn[k].id;
-        araddr  <= txn[k].addr;
-        arlen   <= txn[k].len;
-        arsize  <= txn[k].size;
-        arburst <= txn[k].burst;
-        arlock  <= txn[k].lock;
+        arid    <= phase_transactions[k].id;
+        araddr  <= phase_transactions[k].addr;
+        arlen   <= phase_transactions[k].len;
+        arsize  <= phase_transactions[k].size;
+        arburst <= phase_transactions[k].burst;
+        arlock  <= phase_transactions[k].lock;
       end
     end
     // Write data, possibly ahead of its address
     if (!wvalid || wready) begin
       wvalid <= 1'b0;
-      if (w_pos < aw_list.size() && w_pos <= aw_pos && $urandom_range(0, 99) < valid_pct) begin
+      if (w_pos < aw_list.size() && w_pos <= aw_pos && $urandom_range(0, 99) < valid_percent) begin
         k = aw_list[w_pos];
         mode = $urandom_range(0, 9);
         wvalid <= 1'b1;
         wdata  <= random_beat();
-        wlast  <= (w_beat == int'(txn[k].len));
-        if (txn[k].full_line || mode < 3) begin
-          wstrb <= legal_lanes(txn[k], w_beat);
+        wlast  <= (w_beat == int'(phase_transactions[k].len));
+        if (phase_transactions[k].full_line || mode < 3) begin
+          wstrb <= legal_lanes(phase_transactions[k], w_beat);
         end else if (mode < 8) begin
-          wstrb <= legal_lanes(txn[k], w_beat) & $urandom;
+          wstrb <= legal_lanes(phase_transactions[k], w_beat) & $urandom;
         end else begin
           wstrb <= $urandom;
         end
       end
     end
-    bready    <= ($urandom_range(0, 99) < b_ready_pct);
-    rready    <= ($urandom_range(0, 99) < r_ready_pct);
-    req_ready <= ($urandom_range(0, 99) < req_ready_pct);
+    bready    <= ($urandom_range(0, 99) < b_ready_percent);
+    rready    <= ($urandom_range(0, 99) < r_ready_percent);
+    req_ready <= ($urandom_range(0, 99) < req_ready_percent);
   endtask
 
   // ==========================================================================
@@ -727,37 +743,37 @@ module tb_dma_port;
   endtask
 
   task automatic pick_pressure();
-    b_ready_pct   = $urandom_range(20, 100);
-    r_ready_pct   = $urandom_range(20, 100);
-    req_ready_pct = $urandom_range(10, 100);
-    valid_pct     = $urandom_range(30, 100);
-    hn_delay_max  = ($urandom_range(0, 1) == 0) ? 2 : 40;
+    b_ready_percent   = $urandom_range(20, 100);
+    r_ready_percent   = $urandom_range(20, 100);
+    req_ready_percent = $urandom_range(10, 100);
+    valid_percent     = $urandom_range(30, 100);
+    hn_delay_max      = ($urandom_range(0, 1) == 0) ? 2 : 40;
   endtask
 
   initial begin
     reset_slice($urandom_range(5, 30));
 
     // Phase one is cut by a reset in mid-traffic
-    start_phase(PHASE_TXNS);
+    start_phase(PHASE_TRANSACTIONS);
     pick_pressure();
     last_progress = cycle;
     @(posedge clk);
     running = 1'b1;
-    wait (answered >= PHASE_TXNS / 3);
+    wait (answered >= PHASE_TRANSACTIONS / 3);
     repeat ($urandom_range(0, 7)) @(posedge clk);
-    $display("reset after %0d of %0d transactions answered", answered, PHASE_TXNS);
+    $display("reset after %0d of %0d transactions answered", answered, PHASE_TRANSACTIONS);
     n_done += answered;
     reset_slice($urandom_range(2, 10));
 
     // Later phases run to completion, the last one with many errors
     for (int phase = 0; phase < 3; phase++) begin
-      wrong_slice_pct = (phase == 2) ? 60 : 5;
-      start_phase(PHASE_TXNS);
+      wrong_slice_percent = (phase == 2) ? 60 : 5;
+      start_phase(PHASE_TRANSACTIONS);
       pick_pressure();
       last_progress = cycle;
       @(posedge clk);
       running = 1'b1;
-      wait (answered == PHASE_TXNS);
+      wait (answered == PHASE_TRANSACTIONS);
       repeat (20) @(posedge clk);
       n_done += answered;
       if (awvalid || arvalid || wvalid) fail("master still has traffic at the end");
@@ -779,7 +795,7 @@ module tb_dma_port;
     $display("%0d answered, %0d errors, %0d exclusive, %0d full lines, %0d narrow,", n_done,
              n_error, n_lock, n_full, n_narrow);
     $display("%0d cycles with AW and AR taken, %0d lost error events, %0d home node errors",
-             n_both_taken, n_lost, n_end_err);
+             n_both_taken, n_lost, n_end_error);
     if (n_both_taken == 0) fail("AW and AR never taken in one cycle");
     if (n_lost == 0) fail("no cycle with two error transactions");
     if (errors != 0) begin

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dma_port_proof.f : DMA port testbench sources, proof build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_dma_check.v
