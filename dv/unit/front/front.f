@@ -1,3 +1,6 @@
+// ============================================================================
+// front.f : ingress, egress and register testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_maint.v

@@ -383,8 +383,8 @@ module tb_front;
     logic [`BHN_REQ_W-1:0] flit;
     logic [3:0]            code;
     logic [1:0]            status;
-    logic [3:0]            rc;
-    logic [2:0]            aop;
+    logic [3:0]            request_class;
+    logic [2:0]            atomic_op;
   } req_expect_t;
 
   function automatic req_expect_t decode_req(input logic [`BHN_REQ_W-1:0] flit);
@@ -392,17 +392,17 @@ module tb_front;
     int                 op = int'(flit[`BHN_REQ_OP]);
     int                 src = int'(flit[`BHN_REQ_SRC]);
     logic        [47:0] addr = flit[`BHN_REQ_ADDR];
-    e.flit   = flit;
-    e.code   = `BHN_ERR_NONE;
-    e.status = `BHN_ST_OK;
+    e.flit          = flit;
+    e.code          = `BHN_ERR_NONE;
+    e.status        = `BHN_ST_OK;
     // Request classes of the tracker: the four transactional requests take
     // classes 8 to 11, far atomics share class 7 and carry their operation,
     // and the others keep their opcode.
-    e.rc     = (op >= 'h06 && op <= 'h09) ? 4'(op + 2) : 4'(op);
-    e.aop    = 3'd0;
+    e.request_class = (op >= 'h06 && op <= 'h09) ? 4'(op + 2) : 4'(op);
+    e.atomic_op     = 3'd0;
     if (op >= 'h0A && op <= 'h0F) begin
-      e.rc  = `BHN_RC_ATOMIC;
-      e.aop = 3'(op - 'h0A);
+      e.request_class = `BHN_RC_ATOMIC;
+      e.atomic_op = 3'(op - 'h0A);
     end
     if (src >= NUM_CORES) begin
       e.dest = TO_DROP;
@@ -457,23 +457,23 @@ module tb_front;
   int req_credits = 0;
   int rsp_credits = 0;
   int dat_credits = 0;
-  req_expect_t exp_trk[$];
-  req_expect_t exp_evq[$];
-  req_expect_t exp_crt[$];
-  req_expect_t exp_txc[$];
-  req_expect_t exp_cmp[$];
+  req_expect_t expected_trk[$];
+  req_expect_t expected_evq[$];
+  req_expect_t expected_crt[$];
+  req_expect_t expected_txc[$];
+  req_expect_t expected_cmp[$];
   typedef struct {
     logic [3:0]  code;
     logic [5:0]  node;
     logic [1:0]  chan;
     logic [47:0] addr;
-  } err_expect_t;
-  err_expect_t exp_err_req[$];
-  err_expect_t exp_err_rsp[$];
-  logic [`BHN_RSP_W-1:0] exp_sresp[$];
-  logic [`BHN_RSP_W-1:0] exp_cack[$];
-  logic [`BHN_RSP_W-1:0] exp_aack[$];
-  logic [`BHN_DAT_W-1:0] exp_dat_in[$];
+  } error_expect_t;
+  error_expect_t expected_err_req[$];
+  error_expect_t expected_err_rsp[$];
+  logic [`BHN_RSP_W-1:0] expected_sresp[$];
+  logic [`BHN_RSP_W-1:0] expected_cack[$];
+  logic [`BHN_RSP_W-1:0] expected_aack[$];
+  logic [`BHN_DAT_W-1:0] expected_dat_in[$];
   bit req_credit_seen_before_init = 0;
 
   always @(posedge clk) begin
@@ -500,15 +500,15 @@ module tb_front;
         s_req_flit  <= flit;
         req_take = 1;
         case (e.dest)
-          TO_TRK:  exp_trk.push_back(e);
-          TO_EVQ:  exp_evq.push_back(e);
-          TO_CRT:  exp_crt.push_back(e);
-          TO_TXC:  exp_txc.push_back(e);
-          TO_CMP:  exp_cmp.push_back(e);
+          TO_TRK:  expected_trk.push_back(e);
+          TO_EVQ:  expected_evq.push_back(e);
+          TO_CRT:  expected_crt.push_back(e);
+          TO_TXC:  expected_txc.push_back(e);
+          TO_CMP:  expected_cmp.push_back(e);
           default: ;
         endcase
         if (e.code != `BHN_ERR_NONE) begin
-          exp_err_req.push_back('{e.code, flit[`BHN_REQ_SRC], 2'd0, flit[`BHN_REQ_ADDR]});
+          expected_err_req.push_back('{e.code, flit[`BHN_REQ_SRC], 2'd0, flit[`BHN_REQ_ADDR]});
         end
       end
 
@@ -526,17 +526,17 @@ module tb_front;
         s_rsp_flit  <= flit;
         rsp_take = 1;
         if (node >= NUM_CORES) begin
-          exp_err_rsp.push_back('{`BHN_ERR_BAD_SOURCE, flit[`BHN_RSP_NODE], 2'd1,
-                                flit[`BHN_RSP_ADDR]});
+          expected_err_rsp.push_back('{`BHN_ERR_BAD_SOURCE, flit[`BHN_RSP_NODE], 2'd1,
+                                     flit[`BHN_RSP_ADDR]});
         end else if (flit[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP) begin
-          exp_sresp.push_back(flit);
+          expected_sresp.push_back(flit);
         end else if (flit[`BHN_RSP_OP] == `BHN_RSP_COMP_ACK) begin
-          exp_cack.push_back(flit);
+          expected_cack.push_back(flit);
         end else if (flit[`BHN_RSP_OP] == `BHN_RSP_ABORT_ACK) begin
-          exp_aack.push_back(flit);
+          expected_aack.push_back(flit);
         end else begin
-          exp_err_rsp.push_back('{`BHN_ERR_UNEXP_RSP, flit[`BHN_RSP_NODE], 2'd1, flit[`BHN_RSP_ADDR]
-                                });
+          expected_err_rsp.push_back('{`BHN_ERR_UNEXP_RSP, flit[`BHN_RSP_NODE], 2'd1,
+                                     flit[`BHN_RSP_ADDR]});
         end
       end
 
@@ -546,7 +546,7 @@ module tb_front;
         s_dat_valid <= 1'b1;
         s_dat_flit  <= flit;
         dat_take = 1;
-        exp_dat_in.push_back(flit);
+        expected_dat_in.push_back(flit);
       end
 
       req_credits <= req_credits + int'(s_req_credit) - req_take;
@@ -559,10 +559,10 @@ module tb_front;
   // Ingress consumers and monitors
   // ==========================================================================
   int req_checked = 0;
-  int err_seen = 0;
+  int error_seen = 0;
   int atomic_checked = 0;
   int misaligned_seen = 0;
-  err_expect_t first_err;
+  error_expect_t first_error;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -577,9 +577,9 @@ module tb_front;
       txc_ready     <= chance(60);
 
       if (txc_valid && txc_ready) begin
-        if (exp_txc.size() == 0) fail("unexpected transaction control request");
+        if (expected_txc.size() == 0) fail("unexpected transaction control request");
         else begin
-          automatic req_expect_t e = exp_txc.pop_front();
+          automatic req_expect_t e = expected_txc.pop_front();
           if (txc_op != e.flit[`BHN_REQ_OP] || txc_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
               txc_tag != e.flit[`BHN_REQ_TAG] || txc_addr != e.flit[`BHN_REQ_ADDR])
             fail($sformatf("transaction control mismatch, flit %h", e.flit));
@@ -588,23 +588,23 @@ module tb_front;
       end
 
       if (trk_req_valid && trk_req_ready) begin
-        if (exp_trk.size() == 0) fail("unexpected tracker request");
+        if (expected_trk.size() == 0) fail("unexpected tracker request");
         else begin
-          automatic req_expect_t e = exp_trk.pop_front();
-          if (trk_req_class != e.rc || trk_req_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
+          automatic req_expect_t e = expected_trk.pop_front();
+          if (trk_req_class != e.request_class || trk_req_src != CORE_W'(e.flit[`BHN_REQ_SRC]) ||
               trk_req_tag != e.flit[`BHN_REQ_TAG] || trk_req_addr != e.flit[`BHN_REQ_ADDR] ||
-              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != e.aop ||
+              trk_req_granted != e.flit[`BHN_REQ_GRANTED] || trk_req_atomic_op != e.atomic_op ||
               trk_req_src_hot != (NUM_CORES'(1) << trk_req_src))
             fail($sformatf("tracker request mismatch, flit %h", e.flit));
-          if (e.rc == `BHN_RC_ATOMIC) atomic_checked++;
+          if (e.request_class == `BHN_RC_ATOMIC) atomic_checked++;
           req_checked++;
         end
       end
 
       if (evq_in_valid && evq_in_ready) begin
-        if (exp_evq.size() == 0) fail("unexpected Evict");
+        if (expected_evq.size() == 0) fail("unexpected Evict");
         else begin
-          automatic req_expect_t e = exp_evq.pop_front();
+          automatic req_expect_t e = expected_evq.pop_front();
           if (evq_in_src != CORE_W'(e.flit[`BHN_REQ_SRC]) || evq_in_tag != e.flit[`BHN_REQ_TAG] ||
               evq_in_addr != e.flit[`BHN_REQ_ADDR])
             fail($sformatf("Evict mismatch, flit %h", e.flit));
@@ -613,18 +613,18 @@ module tb_front;
       end
 
       if (crt_valid && crt_ready) begin
-        if (exp_crt.size() == 0) fail("unexpected credit return");
+        if (expected_crt.size() == 0) fail("unexpected credit return");
         else begin
-          automatic req_expect_t e = exp_crt.pop_front();
+          automatic req_expect_t e = expected_crt.pop_front();
           if (crt_src != CORE_W'(e.flit[`BHN_REQ_SRC])) fail("credit return source mismatch");
           req_checked++;
         end
       end
 
       if (rsp_err_valid && rsp_err_ready) begin
-        if (exp_cmp.size() == 0) fail("unexpected error completion");
+        if (expected_cmp.size() == 0) fail("unexpected error completion");
         else begin
-          automatic req_expect_t e = exp_cmp.pop_front();
+          automatic req_expect_t e = expected_cmp.pop_front();
           automatic logic [`BHN_RSP_W-1:0] want = '0;
           want[`BHN_RSP_OP]     = `BHN_RSP_COMP;
           want[`BHN_RSP_NODE]   = e.flit[`BHN_REQ_SRC];
@@ -638,49 +638,49 @@ module tb_front;
       end
 
       if (sresp_valid) begin
-        if (exp_sresp.size() == 0) fail("unexpected SnpResp");
-        else if (sresp_flit != exp_sresp.pop_front()) fail("SnpResp mismatch");
+        if (expected_sresp.size() == 0) fail("unexpected SnpResp");
+        else if (sresp_flit != expected_sresp.pop_front()) fail("SnpResp mismatch");
       end
 
       if (cack_valid) begin
-        if (exp_cack.size() == 0) fail("unexpected CompAck");
+        if (expected_cack.size() == 0) fail("unexpected CompAck");
         else begin
-          automatic logic [`BHN_RSP_W-1:0] f = exp_cack.pop_front();
-          automatic logic [47:0] a = f[`BHN_RSP_ADDR];
-          if (cack_src != CORE_W'(f[`BHN_RSP_NODE]) || cack_line != a[47:6])
+          automatic logic [`BHN_RSP_W-1:0] flit = expected_cack.pop_front();
+          automatic logic [47:0] address = flit[`BHN_RSP_ADDR];
+          if (cack_src != CORE_W'(flit[`BHN_RSP_NODE]) || cack_line != address[47:6])
             fail("CompAck mismatch");
         end
       end
 
       if (aack_valid) begin
-        if (exp_aack.size() == 0) fail("unexpected AbortAck");
+        if (expected_aack.size() == 0) fail("unexpected AbortAck");
         else begin
-          automatic logic [`BHN_RSP_W-1:0] f = exp_aack.pop_front();
-          if (aack_src != CORE_W'(f[`BHN_RSP_NODE])) fail("AbortAck source mismatch");
+          automatic logic [`BHN_RSP_W-1:0] flit = expected_aack.pop_front();
+          if (aack_src != CORE_W'(flit[`BHN_RSP_NODE])) fail("AbortAck source mismatch");
         end
       end
 
       if (dat_in_valid) begin
-        if (exp_dat_in.size() == 0) fail("unexpected DAT");
-        else if (dat_in_flit != exp_dat_in.pop_front()) fail("DAT mismatch");
+        if (expected_dat_in.size() == 0) fail("unexpected DAT");
+        else if (dat_in_flit != expected_dat_in.pop_front()) fail("DAT mismatch");
       end
 
       if (ing_err_valid) begin
-        automatic err_expect_t got = '{ing_err_code, ing_err_node, ing_err_chan, ing_err_addr};
-        automatic err_expect_t want;
-        if (err_seen == 0) first_err = got;
-        err_seen++;
+        automatic error_expect_t got = '{ing_err_code, ing_err_node, ing_err_chan, ing_err_addr};
+        automatic error_expect_t want;
+        if (error_seen == 0) first_error = got;
+        error_seen++;
         if (ing_err_code == `BHN_ERR_MISALIGNED) misaligned_seen++;
         if (ing_err_chan == 2'd0) begin
-          if (exp_err_req.size() == 0) fail("unexpected REQ error");
+          if (expected_err_req.size() == 0) fail("unexpected REQ error");
           else begin
-            want = exp_err_req.pop_front();
+            want = expected_err_req.pop_front();
             if (got != want) fail($sformatf("REQ error %p, expected %p", got, want));
           end
         end else begin
-          if (exp_err_rsp.size() == 0) fail("unexpected RSP error");
+          if (expected_err_rsp.size() == 0) fail("unexpected RSP error");
           else begin
-            want = exp_err_rsp.pop_front();
+            want = expected_err_rsp.pop_front();
             if (got != want) fail($sformatf("RSP error %p, expected %p", got, want));
           end
         end
@@ -826,9 +826,9 @@ module tb_front;
   // ==========================================================================
   // Counter events and extra error ports
   // ==========================================================================
-  int cnt_expected[9];
-  bit cnt_on = 0;
-  int cnt_wrap_pulses = 0;
+  int counter_expected[9];
+  bit counters_on = 0;
+  int counter_wrap_pulses = 0;
 
   // The four abort counters take up to NUM_CORES events in one cycle.
   function automatic bit multi_counter(input int index);
@@ -841,13 +841,14 @@ module tb_front;
     end else begin
       for (int index = 0; index < 9; index++) begin
         automatic int inc = 0;
-        if (cnt_on && chance(30)) inc = multi_counter(index) ? $urandom_range(NUM_CORES, 1) : 1;
-        if (index == 2 && cnt_wrap_pulses > 0) inc = 1;
-        if (index == 4 && cnt_wrap_pulses > 0) inc = NUM_CORES;
+        if (counters_on && chance(30))
+          inc = multi_counter(index) ? $urandom_range(NUM_CORES, 1) : 1;
+        if (index == 2 && counter_wrap_pulses > 0) inc = 1;
+        if (index == 4 && counter_wrap_pulses > 0) inc = NUM_CORES;
         cnt_inc[index] <= CNT_INC_W'(inc);
-        cnt_expected[index] += int'(cnt_inc[index]);
+        counter_expected[index] += int'(cnt_inc[index]);
       end
-      if (cnt_wrap_pulses > 0) cnt_wrap_pulses <= cnt_wrap_pulses - 1;
+      if (counter_wrap_pulses > 0) counter_wrap_pulses <= counter_wrap_pulses - 1;
     end
   end
 
@@ -857,56 +858,56 @@ module tb_front;
   // Pipeline and eviction buffer model for flush lookups
   // ==========================================================================
   // Each lookup taken into D0 answers from D3 three cycles later. The first
-  // fl_retries answers ask for a retry, the last one reports the way as I
-  // (fl_kind 0) or evicts it, with the insertion reported in the D3 cycle
-  // (fl_kind 1) or in the next cycle (fl_kind 2). The entry then ends after
-  // fl_end_delay cycles, with other entries ending around it.
-  int                 fl_retries = 0;
-  int                 fl_kind = 0;
-  int                 fl_end_delay = 20;
-  bit                 fl_hold = 0;
-  int                 fl_lookups = 0;
-  int                 fl_answers = 0;
-  logic   [SET_W-1:0] fl_last_set;
-  logic   [WAY_W-1:0] fl_last_way;
-  logic   [EVB_W-1:0] fl_entry;
-  longint             fl_entry_end_cycle = -1;
-  longint             fl_done_cycle = -1;
-  int                 fl_done_count = 0;
-  int                 fl_stage                [3];
-  bit                 fl_take;
-  int                 fl_new_delay = -1;
-  int                 fl_end_count = -1;
-  int                 fl_other_end = -1;
+  // flush_retries answers ask for a retry, the last one reports the way as I
+  // (flush_kind 0) or evicts it, with the insertion reported in the D3 cycle
+  // (flush_kind 1) or in the next cycle (flush_kind 2). The entry then ends after
+  // flush_end_delay cycles, with other entries ending around it.
+  int                 flush_retries = 0;
+  int                 flush_kind = 0;
+  int                 flush_end_delay = 20;
+  bit                 flush_hold = 0;
+  int                 flush_lookups = 0;
+  int                 flush_answers = 0;
+  logic   [SET_W-1:0] flush_last_set;
+  logic   [WAY_W-1:0] flush_last_way;
+  logic   [EVB_W-1:0] flush_entry;
+  longint             flush_entry_end_cycle = -1;
+  longint             flush_done_cycle = -1;
+  int                 flush_done_count = 0;
+  int                 flush_stage                [3];
+  bit                 flush_take;
+  int                 flush_new_delay = -1;
+  int                 flush_end_count = -1;
+  int                 flush_other_end = -1;
 
-  assign fl_ready = fl_valid && fl_take && !fl_hold;
+  assign fl_ready = fl_valid && flush_take && !flush_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fl_take       <= 1'b0;
-      fl_done_valid <= 1'b0;
-      fl_done_retry <= 1'b0;
-      fl_done_evict <= 1'b0;
-      evb_new_valid <= 1'b0;
-      evb_end_valid <= 1'b0;
-      fl_stage      <= '{0, 0, 0};
-      fl_new_delay  <= -1;
-      fl_end_count  <= -1;
+      flush_take      <= 1'b0;
+      fl_done_valid   <= 1'b0;
+      fl_done_retry   <= 1'b0;
+      fl_done_evict   <= 1'b0;
+      evb_new_valid   <= 1'b0;
+      evb_end_valid   <= 1'b0;
+      flush_stage     <= '{0, 0, 0};
+      flush_new_delay <= -1;
+      flush_end_count <= -1;
     end else begin
-      automatic bit answer = (fl_stage[2] != 0);
-      fl_take <= chance(50);
+      automatic bit answer = (flush_stage[2] != 0);
+      flush_take <= chance(50);
       if (flush_done) begin
-        fl_done_cycle <= cycle;
-        fl_done_count <= fl_done_count + 1;
+        flush_done_cycle <= cycle;
+        flush_done_count <= flush_done_count + 1;
       end
 
       // D0 to D3
       if (fl_ready) begin
-        fl_lookups++;
-        fl_last_set = fl_set;
-        fl_last_way = fl_way;
+        flush_lookups++;
+        flush_last_set = fl_set;
+        flush_last_way = fl_way;
       end
-      fl_stage <= '{int'(fl_ready), fl_stage[0], fl_stage[1]};
+      flush_stage <= '{int'(fl_ready), flush_stage[0], flush_stage[1]};
 
       fl_done_valid <= 1'b0;
       fl_done_retry <= 1'b0;
@@ -916,51 +917,51 @@ module tb_front;
       evb_new_id    <= EVB_W'($urandom);
       evb_end_id    <= EVB_W'($urandom);
 
-      // D3 result, registered so it shows in the cycle after fl_stage[2]
+      // D3 result, registered so it shows in the cycle after flush_stage[2]
       if (answer) begin
-        fl_answers++;
+        flush_answers++;
         fl_done_valid <= 1'b1;
-        if (fl_answers <= fl_retries) begin
+        if (flush_answers <= flush_retries) begin
           fl_done_retry <= 1'b1;
-        end else if (fl_kind != 0) begin
+        end else if (flush_kind != 0) begin
           fl_done_evict <= 1'b1;
-          fl_entry = EVB_W'($urandom);
-          if (fl_kind == 1) begin
+          flush_entry = EVB_W'($urandom);
+          if (flush_kind == 1) begin
             evb_new_valid <= 1'b1;
-            evb_new_id    <= fl_entry;
+            evb_new_id    <= flush_entry;
             // A stale end of the entry's previous use in the insertion cycle
             evb_end_valid <= 1'b1;
-            evb_end_id    <= fl_entry;
-            fl_new_delay  <= -1;
+            evb_end_id    <= flush_entry;
+            flush_new_delay  <= -1;
           end else begin
-            fl_new_delay <= 0;
+            flush_new_delay <= 0;
           end
-          fl_end_count <= fl_end_delay;
+          flush_end_count <= flush_end_delay;
         end
       end
 
       // Insertion one cycle late, and another lookup's insertion after it
-      if (fl_new_delay == 0) begin
+      if (flush_new_delay == 0) begin
         evb_new_valid <= 1'b1;
-        evb_new_id    <= fl_entry;
-        fl_new_delay  <= -1;
-      end else if (fl_kind == 1 && fl_end_count == fl_end_delay) begin
+        evb_new_id    <= flush_entry;
+        flush_new_delay  <= -1;
+      end else if (flush_kind == 1 && flush_end_count == flush_end_delay) begin
         evb_new_valid <= 1'b1;
-        evb_new_id    <= fl_entry + 1'b1;
+        evb_new_id    <= flush_entry + 1'b1;
       end
 
       // Other entries end while the flushed one waits
-      if (fl_end_count > 1) begin
-        fl_end_count <= fl_end_count - 1;
+      if (flush_end_count > 1) begin
+        flush_end_count <= flush_end_count - 1;
         if (chance(30)) begin
           evb_end_valid <= 1'b1;
-          evb_end_id    <= fl_entry ^ EVB_W'($urandom_range(EVB_ENTRIES - 1, 1));
+          evb_end_id    <= flush_entry ^ EVB_W'($urandom_range(EVB_ENTRIES - 1, 1));
         end
-      end else if (fl_end_count == 1) begin
-        fl_end_count       <= -1;
-        evb_end_valid      <= 1'b1;
-        evb_end_id         <= fl_entry;
-        fl_entry_end_cycle <= cycle + 1;
+      end else if (flush_end_count == 1) begin
+        flush_end_count       <= -1;
+        evb_end_valid         <= 1'b1;
+        evb_end_id            <= flush_entry;
+        flush_entry_end_cycle <= cycle + 1;
       end
     end
   end
@@ -970,20 +971,20 @@ module tb_front;
   task automatic run_flush(input int set, input int way, input int retries, input int kind,
                            input string name);
     logic [31:0] status;
-    int lookups_before = fl_lookups;
-    int done_before = fl_done_count;
-    fl_retries         = retries;
-    fl_kind            = kind;
-    fl_answers         = 0;
-    fl_end_delay       = $urandom_range(40, 8);
-    fl_entry_end_cycle = -1;
+    int lookups_before = flush_lookups;
+    int done_before = flush_done_count;
+    flush_retries         = retries;
+    flush_kind            = kind;
+    flush_answers         = 0;
+    flush_end_delay       = $urandom_range(40, 8);
+    flush_entry_end_cycle = -1;
     apb_write(12'h014, {1'b1, 11'd0, 4'(way), 5'd0, 11'(set)});
     apb_read(12'h008, status);
-    if (status[1] !== 1'b1 && fl_done_count == done_before)
+    if (status[1] !== 1'b1 && flush_done_count == done_before)
       fail($sformatf("%s: STATUS.flush_busy low right after the start", name));
-    while (fl_done_count == done_before) begin
+    while (flush_done_count == done_before) begin
       apb_read(12'h014, status);
-      if (status[31] !== 1'b1 && fl_done_count == done_before)
+      if (status[31] !== 1'b1 && flush_done_count == done_before)
         fail($sformatf("%s: FLUSH.start reads 0 while the flush runs", name));
     end
     repeat (2) @(posedge clk);
@@ -991,19 +992,19 @@ module tb_front;
     apb_read(12'h01C, status);
     if (status[1] !== 1'b1) fail($sformatf("%s: IRQ_STATUS[1] not set", name));
     apb_write(12'h01C, 32'h2);
-    if (fl_lookups - lookups_before != retries + 1)
-      fail($sformatf("%s: %0d lookups, expected %0d", name, fl_lookups - lookups_before, retries + 1
-           ));
-    if (fl_last_set != SET_W'(set) || fl_last_way != WAY_W'(way))
-      fail($sformatf("%s: lookup of set %0d way %0d", name, fl_last_set, fl_last_way));
-    if (kind != 0 && (fl_entry_end_cycle < 0 || fl_done_cycle < fl_entry_end_cycle))
+    if (flush_lookups - lookups_before != retries + 1)
+      fail($sformatf(
+           "%s: %0d lookups, expected %0d", name, flush_lookups - lookups_before, retries + 1));
+    if (flush_last_set != SET_W'(set) || flush_last_way != WAY_W'(way))
+      fail($sformatf("%s: lookup of set %0d way %0d", name, flush_last_set, flush_last_way));
+    if (kind != 0 && (flush_entry_end_cycle < 0 || flush_done_cycle < flush_entry_end_cycle))
       fail($sformatf(
            "%s: done in cycle %0d before the entry ended in cycle %0d",
            name,
-           fl_done_cycle,
-           fl_entry_end_cycle
+           flush_done_cycle,
+           flush_entry_end_cycle
            ));
-    if (fl_done_count != done_before + 1) fail($sformatf("%s: flush done more than once", name));
+    if (flush_done_count != done_before + 1) fail($sformatf("%s: flush done more than once", name));
   endtask
 
   // ==========================================================================
@@ -1095,17 +1096,17 @@ module tb_front;
     repeat (3) @(posedge clk);
     if (apb_across) psel <= 1'b1;
     @(posedge clk);
-    exp_trk.delete();
-    exp_evq.delete();
-    exp_crt.delete();
-    exp_txc.delete();
-    exp_aack.delete();
-    exp_cmp.delete();
-    exp_err_req.delete();
-    exp_err_rsp.delete();
-    exp_sresp.delete();
-    exp_cack.delete();
-    exp_dat_in.delete();
+    expected_trk.delete();
+    expected_evq.delete();
+    expected_crt.delete();
+    expected_txc.delete();
+    expected_aack.delete();
+    expected_cmp.delete();
+    expected_err_req.delete();
+    expected_err_rsp.delete();
+    expected_sresp.delete();
+    expected_cack.delete();
+    expected_dat_in.delete();
     sent_rsp.delete();
     sent_snp.delete();
     sent_dat.delete();
@@ -1128,18 +1129,20 @@ module tb_front;
   endtask
 
   task automatic check_drained();
-    if (exp_txc.size()) fail($sformatf("%0d transaction control requests left", exp_txc.size()));
-    if (exp_aack.size()) fail($sformatf("%0d AbortAcks left", exp_aack.size()));
-    if (exp_trk.size() || exp_evq.size() || exp_crt.size() || exp_cmp.size())
+    if (expected_txc.size())
+      fail($sformatf("%0d transaction control requests left", expected_txc.size()));
+    if (expected_aack.size()) fail($sformatf("%0d AbortAcks left", expected_aack.size()));
+    if (expected_trk.size() || expected_evq.size() || expected_crt.size() || expected_cmp.size())
       fail($sformatf(
            "requests left: trk %0d evq %0d crt %0d cmp %0d",
-           exp_trk.size(),
-           exp_evq.size(),
-           exp_crt.size(),
-           exp_cmp.size()
+           expected_trk.size(),
+           expected_evq.size(),
+           expected_crt.size(),
+           expected_cmp.size()
            ));
-    if (exp_err_req.size() || exp_err_rsp.size()) fail("error events left");
-    if (exp_sresp.size() || exp_cack.size() || exp_dat_in.size()) fail("RSP or DAT left");
+    if (expected_err_req.size() || expected_err_rsp.size()) fail("error events left");
+    if (expected_sresp.size() || expected_cack.size() || expected_dat_in.size())
+      fail("RSP or DAT left");
     if (sent_rsp.size() || sent_snp.size() || sent_dat.size()) fail("egress flits left");
     if (rsp_trk_valid || rsp_evq_valid || rsp_txe_valid || snp_snp_valid || snp_abt_valid ||
         dat_xfr_valid || rsp_err_valid)
@@ -1193,7 +1196,7 @@ module tb_front;
     expect_reg(12'h010, 32'h3F, "SCRUB");
     apb_write(12'h014, 32'h0003_0123, 4'b0101);
     expect_reg(12'h014, 32'h0003_0023, "FLUSH byte strobes");
-    fl_hold <= 1;
+    flush_hold <= 1;
     apb_write(12'h014, 32'h800F_07FF);
     expect_reg(12'h014, 32'h8007_03FF, "FLUSH masked to the build, busy");
     if (flush_starts != 1) fail("FLUSH start gave no flush_start pulse");
@@ -1202,10 +1205,10 @@ module tb_front;
     expect_reg(12'h014, 32'h8007_03FF, "FLUSH while busy");
     if (flush_starts != 1) fail("FLUSH start accepted while busy");
     expect_reg(12'h008, 32'h3, "STATUS while flushing");
-    fl_hold <= 0;
-    wait (fl_done_count == 1);
+    flush_hold <= 0;
+    wait (flush_done_count == 1);
     repeat (2) @(posedge clk);
-    if (fl_lookups != 1 || fl_last_set != 10'h3FF || fl_last_way != 3'h7)
+    if (flush_lookups != 1 || flush_last_set != 10'h3FF || flush_last_way != 3'h7)
       fail("flush lookup of the masked set and way");
     expect_reg(12'h01C, 32'h2, "IRQ_STATUS after flush done");
     expect_reg(12'h008, 32'h1, "STATUS after flush done");
@@ -1223,32 +1226,33 @@ module tb_front;
     // Random traffic
     // ------------------------------------------------------------------------
     apb_write(12'h018, 32'h7);
-    cnt_on = 1;
+    counters_on = 1;
     run_traffic(TRAFFIC_CYCLES);
-    cnt_on = 0;
+    counters_on = 0;
     repeat (5) @(posedge clk);
     check_drained();
     check_credits_home();
-    $display("traffic: %0d requests checked, %0d errors logged", req_checked, err_seen);
+    $display("traffic: %0d requests checked, %0d errors logged", req_checked, error_seen);
     if (atomic_checked == 0) fail("no far atomic reached the tracker");
     if (misaligned_seen == 0) fail("no misaligned atomic was logged");
 
     // Counters
     for (int index = 0; index < 9; index++)
-    expect_reg(12'(32'h40 + 4 * index), 32'(cnt_expected[index]), "counter");
+    expect_reg(12'(32'h40 + 4 * index), 32'(counter_expected[index]), "counter");
     apb_write(12'h064, 32'h1);
     for (int index = 0; index < 9; index++) begin
       expect_reg(12'(32'h40 + 4 * index), 32'h0, "cleared counter");
-      cnt_expected[index] = 0;
+      counter_expected[index] = 0;
     end
 
     // Error log holds the first ingress error
-    if (err_seen > 0) begin
-      expect_reg(12'h020, {
-                 18'd0, first_err.chan, first_err.node, first_err.code, 1'(err_seen > 1), 1'b1},
-                 "ERR_INFO");
-      expect_reg(12'h024, first_err.addr[31:0], "ERR_ADDR_LO");
-      expect_reg(12'h028, {16'd0, first_err.addr[47:32]}, "ERR_ADDR_HI");
+    if (error_seen > 0) begin
+      expect_reg(
+          12'h020, {
+          18'd0, first_error.chan, first_error.node, first_error.code, 1'(error_seen > 1), 1'b1},
+          "ERR_INFO");
+      expect_reg(12'h024, first_error.addr[31:0], "ERR_ADDR_LO");
+      expect_reg(12'h028, {16'd0, first_error.addr[47:32]}, "ERR_ADDR_HI");
       if (!irq) fail("irq not raised by the error");
     end else begin
       fail("traffic logged no error");
@@ -1259,7 +1263,7 @@ module tb_front;
     force u_regs.g_counter[2].value_reg = 32'hFFFF_FFFE;
     @(posedge clk);
     release u_regs.g_counter[2].value_reg;
-    cnt_wrap_pulses = 3;
+    counter_wrap_pulses = 3;
     repeat (10) @(posedge clk);
     expect_reg(12'h048, 32'h1, "CNT_LOOKUPS after wrap");
     apb_read(12'h01C, value);
@@ -1276,7 +1280,7 @@ module tb_front;
     @(posedge clk);
     release u_regs.g_counter[4].value_reg;
     apb_write(12'h01C, 32'h4);
-    cnt_wrap_pulses = 3;
+    counter_wrap_pulses = 3;
     repeat (10) @(posedge clk);
     expect_reg(12'h050, 32'(64'h1_0000_0000 - 8 + 3 * NUM_CORES), "CNT_ABORT_CONFLICT after wrap");
     apb_read(12'h01C, value);
@@ -1284,7 +1288,7 @@ module tb_front;
     apb_write(12'h01C, 32'h4);
     apb_write(12'h064, 32'h1);
 
-    // Error log: several ports in one cycle
+    // Error events from several ports in one cycle
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     apb_read(12'h020, value);
@@ -1305,7 +1309,7 @@ module tb_front;
       fail($sformatf("ERR_INFO %h logs none of the three events", value));
     expect_reg(12'h01C, 32'h1, "IRQ_STATUS");
 
-    // Error log: two events in a row from one port, the first is kept
+    // Two events in a row from one port, first kept
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     @(posedge clk);
@@ -1324,7 +1328,7 @@ module tb_front;
     expect_reg(12'h020, {18'd0, 2'd2, 6'd5, `BHN_ERR_UNEXP_DAT, 1'b1, 1'b1},
                "ERR_INFO back to back");
 
-    // Error log: a dropped event while the log is empty marks the next entry
+    // Dropped event with an empty log marks the next entry
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     @(posedge clk);
@@ -1346,7 +1350,7 @@ module tb_front;
     expect_reg(12'h020, {18'd0, 2'd3, 6'd0, `BHN_ERR_DMA, 1'b1, 1'b1}, "ERR_INFO after a drop");
     expect_reg(12'h024, 32'h0000_0080, "ERR_ADDR_LO after a drop");
 
-    // Error log: a dropped event with the log full sets overflow
+    // Dropped event with a full log sets overflow
     apb_write(12'h02C, 32'h1);
     @(posedge clk);
     tb_err_valid <= 3'b001;
@@ -1364,7 +1368,7 @@ module tb_front;
     apb_read(12'h020, value);
     if (value[1:0] != 2'b11) fail("dropped event with a full log did not set overflow");
 
-    // Error log: a clear in the cycle an event arrives keeps the event
+    // Clear in the cycle of an event keeps the event
     apb_write(12'h01C, 32'h1);
     fork
       apb_write(12'h02C, 32'h1);
