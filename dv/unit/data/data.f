@@ -1,3 +1,6 @@
+// ============================================================================
+// data.f : snoop, transfer and memory port testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_1r1w.v

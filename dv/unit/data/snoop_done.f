@@ -1,3 +1,6 @@
+// ============================================================================
+// snoop_done.f : snoop completion testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_tracker_arb.v

@@ -40,9 +40,9 @@ module tb;
     end
   end
 
-  task automatic fail(input string msg);
+  task automatic fail(input string message);
     errors++;
-    $error("%0d: %s", cycle, msg);
+    $error("%0d: %s", cycle, message);
   endtask
 
   // ==========================================================================
@@ -480,39 +480,39 @@ module tb;
   // ==========================================================================
   // Completion monitors
   // ==========================================================================
-  bit           mrd_done_seen[   TRACKERS];
-  bit           mrd_done_e   [   TRACKERS];
-  bit           snd_done_seen[   TRACKERS];
-  bit           snp_done_seen[   TRACKERS];
-  bit           snp_done_f   [   TRACKERS];
-  bit           snp_done_d   [   TRACKERS];
-  bit           dat_done_seen[        256];
-  int           evb_end_count[EVB_ENTRIES];
-  int           comp_beats   [        256];
-  logic [511:0] comp_data    [        256];
-  logic [  5:0] comp_node    [        256];
-  logic [  1:0] comp_state   [        256];
-  logic [  1:0] comp_status  [        256];
+  bit           mrd_done_seen      [   TRACKERS];
+  bit           mrd_done_error     [   TRACKERS];
+  bit           snd_done_seen      [   TRACKERS];
+  bit           snp_done_seen      [   TRACKERS];
+  bit           snp_done_forwarded [   TRACKERS];
+  bit           snp_done_dirty_seen[   TRACKERS];
+  bit           dat_done_seen      [        256];
+  int           evb_end_count      [EVB_ENTRIES];
+  int           comp_beats         [        256];
+  logic [511:0] comp_data          [        256];
+  logic [  5:0] comp_node          [        256];
+  logic [  1:0] comp_state         [        256];
+  logic [  1:0] comp_status        [        256];
 
   typedef struct packed {
     logic [3:0]  code;
     logic [5:0]  node;
     logic [1:0]  chan;
     logic [47:0] addr;
-  } err_t;
-  err_t err_log[$];
+  } error_entry_t;
+  error_entry_t err_log[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (mrd_done_valid) begin
-        mrd_done_seen[mrd_done_id] = 1'b1;
-        mrd_done_e[mrd_done_id]    = mrd_done_err;
+        mrd_done_seen[mrd_done_id]  = 1'b1;
+        mrd_done_error[mrd_done_id] = mrd_done_err;
       end
       if (snd_done_valid) snd_done_seen[snd_done_id] = 1'b1;
       if (snp_done_valid) begin
         snp_done_seen[snp_done_id] = 1'b1;
-        snp_done_f[snp_done_id]    = snp_done_fwd;
-        snp_done_d[snp_done_id]    = snp_done_dirty;
+        snp_done_forwarded[snp_done_id]    = snp_done_fwd;
+        snp_done_dirty_seen[snp_done_id]    = snp_done_dirty;
       end
       if (dat_done_valid) dat_done_seen[dat_done_tag] = 1'b1;
       if (evb_end_valid) evb_end_count[evb_end_id]++;
@@ -612,7 +612,7 @@ module tb;
   bit snd_busy;
   bit snp_busy;
   bit wbl_busy;
-  bit rel_busy;
+  bit release_busy;
   bit steer_busy;
   bit evb_busy;
 
@@ -660,15 +660,15 @@ module tb;
   endtask
 
   task automatic wbl_release(input int idx);
-    while (rel_busy) @(posedge clk);
-    rel_busy = 1'b1;
+    while (release_busy) @(posedge clk);
+    release_busy = 1'b1;
     #1;
     trk_wbl_rel_valid = 1'b1;
     trk_wbl_rel_idx   = idx[WBB_W-1:0];
     @(posedge clk);
     #1;
     trk_wbl_rel_valid = 1'b0;
-    rel_busy          = 1'b0;
+    release_busy      = 1'b0;
   endtask
 
   task automatic steer(input int tag, input int idx);
@@ -907,7 +907,7 @@ module tb;
     m_axi_awready = ready_draw(stall_aw, 70);
     m_axi_wready  = ready_draw(stall_w, 70);
 
-    // R: each beat from any due read, so bursts of different IDs interleave
+    // R beats from any due read, so bursts of different IDs interleave
     if (!r_hold) begin
       r_sel = -1;
       for (int i = 0; i < ar_q.size(); i++) begin
@@ -923,7 +923,7 @@ module tb;
       m_axi_rlast = ar_q[r_sel].beat;
     end
 
-    // B: oldest of its ID, chosen among the due writes
+    // B of the oldest due write of its ID
     if (b_sel < 0) begin
       for (int i = 0; i < b_q.size(); i++) begin
         automatic bit older = 1'b0;
@@ -950,7 +950,7 @@ module tb;
   int dirty_snoops = 0;
   int dirty_evicts = 0;
 
-  task automatic op_read(input int id, input int slot, input bit expect_err);
+  task automatic op_read(input int id, input int slot, input bit expect_read_error);
     logic [LINE_W-1:0] line;
     logic [     511:0] want;
     int                node;
@@ -964,11 +964,11 @@ module tb;
     mrd_done_seen[id] = 1'b0;
     mrd_send(id, line);
     while (!mrd_done_seen[id]) @(posedge clk);
-    if (mrd_done_e[id] != expect_err)
-      fail($sformatf("read %0d: error flag %0d", id, mrd_done_e[id]));
+    if (mrd_done_error[id] != expect_read_error)
+      fail($sformatf("read %0d: error flag %0d", id, mrd_done_error[id]));
     node   = $urandom_range(0, NUM_CORES - 1);
     state  = ($urandom_range(0, 1) == 0) ? `BHN_CS_S : `BHN_CS_E;
-    status = mrd_done_e[id] ? `BHN_ST_ERR : `BHN_ST_OK;
+    status = mrd_done_error[id] ? `BHN_ST_ERR : `BHN_ST_OK;
     comp_beats[id]    = 0;
     snd_done_seen[id] = 1'b0;
     snd_send(id, node, id, state, status);
@@ -984,7 +984,7 @@ module tb;
       fail($sformatf("read %0d: CompData header", id));
     end
     read_on[slot] = 1'b0;
-    if (!expect_err && comp_data[id] != want && !(alt_valid[slot] && comp_data[id] == alt_data[slot])) begin
+    if (!expect_read_error && comp_data[id] != want && !(alt_valid[slot] && comp_data[id] == alt_data[slot])) begin
       fail($sformatf(
            "read %0d line %h: data mismatch, got %h want %h memory %h",
            id,
@@ -1053,8 +1053,9 @@ module tb;
     snp_done_seen[id] = 1'b0;
     snp_send(id, op, tgt, line, dirty_ok);
     while (!snp_done_seen[id]) @(posedge clk);
-    if (snp_done_f[id] != (plan_fwd[id] >= 0) || snp_done_d[id] != (plan_dirty[id] >= 0)) begin
-      fail($sformatf("snoop %0d: fwd %0d dirty %0d", id, snp_done_f[id], snp_done_d[id]));
+    if (snp_done_forwarded[id] != (plan_fwd[id] >= 0) || snp_done_dirty_seen[id] != (plan_dirty[id] >= 0)) begin
+      fail($sformatf(
+           "snoop %0d: fwd %0d dirty %0d", id, snp_done_forwarded[id], snp_done_dirty_seen[id]));
     end
     if (plan_dirty[id] >= 0) begin
       if (!dat_done_seen[id]) fail($sformatf("snoop %0d: done before its data", id));
@@ -1120,7 +1121,7 @@ module tb;
     alt_data[slot]  = data;
     alt_valid[slot] = dirty;
 
-    // the end pulse of the entry's previous use may be counted at this edge
+    // The end pulse of the entry's previous use may be counted at this edge.
     #1;
     ends          = evb_end_count[id];
     evb_ins_valid = 1'b0;
@@ -1265,7 +1266,7 @@ module tb;
       join_none
     end
 
-    // one AR slot every eight cycles, so refills are ready at each slot
+    // One AR slot every eight cycles, so refills are ready at each slot
     repeat (3) rr_slot();
     if (rr_issue_total >= 0) fail("watched read issued while its line was held");
     wbl_release(held_watched);
@@ -1377,8 +1378,8 @@ module tb;
     dat_q.push_back(make_dat(`BHN_DAT_COMP_DATA, 2, 5, 0, '0));
     expect_error(`BHN_ERR_UNEXP_DAT, 48'd0, "inbound CompData");
 
-    // dirty data from the holder of a shared victim: no WB line was steered,
-    // so both beats are dropped and logged and the entry still ends
+    // Dirty data from the holder of a shared victim. No WB line was steered,
+    // so both beats are dropped and logged, and the entry still ends.
     begin
       int id;
       int ends;
@@ -1416,7 +1417,7 @@ module tb;
       err_log.delete();
     end
 
-    // memory read errors on either beat or both, each logged once
+    // Read errors on either beat or both, each logged once
     slot = 0;
     line = pool[slot];
     for (int mask = 1; mask < 4; mask++) begin
@@ -1426,7 +1427,7 @@ module tb;
     end
     read_err_line.delete(line);
 
-    // memory write error
+    // Memory write error
     slot = 1;
     line = pool[slot];
     write_err_line[line] = 1'b1;
@@ -1443,7 +1444,8 @@ module tb;
   // Sequence
   // ==========================================================================
   initial begin
-    // a small pool makes requests meet on a line, a large one fills the tables
+    // A small pool makes requests meet on a line, and a large one fills the
+    // tables.
     pool_used = $urandom_range(6, POOL_LINES);
     if ($value$plusargs("pool=%d", pool_used)) $display("pool of %0d lines", pool_used);
 
@@ -1451,7 +1453,7 @@ module tb;
       pool[i]      = ({$urandom, 10'($urandom)} & ~42'hf) | 42'(i);
       pool_lock[i] = 1'b0;
     end
-    // half of the seeds answer writes slowly, so the write table fills
+    // Half of the seeds answer writes slowly, so the write table fills.
     slow_b = $urandom_range(0, 1);
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1476,7 +1478,7 @@ module tb;
 
     if (err_log.size() != 0) fail($sformatf("%0d unexpected error events", err_log.size()));
 
-    // drain every write, then compare memory with the reference
+    // Drain, then compare memory with the reference
     begin
       int waited = 0;
       while ((u_mem_port.u_wb_buffer.valid_reg != 0 || u_mem_port.u_write_order.valid_reg != 0 ||

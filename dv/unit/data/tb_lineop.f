@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_lineop.f : line operation testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_1r1w.v

@@ -46,9 +46,9 @@ module tb_lineop #(
     end
   end
 
-  task automatic fail(input string msg);
+  task automatic fail(input string message);
     errors++;
-    $error("%0d: %s", cycle, msg);
+    $error("%0d: %s", cycle, message);
   endtask
 
   // ==========================================================================
@@ -280,8 +280,8 @@ module tb_lineop #(
     end
   end
 
-  bit mrd_done_seen[TRACKERS];
-  bit mrd_done_e   [TRACKERS];
+  bit mrd_done_seen [TRACKERS];
+  bit mrd_done_error[TRACKERS];
 
   task automatic fill_start(input int id, input logic [511:0] data, input logic [1:0] err);
     mrd_done_seen[id] = 1'b0;
@@ -291,7 +291,8 @@ module tb_lineop #(
 
   task automatic fill_wait(input int id, input logic [1:0] err);
     while (!mrd_done_seen[id]) @(posedge clk);
-    if (mrd_done_e[id] != err[1]) fail($sformatf("fill %0d: error flag %0d", id, mrd_done_e[id]));
+    if (mrd_done_error[id] != err[1])
+      fail($sformatf("fill %0d: error flag %0d", id, mrd_done_error[id]));
   endtask
 
   task automatic fill(input int id, input logic [511:0] data, input logic [1:0] err);
@@ -357,14 +358,14 @@ module tb_lineop #(
   int           dma_beats             [DMA_ENTRIES];
   logic [511:0] dma_data              [DMA_ENTRIES];
   int           dma_ends              [DMA_ENTRIES];
-  bit           dma_end_e             [DMA_ENTRIES];
+  bit           dma_end_error         [DMA_ENTRIES];
   int           unexpected_errors = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (mrd_done_valid) begin
-        mrd_done_seen[mrd_done_id] = 1'b1;
-        mrd_done_e[mrd_done_id]    = mrd_done_err;
+        mrd_done_seen[mrd_done_id]  = 1'b1;
+        mrd_done_error[mrd_done_id] = mrd_done_err;
       end
       if (snd_done_valid) snd_done_seen[snd_done_id] = 1'b1;
       if (dat_done_valid) dat_done_seen[dat_done_tag] = 1'b1;
@@ -407,7 +408,7 @@ module tb_lineop #(
       end
       if (dma_end_valid) begin
         dma_ends[dma_end_entry]++;
-        dma_end_e[dma_end_entry] = dma_end_err;
+        dma_end_error[dma_end_entry] = dma_end_err;
       end
       if (err_valid) begin
         unexpected_errors++;
@@ -467,7 +468,7 @@ module tb_lineop #(
   // ==========================================================================
   bit snd_busy;
   bit steer_busy;
-  bit rel_busy;
+  bit release_busy;
   bit lop_busy;
   bit wb_taken[WBB_LINES];
   bit dma_taken[DMA_ENTRIES];
@@ -536,15 +537,15 @@ module tb_lineop #(
   endtask
 
   task automatic wbl_release(input int idx);
-    while (rel_busy) @(posedge clk);
-    rel_busy = 1'b1;
+    while (release_busy) @(posedge clk);
+    release_busy = 1'b1;
     #1;
     trk_wbl_rel_valid = 1'b1;
     trk_wbl_rel_idx   = idx[WBB_W-1:0];
     @(posedge clk);
     #1;
     trk_wbl_rel_valid = 1'b0;
-    rel_busy          = 1'b0;
+    release_busy      = 1'b0;
   endtask
 
   task automatic lop_send(input int id, input int kind, input bit err, input int aop,
@@ -772,8 +773,8 @@ module tb_lineop #(
     while (!lop_done_seen[id]) @(posedge clk);
     if (dma_ends[entry] != ends + 1)
       fail($sformatf("DMA write %0d: %0d ends", id, dma_ends[entry] - ends));
-    if (dma_end_e[entry] != err)
-      fail($sformatf("DMA write %0d: end error %0d", id, dma_end_e[entry]));
+    if (dma_end_error[entry] != err)
+      fail($sformatf("DMA write %0d: end error %0d", id, dma_end_error[entry]));
     if (!err) begin
       if (wb_commits[idx] != prior + 1) fail($sformatf("DMA write %0d: no commit", id));
       wbl_free(idx);
@@ -798,8 +799,8 @@ module tb_lineop #(
     if (dma_beats[entry] != 2) fail($sformatf("DMA read %0d: %0d beats", id, dma_beats[entry]));
     if (dma_ends[entry] != ends + 1)
       fail($sformatf("DMA read %0d: %0d ends", id, dma_ends[entry] - ends));
-    if (dma_end_e[entry] != err)
-      fail($sformatf("DMA read %0d: end error %0d", id, dma_end_e[entry]));
+    if (dma_end_error[entry] != err)
+      fail($sformatf("DMA read %0d: end error %0d", id, dma_end_error[entry]));
     if (dma_data[entry] != line) fail($sformatf("DMA read %0d: data mismatch", id));
     dma_taken[entry] = 1'b0;
     if (err) dma_errors++;
@@ -954,7 +955,7 @@ module tb_lineop #(
     if (FLOOD_LINES >= 4) flood_phase();
     else $display("unbroken DAT phase not run: %0d write-back lines", WBB_LINES);
 
-    // random phase, half of it with gaps in the memory data
+    // Random phase, half with gaps in the memory data
     fork
       begin
         for (int t = 0; t < TRACKERS; t++) begin

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_lineop_proof.f : line operation testbench sources, proof build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_1r1w.v

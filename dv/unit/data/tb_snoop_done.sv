@@ -35,9 +35,9 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string msg);
+  task automatic fail(input string message);
     errors++;
-    $error("%0d: %s", cycle, msg);
+    $error("%0d: %s", cycle, message);
   endtask
 
   // ==========================================================================
@@ -146,9 +146,9 @@ module tb;
   typedef struct {
     int id;
     bit dirty;
-  } cmd_t;
+  } command_t;
 
-  cmd_t cmd_q   [$];
+  command_t command_q   [$];
   bit   plan_dirty[TRACKERS];
   bit   hold_rsp  [TRACKERS];
   int   done_count[TRACKERS];
@@ -157,19 +157,19 @@ module tb;
   always @(posedge clk) begin
     if (snp_cmd_valid && snp_cmd_ready) begin
       sent_count[snp_cmd_id]++;
-      void'(cmd_q.pop_front());
+      void'(command_q.pop_front());
     end
     #1;
-    snp_cmd_valid = rst_n && (cmd_q.size() != 0);
+    snp_cmd_valid = rst_n && (command_q.size() != 0);
     if (snp_cmd_valid) begin
-      plan_dirty[cmd_q[0].id] = cmd_q[0].dirty;
-      snp_cmd_id              = cmd_q[0].id[TRK_W-1:0];
-      snp_cmd_op              = `BHN_SNP_INV;
-      snp_cmd_tgt             = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << (cmd_q[0].id % NUM_CORES);
-      snp_cmd_addr            = {36'(cmd_q[0].id), 12'h0c0};
-      snp_cmd_rq_node         = '0;
-      snp_cmd_rq_tag          = '0;
-      snp_cmd_dirty_ok        = cmd_q[0].dirty;
+      plan_dirty[command_q[0].id] = command_q[0].dirty;
+      snp_cmd_id = command_q[0].id[TRK_W-1:0];
+      snp_cmd_op = `BHN_SNP_INV;
+      snp_cmd_tgt = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << (command_q[0].id % NUM_CORES);
+      snp_cmd_addr = {36'(command_q[0].id), 12'h0c0};
+      snp_cmd_rq_node = '0;
+      snp_cmd_rq_tag = '0;
+      snp_cmd_dirty_ok = command_q[0].dirty;
     end
   end
 
@@ -234,7 +234,7 @@ module tb;
       if (snp_done_id == HIGH) begin
         high_done_cycle = cycle;
       end else if (streaming) begin
-        cmd_q.push_back('{id: snp_done_id, dirty: 1'b0});
+        command_q.push_back('{id: snp_done_id, dirty: 1'b0});
       end
       if (high_rsp_cycle >= 0 && high_done_cycle < 0) low_reports++;
     end
@@ -253,9 +253,9 @@ module tb;
     // the other half and the high one wait for their answers.
     for (int id = 0; id < TRACKERS; id++) begin
       hold_rsp[id] = (id >= DIRTY_GROUP);
-      cmd_q.push_back('{id: id, dirty: (id < DIRTY_GROUP)});
+      command_q.push_back('{id: id, dirty: (id < DIRTY_GROUP)});
     end
-    while (cmd_q.size() != 0 || rsp_q.size() != 0 || held_q.size() != TRACKERS - DIRTY_GROUP)
+    while (command_q.size() != 0 || rsp_q.size() != 0 || held_q.size() != TRACKERS - DIRTY_GROUP)
     @(posedge clk);
     repeat (4) @(posedge clk);
     if (snp_done_valid || u_snoop.complete != '0) fail("a snoop finished before the stream");
@@ -290,7 +290,7 @@ module tb;
              high_rsp_cycle, high_done_cycle, low_reports);
     if (low_reports < TRACKERS / 2) fail("the completion stream was too thin to compete");
 
-    // drain and count
+    // Drain and count
     streaming = 1'b0;
     repeat (200) @(posedge clk);
     for (int id = 0; id < TRACKERS; id++) begin
