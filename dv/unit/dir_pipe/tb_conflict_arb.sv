@@ -66,7 +66,7 @@ module tb_conflict_arb;
   int dma_src = 0;
 
   task automatic lookup(
-      input string name, input bit write, input bit line_e, input int owner,
+      input string name, input bit write, input bit line_exclusive, input int owner,
       input bit [NUM_CORES-1:0] spec_readers, input bit [NUM_CORES-1:0] spec_writer,
       input bit [NUM_CORES-1:0] overflow_active, input bit [NUM_CORES-1:0] want_aborts,
       input bit [NUM_CORES-1:0] want_false);
@@ -80,7 +80,7 @@ module tb_conflict_arb;
     readers       = spec_readers;
     writer        = spec_writer;
     ovf_active    = overflow_active;
-    e_owner       = line_e ? (NUM_CORES'(1) << owner) : '0;
+    e_owner       = line_exclusive ? (NUM_CORES'(1) << owner) : '0;
     #1;
     if (requester_loses || holder_aborts !== want_aborts || holder_false !== want_false ||
         (want_aborts != '0 && holder_cause !== `BHN_CAUSE_DMA)) begin
@@ -128,23 +128,23 @@ module tb_conflict_arb;
     lookup("read, src core the E owner under overflow", 0, 1, 6, '0, '0, 16'h0040, 16'h0040,
            16'h0040);
 
-    // Random vectors against the rules of the specification
+    // Random vectors against the conflict rules
     for (int i = 0; i < 2000; i++) begin
-      automatic bit [NUM_CORES-1:0] r = NUM_CORES'($urandom) & NUM_CORES'($urandom);
-      automatic bit [NUM_CORES-1:0] w = '0;
-      automatic bit [NUM_CORES-1:0] o = NUM_CORES'($urandom) & NUM_CORES'($urandom);
-      automatic bit [NUM_CORES-1:0] own, exact_set, all_set;
+      automatic bit [NUM_CORES-1:0] readers_live = NUM_CORES'($urandom) & NUM_CORES'($urandom);
+      automatic bit [NUM_CORES-1:0] writer_live = '0;
+      automatic bit [NUM_CORES-1:0] overflow_set = NUM_CORES'($urandom) & NUM_CORES'($urandom);
+      automatic bit [NUM_CORES-1:0] owner_set, exact_set, all_set;
       automatic bit is_write = 1'($urandom);
-      automatic bit is_e = 1'($urandom);
+      automatic bit exclusive = 1'($urandom);
       automatic int owner = $urandom_range(NUM_CORES - 1);
       dma_src = $urandom_range(NUM_CORES - 1);
-      o &= NUM_CORES'($urandom);
-      if (is_e && $urandom_range(1)) w[owner] = 1'b1;
-      own       = is_e ? (NUM_CORES'(1) << owner) : '0;
-      exact_set = is_write ? (r | w) : (w | (r & own));
-      all_set   = exact_set | (is_write ? o : (o & own));
-      lookup($sformatf("random %0d", i), is_write, is_e, owner, r, w, o, all_set,
-             all_set & ~exact_set);
+      overflow_set &= NUM_CORES'($urandom);
+      if (exclusive && $urandom_range(1)) writer_live[owner] = 1'b1;
+      owner_set = exclusive ? (NUM_CORES'(1) << owner) : '0;
+      exact_set = is_write ? (readers_live | writer_live) : (writer_live | (readers_live & owner_set));
+      all_set = exact_set | (is_write ? overflow_set : (overflow_set & owner_set));
+      lookup($sformatf("random %0d", i), is_write, exclusive, owner, readers_live, writer_live,
+             overflow_set, all_set, all_set & ~exact_set);
     end
 
     if (errors == 0) $display("PASS tb_conflict_arb cores %0d", NUM_CORES);

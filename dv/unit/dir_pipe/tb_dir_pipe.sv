@@ -39,11 +39,11 @@ module tb_dir_pipe #(
   // Directory model
   // ==========================================================================
   typedef struct packed {
-    logic [1:0]           st;
+    logic [1:0]           dir_state;
     logic [TAG_W-1:0]     tag;
     logic                 coarse;
     logic [15:0]          groups;
-    logic [NUM_CORES-1:0] pset;
+    logic [NUM_CORES-1:0] holder_set;
   } entry_t;
 
   entry_t            model_dir [SETS] [WAYS];
@@ -52,11 +52,11 @@ module tb_dir_pipe #(
   function automatic bit [NUM_CORES-1:0] holders_of(entry_t e);
     bit [NUM_CORES-1:0] h;
     h = '0;
-    if (e.st != `BHN_DS_I) begin
+    if (e.dir_state != `BHN_DS_I) begin
       if (e.coarse) begin
         for (int c = 0; c < NUM_CORES; c++) h[c] = e.groups[c/GROUP_SIZE];
       end else begin
-        h = e.pset;
+        h = e.holder_set;
       end
     end
     return h;
@@ -64,11 +64,11 @@ module tb_dir_pipe #(
 
   function automatic entry_t make_owner(int core, bit [TAG_W-1:0] tag);
     entry_t e;
-    e            = '0;
-    e.st         = `BHN_DS_E;
-    e.tag        = tag;
-    e.pset       = '0;
-    e.pset[core] = 1'b1;
+    e                  = '0;
+    e.dir_state        = `BHN_DS_E;
+    e.tag              = tag;
+    e.holder_set       = '0;
+    e.holder_set[core] = 1'b1;
     return e;
   endfunction
 
@@ -77,18 +77,18 @@ module tb_dir_pipe #(
   function automatic entry_t add_sharer(entry_t e, int core);
     entry_t n;
     n    = e;
-    n.st = `BHN_DS_S;
+    n.dir_state = `BHN_DS_S;
     if (e.coarse) begin
       n.groups[core/GROUP_SIZE] = 1'b1;
-    end else if (!e.pset[core] && (SHARER_FMT == 0) && ($countones(e.pset) == 3)) begin
+    end else if (!e.holder_set[core] && (SHARER_FMT == 0) && ($countones(e.holder_set) == 3)) begin
       n.coarse = 1'b1;
       n.groups = '0;
-      for (int c = 0; c < NUM_CORES; c++) if (e.pset[c]) n.groups[c/GROUP_SIZE] = 1'b1;
+      for (int c = 0; c < NUM_CORES; c++) if (e.holder_set[c]) n.groups[c/GROUP_SIZE] = 1'b1;
       n.groups[core/GROUP_SIZE] = 1'b1;
-      n.pset                    = '0;
+      n.holder_set              = '0;
       coarse_events++;
     end else begin
-      n.pset[core] = 1'b1;
+      n.holder_set[core] = 1'b1;
     end
     return n;
   endfunction
@@ -97,8 +97,8 @@ module tb_dir_pipe #(
     entry_t n;
     n = e;
     if (!e.coarse) begin
-      n.pset[core] = 1'b0;
-      if (n.pset == '0) n = '0;
+      n.holder_set[core] = 1'b0;
+      if (n.holder_set == '0) n = '0;
     end
     return n;
   endfunction
@@ -137,7 +137,7 @@ module tb_dir_pipe #(
   function automatic int holder_count(entry_t e);
     int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
     int n = $countones(holders_of(e));
-    if (e.st != `BHN_DS_I && e.coarse) return sat;
+    if (e.dir_state != `BHN_DS_I && e.coarse) return sat;
     return (n > sat) ? sat : n;
   endfunction
 
@@ -151,7 +151,7 @@ module tb_dir_pipe #(
     for (int w = 0; w < WAYS; w++) begin
       if (!locked[w]) begin
         found = 1;
-        if (model_dir[set][w].st == `BHN_DS_I) return w;
+        if (model_dir[set][w].dir_state == `BHN_DS_I) return w;
       end
     end
     if (!found) return 0;
@@ -174,11 +174,11 @@ module tb_dir_pipe #(
   // ==========================================================================
   function automatic entry_t decode_slot(bit [SLOT_W-1:0] s, output string problem);
     entry_t e;
-    e       = '0;
-    problem = "";
-    e.st    = s[1:0];
-    e.tag   = s[2+:TAG_W];
-    if (e.st == 2'd3) problem = "state 3";
+    e           = '0;
+    problem     = "";
+    e.dir_state = s[1:0];
+    e.tag       = s[2+:TAG_W];
+    if (e.dir_state == 2'd3) problem = "state 3";
     if (SHARER_FMT == 0) begin
       bit [2:0] pvalid = s[21+TAG_W+:3];
       e.coarse = s[2+TAG_W];
@@ -186,35 +186,36 @@ module tb_dir_pipe #(
       if (e.coarse) begin
         e.groups = s[3+TAG_W+:16];
         if (pvalid != 0) problem = "pointers valid in coarse mode";
-        if (e.st != `BHN_DS_S) problem = "coarse entry not in S";
+        if (e.dir_state != `BHN_DS_S) problem = "coarse entry not in S";
       end else begin
         for (int k = 0; k < 3; k++) begin
           if (pvalid[k]) begin
             int p = s[3+TAG_W+6*k+:6];
             if (p >= NUM_CORES) problem = "pointer out of range";
-            else if (e.pset[p]) problem = "duplicate pointer";
-            else e.pset[p] = 1'b1;
+            else if (e.holder_set[p]) problem = "duplicate pointer";
+            else e.holder_set[p] = 1'b1;
           end
         end
-        if (e.st == `BHN_DS_E && pvalid != 3'b001) problem = "E owner not pointer 0 alone";
-        if (e.st == `BHN_DS_S && pvalid == 3'b000) problem = "S entry without sharer";
+        if (e.dir_state == `BHN_DS_E && pvalid != 3'b001) problem = "E owner not pointer 0 alone";
+        if (e.dir_state == `BHN_DS_S && pvalid == 3'b000) problem = "S entry without sharer";
       end
       for (int b = 35 + TAG_W; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
     end else begin
-      e.pset = s[2+TAG_W+:NUM_CORES];
+      e.holder_set = s[2+TAG_W+:NUM_CORES];
       for (int b = 2 + TAG_W + NUM_CORES; b < SLOT_W; b++)
       if (s[b]) problem = "speculative or spare bit set";
-      if (e.st == `BHN_DS_E && $countones(e.pset) != 1) problem = "E without a single owner";
-      if (e.st == `BHN_DS_S && e.pset == 0) problem = "S entry without sharer";
+      if (e.dir_state == `BHN_DS_E && $countones(e.holder_set) != 1)
+        problem = "E without a single owner";
+      if (e.dir_state == `BHN_DS_S && e.holder_set == 0) problem = "S entry without sharer";
     end
-    if (e.st == `BHN_DS_I) e = '0;
+    if (e.dir_state == `BHN_DS_I) e = '0;
     return e;
   endfunction
 
   function automatic bit same_entry(entry_t a, entry_t b);
-    if (a.st != b.st) return 0;
-    if (a.st == `BHN_DS_I) return 1;
-    return (a.tag == b.tag) && (a.coarse == b.coarse) && (a.coarse ? (a.groups == b.groups) : (a.pset == b.pset));
+    if (a.dir_state != b.dir_state) return 0;
+    if (a.dir_state == `BHN_DS_I) return 1;
+    return (a.tag == b.tag) && (a.coarse == b.coarse) && (a.coarse ? (a.groups == b.groups) : (a.holder_set == b.holder_set));
   endfunction
 
   // ==========================================================================
@@ -398,7 +399,7 @@ module tb_dir_pipe #(
 
   typedef struct {
     slot_state_t   state;
-    int            cls;
+    int            request_class;
     int            src;
     bit [47:0]     addr;
     int            issue_cycle;
@@ -425,33 +426,33 @@ module tb_dir_pipe #(
     int            evb_flight_d2;
   } maint_t;
 
-  maint_t                         maint_sent     [          $];
-  bit                             scr_have;
-  bit                             fl_have;
-  int                             fl_wait;
+  maint_t                         maint_sent        [          $];
+  bit                             scrub_pending;
+  bit                             flush_pending;
+  int                             flush_wait;
   bit                             maint_on;
 
-  slot_t                          slot           [   TRACKERS];
-  int                             ack_hold       [ACK_ENTRIES];
-  evict_t                         evict_sent     [          $];
-  evict_t                         comp_expected  [          $];
+  slot_t                          slot              [   TRACKERS];
+  int                             ack_hold          [ACK_ENTRIES];
+  evict_t                         evict_sent        [          $];
+  evict_t                         comp_expected     [          $];
   evict_t                         evict_next;
   int                             cycle;
   int                             evb_used;
-  int                             evb_ins_hist   [          4];
+  int                             evb_insert_history[          4];
   int                             errors;
   int                             phase;
   bit                             generating;
 
   // Traffic pools
-  int                             set_pool       [          6];
-  bit     [            TAG_W-1:0] tag_pool       [       SETS] [$];
+  int                             set_pool          [          6];
+  bit     [            TAG_W-1:0] tag_pool          [       SETS] [$];
 
   // Coverage of decision rows and hazards
-  int                             cov            [string];
+  int                             row_hits          [string];
 
   // Stimulus state
-  int                             pend_list      [          $];
+  int                             pending_list      [          $];
   int                             offer_id;
   bit                             offer_valid;
   bit                             offer_blocked;
@@ -486,7 +487,7 @@ module tb_dir_pipe #(
 
   function automatic bit [47:0] random_line();
     int set = set_pool[rand_range(phase==2?1 : 6)];
-    // wide sharing needs a few hot lines per set
+    // Wide sharing needs a few hot lines per set.
     int tags = (phase == 3) ? 2 : tag_pool[set].size();
     return make_addr(set, tag_pool[set][rand_range(tags)]);
   endfunction
@@ -546,113 +547,125 @@ module tb_dir_pipe #(
     bit    [TAG_W-1:0] tag = r.addr[9+SET_W+:TAG_W];
     int                hit_way = -1;
     entry_t e, n;
-    bit [NUM_CORES-1:0] h, others, rbit;
-    bit names, e_state;
-    bit x_replay = 0, x_fail = 0, x_snp = 0, x_wbl = 0, x_mem = 0, x_none = 0;
-    bit x_accept = 0, x_ack = 0, x_lock = 0, x_touch = 0, x_alloc = 0, x_insert = 0;
-    bit [          2:0] x_op = `BHN_SNP_INV;
-    bit [NUM_CORES-1:0] x_tgt = '0;
-    bit [1:0] x_grant = `BHN_CS_I, x_status = `BHN_ST_OK;
-    int x_way = 0, x_owner = 0;
+    bit [NUM_CORES-1:0] h, others, requester_bit;
+    bit names, is_exclusive;
+    bit
+        expected_replay = 0,
+        expected_fail = 0,
+        expected_snp = 0,
+        expected_wbl = 0,
+        expected_mem = 0,
+        expected_none = 0;
+    bit
+        expected_accept = 0,
+        expected_ack = 0,
+        expected_lock = 0,
+        expected_touch = 0,
+        expected_alloc = 0,
+        expected_insert = 0;
+    bit [          2:0] expected_op = `BHN_SNP_INV;
+    bit [NUM_CORES-1:0] expected_tgt = '0;
+    bit [1:0] expected_grant = `BHN_CS_I, expected_status = `BHN_ST_OK;
+    int expected_way = 0, expected_owner = 0;
     bit found, holds_line;
     string row;
 
     d3_set_known = set;
 
     for (int w = 0; w < WAYS; w++) begin
-      if (model_dir[set][w].st != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
+      if (model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
     end
-    e           = (hit_way >= 0) ? model_dir[set][hit_way] : '0;
-    n           = e;
-    h           = holders_of(e);
-    rbit        = '0;
-    rbit[r.src] = 1'b1;
-    names       = h[r.src];
-    others      = h & ~rbit;
-    e_state     = (e.st == `BHN_DS_E);
-    x_way       = (hit_way >= 0) ? hit_way : 0;
+    e                    = (hit_way >= 0) ? model_dir[set][hit_way] : '0;
+    n                    = e;
+    h                    = holders_of(e);
+    requester_bit        = '0;
+    requester_bit[r.src] = 1'b1;
+    names                = h[r.src];
+    others               = h & ~requester_bit;
+    is_exclusive         = (e.dir_state == `BHN_DS_E);
+    expected_way         = (hit_way >= 0) ? hit_way : 0;
 
-    case (r.cls)
+    case (r.request_class)
       `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE: begin
-        x_ack   = 1;
-        x_lock  = 1;
-        x_touch = 1;
+        expected_ack   = 1;
+        expected_lock  = 1;
+        expected_touch = 1;
         if (hit_way < 0) begin
-          x_way   = pick_victim(set, r.locked_d1, found, holds_line);
-          x_alloc = 1;
-          x_mem   = 1;
-          x_grant = `BHN_CS_E;
+          expected_way   = pick_victim(set, r.locked_d1, found, holds_line);
+          expected_alloc = 1;
+          expected_mem   = 1;
+          expected_grant = `BHN_CS_E;
           if (!found) begin
-            x_replay = 1;
-            row      = "replay_no_victim";
+            expected_replay = 1;
+            row             = "replay_no_victim";
           end else if (holds_line && !(r.evb_free_d2 > r.evb_flight_d2)) begin
-            x_replay = 1;
-            row      = "replay_evb_full";
+            expected_replay = 1;
+            row             = "replay_evb_full";
           end else begin
-            x_insert = holds_line;
-            row      = holds_line ? "read_miss_evict" : "read_miss";
-            e        = model_dir[set][x_way];
-            n        = make_owner(r.src, tag);
+            expected_insert = holds_line;
+            row             = holds_line ? "read_miss_evict" : "read_miss";
+            e               = model_dir[set][expected_way];
+            n               = make_owner(r.src, tag);
           end
-        end else if (e_state && !names) begin
-          x_snp = 1;
-          x_wbl = 1;
-          x_tgt = h;
-          for (int c = 0; c < NUM_CORES; c++) if (h[c]) x_owner = c;
-          if (r.cls == `BHN_RC_READ_SHARED) begin
-            x_op    = `BHN_SNP_FWD_SHARED;
-            x_grant = `BHN_CS_S;
-            n       = add_sharer(e, r.src);
-            row     = "rs_fwd_shared";
+        end else if (is_exclusive && !names) begin
+          expected_snp = 1;
+          expected_wbl = 1;
+          expected_tgt = h;
+          for (int c = 0; c < NUM_CORES; c++) if (h[c]) expected_owner = c;
+          if (r.request_class == `BHN_RC_READ_SHARED) begin
+            expected_op    = `BHN_SNP_FWD_SHARED;
+            expected_grant = `BHN_CS_S;
+            n              = add_sharer(e, r.src);
+            row            = "rs_fwd_shared";
           end else begin
-            x_op    = `BHN_SNP_FWD_UNIQUE;
-            x_grant = `BHN_CS_E;
-            n       = make_owner(r.src, tag);
-            row     = "ru_fwd_unique";
+            expected_op    = `BHN_SNP_FWD_UNIQUE;
+            expected_grant = `BHN_CS_E;
+            n              = make_owner(r.src, tag);
+            row            = "ru_fwd_unique";
           end
         end else if (others == 0) begin
-          x_mem   = 1;
-          x_grant = `BHN_CS_E;
-          n       = make_owner(r.src, tag);
-          row     = "read_only_requester";
-        end else if (r.cls == `BHN_RC_READ_SHARED) begin
-          x_mem   = 1;
-          x_grant = `BHN_CS_S;
-          n       = add_sharer(e, r.src);
-          row     = "rs_shared";
+          expected_mem   = 1;
+          expected_grant = `BHN_CS_E;
+          n              = make_owner(r.src, tag);
+          row            = "read_only_requester";
+        end else if (r.request_class == `BHN_RC_READ_SHARED) begin
+          expected_mem   = 1;
+          expected_grant = `BHN_CS_S;
+          n              = add_sharer(e, r.src);
+          row            = "rs_shared";
         end else begin
-          x_mem   = 1;
-          x_grant = `BHN_CS_E;
-          x_snp   = 1;
-          x_tgt   = others;
-          n       = make_owner(r.src, tag);
-          row     = e.coarse ? "ru_inv_coarse" : "ru_inv";
+          expected_mem   = 1;
+          expected_grant = `BHN_CS_E;
+          expected_snp   = 1;
+          expected_tgt   = others;
+          n              = make_owner(r.src, tag);
+          row            = e.coarse ? "ru_inv_coarse" : "ru_inv";
         end
       end
       `BHN_RC_UPGRADE: begin
-        x_none = 1;
-        // a coarse entry cannot show that the requester still holds its copy
+        expected_none = 1;
+        // A coarse entry cannot show that the requester still holds its copy.
         if (names && !(hit_way >= 0 && e.coarse)) begin
-          x_grant = `BHN_CS_E;
-          x_ack   = 1;
-          x_lock  = 1;
-          x_touch = 1;
-          x_snp   = (others != 0);
-          x_tgt   = others;
-          n       = make_owner(r.src, tag);
-          row     = x_snp ? "upgrade_inv" : "upgrade_alone";
+          expected_grant = `BHN_CS_E;
+          expected_ack   = 1;
+          expected_lock  = 1;
+          expected_touch = 1;
+          expected_snp   = (others != 0);
+          expected_tgt   = others;
+          n              = make_owner(r.src, tag);
+          row            = expected_snp ? "upgrade_inv" : "upgrade_alone";
         end else begin
-          x_status = `BHN_ST_FAIL;
+          expected_status = `BHN_ST_FAIL;
           row      = (hit_way < 0) ? "upgrade_fail_miss" :
                      (names ? "upgrade_fail_coarse" : "upgrade_fail_hit");
         end
       end
       `BHN_RC_WRITE_BACK: begin
-        x_none = 1;
-        if (e_state && names) begin
-          x_accept = 1;
-          n        = '0;
-          row      = "wb_accept";
+        expected_none = 1;
+        if (is_exclusive && names) begin
+          expected_accept = 1;
+          n               = '0;
+          row             = "wb_accept";
         end else if (names) begin
           n   = remove_sharer(e, r.src);
           row = "wb_remove";
@@ -661,11 +674,11 @@ module tb_dir_pipe #(
         end
       end
       `BHN_RC_WRITE_CLEAN: begin
-        x_none = 1;
-        if (e_state && names) begin
-          x_accept = 1;
-          x_lock   = 1;
-          row      = "wc_accept";
+        expected_none = 1;
+        if (is_exclusive && names) begin
+          expected_accept = 1;
+          expected_lock   = 1;
+          row             = "wc_accept";
         end else begin
           row = (hit_way < 0) ? "wc_miss" : "wc_other";
         end
@@ -673,27 +686,27 @@ module tb_dir_pipe #(
       // Far atomics and DMA writes invalidate every holder, the atomic's own
       // requester included. A DMA request names no core, so its src is noise.
       `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE: begin
-        x_mem = 1;
+        expected_mem = 1;
         if (hit_way >= 0) begin
-          x_snp = 1;
-          x_tgt = h;
-          x_wbl = e_state;
-          for (int c = 0; c < NUM_CORES; c++) if (h[c]) x_owner = c;
+          expected_snp = 1;
+          expected_tgt = h;
+          expected_wbl = is_exclusive;
+          for (int c = 0; c < NUM_CORES; c++) if (h[c]) expected_owner = c;
           n   = '0;
-          row = (r.cls == `BHN_RC_ATOMIC) ? "atomic_inv" : "dma_write_inv";
+          row = (r.request_class == `BHN_RC_ATOMIC) ? "atomic_inv" : "dma_write_inv";
           if (e.coarse) row = {row, "_coarse"};
-          else if (e_state) row = {row, "_owner"};
+          else if (is_exclusive) row = {row, "_owner"};
         end else begin
-          row = (r.cls == `BHN_RC_ATOMIC) ? "atomic_miss" : "dma_write_miss";
+          row = (r.request_class == `BHN_RC_ATOMIC) ? "atomic_miss" : "dma_write_miss";
         end
       end
       `BHN_RC_DMA_READ: begin
-        x_mem = 1;
-        if (hit_way >= 0 && e_state) begin
-          x_snp = 1;
-          x_tgt = h;
-          x_wbl = 1;
-          for (int c = 0; c < NUM_CORES; c++) if (h[c]) x_owner = c;
+        expected_mem = 1;
+        if (hit_way >= 0 && is_exclusive) begin
+          expected_snp = 1;
+          expected_tgt = h;
+          expected_wbl = 1;
+          for (int c = 0; c < NUM_CORES; c++) if (h[c]) expected_owner = c;
           n   = '0;
           row = "dma_read_owner";
         end else begin
@@ -701,77 +714,79 @@ module tb_dir_pipe #(
         end
       end
       default: begin
-        x_fail   = 1;
-        x_status = `BHN_ST_FAIL;
-        x_none   = 1;
-        row      = "unsupported_class";
+        expected_fail   = 1;
+        expected_status = `BHN_ST_FAIL;
+        expected_none   = 1;
+        row             = "unsupported_class";
       end
     endcase
-    cov[row]++;
+    row_hits[row]++;
     last_row = row;
-    if (x_replay) begin
-      x_lock  = 0;
-      x_touch = 0;
+    if (expected_replay) begin
+      expected_lock  = 0;
+      expected_touch = 0;
     end
 
-    // result fields
-    if (d3_replay !== x_replay)
-      fail_check($sformatf("%s id %0d: replay %b expected %b", row, id, d3_replay, x_replay));
-    if (d3_fail !== x_fail)
-      fail_check($sformatf("%s id %0d: fail %b expected %b", row, id, d3_fail, x_fail));
-    if (!x_replay) begin
-      if (d3_status !== x_status)
-        fail_check($sformatf("%s: status %0d expected %0d", row, d3_status, x_status));
-      if (d3_snp_valid !== x_snp)
-        fail_check($sformatf("%s: snp_valid %b expected %b", row, d3_snp_valid, x_snp));
-      if (x_snp && d3_snp_op !== x_op)
-        fail_check($sformatf("%s: snp_op %0d expected %0d", row, d3_snp_op, x_op));
-      if (x_snp && d3_snp_tgt !== x_tgt)
-        fail_check($sformatf("%s: snp_tgt %h expected %h", row, d3_snp_tgt, x_tgt));
-      if (x_wbl && d3_owner !== x_owner[CORE_W-1:0])
-        fail_check($sformatf("%s: owner %0d expected %0d", row, d3_owner, x_owner));
-      if (d3_need_wbl !== x_wbl)
-        fail_check($sformatf("%s: need_wbl %b expected %b", row, d3_need_wbl, x_wbl));
-      if (d3_data_mem !== x_mem)
-        fail_check($sformatf("%s: data_mem %b expected %b", row, d3_data_mem, x_mem));
-      if (d3_data_none !== x_none)
-        fail_check($sformatf("%s: data_none %b expected %b", row, d3_data_none, x_none));
-      if ((x_mem || x_snp || (x_ack && x_none)) && d3_grant !== x_grant)
-        fail_check($sformatf("%s: grant %0d expected %0d", row, d3_grant, x_grant));
-      if (d3_wb_accept !== x_accept)
-        fail_check($sformatf("%s: wb_accept %b expected %b", row, d3_wb_accept, x_accept));
-      if (d3_need_ack !== x_ack)
-        fail_check($sformatf("%s: need_ack %b expected %b", row, d3_need_ack, x_ack));
-      if (d3_lock !== x_lock)
-        fail_check($sformatf("%s: lock %b expected %b", row, d3_lock, x_lock));
-      if ((x_lock || x_accept) && d3_way !== x_way[WAY_W-1:0])
-        fail_check($sformatf("%s: way %0d expected %0d", row, d3_way, x_way));
+    // Result fields
+    if (d3_replay !== expected_replay)
+      fail_check($sformatf("%s id %0d: replay %b expected %b", row, id, d3_replay, expected_replay
+                 ));
+    if (d3_fail !== expected_fail)
+      fail_check($sformatf("%s id %0d: fail %b expected %b", row, id, d3_fail, expected_fail));
+    if (!expected_replay) begin
+      if (d3_status !== expected_status)
+        fail_check($sformatf("%s: status %0d expected %0d", row, d3_status, expected_status));
+      if (d3_snp_valid !== expected_snp)
+        fail_check($sformatf("%s: snp_valid %b expected %b", row, d3_snp_valid, expected_snp));
+      if (expected_snp && d3_snp_op !== expected_op)
+        fail_check($sformatf("%s: snp_op %0d expected %0d", row, d3_snp_op, expected_op));
+      if (expected_snp && d3_snp_tgt !== expected_tgt)
+        fail_check($sformatf("%s: snp_tgt %h expected %h", row, d3_snp_tgt, expected_tgt));
+      if (expected_wbl && d3_owner !== expected_owner[CORE_W-1:0])
+        fail_check($sformatf("%s: owner %0d expected %0d", row, d3_owner, expected_owner));
+      if (d3_need_wbl !== expected_wbl)
+        fail_check($sformatf("%s: need_wbl %b expected %b", row, d3_need_wbl, expected_wbl));
+      if (d3_data_mem !== expected_mem)
+        fail_check($sformatf("%s: data_mem %b expected %b", row, d3_data_mem, expected_mem));
+      if (d3_data_none !== expected_none)
+        fail_check($sformatf("%s: data_none %b expected %b", row, d3_data_none, expected_none));
+      if ((expected_mem || expected_snp || (expected_ack && expected_none)) && d3_grant !== expected_grant)
+        fail_check($sformatf("%s: grant %0d expected %0d", row, d3_grant, expected_grant));
+      if (d3_wb_accept !== expected_accept)
+        fail_check($sformatf("%s: wb_accept %b expected %b", row, d3_wb_accept, expected_accept));
+      if (d3_need_ack !== expected_ack)
+        fail_check($sformatf("%s: need_ack %b expected %b", row, d3_need_ack, expected_ack));
+      if (d3_lock !== expected_lock)
+        fail_check($sformatf("%s: lock %b expected %b", row, d3_lock, expected_lock));
+      if ((expected_lock || expected_accept) && d3_way !== expected_way[WAY_W-1:0])
+        fail_check($sformatf("%s: way %0d expected %0d", row, d3_way, expected_way));
     end
 
-    // eviction insertion
-    if (evb_ins_valid !== x_insert) begin
-      fail_check($sformatf("%s: evb_ins_valid %b expected %b", row, evb_ins_valid, x_insert));
-    end else if (x_insert) begin
-      entry_t v = model_dir[set][x_way];
-      if (r.locked_d1[x_way]) fail_check("victim is a locked way");
+    // Eviction insertion
+    if (evb_ins_valid !== expected_insert) begin
+      fail_check($sformatf("%s: evb_ins_valid %b expected %b", row, evb_ins_valid, expected_insert
+                 ));
+    end else if (expected_insert) begin
+      entry_t v = model_dir[set][expected_way];
+      if (r.locked_d1[expected_way]) fail_check("victim is a locked way");
       if (evb_ins_line !== {v.tag, set, SLICE})
         fail_check($sformatf("evb line %h expected %h", evb_ins_line, {v.tag, set, SLICE}));
       if (evb_ins_tgt !== holders_of(v))
         fail_check($sformatf("evb tgt %h expected %h", evb_ins_tgt, holders_of(v)));
-      if (evb_ins_owner_e !== (v.st == `BHN_DS_E)) fail_check("evb owner_e");
+      if (evb_ins_owner_e !== (v.dir_state == `BHN_DS_E)) fail_check("evb owner_e");
     end
 
-    // model update
-    if (!x_replay) begin
-      if (x_alloc || hit_way >= 0) model_dir[set][x_way] = n;
-      if (x_touch) model_plru[set] = plru_touch(model_plru[set], x_way);
-      if (x_lock) begin
+    // Model update
+    if (!expected_replay) begin
+      if (expected_alloc || hit_way >= 0) model_dir[set][expected_way] = n;
+      if (expected_touch) model_plru[set] = plru_touch(model_plru[set], expected_way);
+      if (expected_lock) begin
         slot[id].state = SLOT_HOLD;
         slot[id].hold = (directed_hold > 0) ?
             directed_hold : (phase == 2) ? 100 + rand_range(300) : 1 + rand_range(40);
         lock_valid_n[id] = 1'b1;
         lock_set_n[id*SET_W+:SET_W] = set;
-        lock_way_n[id*WAY_W+:WAY_W] = x_way[WAY_W-1:0];
+        lock_way_n[id*WAY_W+:WAY_W] = expected_way[WAY_W-1:0];
       end else begin
         slot[id].state = SLOT_FREE;
       end
@@ -781,7 +796,7 @@ module tb_dir_pipe #(
   endtask
 
   task automatic check_evict();
-    evict_t                 ev;
+    evict_t                 evicted;
     bit     [    SET_W-1:0] set;
     bit     [    TAG_W-1:0] tag;
     int                     hit_way = -1;
@@ -790,30 +805,30 @@ module tb_dir_pipe #(
       fail_check("lookup result with no request in flight");
       return;
     end
-    ev           = evict_sent.pop_front();
-    set          = ev.addr[9+:SET_W];
+    evicted      = evict_sent.pop_front();
+    set          = evicted.addr[9+:SET_W];
     d3_set_known = set;
-    tag          = ev.addr[9+SET_W+:TAG_W];
+    tag          = evicted.addr[9+SET_W+:TAG_W];
     for (int w = 0; w < WAYS; w++) begin
-      if (model_dir[set][w].st != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
+      if (model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
     end
     if (hit_way >= 0) h = holders_of(model_dir[set][hit_way]);
-    if (hit_way >= 0 && h[ev.src]) begin
+    if (hit_way >= 0 && h[evicted.src]) begin
       last_row                = model_dir[set][hit_way].coarse ? "evict_hit_coarse" : "evict_hit";
-      model_dir[set][hit_way] = remove_sharer(model_dir[set][hit_way], ev.src);
+      model_dir[set][hit_way] = remove_sharer(model_dir[set][hit_way], evicted.src);
     end else begin
       last_row = (hit_way >= 0) ? "evict_not_named" : "evict_miss";
     end
-    cov[last_row]++;
+    row_hits[last_row]++;
     if (evb_ins_valid) fail_check("eviction insertion on an Evict lookup");
-    comp_expected.push_back(ev);
+    comp_expected.push_back(evicted);
   endtask
 
   // A scrub rewrites the row unchanged when no transaction runs, and a flush
   // evicts its way unless the way is locked or the eviction buffer is full.
   task automatic check_maint();
     maint_t m = maint_sent.pop_front();
-    bit x_retry = 0, x_evict = 0;
+    bit expected_retry = 0, expected_evict = 0;
     d3_set_known = m.set;
     if (!m.flush) begin
       last_row = "scrub_visit";
@@ -822,33 +837,33 @@ module tb_dir_pipe #(
     end else begin
       entry_t v = model_dir[m.set][m.way];
       if (m.locked_d1[m.way]) begin
-        x_retry  = 1;
+        expected_retry = 1;
         last_row = "flush_locked";
-      end else if (v.st == `BHN_DS_I) begin
+      end else if (v.dir_state == `BHN_DS_I) begin
         last_row = "flush_invalid";
       end else if (!(m.evb_free_d2 > m.evb_flight_d2)) begin
-        x_retry  = 1;
+        expected_retry = 1;
         last_row = "flush_evb_full";
       end else begin
-        x_evict  = 1;
+        expected_evict = 1;
         last_row = "flush_evict";
         if (evb_ins_line !== {v.tag, SET_W'(m.set), SLICE})
           fail_check($sformatf(
                      "flush evb line %h expected %h", evb_ins_line, {v.tag, SET_W'(m.set), SLICE}));
         if (evb_ins_tgt !== holders_of(v))
           fail_check($sformatf("flush evb tgt %h expected %h", evb_ins_tgt, holders_of(v)));
-        if (evb_ins_owner_e !== (v.st == `BHN_DS_E)) fail_check("flush evb owner_e");
+        if (evb_ins_owner_e !== (v.dir_state == `BHN_DS_E)) fail_check("flush evb owner_e");
         model_dir[m.set][m.way] = '0;
       end
       if (!fl_done_valid) fail_check("flush lookup without its result");
-      if (fl_done_retry !== x_retry)
+      if (fl_done_retry !== expected_retry)
         fail_check($sformatf("%s: flush retry %b", last_row, fl_done_retry));
-      if (fl_done_evict !== x_evict)
+      if (fl_done_evict !== expected_evict)
         fail_check($sformatf("%s: flush evict %b", last_row, fl_done_evict));
-      if (evb_ins_valid !== x_evict)
+      if (evb_ins_valid !== expected_evict)
         fail_check($sformatf("%s: evb insertion %b", last_row, evb_ins_valid));
     end
-    cov[last_row]++;
+    row_hits[last_row]++;
   endtask
 
   // Every row written must match the model after this cycle's update
@@ -869,16 +884,16 @@ module tb_dir_pipe #(
                        "set %0d way %0d: written st %0d tag %h coarse %b groups %h sharers %h, model st %0d tag %h coarse %b groups %h sharers %h",
                        set,
                        w,
-                       got.st,
+                       got.dir_state,
                        got.tag,
                        got.coarse,
                        got.groups,
-                       got.pset,
-                       model_dir[set][w].st,
+                       got.holder_set,
+                       model_dir[set][w].dir_state,
                        model_dir[set][w].tag,
                        model_dir[set][w].coarse,
                        model_dir[set][w].groups,
-                       model_dir[set][w].pset
+                       model_dir[set][w].holder_set
                        ));
           end
         end
@@ -900,14 +915,14 @@ module tb_dir_pipe #(
     int id_in_d3 = -1;
     bit any_lookup;
 
-    // tracker lookups in flight by age
+    // Tracker lookups in flight by age
     for (int t = 0; t < TRACKERS; t++) begin
       if (slot[t].state == SLOT_PIPE) begin
         if (slot[t].issue_cycle == cycle - 1)
           slot[t].locked_d1 = locked_ways(slot[t].addr[9+:SET_W]);
         if (slot[t].issue_cycle == cycle - 2) begin
           slot[t].evb_free_d2   = evb_free_count;
-          slot[t].evb_flight_d2 = int'(evb_ins_valid) + evb_ins_hist[0];
+          slot[t].evb_flight_d2 = int'(evb_ins_valid) + evb_insert_history[0];
         end
         if (slot[t].issue_cycle == cycle - 3) id_in_d3 = t;
         for (int k = 0; k < 3; k++) begin
@@ -924,7 +939,7 @@ module tb_dir_pipe #(
         maint_sent[i].locked_d1 = locked_ways(SET_W'(maint_sent[i].set));
       if (maint_sent[i].issue_cycle == cycle - 2) begin
         maint_sent[i].evb_free_d2   = evb_free_count;
-        maint_sent[i].evb_flight_d2 = int'(evb_ins_valid) + evb_ins_hist[0];
+        maint_sent[i].evb_flight_d2 = int'(evb_ins_valid) + evb_insert_history[0];
       end
     end
 
@@ -950,9 +965,9 @@ module tb_dir_pipe #(
     if (spec_set_map != 0) fail_check("speculative set marked with no live speculation");
     if (abr_valid || cnt_overflow) fail_check("abort or overflow with no transaction");
 
-    // eviction buffer stand-in
-    evb_ins_hist[1] = evb_ins_hist[0];
-    evb_ins_hist[0] = evb_ins_valid;
+    // Eviction buffer stand-in
+    evb_insert_history[1] = evb_insert_history[0];
+    evb_insert_history[0] = evb_ins_valid;
     if (evb_ins_valid) begin
       evb_used++;
       if (evb_used > EVB_ENTRIES) fail_check("eviction buffer overfilled");
@@ -964,56 +979,56 @@ module tb_dir_pipe #(
       if (comp_expected.size() == 0) begin
         fail_check("Evict completion with no Evict done");
       end else begin
-        evict_t ev = comp_expected.pop_front();
+        evict_t evicted = comp_expected.pop_front();
         if (rsp_evq_flit[`BHN_RSP_OP] !== `BHN_RSP_COMP || rsp_evq_flit[`BHN_RSP_STATUS] !==
             `BHN_ST_OK
-            || rsp_evq_flit[`BHN_RSP_NODE] !== 6'(ev.src) || rsp_evq_flit[`BHN_RSP_TAG] !==
-                ev.tag || rsp_evq_flit[`BHN_RSP_ADDR] !== ev.addr) begin
+            || rsp_evq_flit[`BHN_RSP_NODE] !== 6'(evicted.src) || rsp_evq_flit[`BHN_RSP_TAG] !==
+                evicted.tag || rsp_evq_flit[`BHN_RSP_ADDR] !== evicted.addr) begin
           fail_check($sformatf(
                      "Evict completion %h does not match src %0d tag %h addr %h",
                      rsp_evq_flit,
-                     ev.src,
-                     ev.tag,
-                     ev.addr
+                     evicted.src,
+                     evicted.tag,
+                     evicted.addr
                      ));
         end
       end
     end
 
     // Evict request handshake
-    if (evq_in_valid && !evq_in_ready) cov["evict_queue_full"]++;
+    if (evq_in_valid && !evq_in_ready) row_hits["evict_queue_full"]++;
     if (evq_in_valid && evq_in_ready) begin
       evict_sent.push_back(evict_next);
       evict_have = 0;
     end
 
-    // scrub and flush slots
+    // Scrub and flush slots
     if (scr_valid && scr_urgent && !set_blocked(scr_set) && !scr_ready)
       fail_check("urgent scrub visit not taken in a slot its set allows");
     if (scr_ready && !scr_urgent && ((iss_valid && !set_blocked(
             iss_addr[9+:SET_W]
         )) || dut.take_evict))
       fail_check("scrub visit took a slot that a request wanted");
-    if (fl_valid && !fl_ready && !set_blocked(fl_set) && !(scr_valid && scr_urgent)) fl_wait++;
-    if (fl_ready || !fl_valid) fl_wait = 0;
-    if (fl_wait > 8) fail_check("flush lookup waited past its patience");
+    if (fl_valid && !fl_ready && !set_blocked(fl_set) && !(scr_valid && scr_urgent)) flush_wait++;
+    if (fl_ready || !fl_valid) flush_wait = 0;
+    if (flush_wait > 8) fail_check("flush lookup waited past its patience");
     if (scr_ready) begin
       maint_sent.push_back('{flush: 0, set: scr_set, way: 0, issue_cycle: cycle, locked_d1: 0,
                            evb_free_d2: 0, evb_flight_d2: 0});
-      cov[scr_urgent?"scrub_urgent_taken" : "scrub_free_slot"]++;
+      row_hits[scr_urgent?"scrub_urgent_taken" : "scrub_free_slot"]++;
       if (iss_valid && !iss_ready && !set_blocked(iss_addr[9+:SET_W]))
-        cov["scrub_ahead_of_request"]++;
-      scr_have = 0;
+        row_hits["scrub_ahead_of_request"]++;
+      scrub_pending = 0;
     end
     if (fl_ready) begin
       maint_sent.push_back('{flush: 1, set: fl_set, way: fl_way, issue_cycle: cycle,
                            locked_d1: 0, evb_free_d2: 0, evb_flight_d2: 0});
       if (iss_valid && !iss_ready && !set_blocked(iss_addr[9+:SET_W]))
-        cov["flush_ahead_of_request"]++;
-      fl_have = 0;
+        row_hits["flush_ahead_of_request"]++;
+      flush_pending = 0;
     end
 
-    // tracker issue handshake
+    // Tracker issue handshake
     offer_blocked = set_blocked(iss_addr[9+:SET_W]);
     if (iss_valid) begin
       if (iss_ready && offer_blocked) fail_check("blocked set or bank accepted");
@@ -1023,12 +1038,12 @@ module tb_dir_pipe #(
       if (iss_ready) begin
         slot[offer_id].state       = SLOT_PIPE;
         slot[offer_id].issue_cycle = cycle;
-        cov["issued"]++;
+        row_hits["issued"]++;
       end else if (offer_blocked) begin
-        cov["blocked_offer_held"]++;
-        if (!set_in_flight(iss_addr[9+:SET_W])) cov["bank_blocked"]++;
+        row_hits["blocked_offer_held"]++;
+        if (!set_in_flight(iss_addr[9+:SET_W])) row_hits["bank_blocked"]++;
       end else begin
-        cov["slot_given_to_evict"]++;
+        row_hits["slot_given_to_evict"]++;
       end
     end
   endtask
@@ -1036,18 +1051,18 @@ module tb_dir_pipe #(
   // Next cycle's inputs
   task automatic plan();
 
-    // new requests
+    // New requests
     for (int t = 0; t < TRACKERS; t++) begin
       if (slot[t].state == SLOT_FREE && generating && rand_range(100) < 30) begin
         slot[t].state = SLOT_PEND;
-        slot[t].cls   = random_class();
-        slot[t].src   = random_core();
-        slot[t].addr  = random_line();
+        slot[t].request_class = random_class();
+        slot[t].src = random_core();
+        slot[t].addr = random_line();
       end
       if (slot[t].state == SLOT_HOLD) begin
         slot[t].hold--;
         if (slot[t].hold <= 0) begin
-          // some locks move to the ack table
+          // Some locks move to the ack table.
           int a = rand_range(ACK_ENTRIES);
           if (!alock_valid_n[a] && rand_range(2) == 0) begin
             alock_valid_n[a]            = 1'b1;
@@ -1067,29 +1082,29 @@ module tb_dir_pipe #(
       end
     end
 
-    // offer: mostly an unblocked pending slot, sometimes a blocked one
-    pend_list.delete();
-    for (int t = 0; t < TRACKERS; t++) if (slot[t].state == SLOT_PEND) pend_list.push_back(t);
+    // Offer mostly an unblocked pending slot, sometimes a blocked one.
+    pending_list.delete();
+    for (int t = 0; t < TRACKERS; t++) if (slot[t].state == SLOT_PEND) pending_list.push_back(t);
     offer_valid = 0;
-    if (pend_list.size() > 0) begin
+    if (pending_list.size() > 0) begin
       int pick = -1;
-      pend_list.shuffle();
-      foreach (pend_list[i]) begin
-        if (pick < 0 && !set_blocked(slot[pend_list[i]].addr[9+:SET_W])) pick = pend_list[i];
+      pending_list.shuffle();
+      foreach (pending_list[i]) begin
+        if (pick < 0 && !set_blocked(slot[pending_list[i]].addr[9+:SET_W])) pick = pending_list[i];
       end
-      if (pick < 0 || rand_range(10) == 0) pick = pend_list[0];
+      if (pick < 0 || rand_range(10) == 0) pick = pending_list[0];
       offer_valid = (rand_range(10) != 0);
       offer_id    = pick;
     end
 
-    // scrub visits and flushes hold until taken
-    if (!scr_have && !scr_valid && maint_on && rand_range(100) < 4) begin
-      scr_have = 1;
+    // Scrub visits and flushes hold until taken.
+    if (!scrub_pending && !scr_valid && maint_on && rand_range(100) < 4) begin
+      scrub_pending = 1;
       scr_set    <= SET_W'(set_pool[rand_range(6)]);
       scr_urgent <= (rand_range(3) == 0);
     end
-    if (!fl_have && !fl_valid && maint_on && rand_range(100) < 2) begin
-      fl_have = 1;
+    if (!flush_pending && !fl_valid && maint_on && rand_range(100) < 2) begin
+      flush_pending = 1;
       fl_set <= SET_W'(set_pool[rand_range(phase==2?1 : 6)]);
       fl_way <= WAY_W'(rand_range(WAYS));
     end
@@ -1107,7 +1122,7 @@ module tb_dir_pipe #(
     iss_valid <= offer_valid;
     if (offer_valid) begin
       iss_id    <= TRK_W'(offer_id);
-      iss_class <= 4'(slot[offer_id].cls);
+      iss_class <= 4'(slot[offer_id].request_class);
       iss_src   <= CORE_W'(slot[offer_id].src);
       iss_addr  <= slot[offer_id].addr;
     end
@@ -1119,8 +1134,8 @@ module tb_dir_pipe #(
       evq_in_addr  <= evict_next.addr;
     end
     rsp_evq_ready  <= (rand_range(100) < rsp_ready_rate);
-    scr_valid      <= scr_have;
-    fl_valid       <= fl_have;
+    scr_valid      <= scrub_pending;
+    fl_valid       <= flush_pending;
     lock_valid     <= lock_valid_n;
     lock_set       <= lock_set_n;
     lock_way       <= lock_way_n;
@@ -1142,14 +1157,14 @@ module tb_dir_pipe #(
     cycle++;
   endtask
 
-  task automatic directed_request(int cls, int core, int tag_index, string expected);
+  task automatic directed_request(int request_class, int core, int tag_index, string expected);
     int id = 0;
     int set = set_pool[0];
     while (slot[id].state != SLOT_FREE) tick();
     slot[id].state = SLOT_PEND;
-    slot[id].cls   = cls;
-    slot[id].src   = core % NUM_CORES;
-    slot[id].addr  = make_addr(set, tag_pool[set][tag_index]);
+    slot[id].request_class = request_class;
+    slot[id].src = core % NUM_CORES;
+    slot[id].addr = make_addr(set, tag_pool[set][tag_index]);
     while (slot[id].state == SLOT_PEND || slot[id].state == SLOT_PIPE) tick();
     if (last_row != expected)
       fail_check($sformatf("directed step reached %s, expected %s", last_row, expected));
@@ -1228,14 +1243,14 @@ module tb_dir_pipe #(
   // Every way of the set locked by a read in flight, then a miss
   task automatic directed_all_locked();
     int set = set_pool[0];
-    int replays_before = cov["replay_no_victim"];
+    int replays_before = row_hits["replay_no_victim"];
     bit busy;
     directed_hold = 300;
     for (int k = 0; k < WAYS; k++) begin
       slot[k].state = SLOT_PEND;
-      slot[k].cls   = `BHN_RC_READ_SHARED;
-      slot[k].src   = k % NUM_CORES;
-      slot[k].addr  = make_addr(set, tag_pool[set][k]);
+      slot[k].request_class = `BHN_RC_READ_SHARED;
+      slot[k].src = k % NUM_CORES;
+      slot[k].addr = make_addr(set, tag_pool[set][k]);
     end
     do begin
       tick();
@@ -1244,12 +1259,12 @@ module tb_dir_pipe #(
       busy |= (slot[k].state == SLOT_PEND || slot[k].state == SLOT_PIPE);
     end while (busy);
     slot[WAYS].state = SLOT_PEND;
-    slot[WAYS].cls   = `BHN_RC_READ_UNIQUE;
-    slot[WAYS].src   = 0;
-    slot[WAYS].addr  = make_addr(set, tag_pool[set][WAYS+2]);
+    slot[WAYS].request_class = `BHN_RC_READ_UNIQUE;
+    slot[WAYS].src = 0;
+    slot[WAYS].addr = make_addr(set, tag_pool[set][WAYS+2]);
     while (slot[WAYS].state == SLOT_PEND || slot[WAYS].state == SLOT_PIPE) tick();
     directed_hold = 0;
-    if (cov["replay_no_victim"] == replays_before)
+    if (row_hits["replay_no_victim"] == replays_before)
       fail_check("miss with every way locked was not replayed");
     for (int k = 0; k <= WAYS; k++) while (slot[k].state != SLOT_FREE) tick();
   endtask
@@ -1275,23 +1290,23 @@ module tb_dir_pipe #(
     evict_sent.delete();
     comp_expected.delete();
     maint_sent.delete();
-    scr_have = 0;
-    fl_have  = 0;
-    fl_wait  = 0;
+    scrub_pending = 0;
+    flush_pending = 0;
+    flush_wait = 0;
     scr_valid <= 1'b0;
     fl_valid  <= 1'b0;
-    evict_have      = 0;
-    offer_valid     = 0;
-    evb_used        = 0;
-    evb_ins_hist[0] = 0;
-    evb_ins_hist[1] = 0;
+    evict_have            = 0;
+    offer_valid           = 0;
+    evb_used              = 0;
+    evb_insert_history[0] = 0;
+    evb_insert_history[1] = 0;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) model_dir[s][w] = '0;
       model_plru[s] = '0;
     end
     rst_n <= 1'b1;
 
-    // initialization as the maintenance unit drives it
+    // Initialization as the maintenance unit drives it.
     for (int r = 0; r < SETS; r++) begin
       @(posedge clk);
       init_row <= 16'(r);
@@ -1305,40 +1320,40 @@ module tb_dir_pipe #(
   // Test sequence
   // ==========================================================================
   initial begin
-    errors          = 0;
-    cycle           = 0;
-    evb_used        = 0;
-    evb_free_rate   = 30;
-    rsp_ready_rate  = 70;
-    evict_have      = 0;
-    coarse_events   = 0;
-    lock_valid_n    = '0;
-    lock_set_n      = '0;
-    lock_way_n      = '0;
-    alock_valid_n   = '0;
-    alock_set_n     = '0;
-    alock_way_n     = '0;
-    evb_ins_hist[0] = 0;
-    evb_ins_hist[1] = 0;
-    generating      = 0;
-    phase           = 0;
-    maint_on        = 0;
-    scr_have        = 0;
-    fl_have         = 0;
-    fl_wait         = 0;
-    scr_valid       = 1'b0;
-    scr_urgent      = 1'b0;
-    scr_set         = '0;
-    fl_valid        = 1'b0;
-    fl_set          = '0;
-    fl_way          = '0;
+    errors                = 0;
+    cycle                 = 0;
+    evb_used              = 0;
+    evb_free_rate         = 30;
+    rsp_ready_rate        = 70;
+    evict_have            = 0;
+    coarse_events         = 0;
+    lock_valid_n          = '0;
+    lock_set_n            = '0;
+    lock_way_n            = '0;
+    alock_valid_n         = '0;
+    alock_set_n           = '0;
+    alock_way_n           = '0;
+    evb_insert_history[0] = 0;
+    evb_insert_history[1] = 0;
+    generating            = 0;
+    phase                 = 0;
+    maint_on              = 0;
+    scrub_pending         = 0;
+    flush_pending         = 0;
+    flush_wait            = 0;
+    scr_valid             = 1'b0;
+    scr_urgent            = 1'b0;
+    scr_set               = '0;
+    fl_valid              = 1'b0;
+    fl_set                = '0;
+    fl_way                = '0;
     for (int t = 0; t < TRACKERS; t++) slot[t].state = SLOT_FREE;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) model_dir[s][w] = '0;
       model_plru[s] = '0;
     end
 
-    // sets: two share a bank, one is its neighbour, the rest spread
+    // Two sets share a bank, one is its neighbour and the rest spread.
     set_pool[0] = rand_range(SETS);
     set_pool[1] = (set_pool[0] + DIR_BANKS) % SETS;
     set_pool[2] = (set_pool[0] + 1) % SETS;
@@ -1373,7 +1388,7 @@ module tb_dir_pipe #(
 
     reset_and_init();
 
-    // directed decisions on one set, from an empty directory
+    // Directed decisions on one empty set
     directed_sequence();
     directed_all_locked();
 
@@ -1401,7 +1416,7 @@ module tb_dir_pipe #(
       end
       if (cycle == CYCLES - CYCLES / 8) begin
         reset_and_init();
-        cov["reset_in_traffic"]++;
+        row_hits["reset_in_traffic"]++;
       end
       @(negedge clk);
       step();
@@ -1411,7 +1426,7 @@ module tb_dir_pipe #(
       cycle++;
     end
 
-    // drain
+    // Drain
     generating    = 0;
     maint_on      = 0;
     evb_free_rate = 50;
@@ -1419,7 +1434,7 @@ module tb_dir_pipe #(
       automatic
       bit
       busy = (evict_sent.size() != 0) || (comp_expected.size() != 0) || evq_in_valid
-          || (maint_sent.size() != 0) || scr_have || fl_have;
+          || (maint_sent.size() != 0) || scrub_pending || flush_pending;
       for (int t = 0; t < TRACKERS; t++)
       if (slot[t].state == SLOT_PEND || slot[t].state == SLOT_PIPE) busy = 1;
       if (!busy) break;
@@ -1437,7 +1452,7 @@ module tb_dir_pipe #(
     if (evict_sent.size() != 0 || comp_expected.size() != 0)
       fail_check("Evicts left without completion");
 
-    // coverage of the decision rows and hazards
+    // Coverage of decision rows and hazards
     begin
       automatic
       string
@@ -1494,10 +1509,10 @@ module tb_dir_pipe #(
         need.push_back("ru_inv_coarse");
         need.push_back("atomic_inv_coarse");
       end
-      cov["coarse_conversion"] = coarse_events;
-      foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
+      row_hits["coarse_conversion"] = coarse_events;
+      foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
       foreach (need[i]) begin
-        if (!cov.exists(need[i]) || cov[need[i]] == 0)
+        if (!row_hits.exists(need[i]) || row_hits[need[i]] == 0)
           fail_check($sformatf("case never reached: %s", need[i]));
       end
     end

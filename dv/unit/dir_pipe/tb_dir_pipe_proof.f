@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dir_pipe_proof.f : directory pipeline testbench sources, proof build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_sp.v

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dir_pipe_proof_fmt1.f : directory pipeline testbench sources, proof build, format 1
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_sp.v

@@ -88,20 +88,21 @@ module tb_dir_pipe_tx #(
   // ==========================================================================
   // Directory model: holders, speculative records, writer, overflow
   // ==========================================================================
-  // rd holds the speculative pointer records: reader bits in format 0, every
-  // speculative pointer (the writer's included) in format 1.
+  // The spec_readers field holds the speculative pointer records, which are
+  // reader bits in format 0 and every speculative pointer, the writer's
+  // included, in format 1.
   typedef struct {
-    bit [1:0]           st;
+    bit [1:0]           dir_state;
     bit [TAG_W-1:0]     tag;
     bit                 coarse;
     bit [15:0]          groups;
-    bit [NUM_CORES-1:0] pset;
-    bit [NUM_CORES-1:0] rd;
-    bit [1:0]           rd_ep[NUM_CORES];
-    bit                 wr;
-    int                 wr_core;
-    bit [1:0]           wr_ep;
-    bit                 ovf;
+    bit [NUM_CORES-1:0] holder_set;
+    bit [NUM_CORES-1:0] spec_readers;
+    bit [1:0]           reader_epoch[NUM_CORES];
+    bit                 spec_writer;
+    int                 writer_core;
+    bit [1:0]           writer_epoch;
+    bit                 overflow_bit;
   } entry_t;
 
   entry_t            model_dir [SETS] [WAYS];
@@ -109,28 +110,28 @@ module tb_dir_pipe_tx #(
 
   function automatic entry_t empty_entry();
     entry_t e;
-    e.st      = 0;
-    e.tag     = 0;
-    e.coarse  = 0;
-    e.groups  = 0;
-    e.pset    = 0;
-    e.rd      = 0;
-    e.wr      = 0;
-    e.wr_core = 0;
-    e.wr_ep   = 0;
-    e.ovf     = 0;
-    for (int c = 0; c < NUM_CORES; c++) e.rd_ep[c] = 0;
+    e.dir_state    = 0;
+    e.tag          = 0;
+    e.coarse       = 0;
+    e.groups       = 0;
+    e.holder_set   = 0;
+    e.spec_readers = 0;
+    e.spec_writer  = 0;
+    e.writer_core  = 0;
+    e.writer_epoch = 0;
+    e.overflow_bit = 0;
+    for (int c = 0; c < NUM_CORES; c++) e.reader_epoch[c] = 0;
     return e;
   endfunction
 
   function automatic bit [NUM_CORES-1:0] holders_of(entry_t e);
     bit [NUM_CORES-1:0] h = '0;
-    if (e.st == `BHN_DS_I) return h;
+    if (e.dir_state == `BHN_DS_I) return h;
     if (e.coarse) begin
       for (int c = 0; c < NUM_CORES; c++) h[c] = e.groups[c/GROUP_SIZE];
       return h;
     end
-    return e.pset;
+    return e.holder_set;
   endfunction
 
   // Snapshot of one lookup: live and dead epochs, timestamps, policy
@@ -141,136 +142,138 @@ module tb_dir_pipe_tx #(
     bit [31:0]            req_ts;
     bit                   older_wins;
     bit [NUM_CORES*4-1:0] dead_d2;
-  } snap_t;
+  } snapshot_t;
 
-  function automatic bit is_live(snap_t s, int c, bit [1:0] ep);
+  function automatic bit is_live(snapshot_t s, int c, bit [1:0] ep);
     return s.live[c*4+ep];
   endfunction
 
-  function automatic bit is_active(snap_t s, int c);
+  function automatic bit is_active(snapshot_t s, int c);
     return s.live[c*4+:4] != 0;
   endfunction
 
-  function automatic bit [1:0] cur_epoch(snap_t s, int c);
+  function automatic bit [1:0] current_epoch(snapshot_t s, int c);
     for (int e = 0; e < 4; e++) if (s.live[c*4+e]) return 2'(e);
     return 0;
   endfunction
 
   // Section 9.3: stale readers cleared, a committed writer stays owner, a dead
   // writer holds nothing
-  function automatic entry_t resolve(entry_t e, snap_t s);
+  function automatic entry_t resolve(entry_t e, snapshot_t s);
     entry_t n = e;
-    if (e.st == `BHN_DS_I) return empty_entry();
+    if (e.dir_state == `BHN_DS_I) return empty_entry();
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (n.rd[c] && !is_live(s, c, n.rd_ep[c])) begin
-        n.rd[c]    = 0;
-        n.rd_ep[c] = 0;
+      if (n.spec_readers[c] && !is_live(s, c, n.reader_epoch[c])) begin
+        n.spec_readers[c] = 0;
+        n.reader_epoch[c] = 0;
       end
     end
-    if (e.wr && !is_live(s, e.wr_core, e.wr_ep)) begin
-      if (s.dead[e.wr_core*4+e.wr_ep]) return empty_entry();
-      n.wr = 0;
+    if (e.spec_writer && !is_live(s, e.writer_core, e.writer_epoch)) begin
+      if (s.dead[e.writer_core*4+e.writer_epoch]) return empty_entry();
+      n.spec_writer = 0;
     end
     return n;
   endfunction
 
-  function automatic bit [NUM_CORES-1:0] live_readers(entry_t e, snap_t s);
+  function automatic bit [NUM_CORES-1:0] live_readers(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.st == `BHN_DS_I) return v;
-    for (int c = 0; c < NUM_CORES; c++) v[c] = e.rd[c] && is_live(s, c, e.rd_ep[c]);
+    if (e.dir_state == `BHN_DS_I) return v;
+    for (int c = 0; c < NUM_CORES; c++)
+    v[c] = e.spec_readers[c] && is_live(s, c, e.reader_epoch[c]);
     return v;
   endfunction
 
-  function automatic bit [NUM_CORES-1:0] live_writer(entry_t e, snap_t s);
+  function automatic bit [NUM_CORES-1:0] live_writer(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.st != `BHN_DS_I && e.wr && is_live(s, e.wr_core, e.wr_ep)) v[e.wr_core] = 1'b1;
+    if (e.dir_state != `BHN_DS_I && e.spec_writer && is_live(s, e.writer_core, e.writer_epoch))
+      v[e.writer_core] = 1'b1;
     return v;
   endfunction
 
-  function automatic bit [NUM_CORES-1:0] overflow_readers(entry_t e, snap_t s);
+  function automatic bit [NUM_CORES-1:0] overflow_readers(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.st == `BHN_DS_I || !e.ovf) return v;
+    if (e.dir_state == `BHN_DS_I || !e.overflow_bit) return v;
     v = holders_of(e);
     for (int c = 0; c < NUM_CORES; c++) v[c] = v[c] && is_active(s, c);
     return v;
   endfunction
 
-  function automatic bit dead_only(entry_t e, snap_t s);
-    return e.st == `BHN_DS_E && e.wr && !is_live(s, e.wr_core, e.wr_ep) &&
-        s.dead[e.wr_core*4+e.wr_ep];
+  function automatic bit dead_only(entry_t e, snapshot_t s);
+    return e.dir_state == `BHN_DS_E && e.spec_writer &&
+        !is_live(s, e.writer_core, e.writer_epoch) && s.dead[e.writer_core*4+e.writer_epoch];
   endfunction
 
   // Section 9.4: a speculative read registered in the entry
   function automatic entry_t add_record(entry_t e, int c, bit [1:0] ep);
     entry_t n = e;
     if (SHARER_FMT == 0) begin
-      if (n.coarse) n.ovf = 1;
+      if (n.coarse) n.overflow_bit = 1;
       else begin
-        n.rd[c]    = 1;
-        n.rd_ep[c] = ep;
+        n.spec_readers[c] = 1;
+        n.reader_epoch[c] = ep;
       end
-    end else if (n.rd[c] || $countones(n.rd) < 2) begin
-      n.rd[c]    = 1;
-      n.rd_ep[c] = ep;
+    end else if (n.spec_readers[c] || $countones(n.spec_readers) < 2) begin
+      n.spec_readers[c] = 1;
+      n.reader_epoch[c] = ep;
     end else begin
-      n.ovf = 1;
+      n.overflow_bit = 1;
     end
     return n;
   endfunction
 
-  function automatic entry_t add_holder(entry_t e, int c, bit rd_set, bit [1:0] ep);
+  function automatic entry_t add_holder(entry_t e, int c, bit set_reader, bit [1:0] ep);
     entry_t n = e;
-    n.st = `BHN_DS_S;
+    n.dir_state = `BHN_DS_S;
     if (n.coarse) begin
       n.groups[c/GROUP_SIZE] = 1'b1;
-    end else if (SHARER_FMT == 0 && !n.pset[c] && $countones(n.pset) == 3) begin
-      // the fourth distinct holder switches to the coarse vector
+    end else if (SHARER_FMT == 0 && !n.holder_set[c] && $countones(n.holder_set) == 3) begin
+      // The fourth distinct holder switches to the coarse vector.
       n.coarse = 1;
       n.groups = '0;
-      for (int k = 0; k < NUM_CORES; k++) if (n.pset[k]) n.groups[k/GROUP_SIZE] = 1'b1;
+      for (int k = 0; k < NUM_CORES; k++) if (n.holder_set[k]) n.groups[k/GROUP_SIZE] = 1'b1;
       n.groups[c/GROUP_SIZE] = 1'b1;
-      n.pset                 = '0;
-      n.ovf                  = n.ovf || (n.rd != 0) || n.wr;
-      n.rd                   = '0;
-      for (int k = 0; k < NUM_CORES; k++) n.rd_ep[k] = 0;
-      n.wr = 0;
+      n.holder_set           = '0;
+      n.overflow_bit         = n.overflow_bit || (n.spec_readers != 0) || n.spec_writer;
+      n.spec_readers         = '0;
+      for (int k = 0; k < NUM_CORES; k++) n.reader_epoch[k] = 0;
+      n.spec_writer = 0;
     end else begin
-      n.pset[c] = 1'b1;
+      n.holder_set[c] = 1'b1;
     end
-    if (rd_set) n = add_record(n, c, ep);
+    if (set_reader) n = add_record(n, c, ep);
     return n;
   endfunction
 
   // Single owner: the requester keeps its own live records
-  function automatic entry_t make_owner(entry_t e, int c, bit [TAG_W-1:0] tag, bit rd_set,
-                                        bit wr_set, bit [1:0] ep);
+  function automatic entry_t make_owner(entry_t e, int c, bit [TAG_W-1:0] tag, bit set_reader,
+                                        bit set_writer, bit [1:0] ep);
     entry_t n = empty_entry();
-    bit keep_rd = rd_set || (e.st != `BHN_DS_I && e.rd[c]);
-    bit keep_wr = wr_set || (e.st == `BHN_DS_E && e.wr && e.wr_core == c);
-    n.st      = `BHN_DS_E;
-    n.tag     = tag;
-    n.pset[c] = 1'b1;
+    bit keep_reader = set_reader || (e.dir_state != `BHN_DS_I && e.spec_readers[c]);
+    bit keep_writer = set_writer || (e.dir_state == `BHN_DS_E && e.spec_writer && e.writer_core == c);
+    n.dir_state     = `BHN_DS_E;
+    n.tag           = tag;
+    n.holder_set[c] = 1'b1;
     if (SHARER_FMT == 0) begin
-      n.rd[c]    = keep_rd;
-      n.rd_ep[c] = keep_rd ? ep : 2'b00;
+      n.spec_readers[c] = keep_reader;
+      n.reader_epoch[c] = keep_reader ? ep : 2'b00;
     end else begin
-      n.rd[c]    = keep_rd || keep_wr;
-      n.rd_ep[c] = (keep_rd || keep_wr) ? ep : 2'b00;
+      n.spec_readers[c] = keep_reader || keep_writer;
+      n.reader_epoch[c] = (keep_reader || keep_writer) ? ep : 2'b00;
     end
-    n.wr      = keep_wr;
-    n.wr_core = keep_wr ? c : 0;
-    n.wr_ep   = keep_wr ? ep : 2'b00;
+    n.spec_writer  = keep_writer;
+    n.writer_core  = keep_writer ? c : 0;
+    n.writer_epoch = keep_writer ? ep : 2'b00;
     return n;
   endfunction
 
   function automatic entry_t remove_holder(entry_t e, int c);
     entry_t n = e;
     if (e.coarse) return n;
-    n.pset[c] = 1'b0;
-    n.rd[c] = 0;
-    n.rd_ep[c] = 0;
-    if (n.wr && n.wr_core == c) n.wr = 0;
-    if (n.pset == 0) n = empty_entry();
+    n.holder_set[c]   = 1'b0;
+    n.spec_readers[c] = 0;
+    n.reader_epoch[c] = 0;
+    if (n.spec_writer && n.writer_core == c) n.spec_writer = 0;
+    if (n.holder_set == 0) n = empty_entry();
     return n;
   endfunction
 
@@ -305,12 +308,12 @@ module tb_dir_pipe_tx #(
     return lo;
   endfunction
 
-  function automatic bit own_live_in(entry_t e, snap_t s, int c);
+  function automatic bit own_live_in(entry_t e, snapshot_t s, int c);
     bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s) | overflow_readers(e, s);
     return own[c];
   endfunction
 
-  function automatic bit own_exact_in(entry_t e, snap_t s, int c);
+  function automatic bit own_exact_in(entry_t e, snapshot_t s, int c);
     bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s);
     return own[c];
   endfunction
@@ -320,13 +323,13 @@ module tb_dir_pipe_tx #(
   function automatic int holder_count(entry_t e);
     int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
     int n = $countones(holders_of(e));
-    if (e.st != `BHN_DS_I && e.coarse) return sat;
+    if (e.dir_state != `BHN_DS_I && e.coarse) return sat;
     return (n > sat) ? sat : n;
   endfunction
 
-  // kind: 0 all locked, 1 every way the requester's own, 2 free or dead way,
+  // Set kinds: 0 all locked, 1 every way the requester's own, 2 free or dead way,
   // 3 valid victim
-  function automatic int pick_victim(int set, bit [WAYS-1:0] locked, snap_t s, int r,
+  function automatic int pick_victim(int set, bit [WAYS-1:0] locked, snapshot_t s, int r,
                                      output int kind);
     bit [WAYS-1:0] allowed = '0, pool = '0, fewest = '0;
     int least = NUM_CORES + 1;
@@ -336,7 +339,8 @@ module tb_dir_pipe_tx #(
     kind = (locked == '1) ? 0 : 1;
     if (allowed == 0) return 0;
     kind = 2;
-    for (int w = 0; w < WAYS; w++) if (allowed[w] && model_dir[set][w].st == `BHN_DS_I) return w;
+    for (int w = 0; w < WAYS; w++)
+    if (allowed[w] && model_dir[set][w].dir_state == `BHN_DS_I) return w;
     for (int w = 0; w < WAYS; w++) if (allowed[w] && dead_only(model_dir[set][w], s)) return w;
     kind = 3;
     for (int w = 0; w < WAYS; w++) begin
@@ -360,75 +364,78 @@ module tb_dir_pipe_tx #(
   function automatic entry_t decode_slot(bit [SLOT_W-1:0] s, output string problem);
     entry_t e = empty_entry();
     problem = "";
-    e.st    = s[1:0];
+    e.dir_state    = s[1:0];
     e.tag   = s[2+:TAG_W];
-    if (e.st == 2'd3) problem = "state 3";
+    if (e.dir_state == 2'd3) problem = "state 3";
     if (SHARER_FMT == 0) begin
       bit [2:0] pvalid = s[21+TAG_W+:3];
-      e.coarse = s[2+TAG_W];
-      e.ovf    = s[34+TAG_W];
-      e.wr     = s[33+TAG_W];
+      e.coarse       = s[2+TAG_W];
+      e.overflow_bit = s[34+TAG_W];
+      e.spec_writer  = s[33+TAG_W];
       if (e.coarse) begin
         e.groups = s[3+TAG_W+:16];
-        if (pvalid != 0 || s[24+TAG_W+:3] != 0 || e.wr) problem = "pointer bits in coarse mode";
+        if (pvalid != 0 || s[24+TAG_W+:3] != 0 || e.spec_writer)
+          problem = "pointer bits in coarse mode";
       end else begin
         for (int k = 0; k < 3; k++) begin
           int p = s[3+TAG_W+6*k+:6];
           if (pvalid[k]) begin
             if (p >= NUM_CORES) problem = "pointer out of range";
-            else if (e.pset[p]) problem = "duplicate pointer";
+            else if (e.holder_set[p]) problem = "duplicate pointer";
             else begin
-              e.pset[p] = 1'b1;
+              e.holder_set[p] = 1'b1;
               if (s[24+TAG_W+k]) begin
-                e.rd[p]    = 1;
-                e.rd_ep[p] = s[27+TAG_W+2*k+:2];
+                e.spec_readers[p] = 1;
+                e.reader_epoch[p] = s[27+TAG_W+2*k+:2];
               end
               if (k == 0) begin
-                e.wr_core = p;
-                e.wr_ep   = s[27+TAG_W+:2];
+                e.writer_core  = p;
+                e.writer_epoch = s[27+TAG_W+:2];
               end
             end
           end else if (s[24+TAG_W+k]) begin
             problem = "reader bit on an invalid pointer";
           end
         end
-        if (e.ovf) problem = "overflow outside coarse mode";
+        if (e.overflow_bit) problem = "overflow outside coarse mode";
       end
-      if (!e.wr) begin
-        e.wr_core = 0;
-        e.wr_ep   = 0;
+      if (!e.spec_writer) begin
+        e.writer_core  = 0;
+        e.writer_epoch = 0;
       end
       for (int b = 35 + TAG_W; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
     end else begin
-      e.pset = s[2+TAG_W+:NUM_CORES];
+      e.holder_set = s[2+TAG_W+:NUM_CORES];
       for (int k = 0; k < 2; k++) begin
         bit [SP_W-1:0] sp = s[F1_SPTR+k*SP_W+:SP_W];
         if (sp[CORE_W]) begin
           int c = sp[CORE_W-1:0];
-          if (e.rd[c]) problem = "two speculative pointers for one core";
-          e.rd[c]    = 1;
-          e.rd_ep[c] = sp[CORE_W+1+:2];
+          if (e.spec_readers[c]) problem = "two speculative pointers for one core";
+          e.spec_readers[c] = 1;
+          e.reader_epoch[c] = sp[CORE_W+1+:2];
           if (k == 0) begin
-            e.wr_core = c;
-            e.wr_ep   = sp[CORE_W+1+:2];
+            e.writer_core  = c;
+            e.writer_epoch = sp[CORE_W+1+:2];
           end
         end else if (sp != 0) begin
           problem = "invalid speculative pointer not zero";
         end
       end
-      e.wr  = s[F1_SPTR+2*SP_W];
-      e.ovf = s[F1_SPTR+2*SP_W+1];
-      if (!e.wr) begin
-        e.wr_core = 0;
-        e.wr_ep   = 0;
+      e.spec_writer  = s[F1_SPTR+2*SP_W];
+      e.overflow_bit = s[F1_SPTR+2*SP_W+1];
+      if (!e.spec_writer) begin
+        e.writer_core  = 0;
+        e.writer_epoch = 0;
       end
       for (int b = F1_SPTR + 2 * SP_W + 2; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
     end
-    if (e.st == `BHN_DS_E && $countones(e.pset) != 1) problem = "E without a single owner";
-    if (e.st == `BHN_DS_S && holders_of(e) == 0) problem = "S entry without sharer";
-    if (e.wr && e.st != `BHN_DS_E) problem = "writer flag outside E";
-    if ((e.rd & ~e.pset) != 0) problem = "speculative record of a core that is not a holder";
-    if (e.st == `BHN_DS_I) begin
+    if (e.dir_state == `BHN_DS_E && $countones(e.holder_set) != 1)
+      problem = "E without a single owner";
+    if (e.dir_state == `BHN_DS_S && holders_of(e) == 0) problem = "S entry without sharer";
+    if (e.spec_writer && e.dir_state != `BHN_DS_E) problem = "writer flag outside E";
+    if ((e.spec_readers & ~e.holder_set) != 0)
+      problem = "speculative record of a core that is not a holder";
+    if (e.dir_state == `BHN_DS_I) begin
       if (s != 0) problem = "I entry not zero";
       e = empty_entry();
     end
@@ -436,26 +443,29 @@ module tb_dir_pipe_tx #(
   endfunction
 
   function automatic string show(entry_t e);
-    string t = $sformatf("st %0d", e.st);
-    if (e.st == 0) return t;
+    string t = $sformatf("st %0d", e.dir_state);
+    if (e.dir_state == 0) return t;
     t = {t, $sformatf(" tag %h", e.tag)};
     if (e.coarse) t = {t, $sformatf(" groups %h", e.groups)};
-    else t = {t, $sformatf(" holders %h", e.pset)};
+    else t = {t, $sformatf(" holders %h", e.holder_set)};
     for (int c = 0; c < NUM_CORES; c++)
-    if (e.rd[c]) t = {t, $sformatf(" rd%0d.%0d", c, e.rd_ep[c])};
-    if (e.wr) t = {t, $sformatf(" wr%0d.%0d", e.wr_core, e.wr_ep)};
-    if (e.ovf) t = {t, " ovf"};
+    if (e.spec_readers[c]) t = {t, $sformatf(" rd%0d.%0d", c, e.reader_epoch[c])};
+    if (e.spec_writer) t = {t, $sformatf(" wr%0d.%0d", e.writer_core, e.writer_epoch)};
+    if (e.overflow_bit) t = {t, " ovf"};
     return t;
   endfunction
 
   function automatic bit same_entry(entry_t a, entry_t b);
-    if (a.st != b.st) return 0;
-    if (a.st == `BHN_DS_I) return 1;
-    if (a.tag != b.tag || a.coarse != b.coarse || a.ovf != b.ovf || a.wr != b.wr) return 0;
-    if (a.coarse ? (a.groups != b.groups) : (a.pset != b.pset)) return 0;
-    if (a.rd != b.rd) return 0;
-    for (int c = 0; c < NUM_CORES; c++) if (a.rd[c] && a.rd_ep[c] != b.rd_ep[c]) return 0;
-    if (a.wr && (a.wr_core != b.wr_core || a.wr_ep != b.wr_ep)) return 0;
+    if (a.dir_state != b.dir_state) return 0;
+    if (a.dir_state == `BHN_DS_I) return 1;
+    if (a.tag != b.tag || a.coarse != b.coarse || a.overflow_bit != b.overflow_bit || a.spec_writer != b.spec_writer)
+      return 0;
+    if (a.coarse ? (a.groups != b.groups) : (a.holder_set != b.holder_set)) return 0;
+    if (a.spec_readers != b.spec_readers) return 0;
+    for (int c = 0; c < NUM_CORES; c++)
+    if (a.spec_readers[c] && a.reader_epoch[c] != b.reader_epoch[c]) return 0;
+    if (a.spec_writer && (a.writer_core != b.writer_core || a.writer_epoch != b.writer_epoch))
+      return 0;
     return 1;
   endfunction
 
@@ -637,7 +647,7 @@ module tb_dir_pipe_tx #(
   // ==========================================================================
   int    errors;
   int    cycle;
-  int    cov      [string];
+  int    row_hits     [string];
   string last_row;
   string last_context;
 
@@ -658,8 +668,8 @@ module tb_dir_pipe_tx #(
     cycle++;
   endtask
 
-  function automatic snap_t take_snapshot();
-    snap_t s;
+  function automatic snapshot_t take_snapshot();
+    snapshot_t s;
     s.live       = live_map;
     s.dead       = dead_map;
     s.older_wins = older_wins;
@@ -668,7 +678,7 @@ module tb_dir_pipe_tx #(
   endfunction
 
   // Section 9.2: a is older than b
-  function automatic bit older(snap_t s, int a, bit [31:0] ts_a, int b);
+  function automatic bit older(snapshot_t s, int a, bit [31:0] ts_a, int b);
     bit [31:0] diff = s.ts[b] - ts_a;
     if (diff == 0) return a < b;
     return !diff[31];
@@ -695,7 +705,7 @@ module tb_dir_pipe_tx #(
     bit [1:0]           status;
     bit                 data_mem;
     bit                 data_none;
-    bit                 snp;
+    bit                 snoop_sent;
     bit [2:0]           snp_op;
     bit [NUM_CORES-1:0] snp_tgt;
     int                 owner;
@@ -706,9 +716,9 @@ module tb_dir_pipe_tx #(
     bit                 accept;
     int                 way;
     bit                 insert;
-    bit [NUM_CORES-1:0] ins_tgt;
-    bit [TAG_W-1:0]     ins_tag;
-    bit                 ins_owner_e;
+    bit [NUM_CORES-1:0] insert_targets;
+    bit [TAG_W-1:0]     insert_tag;
+    bit                 insert_owner_e;
     bit [NUM_CORES-1:0] abort;
     bit [NUM_CORES-1:0] abort_false;
     bit [3:0]           cause;
@@ -728,101 +738,131 @@ module tb_dir_pipe_tx #(
 
   function automatic expect_t no_result();
     expect_t x;
-    x.replay       = 0;
-    x.fail         = 0;
-    x.status       = `BHN_ST_OK;
-    x.data_mem     = 0;
-    x.data_none    = 0;
-    x.snp          = 0;
-    x.snp_op       = `BHN_SNP_INV;
-    x.snp_tgt      = 0;
-    x.owner        = 0;
-    x.wbl          = 0;
-    x.grant        = `BHN_CS_I;
-    x.ack          = 0;
-    x.lock         = 0;
-    x.accept       = 0;
-    x.way          = 0;
-    x.insert       = 0;
-    x.ins_tgt      = 0;
-    x.ins_tag      = 0;
-    x.ins_owner_e  = 0;
-    x.abort        = 0;
-    x.abort_false  = 0;
-    x.cause        = `BHN_CAUSE_NONE;
-    x.write        = 0;
-    x.overflow_new = 0;
-    x.fl_retry     = 0;
-    x.fl_evict     = 0;
+    x.replay         = 0;
+    x.fail           = 0;
+    x.status         = `BHN_ST_OK;
+    x.data_mem       = 0;
+    x.data_none      = 0;
+    x.snoop_sent     = 0;
+    x.snp_op         = `BHN_SNP_INV;
+    x.snp_tgt        = 0;
+    x.owner          = 0;
+    x.wbl            = 0;
+    x.grant          = `BHN_CS_I;
+    x.ack            = 0;
+    x.lock           = 0;
+    x.accept         = 0;
+    x.way            = 0;
+    x.insert         = 0;
+    x.insert_targets = 0;
+    x.insert_tag     = 0;
+    x.insert_owner_e = 0;
+    x.abort          = 0;
+    x.abort_false    = 0;
+    x.cause          = `BHN_CAUSE_NONE;
+    x.write          = 0;
+    x.overflow_new   = 0;
+    x.fl_retry       = 0;
+    x.fl_evict       = 0;
     return x;
   endfunction
 
   // The reference decision, written from sections 8.3, 8.5, 9.2 to 9.6
-  task automatic predict(req_t q, snap_t s, bit evb_room, output expect_t x);
-    int             set = q.addr[9+:SET_W];
-    bit [TAG_W-1:0] tag = q.addr[9+SET_W+:TAG_W];
-    int             r = q.src;
+  task automatic predict(req_t lookup_request, snapshot_t s, bit evb_room, output expect_t x);
+    int             set = lookup_request.addr[9+:SET_W];
+    bit [TAG_W-1:0] tag = lookup_request.addr[9+SET_W+:TAG_W];
+    int             r = lookup_request.src;
     int             hit_way = -1;
-    bit tx, rd_acc, wr_acc, rd_set, wr_set, kept_rd, atomic, dma, dma_rd, atomic_fails;
+    bit
+        tx,
+        read_access,
+        write_access,
+        set_reader,
+        set_writer,
+        kept_reader,
+        atomic,
+        dma,
+        dma_rd,
+        atomic_fails;
     bit [1:0] ep;
-    bit [NUM_CORES-1:0] rbit, h, others, lr, lw, ovr, exact, conf, owner_e;
+    bit [NUM_CORES-1:0]
+        requester_bit,
+        h,
+        others,
+        live_read,
+        live_write,
+        overflow_read,
+        exact,
+        conflicting,
+        exclusive_owner;
     entry_t e, n;
     string row;
-    bit names, is_e, is_coarse;
+    bit names, is_exclusive, is_coarse;
 
     x = no_result();
-    atomic = (q.kind == `BHN_RC_ATOMIC);
-    dma_rd = (q.kind == `BHN_RC_DMA_READ);
-    dma = dma_rd || (q.kind == `BHN_RC_DMA_WRITE);
+    atomic = (lookup_request.kind == `BHN_RC_ATOMIC);
+    dma_rd = (lookup_request.kind == `BHN_RC_DMA_READ);
+    dma = dma_rd || (lookup_request.kind == `BHN_RC_DMA_WRITE);
     // A DMA request names no core: every holder is another core
-    rbit = '0;
-    if (!dma) rbit[r] = 1'b1;
-    ep = cur_epoch(s, r);
-    tx   = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ,
+    requester_bit = '0;
+    if (!dma) requester_bit[r] = 1'b1;
+    ep = current_epoch(s, r);
+    tx   = lookup_request.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ,
                           `BHN_RC_TX_REG_WRITE};
     atomic_fails = atomic && is_active(s, r);
-    rd_acc = q.kind inside {`BHN_RC_READ_SHARED, `BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ,
+    read_access = lookup_request.kind inside {`BHN_RC_READ_SHARED, `BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ,
                             `BHN_RC_DMA_READ};
-    wr_acc = q.kind inside {`BHN_RC_READ_UNIQUE, `BHN_RC_UPGRADE, `BHN_RC_TX_READ_UN,
+    write_access = lookup_request.kind inside {`BHN_RC_READ_UNIQUE, `BHN_RC_UPGRADE, `BHN_RC_TX_READ_UN,
                             `BHN_RC_TX_REG_WRITE, `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE};
-    rd_set = q.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
-    wr_set = q.kind inside {`BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_WRITE};
+    set_reader = lookup_request.kind inside {`BHN_RC_TX_READ_SH, `BHN_RC_TX_REG_READ};
+    set_writer = lookup_request.kind inside {`BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_WRITE};
 
     for (int w = 0; w < WAYS; w++) begin
-      if (q.kind < K_SCRUB && model_dir[set][w].st != `BHN_DS_I && model_dir[set][w].tag == tag)
+      if (lookup_request.kind < K_SCRUB && model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag)
         hit_way = w;
     end
     e = (hit_way >= 0) ? model_dir[set][hit_way] : empty_entry();
     x.way = (hit_way >= 0) ? hit_way : 0;
-    last_context = $sformatf("kind %0d core %0d way %0d before %s, live map %h dead map %h", q.kind,
-                             r, hit_way, show(e), s.live, s.dead);
+    last_context = $sformatf(
+        "kind %0d core %0d way %0d before %s, live map %h dead map %h",
+        lookup_request.kind,
+        r,
+        hit_way,
+        show(
+            e
+        ),
+        s.live,
+        s.dead
+    );
 
-    // step 1 and 2: stale state, then conflicts on the hit entry
-    lr    = live_readers(e, s);
-    lw    = live_writer(e, s);
-    ovr   = overflow_readers(e, s);
+    // Steps 1 and 2, stale state and then conflicts on the hit entry
+    live_read = live_readers(e, s);
+    live_write = live_writer(e, s);
+    overflow_read = overflow_readers(e, s);
     exact = '0;
-    conf  = '0;
-    // a DMA read also invalidates an E owner, so a live reader that owns the
-    // line conflicts with it
-    owner_e = (e.st == `BHN_DS_E) ? holders_of(e) : '0;
-    if (hit_way >= 0 && q.kind < K_EVICT && !(tx && !is_active(s, r)) && !atomic_fails) begin
-      exact = (wr_acc ? (lr | lw) : '0) | (rd_acc ? lw : '0) | (dma_rd ? (lr & owner_e) : '0);
-      exact &= ~rbit;
-      conf = exact | (((wr_acc ? ovr : '0) | (dma_rd ? (ovr & owner_e) : '0)) & ~rbit);
+    conflicting = '0;
+    // A DMA read also invalidates an E owner, so a live reader that owns the
+    // line conflicts with it.
+    exclusive_owner = (e.dir_state == `BHN_DS_E) ? holders_of(e) : '0;
+    if (hit_way >= 0 && lookup_request.kind < K_EVICT && !(tx && !is_active(
+            s, r
+        )) && !atomic_fails) begin
+      exact = (write_access ? (live_read | live_write) : '0) | (read_access ? live_write : '0) | (dma_rd ? (live_read & exclusive_owner) : '0);
+      exact &= ~requester_bit;
+      conflicting = exact | (((write_access ? overflow_read : '0) | (dma_rd ? (overflow_read & exclusive_owner) : '0)) & ~requester_bit);
     end
     e = resolve(e, s);
 
-    if (q.kind == K_SCRUB) begin
+    if (lookup_request.kind == K_SCRUB) begin
       row     = "scrub";
       x.write = 1;
-    end else if (q.kind == K_FLUSH) begin
-      entry_t v = model_dir[set][q.way];
-      x.way = q.way;
-      if (tb_locked[set][q.way]) begin
+    end else if (lookup_request.kind == K_FLUSH) begin
+      entry_t v = model_dir[set][lookup_request.way];
+      x.way = lookup_request.way;
+      if (tb_locked[set][lookup_request.way]) begin
         row        = "flush_locked";
         x.fl_retry = 1;
-      end else if (v.st == `BHN_DS_I) begin
+      end else if (v.dir_state == `BHN_DS_I) begin
         row = "flush_invalid";
       end else if (dead_only(v, s)) begin
         row     = "flush_dead_writer";
@@ -831,19 +871,19 @@ module tb_dir_pipe_tx #(
         row        = "flush_no_room";
         x.fl_retry = 1;
       end else begin
-        row                   = "flush_evict";
-        x.write               = 1;
-        x.fl_evict            = 1;
-        x.insert              = 1;
-        x.ins_tgt             = holders_of(v);
-        x.ins_tag             = v.tag;
-        x.ins_owner_e         = (v.st == `BHN_DS_E);
-        x.abort               = live_readers(v, s) | live_writer(v, s) | overflow_readers(v, s);
-        x.abort_false         = x.abort & ~(live_readers(v, s) | live_writer(v, s));
-        x.cause               = `BHN_CAUSE_CAPACITY;
-        model_dir[set][q.way] = empty_entry();
+        row = "flush_evict";
+        x.write = 1;
+        x.fl_evict = 1;
+        x.insert = 1;
+        x.insert_targets = holders_of(v);
+        x.insert_tag = v.tag;
+        x.insert_owner_e = (v.dir_state == `BHN_DS_E);
+        x.abort = live_readers(v, s) | live_writer(v, s) | overflow_readers(v, s);
+        x.abort_false = x.abort & ~(live_readers(v, s) | live_writer(v, s));
+        x.cause = `BHN_CAUSE_CAPACITY;
+        model_dir[set][lookup_request.way] = empty_entry();
       end
-    end else if (q.kind == K_EVICT) begin
+    end else if (lookup_request.kind == K_EVICT) begin
       h = holders_of(e);
       if (h[r]) begin
         n       = remove_holder(e, r);
@@ -851,16 +891,16 @@ module tb_dir_pipe_tx #(
         row     = "evict_hit";
       end else begin
         n = e;
-        x.write = (hit_way >= 0) && (model_dir[set][hit_way].st != `BHN_DS_I) && (e.st == `BHN_DS_I);
+        x.write = (hit_way >= 0) && (model_dir[set][hit_way].dir_state != `BHN_DS_I) && (e.dir_state == `BHN_DS_I);
         row = (hit_way >= 0) ? "evict_not_named" : "evict_miss";
       end
       if (hit_way >= 0 && (own_exact_in(
               model_dir[set][hit_way], s, r
-          ) || (model_dir[set][hit_way].ovf && is_active(
+          ) || (model_dir[set][hit_way].overflow_bit && is_active(
               s, r
           )))) begin
-        x.abort       = rbit;
-        x.abort_false = own_exact_in(model_dir[set][hit_way], s, r) ? '0 : rbit;
+        x.abort       = requester_bit;
+        x.abort_false = own_exact_in(model_dir[set][hit_way], s, r) ? '0 : requester_bit;
         x.cause       = `BHN_CAUSE_CAPACITY;
         row           = "evict_capacity_abort";
       end
@@ -878,31 +918,33 @@ module tb_dir_pipe_tx #(
       row         = "atomic_active_fails";
       x.status    = `BHN_ST_FAIL;
       x.data_none = 1;
-      x.abort     = rbit;
+      x.abort     = requester_bit;
       x.cause     = `BHN_CAUSE_ATOMIC;
-    end else if (conf != 0 && tx && s.older_wins && (conf & ~older_vector(s, r)) != 0) begin
-      bit [NUM_CORES-1:0] beats = conf & ~older_vector(s, r);
+    end else if (conflicting != 0 && tx && s.older_wins && (conflicting & ~older_vector(
+            s, r
+        )) != 0) begin
+      bit [NUM_CORES-1:0] beats = conflicting & ~older_vector(s, r);
       row           = "tx_loses";
       x.status      = `BHN_ST_FAIL;
       x.data_none   = 1;
-      x.abort       = rbit;
-      x.abort_false = ((beats & exact) == 0) ? rbit : '0;
+      x.abort       = requester_bit;
+      x.abort_false = ((beats & exact) == 0) ? requester_bit : '0;
       x.cause       = `BHN_CAUSE_CONFLICT;
     end else begin
-      // the requester wins every conflict
-      x.abort       = conf;
-      x.abort_false = conf & ~exact;
+      // The requester wins every conflict
+      x.abort       = conflicting;
+      x.abort_false = conflicting & ~exact;
       x.cause       = dma ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
-      if ((conf & lw) != 0) e = empty_entry();
-      x.write = (hit_way >= 0) && (e.st == `BHN_DS_I) && (model_dir[set][hit_way].st != `BHN_DS_I);
+      if ((conflicting & live_write) != 0) e = empty_entry();
+      x.write = (hit_way >= 0) && (e.dir_state == `BHN_DS_I) && (model_dir[set][hit_way].dir_state != `BHN_DS_I);
       h = holders_of(e);
       names = h[r];
-      others = h & ~rbit;
-      is_e = (e.st == `BHN_DS_E);
+      others = h & ~requester_bit;
+      is_exclusive = (e.dir_state == `BHN_DS_E);
       is_coarse = e.coarse;
-      kept_rd = e.ovf && is_active(s, r);
+      kept_reader = e.overflow_bit && is_active(s, r);
       n = e;
-      case (q.kind)
+      case (lookup_request.kind)
         `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
           x.write = 1;
           x.ack   = 1;
@@ -917,8 +959,8 @@ module tb_dir_pipe_tx #(
               row      = "replay_all_locked";
               x.replay = 1;
             end else if (kind == 1) begin
-              x.abort       = rbit;
-              x.abort_false = rbit;
+              x.abort       = requester_bit;
+              x.abort_false = requester_bit;
               for (int w = 0; w < WAYS; w++)
               if (!tb_locked[set][w] && own_exact_in(model_dir[set][w], s, r)) x.abort_false = '0;
               x.cause = `BHN_CAUSE_CAPACITY;
@@ -933,67 +975,69 @@ module tb_dir_pipe_tx #(
               row      = "replay_evb_full";
               x.replay = 1;
             end else begin
-              entry_t vict = model_dir[set][v];
-              row = (kind == 2) ? (vict.st == `BHN_DS_I ? "miss_free" : "miss_dead_way") : "miss_evict";
+              entry_t victim_entry = model_dir[set][v];
+              row = (kind == 2) ? (victim_entry.dir_state == `BHN_DS_I ? "miss_free" : "miss_dead_way") : "miss_evict";
               if (kind == 3) begin
                 x.insert = 1;
-                x.ins_tgt = holders_of(vict);
-                x.ins_tag = vict.tag;
-                x.ins_owner_e = (vict.st == `BHN_DS_E);
-                x.abort = live_readers(vict, s) | live_writer(vict, s) | overflow_readers(vict, s);
-                x.abort_false = x.abort & ~(live_readers(vict, s) | live_writer(vict, s));
+                x.insert_targets = holders_of(victim_entry);
+                x.insert_tag = victim_entry.tag;
+                x.insert_owner_e = (victim_entry.dir_state == `BHN_DS_E);
+                x.abort = live_readers(victim_entry, s) | live_writer(victim_entry, s) |
+                    overflow_readers(victim_entry, s);
+                x.abort_false =
+                    x.abort & ~(live_readers(victim_entry, s) | live_writer(victim_entry, s));
                 x.cause = `BHN_CAUSE_CAPACITY;
                 if (x.abort != 0) row = "miss_evict_capacity";
               end
-              model_dir[set][v] = make_owner(empty_entry(), r, tag, rd_set, wr_set, ep);
+              model_dir[set][v] = make_owner(empty_entry(), r, tag, set_reader, set_writer, ep);
               model_plru[set]   = plru_touch(model_plru[set], v);
             end
-          end else if (is_e && !names) begin
-            x.snp     = 1;
-            x.wbl     = 1;
-            x.snp_tgt = h;
+          end else if (is_exclusive && !names) begin
+            x.snoop_sent = 1;
+            x.wbl        = 1;
+            x.snp_tgt    = h;
             for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
-            if (rd_acc) begin
+            if (read_access) begin
               x.snp_op = `BHN_SNP_FWD_SHARED;
               x.grant  = `BHN_CS_S;
-              n        = add_holder(e, r, rd_set, ep);
+              n        = add_holder(e, r, set_reader, ep);
               row      = "read_fwd_shared";
             end else begin
               x.snp_op = `BHN_SNP_FWD_UNIQUE;
               x.grant  = `BHN_CS_E;
-              n        = make_owner(e, r, tag, kept_rd || rd_set, wr_set, ep);
+              n        = make_owner(e, r, tag, kept_reader || set_reader, set_writer, ep);
               row      = "read_fwd_unique";
             end
           end else if (others == 0) begin
             x.data_mem = 1;
             x.grant    = `BHN_CS_E;
-            n          = make_owner(e, r, tag, kept_rd || rd_set, wr_set, ep);
-            row        = (e.st == `BHN_DS_I) ? "read_entry_emptied" : "read_alone";
-          end else if (rd_acc) begin
+            n          = make_owner(e, r, tag, kept_reader || set_reader, set_writer, ep);
+            row        = (e.dir_state == `BHN_DS_I) ? "read_entry_emptied" : "read_alone";
+          end else if (read_access) begin
             x.data_mem = 1;
             x.grant    = `BHN_CS_S;
-            n          = add_holder(e, r, rd_set, ep);
+            n          = add_holder(e, r, set_reader, ep);
             row        = "read_shared";
           end else begin
-            x.data_mem = 1;
-            x.grant    = `BHN_CS_E;
-            x.snp      = 1;
-            x.snp_tgt  = others;
-            n          = make_owner(e, r, tag, kept_rd, wr_set, ep);
-            row        = "read_unique_inv";
+            x.data_mem   = 1;
+            x.grant      = `BHN_CS_E;
+            x.snoop_sent = 1;
+            x.snp_tgt    = others;
+            n            = make_owner(e, r, tag, kept_reader, set_writer, ep);
+            row          = "read_unique_inv";
           end
         end
         `BHN_RC_UPGRADE, `BHN_RC_TX_REG_WRITE: begin
           x.data_none = 1;
           if (names && !is_coarse) begin
-            x.write   = 1;
-            x.grant   = `BHN_CS_E;
-            x.ack     = 1;
-            x.lock    = 1;
-            x.snp     = (others != 0);
-            x.snp_tgt = others;
-            n         = make_owner(e, r, tag, kept_rd, wr_set, ep);
-            row       = "upgrade_granted";
+            x.write      = 1;
+            x.grant      = `BHN_CS_E;
+            x.ack        = 1;
+            x.lock       = 1;
+            x.snoop_sent = (others != 0);
+            x.snp_tgt    = others;
+            n            = make_owner(e, r, tag, kept_reader, set_writer, ep);
+            row          = "upgrade_granted";
           end else begin
             x.status = `BHN_ST_FAIL;
             row      = "upgrade_fail";
@@ -1014,7 +1058,7 @@ module tb_dir_pipe_tx #(
         end
         `BHN_RC_WRITE_BACK: begin
           x.data_none = 1;
-          if (is_e && names) begin
+          if (is_exclusive && names) begin
             x.write  = 1;
             x.accept = 1;
             n        = empty_entry();
@@ -1029,7 +1073,7 @@ module tb_dir_pipe_tx #(
         end
         `BHN_RC_WRITE_CLEAN: begin
           x.data_none = 1;
-          if (is_e && names) begin
+          if (is_exclusive && names) begin
             x.accept = 1;
             x.lock   = 1;
             row      = "wc_accept";
@@ -1042,30 +1086,30 @@ module tb_dir_pipe_tx #(
         `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE: begin
           string prefix = atomic ? "atomic" : "dma_write";
           x.data_mem = 1;
-          if (e.st != `BHN_DS_I) begin
-            x.snp     = 1;
-            x.snp_tgt = h;
-            x.wbl     = is_e;
+          if (e.dir_state != `BHN_DS_I) begin
+            x.snoop_sent = 1;
+            x.snp_tgt    = h;
+            x.wbl        = is_exclusive;
             for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
             x.write = 1;
             n       = empty_entry();
-            row     = {prefix, is_coarse ? "_inv_coarse" : is_e ? "_inv_owner" : "_inv"};
+            row     = {prefix, is_coarse ? "_inv_coarse" : is_exclusive ? "_inv_owner" : "_inv"};
           end else begin
             row = {prefix, (hit_way >= 0) ? "_emptied" : "_miss"};
           end
         end
         `BHN_RC_DMA_READ: begin
           x.data_mem = 1;
-          if (is_e) begin
-            x.snp     = 1;
-            x.snp_tgt = h;
-            x.wbl     = 1;
+          if (is_exclusive) begin
+            x.snoop_sent = 1;
+            x.snp_tgt    = h;
+            x.wbl        = 1;
             for (int c = 0; c < NUM_CORES; c++) if (h[c]) x.owner = c;
             x.write = 1;
             n       = empty_entry();
             row     = "dma_read_owner";
           end else begin
-            row = (e.st != `BHN_DS_I) ? "dma_read_keep" : (hit_way >= 0) ? "dma_read_emptied"
+            row = (e.dir_state != `BHN_DS_I) ? "dma_read_keep" : (hit_way >= 0) ? "dma_read_emptied"
                 : "dma_read_miss";
           end
         end
@@ -1084,20 +1128,23 @@ module tb_dir_pipe_tx #(
         if (row != "own_capacity_replay") x.abort = '0;
       end
       if (hit_way >= 0 && x.write) begin
-        x.overflow_new = n.ovf && !model_dir[set][hit_way].ovf;
+        x.overflow_new = n.overflow_bit && !model_dir[set][hit_way].overflow_bit;
         model_dir[set][hit_way] = n;
         if (x.ack) model_plru[set] = plru_touch(model_plru[set], hit_way);
       end
       if (x.ack && hit_way >= 0) x.way = hit_way;
     end
 
-    // a written row has every way resolved
+    // A written row has every way resolved.
     if (x.write) begin
       for (int w = 0; w < WAYS; w++) model_dir[set][w] = resolve(model_dir[set][w], s);
     end
-    if (x.abort != 0) row = {row, (x.abort == rbit && q.kind <= K_EVICT) ? "+self" : "+holders"};
+    if (x.abort != 0)
+      row = {
+        row, (x.abort == requester_bit && lookup_request.kind <= K_EVICT) ? "+self" : "+holders"
+      };
     last_row = row;
-    cov[row]++;
+    row_hits[row]++;
   endtask
 
   function automatic expect_t fail_fields(expect_t x);
@@ -1111,31 +1158,31 @@ module tb_dir_pipe_tx #(
     return x;
   endfunction
 
-  function automatic bit [NUM_CORES-1:0] older_vector(snap_t s, int r);
+  function automatic bit [NUM_CORES-1:0] older_vector(snapshot_t s, int r);
     bit [NUM_CORES-1:0] v;
     for (int c = 0; c < NUM_CORES; c++) v[c] = older(s, r, s.req_ts, c);
     return v;
   endfunction
 
   // Drive one request and check its D3 result and row write
-  task automatic lookup(req_t q);
-    snap_t          s;
-    expect_t        x;
-    int             set = q.addr[9+:SET_W];
-    bit             taken = 0;
-    bit             room;
-    bit      [31:0] req_ts;
-    bit             got_write;
-    int             waited = 0;
+  task automatic lookup(req_t lookup_request);
+    snapshot_t        s;
+    expect_t          x;
+    int               set = lookup_request.addr[9+:SET_W];
+    bit               taken = 0;
+    bit               room;
+    bit        [31:0] req_ts;
+    bit               got_write;
+    int               waited = 0;
 
-    // present until taken, then D1, D2, D3
+    // Present until taken, then D1, D2, D3.
     @(posedge clk);
-    case (q.kind)
+    case (lookup_request.kind)
       K_EVICT: begin
         evq_in_valid <= 1;
-        evq_in_src   <= CORE_W'(q.src);
+        evq_in_src   <= CORE_W'(lookup_request.src);
         evq_in_tag   <= 8'(cycle);
-        evq_in_addr  <= q.addr;
+        evq_in_addr  <= lookup_request.addr;
       end
       K_SCRUB: begin
         scr_valid  <= 1;
@@ -1145,14 +1192,14 @@ module tb_dir_pipe_tx #(
       K_FLUSH: begin
         fl_valid <= 1;
         fl_set   <= SET_W'(set);
-        fl_way   <= WAY_W'(q.way);
+        fl_way   <= WAY_W'(lookup_request.way);
       end
       default: begin
         iss_valid <= 1;
         iss_id    <= TRK_W'(cycle);
-        iss_class <= 4'(q.kind);
-        iss_src   <= CORE_W'(q.src);
-        iss_addr  <= q.addr;
+        iss_class <= 4'(lookup_request.kind);
+        iss_src   <= CORE_W'(lookup_request.src);
+        iss_addr  <= lookup_request.addr;
       end
     endcase
     live_map   <= make_live_map();
@@ -1162,8 +1209,8 @@ module tb_dir_pipe_tx #(
     @(negedge clk);
     cycle++;
 
-    // the Evict queue takes the request, and its head issues later
-    if (q.kind == K_EVICT) begin
+    // The Evict queue takes the request, and its head issues later.
+    if (lookup_request.kind == K_EVICT) begin
       if (!evq_in_ready) fail_check("Evict queue refused a request");
       @(posedge clk);
       evq_in_valid <= 0;
@@ -1171,13 +1218,13 @@ module tb_dir_pipe_tx #(
       cycle++;
     end
     while (!taken) begin
-      case (q.kind)
+      case (lookup_request.kind)
         K_SCRUB: taken = scr_ready;
         K_FLUSH: taken = fl_ready;
         K_EVICT: taken = dut.take_evict;
         default: taken = iss_ready;
       endcase
-      req_ts = start_ts[q.src*32+:32];
+      req_ts = start_ts[lookup_request.src*32+:32];
       if (!taken) begin
         if (++waited > 50) begin
           fail_check("request never taken");
@@ -1213,11 +1260,11 @@ module tb_dir_pipe_tx #(
     tick();
 
     // D3
-    predict(q, s, room, x);
+    predict(lookup_request, s, room, x);
     seen_abr_valid  = abr_valid;
     seen_abr_cores  = abr_cores;
     seen_abr_epochs = abr_epochs;
-    check_result(q, x, set, s);
+    check_result(lookup_request, x, set, s);
     apply_aborts();
   endtask
 
@@ -1243,9 +1290,9 @@ module tb_dir_pipe_tx #(
     end
   endtask
 
-  task automatic check_result(req_t q, expect_t x, int set, snap_t s);
+  task automatic check_result(req_t lookup_request, expect_t x, int set, snapshot_t s);
     string row = last_row;
-    bit    tracker = (q.kind < K_EVICT);
+    bit    tracker = (lookup_request.kind < K_EVICT);
     int    writes = 0;
 
     if (!cnt_lookup) fail_check($sformatf("%s: no lookup in D3", row));
@@ -1262,15 +1309,16 @@ module tb_dir_pipe_tx #(
         if (d3_data_mem !== x.data_mem) fail_check($sformatf("%s: data_mem %b", row, d3_data_mem));
         if (d3_data_none !== x.data_none)
           fail_check($sformatf("%s: data_none %b", row, d3_data_none));
-        if (d3_snp_valid !== x.snp) fail_check($sformatf("%s: snp_valid %b", row, d3_snp_valid));
-        if (x.snp && d3_snp_op !== x.snp_op)
+        if (d3_snp_valid !== x.snoop_sent)
+          fail_check($sformatf("%s: snp_valid %b", row, d3_snp_valid));
+        if (x.snoop_sent && d3_snp_op !== x.snp_op)
           fail_check($sformatf("%s: snp_op %0d", row, d3_snp_op));
-        if (x.snp && d3_snp_tgt !== x.snp_tgt)
+        if (x.snoop_sent && d3_snp_tgt !== x.snp_tgt)
           fail_check($sformatf("%s: snp_tgt %h expected %h", row, d3_snp_tgt, x.snp_tgt));
         if (d3_need_wbl !== x.wbl) fail_check($sformatf("%s: need_wbl %b", row, d3_need_wbl));
         if (x.wbl && d3_owner !== CORE_W'(x.owner))
           fail_check($sformatf("%s: owner %0d", row, d3_owner));
-        if ((x.status == `BHN_ST_OK) && (x.data_mem || x.snp || x.ack) && d3_grant !== x.grant)
+        if ((x.status == `BHN_ST_OK) && (x.data_mem || x.snoop_sent || x.ack) && d3_grant !== x.grant)
           fail_check($sformatf("%s: grant %0d expected %0d", row, d3_grant, x.grant));
         if (d3_need_ack !== x.ack) fail_check($sformatf("%s: need_ack %b", row, d3_need_ack));
         if (d3_lock !== x.lock) fail_check($sformatf("%s: lock %b", row, d3_lock));
@@ -1279,7 +1327,7 @@ module tb_dir_pipe_tx #(
           fail_check($sformatf("%s: way %0d expected %0d", row, d3_way, x.way));
       end
     end
-    if (q.kind == K_FLUSH) begin
+    if (lookup_request.kind == K_FLUSH) begin
       if (!fl_done_valid) fail_check($sformatf("%s: no flush result", row));
       if (fl_done_retry !== x.fl_retry)
         fail_check($sformatf("%s: flush retry %b", row, fl_done_retry));
@@ -1289,21 +1337,21 @@ module tb_dir_pipe_tx #(
       fail_check($sformatf("%s: flush result without a flush", row));
     end
 
-    // eviction
+    // Eviction
     if (evb_ins_valid !== x.insert) begin
       fail_check($sformatf("%s: evb_ins_valid %b expected %b", row, evb_ins_valid, x.insert));
     end else if (x.insert) begin
-      if (evb_ins_line !== {x.ins_tag, SET_W'(set), SLICE})
-        fail_check($sformatf(
-                   "%s: evb line %h expected %h", row, evb_ins_line, {x.ins_tag, SET_W'(set), SLICE}
-                   ));
-      if (evb_ins_tgt !== x.ins_tgt)
-        fail_check($sformatf("%s: evb tgt %h expected %h", row, evb_ins_tgt, x.ins_tgt));
-      if (evb_ins_owner_e !== x.ins_owner_e) fail_check($sformatf("%s: evb owner_e", row));
+      if (evb_ins_line !== {x.insert_tag, SET_W'(set), SLICE})
+        fail_check(
+            $sformatf(
+            "%s: evb line %h expected %h", row, evb_ins_line, {x.insert_tag, SET_W'(set), SLICE}));
+      if (evb_ins_tgt !== x.insert_targets)
+        fail_check($sformatf("%s: evb tgt %h expected %h", row, evb_ins_tgt, x.insert_targets));
+      if (evb_ins_owner_e !== x.insert_owner_e) fail_check($sformatf("%s: evb owner_e", row));
     end
     if (cnt_evict !== x.insert) fail_check($sformatf("%s: eviction count", row));
 
-    // abort request
+    // Abort request
     if (abr_valid !== (x.abort != 0)) begin
       fail_check($sformatf("%s: abr_valid %b expected cores %h", row, abr_valid, x.abort));
     end else if (abr_valid) begin
@@ -1314,7 +1362,7 @@ module tb_dir_pipe_tx #(
       if (abr_cause !== x.cause)
         fail_check($sformatf("%s: abr_cause %0d expected %0d", row, abr_cause, x.cause));
       for (int c = 0; c < NUM_CORES; c++) begin
-        if (x.abort[c] && abr_epochs[c*2+:2] !== cur_epoch(s, c))
+        if (x.abort[c] && abr_epochs[c*2+:2] !== current_epoch(s, c))
           fail_check($sformatf("%s: abort epoch of core %0d", row, c));
       end
     end
@@ -1322,22 +1370,33 @@ module tb_dir_pipe_tx #(
     if (cnt_overflow !== x.overflow_new)
       fail_check($sformatf("%s: overflow count %b expected %b", row, cnt_overflow, x.overflow_new));
 
-    // row write
+    // Row write
     for (int b = 0; b < DIR_BANKS; b++) begin
       if (bank_write[b]) begin
-        int wset = (int'(bank_addr[b]) << BANK_SH) | b;
+        int written_set = (int'(bank_addr[b]) << BANK_SH) | b;
         bit any_spec = 0;
         writes++;
-        if (wset != set) fail_check($sformatf("%s: row write to set %0d", row, wset));
+        if (written_set != set) fail_check($sformatf("%s: row write to set %0d", row, written_set));
         for (int w = 0; w < WAYS; w++) begin
           string  problem;
           entry_t got = decode_slot(bank_wdata[b][w*SLOT_W+:SLOT_W], problem);
           if (problem != "")
-            fail_check($sformatf("%s: set %0d way %0d: %s", row, wset, w, problem));
+            fail_check($sformatf("%s: set %0d way %0d: %s", row, written_set, w, problem));
           if (!same_entry(got, model_dir[set][w]))
-            fail_check($sformatf("%s: set %0d way %0d written %s, model %s (%s)", row, wset, w,
-                                 show(got), show(model_dir[set][w]), last_context));
-          any_spec |= (got.rd != 0) || got.wr;
+            fail_check($sformatf(
+                       "%s: set %0d way %0d written %s, model %s (%s)",
+                       row,
+                       written_set,
+                       w,
+                       show(
+                           got
+                       ),
+                       show(
+                           model_dir[set][w]
+                       ),
+                       last_context
+                       ));
+          any_spec |= (got.spec_readers != 0) || got.spec_writer;
         end
         @(posedge clk);
         #1;
@@ -1359,12 +1418,12 @@ module tb_dir_pipe_tx #(
   bit [TAG_W-1:0] tags    [$];
 
   function automatic req_t make_req(int kind, int src, int tag_index);
-    req_t q;
-    q.kind = kind;
-    q.src  = src % NUM_CORES;
-    q.addr = make_addr(hot_set, tags[tag_index]);
-    q.way  = 0;
-    return q;
+    req_t lookup_request;
+    lookup_request.kind = kind;
+    lookup_request.src  = src % NUM_CORES;
+    lookup_request.addr = make_addr(hot_set, tags[tag_index]);
+    lookup_request.way  = 0;
+    return lookup_request;
   endfunction
 
   task automatic step(int kind, int src, int tag_index, string expected);
@@ -1374,9 +1433,9 @@ module tb_dir_pipe_tx #(
   endtask
 
   task automatic flush_step(int way, string expected);
-    req_t q = make_req(K_FLUSH, 0, 0);
-    q.way = way;
-    lookup(q);
+    req_t lookup_request = make_req(K_FLUSH, 0, 0);
+    lookup_request.way = way;
+    lookup(lookup_request);
     if (last_row != expected)
       fail_check($sformatf("directed flush reached %s, expected %s", last_row, expected));
   endtask
@@ -1399,9 +1458,9 @@ module tb_dir_pipe_tx #(
   // Empties the hot set through flushes of every way
   task automatic clear_hot_set();
     for (int w = 0; w < WAYS; w++) begin
-      req_t q = make_req(K_FLUSH, 0, 0);
-      q.way = w;
-      lookup(q);
+      req_t lookup_request = make_req(K_FLUSH, 0, 0);
+      lookup_request.way = w;
+      lookup(lookup_request);
     end
   endtask
 
@@ -1421,23 +1480,23 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
     step(`BHN_RC_TX_READ_SH, c1, 0, "read_fwd_shared");
 
-    // requester-wins: TxRegWrite of c1 aborts reader c0 and invalidates it
+    // Under requester-wins, TxRegWrite of c1 aborts reader c0 and invalidates it.
     older_wins_q = 0;
     step(`BHN_RC_TX_REG_WRITE, c1, 0, "upgrade_granted+holders");
 
-    // c0 was aborted, so its transactional request fails
+    // Core c0 was aborted, so its transactional request fails.
     step(`BHN_RC_TX_READ_SH, c0, 0, "tx_not_active");
     begin_tx(c0, 300);
 
-    // older-wins: the live writer c1 is older, the reader c0 loses
+    // Under older-wins the live writer c1 is older, and the reader c0 loses.
     older_wins_q = 1;
     step(`BHN_RC_TX_READ_SH, c0, 0, "tx_loses+self");
 
-    // a non-transactional read wins, the losing writer is dropped unsnooped
+    // A non-transactional read wins, the losing writer is dropped unsnooped.
     begin_tx(c0, 300);
     step(`BHN_RC_READ_SHARED, c2, 0, "read_entry_emptied+holders");
 
-    // a writer of a committed epoch stays an ordinary owner
+    // A writer of a committed epoch stays an ordinary owner.
     begin_tx(c1, 400);
     step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
     end_tx(c1, 0);
@@ -1450,12 +1509,12 @@ module tb_dir_pipe_tx #(
     begin_tx(c3, 350);
     if (NUM_CORES > 3) step(`BHN_RC_TX_REG_READ, c3, 1, "reg_read_fail");
 
-    // older-wins with an older requester: c0 (300) beats reader c3 (350)
+    // Under older-wins the older requester c0 (300) beats reader c3 (350).
     step(`BHN_RC_TX_READ_SH, c3, 1, "read_shared");
     step(`BHN_RC_TX_REG_WRITE, c0, 1, "upgrade_granted+holders");
     step(`BHN_RC_TX_READ_UN, c3, 1, "tx_not_active");
 
-    // an aborted writer holds nothing, its entry empties at the next lookup
+    // An aborted writer holds nothing, its entry empties at the next lookup.
     fresh();
     begin_tx(c3, 500);
     step(`BHN_RC_TX_READ_UN, c3, 2, "miss_free");
@@ -1468,7 +1527,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_SH, c0, 3, "miss_free");
     step(K_EVICT, c0, 3, "evict_capacity_abort+self");
 
-    // a non-transactional Upgrade against a live reader aborts it
+    // A non-transactional Upgrade against a live reader aborts it.
     fresh();
     begin_tx(c0, 700);
     step(`BHN_RC_READ_SHARED, c2, 4, "miss_free");
@@ -1485,11 +1544,11 @@ module tb_dir_pipe_tx #(
   // Keeps one line and flushes every other way of the hot set
   task automatic fresh_keep(int tag_index);
     for (int w = 0; w < WAYS; w++) begin
-      if (!(model_dir[hot_set][w].st != `BHN_DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
+      if (!(model_dir[hot_set][w].dir_state != `BHN_DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
       begin
-        req_t q = make_req(K_FLUSH, 0, 0);
-        q.way = w;
-        lookup(q);
+        req_t lookup_request = make_req(K_FLUSH, 0, 0);
+        lookup_request.way = w;
+        lookup(lookup_request);
       end
     end
   endtask
@@ -1499,7 +1558,7 @@ module tb_dir_pipe_tx #(
     int a = 0, b = 1;
     older_wins_q = 1;
 
-    // a started just before the wrap, b just after: a is older and wins
+    // Core a starts just before the wrap and b just after. Core a is older and wins.
     reset_cores();
     begin_tx(a, 32'hFFFF_FFF0);
     begin_tx(b, 32'h0000_0010);
@@ -1507,7 +1566,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, a, 0, "read_fwd_unique+holders");
     fresh();
 
-    // the same pair from b's side: b is younger and loses
+    // The same pair from b's side, where b is younger and loses
     begin_tx(a, 32'hFFFF_FFF0);
     begin_tx(b, 32'h0000_0010);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1525,7 +1584,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
     fresh();
 
-    // exactly 2^31 apart: neither is older, so a requester loses both ways
+    // At exactly 2^31 apart neither is older, and a requester loses both ways.
     begin_tx(a, 32'h1000_0000);
     begin_tx(b, 32'h9000_0000);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1535,7 +1594,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, a, 1, "tx_loses+self");
     fresh();
 
-    // equal timestamps: the lower core number is older
+    // With equal timestamps the lower core number is older.
     begin_tx(a, 32'd77);
     begin_tx(b, 32'd77);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1544,7 +1603,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
     step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
 
-    // the same conflict under requester-wins: the requester wins
+    // The same conflict under requester-wins, which the requester wins
     fresh();
     older_wins_q = 0;
     begin_tx(a, 32'd77);
@@ -1560,21 +1619,21 @@ module tb_dir_pipe_tx #(
     int late = n % NUM_CORES;
     older_wins_q = 0;
 
-    // the reader that finds no record sets overflow
+    // The reader that finds no record sets overflow.
     for (int c = 0; c < n; c++) begin_tx(c, 32'(10 + c));
     step(`BHN_RC_TX_READ_SH, 0, 0, "miss_free");
     for (int c = 1; c < n; c++)
       step(`BHN_RC_TX_READ_SH, c, 0, (c == 1) ? "read_fwd_shared" : "read_shared");
-    if (!model_dir[hot_set][0].ovf)
+    if (!model_dir[hot_set][0].overflow_bit)
       fail_check("overflow not set by the reader that found no record");
-    cov["overflow_entered"]++;
+    row_hits["overflow_entered"]++;
 
-    // a non-transactional write aborts every active holder, overflow clears
-    // and the new owner keeps a reader bit while its transaction is active
+    // A non-transactional write aborts every active holder, overflow clears
+    // and the new owner keeps a reader bit while its transaction is active.
     step(`BHN_RC_READ_UNIQUE, 1, 0, "read_unique_inv+holders");
-    if (!model_dir[hot_set][0].rd[1])
+    if (!model_dir[hot_set][0].spec_readers[1])
       fail_check("new owner lost its reader bit when overflow cleared");
-    cov["overflow_cleared_reader_kept"]++;
+    row_hits["overflow_cleared_reader_kept"]++;
 
     // Evict under overflow by an active core is a false capacity abort
     fresh();
@@ -1603,8 +1662,8 @@ module tb_dir_pipe_tx #(
     int r = 0, other = 1;
     older_wins_q = 0;
 
-    // every way carries r's own reader bit: a transactional miss fails and a
-    // non-transactional one is replayed, both aborting r
+    // Every way carries r's own reader bit. A transactional miss fails and a
+    // non-transactional one is replayed, both aborting r.
     begin_tx(r, 32'd1);
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_READ_SH, r, w, "miss_free");
     step(`BHN_RC_TX_READ_SH, r, WAYS, "tx_own_capacity+self");
@@ -1612,17 +1671,17 @@ module tb_dir_pipe_tx #(
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_REG_READ, r, w, "reg_read_granted");
     step(`BHN_RC_READ_SHARED, r, WAYS, "own_capacity_replay+self");
 
-    // r's bits are stale now: fewest holders and pseudo-LRU, no abort
+    // With r's bits stale, fewest holders and pseudo-LRU decide and nothing is aborted.
     step(`BHN_RC_READ_SHARED, other, WAYS, "miss_evict");
 
-    // every way carries another core's live bit: its holder is aborted
+    // Every way carries another core's live bit, and its holder is aborted.
     fresh();
     begin_tx(other, 32'd3);
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_READ_SH, other, w, "miss_free");
     begin_tx(r, 32'd4);
     step(`BHN_RC_TX_READ_SH, r, WAYS, "miss_evict_capacity+holders");
 
-    // a way without live bits is chosen before one with them
+    // A way without live bits is chosen before one with them.
     fresh();
     begin_tx(other, 32'd5);
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
@@ -1632,7 +1691,7 @@ module tb_dir_pipe_tx #(
     if (model_dir[hot_set][0].tag != tags[0])
       fail_check("way with live bits chosen before a quiet way");
 
-    // an aborted writer's way is taken before any valid way
+    // An aborted writer's way is taken before any valid way.
     fresh();
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
     step(`BHN_RC_WRITE_BACK, r, WAYS - 1, "wb_accept");
@@ -1641,7 +1700,7 @@ module tb_dir_pipe_tx #(
     end_tx(other, 1);
     step(`BHN_RC_READ_SHARED, r, WAYS + 1, "miss_dead_way");
 
-    // a full set with no room in the eviction buffer replays the miss
+    // A full set with no room in the eviction buffer replays the miss.
     evb_free_count <= 0;
     step(`BHN_RC_READ_SHARED, other, WAYS + 2, "replay_evb_full");
     evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
@@ -1660,9 +1719,9 @@ module tb_dir_pipe_tx #(
     end_tx(0, 0);
     scrub_step("scrub");
     if (spec_set_map[hot_set]) fail_check("scrub left the mark with no speculative bit");
-    else cov["scrub_cleared_mark"]++;
+    else row_hits["scrub_cleared_mark"]++;
 
-    // flush: invalid way, locked way, no eviction room, live reader
+    // Flushes: invalid way, locked way, no eviction room, live reader
     fresh();
     begin_tx(0, 32'd2);
     step(`BHN_RC_TX_READ_SH, 0, 1, "miss_free");
@@ -1679,7 +1738,7 @@ module tb_dir_pipe_tx #(
     evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
     flush_step(0, "flush_evict+holders");
 
-    // flush of an aborted writer's way frees it without an eviction
+    // Flush of an aborted writer's way frees it without an eviction.
     begin_tx(0, 32'd3);
     step(`BHN_RC_TX_READ_UN, 0, 2, "miss_free");
     end_tx(0, 1);
@@ -1694,15 +1753,15 @@ module tb_dir_pipe_tx #(
     int n = (SHARER_FMT == 0) ? 4 : 3;
     reset_cores();
 
-    // an atomic inside the requester's own transaction fails, hit or miss
+    // An atomic inside the requester's own transaction fails, hit or miss.
     begin_tx(c0, 10);
     step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
     begin_tx(c0, 11);
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
-    if (model_dir[hot_set][0].st != `BHN_DS_E) fail_check("failed atomic changed the entry");
+    if (model_dir[hot_set][0].dir_state != `BHN_DS_E) fail_check("failed atomic changed the entry");
 
-    // live readers of other cores lose to an atomic under either policy
+    // Live readers of other cores lose to an atomic under either policy.
     fresh();
     older_wins_q = 1;
     begin_tx(c1, 20);
@@ -1713,18 +1772,18 @@ module tb_dir_pipe_tx #(
     if (last_row != "atomic_inv+holders" && last_row != "atomic_inv_owner+holders")
       fail_check($sformatf("atomic against live readers reached %s", last_row));
 
-    // a live writer is dropped without a snoop
+    // A live writer is dropped without a snoop.
     begin_tx(c1, 22);
     step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 1, "atomic_emptied+holders");
     older_wins_q = 0;
 
-    // the requester's own plain E copy is snooped too
+    // The requester's own plain E copy is snooped too.
     step(`BHN_RC_READ_UNIQUE, c0, 2, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 2, "atomic_inv_owner");
     step(`BHN_RC_ATOMIC, c0, 2, "atomic_miss");
 
-    // a dead writer leaves the entry empty for an atomic and a DMA read
+    // A dead writer leaves the entry empty for an atomic and a DMA read.
     begin_tx(c3, 30);
     step(`BHN_RC_TX_READ_UN, c3, 3, "miss_free");
     end_tx(c3, 1);
@@ -1749,7 +1808,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, c0, 3, "miss_free");
     step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied+holders");
 
-    // a DMA read leaves shared readers alone, a DMA write aborts them
+    // A DMA read leaves shared readers alone, a DMA write aborts them.
     fresh();
     older_wins_q = 1;
     begin_tx(c0, 50);
@@ -1762,13 +1821,13 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_DMA_READ, 0, 0, "dma_read_miss");
     older_wins_q = 0;
 
-    // under overflow every active holder counts as a reader
+    // Under overflow every active holder counts as a reader.
     fresh();
     for (int c = 0; c < n; c++) begin_tx(c, 32'(60 + c));
     step(`BHN_RC_TX_READ_SH, 0, 4, "miss_free");
     for (int c = 1; c < n; c++)
       step(`BHN_RC_TX_READ_SH, c, 4, (c == 1) ? "read_fwd_shared" : "read_shared");
-    if (NUM_CORES >= 4 && !model_dir[hot_set][0].ovf) fail_check("overflow not set");
+    if (NUM_CORES >= 4 && !model_dir[hot_set][0].overflow_bit) fail_check("overflow not set");
     step(`BHN_RC_DMA_READ, 0, 4, "dma_read_keep");
     step(`BHN_RC_DMA_WRITE, 0, 4,
          (SHARER_FMT == 0) ? "dma_write_inv_coarse+holders" : "dma_write_inv+holders");
@@ -1789,7 +1848,7 @@ module tb_dir_pipe_tx #(
     int cores = (NUM_CORES < 8) ? NUM_CORES : 8;
     map_churn = 1;
     for (int i = 0; i < count; i++) begin
-      req_t q;
+      req_t lookup_request;
       int roll = $urandom_range(99, 0);
       int kinds[$] = '{
           `BHN_RC_READ_SHARED,
@@ -1809,12 +1868,12 @@ module tb_dir_pipe_tx #(
           K_EVICT
       };
       hot_set = (i % 3 == 0) ? 1 : 0;
-      if (roll < 3) q = make_req(K_SCRUB, 0, 0);
+      if (roll < 3) lookup_request = make_req(K_SCRUB, 0, 0);
       else if (roll < 5) begin
-        q     = make_req(K_FLUSH, 0, 0);
-        q.way = $urandom_range(WAYS - 1, 0);
+        lookup_request     = make_req(K_FLUSH, 0, 0);
+        lookup_request.way = $urandom_range(WAYS - 1, 0);
       end else begin
-        q = make_req(
+        lookup_request = make_req(
             kinds[$urandom_range(
                 kinds.size()-1, 0
             )],
@@ -1827,7 +1886,7 @@ module tb_dir_pipe_tx #(
       end
       if ($urandom_range(49, 0) == 0) older_wins_q = !older_wins_q;
       evb_free_count <= ($urandom_range(9, 0) == 0) ? 0 : EVB_CNT_W'(EVB_ENTRIES);
-      lookup(q);
+      lookup(lookup_request);
     end
     map_churn = 0;
   endtask
@@ -1874,7 +1933,7 @@ module tb_dir_pipe_tx #(
     for (int k = 0; k < WAYS + 3; k++) tags.push_back(TAG_W'($urandom()) ^ TAG_W'(k));
     hot_set = 0;
 
-    // reset and initialization
+    // Reset and initialization
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int r = 0; r < SETS; r++) begin
@@ -1941,9 +2000,9 @@ module tb_dir_pipe_tx #(
         need.push_back("overflow_entered");
         need.push_back("overflow_cleared_reader_kept");
       end
-      foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
+      foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
       foreach (need[i]) begin
-        if (!cov.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
+        if (!row_hits.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
       end
     end
 

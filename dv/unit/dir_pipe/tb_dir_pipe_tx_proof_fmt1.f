@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dir_pipe_tx_proof_fmt1.f : transactional directory testbench sources, proof build, format 1
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_sp.v

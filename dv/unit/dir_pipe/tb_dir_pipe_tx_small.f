@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_dir_pipe_tx_small.f : transactional directory testbench sources, small build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
 rtl/bhn_ram_sp.v

@@ -58,22 +58,22 @@ module tb_dir_victim #(
     return lo;
   endfunction
 
-  function automatic int reference(output bit x_found, output bit x_valid);
+  function automatic int reference(output bit expected_found, output bit expected_valid);
     bit [WAYS-1:0] pool = '0, fewest = '0, allowed;
     int least = 1 << CNT_W;
-    // never a locked way or one with the requester's own live bits
+    // Never a locked way or one with the requester's own live bits.
     allowed = ~locked & ~own_live;
-    x_found = (allowed != '0);
-    x_valid = 1;
+    expected_found = (allowed != '0);
+    expected_valid = 1;
     for (int w = 0; w < WAYS; w++) begin
       if (allowed[w] && !way_valid[w]) begin
-        x_valid = 0;
+        expected_valid = 0;
         return w;
       end
     end
     for (int w = 0; w < WAYS; w++) begin
       if (allowed[w] && dead_way[w]) begin
-        x_valid = 0;
+        expected_valid = 0;
         return w;
       end
     end
@@ -95,8 +95,8 @@ module tb_dir_victim #(
   initial begin
     errors = 0;
     for (int i = 0; i < ITERATIONS; i++) begin
-      automatic bit x_found, x_valid;
-      automatic int x_way;
+      automatic bit expected_found, expected_valid;
+      automatic int expected_way;
       way_valid = ($urandom_range(3, 0) == 0) ? WAYS'($urandom()) : '1;
       locked    = WAYS'($urandom()) & WAYS'($urandom());
       if ($urandom_range(15, 0) == 0) locked = '1;
@@ -113,18 +113,18 @@ module tb_dir_victim #(
       end
       plru = (WAYS - 1)'($urandom());
       #1;
-      x_way = reference(x_found, x_valid);
-      if (found !== x_found) begin
+      expected_way = reference(expected_found, expected_valid);
+      if (found !== expected_found) begin
         errors++;
-        $error("found %b expected %b", found, x_found);
-      end else if (x_found) begin
-        if (victim_way !== WAY_W'(x_way) || victim !== (WAYS'(1) << x_way) || victim_valid !== x_valid) begin
+        $error("found %b expected %b", found, expected_found);
+      end else if (expected_found) begin
+        if (victim_way !== WAY_W'(expected_way) || victim !== (WAYS'(1) << expected_way) || victim_valid !== expected_valid) begin
           errors++;
           $error("valid %b locked %b live %b plru %b: way %0d expected %0d", way_valid, locked,
-                 live_spec, plru, victim_way, x_way);
+                 live_spec, plru, victim_way, expected_way);
         end
-        if (!x_valid && way_valid[x_way]) cases["dead_way"]++;
-        else if (!x_valid) cases["free_way"]++;
+        if (!expected_valid && way_valid[expected_way]) cases["dead_way"]++;
+        else if (!expected_valid) cases["free_way"]++;
         else if ((own_live & ~locked) != '0) cases["own_ways_skipped"]++;
         else if ((live_spec & ~locked) == '0) cases["no_live_way"]++;
         else if ((~live_spec & ~locked) == '0) cases["every_way_live"]++;

@@ -29,7 +29,7 @@ module tb_sharer #(
   // Field view of an entry, both formats
   // ==========================================================================
   typedef struct {
-    bit [1:0]           st;
+    bit [1:0]           dir_state;
     bit [TAG_W-1:0]     tag;
     bit                 coarse;
     bit [15:0]          groups;
@@ -44,15 +44,15 @@ module tb_sharer #(
 
   function automatic fields_t empty();
     fields_t f;
-    f.st       = 0;
-    f.tag      = 0;
-    f.coarse   = 0;
-    f.groups   = 0;
-    f.valid    = 0;
-    f.spec_rd  = 0;
-    f.vector   = 0;
-    f.spec_wr  = 0;
-    f.overflow = 0;
+    f.dir_state = 0;
+    f.tag       = 0;
+    f.coarse    = 0;
+    f.groups    = 0;
+    f.valid     = 0;
+    f.spec_rd   = 0;
+    f.vector    = 0;
+    f.spec_wr   = 0;
+    f.overflow  = 0;
     for (int k = 0; k < 3; k++) begin
       f.core[k]  = 0;
       f.epoch[k] = 0;
@@ -64,7 +64,7 @@ module tb_sharer #(
   function automatic bit [SLOT_W-1:0] pack(fields_t f);
     bit [SLOT_W-1:0] s;
     s           = '0;
-    s[1:0]      = f.st;
+    s[1:0]      = f.dir_state;
     s[2+:TAG_W] = f.tag;
     if (SHARER_FMT == 0) begin
       s[2+TAG_W] = f.coarse;
@@ -92,7 +92,7 @@ module tb_sharer #(
 
   function automatic bit [NUM_CORES-1:0] holders(fields_t f);
     bit [NUM_CORES-1:0] h = '0;
-    if (f.st == 0) return h;
+    if (f.dir_state == 0) return h;
     if (SHARER_FMT != 0) return f.vector;
     if (f.coarse) begin
       for (int c = 0; c < NUM_CORES; c++) h[c] = f.groups[c/GROUP_SIZE];
@@ -119,20 +119,20 @@ module tb_sharer #(
     f.tag = TAG_W'({$urandom(), $urandom()});
     if (SHARER_FMT == 0) begin
       if (r < 4) begin
-        f.st       = `BHN_DS_E;
-        f.core[0]  = $urandom_range(NUM_CORES - 1, 0);
-        f.valid    = 3'b001;
-        f.spec_rd  = 3'($urandom_range(1, 0));
-        f.epoch[0] = 2'($urandom());
-        f.spec_wr  = $urandom_range(1, 0);
+        f.dir_state = `BHN_DS_E;
+        f.core[0]   = $urandom_range(NUM_CORES - 1, 0);
+        f.valid     = 3'b001;
+        f.spec_rd   = 3'($urandom_range(1, 0));
+        f.epoch[0]  = 2'($urandom());
+        f.spec_wr   = $urandom_range(1, 0);
       end else if (r < 6) begin
-        f.st     = `BHN_DS_S;
-        f.coarse = 1;
-        f.groups = 16'($urandom()) & 16'((32'd1 << GROUPS) - 1);
+        f.dir_state = `BHN_DS_S;
+        f.coarse    = 1;
+        f.groups    = 16'($urandom()) & 16'((32'd1 << GROUPS) - 1);
         if (f.groups == 0) f.groups[0] = 1'b1;
         f.overflow = $urandom_range(1, 0);
       end else begin
-        f.st    = `BHN_DS_S;
+        f.dir_state    = `BHN_DS_S;
         f.valid = 3'($urandom_range(7, 1));
         for (int k = 0; k < 3; k++) begin
           if (f.valid[k]) begin
@@ -146,12 +146,12 @@ module tb_sharer #(
       end
     end else begin
       if (r < 4) begin
-        f.st                                     = `BHN_DS_E;
+        f.dir_state                              = `BHN_DS_E;
         f.vector[$urandom_range(NUM_CORES-1, 0)] = 1'b1;
         f.spec_wr                                = $urandom_range(1, 0);
       end else begin
-        f.st     = `BHN_DS_S;
-        f.vector = NUM_CORES'({$urandom(), $urandom()});
+        f.dir_state = `BHN_DS_S;
+        f.vector    = NUM_CORES'({$urandom(), $urandom()});
         if (f.vector == 0) f.vector[0] = 1'b1;
         f.overflow = $urandom_range(1, 0);
       end
@@ -192,13 +192,13 @@ module tb_sharer #(
   endfunction
 
   function automatic fields_t expected(fields_t f, int op, int core, bit [TAG_W-1:0] tag_in,
-                                       bit rd_set, bit wr_set, bit [1:0] epoch_in);
+                                       bit set_reader, bit set_writer, bit [1:0] epoch_in);
     fields_t c = f;
     fields_t n = empty();
-    int      k_match = -1;
-    int      k_free = -1;
+    int      match_slot = -1;
+    int      free_slot = -1;
 
-    // stale bits first
+    // Stale bits first
     for (int k = 0; k < 3; k++) begin
       bit stale = (SHARER_FMT == 0) ? (c.valid[k] && c.spec_rd[k] && !c.coarse && !live(
           c.core[k], c.epoch[k]
@@ -219,79 +219,79 @@ module tb_sharer #(
     if (f.spec_wr && !(f.valid[0] && !f.coarse && live(f.core[0], f.epoch[0]))) c.spec_wr = 0;
     for (int k = 2; k >= 0; k--) begin
       if (k < ((SHARER_FMT == 0) ? 3 : 2)) begin
-        if (c.valid[k] && !c.coarse && c.core[k] == core) k_match = k;
-        if (!c.valid[k]) k_free = k;
+        if (c.valid[k] && !c.coarse && c.core[k] == core) match_slot = k;
+        if (!c.valid[k]) free_slot = k;
       end
     end
 
     case (op)
       ENC_OWNER: begin
-        n.st  = `BHN_DS_E;
+        n.dir_state = `BHN_DS_E;
         n.tag = tag_in;
         if (SHARER_FMT == 0) begin
           n.core[0] = core;
           n.valid   = 3'b001;
-          if (k_match >= 0 && c.spec_rd[k_match]) begin
+          if (match_slot >= 0 && c.spec_rd[match_slot]) begin
             n.spec_rd[0] = 1;
-            n.epoch[0]   = c.epoch[k_match];
+            n.epoch[0]   = c.epoch[match_slot];
           end
-          if (rd_set) n.spec_rd[0] = 1;
-          if (rd_set || wr_set) n.epoch[0] = epoch_in;
+          if (set_reader) n.spec_rd[0] = 1;
+          if (set_reader || set_writer) n.epoch[0] = epoch_in;
         end else begin
           n.vector[core] = 1'b1;
-          if (k_match >= 0) begin
+          if (match_slot >= 0) begin
             n.core[0]  = core;
             n.valid[0] = 1;
-            n.epoch[0] = c.epoch[k_match];
+            n.epoch[0] = c.epoch[match_slot];
           end
-          if (rd_set || wr_set) begin
+          if (set_reader || set_writer) begin
             n.core[0]  = core;
             n.valid[0] = 1;
             n.epoch[0] = epoch_in;
           end
         end
-        // a kept writer keeps its epoch
-        if (SHARER_FMT == 0 && c.st == `BHN_DS_E && k_match == 0 && c.spec_wr && !c.spec_rd[0]
-            && !rd_set && !wr_set)
+        // A kept writer keeps its epoch.
+        if (SHARER_FMT == 0 && c.dir_state == `BHN_DS_E && match_slot == 0 && c.spec_wr && !c.spec_rd[0]
+            && !set_reader && !set_writer)
           n.epoch[0] = c.epoch[0];
-        n.spec_wr = ((c.st == `BHN_DS_E) && k_match == 0 && c.spec_wr) || wr_set;
+        n.spec_wr = ((c.dir_state == `BHN_DS_E) && match_slot == 0 && c.spec_wr) || set_writer;
       end
       ENC_ADD: begin
         n    = c;
-        n.st = `BHN_DS_S;
+        n.dir_state = `BHN_DS_S;
         if (SHARER_FMT == 0) begin
           if (c.coarse) begin
             n.groups[core/GROUP_SIZE] = 1'b1;
-            n.overflow                = c.overflow || rd_set;
-          end else if (k_match >= 0) begin
-            if (rd_set) begin
-              n.spec_rd[k_match] = 1;
-              n.epoch[k_match]   = epoch_in;
+            n.overflow                = c.overflow || set_reader;
+          end else if (match_slot >= 0) begin
+            if (set_reader) begin
+              n.spec_rd[match_slot] = 1;
+              n.epoch[match_slot]   = epoch_in;
             end
-          end else if (k_free >= 0) begin
-            n.core[k_free]    = core;
-            n.valid[k_free]   = 1;
-            n.spec_rd[k_free] = rd_set;
-            n.epoch[k_free]   = rd_set ? epoch_in : 2'b00;
+          end else if (free_slot >= 0) begin
+            n.core[free_slot]    = core;
+            n.valid[free_slot]   = 1;
+            n.spec_rd[free_slot] = set_reader;
+            n.epoch[free_slot]   = set_reader ? epoch_in : 2'b00;
           end else begin
-            n        = empty();
-            n.st     = `BHN_DS_S;
-            n.tag    = c.tag;
-            n.coarse = 1;
+            n           = empty();
+            n.dir_state = `BHN_DS_S;
+            n.tag       = c.tag;
+            n.coarse    = 1;
             for (int k = 0; k < 3; k++) n.groups[c.core[k]/GROUP_SIZE] = 1'b1;
             n.groups[core/GROUP_SIZE] = 1'b1;
-            n.overflow                = c.overflow || (c.spec_rd != 0) || c.spec_wr || rd_set;
+            n.overflow                = c.overflow || (c.spec_rd != 0) || c.spec_wr || set_reader;
           end
         end else begin
           n.vector[core] = 1'b1;
-          if (rd_set) begin
-            if (k_match >= 0) begin
+          if (set_reader) begin
+            if (match_slot >= 0) begin
               for (int k = 0; k < 2; k++)
               if (c.valid[k] && c.core[k] == core) n.epoch[k] = epoch_in;
-            end else if (k_free >= 0) begin
-              n.core[k_free]  = core;
-              n.valid[k_free] = 1;
-              n.epoch[k_free] = epoch_in;
+            end else if (free_slot >= 0) begin
+              n.core[free_slot]  = core;
+              n.valid[free_slot] = 1;
+              n.epoch[free_slot] = epoch_in;
             end else begin
               n.overflow = 1;
             end
@@ -311,7 +311,7 @@ module tb_sharer #(
               n.epoch[k]   = 0;
             end
           end
-          if (k_match == 0) n.spec_wr = 0;
+          if (match_slot == 0) n.spec_wr = 0;
           if (SHARER_FMT != 0) n.vector[core] = 1'b0;
           if ((SHARER_FMT == 0) ? (n.valid == 0) : (n.vector == 0)) n = empty();
         end
@@ -319,17 +319,17 @@ module tb_sharer #(
       ENC_CLEAR: n = empty();
       ENC_MARK: begin
         n = c;
-        if (c.st == `BHN_DS_I) n = empty();
-        else if (rd_set) begin
+        if (c.dir_state == `BHN_DS_I) n = empty();
+        else if (set_reader) begin
           if (SHARER_FMT == 0 && c.coarse) begin
             n.overflow = 1;
-          end else if (k_match >= 0) begin
-            if (SHARER_FMT == 0) n.spec_rd[k_match] = 1;
-            n.epoch[k_match] = epoch_in;
-          end else if (SHARER_FMT != 0 && k_free >= 0) begin
-            n.core[k_free]  = core;
-            n.valid[k_free] = 1;
-            n.epoch[k_free] = epoch_in;
+          end else if (match_slot >= 0) begin
+            if (SHARER_FMT == 0) n.spec_rd[match_slot] = 1;
+            n.epoch[match_slot] = epoch_in;
+          end else if (SHARER_FMT != 0 && free_slot >= 0) begin
+            n.core[free_slot]  = core;
+            n.valid[free_slot] = 1;
+            n.epoch[free_slot] = epoch_in;
           end else if (SHARER_FMT != 0) begin
             n.overflow = 1;
           end
@@ -337,7 +337,7 @@ module tb_sharer #(
       end
       default: begin
         n = c;
-        if (c.st == `BHN_DS_I) n = empty();
+        if (c.dir_state == `BHN_DS_I) n = empty();
       end
     endcase
     return n;
@@ -350,12 +350,12 @@ module tb_sharer #(
   reg  [            2:0] op;
   reg  [     CORE_W-1:0] core;
   reg  [      TAG_W-1:0] tag_in;
-  reg                    rd_set;
-  reg                    wr_set;
+  reg                    set_reader;
+  reg                    set_writer;
   reg  [            1:0] epoch_in;
   wire [            1:0] state;
   wire [      TAG_W-1:0] tag;
-  wire [  NUM_CORES-1:0] dec_holders;
+  wire [  NUM_CORES-1:0] decoded_holders;
   wire [     CORE_W-1:0] owner;
   wire [      CNT_W-1:0] count;
   wire                   has_spec;
@@ -385,7 +385,7 @@ module tb_sharer #(
       .req_live (live_map[core*4+:4]),
       .state    (state),
       .tag      (tag),
-      .holders  (dec_holders),
+      .holders  (decoded_holders),
       .owner    (owner),
       .count    (count),
       .has_spec (has_spec),
@@ -411,8 +411,8 @@ module tb_sharer #(
       .tag_in      (tag_in),
       .stale_ptr   (stale_ptr),
       .stale_wr    (stale_wr),
-      .spec_rd_set (rd_set),
-      .spec_wr_set (wr_set),
+      .spec_rd_set (set_reader),
+      .spec_wr_set (set_writer),
       .spec_epoch  (epoch_in),
       .entry_out   (entry_out),
       .has_spec    (out_has_spec),
@@ -423,7 +423,7 @@ module tb_sharer #(
   // Test
   // ==========================================================================
   int errors;
-  int cov    [string];
+  int row_hits[string];
 
   task automatic fail_check(string what);
     errors++;
@@ -437,118 +437,124 @@ module tb_sharer #(
       automatic fields_t                 x;
       automatic bit      [NUM_CORES-1:0] h = holders(f);
       automatic bit      [NUM_CORES-1:0] active = '0;
-      automatic int                      r_op = $urandom_range(9, 0);
+      automatic int                      operation_roll = $urandom_range(9, 0);
       automatic int                      c;
-      automatic bit x_live = 0, x_has = 0;
-      automatic bit [2:0] x_stale = 0;
-      automatic bit       x_stale_wr;
+      automatic bit expected_live = 0, expected_has = 0;
+      automatic bit [2:0] expected_stale = 0;
+      automatic bit       expected_stale_writer;
 
-      // live map, dense or sparse, covering some of the entry's own pointers
+      // Live map, dense or sparse, covering some of the entry's own pointers.
       for (int b = 0; b < NUM_CORES * 4; b++) live_map[b] = ($urandom_range(3, 0) == 0);
       for (int k = 0; k < 3; k++) if ($urandom_range(1, 0)) live_map[f.core[k]*4+f.epoch[k]] = 1'b1;
       for (int a = 0; a < NUM_CORES; a++) active[a] = |live_map[a*4+:4];
       for (int b = 0; b < NUM_CORES * 4; b++)
       dead_map[b] = !live_map[b] && ($urandom_range(1, 0) == 0);
 
-      // requester named half the time
+      // Requester named half the time
       c = $urandom_range(NUM_CORES - 1, 0);
       if (h != 0 && $urandom_range(1, 0)) begin
         do c = $urandom_range(NUM_CORES - 1, 0); while (!h[c]);
       end
 
-      // operation as the pipeline would use it
-      if (r_op < 3) op = ENC_OWNER;
-      else if (r_op < 6 && f.st != `BHN_DS_I && !(f.st == `BHN_DS_E && h[c])) op = ENC_ADD;
-      else if (r_op < 8 && h[c]) op = ENC_REMOVE;
-      else if (r_op == 8) op = ENC_CLEAR;
-      else if (r_op == 9 && h[c] && $urandom_range(1, 0)) op = ENC_MARK;
+      // Operation as the pipeline would use it.
+      if (operation_roll < 3) op = ENC_OWNER;
+      else if (operation_roll < 6 && f.dir_state != `BHN_DS_I && !(f.dir_state == `BHN_DS_E && h[c]))
+        op = ENC_ADD;
+      else if (operation_roll < 8 && h[c]) op = ENC_REMOVE;
+      else if (operation_roll == 8) op = ENC_CLEAR;
+      else if (operation_roll == 9 && h[c] && $urandom_range(1, 0)) op = ENC_MARK;
       else op = ENC_KEEP;
       core = CORE_W'(c);
       tag_in = TAG_W'({$urandom(), $urandom()});
-      rd_set = (op == ENC_OWNER || op == ENC_ADD) && ($urandom_range(3, 0) == 0) ||
+      set_reader = (op == ENC_OWNER || op == ENC_ADD) && ($urandom_range(3, 0) == 0) ||
           (op == ENC_MARK && $urandom_range(3, 0) != 0);
-      wr_set = (op == ENC_OWNER) && ($urandom_range(3, 0) == 0);
+      set_writer = (op == ENC_OWNER) && ($urandom_range(3, 0) == 0);
       epoch_in = 2'($urandom());
       entry = pack(f);
       #1;
 
-      // decode
+      // Decode
       for (int k = 0; k < 3; k++) begin
         if (SHARER_FMT == 0) begin
           if (f.valid[k] && f.spec_rd[k]) begin
-            x_has = 1;
-            if (live(f.core[k], f.epoch[k])) x_live = 1;
-            else x_stale[k] = 1;
+            expected_has = 1;
+            if (live(f.core[k], f.epoch[k])) expected_live = 1;
+            else expected_stale[k] = 1;
           end
         end else if (k < 2 && f.valid[k]) begin
-          x_has = 1;
-          if (live(f.core[k], f.epoch[k])) x_live = 1;
-          else x_stale[k] = 1;
+          expected_has = 1;
+          if (live(f.core[k], f.epoch[k])) expected_live = 1;
+          else expected_stale[k] = 1;
         end
       end
-      x_stale_wr = f.spec_wr && !(f.valid[0] && live(f.core[0], f.epoch[0]));
-      if (f.spec_wr) x_has = 1;
-      if (f.spec_wr && !x_stale_wr) x_live = 1;
-      if (f.overflow && ((h & active) != 0)) x_live = 1;
+      expected_stale_writer = f.spec_wr && !(f.valid[0] && live(f.core[0], f.epoch[0]));
+      if (f.spec_wr) expected_has = 1;
+      if (f.spec_wr && !expected_stale_writer) expected_live = 1;
+      if (f.overflow && ((h & active) != 0)) expected_live = 1;
 
-      if (state !== f.st || (f.st != 0 && tag !== f.tag)) fail_check("decoded state or tag");
-      if (dec_holders !== h) fail_check($sformatf("holders %h expected %h", dec_holders, h));
-      // holder counts saturate at four, and a coarse entry counts as four
+      if (state !== f.dir_state || (f.dir_state != 0 && tag !== f.tag))
+        fail_check("decoded state or tag");
+      if (decoded_holders !== h)
+        fail_check($sformatf("holders %h expected %h", decoded_holders, h));
+      // Holder counts saturate at four, and a coarse entry counts as four.
       begin
         automatic int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
         automatic
         int
-        x_count = (f.st == 0) ? 0 : (f.coarse && SHARER_FMT == 0) ? sat : ($countones(
+        expected_count = (f.dir_state == 0) ? 0 : (f.coarse && SHARER_FMT == 0) ? sat : ($countones(
             h
         ) > sat) ? sat : $countones(
             h
         );
-        if (count !== CNT_W'(x_count))
-          fail_check($sformatf("count %0d expected %0d", count, x_count));
+        if (count !== CNT_W'(expected_count))
+          fail_check($sformatf("count %0d expected %0d", count, expected_count));
       end
-      if (f.st == `BHN_DS_E && h[owner] !== 1'b1) fail_check("owner");
-      if (has_spec !== x_has) fail_check($sformatf("has_spec %b expected %b", has_spec, x_has));
-      if (live_spec !== x_live)
-        fail_check($sformatf("live_spec %b expected %b", live_spec, x_live));
-      if (stale_ptr !== x_stale)
-        fail_check($sformatf("stale_ptr %b expected %b", stale_ptr, x_stale));
-      if (stale_wr !== x_stale_wr)
-        fail_check($sformatf("stale_wr %b expected %b", stale_wr, x_stale_wr));
+      if (f.dir_state == `BHN_DS_E && h[owner] !== 1'b1) fail_check("owner");
+      if (has_spec !== expected_has)
+        fail_check($sformatf("has_spec %b expected %b", has_spec, expected_has));
+      if (live_spec !== expected_live)
+        fail_check($sformatf("live_spec %b expected %b", live_spec, expected_live));
+      if (stale_ptr !== expected_stale)
+        fail_check($sformatf("stale_ptr %b expected %b", stale_ptr, expected_stale));
+      if (stale_wr !== expected_stale_writer)
+        fail_check($sformatf("stale_wr %b expected %b", stale_wr, expected_stale_writer));
 
-      // per-pointer liveness and the requester's own bits
+      // Per-pointer liveness and own bits
       begin
-        automatic bit [2:0] x_spec_live = 0;
-        automatic bit x_wr_live, x_wr_dead, x_own_exact = 0, x_own_live;
+        automatic bit [2:0] expected_spec_live = 0;
+        automatic
+        bit
+            expected_writer_live, expected_writer_dead, expected_own_exact = 0, expected_own_live;
         for (int k = 0; k < ((SHARER_FMT == 0) ? 3 : 2); k++) begin
-          if (f.st != 0 && f.valid[k] && (SHARER_FMT != 0 || (f.spec_rd[k] && !f.coarse)) && live(
+          if (f.dir_state != 0 && f.valid[k] && (SHARER_FMT != 0 || (f.spec_rd[k] && !f.coarse)) && live(
                   f.core[k], f.epoch[k]
               ))
-            x_spec_live[k] = 1;
-          if (x_spec_live[k] && f.core[k] == c) x_own_exact = 1;
+            expected_spec_live[k] = 1;
+          if (expected_spec_live[k] && f.core[k] == c) expected_own_exact = 1;
         end
-        x_wr_live = f.st != 0 && f.spec_wr && !x_stale_wr;
-        x_wr_dead = x_stale_wr && f.valid[0] && dead_map[f.core[0]*4+f.epoch[0]];
-        if (x_wr_live && f.core[0] == c) x_own_exact = 1;
-        x_own_live = x_own_exact || (f.overflow && h[c] && active[c]);
-        if (spec_live !== x_spec_live)
-          fail_check($sformatf("spec_live %b expected %b", spec_live, x_spec_live));
-        if (wr_live !== x_wr_live) fail_check("wr_live");
-        if (wr_dead !== x_wr_dead) fail_check("wr_dead");
-        if (own_exact !== x_own_exact) fail_check("own_exact");
-        if (own_live !== x_own_live) fail_check("own_live");
-        if (x_wr_dead) cov["dead_writer"]++;
-        if (x_own_live && !x_own_exact) cov["own_through_overflow"]++;
+        expected_writer_live = f.dir_state != 0 && f.spec_wr && !expected_stale_writer;
+        expected_writer_dead = expected_stale_writer && f.valid[0] && dead_map[f.core[0]*4+f.epoch[0]];
+        if (expected_writer_live && f.core[0] == c) expected_own_exact = 1;
+        expected_own_live = expected_own_exact || (f.overflow && h[c] && active[c]);
+        if (spec_live !== expected_spec_live)
+          fail_check($sformatf("spec_live %b expected %b", spec_live, expected_spec_live));
+        if (wr_live !== expected_writer_live) fail_check("wr_live");
+        if (wr_dead !== expected_writer_dead) fail_check("wr_dead");
+        if (own_exact !== expected_own_exact) fail_check("own_exact");
+        if (own_live !== expected_own_live) fail_check("own_live");
+        if (expected_writer_dead) row_hits["dead_writer"]++;
+        if (expected_own_live && !expected_own_exact) row_hits["own_through_overflow"]++;
       end
 
-      // encode
-      x = expected(f, op, c, tag_in, rd_set, wr_set, epoch_in);
+      // Encode
+      x = expected(f, op, c, tag_in, set_reader, set_writer, epoch_in);
       if (entry_out !== pack(x)) begin
         fail_check($sformatf(
                    "op %0d core %0d rd %b wr %b: entry %h from %h, expected %h",
                    op,
                    c,
-                   rd_set,
-                   wr_set,
+                   set_reader,
+                   set_writer,
                    entry_out,
                    entry,
                    pack(
@@ -560,15 +566,15 @@ module tb_sharer #(
         fail_check("encoded speculation flag");
       end
       if (overflow_new !== (x.overflow && !f.overflow)) fail_check("overflow_new");
-      if (op == ENC_MARK && rd_set) cov["mark"]++;
-      if (op == ENC_MARK && x.overflow && !f.overflow) cov["mark_overflow"]++;
-      if (op == ENC_ADD && !f.coarse && x.coarse) cov["coarse_conversion"]++;
-      if (op == ENC_ADD && x.overflow && !f.overflow) cov["overflow_set"]++;
-      if (x_stale != 0) cov["stale_pointer"]++;
-      if (x_stale_wr) cov["stale_writer"]++;
-      if (x_live) cov["live"]++;
+      if (op == ENC_MARK && set_reader) row_hits["mark"]++;
+      if (op == ENC_MARK && x.overflow && !f.overflow) row_hits["mark_overflow"]++;
+      if (op == ENC_ADD && !f.coarse && x.coarse) row_hits["coarse_conversion"]++;
+      if (op == ENC_ADD && x.overflow && !f.overflow) row_hits["overflow_set"]++;
+      if (expected_stale != 0) row_hits["stale_pointer"]++;
+      if (expected_stale_writer) row_hits["stale_writer"]++;
+      if (expected_live) row_hits["live"]++;
     end
-    foreach (cov[k]) $display("coverage %s %0d", k, cov[k]);
+    foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
     begin
       automatic
       string
@@ -584,7 +590,7 @@ module tb_sharer #(
       };
       if (SHARER_FMT == 0) need.push_back("coarse_conversion");
       foreach (need[i])
-      if (!cov.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
+      if (!row_hits.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
     end
     if (errors == 0)
       $display(

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_sharer_small.f : sharer encoding testbench sources, small build
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_sharer_dec.v
 rtl/bhn_sharer_enc.v
