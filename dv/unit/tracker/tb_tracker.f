@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_tracker.f : tracker testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
 rtl/bhn_tracker_arb2.v

@@ -33,25 +33,25 @@ module tb_tracker;
   localparam LINE_W = `BHN_LINE_W;
   localparam PLACES = TRACKERS + RQ_ENTRIES;
 
-  // line pool: a few sets, several tags each
+  // Line pool of a few sets, several tags each
   localparam SETS_USED = (SETS < 4) ? SETS : 4;
   localparam LINES = 3 * SETS_USED + 2;
-  localparam MAXR = 256;
+  localparam MAX_REQUESTS = 256;
 
-  // cache states of the core model
+  // Cache states of the core model
   localparam int C_I = 0;
   localparam int C_S = 1;
   localparam int C_E = 2;
   localparam int C_M = 3;
 
-  // request progress
+  // Request progress
   localparam int R_FREE = 0;
   localparam int R_SENT = 1;
   localparam int R_RETRIED = 2;
   localparam int R_ACTIVE = 3;
   localparam int R_DONE = 4;
 
-  // expected outcome after D3
+  // Expected outcome after D3
   localparam int X_NONE = 0;
   localparam int X_DATA = 1;
   localparam int X_SNOOP = 2;
@@ -283,7 +283,7 @@ module tb_tracker;
   int errors = 0;
   int phase = 0;
 
-  // knobs
+  // Knobs
   int p_issue_stall = 10;  // percent of cycles the pipeline refuses
   int p_ready_stall = 15;  // percent of cycles a neighbour refuses
   int p_replay = 8;
@@ -291,9 +291,9 @@ module tb_tracker;
   int p_new_req = 60;
   int p_mem_err = 3;
   int ack_delay_max = 30;
-  int mem_lat_min = 5;
-  int mem_lat_max = 30;
-  int p_snd_done_delay = 2;
+  int mem_latency_min = 5;
+  int mem_latency_max = 30;
+  int p_send_done_delay = 2;
   int p_tx = 25;  // percent of new requests that are transactional
   int p_tx_lose = 15;  // percent of transactional lookups that lose
   // 1: an eviction entry leaves evb_valid in the cycle of its end pulse
@@ -307,72 +307,72 @@ module tb_tracker;
   bit hold_rsp = 0;
   bit strict_grant_order = 0;
 
-  // directory: state 0 I, 1 S, 2 E
+  // Directory, with state 0 for I, 1 for S and 2 for E
   int dir_state[LINES];
   int dir_owner[LINES];
   bit [NUM_CORES-1:0] dir_sharers[LINES];
 
-  // cores
+  // Cores
   int cache[NUM_CORES][LINES];
-  int cache_ver[NUM_CORES][LINES];
+  int cache_version[NUM_CORES][LINES];
   bit busy[NUM_CORES][LINES];
   int owed[NUM_CORES];
   int credits[NUM_CORES];
   int outstanding[NUM_CORES];
 
-  // memory
-  int mem_ver[LINES];
-  int next_ver = 1;
+  // Memory
+  int mem_version[LINES];
+  int next_version = 1;
   bit evb_write_pending[LINES];
-  int evb_write_ver[LINES];
+  int evb_write_version[LINES];
 
-  // requests, indexed by tag
-  int r_state[MAXR];
-  int r_core[MAXR];
-  int r_line[MAXR];
-  int r_class[MAXR];
-  bit r_granted[MAXR];
-  logic [`BHN_ADDR_W-1:0] r_addr[MAXR];
-  bit r_plain[MAXR];
-  bit r_batch[MAXR];
-  bit r_alone[MAXR];
-  int r_d3_cycle[MAXR];
-  int r_seq[MAXR];
-  int r_trk[MAXR];
-  bit r_issued[MAXR];
-  bit r_known_alloc[MAXR];
-  int r_expect[MAXR];
-  int r_grant[MAXR];
-  int r_status[MAXR];
-  int r_cstate[MAXR];
-  bit r_need_ack[MAXR];
-  bit r_ack_sent[MAXR];
-  bit r_final[MAXR];
-  bit r_locked[MAXR];
-  bit r_tx_lose[MAXR];
-  bit r_tx_failed[MAXR];
-  int r_lock_set[MAXR];
-  int r_lock_way[MAXR];
-  int r_snp_op[MAXR];
-  bit r_fwd_possible[MAXR];
-  int r_err_expect[MAXR];
+  // Requests, indexed by tag
+  int r_state[MAX_REQUESTS];
+  int r_core[MAX_REQUESTS];
+  int r_line[MAX_REQUESTS];
+  int r_class[MAX_REQUESTS];
+  bit r_granted[MAX_REQUESTS];
+  logic [`BHN_ADDR_W-1:0] r_addr[MAX_REQUESTS];
+  bit r_plain[MAX_REQUESTS];
+  bit r_batch[MAX_REQUESTS];
+  bit r_alone[MAX_REQUESTS];
+  int r_d3_cycle[MAX_REQUESTS];
+  int r_seq[MAX_REQUESTS];
+  int r_tracker[MAX_REQUESTS];
+  bit r_issued[MAX_REQUESTS];
+  bit r_known_alloc[MAX_REQUESTS];
+  int r_expect[MAX_REQUESTS];
+  int r_grant[MAX_REQUESTS];
+  int r_status[MAX_REQUESTS];
+  int r_cache_state[MAX_REQUESTS];
+  bit r_need_ack[MAX_REQUESTS];
+  bit r_ack_sent[MAX_REQUESTS];
+  bit r_final[MAX_REQUESTS];
+  bit r_locked[MAX_REQUESTS];
+  bit r_tx_lose[MAX_REQUESTS];
+  bit r_tx_failed[MAX_REQUESTS];
+  int r_lock_set[MAX_REQUESTS];
+  int r_lock_way[MAX_REQUESTS];
+  int r_snoop_op[MAX_REQUESTS];
+  bit r_fwd_possible[MAX_REQUESTS];
+  int r_err_expect[MAX_REQUESTS];
   int seq_counter = 0;
-  int trk_req_slot = -1;
+  int tracker_request_slot = -1;
 
-  // tracker id to request
-  int trk_owner[TRACKERS];
+  // Tracker id to request
+  int tracker_owner[TRACKERS];
 
-  // pipeline stand-in: stage 1..3
-  bit pipe_v[4];
+  // Pipeline stand-in, stages 1 to 3
+  bit pipe_valid[4];
   int pipe_id[4];
   int pipe_set[4];
-  bit iss_taken;
-  int iss_taken_id;
-  int iss_taken_set;
+  bit issue_taken;
+  int issue_taken_id;
+  int issue_taken_set;
 
-  // eviction buffer stand-in
+  // Eviction buffer stand-in
   bit evb_live[EVB_ENTRIES];
-  int evb_lidx[EVB_ENTRIES];
+  int evb_line_index[EVB_ENTRIES];
   int evb_due[EVB_ENTRIES];
   bit evb_dirty[EVB_ENTRIES];
   bit evb_new_now;
@@ -380,53 +380,53 @@ module tb_tracker;
   int n_line_reads[LINES];
   int evb_new_slot;
 
-  // memory reads in flight, by tracker id
+  // Memory reads in flight, by tracker id
   bit rd_out[TRACKERS];
-  int rd_lidx[TRACKERS];
-  int rd_due[TRACKERS];
-  int rd_ver[TRACKERS];
-  bit rd_defer[TRACKERS];
-  int lb_lidx[TRACKERS];
-  int lb_ver[TRACKERS];
+  int rd_line_index[TRACKERS];
+  int read_due[TRACKERS];
+  int rd_version[TRACKERS];
+  bit read_defer[TRACKERS];
+  int lb_line_index[TRACKERS];
+  int lb_version[TRACKERS];
   bit lb_err[TRACKERS];
 
-  // snoops in flight, by tracker id
-  bit sn_out[TRACKERS];
-  int sn_due[TRACKERS];
-  bit sn_fwd[TRACKERS];
-  bit sn_dirty[TRACKERS];
-  bit sn_dirty_ok[TRACKERS];
+  // Snoops in flight, by tracker id
+  bit snoop_out[TRACKERS];
+  int snoop_due[TRACKERS];
+  bit snoop_fwd[TRACKERS];
+  bit snoop_dirty[TRACKERS];
+  bit snoop_dirty_ok[TRACKERS];
 
-  // data sends, write data and CompAcks in flight
-  bit sd_out[TRACKERS];
-  int sd_due[TRACKERS];
-  int wd_due[MAXR];
-  bit wd_out[MAXR];
-  int ack_due[MAXR];
-  bit ack_out[MAXR];
+  // Data sends, write data and CompAcks in flight
+  bit send_out[TRACKERS];
+  int send_due[TRACKERS];
+  int write_data_due[MAX_REQUESTS];
+  bit write_data_out[MAX_REQUESTS];
+  int ack_due[MAX_REQUESTS];
+  bit ack_out[MAX_REQUESTS];
 
-  // write-back lines
+  // Write-back lines
   bit wbl_busy[WBB_LINES];
   bit steer_seen[256];
   int steer_wbl_of[256];
-  int steer_lidx[256];
+  int steer_line_index[256];
 
-  // expected grant order for the fill phase
-  int gq_place[$];
+  // Expected grant order for the fill phase
+  int grant_queue_place[$];
   int gq_count[NUM_CORES];
 
-  // expected error events
-  int exp_err_code[$];
-  int exp_err_node[$];
-  int exp_err_chan[$];
+  // Expected error events
+  int expected_err_code[$];
+  int expected_err_node[$];
+  int expected_err_chan[$];
 
-  // credit returns to send
-  int crt_queue[$];
+  // Credit returns to send
+  int credit_return_queue[$];
 
-  // admitted requests, in the order they must reach the trackers
+  // Admitted requests, in the order they must reach the trackers
   int admitted[$];
 
-  // counters
+  // Counters
   int n_alloc = 0;
   int n_retry = 0;
   int n_grant = 0;
@@ -439,11 +439,11 @@ module tb_tracker;
   int n_evict_early = 0;
   int n_park_ack = 0;
   int n_stale_drop = 0;
-  int n_crt = 0;
+  int n_credit_return = 0;
   int n_ack_full = 0;
   int n_fwd = 0;
   int n_dbid = 0;
-  int n_upg_fail = 0;
+  int n_upgrade_fail = 0;
   int n_mem_err = 0;
   int n_tx_fail = 0;
   int n_tx_fail_early = 0;
@@ -484,7 +484,7 @@ module tb_tracker;
     return (l / SETS_USED) % WAYS;
   endfunction
 
-  function automatic int lidx_of(logic [LINE_W-1:0] line);
+  function automatic int line_index_of(logic [LINE_W-1:0] line);
     for (int l = 0; l < LINES; l++) begin
       if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
     end
@@ -495,21 +495,21 @@ module tb_tracker;
     return $urandom_range(99) < percent;
   endfunction
 
-  task automatic fail(string msg);
+  task automatic fail(string message);
     errors++;
-    $error("cycle %0d: %s", cycle, msg);
+    $error("cycle %0d: %s", cycle, message);
   endtask
 
   function automatic bit line_done(int r);
     return (r_state[r] == R_DONE) || (r_state[r] == R_FREE);
   endfunction
 
-  // a request no longer holds its line once its final answer is out and
-  // its CompAck, if any, has been sent
+  // A request no longer holds its line once its final answer is out and
+  // its CompAck, if any, has been sent.
   function automatic bit released(int r);
     if (r_state[r] != R_ACTIVE) return 1;
-    // a Comp waiting in the tracker's completion or output register is
-    // already final
+    // A Comp waiting in the tracker's completion or output register is
+    // already final.
     if (!r_final[r] && !(rsp_trk_valid && rsp_trk_flit[`BHN_RSP_OP] == `BHN_RSP_COMP &&
         rsp_trk_flit[`BHN_RSP_TAG] == `BHN_TAG_W'(r)) &&
         !(u_dut.u_rsp.comp_valid_reg && u_dut.u_rsp.comp_op_reg == `BHN_RSP_COMP &&
@@ -519,24 +519,24 @@ module tb_tracker;
     return 1;
   endfunction
 
-  function automatic bit is_read(int cls);
-    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_READ_UNIQUE) ||
-        (cls == `BHN_RC_TX_READ_SH) || (cls == `BHN_RC_TX_READ_UN);
+  function automatic bit is_read(int request_class);
+    return (request_class == `BHN_RC_READ_SHARED) || (request_class == `BHN_RC_READ_UNIQUE) ||
+        (request_class == `BHN_RC_TX_READ_SH) || (request_class == `BHN_RC_TX_READ_UN);
   endfunction
 
   // Upgrade and the registrations carry no data and are answered by Comp
-  function automatic bit is_dataless(int cls);
-    return (cls == `BHN_RC_UPGRADE) || (cls == `BHN_RC_TX_REG_READ) ||
-        (cls == `BHN_RC_TX_REG_WRITE);
+  function automatic bit is_dataless(int request_class);
+    return (request_class == `BHN_RC_UPGRADE) || (request_class == `BHN_RC_TX_REG_READ) ||
+        (request_class == `BHN_RC_TX_REG_WRITE);
   endfunction
 
-  function automatic bit is_tx(int cls);
-    return (cls == `BHN_RC_TX_READ_SH) || (cls == `BHN_RC_TX_READ_UN) ||
-        (cls == `BHN_RC_TX_REG_READ) || (cls == `BHN_RC_TX_REG_WRITE);
+  function automatic bit is_tx(int request_class);
+    return (request_class == `BHN_RC_TX_READ_SH) || (request_class == `BHN_RC_TX_READ_UN) ||
+        (request_class == `BHN_RC_TX_REG_READ) || (request_class == `BHN_RC_TX_REG_WRITE);
   endfunction
 
-  function automatic bit is_shared_read(int cls);
-    return (cls == `BHN_RC_READ_SHARED) || (cls == `BHN_RC_TX_READ_SH);
+  function automatic bit is_shared_read(int request_class);
+    return (request_class == `BHN_RC_READ_SHARED) || (request_class == `BHN_RC_TX_READ_SH);
   endfunction
 
   task automatic finish_request(int r);
@@ -547,7 +547,7 @@ module tb_tracker;
   endtask
 
   task automatic maybe_finish(int r);
-    if (r_state[r] == R_ACTIVE && r_final[r] && !(r_need_ack[r] && !r_ack_sent[r]) && !wd_out[r]) begin
+    if (r_state[r] == R_ACTIVE && r_final[r] && !(r_need_ack[r] && !r_ack_sent[r]) && !write_data_out[r]) begin
       finish_request(r);
     end
   endtask
@@ -585,12 +585,12 @@ module tb_tracker;
 
     r_grant[r] = `BHN_CS_I;
     r_status[r] = `BHN_ST_OK;
-    r_cstate[r] = `BHN_CS_I;
+    r_cache_state[r] = `BHN_CS_I;
     r_need_ack[r] = 1'b0;
     r_fwd_possible[r] = 1'b0;
-    r_snp_op[r] = -1;
+    r_snoop_op[r] = -1;
 
-    // a transactional requester that loses its conflict fails, entry unchanged
+    // A transactional requester that loses its conflict fails, entry unchanged.
     if (is_tx(r_class[r]) && (chance(p_tx_lose) || r_tx_lose[r])) begin
       r_expect[r] = X_COMP;
       r_status[r] = `BHN_ST_FAIL;
@@ -598,7 +598,7 @@ module tb_tracker;
       d3_status = `BHN_ST_FAIL;
       d3_data_none = 1'b1;
       n_tx_fail++;
-      if (is_read(r_class[r]) && (rd_out[id] || lb_lidx[id] == l)) n_tx_fail_early++;
+      if (is_read(r_class[r]) && (rd_out[id] || lb_line_index[id] == l)) n_tx_fail_early++;
     end else
       case (r_class[r])
         `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
@@ -621,7 +621,7 @@ module tb_tracker;
             end else begin
               r_expect[r] = X_SNOOP;
               r_grant[r] = `BHN_CS_E;
-              r_snp_op[r] = `BHN_SNP_INV;
+              r_snoop_op[r] = `BHN_SNP_INV;
               d3_snp_valid = 1'b1;
               d3_snp_op = `BHN_SNP_INV;
               d3_snp_tgt = others;
@@ -638,13 +638,13 @@ module tb_tracker;
             d3_snp_tgt = NUM_CORES'(1) << dir_owner[l];
             if (is_shared_read(r_class[r])) begin
               r_grant[r] = `BHN_CS_S;
-              r_snp_op[r] = `BHN_SNP_FWD_SHARED;
+              r_snoop_op[r] = `BHN_SNP_FWD_SHARED;
               d3_snp_op = `BHN_SNP_FWD_SHARED;
               dir_state[l] = 1;
               dir_sharers[l] = dir_sharers[l] | (NUM_CORES'(1) << c);
             end else begin
               r_grant[r] = `BHN_CS_E;
-              r_snp_op[r] = `BHN_SNP_FWD_UNIQUE;
+              r_snoop_op[r] = `BHN_SNP_FWD_UNIQUE;
               d3_snp_op = `BHN_SNP_FWD_UNIQUE;
               dir_owner[l] = c;
               dir_sharers[l] = NUM_CORES'(1) << c;
@@ -665,7 +665,7 @@ module tb_tracker;
           end else begin
             r_status[r] = `BHN_ST_FAIL;
             d3_status   = `BHN_ST_FAIL;
-            n_upg_fail++;
+            n_upgrade_fail++;
           end
         end
 
@@ -675,12 +675,12 @@ module tb_tracker;
             d3_need_ack = 1'b1;
             d3_lock = 1'b1;
             d3_grant = `BHN_CS_E;
-            r_cstate[r] = `BHN_CS_E;
+            r_cache_state[r] = `BHN_CS_E;
             d3_data_none = 1'b1;
             if (r_class[r] == `BHN_RC_TX_REG_WRITE) n_tx_reg_ok++;
             if (others != '0) begin
               r_expect[r] = X_SNOOP;
-              r_snp_op[r] = `BHN_SNP_INV;
+              r_snoop_op[r] = `BHN_SNP_INV;
               d3_snp_valid = 1'b1;
               d3_snp_op = `BHN_SNP_INV;
               d3_snp_tgt = others;
@@ -695,7 +695,7 @@ module tb_tracker;
             r_status[r] = `BHN_ST_FAIL;
             d3_status = `BHN_ST_FAIL;
             d3_data_none = 1'b1;
-            n_upg_fail++;
+            n_upgrade_fail++;
           end
         end
 
@@ -726,9 +726,9 @@ module tb_tracker;
     r_lock_way[r] = line_way(l);
   endtask
 
-  // eviction of another line of the same set, chosen at a read's D3
-  task automatic try_evict(int l_req, int forced);
-    int cand[$];
+  // Eviction of another line of the same set, chosen at a read's D3.
+  task automatic try_evict(int requested_line, int forced);
+    int candidates[$];
     int slot;
     int v;
     bit locked;
@@ -739,7 +739,11 @@ module tb_tracker;
     if (slot < 0) return;
     for (int l = 0; l < LINES; l++) begin
       if (forced >= 0 && l != forced) continue;
-      if (forced < 0 && (l == l_req || line_set(l) != line_set(l_req) || dir_state[l] == 0))
+      if (forced < 0 && (l == requested_line || line_set(
+              l
+          ) != line_set(
+              requested_line
+          ) || dir_state[l] == 0))
         continue;
       locked = 0;
       for (int t = 0; t < TRACKERS; t++) begin
@@ -759,27 +763,27 @@ module tb_tracker;
           locked = 1;
       end
       for (int e = 0; e < EVB_ENTRIES; e++) begin
-        if (evb_live[e] && evb_lidx[e] == l) locked = 1;
+        if (evb_live[e] && evb_line_index[e] == l) locked = 1;
       end
-      if (!locked) cand.push_back(l);
+      if (!locked) candidates.push_back(l);
     end
-    if (cand.size() == 0) return;
-    v = cand[$urandom_range(cand.size()-1)];
+    if (candidates.size() == 0) return;
+    v = candidates[$urandom_range(candidates.size()-1)];
 
-    // early reads of the victim still before their lookup
+    // Early reads of the victim still before their lookup
     for (int t = 0; t < TRACKERS; t++) begin
-      if (rd_out[t] && rd_lidx[t] == v) n_evict_early++;
+      if (rd_out[t] && rd_line_index[t] == v) n_evict_early++;
     end
 
-    evb_live[slot]  = 1;
-    evb_lidx[slot]  = v;
-    evb_due[slot]   = cycle + ((forced >= 0) ? 40 : 4) + $urandom_range(30);
+    evb_live[slot] = 1;
+    evb_line_index[slot] = v;
+    evb_due[slot] = cycle + ((forced >= 0) ? 40 : 4) + $urandom_range(30);
     evb_dirty[slot] = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (cache[c][v] == C_M) begin
         evb_dirty[slot] = 1;
         evb_write_pending[v] = 1;
-        evb_write_ver[v] = cache_ver[c][v];
+        evb_write_version[v] = cache_version[c][v];
       end
       cache[c][v] = C_I;
     end
@@ -797,9 +801,9 @@ module tb_tracker;
   // Request generation
   // ==========================================================================
   function automatic int free_slot();
-    for (int k = 0; k < MAXR; k++) begin
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       int r;
-      r = (seq_counter + k) % MAXR;
+      r = (seq_counter + k) % MAX_REQUESTS;
       if (r_state[r] == R_FREE || r_state[r] == R_DONE) return r;
     end
     return -1;
@@ -813,21 +817,21 @@ module tb_tracker;
     r_addr[r] = line_addr(r_line[r]) | `BHN_ADDR_W'($urandom_range(63) & 6'h38);
     trk_req_addr = r_addr[r];
     trk_req_granted = r_granted[r];
-    trk_req_slot = r;
+    tracker_request_slot = r;
   endtask
 
   int present_queue[$];
 
-  task automatic new_request(int c, int l, int cls);
+  task automatic new_request(int c, int l, int request_class);
     int r;
     r = free_slot();
     if (r < 0) return;
     r_state[r] = R_SENT;
     r_core[r] = c;
     r_line[r] = l;
-    r_class[r] = cls;
+    r_class[r] = request_class;
     r_granted[r] = 0;
-    r_trk[r] = -1;
+    r_tracker[r] = -1;
     r_issued[r] = 0;
     r_known_alloc[r] = 0;
     r_expect[r] = X_NONE;
@@ -842,7 +846,7 @@ module tb_tracker;
     r_batch[r] = 0;
     r_alone[r] = 0;
     r_d3_cycle[r] = 0;
-    wd_out[r] = 0;
+    write_data_out[r] = 0;
     ack_out[r] = 0;
     busy[c][l] = 1;
     outstanding[c]++;
@@ -852,13 +856,13 @@ module tb_tracker;
   task automatic pick_request();
     int c;
     int l;
-    int cls;
+    int request_class;
     if (present_queue.size() > 0) begin
       present(present_queue.pop_front());
       return;
     end
-    // granted resends first
-    for (int k = 0; k < MAXR; k++) begin
+    // Granted resends first
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] == R_RETRIED && !r_plain[k] && credits[r_core[k]] > 0) begin
         credits[r_core[k]]--;
         r_granted[k] = 1;
@@ -867,7 +871,7 @@ module tb_tracker;
         return;
       end
     end
-    for (int k = 0; k < MAXR; k++) begin
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] == R_RETRIED && r_plain[k] && chance(5)) begin
         r_plain[k]   = 0;
         r_granted[k] = 0;
@@ -882,26 +886,26 @@ module tb_tracker;
     if (busy[c][l] || outstanding[c] >= 3) return;
     if (chance(p_tx)) begin
       case (cache[c][l])
-        C_I: cls = chance(50) ? `BHN_RC_TX_READ_SH : `BHN_RC_TX_READ_UN;
-        C_M: cls = `BHN_RC_TX_REG_READ;
-        default: cls = chance(50) ? `BHN_RC_TX_REG_READ : `BHN_RC_TX_REG_WRITE;
+        C_I: request_class = chance(50) ? `BHN_RC_TX_READ_SH : `BHN_RC_TX_READ_UN;
+        C_M: request_class = `BHN_RC_TX_REG_READ;
+        default: request_class = chance(50) ? `BHN_RC_TX_REG_READ : `BHN_RC_TX_REG_WRITE;
       endcase
-      new_request(c, l, cls);
+      new_request(c, l, request_class);
       return;
     end
     case (cache[c][l])
-      C_I: cls = chance(50) ? `BHN_RC_READ_SHARED : `BHN_RC_READ_UNIQUE;
-      C_S: cls = `BHN_RC_UPGRADE;
+      C_I: request_class = chance(50) ? `BHN_RC_READ_SHARED : `BHN_RC_READ_UNIQUE;
+      C_S: request_class = `BHN_RC_UPGRADE;
       C_E: begin
         if (chance(50)) return;
-        // store hit makes the line dirty
+        // Store hit makes the line dirty.
         cache[c][l] = C_M;
-        cache_ver[c][l] = next_ver++;
-        cls = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
+        cache_version[c][l] = next_version++;
+        request_class = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
       end
-      default: cls = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
+      default: request_class = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
     endcase
-    new_request(c, l, cls);
+    new_request(c, l, request_class);
   endtask
 
   // ==========================================================================
@@ -911,30 +915,30 @@ module tb_tracker;
     int pick;
     int best_due;
 
-    // pipeline stages
+    // Pipeline stages
     for (int s = 3; s > 1; s--) begin
-      pipe_v[s]   = pipe_v[s-1];
-      pipe_id[s]  = pipe_id[s-1];
+      pipe_valid[s] = pipe_valid[s-1];
+      pipe_id[s] = pipe_id[s-1];
       pipe_set[s] = pipe_set[s-1];
     end
-    pipe_v[1] = iss_taken;
-    pipe_id[1] = iss_taken_id;
-    pipe_set[1] = iss_taken_set;
-    blk_set_valid = {pipe_v[3], pipe_v[2], pipe_v[1]};
+    pipe_valid[1] = issue_taken;
+    pipe_id[1] = issue_taken_id;
+    pipe_set[1] = issue_taken_set;
+    blk_set_valid = {pipe_valid[3], pipe_valid[2], pipe_valid[1]};
     blk_set = {SET_W'(pipe_set[3]), SET_W'(pipe_set[2]), SET_W'(pipe_set[1])};
-    blk_bank_valid = pipe_v[3];
+    blk_bank_valid = pipe_valid[3];
     blk_bank = BANK_W'(pipe_set[3] % DIR_BANKS);
     // Like the pipeline, refuse an offer whose set is in D1 to D3. The bank
     // D3 writes is the tracker's to avoid, and is checked at issue.
     iss_ready = !hold_issue && !chance(p_issue_stall);
     for (int s = 1; s <= 3; s++) begin
-      if (pipe_v[s] && pipe_set[s] == int'(iss_addr[9+:SET_W])) iss_ready = 0;
+      if (pipe_valid[s] && pipe_set[s] == int'(iss_addr[9+:SET_W])) iss_ready = 0;
     end
 
-    // eviction buffer contents as of this cycle
+    // Eviction buffer contents as of this cycle
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       evb_valid[e] = evb_live[e];
-      evb_line[e*LINE_W+:LINE_W] = line_addr(evb_lidx[e]) [`BHN_ADDR_W-1:6];
+      evb_line[e*LINE_W+:LINE_W] = line_addr(evb_line_index[e]) [`BHN_ADDR_W-1:6];
     end
     evb_new_valid = 1'b0;
     evb_new_now   = 0;
@@ -946,17 +950,17 @@ module tb_tracker;
         evb_live[e] = 0;
         if (evb_drop_at_end == 1) evb_valid[e] = 1'b0;
         if (evb_dirty[e]) begin
-          mem_ver[evb_lidx[e]] = evb_write_ver[evb_lidx[e]];
-          evb_write_pending[evb_lidx[e]] = 0;
+          mem_version[evb_line_index[e]] = evb_write_version[evb_line_index[e]];
+          evb_write_pending[evb_line_index[e]] = 0;
         end
       end
     end
 
     // D3 result
     d3_valid = 1'b0;
-    if (pipe_v[3]) begin
+    if (pipe_valid[3]) begin
       int r;
-      r = trk_owner[pipe_id[3]];
+      r = tracker_owner[pipe_id[3]];
       if (chance(p_replay)) begin
         d3_valid = 1'b1;
         d3_id = TRK_W'(pipe_id[3]);
@@ -971,25 +975,25 @@ module tb_tracker;
       end
     end
 
-    // eviction forced by a directed test
+    // Eviction forced by a directed test
     if (force_victim >= 0 && !evb_new_now) begin
       try_evict(force_victim, force_victim);
       if (evb_new_now) force_victim = -1;
     end
 
-    // snoop completions
+    // Snoop completions
     snp_done_valid = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (!snp_done_valid && sn_out[t] && sn_due[t] <= cycle) begin
+      if (!snp_done_valid && snoop_out[t] && snoop_due[t] <= cycle) begin
         int r;
-        r = trk_owner[t];
+        r = tracker_owner[t];
         snp_done_valid = 1'b1;
         snp_done_id = TRK_W'(t);
-        snp_done_fwd = sn_fwd[t];
-        snp_done_dirty = sn_dirty[t];
-        sn_out[t] = 0;
-        if (sn_fwd[t]) begin
-          // the owner's CompData reaches the requester
+        snp_done_fwd = snoop_fwd[t];
+        snp_done_dirty = snoop_dirty[t];
+        snoop_out[t] = 0;
+        if (snoop_fwd[t]) begin
+          // The owner's CompData reaches the requester.
           cache[r_core[r]][r_line[r]] = (r_grant[r] == `BHN_CS_E) ? C_E : C_S;
           r_final[r] = 1;
           n_fill++;
@@ -1002,15 +1006,15 @@ module tb_tracker;
       end
     end
 
-    // memory read completions
+    // Memory read completions
     mrd_done_valid = 1'b0;
     best_due = 0;
     pick = -1;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (rd_out[t] && rd_due[t] <= cycle && !(rd_defer[t] && evb_write_pending[rd_lidx[t]])) begin
-        if (pick < 0 || rd_due[t] < best_due) begin
+      if (rd_out[t] && read_due[t] <= cycle && !(read_defer[t] && evb_write_pending[rd_line_index[t]])) begin
+        if (pick < 0 || read_due[t] < best_due) begin
           pick = t;
-          best_due = rd_due[t];
+          best_due = read_due[t];
         end
       end
     end
@@ -1020,38 +1024,38 @@ module tb_tracker;
       mrd_done_err = chance(p_mem_err);
       t_mrd_done_last = cycle;
       if (mrd_done_err) n_mem_err++;
-      rd_out[pick]  = 0;
-      lb_lidx[pick] = rd_lidx[pick];
-      lb_ver[pick]  = rd_defer[pick] ? mem_ver[rd_lidx[pick]] : rd_ver[pick];
-      lb_err[pick]  = mrd_done_err;
+      rd_out[pick] = 0;
+      lb_line_index[pick] = rd_line_index[pick];
+      lb_version[pick] = read_defer[pick] ? mem_version[rd_line_index[pick]] : rd_version[pick];
+      lb_err[pick] = mrd_done_err;
     end
 
-    // data send completions
+    // Data send completions
     snd_done_valid = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (!snd_done_valid && sd_out[t] && sd_due[t] <= cycle) begin
+      if (!snd_done_valid && send_out[t] && send_due[t] <= cycle) begin
         snd_done_valid = 1'b1;
         snd_done_id = TRK_W'(t);
-        sd_out[t] = 0;
+        send_out[t] = 0;
       end
     end
 
-    // write data and snoop data
+    // Write data and snoop data
     dat_done_valid = 1'b0;
-    for (int r = 0; r < MAXR; r++) begin
-      if (!dat_done_valid && wd_out[r] && wd_due[r] <= cycle) begin
+    for (int r = 0; r < MAX_REQUESTS; r++) begin
+      if (!dat_done_valid && write_data_out[r] && write_data_due[r] <= cycle) begin
         int t;
-        t = r_trk[r];
+        t = r_tracker[r];
         dat_done_valid = 1'b1;
         dat_done_tag = `BHN_TAG_W'(t);
-        wd_out[r] = 0;
-        if (!steer_seen[t] || steer_lidx[t] != r_line[r]) begin
+        write_data_out[r] = 0;
+        if (!steer_seen[t] || steer_line_index[t] != r_line[r]) begin
           fail($sformatf("write data for tag %0d without steering", t));
         end else begin
           wbl_busy[steer_wbl_of[t]] = 0;
           steer_seen[t] = 0;
         end
-        mem_ver[r_line[r]] = cache_ver[r_core[r]][r_line[r]];
+        mem_version[r_line[r]] = cache_version[r_core[r]][r_line[r]];
         cache[r_core[r]][r_line[r]] = (r_class[r] == `BHN_RC_WRITE_CLEAN) ? C_E : C_I;
         maybe_finish(r);
       end
@@ -1059,7 +1063,7 @@ module tb_tracker;
 
     // CompAck and credit return
     cack_valid = 1'b0;
-    for (int r = 0; r < MAXR; r++) begin
+    for (int r = 0; r < MAX_REQUESTS; r++) begin
       if (!cack_valid && ack_out[r] && ack_due[r] <= cycle) begin
         cack_valid = 1'b1;
         cack_src = CORE_W'(r_core[r]);
@@ -1070,12 +1074,12 @@ module tb_tracker;
       end
     end
     crt_valid = 1'b0;
-    if (crt_queue.size() > 0) begin
+    if (credit_return_queue.size() > 0) begin
       crt_valid = 1'b1;
-      crt_src   = CORE_W'(crt_queue[0]);
+      crt_src   = CORE_W'(credit_return_queue[0]);
     end
 
-    // neighbours' readiness
+    // Neighbours' readiness
     mrd_ready = !chance(p_ready_stall);
     snp_cmd_ready = !chance(p_ready_stall);
     snd_ready = !chance(p_ready_stall);
@@ -1091,8 +1095,8 @@ module tb_tracker;
       end
     end
 
-    // new request
-    if (trk_req_slot < 0) begin
+    // New request
+    if (tracker_request_slot < 0) begin
       trk_req_valid = 1'b0;
       pick_request();
     end
@@ -1105,28 +1109,28 @@ module tb_tracker;
     int r;
     int t;
 
-    // credit return handshake
-    if (crt_valid && crt_ready) void'(crt_queue.pop_front());
+    // Credit return handshake
+    if (crt_valid && crt_ready) void'(credit_return_queue.pop_front());
 
-    // request handshake
+    // Request handshake
     if (trk_req_valid && trk_req_ready) begin
-      r = trk_req_slot;
+      r = tracker_request_slot;
       if (u_dut.u_alloc.admit) begin
         admitted.push_back(r);
         if (trk_req_granted) cov_granted_admit++;
         if (trk_req_granted && u_dut.queue_push) cov_granted_to_queue++;
       end
       r_seq[r] = seq_counter++;
-      trk_req_slot = -1;
+      tracker_request_slot = -1;
       t_accept_last = cycle;
       r_alone[r] = 1;
-      for (int k = 0; k < MAXR; k++) begin
+      for (int k = 0; k < MAX_REQUESTS; k++) begin
         if (k != r && r_line[k] == r_line[r] && (r_state[k] == R_ACTIVE || r_state[k] == R_SENT))
           r_alone[r] = 0;
       end
     end
 
-    // requests reach the trackers in the order they were admitted
+    // Requests reach the trackers in the order they were admitted.
     if (u_dut.alloc_fire) begin
       if (admitted.size() == 0) begin
         fail("tracker allocated with no admitted request");
@@ -1140,15 +1144,15 @@ module tb_tracker;
     end
     if (u_dut.queue_full) cov_queue_full++;
 
-    // pipeline issue
-    iss_taken = 0;
+    // Pipeline issue
+    issue_taken = 0;
     if (iss_valid && iss_ready) begin
       int l;
       int found;
       t = iss_id;
-      l = lidx_of(iss_addr[`BHN_ADDR_W-1:6]);
+      l = line_index_of(iss_addr[`BHN_ADDR_W-1:6]);
       found = -1;
-      for (int k = 0; k < MAXR; k++) begin
+      for (int k = 0; k < MAX_REQUESTS; k++) begin
         if (r_state[k] == R_SENT || r_state[k] == R_ACTIVE) begin
           if (r_core[k] == iss_src && r_line[k] == l && !(r_state[k] == R_ACTIVE && r_expect[k] != X_NONE))
             found = k;
@@ -1159,16 +1163,18 @@ module tb_tracker;
       end else begin
         r = found;
         if (iss_class != r_class[r]) fail("issue class differs from the request");
-        if (r_issued[r] && r_trk[r] != t) fail("replayed request came back on another tracker");
-        // pipeline interlock
+        if (r_issued[r] && r_tracker[r] != t) fail("replayed request came back on another tracker");
+        // Pipeline interlock
         for (int s = 1; s <= 3; s++) begin
-          if (pipe_v[s] && pipe_set[s] == line_set(l))
+          if (pipe_valid[s] && pipe_set[s] == line_set(l))
             fail("issue of a set already in the pipeline");
         end
-        if (pipe_v[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(l) % DIR_BANKS)))
+        if (pipe_valid[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(
+                l
+            ) % DIR_BANKS)))
           fail("issue into the bank written by D3");
-        // one transaction per line, in arrival order
-        for (int k = 0; k < MAXR; k++) begin
+        // One transaction per line, in arrival order
+        for (int k = 0; k < MAX_REQUESTS; k++) begin
           if (k != r && r_line[k] == l && r_state[k] == R_ACTIVE && r_known_alloc[k] &&
               r_seq[k] < r_seq[r] && !released(
                   k
@@ -1179,28 +1185,28 @@ module tb_tracker;
             ;
         end
         for (int e = 0; e < EVB_ENTRIES; e++) begin
-          if (evb_live[e] && evb_lidx[e] == l && !(evb_new_now && evb_new_slot == e))
+          if (evb_live[e] && evb_line_index[e] == l && !(evb_new_now && evb_new_slot == e))
             fail($sformatf("request %0d issued while line %0d is being evicted", r, l));
         end
         if (!r_issued[r]) begin
-          for (int k = 0; k < MAXR; k++) begin
+          for (int k = 0; k < MAX_REQUESTS; k++) begin
             if (k != r && r_line[k] == l && r_issued[k] && r_seq[k] > r_seq[r] &&
                 r_state[k] == R_ACTIVE && r_known_alloc[k] && r_core[k] != r_core[r])
               fail($sformatf("request %0d overtook older request %0d on line %0d", k, r, l));
           end
         end
-        // oldest ready entry first: an older batch entry that never waited
-        // on its line and whose set is free must go before this one
+        // Oldest ready entry first. An older batch entry that never waited
+        // on its line and whose set is free must go before this one.
         if (strict_grant_order) begin
-          for (int k = 0; k < MAXR; k++) begin
+          for (int k = 0; k < MAX_REQUESTS; k++) begin
             if (k != r && r_batch[k] && r_alone[k] && !r_issued[k] && r_state[k] == R_SENT &&
                 r_seq[k] < r_seq[r]) begin
               bit blocked;
               blocked = 0;
               for (int s = 1; s <= 3; s++) begin
-                if (pipe_v[s] && pipe_set[s] == line_set(r_line[k])) blocked = 1;
+                if (pipe_valid[s] && pipe_set[s] == line_set(r_line[k])) blocked = 1;
               end
-              if (pipe_v[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(
+              if (pipe_valid[3] && (DIR_BANKS == 1 || (pipe_set[3] % DIR_BANKS) == (line_set(
                       r_line[k]
                   ) % DIR_BANKS)))
                 blocked = 1;
@@ -1215,35 +1221,35 @@ module tb_tracker;
         end
         r_known_alloc[r] = 1;
         r_issued[r] = 1;
-        r_trk[r] = t;
-        trk_owner[t] = r;
-        iss_taken = 1;
-        iss_taken_id = t;
-        iss_taken_set = line_set(l);
+        r_tracker[r] = t;
+        tracker_owner[t] = r;
+        issue_taken = 1;
+        issue_taken_id = t;
+        issue_taken_set = line_set(l);
       end
     end
 
-    // memory reads
+    // Memory reads
     if (mrd_valid && mrd_ready) begin
       t = mrd_id;
       if (rd_out[t]) fail($sformatf("second memory read for tracker %0d", t));
-      rd_out[t]  = 1;
+      rd_out[t] = 1;
       t_mrd_last = cycle;
-      rd_lidx[t] = lidx_of(mrd_line);
-      n_line_reads[rd_lidx[t]]++;
-      rd_due[t]   = cycle + mem_lat_min + $urandom_range(mem_lat_max - mem_lat_min);
-      rd_defer[t] = evb_write_pending[rd_lidx[t]];
-      rd_ver[t]   = mem_ver[rd_lidx[t]];
+      rd_line_index[t] = line_index_of(mrd_line);
+      n_line_reads[rd_line_index[t]]++;
+      read_due[t]   = cycle + mem_latency_min + $urandom_range(mem_latency_max - mem_latency_min);
+      read_defer[t] = evb_write_pending[rd_line_index[t]];
+      rd_version[t] = mem_version[rd_line_index[t]];
     end
 
-    // write-back line reservation
+    // Write-back line reservation
     if (wbl_req_valid && wbl_req_ready) begin
       wbl_busy[wbl_idx] = 1;
     end
     if (steer_valid) begin
-      steer_seen[steer_tag]   = 1;
+      steer_seen[steer_tag] = 1;
       steer_wbl_of[steer_tag] = steer_wbl;
-      steer_lidx[steer_tag]   = lidx_of(steer_line);
+      steer_line_index[steer_tag] = line_index_of(steer_line);
       if (!wbl_busy[steer_wbl]) fail("steering to a write-back line that is not reserved");
     end
     if (wbl_rel_valid) begin
@@ -1251,69 +1257,70 @@ module tb_tracker;
       wbl_busy[wbl_rel_idx] = 0;
     end
 
-    // snoop commands
+    // Snoop commands
     if (snp_cmd_valid && snp_cmd_ready) begin
       int o;
       t = snp_cmd_id;
-      r = trk_owner[t];
+      r = tracker_owner[t];
       if (r_expect[r] != X_SNOOP) fail("snoop command for a request that needs none");
-      if (snp_cmd_op != 3'(r_snp_op[r])) fail("snoop opcode differs");
+      if (snp_cmd_op != 3'(r_snoop_op[r])) fail("snoop opcode differs");
       if (snp_cmd_rq_node != r_core[r] || snp_cmd_rq_tag != r)
         fail("snoop requester fields differ");
       if (snp_cmd_addr[`BHN_ADDR_W-1:6] != line_addr(r_line[r]) [`BHN_ADDR_W-1:6])
         fail("snoop address differs");
-      sn_out[t]   = 1;
-      sn_due[t]   = cycle + 2 + $urandom_range(15);
-      sn_fwd[t]   = 0;
-      sn_dirty[t] = 0;
+      snoop_out[t]   = 1;
+      snoop_due[t]   = cycle + 2 + $urandom_range(15);
+      snoop_fwd[t]   = 0;
+      snoop_dirty[t] = 0;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (snp_cmd_tgt[c]) begin
           if (cache[c][r_line[r]] == C_M) begin
-            sn_dirty[t] = 1;
-            mem_ver[r_line[r]] = cache_ver[c][r_line[r]];
+            snoop_dirty[t] = 1;
+            mem_version[r_line[r]] = cache_version[c][r_line[r]];
           end
           if (snp_cmd_op != `BHN_SNP_INV && cache[c][r_line[r]] != C_I && chance(85)) begin
-            sn_fwd[t] = 1;
+            snoop_fwd[t] = 1;
           end
-          if (snp_cmd_op == `BHN_SNP_FWD_SHARED && sn_fwd[t]) cache[c][r_line[r]] = C_S;
+          if (snp_cmd_op == `BHN_SNP_FWD_SHARED && snoop_fwd[t]) cache[c][r_line[r]] = C_S;
           else cache[c][r_line[r]] = C_I;
         end
       end
-      if (snp_cmd_dirty_ok && (!steer_seen[t] || steer_lidx[t] != r_line[r]))
+      if (snp_cmd_dirty_ok && (!steer_seen[t] || steer_line_index[t] != r_line[r]))
         fail("snoop sent before its write-back line was steered");
-      if (sn_dirty[t] && !snp_cmd_dirty_ok)
+      if (snoop_dirty[t] && !snp_cmd_dirty_ok)
         fail("dirty snoop data without a reserved write-back line");
-      if (sn_dirty[t]) begin
-        // data lands in the reserved write-back line
+      if (snoop_dirty[t]) begin
+        // Data lands in the reserved write-back line.
         wbl_busy[steer_wbl_of[t]] = 0;
         steer_seen[t] = 0;
       end
-      if (sn_dirty[t] && !sn_fwd[t]) n_stale_drop++;
+      if (snoop_dirty[t] && !snoop_fwd[t]) n_stale_drop++;
     end
 
-    // data sends
+    // Data sends
     if (snd_valid && snd_ready) begin
       t = snd_id;
-      r = trk_owner[t];
-      if (sd_out[t]) fail("second data send for one tracker");
+      r = tracker_owner[t];
+      if (send_out[t]) fail("second data send for one tracker");
       if (!(r_expect[r] == X_DATA || (r_expect[r] == X_SNOOP && is_read(r_class[r]))))
         fail("CompData for a request that expects none");
       if (snd_node != r_core[r] || snd_tag != r) fail("CompData node or tag differs");
       if (snd_state != 2'(r_grant[r]))
         fail($sformatf("CompData state %0d, expected %0d", snd_state, r_grant[r]));
-      if (lb_lidx[t] != r_line[r]) fail("CompData from a line buffer slot holding another line");
-      else if (lb_ver[t] != mem_ver[r_line[r]])
+      if (lb_line_index[t] != r_line[r])
+        fail("CompData from a line buffer slot holding another line");
+      else if (lb_version[t] != mem_version[r_line[r]])
         fail($sformatf(
              "stale CompData for line %0d: version %0d, memory %0d",
              r_line[r],
-             lb_ver[t],
-             mem_ver[r_line[r]]
+             lb_version[t],
+             mem_version[r_line[r]]
              ));
       if (snd_status != (lb_err[t] ? `BHN_ST_ERR : `BHN_ST_OK))
         fail("CompData status differs from the memory read");
-      sd_out[t]  = 1;
-      sd_due[t]  = cycle + p_snd_done_delay;
-      t_snd_last = cycle;
+      send_out[t] = 1;
+      send_due[t] = cycle + p_send_done_delay;
+      t_snd_last  = cycle;
       if (is_tx(r_class[r])) n_tx_data++;
       cache[r_core[r]][r_line[r]] = (r_grant[r] == `BHN_CS_E) ? C_E : C_S;
       r_final[r] = 1;
@@ -1322,7 +1329,7 @@ module tb_tracker;
       ack_out[r] = 1;
     end
 
-    // responses
+    // Responses
     if (rsp_trk_valid && rsp_trk_ready) begin
       logic [`BHN_RSP_OP_W-1:0] op;
       int node;
@@ -1339,7 +1346,7 @@ module tb_tracker;
           owed[node]++;
           n_retry++;
           if (strict_grant_order) begin
-            if (gq_count[node] == 0) gq_place.push_back(node);
+            if (gq_count[node] == 0) grant_queue_place.push_back(node);
             gq_count[node]++;
           end
         end
@@ -1350,28 +1357,28 @@ module tb_tracker;
           owed[node]--;
           n_grant++;
           if (strict_grant_order) begin
-            if (gq_place.size() == 0 || gq_place[0] != node) begin
+            if (grant_queue_place.size() == 0 || grant_queue_place[0] != node) begin
               fail($sformatf("CreditGrant to core %0d out of queue order", node));
             end else begin
-              void'(gq_place.pop_front());
+              void'(grant_queue_place.pop_front());
               gq_count[node]--;
-              if (gq_count[node] > 0) gq_place.push_back(node);
+              if (gq_count[node] > 0) grant_queue_place.push_back(node);
             end
           end
-          // a core with nothing to resend gives the credit back, and now and
-          // then a waiting core returns it and later resends without a grant
+          // A core with nothing to resend gives the credit back, and now and
+          // then a waiting core returns it and later resends without a grant.
           begin
             int waiting;
             waiting = -1;
-            for (int k = 0; k < MAXR; k++) begin
+            for (int k = 0; k < MAX_REQUESTS; k++) begin
               if (r_state[k] == R_RETRIED && r_core[k] == node && !r_plain[k]) waiting = k;
             end
             if (waiting < 0) begin
-              crt_queue.push_back(node);
-              n_crt++;
+              credit_return_queue.push_back(node);
+              n_credit_return++;
             end else if (!strict_grant_order && chance(10)) begin
-              crt_queue.push_back(node);
-              n_crt++;
+              credit_return_queue.push_back(node);
+              n_credit_return++;
               r_plain[waiting] = 1;
             end else begin
               credits[node]++;
@@ -1394,19 +1401,19 @@ module tb_tracker;
             fail("completion address differs");
           end else if (op == `BHN_RSP_COMP_DBID) begin
             if (r_expect[r] != X_DBID) fail("CompDBID not expected");
-            if (rsp_trk_flit[`BHN_RSP_DBID] != r_trk[r]) fail("CompDBID dbid differs");
+            if (rsp_trk_flit[`BHN_RSP_DBID] != r_tracker[r]) fail("CompDBID dbid differs");
             r_final[r] = 1;
             n_dbid++;
-            wd_out[r] = 1;
-            wd_due[r] = cycle + 2 + $urandom_range(12);
+            write_data_out[r] = 1;
+            write_data_due[r] = cycle + 2 + $urandom_range(12);
           end else begin
             if (!(r_expect[r] == X_COMP || (r_expect[r] == X_SNOOP && is_dataless(r_class[r]))))
               fail($sformatf("Comp not expected for request %0d", r));
             if (rsp_trk_flit[`BHN_RSP_STATUS] != 2'(r_status[r])) fail("Comp status differs");
-            if (rsp_trk_flit[`BHN_RSP_STATE] != 2'(r_cstate[r])) fail("Comp state differs");
+            if (rsp_trk_flit[`BHN_RSP_STATE] != 2'(r_cache_state[r])) fail("Comp state differs");
             r_final[r] = 1;
             if (r_tx_failed[r]) begin
-              // lost a conflict: the core keeps what it holds
+              // After a lost conflict the core keeps what it holds.
             end else if (is_dataless(r_class[r])) begin
               if (r_status[r] == `BHN_ST_OK) begin
                 if (r_class[r] != `BHN_RC_TX_REG_READ) cache[r_core[r]][r_line[r]] = C_E;
@@ -1425,36 +1432,36 @@ module tb_tracker;
       endcase
     end
 
-    // completion of reads with data
-    for (int k = 0; k < MAXR; k++) begin
+    // Completion of reads with data
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] == R_ACTIVE) maybe_finish(k);
     end
 
-    // errors
+    // Errors
     if (err_valid) begin
-      // events of one cycle may be logged in any order
+      // Events of one cycle may be logged in any order.
       int hit;
       hit = -1;
-      for (int k = 0; k < exp_err_code.size(); k++) begin
-        if (hit < 0 && err_code == 4'(exp_err_code[k]) && err_node == 6'(exp_err_node[k]) &&
-            err_chan == 2'(exp_err_chan[k]))
+      for (int k = 0; k < expected_err_code.size(); k++) begin
+        if (hit < 0 && err_code == 4'(expected_err_code[k]) && err_node == 6'(expected_err_node[k]) &&
+            err_chan == 2'(expected_err_chan[k]))
           hit = k;
       end
       if (hit < 0) begin
         fail($sformatf(
              "unexpected error event code %0h node %0d chan %0d", err_code, err_node, err_chan));
       end else begin
-        exp_err_code.delete(hit);
-        exp_err_node.delete(hit);
-        exp_err_chan.delete(hit);
+        expected_err_code.delete(hit);
+        expected_err_node.delete(hit);
+        expected_err_chan.delete(hit);
       end
     end
 
     if (cnt_fill) n_fill_pulses++;
     if (cnt_retry) n_retry_pulses++;
 
-    // ways locked from D3 until the CompAck is sent
-    for (int k = 0; k < MAXR; k++) begin
+    // Ways locked from D3 until the CompAck is sent.
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] == R_ACTIVE && r_locked[k] && r_need_ack[k] && !r_ack_sent[k] &&
           cycle > r_d3_cycle[k]) begin
         bit seen;
@@ -1487,10 +1494,10 @@ module tb_tracker;
   endtask
 
   function automatic bit quiet();
-    for (int k = 0; k < MAXR; k++) begin
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] != R_FREE && r_state[k] != R_DONE) return 0;
     end
-    return (trk_req_slot < 0) && (crt_queue.size() == 0) && (present_queue.size() == 0);
+    return (tracker_request_slot < 0) && (credit_return_queue.size() == 0) && (present_queue.size() == 0);
   endfunction
 
   task automatic drain(int limit);
@@ -1500,7 +1507,7 @@ module tb_tracker;
       step();
       if (cycle - start > limit) begin
         fail("watchdog: traffic did not drain");
-        for (int k = 0; k < MAXR; k++) begin
+        for (int k = 0; k < MAX_REQUESTS; k++) begin
           if (r_state[k] != R_FREE && r_state[k] != R_DONE)
             $display(
                 "  pending request %0d core %0d line %0d class %0d state %0d expect %0d trk %0d final %0d ack %0d",
@@ -1510,7 +1517,7 @@ module tb_tracker;
                 r_class[k],
                 r_state[k],
                 r_expect[k],
-                r_trk[k],
+                r_tracker[k],
                 r_final[k],
                 r_ack_sent[k]
             );
@@ -1561,19 +1568,19 @@ module tb_tracker;
     strict_grant_order = 1;
     hold_issue = 1;
     gen_enable = 0;
-    // one read per tracker, cores spread over lines
+    // One read per tracker, cores spread over lines
     want = (TRACKERS < NUM_CORES * LINES) ? TRACKERS : NUM_CORES * LINES;
     for (int k = 0; k < want; k++) begin
       int r;
-      while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+      while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
       r = free_slot();
       new_request((k / LINES) % NUM_CORES, k % LINES, `BHN_RC_READ_SHARED);
       r_batch[r] = 1;
       step();
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (4) step();
-    // every tracker busy: these are retried and owed grants in order
+    // With every tracker busy, these are retried and owed grants in order.
     extra = 2 * NUM_CORES + RQ_ENTRIES;
     for (int k = 0; k < extra; k++) begin
       int c;
@@ -1581,11 +1588,11 @@ module tb_tracker;
       c = $urandom_range(NUM_CORES - 1);
       l = $urandom_range(LINES - 1);
       if (busy[c][l]) continue;
-      while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+      while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
       new_request(c, l, `BHN_RC_READ_UNIQUE);
       step();
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (10) step();
     if (want == TRACKERS && n_retry == 0) fail("no RetryAck with every tracker busy");
     hold_issue = 0;
@@ -1593,7 +1600,7 @@ module tb_tracker;
     strict_grant_order = 0;
     p_replay = saved_replay;
     p_evict = saved_evict;
-    if (gq_place.size() != 0) fail("grants still owed after the fill test");
+    if (grant_queue_place.size() != 0) fail("grants still owed after the fill test");
   endtask
 
   // ==========================================================================
@@ -1620,7 +1627,7 @@ module tb_tracker;
     dir_owner[v] = owner;
     dir_sharers[v] = NUM_CORES'(1) << owner;
     cache[owner][v] = C_M;
-    cache_ver[owner][v] = next_ver++;
+    cache_version[owner][v] = next_version++;
     reads_before = n_line_reads[v];
     hold_issue = 1;
     new_request(reader, v, `BHN_RC_READ_SHARED);
@@ -1629,7 +1636,7 @@ module tb_tracker;
     while (!launched && cycle - start < 200) begin
       step();
       for (int t = 0; t < TRACKERS; t++) begin
-        if (rd_lidx[t] == v && (read_done_first ? (!rd_out[t] && lb_lidx[t] == v) : rd_out[t]))
+        if (rd_line_index[t] == v && (read_done_first ? (!rd_out[t] && lb_line_index[t] == v) : rd_out[t]))
           launched = (n_line_reads[v] > reads_before);
       end
     end
@@ -1660,8 +1667,8 @@ module tb_tracker;
     int b;
     int c;
     int d;
-    int rb;
-    int rc;
+    int request_b;
+    int request_c;
     int saved_replay;
     int shadow_before;
     int redirect_before;
@@ -1677,7 +1684,7 @@ module tb_tracker;
     b = 1 % NUM_CORES;
     c = 2 % NUM_CORES;
     d = 3 % NUM_CORES;
-    // v shared by a; b and d still think they hold v and w
+    // Line v is shared by a, and b and d still think they hold v and w.
     dir_state[v] = 1;
     dir_sharers[v] = NUM_CORES'(1) << a;
     cache[a][v] = C_S;
@@ -1690,19 +1697,20 @@ module tb_tracker;
     dir_sharers[x] = '0;
     cache[d][x] = C_S;
     hold_rsp = 1;
-    // the first two failing Upgrades fill the response and completion
-    // registers
+    // The first two failing Upgrades fill the response and completion
+    // registers.
     new_request(d, w, `BHN_RC_UPGRADE);
     repeat (12) step();
     new_request(d, x, `BHN_RC_UPGRADE);
     repeat (12) step();
-    rb = free_slot();
+    request_b = free_slot();
     new_request(b, v, `BHN_RC_UPGRADE);
     repeat (12) step();
-    rc = free_slot();
+    request_c = free_slot();
     new_request(c, v, `BHN_RC_READ_SHARED);
     repeat (12) step();
-    if (r_expect[rb] != X_COMP || r_status[rb] != `BHN_ST_FAIL) fail("setup: Upgrade did not fail");
+    if (r_expect[request_b] != X_COMP || r_status[request_b] != `BHN_ST_FAIL)
+      fail("setup: Upgrade did not fail");
     force_victim = v;
     repeat (4) step();
     hold_rsp = 0;
@@ -1726,14 +1734,14 @@ module tb_tracker;
     int l;
     saved[0] = p_issue_stall;
     saved[1] = p_ready_stall;
-    saved[2] = mem_lat_min;
-    saved[3] = mem_lat_max;
+    saved[2] = mem_latency_min;
+    saved[3] = mem_latency_max;
     saved[4] = p_mem_err;
     saved[5] = p_replay;
     p_issue_stall = 0;
     p_ready_stall = 0;
-    mem_lat_min = 120;
-    mem_lat_max = 120;
+    mem_latency_min = 120;
+    mem_latency_max = 120;
     p_mem_err = 0;
     p_replay = 0;
     gen_enable = 0;
@@ -1768,8 +1776,8 @@ module tb_tracker;
     drain(2000);
     p_issue_stall = saved[0];
     p_ready_stall = saved[1];
-    mem_lat_min = saved[2];
-    mem_lat_max = saved[3];
+    mem_latency_min = saved[2];
+    mem_latency_max = saved[3];
     p_mem_err = saved[4];
     p_replay = saved[5];
   endtask
@@ -1810,7 +1818,7 @@ module tb_tracker;
     while (!launched && cycle - start < 300) begin
       step();
       for (int t = 0; t < TRACKERS; t++) begin
-        if (rd_lidx[t] == l && (read_done_first ? (!rd_out[t] && lb_lidx[t] == l) : rd_out[t]))
+        if (rd_line_index[t] == l && (read_done_first ? (!rd_out[t] && lb_line_index[t] == l) : rd_out[t]))
           launched = 1;
       end
     end
@@ -1838,19 +1846,19 @@ module tb_tracker;
     p_replay = 0;
     gen_enable = 0;
     hold_issue = 1;
-    // the cores resend every retried read with its grant in this test
+    // The cores resend every retried read with its grant in this test.
     strict_grant_order = 1;
     n = 0;
     for (int c = 0; c < NUM_CORES && n < PLACES; c++) begin
       for (int l = 0; l < LINES && n < PLACES; l++) begin
         if (!busy[c][l] && cache[c][l] == C_I) begin
-          while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+          while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
           new_request(c, l, `BHN_RC_READ_SHARED);
           n++;
         end
       end
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (4) step();
     if (n == PLACES) begin
       if (u_dut.queue_count != RQ_ENTRIES) fail("request queue not full with every place taken");
@@ -1868,7 +1876,7 @@ module tb_tracker;
         end
       end
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (8) step();
     if (n_retry == retries_before) fail("no RetryAck with every place taken");
     hold_issue = 0;
@@ -1895,14 +1903,14 @@ module tb_tracker;
     for (int c = 0; c < NUM_CORES && n < PLACES + 2; c++) begin
       for (int l = 0; l < LINES && n < PLACES + 2; l++) begin
         if (!busy[c][l] && cache[c][l] == C_I) begin
-          while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+          while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
           if (n == PLACES) hold_rsp = 1;
           new_request(c, l, `BHN_RC_READ_SHARED);
           n++;
         end
       end
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (4) step();
     if (n != PLACES + 2) fail("not enough idle lines for the held RetryAck test");
     if (u_dut.u_alloc.ans_valid == 0) fail("no RetryAck waiting behind the held RSP");
@@ -1939,7 +1947,7 @@ module tb_tracker;
     init_model();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    // counter pulses of work cut off by the reset are never sent
+    // Counter pulses of work cut off by the reset are never sent.
     n_fill_pulses = n_fill;
     n_retry_pulses = n_retry;
     #2;
@@ -1949,7 +1957,7 @@ module tb_tracker;
     if (!trk_req_ready || !crt_ready) fail("request or credit return refused after reset");
     if (lock_valid != '0 || alock_valid != '0) fail("ways locked after reset");
     if (u_dut.free_count != PLACES || u_dut.res_total != 0) fail("places not free after reset");
-    // a request in the first cycle after reset
+    // A request in the first cycle after reset
     new_request(0, 0, `BHN_RC_READ_SHARED);
     drive();
     #2;
@@ -1968,30 +1976,30 @@ module tb_tracker;
   task automatic error_cases();
     int r;
     gen_enable = 0;
-    // granted request from a core holding no reservation
+    // Granted request from a core holding no reservation
     r = free_slot();
     new_request(0, 0, `BHN_RC_READ_SHARED);
     r_granted[r] = 1;
     r_err_expect[r] = `BHN_ST_ERR;
-    exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
-    exp_err_node.push_back(0);
-    exp_err_chan.push_back(0);
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    expected_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+    expected_err_node.push_back(0);
+    expected_err_chan.push_back(0);
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (6) step();
-    // a class that never comes from REQ
+    // A class that never comes from REQ
     r = free_slot();
     new_request(1 % NUM_CORES, 1, `BHN_RC_DMA_WRITE);
     r_err_expect[r] = `BHN_ST_NOTSUP;
-    exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
-    exp_err_node.push_back(1 % NUM_CORES);
-    exp_err_chan.push_back(0);
-    while (trk_req_slot >= 0 || present_queue.size() > 0) step();
+    expected_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
+    expected_err_node.push_back(1 % NUM_CORES);
+    expected_err_chan.push_back(0);
+    while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (6) step();
-    // credit return with nothing reserved
-    crt_queue.push_back(2 % NUM_CORES);
-    exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
-    exp_err_node.push_back(2 % NUM_CORES);
-    exp_err_chan.push_back(0);
+    // Credit return with nothing reserved
+    credit_return_queue.push_back(2 % NUM_CORES);
+    expected_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+    expected_err_node.push_back(2 % NUM_CORES);
+    expected_err_chan.push_back(0);
     repeat (6) step();
     // CompAck that matches nothing
     @(negedge clk);
@@ -1999,27 +2007,27 @@ module tb_tracker;
     cack_valid = 1'b1;
     cack_src   = CORE_W'(3 % NUM_CORES);
     cack_line  = line_addr(2) [`BHN_ADDR_W-1:6];
-    exp_err_code.push_back(`BHN_ERR_UNEXP_RSP);
-    exp_err_node.push_back(3 % NUM_CORES);
-    exp_err_chan.push_back(1);
+    expected_err_code.push_back(`BHN_ERR_UNEXP_RSP);
+    expected_err_node.push_back(3 % NUM_CORES);
+    expected_err_chan.push_back(1);
     #2;
     observe();
     cycle++;
     repeat (10) step();
-    if (exp_err_code.size() != 0) fail("expected error events missing");
+    if (expected_err_code.size() != 0) fail("expected error events missing");
 
-    // every source raises an event in each of two cycles: none is lost
+    // Every source raises an event in each of two cycles, and none is lost.
     for (int k = 0; k < 2; k++) begin
       r = free_slot();
       new_request(k % NUM_CORES, 2 + k, `BHN_RC_DMA_WRITE);
       r_err_expect[r] = `BHN_ST_NOTSUP;
-      exp_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
-      exp_err_node.push_back(k % NUM_CORES);
-      exp_err_chan.push_back(0);
-      crt_queue.push_back((2 + k) % NUM_CORES);
-      exp_err_code.push_back(`BHN_ERR_BAD_CREDIT);
-      exp_err_node.push_back((2 + k) % NUM_CORES);
-      exp_err_chan.push_back(0);
+      expected_err_code.push_back(`BHN_ERR_NOT_SUPPORT);
+      expected_err_node.push_back(k % NUM_CORES);
+      expected_err_chan.push_back(0);
+      credit_return_queue.push_back((2 + k) % NUM_CORES);
+      expected_err_code.push_back(`BHN_ERR_BAD_CREDIT);
+      expected_err_node.push_back((2 + k) % NUM_CORES);
+      expected_err_chan.push_back(0);
     end
     for (int k = 0; k < 2; k++) begin
       @(negedge clk);
@@ -2027,16 +2035,18 @@ module tb_tracker;
       cack_valid = 1'b1;
       cack_src   = CORE_W'((3 + k) % NUM_CORES);
       cack_line  = line_addr(3) [`BHN_ADDR_W-1:6];
-      exp_err_code.push_back(`BHN_ERR_UNEXP_RSP);
-      exp_err_node.push_back((3 + k) % NUM_CORES);
-      exp_err_chan.push_back(1);
+      expected_err_code.push_back(`BHN_ERR_UNEXP_RSP);
+      expected_err_node.push_back((3 + k) % NUM_CORES);
+      expected_err_chan.push_back(1);
       #2;
       observe();
       cycle++;
     end
-    while (trk_req_slot >= 0 || present_queue.size() > 0 || crt_queue.size() > 0) step();
+    while (tracker_request_slot >= 0 || present_queue.size() > 0 || credit_return_queue.size() > 0)
+      step();
     repeat (10) step();
-    if (exp_err_code.size() != 0) fail("error events lost when several sources fired together");
+    if (expected_err_code.size() != 0)
+      fail("error events lost when several sources fired together");
   endtask
 
   // ==========================================================================
@@ -2095,7 +2105,7 @@ module tb_tracker;
       dir_state[l] = 0;
       dir_owner[l] = 0;
       dir_sharers[l] = '0;
-      mem_ver[l] = 0;
+      mem_version[l] = 0;
       evb_write_pending[l] = 0;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -2108,31 +2118,31 @@ module tb_tracker;
       outstanding[c] = 0;
       gq_count[c] = 0;
     end
-    for (int k = 0; k < MAXR; k++) begin
+    for (int k = 0; k < MAX_REQUESTS; k++) begin
       r_state[k] = R_FREE;
-      wd_out[k]  = 0;
+      write_data_out[k] = 0;
       ack_out[k] = 0;
     end
     for (int k = 0; k < 256; k++) steer_seen[k] = 0;
-    trk_req_slot = -1;
+    tracker_request_slot = -1;
     present_queue.delete();
-    crt_queue.delete();
-    gq_place.delete();
+    credit_return_queue.delete();
+    grant_queue_place.delete();
     admitted.delete();
-    exp_err_code.delete();
-    exp_err_node.delete();
-    exp_err_chan.delete();
+    expected_err_code.delete();
+    expected_err_node.delete();
+    expected_err_chan.delete();
     for (int t = 0; t < TRACKERS; t++) begin
-      trk_owner[t] = 0;
+      tracker_owner[t] = 0;
       rd_out[t] = 0;
-      sn_out[t] = 0;
-      sd_out[t] = 0;
-      lb_lidx[t] = -1;
+      snoop_out[t] = 0;
+      send_out[t] = 0;
+      lb_line_index[t] = -1;
     end
     for (int e = 0; e < EVB_ENTRIES; e++) evb_live[e] = 0;
     for (int w = 0; w < WBB_LINES; w++) wbl_busy[w] = 0;
-    for (int k = 0; k < 4; k++) pipe_v[k] = 0;
-    iss_taken = 0;
+    for (int k = 0; k < 4; k++) pipe_valid[k] = 0;
+    issue_taken = 0;
     trk_req_valid = 0;
     trk_req_class = '0;
     trk_req_src = '0;
@@ -2192,7 +2202,7 @@ module tb_tracker;
     void'($value$plusargs("stall=%d", p_ready_stall));
     void'($value$plusargs("issue_stall=%d", p_issue_stall));
     void'($value$plusargs("ack_delay=%d", ack_delay_max));
-    void'($value$plusargs("mem_max=%d", mem_lat_max));
+    void'($value$plusargs("mem_max=%d", mem_latency_max));
     void'($value$plusargs("load=%d", p_new_req));
     void'($value$plusargs("evb_drop=%d", evb_drop_at_end));
     if (evb_drop_at_end < 0) evb_drop_at_end = $urandom_range(1);
@@ -2248,10 +2258,10 @@ module tb_tracker;
       fail("the request queue was not filled, drained and granted into");
 
     $display("cycles %0d done %0d alloc %0d retry %0d grant %0d crt %0d fill %0d fwd %0d dbid %0d",
-             cycle, n_done, n_alloc, n_retry, n_grant, n_crt, n_fill, n_fwd, n_dbid);
+             cycle, n_done, n_alloc, n_retry, n_grant, n_credit_return, n_fill, n_fwd, n_dbid);
     $display(
         "replay %0d evict %0d evict_early_read %0d stale_dirty %0d upg_fail %0d mem_err %0d ack_full_cycles %0d",
-        n_replay, n_evict, n_evict_early, n_stale_drop, n_upg_fail, n_mem_err, n_ack_full);
+        n_replay, n_evict, n_evict_early, n_stale_drop, n_upgrade_fail, n_mem_err, n_ack_full);
     $display(
         "coverage: park trk %0d ack %0d evb %0d, ready->park %0d, pipe->park %0d, redirect ack %0d evb %0d",
         cov_park_trk, cov_park_ack, cov_park_evb, cov_ready_to_park, cov_pipe_to_park,
@@ -2269,7 +2279,7 @@ module tb_tracker;
     $finish;
   end
 
-  // cycle watchdog
+  // Cycle watchdog
   initial begin
     #(10 * 400000);
     $error("watchdog: simulation cycle limit");

@@ -1,3 +1,6 @@
+// ============================================================================
+// tb_tracker_lop.f : tracker line operation testbench sources
+// ============================================================================
 +incdir+rtl/include
 rtl/bhn_tracker_arb.v
 rtl/bhn_tracker_arb2.v

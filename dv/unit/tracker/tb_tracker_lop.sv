@@ -33,22 +33,22 @@ module tb_tracker_lop;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
   localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
   localparam LINE_W = `BHN_LINE_W;
-  // enough lines to hold every place with a different one
+  // Enough lines to hold every place with a different one
   localparam LINES = (TRACKERS + RQ_ENTRIES + 2 > 8) ? TRACKERS + RQ_ENTRIES + 2 : 8;
-  localparam MAXR = 256;
+  localparam MAX_REQUESTS = 256;
 
-  // request kinds
+  // Request kinds
   localparam int K_READ = 0;
   localparam int K_ATOMIC = 1;
   localparam int K_DMA_READ = 2;
   localparam int K_DMA_WRITE = 3;
 
-  // directory states
+  // Directory states
   localparam int D_I = 0;
   localparam int D_S = 1;
   localparam int D_E = 2;
 
-  // write-back line states
+  // Write-back line states
   localparam int W_FREE = 0;
   localparam int W_HELD = 1;
   localparam int W_COMMIT = 2;
@@ -281,104 +281,104 @@ module tb_tracker_lop;
   int cycle = 0;
   int errors = 0;
 
-  // knobs
+  // Knobs
   int p_stall = 20;
-  int mem_lat_min = 3;
-  int mem_lat_max = 20;
+  int mem_latency_min = 3;
+  int mem_latency_max = 20;
   bit hold_mem = 0;
   bit rsp_always = 0;
   int p_evict = 0;
   int evb_hold_max = 30;
 
-  // requests
+  // Requests
   int r_next = 0;
-  int r_kind[MAXR];
-  int r_core[MAXR];
-  int r_line[MAXR];
-  int r_word[MAXR];
-  int r_aop[MAXR];
-  int r_entry[MAXR];
-  bit r_full[MAXR];
-  bit r_active[MAXR];
-  bit r_mem_err[MAXR];
-  bit r_granted[MAXR];
-  bit r_done[MAXR];
-  int r_trk[MAXR];
-  bit r_looked[MAXR];
-  bit r_snooped[MAXR];
-  bit r_need_wbl[MAXR];
-  bit r_snp_done[MAXR];
-  bit r_dirty[MAXR];
-  bit r_opnd[MAXR];
-  bit r_dbid[MAXR];
-  bit r_operand_in[MAXR];
-  bit r_fail[MAXR];
-  bit r_raced[MAXR];
+  int r_kind[MAX_REQUESTS];
+  int r_core[MAX_REQUESTS];
+  int r_line[MAX_REQUESTS];
+  int r_word[MAX_REQUESTS];
+  int r_atomic_op[MAX_REQUESTS];
+  int r_entry[MAX_REQUESTS];
+  bit r_full[MAX_REQUESTS];
+  bit r_active[MAX_REQUESTS];
+  bit r_mem_err[MAX_REQUESTS];
+  bit r_granted[MAX_REQUESTS];
+  bit r_done[MAX_REQUESTS];
+  int r_trk[MAX_REQUESTS];
+  bit r_looked[MAX_REQUESTS];
+  bit r_snooped[MAX_REQUESTS];
+  bit r_need_wbl[MAX_REQUESTS];
+  bit r_snp_done[MAX_REQUESTS];
+  bit r_dirty[MAX_REQUESTS];
+  bit r_operand_steered[MAX_REQUESTS];
+  bit r_dbid[MAX_REQUESTS];
+  bit r_operand_in[MAX_REQUESTS];
+  bit r_fail[MAX_REQUESTS];
+  bit r_raced[MAX_REQUESTS];
 
-  // directory and memory, by line
+  // Directory and memory, by line
   int dir_state[LINES];
   int dir_owner[LINES];
   bit [NUM_CORES-1:0] dir_sharers[LINES];
   bit line_dirty[LINES];
-  int mem_ver[LINES];
+  int mem_version[LINES];
   int latest[LINES];
   int taken_q[LINES][$];
   int looked_q[LINES][$];
 
-  // eviction buffer stand-in, by entry
+  // Eviction buffer stand-in, by entry
   bit evb_open[EVB_ENTRIES];
-  int evb_lidx[EVB_ENTRIES];
+  int evb_line_index[EVB_ENTRIES];
   int evb_born[EVB_ENTRIES];
   int evb_end_at[EVB_ENTRIES];
   int evb_write_at[EVB_ENTRIES];  // -1 once written, or for a clean victim
   int evb_data[EVB_ENTRIES];
   int evb_shown[EVB_ENTRIES];
 
-  // presentation queues
+  // Presentation queues
   int req_q[$];
   int dma_q[$];
   int retry_q[NUM_CORES][$];
-  int dma_r[DMA_ENTRIES];
-  int req_cur = -1;
-  int dma_cur = -1;
+  int dma_request[DMA_ENTRIES];
+  int req_current = -1;
+  int dma_current = -1;
 
-  // pipeline stand-in
+  // Pipeline stand-in
   int pipe_id[3];
-  bit pipe_v[3];
+  bit pipe_valid[3];
 
-  // memory reads: slot by tracker id
+  // Memory reads, slot by tracker id
   bit rd_out[TRACKERS];
   bit rd_served[TRACKERS];
-  int rd_due[TRACKERS];
+  int read_due[TRACKERS];
   int rd_line[TRACKERS];
-  int rd_r[TRACKERS];
-  int lb_ver[TRACKERS];
-  int lb_r[TRACKERS];
+  int rd_request[TRACKERS];
+  int lb_version[TRACKERS];
+  int lb_request[TRACKERS];
 
-  // write-back lines
+  // Write-back lines
   int wbl_state[WBB_LINES];
   int wbl_line_of[WBB_LINES];
   int wbl_due[WBB_LINES];
-  int wbl_ver[WBB_LINES];
+  int wbl_version[WBB_LINES];
   int wbl_user[WBB_LINES];
   int steer_kind[TRACKERS];  // 0 none, 1 write-back line, 2 operand
-  int steer_idx[TRACKERS];
+  int steer_index[TRACKERS];
 
-  // delayed answers
+  // Delayed answers
   int snp_due[TRACKERS];
   bit snp_out[TRACKERS];
-  int wd_due[TRACKERS];
-  bit wd_out[TRACKERS];
-  int sd_due[TRACKERS];
-  bit sd_out[TRACKERS];
+  int write_data_due[TRACKERS];
+  bit write_data_out[TRACKERS];
+  int send_due[TRACKERS];
+  bit send_out[TRACKERS];
   int lop_due[TRACKERS];
   bit lop_out[TRACKERS];
-  int ack_due[MAXR];
-  bit ack_out[MAXR];
-  int dirty_wd_due[TRACKERS];
-  bit dirty_wd_out[TRACKERS];
+  int ack_due[MAX_REQUESTS];
+  bit ack_out[MAX_REQUESTS];
+  int dirty_write_data_due[TRACKERS];
+  bit dirty_write_data_out[TRACKERS];
 
-  // events and coverage
+  // Events and coverage
   int grant_log[$];  // core number, or NUM_CORES for the DMA port
   int n_fill_pulses = 0;
   int n_retry_pulses = 0;
@@ -394,9 +394,9 @@ module tb_tracker_lop;
   int n_dma_refused = 0;
   int n_both_wait = 0;
   int max_atomic_overlap = 0;
-  int n_opnd_lost = 0;
-  int opnd_wait = 0;
-  int opnd_wait_max = 0;
+  int n_operand_lost = 0;
+  int operand_wait = 0;
+  int operand_wait_max = 0;
   int wbl_run = 0;
   int wbl_run_max = 0;
   int req_streak = 0;
@@ -409,9 +409,9 @@ module tb_tracker_lop;
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  task automatic fail(string msg);
+  task automatic fail(string message);
     errors++;
-    $error("cycle %0d: %s", cycle, msg);
+    $error("cycle %0d: %s", cycle, message);
   endtask
 
   function automatic logic [`BHN_ADDR_W-1:0] line_addr(int l);
@@ -422,7 +422,7 @@ module tb_tracker_lop;
     return a;
   endfunction
 
-  function automatic int lidx_of(logic [LINE_W-1:0] line);
+  function automatic int line_index_of(logic [LINE_W-1:0] line);
     for (int l = 0; l < LINES; l++) begin
       if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
     end
@@ -437,31 +437,32 @@ module tb_tracker_lop;
     return (r_kind[r] == K_DMA_READ) || (r_kind[r] == K_DMA_WRITE);
   endfunction
 
-  // request held by a tracker, from its stored class and tag
-  function automatic int r_of(int id);
-    logic [ `BHN_RC_W-1:0] cls;
+  // Request held by a tracker, from its stored class and tag
+  function automatic int request_of(int id);
+    logic [ `BHN_RC_W-1:0] request_class;
     logic [`BHN_TAG_W-1:0] tag;
-    cls = u_dut.ent_class[id*`BHN_RC_W+:`BHN_RC_W];
+    request_class = u_dut.ent_class[id*`BHN_RC_W+:`BHN_RC_W];
     tag = u_dut.ent_tag[id*`BHN_TAG_W+:`BHN_TAG_W];
-    if ((cls == `BHN_RC_DMA_READ) || (cls == `BHN_RC_DMA_WRITE)) return dma_r[tag];
+    if ((request_class == `BHN_RC_DMA_READ) || (request_class == `BHN_RC_DMA_WRITE))
+      return dma_request[tag];
     return tag;
   endfunction
 
   function automatic int free_dma_entry();
     for (int e = 0; e < DMA_ENTRIES; e++) begin
-      if (dma_r[e] < 0) return e;
+      if (dma_request[e] < 0) return e;
     end
     return -1;
   endfunction
 
-  function automatic int next_ver(int l);
+  function automatic int next_version(int l);
     latest[l] = latest[l] + 1;
     return latest[l];
   endfunction
 
   function automatic bit evb_holds(int l);
     for (int e = 0; e < EVB_ENTRIES; e++) begin
-      if (evb_open[e] && evb_lidx[e] == l) return 1;
+      if (evb_open[e] && evb_line_index[e] == l) return 1;
     end
     return 0;
   endfunction
@@ -474,13 +475,13 @@ module tb_tracker_lop;
     end
     for (int t = 0; t < TRACKERS; t++) begin
       int held;
-      held = lidx_of(u_dut.ent_line[t*LINE_W+:LINE_W]);
+      held = line_index_of(u_dut.ent_line[t*LINE_W+:LINE_W]);
       if (u_dut.ent_valid[t] && u_dut.ent_past_d3[t] && held == l) return 0;
     end
     for (int a = 0; a < ACK_ENTRIES; a++) begin
-      if (u_dut.alock_valid[a] && lidx_of(u_dut.ack_line[a*LINE_W+:LINE_W]) == l) return 0;
+      if (u_dut.alock_valid[a] && line_index_of(u_dut.ack_line[a*LINE_W+:LINE_W]) == l) return 0;
     end
-    for (int r = 0; r < MAXR; r++) begin
+    for (int r = 0; r < MAX_REQUESTS; r++) begin
       if (!r_done[r] && r_looked[r] && r_line[r] == l) return 0;
     end
     return 1;
@@ -489,16 +490,16 @@ module tb_tracker_lop;
   // ==========================================================================
   // Request creation
   // ==========================================================================
-  function automatic int new_r(int kind, int core, int l);
+  function automatic int new_request(int kind, int core, int l);
     int r;
     r = r_next;
-    r_next = (r_next + 1) % MAXR;
+    r_next = (r_next + 1) % MAX_REQUESTS;
     if (!r_done[r]) $error("request slot %0d reused before it finished", r);
     r_kind[r] = kind;
     r_core[r] = core;
     r_line[r] = l;
     r_word[r] = $urandom_range(7);
-    r_aop[r] = $urandom_range(5);
+    r_atomic_op[r] = $urandom_range(5);
     r_entry[r] = -1;
     r_full[r] = 1'b0;
     r_active[r] = 1'b0;
@@ -511,7 +512,7 @@ module tb_tracker_lop;
     r_need_wbl[r] = 1'b0;
     r_snp_done[r] = 1'b0;
     r_dirty[r] = 1'b0;
-    r_opnd[r] = 1'b0;
+    r_operand_steered[r] = 1'b0;
     r_dbid[r] = 1'b0;
     r_operand_in[r] = 1'b0;
     r_fail[r] = 1'b0;
@@ -522,7 +523,7 @@ module tb_tracker_lop;
 
   task automatic core_req(int kind, int core, int l, bit active = 0, bit mem_err = 0);
     int r;
-    r = new_r(kind, core, l);
+    r = new_request(kind, core, l);
     r_active[r] = active;
     r_mem_err[r] = mem_err;
     req_q.push_back(r);
@@ -530,7 +531,7 @@ module tb_tracker_lop;
 
   task automatic dma_req(bit write, bit full, int l, bit mem_err = 0);
     int r;
-    r = new_r(write ? K_DMA_WRITE : K_DMA_READ, 0, l);
+    r = new_request(write ? K_DMA_WRITE : K_DMA_READ, 0, l);
     r_full[r]    = write && full;
     r_mem_err[r] = mem_err;
     dma_q.push_back(r);
@@ -543,7 +544,7 @@ module tb_tracker_lop;
     int r;
     int l;
     bit [NUM_CORES-1:0] holders;
-    r = r_of(id);
+    r = request_of(id);
     l = r_line[r];
     if (r_looked[r]) fail($sformatf("request %0d looked up twice", r));
     r_looked[r] = 1'b1;
@@ -564,7 +565,7 @@ module tb_tracker_lop;
       K_READ: begin
         d3_need_ack <= 1'b1;
         if (dir_state[l] == D_E && dir_owner[l] != r_core[r]) begin
-          // the owner forwards and keeps a shared copy
+          // The owner forwards and keeps a shared copy.
           d3_snp_valid <= 1'b1;
           d3_snp_op    <= `BHN_SNP_FWD_SHARED;
           d3_snp_tgt   <= holders;
@@ -613,7 +614,7 @@ module tb_tracker_lop;
   // ==========================================================================
   function automatic bit line_in_pipe(int l);
     for (int s = 1; s < 3; s++) begin
-      if (pipe_v[s] && r_line[r_of(pipe_id[s])] == l) return 1;
+      if (pipe_valid[s] && r_line[request_of(pipe_id[s])] == l) return 1;
     end
     return 0;
   endfunction
@@ -624,7 +625,7 @@ module tb_tracker_lop;
   // That interlock also keeps a victim's own lookups out of D1 to D3, so a
   // line in flight is never chosen.
   task automatic eviction(int busy_line);
-    int free_e;
+    int free_entry;
     int pick;
     int l;
     int r;
@@ -634,13 +635,13 @@ module tb_tracker_lop;
     logic [EVB_ENTRIES-1:0] valid_vec;
     logic [EVB_ENTRIES*LINE_W-1:0] line_vec;
 
-    // victim data, then the end of its entry
+    // Victim data, then the end of its entry
     evb_new_valid <= 1'b0;
     evb_end_valid <= 1'b0;
     ended = 1'b0;
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       if (evb_open[e] && evb_write_at[e] >= 0 && cycle >= evb_write_at[e]) begin
-        mem_ver[evb_lidx[e]] = evb_data[e];
+        mem_version[evb_line_index[e]] = evb_data[e];
         evb_write_at[e] = -1;
       end
       if (evb_open[e] && evb_write_at[e] < 0 && cycle >= evb_end_at[e] && !ended) begin
@@ -651,16 +652,16 @@ module tb_tracker_lop;
       end
     end
 
-    // new victim
-    free_e = -1;
+    // New victim
+    free_entry = -1;
     for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
-      if (!evb_open[e]) free_e = e;
+      if (!evb_open[e]) free_entry = e;
     end
     pick = -1;
-    if (free_e >= 0 && p_evict > 0) begin
+    if (free_entry >= 0 && p_evict > 0) begin
       for (int t = 0; t < TRACKERS; t++) begin
         if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t]) begin
-          r = r_of(t);
+          r = request_of(t);
           l = r_line[r];
           if (r_kind[r] != K_READ && l != busy_line) begin
             free_line = victim_ok(l) && !line_in_pipe(l);
@@ -672,24 +673,24 @@ module tb_tracker_lop;
     if (pick >= 0) begin
       l = pick;
       dirty = (dir_state[l] == D_E) && line_dirty[l];
-      evb_open[free_e] = 1'b1;
-      evb_lidx[free_e] = l;
-      evb_born[free_e] = cycle;
-      evb_end_at[free_e] = cycle + 2 + $urandom_range(evb_hold_max);
-      evb_write_at[free_e] = -1;
+      evb_open[free_entry] = 1'b1;
+      evb_line_index[free_entry] = l;
+      evb_born[free_entry] = cycle;
+      evb_end_at[free_entry] = cycle + 2 + $urandom_range(evb_hold_max);
+      evb_write_at[free_entry] = -1;
       if (dirty) begin
-        evb_data[free_e] = next_ver(l);
-        evb_write_at[free_e] = cycle + 1 + $urandom_range(evb_end_at[free_e] - cycle - 2);
+        evb_data[free_entry] = next_version(l);
+        evb_write_at[free_entry] = cycle + 1 + $urandom_range(evb_end_at[free_entry] - cycle - 2);
       end
       set_line(l, D_I, 0, '0, 0);
       evb_new_valid <= 1'b1;
-      evb_new_id    <= free_e;
+      evb_new_id    <= free_entry;
       evb_new_line  <= line_addr(l) [`BHN_ADDR_W-1:6];
       iss_ready     <= 1'b0;
       n_evict++;
       for (int t = 0; t < TRACKERS; t++) begin
-        if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t] && r_line[r_of(t)] == l) begin
-          r = r_of(t);
+        if (u_dut.ent_valid[t] && !u_dut.ent_past_d3[t] && r_line[request_of(t)] == l) begin
+          r = request_of(t);
           if (r_kind[r] != K_READ) begin
             r_raced[r] = 1'b1;
             n_race[r_kind[r]-1]++;
@@ -699,12 +700,12 @@ module tb_tracker_lop;
       end
     end
 
-    // entries become visible the cycle after their insertion
+    // Entries become visible the cycle after their insertion.
     valid_vec = '0;
     line_vec  = '0;
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       valid_vec[e] = evb_open[e] && (evb_born[e] < cycle);
-      if (valid_vec[e]) evb_shown[e] = evb_lidx[e];
+      if (valid_vec[e]) evb_shown[e] = evb_line_index[e];
       line_vec[e*LINE_W+:LINE_W] = line_addr(evb_shown[e]) [`BHN_ADDR_W-1:6];
     end
     evb_valid <= valid_vec;
@@ -725,14 +726,14 @@ module tb_tracker_lop;
 
     // REQ and DMA requests taken
     if (trk_req_valid && trk_req_ready) begin
-      r = req_cur;
+      r = req_current;
       taken_q[r_line[r]].push_back(r);
-      req_cur = -1;
+      req_current = -1;
     end
     if (dma_req_valid && dma_req_ready) begin
-      r = dma_cur;
+      r = dma_current;
       taken_q[r_line[r]].push_back(r);
-      dma_cur = -1;
+      dma_current = -1;
       if (trk_req_valid && trk_req_ready) fail("REQ and DMA requests taken in one cycle");
     end
 
@@ -745,25 +746,25 @@ module tb_tracker_lop;
     if (dma_req_valid && trk_req_valid) n_both_wait++;
     if (u_dut.dma_refuse) n_dma_refused++;
 
-    // places reserved by the grant queue, in its order
+    // Places reserved by the grant queue, in its order
     if (u_dut.u_alloc.grant_fire) begin
       grant_log.push_back(u_dut.gq_head_dma ? NUM_CORES : int'(u_dut.u_alloc.gq_queue_place));
     end
 
-    // pipeline issue
+    // Pipeline issue
     if (iss_valid && iss_ready) begin
-      r = r_of(iss_id);
+      r = request_of(iss_id);
       if (is_dma(r) && iss_src != 0) fail("DMA request issued with a nonzero source");
-      pipe_v[0]  = 1'b1;
+      pipe_valid[0] = 1'b1;
       pipe_id[0] = iss_id;
     end
 
-    // memory reads
+    // Memory reads
     if (mrd_valid && mrd_ready) begin
       id = mrd_id;
-      r  = r_of(id);
+      r  = request_of(id);
       if (rd_out[id]) fail($sformatf("second read for tracker %0d while one is out", id));
-      if (lidx_of(mrd_line) != r_line[r]) fail("memory read of the wrong line");
+      if (line_index_of(mrd_line) != r_line[r]) fail("memory read of the wrong line");
       if (r_kind[r] == K_DMA_WRITE && r_full[r]) fail("full DMA write read memory");
       // Only core reads read early, and they drop that data after a dirty snoop.
       if (r_kind[r] != K_READ && !r_looked[r]) fail("atomic or DMA read before its lookup");
@@ -771,58 +772,58 @@ module tb_tracker_lop;
         fail("atomic or DMA read before its snoop finished");
       if (r_kind[r] != K_READ && evb_holds(r_line[r]))
         fail($sformatf("request %0d read line %0d before its eviction ended", r, r_line[r]));
-      rd_out[id]    = 1'b1;
-      rd_served[id] = 1'b0;
-      rd_line[id]   = r_line[r];
-      rd_r[id]      = r;
-      rd_due[id]    = cycle + $urandom_range(mem_lat_max, mem_lat_min);
+      rd_out[id]     = 1'b1;
+      rd_served[id]  = 1'b0;
+      rd_line[id]    = r_line[r];
+      rd_request[id] = r;
+      read_due[id]   = cycle + $urandom_range(mem_latency_max, mem_latency_min);
     end
 
-    // write-back reservations and releases
+    // Write-back reservations and releases
     if (wbl_req_valid && wbl_req_ready) begin
       if (wbl_state[wbl_idx] != W_FREE) fail("reservation of a busy write-back line");
       wbl_state[wbl_idx]   = W_HELD;
-      wbl_line_of[wbl_idx] = lidx_of(wbl_req_line);
+      wbl_line_of[wbl_idx] = line_index_of(wbl_req_line);
     end
     if (wbl_rel_valid) begin
       if (wbl_state[wbl_rel_idx] != W_HELD) fail("release of a line that is not held");
       wbl_state[wbl_rel_idx] = W_FREE;
     end
 
-    // steering
+    // Steering
     if (steer_valid) begin
       id = steer_tag;
-      r  = r_of(id);
+      r  = request_of(id);
       if (steer_opnd) begin
         if (r_kind[r] != K_ATOMIC || r_fail[r]) fail("operand steer for a request without one");
         if (r_snooped[r] && !r_snp_done[r]) fail("operand steer before the snoop finished");
         steer_kind[id] = 2;
-        r_opnd[r] = 1'b1;
+        r_operand_steered[r] = 1'b1;
       end else begin
         if (!r_need_wbl[r] || r_snp_done[r]) fail("steer of a line that is not a snoop line");
         if (wbl_state[steer_wbl] != W_HELD || wbl_line_of[steer_wbl] != r_line[r])
           fail("steering to a write-back line that is not reserved");
-        steer_kind[id] = 1;
-        steer_idx[id]  = steer_wbl;
+        steer_kind[id]  = 1;
+        steer_index[id] = steer_wbl;
       end
     end
 
-    // snoop commands
+    // Snoop commands
     if (snp_cmd_valid && snp_cmd_ready) begin
       id = snp_cmd_id;
-      r  = r_of(id);
+      r  = request_of(id);
       if (!r_snooped[r]) fail("snoop for a request whose lookup needed none");
       if (snp_cmd_dirty_ok != r_need_wbl[r]) fail("snoop dirty_ok differs from need_wbl");
       if (r_need_wbl[r] && steer_kind[id] != 1) fail("snoop sent before its line was steered");
       snp_out[id] = 1'b1;
       snp_due[id] = cycle + 3 + $urandom_range(8);
       if (r_dirty[r]) begin
-        dirty_wd_out[id] = 1'b1;
-        dirty_wd_due[id] = snp_due[id] - 2;
+        dirty_write_data_out[id] = 1'b1;
+        dirty_write_data_due[id] = snp_due[id] - 2;
       end
     end
 
-    // responses
+    // Responses
     if (rsp_trk_valid && rsp_trk_ready) begin
       op   = rsp_trk_flit[`BHN_RSP_OP];
       node = rsp_trk_flit[`BHN_RSP_NODE];
@@ -856,10 +857,11 @@ module tb_tracker_lop;
           else begin
             id = rsp_trk_flit[`BHN_RSP_DBID];
             if (id != r_trk[r]) fail("CompDBID dbid is not the tracker number");
-            if (!r_opnd[r] || steer_kind[id] != 2) fail("CompDBID before the operand steer");
-            r_dbid[r]  = 1'b1;
-            wd_out[id] = 1'b1;
-            wd_due[id] = cycle + 2 + $urandom_range(6);
+            if (!r_operand_steered[r] || steer_kind[id] != 2)
+              fail("CompDBID before the operand steer");
+            r_dbid[r] = 1'b1;
+            write_data_out[id] = 1'b1;
+            write_data_due[id] = cycle + 2 + $urandom_range(6);
           end
         end
         `BHN_RSP_COMP: begin
@@ -876,22 +878,23 @@ module tb_tracker_lop;
       endcase
     end
 
-    // data sends for reads
+    // Data sends for reads
     if (snd_valid && snd_ready) begin
       id = snd_id;
-      r  = r_of(id);
+      r  = request_of(id);
       if (r_kind[r] != K_READ) fail("CompData send for a request that is not a read");
       if (snd_tag != r || snd_node != r_core[r]) fail("CompData to the wrong requester");
-      if (lb_r[id] != r || lb_ver[id] != latest[r_line[r]]) fail("read returned stale data");
+      if (lb_request[id] != r || lb_version[id] != latest[r_line[r]])
+        fail("read returned stale data");
       if (snd_status != `BHN_ST_OK) fail("CompData status of a good read is not OK");
-      sd_out[id] = 1'b1;
-      sd_due[id] = cycle + 2;
+      send_out[id] = 1'b1;
+      send_due[id] = cycle + 2;
     end
 
-    // line operations
+    // Line operations
     if (lop_valid && lop_ready) begin
       id = lop_id;
-      r  = r_of(id);
+      r  = request_of(id);
       l  = r_line[r];
       if (r_trk[r] != id) begin
         fail($sformatf(
@@ -907,7 +910,8 @@ module tb_tracker_lop;
         K_ATOMIC: begin
           if (lop_kind != 2'd0) fail("atomic line operation of the wrong kind");
           if (!r_operand_in[r]) fail("atomic line operation before its operand");
-          if (lop_aop != r_aop[r] || lop_word != r_word[r]) fail("atomic operation or word differ");
+          if (lop_aop != r_atomic_op[r] || lop_word != r_word[r])
+            fail("atomic operation or word differ");
           if (lop_node != r_core[r] || lop_tag != r) fail("atomic requester differs");
         end
         K_DMA_WRITE: begin
@@ -927,16 +931,16 @@ module tb_tracker_lop;
       if (lop_err != (r_mem_err[r] && !(r_kind[r] == K_DMA_WRITE && r_full[r])))
         fail("line operation error flag differs from the memory read");
       if (!(r_kind[r] == K_DMA_WRITE && r_full[r])) begin
-        if (lb_r[id] != r || rd_out[id]) fail("line operation without its memory data");
-        else if (lb_ver[id] != latest[l]) fail("line operation on stale data");
+        if (lb_request[id] != r || rd_out[id]) fail("line operation without its memory data");
+        else if (lb_version[id] != latest[l]) fail("line operation on stale data");
       end
       if (r_kind[r] != K_DMA_READ && !lop_err) begin
         if (wbl_state[lop_wbl] != W_HELD || wbl_line_of[lop_wbl] != l)
           fail("result line not reserved for the line");
         wbl_state[lop_wbl] = W_COMMIT;
-        wbl_ver[lop_wbl]   = next_ver(l);
-        wbl_due[lop_wbl]   = -1;
-        wbl_user[lop_wbl]  = id;
+        wbl_version[lop_wbl] = next_version(l);
+        wbl_due[lop_wbl] = -1;
+        wbl_user[lop_wbl] = id;
       end
       lop_out[id] = 1'b1;
       lop_due[id] = cycle + 2 + $urandom_range(5);
@@ -946,12 +950,12 @@ module tb_tracker_lop;
       end
     end
 
-    // fills
+    // Fills
     if (cnt_fill) n_fill_pulses++;
     if (cnt_retry) n_retry_pulses++;
     if (err_valid) fail("unexpected error event");
 
-    // atomics between lookup and retirement
+    // Atomics between lookup and retirement
     busy_atomics = 0;
     for (int t = 0; t < TRACKERS; t++) begin
       if (u_dut.ent_valid[t] && u_dut.ent_past_d3[t] &&
@@ -969,23 +973,23 @@ module tb_tracker_lop;
     int busy_line;
     bit sent;
 
-    // pipeline stand-in, three stages
+    // Pipeline stand-in, three stages
     d3_valid  <= 1'b0;
     d3_replay <= 1'b0;
     busy_line = -1;
-    if (pipe_v[2]) begin
-      busy_line = r_line[r_of(pipe_id[2])];
+    if (pipe_valid[2]) begin
+      busy_line = r_line[request_of(pipe_id[2])];
       decide(pipe_id[2]);
     end
-    pipe_v[2]  = pipe_v[1];
+    pipe_valid[2] = pipe_valid[1];
     pipe_id[2] = pipe_id[1];
-    pipe_v[1]  = pipe_v[0];
+    pipe_valid[1] = pipe_valid[0];
     pipe_id[1] = pipe_id[0];
-    pipe_v[0]  = 1'b0;
+    pipe_valid[0] = 1'b0;
     iss_ready <= !chance(p_stall);
     eviction(busy_line);
 
-    // memory: a read waits while a write-back line of its line is busy
+    // A memory read waits while a write-back line of its line is busy.
     mrd_done_valid <= 1'b0;
     sent = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
@@ -994,13 +998,13 @@ module tb_tracker_lop;
       for (int w = 0; w < WBB_LINES; w++) begin
         if (wbl_state[w] != W_FREE && wbl_line_of[w] == rd_line[t]) blocked = 1'b1;
       end
-      if (rd_out[t] && !rd_served[t] && blocked) rd_due[t] = rd_due[t] + 1;
-      if (rd_out[t] && !rd_served[t] && !blocked && cycle >= rd_due[t] && !hold_mem && !sent) begin
+      if (rd_out[t] && !rd_served[t] && blocked) read_due[t] = read_due[t] + 1;
+      if (rd_out[t] && !rd_served[t] && !blocked && cycle >= read_due[t] && !hold_mem && !sent) begin
         sent = 1'b1;
         rd_out[t] = 1'b0;
-        r = rd_r[t];
-        lb_ver[t] = mem_ver[rd_line[t]];
-        lb_r[t] = r;
+        r = rd_request[t];
+        lb_version[t] = mem_version[rd_line[t]];
+        lb_request[t] = r;
         mrd_done_valid <= 1'b1;
         mrd_done_id    <= t;
         mrd_done_err   <= r_mem_err[r];
@@ -1008,45 +1012,45 @@ module tb_tracker_lop;
     end
     mrd_ready <= !chance(p_stall);
 
-    // write-back lines: a committed line reaches memory a little later
+    // A committed write-back line reaches memory a little later.
     for (int w = 0; w < WBB_LINES; w++) begin
       if (wbl_state[w] == W_COMMIT && wbl_due[w] >= 0 && cycle >= wbl_due[w]) begin
-        mem_ver[wbl_line_of[w]] = wbl_ver[w];
+        mem_version[wbl_line_of[w]] = wbl_version[w];
         wbl_state[w] = W_FREE;
       end
     end
     begin
-      int free_w;
-      free_w = -1;
+      int free_wbl;
+      free_wbl = -1;
       for (int w = WBB_LINES - 1; w >= 0; w--) begin
-        if (wbl_state[w] == W_FREE) free_w = w;
+        if (wbl_state[w] == W_FREE) free_wbl = w;
       end
-      wbl_req_ready <= (free_w >= 0) && !chance(p_stall);
-      wbl_idx       <= (free_w >= 0) ? free_w : 0;
+      wbl_req_ready <= (free_wbl >= 0) && !chance(p_stall);
+      wbl_idx       <= (free_wbl >= 0) ? free_wbl : 0;
     end
 
-    // snoop unit: dirty data lands in its line before the snoop is done
+    // Dirty snoop data lands in its line before the snoop is done.
     snp_done_valid <= 1'b0;
     dat_done_valid <= 1'b0;
     sent = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (dirty_wd_out[t] && cycle >= dirty_wd_due[t] && !sent) begin
+      if (dirty_write_data_out[t] && cycle >= dirty_write_data_due[t] && !sent) begin
         sent = 1'b1;
-        dirty_wd_out[t] = 1'b0;
-        r = r_of(t);
+        dirty_write_data_out[t] = 1'b0;
+        r = request_of(t);
         dat_done_valid <= 1'b1;
         dat_done_tag   <= t;
-        wbl_state[steer_idx[t]] = W_COMMIT;
-        wbl_due[steer_idx[t]]   = cycle + 2 + $urandom_range(6);
-        wbl_ver[steer_idx[t]]   = next_ver(r_line[r]);
+        wbl_state[steer_index[t]] = W_COMMIT;
+        wbl_due[steer_index[t]] = cycle + 2 + $urandom_range(6);
+        wbl_version[steer_index[t]] = next_version(r_line[r]);
         n_dirty++;
       end
     end
     for (int t = 0; t < TRACKERS; t++) begin
-      if (wd_out[t] && cycle >= wd_due[t] && !sent) begin
+      if (write_data_out[t] && cycle >= write_data_due[t] && !sent) begin
         sent = 1'b1;
-        wd_out[t] = 1'b0;
-        r = r_of(t);
+        write_data_out[t] = 1'b0;
+        r = request_of(t);
         r_operand_in[r] = 1'b1;
         dat_done_valid <= 1'b1;
         dat_done_tag   <= t;
@@ -1054,10 +1058,10 @@ module tb_tracker_lop;
     end
     sent = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (snp_out[t] && cycle >= snp_due[t] && !dirty_wd_out[t] && !sent) begin
+      if (snp_out[t] && cycle >= snp_due[t] && !dirty_write_data_out[t] && !sent) begin
         sent = 1'b1;
         snp_out[t] = 1'b0;
-        r = r_of(t);
+        r = request_of(t);
         r_snp_done[r] = 1'b1;
         snp_done_valid <= 1'b1;
         snp_done_id    <= t;
@@ -1072,14 +1076,14 @@ module tb_tracker_lop;
     end
     snp_cmd_ready  <= !chance(p_stall);
 
-    // data sends
+    // Data sends
     snd_done_valid <= 1'b0;
     sent = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (sd_out[t] && cycle >= sd_due[t] && !sent) begin
+      if (send_out[t] && cycle >= send_due[t] && !sent) begin
         sent = 1'b1;
-        sd_out[t] = 1'b0;
-        r = r_of(t);
+        send_out[t] = 1'b0;
+        r = request_of(t);
         snd_done_valid <= 1'b1;
         snd_done_id    <= t;
         ack_out[r] = 1'b1;
@@ -1089,14 +1093,14 @@ module tb_tracker_lop;
     end
     snd_ready <= !chance(p_stall);
 
-    // line operations finish
+    // Line operations finish
     lop_done_valid <= 1'b0;
     sent = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
       if (lop_out[t] && cycle >= lop_due[t] && !sent) begin
         sent = 1'b1;
         lop_out[t] = 1'b0;
-        r = r_of(t);
+        r = request_of(t);
         lop_done_valid <= 1'b1;
         lop_done_id    <= t;
         for (int w = 0; w < WBB_LINES; w++) begin
@@ -1107,14 +1111,14 @@ module tb_tracker_lop;
         if (r_kind[r] == K_ATOMIC) n_atomic++;
         else if (r_kind[r] == K_DMA_READ) n_dma_read++;
         else n_dma_write++;
-        if (is_dma(r)) dma_r[r_entry[r]] = -1;
+        if (is_dma(r)) dma_request[r_entry[r]] = -1;
       end
     end
     lop_ready  <= !chance(p_stall);
 
     // CompAck from read requesters
     cack_valid <= 1'b0;
-    for (int q = 0; q < MAXR; q++) begin
+    for (int q = 0; q < MAX_REQUESTS; q++) begin
       if (ack_out[q] && cycle >= ack_due[q]) begin
         ack_out[q] = 1'b0;
         r_done[q]  = 1'b1;
@@ -1128,28 +1132,28 @@ module tb_tracker_lop;
     rsp_trk_ready <= rsp_always || !chance(p_stall);
 
     // REQ head
-    if (req_cur < 0 && req_q.size() > 0) req_cur = req_q.pop_front();
-    if (req_cur >= 0) begin
-      r = req_cur;
+    if (req_current < 0 && req_q.size() > 0) req_current = req_q.pop_front();
+    if (req_current >= 0) begin
+      r = req_current;
       trk_req_valid     <= 1'b1;
       trk_req_class     <= (r_kind[r] == K_ATOMIC) ? `BHN_RC_ATOMIC : `BHN_RC_READ_SHARED;
       trk_req_src       <= r_core[r];
       trk_req_tag       <= r;
       trk_req_addr      <= line_addr(r_line[r]) | (r_word[r] << 3);
       trk_req_granted   <= r_granted[r];
-      trk_req_atomic_op <= (r_kind[r] == K_ATOMIC) ? r_aop[r] : 3'd0;
+      trk_req_atomic_op <= (r_kind[r] == K_ATOMIC) ? r_atomic_op[r] : 3'd0;
     end else begin
       trk_req_valid <= 1'b0;
     end
 
     // DMA port
-    if (dma_cur < 0 && dma_q.size() > 0 && free_dma_entry() >= 0) begin
-      dma_cur = dma_q.pop_front();
-      r_entry[dma_cur] = free_dma_entry();
-      dma_r[r_entry[dma_cur]] = dma_cur;
+    if (dma_current < 0 && dma_q.size() > 0 && free_dma_entry() >= 0) begin
+      dma_current = dma_q.pop_front();
+      r_entry[dma_current] = free_dma_entry();
+      dma_request[r_entry[dma_current]] = dma_current;
     end
-    if (dma_cur >= 0) begin
-      r = dma_cur;
+    if (dma_current >= 0) begin
+      r = dma_current;
       dma_req_valid <= 1'b1;
       dma_req_write <= (r_kind[r] == K_DMA_WRITE);
       dma_req_full  <= r_full[r];
@@ -1171,10 +1175,10 @@ module tb_tracker_lop;
   // An operand steer waits at most one cycle behind write-back reservations.
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_send.opnd_any && u_dut.u_send.wbl_fire) n_opnd_lost++;
-      if (u_dut.u_send.opnd_any && !u_dut.u_send.opnd_fire) opnd_wait++;
-      else opnd_wait = 0;
-      if (opnd_wait > opnd_wait_max) opnd_wait_max = opnd_wait;
+      if (u_dut.u_send.opnd_any && u_dut.u_send.wbl_fire) n_operand_lost++;
+      if (u_dut.u_send.opnd_any && !u_dut.u_send.opnd_fire) operand_wait++;
+      else operand_wait = 0;
+      if (operand_wait > operand_wait_max) operand_wait_max = operand_wait;
       if (u_dut.u_send.wbl_fire) wbl_run++;
       else wbl_run = 0;
       if (wbl_run > wbl_run_max) wbl_run_max = wbl_run;
@@ -1185,7 +1189,7 @@ module tb_tracker_lop;
   // Phases
   // ==========================================================================
   function automatic bit quiet();
-    if (req_q.size() != 0 || dma_q.size() != 0 || req_cur >= 0 || dma_cur >= 0) return 0;
+    if (req_q.size() != 0 || dma_q.size() != 0 || req_current >= 0 || dma_current >= 0) return 0;
     for (int c = 0; c < NUM_CORES; c++) if (retry_q[c].size() != 0) return 0;
     if (u_dut.ent_valid != '0 || u_dut.alock_valid != '0) return 0;
     for (int w = 0; w < WBB_LINES; w++) if (wbl_state[w] != W_FREE) return 0;
@@ -1204,7 +1208,7 @@ module tb_tracker_lop;
       end
     end
     repeat (20) @(posedge clk);
-    for (int r = 0; r < MAXR; r++) begin
+    for (int r = 0; r < MAX_REQUESTS; r++) begin
       if (!r_done[r]) fail($sformatf("%s: request %0d never finished", name, r));
       r_done[r] = 1'b1;
     end
@@ -1240,7 +1244,7 @@ module tb_tracker_lop;
     line_dirty[l]  = dirty;
   endtask
 
-  // atomics: miss, shared hit, clean and dirty owner, each operation
+  // Atomics: miss, shared hit, clean and dirty owner, each operation
   task automatic atomic_cases();
     for (int k = 0; k < 8; k++) begin
       case (k % 4)
@@ -1252,7 +1256,7 @@ module tb_tracker_lop;
       core_req(K_ATOMIC, k % NUM_CORES, k);
     end
     drain("atomics");
-    // the requester itself among the holders
+    // The requester itself among the holders
     set_line(0, D_E, 1, '0, 1);
     set_line(1, D_S, 0, 4'b0011, 0);
     core_req(K_ATOMIC, 1, 0);
@@ -1261,13 +1265,13 @@ module tb_tracker_lop;
   endtask
 
   task automatic failure_cases();
-    // atomic from a core with an active transaction
+    // Atomic from a core with an active transaction
     set_line(2, D_E, 3, '0, 1);
     core_req(K_ATOMIC, 1, 2, 1);
     core_req(K_ATOMIC, 2, 3, 1);
     drain("atomic FAIL");
     if (dir_state[2] != D_E) fail("failed atomic changed the directory");
-    // memory read errors
+    // Memory read errors
     set_line(4, D_E, 0, '0, 1);
     core_req(K_ATOMIC, 3, 4, 0, 1);
     core_req(K_ATOMIC, 2, 5, 0, 1);
@@ -1306,7 +1310,7 @@ module tb_tracker_lop;
       set_line(k, D_I, 0, '0, 0);
       core_req(K_READ, k % NUM_CORES, k);
     end
-    while (req_q.size() != 0 || req_cur >= 0) @(posedge clk);
+    while (req_q.size() != 0 || req_current >= 0) @(posedge clk);
     repeat (10) @(posedge clk);
     core_req(K_ATOMIC, 0, TRACKERS + RQ_ENTRIES);
     repeat (12) @(posedge clk);
@@ -1363,7 +1367,7 @@ module tb_tracker_lop;
   // trackers, so reservations run back to back while operands are steered.
   task automatic steer_contention(int rounds);
     int lost_before;
-    lost_before = n_opnd_lost;
+    lost_before = n_operand_lost;
     for (int round = 0; round < rounds; round++) begin
       for (int k = 0; k < 4; k++) begin
         int l;
@@ -1375,7 +1379,7 @@ module tb_tracker_lop;
       while (req_q.size() > 2 * TRACKERS || dma_q.size() > 2 * DMA_ENTRIES) @(posedge clk);
     end
     drain("operand steers behind reservations");
-    if (n_opnd_lost == lost_before) fail("an operand steer never met a reservation");
+    if (n_operand_lost == lost_before) fail("an operand steer never met a reservation");
   endtask
 
   task automatic random_mix(int count);
@@ -1420,7 +1424,7 @@ module tb_tracker_lop;
   endtask
 
   task automatic reset_model();
-    for (int r = 0; r < MAXR; r++) begin
+    for (int r = 0; r < MAX_REQUESTS; r++) begin
       r_kind[r]  = -1;
       r_done[r]  = 1'b1;
       r_trk[r]   = -2;
@@ -1428,26 +1432,26 @@ module tb_tracker_lop;
     end
     for (int l = 0; l < LINES; l++) begin
       set_line(l, D_I, 0, '0, 0);
-      mem_ver[l] = 0;
-      latest[l]  = 0;
+      mem_version[l] = 0;
+      latest[l] = 0;
     end
     for (int t = 0; t < TRACKERS; t++) begin
       rd_out[t] = 0;
-      lb_r[t] = -1;
+      lb_request[t] = -1;
       steer_kind[t] = 0;
       snp_out[t] = 0;
-      wd_out[t] = 0;
-      sd_out[t] = 0;
+      write_data_out[t] = 0;
+      send_out[t] = 0;
       lop_out[t] = 0;
-      dirty_wd_out[t] = 0;
+      dirty_write_data_out[t] = 0;
     end
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       evb_open[e]  = 0;
       evb_shown[e] = 0;
     end
     for (int w = 0; w < WBB_LINES; w++) wbl_state[w] = W_FREE;
-    for (int e = 0; e < DMA_ENTRIES; e++) dma_r[e] = -1;
-    for (int s = 0; s < 3; s++) pipe_v[s] = 0;
+    for (int e = 0; e < DMA_ENTRIES; e++) dma_request[e] = -1;
+    for (int s = 0; s < 3; s++) pipe_valid[s] = 0;
   endtask
 
   // ==========================================================================
@@ -1483,7 +1487,7 @@ module tb_tracker_lop;
     if (n_dirty == 0 || n_dma_refused == 0 || n_both_wait == 0)
       fail("a sequence was not exercised");
     if (max_req_streak > 1) fail("REQ went first twice while the DMA port waited");
-    if (opnd_wait_max > 1) fail($sformatf("operand steer waited %0d cycles", opnd_wait_max));
+    if (operand_wait_max > 1) fail($sformatf("operand steer waited %0d cycles", operand_wait_max));
     for (int k = 0; k < 3; k++) begin
       if (n_race[k] == 0 || n_race_done[k] == 0)
         fail($sformatf("eviction race never built or finished for request kind %0d", k + 1));
@@ -1502,13 +1506,13 @@ module tb_tracker_lop;
              n_race_done[2], n_race_dirty);
     $display(
         "operand steers behind a reservation %0d cycles, longest wait %0d, longest reservation run %0d",
-        n_opnd_lost, opnd_wait_max, wbl_run_max);
+        n_operand_lost, operand_wait_max, wbl_run_max);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
-  // cycle watchdog
+  // Cycle watchdog
   initial begin
     #(10 * 200000);
     $error("watchdog: simulation cycle limit");
