@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_dir_pipe_proof_fmt1.sv : directory pipeline checks at the proof build with format 1
+// tb_dir_pipe_proof_fmt1.sv : directory pipeline checks, proof build, format 1
 // ============================================================================
 module tb_dir_pipe_proof_fmt1;
 
