@@ -132,8 +132,8 @@ module tb_dir_pipe #(
     return lo;
   endfunction
 
-  // Holder count of the victim choice: it saturates at four, and a coarse
-  // entry counts as four
+  // Holder counts of the victim choice saturate at four, and a coarse entry
+  // counts as four.
   function automatic int holder_count(entry_t e);
     int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
     int n = $countones(holders_of(e));

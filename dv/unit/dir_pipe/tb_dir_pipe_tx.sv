@@ -157,8 +157,8 @@ module tb_dir_pipe_tx #(
     return 0;
   endfunction
 
-  // Section 9.3: stale readers cleared, a committed writer stays owner, a dead
-  // writer holds nothing
+  // Stale readers are cleared, a committed writer stays owner and a dead
+  // writer holds nothing (Interface Specification section 9.3).
   function automatic entry_t resolve(entry_t e, snapshot_t s);
     entry_t n = e;
     if (e.dir_state == `BHN_DS_I) return empty_entry();
@@ -318,8 +318,8 @@ module tb_dir_pipe_tx #(
     return own[c];
   endfunction
 
-  // Holder count of the victim choice: it saturates at four, and a coarse
-  // entry counts as four
+  // Holder counts of the victim choice saturate at four, and a coarse entry
+  // counts as four.
   function automatic int holder_count(entry_t e);
     int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
     int n = $countones(holders_of(e));
@@ -910,8 +910,8 @@ module tb_dir_pipe_tx #(
       x.status    = `BHN_ST_FAIL;
       x.data_none = 1;
     end else if (atomic_fails && s.dead_d2[r*4+ep]) begin
-      // Section 7.6: the transaction ended in an abort after the snapshot, so
-      // the atomic looks up again and is performed then
+      // The transaction ended in an abort after the snapshot, so the atomic
+      // looks up again and is performed (Interface Specification section 7.6).
       row      = "atomic_behind_abort";
       x.replay = 1;
     end else if (atomic_fails) begin
@@ -1793,7 +1793,7 @@ module tb_dir_pipe_tx #(
     end_tx(c3, 1);
     step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied");
 
-    // DMA src 0 with core 0 a live holder: core 0 is another core
+    // DMA src 0 with core 0 a live holder, which counts as another core
     fresh();
     begin_tx(c0, 40);
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
