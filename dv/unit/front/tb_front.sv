@@ -395,9 +395,9 @@ module tb_front;
     e.flit          = flit;
     e.code          = `BHN_ERR_NONE;
     e.status        = `BHN_ST_OK;
-    // Request classes of the tracker: the four transactional requests take
-    // classes 8 to 11, far atomics share class 7 and carry their operation,
-    // and the others keep their opcode.
+    // The four transactional requests take tracker classes 8 to 11, far
+    // atomics share class 7 and carry their operation, and the others keep
+    // their opcode as class.
     e.request_class = (op >= 'h06 && op <= 'h09) ? 4'(op + 2) : 4'(op);
     e.atomic_op     = 3'd0;
     if (op >= 'h0A && op <= 'h0F) begin
