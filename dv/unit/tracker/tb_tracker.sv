@@ -296,7 +296,7 @@ module tb_tracker;
   int p_send_done_delay = 2;
   int p_tx = 25;  // percent of new requests that are transactional
   int p_tx_lose = 15;  // percent of transactional lookups that lose
-  // 1: an eviction entry leaves evb_valid in the cycle of its end pulse
+  // Set to 1 when an eviction entry leaves evb_valid in its end pulse cycle
   int evb_drop_at_end = -1;
   int t_accept_last = 0;
   int t_mrd_last = 0;
