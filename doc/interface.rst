@@ -1141,7 +1141,7 @@ The AXI4 slave serves I/O-coherent DMA. A transaction must stay within one
 64-byte line of this slice, use burst INCR, or FIXED with a length of one beat,
 and have a size of at most 32 bytes. It stays within its line when
 Aligned(AxADDR, size) modulo 64, plus (len+1) times 2^size, is at most 64.
-Narrow and unaligned transfers are served: beat k of a transaction addresses
+Narrow and unaligned transfers are served. Beat k of a transaction addresses
 the 32-byte half of the line that holds its AXI beat address, and read data is
 returned as that whole half.
 
