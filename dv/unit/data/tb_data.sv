@@ -572,7 +572,7 @@ module tb;
   end
 
   // ==========================================================================
-  // Coverage counts, printed at the end
+  // Coverage counts
   // ==========================================================================
   int cov_mrd_stall = 0;
   int cov_ar_wait = 0;
@@ -704,7 +704,7 @@ module tb;
   endtask
 
   // ==========================================================================
-  // Inbound RSP and DAT queues, one flit per cycle each
+  // Inbound RSP and DAT queues
   // ==========================================================================
   logic [`BHN_RSP_W-1:0] rsp_q[$];
   logic [`BHN_DAT_W-1:0] dat_q[$];
@@ -839,7 +839,7 @@ module tb;
   bit              b_hold = 1'b0;
   logic    [ 41:0] b_hold_line;
 
-  // AXI events per line, with the cycle they were taken in
+  // AXI events per line
   int              ar_seen          [logic [LINE_W-1:0]][$];
   int              aw_seen          [logic [LINE_W-1:0]][$];
   int              b_seen           [logic [LINE_W-1:0]][$];
@@ -923,7 +923,7 @@ module tb;
       m_axi_rlast = ar_q[r_sel].beat;
     end
 
-    // B of the oldest due write of its ID
+    // B, oldest per ID
     if (b_sel < 0) begin
       for (int i = 0; i < b_q.size(); i++) begin
         automatic bit older = 1'b0;
@@ -1372,7 +1372,7 @@ module tb;
     rsp_q.push_back(make_snp_resp(3, 1, 1'b0, 1'b0));
     expect_error(`BHN_ERR_UNEXP_RSP, 48'd0, "stray SnpResp");
 
-    // DAT with no steering, and CompData sent to the slice
+    // Unsteered DAT and inbound CompData
     dat_q.push_back(make_dat(`BHN_DAT_WRITE_DATA, 2, 5, 0, '0));
     expect_error(`BHN_ERR_UNEXP_DAT, 48'd0, "unsteered WriteData");
     dat_q.push_back(make_dat(`BHN_DAT_COMP_DATA, 2, 5, 0, '0));
@@ -1417,7 +1417,7 @@ module tb;
       err_log.delete();
     end
 
-    // Read errors on either beat or both, each logged once
+    // Read errors, logged once each
     slot = 0;
     line = pool[slot];
     for (int mask = 1; mask < 4; mask++) begin
@@ -1478,7 +1478,7 @@ module tb;
 
     if (err_log.size() != 0) fail($sformatf("%0d unexpected error events", err_log.size()));
 
-    // Drain, then compare memory with the reference
+    // Drain and compare memory
     begin
       int waited = 0;
       while ((u_mem_port.u_wb_buffer.valid_reg != 0 || u_mem_port.u_write_order.valid_reg != 0 ||

@@ -255,7 +255,7 @@ module tb_lineop #(
   end
 
   // ==========================================================================
-  // Memory fills into the line buffer
+  // Line buffer fills
   // ==========================================================================
   typedef struct packed {
     logic [TRK_W-1:0]  id;
@@ -418,7 +418,7 @@ module tb_lineop #(
   end
 
   // ==========================================================================
-  // Overlap counts, printed at the end
+  // Overlap counts
   // ==========================================================================
   int cov_port_contend = 0;
   int cov_wbw_wait = 0;
@@ -571,7 +571,7 @@ module tb_lineop #(
     lop_busy  = 1'b0;
   endtask
 
-  // DMA write data of each entry, read by the unit through dma_wd_entry
+  // DMA write data by entry
   logic [511:0] wd_data[DMA_ENTRIES];
   logic [ 63:0] wd_strb[DMA_ENTRIES];
 
@@ -955,7 +955,7 @@ module tb_lineop #(
     if (FLOOD_LINES >= 4) flood_phase();
     else $display("unbroken DAT phase not run: %0d write-back lines", WBB_LINES);
 
-    // Random phase, half with gaps in the memory data
+    // Random phase
     fork
       begin
         for (int t = 0; t < TRACKERS; t++) begin

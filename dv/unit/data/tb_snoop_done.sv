@@ -174,7 +174,7 @@ module tb;
   end
 
   // ==========================================================================
-  // Core answers and dirty data, one flit per cycle each
+  // Core answers and dirty data
   // ==========================================================================
   // Each snoop has one target. A held answer waits in its own list until the
   // sequence releases it.
