@@ -170,7 +170,7 @@ module tb_dir_pipe #(
   endfunction
 
   // ==========================================================================
-  // Layout decode of a written slot
+  // Written slot decode
   // ==========================================================================
   function automatic entry_t decode_slot(bit [SLOT_W-1:0] s, output string problem);
     entry_t e;
@@ -377,7 +377,7 @@ module tb_dir_pipe #(
       .cnt_overflow   (cnt_overflow)
   );
 
-  // Directory bank write ports, watched to check every row written
+  // Bank write port watch
   wire                bank_write[DIR_BANKS];
   wire [   ROW_W-1:0] bank_addr [DIR_BANKS];
   wire [ROW_BITS-1:0] bank_wdata[DIR_BANKS];
@@ -415,7 +415,7 @@ module tb_dir_pipe #(
     bit [47:0] addr;
   } evict_t;
 
-  // Scrub visit or flush lookup in flight
+  // Maintenance lookup in flight
   typedef struct {
     bit            flush;
     int            set;
@@ -448,7 +448,7 @@ module tb_dir_pipe #(
   int                             set_pool          [          6];
   bit     [            TAG_W-1:0] tag_pool          [       SETS] [$];
 
-  // Coverage of decision rows and hazards
+  // Decision row coverage
   int                             row_hits          [string];
 
   // Stimulus state
@@ -539,7 +539,7 @@ module tb_dir_pipe #(
   endfunction
 
   // ==========================================================================
-  // Expected result of one tracker lookup
+  // Expected lookup result
   // ==========================================================================
   task automatic check_lookup(int id);
     slot_t             r = slot[id];
@@ -915,7 +915,7 @@ module tb_dir_pipe #(
     int id_in_d3 = -1;
     bit any_lookup;
 
-    // Tracker lookups in flight by age
+    // Lookups in flight by age
     for (int t = 0; t < TRACKERS; t++) begin
       if (slot[t].state == SLOT_PIPE) begin
         if (slot[t].issue_cycle == cycle - 1)
@@ -1240,7 +1240,7 @@ module tb_dir_pipe #(
     directed_request(`BHN_RC_READ_SHARED, 0, WAYS + 1, "read_miss_evict");
   endtask
 
-  // Every way of the set locked by a read in flight, then a miss
+  // All ways locked, then a miss
   task automatic directed_all_locked();
     int set = set_pool[0];
     int replays_before = row_hits["replay_no_victim"];
@@ -1306,7 +1306,7 @@ module tb_dir_pipe #(
     end
     rst_n <= 1'b1;
 
-    // Initialization as the maintenance unit drives it.
+    // Initialization walk
     for (int r = 0; r < SETS; r++) begin
       @(posedge clk);
       init_row <= 16'(r);
@@ -1388,7 +1388,7 @@ module tb_dir_pipe #(
 
     reset_and_init();
 
-    // Directed decisions on one empty set
+    // Directed decisions
     directed_sequence();
     directed_all_locked();
 
@@ -1452,7 +1452,7 @@ module tb_dir_pipe #(
     if (evict_sent.size() != 0 || comp_expected.size() != 0)
       fail_check("Evicts left without completion");
 
-    // Coverage of decision rows and hazards
+    // Decision row coverage
     begin
       automatic
       string

@@ -37,13 +37,13 @@ module tb_dir_pipe_tx #(
   localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
   localparam [2:0] SLICE = 3'd3;
 
-  // Request kinds of the testbench, tracker classes first
+  // Testbench request kinds
   localparam K_EVICT = 16;
   localparam K_SCRUB = 17;
   localparam K_FLUSH = 18;
 
   // ==========================================================================
-  // Transaction records as the abort engine keeps them
+  // Transaction records
   // ==========================================================================
   bit        tx_active    [NUM_CORES];
   bit [ 1:0] tx_epoch     [NUM_CORES];
@@ -73,7 +73,7 @@ module tb_dir_pipe_tx #(
     return t;
   endfunction
 
-  // A transaction ends: the epoch advances and its outcome is kept
+  // End of a transaction
   function automatic void end_tx(int c, bit aborted);
     tx_aborted[c][tx_epoch[c]] = aborted;
     tx_active[c]               = 0;
@@ -203,7 +203,7 @@ module tb_dir_pipe_tx #(
         !is_live(s, e.writer_core, e.writer_epoch) && s.dead[e.writer_core*4+e.writer_epoch];
   endfunction
 
-  // Section 9.4: a speculative read registered in the entry
+  // Speculative read registration
   function automatic entry_t add_record(entry_t e, int c, bit [1:0] ep);
     entry_t n = e;
     if (SHARER_FMT == 0) begin
@@ -244,7 +244,7 @@ module tb_dir_pipe_tx #(
     return n;
   endfunction
 
-  // Single owner: the requester keeps its own live records
+  // Single owner keeps own records
   function automatic entry_t make_owner(entry_t e, int c, bit [TAG_W-1:0] tag, bit set_reader,
                                         bit set_writer, bit [1:0] ep);
     entry_t n = empty_entry();
@@ -278,7 +278,7 @@ module tb_dir_pipe_tx #(
   endfunction
 
   // ==========================================================================
-  // Victim choice, section 8.5 and the pseudo-LRU tree
+  // Victim choice and pseudo-LRU
   // ==========================================================================
   function automatic bit [WAYS-2:0] plru_touch(bit [WAYS-2:0] bits, int way);
     int node = 0, lo = 0, span = WAYS;
@@ -359,7 +359,7 @@ module tb_dir_pipe_tx #(
   endfunction
 
   // ==========================================================================
-  // Written slot decoded into the model view
+  // Written slot decode
   // ==========================================================================
   function automatic entry_t decode_slot(bit [SLOT_W-1:0] s, output string problem);
     entry_t e = empty_entry();
@@ -677,7 +677,7 @@ module tb_dir_pipe_tx #(
     return s;
   endfunction
 
-  // Section 9.2: a is older than b
+  // Age order, a older than b
   function automatic bit older(snapshot_t s, int a, bit [31:0] ts_a, int b);
     bit [31:0] diff = s.ts[b] - ts_a;
     if (diff == 0) return a < b;
@@ -730,7 +730,7 @@ module tb_dir_pipe_tx #(
 
   bit [       WAYS-1:0] tb_locked       [SETS];
 
-  // Abort request seen in D3, for the abort engine stand-in
+  // Abort requests seen in D3
   bit                   seen_abr_valid;
   bit [  NUM_CORES-1:0] seen_abr_cores;
   bit [NUM_CORES*2-1:0] seen_abr_epochs;
@@ -803,7 +803,7 @@ module tb_dir_pipe_tx #(
     atomic = (lookup_request.kind == `BHN_RC_ATOMIC);
     dma_rd = (lookup_request.kind == `BHN_RC_DMA_READ);
     dma = dma_rd || (lookup_request.kind == `BHN_RC_DMA_WRITE);
-    // A DMA request names no core: every holder is another core
+    // A DMA request names no core, so every holder is another core.
     requester_bit = '0;
     if (!dma) requester_bit[r] = 1'b1;
     ep = current_epoch(s, r);
@@ -1164,7 +1164,7 @@ module tb_dir_pipe_tx #(
     return v;
   endfunction
 
-  // Drive one request and check its D3 result and row write
+  // One request, checked at D3
   task automatic lookup(req_t lookup_request);
     snapshot_t        s;
     expect_t          x;
@@ -1175,7 +1175,7 @@ module tb_dir_pipe_tx #(
     bit               got_write;
     int               waited = 0;
 
-    // Present until taken, then D1, D2, D3.
+    // Offer, then D1 to D3
     @(posedge clk);
     case (lookup_request.kind)
       K_EVICT: begin
@@ -1246,13 +1246,13 @@ module tb_dir_pipe_tx #(
     @(negedge clk);
     cycle++;
 
-    // D1: the snapshot the lookup reads
+    // D1 snapshot
     s        = take_snapshot();
     s.req_ts = req_ts;
     random_map_step();
     tick();
 
-    // D2: policy, eviction-buffer room and the dead map at the decision
+    // D2 decision inputs
     s.older_wins = older_wins;
     s.dead_d2    = dead_map;
     room = evb_free_count > 0;
@@ -1268,7 +1268,7 @@ module tb_dir_pipe_tx #(
     apply_aborts();
   endtask
 
-  // Random commits, aborts and new transactions between lookups
+  // Transaction churn between lookups
   bit map_churn;
   function automatic void random_map_step();
     if (!map_churn) return;
@@ -1280,7 +1280,7 @@ module tb_dir_pipe_tx #(
     end
   endfunction
 
-  // The engine takes an abort for a live core in the epoch the lookup saw
+  // The engine takes an abort for a live core in the epoch the lookup saw.
 
 
   task automatic apply_aborts();
@@ -1455,7 +1455,7 @@ module tb_dir_pipe_tx #(
     end
   endfunction
 
-  // Empties the hot set through flushes of every way
+  // Empty the hot set
   task automatic clear_hot_set();
     for (int w = 0; w < WAYS; w++) begin
       req_t lookup_request = make_req(K_FLUSH, 0, 0);
@@ -1476,27 +1476,27 @@ module tb_dir_pipe_tx #(
     begin_tx(c0, 100);
     begin_tx(c1, 200);
 
-    // TxReadShared miss, then a second reader: S with both registered
+    // Two transactional readers
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
     step(`BHN_RC_TX_READ_SH, c1, 0, "read_fwd_shared");
 
-    // Under requester-wins, TxRegWrite of c1 aborts reader c0 and invalidates it.
+    // Requester-wins writer aborts reader
     older_wins_q = 0;
     step(`BHN_RC_TX_REG_WRITE, c1, 0, "upgrade_granted+holders");
 
-    // Core c0 was aborted, so its transactional request fails.
+    // Aborted core's request fails
     step(`BHN_RC_TX_READ_SH, c0, 0, "tx_not_active");
     begin_tx(c0, 300);
 
-    // Under older-wins the live writer c1 is older, and the reader c0 loses.
+    // Older live writer beats reader
     older_wins_q = 1;
     step(`BHN_RC_TX_READ_SH, c0, 0, "tx_loses+self");
 
-    // A non-transactional read wins, the losing writer is dropped unsnooped.
+    // Plain read beats live writer
     begin_tx(c0, 300);
     step(`BHN_RC_READ_SHARED, c2, 0, "read_entry_emptied+holders");
 
-    // A writer of a committed epoch stays an ordinary owner.
+    // Committed writer stays owner
     begin_tx(c1, 400);
     step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
     end_tx(c1, 0);
@@ -1504,30 +1504,30 @@ module tb_dir_pipe_tx #(
     begin_tx(c0, 300);
     step(`BHN_RC_READ_SHARED, c0, 1, "read_fwd_shared");
 
-    // TxRegRead registers a reader on a held line, and fails if not named
+    // TxRegRead granted and refused
     step(`BHN_RC_TX_REG_READ, c0, 1, "reg_read_granted");
     begin_tx(c3, 350);
     if (NUM_CORES > 3) step(`BHN_RC_TX_REG_READ, c3, 1, "reg_read_fail");
 
-    // Under older-wins the older requester c0 (300) beats reader c3 (350).
+    // Older requester beats younger reader
     step(`BHN_RC_TX_READ_SH, c3, 1, "read_shared");
     step(`BHN_RC_TX_REG_WRITE, c0, 1, "upgrade_granted+holders");
     step(`BHN_RC_TX_READ_UN, c3, 1, "tx_not_active");
 
-    // An aborted writer holds nothing, its entry empties at the next lookup.
+    // Aborted writer holds nothing
     fresh();
     begin_tx(c3, 500);
     step(`BHN_RC_TX_READ_UN, c3, 2, "miss_free");
     end_tx(c3, 1);
     step(`BHN_RC_READ_UNIQUE, c2, 2, "read_entry_emptied");
 
-    // Evict that still finds the core's live reader bit
+    // Evict of a live read
     fresh();
     begin_tx(c0, 600);
     step(`BHN_RC_TX_READ_SH, c0, 3, "miss_free");
     step(K_EVICT, c0, 3, "evict_capacity_abort+self");
 
-    // A non-transactional Upgrade against a live reader aborts it.
+    // Plain Upgrade aborts live reader
     fresh();
     begin_tx(c0, 700);
     step(`BHN_RC_READ_SHARED, c2, 4, "miss_free");
@@ -1541,7 +1541,7 @@ module tb_dir_pipe_tx #(
     older_wins_q = 0;
   endtask
 
-  // Keeps one line and flushes every other way of the hot set
+  // Hot set down to one line
   task automatic fresh_keep(int tag_index);
     for (int w = 0; w < WAYS; w++) begin
       if (!(model_dir[hot_set][w].dir_state != `BHN_DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
@@ -1558,7 +1558,7 @@ module tb_dir_pipe_tx #(
     int a = 0, b = 1;
     older_wins_q = 1;
 
-    // Core a starts just before the wrap and b just after. Core a is older and wins.
+    // Older start across the wrap wins
     reset_cores();
     begin_tx(a, 32'hFFFF_FFF0);
     begin_tx(b, 32'h0000_0010);
@@ -1566,7 +1566,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, a, 0, "read_fwd_unique+holders");
     fresh();
 
-    // The same pair from b's side, where b is younger and loses
+    // Younger side of the wrap loses
     begin_tx(a, 32'hFFFF_FFF0);
     begin_tx(b, 32'h0000_0010);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1574,7 +1574,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_REG_WRITE, b, 0, "tx_loses+self");
     fresh();
 
-    // 2^31 - 1 apart: the later start is younger and loses
+    // Later start at 2^31 - 1 loses
     begin_tx(a, 32'h1000_0000);
     begin_tx(b, 32'h1000_0000 + 32'h7FFF_FFFF);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1594,7 +1594,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, a, 1, "tx_loses+self");
     fresh();
 
-    // With equal timestamps the lower core number is older.
+    // Tie goes to lower core
     begin_tx(a, 32'd77);
     begin_tx(b, 32'd77);
     step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
@@ -1603,7 +1603,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
     step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
 
-    // The same conflict under requester-wins, which the requester wins
+    // Same conflict under requester-wins
     fresh();
     older_wins_q = 0;
     begin_tx(a, 32'd77);
@@ -1613,13 +1613,13 @@ module tb_dir_pipe_tx #(
     fresh();
   endtask
 
-  // Overflow in and out of coarse mode and speculative pointers
+  // Overflow entry and exit
   task automatic directed_overflow();
     int n = (SHARER_FMT == 0) ? 4 : 3;
     int late = n % NUM_CORES;
     older_wins_q = 0;
 
-    // The reader that finds no record sets overflow.
+    // Reader without record sets overflow
     for (int c = 0; c < n; c++) begin_tx(c, 32'(10 + c));
     step(`BHN_RC_TX_READ_SH, 0, 0, "miss_free");
     for (int c = 1; c < n; c++)
@@ -1647,7 +1647,7 @@ module tb_dir_pipe_tx #(
     end
     step(K_EVICT, late, 1, "evict_capacity_abort+self");
 
-    // TxRegRead of a core named only through overflow
+    // TxRegRead named through overflow
     fresh();
     for (int c = 0; c < n; c++) begin_tx(c, 32'(50 + c));
     step(`BHN_RC_READ_SHARED, 0, 2, "miss_free");
@@ -1671,17 +1671,17 @@ module tb_dir_pipe_tx #(
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_REG_READ, r, w, "reg_read_granted");
     step(`BHN_RC_READ_SHARED, r, WAYS, "own_capacity_replay+self");
 
-    // With r's bits stale, fewest holders and pseudo-LRU decide and nothing is aborted.
+    // Stale own bits, no abort
     step(`BHN_RC_READ_SHARED, other, WAYS, "miss_evict");
 
-    // Every way carries another core's live bit, and its holder is aborted.
+    // Live holder of victim aborted
     fresh();
     begin_tx(other, 32'd3);
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_TX_READ_SH, other, w, "miss_free");
     begin_tx(r, 32'd4);
     step(`BHN_RC_TX_READ_SH, r, WAYS, "miss_evict_capacity+holders");
 
-    // A way without live bits is chosen before one with them.
+    // Ways without live bits first
     fresh();
     begin_tx(other, 32'd5);
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
@@ -1691,7 +1691,7 @@ module tb_dir_pipe_tx #(
     if (model_dir[hot_set][0].tag != tags[0])
       fail_check("way with live bits chosen before a quiet way");
 
-    // An aborted writer's way is taken before any valid way.
+    // Aborted writer's way first
     fresh();
     for (int w = 0; w < WAYS; w++) step(`BHN_RC_READ_SHARED, r, w, "miss_free");
     step(`BHN_RC_WRITE_BACK, r, WAYS - 1, "wb_accept");
@@ -1700,14 +1700,14 @@ module tb_dir_pipe_tx #(
     end_tx(other, 1);
     step(`BHN_RC_READ_SHARED, r, WAYS + 1, "miss_dead_way");
 
-    // A full set with no room in the eviction buffer replays the miss.
+    // Full eviction buffer replays miss
     evb_free_count <= 0;
     step(`BHN_RC_READ_SHARED, other, WAYS + 2, "replay_evb_full");
     evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
     fresh();
   endtask
 
-  // Scrub visits resolve stale bits, flush of each kind of way
+  // Scrub visits and flushes
   task automatic directed_scrub_flush();
     begin_tx(0, 32'd1);
     step(`BHN_RC_TX_READ_SH, 0, 0, "miss_free");
@@ -1738,7 +1738,7 @@ module tb_dir_pipe_tx #(
     evb_free_count <= EVB_CNT_W'(EVB_ENTRIES);
     flush_step(0, "flush_evict+holders");
 
-    // Flush of an aborted writer's way frees it without an eviction.
+    // Flush of an aborted writer's way
     begin_tx(0, 32'd3);
     step(`BHN_RC_TX_READ_UN, 0, 2, "miss_free");
     end_tx(0, 1);
@@ -1753,7 +1753,7 @@ module tb_dir_pipe_tx #(
     int n = (SHARER_FMT == 0) ? 4 : 3;
     reset_cores();
 
-    // An atomic inside the requester's own transaction fails, hit or miss.
+    // Atomic inside own transaction fails
     begin_tx(c0, 10);
     step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
     begin_tx(c0, 11);
@@ -1761,7 +1761,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
     if (model_dir[hot_set][0].dir_state != `BHN_DS_E) fail_check("failed atomic changed the entry");
 
-    // Live readers of other cores lose to an atomic under either policy.
+    // Atomic beats live readers
     fresh();
     older_wins_q = 1;
     begin_tx(c1, 20);
@@ -1772,18 +1772,18 @@ module tb_dir_pipe_tx #(
     if (last_row != "atomic_inv+holders" && last_row != "atomic_inv_owner+holders")
       fail_check($sformatf("atomic against live readers reached %s", last_row));
 
-    // A live writer is dropped without a snoop.
+    // Live writer dropped unsnooped
     begin_tx(c1, 22);
     step(`BHN_RC_TX_READ_UN, c1, 1, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 1, "atomic_emptied+holders");
     older_wins_q = 0;
 
-    // The requester's own plain E copy is snooped too.
+    // Requester's own E copy snooped
     step(`BHN_RC_READ_UNIQUE, c0, 2, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 2, "atomic_inv_owner");
     step(`BHN_RC_ATOMIC, c0, 2, "atomic_miss");
 
-    // A dead writer leaves the entry empty for an atomic and a DMA read.
+    // Dead writer leaves entry empty
     begin_tx(c3, 30);
     step(`BHN_RC_TX_READ_UN, c3, 3, "miss_free");
     end_tx(c3, 1);
@@ -1793,7 +1793,7 @@ module tb_dir_pipe_tx #(
     end_tx(c3, 1);
     step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied");
 
-    // DMA src 0 with core 0 a live holder, which counts as another core
+    // DMA against live core 0
     fresh();
     begin_tx(c0, 40);
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
@@ -1808,7 +1808,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_TX_READ_UN, c0, 3, "miss_free");
     step(`BHN_RC_DMA_READ, 0, 3, "dma_read_emptied+holders");
 
-    // A DMA read leaves shared readers alone, a DMA write aborts them.
+    // DMA read and write against readers
     fresh();
     older_wins_q = 1;
     begin_tx(c0, 50);
@@ -1821,7 +1821,7 @@ module tb_dir_pipe_tx #(
     step(`BHN_RC_DMA_READ, 0, 0, "dma_read_miss");
     older_wins_q = 0;
 
-    // Under overflow every active holder counts as a reader.
+    // Active holders under overflow
     fresh();
     for (int c = 0; c < n; c++) begin_tx(c, 32'(60 + c));
     step(`BHN_RC_TX_READ_SH, 0, 4, "miss_free");
@@ -1842,7 +1842,7 @@ module tb_dir_pipe_tx #(
   endtask
 
   // ==========================================================================
-  // Random traffic on a few sets with commits and aborts in flight
+  // Random traffic on few sets
   // ==========================================================================
   task automatic random_traffic(int count);
     int cores = (NUM_CORES < 8) ? NUM_CORES : 8;

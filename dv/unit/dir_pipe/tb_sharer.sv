@@ -60,7 +60,7 @@ module tb_sharer #(
     return f;
   endfunction
 
-  // Slot image with the pointers of format 0 or the speculative pointers of format 1
+  // Slot image of either format
   function automatic bit [SLOT_W-1:0] pack(fields_t f);
     bit [SLOT_W-1:0] s;
     s           = '0;
@@ -456,7 +456,7 @@ module tb_sharer #(
         do c = $urandom_range(NUM_CORES - 1, 0); while (!h[c]);
       end
 
-      // Operation as the pipeline would use it.
+      // Pipeline-like operation
       if (operation_roll < 3) op = ENC_OWNER;
       else if (operation_roll < 6 && f.dir_state != `BHN_DS_I && !(f.dir_state == `BHN_DS_E && h[c]))
         op = ENC_ADD;
