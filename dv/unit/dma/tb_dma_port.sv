@@ -374,7 +374,7 @@ module tb_dma_port;
   endtask
 
   // ==========================================================================
-  // Observation of the cycle just ended
+  // Observation
   // ==========================================================================
   task automatic observe_address();
     int k;
@@ -765,7 +765,7 @@ module tb_dma_port;
     n_done += answered;
     reset_slice($urandom_range(2, 10));
 
-    // Later phases run to completion, the last one with many errors
+    // Later phases to completion
     for (int phase = 0; phase < 3; phase++) begin
       wrong_slice_percent = (phase == 2) ? 60 : 5;
       start_phase(PHASE_TRANSACTIONS);
