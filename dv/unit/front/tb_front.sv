@@ -367,7 +367,7 @@ module tb_front;
   endfunction
 
   // ==========================================================================
-  // Reference decode of one REQ flit
+  // Reference REQ decode
   // ==========================================================================
   typedef enum {
     TO_TRK,
@@ -452,7 +452,7 @@ module tb_front;
   endfunction
 
   // ==========================================================================
-  // Mesh REQ, RSP and DAT senders
+  // Mesh senders
   // ==========================================================================
   int req_credits = 0;
   int rsp_credits = 0;
@@ -728,7 +728,7 @@ module tb_front;
           int'(snp_abt_valid && snp_abt_ready) + int'(snp_snp_valid && snp_snp_ready) +
           int'(dat_xfr_valid && dat_xfr_ready);
 
-      // New flits only once the previous one is taken
+      // Next flit after a take
       if ((!rsp_trk_valid || rsp_trk_ready)) begin
         rsp_trk_valid <= traffic_on && chance(busy_percent / 2);
         rsp_trk_flit  <= make_rsp(serial++);
@@ -795,7 +795,7 @@ module tb_front;
       m_rsp_credit <= rsp_give;
       m_dat_credit <= dat_give;
 
-      // A received flit frees its buffer slot at once.
+      // Slot freed on receipt
       if (m_snp_valid) begin
         if (snp_given - snp_out <= 0) fail("SNP flit without credit");
         if (sent_snp.size() == 0) fail("unexpected SNP flit");
@@ -824,7 +824,7 @@ module tb_front;
   end
 
   // ==========================================================================
-  // Counter events and extra error ports
+  // Counter events and error ports
   // ==========================================================================
   int counter_expected[9];
   bit counters_on = 0;
@@ -855,7 +855,7 @@ module tb_front;
   always @(posedge clk) if (flush_start) flush_starts++;
 
   // ==========================================================================
-  // Pipeline and eviction buffer model for flush lookups
+  // Flush lookup pipeline model
   // ==========================================================================
   // Each lookup taken into D0 answers from D3 three cycles later. The first
   // flush_retries answers ask for a retry, the last one reports the way as I
@@ -950,7 +950,7 @@ module tb_front;
         evb_new_id    <= flush_entry + 1'b1;
       end
 
-      // Other entries end while the flushed one waits
+      // Other entries end meanwhile
       if (flush_end_count > 1) begin
         flush_end_count <= flush_end_count - 1;
         if (chance(30)) begin
@@ -1044,7 +1044,7 @@ module tb_front;
     if (error) fail($sformatf("PSLVERR on write of %h", address));
   endtask
 
-  // A write followed by a read in the next cycle, with no idle cycle between
+  // Write, then read next cycle
   task automatic apb_write_read(input logic [11:0] write_address, input logic [31:0] data,
                                 input logic [11:0] read_address, output logic [31:0] read_data);
     psel    <= 1'b1;
@@ -1245,7 +1245,7 @@ module tb_front;
       counter_expected[index] = 0;
     end
 
-    // Error log holds the first ingress error
+    // First ingress error kept
     if (error_seen > 0) begin
       expect_reg(
           12'h020, {
@@ -1258,7 +1258,7 @@ module tb_front;
       fail("traffic logged no error");
     end
 
-    // Counter wrap, from a value placed just below the limit
+    // Counter wrap from near limit
     apb_write(12'h01C, 32'h7);
     force u_regs.g_counter[2].value_reg = 32'hFFFF_FFFE;
     @(posedge clk);
@@ -1288,7 +1288,7 @@ module tb_front;
     apb_write(12'h01C, 32'h4);
     apb_write(12'h064, 32'h1);
 
-    // Error events from several ports in one cycle
+    // Simultaneous errors from several ports
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     apb_read(12'h020, value);
@@ -1309,7 +1309,7 @@ module tb_front;
       fail($sformatf("ERR_INFO %h logs none of the three events", value));
     expect_reg(12'h01C, 32'h1, "IRQ_STATUS");
 
-    // Two events in a row from one port, first kept
+    // Back-to-back events, first kept
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     @(posedge clk);
@@ -1328,7 +1328,7 @@ module tb_front;
     expect_reg(12'h020, {18'd0, 2'd2, 6'd5, `BHN_ERR_UNEXP_DAT, 1'b1, 1'b1},
                "ERR_INFO back to back");
 
-    // Dropped event with an empty log marks the next entry
+    // Drop with an empty log
     apb_write(12'h02C, 32'h1);
     apb_write(12'h01C, 32'h7);
     @(posedge clk);
@@ -1350,7 +1350,7 @@ module tb_front;
     expect_reg(12'h020, {18'd0, 2'd3, 6'd0, `BHN_ERR_DMA, 1'b1, 1'b1}, "ERR_INFO after a drop");
     expect_reg(12'h024, 32'h0000_0080, "ERR_ADDR_LO after a drop");
 
-    // Dropped event with a full log sets overflow
+    // Drop with a full log
     apb_write(12'h02C, 32'h1);
     @(posedge clk);
     tb_err_valid <= 3'b001;
@@ -1368,12 +1368,12 @@ module tb_front;
     apb_read(12'h020, value);
     if (value[1:0] != 2'b11) fail("dropped event with a full log did not set overflow");
 
-    // Clear in the cycle of an event keeps the event
+    // Clear racing an event
     apb_write(12'h01C, 32'h1);
     fork
       apb_write(12'h02C, 32'h1);
       begin
-        // The event reaches the log in the cycle the clear acts
+        // The event reaches the log in the cycle the clear acts.
         @(posedge clk);
         tb_err_valid <= 3'b010;
         tb_err_code  <= {4'd0, `BHN_ERR_UNEXP_DAT, 4'd0};
