@@ -33,12 +33,12 @@ module tb_tracker;
   localparam LINE_W = `BHN_LINE_W;
   localparam PLACES = TRACKERS + RQ_ENTRIES;
 
-  // Line pool of a few sets, several tags each
+  // Line pool
   localparam SETS_USED = (SETS < 4) ? SETS : 4;
   localparam LINES = 3 * SETS_USED + 2;
   localparam MAX_REQUESTS = 256;
 
-  // Cache states of the core model
+  // Core cache states
   localparam int C_I = 0;
   localparam int C_S = 1;
   localparam int C_E = 2;
@@ -380,7 +380,7 @@ module tb_tracker;
   int n_line_reads[LINES];
   int evb_new_slot;
 
-  // Memory reads in flight, by tracker id
+  // Memory reads by tracker
   bit rd_out[TRACKERS];
   int rd_line_index[TRACKERS];
   int read_due[TRACKERS];
@@ -390,14 +390,14 @@ module tb_tracker;
   int lb_version[TRACKERS];
   bit lb_err[TRACKERS];
 
-  // Snoops in flight, by tracker id
+  // Snoops by tracker
   bit snoop_out[TRACKERS];
   int snoop_due[TRACKERS];
   bit snoop_fwd[TRACKERS];
   bit snoop_dirty[TRACKERS];
   bit snoop_dirty_ok[TRACKERS];
 
-  // Data sends, write data and CompAcks in flight
+  // Sends, write data, CompAcks
   bit send_out[TRACKERS];
   int send_due[TRACKERS];
   int write_data_due[MAX_REQUESTS];
@@ -411,7 +411,7 @@ module tb_tracker;
   int steer_wbl_of[256];
   int steer_line_index[256];
 
-  // Expected grant order for the fill phase
+  // Fill phase grant order
   int grant_queue_place[$];
   int gq_count[NUM_CORES];
 
@@ -423,7 +423,7 @@ module tb_tracker;
   // Credit returns to send
   int credit_return_queue[$];
 
-  // Admitted requests, in the order they must reach the trackers
+  // Admitted requests in order
   int admitted[$];
 
   // Counters
@@ -590,7 +590,7 @@ module tb_tracker;
     r_fwd_possible[r] = 1'b0;
     r_snoop_op[r] = -1;
 
-    // A transactional requester that loses its conflict fails, entry unchanged.
+    // A transactional requester that loses its conflict fails, and the entry is unchanged.
     if (is_tx(r_class[r]) && (chance(p_tx_lose) || r_tx_lose[r])) begin
       r_expect[r] = X_COMP;
       r_status[r] = `BHN_ST_FAIL;
@@ -726,7 +726,7 @@ module tb_tracker;
     r_lock_way[r] = line_way(l);
   endtask
 
-  // Eviction of another line of the same set, chosen at a read's D3.
+  // Same-set eviction at a read's D3
   task automatic try_evict(int requested_line, int forced);
     int candidates[$];
     int slot;
@@ -770,7 +770,7 @@ module tb_tracker;
     if (candidates.size() == 0) return;
     v = candidates[$urandom_range(candidates.size()-1)];
 
-    // Early reads of the victim still before their lookup
+    // Early reads of the victim
     for (int t = 0; t < TRACKERS; t++) begin
       if (rd_out[t] && rd_line_index[t] == v) n_evict_early++;
     end
@@ -898,7 +898,7 @@ module tb_tracker;
       C_S: request_class = `BHN_RC_UPGRADE;
       C_E: begin
         if (chance(50)) return;
-        // Store hit makes the line dirty.
+        // Store hit dirties the line
         cache[c][l] = C_M;
         cache_version[c][l] = next_version++;
         request_class = chance(60) ? `BHN_RC_WRITE_BACK : `BHN_RC_WRITE_CLEAN;
@@ -935,7 +935,7 @@ module tb_tracker;
       if (pipe_valid[s] && pipe_set[s] == int'(iss_addr[9+:SET_W])) iss_ready = 0;
     end
 
-    // Eviction buffer contents as of this cycle
+    // Eviction buffer contents
     for (int e = 0; e < EVB_ENTRIES; e++) begin
       evb_valid[e] = evb_live[e];
       evb_line[e*LINE_W+:LINE_W] = line_addr(evb_line_index[e]) [`BHN_ADDR_W-1:6];
@@ -975,7 +975,7 @@ module tb_tracker;
       end
     end
 
-    // Eviction forced by a directed test
+    // Forced eviction
     if (force_victim >= 0 && !evb_new_now) begin
       try_evict(force_victim, force_victim);
       if (evb_new_now) force_victim = -1;
@@ -1103,7 +1103,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Observe the DUT after inputs settle
+  // Observe after inputs settle
   // ==========================================================================
   task automatic observe();
     int r;
@@ -1173,7 +1173,7 @@ module tb_tracker;
                 l
             ) % DIR_BANKS)))
           fail("issue into the bank written by D3");
-        // One transaction per line, in arrival order
+        // One transaction per line
         for (int k = 0; k < MAX_REQUESTS; k++) begin
           if (k != r && r_line[k] == l && r_state[k] == R_ACTIVE && r_known_alloc[k] &&
               r_seq[k] < r_seq[r] && !released(
@@ -1290,7 +1290,7 @@ module tb_tracker;
       if (snoop_dirty[t] && !snp_cmd_dirty_ok)
         fail("dirty snoop data without a reserved write-back line");
       if (snoop_dirty[t]) begin
-        // Data lands in the reserved write-back line.
+        // Data into reserved write-back line
         wbl_busy[steer_wbl_of[t]] = 0;
         steer_seen[t] = 0;
       end
@@ -1460,7 +1460,7 @@ module tb_tracker;
     if (cnt_fill) n_fill_pulses++;
     if (cnt_retry) n_retry_pulses++;
 
-    // Ways locked from D3 until the CompAck is sent.
+    // Ways locked until CompAck
     for (int k = 0; k < MAX_REQUESTS; k++) begin
       if (r_state[k] == R_ACTIVE && r_locked[k] && r_need_ack[k] && !r_ack_sent[k] &&
           cycle > r_d3_cycle[k]) begin
@@ -1554,7 +1554,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: fill, retry, oldest-first issue and grant order
+  // Fill, retry and grant order
   // ==========================================================================
   task automatic fill_and_retry();
     int extra;
@@ -1568,7 +1568,7 @@ module tb_tracker;
     strict_grant_order = 1;
     hold_issue = 1;
     gen_enable = 0;
-    // One read per tracker, cores spread over lines
+    // One read per tracker
     want = (TRACKERS < NUM_CORES * LINES) ? TRACKERS : NUM_CORES * LINES;
     for (int k = 0; k < want; k++) begin
       int r;
@@ -1604,7 +1604,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: early read overtaken by an eviction of a dirty line
+  // Early read overtaken by eviction
   // ==========================================================================
   // A read of V launches its memory read at allocation. V is then evicted
   // from a dirty owner before the read's lookup, so the early data is stale
@@ -1654,7 +1654,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: eviction of a line held by a tracker past its lookup
+  // Eviction behind a held line
   // ==========================================================================
   // An Upgrade that fails holds no way, so its line can be evicted while its
   // Comp waits for the response port. A read parked behind it must then wait
@@ -1722,7 +1722,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: clean read miss latency with a 120-cycle memory
+  // Read miss latency
   // ==========================================================================
   // The memory read must leave within 3 cycles of the request, CompData
   // within 3 cycles of the last read beat, and the tracker must be free
@@ -1783,7 +1783,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: transactional read that loses after its early memory read
+  // Losing read after early read
   // ==========================================================================
   // The read of an idle line starts its memory read at allocation. The
   // lookup then fails, so the data must be dropped, the core answered Comp
@@ -1887,7 +1887,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: a place frees while a RetryAck cannot leave
+  // Place frees behind a RetryAck
   // ==========================================================================
   // RSP is held while every place is taken and two more reads are retried.
   // The first RetryAck waits in the output register and the second in the
@@ -1933,7 +1933,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Directed: reset in the middle of traffic
+  // Reset in mid-traffic
   // ==========================================================================
   // Reset lands with requests queued, in the pipeline and waiting on memory.
   // In the first cycle after reset every output must be idle and every place
@@ -1957,7 +1957,7 @@ module tb_tracker;
     if (!trk_req_ready || !crt_ready) fail("request or credit return refused after reset");
     if (lock_valid != '0 || alock_valid != '0) fail("ways locked after reset");
     if (u_dut.free_count != PLACES || u_dut.res_total != 0) fail("places not free after reset");
-    // A request in the first cycle after reset
+    // Request right after reset
     new_request(0, 0, `BHN_RC_READ_SHARED);
     drive();
     #2;
@@ -1976,7 +1976,7 @@ module tb_tracker;
   task automatic error_cases();
     int r;
     gen_enable = 0;
-    // Granted request from a core holding no reservation
+    // Grant without a reservation
     r = free_slot();
     new_request(0, 0, `BHN_RC_READ_SHARED);
     r_granted[r] = 1;
@@ -1986,7 +1986,7 @@ module tb_tracker;
     expected_err_chan.push_back(0);
     while (tracker_request_slot >= 0 || present_queue.size() > 0) step();
     repeat (6) step();
-    // A class that never comes from REQ
+    // Class never sent on REQ
     r = free_slot();
     new_request(1 % NUM_CORES, 1, `BHN_RC_DMA_WRITE);
     r_err_expect[r] = `BHN_ST_NOTSUP;
@@ -2050,7 +2050,7 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
-  // Coverage of internal sequencer paths, sampled from the entries
+  // Sequencer path coverage
   // ==========================================================================
   always @(negedge clk) begin
     if (rst_n && u_dut.u_retire.late_valid_reg) cov_late_ack++;
@@ -2097,7 +2097,7 @@ module tb_tracker;
   end
 
   // ==========================================================================
-  // Model and input state at reset
+  // Model reset
   // ==========================================================================
   task automatic init_model();
     for (int l = 0; l < LINES; l++) begin

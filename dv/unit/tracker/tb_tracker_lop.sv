@@ -33,7 +33,7 @@ module tb_tracker_lop;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
   localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
   localparam LINE_W = `BHN_LINE_W;
-  // Enough lines to hold every place with a different one
+  // One line per place
   localparam LINES = (TRACKERS + RQ_ENTRIES + 2 > 8) ? TRACKERS + RQ_ENTRIES + 2 : 8;
   localparam MAX_REQUESTS = 256;
 
@@ -346,7 +346,7 @@ module tb_tracker_lop;
   int pipe_id[3];
   bit pipe_valid[3];
 
-  // Memory reads, slot by tracker id
+  // Memory reads by tracker
   bit rd_out[TRACKERS];
   bit rd_served[TRACKERS];
   int read_due[TRACKERS];
@@ -437,7 +437,7 @@ module tb_tracker_lop;
     return (r_kind[r] == K_DMA_READ) || (r_kind[r] == K_DMA_WRITE);
   endfunction
 
-  // Request held by a tracker, from its stored class and tag
+  // Request held by a tracker
   function automatic int request_of(int id);
     logic [ `BHN_RC_W-1:0] request_class;
     logic [`BHN_TAG_W-1:0] tag;
@@ -635,7 +635,7 @@ module tb_tracker_lop;
     logic [EVB_ENTRIES-1:0] valid_vec;
     logic [EVB_ENTRIES*LINE_W-1:0] line_vec;
 
-    // Victim data, then the end of its entry
+    // Victim data, then entry end
     evb_new_valid <= 1'b0;
     evb_end_valid <= 1'b0;
     ended = 1'b0;
@@ -713,7 +713,7 @@ module tb_tracker_lop;
   endtask
 
   // ==========================================================================
-  // Checks on the DUT's outputs, one cycle
+  // Output checks
   // ==========================================================================
   task automatic observe();
     int r;
@@ -746,7 +746,7 @@ module tb_tracker_lop;
     if (dma_req_valid && trk_req_valid) n_both_wait++;
     if (u_dut.dma_refuse) n_dma_refused++;
 
-    // Places reserved by the grant queue, in its order
+    // Grant queue reservations
     if (u_dut.u_alloc.grant_fire) begin
       grant_log.push_back(u_dut.gq_head_dma ? NUM_CORES : int'(u_dut.u_alloc.gq_queue_place));
     end
@@ -966,7 +966,7 @@ module tb_tracker_lop;
   endtask
 
   // ==========================================================================
-  // Neighbour answers and new inputs, one cycle
+  // Neighbour answers and inputs
   // ==========================================================================
   task automatic respond();
     int r;
@@ -1244,7 +1244,7 @@ module tb_tracker_lop;
     line_dirty[l]  = dirty;
   endtask
 
-  // Atomics: miss, shared hit, clean and dirty owner, each operation
+  // Atomics against every holder state
   task automatic atomic_cases();
     for (int k = 0; k < 8; k++) begin
       case (k % 4)
@@ -1256,7 +1256,7 @@ module tb_tracker_lop;
       core_req(K_ATOMIC, k % NUM_CORES, k);
     end
     drain("atomics");
-    // The requester itself among the holders
+    // Requester among the holders
     set_line(0, D_E, 1, '0, 1);
     set_line(1, D_S, 0, 4'b0011, 0);
     core_req(K_ATOMIC, 1, 0);
@@ -1265,7 +1265,7 @@ module tb_tracker_lop;
   endtask
 
   task automatic failure_cases();
-    // Atomic from a core with an active transaction
+    // Atomic inside a transaction
     set_line(2, D_E, 3, '0, 1);
     core_req(K_ATOMIC, 1, 2, 1);
     core_req(K_ATOMIC, 2, 3, 1);
@@ -1335,7 +1335,7 @@ module tb_tracker_lop;
           fail($sformatf("grant %0d went to place %0d, not %0d", k, grant_log[k], order[k]));
   endtask
 
-  // Core requests and DMA requests to one line
+  // Core and DMA on one line
   task automatic same_line_mix();
     set_line(0, D_I, 0, '0, 0);
     for (int k = 0; k < 3; k++) begin
