@@ -80,7 +80,7 @@ module tb_scrubber #(
       spec_set_map <= '0;
       for (int k = 0; k < 4; k++) visit_valid[k] = 0;
     end else begin
-      // D3 of the visit taken three cycles ago
+      // Visit reaching D3
       for (int k = 3; k > 0; k--) begin
         visit_valid[k] = visit_valid[k-1];
         visit_set[k]   = visit_set[k-1];
@@ -90,7 +90,7 @@ module tb_scrubber #(
       visit_valid[0] = scr_valid && scr_ready;
       visit_set[0]   = scr_set;
       visit_clear[0] = ($urandom_range(0, 99) >= keep_rate);
-      // D3 of other lookups marks sets, never the one a visit clears
+      // Marks from other lookups
       if (traffic_on && $urandom_range(0, 99) < mark_rate) begin
         int marked_set;
         marked_set = $urandom_range(0, SETS - 1);
@@ -168,7 +168,7 @@ module tb_scrubber #(
         if (gap > worst_gap) worst_gap = gap;
       end
 
-      // Rate, counted while a set is marked and the period stands still
+      // Rate while sets are marked
       if (gap > limit) fail($sformatf("no visit for %0d cycles at period %0d", gap, period));
       if (held_gap > ((period < 16) ? limit : 16))
         fail($sformatf("no visit for %0d cycles while a TxBegin is held", held_gap));
@@ -223,7 +223,7 @@ module tb_scrubber #(
     repeat (20) @(negedge clk);
     init_active = 0;
 
-    // Empty map, then sparse and dense marks at each period setting
+    // Period settings and densities
     run(200, 0, 0, 0, 0);
     run(CYCLES / 8, 0, 0, 5, 0);
     run(CYCLES / 8, 0, 1, 5, 0);
@@ -232,13 +232,13 @@ module tb_scrubber #(
     run(CYCLES / 8, 63, 1, 50, 30);
     run(CYCLES / 8, 12, 0, 2, 80);
 
-    // Period and held flag changing under traffic
+    // Changing period and hold
     for (int k = 0; k < 40; k++) begin
       run(CYCLES / 160, $urandom_range(0, 63), $urandom_range(0, 1), $urandom_range(0, 40),
           $urandom_range(0, 50));
     end
 
-    // Reset in the middle, then a visit right after initialization
+    // Reset, then an early visit
     do_reset(3);
     init_active = 1;
     traffic_on  = 1;
@@ -246,7 +246,7 @@ module tb_scrubber #(
     init_active = 0;
     run(CYCLES / 8, 0, 0, 20, 100);
 
-    // Drain: no new marks, every marked set visited and cleared
+    // Drain every mark
     keep_rate = 0;
     run(6000, 1, 1, 0, 0);
     if (spec_set_map != 0) fail("marks left after the drain");

@@ -255,7 +255,7 @@ module tb_tx #(
     m_epoch[c] = m_epoch[c] + 1;
   endtask
 
-  // One cycle of the model, on the inputs sampled at this clock edge
+  // One model cycle
   task automatic model_step();
     bit     txc_taken;
     bit     any_wait_before;
@@ -399,7 +399,7 @@ module tb_tx #(
         end
       end
 
-      // Commit window end and held TxBegin release
+      // Commit end, TxBegin release
       if (state_start[c] == COMMITTING && state == COMMITTING && cycle - m_commit_at[c] == 2) begin
         state = IDLE;
         end_epoch(c, 0);
@@ -687,12 +687,12 @@ module tb_tx #(
 
   always @(posedge clk) txc_ready_seen <= txc_ready;
 
-  // AbortAck agents, abort requests, ready signals and scrub passes
+  // Agents and side inputs
   int scrub_count = 0;
   int scrub_next = 8;
   always @(negedge clk) begin
     if (rst_n) begin
-      // AbortAck, driven here only while the agents or random traffic run
+      // AbortAck is driven here only while the agents or random traffic run.
       if (auto_ack || random_on) aack_valid = 0;
       for (int k = 0; k < NUM_CORES; k++) begin
         int c;
@@ -798,7 +798,7 @@ module tb_tx #(
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Every row of the table on one core
+  // Every table row
   task automatic table_rows(int c);
     auto_ack = 0;
     send(c, `BHN_OP_COMMIT);
@@ -833,7 +833,7 @@ module tb_tx #(
       fail($sformatf("core %0d never reached state %s, in %s", c, state.name(), m_state[c].name()));
   endtask
 
-  // Commit raced by an abort request k cycles after it is taken
+  // Commit raced by abort
   task automatic commit_race(int c, int k);
     bit [1:0] epoch;
     send(c, `BHN_OP_TX_BEGIN, 48'h10 + k);
@@ -865,7 +865,7 @@ module tb_tx #(
     idle(40);
   endtask
 
-  // Repeated and stale abort requests for one epoch
+  // Repeated and stale aborts
   task automatic repeated_aborts(int c);
     bit [1:0] epoch;
     send(c, `BHN_OP_TX_BEGIN, 48'h77);
@@ -886,7 +886,7 @@ module tb_tx #(
     idle(40);
   endtask
 
-  // Several cores, two causes and two epochs in a few cycles
+  // Multicast of several cores
   task automatic multicast();
     bit [NUM_CORES-1:0] cores;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -910,7 +910,7 @@ module tb_tx #(
     idle(60);
   endtask
 
-  // TxBegin held by an owed AbortAck and by an epoch that is not clean
+  // TxBegin held for both causes
   task automatic held_begin(int c);
     wait_state(c, IDLE, 200);
     send(c, `BHN_OP_TX_BEGIN, 48'h900);
@@ -927,7 +927,7 @@ module tb_tx #(
     ack(c);
     auto_ack = 1;
     idle(6);
-    // Four short transactions come back to an epoch that is still dirty
+    // Four short transactions come back to an epoch that is still dirty.
     scrub_auto = 1;
     idle(120);
     scrub_auto = 0;
@@ -944,7 +944,7 @@ module tb_tx #(
     if (m_state[c] != ACTIVE) fail("held TxBegin not released after two passes");
   endtask
 
-  // AbortAck before the Abort has left is not owed
+  // Early AbortAck not owed
   task automatic early_ack(int c);
     wait_state(c, IDLE, 200);
     send(c, `BHN_OP_TX_BEGIN, 48'h444);
@@ -967,7 +967,7 @@ module tb_tx #(
     auto_ack = 1;
   endtask
 
-  // Answers pile up while egress takes none
+  // Answers behind stalled egress
   task automatic rsp_backpressure();
     @(negedge clk);
     rsp_txe_ready = 0;
@@ -1061,7 +1061,7 @@ module tb_tx #(
     rsp_backpressure();
     drain();
 
-    // Random traffic, then with backpressure, reset in the middle
+    // Random traffic phases
     random_on = 1;
     idle(RANDOM_CYCLES / 3);
     backpressure = 40;
