@@ -2,5 +2,7 @@
 // files.f : memory port read-after-write proof, proof build
 // ============================================================================
 -f rtl/build_proof.f
-bhn_top_env.sv
++incdir+common
+common/bhn_reset_env.sv
+common/bhn_axi_mem_env.sv
 mem_port_read_after_write.sv

@@ -18,6 +18,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
-bhn_top_env.sv ../bhn_top_env.sv
+common ../common
 files.f
 mem_port_read_after_write.sv

@@ -4,19 +4,7 @@
 `include "bhn_defs.vh"
 
 module mem_port_read_after_write #(
-    parameter NUM_CORES   = 4,
-    parameter SETS        = 2,
-    parameter WAYS        = 2,
-    parameter SHARER_FMT  = 0,
-    parameter TRACKERS    = 4,
-    parameter RQ_ENTRIES  = 2,
-    parameter EVB_ENTRIES = 2,
-    parameter WBB_LINES   = 2,
-    parameter WOT_ENTRIES = 2,
-    parameter ACK_ENTRIES = 2,
-    parameter EVQ_ENTRIES = 2,
-    parameter DIR_BANKS   = 1,
-    parameter DMA_ENTRIES = 2
+    `include "bhn_proof_params.vh"
 ) (
     input wire clk,
 
@@ -59,17 +47,19 @@ module mem_port_read_after_write #(
   // ==========================================================================
   // Reset for two cycles at the start, one watched line
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-  reg [LINE_W-1:0] watched_first;
+  wire              first_cycle;
+  reg  [LINE_W-1:0] watched_first;
 
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-    watched_first <= watched_line;
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle(first_cycle)
+  );
+
+  always @(posedge clk) watched_first <= watched_line;
 
   always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-    if (reset_cycles != 2'd0) assume (watched_line == watched_first);
+    if (!first_cycle) assume (watched_line == watched_first);
   end
 
   // ==========================================================================
@@ -86,13 +76,9 @@ module mem_port_read_after_write #(
   wire [`BHN_AXI_ID_W-1:0] m_axi_awid;
   wire [  `BHN_ADDR_W-1:0] m_axi_awaddr;
   wire                     m_axi_awvalid;
-  wire                     m_axi_wlast;
-  wire                     m_axi_wvalid;
   wire                     m_axi_bready;
-  wire [`BHN_AXI_ID_W-1:0] m_axi_arid;
   wire [  `BHN_ADDR_W-1:0] m_axi_araddr;
   wire                     m_axi_arvalid;
-  wire                     m_axi_rready;
 
   bhn_mem_port #(
       .TRACKERS   (TRACKERS),
@@ -142,14 +128,14 @@ module mem_port_read_after_write #(
       .m_axi_awready    (m_axi_awready),
       .m_axi_wdata      (),
       .m_axi_wstrb      (),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wlast      (),
+      .m_axi_wvalid     (),
       .m_axi_wready     (m_axi_wready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp),
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
-      .m_axi_arid       (m_axi_arid),
+      .m_axi_arid       (),
       .m_axi_araddr     (m_axi_araddr),
       .m_axi_arlen      (),
       .m_axi_arsize     (),
@@ -165,39 +151,13 @@ module mem_port_read_after_write #(
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
       .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
+      .m_axi_rready     (),
       .err_valid        (),
       .err_code         (),
       .err_node         (),
       .err_chan         (),
       .err_addr         (),
       .err_lost         ()
-  );
-
-  bhn_axi_mem_env #(
-      .READ_IDS (TRACKERS),
-      .WRITE_IDS(WBB_LINES)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (m_axi_awid),
-      .awvalid(m_axi_awvalid),
-      .awready(m_axi_awready),
-      .wlast  (m_axi_wlast),
-      .wvalid (m_axi_wvalid),
-      .wready (m_axi_wready),
-      .bid    (m_axi_bid),
-      .bresp  (m_axi_bresp),
-      .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready),
-      .arid   (m_axi_arid),
-      .arvalid(m_axi_arvalid),
-      .arready(m_axi_arready),
-      .rid    (m_axi_rid),
-      .rresp  (m_axi_rresp),
-      .rlast  (m_axi_rlast),
-      .rvalid (m_axi_rvalid),
-      .rready (m_axi_rready)
   );
 
   // ==========================================================================

@@ -1,6 +1,5 @@
 // ============================================================================
 // files.f : abort latency proof, proof build
 // ============================================================================
--f rtl/build_proof.f
-bhn_top_env.sv
+-f common/bhn_top_env.f
 top_abort_latency.sv

@@ -20,6 +20,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
-bhn_top_env.sv ../bhn_top_env.sv
+common ../common
 files.f
 top_abort_latency.sv

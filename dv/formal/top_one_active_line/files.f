@@ -1,6 +1,5 @@
 // ============================================================================
 // files.f : one active holder proof, proof build
 // ============================================================================
--f rtl/build_proof.f
-bhn_top_env.sv
+-f common/bhn_top_env.f
 top_one_active_line.sv
