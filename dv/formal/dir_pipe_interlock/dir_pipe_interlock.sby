@@ -14,5 +14,6 @@ prep -top dir_pipe_interlock
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 dir_pipe_interlock.sv

@@ -14,5 +14,6 @@ prep -top bhn_egress
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 egress_credits.sv

@@ -27,40 +27,51 @@ module egress_credits_props #(
   // ==========================================================================
   // Reset for two cycles at the start
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
-
-  always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   // ==========================================================================
   // Credits given by the mesh and not yet used, at most 31
   // ==========================================================================
-  reg [HELD_W-1:0] snp_held;
-  reg [HELD_W-1:0] rsp_held;
-  reg [HELD_W-1:0] dat_held;
+  wire [HELD_W-1:0] snp_held;
+  wire [HELD_W-1:0] rsp_held;
+  wire [HELD_W-1:0] dat_held;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snp_held <= {HELD_W{1'b0}};
-      rsp_held <= {HELD_W{1'b0}};
-      dat_held <= {HELD_W{1'b0}};
-    end else begin
-      snp_held <= snp_held + m_snp_credit - m_snp_valid;
-      rsp_held <= rsp_held + m_rsp_credit - m_rsp_valid;
-      dat_held <= dat_held + m_dat_credit - m_dat_valid;
-    end
-  end
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(HELD_W)
+  ) u_snp_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_snp_credit),
+      .valid (m_snp_valid),
+      .given (snp_held)
+  );
 
-  always @(*) begin
-    if (!rst_n || (snp_held >= MESH_LIMIT)) assume (!m_snp_credit);
-    if (!rst_n || (rsp_held >= MESH_LIMIT)) assume (!m_rsp_credit);
-    if (!rst_n || (dat_held >= MESH_LIMIT)) assume (!m_dat_credit);
-  end
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(HELD_W)
+  ) u_rsp_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_rsp_credit),
+      .valid (m_rsp_valid),
+      .given (rsp_held)
+  );
+
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(HELD_W)
+  ) u_dat_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_dat_credit),
+      .valid (m_dat_valid),
+      .given (dat_held)
+  );
 
   // ==========================================================================
   // A flit spends a credit held, and the counters match the mesh

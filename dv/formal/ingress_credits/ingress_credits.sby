@@ -14,5 +14,6 @@ prep -top bhn_ingress
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 ingress_credits.sv

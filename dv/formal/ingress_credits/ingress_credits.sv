@@ -32,40 +32,48 @@ module ingress_credits_props #(
   // ==========================================================================
   // Reset for two cycles at the start
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
-
-  always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   // ==========================================================================
   // Credits held by the mesh, which sends only while it holds one
   // ==========================================================================
-  reg [HELD_W-1:0] req_held;
-  reg [HELD_W-1:0] rsp_held;
-  reg [HELD_W-1:0] dat_held;
+  wire [HELD_W-1:0] req_held;
+  wire [HELD_W-1:0] rsp_held;
+  wire [HELD_W-1:0] dat_held;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_held <= {HELD_W{1'b0}};
-      rsp_held <= {HELD_W{1'b0}};
-      dat_held <= {HELD_W{1'b0}};
-    end else begin
-      req_held <= req_held + s_req_credit - s_req_valid;
-      rsp_held <= rsp_held + s_rsp_credit - s_rsp_valid;
-      dat_held <= dat_held + s_dat_credit - s_dat_valid;
-    end
-  end
+  bhn_rx_credit_env #(
+      .COUNT_W(HELD_W)
+  ) u_req_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(s_req_credit),
+      .valid (s_req_valid),
+      .held  (req_held)
+  );
 
-  always @(*) begin
-    if (!rst_n || (req_held == 0)) assume (!s_req_valid);
-    if (!rst_n || (rsp_held == 0)) assume (!s_rsp_valid);
-    if (!rst_n || (dat_held == 0)) assume (!s_dat_valid);
-  end
+  bhn_rx_credit_env #(
+      .COUNT_W(HELD_W)
+  ) u_rsp_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(s_rsp_credit),
+      .valid (s_rsp_valid),
+      .held  (rsp_held)
+  );
+
+  bhn_rx_credit_env #(
+      .COUNT_W(HELD_W)
+  ) u_dat_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(s_dat_credit),
+      .valid (s_dat_valid),
+      .held  (dat_held)
+  );
 
   // ==========================================================================
   // Every slot is with the mesh, in a buffer, owed or on the credit wire

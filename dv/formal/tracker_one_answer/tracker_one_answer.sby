@@ -20,5 +20,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 tracker_one_answer.sv

@@ -106,14 +106,13 @@ module tracker_one_answer_props #(
   // ==========================================================================
   // Reset for two cycles at the start, DMA port idle
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
     assume (!dma_req_valid);
 
     // Ingress sends the source as a number and as one bit per core
