@@ -16,5 +16,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 tracker_evict_in_flight.sv

@@ -27,137 +27,59 @@ module tracker_evict_in_flight_props #(
     input wire [         TRACKERS*18-1:0] ent_state
 );
 
-  localparam SET_W = $clog2(SETS);
-  localparam TRK_W = $clog2(TRACKERS);
-  localparam LINE_W = `BHN_LINE_W;
-
   // ==========================================================================
   // Reset for two cycles at the start
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
-
-  always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   // ==========================================================================
-  // Lookups issued in the last three cycles, now in D1, D2 and D3
+  // Pipeline behaviour, issue order and lookups in flight
   // ==========================================================================
-  reg [3:1] issued;
-  reg [TRK_W-1:0] issued_id[1:3];
-  reg [LINE_W-1:0] issued_line[1:3];
+  wire                order_broken;
+  wire                state_broken;
+  wire                offer_stale;
+  wire [TRACKERS-1:0] in_history;
+  wire [TRACKERS-1:0] line_kept;
+  wire [TRACKERS-1:0] victim_in_flight;
 
-  wire issue = iss_valid && iss_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issued <= 3'b000;
-    end else begin
-      issued <= {issued[2:1], issue};
-    end
-    issued_id[1]   <= iss_id;
-    issued_id[2]   <= issued_id[1];
-    issued_id[3]   <= issued_id[2];
-    issued_line[1] <= iss_addr[6+:LINE_W];
-    issued_line[2] <= issued_line[1];
-    issued_line[3] <= issued_line[2];
-  end
-
-  // ==========================================================================
-  // Pipeline behaviour, as the pipeline interlock proof gives it
-  // ==========================================================================
-  // A tracker lookup returns its D3 result three cycles after issue. A victim
-  // enters the eviction buffer in D3, so its set is not the set of a lookup
-  // issued in the same cycle or in D1 or D2, and its line is not the line of
-  // the lookup in D3.
-  wire [SET_W-1:0] victim_set = evb_new_line[3+:SET_W];
-
-  always @(*) begin
-    if (!rst_n) begin
-      assume (!d3_valid && !evb_new_valid);
-    end else begin
-      assume (d3_valid == issued[3]);
-      if (issued[3]) assume (d3_id == issued_id[3]);
-      if (evb_new_valid) begin
-        if (issue) assume (victim_set != iss_addr[9+:SET_W]);
-        if (issued[1]) assume (victim_set != issued_line[1][3+:SET_W]);
-        if (issued[2]) assume (victim_set != issued_line[2][3+:SET_W]);
-        if (issued[3]) assume (evb_new_line != issued_line[3]);
-      end
-    end
-  end
+  bhn_tracker_pipe_env #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_pipe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .iss_valid       (iss_valid),
+      .iss_ready       (iss_ready),
+      .iss_id          (iss_id),
+      .iss_addr        (iss_addr),
+      .d3_valid        (d3_valid),
+      .d3_id           (d3_id),
+      .evb_new_valid   (evb_new_valid),
+      .evb_new_line    (evb_new_line),
+      .ent_valid       (ent_valid),
+      .ent_in_pipe     (ent_in_pipe),
+      .ent_line        (ent_line),
+      .older           (older),
+      .offer_pick      (offer_pick),
+      .offer_valid     (offer_valid),
+      .offer_set       (offer_set),
+      .ent_state       (ent_state),
+      .issued_twice    (),
+      .order_broken    (order_broken),
+      .state_broken    (state_broken),
+      .offer_stale     (offer_stale),
+      .in_history      (in_history),
+      .line_kept       (line_kept),
+      .victim_in_flight(victim_in_flight)
+  );
 
   // ==========================================================================
-  // Entries in flight are the lookups in D1 to D3
+  // No eviction meets a lookup in flight
   // ==========================================================================
-  reg [TRACKERS-1:0] in_history;
-  reg [TRACKERS-1:0] line_kept;
-  reg [TRACKERS-1:0] victim_in_flight;
-
-  integer entry;
-  integer stage;
-
-  always @(*) begin
-    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      in_history[entry] = 1'b0;
-      line_kept[entry]  = 1'b1;
-      for (stage = 1; stage <= 3; stage = stage + 1) begin
-        if (issued[stage] && (issued_id[stage] == entry)) begin
-          in_history[entry] = 1'b1;
-          if (ent_line[entry*LINE_W+:LINE_W] != issued_line[stage]) line_kept[entry] = 1'b0;
-        end
-      end
-      victim_in_flight[entry] = evb_new_valid && ent_valid[entry] && ent_in_pipe[entry] &&
-          (ent_line[entry*LINE_W+:LINE_W] == evb_new_line);
-    end
-  end
-
-  // ==========================================================================
-  // Issue order, which the induction needs
-  // ==========================================================================
-  // Two live entries are always ordered by age, so the offer names one entry,
-  // and the registered set of the offer is that entry's set.
-  reg order_broken;
-  reg offer_stale;
-  reg state_broken;
-
-  // Each entry is in exactly one state.
-  always @(*) begin
-    state_broken = 1'b0;
-    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      if ((ent_state[entry*18+:18] == 18'd0) ||
-          ((ent_state[entry*18+:18] & (ent_state[entry*18+:18] - 18'd1)) != 18'd0)) begin
-        state_broken = 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin
-    offer_stale = 1'b0;
-    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      if (offer_valid && offer_pick[entry] &&
-          (!ent_valid[entry] || (ent_line[entry*LINE_W+3+:SET_W] != offer_set))) begin
-        offer_stale = 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin
-    order_broken = 1'b0;
-    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      for (stage = 0; stage < TRACKERS; stage = stage + 1) begin
-        if ((entry != stage) && ent_valid[entry] && ent_valid[stage] &&
-            (older[entry*TRACKERS+stage] == older[stage*TRACKERS+entry])) begin
-          order_broken = 1'b1;
-        end
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
       a_age_order : assert (!order_broken);

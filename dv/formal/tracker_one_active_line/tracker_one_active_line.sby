@@ -16,5 +16,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 tracker_one_active_line.sv

@@ -12,19 +12,7 @@
 // Tracker with its eviction buffer, every other port free
 // ============================================================================
 module tracker_one_active_line_formal #(
-    parameter NUM_CORES   = 4,
-    parameter SETS        = 2,
-    parameter WAYS        = 2,
-    parameter SHARER_FMT  = 0,
-    parameter TRACKERS    = 4,
-    parameter RQ_ENTRIES  = 2,
-    parameter EVB_ENTRIES = 2,
-    parameter WBB_LINES   = 2,
-    parameter WOT_ENTRIES = 2,
-    parameter ACK_ENTRIES = 2,
-    parameter EVQ_ENTRIES = 2,
-    parameter DIR_BANKS   = 1,
-    parameter DMA_ENTRIES = 2
+    `include "bhn_proof_params.vh"
 ) (
     input wire                           clk,
     input wire                           rst_n,
@@ -358,7 +346,6 @@ module tracker_one_active_line_props #(
     input wire [                    TRACKERS-1:0] ent_need_ack
 );
 
-  localparam SET_W = $clog2(SETS);
   localparam TRK_W = $clog2(TRACKERS);
   localparam ACK_W = $clog2(ACK_ENTRIES);
   localparam EVB_W = $clog2(EVB_ENTRIES);
@@ -373,70 +360,72 @@ module tracker_one_active_line_props #(
   // ==========================================================================
   // Reset for two cycles at the start
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
-
-  always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   // ==========================================================================
-  // Lookups issued in the last three cycles, now in D1, D2 and D3
+  // Pipeline behaviour, issue order and lookups in flight
   // ==========================================================================
-  reg [3:1] issued;
-  reg [TRK_W-1:0] issued_id[1:3];
-  reg [LINE_W-1:0] issued_line[1:3];
+  wire                issued_twice;
+  wire                age_order_bad;
+  wire                state_broken;
+  wire                offer_stale;
+  wire [TRACKERS-1:0] in_history;
+  wire [TRACKERS-1:0] line_kept;
+  wire [TRACKERS-1:0] victim_in_flight;
 
-  wire issue = iss_valid && iss_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issued <= 3'b000;
-    end else begin
-      issued <= {issued[2:1], issue};
-    end
-    issued_id[1]   <= iss_id;
-    issued_id[2]   <= issued_id[1];
-    issued_id[3]   <= issued_id[2];
-    issued_line[1] <= iss_addr[6+:LINE_W];
-    issued_line[2] <= issued_line[1];
-    issued_line[3] <= issued_line[2];
-  end
+  bhn_tracker_pipe_env #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_pipe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .iss_valid       (iss_valid),
+      .iss_ready       (iss_ready),
+      .iss_id          (iss_id),
+      .iss_addr        (iss_addr),
+      .d3_valid        (d3_valid),
+      .d3_id           (d3_id),
+      .evb_new_valid   (evb_new_valid),
+      .evb_new_line    (evb_new_line),
+      .ent_valid       (ent_valid),
+      .ent_in_pipe     (ent_in_pipe),
+      .ent_line        (ent_line),
+      .older           (older),
+      .offer_pick      (offer_pick),
+      .offer_valid     (offer_valid),
+      .offer_set       (offer_set),
+      .ent_state       (ent_state),
+      .issued_twice    (issued_twice),
+      .order_broken    (age_order_bad),
+      .state_broken    (state_broken),
+      .offer_stale     (offer_stale),
+      .in_history      (in_history),
+      .line_kept       (line_kept),
+      .victim_in_flight(victim_in_flight)
+  );
 
   // ==========================================================================
-  // Pipeline behaviour, as the pipeline interlock proof gives it
+  // Directory rules the tracker cannot see
   // ==========================================================================
-  // A tracker result returns three cycles after issue. A victim comes from
-  // the set in D3, so it is neither in the set of a lookup issued now or in
-  // D1 and D2, nor the line of the lookup in D3. A locked way is never a
-  // victim, and a locked way holds its locker's line, so no victim is the
-  // line of a locked tracker or of an ack-table entry. An evicted line
-  // leaves the directory and returns only through a lookup, which waits
-  // behind the eviction entry, so no two eviction entries hold one line.
-  // Insertion needs a free eviction entry, and a lookup that asks for an
-  // ack-table entry also locks its way.
-  wire [SET_W-1:0] victim_set = evb_new_line[3+:SET_W];
-
+  // A locked way is never a victim, and a locked way holds its locker's line,
+  // so no victim is the line of a locked tracker or of an ack-table entry. An
+  // evicted line leaves the directory and returns only through a lookup,
+  // which waits behind the eviction entry, so no two eviction entries hold
+  // one line. Insertion needs a free eviction entry, and a lookup that asks
+  // for an ack-table entry also locks its way.
   integer i;
   integer j;
   integer k;
 
   always @(*) begin
-    if (!rst_n) begin
-      assume (!d3_valid && !evb_new_valid);
-    end else begin
-      assume (d3_valid == issued[3]);
-      if (issued[3]) assume (d3_id == issued_id[3]);
+    if (rst_n) begin
       if (d3_valid && !d3_replay && d3_need_ack) assume (d3_lock);
       if (evb_new_valid) begin
         assume (evb_valid != {EVB_ENTRIES{1'b1}});
-        if (issue) assume (victim_set != iss_addr[9+:SET_W]);
-        if (issued[1]) assume (victim_set != issued_line[1][3+:SET_W]);
-        if (issued[2]) assume (victim_set != issued_line[2][3+:SET_W]);
-        if (issued[3]) assume (evb_new_line != issued_line[3]);
         for (i = 0; i < TRACKERS; i = i + 1) begin
           if (lock_valid[i]) assume (evb_new_line != `TRK_LINE(i));
         end
@@ -509,19 +498,11 @@ module tracker_one_active_line_props #(
   reg notice_bad;
   reg hold_bad;
   reg to_ack_bad;
-  reg age_order_bad;
   reg age_chain_bad;
   reg ack_end_bad;
   reg evb_end_bad;
   reg offer_bad;
-  reg order_broken;
-  reg offer_stale;
-  reg state_broken;
-  reg [TRACKERS-1:0] in_history;
-  reg [TRACKERS-1:0] line_kept;
-  reg [TRACKERS-1:0] victim_in_flight;
   reg found;
-  integer stage;
 
   // Holders that meet on one line
   always @(*) begin
@@ -727,15 +708,11 @@ module tracker_one_active_line_props #(
     end
   end
 
-  // Age order is a strict total order of the busy entries
+  // Age order is transitive over the busy entries
   always @(*) begin
-    age_order_bad = 1'b0;
     age_chain_bad = 1'b0;
     for (i = 0; i < TRACKERS; i = i + 1) begin
       for (j = 0; j < TRACKERS; j = j + 1) begin
-        if ((i != j) && ent_valid[i] && ent_valid[j] && (`OLDER(i, j) == `OLDER(j, i))) begin
-          age_order_bad = 1'b1;
-        end
         for (k = 0; k < TRACKERS; k = k + 1) begin
           if (ent_valid[i] && ent_valid[j] && ent_valid[k] && (i != k) &&
               `OLDER(i, j)
@@ -758,54 +735,6 @@ module tracker_one_active_line_props #(
     offer_bad   = offer_valid && (offer_pick == {TRACKERS{1'b0}});
     for (i = 0; i < TRACKERS; i = i + 1) begin
       if (offer_valid && offer_pick[i] && !ready[i]) offer_bad = 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Issue order and lookups in flight, from the eviction race proof
-  // ==========================================================================
-  always @(*) begin
-    state_broken = 1'b0;
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      if ((ent_state[i*18+:18] == 18'd0) ||
-          ((ent_state[i*18+:18] & (ent_state[i*18+:18] - 18'd1)) != 18'd0)) begin
-        state_broken = 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin
-    offer_stale = 1'b0;
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (offer_valid && offer_pick[i] &&
-          (!ent_valid[i] || (ent_line[i*LINE_W+3+:SET_W] != offer_set))) begin
-        offer_stale = 1'b1;
-      end
-    end
-  end
-
-  reg issued_twice;
-
-  always @(*) begin
-    issued_twice = (issued[1] && issued[2] && (issued_id[1] == issued_id[2])) ||
-        (issued[1] && issued[3] && (issued_id[1] == issued_id[3])) ||
-        (issued[2] && issued[3] && (issued_id[2] == issued_id[3]));
-  end
-
-  always @(*) begin
-    order_broken = 1'b0;
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      in_history[i] = 1'b0;
-      line_kept[i]  = 1'b1;
-      for (stage = 1; stage <= 3; stage = stage + 1) begin
-        if (issued[stage] && (issued_id[stage] == i)) begin
-          in_history[i] = 1'b1;
-          if (`TRK_LINE(i) != issued_line[stage]) line_kept[i] = 1'b0;
-        end
-      end
-      victim_in_flight[i] = evb_new_valid && ent_valid[i] && ent_in_pipe[i] && (
-      `TRK_LINE(i)
-      == evb_new_line);
     end
   end
 

@@ -1,0 +1,154 @@
+// ============================================================================
+// bhn_tracker_pipe_env.sv : directory pipeline seen from the tracker
+// ============================================================================
+`include "bhn_defs.vh"
+
+module bhn_tracker_pipe_env #(
+    parameter SETS     = 2,
+    parameter TRACKERS = 4
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            iss_valid,
+    input  wire                            iss_ready,
+    input  wire [    $clog2(TRACKERS)-1:0] iss_id,
+    input  wire [         `BHN_ADDR_W-1:0] iss_addr,
+    input  wire                            d3_valid,
+    input  wire [    $clog2(TRACKERS)-1:0] d3_id,
+    input  wire                            evb_new_valid,
+    input  wire [         `BHN_LINE_W-1:0] evb_new_line,
+    input  wire [            TRACKERS-1:0] ent_valid,
+    input  wire [            TRACKERS-1:0] ent_in_pipe,
+    input  wire [`BHN_LINE_W*TRACKERS-1:0] ent_line,
+    input  wire [   TRACKERS*TRACKERS-1:0] older,
+    input  wire [            TRACKERS-1:0] offer_pick,
+    input  wire                            offer_valid,
+    input  wire [        $clog2(SETS)-1:0] offer_set,
+    input  wire [         TRACKERS*18-1:0] ent_state,
+    output reg                             issued_twice,
+    output reg                             order_broken,
+    output reg                             state_broken,
+    output reg                             offer_stale,
+    output reg  [            TRACKERS-1:0] in_history,
+    output reg  [            TRACKERS-1:0] line_kept,
+    output reg  [            TRACKERS-1:0] victim_in_flight
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam LINE_W = `BHN_LINE_W;
+
+  // ==========================================================================
+  // Lookups issued in the last three cycles, now in D1, D2 and D3
+  // ==========================================================================
+  reg [3:1] issued;
+  reg [TRK_W-1:0] issued_id[1:3];
+  reg [LINE_W-1:0] issued_line[1:3];
+
+  wire issue = iss_valid && iss_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= 3'b000;
+    end else begin
+      issued <= {issued[2:1], issue};
+    end
+    issued_id[1]   <= iss_id;
+    issued_id[2]   <= issued_id[1];
+    issued_id[3]   <= issued_id[2];
+    issued_line[1] <= iss_addr[6+:LINE_W];
+    issued_line[2] <= issued_line[1];
+    issued_line[3] <= issued_line[2];
+  end
+
+  // ==========================================================================
+  // Pipeline behaviour, as the pipeline interlock proof gives it
+  // ==========================================================================
+  // A tracker lookup returns its D3 result three cycles after issue. A victim
+  // enters the eviction buffer in D3, so its set is not the set of a lookup
+  // issued in the same cycle or in D1 or D2, and its line is not the line of
+  // the lookup in D3.
+  wire [SET_W-1:0] victim_set = evb_new_line[3+:SET_W];
+
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!d3_valid && !evb_new_valid);
+    end else begin
+      assume (d3_valid == issued[3]);
+      if (issued[3]) assume (d3_id == issued_id[3]);
+      if (evb_new_valid) begin
+        if (issue) assume (victim_set != iss_addr[9+:SET_W]);
+        if (issued[1]) assume (victim_set != issued_line[1][3+:SET_W]);
+        if (issued[2]) assume (victim_set != issued_line[2][3+:SET_W]);
+        if (issued[3]) assume (evb_new_line != issued_line[3]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entries in flight are the lookups in D1 to D3
+  // ==========================================================================
+  integer entry;
+  integer stage;
+  integer other;
+
+  always @(*) begin
+    issued_twice = (issued[1] && issued[2] && (issued_id[1] == issued_id[2])) ||
+        (issued[1] && issued[3] && (issued_id[1] == issued_id[3])) ||
+        (issued[2] && issued[3] && (issued_id[2] == issued_id[3]));
+  end
+
+  always @(*) begin
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      in_history[entry] = 1'b0;
+      line_kept[entry]  = 1'b1;
+      for (stage = 1; stage <= 3; stage = stage + 1) begin
+        if (issued[stage] && (issued_id[stage] == entry)) begin
+          in_history[entry] = 1'b1;
+          if (ent_line[entry*LINE_W+:LINE_W] != issued_line[stage]) line_kept[entry] = 1'b0;
+        end
+      end
+      victim_in_flight[entry] = evb_new_valid && ent_valid[entry] && ent_in_pipe[entry] &&
+          (ent_line[entry*LINE_W+:LINE_W] == evb_new_line);
+    end
+  end
+
+  // ==========================================================================
+  // Issue order
+  // ==========================================================================
+  // Two live entries are always ordered by age, so the offer names one entry,
+  // and the registered set of the offer is that entry's set. Each entry is in
+  // exactly one state.
+  always @(*) begin
+    state_broken = 1'b0;
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      if ((ent_state[entry*18+:18] == 18'd0) ||
+          ((ent_state[entry*18+:18] & (ent_state[entry*18+:18] - 18'd1)) != 18'd0)) begin
+        state_broken = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    offer_stale = 1'b0;
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      if (offer_valid && offer_pick[entry] &&
+          (!ent_valid[entry] || (ent_line[entry*LINE_W+3+:SET_W] != offer_set))) begin
+        offer_stale = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    order_broken = 1'b0;
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      for (other = 0; other < TRACKERS; other = other + 1) begin
+        if ((entry != other) && ent_valid[entry] && ent_valid[other] &&
+            (older[entry*TRACKERS+other] == older[other*TRACKERS+entry])) begin
+          order_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
