@@ -18,5 +18,6 @@ opt -fast
 
 [files]
 rtl ../../../rtl
+common ../common
 files.f
 tx_engine_abort_latency.sv

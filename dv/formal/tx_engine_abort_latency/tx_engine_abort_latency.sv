@@ -4,19 +4,7 @@
 `include "bhn_defs.vh"
 
 module tx_engine_abort_latency #(
-    parameter NUM_CORES   = 4,
-    parameter SETS        = 2,
-    parameter WAYS        = 2,
-    parameter SHARER_FMT  = 0,
-    parameter TRACKERS    = 4,
-    parameter RQ_ENTRIES  = 2,
-    parameter EVB_ENTRIES = 2,
-    parameter WBB_LINES   = 2,
-    parameter WOT_ENTRIES = 2,
-    parameter ACK_ENTRIES = 2,
-    parameter EVQ_ENTRIES = 2,
-    parameter DIR_BANKS   = 1,
-    parameter DMA_ENTRIES = 2
+    `include "bhn_proof_params.vh"
 ) (
     input wire clk,
 
@@ -47,24 +35,17 @@ module tx_engine_abort_latency #(
     input wire                         dat_xfr_valid
 );
 
-  // Limit from the deciding lookup's D0, and its D0 to D3 distance
-  localparam LIMIT = 12;
-  localparam D0_TO_D3 = 3;
-  localparam AGE_W = 5;
   localparam CREDIT_W = 6;
+  localparam MESH_LIMIT = 31;
 
   // ==========================================================================
   // Reset for two cycles at the start
   // ==========================================================================
-  reg [1:0] reset_cycles = 2'd0;
-
-  always @(posedge clk) begin
-    if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
-  end
-
-  always @(*) begin
-    assume (rst_n == (reset_cycles >= 2'd2));
-  end
+  bhn_reset_env u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle()
+  );
 
   // ==========================================================================
   // Abort engine and egress
@@ -166,27 +147,40 @@ module tx_engine_abort_latency #(
   // ==========================================================================
   // Mesh credits, at most 31 held by the slice on each channel
   // ==========================================================================
-  reg [CREDIT_W-1:0] snp_given;
-  reg [CREDIT_W-1:0] rsp_given;
-  reg [CREDIT_W-1:0] dat_given;
+  wire [CREDIT_W-1:0] snp_given;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snp_given <= {CREDIT_W{1'b0}};
-      rsp_given <= {CREDIT_W{1'b0}};
-      dat_given <= {CREDIT_W{1'b0}};
-    end else begin
-      snp_given <= snp_given + m_snp_credit - m_snp_valid;
-      rsp_given <= rsp_given + m_rsp_credit - m_rsp_valid;
-      dat_given <= dat_given + m_dat_credit - m_dat_valid;
-    end
-  end
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(CREDIT_W)
+  ) u_snp_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_snp_credit),
+      .valid (m_snp_valid),
+      .given (snp_given)
+  );
 
-  always @(*) begin
-    if (!rst_n || snp_given >= 31) assume (!m_snp_credit);
-    if (!rst_n || rsp_given >= 31) assume (!m_rsp_credit);
-    if (!rst_n || dat_given >= 31) assume (!m_dat_credit);
-  end
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(CREDIT_W)
+  ) u_rsp_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_rsp_credit),
+      .valid (m_rsp_valid),
+      .given ()
+  );
+
+  bhn_tx_credit_env #(
+      .LIMIT  (MESH_LIMIT),
+      .COUNT_W(CREDIT_W)
+  ) u_dat_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .credit(m_dat_credit),
+      .valid (m_dat_valid),
+      .given ()
+  );
 
   // ==========================================================================
   // Sources into egress hold a flit until it is taken
@@ -207,61 +201,27 @@ module tx_engine_abort_latency #(
   // ==========================================================================
   // Aborts decided and not yet on SNP
   // ==========================================================================
-  // One record per core, started where a lookup's request takes effect. A
-  // later request for the same epoch leaves the record alone. Credit
-  // starvation or another Abort sent first waives the limit for the record.
-  wire [NUM_CORES-1:0] decided = u_tx_engine.slice_abort;
-  wire [2*NUM_CORES-1:0] decided_epochs = u_tx_engine.slice_abort_epochs;
+  wire [ CREDIT_W-1:0] snp_spare = snp_given - m_snp_valid;
+  wire [NUM_CORES-1:0] late;
+  wire [NUM_CORES-1:0] young;
 
-  wire snp_abort = m_snp_valid && (m_snp_flit[`BHN_SNP_OP] == `BHN_SNP_ABORT);
-  wire [NUM_CORES-1:0] snp_abort_tgt = m_snp_flit[3+:NUM_CORES];
-  wire [1:0] snp_abort_epoch = m_snp_flit[`BHN_SNP_EPOCH];
-  wire [CREDIT_W-1:0] snp_spare = snp_given - m_snp_valid;
-
-  reg [NUM_CORES-1:0] wait_valid;
-  reg [NUM_CORES-1:0] wait_clean;
-  reg [1:0] wait_epoch[0:NUM_CORES-1];
-  reg [AGE_W-1:0] wait_age[0:NUM_CORES-1];
-
-  integer core;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wait_valid <= {NUM_CORES{1'b0}};
-      wait_clean <= {NUM_CORES{1'b0}};
-    end else begin
-      for (core = 0; core < NUM_CORES; core = core + 1) begin
-        if (decided[core] && !(wait_valid[core] && (wait_epoch[core] == decided_epochs[2*core+:2]))) begin
-          wait_valid[core] <= 1'b1;
-          wait_clean[core] <= (snp_spare != 0);
-          wait_epoch[core] <= decided_epochs[2*core+:2];
-          wait_age[core]   <= D0_TO_D3 + 1;
-        end else if (wait_valid[core]) begin
-          if (snp_abort && snp_abort_tgt[core] && (snp_abort_epoch == wait_epoch[core])) begin
-            wait_valid[core] <= 1'b0;
-          end
-          if ((snp_spare == 0) || (snp_abort && !snp_abort_tgt[core])) begin
-            wait_clean[core] <= 1'b0;
-          end
-          if (wait_age[core] != {AGE_W{1'b1}}) wait_age[core] <= wait_age[core] + 1'b1;
-        end
-      end
-    end
-  end
+  bhn_abort_wait #(
+      .NUM_CORES(NUM_CORES)
+  ) u_abort_wait (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .decided       (u_tx_engine.slice_abort),
+      .decided_epochs(u_tx_engine.slice_abort_epochs),
+      .m_snp_valid   (m_snp_valid),
+      .m_snp_flit    (m_snp_flit),
+      .snp_starved   (snp_spare == {CREDIT_W{1'b0}}),
+      .late          (late),
+      .young         (young)
+  );
 
   // ==========================================================================
-  // A clean record is answered by cycle LIMIT after D0
+  // A clean record is answered within the limit
   // ==========================================================================
-  reg [NUM_CORES-1:0] late;
-  reg [NUM_CORES-1:0] young;
-
-  always @(*) begin
-    for (core = 0; core < NUM_CORES; core = core + 1) begin
-      late[core]  = wait_valid[core] && wait_clean[core] && (wait_age[core] > LIMIT);
-      young[core] = wait_valid[core] && (wait_age[core] <= D0_TO_D3);
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
       a_abort_latency : assert (late == {NUM_CORES{1'b0}});
