@@ -152,3 +152,42 @@ module bhn_tracker_pipe_env #(
   end
 
 endmodule
+
+// ============================================================================
+// Pipeline model of the tracker in every proof that reads this file
+// ============================================================================
+bind bhn_tracker bhn_tracker_pipe_env #(
+    .SETS    (SETS),
+    .TRACKERS(TRACKERS)
+) u_pipe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .iss_valid(iss_valid),
+    .iss_ready(iss_ready),
+    .iss_id(iss_id),
+    .iss_addr(iss_addr),
+    .d3_valid(d3_valid),
+    .d3_id(d3_id),
+    .evb_new_valid(evb_new_valid),
+    .evb_new_line(evb_new_line),
+    .ent_valid(ent_valid),
+    .ent_in_pipe(ent_in_pipe),
+    .ent_line(ent_line),
+    .older(u_issue.u_age.older_reg),
+    .offer_pick(u_issue.offer_pick_reg),
+    .offer_valid(u_issue.offer_valid_reg),
+    .offer_set(u_issue.offer_set_reg),
+    .ent_state({
+      g_entry[3].u_entry.state_reg,
+      g_entry[2].u_entry.state_reg,
+      g_entry[1].u_entry.state_reg,
+      g_entry[0].u_entry.state_reg
+    }),
+    .issued_twice(),
+    .order_broken(),
+    .state_broken(),
+    .offer_stale(),
+    .in_history(),
+    .line_kept(),
+    .victim_in_flight()
+);

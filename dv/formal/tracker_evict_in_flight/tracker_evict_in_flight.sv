@@ -1,30 +1,19 @@
 // ============================================================================
 // tracker_evict_in_flight.sv : an eviction never meets a lookup in flight
 // ============================================================================
-`include "bhn_defs.vh"
-
 module tracker_evict_in_flight_props #(
-    parameter SETS     = 2,
     parameter TRACKERS = 4
 ) (
-    input wire                            clk,
-    input wire                            rst_n,
-    input wire                            iss_valid,
-    input wire                            iss_ready,
-    input wire [    $clog2(TRACKERS)-1:0] iss_id,
-    input wire [         `BHN_ADDR_W-1:0] iss_addr,
-    input wire                            d3_valid,
-    input wire [    $clog2(TRACKERS)-1:0] d3_id,
-    input wire                            evb_new_valid,
-    input wire [         `BHN_LINE_W-1:0] evb_new_line,
-    input wire [            TRACKERS-1:0] ent_valid,
-    input wire [            TRACKERS-1:0] ent_in_pipe,
-    input wire [`BHN_LINE_W*TRACKERS-1:0] ent_line,
-    input wire [   TRACKERS*TRACKERS-1:0] older,
-    input wire [            TRACKERS-1:0] offer_pick,
-    input wire                            offer_valid,
-    input wire [        $clog2(SETS)-1:0] offer_set,
-    input wire [         TRACKERS*18-1:0] ent_state
+    input wire                clk,
+    input wire                rst_n,
+    input wire [TRACKERS-1:0] ent_in_pipe,
+    input wire [TRACKERS-1:0] offer_pick,
+    input wire                order_broken,
+    input wire                state_broken,
+    input wire                offer_stale,
+    input wire [TRACKERS-1:0] in_history,
+    input wire [TRACKERS-1:0] line_kept,
+    input wire [TRACKERS-1:0] victim_in_flight
 );
 
   // ==========================================================================
@@ -34,47 +23,6 @@ module tracker_evict_in_flight_props #(
       .clk        (clk),
       .rst_n      (rst_n),
       .first_cycle()
-  );
-
-  // ==========================================================================
-  // Pipeline behaviour, issue order and lookups in flight
-  // ==========================================================================
-  wire                order_broken;
-  wire                state_broken;
-  wire                offer_stale;
-  wire [TRACKERS-1:0] in_history;
-  wire [TRACKERS-1:0] line_kept;
-  wire [TRACKERS-1:0] victim_in_flight;
-
-  bhn_tracker_pipe_env #(
-      .SETS    (SETS),
-      .TRACKERS(TRACKERS)
-  ) u_pipe (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .iss_valid       (iss_valid),
-      .iss_ready       (iss_ready),
-      .iss_id          (iss_id),
-      .iss_addr        (iss_addr),
-      .d3_valid        (d3_valid),
-      .d3_id           (d3_id),
-      .evb_new_valid   (evb_new_valid),
-      .evb_new_line    (evb_new_line),
-      .ent_valid       (ent_valid),
-      .ent_in_pipe     (ent_in_pipe),
-      .ent_line        (ent_line),
-      .older           (older),
-      .offer_pick      (offer_pick),
-      .offer_valid     (offer_valid),
-      .offer_set       (offer_set),
-      .ent_state       (ent_state),
-      .issued_twice    (),
-      .order_broken    (order_broken),
-      .state_broken    (state_broken),
-      .offer_stale     (offer_stale),
-      .in_history      (in_history),
-      .line_kept       (line_kept),
-      .victim_in_flight(victim_in_flight)
   );
 
   // ==========================================================================
@@ -94,31 +42,19 @@ module tracker_evict_in_flight_props #(
 
 endmodule
 
+// The issue-order flags come from the pipeline model u_pipe, which
+// bhn_tracker_pipe_env.sv binds to the tracker.
 bind bhn_tracker tracker_evict_in_flight_props #(
-    .SETS    (SETS),
     .TRACKERS(TRACKERS)
 ) u_evict_props (
-    .clk(clk),
-    .rst_n(rst_n),
-    .iss_valid(iss_valid),
-    .iss_ready(iss_ready),
-    .iss_id(iss_id),
-    .iss_addr(iss_addr),
-    .d3_valid(d3_valid),
-    .d3_id(d3_id),
-    .evb_new_valid(evb_new_valid),
-    .evb_new_line(evb_new_line),
-    .ent_valid(ent_valid),
-    .ent_in_pipe(ent_in_pipe),
-    .ent_line(ent_line),
-    .older(u_issue.u_age.older_reg),
-    .offer_pick(u_issue.offer_pick_reg),
-    .offer_valid(u_issue.offer_valid_reg),
-    .offer_set(u_issue.offer_set_reg),
-    .ent_state({
-      g_entry[3].u_entry.state_reg,
-      g_entry[2].u_entry.state_reg,
-      g_entry[1].u_entry.state_reg,
-      g_entry[0].u_entry.state_reg
-    })
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ent_in_pipe     (ent_in_pipe),
+    .offer_pick      (u_issue.offer_pick_reg),
+    .order_broken    (u_pipe.order_broken),
+    .state_broken    (u_pipe.state_broken),
+    .offer_stale     (u_pipe.offer_stale),
+    .in_history      (u_pipe.in_history),
+    .line_kept       (u_pipe.line_kept),
+    .victim_in_flight(u_pipe.victim_in_flight)
 );

@@ -292,7 +292,6 @@ endmodule
 // Line holders, pipeline environment and the invariants of the proof
 // ============================================================================
 module tracker_one_active_line_props #(
-    parameter SETS        = 2,
     parameter TRACKERS    = 4,
     parameter ACK_ENTRIES = 2,
     parameter EVB_ENTRIES = 2,
@@ -300,12 +299,7 @@ module tracker_one_active_line_props #(
 ) (
     input wire                                    clk,
     input wire                                    rst_n,
-    input wire                                    iss_valid,
-    input wire                                    iss_ready,
-    input wire [            $clog2(TRACKERS)-1:0] iss_id,
-    input wire [                 `BHN_ADDR_W-1:0] iss_addr,
     input wire                                    d3_valid,
-    input wire [            $clog2(TRACKERS)-1:0] d3_id,
     input wire                                    d3_replay,
     input wire                                    d3_need_ack,
     input wire                                    d3_lock,
@@ -340,10 +334,16 @@ module tracker_one_active_line_props #(
     input wire [           TRACKERS*TRACKERS-1:0] older,
     input wire [                    TRACKERS-1:0] offer_pick,
     input wire                                    offer_valid,
-    input wire [                $clog2(SETS)-1:0] offer_set,
     input wire [                 TRACKERS*18-1:0] ent_state,
     input wire                                    tracker_free,
-    input wire [                    TRACKERS-1:0] ent_need_ack
+    input wire [                    TRACKERS-1:0] ent_need_ack,
+    input wire                                    issued_twice,
+    input wire                                    age_order_bad,
+    input wire                                    state_broken,
+    input wire                                    offer_stale,
+    input wire [                    TRACKERS-1:0] in_history,
+    input wire [                    TRACKERS-1:0] line_kept,
+    input wire [                    TRACKERS-1:0] victim_in_flight
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -364,48 +364,6 @@ module tracker_one_active_line_props #(
       .clk        (clk),
       .rst_n      (rst_n),
       .first_cycle()
-  );
-
-  // ==========================================================================
-  // Pipeline behaviour, issue order and lookups in flight
-  // ==========================================================================
-  wire                issued_twice;
-  wire                age_order_bad;
-  wire                state_broken;
-  wire                offer_stale;
-  wire [TRACKERS-1:0] in_history;
-  wire [TRACKERS-1:0] line_kept;
-  wire [TRACKERS-1:0] victim_in_flight;
-
-  bhn_tracker_pipe_env #(
-      .SETS    (SETS),
-      .TRACKERS(TRACKERS)
-  ) u_pipe (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .iss_valid       (iss_valid),
-      .iss_ready       (iss_ready),
-      .iss_id          (iss_id),
-      .iss_addr        (iss_addr),
-      .d3_valid        (d3_valid),
-      .d3_id           (d3_id),
-      .evb_new_valid   (evb_new_valid),
-      .evb_new_line    (evb_new_line),
-      .ent_valid       (ent_valid),
-      .ent_in_pipe     (ent_in_pipe),
-      .ent_line        (ent_line),
-      .older           (older),
-      .offer_pick      (offer_pick),
-      .offer_valid     (offer_valid),
-      .offer_set       (offer_set),
-      .ent_state       (ent_state),
-      .issued_twice    (issued_twice),
-      .order_broken    (age_order_bad),
-      .state_broken    (state_broken),
-      .offer_stale     (offer_stale),
-      .in_history      (in_history),
-      .line_kept       (line_kept),
-      .victim_in_flight(victim_in_flight)
   );
 
   // ==========================================================================
@@ -785,8 +743,9 @@ module tracker_one_active_line_props #(
 
 endmodule
 
+// The issue-order flags come from the pipeline model u_pipe, which
+// bhn_tracker_pipe_env.sv binds to the tracker.
 bind bhn_tracker tracker_one_active_line_props #(
-    .SETS       (SETS),
     .TRACKERS   (TRACKERS),
     .ACK_ENTRIES(ACK_ENTRIES),
     .EVB_ENTRIES(EVB_ENTRIES),
@@ -794,12 +753,7 @@ bind bhn_tracker tracker_one_active_line_props #(
 ) u_one_active_props (
     .clk(clk),
     .rst_n(rst_n),
-    .iss_valid(iss_valid),
-    .iss_ready(iss_ready),
-    .iss_id(iss_id),
-    .iss_addr(iss_addr),
     .d3_valid(d3_valid),
-    .d3_id(d3_id),
     .d3_replay(d3_replay),
     .d3_need_ack(d3_need_ack),
     .d3_lock(d3_lock),
@@ -834,7 +788,6 @@ bind bhn_tracker tracker_one_active_line_props #(
     .older(u_issue.u_age.older_reg),
     .offer_pick(u_issue.offer_pick_reg),
     .offer_valid(u_issue.offer_valid_reg),
-    .offer_set(u_issue.offer_set_reg),
     .tracker_free(u_alloc.tracker_free_reg),
     .ent_need_ack({
       g_entry[3].u_entry.need_ack_reg,
@@ -847,5 +800,12 @@ bind bhn_tracker tracker_one_active_line_props #(
       g_entry[2].u_entry.state_reg,
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
-    })
+    }),
+    .issued_twice(u_pipe.issued_twice),
+    .age_order_bad(u_pipe.order_broken),
+    .state_broken(u_pipe.state_broken),
+    .offer_stale(u_pipe.offer_stale),
+    .in_history(u_pipe.in_history),
+    .line_kept(u_pipe.line_kept),
+    .victim_in_flight(u_pipe.victim_in_flight)
 );
