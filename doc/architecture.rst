@@ -1223,13 +1223,17 @@ on SNP for a held TxBegin.
 ---------------------
 
 The properties below are proved with SymbiYosys on the proof build, with no
-further reduction of its sizes. Each proof
-is a folder in ``dv/formal`` that holds its ``.sby`` file, its wrapper and its
-file list, and the slice-level proofs share the environment in
-``dv/formal/bhn_top_env.sv``. A proof is unbounded when k-induction closes at
-the depth given, and bounded when it checks every trace from reset up to that
-depth. Each property is also a concurrent assertion of a bound checker, so
-every top-level test checks it in simulation.
+further reduction of its sizes. Each proof is a folder in ``dv/formal`` that
+holds its ``.sby`` file, its wrapper and its file list. The modules that more
+than one proof uses are kept once in ``dv/formal/common``: the slice
+environment, the two-cycle reset, the mesh credit and AXI4 memory models, the
+pipeline model that the tracker proofs assume, and the Abort records of the two
+abort-latency proofs. The memory model is bound to the memory port, so the
+slice-level proofs and the memory port proof assume the same memory. A proof is
+unbounded when k-induction closes at the depth given, and bounded when it
+checks every trace from reset up to that depth. Each property is also a
+concurrent assertion of a bound checker, so every top-level test checks it in
+simulation.
 
 The slice-level environment encodes the rules below:
 
