@@ -244,5 +244,4 @@ module bhn_top_formal #(
 
   // The memory model is bound to the memory port in bhn_axi_mem_env.sv.
 
-
 endmodule
