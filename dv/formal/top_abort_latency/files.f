@@ -1,6 +1,6 @@
 // ============================================================================
 // files.f : abort latency proof, proof build
 // ============================================================================
--f rtl/build_proof.f
-bhn_top_env.sv
+-f common/bhn_top_env.f
+common/bhn_abort_wait.sv
 top_abort_latency.sv
