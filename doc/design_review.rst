@@ -23,7 +23,9 @@ than there are places, and row 42 by a seed sweep of the random tests.
 
 A fault is high when it can corrupt data, lose a cached copy from the directory,
 hang the slice or miss a target. It is medium when it wastes a resource, needs a
-rule for the cores, or holds only under a stated condition. The fixes are part
+rule for the cores, or holds only under a stated condition. It is low when no
+data, cached copy or progress is at risk, as with a refused corner case of the
+DMA port, an event logged twice, an undefined counter or a stale document. The fixes are part
 of the Bayburt-HN Interface Specification and the Bayburt-HN
 Microarchitecture.
 
