@@ -178,6 +178,6 @@ task automatic run_test_cover(string name);
   case (name)
     "overflow_writers":   t_overflow_writers();
     "requests_overtaken": t_requests_overtaken();
-    default:              env.sb.error($sformatf("unknown test %s", name));
+    default:              run_test_rate(name);
   endcase
 endtask
