@@ -110,3 +110,38 @@ bind bhn_ingress ingress_credits_props #(
     .dat_buffer_count(dat_buffer_count),
     .dat_owed        (dat_owed_reg)
 );
+
+// ============================================================================
+// FIFO flags against the count
+// ============================================================================
+// The FIFO's full and empty flags hold their value when nothing moves, so the
+// induction needs them tied to the count.
+module ingress_credits_fifo_props #(
+    parameter DEPTH = 4
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [$clog2(DEPTH+1)-1:0] count_reg,
+    input wire                       full_reg,
+    input wire                       empty_reg
+);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_count_range : assert (count_reg <= DEPTH);
+      a_full_flag : assert (full_reg == (count_reg == DEPTH));
+      a_empty_flag : assert (empty_reg == (count_reg == 0));
+    end
+  end
+
+endmodule
+
+bind bhn_fifo ingress_credits_fifo_props #(
+    .DEPTH(DEPTH)
+) u_fifo_props (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count_reg(count_reg),
+    .full_reg (full_reg),
+    .empty_reg(empty_reg)
+);
