@@ -35,6 +35,7 @@ BUILDS = {"large": 0, "small": 1, "proof": 2}
 TIMEOUT = 600
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 UNOPTIMIZED_SIZE = 8 * 1024 * 1024
+FIRST_LIST = os.path.join("dv", "coverage", "first_runs.list")
 
 
 # -----------------------------------------------------------------------------
@@ -82,6 +83,22 @@ def seed_counts(text, builds):
     if missing:
         sys.exit(f"--seeds gives no count for build {', '.join(sorted(missing))}")
     return counts
+
+
+def read_first(path):
+    """Seconds of the runs that start first, by test and build."""
+    first = {}
+    if not os.path.exists(path):
+        return first
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 3 or not words[2].replace(".", "", 1).isdigit():
+                sys.exit(f"{path}:{number}: expected 'name build seconds'")
+            first[(words[0], words[1])] = float(words[2])
+    return first
 
 
 def read_known(path):
@@ -185,6 +202,20 @@ def slow_build_makefile(obj):
             handle.write(f"{name}: OPT_FAST = -O0\n")
             handle.write(f"{name}: VK_PCH_I_FAST = -include Vtb__pch.h\n")
     return os.path.basename(path)
+
+
+def prepare(args, build, out):
+    """The binary or file list that the runs of one build take, or None."""
+    if args.sim != "verilator":
+        return write_list(args, build, out)
+    if not args.prebuilt:
+        return verilator_build(args, build, out)
+    binary = os.path.join(out, f"obj_{build}", "Vtb")
+    if not os.path.exists(binary):
+        print(f"build {build}: MISSING", flush=True)
+        return None
+    print(f"build {build}: prebuilt {binary}", flush=True)
+    return binary
 
 
 def run_command(args, build, name, seed, options, binary):
@@ -326,57 +357,71 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    binaries = {}
     failed = 0
     passed = 0
-    if args.sim == "verilator" and args.prebuilt:
-        for build in builds:
-            binary = os.path.join(out, f"obj_{build}", "Vtb")
-            binaries[build] = binary if os.path.exists(binary) else None
-            print(f"build {build}: {'prebuilt ' + binary if binaries[build] else 'MISSING'}")
-            if binaries[build] is None:
-                count = sum(1 for job in jobs if job[0] == build)
-                print(f"FAIL build {build}: {count} tests not run")
-                failed += count
-        jobs = [job for job in jobs if binaries.get(job[0])]
-    elif args.sim == "verilator":
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            built = pool.map(lambda build: verilator_build(args, build, out), builds)
-            binaries = dict(zip(builds, built))
-        for build in builds:
-            if binaries[build] is None:
-                count = sum(1 for job in jobs if job[0] == build)
-                print(f"FAIL build {build}: {count} tests not run")
-                failed += count
-        jobs = [job for job in jobs if binaries.get(job[0])]
-    else:
-        for build in builds:
-            binaries[build] = write_list(args, build, out)
-
     known_runs = []
     failed_runs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, args, build, name, seed, options, binaries.get(build), out)
-                   for build, name, seed, options in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, build, seed, ok, seconds, detail, rate = future.result()
-            reason = known.get((name, build))
-            if ok:
-                state = "PASS"
-                passed += 1
-            elif reason:
-                state = "KNOWN"
-                detail = f"{detail} [known issue: {reason}]"
-                known_runs.append((name, build, seed))
-            else:
-                state = "FAIL"
-                failed += 1
-                failed_runs.append((name, build, seed))
-            extra = f" {rate}" if ok and rate else ""
-            if ok and reason:
-                extra += " [passes, still listed as a known issue]"
-            print(f"{state:5} {name:18} {build:5} seed {seed:<3} {seconds:6.1f} s"
-                  f"{extra}{'  ' + detail if not ok else ''}", flush=True)
+    first = read_first(os.path.join(ROOT, FIRST_LIST))
+    order = {(build, name, seed): index for index, (build, name, seed, _) in enumerate(jobs)}
+
+    def priority(entry):
+        build, name, seed = entry[:3]
+        return (-first.get((name, build), 0), order[(build, name, seed)])
+
+    def report(result):
+        nonlocal passed, failed
+        name, build, seed, ok, seconds, detail, rate = result
+        reason = known.get((name, build))
+        if ok:
+            state = "PASS"
+            passed += 1
+        elif reason:
+            state = "KNOWN"
+            detail = f"{detail} [known issue: {reason}]"
+            known_runs.append((name, build, seed))
+        else:
+            state = "FAIL"
+            failed += 1
+            failed_runs.append((name, build, seed))
+        extra = f" {rate}" if ok and rate else ""
+        if ok and reason:
+            extra += " [passes, still listed as a known issue]"
+        print(f"{state:5} {name:18} {build:5} seed {seed:<3} {seconds:6.1f} s"
+              f"{extra}{'  ' + detail if not ok else ''}", flush=True)
+
+    # Builds and runs share the job count. Each build holds its share of the
+    # jobs until it ends, and the runs of a build start as soon as its
+    # binary exists, the longest first.
+    free = args.jobs
+    ready = []
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(builds)) as pool:
+        for build in builds:
+            share = build_jobs(args, build) if args.sim == "verilator" and not args.prebuilt else 0
+            future = pool.submit(prepare, args, build, out)
+            running[future] = ("build", build, share)
+            free -= share
+        while running or ready:
+            ready.sort(key=priority)
+            while ready and free > 0:
+                build, name, seed, options, binary = ready.pop(0)
+                future = pool.submit(run_one, args, build, name, seed, options, binary, out)
+                running[future] = ("run", build, 1)
+                free -= 1
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, build, share = running.pop(future)
+                free += share
+                if kind == "run":
+                    report(future.result())
+                    continue
+                binary = future.result()
+                own = [job for job in jobs if job[0] == build]
+                if binary is None:
+                    print(f"FAIL build {build}: {len(own)} tests not run", flush=True)
+                    failed += len(own)
+                    continue
+                ready += [job + (binary,) for job in own]
 
     for label, runs in (("known issue", known_runs), ("failed", failed_runs)):
         for name, build, seed in sorted(runs):
