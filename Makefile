@@ -34,9 +34,6 @@ include tools/gatesim.mk
 .DEFAULT_GOAL := help
 .PHONY: help lint elab test sweep model mutants mutants-ci versions clean
 
-# Each test part runs its own simulations in parallel
-.NOTPARALLEL: test
-
 help:
 	@echo "make lint        Verilator and slang on the large, small and proof builds, formatting"
 	@echo "make elab        synthesis lint of the large and small builds"
@@ -112,7 +109,9 @@ elab-%:
 # testbenches that join their coverage run in Verilator and leave the counts
 # that make coverage reads. The proof build's suite and the other unit
 # testbenches run in the simulator. Each part writes one "N passed, N failed"
-# line, or a failure if it printed none, and the total decides.
+# line, or a failure if it printed none, and the total decides. With make -j
+# the parts run side by side, so the long serial steps of one part (Verilator
+# on the large build, the largest unit testbench's compile) overlap the others.
 COVERAGE_UNITS := dv/coverage/units.list
 TEST_PARTS     := unit_cov top_cov unit top_proof
 TEST_OUT       := $(OUT)/test
