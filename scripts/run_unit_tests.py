@@ -5,6 +5,7 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
 import os
 import re
 import shlex
@@ -12,18 +13,21 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 # The testbench models loop over every way and core, and Verilator's default
 # unrolling of those loops took over 9 GB for one directory pipeline testbench.
 # The benches are small and short, so their C++ is compiled unoptimized, which
-# compiles about six times faster.
+# compiles about six times faster. Every C++ file is compiled on its own, so
+# the largest benches spread over the free jobs.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "4",
-    "-MAKEFLAGS", "OPT_FAST=-O0",
+    "--output-groups", "0",
 ]
+MAKE_FLAGS = ["OPT_FAST=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
@@ -101,9 +105,94 @@ def discover():
 
 
 # ----------------------------------------------------------------------------
+# Job server
+# ----------------------------------------------------------------------------
+class JobServer:
+    """Job slots shared by the builds, their make jobs and the runs.
+
+    Each build and run holds one slot while it works. The make of a build
+    takes further slots from the same pipe, as GNU make's job server does, so
+    a large testbench compiles on every slot that the others leave free.
+    """
+
+    def __init__(self, slots, folder):
+        self.slots = slots
+        self.path = os.path.join(folder, f"jobserver.{os.getpid()}")
+        if os.path.exists(self.path):
+            os.unlink(self.path)
+        os.mkfifo(self.path)
+        self.pipe = os.open(self.path, os.O_RDWR)
+        os.write(self.pipe, b"+" * slots)
+
+    def acquire(self):
+        return os.read(self.pipe, 1)
+
+    def release(self, token):
+        os.write(self.pipe, token)
+
+    def environment(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f" -j{self.slots} --jobserver-auth=fifo:{self.path}"
+        return env
+
+    def close(self):
+        os.close(self.pipe)
+        os.unlink(self.path)
+
+
+def with_slot(server, function, *arguments):
+    token = server.acquire()
+    try:
+        return function(*arguments)
+    finally:
+        server.release(token)
+
+
+# ----------------------------------------------------------------------------
 # Verilator builds
 # ----------------------------------------------------------------------------
-def verilator_build(bench, args):
+RUNTIME_LOCK = threading.Lock()
+
+
+def runtime_objects(obj, prefix, args, server, log):
+    """Take Verilator's run-time library objects from the first build.
+
+    Every testbench of one run has the same Verilator options, so the library
+    compiles once into a folder named after the model's makefile settings and
+    each later build copies it. The copies are newer than the makefile, so
+    make leaves them alone.
+    """
+    with open(os.path.join(obj, f"{prefix}.mk"), encoding="utf-8") as handle:
+        settings = handle.read().replace(prefix, "MODEL")
+    with open(os.path.join(obj, f"{prefix}_classes.mk"), encoding="utf-8") as handle:
+        classes = handle.read()
+    names = []
+    for variable in ("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW"):
+        match = re.search(rf"^{variable} \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
+        names += match.group(1).split()[::2] if match else []
+    key = hashlib.sha1((settings + " ".join(names)).encode()).hexdigest()[:12]
+    shared = os.path.join(args.out, "obj", "runtime", key)
+    objects = [name + ".o" for name in names]
+    with RUNTIME_LOCK:
+        if not all(os.path.exists(os.path.join(shared, name)) for name in objects):
+            command = ["make", "-C", obj, "-f", f"{prefix}.mk"] + MAKE_FLAGS + objects
+            log.write(" ".join(shlex.quote(word) for word in command) + "\n")
+            log.flush()
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=server.environment())
+            if result.returncode != 0:
+                return False
+            os.makedirs(shared, exist_ok=True)
+            for name in objects:
+                shutil.copyfile(os.path.join(obj, name), os.path.join(shared, name))
+        else:
+            for name in objects:
+                shutil.copyfile(os.path.join(shared, name), os.path.join(obj, name))
+            log.write(f"run-time library copied from {shared}\n")
+    return True
+
+
+def verilator_build(bench, args, server):
     """Build one testbench with Verilator, once for all its seeds."""
     if bench["problem"]:
         return bench, None, bench["problem"]
@@ -120,11 +209,18 @@ def verilator_build(bench, args):
                 "-f", bench["list"]]
     if not bench["listed"]:
         command.append(bench["bench"])
+    prefix = "V" + bench["top"]
+    make = ["make", "-C", obj, "-f", f"{prefix}.mk"] + MAKE_FLAGS
     with open(log_path, "w", encoding="utf-8") as log:
-        log.write(" ".join(shlex.quote(word) for word in command) + "\n")
-        log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL)
+        for step in (command, make):
+            if step is make and not runtime_objects(obj, prefix, args, server, log):
+                return bench, None, f"Verilator run-time library failed, see {log_path}"
+            log.write(" ".join(shlex.quote(word) for word in step) + "\n")
+            log.flush()
+            result = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=server.environment())
+            if result.returncode != 0:
+                break
     if result.returncode != 0:
         return bench, None, f"Verilator build failed, see {log_path}"
     return bench, os.path.join(obj, "Vtb"), ""
@@ -245,41 +341,58 @@ def main():
         return 1
 
     passed = failed = known = 0
-    if template is None:
-        if args.coverage:
-            shutil.rmtree(os.path.join(args.out, "cov"), ignore_errors=True)
-            os.makedirs(os.path.join(args.out, "cov"))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            built = list(pool.map(lambda bench: verilator_build(bench, args), benches))
-        benches = []
-        for bench, binary, problem in built:
-            print(f"{bench['unit'] + '/' + bench['name'] + ' build':36s} "
-                  f"{'ok' if binary else 'FAIL: ' + problem}", flush=True)
-            bench["binary"] = binary
-            if binary is None and not bench["problem"]:
-                bench["problem"] = problem
-            benches.append(bench)
+    if template is None and args.coverage:
+        shutil.rmtree(os.path.join(args.out, "cov"), ignore_errors=True)
+        os.makedirs(os.path.join(args.out, "cov"))
+    os.makedirs(args.out, exist_ok=True)
+    server = JobServer(args.jobs, args.out)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run_one, bench, template, seed, args.out, args.timeout,
-                        args.coverage): bench
-            for bench in benches
-            for seed in range(1, args.seeds + 1)
-        }
-        for future in concurrent.futures.as_completed(futures):
-            label, ok, detail, seconds = future.result()
-            reason = futures[future]["known"]
-            if ok:
-                passed += 1
-                state = "PASS" if reason is None else "PASS (listed as known issue)"
-            elif reason is not None:
-                known += 1
-                state = f"KNOWN ISSUE ({reason}): {detail}"
+    def runs_of(pool, bench):
+        return {pool.submit(with_slot, server, run_one, bench, template, seed, args.out,
+                            args.timeout, args.coverage): bench
+                for seed in range(1, args.seeds + 1)}
+
+    # The runs of a testbench start as soon as its build ends. The pool is
+    # larger than the job count because the job server limits the work.
+    try:
+        workers = len(benches) * (args.seeds + 1)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            pending = {}
+            if template is None:
+                for bench in benches:
+                    future = pool.submit(with_slot, server, verilator_build, bench, args, server)
+                    pending[future] = None
             else:
-                failed += 1
-                state = f"FAIL: {detail}"
-            print(f"{label:36s} {seconds:7.1f} s  {state}", flush=True)
+                for bench in benches:
+                    pending.update(runs_of(pool, bench))
+            while pending:
+                done, _ = concurrent.futures.wait(
+                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    bench = pending.pop(future)
+                    if bench is None:
+                        bench, binary, problem = future.result()
+                        print(f"{bench['unit'] + '/' + bench['name'] + ' build':36s} "
+                              f"{'ok' if binary else 'FAIL: ' + problem}", flush=True)
+                        bench["binary"] = binary
+                        if binary is None and not bench["problem"]:
+                            bench["problem"] = problem
+                        pending.update(runs_of(pool, bench))
+                        continue
+                    label, ok, detail, seconds = future.result()
+                    reason = bench["known"]
+                    if ok:
+                        passed += 1
+                        state = "PASS" if reason is None else "PASS (listed as known issue)"
+                    elif reason is not None:
+                        known += 1
+                        state = f"KNOWN ISSUE ({reason}): {detail}"
+                    else:
+                        failed += 1
+                        state = f"FAIL: {detail}"
+                    print(f"{label:36s} {seconds:7.1f} s  {state}", flush=True)
+    finally:
+        server.close()
 
     if known:
         print(f"{known} known issues ran and failed, not counted as failures")
