@@ -35,6 +35,7 @@ BUILDS = {"large": 0, "small": 1, "proof": 2}
 TIMEOUT = 600
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 UNOPTIMIZED_SIZE = 8 * 1024 * 1024
+TESTBENCH_PROCESS = "VlCoroutine Vtb___024root___eval_initial__TOP__Vtiming"
 FIRST_LIST = os.path.join("dv", "coverage", "first_runs.list")
 
 
@@ -184,18 +185,40 @@ def build_jobs(args, build):
     return max(1, share + (builds.index(build) < rest))
 
 
-def slow_build_makefile(obj):
-    """Verilator's makefile, with the largest sources compiled unoptimized.
+def mostly_processes(path):
+    """Whether nine lines in ten of a C++ file are the testbench's processes."""
+    inside = False
+    process_lines = 0
+    lines = 0
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            lines += 1
+            if line.startswith(TESTBENCH_PROCESS) and line.rstrip().endswith("{"):
+                inside = True
+            elif inside and line.startswith("}"):
+                inside = False
+            process_lines += inside
+    return lines > 0 and process_lines * 10 > lines * 9
 
-    The tests are inlined into one coroutine of the tb module, several
-    hundred thousand lines long, which the optimizer takes far longer to
-    compile than the whole design. That file holds testbench code only. The
-    precompiled header is built optimized, so these files read the header as
-    text.
+
+def slow_build_makefile(obj):
+    """Verilator's makefile, with the testbench's processes compiled unoptimized.
+
+    The tests are inlined into the processes of the tb module, each group of
+    tests a coroutine of over a hundred thousand lines, which the optimizer
+    takes far longer to compile than the whole design. Files made mostly of
+    those processes, and any file over UNOPTIMIZED_SIZE, are compiled
+    unoptimized. The precompiled header is built optimized, so these files
+    read the header as text.
     """
     path = os.path.join(obj, "Vtb_unoptimized.mk")
-    large = [os.path.splitext(name)[0] + ".o" for name in sorted(os.listdir(obj))
-             if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > UNOPTIMIZED_SIZE]
+    large = []
+    for name in sorted(os.listdir(obj)):
+        if not name.endswith(".cpp") or name.endswith("__Slow.cpp"):
+            continue
+        full = os.path.join(obj, name)
+        if os.path.getsize(full) > UNOPTIMIZED_SIZE or mostly_processes(full):
+            large.append(os.path.splitext(name)[0] + ".o")
     with open(path, "w") as handle:
         handle.write("include Vtb.mk\n")
         for name in large:
