@@ -156,12 +156,20 @@ def write_list(args, build, out):
 
 
 def verilator_build(args, build, out):
+    """Verilate and compile one build, and return its binary or None.
+
+    Verilator's output is compiled file by file. Verilator's default groups
+    the files into one per job, and with one job the testbench's processes
+    went into the single group with the whole design and were compiled
+    optimized.
+    """
     obj = os.path.join(out, f"obj_{build}")
     log = os.path.join(out, f"build_{build}.log")
     command = [
         "verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
         "--top-module", "tb", "-Mdir", obj, "-o", "Vtb", "-j", str(build_jobs(args, build)),
+        "--output-groups", "0",
     ]
     if args.coverage:
         command += COVERAGE_FLAGS
