@@ -2312,6 +2312,9 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test(string name);
+  // Each file's tests run in a process of their own, which Verilator compiles
+  // as a separate function, so the groups compile side by side.
+  fork
   case (name)
     "smoke":              t_smoke();
     "regs":               t_regs();
@@ -2375,4 +2378,5 @@ task automatic run_test(string name);
     "writeback_rate":     t_writeback_rate();
     default:              run_test_tx(name);
   endcase
+  join
 endtask

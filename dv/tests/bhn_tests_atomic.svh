@@ -1030,6 +1030,7 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_atomic(string name);
+  fork
   case (name)
     "atomic_ops":              t_atomic_ops();
     "atomic_one_line":         t_atomic_one_line();
@@ -1044,4 +1045,5 @@ task automatic run_test_atomic(string name);
     "atomic_random":           t_atomic_random();
     default:                   run_test_lineop(name);
   endcase
+  join
 endtask

@@ -175,9 +175,11 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_cover(string name);
+  fork
   case (name)
     "overflow_writers":   t_overflow_writers();
     "requests_overtaken": t_requests_overtaken();
     default:              env.sb.error($sformatf("unknown test %s", name));
   endcase
+  join
 endtask

@@ -751,6 +751,7 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_dma(string name);
+  fork
   case (name)
     "dma_read_basic":       t_dma_read_basic();
     "dma_write_basic":      t_dma_write_basic();
@@ -769,4 +770,5 @@ task automatic run_test_dma(string name);
     "dma_atomic_random":    t_dma_atomic_random();
     default:                run_test_atomic(name);
   endcase
+  join
 endtask

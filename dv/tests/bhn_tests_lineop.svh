@@ -561,6 +561,7 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_lineop(string name);
+  fork
   case (name)
     "scrub_hold":      t_scrub_hold();
     "lineop_evict":    t_lineop_evict();
@@ -568,4 +569,5 @@ task automatic run_test_lineop(string name);
     "retry_storm":     t_lineop_wb_storm(1'b0);
     default:           run_test_cover(name);
   endcase
+  join
 endtask

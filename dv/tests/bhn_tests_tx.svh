@@ -392,6 +392,7 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_tx(string name);
+  fork
   case (name)
     "tx_random":       t_tx_random();
     "tx_disjoint":     t_tx_disjoint();
@@ -405,4 +406,5 @@ task automatic run_test_tx(string name);
     "tx_reset_mid":    t_tx_reset_mid();
     default:           run_test_txd(name);
   endcase
+  join
 endtask

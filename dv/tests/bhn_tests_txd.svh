@@ -2145,6 +2145,7 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_txd(string name);
+  fork
   case (name)
     "policy_matrix":          t_policy_matrix();
     "policy_nontx":           t_policy_nontx();
@@ -2167,4 +2168,5 @@ task automatic run_test_txd(string name);
     "abort_latency":          t_abort_latency();
     default:                  run_test_dma(name);
   endcase
+  join
 endtask
