@@ -124,8 +124,10 @@ endtask
 // Dispatcher
 // ============================================================================
 task automatic run_test_rate(string name);
+  fork
   case (name)
     "dma_rate": t_dma_rate();
     default:    env.sb.error($sformatf("unknown test %s", name));
   endcase
+  join
 endtask
