@@ -39,10 +39,10 @@ set_clock_uncertainty -hold $clock_uncertainty_hold [get_clocks clk]
 #   reference_register  a one-bit control register of the APB register
 #                       file, present in every build. The trailing * takes
 #                       the suffix that synthesis adds to a register's
-#                       name. In a layout of the small build its clock
-#                       arrived within 1 ps of the median register at both
-#                       corners (332 ps at WC, 203 ps at BC), and every
-#                       register's within 15 ps of it
+#                       name. In the routed small build (make pnr) its
+#                       clock arrived 10 ps after the median register at
+#                       WC (275 ps) and 13 ps after it at BC (171 ps), and
+#                       every register's within 32 ps of it
 set reference_register u_regs.flush_start_reg
 set reference_pin      [get_pins $reference_register*/CLK]
 
