@@ -5,9 +5,10 @@
 # blocked over the whole body. The macros are kept unturned, so the pins
 # leave horizontally on M4, and each pin edge faces standard cells.
 #
-#   bottom and top rows  directory arrays, banks 0 to 3 below and 4 to 7
-#                        above, each pin edge facing a channel that runs up
-#                        or down into the core
+#   bottom and top rows  directory arrays, columns 0 and 1 of the eight
+#                        banks below and columns 2 and 3 above, each pin
+#                        edge facing a channel that runs up or down into
+#                        the core
 #   west column          PLRU state and write-back buffer, mirrored so the
 #                        pins face east
 #   east column          line buffer, request queue and atomic operands,
@@ -82,9 +83,13 @@ namespace eval macro_place_large {
     error "macro_place_large: directory row of $row_width um exceeds the core"
   }
 
+  # The rows are ordered by column, not by bank. Column c of every bank
+  # holds the same 256 bits of a row, so its read multiplexer and write data
+  # stay beside its eight arrays: columns 0 and 1 along the bottom, 2 and 3
+  # along the top.
   variable directory_names {}
-  for {set bank 0} {$bank < 8} {incr bank} {
-    for {set column 0} {$column < 4} {incr column} {
+  for {set column 0} {$column < 4} {incr column} {
+    for {set bank 0} {$bank < 8} {incr bank} {
       lappend directory_names \
         "u_dir_pipe.g_bank\[$bank\].u_ram.g_macro.g_row\[0\].g_col\[$column\].u_tile"
     }
