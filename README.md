@@ -123,6 +123,9 @@ target that produced it.
 | Line fills per cycle with four reads per core | 0.500 | 0.189 | none | `make test` (test `fill_rate_4`) |
 | Directory lookups per cycle at two reads per core | 1.000 | 0.378 | none | `make test` (test `fill_rate`) |
 | Abort on SNP after the deciding lookup's D0, worst case, both policies | 6 cycles | 6 cycles | at most 12 | `make test` (test `abort_latency`) |
+| DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
+| DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
+| DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | Top-level test runs passed on the final tree (proof build, in the simulator: 129 of 130, with one listed known issue) | 173 of 173 | 171 of 172, with one listed known issue | all | `make test` |
 | Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
@@ -133,75 +136,69 @@ target that produced it.
 | Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −17.5 ps (1 endpoint) | −106.8 ps (29 endpoints) | at least 0 | `make synth` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −44.5 ps (60 endpoints, see known issues) | +39.3 ps | at least 0 | `make synth` |
 | Setup slack by the layout estimate of the same run | +3 ps | +4 ps | none | `make synth` |
-| Cells / registers | 318,964 / 56,557 | 152,036 / 34,943 | | `make synth` |
-| Routed setup WNS / TNS at WC | not routed (see known issues) | +168.5 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | not routed | +0.6 ps | at least 0 | `make pnr` |
-| Core area / utilization | not routed | 114,179.8 um2 / 47.3 % | | `make pnr` |
-| Router DRC violations / antenna violations / unrouted nets | not routed: 84 router violations, still falling, when the run with the edge floorplan was stopped in detailed routing | 0 / 0 / 0 | 0 | `make pnr` |
-| Equivalence of the netlist with the RTL | synthesized netlist equivalent, 50 macros compared at their pins | routed netlist equivalent | equivalent | `make equiv` |
-| Gate-level tests from unknown register values, synthesized / routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 / not routed | 3 of 3 / 3 of 3 | all | `make gatesim`, with `GATESIM_FROM=routed` after `make pnr` |
-| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check | 30,662 / 33,363 | 25,875 / 27,167 | no control register (see Microarchitecture section 2.1) | `make gatesim` |
+| Cells / registers | 319,801 / 56,570 | 153,212 / 34,955 | | `make synth` |
+| Routed setup WNS / TNS at WC | +160.5 ps / 0 ps | +479.7 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +7.2 ps | +18.4 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances | 1,663 of 364,779 (0.5 %) | 1,185 of 167,075 (0.7 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 347,757.5 um2 / 40.7 % | 114,344.1 um2 / 41.5 % | | `make pnr` |
+| Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
+| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 50 macros | equivalent, 13 macros | equivalent | `make equiv` |
+| Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 30,873 / 33,574 | 26,034 / 27,326 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep in the simulator, seeds 1 to 10 (large, small) and 1 to 30 (proof), partial: the first 223 runs of the large build, stopped to free the machine | 223 of 223 (`tx_policy` seed 1 first stopped at the 600 s wall-clock limit on the loaded machine and passed when run alone) | not run | all | `make sweep` |
 | Protocol model runs passed (message and pipeline models; the seven message runs after the atomic-abort rule were run one at a time on one thread with the limit raised to 900 s, `msg_tx_older` taking 322 s and `msg_tx_requester` 292 s) | 9 of 9 | | all | `make model` |
 | CI run on a clean clone with an empty HOME | final tree, started on 6 pinned cores of a machine busy with other runs and given all 8 after 23 minutes: lint 178 s, elab 13 s, test 3,460 s, coverage 45 s, formal 156 s, all passing, with mutants-ci still running when this table was written (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
-The synthesis figures were measured on the final RTL, the large build with the
-port constraints before their virtual clock and the small build with them,
-which leaves register-to-register paths unchanged. The routed small-build
-figures, its equivalence and its routed gate-level tests were measured on the
-tree before the directory pipeline's atomic replay, the atomic ALU stage and
-the last timing changes, with the port constraints before the virtual clock.
-The large build's layout figures are from the edge floorplan and the current
-constraints, on the tree before the atomic ALU stage.
+The synthesis, layout, equivalence and gate-level figures of both builds were
+measured on one tree of RTL and constraints, the synthesis figures by the
+synthesis step of `make pnr`. The commits after it change tests, proofs,
+scripts, documents, the large build's macro placement (used by that run) and
+one comment of the constraints, but no RTL and no constraint command.
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate. `make synth` on the final RTL
-  gives −17.5 ps on one endpoint in the large build (the write ordering
-  table's valid flags into the write queue's full flag of the memory port)
-  and −106.8 ps on 29 endpoints in the small build (the maintenance unit's
-  initialization flag, unbuffered with a fanout over 100, into the
-  scrubber's word and group registers). The layout estimate of the same runs
-  meets the clock by +3 ps and +4 ps. The atomic ALU now adds from registers
-  in 16-bit pieces, and the request queue's count, the admission's source
-  lookup, the DMA read offset, the counters and D0's set search no longer
-  appear among the paths within 100 ps of the clock. The synthesis figure
-  moves by up to about 100 ps after small unrelated edits (the small build
-  gave +28.1 ps and the large −71.8 ps on the tree before the directory
-  pipeline's atomic replay and the ALU stage), so the two paths above need a
-  registered copy of the flag at the far end.
-- The large build is not routed. With the directory macros in rows along the
-  bottom and top edges and the register files in two columns between them
-  (`syn/layout/macro_place_large.tcl`), the run passed the clock tree (skew
-  12.8 ps), placement and global routing and was stopped in detailed routing
-  at 84 router violations, still falling. Global routing overflowed on 14,636
-  gcell edges, mostly on M6 over the directory rows at x = 250 to 350 um, and
-  setup after global routing was −28.6 ps at the inputs of bank 0. The next
-  change is to move part of the directory arrays into columns at the west and
-  east edges, or to widen the channels near the middle of the rows. The large
-  build's equivalence was checked on the synthesized netlist only.
-- The port constraints give the neighbours' registers one clock latency of
-  340 ps through a virtual clock, and hold uses 10 ps of uncertainty. The
-  large build's tree is about 580 ps at WC, so its inputs still take hold
-  buffers (17,881, about 5 % of instances, before detailed routing). A
-  latency for each corner would remove most of them. The small build has not
-  been laid out with these constraints, and its routed figures in the table
-  come from the earlier constraints, under which hold repair added about
-  79,000 buffers in an earlier run.
+- 533 MHz is not met at the synthesis gate in the large build. `make synth`
+  on the final RTL gives −44.5 ps on 60 endpoints, all from the tracker
+  allocator's DMA select register (`u_alloc.dma_select_reg`, which reaches
+  about 150 loads within three gates) into the entries' state and wait registers. The layout
+  estimate of the same run meets the clock by +3 ps, and the routed build
+  meets it (see the table). The figure moves by 50 to 100 ps between runs of
+  nearby RTL: one run before the last scrubber change met the clock by
+  +2.9 ps, and the run after it had the directory decision from D2 into
+  `d3_abort_reg` at −34.8 ps. Registered copies of the select for each group
+  of entries would shorten the present path. The small build meets the gate
+  by +39.3 ps.
+- The large build's directory arrays sit in rows along the bottom and top
+  core edges, ordered so that the eight arrays of one 256-bit column of the
+  row sit side by side (`syn/layout/macro_place_large.tcl`). Global routing
+  still overflows on 1,338 gcell edges before repair, in the bottom row at
+  x = 150 to 250 um and 400 to 500 um, and detailed routing clears it. Wider
+  channels there are the next change if the overflow grows. Routed hold at BC
+  has 7.2 ps of margin in that build.
+- The port delays count from the clock at one register
+  (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
+  the same tree. In the routed small build its clock arrives 10 ps (WC) and
+  13 ps (BC) after the median register, and every register's within 32 ps of
+  it. A tree that puts that register at one extreme would shift every port
+  path by up to that spread, and synthesis only warns if the register's name
+  is gone.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
   top-level checker, so the abort-latency test cannot run at gate level. The
-  large build's routed netlist has not been run, because that build does not
-  route cleanly yet.
+  large build's routed netlist runs the smoke test only.
 - The line-operation engine serves one far atomic or DMA access at a time,
-  about seven cycles each and eight for an atomic, which caps atomics and DMA accesses together near
-  0.14 lines per cycle. No requirement sets a rate for them, and no test
-  measures one.
+  about seven cycles each and eight for an atomic, which caps atomics and DMA
+  accesses together near 0.14 lines per cycle. `dma_rate` measures the DMA
+  port at 0.143 lines per cycle for full-line writes in the large build, at
+  that cap. Full-line reads and partial writes reach 0.027, because each of
+  the four DMA entries waits about 145 cycles for the 120-cycle memory read,
+  and full-line writes in the small build reach 0.126, held by its 16 memory
+  writes waiting for their response. No requirement sets a rate for them.
 - The bound on a line operation's wait behind inbound write data is shown at
   the top level by `lineop_wb_storm` in the large build only (slowest
   operation 190 cycles, limit 864, inbound DAT 98 % of cycles). The small
