@@ -107,8 +107,11 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make gatesim` | top-level tests on the synthesized netlist, or with `GATESIM_FROM=routed` the routed one, from unknown register values: smoke, random and reset_mid on the small build, smoke on `BUILD=large`, and the registers that reset leaves unknown (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal
-and mutants-ci, and prints the time of each step. Each test runs once in CI,
-in Verilator where its coverage is counted and in the simulator otherwise.
+and mutants-ci, and prints the log and time of each step. On four or more
+cores lint, elab, test, formal and mutants-ci run side by side and coverage
+follows test. On fewer cores the steps run one at a time. Each test runs once
+in CI, in Verilator where its coverage is counted and in the simulator
+otherwise.
 The tools that run each step and their versions are listed in `tools/`.
 
 ## Measured results
