@@ -453,7 +453,7 @@ module bhn_tracker_answer_chk #(
   a_write_data_after_dbid :
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_done_valid |->
-      !(comp_valid && (comp_op == `BHN_RSP_COMP_DBID) && (comp_id == TRK_W'(dat_done_tag))) &&
+      !(comp_valid && (comp_op == `BHN_RSP_COMP_DBID) && (`BHN_TAG_W'(comp_id) == dat_done_tag)) &&
       !(rsp_trk_valid && (rsp_op == `BHN_RSP_COMP_DBID) && (rsp_dbid == dat_done_tag)))
   else $error("write data done before its CompDBID left");
 
