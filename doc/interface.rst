@@ -765,10 +765,12 @@ forwards the line as it would from E.
 A read that misses in a full set evicts one way. The victim is chosen among the
 ways that no request in progress holds. A way is held from the lookup of a request
 that allocated or hit it until the request ends, and until its CompAck has
-arrived when one is expected. Invalid ways and ways whose only holder died in an
-aborted epoch are taken first, and ways with live speculative bits last. If all
-ways are held, or the eviction buffer is full, the request waits and looks up
-again.
+arrived when one is expected. A way that carries live speculative bits of the
+requester's own transaction is never its victim, and section 9.6 gives the
+outcome when only such ways are left. Invalid ways and ways whose only holder
+died in an aborted epoch are taken first, and ways with live speculative bits
+last. If all ways are held, or the eviction buffer is full, the request waits
+and looks up again, and no transaction is aborted.
 
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
@@ -959,7 +961,7 @@ Code   Name       Raised by
 0x1    CONFLICT   the slice, for a loser of a conflict
 0x2    CAPACITY   the slice, for a directory eviction or flush of a line with live
                   speculative bits, an Evict that drops a speculative record, or a
-                  transactional miss whose set has no way it may evict
+                  read miss that could evict only lines of its own transaction
 0x3    ATOMIC     the slice, for a far atomic whose lookup finds its core's transaction
                   ACTIVE
 0x4    DMA        the slice, for a holder that conflicts with a DMA access
@@ -972,10 +974,15 @@ An Abort with cause ATOMIC is sent only together with Comp FAIL to a far atomic
 of the same core, and an atomic performed inside a transaction always follows
 the end of that transaction (section 10).
 
-A transactional request that misses in a set where each way it may evict
-carries its own live speculative bits aborts its own transaction with cause
-CAPACITY and is answered Comp FAIL. A non-transactional request in that case
-aborts the transaction and then looks up again.
+A read miss finds no victim when some way of its set is not held and every way
+that is not held carries live speculative bits of the requester's own
+transaction. Overflow counts as such a bit while the requester is a holder of
+the entry with an ACTIVE transaction (section 9.4). The lookup evicts no way,
+and the slice aborts the requester's transaction with cause CAPACITY. A
+transactional request (TxReadShared or TxReadUnique) is then answered Comp
+FAIL. A non-transactional request (ReadShared or ReadUnique) is not answered at
+that lookup. It waits and looks up again, and once the bits of the aborted
+epoch are stale it receives the usual answer of its request.
 
 9.7 Abort latency
 -----------------
