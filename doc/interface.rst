@@ -144,13 +144,25 @@ of cycle 0.
 ------------------
 
 After reset the slice writes all directory entries to I and all pseudo-LRU rows
-to their initial value. It writes one row of each directory bank per cycle, so
-initialization takes ``INIT_ROWS`` cycles, where ``INIT_ROWS`` is the larger of
-SETS/DIR_BANKS and the number of pseudo-LRU rows (512 large, 256 small).
-STATUS.init_done is set at most 4 cycles after the last row is written.
+to their initial value. It writes one row of each directory bank and one
+pseudo-LRU row per cycle, so initialization takes ``INIT_ROWS`` cycles, where
+``INIT_ROWS`` is the larger of SETS/DIR_BANKS and the number of pseudo-LRU rows.
+A pseudo-LRU row is 64 bits wide and holds the WAYS-1 tree bits of a
+power-of-two number of sets, the largest that fits in the row and is at most
+SETS/2, so there are at least two rows. The row counts of each build are listed
+below.
 
-Until init_done is set the slice returns no REQ credit and holds
-``s_axi_awready`` and ``s_axi_arready`` low. Everything else works from cycle 0.
+======= ================ ========================= ================= ===========
+Build   SETS/DIR_BANKS   Sets per pseudo-LRU row   Pseudo-LRU rows   INIT_ROWS
+======= ================ ========================= ================= ===========
+Large   256              4                         512               512
+Small   256              8                         128               256
+Proof   2                1                         2                 2
+======= ================ ========================= ================= ===========
+
+STATUS.init_done is set at most 4 cycles after the last row is written. Until
+init_done is set the slice returns no REQ credit and holds ``s_axi_awready``
+and ``s_axi_arready`` low. Everything else works from cycle 0.
 
 4.3 The first cycles after reset
 --------------------------------
