@@ -1455,7 +1455,12 @@ Unbroken inbound write data adds at most 1 cycle to the CompDBID of a far
 atomic and at most 6 cycles to each far atomic and DMA access, which the slice
 executes one at a time, so a DMA write alone in the slice has its B response at
 most 6 cycles later than without that data, and no far atomic or DMA write is
-held back by inbound data without bound.
+held back by inbound data without bound. The 1 cycle is the wait of the
+operand's steering behind a write-back reservation. The 6 cycles are up to 4
+cycles in which the access's line operation gives way to inbound DAT, and the
+at most two cycles of section 5.1 in which it then keeps a DAT flit in its
+receive slot. The steps are given in the Bayburt-HN Microarchitecture, sections
+8.2 and 11.7.
 
 17 Implementation status
 ========================
