@@ -270,8 +270,7 @@ Field       Bits     Meaning
 op          [4:0]    opcode (section 7.1)
 src         [10:5]   requesting core
 tag         [18:11]  the requester's own tag, returned in each response to the request
-addr        [66:19]  byte address. TxBegin carries its timestamp in addr[31:0] and a core
-                     Abort its cause in addr[3:0].
+addr        [66:19]  byte address, or for TxBegin and Abort the fields of section 7.1
 granted     [67]     1 when the request uses a credit grant (section 11)
 =========== ======== ======================================================================
 
@@ -1046,8 +1045,7 @@ Core Abort and slice Abort              Whichever comes first ends the transacti
                                         Abort is sent.
 DMA and a core on one line              Served in the order taken, the DMA access counting as taken
                                         when it takes a place. DMA always wins conflicts.
-Two DMA transactions, one ID            Responses return in the order the transactions were accepted.
-                                        A read and a write are not ordered, even with one ID.
+Two DMA transactions, one ID            Responses return in the order that section 13.2 gives.
 A flush and a request                   A flush waits until no request holds the way. A request that
                                         arrives during the flush waits behind the eviction and then
                                         misses.
@@ -1353,8 +1351,7 @@ Offset  Name               Access Reset        Fields
 0x008   STATUS             RO     0            [0] init_done, [1] flush_busy
 0x00C   POLICY             RW     0            [0] older_wins, 0 selects requester-wins
 0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
-                                               between scrub slots, 0 for 64, and
-                                               16 for values below 16
+                                               between scrub slots (section 9.5)
 0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
 0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush done, [2] counter wrap
 0x01C   IRQ_STATUS         W1C    0            the same bits
@@ -1425,7 +1422,7 @@ Target                                              Value
 =================================================== ==========================
 Line fills per cycle, large build                   at least 0.45
 Line fills per cycle, small build                   at least 0.17
-Abort on SNP after the deciding lookup              at most 12 cycles
+Abort on SNP after the deciding lookup              as section 9.7 gives
 =================================================== ==========================
 
 The fill rates hold under the conditions below, and the fill-rate tests of
