@@ -144,13 +144,25 @@ of cycle 0.
 ------------------
 
 After reset the slice writes all directory entries to I and all pseudo-LRU rows
-to their initial value. It writes one row of each directory bank per cycle, so
-initialization takes ``INIT_ROWS`` cycles, where ``INIT_ROWS`` is the larger of
-SETS/DIR_BANKS and the number of pseudo-LRU rows (512 large, 256 small).
-STATUS.init_done is set at most 4 cycles after the last row is written.
+to their initial value. It writes one row of each directory bank and one
+pseudo-LRU row per cycle, so initialization takes ``INIT_ROWS`` cycles, where
+``INIT_ROWS`` is the larger of SETS/DIR_BANKS and the number of pseudo-LRU rows.
+A pseudo-LRU row is 64 bits wide and holds the WAYS-1 tree bits of a
+power-of-two number of sets, the largest that fits in the row and is at most
+SETS/2, so there are at least two rows. The row counts of each build are listed
+below.
 
-Until init_done is set the slice returns no REQ credit and holds
-``s_axi_awready`` and ``s_axi_arready`` low. Everything else works from cycle 0.
+======= ================ ========================= ================= ===========
+Build   SETS/DIR_BANKS   Sets per pseudo-LRU row   Pseudo-LRU rows   INIT_ROWS
+======= ================ ========================= ================= ===========
+Large   256              4                         512               512
+Small   256              8                         128               256
+Proof   2                1                         2                 2
+======= ================ ========================= ================= ===========
+
+STATUS.init_done is set at most 4 cycles after the last row is written. Until
+init_done is set the slice returns no REQ credit and holds ``s_axi_awready``
+and ``s_axi_arready`` low. Everything else works from cycle 0.
 
 4.3 The first cycles after reset
 --------------------------------
@@ -258,8 +270,7 @@ Field       Bits     Meaning
 op          [4:0]    opcode (section 7.1)
 src         [10:5]   requesting core
 tag         [18:11]  the requester's own tag, returned in each response to the request
-addr        [66:19]  byte address. TxBegin carries its timestamp in addr[31:0] and a core
-                     Abort its cause in addr[3:0].
+addr        [66:19]  byte address, or for TxBegin and Abort the fields of section 7.1
 granted     [67]     1 when the request uses a credit grant (section 11)
 =========== ======== ======================================================================
 
@@ -765,10 +776,12 @@ forwards the line as it would from E.
 A read that misses in a full set evicts one way. The victim is chosen among the
 ways that no request in progress holds. A way is held from the lookup of a request
 that allocated or hit it until the request ends, and until its CompAck has
-arrived when one is expected. Invalid ways and ways whose only holder died in an
-aborted epoch are taken first, and ways with live speculative bits last. If all
-ways are held, or the eviction buffer is full, the request waits and looks up
-again.
+arrived when one is expected. A way that carries live speculative bits of the
+requester's own transaction is never its victim, and section 9.6 gives the
+outcome when only such ways are left. Invalid ways and ways whose only holder
+died in an aborted epoch are taken first, and ways with live speculative bits
+last. If all ways are held, or the eviction buffer is full, the request waits
+and looks up again, and no transaction is aborted.
 
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
@@ -959,7 +972,7 @@ Code   Name       Raised by
 0x1    CONFLICT   the slice, for a loser of a conflict
 0x2    CAPACITY   the slice, for a directory eviction or flush of a line with live
                   speculative bits, an Evict that drops a speculative record, or a
-                  transactional miss whose set has no way it may evict
+                  read miss that could evict only lines of its own transaction
 0x3    ATOMIC     the slice, for a far atomic whose lookup finds its core's transaction
                   ACTIVE
 0x4    DMA        the slice, for a holder that conflicts with a DMA access
@@ -972,10 +985,15 @@ An Abort with cause ATOMIC is sent only together with Comp FAIL to a far atomic
 of the same core, and an atomic performed inside a transaction always follows
 the end of that transaction (section 10).
 
-A transactional request that misses in a set where each way it may evict
-carries its own live speculative bits aborts its own transaction with cause
-CAPACITY and is answered Comp FAIL. A non-transactional request in that case
-aborts the transaction and then looks up again.
+A read miss finds no victim when some way of its set is not held and every way
+that is not held carries live speculative bits of the requester's own
+transaction. Overflow counts as such a bit while the requester is a holder of
+the entry with an ACTIVE transaction (section 9.4). The lookup evicts no way,
+and the slice aborts the requester's transaction with cause CAPACITY. A
+transactional request (TxReadShared or TxReadUnique) is then answered Comp
+FAIL. A non-transactional request (ReadShared or ReadUnique) is not answered at
+that lookup. It waits and looks up again, and once the bits of the aborted
+epoch are stale it receives the usual answer of its request.
 
 9.7 Abort latency
 -----------------
@@ -1027,8 +1045,7 @@ Core Abort and slice Abort              Whichever comes first ends the transacti
                                         Abort is sent.
 DMA and a core on one line              Served in the order taken, the DMA access counting as taken
                                         when it takes a place. DMA always wins conflicts.
-Two DMA transactions, one ID            Responses return in the order the transactions were accepted.
-                                        A read and a write are not ordered, even with one ID.
+Two DMA transactions, one ID            Responses return in the order that section 13.2 gives.
 A flush and a request                   A flush waits until no request holds the way. A request that
                                         arrives during the flush waits behind the eviction and then
                                         misses.
@@ -1334,8 +1351,7 @@ Offset  Name               Access Reset        Fields
 0x008   STATUS             RO     0            [0] init_done, [1] flush_busy
 0x00C   POLICY             RW     0            [0] older_wins, 0 selects requester-wins
 0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
-                                               between scrub slots, 0 for 64, and
-                                               16 for values below 16
+                                               between scrub slots (section 9.5)
 0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
 0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush done, [2] counter wrap
 0x01C   IRQ_STATUS         W1C    0            the same bits
@@ -1406,7 +1422,7 @@ Target                                              Value
 =================================================== ==========================
 Line fills per cycle, large build                   at least 0.45
 Line fills per cycle, small build                   at least 0.17
-Abort on SNP after the deciding lookup              at most 12 cycles
+Abort on SNP after the deciding lookup              as section 9.7 gives
 =================================================== ==========================
 
 The fill rates hold under the conditions below, and the fill-rate tests of
@@ -1436,7 +1452,12 @@ Unbroken inbound write data adds at most 1 cycle to the CompDBID of a far
 atomic and at most 6 cycles to each far atomic and DMA access, which the slice
 executes one at a time, so a DMA write alone in the slice has its B response at
 most 6 cycles later than without that data, and no far atomic or DMA write is
-held back by inbound data without bound.
+held back by inbound data without bound. The 1 cycle is the wait of the
+operand's steering behind a write-back reservation. The 6 cycles are up to 4
+cycles in which the access's line operation gives way to inbound DAT, and the
+at most two cycles of section 5.1 in which it then keeps a DAT flit in its
+receive slot. The steps are given in the Bayburt-HN Microarchitecture, sections
+8.2 and 11.7.
 
 17 Implementation status
 ========================
