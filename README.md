@@ -97,7 +97,7 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make elab` | synthesis lint of the large, small and proof builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test once: the top-level suites of the large and small builds and the unit testbenches that join their coverage in Verilator with coverage counting, and the proof build's suite and the other unit testbenches in the simulator |
 | `make coverage` | line, branch and cover-bin figures of the large and small builds from the counts that `make test` left; runs no test, and fails when the counts are missing |
-| `make sweep` | every random test on seeds 1 to 10 (large and small builds) and 1 to 30 (proof build) in the simulator, with the failures by test, build and seed (outside CI; `SWEEP_TESTS` and `SWEEP_SEEDS` narrow it) |
+| `make sweep` | every random test on seeds 1 to 10 in Verilator (large and small builds) and on seeds 1 to 30 in the simulator (proof build), with the counts by build and the failures by test, build and seed (outside CI; `SWEEP_TESTS` and `SWEEP_SEEDS` narrow it) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, each unbounded or bounded at a stated depth |
 | `make mutants-ci` | the mutant runs of the units that have joined CI (all of them) |
 | `make model` | the Murphi models (outside CI; installs rumur) |
