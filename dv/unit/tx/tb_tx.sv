@@ -141,9 +141,9 @@ module tb_tx #(
 
   state_t         m_state        [NUM_CORES];
   bit      [ 1:0] m_epoch        [NUM_CORES];
-  bit      [31:0] m_ts           [NUM_CORES];
-  bit      [ 7:0] m_def_tag      [NUM_CORES];
-  bit      [47:0] m_def_addr     [NUM_CORES];
+  bit      [31:0] m_timestamp    [NUM_CORES];
+  bit      [ 7:0] m_deferred_tag [NUM_CORES];
+  bit      [47:0] m_deferred_addr[NUM_CORES];
   longint         m_commit_at    [NUM_CORES];
   bit             m_wait         [NUM_CORES];
   bit      [ 3:0] m_wait_cause   [NUM_CORES];
@@ -165,7 +165,7 @@ module tb_tx #(
   bit             txc_ready_seen;
   bit             auto_ack = 1;
 
-  longint exp_conflict, exp_capacity, exp_other, exp_false;
+  longint expected_conflict, expected_capacity, expected_other, expected_false;
   longint got_conflict, got_capacity, got_other, got_false;
 
   // Table rows exercised
@@ -201,7 +201,7 @@ module tb_tx #(
     for (int c = 0; c < NUM_CORES; c++) begin
       m_state[c] = IDLE;
       m_epoch[c] = 0;
-      m_ts[c] = 0;
+      m_timestamp[c] = 0;
       m_wait[c] = 0;
       m_owed[c] = 0;
       m_commit_at[c] = 0;
@@ -222,29 +222,29 @@ module tb_tx #(
     return m_wait[c] || m_owed[c];
   endfunction
 
-  function automatic bit live_state(state_t s);
-    return (s == ACTIVE) || (s == COMMITTING);
+  function automatic bit live_state(state_t state);
+    return (state == ACTIVE) || (state == COMMITTING);
   endfunction
 
   task automatic push_answer(int c, bit [7:0] tag, bit [1:0] status, bit [47:0] addr,
                              longint earliest);
-    answer_t a;
-    a.tag = tag;
-    a.status = status;
-    a.addr = addr;
-    a.earliest = earliest;
-    a.waited = 0;
-    m_answers[c].push_back(a);
+    answer_t answer;
+    answer.tag = tag;
+    answer.status = status;
+    answer.addr = addr;
+    answer.earliest = earliest;
+    answer.waited = 0;
+    m_answers[c].push_back(answer);
   endtask
 
   task automatic push_error(bit [3:0] code, int node, bit [1:0] chan, bit [47:0] addr);
-    error_t e;
-    e.code = code;
-    e.node = node[5:0];
-    e.chan = chan;
-    e.addr = addr;
-    e.at   = cycle;
-    m_errors[chan].push_back(e);
+    error_t entry;
+    entry.code = code;
+    entry.node = node[5:0];
+    entry.chan = chan;
+    entry.addr = addr;
+    entry.at   = cycle;
+    m_errors[chan].push_back(entry);
   endtask
 
   task automatic end_epoch(int c, bit aborted);
@@ -255,7 +255,7 @@ module tb_tx #(
     m_epoch[c] = m_epoch[c] + 1;
   endtask
 
-  // One cycle of the model, on the inputs sampled at this clock edge
+  // One model cycle
   task automatic model_step();
     bit     txc_taken;
     bit     any_wait_before;
@@ -279,17 +279,17 @@ module tb_tx #(
     end
 
     for (int c = 0; c < NUM_CORES; c++) begin
-      state_t s;
+      state_t state;
       bit [1:0] epoch_start;
-      s = m_state[c];
+      state = m_state[c];
       epoch_start = m_epoch[c];
 
       // AbortAck
       if (ack_late_valid && ack_late_src == c) begin
         if (m_owed[c]) begin
           m_owed[c] = 0;
-          if (s == ABORTING) begin
-            s = IDLE;
+          if (state == ABORTING) begin
+            state = IDLE;
             row_hits[ROW_ABORTING_ACK]++;
           end else begin
             row_hits[ROW_HELD_ACK]++;
@@ -302,18 +302,18 @@ module tb_tx #(
 
       // TxBegin, Commit, core Abort
       if (txc_taken && txc_src == c) begin
-        case (s)
+        case (state)
           IDLE: begin
             if (txc_op == `BHN_OP_TX_BEGIN) begin
-              m_ts[c] = txc_addr[31:0];
+              m_timestamp[c] = txc_addr[31:0];
               if (clean_start[c]) begin
-                s = ACTIVE;
+                state = ACTIVE;
                 push_answer(c, txc_tag, `BHN_ST_OK, txc_addr, cycle);
                 row_hits[ROW_IDLE_BEGIN_CLEAN]++;
               end else begin
-                s = HELD;
-                m_def_tag[c] = txc_tag;
-                m_def_addr[c] = txc_addr;
+                state = HELD;
+                m_deferred_tag[c] = txc_tag;
+                m_deferred_addr[c] = txc_addr;
                 row_hits[ROW_IDLE_BEGIN_DIRTY]++;
               end
             end else if (txc_op == `BHN_OP_COMMIT) begin
@@ -330,25 +330,25 @@ module tb_tx #(
               push_error(`BHN_ERR_TX_STATE, c, 2'd0, txc_addr);
               row_hits[ROW_ACTIVE_BEGIN]++;
             end else if (txc_op == `BHN_OP_COMMIT) begin
-              s = COMMITTING;
-              m_def_tag[c] = txc_tag;
-              m_def_addr[c] = txc_addr;
+              state = COMMITTING;
+              m_deferred_tag[c] = txc_tag;
+              m_deferred_addr[c] = txc_addr;
               m_commit_at[c] = cycle;
               row_hits[ROW_ACTIVE_COMMIT]++;
             end else begin
-              s = IDLE;
+              state = IDLE;
               end_epoch(c, 1);
               push_answer(c, txc_tag, `BHN_ST_OK, txc_addr, cycle);
-              exp_other++;
+              expected_other++;
               row_hits[ROW_ACTIVE_ABORT]++;
             end
           end
           ABORTING: begin
             if (txc_op == `BHN_OP_TX_BEGIN) begin
-              m_ts[c] = txc_addr[31:0];
-              s = HELD;
-              m_def_tag[c] = txc_tag;
-              m_def_addr[c] = txc_addr;
+              m_timestamp[c] = txc_addr[31:0];
+              state = HELD;
+              m_deferred_tag[c] = txc_tag;
+              m_deferred_addr[c] = txc_addr;
               row_hits[ROW_ABORTING_BEGIN]++;
             end else if (txc_op == `BHN_OP_COMMIT) begin
               push_answer(c, txc_tag, `BHN_ST_FAIL, txc_addr, cycle);
@@ -361,16 +361,20 @@ module tb_tx #(
           default: begin
             push_answer(c, txc_tag, `BHN_ST_ERR, txc_addr, cycle);
             push_error(`BHN_ERR_TX_STATE, c, 2'd0, txc_addr);
-            row_hits[(s==HELD)?ROW_HELD_REQ : ROW_COMMIT_REQ]++;
+            row_hits[(state==HELD)?ROW_HELD_REQ : ROW_COMMIT_REQ]++;
           end
         endcase
       end
 
       // Slice abort request
       if (abr_valid && abr_cores[c]) begin
-        if (live_state(state_start[c]) && live_state(s) && abr_epochs[2*c+:2] == epoch_start) begin
-          if (s == COMMITTING) begin
-            push_answer(c, m_def_tag[c], `BHN_ST_FAIL, m_def_addr[c], cycle);
+        if (live_state(
+                state_start[c]
+            ) && live_state(
+                state
+            ) && abr_epochs[2*c+:2] == epoch_start) begin
+          if (state == COMMITTING) begin
+            push_answer(c, m_deferred_tag[c], `BHN_ST_FAIL, m_deferred_addr[c], cycle);
             row_hits[ROW_COMMIT_ABORTED]++;
             case (cycle - m_commit_at[c])
               0: row_hits[ROW_RACE_0]++;
@@ -380,7 +384,7 @@ module tb_tx #(
           end else begin
             row_hits[ROW_ACTIVE_SLICE_ABORT]++;
           end
-          s = ABORTING;
+          state = ABORTING;
           m_wait[c] = 1;
           m_wait_cause[c] = abr_cause;
           m_wait_epoch[c] = epoch_start;
@@ -395,27 +399,27 @@ module tb_tx #(
         end
       end
 
-      // Commit window end and held TxBegin release
-      if (state_start[c] == COMMITTING && s == COMMITTING && cycle - m_commit_at[c] == 2) begin
-        s = IDLE;
+      // Commit end, TxBegin release
+      if (state_start[c] == COMMITTING && state == COMMITTING && cycle - m_commit_at[c] == 2) begin
+        state = IDLE;
         end_epoch(c, 0);
-        push_answer(c, m_def_tag[c], `BHN_ST_OK, m_def_addr[c], m_commit_at[c] + 3);
+        push_answer(c, m_deferred_tag[c], `BHN_ST_OK, m_deferred_addr[c], m_commit_at[c] + 3);
         row_hits[ROW_COMMIT_DONE]++;
-      end else if (state_start[c] == HELD && s == HELD && !owed_start[c] && clean_start[c]) begin
-        s = ACTIVE;
-        push_answer(c, m_def_tag[c], `BHN_ST_OK, m_def_addr[c], cycle);
+      end else if (state_start[c] == HELD && state == HELD && !owed_start[c] && clean_start[c]) begin
+        state = ACTIVE;
+        push_answer(c, m_deferred_tag[c], `BHN_ST_OK, m_deferred_addr[c], cycle);
         row_hits[ROW_HELD_RELEASE]++;
       end
-      m_state[c] = s;
+      m_state[c] = state;
     end
 
     // Counters
     case (abr_cause)
-      `BHN_CAUSE_CONFLICT: exp_conflict += aborted_now;
-      `BHN_CAUSE_CAPACITY: exp_capacity += aborted_now;
-      default: exp_other += aborted_now;
+      `BHN_CAUSE_CONFLICT: expected_conflict += aborted_now;
+      `BHN_CAUSE_CAPACITY: expected_capacity += aborted_now;
+      default: expected_other += aborted_now;
     endcase
-    exp_false += false_now;
+    expected_false += false_now;
 
     // Epoch charges, then pass end
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -431,7 +435,7 @@ module tb_tx #(
       end
     end
 
-    // Abort latency: with nothing waiting, the flit is valid two cycles on
+    // With nothing waiting, an Abort flit is valid two cycles after its decision
     if (!any_wait_before) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (decided_now[c]) latency_due.push_back(cycle + 2);
@@ -452,19 +456,21 @@ module tb_tx #(
     any_held = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int e = 0; e < 4; e++) begin
-        bit exp_live;
-        bit exp_dead;
-        exp_live = (m_state[c] == ACTIVE) && (m_epoch[c] == e);
-        exp_dead = m_aborted[c][e] && !(live_state(m_state[c]) && m_epoch[c] == e);
-        if (live_map[4*c+e] !== exp_live)
+        bit expected_live;
+        bit expected_dead;
+        expected_live = (m_state[c] == ACTIVE) && (m_epoch[c] == e);
+        expected_dead = m_aborted[c][e] && !(live_state(m_state[c]) && m_epoch[c] == e);
+        if (live_map[4*c+e] !== expected_live)
           fail($sformatf(
-               "live_map core %0d epoch %0d is %b, model %b", c, e, live_map[4*c+e], exp_live));
-        if (dead_map[4*c+e] !== exp_dead)
+               "live_map core %0d epoch %0d is %b, model %b", c, e, live_map[4*c+e], expected_live
+               ));
+        if (dead_map[4*c+e] !== expected_dead)
           fail($sformatf(
-               "dead_map core %0d epoch %0d is %b, model %b", c, e, dead_map[4*c+e], exp_dead));
+               "dead_map core %0d epoch %0d is %b, model %b", c, e, dead_map[4*c+e], expected_dead
+               ));
       end
-      if (m_state[c] != IDLE && start_ts[32*c+:32] !== m_ts[c])
-        fail($sformatf("start_ts core %0d is %h, model %h", c, start_ts[32*c+:32], m_ts[c]));
+      if (m_state[c] != IDLE && start_ts[32*c+:32] !== m_timestamp[c])
+        fail($sformatf("start_ts core %0d is %h, model %h", c, start_ts[32*c+:32], m_timestamp[c]));
       any_held |= (m_state[c] == HELD);
     end
     if (tx_held !== any_held) fail($sformatf("tx_held %b, model %b", tx_held, any_held));
@@ -681,12 +687,12 @@ module tb_tx #(
 
   always @(posedge clk) txc_ready_seen <= txc_ready;
 
-  // AbortAck agents, abort requests, ready signals and scrub passes
+  // Agents and side inputs
   int scrub_count = 0;
   int scrub_next = 8;
   always @(negedge clk) begin
     if (rst_n) begin
-      // AbortAck, driven here only while the agents or random traffic run
+      // AbortAck is driven here only while the agents or random traffic run.
       if (auto_ack || random_on) aack_valid = 0;
       for (int k = 0; k < NUM_CORES; k++) begin
         int c;
@@ -792,7 +798,7 @@ module tb_tx #(
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Every row of the table on one core
+  // Every table row
   task automatic table_rows(int c);
     auto_ack = 0;
     send(c, `BHN_OP_COMMIT);
@@ -821,13 +827,13 @@ module tb_tx #(
     auto_ack = 1;
   endtask
 
-  task automatic wait_state(int c, state_t st, int limit);
-    for (int k = 0; k < limit && m_state[c] != st; k++) idle(1);
-    if (m_state[c] != st)
-      fail($sformatf("core %0d never reached state %s, in %s", c, st.name(), m_state[c].name()));
+  task automatic wait_state(int c, state_t state, int limit);
+    for (int k = 0; k < limit && m_state[c] != state; k++) idle(1);
+    if (m_state[c] != state)
+      fail($sformatf("core %0d never reached state %s, in %s", c, state.name(), m_state[c].name()));
   endtask
 
-  // Commit raced by an abort request k cycles after it is taken
+  // Commit raced by abort
   task automatic commit_race(int c, int k);
     bit [1:0] epoch;
     send(c, `BHN_OP_TX_BEGIN, 48'h10 + k);
@@ -859,7 +865,7 @@ module tb_tx #(
     idle(40);
   endtask
 
-  // Repeated and stale abort requests for one epoch
+  // Repeated and stale aborts
   task automatic repeated_aborts(int c);
     bit [1:0] epoch;
     send(c, `BHN_OP_TX_BEGIN, 48'h77);
@@ -880,7 +886,7 @@ module tb_tx #(
     idle(40);
   endtask
 
-  // Several cores, two causes and two epochs in a few cycles
+  // Multicast of several cores
   task automatic multicast();
     bit [NUM_CORES-1:0] cores;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -904,7 +910,7 @@ module tb_tx #(
     idle(60);
   endtask
 
-  // TxBegin held by an owed AbortAck and by an epoch that is not clean
+  // TxBegin held for both causes
   task automatic held_begin(int c);
     wait_state(c, IDLE, 200);
     send(c, `BHN_OP_TX_BEGIN, 48'h900);
@@ -921,7 +927,7 @@ module tb_tx #(
     ack(c);
     auto_ack = 1;
     idle(6);
-    // Four short transactions come back to an epoch that is still dirty
+    // Four short transactions come back to an epoch that is still dirty.
     scrub_auto = 1;
     idle(120);
     scrub_auto = 0;
@@ -938,7 +944,7 @@ module tb_tx #(
     if (m_state[c] != ACTIVE) fail("held TxBegin not released after two passes");
   endtask
 
-  // AbortAck before the Abort has left is not owed
+  // Early AbortAck not owed
   task automatic early_ack(int c);
     wait_state(c, IDLE, 200);
     send(c, `BHN_OP_TX_BEGIN, 48'h444);
@@ -961,7 +967,7 @@ module tb_tx #(
     auto_ack = 1;
   endtask
 
-  // Answers pile up while egress takes none
+  // Answers behind stalled egress
   task automatic rsp_backpressure();
     @(negedge clk);
     rsp_txe_ready = 0;
@@ -1007,26 +1013,26 @@ module tb_tx #(
       if (m_wait[c]) fail($sformatf("core %0d still owed an Abort", c));
     end
     if (m_errors[0].size() + m_errors[1].size() != 0) fail("error events missing");
-    if (got_conflict != exp_conflict || got_capacity != exp_capacity ||
-        got_other != exp_other || got_false != exp_false)
+    if (got_conflict != expected_conflict || got_capacity != expected_capacity ||
+        got_other != expected_other || got_false != expected_false)
       fail($sformatf(
            "counters %0d %0d %0d %0d, model %0d %0d %0d %0d",
            got_conflict,
            got_capacity,
            got_other,
            got_false,
-           exp_conflict,
-           exp_capacity,
-           exp_other,
-           exp_false
+           expected_conflict,
+           expected_capacity,
+           expected_other,
+           expected_false
            ));
   endtask
 
   task automatic clear_counts();
-    exp_conflict = 0;
-    exp_capacity = 0;
-    exp_other = 0;
-    exp_false = 0;
+    expected_conflict = 0;
+    expected_capacity = 0;
+    expected_other = 0;
+    expected_false = 0;
     got_conflict = 0;
     got_capacity = 0;
     got_other = 0;
@@ -1055,7 +1061,7 @@ module tb_tx #(
     rsp_backpressure();
     drain();
 
-    // Random traffic, then with backpressure, reset in the middle
+    // Random traffic phases
     random_on = 1;
     idle(RANDOM_CYCLES / 3);
     backpressure = 40;
