@@ -1462,8 +1462,73 @@ receive slot. The steps are given in the Bayburt-HN Microarchitecture, sections
 17 Implementation status
 ========================
 
-Every request type of section 7.1 and the DMA port are built in all builds, so
-check 3 of section 14.1 never fails and the slice never answers NOTSUP.
+Every feature of this specification is built in all three builds, so check 3
+of section 14.1 never fails and the slice never answers NOTSUP. The features are
+listed below with the modules that build them and the top-level tests that
+exercise them.
+
+=============================== ======================== =====================================
+Feature (section)               Modules                  Tests
+=============================== ======================== =====================================
+Reset and initialization (4)    ``bhn_maint``,           ``reset_first_cycle``, ``reset_mid``
+                                ``bhn_ingress``
+Mesh channels and flits (5, 6)  ``bhn_ingress``,         ``reset_first_cycle``,
+                                ``bhn_egress``           ``tx_snp_starve``
+Reads, Upgrade, WriteBack,      ``bhn_tracker``,         ``read_grant``, ``owned_read``,
+WriteClean and Evict (7, 8.3)   ``bhn_dir_decide``,      ``ru_sharers``, ``upgrade``,
+                                ``bhn_evict_queue``,     ``writeback``, ``writeclean``,
+                                ``bhn_snoop``            ``evict``
+CompAck locking (7.4, 8.5)      ``bhn_ack_table``,       ``compack_overtake``, ``ack_race``,
+                                ``bhn_tracker_retire``   ``locked_ways``
+Far atomics (7.6)               ``bhn_xfer_lineop``,     ``atomic_ops``, ``atomic_one_line``,
+                                ``bhn_atomic_alu``       ``atomic_tx``
+Sharer formats (8.2)            ``bhn_sharer_enc``,      ``upgrade_coarse``, ``overflow_spec``
+                                ``bhn_sharer_dec``
+Victims and back-invalidation   ``bhn_dir_victim``,      ``dir_evict``, ``evb_full``
+(8.5)                           ``bhn_evict_buffer``
+Transaction table and epochs    ``bhn_tx_table``,        ``tx_begin_after_abort``,
+(9.1, 9.3)                      ``bhn_tx_record``,       ``epoch_once``
+                                ``bhn_dir_resolve``
+Conflicts and policies (9.2)    ``bhn_conflict_arb``     ``policy_matrix``, ``policy_nontx``,
+                                                         ``policy_change``, ``timestamp_wrap``
+Overflow (9.4)                  ``bhn_sharer_enc``,      ``overflow_spec``,
+                                ``bhn_conflict_arb``     ``overflow_reader_owner``
+Scrubber and TxBegin hold (9.5) ``bhn_scrubber``,        ``scrub_hold``,
+                                ``bhn_spec_set_map``     ``short_transactions``
+Aborts and causes (9.6)         ``bhn_tx_engine``,       ``tx_capacity``,
+                                ``bhn_tx_abort``         ``abort_late_grant``,
+                                                         ``abort_ignored``
+Abort latency (9.7)             ``bhn_tx_engine``        ``abort_latency``
+Requests that meet (10)         ``bhn_tracker_cam``,     ``park_order``, ``wb_race``,
+                                ``bhn_tracker_entry``    ``commit_abort_race``,
+                                                         ``atomic_own_abort``
+Retry and credit grants (11)    ``bhn_tracker_alloc``,   ``retry``, ``fairness``,
+                                ``bhn_req_queue``,       ``retry_storm``
+                                ``bhn_grant_queue``
+Memory port (12)                ``bhn_mem_port``,        ``raw_wot``, ``mem_write_order``,
+                                ``bhn_write_order``,     ``mem_read_burst``
+                                ``bhn_wb_buffer``
+DMA port (13)                   ``bhn_dma_port``,        ``dma_read_basic``,
+                                ``bhn_dma_table``,       ``dma_write_basic``,
+                                ``bhn_dma_resp``,        ``dma_partial_merge``, ``dma_ids``,
+                                ``bhn_dma_check``        ``dma_places``, ``dma_vs_tx``
+Errors and error log (14)       ``bhn_ingress``,         ``malformed``, ``axi_err``,
+                                ``bhn_regs``             ``err_units``, ``dma_errors``
+Registers and interrupt (15)    ``bhn_regs``             ``regs``
+Flush (15.3)                    ``bhn_maint``            ``flush_idle``, ``flush_states``,
+                                                         ``flush_busy``
+Fill rate (16)                  ``bhn_top``              ``fill_rate``
+=============================== ======================== =====================================
+
+The RTL uses four freedoms that the specification allows. It serves one far
+atomic or DMA access at a time (section 16). When every place is reserved for
+granted requests that wait on REQ behind their cores' new requests, it retries
+each new request until the granted requests arrive (section 11, test
+``retry_storm``). A core Abort that arrives while the lookup of the core's far
+atomic is in progress leaves the atomic answered Comp FAIL with no Abort of
+cause ATOMIC (section 10, test ``atomic_own_abort``). When an AW error and an AR
+error of the DMA port occur in one cycle, the read's event is dropped from the
+error log with the overflow bit set (section 14.5).
 
 18 Protocol models
 ==================
