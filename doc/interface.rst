@@ -172,13 +172,13 @@ The behaviour of each port in the first cycles after reset is listed below.
 ================== ===============================================================
 Port               From cycle 0
 ================== ===============================================================
-``s_rsp_credit``   high in cycles 0 to 3, one pulse for each of the 4 RSP buffer
-                   slots, so the mesh can send RSP flits from cycle 1
-``s_dat_credit``   high in cycles 0 to 3, one pulse for each of the 4 DAT slots
-``s_req_credit``   low until init_done, then high for 8 consecutive cycles, one
+``s_rsp_credit``   high in cycles 0 to 3, one pulse per RSP buffer slot
+                   (section 5.1), so the mesh can send RSP flits from cycle 1
+``s_dat_credit``   high in cycles 0 to 3, one pulse per DAT buffer slot
+``s_req_credit``   low until init_done, then high in consecutive cycles, one
                    pulse per REQ buffer slot
-``m_*_valid``      low until the mesh has returned a credit on that channel.
-                   The transmit credit counters start at zero.
+``m_*_valid``      low until the mesh has given a credit on that channel,
+                   because the transmit credit counters start at zero
 ``m_axi_*``        ``arvalid``, ``awvalid`` and ``wvalid`` low. ``rready`` and
                    ``bready`` may be high.
 ``s_axi_*``        ``bvalid`` and ``rvalid`` low. ``awready`` and ``arready`` low
@@ -200,27 +200,26 @@ credit for that channel. At most one flit per channel crosses in a cycle.
 
 On the receive side (REQ, RSP and DAT into the slice) the slice holds 8 REQ,
 4 RSP and 4 DAT buffer slots. It returns one credit pulse each time a flit leaves
-a receive buffer, after the initial credits of section 4.3. A flit sent without a
-credit overflows the buffer, which is a protocol error of the mesh. The bound
-checker of the receive side flags it, and the slice behaviour after it is
-undefined.
+a receive buffer, after the initial credits of section 4.3.
 
 On the transmit side (SNP, RSP and DAT out of the slice) the slice counts the
 credit pulses it receives and spends one per flit sent. A credit that arrives in
 a cycle can be spent from the next cycle. A counter holds at most 31 credits, so
-the mesh must never give more than 31 credits on one channel.
+the mesh must not give more than 31 credits on one channel.
 
 RSP and DAT are always sunk. The slice accepts inbound RSP and DAT flits at one
 per cycle on each channel without regard to the state of REQ or SNP, so these
-channels can never be blocked by requests.
+channels cannot be blocked by requests.
 
 A DAT flit normally leaves its receive slot in the cycle after it arrives.
 While a far atomic or a DMA write stores its result, the slice can keep DAT
 flits in their slots for one cycle at a time, at most two cycles for each such
 operation, and returns each credit when its flit leaves. This wait is bounded
-and does not depend on REQ or SNP, so DAT stays always sunk in the sense above.
-A sender that keeps every credit in use sees the wait as credits returned up to
-two cycles later.
+and does not depend on REQ or SNP, so DAT is still always sunk. A sender that
+keeps every credit in use sees the wait only as later credit returns.
+
+A flit sent without a credit overflows the buffer, which is a protocol error of
+the mesh. The slice behaviour after it is undefined.
 
 5.2 Ordering
 ------------
@@ -401,10 +400,10 @@ needs (section 11), and its tag, addr and granted fields are ignored.
 7.2 Responses from the slice
 ----------------------------
 
-The slice answers requests on RSP with the opcodes below. Each outbound RSP
-flit has node set to the destination core, tag to the request tag and addr to
-the request address, except CreditGrant, which has tag and addr zero, and the
-Comp that answers TxBegin, Commit or Abort, which has addr zero.
+The slice answers requests on RSP with the opcodes below. An outbound RSP flit
+carries the destination core in node, the request tag in tag and the request
+address in addr. A CreditGrant has tag and addr zero, and the Comp that answers
+TxBegin, Commit or Abort has addr zero.
 
 ======= ============ ===================================================================
 Opcode  Name         Use
@@ -413,8 +412,8 @@ Opcode  Name         Use
                      TxRegWrite and I otherwise.
 0x1     CompDBID     the slice has reserved room for write data. dbid is the tag that
                      the WriteData beats must carry. Status OK.
-0x2     RetryAck     no place was free, the request was not taken and will receive
-                     a CreditGrant (section 11)
+0x2     RetryAck     no place was free, so the request was not taken and the core
+                     is owed a CreditGrant (section 11)
 0x3     CreditGrant  one place is reserved for the core
 ======= ============ ===================================================================
 
@@ -422,25 +421,21 @@ Opcode  Name         Use
 --------------------
 
 The slice sends snoops and Aborts on SNP with the opcodes below. A core answers
-each snoop with one SnpResp, and each Abort with one AbortAck.
+each snoop with one SnpResp and each Abort with one AbortAck, and section 8.4
+gives its actions.
 
 ======= ============= ======================================================================
-Opcode  Name          Required action at each target core
+Opcode  Name          Use
 ======= ============= ======================================================================
-0x0     SnpInv        Invalidate. A core holding the line in M sends it to the slice as
-                      SnpData and answers dirty=1.
-0x1     SnpFwdShared  The owner sends CompData state S to rq_node with rq_tag, keeps the
-                      line in S and, if it was M, also sends SnpData to the slice.
-0x2     SnpFwdUnique  The owner sends CompData state E to rq_node with rq_tag, drops the
-                      line and, if it was M, also sends SnpData to the slice.
-0x3     Abort         Abort the transaction of the given epoch (section 9.6).
+0x0     SnpInv        invalidate the line, and send it to the slice if it is dirty
+0x1     SnpFwdShared  the owner forwards the line to rq_node in S and keeps it in S
+0x2     SnpFwdUnique  the owner forwards the line to rq_node in E and drops it
+0x3     Abort         abort the transaction of the given epoch (section 9.6)
 ======= ============= ======================================================================
 
-A target that does not hold the line answers SnpResp state I, fwd 0, dirty 0,
-and sends no data. An Abort names one or more cores in its target vector, and
-each named core is aborted in the epoch and with the cause that the flit
-carries. The slice multicasts an Abort only to cores that share the epoch and the
-cause.
+An Abort names one or more cores in its target vector, and each named core is
+aborted in the epoch and with the cause that the flit carries. The slice
+multicasts an Abort only to cores that share the epoch and the cause.
 
 7.4 Responses from cores
 ------------------------
@@ -507,17 +502,15 @@ and the other bytes of that CompData are zero. The new line is written to
 memory before any later request of the line reads it. The requester sends no
 CompAck after an atomic.
 
-An atomic is a write for conflicts (section 9.2), so it wins against live
-transactions of other cores. A far atomic whose lookup finds its core's
-transaction ACTIVE aborts that transaction with cause ATOMIC and is answered
-Comp FAIL without effect. An abort that an earlier lookup decided counts as done
-at that lookup, before its Abort is on SNP, so an atomic whose lookup comes after
-it finds the transaction ended and is performed as if the core had no
-transaction (section 10). An atomic whose memory read fails is answered
-CompData status ERR with all data zero, writes nothing, and leaves the line I
-in all caches.
 Atomics to different lines proceed in parallel, and atomics to one line are
-served one after another in the order they were taken.
+served one after another in the order they were taken. An atomic is a write for
+conflicts (section 9.2), so it wins against live transactions of other cores.
+
+A far atomic whose lookup finds its core's transaction ACTIVE aborts that
+transaction with cause ATOMIC and is answered Comp FAIL without effect. Section
+10 gives the outcome when the atomic meets another abort of its core. An atomic
+whose memory read fails is answered CompData status ERR with all data zero,
+writes nothing, and leaves the line I in all caches.
 
 7.7 Message sequences
 ---------------------
