@@ -499,8 +499,7 @@ AtomicXor   old XOR operand                            bytes 0 to 7
 
 The old value is returned in bytes 0 to 7 of beat 0 of a CompData with state I,
 and the other bytes of that CompData are zero. The new line is written to
-memory before any later request of the line reads it. The requester sends no
-CompAck after an atomic.
+memory before any later request of the line reads it.
 
 Atomics to different lines proceed in parallel, and atomics to one line are
 served one after another in the order they were taken. An atomic is a write for
@@ -602,9 +601,9 @@ Each request is decided in one directory lookup, in the steps below.
 
 1. Stale speculative state is resolved (section 9.3). A speculative writer whose
    epoch was aborted is removed from the holder set without a snoop.
-2. The conflict rules of section 9.2 pick a winner. A transactional requester that
-   loses is answered Comp FAIL and the entry does not change. All losing
-   holders are aborted. A losing speculative writer is removed from the holder set
+2. The conflict rules of section 9.2 pick a winner and abort the losers. A
+   transactional requester that loses is answered Comp FAIL and the entry does
+   not change. A losing speculative writer is removed from the holder set
    without a snoop.
 3. The remaining entry is decided by the table below, where R is the requester,
    O an owner other than R, and "others" the holders other than R.
@@ -618,12 +617,11 @@ ReadShared, TxReadShared S with others    none               S, others    CompDa
 ReadShared, TxReadShared E, owner O       SnpFwdShared to O  S, O and R   CompData S from O, or from
                                                                           memory if O answers fwd=0
 ReadUnique, TxReadUnique I, or R alone    none               E, owner R   CompData E from memory
-ReadUnique, TxReadUnique S with others    SnpInv to others   E, owner R   CompData E from memory,
-                                                                          after every SnpResp
+ReadUnique, TxReadUnique S with others    SnpInv to others   E, owner R   CompData E from memory
 ReadUnique, TxReadUnique E, owner O       SnpFwdUnique to O  E, owner R   CompData E from O, or from
                                                                           memory if O answers fwd=0
-Upgrade, TxRegWrite      names R, not     SnpInv to others,  E, owner R   Comp OK state E after every
-                         coarse           if any                          SnpResp
+Upgrade, TxRegWrite      names R, not     SnpInv to others,  E, owner R   Comp OK state E
+                         coarse           if any
 Upgrade, TxRegWrite      does not name R, none               unchanged    Comp FAIL
                          or coarse
 TxRegRead                names R          none               unchanged    Comp OK
@@ -663,9 +661,8 @@ The following rules complete the table:
 - The slice sends CompData, or Comp for an Upgrade or TxRegWrite, only after all
   SnpResp of the request have arrived, and after the dirty data, if any, is held
   for memory.
-- A read request whose data comes from memory and whose memory read fails is
-  answered with CompData status ERR (section 14.3). The entry changes as for
-  status OK.
+- When the memory read of a read request fails, the entry changes as for
+  status OK and the requester receives CompData status ERR (section 14.3).
 
 8.4 Requester rules
 -------------------
@@ -704,11 +701,11 @@ an error of the core.
   committed it then answers from the line, and otherwise it answers I.
 - A core sends TxBegin only when none of its far atomics is outstanding, and
   sends a far atomic inside a transaction only after all slices have answered
-  its TxBegin. Whether such an atomic takes effect is decided at its lookup, so
-  an atomic that reaches its lookup after the slice decided to abort the
-  transaction, for any cause, takes effect, even when the Abort is not yet on
-  SNP. The core learns which case occurred from the answer, CompData or
-  Comp FAIL, and accepts the answer and the Abort in either order.
+  its TxBegin. Such an atomic takes effect when its lookup comes after the
+  slice decided to abort the transaction, for any cause, even when the Abort is
+  not yet on SNP (section 10). The core learns whether it took effect from the
+  answer, CompData or Comp FAIL, and accepts the answer and the Abort in either
+  order.
 
 The required behaviour of a core for one line is given below. "Pending"
 means that a request for the line is outstanding.
@@ -769,12 +766,13 @@ forwards the line as it would from E.
 A read that misses in a full set evicts one way. The victim is chosen among the
 ways that no request in progress holds. A way is held from the lookup of a request
 that allocated or hit it until the request ends, and until its CompAck has
-arrived when one is expected. A way that carries live speculative bits of the
-requester's own transaction is never its victim, and section 9.6 gives the
-outcome when only such ways are left. Invalid ways and ways whose only holder
-died in an aborted epoch are taken first, and ways with live speculative bits
-last. If all ways are held, or the eviction buffer is full, the request waits
-and looks up again, and no transaction is aborted.
+arrived when one is expected. Invalid ways and ways whose only holder is a
+speculative writer of an aborted epoch are taken first, and ways with live
+speculative bits last. A way that carries live speculative bits of the
+requester's own transaction is not its victim, and section 9.6 gives the
+outcome when only such ways are left. If all ways are held, or the eviction
+buffer is full, the request waits and looks up again, and no transaction is
+aborted.
 
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
@@ -932,8 +930,8 @@ an epoch must be gone before it is reused. A set map holds one bit per set,
 which is set when a speculative bit is written into the set. The scrubber
 visits marked sets in lookup slots left free, resolves their stale bits, and
 clears the mark of a set that has no speculative bit left. It takes at least one
-slot in every P cycles, where P is SCRUB.period, or 64 when the field is zero,
-and a period below 16 counts as 16. While any TxBegin is HELD, P is 16.
+slot in every P cycles. P is SCRUB.period, 64 when the field is zero and 16 when
+the field is 1 to 15. While any TxBegin is HELD, P is 16.
 
 A pass is one sweep over the map. An epoch that ends in pass p is clean at the end
 of pass p+1. A TxBegin whose new epoch is not clean is held, so a core can run
@@ -966,8 +964,7 @@ Code   Name       Raised by
 0x2    CAPACITY   the slice, for a directory eviction or flush of a line with live
                   speculative bits, an Evict that drops a speculative record, or a
                   read miss that could evict only lines of its own transaction
-0x3    ATOMIC     the slice, for a far atomic whose lookup finds its core's transaction
-                  ACTIVE
+0x3    ATOMIC     the slice, for a far atomic inside a transaction (section 7.6)
 0x4    DMA        the slice, for a holder that conflicts with a DMA access
 0x5    SELF       the core, for an explicit abort
 0x6    EVICT      the core, when its cache drops a line of its read or write set
@@ -975,8 +972,7 @@ Code   Name       Raised by
 ====== ========== ====================================================================
 
 An Abort with cause ATOMIC is sent only together with Comp FAIL to a far atomic
-of the same core, and an atomic performed inside a transaction always follows
-the end of that transaction (section 10).
+of the same core (section 10).
 
 A read miss finds no victim when some way of its set is not held and every way
 that is not held carries live speculative bits of the requester's own
@@ -1042,15 +1038,14 @@ Two DMA transactions, one ID            Responses return in the order that secti
 A flush and a request                   A flush waits until no request holds the way. A request that
                                         arrives during the flush waits behind the eviction and then
                                         misses.
-Policy change, live transactions        Each lookup uses the policy in force at its decision. The
-                                        older-wins guarantee holds for every decision made under
-                                        older-wins.
+Policy change, live transactions        Each lookup uses the policy in force at its decision
+                                        (section 9.2). The older-wins guarantee holds for every
+                                        decision made under older-wins.
 Split Commit outcome                    A slice that answered committed keeps the core as an ordinary
                                         owner of the lines it wrote. The core discards them, so a
                                         later forward is answered fwd 0 and memory, which holds the
                                         committed data, supplies the line.
-Memory read after a write               A memory read waits for all earlier writes of the line to be
-                                        acknowledged, so it always returns the newest data.
+Memory read after a write               The read returns the newest data (section 12).
 Requests to different lines             Not ordered, and may complete in any order.
 ======================================= ==============================================================
 
@@ -1073,10 +1068,10 @@ The same holds when the lookup of line A aborts C with cause CAPACITY, and for
 two far atomics of C to different lines. In that case the first lookup aborts
 C with cause ATOMIC and its atomic is answered Comp FAIL, and the later atomic is
 performed.
+
 In no order is Comp FAIL to the atomic paired with an Abort of another cause,
 and an atomic is never performed while its transaction stays ACTIVE. The Abort
-on SNP and the atomic's answer on RSP or DAT are not ordered (section 5.2), and
-the core accepts them in either order.
+on SNP and the atomic's answer on RSP or DAT are not ordered (section 5.2).
 
 11 Retry and credit grants
 ==========================
