@@ -1033,7 +1033,7 @@ Core Abort and slice Abort              Whichever comes first ends the transacti
                                         the slice in one cycle, the core Abort comes first and no
                                         Abort is sent.
 DMA and a core on one line              Served in the order taken, the DMA access counting as taken
-                                        when it takes a place. DMA always wins conflicts.
+                                        when it takes a place.
 Two DMA transactions, one ID            Responses return in the order that section 13.2 gives.
 A flush and a request                   A flush waits until no request holds the way. A request that
                                         arrives during the flush waits behind the eviction and then
@@ -1128,9 +1128,8 @@ Field                       Value
 ``wstrb``                   all ones
 =========================== ==========================================================
 
-The slice has at most one read outstanding per ARID. Two writes with one AWID
-can be outstanding, and their B responses must return in order, as AXI4
-requires. Read data of different IDs may be interleaved.
+The slice has at most one read outstanding per ARID, and two writes with one
+AWID can be outstanding. It accepts read data of different IDs interleaved.
 
 A read of a line waits while an earlier write of that line is held for memory or
 awaits its B response. A write of a line waits while an earlier write of that
@@ -1168,11 +1167,10 @@ memory), and the line is written to memory and left I in all caches. A write
 whose 64 strobes are all set over its beats does not read memory.
 
 Live speculative holders that conflict with a DMA access are aborted with cause
-DMA, under either policy (section 9.2). The DMA port takes a place like a core,
-and waits for one with a place in the grant queue (section 11). It keeps at
-most one place waiting at a time, and transactions take places in the order
-they become ready, a read at its address handshake and a write at its last W
-beat.
+DMA (section 9.2). The DMA port takes a place like a core, and waits for one
+with a place in the grant queue (section 11). It keeps at most one place
+waiting at a time, and transactions take places in the order they become ready,
+a read at its address handshake and a write at its last W beat.
 
 13.2 Responses
 --------------
@@ -1184,10 +1182,8 @@ when the memory read of the line failed, in which case a write writes nothing.
 
 Responses with the same ID return in the order the transactions were accepted,
 reads among reads and writes among writes. A read and a write are not ordered,
-even with one ID. Responses of different IDs may return in any order, but the
-R beats of one transaction are never interleaved with those of another. BVALID
-and RVALID, once asserted, stay asserted with stable payload until taken. R
-beats answered SLVERR carry zero data.
+even with one ID. The R beats of one transaction are never interleaved with
+those of another. R beats answered SLVERR carry zero data.
 
 Exclusive accesses (AxLOCK = 1) are not supported. An exclusive read is served
 as a normal read and answered OKAY, which tells the master that exclusive
@@ -1281,8 +1277,8 @@ sets the overflow bit. When several errors occur in one cycle, one of them is
 logged and the others set the overflow bit. An error that a unit cannot report
 at once, because an earlier error of the same unit still waits, is reported
 later. If the unit must drop it, the overflow bit is set at once when the log
-holds an error, and otherwise on the entry logged next. IRQ_STATUS[0] is set in
-both cases. The fields logged for each channel are given below.
+holds an error, and otherwise on the entry logged next. The fields logged for
+each channel are given below.
 
 ======= ====================================== ===================================
 Channel Node                                   Address
@@ -1341,7 +1337,7 @@ Offset  Name               Access Reset        Fields
 0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
                                                between scrub slots (section 9.5)
 0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
-0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush done, [2] counter wrap
+0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush_done, [2] cnt_wrap
 0x01C   IRQ_STATUS         W1C    0            the same bits
 0x020   ERR_INFO           RO     0            [0] valid, [1] overflow, [5:2] code,
                                                [11:6] node, [13:12] channel
@@ -1360,8 +1356,8 @@ Offset  Name               Access Reset        Fields
 0x05C   CNT_FALSE_CONFLICT RO     0            aborts caused only by overflow or coarse
                                                groups
 0x060   CNT_OVERFLOW       RO     0            entries that set their overflow bit
-0x064   CNT_CONTROL        RW     0            [0] write 1 to clear all counters,
-                                               reads as zero
+0x064   CNT_CONTROL        WO     \-           [0] clear, write 1 to clear all
+                                               counters
 ======= ================== ====== ============ ===========================================
 
 With slice_id zero, BUILD reads 0x00B44040 in the large build and 0x01A31810 in
@@ -1437,11 +1433,11 @@ entries, so no read is retried. Fairness under retry is tested separately, with
 more requests than places.
 
 Unbroken inbound write data adds at most 1 cycle to the CompDBID of a far
-atomic and at most 6 cycles to each far atomic and DMA access, which the slice
-executes one at a time, so a DMA write alone in the slice has its B response at
-most 6 cycles later than without that data, and no far atomic or DMA write is
-held back by inbound data without bound. The 1 cycle is the wait of the
-operand's steering behind a write-back reservation. The 6 cycles are up to 4
+atomic and at most 6 cycles to each far atomic and DMA access. The slice
+executes these accesses one at a time, so a DMA write alone in the slice has its
+B response at most 6 cycles later than without that data, and inbound data
+cannot hold back a far atomic or DMA write without bound. The 1 cycle is the
+wait of the operand's steering behind a write-back reservation. The 6 cycles are up to 4
 cycles in which the access's line operation gives way to inbound DAT, and the
 at most two cycles of section 5.1 in which it then keeps a DAT flit in its
 receive slot. The steps are given in the Bayburt-HN Microarchitecture, sections
