@@ -1318,7 +1318,7 @@ The registers are reached through APB4 at 32-bit offsets, with ``paddr[1:0]``
 ignored. Each access completes with no wait state. A read or write of an offset
 that is not in the map is answered with PSLVERR and read data zero. Writes to
 read-only registers are ignored without error, and write-only registers read as
-zero. Byte strobes are honoured for RW, W1C and WO registers. PPROT is ignored.
+zero. Byte strobes are honoured for RW, W1C and WO registers.
 
 15.2 Register map
 -----------------
