@@ -268,7 +268,7 @@ Field       Bits     Meaning
 =========== ======== ======================================================================
 op          [4:0]    opcode (section 7.1)
 src         [10:5]   requesting core
-tag         [18:11]  the requester's own tag, returned in each response to the request
+tag         [18:11]  the requester's tag, returned in each response to the request
 addr        [66:19]  byte address, or for TxBegin and Abort the fields of section 7.1
 granted     [67]     1 when the request uses a credit grant (section 11)
 =========== ======== ======================================================================
@@ -389,12 +389,12 @@ finds the sender still the owner. Otherwise it answers Comp OK, and the core
 drops the line (WriteBack) or keeps what it has, which is S or I after a snoop
 (WriteClean).
 
-Evict reports that a clean line has been dropped. It is never retried and always
-answered with Comp OK.
+Evict reports that a clean line has been dropped. It needs no place (section
+11), so it is never retried.
 
 TxBegin carries the core's 32-bit start timestamp in addr[31:0], and addr[47:32]
-is ignored. Commit and Abort carry no address. A core Abort carries its cause in
-addr[3:0]. CreditReturn gives back one credit grant that the core no longer
+is ignored. Commit carries no address, and a core Abort carries only its cause,
+in addr[3:0]. CreditReturn gives back one credit grant that the core no longer
 needs (section 11), and its tag, addr and granted fields are ignored.
 
 7.2 Responses from the slice
@@ -516,7 +516,7 @@ writes nothing, and leaves the line I in all caches.
 
 The usual message sequences are listed below. The CompData of a forwarding
 owner, and the CompAck that follows it, may overlap with the owner's SnpResp,
-and messages on different channels may arrive in any order.
+and messages on different channels may arrive in any order (section 5.2).
 
 ============================ ======================================================================
 Flow                         Messages in order
@@ -599,8 +599,7 @@ Each entry also records speculation in the fields below.
 
 Each request is decided in one directory lookup, in the steps below.
 
-1. Stale speculative state is resolved (section 9.3). A speculative writer whose
-   epoch was aborted is removed from the holder set without a snoop.
+1. Stale speculative state is resolved (section 9.3).
 2. The conflict rules of section 9.2 pick a winner and abort the losers. A
    transactional requester that loses is answered Comp FAIL and the entry does
    not change. A losing speculative writer is removed from the holder set
@@ -776,10 +775,11 @@ aborted.
 
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
-speculative writer whose epoch was aborted is not snooped. Each live
-speculative holder of the victim, and under overflow each holder with an ACTIVE
-transaction, is aborted with cause CAPACITY. A request for
-the victim line waits until all responses have arrived and then misses.
+speculative writer whose epoch was aborted holds nothing and is not snooped
+(section 9.3). Each live speculative holder of the victim, and under overflow
+each holder with an ACTIVE transaction, is aborted with cause CAPACITY. A
+request for the victim line waits until all responses have arrived and then
+misses.
 
 9 Transactions
 ==============
@@ -849,9 +849,9 @@ and after a self-abort only when every slice has answered its Abort.
 
 Each access is classed as a read or a write. A read conflicts with the live
 speculative writer of another core. A write conflicts with every live
-speculative reader and the live speculative writer of other cores, and under
-overflow also with each holder whose core has an ACTIVE transaction. The
-classes are listed below.
+speculative reader and the live speculative writer of other cores, including
+the holders that overflow counts as readers (section 9.4). The classes are
+listed below.
 
 =========== =====================================================================
 Class       Requests
@@ -919,8 +919,8 @@ speculatively written line without WriteBack. An Evict that still finds a live
 speculative bit of its core on the line, or finds overflow set while its core
 has an ACTIVE transaction, aborts that core with cause CAPACITY, because the
 entry would otherwise lose its only record of the speculative read. A
-WriteBack raises no abort, because a core aborts its own transaction before it
-drops a line of its read or write set.
+WriteBack raises no abort, because the core has already ended its transaction
+under the rule above.
 
 9.5 Scrubber and TxBegin hold
 -----------------------------
@@ -1020,7 +1020,7 @@ Commit and an abort of one core         An abort decided by a lookup that read t
 Commit and AbortAck                     A Commit that arrives after the AbortAck of its own aborted
                                         transaction finds the record IDLE and is answered FAIL.
 TxBegin and AbortAck                    TxBegin is held until the AbortAck of the previous transaction
-                                        has arrived, in either order.
+                                        has arrived, in either order (section 9.1).
 Conflict abort and far atomic of one    The first of the two lookups decides, as given below.
 core
 Core Abort and far atomic of one core   The atomic is performed if the core Abort reaches the slice
@@ -1083,13 +1083,18 @@ the order they were taken until a tracker frees. A request without the granted
 flag is taken if a place is free and not reserved, and no grant is owed.
 Otherwise the slice answers RetryAck and owes the core one grant.
 
-Each core that is owed grants holds one place in a first-in first-out grant
+Each core that is owed grants holds one entry in a first-in first-out grant
 queue, together with a count of grants owed. Each time a place frees while the
 grant queue is not empty, the place is reserved for the core at the head, a
 CreditGrant is sent to it, and the core moves to the tail if it is still owed
-a grant. The DMA port holds a place in the same grant queue when it waits, so
+a grant. The DMA port holds an entry in the same grant queue when it waits, so
 no requester waits forever. For one core, a CreditGrant is never sent before
 the RetryAck that it answers.
+
+A core that receives a CreditGrant resends a retried request with granted = 1,
+which uses the reservation. A core that no longer needs the grant, for example
+because its transaction aborted, returns it with CreditReturn. The granted flag
+is ignored on requests that need no place.
 
 New requests never hold off a grant. While a grant is owed and a place is free
 and not reserved, the slice takes no request from REQ until the place is
@@ -1100,11 +1105,6 @@ place is reserved, the slice waits for the granted requests and CreditReturns.
 A core that sends new requests while it holds a grant delays its own granted
 request behind them on REQ (section 5.2), and its reserved place stays unused
 meanwhile.
-
-A core that receives a CreditGrant resends a retried request with granted = 1,
-which uses the reservation. A core that no longer needs the grant, for example
-because its transaction aborted, returns it with CreditReturn. The granted flag
-is ignored on requests that need no place.
 
 12 Memory port
 ==============
@@ -1168,9 +1168,9 @@ whose 64 strobes are all set over its beats does not read memory.
 
 Live speculative holders that conflict with a DMA access are aborted with cause
 DMA (section 9.2). The DMA port takes a place like a core, and waits for one
-with a place in the grant queue (section 11). It keeps at most one place
-waiting at a time, and transactions take places in the order they become ready,
-a read at its address handshake and a write at its last W beat.
+with an entry in the grant queue (section 11). At most one of its transactions
+waits for a place at a time, and transactions take places in the order they
+become ready, a read at its address handshake and a write at its last W beat.
 
 13.2 Responses
 --------------
@@ -1188,7 +1188,7 @@ those of another. R beats answered SLVERR carry zero data.
 Exclusive accesses (AxLOCK = 1) are not supported. An exclusive read is served
 as a normal read and answered OKAY, which tells the master that exclusive
 access failed. An exclusive write takes its beats, writes nothing, takes no
-place and is answered OKAY in its place in the order of its ID.
+place and is answered OKAY in its position in the order of its ID.
 AxCACHE, AxPROT and AxQOS are ignored. Error responses are given in section
 14.4.
 
@@ -1263,7 +1263,7 @@ another slice, and SLVERR for one that crosses a line or uses an unsupported
 burst or size. DECERR is checked first. An error transaction takes no place and
 touches no line. An error write takes all its W beats before BRESP, and an error
 read returns len+1 beats of zero data with the error response and RLAST on the
-last. Both keep their place in the order of their ID. Each error transaction is
+last. Both keep their position in the order of their ID. Each error transaction is
 logged with code DMA on channel AXI, with AxADDR as the address. A transaction
 answered SLVERR because its memory read failed is logged only once, as
 AXI_READ by the memory read (section 14.3).
