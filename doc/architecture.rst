@@ -5,15 +5,16 @@ Bayburt-HN Microarchitecture
 1 Design
 ========
 
-The slice is built around a four-stage directory pipeline that decides one
-request per cycle, and a pool of request trackers that carry each request from
-its arrival to its last message. Requests enter from the mesh through ingress,
-take a tracker, and look up the directory once. The lookup writes the final
-entry at once and hands the tracker a list of actions: snoops to send, whether
-data comes from memory or from an owner, and which answer to give. The tracker
-then runs those actions through the snoop unit, the direct-transfer unit and the
-memory port, and frees itself when its last message has left. The externally
-visible behaviour is specified in the Bayburt-HN Interface Specification.
+The slice is built around a four-stage directory pipeline, which decides one
+request per cycle, and a pool of request trackers, each of which carries one
+request from its arrival to its last message. A request enters from the mesh
+through ingress, takes a tracker and looks the directory up once. The lookup
+writes the final entry at once and returns to the tracker the work that
+remains, which is the snoops to send, the source of the data (memory or an
+owner) and the answer to give. The tracker runs this work through the snoop
+unit, the direct-transfer unit and the memory port, and frees when its last
+message has left. The behaviour at the ports is given in the Bayburt-HN
+Interface Specification.
 
 The units and their connections are shown below.
 
@@ -41,10 +42,10 @@ The units and their connections are shown below.
                           +---------+ | line buffer     |  | WB buffer   |    master
                                       +-----------------+  +-------------+
 
-Each unit is one or more modules with the prefix ``bhn_``, listed below.
+Each unit consists of one or more modules, as listed below.
 
 ==================== ====================================== =================================================
-Unit                 Modules                                Job
+Unit                 Modules                                Function
 ==================== ====================================== =================================================
 Ingress              ``bhn_ingress``                        receive buffers, credit return, decode, request
                                                             checks, error completions
@@ -82,7 +83,13 @@ Registers            ``bhn_regs``                           APB4 registers, erro
 DMA port             ``bhn_dma_port``, ``bhn_dma_check``,   AXI4 slave, address checks, transaction entries
                      ``bhn_dma_table``, ``bhn_dma_resp``    with their line buffers, response order per ID
 RAM wrappers         ``bhn_ram_sp``, ``bhn_ram_1r1w``       the only place a macro is named
+Common               ``bhn_fifo``, ``bhn_popcount``         FIFO and population count, used by several units
 ==================== ====================================== =================================================
+
+``bhn_top`` instantiates the units and computes the derived sizes, such as
+``INIT_ROWS``. The round-robin arbiters ``bhn_tracker_arb`` and
+``bhn_tracker_arb2`` also serve the snoop unit, the memory port and the abort
+engine.
 
 2 Clock, reset and initialization
 =================================
