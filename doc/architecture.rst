@@ -95,40 +95,44 @@ engine.
 =================================
 
 The slice has one clock and one synchronous active-low reset, and APB runs on
-the block clock. Control state is reset, and array contents are not.
-Initialization after reset is therefore a sequencer in ``bhn_maint``, which
-drives ``init_active`` and a row counter ``init_row``. While ``init_active`` is
-high, the pipeline takes no lookup and writes zero entries to row ``init_row``
-of each directory bank, and the initial value to pseudo-LRU row ``init_row``,
-each only while the row exists. ``bhn_maint`` counts to ``INIT_ROWS``, the larger
-of the two row counts, which the top level computes. ``init_done`` is the
-registered inverse of ``init_active``. It enables the REQ credits in ingress and
-the DMA port, and it is visible in STATUS. The pipeline's source arbitration and
-the scrubber each read their own registered copy of ``init_active``, because the
-flag itself drives every array input multiplexer. They see the end of
-initialization one cycle later, in the cycle in which ``init_done`` rises.
+the block clock. Control state is reset and array contents are not, so the
+directory and pseudo-LRU arrays are cleared after reset by a sequencer in
+``bhn_maint``. The sequencer drives ``init_active`` and the row counter
+``init_row``. While ``init_active`` is high, the pipeline takes no lookup,
+writes zero entries to row ``init_row`` of each directory bank and writes the
+initial value to pseudo-LRU row ``init_row``, each only while that row exists.
+The sequencer stops after ``INIT_ROWS`` rows (Bayburt-HN Interface
+Specification, section 4.2). ``init_done`` is the registered inverse of
+``init_active``. It enables the REQ credits in ingress and the address
+channels of the DMA port, and it is visible in STATUS.
+
+The source arbitration of the pipeline and the scrubber each read a registered
+copy of ``init_active``, because ``init_active`` itself drives every array input
+multiplexer. They see the end of initialization one cycle later, in the cycle
+in which ``init_done`` rises.
 
 2.1 Registers without reset
 ---------------------------
 
-Every valid bit, state, count and pointer is reset. The registers without a
-reset hold data: flit and request fields, stage fields of a pipeline, queue
+Every valid bit, state, count and pointer is reset. The registers without reset
+hold only data, such as flit and request fields, pipeline stage fields, queue
 and table storage, captured error details and line data. Each is written no
 later than the valid bit, state or count that qualifies it, and is read only
 while that qualifier is set, so its value from before the first write is never
-used. This leaves about 27,900 register bits of the small build's netlist
-(``make synth``) without reset gating.
+used. About 27,900 register bits of the small build's netlist (``make synth``)
+have no reset.
 
-``make gatesim`` measures what stays unknown when the reset is held for 8
-cycles with every other input unknown. In the small build the reset testbench
-of the gate-level run finds 25,875 unknown register bits in 843 registers, and
-the reset check of the synthesis tools counts 27,167 bits in 712 registers,
-counting only bits that an output depends on. The reset check carries
-unknown values through the logic more pessimistically than the cell models,
-so it also counts stage fields that the simulation resolves, such as the D3
-decision fields of the directory pipeline. The registers
-without reset are listed by unit in the table below, with the bits that the
-reset testbench finds unknown and the reset registers that qualify them.
+``make gatesim`` holds the reset for 8 cycles with every other input unknown
+and reports the registers that are still unknown. In the small build the reset
+testbench finds 25,875 unknown bits in 843 registers. The reset check of
+synthesis counts 27,167 bits in 712 registers, counting only bits on which an
+output depends. It propagates unknown values more pessimistically than the cell
+models do, so it also counts stage fields that the simulation resolves, such as
+the D3 decision fields of the directory pipeline.
+
+The registers without reset of the small build are listed by unit below, with
+the bits that the reset testbench finds unknown and the reset registers that
+qualify them.
 
 ==================== ====== ============================================= ==========================================
 Unit                 Bits   Registers without reset                       Qualified by
@@ -184,7 +188,7 @@ Registers            63     error log input, copy of ``slice_id``         ``err_
                                                                           static
 ==================== ====== ============================================= ==========================================
 
-Some of these registers have names of control registers but hold data, as
+Some of these registers have the names of control registers but hold data, as
 listed below.
 
 ============================================ ==============================================================
@@ -203,11 +207,11 @@ Register                                     Content
 ``placed_reg``, ``write_reg`` (DMA table)    attributes of the transaction in the entry
 ============================================ ==============================================================
 
-The large build holds the same kinds of register. Its request queue, operand
-array, and write-back buffer lines are macros, and it adds the registered
-tile select of the pseudo-LRU wrapper, which follows each read. There, the
-reset testbench finds 30,662 unknown bits and the reset check 33,363 bits in
-1,405 registers (``make gatesim BUILD=large``).
+The large build has the same kinds of register. Its request queue, operand
+array and write-back buffer lines are macros, and it adds the registered tile
+select of the pseudo-LRU wrapper, which follows each read. In the large build
+the reset testbench finds 30,662 unknown bits and the reset check counts 33,363
+bits in 1,405 registers (``make gatesim BUILD=large``).
 
 3 Request flow
 ==============
