@@ -216,35 +216,40 @@ bits in 1,405 registers (``make gatesim BUILD=large``).
 3 Request flow
 ==============
 
-A REQ flit leaves its receive buffer through decode, which applies the checks of
-the Interface Specification, section 14.1, in order. A failing request is
-answered through a small error completion queue, so the head of REQ is not held
-while the error waits for RSP credit. A good request goes to one of three
-consumers:
+Decode takes each REQ flit from its receive buffer and applies the checks of
+the Bayburt-HN Interface Specification, section 14.1, in order. A request that
+fails a check is answered through a small error completion queue, so the REQ
+head is not held while the answer waits for RSP credit. A good request goes to
+one of the consumers below, and the REQ head waits until its consumer takes it.
 
-- the tracker, for each request that needs a tracker, with its request class;
-- the Evict queue of the pipeline, for Evict;
-- the abort engine, for TxBegin, Commit and Abort.
+=================== ==================================================================
+Consumer            Requests
+=================== ==================================================================
+Tracker             every request that needs a place, with its request class, and
+                    CreditReturn on a port of its own
+Evict queue         Evict
+Abort engine        TxBegin, Commit and Abort
+=================== ==================================================================
 
-CreditReturn goes to the tracker on its own port. The head of REQ waits until
-its consumer takes it. Inbound RSP and DAT are never held. SnpResp goes to the
-snoop unit, CompAck to the tracker, AbortAck to the abort engine, and all DAT
-flits to the direct-transfer unit.
+Inbound RSP is never held, and inbound DAT is held only by the line operations
+of section 8.4. SnpResp goes to the snoop unit, CompAck to the tracker,
+AbortAck to the abort engine, and every DAT flit to the direct-transfer unit.
 
-The tracker allocates an entry, checks the line against the other holders of
-the line, and starts the memory read early when it can. It offers its oldest
-ready entry to the pipeline, which looks the request up once and returns the
-result from D3. The entry then sends snoops through the snoop unit, reserves
-write-back space, requests memory data, and sends the answer, and it frees when
-the last outbound beat has left. A request that needs CompAck then moves to the
-ack table, which keeps the line locked until CompAck arrives.
+The tracker allocates an entry, checks the line against its other holders and
+starts the memory read early where it can. It offers its oldest ready entry to
+the pipeline, which looks the request up once and returns the result from D3.
+The entry then sends snoops through the snoop unit, reserves write-back space,
+requests memory data and sends the answer, and it frees when the last outbound
+beat has left. A request that needs CompAck then moves to the ack table, which
+keeps the line locked until CompAck arrives.
 
 The DMA port is a second source of requests. It checks each AXI transaction,
-keeps it in one of its entries, collects the write data, and then asks the
-tracker for a place with class DMA read or DMA write, the entry index as tag and
-source zero. From there a DMA access runs through the tracker and the pipeline
-like a core request, and the direct-transfer unit returns its data or merges its
-write. A far atomic arrives on REQ and takes the same path with class atomic.
+keeps it in one of its entries and collects its write data. It then asks the
+tracker for a place with class DMA read or DMA write, its entry index as tag
+and source zero. From there a DMA access runs through the tracker and the
+pipeline like a core request, and the direct-transfer unit returns its data or
+merges its write. A far atomic arrives on REQ and takes the same path with
+class atomic.
 
 4 Tracker
 =========
