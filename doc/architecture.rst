@@ -257,70 +257,67 @@ class atomic.
 4.1 Allocation, retry and grants
 --------------------------------
 
-A place is a tracker or an entry of the request queue, and the tracker keeps
-one count of used places: busy trackers, queue entries and reservations. A
-request without the granted flag is taken when that count is below
-TRACKERS + RQ_ENTRIES and no grant is owed. It goes straight to a free tracker
-when the queue is empty, and to the queue tail otherwise. Otherwise the tracker
-answers RetryAck and adds one owed grant for the core.
+The tracker admits requests by the rule of the Bayburt-HN Interface
+Specification, section 11. It keeps one count of used places, covering busy
+trackers, request-queue entries and reservations, and compares it with
+TRACKERS + RQ_ENTRIES. A request that is taken goes straight to a free tracker
+when the request queue is empty, and to the queue tail otherwise.
 
-The request queue holds the request alone (class, source, tag, address and
-atomic operation) in arrival order. A DMA access carries its entry index in
-the tag and its full-line flag in the atomic operation field. It is a one-read one-write array in the large build
-and flops in the smaller builds, and its head entry is held in a register so
-that the array's read latency stays hidden. Whenever a tracker is free and the
-queue is not empty, the head is allocated into it within one cycle, through the
-same hazard CAM and early-read logic as a direct allocation. The queue takes a
-new tail in the cycle its head leaves. A request that finds the storage full
-while a tracker is just freeing waits at the REQ head for a cycle, and is never
-retried while a place is free and unreserved (Bayburt-HN Design Review,
-row 27).
+The request queue holds only the request (class, source, tag, address and
+atomic operation) in arrival order. A DMA access carries its entry index in the
+tag and its full-line flag in the atomic operation field. The queue is a
+one-read one-write array in the large build and flops in the small and proof
+builds. Its head entry is held in a register, so the read latency of the array
+stays hidden. While a tracker is free and the queue is not empty, the head is
+allocated into it within one cycle, through the same hazard CAM and early-read
+logic as a direct allocation. The queue takes a new tail in the cycle in which
+its head leaves. A request that finds the storage full while a tracker is
+freeing waits at the REQ head for one cycle, and is never retried while a place
+is free and unreserved (Bayburt-HN Design Review, row 27).
 
-The grant queue holds each owed core once, in first-in first-out order, with a
-count of grants owed. Place NUM_CORES is reserved for the DMA port. When a
-place frees, or a reservation is returned, while the grant queue is not empty,
-the place is reserved for the head and a CreditGrant is queued. The head's
-count drops by one, and it moves to the tail if it is still owed. RetryAck and
-CreditGrant leave through one queue, so a grant never overtakes the RetryAck
-that caused it.
+A granted request uses a reservation of its core and enters the request queue,
+or a free tracker when the queue is empty. A granted request whose core holds
+no reservation is answered Comp ERR. Retry and error answers wait in an answer
+queue of four entries, so the tracker keeps taking requests while answers wait
+for RSP credit.
 
-Because the grant queue holds each core once and a head that is still owed goes
-to the tail, a core that is owed a grant is served before NUM_CORES - 1 takes
-of other cores from the queue. Each take needs a free unreserved place and
-room on RSP, so the wait in cycles depends on trackers freeing and on cores
-using or returning their reservations.
+The grant queue has one slot per core and keeps the count of grants owed to
+each core. A core joins the queue in the cycle after its RetryAck leaves, so a
+CreditGrant never overtakes the RetryAck that it answers. When a place frees,
+or a reservation is returned, while the grant queue is not empty, the place is
+reserved for the head and a CreditGrant is queued in a two-entry grant output.
+The head's count drops by one, and the head moves to the tail if it is still
+owed a grant. A core that is owed a grant is therefore served before
+NUM_CORES - 1 takes of other cores from the queue. Each take needs a free
+unreserved place and room on RSP, so the wait in cycles depends on trackers
+freeing and on cores using or returning their reservations.
 
-A granted request uses a reservation of its core and enters the queue, or a
-free tracker when the queue is empty. One without a reservation is answered
-with an error. The RetryAck queue is deep enough that the tracker keeps taking
-requests while RetryAcks wait for RSP credit.
+A grant is ready when the grant queue has a head, a place is free and
+unreserved, and the grant output has room. It is decided only while the answer
+queue is empty, and grants leave ahead of answers, so the order of RetryAck and
+CreditGrant on RSP matches the grant queue. In the cycle after a grant is ready
+the tracker takes no request from REQ, so the answer queue drains and the grant
+is decided after at most four answers have left. Without this hold, a request
+arriving in every cycle would be retried because a grant is owed, the answer
+queue would never empty, and every grant would wait until REQ fell quiet
+(Bayburt-HN Design Review, row 41). The hold is a register, so it adds no path
+from the grant queue to REQ acceptance. During a run of grants REQ stays held
+until every free place is reserved. Only granted requests lose time to this,
+because any other request taken then would be retried.
 
-A grant is decided only while the RetryAck queue is empty, so that the order
-of RetryAck and CreditGrant on RSP matches the grant queue. A grant can be
-decided when the grant queue has a head, a place is free and unreserved, and
-the two-entry grant output has room. In the cycle after such a cycle the
-tracker takes no request from REQ, so the RetryAck queue, four entries deep,
-drains, and the grant is decided after at most four answers have left.
-Without the hold, new requests arriving in every cycle are each retried
-because a grant is owed, the RetryAck queue never empties, and every grant
-waits with all places free until REQ falls quiet. The hold is a register, so
-it adds no path from the grant queue to REQ acceptance. During a run of grants
-REQ stays held until every free place is reserved. Only granted requests lose
-time to this, because any other request taken then would be retried.
-
-The DMA port offers one request at a time and holds it until it is taken. It is
-taken under the same rule as an ungranted core request. Otherwise the port
-waits beside the grant queue with a count of the cores queued ahead of it,
-which each grant to the queue head lowers by one. A head that is put back goes
-to the tail, behind the port, so this is exactly a place in the queue. Once
-the count is zero, the next freed place is reserved for the port, its waiting
-request is taken with that reservation, and no CreditGrant is sent. The queue
-itself keeps one place per core, so its tables stay a power of two deep. One
-request is allocated per cycle, and the REQ head and the DMA port take turns
-when both wait, so neither can hold the other off (Bayburt-HN Design Review,
-row 26). The allocation fields are selected by registers alone: in the DMA
-port's turn only its request goes straight to a tracker, and a granted REQ
-request taken in a turn the port cannot use enters the empty request queue
+The DMA port offers one request at a time and holds it until it is taken. It
+is taken under the same rule as a core request without a grant. Otherwise the
+port waits beside the grant queue with a count of the cores queued ahead of it,
+which each take from the queue head lowers by one. A head that goes back to the
+tail goes behind the port, so the count gives the port an exact place in the
+queue. Once the count is zero, the next freed place is reserved for the port,
+its waiting request is taken with that reservation, and no CreditGrant is
+sent. The port waits beside the queue so that the queue tables stay a power of
+two deep. One request is allocated per cycle, and the REQ head and the DMA port
+take turns when both wait, so neither can hold the other off (Bayburt-HN Design
+Review, row 26). The allocation fields are selected by registers alone. In the
+DMA port's turn only its request goes straight to a tracker, and a granted REQ
+request taken in a turn that the port cannot use enters the empty request queue
 and is allocated one cycle later.
 
 4.2 Hazard CAM and parking
@@ -330,47 +327,49 @@ At allocation the new line address is compared with all valid trackers, all
 ack-table entries, all eviction-buffer entries and the eviction insertion of the
 same cycle. A match parks the new entry behind the youngest holder of the line,
 so the entries of one line form a chain in arrival order, and at most one of
-them is active. When the active entry frees into the ack table its waiter now
-waits on the ack entry. When it frees without an ack entry, or the ack entry or
-eviction entry ends, the waiter wakes and becomes ready for the pipeline. A
-waiter never proceeds while a tracker, an ack-table entry or an eviction entry
-still holds its line, because a request that snooped a requester still waiting
-for its data would break the CompAck lock.
+them is active. When the active entry frees into the ack table, its waiter
+waits on the ack-table entry instead. When it frees without an ack-table entry,
+or the ack-table entry or eviction entry ends, the waiter wakes and becomes
+ready for the pipeline. A waiter never proceeds while a tracker, an ack-table
+entry or an eviction entry still holds its line, because a request that snooped
+a requester still waiting for its data would break the CompAck lock.
 
 When a line enters the eviction buffer at D3, it is also compared with each
-tracker entry that has not yet passed D3. A match drops its early memory data,
-parks behind the eviction entry, and reads memory again after it wakes. This
-closes the race in which a miss evicts a line after a read of that line was
-allocated but before its lookup (Bayburt-HN Design Review, row 14).
+tracker entry that has not yet passed D3. A matching entry drops its early
+memory data, parks behind the eviction entry and reads memory again after it
+wakes. This closes the race in which a miss evicts a line after a read of that
+line was allocated but before its lookup (Bayburt-HN Design Review, row 14).
 
 4.3 Early memory read
 ---------------------
 
-A read whose line is idle at allocation requests its memory read at once, beside
-the lookup, with ARID equal to the tracker number. The early data is dropped when
-an owner supplies the line, when the request is an upgrade or registration, when
-it fails, when it is replayed, or when its line enters the eviction buffer before
-it has passed D3, and it is read again behind the write when a snoop brings
-dirty data. An entry that parked or was replayed reads memory only after its
-lookup says that data comes from memory. Far atomics and DMA accesses never
-read early. An entry never frees, and never
-issues a second read, while a read is outstanding, so a line-buffer slot is never
-written by a stale read.
+A read whose line is idle at allocation requests its memory read at once,
+beside the lookup, with ARID equal to the tracker number. The early data is
+dropped when an owner supplies the line, when the request is an upgrade or
+registration, when it fails, when it is replayed, or when its line enters the
+eviction buffer before it has passed D3. It is read again behind the write when
+a snoop brings dirty data. An entry that parked or was replayed reads memory
+only after its lookup says that data comes from memory. Far atomics and DMA
+accesses never read early. An entry never frees, and never issues a second
+read, while a read is outstanding, so a line-buffer slot is never written by a
+stale read.
 
 4.4 Sequencing
 --------------
 
-Each entry runs its own small sequencer, so entries progress independently.
-Its state is one-hot, and each state bit is formed from the transitions into
-and out of its own state, so a late grant or completion reaches only the bits
-of its state and of the states it may enter. Shared resources (pipeline
-issue, snoop commands, memory reads, write-back reservations, data sends, RSP
-output, ack-table insertion) are granted by arbiters. Pipeline issue is oldest
-first through an age matrix, and the others are round robin. The issue offer
+Each entry runs its own sequencer, so entries progress independently. Its state
+is one-hot, and each state bit is formed from the transitions into and out of
+its own state, so a late grant or completion reaches only the bits of its state
+and of the states it may enter. Shared resources (pipeline issue, snoop
+commands, memory reads, write-back reservations, data sends, RSP output and
+ack-table insertion) are granted by arbiters. Pipeline issue is oldest first
+through an age matrix, and the other arbiters are round robin. The issue offer
 is chosen a cycle ahead among the ready entries whose bank D3 will not write,
-and registered with its valid flag; a chosen entry that parks in that cycle is
-not offered. The pipeline refuses an offer whose set is in D1 to D3, and the
-entry is chosen again. The D3 result drives the sequence below.
+and is registered with its valid flag. A chosen entry that parks in that cycle
+is not offered. The pipeline accepts or refuses the offer as section 5.2
+describes.
+
+The sequence that follows each D3 result is listed below.
 
 ================================ ==============================================================
 D3 result                        Sequence
@@ -412,8 +411,8 @@ entry frees without taking an ack-table entry.
 4.5 Ack table and locks
 -----------------------
 
-The ack table holds {core, line, set, way} for each request that waits for
-CompAck. A tracker that ends while the ack table is full keeps its entry and its
+The ack table holds the core, line, set and way of each request that waits
+for CompAck. A tracker that ends while the ack table is full keeps its entry and its
 lock until an ack-table entry frees. Each tracker that has passed D3 and each
 ack-table entry exports its set and way as a lock. The pipeline builds a
 locked-way mask from them, and a locked way is never chosen as a victim or
@@ -421,9 +420,9 @@ flushed. The lock closes the race in which a victim is chosen while its line
 still waits for CompAck (Bayburt-HN Design Review, row 2).
 
 Two retire arbiters run side by side, one over every entry ready to end and one
-over those that take no ack-table entry, and the registered room flag of the
-ack table picks which grant is used, so the late room flag never reaches the
-entries' state logic. A CompAck match is registered, and its ack-table entry
+over those that take no ack-table entry. A registered room flag of the ack
+table picks which grant is used, so no late signal of the ack table reaches the
+state logic of the entries. A CompAck match is registered, and its ack-table entry
 ends one cycle after the CompAck.
 
 An entry that asks to retire keeps its request until it is granted. One of the
