@@ -463,24 +463,26 @@ D3    Encode and write the next entry and the pseudo-LRU state. Return the resul
 --------------------------
 
 Initialization blocks all other sources. After it, the Evict queue head and the
-tracker's offer alternate when both want the slot, and the scrubber and flush
-take slots as the Interface Specification, section 9.5, gives. An Evict is
-issued only when its completion queue has room.
+offer of the tracker alternate when both want the slot. An Evict is issued only
+when its completion queue has room.
 
 A source is eligible only if its set is not in D1, D2 or D3 and its bank is not
 the bank that D3 writes in this cycle. The pipeline exports both, registered,
-and the tracker offers its oldest entry whose bank passes; an offer whose set
-is busy is refused like no offer, and the tracker offers that entry again.
-Because no two lookups of one set are in flight together, the pipeline needs no
-bypass, and each lookup reads a row that holds all earlier writes. A blocked
-bank makes D0 take another source instead of stalling, so the slot is lost only
-when all waiting sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
+and the tracker offers its oldest entry whose bank passes. An offer whose set
+is busy is refused as if there were no offer, and the tracker offers that entry
+again. Because no two lookups of one set are in flight together, the pipeline
+needs no bypass, and each lookup reads a row that holds all earlier writes. A
+blocked bank makes D0 take another source instead of stalling, so the slot is
+lost only when all waiting sources are blocked (Bayburt-HN Design Review, rows
+4 and 9).
 
-A scrub visit takes a slot that no other source wants, and an urgent visit
-takes the next slot its set allows, ahead of the Evict queue and the tracker. A
-flush lookup takes a free slot, or the next slot its set allows once it has
-waited 7 cycles. After a flush lookup that found its way locked, the flush
-sequencer waits 16 cycles before it looks up again.
+The scrubber and the flush sequencer take the slots that the Evict queue and
+the tracker leave, the flush first. An urgent scrub visit, which is due under
+the period of the Bayburt-HN Interface Specification, section 9.5, takes the
+next slot that its set allows, ahead of all other sources. A flush lookup that
+has waited 7 cycles also takes the next slot that its set allows, ahead of the
+Evict queue and the tracker. After a flush lookup that found its way locked,
+the flush sequencer waits 16 cycles before it looks up again.
 
 5.3 Victim choice and replay
 ----------------------------
@@ -492,19 +494,16 @@ and then to the ways with the fewest holders. A way whose live speculative bits
 belong to the requester's own transaction is never chosen. Holder counts
 saturate at four, and a coarse entry counts as four.
 
-A lookup is replayed, with no change to the arrays, in the cases below:
-
-- all ways of the set are locked;
-- a victim is needed while the eviction buffer has no free entry, counting
-  insertions still in flight;
-- its line entered the eviction buffer after its allocation;
-- it is a far atomic whose core's transaction ended in an abort after the D1
-  snapshot (section 9.2).
-
 The victim's entry moves to the eviction buffer in D3 with all holders as
 targets, except a speculative writer whose epoch died in an abort. A row write
 resolves the stale bits of every way of the row, not only of the way that the
 lookup decides, with the live-map snapshot that D1 took.
+
+A lookup is replayed, with no change to the arrays, when all ways of its set
+are locked, when it needs a victim while the eviction buffer has no free entry
+(counting insertions still in flight), when its line entered the eviction
+buffer after its allocation, or when it is a far atomic whose core's
+transaction ended in an abort after the D1 snapshot (section 9.2).
 
 5.4 Evict
 ---------
