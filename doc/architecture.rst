@@ -520,9 +520,9 @@ targets need (Bayburt-HN Design Review, row 7).
 6.1 Format 0
 ------------
 
-Format 0 serves the large build. It names up to three holders by 6-bit pointer
-and switches to a 16-bit coarse vector in the pointer field's low bits when a
-fourth distinct holder arrives. Coarse group g covers cores g*G to g*G+G-1, with
+Format 0 serves the large build. It names up to three holders by 6-bit pointer,
+and on the fourth distinct holder it switches to a 16-bit coarse vector in the
+low bits of the pointer field. Coarse group g covers cores g*G to g*G+G-1, with
 G = max(1, NUM_CORES/16). In E the owner is pointer 0. The fields of the large
 build are listed below, from bit 0 upward.
 
@@ -538,7 +538,6 @@ spec_rd           [54:52]   speculative reader, one per pointer
 epoch             [60:55]   epoch of pointer i in [2i+1:2i]
 spec_wr           [61]      pointer 0 wrote the line speculatively
 overflow          [62]      all holders count as speculative readers
-spare             [63]      zero
 ================= ========= ======================================================
 
 6.2 Format 1
@@ -561,32 +560,31 @@ spec_wr           [61]      the owner wrote the line speculatively
 overflow          [62]      all holders count as speculative readers
 ================= ========= ======================================================
 
-The entry is 64 bits in the large build and 63 bits in the small build, and each
-way occupies a 64-bit slot with unused bits zero. An elaboration-time check
-fails the build when a shipped build's entry exceeds 64 bits. The proof build
-may be wider. With format 0 it keeps 6-bit pointer fields, of which a core
-number uses the low two bits, and a 38-bit tag, for 73 bits. With format 1 it
-has a 4-bit vector and 5-bit speculative pointers, for 56 bits.
+The entry is 63 bits wide in both shipped builds, and each way occupies a
+64-bit slot of the row whose unused bit is zero. Elaboration fails when the
+directory maps onto macros and the entry is wider than 64 bits. The proof
+build keeps its directory in flops and may be wider. With format 0 it keeps
+6-bit pointer fields, of which a core number uses the low two bits, and a
+38-bit tag, for 73 bits. With format 1 it has a 4-bit vector and 5-bit
+speculative pointers, for 56 bits.
 
 6.3 Sharer encoding
 -------------------
 
 ``bhn_sharer_dec`` turns an entry into a holder vector, a speculative reader
-vector and a speculative writer, with each speculative bit looked up in the live
-map. ``bhn_sharer_enc`` builds the next entry from the decision: make an owner,
-add a holder, remove a holder, or clear the entry. It resolves stale bits as
-the Interface Specification, section 9.3, gives. A request never clears the
-requester's own live speculative bits. Format 0 converts to coarse mode on the
-fourth distinct holder, and sets overflow when coarse mode begins while a pointer
-carries a live speculative bit or when a speculative reader arrives in coarse
-mode. Format 1 sets overflow when no speculative pointer is free.
+vector and a speculative writer, and looks each speculative bit up in the live
+map. ``bhn_sharer_enc`` builds the next entry from the decision, which is to
+make an owner, add a holder, remove a holder or clear the entry. It resolves
+stale bits and sets overflow as the Bayburt-HN Interface Specification,
+sections 9.3 and 9.4, give. A request never clears the live speculative bits of
+its own requester.
 
 The live map has one bit per core and epoch value, indexed by core*4+epoch, so
-it is 256 bits in the large build and 64 in the small build. A pointer is looked
-up with one 256-to-1 selection, eight multiplexer levels, which D1 performs for
-all pointers of all ways in parallel. The abort engine will also export a map
-of epochs that died in an abort, with the same indexing, to resolve stale
-speculative writers.
+it is 256 bits wide in the large build and 64 bits in the small build. A pointer
+is looked up with one 256-to-1 selection of eight multiplexer levels, which D1
+performs for all pointers of all ways in parallel. The abort engine also
+exports a map of the epochs that ended in an abort, with the same indexing, to
+resolve stale speculative writers.
 
 7 Snoop unit and eviction buffer
 ================================
