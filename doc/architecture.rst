@@ -589,22 +589,24 @@ resolve stale speculative writers.
 7 Snoop unit and eviction buffer
 ================================
 
-The snoop unit turns a snoop command from the tracker into one SNP flit with the
-target vector, home tag, requester node and tag, and address. It expects one
-response per target, counted by the population count of the vector. A response
-with dirty set also waits for its data to reach the write-back buffer. When all
-responses and any dirty data are in, the snoop unit reports done to the tracker
-with whether any responder forwarded and whether dirty data came. Finished
-snoops are reported round robin, trackers and eviction entries each by their
-own pointer, so none waits behind a stream of others.
+The snoop unit turns a snoop command from the tracker into one SNP flit with
+the target vector, the home tag, the requester's node and tag, and the address.
+It expects one response per target, counted by the population count of the
+vector. A response with dirty set also waits for its data to reach the
+write-back buffer. When all responses and any dirty data are in, the snoop unit
+reports done to the tracker, with whether any responder forwarded and whether
+dirty data came. Finished snoops are reported round robin, with one pointer for
+the trackers and one for the eviction entries, so none waits behind a stream of
+others.
 
 The eviction buffer takes one insertion per cycle from D3 and never refuses
 one, because the pipeline keeps its own count of free entries less the
 insertions in flight. If the victim was E, a write-back line is reserved and
-home tag 128+n is steered to it before the SnpInv leaves. The entry ends when
-all responses and any dirty data are in, and the unused write-back line is
-released. The entry's line is exported to the tracker's hazard CAM, and the end
-of an entry wakes its waiter. An entry with no targets ends at once.
+home tag 128+n, where n is the entry number, is steered to it before the SnpInv
+leaves. The entry ends when all responses and any dirty data are in, and an
+unused write-back line is then released. The line of each entry is exported to
+the hazard CAM of the tracker, and the end of an entry wakes its waiter. An
+entry with no targets ends at once.
 
 8 Data path
 ===========
