@@ -614,13 +614,12 @@ entry with no targets ends at once.
 8.1 Line buffer
 ---------------
 
-The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows,
-row slot*2+beat, in one ``bhn_ram_1r1w``. AXI read data is written into the slot
-of its ARID, which is the only writer. Outbound CompData and the line
+The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows
+(row slot*2+beat) in one ``bhn_ram_1r1w``. AXI read data is written into the
+slot of its ARID, which is the only writer. Outbound CompData and the line
 operations of section 8.4 share the read port one line at a time and take turns
-when both wait, so the two beats of each CompData enter the output queue back
-to back. A small output queue absorbs the read latency, so egress sees the two
-beats of a line back to back.
+when both wait. A small output queue absorbs the read latency, so egress sees
+the two beats of each CompData back to back.
 
 8.2 Steering
 ------------
@@ -628,53 +627,55 @@ beats of a line back to back.
 Data bound for memory from a core (WriteBack, WriteClean, a dirty forward or a
 back-invalidation) goes from DAT straight into a write-back line that was
 reserved before the CompDBID or the snoop left. A steering table, indexed by
-tag, holds the write-back line for each tag that waits for data, and it is
-written by the tracker and the snoop unit through one port each. After beat 1 of
-a steered line, the transfer unit reports done to the tracker and the snoop
-unit, and commits the write-back line to the memory port. Inbound DAT with a tag
-that is not steered is dropped and logged. This keeps write-back data out of the
+tag, holds the write-back line for each tag that waits for data, and the
+tracker and the snoop unit write it through one port each. After beat 1 of a
+steered line, the transfer unit reports done to the tracker and the snoop unit,
+and commits the write-back line to the memory port. Inbound DAT with a tag that
+is not steered is dropped and logged. Steering keeps write-back data out of the
 line buffer, whose ports would otherwise carry each byte twice (Bayburt-HN
 Design Review, row 11).
 
 A far atomic steers its tag as an operand instead. Bytes 0 to 15 of WriteData
-beat 0 are written into that tag's row of the operand array, TRACKERS rows of
-128 bits, beat 1 is dropped, and nothing is committed. A release of a
-write-back line never clears an operand entry.
+beat 0 are written into the row of that tag in the operand array, which has
+TRACKERS rows of 128 bits. Beat 1 is dropped, and nothing is committed. A
+release of a write-back line never clears an operand entry.
 
-The tracker's steering port serves write-back reservations first. An operand
-steer that loses a cycle to a reservation takes the port in the next cycle,
-and the reservation waits for that cycle, so an operand steer waits at most one
-cycle.
+The steering port of the tracker serves write-back reservations first. An
+operand steer that loses a cycle to a reservation takes the port in the next
+cycle, and the reservation waits for that cycle, so an operand steer waits at
+most one cycle.
 
 8.3 Memory port
 ---------------
 
 Reads come from the tracker and wait in a pending table, not a FIFO, while a
-write-back line or the write ordering table holds their line. A blocked read
-therefore never holds up reads of other lines. The write-back buffer has
-WBB_LINES lines, a free list and two reservation ports. A committed line is
-written with AWID equal to its index and frees when its last W beat is accepted.
-Its address then stays in the write ordering table until the B response, and a
-write of a line waits while an older write of that line is in the table, and a
-committed line waits for the lines of its address committed before it, so the
-writes of one line reach memory in commit order. A full table holds AW. All AXI
-outputs come from registers.
+write-back line or the write ordering table holds their line, so a blocked read
+never holds up reads of other lines. The write-back buffer has WBB_LINES lines,
+a free list and two reservation ports, one for the tracker and one for the
+eviction buffer. A committed line is written with its index as AWID and frees
+when its last W beat is accepted. Its address then stays in the write ordering
+table until the B response. A write waits while an older write of its line is
+in the table, and a committed line waits for the lines of its address that were
+committed before it, so the writes of one line reach memory in commit order
+(Bayburt-HN Interface Specification, section 12). A full write ordering table
+holds AW. All AXI outputs come from registers.
 
 8.4 Line operations
 -------------------
 
 A far atomic, a DMA write and a DMA read end in a line operation of
-``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
-any, is in its line-buffer slot and, for a write, a write-back line is reserved.
-The engine takes one operation at a time, each about seven cycles, and one
-more for an atomic. It reads both rows of the slot in consecutive cycles, an
-atomic's word first. ``bhn_atomic_alu`` registers the selected old word and the
-operand row (X), adds them in 16-bit pieces and forms the logical results from
-those registers in the next cycle (Y), and joins the pieces with their carries
-in the cycle after (Z). In Z the engine writes the new word into the row that Y
-registered as read, while the second row goes to the other beat register. No
-cycle holds more than the word select behind the line-buffer read, or more than
-a 16-bit add, whatever adder synthesis chooses.
+``bhn_xfer_lineop``. The tracker asks for it once the memory read of the entry,
+if any, is in its line-buffer slot and, for a write, a write-back line is
+reserved. The engine takes one operation at a time, each about seven cycles
+long, with one more for an atomic. It reads both rows of the slot in
+consecutive cycles, the row with an atomic's word first. ``bhn_atomic_alu``
+registers the selected old word and the operand row (X), adds them in 16-bit
+pieces and forms the logical results from those registers in the next cycle
+(Y), and joins the pieces with their carries in the cycle after (Z). In Z the
+engine writes the new word into the row that Y registered as read, while the
+second row goes to the other beat register. No cycle holds more than the word
+select behind the line-buffer read, or more than a 16-bit add, whatever adder
+synthesis chooses. The work of each operation is listed below.
 
 ============== ====================================================================
 Operation      Work
@@ -698,7 +699,7 @@ of a commit that still needs a port, at most twice per operation. The bound
 that this gives is derived in section 11.7.
 
 The engine reports done to the tracker only after the commit, and the tracker
-keeps its line busy until then, so a later request of the line reads memory
+keeps the line busy until then, so a later request of the line reads memory
 behind the new data. A failed memory read makes an atomic answer CompData
 status ERR and a DMA access answer SLVERR, and nothing is written.
 
@@ -706,35 +707,36 @@ status ERR and a DMA access answer SLVERR, and nothing is written.
 ------------
 
 The DMA port keeps DMA_ENTRIES entries in flops. An entry holds one AXI
-transaction from its address handshake to its last response: ID, address,
-length, size, response, a 64-byte line buffer with 64 byte strobes, and done
-and error flags. Every accepted transaction takes an entry, and only good
-transactions other than exclusive writes are offered to the tracker.
-Each address is taken into a holding register, and ``bhn_dma_check`` answers it
-there in the next cycle, DECERR before SLVERR, while its entry is written. The
-entry counts as taken from the handshake.
+transaction from its address handshake to its last response, with its ID,
+address, length, size and response, a 64-byte line buffer with 64 byte strobes,
+and done and error flags. Every accepted transaction takes an entry, and only
+good transactions other than exclusive writes are offered to the tracker. Each
+address is taken into a holding register, and ``bhn_dma_check`` checks it there
+in the next cycle, DECERR before SLVERR, while its entry is written. The entry
+counts as taken from the handshake.
 
 AWREADY and ARREADY are registered. Each is high when an entry will be free in
 the next cycle, and with one entry left the two channels take turns. A write
 takes the lowest free entry and a read the highest, so both channels can be
-taken in one cycle. A first-in first-out queue of entry indices names the
-write that owns the W channel, and WREADY is high exactly while it is not
-empty. Beat k of a transaction uses the half of the line that holds
-Aligned(AxADDR) + k * 2^size.
+taken in one cycle. A first-in first-out queue of entry indices names the write
+that owns the W channel, and WREADY is high exactly while that queue is not
+empty. Each beat uses the half of the line that the Bayburt-HN Interface
+Specification, section 13.1, gives.
 
-Requests reach the tracker in the order transactions become ready, through a
-queue that can take a read at its address handshake and a write at its last W
-beat in the same cycle. The line-operation engine reads a write's line and
-strobes combinationally and writes a read's two halves into the entry.
-``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
-direction not yet answered, and picks round robin among finished entries with
-none, separately for B and R. B leaves through one output register and R through
-two, so RREADY never reaches the wide data registers. The line offset of the
-R beat being formed is a register, set to Aligned(AxADDR) when the read is
-picked and stepped by 2^size with each beat, so the data select waits for no
-add. A transaction never
-overtakes an older one of its ID, and the beats of a read leave together. An AW and an AR error in one cycle log the write on error port
-5 and set err_lost for the read.
+Requests reach the tracker in the order in which transactions become ready,
+through a queue that can take a read at its address handshake and a write at
+its last W beat in the same cycle. The line-operation engine reads the line
+and strobes of a write combinationally and writes the two halves of a read into
+the entry. ``bhn_dma_resp`` keeps, for each entry, the older entries of the
+same ID and direction not yet answered, and picks round robin among finished
+entries that have none, separately for B and R, which gives the response order
+of the Bayburt-HN Interface Specification, section 13.2. The beats of a read
+leave together. B leaves through one output register and R through two, so
+RREADY never reaches the wide data registers. The line offset of the R beat
+being formed is a register, set to Aligned(AxADDR) when the read is picked and
+stepped by 2^size with each beat, so the data select waits for no add. An AW
+error and an AR error in one cycle log the write on error port 5 and set
+err_lost for the read.
 
 9 Transactions
 ==============
