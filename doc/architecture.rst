@@ -744,88 +744,89 @@ err_lost for the read.
 9.1 Abort engine
 ----------------
 
-The abort engine holds the transaction table of the Interface Specification,
-section 9.1, one record per core, in flops. A record keeps its state, start
-timestamp and epoch, whether an AbortAck is owed, one immediate and one
-deferred answer, and for each of the four epoch values whether it ended in an
-abort and whether its stale bits may still be in the directory. The engine
-exports three vectors from registers: the live map (core c is ACTIVE in epoch
-e), the dead map (epoch e of core c ended in an abort and is not current) and
-the start timestamps. TxBegin, Commit and core Abort arrive from ingress at one
-per cycle, and answers leave through a round-robin choice into one output
-register. Answers to TxBegin, Commit and Abort carry no address, so a record
-keeps only the request tag.
+The abort engine holds the transaction table of the Bayburt-HN Interface
+Specification, section 9.1, as one record per core in flops. A record keeps its
+state, start timestamp and epoch, whether an AbortAck is owed, one immediate
+and one deferred answer, and for each of the four epoch values whether it ended
+in an abort and whether its stale bits may still be in the directory. The
+engine exports three vectors from registers, which are the live map (core c is
+ACTIVE in epoch e), the dead map (epoch e of core c ended in an abort and is
+not current) and the start timestamps. TxBegin, Commit and core Abort arrive
+from ingress at one per cycle, and answers leave through a round-robin choice
+into one output register. Answers to TxBegin, Commit and Abort carry no
+address, so a record keeps only the request tag.
 
 A Commit sets the record to COMMITTING as soon as it arrives. A Commit that
 reaches the table in cycle t is seen by live-map reads from cycle t+1, and its
 window is every lookup in D1, D2 or D3 in cycle t. The Commit is answered no
 earlier than cycle t+3, when each lookup of the window has left D3. An abort
-request from one of those lookups wins and the Commit is answered FAIL
+request from one of those lookups wins, and the Commit is answered FAIL
 (Bayburt-HN Design Review, row 1).
 
 Abort requests come from D3 with a core vector, the epoch in which the lookup
-saw each core live, one cause and the subset that only overflow or coarse
-membership made conflict. A request whose epoch is no longer current is
-ignored, so a core is aborted once per epoch however many lookups decide it.
-Pending Aborts are kept as one core vector for each (cause, epoch) pair, 16
-pairs for the four causes that the slice raises. Each cycle a round-robin
-choice among the non-empty pairs sends all cores of one pair in a single
-multicast flit, so a pending core leaves within 16 flits. Each of the four
-causes has its own index. Any other cause, which the pipeline never raises,
-still aborts its cores as CONFLICT, because their records have already left
-the epoch, and the engine's checker flags it. An AbortAck counts as owed from the
-cycle after egress took the Abort. AbortAck is registered inside the engine, so
-it acts one cycle after ingress presents it.
+saw each core live, one cause, and the subset of cores that conflict only
+through overflow or coarse membership. A request whose epoch is no longer
+current is ignored, so a core is aborted once per epoch however many lookups
+decide it. Pending Aborts are kept as one core vector for each (cause, epoch)
+pair, which gives 16 pairs for the four causes that the slice raises. In each
+cycle a round-robin choice among the non-empty pairs sends all cores of one
+pair in a single multicast flit, so a pending core leaves within 16 flits. Any
+other cause, which the pipeline never raises, still aborts its cores as
+CONFLICT, because their records have already left the epoch, and the checker of
+the engine flags it. An AbortAck counts as owed from the cycle after egress
+took the Abort. AbortAck is registered inside the engine, so it acts one cycle
+after ingress presents it.
 
 9.2 Conflict arbiter
 --------------------
 
-The conflict arbiter sits in D1 and D2. The requester's older-than vector, one
-bit per core from a 32-bit signed difference of start timestamps with the core
-number as tie-break, is computed in D0 and D1 from registered timestamps, so only
-the final AND and OR with the conflict set falls in D2. D1 takes one snapshot of
-the live and dead maps for each lookup, and all decisions of that lookup use it.
+The conflict arbiter sits in D1 and D2. The older-than vector of the requester
+has one bit per core and is formed from a 32-bit signed difference of start
+timestamps, with the core number as tie-break. It is computed in D0 and D1 from
+registered timestamps, so only the final AND and OR with the conflict set fall
+in D2. D1 takes one snapshot of the live and dead maps for each lookup, and all
+decisions of that lookup use it.
 
-An abort request leaves D3 one cycle after its decision, and the engine's maps
-show it one cycle later, so the two lookups behind the deciding one still see
-the aborted core live in their snapshots. For every request but a far atomic
-this is harmless, because the engine ignores a second abort of an epoch and
-speculative bits written for the dead epoch are stale at once. An atomic,
+An abort request leaves D3 one cycle after its decision, and the maps of the
+engine show it one cycle later, so the two lookups behind the deciding one
+still see the aborted core live in their snapshots. For every request but a far
+atomic this is harmless, because the engine ignores a second abort of an epoch
+and speculative bits written for the dead epoch are stale at once. An atomic,
 however, would be answered Comp FAIL while its core receives an Abort of
-another cause, which the Interface Specification, section 10, rules out. D2
-therefore checks whether the requester's snapshot epoch has since ended in an
-abort, from the dead map it receives in D2 and from the abort request that D3
-holds in the same cycle. An atomic that would fail on an ended epoch is
-replayed with no abort request, and its next lookup finds the core not live
-and performs it. The check reads only registers and ends at the D3 result and
-abort-request registers, so the D2 decision path is unchanged. A core Abort
+another cause, which the Bayburt-HN Interface Specification, section 10, rules
+out.
+
+D2 therefore checks whether the snapshot epoch of the requester has since ended
+in an abort, from the dead map that it receives in D2 and from the abort
+request that D3 holds in the same cycle. An atomic that would fail on an ended
+epoch is replayed with no abort request, and its next lookup finds the core not
+live and performs it. The check reads only registers and ends at the D3 result
+and abort-request registers, so the D2 decision path is unchanged. A core Abort
 taken while the atomic is in D2 or D3 is not seen, and the atomic is then
-answered Comp FAIL with no ATOMIC Abort, as the specification allows. The
+answered Comp FAIL with no ATOMIC Abort, which the specification allows. The
 pipeline checker asserts that an ATOMIC request never names a core that one of
-the two requests before it named, and the top-level checker that it never
-follows a slice abort of its core by one or two cycles.
+the two requests before it named, and the top-level checker asserts that it
+never follows a slice abort of its core by one or two cycles.
 
 9.3 Scrubber
 ------------
 
-The speculative set map holds one bit per set in ``bhn_spec_set_map``. D3 sets a
-bit when it writes a speculative bit into the set, and a scrub visit clears it
-when none is left. A scrub visit reads its set and rewrites every way with its
-stale bits resolved. The scrubber finds the next marked set from a summary bit
-per group of 32 sets and then takes the marked sets of a group word one per
+The speculative set map in ``bhn_spec_set_map`` holds one bit per set. D3 sets
+a bit when it writes a speculative bit into the set, and a scrub visit clears
+it when none is left. A scrub visit reads its set and rewrites every way with
+its stale bits resolved. The scrubber finds the next marked set from a summary
+bit per group of 32 sets and then takes the marked sets of a group word one per
 cycle, so unmarked sets cost no slot. The offered set sits in a candidate
 register with a spare register behind it, so the word and group search advance
-on registers alone and the slot decision only moves sets between the two. A
-visit uses a free lookup slot, and once the period has run out it becomes
-urgent and takes the next slot that the set interlock allows, ahead of the
-other sources.
+on registers alone and the slot decision only moves sets between the two.
+Visits take lookup slots as section 5.2 describes.
 
 A pass ends four cycles after the last visit of the sweep was taken, when its
 D3 write is done, and the scrubber then toggles the pass parity. An epoch that
 ends in cycle T is charged to the pass in progress at T+4, because a lookup that
-saw it live writes its bits by T+3. It is clean at the end of the following pass.
-Between two passes the gap between visits can reach 13 cycles, which is why a
-period below 16 counts as 16.
+saw it live writes its bits by T+3. It is clean at the end of the following
+pass. Between two passes the gap between visits can reach 13 cycles, which is
+why a period below 16 counts as 16.
 
 10 Arrays
 =========
