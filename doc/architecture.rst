@@ -831,15 +831,14 @@ why a period below 16 counts as 16.
 10 Arrays
 =========
 
-Arrays larger than 4,096 bits sit behind the RAM wrappers and map onto the ASAP7
-macros, and smaller ones are flops. The single-port wrapper uses
-``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
+Every array sits behind a RAM wrapper, which maps an array of more than 4,096
+bits onto ASAP7 macros and a smaller one onto flops. The single-port wrapper
+uses ``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
 ``fakeregfile_32x46`` tiles up to 32 rows, ``fakeregfile_64x64`` up to 64 rows
 and ``fakeregfile_128x64`` beyond. A directory write replaces the whole row that
-its lookup read, so no write mask is needed, and each bank is a separate wrapper
-so that D0 can read one bank while D3 writes another. The arrays of the two
-shipped builds are listed below. Areas are the macro areas from the library
-views.
+its lookup read, so no write mask is needed. Each bank is a separate wrapper, so
+D0 can read one bank while D3 writes another. The arrays of the two shipped
+builds are listed below, with the macro areas of the library views.
 
 ========================= ================ ====================== ========================= ============
 Array                     Build            Organization           Macros                    Area (um2)
@@ -861,8 +860,8 @@ Operand array             small            24 x 128               flops         
 The total macro area is 91,674 um2 in the large build and 23,207 um2 in the
 small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
 and the transaction table are flops, because they are searched in parallel. The
-DMA port's entries, four lines with their strobes, are flops as well, because
-the line-operation engine reads them combinationally.
+entries of the DMA port, four lines with their strobes, are flops as well,
+because the line-operation engine reads them combinationally.
 
 11 Budgets
 ==========
