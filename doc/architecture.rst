@@ -873,56 +873,72 @@ Each stage must close at 1.875 ns at the slow corner. The macros have a clock
 to output delay of 0.218 ns and an input setup time of 0.050 ns in their timing
 views. D1 therefore has about 1.6 ns after the array output for the tag compare,
 the live-map selections and the holder counts, which run side by side. D0 has
-1.825 ns from its registered inputs to the macro address pins. The live-map
-lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
-series in one stage, so D1 registers the per-way masks and the result of
-comparing every pair of ways' holder counts, and D2 only masks and selects
-(Bayburt-HN Design Review, row 10). D1 also decodes the requester's core
-into a one-hot vector. D2 picks the victim's lowest free or dead way by prefix
-ORs, and selects the abort vectors once, after the decision. D0's search for
-sets held in D1 to D3 and for the bank that D3 writes reads copies of the
-stage sets kept for it alone, so the buffer trees of the address registers,
-which load the tag compares, the array addresses and other units' lookups, do
-not come before the source choice and the array enables.
+1.825 ns from its registered inputs to the macro address pins.
 
-The tracker keeps its late signals, the grants of its arbiters, the pipeline's
-ready and the allocation decision, off wide logic. Each grant or completion
-reaches only the state bits of its own state and of the states it may enter
-(section 4.4). The issue offer, its set and its valid flag are registers, so
-neither a set compare nor an entry's state follows the age matrix. The
-allocation fields are selected by registers (section 4.1), a register tells
-whether a tracker is free, the age matrix takes the free entry before the
-allocation decision, and an idle entry keeps its flags clear, so the decision
-reaches only three state bits, the tail flag and the read request of each entry.
-Each core's reservation count reads only that core's flags, and the ingress
-dispatch register carries the request's source as one bit per core beside its
-number, decoded before the register, so admission reads the source's reservation
-without a decode or a selection by the core number. The request queue forms its
-count's stepped values from the register alone, and the push, decided behind the
-dispatch decode, only selects one. A retired tracker's ack entry is looked up
-once for all its waiters. In the memory port the free-line picks of the
-write-back buffer and the write ordering table are one-hot prefix ORs, a pending
-read's line is compared with a new reservation as both are written, and two W
-output registers take turns, so WREADY enables no data bit. The write ordering
-table's full flag is a register, and every FIFO decodes its next full and empty
-flags from its count, so the AW issue and a FIFO's push and pop only select
-them. The snoop unit knows
-whether a launch has a target before it selects the target vector. The DMA port
-keeps the line offset of the read beat it sends in a register, stepped with each
-beat, so the read data select waits for no add, and a statistics counter adds
-only in its low 16 bits, whose carry selects a register holding its high half
-plus one, and reads its wrap from its high bits and the carry of its low bits,
-so no 32-bit add sits in a counter's cycle. The synthesis timing run of the
-full-size design (``make synth``) checks these budgets. Its worst slack moves by
-up to some 100 ps after small unrelated edits, because the tool trades spare
-time for area, so a path is fixed in RTL rather than left to the next run.
+The live-map lookups, the fewest-holders minimum and the pseudo-LRU walk would
+not fit in series in one stage, so D1 registers the per-way masks and the
+result of comparing the holder counts of every pair of ways, and D2 only masks
+and selects (Bayburt-HN Design Review, row 10). D1 also decodes the core of the
+requester into a one-hot vector. D2 picks the lowest free or dead way of the
+victim choice by prefix ORs, and selects the abort vectors once, after the
+decision. The search of D0 for sets held in D1 to D3 and for the bank that D3
+writes reads copies of the stage sets kept for it alone. The buffer trees of
+the address registers, which load the tag compares, the array addresses and the
+lookups of other units, therefore do not come before the source choice and the
+array enables.
+
+The tracker keeps its late signals, which are the grants of its arbiters, the
+ready of the pipeline and the allocation decision, off wide logic. Each grant
+or completion reaches only the state bits of its own state and of the states it
+may enter (section 4.4). The issue offer, its set and its valid flag are
+registers, so neither a set compare nor the state of an entry follows the age
+matrix. The allocation fields are selected by registers (section 4.1), a
+register tells whether a tracker is free, the age matrix takes the free entry
+before the allocation decision, and an idle entry keeps its flags clear, so the
+decision reaches only three state bits, the tail flag and the read request of
+each entry. The reservation count of each core reads only the flags of that
+core. The dispatch register of ingress carries the source of the request as one
+bit per core beside its number, decoded before the register, so admission reads
+the reservation of the source without a decode or a selection by core number.
+The request queue forms the stepped values of its count from the register
+alone, and the push, decided behind the dispatch decode, only selects one. The
+ack-table entry of a retired tracker is looked up once for all its waiters.
+
+The other units keep their late paths short by the measures listed below.
+
+================= ==============================================================
+Unit              Measure
+================= ==============================================================
+Memory port       The free-line picks of the write-back buffer and the write
+                  ordering table are one-hot prefix ORs. The line of a pending
+                  read is compared with a new reservation as both are written.
+                  Two W output registers take turns, so WREADY enables no data
+                  bit. The full flag of the write ordering table is a register.
+FIFOs             Every FIFO decodes its next full and empty flags from its
+                  count, so the AW issue and the push and pop of a FIFO only
+                  select them.
+Snoop unit        A launch is known to have a target before its target vector
+                  is selected.
+DMA port          The line offset of the read beat being sent is a register,
+                  stepped with each beat, so the read data select waits for no
+                  add.
+Registers         A statistics counter adds only in its low 16 bits. Their carry
+                  selects a register that holds the high half plus one, and the
+                  wrap is read from the high bits and the carry of the low bits,
+                  so no 32-bit add sits in the cycle of a counter.
+================= ==============================================================
+
+The synthesis timing run of the full-size design (``make synth``) checks these
+budgets. Its worst slack moves by up to some 100 ps after small unrelated edits,
+because synthesis trades spare time for area, so a path is fixed in RTL rather
+than left to the next run.
 
 11.2 Fill rate
 --------------
 
-The fill targets are set under the conditions of the Interface Specification,
-section 16. The per-step latencies that the design must meet to reach them are
-listed below.
+The fill targets and the conditions under which they hold are given in the
+Bayburt-HN Interface Specification, section 16. The latencies of each step that
+the design must meet to reach them are listed below.
 
 ====================================================== =========
 Step                                                   Cycles
@@ -938,20 +954,18 @@ Last DAT beat to tracker free                          1
 A clean read miss thus holds its tracker for 128 cycles and is answered 129
 cycles after its REQ flit arrives.
 
-Each core keeps two reads outstanding. In the large build 128 reads meet 64
-trackers and 64 request-queue entries, and in the small build 32 reads meet 24
-trackers and 8 entries, so no read is retried and the queue is never empty. A
-freed tracker takes the queue head within one cycle, so each tracker serves one
-fill per 129 cycles or less. That bounds the large build at 64/129 = 0.496 and
-the small build at 24/129 = 0.186 fills per cycle. In the large build two
-lookups per fill (the read and its Evict) and the scrubber's slot in 64 cycles
-set a lower bound, (1 - 1/64)/2 = 0.492 fills per cycle, against a target of
-0.45. The small build has 0.016 fills per cycle of margin, about 11 cycles of
-tracker time per fill.
+With two reads outstanding per core, as those conditions give, no read is
+retried and the request queue is never empty. A freed tracker takes the queue
+head within one cycle, so each tracker serves one fill per 129 cycles or less.
+That bounds the large build at 64/129 = 0.496 and the small build at 24/129 =
+0.186 fills per cycle. In the large build two lookups per fill (the read and its
+Evict) and one scrubber slot in 64 cycles set a lower bound of
+(1 - 1/64)/2 = 0.492 fills per cycle. The small build has 0.016 fills per cycle
+of margin, about 11 cycles of tracker time per fill.
 
 With one read per core the large build completes one fill per round trip of
 138 cycles (the 129 above, two mesh crossings of 4 cycles and one cycle in the
-core), 64/138 = 0.46 fills per cycle. With four reads per core the first
+core), which gives 64/138 = 0.46 fills per cycle. With four reads per core the first
 sends exceed the 128 places and are retried. Grants are decided as places free
 (section 4.1), so the retried reads are served without REQ carrying a resend
 for every fill, and the trackers again bound the large build at 64/129 fills
@@ -960,8 +974,8 @@ per cycle.
 11.3 Pipeline and channel load
 ------------------------------
 
-The loads at the fill targets are listed below. Each fill brings one read and one
-Evict, and the scrubber takes at least one slot in 64 cycles.
+The loads at the fill targets are listed below. Each fill brings one read and
+one Evict, and the scrubber takes at least one slot in 64 cycles.
 
 ================================= ========================= =========================
 Resource                          Large (0.45 fills/cycle)  Small (0.17 fills/cycle)
@@ -979,9 +993,9 @@ Ack table entries in use          5 of 16                   2 of 8
 The lookup load leaves 8 percent of slots in the large build, so D0 must issue
 in nearly all cycles, and bank conflicts must be avoided by choosing another
 source. REQ leaves room for about one resent read in every 4.5 fills, so the
-large build cannot absorb heavy retry, which is why the request queue takes
-reads while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The
-ack table estimate uses a CompAck round trip of 11 cycles.
+large build cannot absorb heavy retry. The request queue therefore takes reads
+while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The ack
+table estimate uses a CompAck round trip of 11 cycles.
 
 REQ has 8 receive slots, so at 0.90 flits per cycle the credit loop, from a
 flit entering the slice to the mesh port sending the flit that its returned
@@ -1010,7 +1024,8 @@ a write-heavy test can be judged against them.
 An abort is decided in D2 and sent to the abort engine from D3, three cycles
 after D0. The engine advances the epoch and builds the Abort flit in one cycle,
 and egress registers it in the next, so the Abort is on SNP in the sixth cycle
-after D0, against a limit of 12 cycles.
+after D0, within the limit of the Bayburt-HN Interface Specification, section
+9.7.
 
 11.6 Scrubber
 -------------
@@ -1025,7 +1040,7 @@ A held TxBegin waits for the end of the pass after the one its epoch was
 charged to, so it waits up to two passes and the charge delay. With 2 sets, a
 held TxBegin is released after at most 57 cycles in which no Abort of its core
 waits to leave, when the pipeline takes an urgent visit by its fourth urgent
-cycle and the core answers an Abort at once (section 13). The bound grows with
+cycle and the core answers an Abort at once (section 13.2). The bound grows with
 the number of marked sets, and larger builds have no proved figure.
 
 11.7 Line operations behind inbound DAT
@@ -1060,7 +1075,8 @@ A held flit stays in its receive slot and its credit returns when it leaves,
 so the sender sees at most two cycles of credit delay per line operation
 (Bayburt-HN Interface Specification, section 5.1). The line-operation checker
 asserts the bound of 9 cycles and at most two holds per operation, and the
-checker of the tracker's send arbiters asserts the operand steer's one cycle.
+checker of the send arbiters of the tracker asserts the one cycle of the
+operand steer.
 
 12 Checkers
 ===========
