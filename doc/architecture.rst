@@ -1082,7 +1082,7 @@ operand steer.
 ===========
 
 The units carry bound SystemVerilog checkers with concurrent assertions. The
-invariants that they check are listed below.
+invariants that the checkers of each unit assert are listed below.
 
 ====================== ==================================================================
 Unit                   Invariants
@@ -1147,9 +1147,6 @@ Registers              APB setup and access phases, zero wait states, the error 
                        logged or counted as overflow, irq as the AND of status and enable.
 Maintenance            A flush busy from its start to its end, one flush at a time, and
                        done only after its eviction entry ended.
-Top level              An Abort on SNP within 12 cycles of the deciding lookup's D0 while
-                       SNP holds a credit and no other Abort waits, timed only for abort
-                       requests that the abort engine takes.
 DMA port               AXI payload held until taken, no address ready in reset or before
                        initialization, WREADY only while a taken write expects beats,
                        B and R in acceptance order per ID and direction, RLAST exactly
@@ -1158,6 +1155,10 @@ DMA port               AXI payload held until taken, no address ready in reset o
                        for an entry sent to the tracker.
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
+Top level              An Abort on SNP within the limit of the Bayburt-HN Interface
+                       Specification, section 9.7, counted from the D0 of the deciding
+                       lookup while SNP holds a credit and no other Abort waits, timed
+                       only for abort requests that the abort engine takes.
 ====================== ==================================================================
 
 13 Proofs
