@@ -1167,15 +1167,15 @@ Top level              An Abort on SNP within the limit of the Bayburt-HN Interf
 13.1 Method
 -----------
 
-The properties in this section are proved with SymbiYosys on the RTL, either at
-the proof build sizes (4 cores, 2 sets of 2 ways, 4 trackers) or on one unit
-alone. A formal wrapper around the unit drives every input freely in every
-cycle and states its assumptions about the environment. A bounded
-wait is written as a counter that must stay below its bound, so every property
-is a safety property, and the proofs hold for traces of any length by
-k-induction or by property-directed reachability (pdr). Each property also has
-a concurrent twin in the unit's bound checker, which every simulation
-evaluates. The twin of the held TxBegin bound is active at 2 sets only.
+The properties of this section are proved with SymbiYosys on the RTL, either
+at the sizes of the proof build (4 cores, 2 sets of 2 ways, 4 trackers) or on
+one unit alone. A formal wrapper around the unit drives every input freely in
+every cycle and states its assumptions about the environment. A bounded wait is
+written as a counter that must stay below its bound, so every property is a
+safety property, and the proofs hold for traces of any length by k-induction
+or by property-directed reachability (pdr). Each property also has a concurrent
+twin in the bound checker of the unit, which every simulation evaluates. The
+twin of the held TxBegin bound is active at 2 sets only.
 
 ``make formal`` runs every proof in parallel, prints for each its status,
 whether it is unbounded and its wall time, and fails unless every proof passes.
@@ -1187,7 +1187,7 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
 average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
-timed later by ``run_proof.py`` alone.
+timed later in a run of its own.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1225,8 +1225,8 @@ Name Assumption
 A1   The start timestamps are constant for the trace, while the requester,
      the access and the holder vectors change in every cycle.
 A2   Every live transaction started less than 2^31 ticks after a common base
-     that may lie anywhere on the 32-bit circle, the rule of the Interface
-     Specification, section 9.2.
+     that may lie anywhere on the 32-bit circle, as the Bayburt-HN Interface
+     Specification, section 9.2, requires.
 A3   Speculative bits reach the arbiter only for live transactions, and a
      transactional requester is live.
 A4   A DMA access is never transactional.
@@ -1265,30 +1265,30 @@ on SNP for a held TxBegin.
 ---------------------
 
 The properties below are proved with SymbiYosys on the proof build, with no
-further reduction of its sizes. Each proof is a folder in ``dv/formal`` that
-holds its ``.sby`` file, its wrapper and its file list. The modules that more
-than one proof uses are kept once in ``dv/formal/common``: the slice
-environment, the two-cycle reset, the mesh credit and AXI4 memory models, the
-pipeline model that the tracker proofs assume, and the Abort records of the two
-abort-latency proofs. The memory model is bound to the memory port, so the
+further reduction of its sizes. Each proof has its own folder in ``dv/formal``
+with its wrapper and file list. The modules that several proofs use are kept
+once in ``dv/formal/common``, namely the slice environment, the two-cycle
+reset, the mesh credit and AXI4 memory models, the pipeline model that the
+tracker proofs assume, and the Abort records of the two abort-latency
+proofs. The memory model is bound to the memory port, so the
 slice-level proofs and the memory port proof assume the same memory. A proof is
 unbounded when k-induction closes at the depth given, and bounded when it
 checks every trace from reset up to that depth. Each property is also a
 concurrent assertion of a bound checker, so every top-level test checks it in
 simulation.
 
-The slice-level environment encodes the rules below:
+The slice-level environment encodes the rules below.
 
-- the mesh sends a flit only while it holds a credit returned in an earlier
-  cycle, and keeps at most 4 credits at the slice on each transmit channel
-  (Interface Specification, section 5.1);
-- the memory takes AR, AW and W beats at any time, returns the two R beats of
+- The mesh sends a flit only while it holds a credit returned in an earlier
+  cycle (Bayburt-HN Interface Specification, section 5.1), and keeps at most 4
+  credits at the slice on each transmit channel.
+- The memory takes AR, AW and W beats at any time, returns the two R beats of
   each ARID from the cycle after its AR, holds R and B until taken, and
-  answers B only after both the AW and the last W beat of a write;
-- the DMA slave and APB are idle, the strap is static, and reset lasts two
-  cycles;
+  answers B only after both the AW and the last W beat of a write.
+- The DMA slave and APB are idle, the strap is static, and reset lasts two
+  cycles.
 - REQ, RSP and DAT flits are otherwise free, so the core rules of the
-  Interface Specification, section 8.4, are not assumed.
+  Bayburt-HN Interface Specification, section 8.4, are not assumed.
 
 The 256-bit data of the line buffer, the write-back buffer, the memory read
 path, the line operations and the DMA entries is cut and left free, because no
