@@ -1431,7 +1431,7 @@ Top-level suite of the proof build                          simulator  no
 Other unit testbenches                                      simulator  no
 =========================================================== ========== =======
 
-Verilator builds the top-level testbench once for each shipped build and each
+Verilator builds the top-level testbench once for each shipped build, and each
 counted unit testbench once. Every test and seed then runs on those binaries,
 and each run writes its own coverage data into the output folder of
 ``make test``. ``make coverage`` runs no test. It merges the data of all runs
@@ -1524,8 +1524,8 @@ Lines and arms that cannot be reached in a build are listed with their reasons
 in ``dv/coverage/exclusions.list``, by file and line, line range or pattern.
 An entry that matches no point of a build that it names fails the report, so
 the list cannot go stale. The list is empty, because both builds meet the
-target without exclusions, and the remaining misses are listed by
-``make coverage`` in ``missed.txt`` of each build's output folder.
+target without exclusions. ``make coverage`` lists the remaining misses in
+``missed.txt`` in the output folder of each build.
 
 15 Cover points
 ===============
