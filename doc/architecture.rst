@@ -1532,8 +1532,8 @@ target without exclusions. ``make coverage`` lists the remaining misses in
 
 The top-level testbench carries covergroups for the cases of the test plan.
 They are sampled at each clock edge from the slice ports, read as the models
-read them, and from the reference model's view of lines and transactions, so
-no signal inside the slice is read. A point is named
+read them, and from the view of lines and transactions that the reference model
+keeps, so no signal inside the slice is read. A point is named
 covergroup.coverpoint.bin, and a bin of a cross joins the bins it crosses with
 ``_x_``. ``make coverage`` merges the runs of each build and fails on a point
 that is neither hit nor listed, with its reason, in the cover waiver list of
@@ -1562,8 +1562,8 @@ Most points are one flit or handshake. The others are judged as follows:
   have aborted the requester, and no decision is counted for a request during
   which POLICY was written.
 - A RetryAck while no grant is owed or held and no DMA transaction is open
-  shows that every tracker and request-queue entry is taken (Interface
-  Specification, section 11).
+  shows that every tracker and request-queue entry is taken (Bayburt-HN
+  Interface Specification, section 11).
 - The state of a flushed entry is read from the eviction snoop that the flush
   sends, and an entry that sends none is I.
 - Error codes are counted when software reads them from ERR_INFO.
