@@ -1546,9 +1546,10 @@ Most points are one flit or handshake. The others are judged as follows:
   agents, with its owner, when the request enters REQ. For a request that
   meets no other request on its line this is the entry that its lookup reads.
 - A sharer-format transition is counted at the CompAck after a grant, from
-  the holders of the line: four in format 0 (coarse), four with a live
-  speculative reader among them (overflow), or three cores with live
-  speculative reads in format 1 (speculative pointers exhausted, overflow).
+  the holders of the line. Four holders in format 0 count as coarse, four with
+  a live speculative reader among them as overflow, and three cores with live
+  speculative reads in format 1 as speculative pointers exhausted and
+  overflow.
 - A conflict decision is judged from the Aborts that leave SNP from the
   request's entry until 32 cycles after its answer. At entry the model names
   the live transactions whose sets, or whose transactional requests already
