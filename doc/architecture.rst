@@ -1209,9 +1209,9 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          4 s
-                  PLACES - 1 takes of other places (section 4.1).  k-induction,
-                                                                   depth 3
+grant_queue_wait  A place of the grant queue, one per core, that   unbounded,     A6          4 s
+                  is owed a grant is served before PLACES - 1      k-induction,
+                  takes of other places (section 4.1).             depth 3
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
