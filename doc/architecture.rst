@@ -27,18 +27,18 @@ The units and their connections are shown below.
         | decode     |     | hazard CAM   |     | pipeline D0..D3  |  |
         | checks     |     | ack table    |     | sharer encoding  |  |
         +------------+     | grant queue  |     | conflict arbiter |  |
-          |      |         +--------------+     +------------------+  |
-          |      |            |    |   |           ^    |      |      |
-          |      +------------|----|---|-----------+    |      |      |
-          |   Evict queue     |    |   |                v      |      |
-          |               +---v--+ |   |  +-------------+ +----+---+  |
-          |               |snoop | |   |  | maintenance | | egress |--+
-          |               |evict | |   |  | registers   | +--------+
-          |               |buffer| |   |  +-------------+      ^
-          |               +------+ |   |                       |
-          |                        v   v                       |
-          |   AXI4 slave  +---------+ +-----------------+ +----+--------+
-          +-------------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
+                 |         +--------------+     +------------------+  |
+                 |            |    |   |           ^    |      |      |
+                 +------------|----|---|-----------+    |      |      |
+              Evict queue     |    |   |                v      |      |
+                          +---v--+ |   |  +-------------+ +----+---+  |
+                          |snoop | |   |  | maintenance | | egress |--+
+                          |evict | |   |  | registers   | +--------+
+                          |buffer| |   |  +-------------+      ^
+                          +------+ |   |                       |
+                                   v   v                       |
+                          +---------+ +-----------------+ +----+--------+
+  AXI4 slave <----------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
                           +---------+ | line buffer     |  | WB buffer   |    master
                                       +-----------------+  +-------------+
 
