@@ -5,15 +5,16 @@ Bayburt-HN Microarchitecture
 1 Design
 ========
 
-The slice is built around a four-stage directory pipeline that decides one
-request per cycle, and a pool of request trackers that carry each request from
-its arrival to its last message. Requests enter from the mesh through ingress,
-take a tracker, and look up the directory once. The lookup writes the final
-entry at once and hands the tracker a list of actions: snoops to send, whether
-data comes from memory or from an owner, and which answer to give. The tracker
-then runs those actions through the snoop unit, the direct-transfer unit and the
-memory port, and frees itself when its last message has left. The externally
-visible behaviour is specified in the Bayburt-HN Interface Specification.
+The slice is built around a four-stage directory pipeline, which decides one
+request per cycle, and a pool of request trackers, each of which carries one
+request from its arrival to its last message. A request enters from the mesh
+through ingress, takes a tracker and looks the directory up once. The lookup
+writes the final entry at once and returns to the tracker the work that
+remains, which is the snoops to send, the source of the data (memory or an
+owner) and the answer to give. The tracker runs this work through the snoop
+unit, the direct-transfer unit and the memory port, and frees when its last
+message has left. The behaviour at the ports is given in the Bayburt-HN
+Interface Specification.
 
 The units and their connections are shown below.
 
@@ -26,25 +27,25 @@ The units and their connections are shown below.
         | decode     |     | hazard CAM   |     | pipeline D0..D3  |  |
         | checks     |     | ack table    |     | sharer encoding  |  |
         +------------+     | grant queue  |     | conflict arbiter |  |
-          |      |         +--------------+     +------------------+  |
-          |      |            |    |   |           ^    |      |      |
-          |      +------------|----|---|-----------+    |      |      |
-          |   Evict queue     |    |   |                v      |      |
-          |               +---v--+ |   |  +-------------+ +----+---+  |
-          |               |snoop | |   |  | maintenance | | egress |--+
-          |               |evict | |   |  | registers   | +--------+
-          |               |buffer| |   |  +-------------+      ^
-          |               +------+ |   |                       |
-          |                        v   v                       |
-          |   AXI4 slave  +---------+ +-----------------+ +----+--------+
-          +-------------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
+                 |         +--------------+     +------------------+  |
+                 |            |    |   |           ^    |      |      |
+                 +------------|----|---|-----------+    |      |      |
+              Evict queue     |    |   |                v      |      |
+                          +---v--+ |   |  +-------------+ +----+---+  |
+                          |snoop | |   |  | maintenance | | egress |--+
+                          |evict | |   |  | registers   | +--------+
+                          |buffer| |   |  +-------------+      ^
+                          +------+ |   |                       |
+                                   v   v                       |
+                          +---------+ +-----------------+ +----+--------+
+  AXI4 slave <----------->| DMA port| | direct transfer |<-| memory port |<--> AXI4
                           +---------+ | line buffer     |  | WB buffer   |    master
                                       +-----------------+  +-------------+
 
-Each unit is one or more modules with the prefix ``bhn_``, listed below.
+Each unit consists of one or more modules, as listed below.
 
 ==================== ====================================== =================================================
-Unit                 Modules                                Job
+Unit                 Modules                                Function
 ==================== ====================================== =================================================
 Ingress              ``bhn_ingress``                        receive buffers, credit return, decode, request
                                                             checks, error completions
@@ -82,46 +83,56 @@ Registers            ``bhn_regs``                           APB4 registers, erro
 DMA port             ``bhn_dma_port``, ``bhn_dma_check``,   AXI4 slave, address checks, transaction entries
                      ``bhn_dma_table``, ``bhn_dma_resp``    with their line buffers, response order per ID
 RAM wrappers         ``bhn_ram_sp``, ``bhn_ram_1r1w``       the only place a macro is named
+Common               ``bhn_fifo``, ``bhn_popcount``         FIFO and population count, used by several units
 ==================== ====================================== =================================================
+
+``bhn_top`` instantiates the units and computes the derived sizes, such as
+``INIT_ROWS``. The round-robin arbiters ``bhn_tracker_arb`` and
+``bhn_tracker_arb2`` also serve the snoop unit, the memory port and the abort
+engine.
 
 2 Clock, reset and initialization
 =================================
 
 The slice has one clock and one synchronous active-low reset, and APB runs on
-the block clock. Control state is reset, and array contents are not.
-Initialization after reset is therefore a sequencer in ``bhn_maint``, which
-drives ``init_active`` and a row counter ``init_row``. While ``init_active`` is
-high, the pipeline takes no lookup and writes zero entries to row ``init_row``
-of each directory bank, and the initial value to pseudo-LRU row ``init_row``,
-each only while the row exists. ``bhn_maint`` counts to ``INIT_ROWS``, the larger
-of the two row counts, which the top level computes. ``init_done`` is the
-registered inverse of ``init_active``. It enables the REQ credits in ingress and
-the DMA port, and it is visible in STATUS. The pipeline's source arbitration and
-the scrubber each read their own registered copy of ``init_active``, because the
-flag itself drives every array input multiplexer. They see the end of
-initialization one cycle later, in the cycle in which ``init_done`` rises.
+the block clock. Control state is reset and array contents are not, so the
+directory and pseudo-LRU arrays are cleared after reset by a sequencer in
+``bhn_maint``. The sequencer drives ``init_active`` and the row counter
+``init_row``. While ``init_active`` is high, the pipeline takes no lookup,
+writes zero entries to row ``init_row`` of each directory bank and writes the
+initial value to pseudo-LRU row ``init_row``, each only while that row exists.
+The sequencer stops after ``INIT_ROWS`` rows (Bayburt-HN Interface
+Specification, section 4.2). ``init_done`` is the registered inverse of
+``init_active``. It enables the REQ credits in ingress and the address
+channels of the DMA port, and it is visible in STATUS.
+
+The source arbitration of the pipeline and the scrubber each read a registered
+copy of ``init_active``, because ``init_active`` itself drives every array input
+multiplexer. They see the end of initialization one cycle later, in the cycle
+in which ``init_done`` rises.
 
 2.1 Registers without reset
 ---------------------------
 
-Every valid bit, state, count and pointer is reset. The registers without a
-reset hold data: flit and request fields, stage fields of a pipeline, queue
+Every valid bit, state, count and pointer is reset. The registers without reset
+hold only data, such as flit and request fields, pipeline stage fields, queue
 and table storage, captured error details and line data. Each is written no
 later than the valid bit, state or count that qualifies it, and is read only
 while that qualifier is set, so its value from before the first write is never
-used. This leaves about 27,900 register bits of the small build's netlist
-(``make synth``) without reset gating.
+used. About 27,900 register bits of the small build's netlist (``make synth``)
+have no reset.
 
-``make gatesim`` measures what stays unknown when the reset is held for 8
-cycles with every other input unknown. In the small build the reset testbench
-of the gate-level run finds 25,875 unknown register bits in 843 registers, and
-the reset check of the synthesis tools counts 27,167 bits in 712 registers,
-counting only bits that an output depends on. The reset check carries
-unknown values through the logic more pessimistically than the cell models,
-so it also counts stage fields that the simulation resolves, such as the D3
-decision fields of the directory pipeline. The registers
-without reset are listed by unit in the table below, with the bits that the
-reset testbench finds unknown and the reset registers that qualify them.
+``make gatesim`` holds the reset for 8 cycles with every other input unknown
+and reports the registers that are still unknown. In the small build the reset
+testbench finds 25,875 unknown bits in 843 registers. The reset check of
+synthesis counts 27,167 bits in 712 registers, counting only bits on which an
+output depends. It propagates unknown values more pessimistically than the cell
+models do, so it also counts stage fields that the simulation resolves, such as
+the D3 decision fields of the directory pipeline.
+
+The registers without reset of the small build are listed by unit below, with
+the bits that the reset testbench finds unknown and the reset registers that
+qualify them.
 
 ==================== ====== ============================================= ==========================================
 Unit                 Bits   Registers without reset                       Qualified by
@@ -177,7 +188,7 @@ Registers            63     error log input, copy of ``slice_id``         ``err_
                                                                           static
 ==================== ====== ============================================= ==========================================
 
-Some of these registers have names of control registers but hold data, as
+Some of these registers have the names of control registers but hold data, as
 listed below.
 
 ============================================ ==============================================================
@@ -196,44 +207,49 @@ Register                                     Content
 ``placed_reg``, ``write_reg`` (DMA table)    attributes of the transaction in the entry
 ============================================ ==============================================================
 
-The large build holds the same kinds of register. Its request queue, operand
-array, and write-back buffer lines are macros, and it adds the registered
-tile select of the pseudo-LRU wrapper, which follows each read. There, the
-reset testbench finds 30,662 unknown bits and the reset check 33,363 bits in
-1,405 registers (``make gatesim BUILD=large``).
+The large build has the same kinds of register. Its request queue, operand
+array and write-back buffer lines are macros, and it adds the registered tile
+select of the pseudo-LRU wrapper, which follows each read. In the large build
+the reset testbench finds 30,662 unknown bits and the reset check counts 33,363
+bits in 1,405 registers (``make gatesim BUILD=large``).
 
 3 Request flow
 ==============
 
-A REQ flit leaves its receive buffer through decode, which applies the checks of
-the Interface Specification, section 14.1, in order. A failing request is
-answered through a small error completion queue, so the head of REQ is not held
-while the error waits for RSP credit. A good request goes to one of three
-consumers:
+Decode takes each REQ flit from its receive buffer and applies the checks of
+the Bayburt-HN Interface Specification, section 14.1, in order. A request that
+fails a check is answered through a small error completion queue, so the REQ
+head is not held while the answer waits for RSP credit. A good request goes to
+one of the consumers below, and the REQ head waits until its consumer takes it.
 
-- the tracker, for each request that needs a tracker, with its request class;
-- the Evict queue of the pipeline, for Evict;
-- the abort engine, for TxBegin, Commit and Abort.
+=================== ==================================================================
+Consumer            Requests
+=================== ==================================================================
+Tracker             every request that needs a place, with its request class, and
+                    CreditReturn on a port of its own
+Evict queue         Evict
+Abort engine        TxBegin, Commit and Abort
+=================== ==================================================================
 
-CreditReturn goes to the tracker on its own port. The head of REQ waits until
-its consumer takes it. Inbound RSP and DAT are never held. SnpResp goes to the
-snoop unit, CompAck to the tracker, AbortAck to the abort engine, and all DAT
-flits to the direct-transfer unit.
+Inbound RSP is never held, and inbound DAT is held only by the line operations
+of section 8.4. SnpResp goes to the snoop unit, CompAck to the tracker,
+AbortAck to the abort engine, and every DAT flit to the direct-transfer unit.
 
-The tracker allocates an entry, checks the line against the other holders of
-the line, and starts the memory read early when it can. It offers its oldest
-ready entry to the pipeline, which looks the request up once and returns the
-result from D3. The entry then sends snoops through the snoop unit, reserves
-write-back space, requests memory data, and sends the answer, and it frees when
-the last outbound beat has left. A request that needs CompAck then moves to the
-ack table, which keeps the line locked until CompAck arrives.
+The tracker allocates an entry, checks the line against its other holders and
+starts the memory read early where it can. It offers its oldest ready entry to
+the pipeline, which looks the request up once and returns the result from D3.
+The entry then sends snoops through the snoop unit, reserves write-back space,
+requests memory data and sends the answer, and it frees when the last outbound
+beat has left. A request that needs CompAck then moves to the ack table, which
+keeps the line locked until CompAck arrives.
 
 The DMA port is a second source of requests. It checks each AXI transaction,
-keeps it in one of its entries, collects the write data, and then asks the
-tracker for a place with class DMA read or DMA write, the entry index as tag and
-source zero. From there a DMA access runs through the tracker and the pipeline
-like a core request, and the direct-transfer unit returns its data or merges its
-write. A far atomic arrives on REQ and takes the same path with class atomic.
+keeps it in one of its entries and collects its write data. It then asks the
+tracker for a place with class DMA read or DMA write, its entry index as tag
+and source zero. From there a DMA access runs through the tracker and the
+pipeline like a core request, and the direct-transfer unit returns its data or
+merges its write. A far atomic arrives on REQ and takes the same path with
+class atomic.
 
 4 Tracker
 =========
@@ -241,70 +257,67 @@ write. A far atomic arrives on REQ and takes the same path with class atomic.
 4.1 Allocation, retry and grants
 --------------------------------
 
-A place is a tracker or an entry of the request queue, and the tracker keeps
-one count of used places: busy trackers, queue entries and reservations. A
-request without the granted flag is taken when that count is below
-TRACKERS + RQ_ENTRIES and no grant is owed. It goes straight to a free tracker
-when the queue is empty, and to the queue tail otherwise. Otherwise the tracker
-answers RetryAck and adds one owed grant for the core.
+The tracker admits requests by the rule of the Bayburt-HN Interface
+Specification, section 11. It keeps one count of used places, covering busy
+trackers, request-queue entries and reservations, and compares it with
+TRACKERS + RQ_ENTRIES. A request that is taken goes straight to a free tracker
+when the request queue is empty, and to the queue tail otherwise.
 
-The request queue holds the request alone (class, source, tag, address and
-atomic operation) in arrival order. A DMA access carries its entry index in
-the tag and its full-line flag in the atomic operation field. It is a one-read one-write array in the large build
-and flops in the smaller builds, and its head entry is held in a register so
-that the array's read latency stays hidden. Whenever a tracker is free and the
-queue is not empty, the head is allocated into it within one cycle, through the
-same hazard CAM and early-read logic as a direct allocation. The queue takes a
-new tail in the cycle its head leaves. A request that finds the storage full
-while a tracker is just freeing waits at the REQ head for a cycle, and is never
-retried while a place is free and unreserved (Bayburt-HN Design Review,
-row 27).
+The request queue holds only the request (class, source, tag, address and
+atomic operation) in arrival order. A DMA access carries its entry index in the
+tag and its full-line flag in the atomic operation field. The queue is a
+one-read one-write array in the large build and flops in the small and proof
+builds. Its head entry is held in a register, so the read latency of the array
+stays hidden. While a tracker is free and the queue is not empty, the head is
+allocated into it within one cycle, through the same hazard CAM and early-read
+logic as a direct allocation. The queue takes a new tail in the cycle in which
+its head leaves. A request that finds the storage full while a tracker is
+freeing waits at the REQ head for one cycle, and is never retried while a place
+is free and unreserved (Bayburt-HN Design Review, row 27).
 
-The grant queue holds each owed core once, in first-in first-out order, with a
-count of grants owed. Place NUM_CORES is reserved for the DMA port. When a
-place frees, or a reservation is returned, while the grant queue is not empty,
-the place is reserved for the head and a CreditGrant is queued. The head's
-count drops by one, and it moves to the tail if it is still owed. RetryAck and
-CreditGrant leave through one queue, so a grant never overtakes the RetryAck
-that caused it.
+A granted request uses a reservation of its core and enters the request queue,
+or a free tracker when the queue is empty. A granted request whose core holds
+no reservation is answered Comp ERR. Retry and error answers wait in an answer
+queue of four entries, so the tracker keeps taking requests while answers wait
+for RSP credit.
 
-Because the grant queue holds each core once and a head that is still owed goes
-to the tail, a core that is owed a grant is served before NUM_CORES - 1 takes
-of other cores from the queue. Each take needs a free unreserved place and
-room on RSP, so the wait in cycles depends on trackers freeing and on cores
-using or returning their reservations.
+The grant queue has one slot per core and keeps the count of grants owed to
+each core. A core joins the queue in the cycle after its RetryAck leaves, so a
+CreditGrant never overtakes the RetryAck that it answers. When a place frees,
+or a reservation is returned, while the grant queue is not empty, the place is
+reserved for the head and a CreditGrant is queued in a two-entry grant output.
+The head's count drops by one, and the head moves to the tail if it is still
+owed a grant. A core that is owed a grant is therefore served before
+NUM_CORES - 1 takes of other cores from the queue. Each take needs a free
+unreserved place and room on RSP, so the wait in cycles depends on trackers
+freeing and on cores using or returning their reservations.
 
-A granted request uses a reservation of its core and enters the queue, or a
-free tracker when the queue is empty. One without a reservation is answered
-with an error. The RetryAck queue is deep enough that the tracker keeps taking
-requests while RetryAcks wait for RSP credit.
+A grant is ready when the grant queue has a head, a place is free and
+unreserved, and the grant output has room. It is decided only while the answer
+queue is empty, and grants leave ahead of answers, so the order of RetryAck and
+CreditGrant on RSP matches the grant queue. In the cycle after a grant is ready
+the tracker takes no request from REQ, so the answer queue drains and the grant
+is decided after at most four answers have left. Without this hold, a request
+arriving in every cycle would be retried because a grant is owed, the answer
+queue would never empty, and every grant would wait until REQ fell quiet
+(Bayburt-HN Design Review, row 41). The hold is a register, so it adds no path
+from the grant queue to REQ acceptance. During a run of grants REQ stays held
+until every free place is reserved. Only granted requests lose time to this,
+because any other request taken then would be retried.
 
-A grant is decided only while the RetryAck queue is empty, so that the order
-of RetryAck and CreditGrant on RSP matches the grant queue. A grant can be
-decided when the grant queue has a head, a place is free and unreserved, and
-the two-entry grant output has room. In the cycle after such a cycle the
-tracker takes no request from REQ, so the RetryAck queue, four entries deep,
-drains, and the grant is decided after at most four answers have left.
-Without the hold, new requests arriving in every cycle are each retried
-because a grant is owed, the RetryAck queue never empties, and every grant
-waits with all places free until REQ falls quiet. The hold is a register, so
-it adds no path from the grant queue to REQ acceptance. During a run of grants
-REQ stays held until every free place is reserved. Only granted requests lose
-time to this, because any other request taken then would be retried.
-
-The DMA port offers one request at a time and holds it until it is taken. It is
-taken under the same rule as an ungranted core request. Otherwise the port
-waits beside the grant queue with a count of the cores queued ahead of it,
-which each grant to the queue head lowers by one. A head that is put back goes
-to the tail, behind the port, so this is exactly a place in the queue. Once
-the count is zero, the next freed place is reserved for the port, its waiting
-request is taken with that reservation, and no CreditGrant is sent. The queue
-itself keeps one place per core, so its tables stay a power of two deep. One
-request is allocated per cycle, and the REQ head and the DMA port take turns
-when both wait, so neither can hold the other off (Bayburt-HN Design Review,
-row 26). The allocation fields are selected by registers alone: in the DMA
-port's turn only its request goes straight to a tracker, and a granted REQ
-request taken in a turn the port cannot use enters the empty request queue
+The DMA port offers one request at a time and holds it until it is taken. It
+is taken under the same rule as a core request without a grant. Otherwise the
+port waits beside the grant queue with a count of the cores queued ahead of it,
+which each take from the queue head lowers by one. A head that goes back to the
+tail goes behind the port, so the count gives the port an exact place in the
+queue. Once the count is zero, the next freed place is reserved for the port,
+its waiting request is taken with that reservation, and no CreditGrant is
+sent. The port waits beside the queue so that the queue tables stay a power of
+two deep. One request is allocated per cycle, and the REQ head and the DMA port
+take turns when both wait, so neither can hold the other off (Bayburt-HN Design
+Review, row 26). The allocation fields are selected by registers alone. In the
+DMA port's turn only its request goes straight to a tracker, and a granted REQ
+request taken in a turn that the port cannot use enters the empty request queue
 and is allocated one cycle later.
 
 4.2 Hazard CAM and parking
@@ -314,47 +327,49 @@ At allocation the new line address is compared with all valid trackers, all
 ack-table entries, all eviction-buffer entries and the eviction insertion of the
 same cycle. A match parks the new entry behind the youngest holder of the line,
 so the entries of one line form a chain in arrival order, and at most one of
-them is active. When the active entry frees into the ack table its waiter now
-waits on the ack entry. When it frees without an ack entry, or the ack entry or
-eviction entry ends, the waiter wakes and becomes ready for the pipeline. A
-waiter never proceeds while a tracker, an ack-table entry or an eviction entry
-still holds its line, because a request that snooped a requester still waiting
-for its data would break the CompAck lock.
+them is active. When the active entry frees into the ack table, its waiter
+waits on the ack-table entry instead. When it frees without an ack-table entry,
+or the ack-table entry or eviction entry ends, the waiter wakes and becomes
+ready for the pipeline. A waiter never proceeds while a tracker, an ack-table
+entry or an eviction entry still holds its line, because a request that snooped
+a requester still waiting for its data would break the CompAck lock.
 
 When a line enters the eviction buffer at D3, it is also compared with each
-tracker entry that has not yet passed D3. A match drops its early memory data,
-parks behind the eviction entry, and reads memory again after it wakes. This
-closes the race in which a miss evicts a line after a read of that line was
-allocated but before its lookup (Bayburt-HN Design Review, row 14).
+tracker entry that has not yet passed D3. A matching entry drops its early
+memory data, parks behind the eviction entry and reads memory again after it
+wakes. This closes the race in which a miss evicts a line after a read of that
+line was allocated but before its lookup (Bayburt-HN Design Review, row 14).
 
 4.3 Early memory read
 ---------------------
 
-A read whose line is idle at allocation requests its memory read at once, beside
-the lookup, with ARID equal to the tracker number. The early data is dropped when
-an owner supplies the line, when the request is an upgrade or registration, when
-it fails, when it is replayed, or when its line enters the eviction buffer before
-it has passed D3, and it is read again behind the write when a snoop brings
-dirty data. An entry that parked or was replayed reads memory only after its
-lookup says that data comes from memory. Far atomics and DMA accesses never
-read early. An entry never frees, and never
-issues a second read, while a read is outstanding, so a line-buffer slot is never
-written by a stale read.
+A read whose line is idle at allocation requests its memory read at once,
+beside the lookup, with ARID equal to the tracker number. The early data is
+dropped when an owner supplies the line, when the request is an upgrade or
+registration, when it fails, when it is replayed, or when its line enters the
+eviction buffer before it has passed D3. It is read again behind the write when
+a snoop brings dirty data. An entry that parked or was replayed reads memory
+only after its lookup says that data comes from memory. Far atomics and DMA
+accesses never read early. An entry never frees, and never issues a second
+read, while a read is outstanding, so a line-buffer slot is never written by a
+stale read.
 
 4.4 Sequencing
 --------------
 
-Each entry runs its own small sequencer, so entries progress independently.
-Its state is one-hot, and each state bit is formed from the transitions into
-and out of its own state, so a late grant or completion reaches only the bits
-of its state and of the states it may enter. Shared resources (pipeline
-issue, snoop commands, memory reads, write-back reservations, data sends, RSP
-output, ack-table insertion) are granted by arbiters. Pipeline issue is oldest
-first through an age matrix, and the others are round robin. The issue offer
+Each entry runs its own sequencer, so entries progress independently. Its state
+is one-hot, and each state bit is formed from the transitions into and out of
+its own state, so a late grant or completion reaches only the bits of its state
+and of the states it may enter. Shared resources (pipeline issue, snoop
+commands, memory reads, write-back reservations, data sends, RSP output and
+ack-table insertion) are granted by arbiters. Pipeline issue is oldest first
+through an age matrix, and the other arbiters are round robin. The issue offer
 is chosen a cycle ahead among the ready entries whose bank D3 will not write,
-and registered with its valid flag; a chosen entry that parks in that cycle is
-not offered. The pipeline refuses an offer whose set is in D1 to D3, and the
-entry is chosen again. The D3 result drives the sequence below.
+and is registered with its valid flag. A chosen entry that parks in that cycle
+is not offered. The pipeline accepts or refuses the offer as section 5.2
+describes.
+
+The sequence that follows each D3 result is listed below.
 
 ================================ ==============================================================
 D3 result                        Sequence
@@ -396,8 +411,8 @@ entry frees without taking an ack-table entry.
 4.5 Ack table and locks
 -----------------------
 
-The ack table holds {core, line, set, way} for each request that waits for
-CompAck. A tracker that ends while the ack table is full keeps its entry and its
+The ack table holds the core, line, set and way of each request that waits
+for CompAck. A tracker that ends while the ack table is full keeps its entry and its
 lock until an ack-table entry frees. Each tracker that has passed D3 and each
 ack-table entry exports its set and way as a lock. The pipeline builds a
 locked-way mask from them, and a locked way is never chosen as a victim or
@@ -405,9 +420,9 @@ flushed. The lock closes the race in which a victim is chosen while its line
 still waits for CompAck (Bayburt-HN Design Review, row 2).
 
 Two retire arbiters run side by side, one over every entry ready to end and one
-over those that take no ack-table entry, and the registered room flag of the
-ack table picks which grant is used, so the late room flag never reaches the
-entries' state logic. A CompAck match is registered, and its ack-table entry
+over those that take no ack-table entry. A registered room flag of the ack
+table picks which grant is used, so no late signal of the ack table reaches the
+state logic of the entries. A CompAck match is registered, and its ack-table entry
 ends one cycle after the CompAck.
 
 An entry that asks to retire keeps its request until it is granted. One of the
@@ -448,24 +463,26 @@ D3    Encode and write the next entry and the pseudo-LRU state. Return the resul
 --------------------------
 
 Initialization blocks all other sources. After it, the Evict queue head and the
-tracker's offer alternate when both want the slot, and the scrubber and flush
-take slots as the Interface Specification, section 9.5, gives. An Evict is
-issued only when its completion queue has room.
+offer of the tracker alternate when both want the slot. An Evict is issued only
+when its completion queue has room.
 
 A source is eligible only if its set is not in D1, D2 or D3 and its bank is not
 the bank that D3 writes in this cycle. The pipeline exports both, registered,
-and the tracker offers its oldest entry whose bank passes; an offer whose set
-is busy is refused like no offer, and the tracker offers that entry again.
-Because no two lookups of one set are in flight together, the pipeline needs no
-bypass, and each lookup reads a row that holds all earlier writes. A blocked
-bank makes D0 take another source instead of stalling, so the slot is lost only
-when all waiting sources are blocked (Bayburt-HN Design Review, rows 4 and 9).
+and the tracker offers its oldest entry whose bank passes. An offer whose set
+is busy is refused as if there were no offer, and the tracker offers that entry
+again. Because no two lookups of one set are in flight together, the pipeline
+needs no bypass, and each lookup reads a row that holds all earlier writes. A
+blocked bank makes D0 take another source instead of stalling, so the slot is
+lost only when all waiting sources are blocked (Bayburt-HN Design Review, rows
+4 and 9).
 
-A scrub visit takes a slot that no other source wants, and an urgent visit
-takes the next slot its set allows, ahead of the Evict queue and the tracker. A
-flush lookup takes a free slot, or the next slot its set allows once it has
-waited 7 cycles. After a flush lookup that found its way locked, the flush
-sequencer waits 16 cycles before it looks up again.
+The scrubber and the flush sequencer take the slots that the Evict queue and
+the tracker leave, the flush first. An urgent scrub visit, which is due under
+the period of the Bayburt-HN Interface Specification, section 9.5, takes the
+next slot that its set allows, ahead of all other sources. A flush lookup that
+has waited 7 cycles also takes the next slot that its set allows, ahead of the
+Evict queue and the tracker. After a flush lookup that found its way locked,
+the flush sequencer waits 16 cycles before it looks up again.
 
 5.3 Victim choice and replay
 ----------------------------
@@ -477,19 +494,16 @@ and then to the ways with the fewest holders. A way whose live speculative bits
 belong to the requester's own transaction is never chosen. Holder counts
 saturate at four, and a coarse entry counts as four.
 
-A lookup is replayed, with no change to the arrays, in the cases below:
-
-- all ways of the set are locked;
-- a victim is needed while the eviction buffer has no free entry, counting
-  insertions still in flight;
-- its line entered the eviction buffer after its allocation;
-- it is a far atomic whose core's transaction ended in an abort after the D1
-  snapshot (section 9.2).
-
 The victim's entry moves to the eviction buffer in D3 with all holders as
 targets, except a speculative writer whose epoch died in an abort. A row write
 resolves the stale bits of every way of the row, not only of the way that the
 lookup decides, with the live-map snapshot that D1 took.
+
+A lookup is replayed, with no change to the arrays, when all ways of its set
+are locked, when it needs a victim while the eviction buffer has no free entry
+(counting insertions still in flight), when its line entered the eviction
+buffer after its allocation, or when it is a far atomic whose core's
+transaction ended in an abort after the D1 snapshot (section 9.2).
 
 5.4 Evict
 ---------
@@ -506,9 +520,9 @@ targets need (Bayburt-HN Design Review, row 7).
 6.1 Format 0
 ------------
 
-Format 0 serves the large build. It names up to three holders by 6-bit pointer
-and switches to a 16-bit coarse vector in the pointer field's low bits when a
-fourth distinct holder arrives. Coarse group g covers cores g*G to g*G+G-1, with
+Format 0 serves the large build. It names up to three holders by 6-bit pointer,
+and on the fourth distinct holder it switches to a 16-bit coarse vector in the
+low bits of the pointer field. Coarse group g covers cores g*G to g*G+G-1, with
 G = max(1, NUM_CORES/16). In E the owner is pointer 0. The fields of the large
 build are listed below, from bit 0 upward.
 
@@ -524,7 +538,6 @@ spec_rd           [54:52]   speculative reader, one per pointer
 epoch             [60:55]   epoch of pointer i in [2i+1:2i]
 spec_wr           [61]      pointer 0 wrote the line speculatively
 overflow          [62]      all holders count as speculative readers
-spare             [63]      zero
 ================= ========= ======================================================
 
 6.2 Format 1
@@ -547,52 +560,53 @@ spec_wr           [61]      the owner wrote the line speculatively
 overflow          [62]      all holders count as speculative readers
 ================= ========= ======================================================
 
-The entry is 64 bits in the large build and 63 bits in the small build, and each
-way occupies a 64-bit slot with unused bits zero. An elaboration-time check
-fails the build when a shipped build's entry exceeds 64 bits. The proof build
-may be wider. With format 0 it keeps 6-bit pointer fields, of which a core
-number uses the low two bits, and a 38-bit tag, for 73 bits. With format 1 it
-has a 4-bit vector and 5-bit speculative pointers, for 56 bits.
+The entry is 63 bits wide in both shipped builds, and each way occupies a
+64-bit slot of the row whose unused bit is zero. Elaboration fails when the
+directory maps onto macros and the entry is wider than 64 bits. The proof
+build keeps its directory in flops and may be wider. With format 0 it keeps
+6-bit pointer fields, of which a core number uses the low two bits, and a
+38-bit tag, for 73 bits. With format 1 it has a 4-bit vector and 5-bit
+speculative pointers, for 56 bits.
 
 6.3 Sharer encoding
 -------------------
 
 ``bhn_sharer_dec`` turns an entry into a holder vector, a speculative reader
-vector and a speculative writer, with each speculative bit looked up in the live
-map. ``bhn_sharer_enc`` builds the next entry from the decision: make an owner,
-add a holder, remove a holder, or clear the entry. It resolves stale bits as
-the Interface Specification, section 9.3, gives. A request never clears the
-requester's own live speculative bits. Format 0 converts to coarse mode on the
-fourth distinct holder, and sets overflow when coarse mode begins while a pointer
-carries a live speculative bit or when a speculative reader arrives in coarse
-mode. Format 1 sets overflow when no speculative pointer is free.
+vector and a speculative writer, and looks each speculative bit up in the live
+map. ``bhn_sharer_enc`` builds the next entry from the decision, which is to
+make an owner, add a holder, remove a holder or clear the entry. It resolves
+stale bits and sets overflow as the Bayburt-HN Interface Specification,
+sections 9.3 and 9.4, give. A request never clears the live speculative bits of
+its own requester.
 
 The live map has one bit per core and epoch value, indexed by core*4+epoch, so
-it is 256 bits in the large build and 64 in the small build. A pointer is looked
-up with one 256-to-1 selection, eight multiplexer levels, which D1 performs for
-all pointers of all ways in parallel. The abort engine will also export a map
-of epochs that died in an abort, with the same indexing, to resolve stale
-speculative writers.
+it is 256 bits wide in the large build and 64 bits in the small build. A pointer
+is looked up with one 256-to-1 selection of eight multiplexer levels, which D1
+performs for all pointers of all ways in parallel. The abort engine also
+exports a map of the epochs that ended in an abort, with the same indexing, to
+resolve stale speculative writers.
 
 7 Snoop unit and eviction buffer
 ================================
 
-The snoop unit turns a snoop command from the tracker into one SNP flit with the
-target vector, home tag, requester node and tag, and address. It expects one
-response per target, counted by the population count of the vector. A response
-with dirty set also waits for its data to reach the write-back buffer. When all
-responses and any dirty data are in, the snoop unit reports done to the tracker
-with whether any responder forwarded and whether dirty data came. Finished
-snoops are reported round robin, trackers and eviction entries each by their
-own pointer, so none waits behind a stream of others.
+The snoop unit turns a snoop command from the tracker into one SNP flit with
+the target vector, the home tag, the requester's node and tag, and the address.
+It expects one response per target, counted by the population count of the
+vector. A response with dirty set also waits for its data to reach the
+write-back buffer. When all responses and any dirty data are in, the snoop unit
+reports done to the tracker, with whether any responder forwarded and whether
+dirty data came. Finished snoops are reported round robin, with one pointer for
+the trackers and one for the eviction entries, so none waits behind a stream of
+others.
 
 The eviction buffer takes one insertion per cycle from D3 and never refuses
 one, because the pipeline keeps its own count of free entries less the
 insertions in flight. If the victim was E, a write-back line is reserved and
-home tag 128+n is steered to it before the SnpInv leaves. The entry ends when
-all responses and any dirty data are in, and the unused write-back line is
-released. The entry's line is exported to the tracker's hazard CAM, and the end
-of an entry wakes its waiter. An entry with no targets ends at once.
+home tag 128+n, where n is the entry number, is steered to it before the SnpInv
+leaves. The entry ends when all responses and any dirty data are in, and an
+unused write-back line is then released. The line of each entry is exported to
+the hazard CAM of the tracker, and the end of an entry wakes its waiter. An
+entry with no targets ends at once.
 
 8 Data path
 ===========
@@ -600,13 +614,12 @@ of an entry wakes its waiter. An entry with no targets ends at once.
 8.1 Line buffer
 ---------------
 
-The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows,
-row slot*2+beat, in one ``bhn_ram_1r1w``. AXI read data is written into the slot
-of its ARID, which is the only writer. Outbound CompData and the line
+The line buffer holds one 64-byte slot for each tracker, as two 256-bit rows
+(row slot*2+beat) in one ``bhn_ram_1r1w``. AXI read data is written into the
+slot of its ARID, which is the only writer. Outbound CompData and the line
 operations of section 8.4 share the read port one line at a time and take turns
-when both wait, so the two beats of each CompData enter the output queue back
-to back. A small output queue absorbs the read latency, so egress sees the two
-beats of a line back to back.
+when both wait. A small output queue absorbs the read latency, so egress sees
+the two beats of each CompData back to back.
 
 8.2 Steering
 ------------
@@ -614,53 +627,55 @@ beats of a line back to back.
 Data bound for memory from a core (WriteBack, WriteClean, a dirty forward or a
 back-invalidation) goes from DAT straight into a write-back line that was
 reserved before the CompDBID or the snoop left. A steering table, indexed by
-tag, holds the write-back line for each tag that waits for data, and it is
-written by the tracker and the snoop unit through one port each. After beat 1 of
-a steered line, the transfer unit reports done to the tracker and the snoop
-unit, and commits the write-back line to the memory port. Inbound DAT with a tag
-that is not steered is dropped and logged. This keeps write-back data out of the
+tag, holds the write-back line for each tag that waits for data, and the
+tracker and the snoop unit write it through one port each. After beat 1 of a
+steered line, the transfer unit reports done to the tracker and the snoop unit,
+and commits the write-back line to the memory port. Inbound DAT with a tag that
+is not steered is dropped and logged. Steering keeps write-back data out of the
 line buffer, whose ports would otherwise carry each byte twice (Bayburt-HN
 Design Review, row 11).
 
 A far atomic steers its tag as an operand instead. Bytes 0 to 15 of WriteData
-beat 0 are written into that tag's row of the operand array, TRACKERS rows of
-128 bits, beat 1 is dropped, and nothing is committed. A release of a
-write-back line never clears an operand entry.
+beat 0 are written into the row of that tag in the operand array, which has
+TRACKERS rows of 128 bits. Beat 1 is dropped, and nothing is committed. A
+release of a write-back line never clears an operand entry.
 
-The tracker's steering port serves write-back reservations first. An operand
-steer that loses a cycle to a reservation takes the port in the next cycle,
-and the reservation waits for that cycle, so an operand steer waits at most one
-cycle.
+The steering port of the tracker serves write-back reservations first. An
+operand steer that loses a cycle to a reservation takes the port in the next
+cycle, and the reservation waits for that cycle, so an operand steer waits at
+most one cycle.
 
 8.3 Memory port
 ---------------
 
 Reads come from the tracker and wait in a pending table, not a FIFO, while a
-write-back line or the write ordering table holds their line. A blocked read
-therefore never holds up reads of other lines. The write-back buffer has
-WBB_LINES lines, a free list and two reservation ports. A committed line is
-written with AWID equal to its index and frees when its last W beat is accepted.
-Its address then stays in the write ordering table until the B response, and a
-write of a line waits while an older write of that line is in the table, and a
-committed line waits for the lines of its address committed before it, so the
-writes of one line reach memory in commit order. A full table holds AW. All AXI
-outputs come from registers.
+write-back line or the write ordering table holds their line, so a blocked read
+never holds up reads of other lines. The write-back buffer has WBB_LINES lines,
+a free list and two reservation ports, one for the tracker and one for the
+eviction buffer. A committed line is written with its index as AWID and frees
+when its last W beat is accepted. Its address then stays in the write ordering
+table until the B response. A write waits while an older write of its line is
+in the table, and a committed line waits for the lines of its address that were
+committed before it, so the writes of one line reach memory in commit order
+(Bayburt-HN Interface Specification, section 12). A full write ordering table
+holds AW. All AXI outputs come from registers.
 
 8.4 Line operations
 -------------------
 
 A far atomic, a DMA write and a DMA read end in a line operation of
-``bhn_xfer_lineop``, which the tracker asks for once the entry's memory read, if
-any, is in its line-buffer slot and, for a write, a write-back line is reserved.
-The engine takes one operation at a time, each about seven cycles, and one
-more for an atomic. It reads both rows of the slot in consecutive cycles, an
-atomic's word first. ``bhn_atomic_alu`` registers the selected old word and the
-operand row (X), adds them in 16-bit pieces and forms the logical results from
-those registers in the next cycle (Y), and joins the pieces with their carries
-in the cycle after (Z). In Z the engine writes the new word into the row that Y
-registered as read, while the second row goes to the other beat register. No
-cycle holds more than the word select behind the line-buffer read, or more than
-a 16-bit add, whatever adder synthesis chooses.
+``bhn_xfer_lineop``. The tracker asks for it once the memory read of the entry,
+if any, is in its line-buffer slot and, for a write, a write-back line is
+reserved. The engine takes one operation at a time, each about seven cycles
+long, with one more for an atomic. It reads both rows of the slot in
+consecutive cycles, the row with an atomic's word first. ``bhn_atomic_alu``
+registers the selected old word and the operand row (X), adds them in 16-bit
+pieces and forms the logical results from those registers in the next cycle
+(Y), and joins the pieces with their carries in the cycle after (Z). In Z the
+engine writes the new word into the row that Y registered as read, while the
+second row goes to the other beat register. No cycle holds more than the word
+select behind the line-buffer read, or more than a 16-bit add, whatever adder
+synthesis chooses. The work of each operation is listed below.
 
 ============== ====================================================================
 Operation      Work
@@ -684,7 +699,7 @@ of a commit that still needs a port, at most twice per operation. The bound
 that this gives is derived in section 11.7.
 
 The engine reports done to the tracker only after the commit, and the tracker
-keeps its line busy until then, so a later request of the line reads memory
+keeps the line busy until then, so a later request of the line reads memory
 behind the new data. A failed memory read makes an atomic answer CompData
 status ERR and a DMA access answer SLVERR, and nothing is written.
 
@@ -692,35 +707,36 @@ status ERR and a DMA access answer SLVERR, and nothing is written.
 ------------
 
 The DMA port keeps DMA_ENTRIES entries in flops. An entry holds one AXI
-transaction from its address handshake to its last response: ID, address,
-length, size, response, a 64-byte line buffer with 64 byte strobes, and done
-and error flags. Every accepted transaction takes an entry, and only good
-transactions other than exclusive writes are offered to the tracker.
-Each address is taken into a holding register, and ``bhn_dma_check`` answers it
-there in the next cycle, DECERR before SLVERR, while its entry is written. The
-entry counts as taken from the handshake.
+transaction from its address handshake to its last response, with its ID,
+address, length, size and response, a 64-byte line buffer with 64 byte strobes,
+and done and error flags. Every accepted transaction takes an entry, and only
+good transactions other than exclusive writes are offered to the tracker. Each
+address is taken into a holding register, and ``bhn_dma_check`` checks it there
+in the next cycle, DECERR before SLVERR, while its entry is written. The entry
+counts as taken from the handshake.
 
 AWREADY and ARREADY are registered. Each is high when an entry will be free in
 the next cycle, and with one entry left the two channels take turns. A write
 takes the lowest free entry and a read the highest, so both channels can be
-taken in one cycle. A first-in first-out queue of entry indices names the
-write that owns the W channel, and WREADY is high exactly while it is not
-empty. Beat k of a transaction uses the half of the line that holds
-Aligned(AxADDR) + k * 2^size.
+taken in one cycle. A first-in first-out queue of entry indices names the write
+that owns the W channel, and WREADY is high exactly while that queue is not
+empty. Each beat uses the half of the line that the Bayburt-HN Interface
+Specification, section 13.1, gives.
 
-Requests reach the tracker in the order transactions become ready, through a
-queue that can take a read at its address handshake and a write at its last W
-beat in the same cycle. The line-operation engine reads a write's line and
-strobes combinationally and writes a read's two halves into the entry.
-``bhn_dma_resp`` keeps, for each entry, the older entries of the same ID and
-direction not yet answered, and picks round robin among finished entries with
-none, separately for B and R. B leaves through one output register and R through
-two, so RREADY never reaches the wide data registers. The line offset of the
-R beat being formed is a register, set to Aligned(AxADDR) when the read is
-picked and stepped by 2^size with each beat, so the data select waits for no
-add. A transaction never
-overtakes an older one of its ID, and the beats of a read leave together. An AW and an AR error in one cycle log the write on error port
-5 and set err_lost for the read.
+Requests reach the tracker in the order in which transactions become ready,
+through a queue that can take a read at its address handshake and a write at
+its last W beat in the same cycle. The line-operation engine reads the line
+and strobes of a write combinationally and writes the two halves of a read into
+the entry. ``bhn_dma_resp`` keeps, for each entry, the older entries of the
+same ID and direction not yet answered, and picks round robin among finished
+entries that have none, separately for B and R, which gives the response order
+of the Bayburt-HN Interface Specification, section 13.2. The beats of a read
+leave together. B leaves through one output register and R through two, so
+RREADY never reaches the wide data registers. The line offset of the R beat
+being formed is a register, set to Aligned(AxADDR) when the read is picked and
+stepped by 2^size with each beat, so the data select waits for no add. An AW
+error and an AR error in one cycle log the write on error port 5 and set
+err_lost for the read.
 
 9 Transactions
 ==============
@@ -728,101 +744,101 @@ overtakes an older one of its ID, and the beats of a read leave together. An AW 
 9.1 Abort engine
 ----------------
 
-The abort engine holds the transaction table of the Interface Specification,
-section 9.1, one record per core, in flops. A record keeps its state, start
-timestamp and epoch, whether an AbortAck is owed, one immediate and one
-deferred answer, and for each of the four epoch values whether it ended in an
-abort and whether its stale bits may still be in the directory. The engine
-exports three vectors from registers: the live map (core c is ACTIVE in epoch
-e), the dead map (epoch e of core c ended in an abort and is not current) and
-the start timestamps. TxBegin, Commit and core Abort arrive from ingress at one
-per cycle, and answers leave through a round-robin choice into one output
-register. Answers to TxBegin, Commit and Abort carry no address, so a record
-keeps only the request tag.
+The abort engine holds the transaction table of the Bayburt-HN Interface
+Specification, section 9.1, as one record per core in flops. A record keeps its
+state, start timestamp and epoch, whether an AbortAck is owed, one immediate
+and one deferred answer, and for each of the four epoch values whether it ended
+in an abort and whether its stale bits may still be in the directory. The
+engine exports three vectors from registers, which are the live map (core c is
+ACTIVE in epoch e), the dead map (epoch e of core c ended in an abort and is
+not current) and the start timestamps. TxBegin, Commit and core Abort arrive
+from ingress at one per cycle, and answers leave through a round-robin choice
+into one output register. Answers to TxBegin, Commit and Abort carry no
+address, so a record keeps only the request tag.
 
 A Commit sets the record to COMMITTING as soon as it arrives. A Commit that
 reaches the table in cycle t is seen by live-map reads from cycle t+1, and its
 window is every lookup in D1, D2 or D3 in cycle t. The Commit is answered no
 earlier than cycle t+3, when each lookup of the window has left D3. An abort
-request from one of those lookups wins and the Commit is answered FAIL
+request from one of those lookups wins, and the Commit is answered FAIL
 (Bayburt-HN Design Review, row 1).
 
 Abort requests come from D3 with a core vector, the epoch in which the lookup
-saw each core live, one cause and the subset that only overflow or coarse
-membership made conflict. A request whose epoch is no longer current is
-ignored, so a core is aborted once per epoch however many lookups decide it.
-Pending Aborts are kept as one core vector for each (cause, epoch) pair, 16
-pairs for the four causes that the slice raises. Each cycle a round-robin
-choice among the non-empty pairs sends all cores of one pair in a single
-multicast flit, so a pending core leaves within 16 flits. Each of the four
-causes has its own index. Any other cause, which the pipeline never raises,
-still aborts its cores as CONFLICT, because their records have already left
-the epoch, and the engine's checker flags it. An AbortAck counts as owed from the
-cycle after egress took the Abort. AbortAck is registered inside the engine, so
-it acts one cycle after ingress presents it.
+saw each core live, one cause, and the subset of cores that conflict only
+through overflow or coarse membership. A request whose epoch is no longer
+current is ignored, so a core is aborted once per epoch however many lookups
+decide it. Pending Aborts are kept as one core vector for each (cause, epoch)
+pair, which gives 16 pairs for the four causes that the slice raises. In each
+cycle a round-robin choice among the non-empty pairs sends all cores of one
+pair in a single multicast flit, so a pending core leaves within 16 flits. Any
+other cause, which the pipeline never raises, still aborts its cores as
+CONFLICT, because their records have already left the epoch, and the checker of
+the engine flags it. An AbortAck counts as owed from the cycle after egress
+took the Abort. AbortAck is registered inside the engine, so it acts one cycle
+after ingress presents it.
 
 9.2 Conflict arbiter
 --------------------
 
-The conflict arbiter sits in D1 and D2. The requester's older-than vector, one
-bit per core from a 32-bit signed difference of start timestamps with the core
-number as tie-break, is computed in D0 and D1 from registered timestamps, so only
-the final AND and OR with the conflict set falls in D2. D1 takes one snapshot of
-the live and dead maps for each lookup, and all decisions of that lookup use it.
+The conflict arbiter sits in D1 and D2. The older-than vector of the requester
+has one bit per core and is formed from a 32-bit signed difference of start
+timestamps, with the core number as tie-break. It is computed in D0 and D1 from
+registered timestamps, so only the final AND and OR with the conflict set fall
+in D2. D1 takes one snapshot of the live and dead maps for each lookup, and all
+decisions of that lookup use it.
 
-An abort request leaves D3 one cycle after its decision, and the engine's maps
-show it one cycle later, so the two lookups behind the deciding one still see
-the aborted core live in their snapshots. For every request but a far atomic
-this is harmless, because the engine ignores a second abort of an epoch and
-speculative bits written for the dead epoch are stale at once. An atomic,
+An abort request leaves D3 one cycle after its decision, and the maps of the
+engine show it one cycle later, so the two lookups behind the deciding one
+still see the aborted core live in their snapshots. For every request but a far
+atomic this is harmless, because the engine ignores a second abort of an epoch
+and speculative bits written for the dead epoch are stale at once. An atomic,
 however, would be answered Comp FAIL while its core receives an Abort of
-another cause, which the Interface Specification, section 10, rules out. D2
-therefore checks whether the requester's snapshot epoch has since ended in an
-abort, from the dead map it receives in D2 and from the abort request that D3
-holds in the same cycle. An atomic that would fail on an ended epoch is
-replayed with no abort request, and its next lookup finds the core not live
-and performs it. The check reads only registers and ends at the D3 result and
-abort-request registers, so the D2 decision path is unchanged. A core Abort
+another cause, which the Bayburt-HN Interface Specification, section 10, rules
+out.
+
+D2 therefore checks whether the snapshot epoch of the requester has since ended
+in an abort, from the dead map that it receives in D2 and from the abort
+request that D3 holds in the same cycle. An atomic that would fail on an ended
+epoch is replayed with no abort request, and its next lookup finds the core not
+live and performs it. The check reads only registers and ends at the D3 result
+and abort-request registers, so the D2 decision path is unchanged. A core Abort
 taken while the atomic is in D2 or D3 is not seen, and the atomic is then
-answered Comp FAIL with no ATOMIC Abort, as the specification allows. The
+answered Comp FAIL with no ATOMIC Abort, which the specification allows. The
 pipeline checker asserts that an ATOMIC request never names a core that one of
-the two requests before it named, and the top-level checker that it never
-follows a slice abort of its core by one or two cycles.
+the two requests before it named, and the top-level checker asserts that it
+never follows a slice abort of its core by one or two cycles.
 
 9.3 Scrubber
 ------------
 
-The speculative set map holds one bit per set in ``bhn_spec_set_map``. D3 sets a
-bit when it writes a speculative bit into the set, and a scrub visit clears it
-when none is left. A scrub visit reads its set and rewrites every way with its
-stale bits resolved. The scrubber finds the next marked set from a summary bit
-per group of 32 sets and then takes the marked sets of a group word one per
+The speculative set map in ``bhn_spec_set_map`` holds one bit per set. D3 sets
+a bit when it writes a speculative bit into the set, and a scrub visit clears
+it when none is left. A scrub visit reads its set and rewrites every way with
+its stale bits resolved. The scrubber finds the next marked set from a summary
+bit per group of 32 sets and then takes the marked sets of a group word one per
 cycle, so unmarked sets cost no slot. The offered set sits in a candidate
 register with a spare register behind it, so the word and group search advance
-on registers alone and the slot decision only moves sets between the two. A
-visit uses a free lookup slot, and once the period has run out it becomes
-urgent and takes the next slot that the set interlock allows, ahead of the
-other sources.
+on registers alone and the slot decision only moves sets between the two.
+Visits take lookup slots as section 5.2 describes.
 
 A pass ends four cycles after the last visit of the sweep was taken, when its
 D3 write is done, and the scrubber then toggles the pass parity. An epoch that
 ends in cycle T is charged to the pass in progress at T+4, because a lookup that
-saw it live writes its bits by T+3. It is clean at the end of the following pass.
-Between two passes the gap between visits can reach 13 cycles, which is why a
-period below 16 counts as 16.
+saw it live writes its bits by T+3. It is clean at the end of the following
+pass. Between two passes the gap between visits can reach 13 cycles, which is
+why a period below 16 counts as 16.
 
 10 Arrays
 =========
 
-Arrays larger than 4,096 bits sit behind the RAM wrappers and map onto the ASAP7
-macros, and smaller ones are flops. The single-port wrapper uses
-``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
+Every array sits behind a RAM wrapper, which maps an array of more than 4,096
+bits onto ASAP7 macros and a smaller one onto flops. The single-port wrapper
+uses ``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
 ``fakeregfile_32x46`` tiles up to 32 rows, ``fakeregfile_64x64`` up to 64 rows
 and ``fakeregfile_128x64`` beyond. A directory write replaces the whole row that
-its lookup read, so no write mask is needed, and each bank is a separate wrapper
-so that D0 can read one bank while D3 writes another. The arrays of the two
-shipped builds are listed below. Areas are the macro areas from the library
-views.
+its lookup read, so no write mask is needed. Each bank is a separate wrapper, so
+D0 can read one bank while D3 writes another. The arrays of the two shipped
+builds are listed below, with the macro areas of the library views.
 
 ========================= ================ ====================== ========================= ============
 Array                     Build            Organization           Macros                    Area (um2)
@@ -844,8 +860,8 @@ Operand array             small            24 x 128               flops         
 The total macro area is 91,674 um2 in the large build and 23,207 um2 in the
 small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
 and the transaction table are flops, because they are searched in parallel. The
-DMA port's entries, four lines with their strobes, are flops as well, because
-the line-operation engine reads them combinationally.
+entries of the DMA port, four lines with their strobes, are flops as well,
+because the line-operation engine reads them combinationally.
 
 11 Budgets
 ==========
@@ -857,56 +873,72 @@ Each stage must close at 1.875 ns at the slow corner. The macros have a clock
 to output delay of 0.218 ns and an input setup time of 0.050 ns in their timing
 views. D1 therefore has about 1.6 ns after the array output for the tag compare,
 the live-map selections and the holder counts, which run side by side. D0 has
-1.825 ns from its registered inputs to the macro address pins. The live-map
-lookups, the fewest-holders minimum and the pseudo-LRU walk would not fit in
-series in one stage, so D1 registers the per-way masks and the result of
-comparing every pair of ways' holder counts, and D2 only masks and selects
-(Bayburt-HN Design Review, row 10). D1 also decodes the requester's core
-into a one-hot vector. D2 picks the victim's lowest free or dead way by prefix
-ORs, and selects the abort vectors once, after the decision. D0's search for
-sets held in D1 to D3 and for the bank that D3 writes reads copies of the
-stage sets kept for it alone, so the buffer trees of the address registers,
-which load the tag compares, the array addresses and other units' lookups, do
-not come before the source choice and the array enables.
+1.825 ns from its registered inputs to the macro address pins.
 
-The tracker keeps its late signals, the grants of its arbiters, the pipeline's
-ready and the allocation decision, off wide logic. Each grant or completion
-reaches only the state bits of its own state and of the states it may enter
-(section 4.4). The issue offer, its set and its valid flag are registers, so
-neither a set compare nor an entry's state follows the age matrix. The
-allocation fields are selected by registers (section 4.1), a register tells
-whether a tracker is free, the age matrix takes the free entry before the
-allocation decision, and an idle entry keeps its flags clear, so the decision
-reaches only three state bits, the tail flag and the read request of each entry.
-Each core's reservation count reads only that core's flags, and the ingress
-dispatch register carries the request's source as one bit per core beside its
-number, decoded before the register, so admission reads the source's reservation
-without a decode or a selection by the core number. The request queue forms its
-count's stepped values from the register alone, and the push, decided behind the
-dispatch decode, only selects one. A retired tracker's ack entry is looked up
-once for all its waiters. In the memory port the free-line picks of the
-write-back buffer and the write ordering table are one-hot prefix ORs, a pending
-read's line is compared with a new reservation as both are written, and two W
-output registers take turns, so WREADY enables no data bit. The write ordering
-table's full flag is a register, and every FIFO decodes its next full and empty
-flags from its count, so the AW issue and a FIFO's push and pop only select
-them. The snoop unit knows
-whether a launch has a target before it selects the target vector. The DMA port
-keeps the line offset of the read beat it sends in a register, stepped with each
-beat, so the read data select waits for no add, and a statistics counter adds
-only in its low 16 bits, whose carry selects a register holding its high half
-plus one, and reads its wrap from its high bits and the carry of its low bits,
-so no 32-bit add sits in a counter's cycle. The synthesis timing run of the
-full-size design (``make synth``) checks these budgets. Its worst slack moves by
-up to some 100 ps after small unrelated edits, because the tool trades spare
-time for area, so a path is fixed in RTL rather than left to the next run.
+The live-map lookups, the fewest-holders minimum and the pseudo-LRU walk would
+not fit in series in one stage, so D1 registers the per-way masks and the
+result of comparing the holder counts of every pair of ways, and D2 only masks
+and selects (Bayburt-HN Design Review, row 10). D1 also decodes the core of the
+requester into a one-hot vector. D2 picks the lowest free or dead way of the
+victim choice by prefix ORs, and selects the abort vectors once, after the
+decision. The search of D0 for sets held in D1 to D3 and for the bank that D3
+writes reads copies of the stage sets kept for it alone. The buffer trees of
+the address registers, which load the tag compares, the array addresses and the
+lookups of other units, therefore do not come before the source choice and the
+array enables.
+
+The tracker keeps its late signals, which are the grants of its arbiters, the
+ready of the pipeline and the allocation decision, off wide logic. Each grant
+or completion reaches only the state bits of its own state and of the states it
+may enter (section 4.4). The issue offer, its set and its valid flag are
+registers, so neither a set compare nor the state of an entry follows the age
+matrix. The allocation fields are selected by registers (section 4.1), a
+register tells whether a tracker is free, the age matrix takes the free entry
+before the allocation decision, and an idle entry keeps its flags clear, so the
+decision reaches only three state bits, the tail flag and the read request of
+each entry. The reservation count of each core reads only the flags of that
+core. The dispatch register of ingress carries the source of the request as one
+bit per core beside its number, decoded before the register, so admission reads
+the reservation of the source without a decode or a selection by core number.
+The request queue forms the stepped values of its count from the register
+alone, and the push, decided behind the dispatch decode, only selects one. The
+ack-table entry of a retired tracker is looked up once for all its waiters.
+
+The other units keep their late paths short by the measures listed below.
+
+================= ==============================================================
+Unit              Measure
+================= ==============================================================
+Memory port       The free-line picks of the write-back buffer and the write
+                  ordering table are one-hot prefix ORs. The line of a pending
+                  read is compared with a new reservation as both are written.
+                  Two W output registers take turns, so WREADY enables no data
+                  bit. The full flag of the write ordering table is a register.
+FIFOs             Every FIFO decodes its next full and empty flags from its
+                  count, so the AW issue and the push and pop of a FIFO only
+                  select them.
+Snoop unit        A launch is known to have a target before its target vector
+                  is selected.
+DMA port          The line offset of the read beat being sent is a register,
+                  stepped with each beat, so the read data select waits for no
+                  add.
+Registers         A statistics counter adds only in its low 16 bits. Their carry
+                  selects a register that holds the high half plus one, and the
+                  wrap is read from the high bits and the carry of the low bits,
+                  so no 32-bit add sits in the cycle of a counter.
+================= ==============================================================
+
+The synthesis timing run of the full-size design (``make synth``) checks these
+budgets. Its worst slack moves by up to some 100 ps after small unrelated edits,
+because synthesis trades spare time for area, so a path is fixed in RTL rather
+than left to the next run.
 
 11.2 Fill rate
 --------------
 
-The fill targets are set under the conditions of the Interface Specification,
-section 16. The per-step latencies that the design must meet to reach them are
-listed below.
+The fill targets and the conditions under which they hold are given in the
+Bayburt-HN Interface Specification, section 16. The latencies of each step that
+the design must meet to reach them are listed below.
 
 ====================================================== =========
 Step                                                   Cycles
@@ -922,20 +954,18 @@ Last DAT beat to tracker free                          1
 A clean read miss thus holds its tracker for 128 cycles and is answered 129
 cycles after its REQ flit arrives.
 
-Each core keeps two reads outstanding. In the large build 128 reads meet 64
-trackers and 64 request-queue entries, and in the small build 32 reads meet 24
-trackers and 8 entries, so no read is retried and the queue is never empty. A
-freed tracker takes the queue head within one cycle, so each tracker serves one
-fill per 129 cycles or less. That bounds the large build at 64/129 = 0.496 and
-the small build at 24/129 = 0.186 fills per cycle. In the large build two
-lookups per fill (the read and its Evict) and the scrubber's slot in 64 cycles
-set a lower bound, (1 - 1/64)/2 = 0.492 fills per cycle, against a target of
-0.45. The small build has 0.016 fills per cycle of margin, about 11 cycles of
-tracker time per fill.
+With two reads outstanding per core, as those conditions give, no read is
+retried and the request queue is never empty. A freed tracker takes the queue
+head within one cycle, so each tracker serves one fill per 129 cycles or less.
+That bounds the large build at 64/129 = 0.496 and the small build at 24/129 =
+0.186 fills per cycle. In the large build two lookups per fill (the read and its
+Evict) and one scrubber slot in 64 cycles set a lower bound of
+(1 - 1/64)/2 = 0.492 fills per cycle. The small build has 0.016 fills per cycle
+of margin, about 11 cycles of tracker time per fill.
 
 With one read per core the large build completes one fill per round trip of
 138 cycles (the 129 above, two mesh crossings of 4 cycles and one cycle in the
-core), 64/138 = 0.46 fills per cycle. With four reads per core the first
+core), which gives 64/138 = 0.46 fills per cycle. With four reads per core the first
 sends exceed the 128 places and are retried. Grants are decided as places free
 (section 4.1), so the retried reads are served without REQ carrying a resend
 for every fill, and the trackers again bound the large build at 64/129 fills
@@ -944,8 +974,8 @@ per cycle.
 11.3 Pipeline and channel load
 ------------------------------
 
-The loads at the fill targets are listed below. Each fill brings one read and one
-Evict, and the scrubber takes at least one slot in 64 cycles.
+The loads at the fill targets are listed below. Each fill brings one read and
+one Evict, and the scrubber takes at least one slot in 64 cycles.
 
 ================================= ========================= =========================
 Resource                          Large (0.45 fills/cycle)  Small (0.17 fills/cycle)
@@ -963,9 +993,9 @@ Ack table entries in use          5 of 16                   2 of 8
 The lookup load leaves 8 percent of slots in the large build, so D0 must issue
 in nearly all cycles, and bank conflicts must be avoided by choosing another
 source. REQ leaves room for about one resent read in every 4.5 fills, so the
-large build cannot absorb heavy retry, which is why the request queue takes
-reads while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The
-ack table estimate uses a CompAck round trip of 11 cycles.
+large build cannot absorb heavy retry. The request queue therefore takes reads
+while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The ack
+table estimate uses a CompAck round trip of 11 cycles.
 
 REQ has 8 receive slots, so at 0.90 flits per cycle the credit loop, from a
 flit entering the slice to the mesh port sending the flit that its returned
@@ -994,7 +1024,8 @@ a write-heavy test can be judged against them.
 An abort is decided in D2 and sent to the abort engine from D3, three cycles
 after D0. The engine advances the epoch and builds the Abort flit in one cycle,
 and egress registers it in the next, so the Abort is on SNP in the sixth cycle
-after D0, against a limit of 12 cycles.
+after D0, within the limit of the Bayburt-HN Interface Specification, section
+9.7.
 
 11.6 Scrubber
 -------------
@@ -1009,7 +1040,7 @@ A held TxBegin waits for the end of the pass after the one its epoch was
 charged to, so it waits up to two passes and the charge delay. With 2 sets, a
 held TxBegin is released after at most 57 cycles in which no Abort of its core
 waits to leave, when the pipeline takes an urgent visit by its fourth urgent
-cycle and the core answers an Abort at once (section 13). The bound grows with
+cycle and the core answers an Abort at once (section 13.2). The bound grows with
 the number of marked sets, and larger builds have no proved figure.
 
 11.7 Line operations behind inbound DAT
@@ -1044,13 +1075,14 @@ A held flit stays in its receive slot and its credit returns when it leaves,
 so the sender sees at most two cycles of credit delay per line operation
 (Bayburt-HN Interface Specification, section 5.1). The line-operation checker
 asserts the bound of 9 cycles and at most two holds per operation, and the
-checker of the tracker's send arbiters asserts the operand steer's one cycle.
+checker of the send arbiters of the tracker asserts the one cycle of the
+operand steer.
 
 12 Checkers
 ===========
 
 The units carry bound SystemVerilog checkers with concurrent assertions. The
-invariants that they check are listed below.
+invariants that the checkers of each unit assert are listed below.
 
 ====================== ==================================================================
 Unit                   Invariants
@@ -1115,9 +1147,6 @@ Registers              APB setup and access phases, zero wait states, the error 
                        logged or counted as overflow, irq as the AND of status and enable.
 Maintenance            A flush busy from its start to its end, one flush at a time, and
                        done only after its eviction entry ended.
-Top level              An Abort on SNP within 12 cycles of the deciding lookup's D0 while
-                       SNP holds a credit and no other Abort waits, timed only for abort
-                       requests that the abort engine takes.
 DMA port               AXI payload held until taken, no address ready in reset or before
                        initialization, WREADY only while a taken write expects beats,
                        B and R in acceptance order per ID and direction, RLAST exactly
@@ -1126,6 +1155,10 @@ DMA port               AXI payload held until taken, no address ready in reset o
                        for an entry sent to the tracker.
 FIFO                   Count in range, full and empty flags consistent, output held until
                        taken.
+Top level              An Abort on SNP within the limit of the Bayburt-HN Interface
+                       Specification, section 9.7, counted from the D0 of the deciding
+                       lookup while SNP holds a credit and no other Abort waits, timed
+                       only for abort requests that the abort engine takes.
 ====================== ==================================================================
 
 13 Proofs
@@ -1134,15 +1167,15 @@ FIFO                   Count in range, full and empty flags consistent, output h
 13.1 Method
 -----------
 
-The properties in this section are proved with SymbiYosys on the RTL, either at
-the proof build sizes (4 cores, 2 sets of 2 ways, 4 trackers) or on one unit
-alone. A formal wrapper around the unit drives every input freely in every
-cycle and states its assumptions about the environment. A bounded
-wait is written as a counter that must stay below its bound, so every property
-is a safety property, and the proofs hold for traces of any length by
-k-induction or by property-directed reachability (pdr). Each property also has
-a concurrent twin in the unit's bound checker, which every simulation
-evaluates. The twin of the held TxBegin bound is active at 2 sets only.
+The properties of this section are proved with SymbiYosys on the RTL, either
+at the sizes of the proof build (4 cores, 2 sets of 2 ways, 4 trackers) or on
+one unit alone. A formal wrapper around the unit drives every input freely in
+every cycle and states its assumptions about the environment. A bounded wait is
+written as a counter that must stay below its bound, so every property is a
+safety property, and the proofs hold for traces of any length by k-induction
+or by property-directed reachability (pdr). Each property also has a concurrent
+twin in the bound checker of the unit, which every simulation evaluates. The
+twin of the held TxBegin bound is active at 2 sets only.
 
 ``make formal`` runs every proof in parallel, prints for each its status,
 whether it is unbounded and its wall time, and fails unless every proof passes.
@@ -1154,7 +1187,7 @@ A proof that ends undecided, errors or runs past its time limit of 600 s fails.
 The proofs and their results are listed below. The wall times were measured
 by ``make formal`` with two parallel jobs on a shared 8-core machine at a load
 average near 60, and the whole run took 2 min 37 s. The grant-queue proof was
-timed later by ``run_proof.py`` alone.
+timed later in a run of its own.
 
 ================= ================================================ ============== =========== ========
 Proof             Property                                         Reach          Assumptions Time
@@ -1176,9 +1209,9 @@ retire_wait       A retiring entry without an ack-table entry is   unbounded,   
                   granted within 2 x TRACKERS - 1 cycles, and one  pdr
                   with an ack-table entry within TRACKERS cycles
                   with room (section 4.5).
-grant_queue_wait  A place owed a grant is served before            unbounded,     A6          4 s
-                  PLACES - 1 takes of other places (section 4.1).  k-induction,
-                                                                   depth 3
+grant_queue_wait  A place of the grant queue, one per core, that   unbounded,     A6          4 s
+                  is owed a grant is served before PLACES - 1      k-induction,
+                  takes of other places (section 4.1).             depth 3
 tx_hold           A held TxBegin is released after at most 57      unbounded,     A7 to A9    40 s
                   cycles in which no Abort of its core waits to    pdr
                   leave (section 11.6).
@@ -1192,8 +1225,8 @@ Name Assumption
 A1   The start timestamps are constant for the trace, while the requester,
      the access and the holder vectors change in every cycle.
 A2   Every live transaction started less than 2^31 ticks after a common base
-     that may lie anywhere on the 32-bit circle, the rule of the Interface
-     Specification, section 9.2.
+     that may lie anywhere on the 32-bit circle, as the Bayburt-HN Interface
+     Specification, section 9.2, requires.
 A3   Speculative bits reach the arbiter only for live transactions, and a
      transactional requester is live.
 A4   A DMA access is never transactional.
@@ -1232,30 +1265,30 @@ on SNP for a held TxBegin.
 ---------------------
 
 The properties below are proved with SymbiYosys on the proof build, with no
-further reduction of its sizes. Each proof is a folder in ``dv/formal`` that
-holds its ``.sby`` file, its wrapper and its file list. The modules that more
-than one proof uses are kept once in ``dv/formal/common``: the slice
-environment, the two-cycle reset, the mesh credit and AXI4 memory models, the
-pipeline model that the tracker proofs assume, and the Abort records of the two
-abort-latency proofs. The memory model is bound to the memory port, so the
+further reduction of its sizes. Each proof has its own folder in ``dv/formal``
+with its wrapper and file list. The modules that several proofs use are kept
+once in ``dv/formal/common``, namely the slice environment, the two-cycle
+reset, the mesh credit and AXI4 memory models, the pipeline model that the
+tracker proofs assume, and the Abort records of the two abort-latency
+proofs. The memory model is bound to the memory port, so the
 slice-level proofs and the memory port proof assume the same memory. A proof is
 unbounded when k-induction closes at the depth given, and bounded when it
 checks every trace from reset up to that depth. Each property is also a
 concurrent assertion of a bound checker, so every top-level test checks it in
 simulation.
 
-The slice-level environment encodes the rules below:
+The slice-level environment encodes the rules below.
 
-- the mesh sends a flit only while it holds a credit returned in an earlier
-  cycle, and keeps at most 4 credits at the slice on each transmit channel
-  (Interface Specification, section 5.1);
-- the memory takes AR, AW and W beats at any time, returns the two R beats of
+- The mesh sends a flit only while it holds a credit returned in an earlier
+  cycle (Bayburt-HN Interface Specification, section 5.1), and keeps at most 4
+  credits at the slice on each transmit channel.
+- The memory takes AR, AW and W beats at any time, returns the two R beats of
   each ARID from the cycle after its AR, holds R and B until taken, and
-  answers B only after both the AW and the last W beat of a write;
-- the DMA slave and APB are idle, the strap is static, and reset lasts two
-  cycles;
+  answers B only after both the AW and the last W beat of a write.
+- The DMA slave and APB are idle, the strap is static, and reset lasts two
+  cycles.
 - REQ, RSP and DAT flits are otherwise free, so the core rules of the
-  Interface Specification, section 8.4, are not assumed.
+  Bayburt-HN Interface Specification, section 8.4, are not assumed.
 
 The 256-bit data of the line buffer, the write-back buffer, the memory read
 path, the line operations and the DMA entries is cut and left free, because no
@@ -1398,7 +1431,7 @@ Top-level suite of the proof build                          simulator  no
 Other unit testbenches                                      simulator  no
 =========================================================== ========== =======
 
-Verilator builds the top-level testbench once for each shipped build and each
+Verilator builds the top-level testbench once for each shipped build, and each
 counted unit testbench once. Every test and seed then runs on those binaries,
 and each run writes its own coverage data into the output folder of
 ``make test``. ``make coverage`` runs no test. It merges the data of all runs
@@ -1491,16 +1524,16 @@ Lines and arms that cannot be reached in a build are listed with their reasons
 in ``dv/coverage/exclusions.list``, by file and line, line range or pattern.
 An entry that matches no point of a build that it names fails the report, so
 the list cannot go stale. The list is empty, because both builds meet the
-target without exclusions, and the remaining misses are listed by
-``make coverage`` in ``missed.txt`` of each build's output folder.
+target without exclusions. ``make coverage`` lists the remaining misses in
+``missed.txt`` in the output folder of each build.
 
 15 Cover points
 ===============
 
 The top-level testbench carries covergroups for the cases of the test plan.
 They are sampled at each clock edge from the slice ports, read as the models
-read them, and from the reference model's view of lines and transactions, so
-no signal inside the slice is read. A point is named
+read them, and from the view of lines and transactions that the reference model
+keeps, so no signal inside the slice is read. A point is named
 covergroup.coverpoint.bin, and a bin of a cross joins the bins it crosses with
 ``_x_``. ``make coverage`` merges the runs of each build and fails on a point
 that is neither hit nor listed, with its reason, in the cover waiver list of
@@ -1513,9 +1546,10 @@ Most points are one flit or handshake. The others are judged as follows:
   agents, with its owner, when the request enters REQ. For a request that
   meets no other request on its line this is the entry that its lookup reads.
 - A sharer-format transition is counted at the CompAck after a grant, from
-  the holders of the line: four in format 0 (coarse), four with a live
-  speculative reader among them (overflow), or three cores with live
-  speculative reads in format 1 (speculative pointers exhausted, overflow).
+  the holders of the line. Four holders in format 0 count as coarse, four with
+  a live speculative reader among them as overflow, and three cores with live
+  speculative reads in format 1 as speculative pointers exhausted and
+  overflow.
 - A conflict decision is judged from the Aborts that leave SNP from the
   request's entry until 32 cycles after its answer. At entry the model names
   the live transactions whose sets, or whose transactional requests already
@@ -1529,8 +1563,8 @@ Most points are one flit or handshake. The others are judged as follows:
   have aborted the requester, and no decision is counted for a request during
   which POLICY was written.
 - A RetryAck while no grant is owed or held and no DMA transaction is open
-  shows that every tracker and request-queue entry is taken (Interface
-  Specification, section 11).
+  shows that every tracker and request-queue entry is taken (Bayburt-HN
+  Interface Specification, section 11).
 - The state of a flushed entry is read from the eviction snoop that the flush
   sends, and an entry that sends none is I.
 - Error codes are counted when software reads them from ERR_INFO.
