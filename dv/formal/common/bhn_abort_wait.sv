@@ -17,10 +17,10 @@ module bhn_abort_wait #(
     output reg  [  NUM_CORES-1:0] young
 );
 
-  // Limit from the deciding lookup's D0, and its D0 to D3 distance
-  localparam LIMIT = 12;
+  // The limit counts from the deciding lookup's D0.
+  localparam LIMIT    = 12;
   localparam D0_TO_D3 = 3;
-  localparam AGE_W = 5;
+  localparam AGE_W    = 5;
 
   // ==========================================================================
   // One record per core
@@ -28,14 +28,14 @@ module bhn_abort_wait #(
   // A record starts where a lookup's request takes effect. A later request
   // for the same epoch leaves the record alone. Credit starvation or another
   // Abort sent first waives the limit for the record.
-  wire snp_abort = m_snp_valid && (m_snp_flit[`BHN_SNP_OP] == `BHN_SNP_ABORT);
-  wire [NUM_CORES-1:0] snp_abort_tgt = m_snp_flit[3+:NUM_CORES];
-  wire [1:0] snp_abort_epoch = m_snp_flit[`BHN_SNP_EPOCH];
+  wire                 snp_abort        = m_snp_valid && (m_snp_flit[`BHN_SNP_OP] == `BHN_SNP_ABORT);
+  wire [NUM_CORES-1:0] snp_abort_target = m_snp_flit[3+:NUM_CORES];
+  wire [          1:0] snp_abort_epoch  = m_snp_flit[`BHN_SNP_EPOCH];
 
-  reg [NUM_CORES-1:0] wait_valid;
-  reg [NUM_CORES-1:0] wait_clean;
-  reg [1:0] wait_epoch[0:NUM_CORES-1];
-  reg [AGE_W-1:0] wait_age[0:NUM_CORES-1];
+  reg  [NUM_CORES-1:0] wait_valid;
+  reg  [NUM_CORES-1:0] wait_clean;
+  reg  [          1:0] wait_epoch       [0:NUM_CORES-1];
+  reg  [    AGE_W-1:0] wait_age         [0:NUM_CORES-1];
 
   integer core;
 
@@ -52,10 +52,10 @@ module bhn_abort_wait #(
           wait_epoch[core] <= decided_epochs[2*core+:2];
           wait_age[core]   <= D0_TO_D3 + 1;
         end else if (wait_valid[core]) begin
-          if (snp_abort && snp_abort_tgt[core] && (snp_abort_epoch == wait_epoch[core])) begin
+          if (snp_abort && snp_abort_target[core] && (snp_abort_epoch == wait_epoch[core])) begin
             wait_valid[core] <= 1'b0;
           end
-          if (snp_starved || (snp_abort && !snp_abort_tgt[core])) begin
+          if (snp_starved || (snp_abort && !snp_abort_target[core])) begin
             wait_clean[core] <= 1'b0;
           end
           if (wait_age[core] != {AGE_W{1'b1}}) wait_age[core] <= wait_age[core] + 1'b1;
@@ -65,7 +65,7 @@ module bhn_abort_wait #(
   end
 
   // ==========================================================================
-  // Records past the limit, and records younger than D3
+  // Records late or before D3
   // ==========================================================================
   always @(*) begin
     for (core = 0; core < NUM_CORES; core = core + 1) begin

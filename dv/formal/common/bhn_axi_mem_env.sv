@@ -29,8 +29,8 @@ module bhn_axi_mem_env #(
     input wire                     rready
 );
 
-  localparam WQ_DEPTH = 4;
-  localparam WQ_W = 2;
+  localparam AW_QUEUE_DEPTH = 4;
+  localparam AW_QUEUE_W     = 2;
 
   // ==========================================================================
   // Reads in flight, one per ARID
@@ -43,7 +43,7 @@ module bhn_axi_mem_env #(
   reg                         r_hold_last;
 
   wire                        ar_fire = arvalid && arready;
-  wire                        r_fire = rvalid && rready;
+  wire                        r_fire  = rvalid && rready;
 
   integer                     id;
 
@@ -70,43 +70,49 @@ module bhn_axi_mem_env #(
   end
 
   // ==========================================================================
-  // Writes: AW in order, W pairs with the oldest AW, B once both are in
+  // Writes in flight
   // ==========================================================================
-  reg [`BHN_AXI_ID_W-1:0] wq_id[0:WQ_DEPTH-1];
-  reg [WQ_W:0] wq_count;
-  reg [WQ_W:0] w_early;
-  reg [2:0] b_due[0:WRITE_IDS-1];
-  reg b_hold;
-  reg [`BHN_AXI_ID_W-1:0] b_hold_id;
-  reg [1:0] b_hold_resp;
+  // AW addresses queue in order and the last W beat pairs with the oldest one.
+  // A B response is due once both halves of a write are in.
+  reg     [`BHN_AXI_ID_W-1:0] aw_queue_id   [0:AW_QUEUE_DEPTH-1];
+  reg     [     AW_QUEUE_W:0] aw_queue_count;
+  reg     [     AW_QUEUE_W:0] w_early;
+  reg     [              2:0] b_due         [0:WRITE_IDS-1];
+  reg                         b_hold;
+  reg     [`BHN_AXI_ID_W-1:0] b_hold_id;
+  reg     [              1:0] b_hold_resp;
 
-  wire aw_fire = awvalid && awready;
-  wire wlast_fire = wvalid && wready && wlast;
-  wire b_fire = bvalid && bready;
-  wire aw_paired = aw_fire && (w_early != 0 || (wlast_fire && wq_count == 0));
-  wire w_paired = wlast_fire && (wq_count != 0);
-  wire [`BHN_AXI_ID_W-1:0] w_pair_id = wq_id[0];
+  wire                        aw_fire    = awvalid && awready;
+  wire                        wlast_fire = wvalid && wready && wlast;
+  wire                        b_fire     = bvalid && bready;
+  wire                        w_paired   = wlast_fire && (aw_queue_count != 0);
+  wire    [`BHN_AXI_ID_W-1:0] w_pair_id  = aw_queue_id[0];
+  wire                        aw_paired  = aw_fire &&
+      (w_early != 0 || (wlast_fire && aw_queue_count == 0));
 
-  integer slot;
+  integer                     slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_count <= 0;
-      w_early  <= 0;
-      b_hold   <= 1'b0;
+      aw_queue_count <= 0;
+      w_early        <= 0;
+      b_hold         <= 1'b0;
       for (id = 0; id < WRITE_IDS; id = id + 1) b_due[id] <= 3'd0;
     end else begin
-      // queue of AWs waiting for their last W beat
+      // AW queue
       if (w_paired) begin
-        for (slot = 0; slot < WQ_DEPTH - 1; slot = slot + 1) wq_id[slot] <= wq_id[slot+1];
+        for (slot = 0; slot < AW_QUEUE_DEPTH - 1; slot = slot + 1) begin
+          aw_queue_id[slot] <= aw_queue_id[slot+1];
+        end
       end
       if (aw_fire && !aw_paired) begin
-        wq_id[wq_count-(w_paired?1 : 0)] <= awid;
+        aw_queue_id[aw_queue_count-(w_paired ? 1 : 0)] <= awid;
       end
-      wq_count <= wq_count + ((aw_fire && !aw_paired) ? 1 : 0) - (w_paired ? 1 : 0);
+      aw_queue_count <= aw_queue_count + ((aw_fire && !aw_paired) ? 1 : 0) - (w_paired ? 1 : 0);
       w_early <= w_early + ((wlast_fire && !w_paired && !aw_paired) ? 1 : 0)
           - ((aw_paired && w_early != 0) ? 1 : 0);
 
+      // B responses due per AWID
       for (id = 0; id < WRITE_IDS; id = id + 1) begin
         b_due[id] <= b_due[id] + ((w_paired && w_pair_id == id) ? 1 : 0)
             + ((aw_paired && awid == id) ? 1 : 0) - ((b_fire && bid == id) ? 1 : 0);
@@ -145,7 +151,7 @@ module bhn_axi_mem_env #(
 endmodule
 
 // ============================================================================
-// Memory behind the memory port of every proof that reads this file
+// Memory behind the memory port
 // ============================================================================
 bind bhn_mem_port bhn_axi_mem_env #(
     .READ_IDS (TRACKERS),

@@ -4,6 +4,7 @@
 -f rtl/build_proof.f
 +incdir+common
 common/bhn_reset_env.sv
+common/bhn_static_env.sv
 common/bhn_rx_credit_env.sv
 common/bhn_tx_credit_env.sv
 common/bhn_axi_mem_env.sv

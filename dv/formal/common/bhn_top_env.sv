@@ -4,7 +4,7 @@
 `include "bhn_defs.vh"
 
 // ============================================================================
-// Proof top: the slice with DMA and APB idle
+// Proof top with DMA and APB idle
 // ============================================================================
 module bhn_top_formal #(
     `include "bhn_proof_params.vh"
@@ -35,10 +35,9 @@ module bhn_top_formal #(
 );
 
   // ==========================================================================
-  // Reset for two cycles at the start, then never again, and a static strap
+  // Reset and static strap
   // ==========================================================================
-  wire       first_cycle;
-  reg  [2:0] slice_id_first;
+  wire first_cycle;
 
   bhn_reset_env u_reset (
       .clk        (clk),
@@ -46,11 +45,13 @@ module bhn_top_formal #(
       .first_cycle(first_cycle)
   );
 
-  always @(posedge clk) slice_id_first <= slice_id;
-
-  always @(*) begin
-    if (!first_cycle) assume (slice_id == slice_id_first);
-  end
+  bhn_static_env #(
+      .WIDTH(3)
+  ) u_slice_id (
+      .clk        (clk),
+      .first_cycle(first_cycle),
+      .value      (slice_id)
+  );
 
   // ==========================================================================
   // Slice outputs
@@ -242,6 +243,6 @@ module bhn_top_formal #(
       .given ()
   );
 
-  // The memory model is bound to the memory port in bhn_axi_mem_env.sv.
+  // The memory model is bound to the memory port rather than placed here.
 
 endmodule

@@ -34,40 +34,38 @@ module bhn_tracker_pipe_env #(
     output reg  [            TRACKERS-1:0] victim_in_flight
 );
 
-  localparam SET_W = $clog2(SETS);
-  localparam TRK_W = $clog2(TRACKERS);
+  localparam SET_W  = $clog2(SETS);
+  localparam TRK_W  = $clog2(TRACKERS);
   localparam LINE_W = `BHN_LINE_W;
 
   // ==========================================================================
-  // Lookups issued in the last three cycles, now in D1, D2 and D3
+  // Lookups in D1 to D3
   // ==========================================================================
-  reg [3:1] issued;
-  reg [TRK_W-1:0] issued_id[1:3];
-  reg [LINE_W-1:0] issued_line[1:3];
+  wire                    issue = iss_valid && iss_ready;
+  wire [3:1]              issued;
+  wire [3:1][  TRK_W-1:0] issued_id;
+  wire [3:1][ LINE_W-1:0] issued_line;
 
-  wire issue = iss_valid && iss_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issued <= 3'b000;
-    end else begin
-      issued <= {issued[2:1], issue};
-    end
-    issued_id[1]   <= iss_id;
-    issued_id[2]   <= issued_id[1];
-    issued_id[3]   <= issued_id[2];
-    issued_line[1] <= iss_addr[6+:LINE_W];
-    issued_line[2] <= issued_line[1];
-    issued_line[3] <= issued_line[2];
-  end
+  bhn_issue_history #(
+      .TRACKERS(TRACKERS)
+  ) u_history (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue),
+      .iss_id     (iss_id),
+      .iss_addr   (iss_addr),
+      .issued     (issued),
+      .issued_id  (issued_id),
+      .issued_line(issued_line)
+  );
 
   // ==========================================================================
-  // Pipeline behaviour, as the pipeline interlock proof gives it
+  // Pipeline behaviour
   // ==========================================================================
-  // A tracker lookup returns its D3 result three cycles after issue. A victim
-  // enters the eviction buffer in D3, so its set is not the set of a lookup
-  // issued in the same cycle or in D1 or D2, and its line is not the line of
-  // the lookup in D3.
+  // The pipeline interlock proof shows these on the directory pipeline. A
+  // lookup returns its D3 result three cycles after issue. A victim enters the
+  // eviction buffer in D3, so its set differs from the sets of the lookups
+  // issued now or in D1 or D2, and its line differs from the line in D3.
   wire [SET_W-1:0] victim_set = evb_new_line[3+:SET_W];
 
   always @(*) begin
@@ -86,7 +84,7 @@ module bhn_tracker_pipe_env #(
   end
 
   // ==========================================================================
-  // Entries in flight are the lookups in D1 to D3
+  // Entries in flight
   // ==========================================================================
   integer entry;
   integer stage;
@@ -114,11 +112,10 @@ module bhn_tracker_pipe_env #(
   end
 
   // ==========================================================================
-  // Issue order
+  // Issue order and entry state
   // ==========================================================================
-  // Two live entries are always ordered by age, so the offer names one entry,
-  // and the registered set of the offer is that entry's set. Each entry is in
-  // exactly one state.
+  // Live entries are ordered by age, so an offer names one entry, and the set
+  // registered with the offer is that entry's set. Each entry is in one state.
   always @(*) begin
     state_broken = 1'b0;
     for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
@@ -154,40 +151,40 @@ module bhn_tracker_pipe_env #(
 endmodule
 
 // ============================================================================
-// Pipeline model of the tracker in every proof that reads this file
+// Pipeline model bound to the tracker
 // ============================================================================
 bind bhn_tracker bhn_tracker_pipe_env #(
     .SETS    (SETS),
     .TRACKERS(TRACKERS)
 ) u_pipe (
-    .clk(clk),
-    .rst_n(rst_n),
-    .iss_valid(iss_valid),
-    .iss_ready(iss_ready),
-    .iss_id(iss_id),
-    .iss_addr(iss_addr),
-    .d3_valid(d3_valid),
-    .d3_id(d3_id),
-    .evb_new_valid(evb_new_valid),
-    .evb_new_line(evb_new_line),
-    .ent_valid(ent_valid),
-    .ent_in_pipe(ent_in_pipe),
-    .ent_line(ent_line),
-    .older(u_issue.u_age.older_reg),
-    .offer_pick(u_issue.offer_pick_reg),
-    .offer_valid(u_issue.offer_valid_reg),
-    .offer_set(u_issue.offer_set_reg),
-    .ent_state({
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .iss_valid       (iss_valid),
+    .iss_ready       (iss_ready),
+    .iss_id          (iss_id),
+    .iss_addr        (iss_addr),
+    .d3_valid        (d3_valid),
+    .d3_id           (d3_id),
+    .evb_new_valid   (evb_new_valid),
+    .evb_new_line    (evb_new_line),
+    .ent_valid       (ent_valid),
+    .ent_in_pipe     (ent_in_pipe),
+    .ent_line        (ent_line),
+    .older           (u_issue.u_age.older_reg),
+    .offer_pick      (u_issue.offer_pick_reg),
+    .offer_valid     (u_issue.offer_valid_reg),
+    .offer_set       (u_issue.offer_set_reg),
+    .ent_state       ({
       g_entry[3].u_entry.state_reg,
       g_entry[2].u_entry.state_reg,
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
     }),
-    .issued_twice(),
-    .order_broken(),
-    .state_broken(),
-    .offer_stale(),
-    .in_history(),
-    .line_kept(),
+    .issued_twice    (),
+    .order_broken    (),
+    .state_broken    (),
+    .offer_stale     (),
+    .in_history      (),
+    .line_kept       (),
     .victim_in_flight()
 );
