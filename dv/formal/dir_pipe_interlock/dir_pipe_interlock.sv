@@ -29,8 +29,8 @@ module dir_pipe_interlock_props #(
     input wire [$clog2(TRACKERS)-1:0] d3_id
 );
 
-  localparam SET_W = $clog2(SETS);
-  localparam TRK_W = $clog2(TRACKERS);
+  localparam SET_W  = $clog2(SETS);
+  localparam TRK_W  = $clog2(TRACKERS);
   localparam LINE_W = `BHN_LINE_W;
 
   // ==========================================================================
@@ -47,31 +47,30 @@ module dir_pipe_interlock_props #(
   end
 
   // ==========================================================================
-  // Lookups in flight never share a set
+  // Tracker lookups in D1 to D3
   // ==========================================================================
-  wire [ SET_W-1:0] iss_set = iss_addr[9+:SET_W];
-  wire [ SET_W-1:0] ins_set = evb_ins_line[3+:SET_W];
+  wire [3:1]             issued;
+  wire [3:1][ TRK_W-1:0] issued_id;
+  wire [3:1][LINE_W-1:0] issued_line;
+
+  bhn_issue_history #(
+      .TRACKERS(TRACKERS)
+  ) u_history (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (iss_valid && iss_ready),
+      .iss_id     (iss_id),
+      .iss_addr   (iss_addr),
+      .issued     (issued),
+      .issued_id  (issued_id),
+      .issued_line(issued_line)
+  );
 
   // ==========================================================================
-  // Tracker lookups issued in the last three cycles
+  // Stage contents and set interlock
   // ==========================================================================
-  reg  [       3:1] issued;
-  reg  [ TRK_W-1:0] issued_id                        [1:3];
-  reg  [LINE_W-1:0] issued_line                      [1:3];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issued <= 3'b000;
-    end else begin
-      issued <= {issued[2:1], iss_valid && iss_ready};
-    end
-    issued_id[1]   <= iss_id;
-    issued_id[2]   <= issued_id[1];
-    issued_id[3]   <= issued_id[2];
-    issued_line[1] <= iss_addr[6+:LINE_W];
-    issued_line[2] <= issued_line[1];
-    issued_line[3] <= issued_line[2];
-  end
+  wire [SET_W-1:0] iss_set = iss_addr[9+:SET_W];
+  wire [SET_W-1:0] ins_set = evb_ins_line[3+:SET_W];
 
   always @(posedge clk) begin
     if (reset_seen && rst_n) begin
@@ -87,11 +86,10 @@ module dir_pipe_interlock_props #(
       a_d2_d3 : assert (!(d2_valid && d3_valid) || (d2_set != d3_set));
       a_d0_free :
       assert (!d0_valid || !(d1_valid && (d1_set == d0_set)) &&
-                          !(d2_valid && (d2_set == d0_set)) && !(d3_valid && (d3_set == d0_set)));
+              !(d2_valid && (d2_set == d0_set)) && !(d3_valid && (d3_set == d0_set)));
       a_issue_free :
       assert (!(iss_valid && iss_ready) || !(d1_valid && (d1_set == iss_set)) &&
-                             !(d2_valid && (d2_set == iss_set)) &&
-                             !(d3_valid && (d3_set == iss_set)));
+              !(d2_valid && (d2_set == iss_set)) && !(d3_valid && (d3_set == iss_set)));
       a_insert_d3 : assert (!evb_ins_valid || (d3_valid && (ins_set == d3_set)));
     end
   end
@@ -99,14 +97,12 @@ module dir_pipe_interlock_props #(
 endmodule
 
 // ============================================================================
-// Proof top: the pipeline with free inputs
+// Proof top with free inputs
 // ============================================================================
 module dir_pipe_interlock #(
     `include "bhn_proof_params.vh"
 ) (
-    input wire clk,
-
-    // free inputs
+    input wire                                clk,
     input wire                                rst_n,
     input wire                                init_active,
     input wire [                        15:0] init_row,
@@ -235,6 +231,9 @@ module dir_pipe_interlock #(
 
 endmodule
 
+// ============================================================================
+// Properties bound to the pipeline
+// ============================================================================
 bind bhn_dir_pipe dir_pipe_interlock_props #(
     .SETS    (SETS),
     .TRACKERS(TRACKERS)
