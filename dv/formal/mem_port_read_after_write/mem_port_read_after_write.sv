@@ -6,9 +6,7 @@
 module mem_port_read_after_write #(
     `include "bhn_proof_params.vh"
 ) (
-    input wire clk,
-
-    // free inputs
+    input wire                         clk,
     input wire                         rst_n,
     input wire                         mrd_valid,
     input wire [ $clog2(TRACKERS)-1:0] mrd_id,
@@ -40,15 +38,14 @@ module mem_port_read_after_write #(
     input wire [      `BHN_LINE_W-1:0] watched_line
 );
 
-  localparam TRK_W = $clog2(TRACKERS);
-  localparam WBL_W = $clog2(WBB_LINES);
+  localparam TRK_W  = $clog2(TRACKERS);
+  localparam WBL_W  = $clog2(WBB_LINES);
   localparam LINE_W = `BHN_LINE_W;
 
   // ==========================================================================
-  // Reset for two cycles at the start, one watched line
+  // Reset and watched line
   // ==========================================================================
-  wire              first_cycle;
-  reg  [LINE_W-1:0] watched_first;
+  wire first_cycle;
 
   bhn_reset_env u_reset (
       .clk        (clk),
@@ -56,11 +53,13 @@ module mem_port_read_after_write #(
       .first_cycle(first_cycle)
   );
 
-  always @(posedge clk) watched_first <= watched_line;
-
-  always @(*) begin
-    if (!first_cycle) assume (watched_line == watched_first);
-  end
+  bhn_static_env #(
+      .WIDTH(LINE_W)
+  ) u_watched_line (
+      .clk        (clk),
+      .first_cycle(first_cycle),
+      .value      (watched_line)
+  );
 
   // ==========================================================================
   // Memory port
@@ -161,8 +160,10 @@ module mem_port_read_after_write #(
   );
 
   // ==========================================================================
-  // Tracker side: one read per id, requests held until taken
+  // Tracker reads
   // ==========================================================================
+  // The tracker has one read open per id and holds a request until it is
+  // taken.
   reg     [TRACKERS-1:0] read_open;
   reg                    mrd_hold;
   reg     [   TRK_W-1:0] mrd_id_last;
@@ -192,12 +193,14 @@ module mem_port_read_after_write #(
   end
 
   // ==========================================================================
-  // Write-back lines: reserve, write both beats, then commit or release
+  // Write-back lines
   // ==========================================================================
-  localparam [1:0] WBL_FREE = 2'd0;
-  localparam [1:0] WBL_TRK = 2'd1;
-  localparam [1:0] WBL_EVB = 2'd2;
-  localparam [1:0] WBL_DONE = 2'd3;
+  // A line is reserved, written with both beats, and then committed or
+  // released.
+  localparam [1:0] WBL_FREE    = 2'd0;
+  localparam [1:0] WBL_TRACKER = 2'd1;
+  localparam [1:0] WBL_EVICT   = 2'd2;
+  localparam [1:0] WBL_DONE    = 2'd3;
 
   reg     [       1:0] wbl_state         [0:WBB_LINES-1];
   reg     [       1:0] wbl_beats         [0:WBB_LINES-1];
@@ -219,10 +222,10 @@ module mem_port_read_after_write #(
     end else begin
       for (line = 0; line < WBB_LINES; line = line + 1) begin
         if (trk_wbl_req_valid && trk_wbl_req_ready && (trk_wbl_idx == line)) begin
-          wbl_state[line] <= WBL_TRK;
+          wbl_state[line] <= WBL_TRACKER;
           wbl_beats[line] <= 2'd0;
         end else if (evb_wbl_req_valid && evb_wbl_req_ready && (evb_wbl_idx == line)) begin
-          wbl_state[line] <= WBL_EVB;
+          wbl_state[line] <= WBL_EVICT;
           wbl_beats[line] <= 2'd0;
         end else if ((trk_wbl_rel_valid && (trk_wbl_rel_idx == line)) ||
                      (evb_wbl_rel_valid && (evb_wbl_rel_idx == line))) begin
@@ -247,16 +250,17 @@ module mem_port_read_after_write #(
     end
     if (trk_req_hold) assume (trk_wbl_req_valid && (trk_wbl_req_line == trk_req_line_last));
     if (evb_req_hold) assume (evb_wbl_req_valid && (evb_wbl_req_line == evb_req_line_last));
-    if (trk_wbl_rel_valid) assume (wbl_state[trk_wbl_rel_idx] == WBL_TRK);
-    if (evb_wbl_rel_valid) assume (wbl_state[evb_wbl_rel_idx] == WBL_EVB);
+    if (trk_wbl_rel_valid) assume (wbl_state[trk_wbl_rel_idx] == WBL_TRACKER);
+    if (evb_wbl_rel_valid) assume (wbl_state[evb_wbl_rel_idx] == WBL_EVICT);
     if (trk_wbl_rel_valid && evb_wbl_rel_valid) assume (trk_wbl_rel_idx != evb_wbl_rel_idx);
     if (wbw_valid) begin
-      assume ((wbl_state[wbw_idx] == WBL_TRK) || (wbl_state[wbw_idx] == WBL_EVB));
+      assume ((wbl_state[wbw_idx] == WBL_TRACKER) || (wbl_state[wbw_idx] == WBL_EVICT));
       assume (wbw_beat == wbl_beats[wbw_idx][0]);
       assume (wbl_beats[wbw_idx] != 2'd2);
     end
     if (wbl_commit_valid) begin
-      assume ((wbl_state[wbl_commit_idx] == WBL_TRK) || (wbl_state[wbl_commit_idx] == WBL_EVB));
+      assume ((wbl_state[wbl_commit_idx] == WBL_TRACKER) ||
+              (wbl_state[wbl_commit_idx] == WBL_EVICT));
       assume (wbl_beats[wbl_commit_idx] == 2'd2);
       assume (!(trk_wbl_rel_valid && (trk_wbl_rel_idx == wbl_commit_idx)));
       assume (!(evb_wbl_rel_valid && (evb_wbl_rel_idx == wbl_commit_idx)));
@@ -271,14 +275,13 @@ module mem_port_read_after_write #(
   // ==========================================================================
   // B returns in order per AWID, so one bit per write says whether it was
   // the watched line.
-  reg [1:0] id_count[0:WBB_LINES-1];
-  reg [1:0] id_watched[0:WBB_LINES-1];
+  reg  [1:0] id_count     [0:WBB_LINES-1];
+  reg  [1:0] id_watched   [0:WBB_LINES-1];
+  reg  [2:0] watched_open;
 
-  wire aw_fire = m_axi_awvalid && m_axi_awready;
-  wire b_fire = m_axi_bvalid && m_axi_bready;
-  wire aw_watched = (m_axi_awaddr[6+:LINE_W] == watched_line);
-
-  reg [2:0] watched_open;
+  wire       aw_fire    = m_axi_awvalid && m_axi_awready;
+  wire       b_fire     = m_axi_bvalid && m_axi_bready;
+  wire       aw_watched = (m_axi_awaddr[6+:LINE_W] == watched_line);
 
   always @(posedge clk) begin
     if (!rst_n) begin
