@@ -21,12 +21,12 @@ module conflict_arb_formal #(
     input wire [        NUM_CORES-1:0] live
 );
 
-  localparam CORE_W = $clog2(NUM_CORES);
-  localparam TS_W = `BHN_TS_W;
+  localparam CORE_W          = $clog2(NUM_CORES);
+  localparam TS_W            = `BHN_TS_W;
   localparam [TS_W-1:0] HALF = {1'b1, {(TS_W - 1) {1'b0}}};
 
   // ==========================================================================
-  // Timestamps and the lookup's requester through D0 to D2
+  // Timestamps and requester through D2
   // ==========================================================================
   // The start timestamps are held for the whole trace. Every live transaction
   // started within 2^31 ticks after base, which may sit anywhere on the
@@ -82,6 +82,7 @@ module conflict_arb_formal #(
   // transactional requester is live, and a DMA access is never
   // transactional.
   integer c;
+
   always @(*) begin
     assume (((readers | writer | ovf_active) & ~live) == {NUM_CORES{1'b0}});
     assume (!transactional || live[d2_src_reg]);
@@ -126,7 +127,7 @@ module conflict_arb_formal #(
   // ==========================================================================
   // Properties at D2
   // ==========================================================================
-  wire decide = (cycles == 2'd2) && enable;
+  wire decide  = (cycles == 2'd2) && enable;
   wire contest = decide && transactional && older_wins;
 
   always @(*) begin
@@ -146,7 +147,7 @@ module conflict_arb_formal #(
       end
     end
 
-    // oldest live transaction never loses to another transaction
+    // oldest live transaction wins
     if (contest && any_live) begin
       if (oldest == d2_src_reg) begin
         assert (!requester_loses);
