@@ -14,9 +14,9 @@ module grant_queue_wait_formal #(
 );
 
   localparam PLACE_W = (PLACES > 1) ? $clog2(PLACES) : 1;
-  localparam WAIT_W = $clog2(PLACES + 1);
+  localparam WAIT_W  = $clog2(PLACES + 1);
 
-  // Bound of the Microarchitecture, section 4.1
+  // Bound from Bayburt-HN Microarchitecture, section 4.1
   localparam integer TAKE_BOUND = PLACES - 1;
 
   reg  [PLACE_W-1:0] owe_place;
@@ -75,12 +75,11 @@ module grant_queue_wait_formal #(
     if (!started) watched <= watched_next;
   end
 
-  wire do_take = take && head_valid;
-  wire served = do_take && (head_place == watched);
-  wire owe_new = owe_valid && (owe_place == watched);
-
-  reg [COUNT_W:0] owed;
-  reg [WAIT_W-1:0] wait_takes;
+  wire              do_take    = take && head_valid;
+  wire              served     = do_take && (head_place == watched);
+  wire              owe_new    = owe_valid && (owe_place == watched);
+  reg  [ COUNT_W:0] owed;
+  reg  [WAIT_W-1:0] wait_takes;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +139,7 @@ module grant_queue_wait_formal #(
     if (started && rst_n) begin
       assert (wait_takes <= TAKE_BOUND);
       assert (!served || (owed != {(COUNT_W + 1) {1'b0}}) || owe_new);
-      // helpers
+      // helper invariants
       assert (!shape_bad);
       assert (u_queue.owe_queued_reg == u_queue.queued_reg[owe_place]);
       assert (owed == {1'b0, u_queue.owed_reg[watched]});
