@@ -27,12 +27,12 @@ module retire_wait_formal #(
     input wire [                                           `BHN_LINE_W-1:0] cack_line
 );
 
-  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam TRK_W  = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam WAIT_W = $clog2(2 * TRACKERS + 1);
 
-  // Bounds of the Microarchitecture, section 4.5
+  // Bounds from Bayburt-HN Microarchitecture, section 4.5
   localparam integer PLAIN_BOUND = 2 * TRACKERS - 1;
-  localparam integer ROOM_BOUND = TRACKERS;
+  localparam integer ROOM_BOUND  = TRACKERS;
 
   wire [TRACKERS-1:0] ret_grant_vec;
   wire                ack_room;
@@ -99,6 +99,7 @@ module retire_wait_formal #(
   end
 
   integer i;
+
   always @(*) begin
     if (!started) assume (!rst_n);
     for (i = 0; i < TRACKERS; i = i + 1) begin
