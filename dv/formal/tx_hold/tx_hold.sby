@@ -1,5 +1,5 @@
 # ============================================================================
-# tx_hold.sby : held TxBegin released by scrub passes, proof build sizes, pdr
+# tx_hold.sby : held TxBegin release, proof build sizes, pdr
 # ============================================================================
 [options]
 mode prove

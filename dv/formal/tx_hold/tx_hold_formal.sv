@@ -1,5 +1,5 @@
 // ============================================================================
-// tx_hold_formal.sv : release of a held TxBegin by the scrubber, as a counter
+// tx_hold_formal.sv : scrubber release of a held TxBegin, as a counter
 // ============================================================================
 `include "bhn_defs.vh"
 
@@ -9,7 +9,7 @@ module tx_hold_formal #(
 ) (
     input wire                  clk,
     input wire                  rst_n,
-    // the core's requests and the slice's aborts of it
+    // core requests and aborts
     input wire                  req_valid,
     input wire                  req_begin,
     input wire                  req_commit,
@@ -19,15 +19,15 @@ module tx_hold_formal #(
     input wire [           1:0] abr_epoch,
     input wire                  abort_pending,
     input wire                  ans_take,
-    // the rest of the slice
+    // rest of the slice
     input wire                  other_held,
     input wire [           5:0] scrub_period,
     input wire [      SETS-1:0] spec_set_map,
     input wire                  scr_ready
 );
 
-  // HOLD_BOUND is the bound of the Microarchitecture, section 11.6, at two
-  // sets
+  // The wait stays below HOLD_BOUND, which gives the 57-cycle bound at two
+  // sets of Bayburt-HN Microarchitecture, section 11.6.
   localparam COUNT_W = $clog2(HOLD_BOUND + 1);
 
   wire held;
