@@ -21,7 +21,7 @@ module egress_credits_props #(
     input wire [DAT_CNT_W-1:0] dat_credits
 );
 
-  localparam HELD_W = 6;
+  localparam HELD_W     = 6;
   localparam MESH_LIMIT = 31;
 
   // ==========================================================================
@@ -34,8 +34,10 @@ module egress_credits_props #(
   );
 
   // ==========================================================================
-  // Credits given by the mesh and not yet used, at most 31
+  // Credits held by the slice
   // ==========================================================================
+  // The mesh never gives more than 31 credits on one channel (Bayburt-HN
+  // Interface Specification, section 5.1).
   wire [HELD_W-1:0] snp_held;
   wire [HELD_W-1:0] rsp_held;
   wire [HELD_W-1:0] dat_held;
@@ -74,7 +76,7 @@ module egress_credits_props #(
   );
 
   // ==========================================================================
-  // A flit spends a credit held, and the counters match the mesh
+  // Credits spent and conserved
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
