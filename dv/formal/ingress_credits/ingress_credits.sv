@@ -39,7 +39,7 @@ module ingress_credits_props #(
   );
 
   // ==========================================================================
-  // Credits held by the mesh, which sends only while it holds one
+  // Credits held by the mesh
   // ==========================================================================
   wire [HELD_W-1:0] req_held;
   wire [HELD_W-1:0] rsp_held;
@@ -76,8 +76,10 @@ module ingress_credits_props #(
   );
 
   // ==========================================================================
-  // Every slot is with the mesh, in a buffer, owed or on the credit wire
+  // Buffer slots conserved
   // ==========================================================================
+  // A slot is held by the mesh as a credit, holds a flit, is owed as a credit
+  // or is on the credit wire.
   wire [HELD_W-1:0] req_total = req_held + req_buffer_count + req_owed + s_req_credit;
   wire [HELD_W-1:0] rsp_total = rsp_held + rsp_buffered + rsp_owed + s_rsp_credit;
   wire [HELD_W-1:0] dat_total = dat_held + dat_buffer_count + dat_owed + s_dat_credit;
