@@ -42,8 +42,8 @@ module tracker_evict_in_flight_props #(
 
 endmodule
 
-// The issue-order flags come from the pipeline model u_pipe, which
-// bhn_tracker_pipe_env.sv binds to the tracker.
+// The issue-order flags come from the pipeline model u_pipe, which the
+// common environment binds to the tracker.
 bind bhn_tracker tracker_evict_in_flight_props #(
     .TRACKERS(TRACKERS)
 ) u_evict_props (
