@@ -9,7 +9,7 @@
 `define OLDER(first, second) older[(first)*TRACKERS+(second)]
 
 // ============================================================================
-// Tracker with its eviction buffer, every other port free
+// Proof top with the eviction buffer and free ports
 // ============================================================================
 module tracker_one_active_line_formal #(
     `include "bhn_proof_params.vh"
@@ -289,7 +289,7 @@ module tracker_one_active_line_formal #(
 endmodule
 
 // ============================================================================
-// Line holders, pipeline environment and the invariants of the proof
+// Line holders and invariants
 // ============================================================================
 module tracker_one_active_line_props #(
     parameter TRACKERS    = 4,
@@ -406,11 +406,11 @@ module tracker_one_active_line_props #(
   reg [TRACKERS-1:0] wait_ack;
   reg [TRACKERS-1:0] wait_evb;
   reg [TRACKERS-1:0] wait_head;
-  reg [TRK_W-1:0] pred[0:TRACKERS-1];
-  reg [ACK_W-1:0] pred_ack[0:TRACKERS-1];
-  reg [EVB_W-1:0] pred_evb[0:TRACKERS-1];
-  reg [EVB_W-1:0] hold_id[0:TRACKERS-1];
-  reg [LINE_W-1:0] notice_line;
+  reg [   TRK_W-1:0] ahead      [0:TRACKERS-1];
+  reg [   ACK_W-1:0] ahead_ack  [0:TRACKERS-1];
+  reg [   EVB_W-1:0] ahead_evb  [0:TRACKERS-1];
+  reg [   EVB_W-1:0] hold_id    [0:TRACKERS-1];
+  reg [  LINE_W-1:0] notice_line;
 
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
@@ -419,13 +419,13 @@ module tracker_one_active_line_props #(
       wait_trk[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_TRK);
       wait_ack[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_ACK);
       wait_evb[i]  = ent_parked[i] && (ent_wait_kind[i*2+:2] == WAIT_EVB);
-      pred[i]      = ent_wait_id[i*WAIT_W+:TRK_W];
-      pred_ack[i]  = ent_wait_id[i*WAIT_W+:ACK_W];
-      pred_evb[i]  = ent_wait_id[i*WAIT_W+:EVB_W];
+      ahead[i]     = ent_wait_id[i*WAIT_W+:TRK_W];
+      ahead_ack[i] = ent_wait_id[i*WAIT_W+:ACK_W];
+      ahead_evb[i] = ent_wait_id[i*WAIT_W+:EVB_W];
       hold_id[i]   = ent_evb_hold_id[i*EVB_W+:EVB_W];
-      // Head of its line's chain: waits on an ack or eviction entry, or on
-      // a tracker that retired last cycle.
-      wait_head[i] = wait_ack[i] || wait_evb[i] || (wait_trk[i] && !ent_valid[pred[i]]);
+      // A head waiter waits on an ack or eviction entry, or on a tracker
+      // that retired last cycle.
+      wait_head[i] = wait_ack[i] || wait_evb[i] || (wait_trk[i] && !ent_valid[ahead[i]]);
     end
     notice_line = `TRK_LINE(ret_done_id);
   end
@@ -445,10 +445,10 @@ module tracker_one_active_line_props #(
   reg tail_waited;
   reg tail_not_youngest;
   reg wait_kind_bad;
-  reg trk_pred_bad;
+  reg trk_ahead_bad;
   reg waiter_pair;
-  reg pred_not_older;
-  reg pred_not_next;
+  reg ahead_not_older;
+  reg ahead_not_next;
   reg active_not_oldest;
   reg head_not_oldest;
   reg ack_wait_bad;
@@ -480,11 +480,8 @@ module tracker_one_active_line_props #(
       // An active entry meets an eviction entry of its line only past D3,
       // and then it keeps that entry as its shadow.
       for (j = 0; j < EVB_ENTRIES; j = j + 1) begin
-        if (active[i] && evb_valid[j] && (
-            `EVB_LINE(j)
-            ==
-            `TRK_LINE(i)
-            ) && !(ent_past_d3[i] && ent_evb_hold_valid[i] && (hold_id[i] == j))) begin
+        if (active[i] && evb_valid[j] && (`EVB_LINE(j) == `TRK_LINE(i)) &&
+            !(ent_past_d3[i] && ent_evb_hold_valid[i] && (hold_id[i] == j))) begin
           active_evb = 1'b1;
         end
       end
@@ -504,7 +501,9 @@ module tracker_one_active_line_props #(
     end
   end
 
-  // Tails: one per line with busy trackers, the youngest, never waited on
+  // Tails
+  // Each line with busy trackers has one tail, its youngest entry, and no
+  // entry waits on a tail.
   always @(*) begin
     tail_idle         = |(ent_tail & ~ent_valid);
     tail_pair         = 1'b0;
@@ -518,14 +517,9 @@ module tracker_one_active_line_props #(
         if ((j != i) && ent_tail[i] && ent_tail[j] && (`TRK_LINE(i) == `TRK_LINE(j))) begin
           tail_pair = 1'b1;
         end
-        if (ent_tail[j] && wait_trk[i] && (pred[i] == j)) tail_waited = 1'b1;
-        if ((j != i) && ent_tail[i] && ent_valid[j] && (
-            `TRK_LINE(j)
-            ==
-            `TRK_LINE(i)
-            ) && !
-            `OLDER(j, i)
-            ) begin
+        if (ent_tail[j] && wait_trk[i] && (ahead[i] == j)) tail_waited = 1'b1;
+        if ((j != i) && ent_tail[i] && ent_valid[j] && (`TRK_LINE(j) == `TRK_LINE(i)) &&
+            !`OLDER(j, i)) begin
           tail_not_youngest = 1'b1;
         end
       end
@@ -533,40 +527,37 @@ module tracker_one_active_line_props #(
     end
   end
 
-  // Waiters: one per holder, on a holder of their own line, in age order
+  // Waiters
+  // A holder has at most one waiter, which waits on a holder of its own line
+  // in age order.
   always @(*) begin
     wait_kind_bad     = 1'b0;
-    trk_pred_bad      = 1'b0;
+    trk_ahead_bad     = 1'b0;
     waiter_pair       = 1'b0;
-    pred_not_older    = 1'b0;
-    pred_not_next     = 1'b0;
+    ahead_not_older   = 1'b0;
+    ahead_not_next    = 1'b0;
     active_not_oldest = 1'b0;
     head_not_oldest   = 1'b0;
     for (i = 0; i < TRACKERS; i = i + 1) begin
       if (ent_parked[i] && (ent_wait_kind[i*2+:2] == 2'd3)) wait_kind_bad = 1'b1;
-      if (wait_trk[i] && ((pred[i] == i) || (
-          `TRK_LINE(pred[i])
-          !=
-          `TRK_LINE(i)
-          ) || !(ent_valid[pred[i]] || (ret_done_valid && (ret_done_id == pred[i]))))) begin
-        trk_pred_bad = 1'b1;
+      if (wait_trk[i] && ((ahead[i] == i) || (`TRK_LINE(ahead[i]) != `TRK_LINE(i)) ||
+                          !(ent_valid[ahead[i]] ||
+                            (ret_done_valid && (ret_done_id == ahead[i]))))) begin
+        trk_ahead_bad = 1'b1;
       end
-      if (wait_trk[i] && ent_valid[pred[i]] && !`OLDER(pred[i], i)) pred_not_older = 1'b1;
+      if (wait_trk[i] && ent_valid[ahead[i]] && !`OLDER(ahead[i], i)) ahead_not_older = 1'b1;
       for (j = 0; j < TRACKERS; j = j + 1) begin
-        if ((j != i) && ((wait_trk[i] && wait_trk[j] && (pred[i] == pred[j])) ||
-                         (wait_ack[i] && wait_ack[j] && (pred_ack[i] == pred_ack[j])) ||
-                         (wait_evb[i] && wait_evb[j] && (pred_evb[i] == pred_evb[j])))) begin
+        if ((j != i) && ((wait_trk[i] && wait_trk[j] && (ahead[i] == ahead[j])) ||
+                         (wait_ack[i] && wait_ack[j] && (ahead_ack[i] == ahead_ack[j])) ||
+                         (wait_evb[i] && wait_evb[j] && (ahead_evb[i] == ahead_evb[j])))) begin
           waiter_pair = 1'b1;
         end
         if ((j != i) && ent_valid[j] && (`TRK_LINE(j) == `TRK_LINE(i))) begin
           if (active[i] && !`OLDER(i, j)) active_not_oldest = 1'b1;
           if (wait_head[i] && !`OLDER(i, j)) head_not_oldest = 1'b1;
-          if (wait_trk[i] && ent_valid[pred[i]] && (j != pred[i]) &&
-              `OLDER(pred[i], j)
-              &&
-              `OLDER(j, i)
-              ) begin
-            pred_not_next = 1'b1;
+          if (wait_trk[i] && ent_valid[ahead[i]] && (j != ahead[i]) &&
+              `OLDER(ahead[i], j) && `OLDER(j, i)) begin
+            ahead_not_next = 1'b1;
           end
         end
       end
@@ -580,63 +571,55 @@ module tracker_one_active_line_props #(
     for (i = 0; i < TRACKERS; i = i + 1) begin
       for (j = 0; j < ACK_ENTRIES; j = j + 1) begin
         if (ack_valid[j] && (`ACK_LINE(j) == `TRK_LINE(i))) begin
-          if (wait_ack[i] && (pred_ack[i] != j)) ack_wait_bad = 1'b1;
+          if (wait_ack[i] && (ahead_ack[i] != j)) ack_wait_bad = 1'b1;
           if (wait_evb[i]) evb_wait_bad = 1'b1;
         end
-        if (wait_ack[i] && (pred_ack[i] == j) && ack_valid[j] && (
-            `ACK_LINE(j)
-            !=
-            `TRK_LINE(i)
-            )) begin
+        if (wait_ack[i] && (ahead_ack[i] == j) && ack_valid[j] &&
+            (`ACK_LINE(j) != `TRK_LINE(i))) begin
           ack_wait_bad = 1'b1;
         end
       end
       for (j = 0; j < EVB_ENTRIES; j = j + 1) begin
         if (evb_valid[j] && (`EVB_LINE(j) == `TRK_LINE(i))) begin
           if (wait_ack[i]) ack_wait_bad = 1'b1;
-          if (wait_evb[i] && (pred_evb[i] != j)) evb_wait_bad = 1'b1;
+          if (wait_evb[i] && (ahead_evb[i] != j)) evb_wait_bad = 1'b1;
         end
       end
-      if (wait_evb[i] && !((evb_valid[pred_evb[i]] && (
-          `EVB_LINE(pred_evb[i])
-          ==
-          `TRK_LINE(i)
-          )) || (evb_end_valid && (evb_end_id == pred_evb[i])))) begin
+      if (wait_evb[i] && !((evb_valid[ahead_evb[i]] && (`EVB_LINE(ahead_evb[i]) == `TRK_LINE(i))) ||
+                           (evb_end_valid && (evb_end_id == ahead_evb[i])))) begin
         evb_wait_bad = 1'b1;
       end
     end
   end
 
-  // Retirement notice: the retired tracker's line has no active tracker,
-  // and its ack and eviction entries are the ones named in the notice
+  // Retirement notice
+  // The retired tracker's line has no active tracker, and its ack and
+  // eviction entries are the ones the notice names.
   always @(*) begin
     notice_bad = 1'b0;
     if (ret_done_valid) begin
       if (ent_valid[ret_done_id]) notice_bad = 1'b1;
-      if (ret_done_ack && !(ack_valid[ret_done_ack_id] && (
-          `ACK_LINE(ret_done_ack_id)
-          == notice_line))) begin
+      if (ret_done_ack &&
+          !(ack_valid[ret_done_ack_id] && (`ACK_LINE(ret_done_ack_id) == notice_line))) begin
         notice_bad = 1'b1;
       end
-      if (ret_done_evb && !((evb_valid[ret_done_evb_id] && (
-          `EVB_LINE(ret_done_evb_id)
-          == notice_line)) || (evb_end_valid && (evb_end_id == ret_done_evb_id)))) begin
+      if (ret_done_evb &&
+          !((evb_valid[ret_done_evb_id] && (`EVB_LINE(ret_done_evb_id) == notice_line)) ||
+            (evb_end_valid && (evb_end_id == ret_done_evb_id)))) begin
         notice_bad = 1'b1;
       end
       for (i = 0; i < TRACKERS; i = i + 1) begin
         if (active[i] && (`TRK_LINE(i) == notice_line)) notice_bad = 1'b1;
       end
       for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
-        if (ack_valid[i] && (
-            `ACK_LINE(i)
-            == notice_line) && !(ret_done_ack && (ret_done_ack_id == i))) begin
+        if (ack_valid[i] && (`ACK_LINE(i) == notice_line) &&
+            !(ret_done_ack && (ret_done_ack_id == i))) begin
           notice_bad = 1'b1;
         end
       end
       for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
-        if (evb_valid[i] && (
-            `EVB_LINE(i)
-            == notice_line) && !(ret_done_evb && (ret_done_evb_id == i))) begin
+        if (evb_valid[i] && (`EVB_LINE(i) == notice_line) &&
+            !(ret_done_evb && (ret_done_evb_id == i))) begin
           notice_bad = 1'b1;
         end
       end
@@ -652,13 +635,8 @@ module tracker_one_active_line_props #(
       // one idle cycle, which nothing reads.
       if (ent_evb_hold_valid[i] && ent_valid[i]) begin
         if (!ent_past_d3[i] || lock_valid[i]) hold_bad = 1'b1;
-        if (!((evb_valid[hold_id[i]] && (
-            `EVB_LINE(hold_id[i])
-            ==
-            `TRK_LINE(i)
-            )) || (evb_new_valid && (evb_new_id == hold_id[i]) && (evb_new_line ==
-            `TRK_LINE(i)
-            )))) begin
+        if (!((evb_valid[hold_id[i]] && (`EVB_LINE(hold_id[i]) == `TRK_LINE(i))) ||
+              (evb_new_valid && (evb_new_id == hold_id[i]) && (evb_new_line == `TRK_LINE(i))))) begin
           hold_bad = 1'b1;
         end
       end
@@ -673,12 +651,7 @@ module tracker_one_active_line_props #(
       for (j = 0; j < TRACKERS; j = j + 1) begin
         for (k = 0; k < TRACKERS; k = k + 1) begin
           if (ent_valid[i] && ent_valid[j] && ent_valid[k] && (i != k) &&
-              `OLDER(i, j)
-              &&
-              `OLDER(j, k)
-              && !
-              `OLDER(i, k)
-              ) begin
+              `OLDER(i, j) && `OLDER(j, k) && !`OLDER(i, k)) begin
             age_chain_bad = 1'b1;
           end
         end
@@ -713,10 +686,10 @@ module tracker_one_active_line_props #(
       a_tail_waited : assert (!tail_waited);
       a_tail_youngest : assert (!tail_not_youngest);
       a_wait_kind : assert (!wait_kind_bad);
-      a_trk_pred : assert (!trk_pred_bad);
+      a_trk_ahead : assert (!trk_ahead_bad);
       a_one_waiter : assert (!waiter_pair);
-      a_pred_older : assert (!pred_not_older);
-      a_pred_next : assert (!pred_not_next);
+      a_ahead_older : assert (!ahead_not_older);
+      a_ahead_next : assert (!ahead_not_next);
       a_active_oldest : assert (!active_not_oldest);
       a_head_oldest : assert (!head_not_oldest);
       a_ack_wait : assert (!ack_wait_bad);
@@ -743,69 +716,74 @@ module tracker_one_active_line_props #(
 
 endmodule
 
-// The issue-order flags come from the pipeline model u_pipe, which
-// bhn_tracker_pipe_env.sv binds to the tracker.
+`undef TRK_LINE
+`undef ACK_LINE
+`undef EVB_LINE
+`undef OLDER
+
+// The issue-order flags come from the pipeline model u_pipe, which the
+// common environment binds to the tracker.
 bind bhn_tracker tracker_one_active_line_props #(
     .TRACKERS   (TRACKERS),
     .ACK_ENTRIES(ACK_ENTRIES),
     .EVB_ENTRIES(EVB_ENTRIES),
     .WAIT_W     (WAIT_W)
 ) u_one_active_props (
-    .clk(clk),
-    .rst_n(rst_n),
-    .d3_valid(d3_valid),
-    .d3_replay(d3_replay),
-    .d3_need_ack(d3_need_ack),
-    .d3_lock(d3_lock),
-    .evb_valid(evb_valid),
-    .evb_line(evb_line),
-    .evb_new_valid(evb_new_valid),
-    .evb_new_id(evb_new_id),
-    .evb_new_line(evb_new_line),
-    .evb_end_valid(evb_end_valid),
-    .evb_end_id(evb_end_id),
-    .ent_valid(ent_valid),
-    .ent_parked(ent_parked),
-    .ent_in_pipe(ent_in_pipe),
-    .ent_past_d3(ent_past_d3),
-    .ent_tail(ent_tail),
-    .ent_line(ent_line),
-    .ent_wait_kind(ent_wait_kind),
-    .ent_wait_id(ent_wait_id),
-    .ent_to_ack(ent_to_ack),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .d3_valid          (d3_valid),
+    .d3_replay         (d3_replay),
+    .d3_need_ack       (d3_need_ack),
+    .d3_lock           (d3_lock),
+    .evb_valid         (evb_valid),
+    .evb_line          (evb_line),
+    .evb_new_valid     (evb_new_valid),
+    .evb_new_id        (evb_new_id),
+    .evb_new_line      (evb_new_line),
+    .evb_end_valid     (evb_end_valid),
+    .evb_end_id        (evb_end_id),
+    .ent_valid         (ent_valid),
+    .ent_parked        (ent_parked),
+    .ent_in_pipe       (ent_in_pipe),
+    .ent_past_d3       (ent_past_d3),
+    .ent_tail          (ent_tail),
+    .ent_line          (ent_line),
+    .ent_wait_kind     (ent_wait_kind),
+    .ent_wait_id       (ent_wait_id),
+    .ent_to_ack        (ent_to_ack),
     .ent_evb_hold_valid(ent_evb_hold_valid),
-    .ent_evb_hold_id(ent_evb_hold_id),
-    .lock_valid(lock_valid),
-    .ack_valid(ack_valid),
-    .ack_line(ack_line),
-    .ack_room(ack_room),
-    .ret_done_valid(ret_done_valid),
-    .ret_done_id(ret_done_id),
-    .ret_done_ack(ret_done_ack),
-    .ret_done_ack_id(ret_done_ack_id),
-    .ret_done_evb(ret_done_evb),
-    .ret_done_evb_id(ret_done_evb_id),
-    .older(u_issue.u_age.older_reg),
-    .offer_pick(u_issue.offer_pick_reg),
-    .offer_valid(u_issue.offer_valid_reg),
-    .tracker_free(u_alloc.tracker_free_reg),
-    .ent_need_ack({
+    .ent_evb_hold_id   (ent_evb_hold_id),
+    .lock_valid        (lock_valid),
+    .ack_valid         (ack_valid),
+    .ack_line          (ack_line),
+    .ack_room          (ack_room),
+    .ret_done_valid    (ret_done_valid),
+    .ret_done_id       (ret_done_id),
+    .ret_done_ack      (ret_done_ack),
+    .ret_done_ack_id   (ret_done_ack_id),
+    .ret_done_evb      (ret_done_evb),
+    .ret_done_evb_id   (ret_done_evb_id),
+    .older             (u_issue.u_age.older_reg),
+    .offer_pick        (u_issue.offer_pick_reg),
+    .offer_valid       (u_issue.offer_valid_reg),
+    .tracker_free      (u_alloc.tracker_free_reg),
+    .ent_need_ack      ({
       g_entry[3].u_entry.need_ack_reg,
       g_entry[2].u_entry.need_ack_reg,
       g_entry[1].u_entry.need_ack_reg,
       g_entry[0].u_entry.need_ack_reg
     }),
-    .ent_state({
+    .ent_state         ({
       g_entry[3].u_entry.state_reg,
       g_entry[2].u_entry.state_reg,
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
     }),
-    .issued_twice(u_pipe.issued_twice),
-    .age_order_bad(u_pipe.order_broken),
-    .state_broken(u_pipe.state_broken),
-    .offer_stale(u_pipe.offer_stale),
-    .in_history(u_pipe.in_history),
-    .line_kept(u_pipe.line_kept),
-    .victim_in_flight(u_pipe.victim_in_flight)
+    .issued_twice      (u_pipe.issued_twice),
+    .age_order_bad     (u_pipe.order_broken),
+    .state_broken      (u_pipe.state_broken),
+    .offer_stale       (u_pipe.offer_stale),
+    .in_history        (u_pipe.in_history),
+    .line_kept         (u_pipe.line_kept),
+    .victim_in_flight  (u_pipe.victim_in_flight)
 );
