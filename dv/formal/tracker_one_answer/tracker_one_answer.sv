@@ -90,18 +90,22 @@ module tracker_one_answer_props #(
     input wire [                                            3:0] dma_flags
 );
 
-  localparam CORE_W = $clog2(NUM_CORES);
-  localparam TAG_W = `BHN_TAG_W;
-  localparam RC_W = `BHN_RC_W;
-  localparam RSP_OP_W = `BHN_RSP_OP_W;
-  localparam RETRY_W = 16 + `BHN_ADDR_W;
+  localparam CORE_W            = $clog2(NUM_CORES);
+  localparam TAG_W             = `BHN_TAG_W;
+  localparam RC_W              = `BHN_RC_W;
+  localparam RSP_OP_W          = `BHN_RSP_OP_W;
+  localparam RETRY_W           = 16 + `BHN_ADDR_W;
   localparam [1:0] KIND_ATOMIC = 2'd0;
 
   // Entry state bits
-  localparam P_IDLE = 0;
-  localparam P_SNP_WAIT = 6;
-  localparam P_WDATA = 11;
-  localparam [17:0] HOLDS = 18'b01_1110_0101_1111_1110;
+  localparam P_IDLE            = 0;
+  localparam P_SNP_WAIT        = 6;
+  localparam P_SEND_WAIT       = 9;
+  localparam P_RSP             = 10;
+  localparam P_WDATA           = 11;
+  localparam P_LOP             = 16;
+  localparam [17:0] HOLDS      = 18'b01_1110_0101_1111_1110;
+  localparam [17:0] PAST_D3    = 18'b11_1111_1111_1111_0000;
 
   // ==========================================================================
   // Reset for two cycles at the start, DMA port idle
@@ -115,19 +119,19 @@ module tracker_one_answer_props #(
   always @(*) begin
     assume (!dma_req_valid);
 
-    // Ingress sends the source as a number and as one bit per core
+    // Ingress sends the source both as a number and as one bit per core.
     if (trk_req_valid) assume (trk_req_src_hot == ({{(NUM_CORES - 1) {1'b0}}, 1'b1} << trk_req_src));
   end
 
   // ==========================================================================
-  // Watched request: a source and tag fixed for the trace
+  // Watched request
   // ==========================================================================
-  // Both are left undriven, and the proof script makes them constants.
+  // The watched source and tag are left undriven, and the proof script makes
+  // them constants for the trace.
   wire [CORE_W-1:0] watch_src;
-  wire [TAG_W-1:0] watch_tag;
-
-  reg watch_open;
-  reg watch_atomic;
+  wire [ TAG_W-1:0] watch_tag;
+  reg               watch_open;
+  reg               watch_atomic;
 
   function automatic is_read(input [RC_W-1:0] kind);
     is_read = (kind == `BHN_RC_READ_SHARED) || (kind == `BHN_RC_READ_UNIQUE) ||
@@ -150,34 +154,28 @@ module tracker_one_answer_props #(
   // ==========================================================================
   // Answers to the watched request
   // ==========================================================================
-  wire [3:0] rsp_op = rsp_trk_flit[`BHN_RSP_OP];
-  wire rsp_to_watch = rsp_trk_valid && rsp_trk_ready &&
+  wire [3:0] rsp_op       = rsp_trk_flit[`BHN_RSP_OP];
+  wire       rsp_to_watch = rsp_trk_valid && rsp_trk_ready &&
       (rsp_trk_flit[`BHN_RSP_NODE] == watch_src) && (rsp_trk_flit[`BHN_RSP_TAG] == watch_tag) &&
       (rsp_op != `BHN_RSP_CRD_GRANT);
   // CompDBID ends a WriteBack or WriteClean, and an atomic ends with its
   // line operation instead.
-  wire rsp_answer = rsp_to_watch && !((rsp_op == `BHN_RSP_COMP_DBID) && watch_atomic);
-  wire snd_answer = snd_valid && snd_ready && (snd_node == watch_src) && (snd_tag == watch_tag);
-  wire lop_answer = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC) &&
+  wire       rsp_answer   = rsp_to_watch && !((rsp_op == `BHN_RSP_COMP_DBID) && watch_atomic);
+  wire       snd_answer   = snd_valid && snd_ready && (snd_node == watch_src) &&
+      (snd_tag == watch_tag);
+  wire       lop_answer   = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC) &&
       (lop_node == watch_src) && (lop_tag == watch_tag);
 
-  reg fwd_answer;
-  integer entry;
+  reg     fwd_answer;
   integer fwd_index;
-  integer check_index;
-  reg [2:0] check_slot;
-  integer hold_index;
-  integer op_index;
-  reg [2:0] op_slot;
 
   always @(*) begin
     fwd_answer = 1'b0;
     for (fwd_index = 0; fwd_index < TRACKERS; fwd_index = fwd_index + 1) begin
       if (snp_done_valid && snp_done_fwd && (snp_done_id == fwd_index) &&
-          ent_state[fwd_index*18+P_SNP_WAIT] && is_read(
-              ent_class[fwd_index*RC_W+:RC_W]
-          ) && (ent_src[fwd_index*CORE_W+:CORE_W] == watch_src) &&
-              (ent_tag[fwd_index*TAG_W+:TAG_W] == watch_tag)) begin
+          ent_state[fwd_index*18+P_SNP_WAIT] && is_read(ent_class[fwd_index*RC_W+:RC_W]) &&
+          (ent_src[fwd_index*CORE_W+:CORE_W] == watch_src) &&
+          (ent_tag[fwd_index*TAG_W+:TAG_W] == watch_tag)) begin
         fwd_answer = 1'b1;
       end
     end
@@ -199,9 +197,10 @@ module tracker_one_answer_props #(
   // ==========================================================================
   // Places that hold the watched request before its answer
   // ==========================================================================
-  reg [3:0] holders;
-  reg       class_wrong;
-  reg [2:0] slot;
+  reg     [3:0] holders;
+  reg           class_wrong;
+  reg     [2:0] slot;
+  integer       entry;
 
   always @(*) begin
     holders     = 4'd0;
@@ -209,10 +208,9 @@ module tracker_one_answer_props #(
 
     // tracker entries
     for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
-      if (!ent_state[entry*18+P_IDLE] && !is_dma(
-              ent_class[entry*RC_W+:RC_W]
-          ) && (ent_src[entry*CORE_W+:CORE_W] == watch_src) &&
-              (ent_tag[entry*TAG_W+:TAG_W] == watch_tag)) begin
+      if (!ent_state[entry*18+P_IDLE] && !is_dma(ent_class[entry*RC_W+:RC_W]) &&
+          (ent_src[entry*CORE_W+:CORE_W] == watch_src) &&
+          (ent_tag[entry*TAG_W+:TAG_W] == watch_tag)) begin
         if (((ent_state[entry*18+:18] & HOLDS) != 18'd0) ||
             (ent_state[entry*18+P_WDATA] && (ent_class[entry*RC_W+:RC_W] == `BHN_RC_ATOMIC))) begin
           holders = holders + 4'd1;
@@ -260,7 +258,7 @@ module tracker_one_answer_props #(
       holders = holders + 4'd1;
     end
 
-    // a CompDBID still to leave belongs to an entry of the watched class
+    // A CompDBID still to leave belongs to an entry of the watched class.
     if (comp_valid && (comp_src == watch_src) && (comp_tag == watch_tag)) begin
       if (!watch_open) class_wrong = 1'b1;
       if ((comp_op == `BHN_RSP_COMP_DBID) &&
@@ -279,8 +277,9 @@ module tracker_one_answer_props #(
   end
 
   // ==========================================================================
-  // Transfer unit: WriteData follows its CompDBID, a send ends after it left
+  // Transfer unit
   // ==========================================================================
+  // WriteData follows its CompDBID, and a send ends only after it has left.
   wire [`BHN_TAG_W-1:0] rsp_dbid = rsp_trk_flit[`BHN_RSP_DBID];
 
   always @(*) begin
@@ -306,10 +305,10 @@ module tracker_one_answer_props #(
   endfunction
 
   // States each class can reach
-  localparam [17:0] READ_STATES = 18'b00_0001_0111_1111_1111;
-  localparam [17:0] WRITE_STATES = 18'b00_0001_1100_0001_1111;
+  localparam [17:0] READ_STATES     = 18'b00_0001_0111_1111_1111;
+  localparam [17:0] WRITE_STATES    = 18'b00_0001_1100_0001_1111;
   localparam [17:0] DATALESS_STATES = 18'b00_0001_0100_0111_1111;
-  localparam [17:0] ATOMIC_STATES = 18'b11_1111_1100_0111_1111;
+  localparam [17:0] ATOMIC_STATES   = 18'b11_1111_1100_0111_1111;
 
   function automatic [17:0] states_of(input [RC_W-1:0] kind);
     case (kind)
@@ -322,13 +321,15 @@ module tracker_one_answer_props #(
     endcase
   endfunction
 
-  localparam [17:0] PAST_D3 = 18'b11_1111_1111_1111_0000;
-  localparam P_SEND_WAIT = 9;
-  localparam P_LOP = 16;
-
-  reg state_broken;
-  reg class_broken;
-  reg hold_broken;
+  reg           state_broken;
+  reg           class_broken;
+  reg           hold_broken;
+  reg           op_broken;
+  reg     [2:0] check_slot;
+  reg     [2:0] op_slot;
+  integer       check_index;
+  integer       hold_index;
+  integer       op_index;
 
   always @(*) begin
     state_broken = 1'b0;
@@ -341,9 +342,8 @@ module tracker_one_answer_props #(
       if (ent_valid[check_index] == ent_state[check_index*18+P_IDLE]) state_broken = 1'b1;
       if (ent_valid[check_index] && !supported(ent_class[check_index*RC_W+:RC_W]))
         class_broken = 1'b1;
-      if ((ent_state[check_index*18+:18] & ~states_of(
-              ent_class[check_index*RC_W+:RC_W]
-          )) != 18'd0) begin
+      if ((ent_state[check_index*18+:18] &
+           ~states_of(ent_class[check_index*RC_W+:RC_W])) != 18'd0) begin
         class_broken = 1'b1;
       end
       // only atomics and accepted writes are answered CompDBID
@@ -358,9 +358,8 @@ module tracker_one_answer_props #(
     if (queue_head_valid && !supported(queue_head[58+:RC_W])) class_broken = 1'b1;
     for (check_index = 0; check_index < RQ_ENTRIES; check_index = check_index + 1) begin
       check_slot = check_index[2:0] - {2'b00, queue_read};
-      if ((check_slot[0] < queue_array_count) && !supported(
-              queue_rows[check_index*65+58+:RC_W]
-          )) begin
+      if ((check_slot[0] < queue_array_count) &&
+          !supported(queue_rows[check_index*65+58+:RC_W])) begin
         class_broken = 1'b1;
       end
     end
@@ -368,19 +367,17 @@ module tracker_one_answer_props #(
 
   always @(*) begin
     hold_broken = 1'b0;
-    if (snd_hold_valid && !entry_matches(
-            snd_hold_id, snd_hold_node, snd_hold_tag, P_SEND_WAIT
-        )) begin
+    if (snd_hold_valid &&
+        !entry_matches(snd_hold_id, snd_hold_node, snd_hold_tag, P_SEND_WAIT)) begin
       hold_broken = 1'b1;
     end
-    if (comp_valid && (comp_op == `BHN_RSP_COMP_DBID) && !entry_matches(
-            comp_id, comp_src, comp_tag, P_WDATA
-        )) begin
+    if (comp_valid && (comp_op == `BHN_RSP_COMP_DBID) &&
+        !entry_matches(comp_id, comp_src, comp_tag, P_WDATA)) begin
       hold_broken = 1'b1;
     end
-    if (rsp_trk_valid && (rsp_op == `BHN_RSP_COMP_DBID) && !entry_matches(
-            rsp_dbid[1:0], rsp_trk_flit[4+:CORE_W], rsp_trk_flit[`BHN_RSP_TAG], P_WDATA
-        )) begin
+    if (rsp_trk_valid && (rsp_op == `BHN_RSP_COMP_DBID) &&
+        !entry_matches(rsp_dbid[1:0], rsp_trk_flit[4+:CORE_W], rsp_trk_flit[`BHN_RSP_TAG],
+                       P_WDATA)) begin
       hold_broken = 1'b1;
     end
     for (hold_index = 0; hold_index < TRACKERS; hold_index = hold_index + 1) begin
@@ -393,14 +390,11 @@ module tracker_one_answer_props #(
     end
   end
 
-  localparam P_RSP = 10;
-
-  reg op_broken;
-
   always @(*) begin
     op_broken = 1'b0;
     for (op_index = 0; op_index < TRACKERS; op_index = op_index + 1) begin
-      if (ent_state[op_index*18+P_RSP] && (ent_rsp_op[op_index*RSP_OP_W+:RSP_OP_W] > `BHN_RSP_COMP_DBID)) begin
+      if (ent_state[op_index*18+P_RSP] &&
+          (ent_rsp_op[op_index*RSP_OP_W+:RSP_OP_W] > `BHN_RSP_COMP_DBID)) begin
         op_broken = 1'b1;
       end
     end
@@ -416,14 +410,14 @@ module tracker_one_answer_props #(
     if (rsp_trk_valid && (rsp_op > `BHN_RSP_CRD_GRANT)) op_broken = 1'b1;
   end
 
-  wire [2:0] retry_end = {1'b0, retry_read} + retry_count;
-  wire [1:0] queue_end = {1'b0, queue_read} + queue_array_count;
-  wire queue_rdata_stale = queue_last_write && (queue_last_addr == queue_read);
-  wire queue_copy_broken = (queue_last_write &&
+  wire [2:0] retry_end         = {1'b0, retry_read} + retry_count;
+  wire [1:0] queue_end         = {1'b0, queue_read} + queue_array_count;
+  wire       queue_rdata_stale = queue_last_write && (queue_last_addr == queue_read);
+  wire       queue_copy_broken = (queue_last_write &&
       (queue_last_data != queue_rows[queue_last_addr*65+:65])) ||
       (!queue_rdata_stale && (queue_rdata != queue_rows[queue_read*65+:65]));
 
-  localparam RES_W = $clog2(TRACKERS + RQ_ENTRIES + 1);
+  localparam RES_W              = $clog2(TRACKERS + RQ_ENTRIES + 1);
   localparam [RES_W-1:0] PLACES = TRACKERS + RQ_ENTRIES;
 
   reg     [RES_W-1:0] places_used;
@@ -451,11 +445,13 @@ module tracker_one_answer_props #(
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
+      // answers
       a_answer_taken : assert (answers <= {2'b00, watch_open});
       a_flit_taken : assert (!rsp_to_watch || watch_open);
       a_held_until_answered : assert (holders == {3'b000, watch_open});
       a_holder_class : assert (!class_wrong);
 
+      // helper invariants
       h_entry_state : assert (!state_broken);
       h_class : assert (!class_broken);
       h_hold_entry : assert (!hold_broken);
@@ -463,18 +459,18 @@ module tracker_one_answer_props #(
       h_retry_count : assert ((retry_count <= RETRY_DEPTH) && (retry_end[1:0] == retry_write));
       h_queue_count :
       assert ((queue_array_count <= RQ_ENTRIES) &&
-                              (queue_array_count + queue_head_valid <= RQ_ENTRIES) &&
-                              (queue_end[0] == queue_write));
+              (queue_array_count + queue_head_valid <= RQ_ENTRIES) &&
+              (queue_end[0] == queue_write));
       h_queue_copy : assert (!queue_copy_broken);
       h_tracker_free : assert (tracker_free == (ent_valid != {TRACKERS{1'b1}}));
       h_places :
       assert ((place_free + places_used == PLACES) && (res_total <= place_free) &&
-                         (res_sum == {3'b000, res_total}) && !res_broken && !dma_reserved &&
-                         (unreserved_free == (place_free > res_total)));
+              (res_sum == {3'b000, res_total}) && !res_broken && !dma_reserved &&
+              (unreserved_free == (place_free > res_total)));
       h_dma_idle : assert (dma_flags == 4'd0);
       h_select :
       assert ((queue_select == queue_head_valid) && (core_select == !queue_head_valid) &&
-                         !dma_select);
+              !dma_select);
     end
   end
 
@@ -486,94 +482,94 @@ bind bhn_tracker tracker_one_answer_props #(
     .RQ_ENTRIES (RQ_ENTRIES),
     .RETRY_DEPTH(RETRY_DEPTH)
 ) u_answer_props (
-    .clk(clk),
-    .rst_n(rst_n),
-    .trk_req_valid(trk_req_valid),
-    .trk_req_ready(trk_req_ready),
-    .trk_req_class(trk_req_class),
-    .trk_req_src(trk_req_src),
-    .trk_req_src_hot(trk_req_src_hot),
-    .trk_req_tag(trk_req_tag),
-    .dma_req_valid(dma_req_valid),
-    .rsp_trk_valid(rsp_trk_valid),
-    .rsp_trk_ready(rsp_trk_ready),
-    .rsp_trk_flit(rsp_trk_flit),
-    .snd_valid(snd_valid),
-    .snd_ready(snd_ready),
-    .snd_node(snd_node),
-    .snd_tag(snd_tag),
-    .lop_valid(lop_valid),
-    .lop_ready(lop_ready),
-    .lop_kind(lop_kind),
-    .lop_node(lop_node),
-    .lop_tag(lop_tag),
-    .snp_done_valid(snp_done_valid),
-    .snp_done_id(snp_done_id),
-    .snp_done_fwd(snp_done_fwd),
-    .ent_class(ent_class),
-    .ent_src(ent_src),
-    .ent_tag(ent_tag),
-    .ent_rsp_op(ent_rsp_op),
-    .ent_state({
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .trk_req_valid    (trk_req_valid),
+    .trk_req_ready    (trk_req_ready),
+    .trk_req_class    (trk_req_class),
+    .trk_req_src      (trk_req_src),
+    .trk_req_src_hot  (trk_req_src_hot),
+    .trk_req_tag      (trk_req_tag),
+    .dma_req_valid    (dma_req_valid),
+    .rsp_trk_valid    (rsp_trk_valid),
+    .rsp_trk_ready    (rsp_trk_ready),
+    .rsp_trk_flit     (rsp_trk_flit),
+    .snd_valid        (snd_valid),
+    .snd_ready        (snd_ready),
+    .snd_node         (snd_node),
+    .snd_tag          (snd_tag),
+    .lop_valid        (lop_valid),
+    .lop_ready        (lop_ready),
+    .lop_kind         (lop_kind),
+    .lop_node         (lop_node),
+    .lop_tag          (lop_tag),
+    .snp_done_valid   (snp_done_valid),
+    .snp_done_id      (snp_done_id),
+    .snp_done_fwd     (snp_done_fwd),
+    .ent_class        (ent_class),
+    .ent_src          (ent_src),
+    .ent_tag          (ent_tag),
+    .ent_rsp_op       (ent_rsp_op),
+    .ent_state        ({
       g_entry[3].u_entry.state_reg,
       g_entry[2].u_entry.state_reg,
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
     }),
-    .retry_count(u_alloc.u_retry_queue.count_reg),
-    .retry_read(u_alloc.u_retry_queue.read_reg),
-    .retry_data({
+    .retry_count      (u_alloc.u_retry_queue.count_reg),
+    .retry_read       (u_alloc.u_retry_queue.read_reg),
+    .retry_data       ({
       u_alloc.u_retry_queue.data_reg[3],
       u_alloc.u_retry_queue.data_reg[2],
       u_alloc.u_retry_queue.data_reg[1],
       u_alloc.u_retry_queue.data_reg[0]
     }),
-    .queue_head_valid(u_alloc.u_req_queue.head_valid_reg),
-    .queue_head(u_alloc.u_req_queue.head_data_reg),
+    .queue_head_valid (u_alloc.u_req_queue.head_valid_reg),
+    .queue_head       (u_alloc.u_req_queue.head_data_reg),
     .queue_array_count(u_alloc.u_req_queue.array_count_reg),
-    .queue_read(u_alloc.u_req_queue.read_reg),
-    .queue_rows({
+    .queue_read       (u_alloc.u_req_queue.read_reg),
+    .queue_rows       ({
       u_alloc.u_req_queue.u_array.g_flop.g_row[1].g_real.data_reg,
       u_alloc.u_req_queue.u_array.g_flop.g_row[0].g_real.data_reg
     }),
-    .queue_rdata(u_alloc.u_req_queue.u_array.g_flop.rdata_reg),
-    .queue_last_write(u_alloc.u_req_queue.last_write_reg),
-    .queue_last_addr(u_alloc.u_req_queue.last_addr_reg),
-    .queue_last_data(u_alloc.u_req_queue.last_data_reg),
-    .comp_valid(u_rsp.comp_valid_reg),
-    .comp_op(u_rsp.comp_op_reg),
-    .comp_src(u_rsp.comp_src_reg),
-    .comp_tag(u_rsp.comp_tag_reg),
-    .snd_hold_valid(u_send.snd_hold_valid_reg),
-    .snd_hold_node(u_send.snd_hold_node_reg),
-    .snd_hold_tag(u_send.snd_hold_tag_reg),
-    .snd_hold_id(u_send.snd_hold_id_reg),
-    .comp_id(u_rsp.comp_id_reg),
-    .lop_pick_valid(u_send.u_lop_pick.valid_reg),
-    .lop_pick(u_send.u_lop_pick.pick_reg),
-    .dat_done_valid(dat_done_valid),
-    .dat_done_tag(dat_done_tag),
-    .snd_done_valid(snd_done_valid),
-    .snd_done_id(snd_done_id),
-    .retry_write(u_alloc.u_retry_queue.write_reg),
-    .queue_write(u_alloc.u_req_queue.write_reg),
-    .tracker_free(u_alloc.tracker_free_reg),
-    .ent_valid(ent_valid),
-    .queue_select(u_alloc.queue_select_reg),
-    .core_select(u_alloc.core_select_reg),
-    .dma_select(u_alloc.dma_select_reg),
-    .place_free(u_alloc.place_free_reg),
-    .res_total(u_alloc.res_total_reg),
-    .res_count({
+    .queue_rdata      (u_alloc.u_req_queue.u_array.g_flop.rdata_reg),
+    .queue_last_write (u_alloc.u_req_queue.last_write_reg),
+    .queue_last_addr  (u_alloc.u_req_queue.last_addr_reg),
+    .queue_last_data  (u_alloc.u_req_queue.last_data_reg),
+    .comp_valid       (u_rsp.comp_valid_reg),
+    .comp_op          (u_rsp.comp_op_reg),
+    .comp_src         (u_rsp.comp_src_reg),
+    .comp_tag         (u_rsp.comp_tag_reg),
+    .snd_hold_valid   (u_send.snd_hold_valid_reg),
+    .snd_hold_node    (u_send.snd_hold_node_reg),
+    .snd_hold_tag     (u_send.snd_hold_tag_reg),
+    .snd_hold_id      (u_send.snd_hold_id_reg),
+    .comp_id          (u_rsp.comp_id_reg),
+    .lop_pick_valid   (u_send.u_lop_pick.valid_reg),
+    .lop_pick         (u_send.u_lop_pick.pick_reg),
+    .dat_done_valid   (dat_done_valid),
+    .dat_done_tag     (dat_done_tag),
+    .snd_done_valid   (snd_done_valid),
+    .snd_done_id      (snd_done_id),
+    .retry_write      (u_alloc.u_retry_queue.write_reg),
+    .queue_write      (u_alloc.u_req_queue.write_reg),
+    .tracker_free     (u_alloc.tracker_free_reg),
+    .ent_valid        (ent_valid),
+    .queue_select     (u_alloc.queue_select_reg),
+    .core_select      (u_alloc.core_select_reg),
+    .dma_select       (u_alloc.dma_select_reg),
+    .place_free       (u_alloc.place_free_reg),
+    .res_total        (u_alloc.res_total_reg),
+    .res_count        ({
       u_alloc.res_count_reg[3],
       u_alloc.res_count_reg[2],
       u_alloc.res_count_reg[1],
       u_alloc.res_count_reg[0]
     }),
-    .res_held(u_alloc.res_held_reg),
-    .unreserved_free(u_alloc.unreserved_free_reg),
-    .dma_reserved(u_alloc.dma_res_reg),
-    .dma_flags({
+    .res_held         (u_alloc.res_held_reg),
+    .unreserved_free  (u_alloc.unreserved_free_reg),
+    .dma_reserved     (u_alloc.dma_res_reg),
+    .dma_flags        ({
       u_alloc.dma_turn_reg, u_alloc.dma_owe_reg, u_alloc.dma_queued_reg, u_alloc.dma_join_reg
     })
 );
