@@ -6,9 +6,7 @@
 module tx_engine_abort_latency #(
     `include "bhn_proof_params.vh"
 ) (
-    input wire clk,
-
-    // free inputs
+    input wire                         clk,
     input wire                         rst_n,
     input wire                         txc_valid,
     input wire [    `BHN_REQ_OP_W-1:0] txc_op,
@@ -35,7 +33,7 @@ module tx_engine_abort_latency #(
     input wire                         dat_xfr_valid
 );
 
-  localparam CREDIT_W = 6;
+  localparam CREDIT_W   = 6;
   localparam MESH_LIMIT = 31;
 
   // ==========================================================================
@@ -145,8 +143,10 @@ module tx_engine_abort_latency #(
   );
 
   // ==========================================================================
-  // Mesh credits, at most 31 held by the slice on each channel
+  // Mesh credits
   // ==========================================================================
+  // The mesh never gives more than 31 credits on one channel (Bayburt-HN
+  // Interface Specification, section 5.1).
   wire [CREDIT_W-1:0] snp_given;
 
   bhn_tx_credit_env #(
@@ -183,8 +183,9 @@ module tx_engine_abort_latency #(
   );
 
   // ==========================================================================
-  // Sources into egress hold a flit until it is taken
+  // Snoop source into egress
   // ==========================================================================
+  // The snoop unit holds a flit until egress takes it and never sends Abort.
   reg                  snp_snp_hold;
   reg [`BHN_SNP_W-1:0] snp_snp_last;
 
