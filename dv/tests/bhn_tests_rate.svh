@@ -11,7 +11,7 @@ typedef enum int {
   RATE_WRITE_PARTIAL
 } dma_rate_kind_e;
 
-localparam int DMA_RATE_LINES = 256;
+localparam int DMA_RATE_LINES  = 256;
 localparam int DMA_RATE_WARMUP = DMA_RATE_LINES / 4;
 
 function automatic string dma_rate_name(dma_rate_kind_e kind);
@@ -29,12 +29,12 @@ endfunction
 // quarter of the stream, so memory writes awaiting B reach their steady count
 // before the window opens.
 task automatic dma_rate_phase(dma_rate_kind_e kind, int tag_base);
-  bhn_dma_txn q        [$];
+  bhn_dma_txn txns     [$];
   longint     done     [$];
   longint     occupancy[longint];
   longint     mem_open [longint];
-  longint     c0;
-  longint     c1;
+  longint     window_start;
+  longint     window_end;
   longint     busy;
   longint     mem_busy;
   longint     mem_most;
@@ -46,18 +46,19 @@ task automatic dma_rate_phase(dma_rate_kind_e kind, int tag_base);
 
   // stimulus
   for (int n = 0; n < DMA_RATE_LINES; n++) begin
-    line_t      l;
-    bhn_dma_txn t;
-    l = ln(n % SETS, tag_base + n / SETS);
+    line_t      line;
+    bhn_dma_txn txn;
+    line = ln(n % SETS, tag_base + n / SETS);
     case (kind)
-      RATE_READ_FULL:  t = env.dma.read(n % 8, dma_at(l));
-      RATE_WRITE_FULL: t = env.dma.write(n % 8, dma_at(l));
+      RATE_READ_FULL:  txn = env.dma.read(n % 8, dma_at(line));
+      RATE_WRITE_FULL: txn = env.dma.write(n % 8, dma_at(line));
       default: begin
-        t = env.dma.write(n % 8, dma_at(l), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-        if (t.wmask == '1) env.sb.error($sformatf("%s: %s selects every byte", name, t.text()));
+        txn = env.dma.write(n % 8, dma_at(line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+        if (txn.wmask == '1)
+          env.sb.error($sformatf("%s: %s selects every byte", name, txn.text()));
       end
     endcase
-    q.push_back(t);
+    txns.push_back(txn);
   end
 
   // transactions open in each cycle
@@ -66,41 +67,45 @@ task automatic dma_rate_phase(dma_rate_kind_e kind, int tag_base);
     occupancy[cycle] = env.dma.open;
     mem_open[cycle]  = env.mem.aw_q.size() + env.mem.b_q.size();
   end
-  foreach (q[i]) dma_wait(q[i]);
+  foreach (txns[i]) dma_wait(txns[i]);
 
-  // every line answered OKAY, and memory read only for partial writes
-  foreach (q[i]) begin
-    dma_expect_resp(q[i], `BHN_AXI_OKAY, name);
-    done.push_back(q[i].t_done);
-    if ((kind == RATE_WRITE_FULL) && env.mem.ar_time.exists(q[i].line))
-      env.sb.error($sformatf("%s: %s read memory", name, q[i].text()));
-    if ((kind == RATE_WRITE_PARTIAL) && !env.mem.ar_time.exists(q[i].line))
-      env.sb.error($sformatf("%s: %s did not read memory", name, q[i].text()));
+  // answers and memory reads
+  foreach (txns[i]) begin
+    dma_expect_resp(txns[i], `BHN_AXI_OKAY, name);
+    done.push_back(txns[i].t_done);
+    if ((kind == RATE_WRITE_FULL) && env.mem.ar_time.exists(txns[i].line))
+      env.sb.error($sformatf("%s: %s read memory", name, txns[i].text()));
+    if ((kind == RATE_WRITE_PARTIAL) && !env.mem.ar_time.exists(txns[i].line))
+      env.sb.error($sformatf("%s: %s did not read memory", name, txns[i].text()));
   end
   if (env.sb.errors != 0) return;
 
   // steady window
   done.sort();
-  c0       = done[DMA_RATE_WARMUP-1];
-  c1       = done[DMA_RATE_LINES-1];
-  lines    = DMA_RATE_LINES - DMA_RATE_WARMUP;
-  rate     = real'(lines) / real'(c1 - c0);
-  busy     = 0;
-  mem_busy = 0;
-  mem_most = 0;
-  latency  = 0;
+  window_start = done[DMA_RATE_WARMUP-1];
+  window_end   = done[DMA_RATE_LINES-1];
+  lines        = DMA_RATE_LINES - DMA_RATE_WARMUP;
+  rate         = real'(lines) / real'(window_end - window_start);
+  busy         = 0;
+  mem_busy     = 0;
+  mem_most     = 0;
+  latency      = 0;
   foreach (occupancy[c]) begin
-    if ((c <= c0) || (c > c1)) continue;
-    busy += occupancy[c];
+    if ((c <= window_start) || (c > window_end)) continue;
+    busy     += occupancy[c];
     mem_busy += mem_open[c];
     if (mem_open[c] > mem_most) mem_most = mem_open[c];
   end
-  foreach (q[i]) latency += q[i].t_done - q[i].t_req;
-  $display("RATE %s %0.4f lines/cycle (%0d lines in %0d cycles)", name, rate, lines, c1 - c0);
+  foreach (txns[i]) latency += txns[i].t_done - txns[i].t_req;
+
+  // report
+  $display("RATE %s %0.4f lines/cycle (%0d lines in %0d cycles)", name, rate, lines,
+           window_end - window_start);
   $display(
       "RATE_DETAIL %s transactions open %0.2f of %0d, ready to response %0.1f cycles, memory writes awaiting B %0.1f (most %0d)",
-      name, real'(busy) / real'(c1 - c0), DMA_ENTRIES, real'(latency) / real'(DMA_RATE_LINES),
-      real'(mem_busy) / real'(c1 - c0), mem_most);
+      name, real'(busy) / real'(window_end - window_start), DMA_ENTRIES,
+      real'(latency) / real'(DMA_RATE_LINES), real'(mem_busy) / real'(window_end - window_start),
+      mem_most);
   wait_idle();
 endtask
 
