@@ -10,8 +10,8 @@
 // holds the line outside it. A plain store, a DMA write and a far atomic then
 // write the line under each policy. Non-transactional writers always win, so
 // every holder is aborted, the plain holder only through overflow.
-localparam int COVER_WRITER_PLAIN = 0;
-localparam int COVER_WRITER_DMA = 1;
+localparam int COVER_WRITER_PLAIN  = 0;
+localparam int COVER_WRITER_DMA    = 1;
 localparam int COVER_WRITER_ATOMIC = 2;
 
 task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
@@ -21,7 +21,7 @@ task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
   int         writer;
   int         losers [$];
   logic [3:0] cause;
-  bhn_dma_txn t;
+  bhn_dma_txn txn;
   string      what;
   x            = ln(900 + round, 1);
   readers      = '{0, 1, 2};
@@ -58,24 +58,25 @@ task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
   case (writer_kind)
     COVER_WRITER_PLAIN: op(writer, OP_STORE, x);
     COVER_WRITER_DMA: begin
-      t = env.dma.write(1, dma_at(x));
-      dma_wait(t);
-      dma_expect_resp(t, `BHN_AXI_OKAY, what);
+      txn = env.dma.write(1, dma_at(x));
+      dma_wait(txn);
+      dma_expect_resp(txn, `BHN_AXI_OKAY, what);
     end
     default: atomic(writer, AOP_ADD, x, 0);
   endcase
   txd_quiet();
   foreach (losers[k])
-  txd_expect_abort(losers[k], cause, txd_epoch(losers[k]), $sformatf(
-                   "%s: holder %0d", what, losers[k]));
+    txd_expect_abort(losers[k], cause, txd_epoch(losers[k]),
+                     $sformatf("%s: holder %0d", what, losers[k]));
   txd_expect_no_abort(writer, what);
 
+  // end of the transactions
   foreach (losers[k]) tx_commit(losers[k]);
   foreach (losers[k]) tx_wait(losers[k]);
   txd_quiet();
   txd_cnt_read();
   foreach (losers[k])
-  txd_expect_outcome(losers[k], 1'b0, cause, $sformatf("%s: holder %0d", what, losers[k]));
+    txd_expect_outcome(losers[k], 1'b0, cause, $sformatf("%s: holder %0d", what, losers[k]));
   txd_expect_cnt(TXD_CNT_FALSE, 1, losers.size(), what);
   env.flush_all();
   wait_idle();
@@ -86,7 +87,7 @@ task automatic t_overflow_writers();
   dma_knobs(0);
   atomics_sent = 0;
   for (int policy = 0; policy < 2; policy++)
-  for (int kind = 0; kind < 3; kind++) cover_overflow_round(policy[0], kind, 3 * policy + kind);
+    for (int kind = 0; kind < 3; kind++) cover_overflow_round(policy[0], kind, 3 * policy + kind);
   dma_drain();
   atomic_checks();
   tx_finish();
@@ -112,30 +113,30 @@ typedef struct {
 task automatic t_requests_overtaken();
   cover_overtake_t rounds[$];
   rounds = '{
-      '{`BHN_OP_TX_REG_READ, 1'b0, OP_TX_LOAD, 1'b1, OP_STORE, `BHN_ST_FAIL},
+      '{`BHN_OP_TX_REG_READ,  1'b0, OP_TX_LOAD,  1'b1, OP_STORE, `BHN_ST_FAIL},
       '{`BHN_OP_TX_REG_WRITE, 1'b0, OP_TX_STORE, 1'b1, OP_STORE, `BHN_ST_FAIL},
-      '{`BHN_OP_UPGRADE, 1'b0, OP_STORE, 1'b0, OP_STORE, `BHN_ST_FAIL},
-      '{`BHN_OP_EVICT, 1'b0, OP_FLUSH, 1'b0, OP_STORE, `BHN_ST_OK},
-      '{`BHN_OP_WRITE_BACK, 1'b1, OP_FLUSH, 1'b0, OP_LOAD, `BHN_ST_OK},
-      '{`BHN_OP_WRITE_BACK, 1'b1, OP_FLUSH, 1'b0, OP_STORE, `BHN_ST_OK},
-      '{`BHN_OP_WRITE_CLEAN, 1'b1, OP_WCLEAN, 1'b0, OP_LOAD, `BHN_ST_OK},
-      '{`BHN_OP_WRITE_CLEAN, 1'b1, OP_WCLEAN, 1'b0, OP_STORE, `BHN_ST_OK}
+      '{`BHN_OP_UPGRADE,      1'b0, OP_STORE,    1'b0, OP_STORE, `BHN_ST_FAIL},
+      '{`BHN_OP_EVICT,        1'b0, OP_FLUSH,    1'b0, OP_STORE, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_BACK,   1'b1, OP_FLUSH,    1'b0, OP_LOAD,  `BHN_ST_OK},
+      '{`BHN_OP_WRITE_BACK,   1'b1, OP_FLUSH,    1'b0, OP_STORE, `BHN_ST_OK},
+      '{`BHN_OP_WRITE_CLEAN,  1'b1, OP_WCLEAN,   1'b0, OP_LOAD,  `BHN_ST_OK},
+      '{`BHN_OP_WRITE_CLEAN,  1'b1, OP_WCLEAN,   1'b0, OP_STORE, `BHN_ST_OK}
   };
   txd_start();
   foreach (rounds[n]) begin
     int              a;
     int              b;
     line_t           x;
-    cover_overtake_t r;
+    cover_overtake_t round;
     string           what;
-    r    = rounds[n];
-    a    = txd_core(0);
-    b    = txd_core(1);
-    x    = ln(940 + n, 1);
-    what = $sformatf("round %0d: %s overtaken by core %0d", n, txd_op_name(r.opcode), b);
+    round = rounds[n];
+    a     = txd_core(0);
+    b     = txd_core(1);
+    x     = ln(940 + n, 1);
+    what  = $sformatf("round %0d: %s overtaken by core %0d", n, txd_op_name(round.opcode), b);
 
     // a holds M, or a and b hold S
-    if (r.a_dirty) begin
+    if (round.a_dirty) begin
       op(a, OP_STORE, x);
     end else begin
       op(a, OP_LOAD, x);
@@ -143,7 +144,7 @@ task automatic t_requests_overtaken();
       op(b, OP_LOAD, x);
     end
     wait_idle();
-    if (r.a_in_tx) begin
+    if (round.a_in_tx) begin
       tx_begin(a, 32'h40 + 32'(n));
       tx_wait(a);
     end
@@ -151,15 +152,17 @@ task automatic t_requests_overtaken();
     // b's request is decided long before a's arrives
     txd_clear();
     cfg.req_extra[a] = 300;
-    if (r.a_in_tx) tx_push(a, r.a_op, x, '0, 1'b0);
-    else op(a, r.a_op, x);
+    if (round.a_in_tx) tx_push(a, round.a_op, x, '0, 1'b0);
+    else op(a, round.a_op, x);
     wait_cycles(20);
-    op(b, r.b_op, x);
+    op(b, round.b_op, x);
     tx_wait(a);
     txd_quiet();
     cfg.req_extra.delete(a);
-    txd_expect_status(a, r.opcode, x, r.answer, what);
-    if (r.a_in_tx) begin
+
+    // answer to a
+    txd_expect_status(a, round.opcode, x, round.answer, what);
+    if (round.a_in_tx) begin
       tx_commit(a);
       tx_wait(a);
       wait_idle();
