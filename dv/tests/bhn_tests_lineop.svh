@@ -9,18 +9,18 @@
 // Limits
 // ============================================================================
 // Longest wait of a held TxBegin beyond two passes at one visit in 16 cycles,
-// for the pass end, the epoch charge and the answer (Interface Specification,
-// section 9.5)
+// for the pass end, the epoch charge and the answer (Bayburt-HN Interface
+// Specification, section 9.5)
 localparam int SCRUB_HOLD_SLACK = 64;
 
 // Longest time from a far atomic's REQ to its CompData, and from a DMA
 // write's last W beat to its B, under unbroken inbound write data. Inbound
-// data adds at most a few cycles to each line operation (Interface
+// data adds at most a few cycles to each line operation (Bayburt-HN Interface
 // Specification, section 16), but operations of other cores queue ahead, so
 // the limit is the memory latency of the test and the normal completion time
 // with a margin for that queue.
-localparam int LINEOP_MEM_LAT = 16;
-localparam int LINEOP_NORMAL = 200;
+localparam int LINEOP_MEM_LAT    = 16;
+localparam int LINEOP_NORMAL     = 200;
 localparam int LINEOP_WAIT_LIMIT = 4 * (LINEOP_MEM_LAT + LINEOP_NORMAL);
 
 // Share of cycles with inbound DAT that makes the write-back traffic unbroken
@@ -28,16 +28,17 @@ localparam int LINEOP_DAT_PCT = 90;
 
 // Longest time without Comp, CompDBID or CreditGrant while grants are owed and
 // some place is not reserved. A free place is reserved once the answers queued
-// ahead of its grant have left, at most 4 (Interface Specification, section
-// 11), and each answer leaves within 8 cycles, because tracker answers take
-// turns with completions and egress serves four sources in turn. A place in
-// use answers or frees within a lookup, a write-back line turn of the write
-// ordering entry's hold and the line's own (Microarchitecture, section 11.4)
-// and a retirement wait (Microarchitecture, section 4.5).
-localparam int STORM_ANSWERS = 4 * 8;
-localparam int STORM_LOOKUP = 2 + 4;
-localparam int STORM_WBL_TURN = (LINEOP_MEM_LAT + 4) + 16;
-localparam int STORM_RETIRE = 2 * TRACKERS - 1;
+// ahead of its grant have left, at most 4 (Bayburt-HN Interface Specification,
+// section 11), and each answer leaves within 8 cycles, because tracker answers
+// take turns with completions and egress serves four sources in turn. A place
+// in use answers or frees within a lookup, a write-back line turn of the write
+// ordering entry's hold and the line's own (Bayburt-HN Microarchitecture,
+// section 11.4) and a retirement wait (Bayburt-HN Microarchitecture, section
+// 4.5).
+localparam int STORM_ANSWERS   = 4 * 8;
+localparam int STORM_LOOKUP    = 2 + 4;
+localparam int STORM_WBL_TURN  = (LINEOP_MEM_LAT + 4) + 16;
+localparam int STORM_RETIRE    = 2 * TRACKERS - 1;
 localparam int STORM_GAP_LIMIT = STORM_ANSWERS + STORM_LOOKUP + STORM_WBL_TURN + STORM_RETIRE;
 
 // ============================================================================
@@ -45,39 +46,41 @@ localparam int STORM_GAP_LIMIT = STORM_ANSWERS + STORM_LOOKUP + STORM_WBL_TURN +
 // ============================================================================
 // Answer time of every TxBegin of a core, from its REQ to its Comp at the
 // slice ports
-task automatic lineop_tx_begin_times(int core, ref longint lat[$]);
-  lat.delete();
+task automatic lineop_tx_begin_times(int core, ref longint latencies[$]);
+  latencies.delete();
   foreach (txd_req_in[i]) begin
-    longint t;
-    int     s;
+    longint answered;
+    int     status;
     if ((txd_req_in[i].op != int'(`BHN_OP_TX_BEGIN)) || (txd_req_in[i].node != core)) continue;
-    s = txd_answer(i, t);
-    if (s != int'(`BHN_ST_OK)) begin
-      env.sb.error($sformatf("core %0d TxBegin at %0d answered %0d", core, txd_req_in[i].t, s));
+    status = txd_answer(i, answered);
+    if (status != int'(`BHN_ST_OK)) begin
+      env.sb.error(
+          $sformatf("core %0d TxBegin at %0d answered %0d", core, txd_req_in[i].t, status));
       continue;
     end
-    lat.push_back(t - txd_req_in[i].t);
+    latencies.push_back(answered - txd_req_in[i].t);
   end
 endtask
 
-// Eviction snoops of a line sent from t0 to t1
-function automatic int lineop_evictions(line_t l, longint t0, longint t1);
+// Eviction snoops of a line sent from cycle first to cycle last
+function automatic int lineop_evictions(line_t line, longint first, longint last);
   int n;
   n = 0;
   foreach (txd_snp_out[i])
-  if ((txd_snp_out[i].op != int'(`BHN_SNP_ABORT)) && (txd_snp_out[i].tag >= 128) &&
-      (txd_snp_out[i].addr[47:6] == l) && (txd_snp_out[i].t >= t0) && (txd_snp_out[i].t <= t1))
-    n++;
+    if ((txd_snp_out[i].op != int'(`BHN_SNP_ABORT)) && (txd_snp_out[i].tag >= 128) &&
+        (txd_snp_out[i].addr[47:6] == line) && (txd_snp_out[i].t >= first) &&
+        (txd_snp_out[i].t <= last))
+      n++;
   return n;
 endfunction
 
-// Cycle of the last REQ of a core with this tag before t, -1 when none
-function automatic longint lineop_req_before(int core, int tag, longint t);
+// Cycle of the last REQ of a core with this tag before cycle cutoff, -1 when none
+function automatic longint lineop_req_before(int core, int tag, longint cutoff);
   longint found;
   found = -1;
   foreach (txd_req_in[i])
-  if ((txd_req_in[i].node == core) && (txd_req_in[i].tag == tag) && (txd_req_in[i].t < t))
-    found = txd_req_in[i].t;
+    if ((txd_req_in[i].node == core) && (txd_req_in[i].tag == tag) && (txd_req_in[i].t < cutoff))
+      found = txd_req_in[i].t;
   return found;
 endfunction
 
@@ -99,8 +102,8 @@ task automatic t_scrub_hold();
   longint fastest;
   longint worst;
   longint bound;
-  longint lat   [$];
-  line_t  x     [2];
+  longint latencies[$];
+  line_t  x        [2];
   txd_start();
   apb_write(12'h010, 32'd63);
   flood_cores    = (NUM_CORES > 16) ? 16 : NUM_CORES - 2;
@@ -141,32 +144,33 @@ task automatic t_scrub_hold();
   end
   tx_wait(0, 200000);
   foreach (env.cores[0].tx_hist[i])
-  if (env.cores[0].tx_hist[i].outcome != TXO_COMMITTED)
-    env.sb.error($sformatf("core 0 transaction %0d did not commit", i));
+    if (env.cores[0].tx_hist[i].outcome != TXO_COMMITTED)
+      env.sb.error($sformatf("core 0 transaction %0d did not commit", i));
 
-  // answer times: the fastest is the unheld answer, held ones come later
-  // but within two passes at one visit in 16 cycles
-  lineop_tx_begin_times(0, lat);
+  // TxBegin answer times
+  // The fastest answer is taken as the unheld one. Held answers come later,
+  // within two passes at one visit in 16 cycles.
+  lineop_tx_begin_times(0, latencies);
   fastest = 0;
   worst   = 0;
-  foreach (lat[i]) begin
-    if ((i == 0) || (lat[i] < fastest)) fastest = lat[i];
-    if (lat[i] > worst) worst = lat[i];
+  foreach (latencies[i]) begin
+    if ((i == 0) || (latencies[i] < fastest)) fastest = latencies[i];
+    if (latencies[i] > worst) worst = latencies[i];
   end
   held = 0;
-  foreach (lat[i]) if (lat[i] > fastest + 8) held++;
+  foreach (latencies[i]) if (latencies[i] > fastest + 8) held++;
   bound = 2 * 16 * (marked + 1) + SCRUB_HOLD_SLACK;
   env.sb.note($sformatf(
               "scrub_hold: %0d of %0d TxBegin held, answers %0d to %0d cycles, %0d marked sets, bound %0d",
               held,
-              lat.size(),
+              latencies.size(),
               fastest,
               worst,
               marked,
               bound
               ));
-  if (lat.size() != 12)
-    env.sb.error($sformatf("core 0 sent %0d TxBegin, expected 12", lat.size()));
+  if (latencies.size() != 12)
+    env.sb.error($sformatf("core 0 sent %0d TxBegin, expected 12", latencies.size()));
   if (held == 0) env.sb.error("no TxBegin of core 0 was held, so the hold was not reached");
   if (worst > bound)
     env.sb.error($sformatf(
@@ -180,9 +184,9 @@ task automatic t_scrub_hold();
   for (int c = 1; c <= flood_cores; c++) tx_commit(c);
   for (int c = 1; c <= flood_cores; c++) tx_wait(c, 200000);
   foreach (env.cores[c])
-  foreach (env.cores[c].tx_hist[i])
-  if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
-    env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
+    foreach (env.cores[c].tx_hist[i])
+      if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
+        env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
   apb_write(12'h010, 32'h0);
   tx_finish();
 endtask
@@ -211,23 +215,23 @@ task automatic t_lineop_evict();
     for (int busy = 0; busy < 2; busy++) begin
       for (int offset = -6; offset <= 18; offset += 3) begin
         int         set;
-        int         tag0;
+        int         first_tag;
         line_t      a;
-        bhn_dma_txn t;
-        set  = (600 + 7 * rounds) % SETS;
-        tag0 = 40 + 40 * rounds;
-        a    = ln(set, tag0);
+        bhn_dma_txn txn;
+        set       = (600 + 7 * rounds) % SETS;
+        first_tag = 40 + 40 * rounds;
+        a         = ln(set, first_tag);
 
         // a dirty in core 1, the other ways shared by cores 2 and 3
         op(1, OP_STORE, a);
         for (int w = 1; w < ways; w++) begin
-          op(2, OP_LOAD, ln(set, tag0 + w));
-          op(3, OP_LOAD, ln(set, tag0 + w));
+          op(2, OP_LOAD, ln(set, first_tag + w));
+          op(3, OP_LOAD, ln(set, first_tag + w));
         end
         wait_idle();
         txd_clear();
 
-        // a busy line: core 2 takes a while its snoop to core 1 is slow
+        // core 2 takes a, with a slow snoop to core 1
         if (busy == 1) begin
           cfg.snp_delay = 40;
           op(2, OP_STORE, a);
@@ -239,16 +243,16 @@ task automatic t_lineop_evict();
         for (int w = 0; w < ways; w++) begin
           int reader;
           reader = (NUM_CORES > 4) ? 4 + w % (NUM_CORES - 4) : 3;
-          op(reader, OP_LOAD, ln(set, tag0 + ways + w));
+          op(reader, OP_LOAD, ln(set, first_tag + ways + w));
         end
         if (offset > 0) wait_cycles(offset);
-        t = null;
+        txn = null;
         case (kind)
           0:       atomic(0, AOP_ADD, a, offset & 7);
-          1:       t = env.dma.read(1, dma_at(a));
-          default: t = env.dma.write(1, dma_at(a, 8), 1, 4, DMA_INCR, 1'b0, STRB_RANDOM);
+          1:       txn = env.dma.read(1, dma_at(a));
+          default: txn = env.dma.write(1, dma_at(a, 8), 1, 4, DMA_INCR, 1'b0, STRB_RANDOM);
         endcase
-        if (t != null) dma_wait(t);
+        if (txn != null) dma_wait(txn);
         wait_idle();
         cfg.snp_delay = 0;
 
@@ -261,7 +265,7 @@ task automatic t_lineop_evict();
             req = lineop_req_before(0, txd_dat_out[i].tag, txd_dat_out[i].t);
             if ((req >= 0) && (lineop_evictions(a, req, txd_dat_out[i].t) > 0)) raced++;
           end
-        end else if (lineop_evictions(a, t.t_req, t.t_done) > 0) begin
+        end else if (lineop_evictions(a, txn.t_req, txn.t_done) > 0) begin
           raced++;
         end
 
@@ -319,24 +323,24 @@ endtask
 
 always @(posedge clk) begin
   if (rst_n && storm_watch) begin
-    int opc;
+    int opcode;
     if (s_req_valid) begin
-      opc = int'(s_req_flit[`BHN_REQ_OP]);
-      if (opc == int'(`BHN_OP_CREDIT_RET)) storm_reserved--;
-      else if (s_req_flit[`BHN_REQ_GRANTED] && (opc <= int'(`BHN_OP_ATOM_XOR)) &&
-               (opc != int'(`BHN_OP_EVICT)))
+      opcode = int'(s_req_flit[`BHN_REQ_OP]);
+      if (opcode == int'(`BHN_OP_CREDIT_RET)) storm_reserved--;
+      else if (s_req_flit[`BHN_REQ_GRANTED] && (opcode <= int'(`BHN_OP_ATOM_XOR)) &&
+               (opcode != int'(`BHN_OP_EVICT)))
         storm_reserved--;
     end
     if (m_rsp_valid) begin
-      opc = int'(m_rsp_flit[`BHN_RSP_OP]);
+      opcode = int'(m_rsp_flit[`BHN_RSP_OP]);
       storm_rsp_slice[int'(cycle/256)]++;
-      if (opc == int'(`BHN_RSP_RETRY_ACK)) begin
+      if (opcode == int'(`BHN_RSP_RETRY_ACK)) begin
         storm_retry_slice[int'(cycle/256)]++;
         storm_owed++;
       end else begin
         storm_last_progress = cycle;
       end
-      if (opc == int'(`BHN_RSP_CRD_GRANT)) begin
+      if (opcode == int'(`BHN_RSP_CRD_GRANT)) begin
         storm_owed--;
         storm_reserved++;
       end
@@ -366,8 +370,7 @@ end
 int     lineop_dat_cycles;
 longint lineop_last_dat;
 bit     lineop_window;
-
-int     lineop_dat_slice[int];
+int     lineop_dat_slice [int];
 
 always @(posedge clk) begin
   if (rst_n && lineop_window && s_dat_valid) begin
@@ -381,38 +384,38 @@ task automatic t_lineop_wb_storm(bit paced);
   int         storm_cores;
   int         per_core;
   int         first_storm;
-  int         n_atomic;
-  int         n_dma;
+  int         atomic_count;
+  int         dma_count;
   int         over;
   longint     worst;
   longint     window_start;
   int         budget;
   int         issued;
   int         next_core;
-  int         sent      [int];
+  int         sent     [int];
   longint     window;
-  line_t      mine      [int] [$];
-  bhn_dma_txn dma_q     [$];
+  line_t      mine     [int] [$];
+  bhn_dma_txn dma_txns [$];
   atomic_start();
   dma_knobs(0);
-  cfg.mem_lat    = LINEOP_MEM_LAT;
-  cfg.mesh_lat   = 1;
-  first_storm    = 2;
-  storm_cores    = NUM_CORES - first_storm;
-  per_core       = (NUM_CORES >= 64) ? 40 : (NUM_CORES >= 16) ? 96 : 64;
-  cfg.capacity   = per_core + 8;
-  cfg.max_reads  = 4;
-  n_atomic       = 24;
-  n_dma          = 24;
-  budget         = paced ? TRACKERS : NUM_CORES * per_core;
+  cfg.mem_lat   = LINEOP_MEM_LAT;
+  cfg.mesh_lat  = 1;
+  first_storm   = 2;
+  storm_cores   = NUM_CORES - first_storm;
+  per_core      = (NUM_CORES >= 64) ? 40 : (NUM_CORES >= 16) ? 96 : 64;
+  cfg.capacity  = per_core + 8;
+  cfg.max_reads = 4;
+  atomic_count  = 24;
+  dma_count     = 24;
+  budget        = paced ? TRACKERS : NUM_CORES * per_core;
 
   // storm cores make their lines dirty
   for (int c = first_storm; c < NUM_CORES; c++) begin
     for (int k = 0; k < per_core; k++) begin
-      line_t l;
-      l = ln((k * NUM_CORES + c) % SETS, 100 + (k * NUM_CORES + c) / SETS);
-      mine[c].push_back(l);
-      op(c, OP_STORE, l);
+      line_t line;
+      line = ln((k * NUM_CORES + c) % SETS, 100 + (k * NUM_CORES + c) / SETS);
+      mine[c].push_back(line);
+      op(c, OP_STORE, line);
     end
   end
   wait_idle(400000);
@@ -431,36 +434,37 @@ task automatic t_lineop_wb_storm(bit paced);
   next_core       = first_storm;
   for (int c = first_storm; c < NUM_CORES; c++) sent[c] = 0;
   for (int step = 0; ; step++) begin
-    int out;
+    int outstanding;
     int left;
-    out  = 0;
-    left = 0;
+    outstanding = 0;
+    left        = 0;
     for (int c = first_storm; c < NUM_CORES; c++) begin
-      out += env.cores[c].op_q.size() + env.cores[c].pend.num();
-      left += mine[c].size() - sent[c];
+      outstanding += env.cores[c].op_q.size() + env.cores[c].pend.num();
+      left        += mine[c].size() - sent[c];
     end
-    for (int k = 0; (k < storm_cores) && (out < budget) && (left > 0); k++) begin
+    for (int k = 0; (k < storm_cores) && (outstanding < budget) && (left > 0); k++) begin
       int c;
       c         = next_core;
       next_core = (next_core + 1 < NUM_CORES) ? next_core + 1 : first_storm;
       if (sent[c] >= mine[c].size()) continue;
       op(c, ((c + sent[c]) % 2 == 0) ? OP_FLUSH : OP_WCLEAN, mine[c][sent[c]]);
       sent[c]++;
-      out++;
+      outstanding++;
       left--;
     end
-    if ((step >= 200) && (step % 8 == 0) && (issued < n_atomic + n_dma)) begin
-      line_t l;
-      l = ln((1900 + issued) % SETS, 3000 + issued);
-      if (issued % 2 == 0) atomic(0, AOP_ADD, l, issued % 8);
-      else dma_q.push_back(env.dma.write(issued % 4, dma_at(l, 16 * (issued % 4)), 0, 4, DMA_INCR,
-                                         1'b0, STRB_RANDOM));
+    if ((step >= 200) && (step % 8 == 0) && (issued < atomic_count + dma_count)) begin
+      line_t line;
+      line = ln((1900 + issued) % SETS, 3000 + issued);
+      if (issued % 2 == 0) atomic(0, AOP_ADD, line, issued % 8);
+      else
+        dma_txns.push_back(env.dma.write(issued % 4, dma_at(line, 16 * (issued % 4)), 0, 4,
+                                         DMA_INCR, 1'b0, STRB_RANDOM));
       issued++;
     end
-    if ((left == 0) && (issued == n_atomic + n_dma)) break;
+    if ((left == 0) && (issued == atomic_count + dma_count)) break;
     @(posedge clk);
   end
-  foreach (dma_q[i]) dma_wait(dma_q[i], 400000);
+  foreach (dma_txns[i]) dma_wait(dma_txns[i], 400000);
   wait_idle(400000);
   lineop_window = 1'b0;
   storm_watch   = 1'b0;
@@ -468,11 +472,13 @@ task automatic t_lineop_wb_storm(bit paced);
   // the window ends with the last write-back data
   window = lineop_last_dat - window_start + 1;
 
+  // inbound DAT profile
   begin
-    string prof;
-    prof = "";
-    foreach (lineop_dat_slice[k]) prof = {prof, $sformatf(" %0d:%0d", k * 256, lineop_dat_slice[k])};
-    env.sb.note($sformatf("inbound DAT flits per 256 cycles from cycle%s", prof));
+    string profile;
+    profile = "";
+    foreach (lineop_dat_slice[k])
+      profile = {profile, $sformatf(" %0d:%0d", k * 256, lineop_dat_slice[k])};
+    env.sb.note($sformatf("inbound DAT flits per 256 cycles from cycle%s", profile));
   end
 
   // completion times at the ports
@@ -488,9 +494,9 @@ task automatic t_lineop_wb_storm(bit paced);
     if (took > worst) worst = took;
     if (took > LINEOP_WAIT_LIMIT) over++;
   end
-  foreach (dma_q[i]) begin
+  foreach (dma_txns[i]) begin
     longint took;
-    took = dma_q[i].t_done - dma_q[i].t_req;
+    took = dma_txns[i].t_done - dma_txns[i].t_req;
     if (took > worst) worst = took;
     if (took > LINEOP_WAIT_LIMIT) over++;
   end
@@ -503,20 +509,23 @@ task automatic t_lineop_wb_storm(bit paced);
               over,
               LINEOP_WAIT_LIMIT
               ));
+
+  // outbound RetryAck profile and place progress
   begin
-    string prof;
-    prof = "";
+    string profile;
+    profile = "";
     foreach (storm_rsp_slice[k])
-    prof = {
-      prof,
-      $sformatf(
-          " %0d:%0d/%0d",
-          k * 256,
-          storm_retry_slice.exists(k) ? storm_retry_slice[k] : 0,
-          storm_rsp_slice[k]
-      )
-    };
-    env.sb.note($sformatf("outbound RetryAck of all RSP flits per 256 cycles from cycle%s", prof));
+      profile = {
+        profile,
+        $sformatf(
+            " %0d:%0d/%0d",
+            k * 256,
+            storm_retry_slice.exists(k) ? storm_retry_slice[k] : 0,
+            storm_rsp_slice[k]
+        )
+      };
+    env.sb.note(
+        $sformatf("outbound RetryAck of all RSP flits per 256 cycles from cycle%s", profile));
   end
   env.sb.note($sformatf(
               "longest time without Comp, CompDBID or CreditGrant while grants were owed and a place was not reserved: %0d cycles, ending at cycle %0d, limit %0d",
@@ -528,6 +537,8 @@ task automatic t_lineop_wb_storm(bit paced);
               "longest time with every place reserved while grants were owed: %0d cycles",
               storm_full_worst
               ));
+
+  // limits of the run
   if (!paced) begin
     if (env.sb.retries == 0) env.sb.error("the storm caused no RetryAck");
     if (storm_gap_worst > STORM_GAP_LIMIT)
