@@ -8,12 +8,12 @@
 // ============================================================================
 // Helpers
 // ============================================================================
-task automatic dma_knobs(int p);
-  env.dma.ar_gap = p;
-  env.dma.aw_gap = p;
-  env.dma.w_gap  = p;
-  env.dma.r_bp   = p;
-  env.dma.b_bp   = p;
+task automatic dma_knobs(int percent);
+  env.dma.ar_gap = percent;
+  env.dma.aw_gap = percent;
+  env.dma.w_gap  = percent;
+  env.dma.r_bp   = percent;
+  env.dma.b_bp   = percent;
 endtask
 
 task automatic dma_finish(bit counters = 1'b1);
@@ -22,21 +22,20 @@ task automatic dma_finish(bit counters = 1'b1);
   env.dma.final_checks();
 endtask
 
-function automatic logic [47:0] dma_at(line_t l, int offset = 0);
-  return {l, 6'(offset)};
+function automatic logic [47:0] dma_at(line_t line, int offset = 0);
+  return {line, 6'(offset)};
 endfunction
 
-// Cores take a line into one state: 0 I, 1 S (cores 0 and 1), 2 E and 3 M
-// (core 0)
-task automatic dma_hold(line_t l, int kind);
+// Holders of a line by kind: 0 none, 1 S (cores 0 and 1), 2 E and 3 M (core 0)
+task automatic dma_hold(line_t line, int kind);
   case (kind)
     1: begin
-      op(0, OP_LOAD, l);
+      op(0, OP_LOAD, line);
       wait_idle();
-      op(1, OP_LOAD, l);
+      op(1, OP_LOAD, line);
     end
-    2: op(0, OP_LOAD, l);
-    3: op(0, OP_STORE, l);
+    2: op(0, OP_LOAD, line);
+    3: op(0, OP_STORE, line);
     default: ;
   endcase
   wait_idle();
@@ -52,40 +51,37 @@ function automatic string dma_kind_name(int kind);
 endfunction
 
 // Read data against one known line value
-task automatic dma_expect_read(bhn_dma_txn t, line_data_t want, string what);
-  if (t.resp != `BHN_AXI_OKAY) begin
-    env.sb.error($sformatf("%s: %s answered %0d", what, t.text(), t.resp));
+task automatic dma_expect_read(bhn_dma_txn txn, line_data_t want, string what);
+  if (txn.resp != `BHN_AXI_OKAY) begin
+    env.sb.error($sformatf("%s: %s answered %0d", what, txn.text(), txn.resp));
     return;
   end
-  foreach (t.rdata[k])
-    if (t.rdata[k] !== want[(t.beat_addr(k)/32)*256+:256])
+  foreach (txn.rdata[k])
+    if (txn.rdata[k] !== want[(txn.beat_addr(k)/32)*256+:256])
       env.sb.error($sformatf(
                    "%s: %s beat %0d reads %h.., expected %h..",
                    what,
-                   t.text(),
+                   txn.text(),
                    k,
-                   t.rdata[k][63:0],
-                   want[(t.beat_addr(
-                       k
-                   )/32)*256+:64]
+                   txn.rdata[k][63:0],
+                   want[(txn.beat_addr(k)/32)*256+:64]
                    ));
 endtask
 
 // Golden line and memory image after a write that was answered OKAY
-task automatic dma_expect_line(line_t l, line_data_t want, string what);
+task automatic dma_expect_line(line_t line, line_data_t want, string what);
   wait_idle();
-  if (env.sb.gold(l) !== want)
-    env.sb.error($sformatf(
-                 "%s: golden line %h is %h.., expected %h..", what, l, env.sb.gold(l), want[63:0]));
-  if (env.mem.read(l) !== want)
-    env.sb.error($sformatf(
-                 "%s: memory line %h is %h.., expected %h..", what, l, env.mem.read(l), want[63:0]
-                 ));
+  if (env.sb.gold(line) !== want)
+    env.sb.error($sformatf("%s: golden line %h is %h.., expected %h..", what, line,
+                           env.sb.gold(line), want[63:0]));
+  if (env.mem.read(line) !== want)
+    env.sb.error($sformatf("%s: memory line %h is %h.., expected %h..", what, line,
+                           env.mem.read(line), want[63:0]));
 endtask
 
-task automatic dma_expect_resp(bhn_dma_txn t, logic [1:0] resp, string what);
-  if (t.resp != resp)
-    env.sb.error($sformatf("%s: %s answered %0d, expected %0d", what, t.text(), t.resp, resp));
+task automatic dma_expect_resp(bhn_dma_txn txn, logic [1:0] resp, string what);
+  if (txn.resp != resp)
+    env.sb.error($sformatf("%s: %s answered %0d, expected %0d", what, txn.text(), txn.resp, resp));
 endtask
 
 // ============================================================================
@@ -93,50 +89,51 @@ endtask
 // ============================================================================
 // Reads of lines held I, S, E and M, then narrow, unaligned and FIXED reads
 task automatic t_dma_read_basic();
-  bhn_dma_txn t;
+  bhn_dma_txn txn;
   start();
   for (int kind = 0; kind < 4; kind++) begin
-    line_t      l;
+    line_t      line;
     line_data_t want;
     string      what;
-    l    = ln(700 + kind, 1);
+    line = ln(700 + kind, 1);
     what = $sformatf("DMA read of a line held %s", dma_kind_name(kind));
-    dma_hold(l, kind);
-    want = env.sb.gold(l);
-    t    = env.dma.read(1, dma_at(l));
-    dma_wait(t);
-    dma_expect_read(t, want, what);
+    dma_hold(line, kind);
+    want = env.sb.gold(line);
+    txn  = env.dma.read(1, dma_at(line));
+    dma_wait(txn);
+    dma_expect_read(txn, want, what);
     wait_idle();
 
     // E and M owners are invalidated, S holders keep their copies
     case (kind)
       1: begin
-        expect_state(0, l, CL_S, what);
-        expect_state(1, l, CL_S, what);
+        expect_state(0, line, CL_S, what);
+        expect_state(1, line, CL_S, what);
       end
-      2, 3: expect_state(0, l, CL_I, what);
+      2, 3: expect_state(0, line, CL_I, what);
       default: ;
     endcase
-    if ((kind == 3) && (env.mem.read(l) !== want))
+    if ((kind == 3) && (env.mem.read(line) !== want))
       env.sb.error($sformatf("%s: the dirty line did not reach memory", what));
   end
 
   // every size, unaligned starts, FIXED single beats
   for (int size = 0; size <= 5; size++) begin
     for (int n = 0; n < 4; n++) begin
-      line_t      l;
-      int         off;
+      line_t      line;
+      int         offset;
       int         start_byte;
       int         len;
       line_data_t want;
-      l          = ln(710 + size, 1 + n);
-      off        = env.rng.range(64);
-      start_byte = (off >> size) << size;
+      line       = ln(710 + size, 1 + n);
+      offset     = env.rng.range(64);
+      start_byte = (offset >> size) << size;
       len        = (n == 3) ? 0 : env.rng.range((64 - start_byte) >> size);
-      want       = env.sb.gold(l);
-      t          = env.dma.read(2 + n, dma_at(l, off), len, size, (n == 3) ? DMA_FIXED : DMA_INCR);
-      dma_wait(t);
-      dma_expect_read(t, want, $sformatf("narrow read size %0d", size));
+      want       = env.sb.gold(line);
+      txn        = env.dma.read(2 + n, dma_at(line, offset), len, size,
+                                (n == 3) ? DMA_FIXED : DMA_INCR);
+      dma_wait(txn);
+      dma_expect_read(txn, want, $sformatf("narrow read size %0d", size));
     end
   end
   dma_finish();
@@ -145,61 +142,62 @@ endtask
 // Full and partial writes of idle lines, narrow writes, and a write that
 // invalidates two sharers
 task automatic t_dma_write_basic();
-  bhn_dma_txn t;
-  line_t      l;
+  bhn_dma_txn txn;
+  line_t      line;
   line_data_t old;
   start();
 
-  // full line in two beats and in four 16-byte beats: no memory read
+  // full lines in two beats and in four 16-byte beats, without a memory read
   for (int n = 0; n < 2; n++) begin
-    l   = ln(720, 1 + n);
-    old = env.sb.gold(l);
-    t   = (n == 0) ? env.dma.write(1, dma_at(l)) : env.dma.write(1, dma_at(l), 3, 4);
-    dma_wait(t);
-    dma_expect_resp(t, `BHN_AXI_OKAY, "full write");
-    dma_expect_line(l, env.dma.merge(old, t), "full write");
-    if (env.mem.ar_time.exists(l)) env.sb.error("a full-line DMA write read memory");
-    op(2, OP_LOAD, l);
+    line = ln(720, 1 + n);
+    old  = env.sb.gold(line);
+    txn  = (n == 0) ? env.dma.write(1, dma_at(line)) : env.dma.write(1, dma_at(line), 3, 4);
+    dma_wait(txn);
+    dma_expect_resp(txn, `BHN_AXI_OKAY, "full write");
+    dma_expect_line(line, env.dma.merge(old, txn), "full write");
+    if (env.mem.ar_time.exists(line)) env.sb.error("a full-line DMA write read memory");
+    op(2, OP_LOAD, line);
     wait_idle();
   end
 
-  // partial line: memory is read and merged
-  l   = ln(720, 3);
-  old = env.sb.gold(l);
-  t   = env.dma.write(1, dma_at(l), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-  dma_wait(t);
-  dma_expect_resp(t, `BHN_AXI_OKAY, "partial write");
-  dma_expect_line(l, env.dma.merge(old, t), "partial write");
-  if (!env.mem.ar_time.exists(l)) env.sb.error("a partial DMA write did not read memory");
+  // partial line merged with memory
+  line = ln(720, 3);
+  old  = env.sb.gold(line);
+  txn  = env.dma.write(1, dma_at(line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+  dma_wait(txn);
+  dma_expect_resp(txn, `BHN_AXI_OKAY, "partial write");
+  dma_expect_line(line, env.dma.merge(old, txn), "partial write");
+  if (!env.mem.ar_time.exists(line)) env.sb.error("a partial DMA write did not read memory");
 
   // every size, unaligned starts, FIXED single beats
   for (int size = 0; size <= 5; size++) begin
     for (int n = 0; n < 4; n++) begin
-      int off;
+      int offset;
       int start_byte;
       int len;
-      l          = ln(721 + size, 1 + n);
-      old        = env.sb.gold(l);
-      off        = env.rng.range(64);
-      start_byte = (off >> size) << size;
+      line       = ln(721 + size, 1 + n);
+      old        = env.sb.gold(line);
+      offset     = env.rng.range(64);
+      start_byte = (offset >> size) << size;
       len        = (n == 3) ? 0 : env.rng.range((64 - start_byte) >> size);
-      t          = env.dma.write(2 + n, dma_at(l, off), len, size, (n == 3) ? DMA_FIXED : DMA_INCR);
-      dma_wait(t);
-      dma_expect_resp(t, `BHN_AXI_OKAY, "narrow write");
-      dma_expect_line(l, env.dma.merge(old, t), $sformatf("narrow write size %0d", size));
+      txn        = env.dma.write(2 + n, dma_at(line, offset), len, size,
+                                 (n == 3) ? DMA_FIXED : DMA_INCR);
+      dma_wait(txn);
+      dma_expect_resp(txn, `BHN_AXI_OKAY, "narrow write");
+      dma_expect_line(line, env.dma.merge(old, txn), $sformatf("narrow write size %0d", size));
     end
   end
 
-  // a shared line: both copies are invalidated
-  l = ln(728, 1);
-  dma_hold(l, 1);
-  old = env.sb.gold(l);
-  t   = env.dma.write(1, dma_at(l));
-  dma_wait(t);
-  dma_expect_line(l, env.dma.merge(old, t), "write of a shared line");
-  expect_state(0, l, CL_I, "write of a shared line");
-  expect_state(1, l, CL_I, "write of a shared line");
-  op(3, OP_LOAD, l);
+  // both copies of a shared line invalidated
+  line = ln(728, 1);
+  dma_hold(line, 1);
+  old = env.sb.gold(line);
+  txn = env.dma.write(1, dma_at(line));
+  dma_wait(txn);
+  dma_expect_line(line, env.dma.merge(old, txn), "write of a shared line");
+  expect_state(0, line, CL_I, "write of a shared line");
+  expect_state(1, line, CL_I, "write of a shared line");
+  op(3, OP_LOAD, line);
   dma_finish();
 endtask
 
@@ -207,25 +205,25 @@ endtask
 task automatic t_dma_partial_merge();
   start();
   for (int n = 0; n < 16; n++) begin
-    bhn_dma_txn t;
-    line_t      l;
+    bhn_dma_txn txn;
+    line_t      line;
     line_data_t old;
     int         kind;
     string      what;
     kind = n % 4;
-    l    = ln(730 + n, 1);
+    line = ln(730 + n, 1);
     what = $sformatf("partial write of a line held %s", dma_kind_name(kind));
-    dma_hold(l, kind);
-    old = env.sb.gold(l);
-    t   = env.dma.write(n % 3, dma_at(l), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-    dma_wait(t);
-    dma_expect_resp(t, `BHN_AXI_OKAY, what);
-    dma_expect_line(l, env.dma.merge(old, t), what);
-    expect_state(0, l, CL_I, what);
-    expect_state(1, l, CL_I, what);
+    dma_hold(line, kind);
+    old = env.sb.gold(line);
+    txn = env.dma.write(n % 3, dma_at(line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+    dma_wait(txn);
+    dma_expect_resp(txn, `BHN_AXI_OKAY, what);
+    dma_expect_line(line, env.dma.merge(old, txn), what);
+    expect_state(0, line, CL_I, what);
+    expect_state(1, line, CL_I, what);
 
     // the next core read sees the merged line
-    op(2, (n % 2 == 1) ? OP_STORE : OP_LOAD, l);
+    op(2, (n % 2 == 1) ? OP_STORE : OP_LOAD, line);
     wait_idle();
   end
   dma_finish();
@@ -235,57 +233,57 @@ endtask
 task automatic t_dma_read_dirty();
   start();
   for (int n = 0; n < 6; n++) begin
-    bhn_dma_txn t;
-    line_t      l;
+    bhn_dma_txn txn;
+    line_t      line;
     line_data_t want;
-    l = ln(750 + n, 1);
-    op(n % 3, OP_STORE, l);
+    line = ln(750 + n, 1);
+    op(n % 3, OP_STORE, line);
     wait_idle();
-    want = env.sb.gold(l);
-    t    = env.dma.read(n, dma_at(l, 32 * (n % 2)), (n % 2 == 1) ? 0 : 1);
-    dma_wait(t);
-    dma_expect_read(t, want, "read of a dirty line");
+    want = env.sb.gold(line);
+    txn  = env.dma.read(n, dma_at(line, 32 * (n % 2)), (n % 2 == 1) ? 0 : 1);
+    dma_wait(txn);
+    dma_expect_read(txn, want, "read of a dirty line");
     wait_idle();
-    expect_state(n % 3, l, CL_I, "read of a dirty line");
-    if (env.mem.read(l) !== want) env.sb.error("read of a dirty line: memory holds old data");
-    op((n + 1) % 3, OP_LOAD, l);
+    expect_state(n % 3, line, CL_I, "read of a dirty line");
+    if (env.mem.read(line) !== want) env.sb.error("read of a dirty line: memory holds old data");
+    op((n + 1) % 3, OP_LOAD, line);
     wait_idle();
   end
 
   // the read arrives while the store's ReadUnique is still on its way, so it
   // waits behind it and must not use memory data read before the store
   for (int n = 0; n < 8; n++) begin
-    bhn_dma_txn t;
-    line_t      l;
-    l = ln(756 + n, 1);
-    op(n % 3, OP_STORE, l);
+    bhn_dma_txn txn;
+    line_t      line;
+    line = ln(756 + n, 1);
+    op(n % 3, OP_STORE, line);
     wait_cycles(n);
-    t = env.dma.read(n, dma_at(l));
-    dma_wait(t);
-    if (t.resp != `BHN_AXI_OKAY) env.sb.error($sformatf("%s answered %0d", t.text(), t.resp));
+    txn = env.dma.read(n, dma_at(line));
+    dma_wait(txn);
+    if (txn.resp != `BHN_AXI_OKAY) env.sb.error($sformatf("%s answered %0d", txn.text(), txn.resp));
     wait_idle();
   end
   dma_finish();
 endtask
 
-// A full-line write of a dirty line while memory takes no write: the owner's
-// dirty line and the DMA line both wait, and memory must end with the DMA line
+// A full-line write of a dirty line while memory takes no write. The owner's
+// dirty line and the DMA line both wait, and memory must end with the DMA line.
 task automatic t_dma_full_after_dirty();
   start();
   for (int n = 0; n < 4; n++) begin
-    bhn_dma_txn t;
-    line_t      l;
-    l = ln(758 + n, 2);
-    op(n % 2, OP_STORE, l);
+    bhn_dma_txn txn;
+    line_t      line;
+    line = ln(758 + n, 2);
+    op(n % 2, OP_STORE, line);
     wait_idle();
     cfg.mem_bp = 100;
-    t          = env.dma.write(n, dma_at(l));
-    dma_wait(t);
+    txn        = env.dma.write(n, dma_at(line));
+    dma_wait(txn);
     wait_cycles(300);
     cfg.mem_bp = 0;
-    dma_expect_resp(t, `BHN_AXI_OKAY, "full write of a dirty line");
-    dma_expect_line(l, t.wline, "full write of a dirty line");
-    op(2, OP_LOAD, l);
+    dma_expect_resp(txn, `BHN_AXI_OKAY, "full write of a dirty line");
+    dma_expect_line(line, txn.wline, "full write of a dirty line");
+    op(2, OP_LOAD, line);
     wait_idle();
   end
   dma_finish();
@@ -313,28 +311,28 @@ endtask
 
 // Live transactions lose to DMA under both policies, with cause DMA
 task automatic dma_tx_case(bit older, int base);
-  line_t      rd_line;
-  line_t      wr_line;
-  line_t      sh_line;
-  line_t      pl_line;
+  line_t      read_line;
+  line_t      write_line;
+  line_t      shared_line;
+  line_t      plain_line;
   line_data_t committed;
-  bhn_dma_txn t;
+  bhn_dma_txn txn;
   int         reader;
   int         writer;
   int         sharer;
   string      what;
-  what    = older ? "older-wins" : "requester-wins";
-  reader  = txd_core(0);
-  writer  = txd_core(1);
-  sharer  = txd_core(2);
-  rd_line = ln(770 + 2 * base, 1);
-  wr_line = ln(771 + 2 * base, 1);
-  sh_line = ln(771 + 2 * base, 2);
-  pl_line = ln(770 + 2 * base, 2);
+  what        = older ? "older-wins" : "requester-wins";
+  reader      = txd_core(0);
+  writer      = txd_core(1);
+  sharer      = txd_core(2);
+  read_line   = ln(770 + 2 * base, 1);
+  write_line  = ln(771 + 2 * base, 1);
+  shared_line = ln(771 + 2 * base, 2);
+  plain_line  = ln(770 + 2 * base, 2);
   tx_set_policy(older);
 
   // the reader holds the shared line outside its transaction
-  op(reader, OP_LOAD, sh_line);
+  op(reader, OP_LOAD, shared_line);
   wait_idle();
   tx_begin(reader, 32'h10);
   tx_begin(writer, 32'h11);
@@ -342,25 +340,25 @@ task automatic dma_tx_case(bit older, int base);
   tx_wait(reader);
   tx_wait(writer);
   tx_wait(sharer);
-  tx_load(reader, rd_line);
-  tx_store(writer, wr_line);
-  tx_load(sharer, sh_line);
+  tx_load(reader, read_line);
+  tx_store(writer, write_line);
+  tx_load(sharer, shared_line);
   tx_wait(reader);
   tx_wait(writer);
   tx_wait(sharer);
 
   // DMA write of a read-set line, DMA read of a write-set line
-  committed = env.sb.gold(wr_line);
-  t         = env.dma.write(1, dma_at(rd_line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-  dma_wait(t);
-  dma_expect_resp(t, `BHN_AXI_OKAY, {what, ": write of a read-set line"});
-  t = env.dma.read(1, dma_at(wr_line));
-  dma_wait(t);
-  dma_expect_read(t, committed, {what, ": read of a write-set line"});
+  committed = env.sb.gold(write_line);
+  txn       = env.dma.write(1, dma_at(read_line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+  dma_wait(txn);
+  dma_expect_resp(txn, `BHN_AXI_OKAY, {what, ": write of a read-set line"});
+  txn = env.dma.read(1, dma_at(write_line));
+  dma_wait(txn);
+  dma_expect_read(txn, committed, {what, ": read of a write-set line"});
 
   // a DMA read of a shared read-set line conflicts with nothing
-  t = env.dma.read(2, dma_at(sh_line));
-  dma_wait(t);
+  txn = env.dma.read(2, dma_at(shared_line));
+  dma_wait(txn);
   wait_cycles(100);
   tx_commit(reader);
   tx_commit(writer);
@@ -376,9 +374,9 @@ task automatic dma_tx_case(bit older, int base);
   // a DMA write of a line that a transaction reads while the DMA waits
   tx_begin(sharer, 32'h20);
   tx_wait(sharer);
-  t = env.dma.write(3, dma_at(pl_line));
-  tx_store(sharer, pl_line);
-  dma_wait(t);
+  txn = env.dma.write(3, dma_at(plain_line));
+  tx_store(sharer, plain_line);
+  dma_wait(txn);
   tx_wait(sharer);
   tx_commit(sharer);
   tx_wait(sharer);
@@ -405,31 +403,31 @@ endtask
 // the wrong data or the wrong length. Slow snoops and memory reads let a
 // younger transaction of an ID finish at the home node first.
 task automatic t_dma_ids();
-  bhn_dma_txn q[$];
+  bhn_dma_txn txns[$];
   start();
   dma_knobs(30);
   env.dma.w_early = 1'b1;
   cfg.snp_delay   = 60;
   cfg.mem_jitter  = 150;
   for (int n = 0; n < 96; n++) begin
-    line_t l;
-    l = ln(780 + n / 8, 1 + n % 8);
+    line_t line;
+    line = ln(780 + n / 8, 1 + n % 8);
     if (n % 5 == 0) begin
-      op(n % cores_used(8), OP_STORE, l);
+      op(n % cores_used(8), OP_STORE, line);
     end
-    q.push_back(env.dma.random_access(
-                l, env.rng.pct(80) ? env.rng.range(3) : 3 + env.rng.range(13), 50, 0));
+    txns.push_back(env.dma.random_access(
+                line, env.rng.pct(80) ? env.rng.range(3) : 3 + env.rng.range(13), 50, 0));
     if (n % 24 == 23) wait_cycles(env.rng.range(200));
   end
-  foreach (q[i]) dma_wait(q[i]);
+  foreach (txns[i]) dma_wait(txns[i]);
   dma_knobs(0);
   dma_finish();
 endtask
 
-// Every place taken by core reads: the DMA port waits in the grant queue and
-// is served
+// With every place taken by core reads, the DMA port waits in the grant queue
+// and is served
 task automatic t_dma_places();
-  bhn_dma_txn q[$];
+  bhn_dma_txn txns[$];
   start();
   cfg.max_reads = 4;
   cfg.capacity  = 8;
@@ -437,11 +435,11 @@ task automatic t_dma_places();
   for (int c = 0; c < NUM_CORES; c++)
     for (int k = 0; k < 6; k++) op(c, OP_LOAD, ln(790 + k, 1 + c));
   wait_cycles(40);
-  for (int n = 0; n < 8; n++) q.push_back(env.dma.random_access(ln(798, 1 + n), n % 3, 50, 0));
+  for (int n = 0; n < 8; n++) txns.push_back(env.dma.random_access(ln(798, 1 + n), n % 3, 50, 0));
   wait_cycles(200);
   if (env.sb.retries == 0)
     env.sb.error("no RetryAck while the DMA waited: places were not all taken");
-  foreach (q[i]) dma_wait(q[i], 400000);
+  foreach (txns[i]) dma_wait(txns[i], 400000);
   wait_idle();
   dma_finish(1'b1);
 endtask
@@ -449,11 +447,11 @@ endtask
 // ============================================================================
 // Errors
 // ============================================================================
-// One error transaction: logged with code DMA on channel AXI with AxADDR
-task automatic dma_error_case(bhn_dma_txn t, bit overflow, logic [47:0] logged, string what);
+// One error transaction, logged with code DMA on channel AXI with its AxADDR
+task automatic dma_error_case(bhn_dma_txn txn, bit overflow, logic [47:0] logged, string what);
   logic [31:0] info;
   logic [47:0] addr;
-  dma_wait(t);
+  dma_wait(txn);
   wait_cycles(20);
   read_error_log(info, addr);
   if (!info[0]) env.sb.error($sformatf("%s: error log empty", what));
@@ -473,140 +471,136 @@ task automatic dma_error_case(bhn_dma_txn t, bit overflow, logic [47:0] logged, 
 endtask
 
 task automatic t_dma_errors();
-  line_t             l;
+  line_t             line;
   line_t             other;
   line_data_t        old;
-  bhn_dma_txn        t;
-  bhn_dma_txn        u;
-  logic       [31:0] d;
+  bhn_dma_txn        txn;
+  bhn_dma_txn        second;
+  logic       [31:0] data;
   start();
-  l     = ln(800, 1);
-  other = l ^ line_t'(1);
+  line  = ln(800, 1);
+  other = line ^ line_t'(1);
 
   // each kind alone, as a read and as a write
   for (int kind = 0; kind < 6; kind++) begin
-    for (int wr = 0; wr < 2; wr++) begin
-      logic  [47:0] a;
+    for (int write = 0; write < 2; write++) begin
+      logic  [47:0] addr;
       int           len;
       int           size;
       logic  [ 1:0] burst;
       string        what;
-      a     = dma_at(l, 8);
+      addr  = dma_at(line, 8);
       len   = 1;
       size  = 5;
       burst = DMA_INCR;
       case (kind)
-        0: a = dma_at(other, 8);
-        1: a = dma_at(l, 40);
+        0: addr = dma_at(other, 8);
+        1: addr = dma_at(line, 40);
         2: burst = DMA_WRAP;
         3: burst = DMA_FIXED;
         4: size = 6;
         default: burst = 2'b11;
       endcase
-      what = $sformatf("error kind %0d %s", kind, (wr != 0) ? "write" : "read");
-      t = (wr != 0) ? env.dma.write(kind, a, len, size, burst) :
-          env.dma.read(kind, a, len, size, burst);
-      dma_error_case(t, 1'b0, a, what);
-      dma_expect_resp(t, (kind == 0) ? `BHN_AXI_DECERR : `BHN_AXI_SLVERR, what);
+      what = $sformatf("error kind %0d %s", kind, (write != 0) ? "write" : "read");
+      txn = (write != 0) ? env.dma.write(kind, addr, len, size, burst) :
+          env.dma.read(kind, addr, len, size, burst);
+      dma_error_case(txn, 1'b0, addr, what);
+      dma_expect_resp(txn, (kind == 0) ? `BHN_AXI_DECERR : `BHN_AXI_SLVERR, what);
       clear_error_log(what);
     end
   end
 
   // DECERR is checked before the SLVERR kinds
-  t = env.dma.read(1, dma_at(other, 40), 1, 6, DMA_WRAP);
-  dma_error_case(t, 1'b0, dma_at(other, 40), "other slice and bad burst");
-  dma_expect_resp(t, `BHN_AXI_DECERR, "other slice and bad burst");
+  txn = env.dma.read(1, dma_at(other, 40), 1, 6, DMA_WRAP);
+  dma_error_case(txn, 1'b0, dma_at(other, 40), "other slice and bad burst");
+  dma_expect_resp(txn, `BHN_AXI_DECERR, "other slice and bad burst");
   clear_error_log("other slice and bad burst");
 
   // the log keeps the first, a second sets overflow
-  t = env.dma.read(2, dma_at(l, 40));
-  dma_error_case(t, 1'b0, dma_at(l, 40), "first of two errors");
-  u = env.dma.write(2, dma_at(other, 0));
-  dma_error_case(u, 1'b1, dma_at(l, 40), "second of two errors");
+  txn = env.dma.read(2, dma_at(line, 40));
+  dma_error_case(txn, 1'b0, dma_at(line, 40), "first of two errors");
+  second = env.dma.write(2, dma_at(other, 0));
+  dma_error_case(second, 1'b1, dma_at(line, 40), "second of two errors");
   clear_error_log("two errors");
 
   // an error keeps its place in the order of its ID
-  t = env.dma.read(3, dma_at(l), 1);
-  u = env.dma.read(3, dma_at(l, 48), 1);
-  void'(env.dma.read(3, dma_at(l, 4), 0, 2));
+  txn    = env.dma.read(3, dma_at(line), 1);
+  second = env.dma.read(3, dma_at(line, 48), 1);
+  void'(env.dma.read(3, dma_at(line, 4), 0, 2));
   dma_drain();
-  dma_expect_resp(u, `BHN_AXI_SLVERR, "error between reads of one ID");
+  dma_expect_resp(second, `BHN_AXI_SLVERR, "error between reads of one ID");
   clear_error_log("error between reads of one ID");
 
   // an error write to an owned line touches nothing
-  op(0, OP_STORE, l);
+  op(0, OP_STORE, line);
   wait_idle();
-  t = env.dma.write(4, dma_at(l, 32), 1);
-  dma_wait(t);
+  txn = env.dma.write(4, dma_at(line, 32), 1);
+  dma_wait(txn);
   wait_idle();
-  expect_state(0, l, CL_M, "error write of an owned line");
+  expect_state(0, line, CL_M, "error write of an owned line");
   clear_error_log("error write of an owned line");
 
-  // exclusive accesses: the read is served, the write writes nothing
-  old = env.sb.gold(l);
-  t   = env.dma.read(5, dma_at(l), 1, 5, DMA_INCR, 1'b1);
-  dma_wait(t);
-  dma_expect_read(t, old, "exclusive read");
-  t = env.dma.write(5, dma_at(l), 1, 5, DMA_INCR, 1'b1);
-  u = env.dma.read(5, dma_at(l));
-  dma_wait(t);
-  dma_wait(u);
-  dma_expect_resp(t, `BHN_AXI_OKAY, "exclusive write");
-  dma_expect_read(u, old, "read after an exclusive write");
-  dma_expect_line(l, old, "exclusive write");
-  apb_read(REG_ERR_INFO, d);
-  if (d[0]) env.sb.error($sformatf("exclusive accesses logged an error (ERR_INFO %h)", d));
+  // exclusive read served, exclusive write dropped
+  old = env.sb.gold(line);
+  txn = env.dma.read(5, dma_at(line), 1, 5, DMA_INCR, 1'b1);
+  dma_wait(txn);
+  dma_expect_read(txn, old, "exclusive read");
+  txn    = env.dma.write(5, dma_at(line), 1, 5, DMA_INCR, 1'b1);
+  second = env.dma.read(5, dma_at(line));
+  dma_wait(txn);
+  dma_wait(second);
+  dma_expect_resp(txn, `BHN_AXI_OKAY, "exclusive write");
+  dma_expect_read(second, old, "read after an exclusive write");
+  dma_expect_line(line, old, "exclusive write");
+  apb_read(REG_ERR_INFO, data);
+  if (data[0]) env.sb.error($sformatf("exclusive accesses logged an error (ERR_INFO %h)", data));
   dma_finish();
 endtask
 
 // A failing memory read answers SLVERR, and a failed partial write writes
 // nothing. A full write reads no memory and succeeds.
 task automatic t_dma_mem_err();
-  line_t             l;
+  line_t             line;
   line_data_t        old;
-  bhn_dma_txn        t;
+  bhn_dma_txn        txn;
   logic       [31:0] info;
   logic       [47:0] addr;
   start();
   for (int n = 0; n < 3; n++) begin
     string what;
-    l    = ln(810 + n, 1);
-    old  = env.sb.gold(l);
-    what = (n == 0) ? "read" : (n == 1) ? "partial write" : "full write";
-    env.mem.rd_err[l] = 1'b1;
+    line                 = ln(810 + n, 1);
+    old                  = env.sb.gold(line);
+    what                 = (n == 0) ? "read" : (n == 1) ? "partial write" : "full write";
+    env.mem.rd_err[line] = 1'b1;
     case (n)
-      0:       t = env.dma.read(1, dma_at(l));
-      1:       t = env.dma.write(1, dma_at(l), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-      default: t = env.dma.write(1, dma_at(l));
+      0:       txn = env.dma.read(1, dma_at(line));
+      1:       txn = env.dma.write(1, dma_at(line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+      default: txn = env.dma.write(1, dma_at(line));
     endcase
-    dma_wait(t);
+    dma_wait(txn);
     wait_idle();
-    env.mem.rd_err.delete(l);
-    dma_expect_resp(t, (n == 2) ? `BHN_AXI_OKAY : `BHN_AXI_SLVERR, what);
-    dma_expect_line(l, (n == 2) ? env.dma.merge(old, t) : old, what);
+    env.mem.rd_err.delete(line);
+    dma_expect_resp(txn, (n == 2) ? `BHN_AXI_OKAY : `BHN_AXI_SLVERR, what);
+    dma_expect_line(line, (n == 2) ? env.dma.merge(old, txn) : old, what);
 
     // the memory port logs the read error, the DMA port logs nothing
     read_error_log(info, addr);
     if (n < 2) begin
       if (!info[0] || (info[5:2] != `BHN_ERR_AXI_READ) || (info[13:12] != 2'd3) || info[1] ||
-          (addr != dma_at(
-              l
-          )))
+          (addr != dma_at(line)))
         env.sb.error($sformatf(
                      "memory error on a DMA %s: ERR_INFO %h address %h, expected one AXI_READ of %h",
                      what,
                      info,
                      addr,
-                     dma_at(
-                         l
-                     )
+                     dma_at(line)
                      ));
     end else if (info[0]) begin
       env.sb.error($sformatf("full DMA write over a failing line logged ERR_INFO %h", info));
     end
     apb_write(REG_ERR_CLEAR, 32'h1);
     apb_write(REG_IRQ_STATUS, 32'h1);
-    op(0, OP_LOAD, l);
+    op(0, OP_LOAD, line);
     wait_idle();
   end
   dma_finish(1'b0);
@@ -619,9 +613,9 @@ endtask
 // the first cycle after reset. AWREADY and ARREADY stay low while STATUS
 // reads init_done clear.
 task automatic t_dma_reset_mid();
-  bhn_dma_txn        t;
-  bhn_dma_txn        u;
-  logic       [31:0] d;
+  bhn_dma_txn        read_txn;
+  bhn_dma_txn        write_txn;
+  logic       [31:0] data;
   longint            last_low;
   line_t             pool     [$];
   int                n;
@@ -645,16 +639,17 @@ task automatic t_dma_reset_mid();
 
   // waiting from the first cycle after reset
   dma_knobs(0);
-  t        = env.dma.read(1, dma_at(pool[0]));
-  u        = env.dma.write(2, dma_at(pool[1]), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
-  last_low = -1;
-  n        = 0;
+  read_txn  = env.dma.read(1, dma_at(pool[0]));
+  write_txn = env.dma.write(2, dma_at(pool[1]), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+  last_low  = -1;
+  n         = 0;
   do begin
-    apb_read(REG_STATUS, d);
-    if (!d[0]) last_low = cycle;
+    apb_read(REG_STATUS, data);
+    if (!data[0]) last_low = cycle;
     n++;
-  end while (!d[0] && (n < 2000));
-  if (!d[0]) env.sb.error("STATUS.init_done never set after reset");
+  end while (!data[0] && (n < 2000));
+  if (!data[0]) env.sb.error("STATUS.init_done never set after reset");
+
   // STATUS may reach PRDATA up to two cycles late
   if ((env.dma.t_first_ready >= 0) && (env.dma.t_first_ready + 2 < last_low))
     env.sb.error($sformatf(
@@ -662,8 +657,8 @@ task automatic t_dma_reset_mid();
                  env.dma.t_first_ready,
                  last_low
                  ));
-  dma_wait(t);
-  dma_wait(u);
+  dma_wait(read_txn);
+  dma_wait(write_txn);
   random_ops(cores_used(8), 10, pool, 40, 10, 5);
   wait_idle();
   env.sb.clear_counts();
@@ -679,21 +674,21 @@ endtask
 task automatic t_dma_wb_parked();
   start();
   for (int n = 0; n < 12; n++) begin
-    bhn_dma_txn t;
-    line_t      l;
+    bhn_dma_txn txn;
+    line_t      line;
     line_data_t old;
-    l = ln(820 + n, 1);
-    op(0, OP_STORE, l);
+    line = ln(820 + n, 1);
+    op(0, OP_STORE, line);
     wait_idle();
-    old = env.sb.gold(l);
-    t   = env.dma.write(1, dma_at(l), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
+    old = env.sb.gold(line);
+    txn = env.dma.write(1, dma_at(line), 1, 5, DMA_INCR, 1'b0, STRB_RANDOM);
     wait_cycles(3 * (n % 6));
-    op(0, (n < 6) ? OP_FLUSH : OP_WCLEAN, l);
-    dma_wait(t);
+    op(0, (n < 6) ? OP_FLUSH : OP_WCLEAN, line);
+    dma_wait(txn);
     wait_idle();
-    dma_expect_line(l, env.dma.merge(old, t), $sformatf("DMA write, WriteBack %0d cycles later", n
-                    ));
-    op(1, OP_LOAD, l);
+    dma_expect_line(line, env.dma.merge(old, txn),
+                    $sformatf("DMA write, WriteBack %0d cycles later", n));
+    op(1, OP_LOAD, line);
     wait_idle();
   end
   if (env.sb.wb_nodata == 0) env.sb.note("no WriteBack was answered without data");
