@@ -6,48 +6,49 @@
 // Helpers
 // ============================================================================
 localparam int AOP_SWAP = 0;
-localparam int AOP_CAS = 1;
-localparam int AOP_ADD = 2;
-localparam int AOP_AND = 3;
-localparam int AOP_OR = 4;
-localparam int AOP_XOR = 5;
+localparam int AOP_CAS  = 1;
+localparam int AOP_ADD  = 2;
+localparam int AOP_AND  = 3;
+localparam int AOP_OR   = 4;
+localparam int AOP_XOR  = 5;
 
 int atomics_sent;
 
-function automatic void atomic(int core, int aop, line_t l, int word, bit cas_hit = 1'b0,
+function automatic void atomic(int core, int aop, line_t line, int word, bit cas_hit = 1'b0,
                                int offset = 0);
-  core_op_t o;
-  o.kind    = OP_LOAD;
-  o.line    = l;
-  o.atomic  = 1'b1;
-  o.aop     = 3'(aop);
-  o.word    = 3'(word);
-  o.offset  = 3'(offset);
-  o.operand = {env.rng.next(), env.rng.next()};
-  o.swap    = {env.rng.next(), env.rng.next()};
-  o.cas_hit = cas_hit;
-  env.cores[core%NUM_CORES].op_q.push_back(o);
+  core_op_t entry;
+  entry.kind    = OP_LOAD;
+  entry.line    = line;
+  entry.atomic  = 1'b1;
+  entry.aop     = 3'(aop);
+  entry.word    = 3'(word);
+  entry.offset  = 3'(offset);
+  entry.operand = {env.rng.next(), env.rng.next()};
+  entry.swap    = {env.rng.next(), env.rng.next()};
+  entry.cas_hit = cas_hit;
+  env.cores[core%NUM_CORES].op_q.push_back(entry);
   atomics_sent++;
 endfunction
 
-function automatic void atomic_value(int core, int aop, line_t l, int word, logic [63:0] operand);
-  atomic(core, aop, l, word);
+function automatic void atomic_value(int core, int aop, line_t line, int word,
+                                     logic [63:0] operand);
+  atomic(core, aop, line, word);
   env.cores[core%NUM_CORES].op_q[$].operand = operand;
 endfunction
 
-function automatic logic [63:0] gold_word(line_t l, int word);
-  return env.sb.word_of(env.sb.gold(l), word);
+function automatic logic [63:0] gold_word(line_t line, int word);
+  return env.sb.word_of(env.sb.gold(line), word);
 endfunction
 
 // Every atomic answered once, in its class, and every transaction that sent
 // one accounted for
-task automatic atomic_checks(int fail = 0, int misaligned = 0, int err = 0);
+task automatic atomic_checks(int fail = 0, int misaligned = 0, int errors = 0);
   int done;
   done = env.sb.atomics + env.sb.atomics_err + env.sb.atomics_fail + env.sb.atomics_misaligned;
   if (done != atomics_sent)
     env.sb.error($sformatf("%0d atomics sent, %0d answered", atomics_sent, done));
   if ((env.sb.atomics_fail != fail) || (env.sb.atomics_misaligned != misaligned) ||
-      (env.sb.atomics_err != err))
+      (env.sb.atomics_err != errors))
     env.sb.error($sformatf(
                  "atomics answered FAIL %0d, ERR %0d (misaligned) and %0d (memory), expected %0d %0d %0d",
                  env.sb.atomics_fail,
@@ -55,7 +56,7 @@ task automatic atomic_checks(int fail = 0, int misaligned = 0, int err = 0);
                  env.sb.atomics_err,
                  fail,
                  misaligned,
-                 err
+                 errors
                  ));
   if (env.sb.atom_order.num() != 0)
     env.sb.error($sformatf(
@@ -80,32 +81,33 @@ task automatic atomic_flush_round();
   wait_idle();
 endtask
 
-// Holder states of the atomic tests: requester core 0, others 1 and 2
-localparam int HOLD_NONE = 0;
-localparam int HOLD_REQ_S = 1;
-localparam int HOLD_REQ_E = 2;
-localparam int HOLD_REQ_M = 3;
-localparam int HOLD_OTHER_E = 4;
-localparam int HOLD_OTHER_M = 5;
+// Holder states of the atomic tests, with core 0 as the requester and cores 1
+// and 2 as the others
+localparam int HOLD_NONE     = 0;
+localparam int HOLD_REQ_S    = 1;
+localparam int HOLD_REQ_E    = 2;
+localparam int HOLD_REQ_M    = 3;
+localparam int HOLD_OTHER_E  = 4;
+localparam int HOLD_OTHER_M  = 5;
 localparam int HOLD_OTHERS_S = 6;
-localparam int HOLD_CASES = 7;
+localparam int HOLD_CASES    = 7;
 
-task automatic atomic_hold(int kind, line_t l);
+task automatic atomic_hold(int kind, line_t line);
   case (kind)
     HOLD_REQ_S: begin
-      op(1, OP_LOAD, l);
+      op(1, OP_LOAD, line);
       wait_idle();
-      op(0, OP_LOAD, l);
+      op(0, OP_LOAD, line);
     end
     HOLD_NONE:    ;
-    HOLD_REQ_E:   op(0, OP_LOAD, l);
-    HOLD_REQ_M:   op(0, OP_STORE, l);
-    HOLD_OTHER_E: op(1, OP_LOAD, l);
-    HOLD_OTHER_M: op(1, OP_STORE, l);
+    HOLD_REQ_E:   op(0, OP_LOAD, line);
+    HOLD_REQ_M:   op(0, OP_STORE, line);
+    HOLD_OTHER_E: op(1, OP_LOAD, line);
+    HOLD_OTHER_M: op(1, OP_STORE, line);
     HOLD_OTHERS_S: begin
-      op(1, OP_LOAD, l);
+      op(1, OP_LOAD, line);
       wait_idle();
-      op(2, OP_LOAD, l);
+      op(2, OP_LOAD, line);
     end
     default: ;
   endcase
@@ -135,27 +137,27 @@ task automatic t_atomic_ops();
   atomic_start();
   for (int kind = 0; kind < HOLD_CASES; kind++) begin
     for (int aop = 0; aop < 7; aop++) begin
-      line_t l;
+      line_t line;
       int    word;
       string what;
-      l    = ln(1600 + kind, 10 + aop);
+      line = ln(1600 + kind, 10 + aop);
       word = (kind + 3 * aop) % 8;
       what = $sformatf("atomic op %0d on word %0d, holders case %0d", aop, word, kind);
-      atomic_hold(kind, l);
+      atomic_hold(kind, line);
       clear_snoops();
 
       // aop 6 is a CAS whose compare value differs
       if (aop == 6) begin
-        atomic_value(0, AOP_CAS, l, word, ~gold_word(l, word));
+        atomic_value(0, AOP_CAS, line, word, ~gold_word(line, word));
       end else begin
-        atomic(0, aop, l, word, 1'b1);
+        atomic(0, aop, line, word, 1'b1);
       end
       wait_idle();
       for (int c = 0; c < 3; c++) begin
-        expect_state(c, l, CL_I, what);
+        expect_state(c, line, CL_I, what);
         expect_snoops(c, atomic_inv(kind, c), 0, 0, what);
       end
-      op(3, OP_LOAD, l);
+      op(3, OP_LOAD, line);
       wait_idle();
       atomic_flush_round();
     end
@@ -163,23 +165,22 @@ task automatic t_atomic_ops();
 
   // several atomics in a row on one word, then a store and one more
   begin
-    line_t        l;
+    line_t        line;
     logic  [63:0] previous;
-    l        = ln(1610, 1);
-    previous = gold_word(l, 5);
-    atomic_value(0, AOP_ADD, l, 5, 64'h1);
-    atomic_value(1, AOP_ADD, l, 5, 64'hFFFF_FFFF_FFFF_FFFF);
-    atomic_value(2, AOP_XOR, l, 5, 64'h0);
-    atomic_value(3, AOP_AND, l, 5, '1);
+    line     = ln(1610, 1);
+    previous = gold_word(line, 5);
+    atomic_value(0, AOP_ADD, line, 5, 64'h1);
+    atomic_value(1, AOP_ADD, line, 5, 64'hFFFF_FFFF_FFFF_FFFF);
+    atomic_value(2, AOP_XOR, line, 5, 64'h0);
+    atomic_value(3, AOP_AND, line, 5, '1);
     wait_idle();
-    if (gold_word(l, 5) !== previous)
-      env.sb.error($sformatf(
-                   "add 1, add -1, xor 0, and ones left %h, expected %h", gold_word(l, 5), previous
-                   ));
-    op(1, OP_STORE, l);
+    if (gold_word(line, 5) !== previous)
+      env.sb.error($sformatf("add 1, add -1, xor 0, and ones left %h, expected %h",
+                             gold_word(line, 5), previous));
+    op(1, OP_STORE, line);
     wait_idle();
-    atomic_value(2, AOP_CAS, l, 5, gold_word(l, 5));
-    op(3, OP_LOAD, l);
+    atomic_value(2, AOP_CAS, line, 5, gold_word(line, 5));
+    op(3, OP_LOAD, line);
     wait_idle();
   end
   atomic_checks();
@@ -192,45 +193,45 @@ endtask
 // Every core adds to one word, so the final value does not depend on the
 // order, and then every operation runs on every word of the same line
 task automatic t_atomic_one_line();
-  line_t        l;
+  line_t        line;
   logic  [63:0] expect_word;
   int           reader;
   int           rounds;
   atomic_start();
   backpressure(10);
   cfg.snp_delay = 4;
-  l             = ln(1620, 1);
+  line          = ln(1620, 1);
   reader        = NUM_CORES - 1;
   rounds        = (NUM_CORES > 16) ? 1 : 3;
-  op(reader, OP_LOAD, l);
+  op(reader, OP_LOAD, line);
   wait_idle();
-  expect_word = env.sb.word_of(env.cores[reader].dat[l], 2);
+  expect_word = env.sb.word_of(env.cores[reader].dat[line], 2);
   for (int k = 0; k < rounds; k++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      logic [63:0] v;
-      v = {env.rng.next(), env.rng.next()};
-      expect_word += v;
-      atomic_value(c, AOP_ADD, l, 2, v);
+      logic [63:0] value;
+      value = {env.rng.next(), env.rng.next()};
+      expect_word += value;
+      atomic_value(c, AOP_ADD, line, 2, value);
     end
   end
   wait_idle();
-  op(reader, OP_LOAD, l);
+  op(reader, OP_LOAD, line);
   wait_idle();
-  if (env.sb.word_of(env.cores[reader].dat[l], 2) !== expect_word)
+  if (env.sb.word_of(env.cores[reader].dat[line], 2) !== expect_word)
     env.sb.error($sformatf(
                  "after %0d adds word 2 reads %h, expected %h",
                  rounds * NUM_CORES,
-                 env.sb.word_of(
-                     env.cores[reader].dat[l], 2
-                 ),
+                 env.sb.word_of(env.cores[reader].dat[line], 2),
                  expect_word
                  ));
+
+  // every operation on every word
 
   for (int k = 0; k <= rounds; k++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       int aop;
       aop = env.rng.range(6);
-      atomic(c, aop, l, env.rng.range(8), (aop == AOP_CAS) && env.rng.pct(50));
+      atomic(c, aop, line, env.rng.range(8), (aop == AOP_CAS) && env.rng.pct(50));
     end
   end
   wait_idle();
@@ -256,7 +257,7 @@ task automatic t_atomic_lines();
   n = (NUM_CORES >= 16) ? 6 : 10;
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < n; k++)
-    atomic(c, env.rng.range(6), pool[(c+5*k)%24], env.rng.range(8), env.rng.pct(50));
+      atomic(c, env.rng.range(6), pool[(c+5*k)%24], env.rng.range(8), env.rng.pct(50));
   end
   wait_idle();
   if (env.sb.retries == 0)
@@ -269,17 +270,14 @@ endtask
 // ============================================================================
 // Transactions
 // ============================================================================
-task automatic atomic_wait_registered(int core, line_t l, bit write);
+task automatic atomic_wait_registered(int core, line_t line, bit write);
   longint from;
   from = cycle;
-  while (!(write ? env.cores[core].tx.write_set.exists(
-      l
-  ) : env.cores[core].tx.read_set.exists(
-      l
-  ))) begin
+  while (!(write ? env.cores[core].tx.write_set.exists(line) :
+                   env.cores[core].tx.read_set.exists(line))) begin
     @(posedge clk);
     if (cycle - from > 20000) begin
-      env.sb.error($sformatf("core %0d never registered %h", core, l));
+      env.sb.error($sformatf("core %0d never registered %h", core, line));
       break;
     end
   end
@@ -299,48 +297,48 @@ task automatic t_atomic_tx();
 
   // own transaction, line in the read set, then a line in the write set
   for (int k = 0; k < 2; k++) begin
-    line_t        l;
+    line_t        line;
     logic  [63:0] previous;
-    l = (k != 0) ? b : a;
-    op(1, OP_STORE, l);
+    line = (k != 0) ? b : a;
+    op(1, OP_STORE, line);
     wait_idle();
-    previous = gold_word(l, 1);
+    previous = gold_word(line, 1);
     tx_begin_auto(0);
-    if (k == 0) tx_load(0, l);
-    else tx_store(0, l);
-    atomic(0, AOP_SWAP, l, 1);
+    if (k == 0) tx_load(0, line);
+    else tx_store(0, line);
+    atomic(0, AOP_SWAP, line, 1);
     tx_commit(0);
     wait_idle();
     fails++;
     expect_tx_aborted(0, `BHN_CAUSE_ATOMIC, "atomic from a live transaction");
-    if (gold_word(l, 1) !== previous) env.sb.error("a failed atomic changed the line");
-    op(2, OP_LOAD, l);
+    if (gold_word(line, 1) !== previous) env.sb.error("a failed atomic changed the line");
+    op(2, OP_LOAD, line);
     wait_idle();
   end
 
   // other cores' read and write sets
   for (int older = 0; older < 2; older++) begin
-    line_t r;
-    line_t w;
+    line_t read_line;
+    line_t write_line;
     tx_set_policy(older[0]);
-    r = ln(1652 + 2 * older, 1);
-    w = ln(1653 + 2 * older, 1);
+    read_line  = ln(1652 + 2 * older, 1);
+    write_line = ln(1653 + 2 * older, 1);
     tx_begin_auto(1);
-    tx_load(1, r);
+    tx_load(1, read_line);
     tx_begin_auto(2);
-    tx_store(2, w);
-    atomic_wait_registered(1, r, 1'b0);
-    atomic_wait_registered(2, w, 1'b1);
-    atomic(3, AOP_ADD, r, 0);
-    atomic(3, AOP_OR, w, 7);
+    tx_store(2, write_line);
+    atomic_wait_registered(1, read_line, 1'b0);
+    atomic_wait_registered(2, write_line, 1'b1);
+    atomic(3, AOP_ADD, read_line, 0);
+    atomic(3, AOP_OR, write_line, 7);
     tx_wait(3);
     tx_commit(1);
     tx_commit(2);
     wait_idle();
     expect_tx_aborted(1, `BHN_CAUSE_CONFLICT, "live reader of an atomic's line");
     expect_tx_aborted(2, `BHN_CAUSE_CONFLICT, "live writer of an atomic's line");
-    op(0, OP_LOAD, r);
-    op(0, OP_LOAD, w);
+    op(0, OP_LOAD, read_line);
+    op(0, OP_LOAD, write_line);
     wait_idle();
   end
   atomic_checks(fails);
@@ -351,10 +349,10 @@ endtask
 // held at the core, which still sees the transaction live and registers its
 // first load of the M line. The slice refuses the TxRegRead and must keep the
 // core as owner, so a ReadShared that trails on REQ is forwarded from the
-// dirty copy. Core 1 follows the requester rules of section 8.4 and reads the
-// line once more with TxReadShared after the refusal, because its transaction
-// is still live. That read is also refused, and is a step the scenario does
-// not have.
+// dirty copy. Core 1 follows the requester rules (Bayburt-HN Interface
+// Specification, section 8.4) and reads the line once more with TxReadShared
+// after the refusal, because its transaction is still live. That read is
+// refused too and plays no part in the race.
 task automatic t_atomic_fail_keeps_copy();
   line_t         x;
   logic   [63:0] previous;
@@ -419,7 +417,7 @@ task automatic t_atomic_fail_keeps_copy();
   cfg.req_extra.delete();
   watch_on  = 1'b0;
 
-  // the race took place: TxRegRead refused before the ReadShared entered
+  // TxRegRead refused before the ReadShared entered
   reg_key   = 32 * 1 + int'(`BHN_OP_TX_REG_READ);
   retry_key = 32 * 1 + int'(`BHN_OP_TX_READ_SH);
   ack_key   = 16 * 1 + int'(`BHN_RSP_COMP_ACK);
@@ -466,7 +464,8 @@ endtask
 // The core keeps E, and after the Abort it stores without a message, so the
 // entry must still name it and a later read must be forwarded from the dirty
 // copy. Core 1 reads the line once more with TxReadUnique after the refusal,
-// as the requester rules of section 8.4 ask of a live transaction.
+// as the requester rules ask of a live transaction (Bayburt-HN Interface
+// Specification, section 8.4).
 task automatic t_atomic_fail_keeps_owner();
   line_t  x;
   int     reg_key;
@@ -493,9 +492,8 @@ task automatic t_atomic_fail_keeps_owner();
   tx_commit(1);
   reg_key = 32 * 1 + int'(`BHN_OP_TX_REG_WRITE);
   from    = cycle;
-  while ((!watch_req.exists(
-      reg_key
-  ) || (env.cores[1].pend.num() != 0)) && (cycle - from < 2000))
+  while ((!watch_req.exists(reg_key) || (env.cores[1].pend.num() != 0)) &&
+         (cycle - from < 2000))
     @(posedge clk);
   if (!watch_req.exists(reg_key)) env.sb.error("TxRegWrite of core 1 never reached the slice");
   if (env.cores[1].pend.num() != 0)
@@ -539,23 +537,23 @@ endtask
 // ============================================================================
 // Errors
 // ============================================================================
-// A misaligned atomic is answered Comp ERR, logged MISALIGNED with its source
-// and address, and touches nothing: the M copy of another core stays
+// A misaligned atomic is answered Comp ERR, is logged MISALIGNED with its
+// source and address, and touches nothing, so the M copy of another core stays
 task automatic t_atomic_misaligned();
   atomic_start();
   for (int k = 0; k < 4; k++) begin
-    line_t        l;
+    line_t        line;
     int           c;
     logic  [47:0] addr;
-    l    = ln(1660 + k, 1);
+    line = ln(1660 + k, 1);
     c    = k % NUM_CORES;
-    addr = {l, 3'(2 * k + 1), 3'(k + 1)};
-    op((c + 1) % NUM_CORES, OP_STORE, l);
+    addr = {line, 3'(2 * k + 1), 3'(k + 1)};
+    op((c + 1) % NUM_CORES, OP_STORE, line);
     wait_idle();
     clear_snoops();
-    atomic(c, k + 1, l, 2 * k + 1, 1'b0, k + 1);
+    atomic(c, k + 1, line, 2 * k + 1, 1'b0, k + 1);
     wait_idle();
-    expect_state((c + 1) % NUM_CORES, l, CL_M, "owner after a misaligned atomic");
+    expect_state((c + 1) % NUM_CORES, line, CL_M, "owner after a misaligned atomic");
     expect_snoops((c + 1) % NUM_CORES, 0, 0, 0, "owner after a misaligned atomic");
     expect_error_addr(addr, "misaligned atomic");
     expect_error_log(`BHN_ERR_MISALIGNED, c, 2'd0, "misaligned atomic");
@@ -570,24 +568,24 @@ endtask
 task automatic t_atomic_mem_err();
   atomic_start();
   for (int k = 0; k < 2; k++) begin
-    line_t l;
+    line_t line;
     int    writes;
-    l = ln(1670 + k, 1);
-    if (k == 1) op(1, OP_LOAD, l);
+    line = ln(1670 + k, 1);
+    if (k == 1) op(1, OP_LOAD, line);
     wait_idle();
-    writes            = env.mem.writes;
-    env.mem.rd_err[l] = 1'b1;
-    atomic(0, AOP_ADD, l, 3);
+    writes               = env.mem.writes;
+    env.mem.rd_err[line] = 1'b1;
+    atomic(0, AOP_ADD, line, 3);
     wait_idle();
     wait_cycles(2 * cfg.mem_lat);
     if (env.mem.writes != writes)
-      env.sb.error($sformatf("atomic with a read error: %0d memory writes", env.mem.writes - writes
-                   ));
-    expect_error_addr({l, 6'b0}, "atomic read error");
+      env.sb.error(
+          $sformatf("atomic with a read error: %0d memory writes", env.mem.writes - writes));
+    expect_error_addr({line, 6'b0}, "atomic read error");
     expect_error_log(`BHN_ERR_AXI_READ, 0, 2'd3, "atomic read error", 1'b0);
-    env.mem.rd_err.delete(l);
-    expect_state(1, l, CL_I, "owner after an atomic with a read error");
-    op(2, OP_LOAD, l);
+    env.mem.rd_err.delete(line);
+    expect_state(1, line, CL_I, "owner after an atomic with a read error");
+    op(2, OP_LOAD, line);
     wait_idle();
   end
   atomic_checks(0, 0, 2);
@@ -604,38 +602,38 @@ task automatic t_atomic_wb_parked();
   int nodata;
   atomic_start();
   for (int k = 0; k < 8; k++) begin
-    line_t l;
+    line_t line;
     int    first;
     int    key_atomic;
     int    key_write;
     bit    clean;
     bit    atomic_first;
-    l            = ln(1680 + k, 1);
+    line         = ln(1680 + k, 1);
     clean        = k[0];
     atomic_first = !k[2];
-    op(1, OP_STORE, l);
+    op(1, OP_STORE, line);
     wait_idle();
-    watch(l);
+    watch(line);
     nodata = env.sb.wb_nodata;
     if (atomic_first) cfg.req_extra[1] = 40;
     else cfg.req_extra[0] = 40;
-    op(1, clean ? OP_WCLEAN : OP_FLUSH, l);
-    atomic(0, k % 6, l, k, 1'b1);
+    op(1, clean ? OP_WCLEAN : OP_FLUSH, line);
+    atomic(0, k % 6, line, k, 1'b1);
     wait_idle();
     cfg.req_extra.delete();
     key_atomic = 32 * 0 + int'(`BHN_OP_ATOM_SWAP) + (k % 6);
     key_write  = 32 * 1 + (clean ? int'(`BHN_OP_WRITE_CLEAN) : int'(`BHN_OP_WRITE_BACK));
     if (!watch_req.exists(key_atomic) || !watch_req.exists(key_write))
-      env.sb.error($sformatf("line %h: atomic or write never reached the slice", l));
+      env.sb.error($sformatf("line %h: atomic or write never reached the slice", line));
     else if ((watch_req[key_atomic] < watch_req[key_write]) != atomic_first)
-      env.sb.error($sformatf("line %h: the race did not take place in the order intended", l));
+      env.sb.error($sformatf("line %h: the race did not take place in the order intended", line));
     if (atomic_first && (env.sb.wb_nodata != nodata + 1))
-      env.sb.error($sformatf("line %h: write behind the atomic was not answered Comp OK", l));
-    op(2, OP_LOAD, l);
+      env.sb.error($sformatf("line %h: write behind the atomic was not answered Comp OK", line));
+    op(2, OP_LOAD, line);
     wait_idle();
     atomic_flush_round();
-    if (env.mem.read(l) !== env.sb.gold(l))
-      env.sb.error($sformatf("line %h: memory differs from the atomic's result", l));
+    if (env.mem.read(line) !== env.sb.gold(line))
+      env.sb.error($sformatf("line %h: memory differs from the atomic's result", line));
   end
   watch_on = 1'b0;
   atomic_checks();
@@ -652,19 +650,19 @@ endtask
 // at every offset in [-OWN_REACH, OWN_REACH], the cycles by which the message
 // that lets the atomic look up trails the one that ends the transaction, so
 // the sweep runs from a lookup well before the abort to one well after it.
-localparam int OWN_READER = 0;  // store of core 1 to x of the read set
-localparam int OWN_WRITER = 1;  // atomic of core 1 to x of the write set
-localparam int OWN_PARKED = 2;  // atomic of core 1 waits for core 0's CompAck of x
+localparam int OWN_READER  = 0;  // store of core 1 to x of the read set
+localparam int OWN_WRITER  = 1;  // atomic of core 1 to x of the write set
+localparam int OWN_PARKED  = 2;  // atomic of core 1 waits for core 0's CompAck of x
 localparam int OWN_WAITING = 3;  // atomic of core 0 waits for core 2's CompAck of y
-localparam int OWN_DMA = 4;  // DMA write to x of the read set
-localparam int OWN_TWO = 5;  // atomic of core 0 to z ends the transaction instead
-localparam int OWN_SELF = 6;  // Abort of core 0 itself ends the transaction instead
-localparam int OWN_SHAPES = 7;
-localparam int OWN_REACH = 12;
-localparam int OWN_SETTLE = 30;
+localparam int OWN_DMA     = 4;  // DMA write to x of the read set
+localparam int OWN_TWO     = 5;  // atomic of core 0 to z ends the transaction instead
+localparam int OWN_SELF    = 6;  // Abort of core 0 itself ends the transaction instead
+localparam int OWN_SHAPES  = 7;
+localparam int OWN_REACH   = 12;
+localparam int OWN_SETTLE  = 30;
 
-function automatic int own_max0(int v);
-  return (v > 0) ? v : 0;
+function automatic int own_max0(int value);
+  return (value > 0) ? value : 0;
 endfunction
 
 task automatic own_wait(int core, string what, bit acks);
@@ -690,53 +688,53 @@ typedef struct {
 } own_seen_t;
 
 function automatic own_seen_t own_read_log(line_t y, int word);
-  own_seen_t s;
+  own_seen_t seen;
   int        tag;
-  s.aborts  = 0;
-  s.cause   = 0;
-  s.t_abort = -1;
-  s.t_fail  = -1;
-  s.t_dbid  = -1;
-  s.t_data  = -1;
-  tag       = -1;
+  seen.aborts  = 0;
+  seen.cause   = 0;
+  seen.t_abort = -1;
+  seen.t_fail  = -1;
+  seen.t_dbid  = -1;
+  seen.t_data  = -1;
+  tag          = -1;
   foreach (out_log[i]) begin
-    out_msg_t m;
-    m = out_log[i];
-    if ((m.chan == OUT_SNP) && (m.op == int'(`BHN_SNP_ABORT))) begin
-      s.aborts++;
-      if (s.t_abort < 0) begin
-        s.t_abort = m.t;
-        s.cause   = m.cause;
+    out_msg_t message;
+    message = out_log[i];
+    if ((message.chan == OUT_SNP) && (message.op == int'(`BHN_SNP_ABORT))) begin
+      seen.aborts++;
+      if (seen.t_abort < 0) begin
+        seen.t_abort = message.t;
+        seen.cause   = message.cause;
       end
     end
-    if ((m.chan == OUT_RSP) && (m.addr == {y, 3'(word), 3'b0})) begin
-      tag = m.tag;
-      if ((m.op == int'(`BHN_RSP_COMP)) && (m.status == int'(`BHN_ST_FAIL))) s.t_fail = m.t;
-      if (m.op == int'(`BHN_RSP_COMP_DBID)) s.t_dbid = m.t;
+    if ((message.chan == OUT_RSP) && (message.addr == {y, 3'(word), 3'b0})) begin
+      tag = message.tag;
+      if ((message.op == int'(`BHN_RSP_COMP)) && (message.status == int'(`BHN_ST_FAIL)))
+        seen.t_fail = message.t;
+      if (message.op == int'(`BHN_RSP_COMP_DBID)) seen.t_dbid = message.t;
     end
-    if ((m.chan == OUT_DAT) && (m.tag == tag) && (s.t_data < 0)) s.t_data = m.t;
+    if ((message.chan == OUT_DAT) && (message.tag == tag) && (seen.t_data < 0))
+      seen.t_data = message.t;
   end
-  return s;
+  return seen;
 endfunction
 
 // Expected answer of an atomic at the ports, and its effect on its word
-function automatic void own_check_answer(string what, own_seen_t s, line_t l, int word,
+function automatic void own_check_answer(string what, own_seen_t seen, line_t line, int word,
                                          logic [63:0] old_word, logic [63:0] operand,
                                          output bit served);
   bit failed;
-  failed = (s.t_fail >= 0);
-  served = (s.t_data >= 0);
+  failed = (seen.t_fail >= 0);
+  served = (seen.t_data >= 0);
   if (failed == served)
     env.sb.error($sformatf("%s: atomic failed %0d and served %0d", what, failed, served));
-  if (failed && (s.t_dbid >= 0)) env.sb.error($sformatf("%s: CompDBID and Comp FAIL", what));
-  if (served && (s.t_dbid < 0)) env.sb.error($sformatf("%s: CompData with no CompDBID", what));
-  if (failed && (gold_word(l, word) !== old_word))
+  if (failed && (seen.t_dbid >= 0)) env.sb.error($sformatf("%s: CompDBID and Comp FAIL", what));
+  if (served && (seen.t_dbid < 0)) env.sb.error($sformatf("%s: CompData with no CompDBID", what));
+  if (failed && (gold_word(line, word) !== old_word))
     env.sb.error($sformatf("%s: a failed atomic changed its word", what));
-  if (served && (gold_word(l, word) !== old_word + operand))
-    env.sb.error(
-        $sformatf(
-        "%s: word holds %h after the add, expected %h", what, gold_word(l, word), old_word + operand
-        ));
+  if (served && (gold_word(line, word) !== old_word + operand))
+    env.sb.error($sformatf("%s: word holds %h after the add, expected %h", what,
+                           gold_word(line, word), old_word + operand));
 endfunction
 
 // One meeting. Returns 1 when the atomic to y was served, 0 when it failed.
@@ -747,17 +745,17 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
   logic       [63:0] operand_z;
   logic       [63:0] old_word;
   logic       [63:0] old_z;
-  own_seen_t         s;
-  own_seen_t         sz;
+  own_seen_t         seen;
+  own_seen_t         seen_z;
   bit                served_z;
   string             what;
   bhn_dma_txn        dma;
   bit                hold;
-  word                  = (offset + OWN_REACH) % 8;
-  operand               = {env.rng.next(), env.rng.next()};
-  operand_z             = {env.rng.next(), env.rng.next()};
-  what                  = $sformatf("shape %0d offset %0d", shape, offset);
-  served                = 1'b0;
+  word      = (offset + OWN_REACH) % 8;
+  operand   = {env.rng.next(), env.rng.next()};
+  operand_z = {env.rng.next(), env.rng.next()};
+  what      = $sformatf("shape %0d offset %0d", shape, offset);
+  served    = 1'b0;
 
   // transaction of core 0 holds x
   env.cores[0].ack_hold = (shape == OWN_PARKED);
@@ -785,7 +783,7 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
   old_word = gold_word(y, word);
   old_z    = gold_word(z, word);
   out_log.delete();
-  out_core              = 0;
+  out_core = 0;
 
   // At odd offsets core 0 holds its snoops until its atomic is answered, so
   // it takes the answer before the Abort. Not with a second atomic, which may
@@ -857,64 +855,66 @@ task automatic own_abort_round(int shape, int offset, line_t x, line_t y, line_t
   cfg.rsp_extra.delete();
 
   // answers and Aborts at the ports
-  s = own_read_log(y, word);
-  own_check_answer(what, s, y, word, old_word, operand, served);
+  seen = own_read_log(y, word);
+  own_check_answer(what, seen, y, word, old_word, operand, served);
   env.sb.note($sformatf(
               "%s: %s, %0d Aborts, cause %0d at %0d, Comp FAIL at %0d, CompDBID at %0d, CompData at %0d",
               what,
               served ? "served" : "failed",
-              s.aborts,
-              s.cause,
-              s.t_abort,
-              s.t_fail,
-              s.t_dbid,
-              s.t_data
+              seen.aborts,
+              seen.cause,
+              seen.t_abort,
+              seen.t_fail,
+              seen.t_dbid,
+              seen.t_data
               ));
 
-  // The first of the two lookups decides (Interface Specification section
-  // 10). An atomic that finds the transaction ACTIVE is answered Comp FAIL
-  // without effect and aborts it with cause ATOMIC, and one that looks up
+  // The first of the two lookups decides (Bayburt-HN Interface Specification,
+  // section 10). An atomic that finds the transaction ACTIVE is answered Comp
+  // FAIL without effect and aborts it with cause ATOMIC, and one that looks up
   // after the abort is performed as without a transaction. The core gets one
-  // Abort, unless its own Abort ended the transaction first, and the Abort
-  // and the answer may come in either order.
+  // Abort, unless its own Abort ended the transaction first, and the Abort and
+  // the answer may come in either order.
   case (shape)
     OWN_TWO: begin
-      sz = own_read_log(z, word);
-      own_check_answer({what, ", second line"}, sz, z, word, old_z, operand_z, served_z);
+      seen_z = own_read_log(z, word);
+      own_check_answer({what, ", second line"}, seen_z, z, word, old_z, operand_z, served_z);
       if (served == served_z)
         env.sb.error($sformatf(
                      "%s: %0d of two atomics served, expected one", what, served + served_z));
-      if ((s.aborts != 1) || (s.cause != int'(`BHN_CAUSE_ATOMIC)))
+      if ((seen.aborts != 1) || (seen.cause != int'(`BHN_CAUSE_ATOMIC)))
         env.sb.error($sformatf(
                      "%s: %0d Aborts, the first with cause %0d, expected one with cause ATOMIC",
                      what,
-                     s.aborts,
-                     s.cause
+                     seen.aborts,
+                     seen.cause
                      ));
     end
     OWN_SELF: begin
-      if (served && (s.aborts != 0))
+      if (served && (seen.aborts != 0))
         env.sb.error($sformatf(
                      "%s: atomic served after the core Abort, and the slice sent an Abort too", what
                      ));
-      if (!served && ((s.aborts > 1) || ((s.aborts == 1) && (s.cause != int'(`BHN_CAUSE_ATOMIC)))))
+      if (!served && ((seen.aborts > 1) ||
+                      ((seen.aborts == 1) && (seen.cause != int'(`BHN_CAUSE_ATOMIC)))))
         env.sb.error($sformatf(
                      "%s: atomic answered Comp FAIL, %0d Aborts, the first with cause %0d",
                      what,
-                     s.aborts,
-                     s.cause
+                     seen.aborts,
+                     seen.cause
                      ));
     end
     default: begin
-      if (s.aborts != 1)
-        env.sb.error($sformatf("%s: %0d Aborts sent to core 0, expected one", what, s.aborts));
-      if (!served && (s.cause != int'(`BHN_CAUSE_ATOMIC)))
+      if (seen.aborts != 1)
+        env.sb.error($sformatf("%s: %0d Aborts sent to core 0, expected one", what, seen.aborts));
+      if (!served && (seen.cause != int'(`BHN_CAUSE_ATOMIC)))
         env.sb.error(
             $sformatf(
-            "%s: atomic answered Comp FAIL, transaction aborted with cause %0d", what, s.cause));
-      if (served && (s.cause != ((shape == OWN_DMA) ? int'(`BHN_CAUSE_DMA) : int'(`BHN_CAUSE_CONFLICT))))
+            "%s: atomic answered Comp FAIL, transaction aborted with cause %0d", what, seen.cause));
+      if (served && (seen.cause != ((shape == OWN_DMA) ? int'(`BHN_CAUSE_DMA) :
+                                                         int'(`BHN_CAUSE_CONFLICT))))
         env.sb.error($sformatf(
-                     "%s: atomic served, transaction aborted with cause %0d", what, s.cause));
+                     "%s: atomic served, transaction aborted with cause %0d", what, seen.cause));
     end
   endcase
 
@@ -982,33 +982,33 @@ endtask
 // ============================================================================
 // Loads, stores, flushes, transactions and atomics on a small pool. An atomic
 // inside a transaction fails it, or runs if the transaction has already lost.
-task automatic atomic_program(int ncores, int ngroups, line_t pool[$], int atomic_pct, int tx_pct);
-  for (int c = 0; c < ncores; c++) begin
-    for (int n = 0; n < ngroups; n++) begin
-      int k;
-      k = 1 + env.rng.range(3);
+task automatic atomic_program(int cores, int groups, line_t pool[$], int atomic_pct, int tx_pct);
+  for (int c = 0; c < cores; c++) begin
+    for (int n = 0; n < groups; n++) begin
+      int accesses;
+      accesses = 1 + env.rng.range(3);
       if (env.rng.pct(tx_pct)) begin
         tx_begin_auto(c);
-        for (int j = 0; j < k; j++) begin
-          line_t l;
-          l = pool[env.rng.range(pool.size())];
-          if (env.rng.pct(8)) atomic(c, env.rng.range(6), l, env.rng.range(8), env.rng.pct(50));
-          else if (env.rng.pct(40)) tx_store(c, l);
-          else tx_load(c, l);
+        for (int j = 0; j < accesses; j++) begin
+          line_t line;
+          line = pool[env.rng.range(pool.size())];
+          if (env.rng.pct(8)) atomic(c, env.rng.range(6), line, env.rng.range(8), env.rng.pct(50));
+          else if (env.rng.pct(40)) tx_store(c, line);
+          else tx_load(c, line);
         end
         if (env.rng.pct(10)) tx_abort(c);
         else tx_commit(c);
         continue;
       end
-      for (int j = 0; j < k; j++) begin
-        line_t l;
-        int    r;
-        l = pool[env.rng.range(pool.size())];
-        r = env.rng.range(100);
-        if (r < atomic_pct) atomic(c, env.rng.range(6), l, env.rng.range(8), env.rng.pct(50));
-        else if (r < atomic_pct + 25) op(c, OP_STORE, l);
-        else if (r < atomic_pct + 35) op(c, OP_FLUSH, l);
-        else op(c, OP_LOAD, l);
+      for (int j = 0; j < accesses; j++) begin
+        line_t line;
+        int    draw;
+        line = pool[env.rng.range(pool.size())];
+        draw = env.rng.range(100);
+        if (draw < atomic_pct) atomic(c, env.rng.range(6), line, env.rng.range(8), env.rng.pct(50));
+        else if (draw < atomic_pct + 25) op(c, OP_STORE, line);
+        else if (draw < atomic_pct + 35) op(c, OP_FLUSH, line);
+        else op(c, OP_LOAD, line);
       end
     end
   end
