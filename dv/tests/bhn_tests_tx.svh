@@ -5,14 +5,15 @@
 // ============================================================================
 // Transaction helpers
 // ============================================================================
-function automatic void tx_push(int core, op_kind_e kind, line_t l, bit [31:0] ts, bit auto_ts);
-  core_op_t o;
-  o.kind      = kind;
-  o.line      = l;
-  o.ts        = ts;
-  o.auto_ts   = auto_ts;
-  o.data_read = 1'b0;
-  env.cores[core%NUM_CORES].op_q.push_back(o);
+function automatic void tx_push(int core, op_kind_e kind, line_t line, bit [31:0] ts,
+                                bit auto_ts);
+  core_op_t entry;
+  entry.kind      = kind;
+  entry.line      = line;
+  entry.ts        = ts;
+  entry.auto_ts   = auto_ts;
+  entry.data_read = 1'b0;
+  env.cores[core%NUM_CORES].op_q.push_back(entry);
 endfunction
 
 function automatic void tx_begin(int core, bit [31:0] ts);
@@ -24,12 +25,12 @@ function automatic void tx_begin_auto(int core);
   tx_push(core, OP_TX_BEGIN, '0, '0, 1'b1);
 endfunction
 
-function automatic void tx_load(int core, line_t l);
-  tx_push(core, OP_TX_LOAD, l, '0, 1'b0);
+function automatic void tx_load(int core, line_t line);
+  tx_push(core, OP_TX_LOAD, line, '0, 1'b0);
 endfunction
 
-function automatic void tx_store(int core, line_t l);
-  tx_push(core, OP_TX_STORE, l, '0, 1'b0);
+function automatic void tx_store(int core, line_t line);
+  tx_push(core, OP_TX_STORE, line, '0, 1'b0);
 endfunction
 
 function automatic void tx_commit(int core);
@@ -41,11 +42,11 @@ function automatic void tx_abort(int core);
 endfunction
 
 task automatic tx_wait(int core, int limit = 100000);
-  longint start;
-  start = cycle;
+  longint from;
+  from = cycle;
   while (!env.cores[core].settled()) begin
     @(posedge clk);
-    if (cycle - start > longint'(limit)) begin
+    if (cycle - from > longint'(limit)) begin
       env.sb.error($sformatf(
                    "core %0d not idle after %0d cycles\n%s", core, limit, env.pending_text()));
       break;
@@ -54,11 +55,11 @@ task automatic tx_wait(int core, int limit = 100000);
 endtask
 
 task automatic wait_tx_state(int core, tx_state_e want, int limit = 100000);
-  longint start;
-  start = cycle;
+  longint from;
+  from = cycle;
   while (env.cores[core].tx.state != want) begin
     @(posedge clk);
-    if (cycle - start > longint'(limit)) begin
+    if (cycle - from > longint'(limit)) begin
       env.sb.error($sformatf(
                    "core %0d transaction state %0d, waited %0d cycles for %0d",
                    core,
@@ -80,23 +81,25 @@ task automatic tx_set_policy(bit older);
 endtask
 
 function automatic bhn_tx_rec tx_newest_done(int core);
-  bhn_tx_rec q[$];
-  q = env.cores[core].tx_hist;
-  for (int i = q.size() - 1; i >= 0; i--) if (q[i].outcome != TXO_RUNNING) return q[i];
+  bhn_tx_rec history[$];
+  history = env.cores[core].tx_hist;
+  for (int i = history.size() - 1; i >= 0; i--)
+    if (history[i].outcome != TXO_RUNNING) return history[i];
   return null;
 endfunction
 
 task automatic expect_tx_outcome(int core, tx_outcome_e outcome, string what);
-  bhn_tx_rec r;
-  r = tx_newest_done(core);
-  if (r == null) env.sb.error($sformatf("%s: core %0d has no finished transaction", what, core));
-  else if (r.outcome != outcome)
+  bhn_tx_rec record;
+  record = tx_newest_done(core);
+  if (record == null)
+    env.sb.error($sformatf("%s: core %0d has no finished transaction", what, core));
+  else if (record.outcome != outcome)
     env.sb.error($sformatf(
                  "%s: core %0d transaction ts %h ended %0d, expected %0d",
                  what,
                  core,
-                 r.ts,
-                 r.outcome,
+                 record.ts,
+                 record.outcome,
                  outcome
                  ));
 endtask
@@ -106,17 +109,18 @@ task automatic expect_tx_committed(int core, string what);
 endtask
 
 task automatic expect_tx_aborted(int core, logic [3:0] cause, string what);
-  bhn_tx_rec r;
-  r = tx_newest_done(core);
-  if (r == null) env.sb.error($sformatf("%s: core %0d has no finished transaction", what, core));
-  else if (!r.slice_abort || (r.slice_cause != cause))
+  bhn_tx_rec record;
+  record = tx_newest_done(core);
+  if (record == null)
+    env.sb.error($sformatf("%s: core %0d has no finished transaction", what, core));
+  else if (!record.slice_abort || (record.slice_cause != cause))
     env.sb.error($sformatf(
                  "%s: core %0d transaction ts %h: slice Abort %0d cause %0d, expected cause %0d",
                  what,
                  core,
-                 r.ts,
-                 r.slice_abort,
-                 r.slice_cause,
+                 record.ts,
+                 record.slice_abort,
+                 record.slice_cause,
                  cause
                  ));
 endtask
@@ -142,37 +146,37 @@ endtask
 // ============================================================================
 // Random transactional programs
 // ============================================================================
-// Each core runs ntx groups. A group is a transaction of one to len_max
-// speculative accesses ended by Commit, or by a self-abort, or a few plain
-// accesses. Timestamps come from the send cycle, or are drawn from a small
-// window so that ties and orders unlike the begin order occur.
-task automatic tx_program(int ncores, int ntx, line_t pool[$], int len_max, int store_pct,
+// Each core runs a number of groups. A group is a transaction of one to
+// longest speculative accesses ended by Commit or by a self-abort, or a few
+// plain accesses. Timestamps come from the send cycle, or are drawn from a
+// small window so that ties and orders unlike the begin order occur.
+task automatic tx_program(int cores, int groups, line_t pool[$], int longest, int store_pct,
                           int plain_pct, int self_abort_pct, int flush_pct,
                           bit [31:0] ts_window = 0, int first = 0);
-  for (int c = first; c < first + ncores; c++) begin
-    for (int n = 0; n < ntx; n++) begin
-      int k;
+  for (int c = first; c < first + cores; c++) begin
+    for (int n = 0; n < groups; n++) begin
+      int accesses;
       if (env.rng.pct(plain_pct)) begin
-        k = 1 + env.rng.range(3);
-        for (int j = 0; j < k; j++) begin
-          line_t l;
-          l = pool[env.rng.range(pool.size())];
-          if (env.rng.pct(store_pct)) op(c, OP_STORE, l);
-          else if (env.rng.pct(20)) op(c, OP_FLUSH, l);
-          else op(c, OP_LOAD, l);
+        accesses = 1 + env.rng.range(3);
+        for (int j = 0; j < accesses; j++) begin
+          line_t line;
+          line = pool[env.rng.range(pool.size())];
+          if (env.rng.pct(store_pct)) op(c, OP_STORE, line);
+          else if (env.rng.pct(20)) op(c, OP_FLUSH, line);
+          else op(c, OP_LOAD, line);
         end
         continue;
       end
       if ((ts_window != 0) && env.rng.pct(50))
         tx_begin(c, 32'(cfg.ts_base) + env.rng.next() % ts_window);
       else tx_begin_auto(c);
-      k = 1 + env.rng.range(len_max);
-      for (int j = 0; j < k; j++) begin
-        line_t l;
-        l = pool[env.rng.range(pool.size())];
-        if (env.rng.pct(flush_pct)) op(c, OP_FLUSH, l);
-        else if (env.rng.pct(store_pct)) tx_store(c, l);
-        else tx_load(c, l);
+      accesses = 1 + env.rng.range(longest);
+      for (int j = 0; j < accesses; j++) begin
+        line_t line;
+        line = pool[env.rng.range(pool.size())];
+        if (env.rng.pct(flush_pct)) op(c, OP_FLUSH, line);
+        else if (env.rng.pct(store_pct)) tx_store(c, line);
+        else tx_load(c, line);
       end
       if (env.rng.pct(self_abort_pct)) tx_abort(c);
       else tx_commit(c);
@@ -180,14 +184,14 @@ task automatic tx_program(int ncores, int ntx, line_t pool[$], int len_max, int 
   end
 endtask
 
-function automatic line_q_t tx_pool(int nlines, int nsets, int set0);
+function automatic line_q_t tx_pool(int lines, int sets, int first_set);
   line_q_t pool;
-  for (int k = 0; k < nlines; k++) pool.push_back(ln(set0 + (k % nsets), 3000 + k));
+  for (int k = 0; k < lines; k++) pool.push_back(ln(first_set + (k % sets), 3000 + k));
   return pool;
 endfunction
 
-task automatic tx_knobs(int bp);
-  backpressure(bp);
+task automatic tx_knobs(int percent);
+  backpressure(percent);
   cfg.capacity    = 4;
   cfg.snp_delay   = 4;
   cfg.ack_delay   = 2;
@@ -195,8 +199,9 @@ task automatic tx_knobs(int bp);
   cfg.crd_ret_pct = 10;
 endtask
 
-// Every core on lines of its own: no conflict, so every transaction that
-// neither aborts itself nor loses a line to the directory commits
+// Every core works on lines of its own, so there is no conflict and every
+// transaction that neither aborts itself nor loses a line to the directory
+// commits
 task automatic t_tx_disjoint();
   int n;
   start();
@@ -210,13 +215,15 @@ task automatic t_tx_disjoint();
   end
   wait_idle();
   tx_finish();
+
+  // no CONFLICT aborts
   foreach (env.cores[c]) begin
     foreach (env.cores[c].tx_hist[i]) begin
-      bhn_tx_rec r;
-      r = env.cores[c].tx_hist[i];
-      if (r.slice_abort && (r.slice_cause == `BHN_CAUSE_CONFLICT))
+      bhn_tx_rec record;
+      record = env.cores[c].tx_hist[i];
+      if (record.slice_abort && (record.slice_cause == `BHN_CAUSE_CONFLICT))
         env.sb.error($sformatf(
-                     "core %0d ts %h aborted CONFLICT on lines no other core uses", c, r.ts));
+                     "core %0d ts %h aborted CONFLICT on lines no other core uses", c, record.ts));
     end
   end
 endtask
@@ -283,18 +290,18 @@ task automatic t_tx_mixed();
   tx_knobs(10);
   tx_set_policy(env.rng.pct(50));
   pool = tx_pool(8, 2, 1250);
-  n = cores_used(16);
+  n    = cores_used(16);
   tx_program(n / 2 + 1, 12, pool, 4, 40, 30, 5, 2, 32'd400);
+
+  // plain traffic of the other cores
   for (int c = n / 2 + 1; c < n; c++) begin
     for (int k = 0; k < 30; k++) begin
-      line_t l;
-      l = pool[env.rng.range(pool.size())];
-      case (env.rng.range(
-          4
-      ))
-        0:       op(c, OP_STORE, l);
-        1:       op(c, OP_FLUSH, l);
-        default: op(c, OP_LOAD, l);
+      line_t line;
+      line = pool[env.rng.range(pool.size())];
+      case (env.rng.range(4))
+        0:       op(c, OP_STORE, line);
+        1:       op(c, OP_FLUSH, line);
+        default: op(c, OP_LOAD, line);
       endcase
     end
   end
@@ -302,8 +309,8 @@ task automatic t_tx_mixed();
   tx_finish();
 endtask
 
-// More lines than ways in one set and tiny caches: evictions of read and
-// write sets by the directory (CAPACITY) and by the cores (EVICT)
+// More lines than ways in one set and tiny caches, so read and write sets are
+// evicted by the directory (CAPACITY) and by the cores (EVICT)
 task automatic t_tx_capacity();
   line_t pool[$];
   start();
@@ -358,7 +365,7 @@ end
 // REQ takes after initialization
 task automatic t_tx_reset_mid();
   line_t     pool[$];
-  bhn_tx_rec r;
+  bhn_tx_rec record;
   start();
   tx_knobs(10);
   tx_set_policy(1'b1);
@@ -374,13 +381,15 @@ task automatic t_tx_reset_mid();
   tx_commit(0);
   wait_init();
   tx_wait(0);
-  r = tx_newest_done(0);
-  if ((r == null) || (r.begin_status != int'(`BHN_ST_OK)) || (r.epoch != 0))
+  record = tx_newest_done(0);
+  if ((record == null) || (record.begin_status != int'(`BHN_ST_OK)) || (record.epoch != 0))
     env.sb.error("TxBegin in the first cycle after initialization was not taken in epoch 0");
   if (!tx_first_req_seen || (tx_first_req_op != `BHN_OP_TX_BEGIN))
     env.sb.error($sformatf(
                  "first REQ flit after reset has op %0h, expected TxBegin", tx_first_req_op));
   expect_tx_committed(0, "first transaction after reset");
+
+  // more traffic after the reset
   env.sb.clear_counts();
   tx_program(cores_used(12), 6, pool, 4, 40, 10, 5, 2, 32'd400);
   wait_idle();
