@@ -32,57 +32,57 @@ txd_ev_t txd_dat_out[$];
 
 always @(posedge clk) begin
   if (rst_n && txd_mon_on) begin
-    txd_ev_t e;
+    txd_ev_t flit;
     if (s_req_valid) begin
-      e       = '{default: 0};
-      e.t     = cycle;
-      e.op    = int'(s_req_flit[`BHN_REQ_OP]);
-      e.node  = int'(s_req_flit[`BHN_REQ_SRC]);
-      e.tag   = int'(s_req_flit[`BHN_REQ_TAG]);
-      e.addr  = s_req_flit[`BHN_REQ_ADDR];
-      e.cause = e.addr[3:0];
-      txd_req_in.push_back(e);
+      flit       = '{default: 0};
+      flit.t     = cycle;
+      flit.op    = int'(s_req_flit[`BHN_REQ_OP]);
+      flit.node  = int'(s_req_flit[`BHN_REQ_SRC]);
+      flit.tag   = int'(s_req_flit[`BHN_REQ_TAG]);
+      flit.addr  = s_req_flit[`BHN_REQ_ADDR];
+      flit.cause = flit.addr[3:0];
+      txd_req_in.push_back(flit);
     end
     if (s_rsp_valid) begin
-      e      = '{default: 0};
-      e.t    = cycle;
-      e.op   = int'(s_rsp_flit[`BHN_RSP_OP]);
-      e.node = int'(s_rsp_flit[`BHN_RSP_NODE]);
-      e.tag  = int'(s_rsp_flit[`BHN_RSP_TAG]);
-      e.addr = s_rsp_flit[`BHN_RSP_ADDR];
-      txd_rsp_in.push_back(e);
+      flit      = '{default: 0};
+      flit.t    = cycle;
+      flit.op   = int'(s_rsp_flit[`BHN_RSP_OP]);
+      flit.node = int'(s_rsp_flit[`BHN_RSP_NODE]);
+      flit.tag  = int'(s_rsp_flit[`BHN_RSP_TAG]);
+      flit.addr = s_rsp_flit[`BHN_RSP_ADDR];
+      txd_rsp_in.push_back(flit);
     end
     if (m_rsp_valid) begin
-      e        = '{default: 0};
-      e.t      = cycle;
-      e.op     = int'(m_rsp_flit[`BHN_RSP_OP]);
-      e.node   = int'(m_rsp_flit[`BHN_RSP_NODE]);
-      e.tag    = int'(m_rsp_flit[`BHN_RSP_TAG]);
-      e.addr   = m_rsp_flit[`BHN_RSP_ADDR];
-      e.status = m_rsp_flit[`BHN_RSP_STATUS];
-      e.state  = m_rsp_flit[`BHN_RSP_STATE];
-      txd_rsp_out.push_back(e);
+      flit        = '{default: 0};
+      flit.t      = cycle;
+      flit.op     = int'(m_rsp_flit[`BHN_RSP_OP]);
+      flit.node   = int'(m_rsp_flit[`BHN_RSP_NODE]);
+      flit.tag    = int'(m_rsp_flit[`BHN_RSP_TAG]);
+      flit.addr   = m_rsp_flit[`BHN_RSP_ADDR];
+      flit.status = m_rsp_flit[`BHN_RSP_STATUS];
+      flit.state  = m_rsp_flit[`BHN_RSP_STATE];
+      txd_rsp_out.push_back(flit);
     end
     if (m_snp_valid) begin
-      e       = '{default: 0};
-      e.t     = cycle;
-      e.op    = int'(m_snp_flit[`BHN_SNP_OP]);
-      e.tag   = int'(m_snp_flit[`BHN_SNP_TAG]);
-      e.addr  = m_snp_flit[`BHN_SNP_ADDR];
-      e.cause = m_snp_flit[`BHN_SNP_CAUSE];
-      e.epoch = m_snp_flit[`BHN_SNP_EPOCH];
-      e.tgt   = m_snp_flit[`BHN_SNP_TGT];
-      txd_snp_out.push_back(e);
+      flit       = '{default: 0};
+      flit.t     = cycle;
+      flit.op    = int'(m_snp_flit[`BHN_SNP_OP]);
+      flit.tag   = int'(m_snp_flit[`BHN_SNP_TAG]);
+      flit.addr  = m_snp_flit[`BHN_SNP_ADDR];
+      flit.cause = m_snp_flit[`BHN_SNP_CAUSE];
+      flit.epoch = m_snp_flit[`BHN_SNP_EPOCH];
+      flit.tgt   = m_snp_flit[`BHN_SNP_TGT];
+      txd_snp_out.push_back(flit);
     end
     if (m_dat_valid && !m_dat_flit[`BHN_DAT_BEAT]) begin
-      e        = '{default: 0};
-      e.t      = cycle;
-      e.op     = int'(m_dat_flit[`BHN_DAT_OP]);
-      e.node   = int'(m_dat_flit[`BHN_DAT_NODE]);
-      e.tag    = int'(m_dat_flit[`BHN_DAT_TAG]);
-      e.status = m_dat_flit[`BHN_DAT_STATUS];
-      e.state  = m_dat_flit[`BHN_DAT_STATE];
-      txd_dat_out.push_back(e);
+      flit        = '{default: 0};
+      flit.t      = cycle;
+      flit.op     = int'(m_dat_flit[`BHN_DAT_OP]);
+      flit.node   = int'(m_dat_flit[`BHN_DAT_NODE]);
+      flit.tag    = int'(m_dat_flit[`BHN_DAT_TAG]);
+      flit.status = m_dat_flit[`BHN_DAT_STATUS];
+      flit.state  = m_dat_flit[`BHN_DAT_STATE];
+      txd_dat_out.push_back(flit);
     end
   end
 end
@@ -101,59 +101,59 @@ function automatic void txd_dump(string what);
   if (!$test$plusargs("TXD_DUMP")) return;
   $display("TXD_DUMP %s", what);
   foreach (txd_req_in[i])
-  $display(
-      "  @%0d REQ  in  core %0d op %0h tag %0d addr %h",
-      txd_req_in[i].t,
-      txd_req_in[i].node,
-      txd_req_in[i].op,
-      txd_req_in[i].tag,
-      txd_req_in[i].addr
-  );
+    $display(
+        "  @%0d REQ  in  core %0d op %0h tag %0d addr %h",
+        txd_req_in[i].t,
+        txd_req_in[i].node,
+        txd_req_in[i].op,
+        txd_req_in[i].tag,
+        txd_req_in[i].addr
+    );
   foreach (txd_rsp_in[i])
-  $display(
-      "  @%0d RSP  in  core %0d op %0h tag %0d addr %h",
-      txd_rsp_in[i].t,
-      txd_rsp_in[i].node,
-      txd_rsp_in[i].op,
-      txd_rsp_in[i].tag,
-      txd_rsp_in[i].addr
-  );
+    $display(
+        "  @%0d RSP  in  core %0d op %0h tag %0d addr %h",
+        txd_rsp_in[i].t,
+        txd_rsp_in[i].node,
+        txd_rsp_in[i].op,
+        txd_rsp_in[i].tag,
+        txd_rsp_in[i].addr
+    );
   foreach (txd_rsp_out[i])
-  $display(
-      "  @%0d RSP  out core %0d op %0h tag %0d status %0d state %0d addr %h",
-      txd_rsp_out[i].t,
-      txd_rsp_out[i].node,
-      txd_rsp_out[i].op,
-      txd_rsp_out[i].tag,
-      txd_rsp_out[i].status,
-      txd_rsp_out[i].state,
-      txd_rsp_out[i].addr
-  );
+    $display(
+        "  @%0d RSP  out core %0d op %0h tag %0d status %0d state %0d addr %h",
+        txd_rsp_out[i].t,
+        txd_rsp_out[i].node,
+        txd_rsp_out[i].op,
+        txd_rsp_out[i].tag,
+        txd_rsp_out[i].status,
+        txd_rsp_out[i].state,
+        txd_rsp_out[i].addr
+    );
   foreach (txd_snp_out[i])
-  $display(
-      "  @%0d SNP  out tgt %h op %0h tag %0d addr %h cause %0d epoch %0d",
-      txd_snp_out[i].t,
-      txd_snp_out[i].tgt,
-      txd_snp_out[i].op,
-      txd_snp_out[i].tag,
-      txd_snp_out[i].addr,
-      txd_snp_out[i].cause,
-      txd_snp_out[i].epoch
-  );
+    $display(
+        "  @%0d SNP  out tgt %h op %0h tag %0d addr %h cause %0d epoch %0d",
+        txd_snp_out[i].t,
+        txd_snp_out[i].tgt,
+        txd_snp_out[i].op,
+        txd_snp_out[i].tag,
+        txd_snp_out[i].addr,
+        txd_snp_out[i].cause,
+        txd_snp_out[i].epoch
+    );
   foreach (txd_dat_out[i])
-  $display(
-      "  @%0d DAT  out core %0d op %0h tag %0d status %0d state %0d",
-      txd_dat_out[i].t,
-      txd_dat_out[i].node,
-      txd_dat_out[i].op,
-      txd_dat_out[i].tag,
-      txd_dat_out[i].status,
-      txd_dat_out[i].state
-  );
+    $display(
+        "  @%0d DAT  out core %0d op %0h tag %0d status %0d state %0d",
+        txd_dat_out[i].t,
+        txd_dat_out[i].node,
+        txd_dat_out[i].op,
+        txd_dat_out[i].tag,
+        txd_dat_out[i].status,
+        txd_dat_out[i].state
+    );
 endfunction
 
-// Quiet with transactions still live: every model settled and every dirty
-// line sent home written to memory
+// Quiet with transactions still live, which means every model settled and
+// every dirty line sent home written to memory
 function automatic bit txd_settled();
   if (!env.mesh.idle() || !env.mem.idle()) return 1'b0;
   if (env.mem.landed < env.mesh.home_lines) return 1'b0;
@@ -162,35 +162,34 @@ function automatic bit txd_settled();
 endfunction
 
 task automatic txd_quiet(int limit = 100000);
-  longint start;
+  longint from;
   int     quiet;
-  start = cycle;
+  from  = cycle;
   quiet = 0;
   while (quiet < IDLE_QUIET) begin
     @(posedge clk);
     if (txd_settled()) quiet++;
     else quiet = 0;
     if (wd_fired || (env.sb.errors > env.sb.max_errors)) break;
-    if (cycle - start > longint'(limit)) begin
+    if (cycle - from > longint'(limit)) begin
       env.sb.error($sformatf("not settled after %0d cycles\n%s", limit, env.pending_text()));
       break;
     end
   end
 endtask
 
-function automatic bit txd_no_line(int opc);
-  return (opc == int'(`BHN_OP_TX_BEGIN)) || (opc == int'(`BHN_OP_COMMIT)) ||
-      (opc == int'(`BHN_OP_ABORT)) || (opc == int'(`BHN_OP_CREDIT_RET));
+function automatic bit txd_no_line(int opcode);
+  return (opcode == int'(`BHN_OP_TX_BEGIN)) || (opcode == int'(`BHN_OP_COMMIT)) ||
+      (opcode == int'(`BHN_OP_ABORT)) || (opcode == int'(`BHN_OP_CREDIT_RET));
 endfunction
 
 // First REQ of a core with this opcode (and line, for requests that name one)
-function automatic int txd_find_req(int core, logic [4:0] opc, line_t l, int nth = 0);
+function automatic int txd_find_req(int core, logic [4:0] opcode, line_t line, int nth = 0);
   int n;
   n = 0;
   foreach (txd_req_in[i]) begin
-    if ((txd_req_in[i].node == core) && (txd_req_in[i].op == int'(opc)) && (txd_no_line(
-            int'(opc)
-        ) || (txd_req_in[i].addr[47:6] == l))) begin
+    if ((txd_req_in[i].node == core) && (txd_req_in[i].op == int'(opcode)) &&
+        (txd_no_line(int'(opcode)) || (txd_req_in[i].addr[47:6] == line))) begin
       if (n == nth) return i;
       n++;
     end
@@ -198,31 +197,31 @@ function automatic int txd_find_req(int core, logic [4:0] opc, line_t l, int nth
   return -1;
 endfunction
 
-function automatic longint txd_req_time(int core, logic [4:0] opc, line_t l, int nth = 0);
+function automatic longint txd_req_time(int core, logic [4:0] opcode, line_t line, int nth = 0);
   int i;
-  i = txd_find_req(core, opc, l, nth);
+  i = txd_find_req(core, opcode, line, nth);
   return (i < 0) ? -1 : txd_req_in[i].t;
 endfunction
 
-// Comp that answers a recorded REQ: -1 when none came
-function automatic int txd_answer(int req_index, output longint t);
-  t = -1;
+// Status of the Comp that answers a recorded REQ, or -1 when none came
+function automatic int txd_answer(int req_index, output longint answered);
+  answered = -1;
   if (req_index < 0) return -1;
   foreach (txd_rsp_out[i]) begin
     if ((txd_rsp_out[i].t > txd_req_in[req_index].t) &&
         (txd_rsp_out[i].node == txd_req_in[req_index].node) &&
         (txd_rsp_out[i].tag == txd_req_in[req_index].tag) &&
         (txd_rsp_out[i].op == int'(`BHN_RSP_COMP))) begin
-      t = txd_rsp_out[i].t;
+      answered = txd_rsp_out[i].t;
       return int'(txd_rsp_out[i].status);
     end
   end
   return -1;
 endfunction
 
-function automatic int txd_comp_status(int core, logic [4:0] opc, line_t l, int nth = 0);
-  longint t;
-  return txd_answer(txd_find_req(core, opc, l, nth), t);
+function automatic int txd_comp_status(int core, logic [4:0] opcode, line_t line, int nth = 0);
+  longint answered;
+  return txd_answer(txd_find_req(core, opcode, line, nth), answered);
 endfunction
 
 // Abort flits that name a core
@@ -246,36 +245,37 @@ function automatic int txd_abort_count();
   return n;
 endfunction
 
-// Snoops of one line to a core; home tags of 128 up are back-invalidations
-function automatic int txd_snoops_to(int core, line_t l, int opc, bit evict_only = 1'b0);
+// Snoops of one line to a core. Home tags of 128 and up are back-invalidations.
+function automatic int txd_snoops_to(int core, line_t line, int opcode, bit evict_only = 1'b0);
   int n;
   n = 0;
   foreach (txd_snp_out[i]) begin
-    if ((txd_snp_out[i].op == opc) && txd_snp_out[i].tgt[core] &&
-        (txd_snp_out[i].addr[47:6] == l) && (!evict_only || (txd_snp_out[i].tag >= 128)))
+    if ((txd_snp_out[i].op == opcode) && txd_snp_out[i].tgt[core] &&
+        (txd_snp_out[i].addr[47:6] == line) && (!evict_only || (txd_snp_out[i].tag >= 128)))
       n++;
   end
   return n;
 endfunction
 
 // A snoop of the line reached the core before a given cycle
-function automatic bit txd_snooped_before(int core, line_t l, longint t);
+function automatic bit txd_snooped_before(int core, line_t line, longint cutoff);
   foreach (txd_snp_out[i]) begin
     if ((txd_snp_out[i].op != int'(`BHN_SNP_ABORT)) && txd_snp_out[i].tgt[core] &&
-        (txd_snp_out[i].addr[47:6] == l) && (txd_snp_out[i].t < t))
+        (txd_snp_out[i].addr[47:6] == line) && (txd_snp_out[i].t < cutoff))
       return 1'b1;
   end
   return 1'b0;
 endfunction
 
-function automatic int txd_any_snoops_to(int core, line_t l);
-  return txd_snoops_to(core, l, int'(`BHN_SNP_INV)) + txd_snoops_to(
-      core, l, int'(`BHN_SNP_FWD_SHARED)) + txd_snoops_to(core, l, int'(`BHN_SNP_FWD_UNIQUE));
+function automatic int txd_any_snoops_to(int core, line_t line);
+  return txd_snoops_to(core, line, int'(`BHN_SNP_INV)) +
+      txd_snoops_to(core, line, int'(`BHN_SNP_FWD_SHARED)) +
+      txd_snoops_to(core, line, int'(`BHN_SNP_FWD_UNIQUE));
 endfunction
 
-function automatic longint txd_rsp_time(int core, logic [3:0] opc);
+function automatic longint txd_rsp_time(int core, logic [3:0] opcode);
   foreach (txd_rsp_in[i])
-  if ((txd_rsp_in[i].node == core) && (txd_rsp_in[i].op == int'(opc))) return txd_rsp_in[i].t;
+    if ((txd_rsp_in[i].node == core) && (txd_rsp_in[i].op == int'(opcode))) return txd_rsp_in[i].t;
   return -1;
 endfunction
 
@@ -284,7 +284,7 @@ function automatic int txd_slice_data_to(int core);
   int n;
   n = 0;
   foreach (txd_dat_out[i])
-  if ((txd_dat_out[i].op == int'(`BHN_DAT_COMP_DATA)) && (txd_dat_out[i].node == core)) n++;
+    if ((txd_dat_out[i].op == int'(`BHN_DAT_COMP_DATA)) && (txd_dat_out[i].node == core)) n++;
   return n;
 endfunction
 
@@ -316,7 +316,7 @@ endfunction
 // ============================================================================
 // Reference rules
 // ============================================================================
-// Older-wins order: the lower timestamp modulo 2^32, then the lower core
+// Older-wins order takes the lower timestamp modulo 2^32, then the lower core
 function automatic bit txd_older(int core_a, logic [31:0] ts_a, int core_b, logic [31:0] ts_b);
   int signed diff;
   diff = int'(ts_b - ts_a);
@@ -329,26 +329,26 @@ endfunction
 // ============================================================================
 localparam int TXD_CNT_CONFLICT = 0;
 localparam int TXD_CNT_CAPACITY = 1;
-localparam int TXD_CNT_OTHER = 2;
-localparam int TXD_CNT_FALSE = 3;
+localparam int TXD_CNT_OTHER    = 2;
+localparam int TXD_CNT_FALSE    = 3;
 localparam int TXD_CNT_OVERFLOW = 4;
 
 int txd_cnt_base [5];
 int txd_cnt_delta[5];
 
 task automatic txd_cnt_mark();
-  logic [31:0] d;
+  logic [31:0] data;
   for (int i = 0; i < 5; i++) begin
-    apb_read(12'h050 + 12'(4 * i), d);
-    txd_cnt_base[i] = int'(d);
+    apb_read(12'h050 + 12'(4 * i), data);
+    txd_cnt_base[i] = int'(data);
   end
 endtask
 
 task automatic txd_cnt_read();
-  logic [31:0] d;
+  logic [31:0] data;
   for (int i = 0; i < 5; i++) begin
-    apb_read(12'h050 + 12'(4 * i), d);
-    txd_cnt_delta[i] = int'(d) - txd_cnt_base[i];
+    apb_read(12'h050 + 12'(4 * i), data);
+    txd_cnt_delta[i] = int'(data) - txd_cnt_base[i];
   end
 endtask
 
@@ -381,9 +381,9 @@ endtask
 // Common checks
 // ============================================================================
 function automatic int txd_epoch(int core);
-  bhn_tx_rec r;
-  r = env.cores[core].tx_last();
-  return (r == null) ? -1 : r.epoch;
+  bhn_tx_rec record;
+  record = env.cores[core].tx_last();
+  return (record == null) ? -1 : record.epoch;
 endfunction
 
 // Exactly one Abort to the core, with this cause and the epoch of its
@@ -422,25 +422,23 @@ task automatic txd_expect_no_abort(int core, string what);
                  ));
 endtask
 
-task automatic txd_expect_status(int core, logic [4:0] opc, line_t l, logic [1:0] status,
+task automatic txd_expect_status(int core, logic [4:0] opcode, line_t line, logic [1:0] status,
                                  string what);
-  int s;
-  s = txd_comp_status(core, opc, l);
-  if (s != int'(status))
+  int answer;
+  answer = txd_comp_status(core, opcode, line);
+  if (answer != int'(status))
     env.sb.error($sformatf(
                  "%s: %s of core %0d answered status %0d, expected %0d",
                  what,
-                 txd_op_name(
-                     opc
-                 ),
+                 txd_op_name(opcode),
                  core,
-                 s,
+                 answer,
                  status
                  ));
 endtask
 
-function automatic string txd_op_name(logic [4:0] opc);
-  case (opc)
+function automatic string txd_op_name(logic [4:0] opcode);
+  case (opcode)
     `BHN_OP_TX_READ_SH:   return "TxReadShared";
     `BHN_OP_TX_READ_UN:   return "TxReadUnique";
     `BHN_OP_TX_REG_READ:  return "TxRegRead";
@@ -448,22 +446,22 @@ function automatic string txd_op_name(logic [4:0] opc);
     `BHN_OP_TX_BEGIN:     return "TxBegin";
     `BHN_OP_COMMIT:       return "Commit";
     `BHN_OP_ABORT:        return "Abort";
-    default:              return op_name(opc);
+    default:              return op_name(opcode);
   endcase
 endfunction
 
 // The newest transaction of a core ended by its own Abort
 task automatic txd_expect_self(int core, logic [3:0] cause, string what);
-  bhn_tx_rec r;
-  r = env.cores[core].tx_last();
-  if (r == null) env.sb.error($sformatf("%s: core %0d ran no transaction", what, core));
-  else if ((r.outcome != TXO_SELF) || (r.cause != cause))
+  bhn_tx_rec record;
+  record = env.cores[core].tx_last();
+  if (record == null) env.sb.error($sformatf("%s: core %0d ran no transaction", what, core));
+  else if ((record.outcome != TXO_SELF) || (record.cause != cause))
     env.sb.error($sformatf(
                  "%s: core %0d outcome %s cause %0d, expected a self-abort cause %0d",
                  what,
                  core,
-                 r.outcome.name(),
-                 r.cause,
+                 record.outcome.name(),
+                 record.cause,
                  cause
                  ));
 endtask
@@ -495,74 +493,74 @@ typedef enum int {
   TXD_WR
 } txd_acc_e;
 
-task automatic txd_access(int core, txd_acc_e kind, bit tx, line_t l);
+task automatic txd_access(int core, txd_acc_e kind, bit tx, line_t line);
   if (tx) begin
-    if (kind == TXD_WR) tx_store(core, l);
-    else tx_load(core, l);
+    if (kind == TXD_WR) tx_store(core, line);
+    else tx_load(core, line);
   end else begin
-    op(core, (kind == TXD_WR) ? OP_STORE : OP_LOAD, l);
+    op(core, (kind == TXD_WR) ? OP_STORE : OP_LOAD, line);
   end
 endtask
 
-task automatic txd_pair_case(int holder, txd_acc_e hold_kind, logic [31:0] ts_h, int req,
-                             txd_acc_e req_kind, bit req_tx, logic [31:0] ts_r, bit older_wins,
-                             line_t l, string what);
+task automatic txd_pair_case(int holder, txd_acc_e hold_kind, logic [31:0] holder_ts,
+                             int requester, txd_acc_e req_kind, bit req_tx,
+                             logic [31:0] requester_ts, bit older_wins, line_t line, string what);
   bit conflict;
   bit req_wins;
-  int e_h;
-  int e_r;
+  int holder_epoch;
+  int requester_epoch;
   txd_clear();
   txd_cnt_mark();
 
-  tx_begin(holder, ts_h);
-  txd_access(holder, hold_kind, 1'b1, l);
+  tx_begin(holder, holder_ts);
+  txd_access(holder, hold_kind, 1'b1, line);
   tx_wait(holder);
-  e_h = txd_epoch(holder);
+  holder_epoch = txd_epoch(holder);
   if (req_tx) begin
-    tx_begin(req, ts_r);
-    tx_wait(req);
+    tx_begin(requester, requester_ts);
+    tx_wait(requester);
   end
-  e_r = req_tx ? txd_epoch(req) : -1;
+  requester_epoch = req_tx ? txd_epoch(requester) : -1;
 
-  txd_access(req, req_kind, req_tx, l);
-  tx_wait(req);
+  txd_access(requester, req_kind, req_tx, line);
+  tx_wait(requester);
   wait_cycles(40);
   tx_commit(holder);
-  if (req_tx) tx_commit(req);
+  if (req_tx) tx_commit(requester);
   tx_wait(holder);
-  tx_wait(req);
+  tx_wait(requester);
   txd_quiet();
   txd_cnt_read();
 
   conflict = (hold_kind == TXD_WR) || (req_kind == TXD_WR);
-  req_wins = !req_tx || !older_wins || txd_older(req, ts_r, holder, ts_h);
+  req_wins = !req_tx || !older_wins || txd_older(requester, requester_ts, holder, holder_ts);
   if (!conflict) begin
     txd_expect_no_abort(holder, what);
     txd_expect_outcome(holder, 1'b1, 0, what);
     if (req_tx) begin
-      txd_expect_no_abort(req, what);
-      txd_expect_outcome(req, 1'b1, 0, what);
+      txd_expect_no_abort(requester, what);
+      txd_expect_outcome(requester, 1'b1, 0, what);
     end
     txd_expect_cnt(TXD_CNT_CONFLICT, 0, 0, what);
   end else if (req_wins) begin
-    txd_expect_abort(holder, `BHN_CAUSE_CONFLICT, e_h, what);
+    txd_expect_abort(holder, `BHN_CAUSE_CONFLICT, holder_epoch, what);
     txd_expect_outcome(holder, 1'b0, `BHN_CAUSE_CONFLICT, what);
     if (req_tx) begin
-      txd_expect_no_abort(req, what);
-      txd_expect_outcome(req, 1'b1, 0, what);
+      txd_expect_no_abort(requester, what);
+      txd_expect_outcome(requester, 1'b1, 0, what);
     end
     // a losing speculative writer leaves without a snoop
-    if ((hold_kind == TXD_WR) && (txd_any_snoops_to(holder, l) != 0))
+    if ((hold_kind == TXD_WR) && (txd_any_snoops_to(holder, line) != 0))
       env.sb.error($sformatf("%s: the losing speculative writer %0d was snooped", what, holder));
     txd_expect_cnt(TXD_CNT_CONFLICT, 1, 1, what);
   end else begin
-    txd_expect_abort(req, `BHN_CAUSE_CONFLICT, e_r, what);
-    txd_expect_outcome(req, 1'b0, `BHN_CAUSE_CONFLICT, what);
-    txd_expect_status(req, (req_kind == TXD_WR) ? `BHN_OP_TX_READ_UN : `BHN_OP_TX_READ_SH, l,
-                      `BHN_ST_FAIL, what);
+    txd_expect_abort(requester, `BHN_CAUSE_CONFLICT, requester_epoch, what);
+    txd_expect_outcome(requester, 1'b0, `BHN_CAUSE_CONFLICT, what);
+    txd_expect_status(requester, (req_kind == TXD_WR) ? `BHN_OP_TX_READ_UN : `BHN_OP_TX_READ_SH,
+                      line, `BHN_ST_FAIL, what);
     txd_expect_no_abort(holder, what);
     txd_expect_outcome(holder, 1'b1, 0, what);
-    if (txd_any_snoops_to(holder, l) != 0)
+    if (txd_any_snoops_to(holder, line) != 0)
       env.sb.error($sformatf("%s: the losing requester snooped holder %0d", what, holder));
     txd_expect_cnt(TXD_CNT_CONFLICT, 1, 1, what);
   end
@@ -576,8 +574,8 @@ endtask
 // under both policies, with the requester older, younger, or of equal
 // timestamp and lower or higher core number.
 task automatic t_policy_matrix();
-  txd_acc_e kinds_h[4] = '{TXD_RD, TXD_WR, TXD_WR, TXD_RD};
-  txd_acc_e kinds_r[4] = '{TXD_WR, TXD_RD, TXD_WR, TXD_RD};
+  txd_acc_e holder_kinds[4]    = '{TXD_RD, TXD_WR, TXD_WR, TXD_RD};
+  txd_acc_e requester_kinds[4] = '{TXD_WR, TXD_RD, TXD_WR, TXD_RD};
   int       n;
   int       pairs;
   txd_start();
@@ -589,45 +587,46 @@ task automatic t_policy_matrix();
       for (int age = 0; age < 4; age++) begin
         int          a;
         int          b;
-        int          h;
-        int          r;
-        logic [31:0] ts_h;
-        logic [31:0] ts_r;
+        int          holder;
+        int          requester;
+        logic [31:0] holder_ts;
+        logic [31:0] requester_ts;
         a = txd_core(2 * (n % pairs));
         b = txd_core(2 * (n % pairs) + 1);
-        h = (a < b) ? b : a;  // holder has the higher core number
-        r = (a < b) ? a : b;
+        holder    = (a < b) ? b : a;  // holder has the higher core number
+        requester = (a < b) ? a : b;
         case (age)
           0: begin
-            ts_r = 32'h100 + 32'(n);
-            ts_h = ts_r + 32'h40;
+            requester_ts = 32'h100 + 32'(n);
+            holder_ts    = requester_ts + 32'h40;
           end
           1: begin
-            ts_h = 32'h100 + 32'(n);
-            ts_r = ts_h + 32'h40;
+            holder_ts    = 32'h100 + 32'(n);
+            requester_ts = holder_ts + 32'h40;
           end
           2: begin  // equal timestamps, requester lower core number
-            ts_h = 32'h2000 + 32'(n);
-            ts_r = ts_h;
+            holder_ts    = 32'h2000 + 32'(n);
+            requester_ts = holder_ts;
           end
           default: begin  // equal timestamps, requester higher core number
-            int t;
-            t    = h;
-            h    = r;
-            r    = t;
-            ts_h = 32'h2000 + 32'(n);
-            ts_r = ts_h;
+            int swap;
+            swap         = holder;
+            holder       = requester;
+            requester    = swap;
+            holder_ts    = 32'h2000 + 32'(n);
+            requester_ts = holder_ts;
           end
         endcase
-        txd_pair_case(h, kinds_h[pair], ts_h, r, kinds_r[pair], 1'b1, ts_r, policy[0], ln(
-                      1100 + n, 1), $sformatf(
-                      "policy %0d holder %0d %s requester %0d %s age case %0d",
-                      policy,
-                      h,
-                      (kinds_h[pair] == TXD_WR) ? "write" : "read",
-                      r,
-                      (kinds_r[pair] == TXD_WR) ? "write" : "read",
-                      age
+        txd_pair_case(holder, holder_kinds[pair], holder_ts, requester, requester_kinds[pair],
+                      1'b1, requester_ts, policy[0], ln(1100 + n, 1),
+                      $sformatf(
+                          "policy %0d holder %0d %s requester %0d %s age case %0d",
+                          policy,
+                          holder,
+                          (holder_kinds[pair] == TXD_WR) ? "write" : "read",
+                          requester,
+                          (requester_kinds[pair] == TXD_WR) ? "write" : "read",
+                          age
                       ));
         n++;
       end
@@ -645,21 +644,22 @@ task automatic t_policy_nontx();
   for (int policy = 0; policy < 2; policy++) begin
     tx_set_policy(policy[0]);
     for (int pair = 0; pair < 3; pair++) begin
-      txd_acc_e hk;
-      txd_acc_e rk;
-      hk = (pair == 1) ? TXD_RD : TXD_WR;
-      rk = (pair == 2) ? TXD_WR : ((pair == 0) ? TXD_RD : TXD_WR);
-      txd_pair_case(txd_core(0), hk, 32'h10 + 32'(n), txd_core(1), rk, 1'b0, 32'h0, policy[0], ln(
-                    1200 + n, 1), $sformatf(
-                    "policy %0d transaction %s against plain %s",
-                    policy,
-                    (hk == TXD_WR) ? "write" : "read",
-                    (rk == TXD_WR) ? "write" : "read"
+      txd_acc_e holder_kind;
+      txd_acc_e requester_kind;
+      holder_kind    = (pair == 1) ? TXD_RD : TXD_WR;
+      requester_kind = (pair == 2) ? TXD_WR : ((pair == 0) ? TXD_RD : TXD_WR);
+      txd_pair_case(txd_core(0), holder_kind, 32'h10 + 32'(n), txd_core(1), requester_kind, 1'b0,
+                    32'h0, policy[0], ln(1200 + n, 1),
+                    $sformatf(
+                        "policy %0d transaction %s against plain %s",
+                        policy,
+                        (holder_kind == TXD_WR) ? "write" : "read",
+                        (requester_kind == TXD_WR) ? "write" : "read"
                     ));
       n++;
     end
 
-    // plain read against a transactional reader: no conflict
+    // plain read against a transactional reader, without a conflict
     txd_pair_case(txd_core(0), TXD_RD, 32'h10 + 32'(n), txd_core(1), TXD_RD, 1'b0, 32'h0, policy[0],
                   ln(1200 + n, 1), $sformatf(
                   "policy %0d transaction read against plain read", policy));
@@ -667,28 +667,28 @@ task automatic t_policy_nontx();
 
     // Upgrade from a plain sharer against a transactional reader
     begin
-      line_t l;
-      int    h;
-      int    r;
-      l = ln(1200 + n, 1);
-      h = txd_core(0);
-      r = txd_core(1);
+      line_t line;
+      int    holder;
+      int    reader;
+      line   = ln(1200 + n, 1);
+      holder = txd_core(0);
+      reader = txd_core(1);
       txd_clear();
       txd_cnt_mark();
-      op(r, OP_LOAD, l);
+      op(reader, OP_LOAD, line);
       txd_quiet();
-      tx_begin(h, 32'h10 + 32'(n));
-      tx_load(h, l);
-      tx_wait(h);
-      op(r, OP_STORE, l);
+      tx_begin(holder, 32'h10 + 32'(n));
+      tx_load(holder, line);
+      tx_wait(holder);
+      op(reader, OP_STORE, line);
       txd_quiet();
-      tx_commit(h);
-      tx_wait(h);
+      tx_commit(holder);
+      tx_wait(holder);
       txd_quiet();
       txd_cnt_read();
-      txd_expect_abort(h, `BHN_CAUSE_CONFLICT, txd_epoch(h), "plain Upgrade");
-      txd_expect_outcome(h, 1'b0, `BHN_CAUSE_CONFLICT, "plain Upgrade");
-      expect_state(r, l, CL_M, "plain Upgrade against a transactional reader");
+      txd_expect_abort(holder, `BHN_CAUSE_CONFLICT, txd_epoch(holder), "plain Upgrade");
+      txd_expect_outcome(holder, 1'b0, `BHN_CAUSE_CONFLICT, "plain Upgrade");
+      expect_state(reader, line, CL_M, "plain Upgrade against a transactional reader");
       txd_expect_cnt(TXD_CNT_CONFLICT, 1, 1, "plain Upgrade");
       n++;
     end
@@ -729,8 +729,8 @@ task automatic t_policy_change();
     tx_commit(b);
     tx_wait(b);
 
-    // round 0 changes the policy between the two lookups while both
-    // transactions live; round 1 keeps older-wins as the control
+    // Round 0 changes the policy between the two lookups while both
+    // transactions live. Round 1 keeps older-wins as the control.
     if (round == 0) tx_set_policy(1'b0);
     tx_begin(b, 32'h2100);
     tx_load(b, y);
@@ -788,18 +788,20 @@ task automatic t_timestamp_wrap();
     for (int swap = 0; swap < 2; swap++) begin
       int          a;
       int          b;
-      int          h;
-      int          r;
-      logic [31:0] th;
-      logic [31:0] tr;
-      a  = txd_core(2 * (k % 4));
-      b  = txd_core(2 * (k % 4) + 1);
-      h  = swap ? b : a;
-      r  = swap ? a : b;
-      th = swap ? ts_b[k] : ts_a[k];
-      tr = swap ? ts_a[k] : ts_b[k];
-      txd_pair_case(h, TXD_WR, th, r, TXD_RD, 1'b1, tr, 1'b1, ln(1400 + n, 1), $sformatf(
-                    "older-wins holder %0d ts %h requester %0d ts %h", h, th, r, tr));
+      int          holder;
+      int          requester;
+      logic [31:0] holder_ts;
+      logic [31:0] requester_ts;
+      a            = txd_core(2 * (k % 4));
+      b            = txd_core(2 * (k % 4) + 1);
+      holder       = swap ? b : a;
+      requester    = swap ? a : b;
+      holder_ts    = swap ? ts_b[k] : ts_a[k];
+      requester_ts = swap ? ts_a[k] : ts_b[k];
+      txd_pair_case(holder, TXD_WR, holder_ts, requester, TXD_RD, 1'b1, requester_ts, 1'b1,
+                    ln(1400 + n, 1),
+                    $sformatf("older-wins holder %0d ts %h requester %0d ts %h", holder, holder_ts,
+                              requester, requester_ts));
       n++;
     end
   end
@@ -826,37 +828,37 @@ task automatic txd_race_sweep(bit reader_tx, int low, int high);
   b           = txd_core(1);
   first_abort = high + 1;
   last_commit = low - 1;
-  for (int d = low; d <= high; d++) begin
+  for (int offset = low; offset <= high; offset++) begin
     line_t   x;
-    longint  t_read;
-    longint  t_commit;
+    longint  read_at;
+    longint  commit_at;
     int      commit_status;
-    int      e_a;
-    int      n_abort;
-    int      n_fwd;
-    int      n_data;
+    int      epoch;
+    int      aborts;
+    int      forwards;
+    int      data_flits;
     string   what;
     txd_ev_t first;
-    x = ln(1500 + (d - low) + (reader_tx ? 64 : 0), 2);
-    what = $sformatf("race %s offset %0d", reader_tx ? "TxReadShared" : "ReadShared", d);
+    x    = ln(1500 + (offset - low) + (reader_tx ? 64 : 0), 2);
+    what = $sformatf("race %s offset %0d", reader_tx ? "TxReadShared" : "ReadShared", offset);
     txd_clear();
     tx_begin(a, 32'h100);
     tx_store(a, x);
     tx_wait(a);
-    e_a = txd_epoch(a);
+    epoch = txd_epoch(a);
     if (reader_tx) begin
       tx_begin(b, 32'h200);
       tx_wait(b);
     end
 
-    // the race: positive offsets send the read first
-    if (d < 0) begin
+    // the race, in which a positive offset sends the read first
+    if (offset < 0) begin
       tx_commit(a);
-      wait_cycles(-d);
+      wait_cycles(-offset);
       txd_access(b, TXD_RD, reader_tx, x);
     end else begin
       txd_access(b, TXD_RD, reader_tx, x);
-      wait_cycles(d);
+      wait_cycles(offset);
       tx_commit(a);
     end
     tx_wait(a);
@@ -867,51 +869,49 @@ task automatic txd_race_sweep(bit reader_tx, int low, int high);
     end
     txd_quiet();
 
-    t_read = txd_req_time(b, reader_tx ? `BHN_OP_TX_READ_SH : `BHN_OP_READ_SHARED, x);
-    t_commit = txd_req_time(a, `BHN_OP_COMMIT, x);
+    read_at       = txd_req_time(b, reader_tx ? `BHN_OP_TX_READ_SH : `BHN_OP_READ_SHARED, x);
+    commit_at     = txd_req_time(a, `BHN_OP_COMMIT, x);
     commit_status = txd_comp_status(a, `BHN_OP_COMMIT, x);
-    n_abort = txd_aborts_to(a, first);
-    n_fwd = txd_snoops_to(a, x, int'(`BHN_SNP_FWD_SHARED));
-    n_data = txd_slice_data_to(b);
-    if ((t_read < 0) || (t_commit < 0)) begin
+    aborts        = txd_aborts_to(a, first);
+    forwards      = txd_snoops_to(a, x, int'(`BHN_SNP_FWD_SHARED));
+    data_flits    = txd_slice_data_to(b);
+    if ((read_at < 0) || (commit_at < 0)) begin
       env.sb.error($sformatf("%s: read or Commit never reached the slice", what));
       continue;
     end
     env.sb.note($sformatf(
                 "%s: Commit at %0d, read at %0d, %s",
                 what,
-                t_commit,
-                t_read,
-                (n_abort != 0) ? "abort won" : "commit won"
+                commit_at,
+                read_at,
+                (aborts != 0) ? "abort won" : "commit won"
                 ));
 
-    if (n_abort != 0) begin
-      aborted_at[d] = 1;
-      if (d < first_abort) first_abort = d;
-      txd_expect_abort(a, `BHN_CAUSE_CONFLICT, e_a, what);
+    if (aborts != 0) begin
+      aborted_at[offset] = 1;
+      if (offset < first_abort) first_abort = offset;
+      txd_expect_abort(a, `BHN_CAUSE_CONFLICT, epoch, what);
       txd_expect_outcome(a, 1'b0, `BHN_CAUSE_CONFLICT, what);
       if (commit_status != int'(`BHN_ST_FAIL))
         env.sb.error($sformatf("%s: abort won but the Commit was answered %0d", what, commit_status
                      ));
       if (txd_any_snoops_to(a, x) != 0)
         env.sb.error($sformatf("%s: the aborted speculative writer was snooped", what));
-      if (n_data != 1)
-        env.sb.error($sformatf("%s: %0d CompData from the slice, expected 1", what, n_data));
-      if (t_commit < t_read)
-        env.sb.error(
-            $sformatf(
-            "%s: Commit arrived %0d cycles before the read, yet abort won", what, t_read - t_commit
-            ));
+      if (data_flits != 1)
+        env.sb.error($sformatf("%s: %0d CompData from the slice, expected 1", what, data_flits));
+      if (commit_at < read_at)
+        env.sb.error($sformatf("%s: Commit arrived %0d cycles before the read, yet abort won",
+                               what, read_at - commit_at));
     end else begin
-      aborted_at[d] = 0;
-      if (d > last_commit) last_commit = d;
+      aborted_at[offset] = 0;
+      if (offset > last_commit) last_commit = offset;
       txd_expect_outcome(a, 1'b1, 0, what);
       if (commit_status != int'(`BHN_ST_OK))
-        env.sb.error($sformatf("%s: commit won but the Commit was answered %0d", what, commit_status
-                     ));
-      if (n_fwd != 1)
-        env.sb.error($sformatf("%s: committed owner saw %0d SnpFwdShared, expected 1", what, n_fwd
-                     ));
+        env.sb.error(
+            $sformatf("%s: commit won but the Commit was answered %0d", what, commit_status));
+      if (forwards != 1)
+        env.sb.error(
+            $sformatf("%s: committed owner saw %0d SnpFwdShared, expected 1", what, forwards));
     end
     if (reader_tx) txd_expect_outcome(b, 1'b1, 0, what);
   end
@@ -940,7 +940,7 @@ endtask
 // Directory eviction of speculative lines
 // ============================================================================
 // Fill the set of a line with reads whose CompAck is held, so every other way
-// is locked, then miss in the set: the only victim is the speculative line.
+// is locked, then miss in the set, so the only victim is the speculative line.
 task automatic txd_lock_set(int set, int first_core, int tag_base);
   for (int k = 0; k < WAYS - 1; k++) begin
     int c;
@@ -957,11 +957,11 @@ endtask
 
 task automatic t_evict_write_set();
   int a;
-  int d;
+  int reader;
   txd_start();
   cfg.capacity = 64;
-  a = 0;
-  d = NUM_CORES - 1;
+  a            = 0;
+  reader       = NUM_CORES - 1;
   for (int round = 0; round < 2; round++) begin
     int         set;
     line_t      x;
@@ -985,7 +985,7 @@ task automatic t_evict_write_set();
     tx_wait(a);
 
     txd_lock_set(set, 1, 100);
-    op(d, OP_LOAD, ln(set, 200));
+    op(reader, OP_LOAD, ln(set, 200));
     wait_cycles(300);
     txd_unlock_all();
     tx_commit(a);
@@ -1002,9 +1002,9 @@ task automatic t_evict_write_set();
       env.sb.error($sformatf("%s: memory does not hold the committed data", what));
 
     // the line reads back with its committed data
-    op(d, OP_LOAD, x);
+    op(reader, OP_LOAD, x);
     txd_quiet();
-    if (env.cores[d].dat.exists(x) && (env.cores[d].dat[x] !== committed))
+    if (env.cores[reader].dat.exists(x) && (env.cores[reader].dat[x] !== committed))
       env.sb.error($sformatf("%s: a later read got data other than the committed data", what));
   end
   tx_finish();
@@ -1012,39 +1012,45 @@ endtask
 
 // Speculative readers of a victim are aborted and also back-invalidated
 task automatic t_capacity_evict_readers();
-  int    r0;
-  int    r1;
-  int    w;
+  int    first_reader;
+  int    second_reader;
+  int    writer;
   int    set;
   line_t x;
   txd_start();
-  cfg.capacity = 64;
-  set          = 1610 % SETS;
-  x            = ln(set, 1);
-  r0           = 0;
-  r1           = 1;
-  w            = NUM_CORES - 1;
+  cfg.capacity  = 64;
+  set           = 1610 % SETS;
+  x             = ln(set, 1);
+  first_reader  = 0;
+  second_reader = 1;
+  writer        = NUM_CORES - 1;
+
+  // two speculative readers
   txd_cnt_mark();
-  tx_begin(r0, 32'h10);
-  tx_load(r0, x);
-  tx_begin(r1, 32'h20);
-  tx_load(r1, x);
-  tx_wait(r0);
-  tx_wait(r1);
+  tx_begin(first_reader, 32'h10);
+  tx_load(first_reader, x);
+  tx_begin(second_reader, 32'h20);
+  tx_load(second_reader, x);
+  tx_wait(first_reader);
+  tx_wait(second_reader);
+
+  // a miss in the locked set evicts x
   txd_clear();
   txd_lock_set(set, 2, 100);
-  op(w, OP_LOAD, ln(set, 200));
+  op(writer, OP_LOAD, ln(set, 200));
   wait_cycles(300);
   txd_unlock_all();
-  tx_commit(r0);
-  tx_commit(r1);
-  tx_wait(r0);
-  tx_wait(r1);
+  tx_commit(first_reader);
+  tx_commit(second_reader);
+  tx_wait(first_reader);
+  tx_wait(second_reader);
   txd_quiet();
   txd_cnt_read();
+
+  // both readers aborted and back-invalidated
   for (int k = 0; k < 2; k++) begin
     int c;
-    c = k ? r1 : r0;
+    c = k ? second_reader : first_reader;
     txd_expect_abort(c, `BHN_CAUSE_CAPACITY, txd_epoch(c), "speculative reader of a victim");
     txd_expect_outcome(c, 1'b0, `BHN_CAUSE_CAPACITY, "speculative reader of a victim");
     if (txd_snoops_to(c, x, int'(`BHN_SNP_INV), 1'b1) != 1)
@@ -1055,9 +1061,9 @@ task automatic t_capacity_evict_readers();
 
   // a later writer finds no stale copy
   txd_clear();
-  op(w, OP_STORE, x);
+  op(writer, OP_STORE, x);
   txd_quiet();
-  if ((txd_any_snoops_to(r0, x) != 0) || (txd_any_snoops_to(r1, x) != 0))
+  if ((txd_any_snoops_to(first_reader, x) != 0) || (txd_any_snoops_to(second_reader, x) != 0))
     env.sb.error("writer after the eviction snooped an evicted reader");
   tx_finish();
 endtask
@@ -1065,12 +1071,12 @@ endtask
 // ============================================================================
 // Overflow with speculative bits set
 // ============================================================================
-// Large build: three transactional readers fill the pointers, and a plain
-// read by a fourth core with a live transaction turns the entry coarse with
-// overflow. Small build: the third transactional reader finds no free
-// speculative pointer. A plain write then aborts every holder with an ACTIVE
-// transaction, through the coarse group where the entry names one; a live
-// transaction outside the holder set is left alone.
+// In the large build three transactional readers fill the pointers, and a
+// plain read by a fourth core with a live transaction turns the entry coarse
+// with overflow. In the small build the third transactional reader finds no
+// free speculative pointer. A plain write then aborts every holder with an
+// ACTIVE transaction, through the coarse group where the entry names one. A
+// live transaction outside the holder set is left alone.
 task automatic t_overflow_spec();
   line_t x;
   int    readers       [$];
@@ -1154,31 +1160,32 @@ task automatic t_overflow_spec();
 endtask
 
 // A holder counted as a reader only through overflow becomes the single
-// owner, so overflow clears and the owner keeps a reader bit. Round 0: a
+// owner, so overflow clears and the owner keeps a reader bit. In round 0 a
 // plain reader with a live transaction writes the line outside its
-// transaction, so only the reader bit records it; a later plain read leaves
-// it alone and a later plain write aborts it. Round 1: the last speculative
+// transaction, so only the reader bit records it. A later plain read leaves it
+// alone and a later plain write aborts it. In round 1 the last speculative
 // reader writes the line speculatively and a later plain read aborts it.
 task automatic t_overflow_reader_owner();
-  int n_spec;
+  int speculative_readers;
   int plain;
-  int other_rd;
-  int other_wr;
+  int other_reader;
+  int other_writer;
   txd_start();
-  plain    = (SHARER_FMT == 0) ? 4 : 3;
-  other_rd = plain + 4;
-  other_wr = plain + 8;
+  plain        = (SHARER_FMT == 0) ? 4 : 3;
+  other_reader = plain + 4;
+  other_writer = plain + 8;
   for (int round = 0; round < 2; round++) begin
     line_t x;
     int    owner;
     string what;
-    x      = ln(1710 + round, 1);
-    n_spec = (round && (SHARER_FMT == 0)) ? 4 : 3;
-    owner  = round ? n_spec - 1 : plain;
-    what   = round ? "speculative writer after overflow" : "plain writer after overflow";
+    x                   = ln(1710 + round, 1);
+    speculative_readers = (round && (SHARER_FMT == 0)) ? 4 : 3;
+    owner               = round ? speculative_readers - 1 : plain;
+    what                = round ? "speculative writer after overflow" :
+                                  "plain writer after overflow";
     txd_clear();
     txd_cnt_mark();
-    for (int c = 0; c < n_spec; c++) begin
+    for (int c = 0; c < speculative_readers; c++) begin
       tx_begin(c, 32'h100 + 32'(c));
       tx_load(c, x);
       tx_wait(c);
@@ -1198,15 +1205,16 @@ task automatic t_overflow_reader_owner();
     else tx_store(owner, x);
     tx_wait(owner);
     txd_quiet();
-    for (int c = 0; c < n_spec; c++)
-    if (c != owner)
-      txd_expect_abort(c, `BHN_CAUSE_CONFLICT, txd_epoch(c), $sformatf("%s: reader %0d", what, c));
+    for (int c = 0; c < speculative_readers; c++)
+      if (c != owner)
+        txd_expect_abort(c, `BHN_CAUSE_CONFLICT, txd_epoch(c),
+                         $sformatf("%s: reader %0d", what, c));
     txd_expect_no_abort(owner, what);
     expect_state(owner, x, CL_M, what);
 
     // a plain read conflicts only with the speculative writer of round 1
     txd_clear();
-    op(other_rd, OP_LOAD, x);
+    op(other_reader, OP_LOAD, x);
     txd_quiet();
     if (round) begin
       txd_expect_abort(owner, `BHN_CAUSE_CONFLICT, txd_epoch(owner), $sformatf(
@@ -1216,12 +1224,12 @@ task automatic t_overflow_reader_owner();
 
       // and a plain write still sees the reader bit the owner kept
       txd_clear();
-      op(other_wr, OP_STORE, x);
+      op(other_writer, OP_STORE, x);
       txd_quiet();
       txd_expect_abort(owner, `BHN_CAUSE_CONFLICT, txd_epoch(owner), $sformatf(
                        "%s: later plain write", what));
     end
-    for (int c = 0; c < n_spec; c++) tx_commit(c);
+    for (int c = 0; c < speculative_readers; c++) tx_commit(c);
     if (round == 0) tx_commit(plain);
     foreach (env.cores[c]) tx_wait(c);
     txd_quiet();
@@ -1234,67 +1242,67 @@ endtask
 // Full tracker with Aborts and AbortAcks pending
 // ============================================================================
 task automatic t_full_tracker_aborts();
-  int     ntx;
-  longint t_first;
-  longint t_release;
+  int     transactions;
+  longint first_abort;
+  longint released;
   int     retries_meanwhile;
   line_t  shared_lines      [$];
   txd_start();
   cfg.max_reads   = 16;
   cfg.capacity    = 20;
   cfg.crd_ret_pct = 10;
-  ntx             = cores_used(8) / 2;
-  for (int k = 0; k < ntx; k++) shared_lines.push_back(ln(1800 + k, 1));
+  transactions    = cores_used(8) / 2;
+  for (int k = 0; k < transactions; k++) shared_lines.push_back(ln(1800 + k, 1));
 
   // transactions read the shared lines and hold their AbortAcks
-  for (int k = 0; k < ntx; k++) begin
+  for (int k = 0; k < transactions; k++) begin
     env.cores[k].abort_ack_hold = 1'b1;
     tx_begin(k, 32'h100 + 32'(k));
     tx_load(k, shared_lines[k]);
-    tx_load(k, shared_lines[(k+1)%ntx]);
+    tx_load(k, shared_lines[(k+1)%transactions]);
   end
-  for (int k = 0; k < ntx; k++) tx_wait(k);
+  for (int k = 0; k < transactions; k++) tx_wait(k);
   txd_clear();
 
   // the writers hit the read sets while SNP credits come slowly, so the
   // Aborts wait in the slice, and the AbortAcks are held
   cfg.bp_snp = 80;
-  for (int k = 0; k < ntx; k++) op(ntx + k, OP_STORE, shared_lines[k]);
+  for (int k = 0; k < transactions; k++) op(transactions + k, OP_STORE, shared_lines[k]);
   for (int n = 0; n < 4000; n++) begin
     txd_ev_t first;
     int      aborted;
     aborted = 0;
-    for (int k = 0; k < ntx; k++) if (txd_aborts_to(k, first) != 0) aborted++;
-    if (aborted == ntx) break;
+    for (int k = 0; k < transactions; k++) if (txd_aborts_to(k, first) != 0) aborted++;
+    if (aborted == transactions) break;
     @(posedge clk);
   end
 
   // then the other cores fill every tracker and queue place
-  for (int c = 2 * ntx; c < NUM_CORES; c++)
+  for (int c = 2 * transactions; c < NUM_CORES; c++)
     for (int k = 0; k < 16; k++) op(c, OP_LOAD, ln(1900 + (c * 16 + k) % 256, 10 + c));
   for (int n = 0; (n < 2000) && (env.sb.retries == 0); n++) @(posedge clk);
   wait_cycles(300);
 
   // every transaction has exactly one Abort, and owes its AbortAck
-  t_first = -1;
-  for (int k = 0; k < ntx; k++) begin
+  first_abort = -1;
+  for (int k = 0; k < transactions; k++) begin
     txd_ev_t first;
     int      n;
     n = txd_aborts_to(k, first);
     if (n != 1) env.sb.error($sformatf("core %0d: %0d Aborts, expected 1", k, n));
-    else if ((t_first < 0) || (first.t < t_first)) t_first = first.t;
+    else if ((first_abort < 0) || (first.t < first_abort)) first_abort = first.t;
   end
 
   // each core ends its dead transaction and begins another one, which the
   // slice answers only after the AbortAck
-  for (int k = 0; k < ntx; k++) begin
+  for (int k = 0; k < transactions; k++) begin
     tx_commit(k);
     tx_begin(k, 32'h200 + 32'(k));
     tx_load(k, ln(1850 + k, 1));
     tx_commit(k);
   end
   wait_cycles(200);
-  t_release  = cycle;
+  released   = cycle;
   cfg.bp_snp = 0;
   foreach (env.cores[c]) env.cores[c].abort_ack_hold = 1'b0;
   foreach (env.cores[c]) tx_wait(c);
@@ -1302,26 +1310,26 @@ task automatic t_full_tracker_aborts();
 
   retries_meanwhile = 0;
   foreach (txd_rsp_out[i])
-    if ((txd_rsp_out[i].op == int'(`BHN_RSP_RETRY_ACK)) && (t_first >= 0) &&
-        (txd_rsp_out[i].t >= t_first) && (txd_rsp_out[i].t <= t_release))
+    if ((txd_rsp_out[i].op == int'(`BHN_RSP_RETRY_ACK)) && (first_abort >= 0) &&
+        (txd_rsp_out[i].t >= first_abort) && (txd_rsp_out[i].t <= released))
       retries_meanwhile++;
   if (retries_meanwhile == 0)
     env.sb.error(
         "no RetryAck while Aborts and AbortAcks were pending, so the trackers were not full");
   void'(txd_bad_retries());
-  for (int k = 0; k < ntx; k++) begin
-    longint t_ack;
-    int     i;
-    int     s;
-    longint t_answer;
-    t_ack = txd_rsp_time(k, `BHN_RSP_ABORT_ACK);
-    i     = txd_find_req(k, `BHN_OP_TX_BEGIN, '0);
-    s     = txd_answer(i, t_answer);
-    if (s != int'(`BHN_ST_OK))
-      env.sb.error($sformatf("core %0d: TxBegin after the abort answered %0d", k, s));
-    else if ((t_ack < 0) || (t_answer <= t_ack))
+  for (int k = 0; k < transactions; k++) begin
+    longint ack_at;
+    int     index;
+    int     status;
+    longint answered;
+    ack_at = txd_rsp_time(k, `BHN_RSP_ABORT_ACK);
+    index  = txd_find_req(k, `BHN_OP_TX_BEGIN, '0);
+    status = txd_answer(index, answered);
+    if (status != int'(`BHN_ST_OK))
+      env.sb.error($sformatf("core %0d: TxBegin after the abort answered %0d", k, status));
+    else if ((ack_at < 0) || (answered <= ack_at))
       env.sb.error($sformatf(
-                   "core %0d: TxBegin answered at %0d, AbortAck arrived at %0d", k, t_answer, t_ack
+                   "core %0d: TxBegin answered at %0d, AbortAck arrived at %0d", k, answered, ack_at
                    ));
     expect_tx_committed(k, "transaction after the held AbortAck");
   end
@@ -1340,7 +1348,7 @@ endtask
 // set marked and other cores miss, hit and evict in the same set.
 task automatic t_scrub_neighbour();
   int    set;
-  int    nc;
+  int    core_count;
   line_t reads [$];
   line_t pool  [$];
   txd_start();
@@ -1348,7 +1356,7 @@ task automatic t_scrub_neighbour();
   cfg.capacity  = 3;
   cfg.snp_delay = 2;
   set           = 1950 % SETS;
-  nc            = cores_used(12);
+  core_count    = cores_used(12);
   for (int k = 0; k < 4; k++) reads.push_back(ln(set, 1 + k));
   for (int k = 0; k < WAYS + 4; k++) pool.push_back(ln(set, 20 + k));
   for (int k = 0; k < 4; k++) pool.push_back(ln(set + 1, 20 + k));
@@ -1363,13 +1371,13 @@ task automatic t_scrub_neighbour();
       tx_commit(c);
     end
   end
-  for (int c = 2; c < nc; c++) begin
+  for (int c = 2; c < core_count; c++) begin
     for (int k = 0; k < 30; k++) begin
-      int r;
-      r = env.rng.range(100);
-      if (r < 15) op(c, OP_LOAD, reads[env.rng.range(4)]);
-      else if (r < 45) op(c, OP_STORE, pool[env.rng.range(pool.size())]);
-      else if (r < 60) op(c, OP_FLUSH, pool[env.rng.range(pool.size())]);
+      int draw;
+      draw = env.rng.range(100);
+      if (draw < 15) op(c, OP_LOAD, reads[env.rng.range(4)]);
+      else if (draw < 45) op(c, OP_STORE, pool[env.rng.range(pool.size())]);
+      else if (draw < 60) op(c, OP_FLUSH, pool[env.rng.range(pool.size())]);
       else op(c, OP_LOAD, pool[env.rng.range(pool.size())]);
     end
   end
@@ -1377,14 +1385,14 @@ task automatic t_scrub_neighbour();
   txd_quiet();
   for (int c = 0; c < 2; c++) begin
     foreach (env.cores[c].tx_hist[i]) begin
-      bhn_tx_rec r;
-      r = env.cores[c].tx_hist[i];
-      if ((r.outcome == TXO_ABORTED) && (r.cause != `BHN_CAUSE_CAPACITY))
+      bhn_tx_rec record;
+      record = env.cores[c].tx_hist[i];
+      if ((record.outcome == TXO_ABORTED) && (record.cause != `BHN_CAUSE_CAPACITY))
         env.sb.error($sformatf(
                      "core %0d transaction %0d aborted with cause %0d, and no core wrote its lines",
                      c,
                      i,
-                     r.cause
+                     record.cause
                      ));
     end
   end
@@ -1400,28 +1408,28 @@ endtask
 // left stale four transactions earlier must not abort the core when another
 // core writes the line.
 task automatic t_short_transactions();
-  int     nc;
+  int     core_count;
   int     rounds;
-  int     w;
+  int     writer;
   line_t  x;
-  longint t0;
+  longint started;
   longint worst_hold;
   txd_start();
-  nc     = cores_used(4);
-  rounds = 13;
-  w      = nc;
-  x      = ln(2000, 1);
-  if (w >= NUM_CORES) w = NUM_CORES - 1;
-  t0 = cycle;
+  core_count = cores_used(4);
+  rounds     = 13;
+  writer     = core_count;
+  x          = ln(2000, 1);
+  if (writer >= NUM_CORES) writer = NUM_CORES - 1;
+  started = cycle;
 
-  // core 0: first transaction reads x, the fifth (same epoch) does not
+  // core 0 reads x in its first transaction and not in the fifth (same epoch)
   for (int round = 0; round < rounds; round++) begin
     tx_begin(0, 32'h100 + 32'(round));
     tx_load(0, (round == 0) ? x : ln(2001 + round % 3, 1));
     if (round == 4) begin
       tx_wait(0);
       txd_clear();
-      op(w, OP_STORE, x);
+      op(writer, OP_STORE, x);
       txd_quiet();
       txd_expect_no_abort(0, "stale reader bit of the same epoch value");
     end
@@ -1431,15 +1439,15 @@ task automatic t_short_transactions();
 
   // the other cores run theirs together on lines of their own
   txd_clear();
-  for (int c = 1; c < nc; c++) begin
+  for (int c = 1; c < core_count; c++) begin
     for (int round = 0; round < rounds; round++) begin
-      tx_begin(c, 32'h1000 + 32'(round * nc + c));
+      tx_begin(c, 32'h1000 + 32'(round * core_count + c));
       tx_load(c, ln(2010 + c, 1 + round % 2));
       tx_store(c, ln(2020 + c, 1 + round % 3));
       tx_commit(c);
     end
   end
-  for (int c = 1; c < nc; c++) tx_wait(c);
+  for (int c = 1; c < core_count; c++) tx_wait(c);
   txd_quiet();
   if (txd_abort_count() != 0)
     env.sb.error($sformatf(
@@ -1448,24 +1456,24 @@ task automatic t_short_transactions();
   // TxBegin answer times, held ones included
   worst_hold = 0;
   foreach (txd_req_in[i]) begin
-    longint t;
-    int     s;
+    longint answered;
+    int     status;
     if (txd_req_in[i].op != int'(`BHN_OP_TX_BEGIN)) continue;
-    s = txd_answer(i, t);
-    if (s != int'(`BHN_ST_OK))
-      env.sb.error($sformatf(
-                   "core %0d TxBegin at %0d answered %0d", txd_req_in[i].node, txd_req_in[i].t, s));
-    else if (t - txd_req_in[i].t > worst_hold) worst_hold = t - txd_req_in[i].t;
+    status = txd_answer(i, answered);
+    if (status != int'(`BHN_ST_OK))
+      env.sb.error($sformatf("core %0d TxBegin at %0d answered %0d", txd_req_in[i].node,
+                             txd_req_in[i].t, status));
+    else if (answered - txd_req_in[i].t > worst_hold) worst_hold = answered - txd_req_in[i].t;
   end
-  for (int c = 0; c < nc; c++) begin
+  for (int c = 0; c < core_count; c++) begin
     foreach (env.cores[c].tx_hist[i])
-    if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
-      env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
+      if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
+        env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
   end
   env.sb.note($sformatf(
               "%0d transactions per core in %0d cycles, longest TxBegin answer %0d cycles",
               rounds,
-              cycle - t0,
+              cycle - started,
               worst_hold
               ));
 
@@ -1484,45 +1492,45 @@ task automatic t_short_transactions();
     cfg.max_reads  = 2;
     cfg.remote_lat = 1;
     marked         = 0;
-    first_flood    = cores_used(nc + 4);
-    for (int c = nc; c < first_flood; c++) begin
+    first_flood    = cores_used(core_count + 4);
+    for (int c = core_count; c < first_flood; c++) begin
       tx_begin(c, 32'h3000 + 32'(c));
       for (int k = 0; k < 8; k++) tx_load(c, ln(2100 + 8 * c + k, 5));
       tx_wait(c);
       marked += 8;
     end
     for (int c = first_flood; c < NUM_CORES; c++)
-    for (int k = 0; k < 30; k++) op(c, OP_LOAD, ln(2300 + 30 * c + k, 7));
+      for (int k = 0; k < 30; k++) op(c, OP_LOAD, ln(2300 + 30 * c + k, 7));
     wait_cycles(200);
     for (int round = 0; round < 12; round++) begin
       tx_begin(0, 32'h2000 + 32'(round));
       if (round == 0) tx_load(0, ln(2090, 5));
       if (round == 4) begin
         tx_wait(0, 200000);
-        op(w, OP_STORE, ln(2090, 5));
-        tx_wait(w, 200000);
+        op(writer, OP_STORE, ln(2090, 5));
+        tx_wait(writer, 200000);
         txd_expect_no_abort(0, "stale reader bit of the same epoch value, under load");
       end
       tx_commit(0);
     end
     tx_wait(0, 200000);
-    for (int c = nc; c < first_flood; c++) tx_commit(c);
-    for (int c = nc; c < first_flood; c++) tx_wait(c);
+    for (int c = core_count; c < first_flood; c++) tx_commit(c);
+    for (int c = core_count; c < first_flood; c++) tx_wait(c);
     txd_quiet();
     bound      = 2 * (2 * (16 * (marked + 1) + 64)) + 200;
     worst_hold = 0;
     held       = 0;
     foreach (txd_req_in[i]) begin
-      longint t;
-      int     s;
+      longint answered;
+      int     status;
       if ((txd_req_in[i].op != int'(`BHN_OP_TX_BEGIN)) || (txd_req_in[i].node != 0)) continue;
-      s = txd_answer(i, t);
-      if (s != int'(`BHN_ST_OK)) begin
-        env.sb.error($sformatf("core 0 TxBegin at %0d answered %0d", txd_req_in[i].t, s));
+      status = txd_answer(i, answered);
+      if (status != int'(`BHN_ST_OK)) begin
+        env.sb.error($sformatf("core 0 TxBegin at %0d answered %0d", txd_req_in[i].t, status));
         continue;
       end
-      if (t - txd_req_in[i].t > 20) held++;
-      if (t - txd_req_in[i].t > worst_hold) worst_hold = t - txd_req_in[i].t;
+      if (answered - txd_req_in[i].t > 20) held++;
+      if (answered - txd_req_in[i].t > worst_hold) worst_hold = answered - txd_req_in[i].t;
     end
     env.sb.note($sformatf(
                 "under load: %0d of 12 TxBegin answered after 20 cycles or more, longest %0d cycles (bound %0d)",
@@ -1534,9 +1542,9 @@ task automatic t_short_transactions();
       env.sb.error($sformatf(
                    "a TxBegin was held %0d cycles with %0d marked sets", worst_hold, marked));
     foreach (env.cores[c])
-    foreach (env.cores[c].tx_hist[i])
-    if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
-      env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
+      foreach (env.cores[c].tx_hist[i])
+        if (env.cores[c].tx_hist[i].outcome != TXO_COMMITTED)
+          env.sb.error($sformatf("core %0d transaction %0d did not commit", c, i));
   end
   tx_finish();
 endtask
@@ -1562,8 +1570,8 @@ task automatic t_abort_late_grant();
     line_t   y;
     string   what;
     txd_ev_t first;
-    longint  t_grant;
-    int      s;
+    longint  granted;
+    int      status;
     x    = ln(2100 + 2 * round, 1);
     y    = ln(2101 + 2 * round, 1);
     what = round ? "grant before the Abort" : "grant after the Abort";
@@ -1598,7 +1606,7 @@ task automatic t_abort_late_grant();
     tx_wait(c1);
     txd_quiet();
     txd_dump(what);
-    s = txd_answer(txd_find_req(c1, `BHN_OP_TX_REG_WRITE, x), t_grant);
+    status = txd_answer(txd_find_req(c1, `BHN_OP_TX_REG_WRITE, x), granted);
     if (txd_aborts_to(c1, first) != 1) begin
       env.sb.error($sformatf("%s: core %0d was not aborted by the write of y", what, c1));
     end else if ((round == 0) && !txd_snooped_before(c2, x, first.t)) begin
@@ -1608,19 +1616,19 @@ task automatic t_abort_late_grant();
                    c2,
                    "registration came after it and the race was not made"
                    ));
-    end else if (s != int'(`BHN_ST_OK)) begin
-      env.sb.error($sformatf(
-                   "%s: TxRegWrite decided before the Abort answered %0d, expected OK", what, s));
-    end else if (round ? (t_grant > first.t) : (t_grant < first.t)) begin
+    end else if (status != int'(`BHN_ST_OK)) begin
+      env.sb.error($sformatf("%s: TxRegWrite decided before the Abort answered %0d, expected OK",
+                             what, status));
+    end else if (round ? (granted > first.t) : (granted < first.t)) begin
       env.sb.error($sformatf(
                    "%s: TxRegWrite granted at %0d and Abort at %0d, so the order was not made",
                    what,
-                   t_grant,
+                   granted,
                    first.t
                    ));
     end
     txd_expect_outcome(c1, 1'b0, `BHN_CAUSE_CONFLICT, what);
-    if (s == int'(`BHN_ST_OK)) expect_state(c1, x, CL_I, what);
+    if (status == int'(`BHN_ST_OK)) expect_state(c1, x, CL_I, what);
 
     // x is served from memory without a snoop to the dead writer
     txd_clear();
@@ -1638,10 +1646,10 @@ endtask
 // ============================================================================
 // Evict of a line with a live speculative record
 // ============================================================================
-// First a core that breaks the self-abort rule: its Evict finds its own live
+// First a core breaks the self-abort rule, and its Evict finds its own live
 // reader bit and aborts it with cause CAPACITY. Then a core that follows the
-// rules but holds a line of an overflowed entry outside its read set: its
-// Evict also aborts it with cause CAPACITY.
+// rules but holds a line of an overflowed entry outside its read set evicts
+// it, which also aborts it with cause CAPACITY.
 task automatic t_evict_spec_reader();
   int    a;
   int    w;
@@ -1652,6 +1660,7 @@ task automatic t_evict_spec_reader();
   w = txd_core(1);
   x = ln(2200, 1);
 
+  // Evict of a line in the core's own live read set
   txd_cnt_mark();
   tx_begin(a, 32'h10);
   tx_load(a, x);
@@ -1673,14 +1682,14 @@ task automatic t_evict_spec_reader();
 
   // overflowed entry, evicted by a live transaction that never read it
   begin
-    int n_read;
+    int readers;
     int holder;
-    y      = ln(2201, 1);
-    n_read = (SHARER_FMT == 0) ? 4 : 3;
-    holder = n_read;
+    y       = ln(2201, 1);
+    readers = (SHARER_FMT == 0) ? 4 : 3;
+    holder  = readers;
     op(holder, OP_LOAD, y);
     txd_quiet();
-    for (int c = 0; c < n_read; c++) begin
+    for (int c = 0; c < readers; c++) begin
       tx_begin(c, 32'h100 + 32'(c));
       tx_load(c, y);
       tx_wait(c);
@@ -1693,7 +1702,7 @@ task automatic t_evict_spec_reader();
     txd_quiet();
     txd_expect_abort(holder, `BHN_CAUSE_CAPACITY, txd_epoch(holder),
                      "Evict from an overflowed entry");
-    for (int c = 0; c < n_read; c++) begin
+    for (int c = 0; c < readers; c++) begin
       txd_expect_no_abort(c, "reader of an overflowed entry when another core evicts");
       tx_commit(c);
     end
@@ -1706,7 +1715,7 @@ task automatic t_evict_spec_reader();
 endtask
 
 // A core that must drop a line of its live read or write set aborts its own
-// transaction with cause EVICT first; the Evict then finds a stale bit
+// transaction with cause EVICT first. The Evict then finds a stale bit.
 task automatic t_self_abort_evict();
   int    a;
   line_t x;
@@ -1729,18 +1738,18 @@ task automatic t_self_abort_evict();
     txd_quiet();
     txd_cnt_read();
     begin
-      int     i;
-      longint t_abort;
-      longint t_evict;
-      i = txd_find_req(a, `BHN_OP_ABORT, x);
-      t_abort = (i < 0) ? -1 : txd_req_in[i].t;
-      t_evict = txd_req_time(a, `BHN_OP_EVICT, x);
-      if (i < 0) env.sb.error($sformatf("%s: no Abort from the core", what));
-      else if (txd_req_in[i].cause != `BHN_CAUSE_EVICT)
-        env.sb.error($sformatf("%s: core Abort cause %0d", what, txd_req_in[i].cause));
-      if ((t_evict >= 0) && (t_abort >= 0) && (t_evict < t_abort))
+      int     index;
+      longint abort_at;
+      longint evict_at;
+      index    = txd_find_req(a, `BHN_OP_ABORT, x);
+      abort_at = (index < 0) ? -1 : txd_req_in[index].t;
+      evict_at = txd_req_time(a, `BHN_OP_EVICT, x);
+      if (index < 0) env.sb.error($sformatf("%s: no Abort from the core", what));
+      else if (txd_req_in[index].cause != `BHN_CAUSE_EVICT)
+        env.sb.error($sformatf("%s: core Abort cause %0d", what, txd_req_in[index].cause));
+      if ((evict_at >= 0) && (abort_at >= 0) && (evict_at < abort_at))
         env.sb.error($sformatf(
-                     "%s: Evict at %0d before the core Abort at %0d", what, t_evict, t_abort));
+                     "%s: Evict at %0d before the core Abort at %0d", what, evict_at, abort_at));
       if (txd_req_time(a, `BHN_OP_WRITE_BACK, x) >= 0)
         env.sb.error($sformatf("%s: the dropped line was written back", what));
     end
@@ -1758,8 +1767,9 @@ endtask
 // ============================================================================
 // Transaction table at the ports
 // ============================================================================
-// TxBegin after an abort waits for the AbortAck, in either order; answers to
-// TxBegin, Commit and Abort in each state of the transaction table; errors logged.
+// A TxBegin after an abort waits for the AbortAck, in either order. TxBegin,
+// Commit and Abort are sent in each state of the transaction table, and their
+// answers and logged errors are checked.
 task automatic t_tx_begin_after_abort();
   int    a;
   int    w;
@@ -1768,7 +1778,7 @@ task automatic t_tx_begin_after_abort();
   a = txd_core(0);
   w = txd_core(1);
 
-  // IDLE: Commit fails, Abort is answered OK, nothing is logged
+  // IDLE, where Commit fails and Abort is answered OK without an error
   txd_clear();
   env.cores[a].raw_req(`BHN_OP_COMMIT, a, 241, '0, 1'b0);
   env.cores[a].raw_req(`BHN_OP_ABORT, a, 242, 48'(`BHN_CAUSE_SELF), 1'b0);
@@ -1777,7 +1787,7 @@ task automatic t_tx_begin_after_abort();
   txd_expect_status(a, `BHN_OP_ABORT, '0, `BHN_ST_OK, "Abort while IDLE");
   check_error_log_clear();
 
-  // ACTIVE: a second TxBegin is an error
+  // second TxBegin while ACTIVE
   x = ln(2400, 1);
   tx_begin(a, 32'h10);
   tx_load(a, x);
@@ -1788,7 +1798,7 @@ task automatic t_tx_begin_after_abort();
   txd_expect_status(a, `BHN_OP_TX_BEGIN, '0, `BHN_ST_ERR, "TxBegin while ACTIVE");
   expect_error_log(`BHN_ERR_TX_STATE, a, 2'd0, "TxBegin while ACTIVE");
 
-  // ABORTING: the slice aborts the core and its AbortAck is held
+  // ABORTING, with the AbortAck held at the core
   env.cores[a].abort_ack_hold = 1'b1;
   txd_clear();
   op(w, OP_STORE, x);
@@ -1801,9 +1811,10 @@ task automatic t_tx_begin_after_abort();
   txd_expect_status(a, `BHN_OP_ABORT, '0, `BHN_ST_OK, "Abort while ABORTING");
   check_error_log_clear();
 
-  // HELD: a TxBegin sent before the AbortAck waits for it. The core agent
-  // keeps its own TxBegin until its AbortAck is out, so the test sends this
-  // one and its Abort itself, and tells the models of the extra transaction.
+  // HELD, where a TxBegin sent before the AbortAck waits for it
+  // The core agent keeps its own TxBegin until its AbortAck is out, so the
+  // test sends this one and its Abort itself, and tells the models of the
+  // extra transaction.
   tx_commit(a);
   txd_clear();
   env.cores[a].raw_req(`BHN_OP_TX_BEGIN, a, 247, 48'h30, 1'b0);
@@ -1817,14 +1828,14 @@ task automatic t_tx_begin_after_abort();
   env.cores[a].abort_ack_hold = 1'b0;
   wait_cycles(100);
   begin
-    int     s;
-    longint t_answer;
-    longint t_ack;
-    s     = txd_answer(txd_find_req(a, `BHN_OP_TX_BEGIN, '0), t_answer);
-    t_ack = txd_rsp_time(a, `BHN_RSP_ABORT_ACK);
-    if (s != int'(`BHN_ST_OK)) env.sb.error($sformatf("held TxBegin answered %0d", s));
-    else if ((t_ack < 0) || (t_answer <= t_ack))
-      env.sb.error($sformatf("held TxBegin answered at %0d, AbortAck at %0d", t_answer, t_ack));
+    int     status;
+    longint answered;
+    longint ack_at;
+    status = txd_answer(txd_find_req(a, `BHN_OP_TX_BEGIN, '0), answered);
+    ack_at = txd_rsp_time(a, `BHN_RSP_ABORT_ACK);
+    if (status != int'(`BHN_ST_OK)) env.sb.error($sformatf("held TxBegin answered %0d", status));
+    else if ((ack_at < 0) || (answered <= ack_at))
+      env.sb.error($sformatf("held TxBegin answered at %0d, AbortAck at %0d", answered, ack_at));
   end
   env.cores[a].raw_req(`BHN_OP_ABORT, a, 248, 48'(`BHN_CAUSE_SELF), 1'b0);
   wait_cycles(100);
@@ -1854,13 +1865,13 @@ task automatic t_tx_begin_after_abort();
   tx_wait(a);
   txd_quiet();
   begin
-    longint t_abort_answer;
-    longint t_begin;
-    int     s;
-    s = txd_answer(txd_find_req(a, `BHN_OP_ABORT, '0), t_abort_answer);
-    t_begin = txd_req_time(a, `BHN_OP_TX_BEGIN, '0, 1);
-    if (s != int'(`BHN_ST_OK)) env.sb.error($sformatf("self-abort answered %0d", s));
-    if ((t_begin >= 0) && (t_begin <= t_abort_answer))
+    longint abort_answered;
+    longint begin_at;
+    int     status;
+    status   = txd_answer(txd_find_req(a, `BHN_OP_ABORT, '0), abort_answered);
+    begin_at = txd_req_time(a, `BHN_OP_TX_BEGIN, '0, 1);
+    if (status != int'(`BHN_ST_OK)) env.sb.error($sformatf("self-abort answered %0d", status));
+    if ((begin_at >= 0) && (begin_at <= abort_answered))
       env.sb.error("TxBegin sent before the self-abort was answered");
     txd_expect_status(a, `BHN_OP_TX_BEGIN, '0, `BHN_ST_OK, "TxBegin after a self-abort");
   end
@@ -1877,7 +1888,7 @@ endtask
 task automatic t_epoch_once();
   int a;
   int w;
-  int e0;
+  int first_epoch;
   int ended;
   int cross_gap[5] = '{-2, 8, 11, 14, 17};
   txd_start();
@@ -1902,9 +1913,10 @@ task automatic t_epoch_once();
       tx_finish();
       return;
     end
-    e0 = int'(first.epoch);
-    if (e0 != txd_epoch(a))
-      env.sb.error($sformatf("first Abort epoch %0d, the model expects %0d", e0, txd_epoch(a)));
+    first_epoch = int'(first.epoch);
+    if (first_epoch != txd_epoch(a))
+      env.sb.error($sformatf("first Abort epoch %0d, the model expects %0d", first_epoch,
+                             txd_epoch(a)));
   end
   ended = 1;
 
@@ -1913,10 +1925,10 @@ task automatic t_epoch_once();
     line_t   x;
     txd_ev_t first;
     int      kind;
-    int      exp_epoch;
-    x         = ln(2501 + round, 1);
-    kind      = round % 3;
-    exp_epoch = (e0 + ended) % 4;
+    int      expected_epoch;
+    x              = ln(2501 + round, 1);
+    kind           = round % 3;
+    expected_epoch = (first_epoch + ended) % 4;
     txd_clear();
     tx_begin(a, 32'h100 + 32'(round));
     tx_load(a, x);
@@ -1944,31 +1956,28 @@ task automatic t_epoch_once();
     endcase
     tx_wait(a);
     txd_quiet();
-    if (txd_epoch(a) != exp_epoch)
+    if (txd_epoch(a) != expected_epoch)
       env.sb.error($sformatf(
                    "round %0d: the model expects epoch %0d, the count gives %0d",
                    round,
-                   txd_epoch(
-                       a
-                   ),
-                   exp_epoch
+                   txd_epoch(a),
+                   expected_epoch
                    ));
     if (txd_aborts_to(a, first) > 1)
       env.sb.error($sformatf(
                    "round %0d: %0d Abort flits for one transaction", round, txd_aborts_to(a, first)
                    ));
-    if ((txd_aborts_to(a, first) == 1) && (first.epoch != 2'(exp_epoch)))
+    if ((txd_aborts_to(a, first) == 1) && (first.epoch != 2'(expected_epoch)))
       env.sb.error($sformatf(
-                   "round %0d: Abort epoch %0d, expected %0d", round, first.epoch, exp_epoch));
+                   "round %0d: Abort epoch %0d, expected %0d", round, first.epoch, expected_epoch));
     if ((kind == 2) && (txd_aborts_to(a, first) != 1))
       env.sb.error($sformatf("round %0d: the plain write did not abort the transaction", round));
     if (kind == 0)
       env.sb.note($sformatf(
                   "round %0d: %s",
                   round,
-                  (txd_aborts_to(
-                      a, first
-                  ) != 0) ? "slice abort came first" : "core Abort came first"
+                  (txd_aborts_to(a, first) != 0) ? "slice abort came first" :
+                                                   "core Abort came first"
                   ));
     ended++;
   end
@@ -2026,23 +2035,23 @@ endtask
 // itself when it is present.
 longint txd_latency_worst;
 
-task automatic txd_latency_case(int victim, int requester, bit req_tx, logic [31:0] ts_v,
-                                logic [31:0] ts_r, txd_acc_e vk, txd_acc_e rk, line_t l,
-                                string what);
+task automatic txd_latency_case(int victim, int requester, bit req_tx, logic [31:0] victim_ts,
+                                logic [31:0] requester_ts, txd_acc_e victim_kind,
+                                txd_acc_e requester_kind, line_t line, string what);
   txd_ev_t       first;
-  longint        t_req;
-  longint        lat;
+  longint        request_at;
+  longint        latency;
   int            loser;
-  logic    [4:0] opc;
+  logic    [4:0] opcode;
   txd_clear();
-  tx_begin(victim, ts_v);
-  txd_access(victim, vk, 1'b1, l);
+  tx_begin(victim, victim_ts);
+  txd_access(victim, victim_kind, 1'b1, line);
   tx_wait(victim);
   if (req_tx) begin
-    tx_begin(requester, ts_r);
+    tx_begin(requester, requester_ts);
     tx_wait(requester);
   end
-  txd_access(requester, rk, req_tx, l);
+  txd_access(requester, requester_kind, req_tx, line);
   tx_wait(requester);
   txd_quiet();
   tx_commit(victim);
@@ -2050,17 +2059,17 @@ task automatic txd_latency_case(int victim, int requester, bit req_tx, logic [31
   tx_wait(victim);
   tx_wait(requester);
   txd_quiet();
-  if (req_tx) opc = (rk == TXD_WR) ? `BHN_OP_TX_READ_UN : `BHN_OP_TX_READ_SH;
-  else opc = (rk == TXD_WR) ? `BHN_OP_READ_UNIQUE : `BHN_OP_READ_SHARED;
-  t_req = txd_req_time(requester, opc, l);
-  loser = (txd_aborts_to(victim, first) != 0) ? victim : requester;
-  if ((txd_aborts_to(loser, first) == 0) || (t_req < 0)) begin
+  if (req_tx) opcode = (requester_kind == TXD_WR) ? `BHN_OP_TX_READ_UN : `BHN_OP_TX_READ_SH;
+  else opcode = (requester_kind == TXD_WR) ? `BHN_OP_READ_UNIQUE : `BHN_OP_READ_SHARED;
+  request_at = txd_req_time(requester, opcode, line);
+  loser      = (txd_aborts_to(victim, first) != 0) ? victim : requester;
+  if ((txd_aborts_to(loser, first) == 0) || (request_at < 0)) begin
     env.sb.error($sformatf("%s: no Abort, or the request was not seen", what));
     return;
   end
-  lat = first.t - t_req;
-  if (lat > txd_latency_worst) txd_latency_worst = lat;
-  env.sb.note($sformatf("%s: Abort %0d cycles after the request entered s_req", what, lat));
+  latency = first.t - request_at;
+  if (latency > txd_latency_worst) txd_latency_worst = latency;
+  env.sb.note($sformatf("%s: Abort %0d cycles after the request entered s_req", what, latency));
 endtask
 
 task automatic t_abort_latency();
@@ -2095,7 +2104,7 @@ task automatic t_abort_latency();
     line_t   x;
     line_t   y;
     txd_ev_t first;
-    longint  t_req;
+    longint  request_at;
     set = 2650 % SETS;
     x = ln(set, 1);
     y = ln(set, 200);
@@ -2111,14 +2120,13 @@ task automatic t_abort_latency();
     tx_commit(a);
     tx_wait(a);
     txd_quiet();
-    t_req = txd_req_time(NUM_CORES - 1, `BHN_OP_READ_SHARED, y);
-    if ((txd_aborts_to(a, first) == 0) || (t_req < 0)) begin
+    request_at = txd_req_time(NUM_CORES - 1, `BHN_OP_READ_SHARED, y);
+    if ((txd_aborts_to(a, first) == 0) || (request_at < 0)) begin
       env.sb.error("capacity eviction: no Abort, or the request was not seen");
     end else begin
-      if (first.t - t_req > txd_latency_worst) txd_latency_worst = first.t - t_req;
-      env.sb.note(
-          $sformatf(
-          "capacity eviction: Abort %0d cycles after the miss entered s_req", first.t - t_req));
+      if (first.t - request_at > txd_latency_worst) txd_latency_worst = first.t - request_at;
+      env.sb.note($sformatf("capacity eviction: Abort %0d cycles after the miss entered s_req",
+                            first.t - request_at));
     end
   end
 
