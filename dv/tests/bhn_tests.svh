@@ -9,21 +9,23 @@
 // Helpers
 // ============================================================================
 // Register offsets of the flush and error-log tests
-localparam logic [11:0] REG_STATUS = 12'h008;
-localparam logic [11:0] REG_FLUSH = 12'h014;
-localparam logic [11:0] REG_IRQ_ENABLE = 12'h018;
-localparam logic [11:0] REG_IRQ_STATUS = 12'h01c;
-localparam logic [11:0] REG_ERR_INFO = 12'h020;
-localparam logic [11:0] REG_ERR_CLEAR = 12'h02c;
-localparam logic [11:0] REG_CNT_LOOKUPS = 12'h048;
+localparam logic [11:0] REG_STATUS        = 12'h008;
+localparam logic [11:0] REG_FLUSH         = 12'h014;
+localparam logic [11:0] REG_IRQ_ENABLE    = 12'h018;
+localparam logic [11:0] REG_IRQ_STATUS    = 12'h01c;
+localparam logic [11:0] REG_ERR_INFO      = 12'h020;
+localparam logic [11:0] REG_ERR_ADDR_LOW  = 12'h024;
+localparam logic [11:0] REG_ERR_ADDR_HIGH = 12'h028;
+localparam logic [11:0] REG_ERR_CLEAR     = 12'h02c;
+localparam logic [11:0] REG_CNT_LOOKUPS   = 12'h048;
 localparam logic [11:0] REG_CNT_EVICTIONS = 12'h04c;
 
 function automatic line_t ln(int set, int tag_value);
   return cfg.make_line(set, tag_value);
 endfunction
 
-function automatic void op(int core, op_kind_e kind, line_t l);
-  env.cores[core%NUM_CORES].push_op(kind, l);
+function automatic void op(int core, op_kind_e kind, line_t line);
+  env.cores[core%NUM_CORES].push_op(kind, line);
 endfunction
 
 function automatic int cores_used(int want);
@@ -43,21 +45,22 @@ task automatic finish_common(bit counters = 1'b1);
   if (counters) check_counters();
 endtask
 
-task automatic expect_state(int core, line_t l, logic [1:0] st, string what);
-  if (env.cores[core].state(l) != st)
+task automatic expect_state(int core, line_t line, logic [1:0] state, string what);
+  if (env.cores[core].state(line) != state)
+    env.sb.error($sformatf("%s: core %0d holds %h in %0d, expected %0d", what, core, line,
+                           env.cores[core].state(line), state));
+endtask
+
+task automatic expect_grant(int core, line_t line, logic [1:0] state, string what);
+  if (!env.cores[core].last_grant.exists(line) || (env.cores[core].last_grant[line] != state))
     env.sb.error(
-        $sformatf(
-        "%s: core %0d holds %h in %0d, expected %0d", what, core, l, env.cores[core].state(l), st));
+        $sformatf("%s: core %0d was not granted %h in state %0d", what, core, line, state));
 endtask
 
-task automatic expect_grant(int core, line_t l, logic [1:0] st, string what);
-  if (!env.cores[core].last_grant.exists(l) || (env.cores[core].last_grant[l] != st))
-    env.sb.error($sformatf("%s: core %0d was not granted %h in state %0d", what, core, l, st));
-endtask
-
-task automatic expect_snoops(int core, int inv, int fwd_shared, int fwd_unique, string what);
-  if ((env.cores[core].snp_seen[0] != inv) || (env.cores[core].snp_seen[1] != fwd_shared) ||
-      (env.cores[core].snp_seen[2] != fwd_unique))
+task automatic expect_snoops(int core, int invalidations, int fwd_shared, int fwd_unique,
+                             string what);
+  if ((env.cores[core].snp_seen[0] != invalidations) ||
+      (env.cores[core].snp_seen[1] != fwd_shared) || (env.cores[core].snp_seen[2] != fwd_unique))
     env.sb.error($sformatf(
                  "%s: core %0d saw snoops inv %0d fs %0d fu %0d, expected %0d %0d %0d",
                  what,
@@ -65,7 +68,7 @@ task automatic expect_snoops(int core, int inv, int fwd_shared, int fwd_unique, 
                  env.cores[core].snp_seen[0],
                  env.cores[core].snp_seen[1],
                  env.cores[core].snp_seen[2],
-                 inv,
+                 invalidations,
                  fwd_shared,
                  fwd_unique
                  ));
@@ -75,59 +78,59 @@ task automatic clear_snoops();
   foreach (env.cores[i]) foreach (env.cores[i].snp_seen[k]) env.cores[i].snp_seen[k] = 0;
 endtask
 
-// Error log holds one event: check it and clear it
+// Check the single event held in the error log, then clear it
 task automatic expect_error_log(logic [3:0] code, int node, logic [1:0] chan, string what,
                                 bit check_node = 1'b1);
-  logic [31:0] d;
-  apb_read(12'h020, d);
-  if (!d[0]) env.sb.error($sformatf("%s: error log empty, expected code %0d", what, code));
+  logic [31:0] data;
+  apb_read(REG_ERR_INFO, data);
+  if (!data[0]) env.sb.error($sformatf("%s: error log empty, expected code %0d", what, code));
   else begin
-    if (d[5:2] != code)
-      env.sb.error($sformatf("%s: error code %0d, expected %0d", what, d[5:2], code));
-    if (check_node && (d[11:6] != 6'(node)))
-      env.sb.error($sformatf("%s: error node %0d, expected %0d", what, d[11:6], node));
-    if (d[13:12] != chan)
-      env.sb.error($sformatf("%s: error channel %0d, expected %0d", what, d[13:12], chan));
+    if (data[5:2] != code)
+      env.sb.error($sformatf("%s: error code %0d, expected %0d", what, data[5:2], code));
+    if (check_node && (data[11:6] != 6'(node)))
+      env.sb.error($sformatf("%s: error node %0d, expected %0d", what, data[11:6], node));
+    if (data[13:12] != chan)
+      env.sb.error($sformatf("%s: error channel %0d, expected %0d", what, data[13:12], chan));
   end
-  apb_write(12'h02c, 32'h1);
-  apb_read(12'h020, d);
-  if (d[1:0] != 2'b00) env.sb.error($sformatf("%s: ERR_CLEAR left %b", what, d[1:0]));
+  apb_write(REG_ERR_CLEAR, 32'h1);
+  apb_read(REG_ERR_INFO, data);
+  if (data[1:0] != 2'b00) env.sb.error($sformatf("%s: ERR_CLEAR left %b", what, data[1:0]));
 endtask
 
 task automatic expect_error_addr(logic [47:0] addr, string what);
-  logic [31:0] lo;
-  logic [31:0] hi;
-  apb_read(12'h024, lo);
-  apb_read(12'h028, hi);
-  if ({hi[15:0], lo} != addr)
-    env.sb.error($sformatf("%s: error address %h, expected %h", what, {hi[15:0], lo}, addr));
+  logic [31:0] low;
+  logic [31:0] high;
+  apb_read(REG_ERR_ADDR_LOW, low);
+  apb_read(REG_ERR_ADDR_HIGH, high);
+  if ({high[15:0], low} != addr)
+    env.sb.error($sformatf("%s: error address %h, expected %h", what, {high[15:0], low}, addr));
 endtask
 
 // Random operations on a pool of lines
-task automatic random_ops(int ncores, int nops, line_t pool[$], int store_pct, int flush_pct,
+task automatic random_ops(int cores, int ops, line_t pool[$], int store_pct, int flush_pct,
                           int wclean_pct);
-  for (int c = 0; c < ncores; c++) begin
-    for (int n = 0; n < nops; n++) begin
-      int    r;
-      line_t l;
-      r = env.rng.range(100);
-      l = pool[env.rng.range(pool.size())];
-      if (r < store_pct) op(c, OP_STORE, l);
-      else if (r < store_pct + flush_pct) op(c, OP_FLUSH, l);
-      else if (r < store_pct + flush_pct + wclean_pct) op(c, OP_WCLEAN, l);
-      else op(c, OP_LOAD, l);
+  for (int c = 0; c < cores; c++) begin
+    for (int n = 0; n < ops; n++) begin
+      int    draw;
+      line_t line;
+      draw = env.rng.range(100);
+      line = pool[env.rng.range(pool.size())];
+      if (draw < store_pct) op(c, OP_STORE, line);
+      else if (draw < store_pct + flush_pct) op(c, OP_FLUSH, line);
+      else if (draw < store_pct + flush_pct + wclean_pct) op(c, OP_WCLEAN, line);
+      else op(c, OP_LOAD, line);
     end
   end
 endtask
 
-task automatic backpressure(int p);
-  cfg.bp_req     = p;
-  cfg.bp_rsp_in  = p;
-  cfg.bp_dat_in  = p;
-  cfg.bp_snp     = p;
-  cfg.bp_rsp_out = p;
-  cfg.bp_dat_out = p;
-  cfg.mem_bp     = p;
+task automatic backpressure(int percent);
+  cfg.bp_req     = percent;
+  cfg.bp_rsp_in  = percent;
+  cfg.bp_dat_in  = percent;
+  cfg.bp_snp     = percent;
+  cfg.bp_rsp_out = percent;
+  cfg.bp_dat_out = percent;
+  cfg.mem_bp     = percent;
 endtask
 
 // Longest time a read (ReadShared, ReadUnique, Upgrade) has been outstanding,
@@ -136,13 +139,14 @@ longint read_age_worst;
 
 function automatic void sample_read_ages();
   foreach (env.cores[c])
-  foreach (env.cores[c].pend[t]) begin
-    bhn_req r;
-    r = env.cores[c].pend[t];
-    if (!r.raw && ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE) ||
-                   (r.op == `BHN_OP_UPGRADE)) && (cycle - r.t_issue > read_age_worst))
-      read_age_worst = cycle - r.t_issue;
-  end
+    foreach (env.cores[c].pend[t]) begin
+      bhn_req request;
+      request = env.cores[c].pend[t];
+      if (!request.raw &&
+          ((request.op == `BHN_OP_READ_SHARED) || (request.op == `BHN_OP_READ_UNIQUE) ||
+           (request.op == `BHN_OP_UPGRADE)) && (cycle - request.t_issue > read_age_worst))
+        read_age_worst = cycle - request.t_issue;
+    end
 endfunction
 
 task automatic wait_cycles_aging(int n);
@@ -162,7 +166,7 @@ task automatic wait_reads(int limit = 200000);
     sample_read_ages();
     busy = 1'b0;
     foreach (env.cores[c])
-    if ((env.cores[c].op_q.size() > 0) || (env.cores[c].reads_out > 0)) busy = 1'b1;
+      if ((env.cores[c].op_q.size() > 0) || (env.cores[c].reads_out > 0)) busy = 1'b1;
     if (cycle - start_cycle > longint'(limit)) begin
       env.sb.error($sformatf("reads still outstanding after %0d cycles", limit));
       break;
@@ -174,9 +178,9 @@ endtask
 // Registers
 // ============================================================================
 task automatic t_regs();
-  logic [31:0] d;
+  logic [31:0] data;
   logic [31:0] build;
-  bit          err;
+  bit          slave_error;
   start();
   build = {
     4'h0,
@@ -218,21 +222,21 @@ task automatic t_regs();
   if (irq !== 1'b0) env.sb.error("irq asserted after reset");
 
   // read-only registers keep their value
-  apb_access(1'b1, 12'h000, 32'h0, 4'hf, d, err);
+  apb_access(1'b1, 12'h000, 32'h0, 4'hf, data, slave_error);
   apb_expect(12'h000, 32'h4248_4E01);
 
   // unmapped offsets answer PSLVERR
-  apb_access(1'b0, 12'h100, 32'h0, 4'h0, d, err);
-  if (!err) env.sb.error("read of unmapped 0x100 gave no PSLVERR");
-  apb_access(1'b1, 12'hffc, 32'h0, 4'hf, d, err);
-  if (!err) env.sb.error("write of unmapped 0xffc gave no PSLVERR");
+  apb_access(1'b0, 12'h100, 32'h0, 4'h0, data, slave_error);
+  if (!slave_error) env.sb.error("read of unmapped 0x100 gave no PSLVERR");
+  apb_access(1'b1, 12'hffc, 32'h0, 4'hf, data, slave_error);
+  if (!slave_error) env.sb.error("write of unmapped 0xffc gave no PSLVERR");
 
   // counters count and clear
   op(0, OP_LOAD, ln(5, 1));
   wait_idle();
   apb_expect(12'h040, 32'h1);
-  apb_read(12'h048, d);
-  if (d == 0) env.sb.error("CNT_LOOKUPS did not count");
+  apb_read(12'h048, data);
+  if (data == 0) env.sb.error("CNT_LOOKUPS did not count");
   apb_write(12'h064, 32'h1);
   apb_expect(12'h040, 32'h0);
   apb_expect(12'h048, 32'h0);
@@ -241,7 +245,7 @@ task automatic t_regs();
 endtask
 
 task automatic t_reset_first_cycle();
-  logic   [31:0] d;
+  logic   [31:0] data;
   longint        seen;
   rst_n <= 1'b0;
   repeat (2) @(posedge clk);
@@ -261,13 +265,13 @@ task automatic t_reset_first_cycle();
 
   // a request waits for credit from the first cycle, and APB works at once
   op(0, OP_LOAD, ln(9, 2));
-  apb_read(12'h000, d);
-  if (d != 32'h4248_4E01) env.sb.error($sformatf("ID read at once after reset gave %h", d));
+  apb_read(12'h000, data);
+  if (data != 32'h4248_4E01) env.sb.error($sformatf("ID read at once after reset gave %h", data));
   seen = cycle;
-  apb_read(12'h008, d);
-  if (!d[0] && (env.mesh.first_req_credit >= 0) && (env.mesh.first_req_credit <= seen))
+  apb_read(12'h008, data);
+  if (!data[0] && (env.mesh.first_req_credit >= 0) && (env.mesh.first_req_credit <= seen))
     env.sb.error($sformatf("REQ credit at %0d before init_done", env.mesh.first_req_credit));
-  if (d[0]) env.sb.note("initialization ended before the first STATUS read");
+  if (data[0]) env.sb.note("initialization ended before the first STATUS read");
   if (env.mesh.cr_rsp != 4)
     env.sb.error($sformatf("%0d RSP credits eight cycles after reset", env.mesh.cr_rsp));
   if (env.mesh.cr_dat != 4)
@@ -331,7 +335,7 @@ task automatic t_owned_read();
   expect_grant(1, a, CL_S, "read from a clean owner");
   if (env.cores[0].fwd_sent != 1) env.sb.error("clean owner did not forward");
 
-  // dirty owner: data forwarded and written home
+  // dirty owner forwards and writes home
   op(2, OP_STORE, b);
   wait_idle();
   op(3, OP_LOAD, b);
@@ -400,15 +404,16 @@ task automatic t_upgrade();
 endtask
 
 task automatic t_writeback();
-  line_t a[$];
+  line_t lines[$];
   start();
-  for (int k = 0; k < 6; k++) a.push_back(ln(40 + k, 2));
-  foreach (a[k]) op(k, OP_STORE, a[k]);
+  for (int k = 0; k < 6; k++) lines.push_back(ln(40 + k, 2));
+  foreach (lines[k]) op(k, OP_STORE, lines[k]);
   wait_idle();
-  foreach (a[k]) op(k, OP_FLUSH, a[k]);
+  foreach (lines[k]) op(k, OP_FLUSH, lines[k]);
   wait_idle();
-  foreach (a[k]) if (env.mem.read(a[k]) !== env.sb.gold(a[k])) env.sb.error("WriteBack data lost");
-  foreach (a[k]) op(k + 1, OP_LOAD, a[k]);
+  foreach (lines[k])
+    if (env.mem.read(lines[k]) !== env.sb.gold(lines[k])) env.sb.error("WriteBack data lost");
+  foreach (lines[k]) op(k + 1, OP_LOAD, lines[k]);
   wait_idle();
   finish_common();
 endtask
@@ -551,7 +556,7 @@ task automatic t_compack_overtake();
   cfg.rsp_extra.delete();
   watch_on = 1'b0;
 
-  // the race took place: core 1's CompAck entered before core 0's SnpResp
+  // core 1's CompAck entered before core 0's SnpResp
   ack_key  = 16 * 1 + int'(`BHN_RSP_COMP_ACK);
   resp_key = 16 * 0 + int'(`BHN_RSP_SNP_RESP);
   if (!watch_rsp.exists(ack_key) || !watch_rsp.exists(resp_key))
@@ -591,7 +596,7 @@ task automatic t_wb_after_fwd();
   cfg.req_extra.delete();
   watch_on = 1'b0;
 
-  // the race took place: core 1's read entered before core 0's WriteBack
+  // core 1's read entered before core 0's WriteBack
   read_key = 32 * 1 + int'(`BHN_OP_READ_SHARED);
   wb_key   = 32 * 0 + int'(`BHN_OP_WRITE_BACK);
   if (!watch_req.exists(read_key) || !watch_req.exists(wb_key))
@@ -806,6 +811,7 @@ task automatic t_owner_reread();
   op(0, OP_STORE, a);
   op(0, OP_WCLEAN, a);
   wait_idle();
+
   // the core drops its clean copy without telling the slice, then reads again
   env.cores[0].set_st(a, CL_I);
   op(0, OP_LOAD, a);
@@ -873,8 +879,8 @@ task automatic t_retry();
               env.sb.grant_order_errors,
               env.sb.rr_order_errors
               ));
-  env.sb.note($sformatf("%0d retries, %0d credits returned", env.sb.retries, env.sb.credit_returns
-              ));
+  env.sb.note(
+      $sformatf("%0d retries, %0d credits returned", env.sb.retries, env.sb.credit_returns));
   finish_common();
 endtask
 
@@ -1072,12 +1078,12 @@ task automatic t_mem_read_burst();
   cfg.mem_bp     = 60;
   for (int k = 0; k < 12; k++)
     for (int c = 0; c < NUM_CORES; c++) begin
-      line_t l;
-      l = ln(1400 + k * NUM_CORES + c, 6);
-      op(c, OP_STORE, l);
-      op(c, OP_FLUSH, l);
-      op(c, OP_LOAD, l);
-      op(c, OP_FLUSH, l);
+      line_t line;
+      line = ln(1400 + k * NUM_CORES + c, 6);
+      op(c, OP_STORE, line);
+      op(c, OP_FLUSH, line);
+      op(c, OP_LOAD, line);
+      op(c, OP_FLUSH, line);
     end
   wait_reads();
   cfg.mem_bp = 0;
@@ -1126,8 +1132,8 @@ task automatic t_mem_write_order();
     for (int k = 0; k < lines; k++) if (!env.cores[k].idle()) busy = 1'b1;
   end while (busy && !wd_fired);
   if (in_flight_max < 2)
-    env.sb.error($sformatf("at most %0d write in flight, so no two writes overlapped", in_flight_max
-                 ));
+    env.sb.error(
+        $sformatf("at most %0d write in flight, so no two writes overlapped", in_flight_max));
   for (int k = 0; k < lines; k++) op(lines + k, OP_LOAD, written[k]);
   wait_idle();
 
@@ -1162,10 +1168,10 @@ task automatic t_malformed();
   env.cores[1].raw_req(5'h1d, 1, 206, {a, 6'b0}, 1'b0, 1'b0);
   wait_cycles(200);
   begin
-    logic [31:0] d;
-    apb_read(12'h020, d);
-    if (d[1:0] != 2'b11 || d[11:6] != 6'd0)
-      env.sb.error($sformatf("two errors: ERR_INFO %h, expected valid, overflow, node 0", d));
+    logic [31:0] data;
+    apb_read(REG_ERR_INFO, data);
+    if (data[1:0] != 2'b11 || data[11:6] != 6'd0)
+      env.sb.error($sformatf("two errors: ERR_INFO %h, expected valid, overflow, node 0", data));
   end
   expect_error_log(`BHN_ERR_BAD_OPCODE, 0, 2'd0, "first of two errors");
 
@@ -1208,7 +1214,7 @@ endtask
 task automatic t_axi_err();
   line_t        a;
   line_t        b;
-  logic  [31:0] d;
+  logic  [31:0] data;
   start();
   apb_write(12'h018, 32'h1);
   a = ln(820, 1);
@@ -1227,8 +1233,8 @@ task automatic t_axi_err();
   wait_idle();
   wait_cycles(2 * cfg.mem_lat);
   expect_error_log(`BHN_ERR_AXI_WRITE, 0, 2'd3, "AXI write error", 1'b0);
-  apb_read(12'h01c, d);
-  if (!d[0]) env.sb.error("IRQ_STATUS.error not set by a logged error");
+  apb_read(12'h01c, data);
+  if (!data[0]) env.sb.error("IRQ_STATUS.error not set by a logged error");
   if (irq !== 1'b1) env.sb.error("irq low with IRQ_STATUS.error and IRQ_ENABLE.error set");
   apb_write(12'h01c, 32'h1);
   apb_expect(12'h01c, 32'h0, 32'h1);
@@ -1256,64 +1262,65 @@ typedef struct {
   logic [47:0] addr;
 } err_event_t;
 
-int err_tag = 0;
+int error_tag = 0;
 
 // Raise one event from a core: a reserved REQ opcode, a CompAck that matches
 // no request, or a WriteData line whose tag waits for no data
-function automatic err_event_t raise_error(err_event_e kind, int core, line_t l);
-  err_event_t e;
-  e.kind = kind;
-  e.core = core;
+function automatic err_event_t raise_error(err_event_e kind, int core, line_t line);
+  err_event_t raised;
+  raised.kind = kind;
+  raised.core = core;
   case (kind)
     EV_REQ: begin
-      e.code = `BHN_ERR_BAD_OPCODE;
-      e.chan = 2'd0;
-      e.addr = {l, 6'b0};
-      env.cores[core].raw_req(5'h1f, core, 240 + err_tag, e.addr, 1'b0);
-      err_tag = (err_tag + 1) % 16;
+      raised.code = `BHN_ERR_BAD_OPCODE;
+      raised.chan = 2'd0;
+      raised.addr = {line, 6'b0};
+      env.cores[core].raw_req(5'h1f, core, 240 + error_tag, raised.addr, 1'b0);
+      error_tag = (error_tag + 1) % 16;
     end
     EV_RSP: begin
-      e.code = `BHN_ERR_UNEXP_RSP;
-      e.chan = 2'd1;
-      e.addr = {l, 6'b0};
-      env.mesh.send_rsp(core, mk_rsp(`BHN_RSP_COMP_ACK, core, 9, `BHN_CS_I, 1'b0, 1'b0, e.addr));
+      raised.code = `BHN_ERR_UNEXP_RSP;
+      raised.chan = 2'd1;
+      raised.addr = {line, 6'b0};
+      env.mesh.send_rsp(core,
+                        mk_rsp(`BHN_RSP_COMP_ACK, core, 9, `BHN_CS_I, 1'b0, 1'b0, raised.addr));
     end
     default: begin
-      e.code = `BHN_ERR_UNEXP_DAT;
-      e.chan = 2'd2;
-      e.addr = '0;
+      raised.code = `BHN_ERR_UNEXP_DAT;
+      raised.chan = 2'd2;
+      raised.addr = '0;
       for (int b = 0; b < 2; b++)
-      env.mesh.send_dat(core, mk_dat(`BHN_DAT_WRITE_DATA, core, 99, b[0], `BHN_ST_OK, `BHN_CS_I, '0
-                        ));
+        env.mesh.send_dat(core,
+                          mk_dat(`BHN_DAT_WRITE_DATA, core, 99, b[0], `BHN_ST_OK, `BHN_CS_I, '0));
     end
   endcase
-  return e;
+  return raised;
 endfunction
 
-function automatic bit err_matches(logic [31:0] info, logic [47:0] addr, err_event_t e);
-  return (info[5:2] == e.code) && (info[11:6] == 6'(e.core)) && (info[13:12] == e.chan) &&
-      (addr == e.addr);
+function automatic bit err_matches(logic [31:0] info, logic [47:0] addr, err_event_t expected);
+  return (info[5:2] == expected.code) && (info[11:6] == 6'(expected.core)) &&
+      (info[13:12] == expected.chan) && (addr == expected.addr);
 endfunction
 
 task automatic read_error_log(output logic [31:0] info, output logic [47:0] addr);
-  logic [31:0] lo;
-  logic [31:0] hi;
+  logic [31:0] low;
+  logic [31:0] high;
   apb_read(REG_ERR_INFO, info);
-  apb_read(12'h024, lo);
-  apb_read(12'h028, hi);
-  addr = {hi[15:0], lo};
+  apb_read(REG_ERR_ADDR_LOW, low);
+  apb_read(REG_ERR_ADDR_HIGH, high);
+  addr = {high[15:0], low};
 endtask
 
 // The log holds one of the events given, with overflow as expected, and
 // IRQ_STATUS[0] is set
-task automatic expect_logged(err_event_t q[$], bit overflow, string what);
+task automatic expect_logged(err_event_t events[$], bit overflow, string what);
   logic [31:0] info;
-  logic [31:0] d;
+  logic [31:0] data;
   logic [47:0] addr;
   bit          found;
   read_error_log(info, addr);
   found = 1'b0;
-  foreach (q[i]) if (err_matches(info, addr, q[i])) found = 1'b1;
+  foreach (events[i]) if (err_matches(info, addr, events[i])) found = 1'b1;
   if (!info[0]) env.sb.error($sformatf("%s: error log empty", what));
   else if (!found)
     env.sb.error($sformatf(
@@ -1323,64 +1330,62 @@ task automatic expect_logged(err_event_t q[$], bit overflow, string what);
                  info[11:6],
                  info[13:12],
                  addr,
-                 q.size()
+                 events.size()
                  ));
   if (info[1] != overflow)
     env.sb.error($sformatf("%s: overflow %0d, expected %0d", what, info[1], overflow));
-  apb_read(REG_IRQ_STATUS, d);
-  if (!d[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] clear", what));
+  apb_read(REG_IRQ_STATUS, data);
+  if (!data[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] clear", what));
 endtask
 
 // Clear the log and IRQ_STATUS[0], and check that no event that was waiting
 // in the slice shows up afterwards
 task automatic clear_error_log(string what);
-  logic [31:0] d;
+  logic [31:0] data;
   apb_write(REG_ERR_CLEAR, 32'h1);
   apb_write(REG_IRQ_STATUS, 32'h1);
   wait_cycles(100);
-  apb_read(REG_ERR_INFO, d);
-  if (d[1:0] != 2'b00)
-    env.sb.error(
-        $sformatf(
-        "%s: log reads valid %0d overflow %0d after ERR_CLEAR with no new event", what, d[0], d[1]
-        ));
-  apb_read(REG_IRQ_STATUS, d);
-  if (d[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] set again with no new event", what));
+  apb_read(REG_ERR_INFO, data);
+  if (data[1:0] != 2'b00)
+    env.sb.error($sformatf("%s: log reads valid %0d overflow %0d after ERR_CLEAR with no new event",
+                           what, data[0], data[1]));
+  apb_read(REG_IRQ_STATUS, data);
+  if (data[0]) env.sb.error($sformatf("%s: IRQ_STATUS[0] set again with no new event", what));
 endtask
 
 // A read of a line whose memory read answers SLVERR
-function automatic err_event_t axi_read_error(int core, line_t l);
-  err_event_t e;
-  e.kind             = EV_AXI;
-  e.core             = 0;
-  e.code             = `BHN_ERR_AXI_READ;
-  e.chan             = 2'd3;
-  e.addr             = {l, 6'b0};
-  env.mem.rd_err[l]  = 1'b1;
-  env.sb.no_check[l] = 1'b1;
-  op(core, OP_LOAD, l);
-  return e;
+function automatic err_event_t axi_read_error(int core, line_t line);
+  err_event_t raised;
+  raised.kind           = EV_AXI;
+  raised.core           = 0;
+  raised.code           = `BHN_ERR_AXI_READ;
+  raised.chan           = 2'd3;
+  raised.addr           = {line, 6'b0};
+  env.mem.rd_err[line]  = 1'b1;
+  env.sb.no_check[line] = 1'b1;
+  op(core, OP_LOAD, line);
+  return raised;
 endfunction
 
 // Cycles from raising one event to the first ERR_INFO read that shows it
-task automatic error_latency(bit axi, line_t l, output int took);
-  logic   [31:0] d;
+task automatic error_latency(bit axi, line_t line, output int took);
+  logic   [31:0] data;
   longint        from;
   from = cycle;
-  if (axi) void'(axi_read_error(0, l));
-  else void'(raise_error(EV_REQ, 1, l));
-  do apb_read(REG_ERR_INFO, d); while (!d[0] && (cycle - from < 2000));
+  if (axi) void'(axi_read_error(0, line));
+  else void'(raise_error(EV_REQ, 1, line));
+  do apb_read(REG_ERR_INFO, data); while (!data[0] && (cycle - from < 2000));
   took = int'(cycle - from);
-  if (!d[0]) env.sb.error("calibration event never reached the error log");
+  if (!data[0]) env.sb.error("calibration event never reached the error log");
   wait_idle();
   clear_error_log("calibration event");
-  if (axi) op(0, OP_FLUSH, l);
+  if (axi) op(0, OP_FLUSH, line);
   wait_idle();
 endtask
 
 // Back-to-back events of one unit, with the log clear and with it valid
 task automatic t_err_burst();
-  err_event_t q     [$];
+  err_event_t events     [$];
   err_event_t first;
   line_t      a;
   longint     apart;
@@ -1389,8 +1394,8 @@ task automatic t_err_burst();
 
   // two malformed requests in consecutive cycles
   watch(a);
-  q.push_back(raise_error(EV_REQ, 0, a));
-  q.push_back(raise_error(EV_REQ, 1, a));
+  events.push_back(raise_error(EV_REQ, 0, a));
+  events.push_back(raise_error(EV_REQ, 1, a));
   wait_cycles(100);
   watch_on = 1'b0;
   apart    = -1;
@@ -1398,7 +1403,7 @@ task automatic t_err_burst();
     apart = watch_req[32*1+'h1f] - watch_req[32*0+'h1f];
   if (apart != 1)
     env.sb.error($sformatf("the two malformed requests entered %0d cycles apart, not 1", apart));
-  expect_logged(q[0:0], 1'b1, "two malformed requests");
+  expect_logged(events[0:0], 1'b1, "two malformed requests");
   clear_error_log("two malformed requests");
 
   // the same with the log already holding an event
@@ -1406,33 +1411,33 @@ task automatic t_err_burst();
   wait_cycles(100);
   expect_logged('{first}, 1'b0, "single malformed request");
   apb_write(REG_IRQ_STATUS, 32'h1);
-  q.delete();
-  for (int c = 0; c < 4; c++) q.push_back(raise_error(EV_REQ, c, ln(842, c)));
+  events.delete();
+  for (int c = 0; c < 4; c++) events.push_back(raise_error(EV_REQ, c, ln(842, c)));
   wait_cycles(100);
   expect_logged('{first}, 1'b1, "four malformed requests after a logged one");
   clear_error_log("four malformed requests after a logged one");
 
   // two stray CompAck flits in consecutive cycles
-  q.delete();
-  q.push_back(raise_error(EV_RSP, 2, ln(843, 1)));
-  q.push_back(raise_error(EV_RSP, 3, ln(843, 2)));
+  events.delete();
+  events.push_back(raise_error(EV_RSP, 2, ln(843, 1)));
+  events.push_back(raise_error(EV_RSP, 3, ln(843, 2)));
   wait_cycles(100);
-  expect_logged(q[0:0], 1'b1, "two stray CompAck");
+  expect_logged(events[0:0], 1'b1, "two stray CompAck");
   clear_error_log("two stray CompAck");
 
   // two stray WriteData lines, four flits back to back
-  q.delete();
-  q.push_back(raise_error(EV_DAT, 1, a));
-  q.push_back(raise_error(EV_DAT, 2, a));
+  events.delete();
+  events.push_back(raise_error(EV_DAT, 1, a));
+  events.push_back(raise_error(EV_DAT, 2, a));
   wait_cycles(100);
-  expect_logged(q[0:0], 1'b1, "two stray WriteData lines");
+  expect_logged(events[0:0], 1'b1, "two stray WriteData lines");
   clear_error_log("two stray WriteData lines");
 
   // the next event after a clear is logged whole
-  q.delete();
-  q.push_back(raise_error(EV_RSP, 1, ln(844, 3)));
+  events.delete();
+  events.push_back(raise_error(EV_RSP, 1, ln(844, 3)));
   wait_cycles(100);
-  expect_logged(q, 1'b0, "event after ERR_CLEAR");
+  expect_logged(events, 1'b0, "event after ERR_CLEAR");
   clear_error_log("event after ERR_CLEAR");
 
   op(4, OP_STORE, ln(845, 1));
@@ -1447,22 +1452,22 @@ endtask
 // or, with the log valid, the event logged before it.
 task automatic t_err_units();
   err_event_e kinds   [3] [2];
-  err_event_t q       [$];
+  err_event_t events       [$];
   err_event_t first;
   int         n;
-  int         axi_lat;
-  int         req_lat;
+  int         axi_latency;
+  int         request_latency;
   start();
   kinds = '{'{EV_REQ, EV_RSP}, '{EV_REQ, EV_DAT}, '{EV_RSP, EV_DAT}};
   n     = 0;
-  for (int p = 0; p < 3; p++)
+  for (int pair = 0; pair < 3; pair++)
     for (int gap = -6; gap <= 6; gap++)
       for (int held = 0; held < 2; held++) begin
         string what;
         what = $sformatf(
             "%s then %s %0d cycles later, log %s",
-            kinds[p][gap<0].name(),
-            kinds[p][gap>=0].name(),
+            kinds[pair][gap<0].name(),
+            kinds[pair][gap>=0].name(),
             (gap < 0) ? -gap : gap,
             held ? "valid" : "clear"
         );
@@ -1471,53 +1476,53 @@ task automatic t_err_units();
           wait_cycles(100);
           apb_write(REG_IRQ_STATUS, 32'h1);
         end
-        q.delete();
-        q.push_back(raise_error(kinds[p][gap<0], 1, ln(851, n)));
+        events.delete();
+        events.push_back(raise_error(kinds[pair][gap<0], 1, ln(851, n)));
         wait_cycles((gap < 0) ? -gap : gap);
-        q.push_back(raise_error(kinds[p][gap>=0], 2, ln(852, n)));
+        events.push_back(raise_error(kinds[pair][gap>=0], 2, ln(852, n)));
         wait_cycles(100);
         if (held) expect_logged('{first}, 1'b1, what);
-        else expect_logged(q, 1'b1, what);
+        else expect_logged(events, 1'b1, what);
         clear_error_log(what);
         n++;
       end
 
   // three units in one step
-  q.delete();
-  q.push_back(raise_error(EV_REQ, 0, ln(853, 1)));
-  q.push_back(raise_error(EV_RSP, 1, ln(853, 2)));
-  q.push_back(raise_error(EV_DAT, 2, ln(853, 3)));
+  events.delete();
+  events.push_back(raise_error(EV_REQ, 0, ln(853, 1)));
+  events.push_back(raise_error(EV_RSP, 1, ln(853, 2)));
+  events.push_back(raise_error(EV_DAT, 2, ln(853, 3)));
   wait_cycles(100);
-  expect_logged(q, 1'b1, "three units at once");
+  expect_logged(events, 1'b1, "three units at once");
   clear_error_log("three units at once");
 
   // A memory read error and a malformed request. The time each takes to
   // reach the log is measured first, and the request is then sent at
   // offsets around the one that makes the two arrive together.
-  error_latency(1'b1, ln(855, 0), axi_lat);
-  error_latency(1'b0, ln(855, 1), req_lat);
-  env.sb.note(
-      $sformatf(
-      "AXI read error logged after %0d cycles, malformed request after %0d", axi_lat, req_lat));
-  for (int gap = axi_lat - req_lat - 10; gap <= axi_lat - req_lat + 10; gap++) begin
+  error_latency(1'b1, ln(855, 0), axi_latency);
+  error_latency(1'b0, ln(855, 1), request_latency);
+  env.sb.note($sformatf("AXI read error logged after %0d cycles, malformed request after %0d",
+                        axi_latency, request_latency));
+  for (int gap = axi_latency - request_latency - 10; gap <= axi_latency - request_latency + 10;
+       gap++) begin
     string what;
-    line_t l;
+    line_t line;
     what = $sformatf("AXI read error and a malformed request %0d cycles later", gap);
-    l    = ln(856, gap + 64);
-    q.delete();
+    line = ln(856, gap + 64);
+    events.delete();
     if (gap < 0) begin
-      q.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
+      events.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
       wait_cycles(-gap);
-      q.push_back(axi_read_error(0, l));
+      events.push_back(axi_read_error(0, line));
     end else begin
-      q.push_back(axi_read_error(0, l));
+      events.push_back(axi_read_error(0, line));
       wait_cycles(gap);
-      q.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
+      events.push_back(raise_error(EV_REQ, 1, ln(857, gap + 64)));
     end
     wait_idle();
-    expect_logged(q, 1'b1, what);
+    expect_logged(events, 1'b1, what);
     clear_error_log(what);
-    op(0, OP_FLUSH, l);
+    op(0, OP_FLUSH, line);
     wait_idle();
   end
 
@@ -1539,9 +1544,9 @@ endfunction
 
 // Poll STATUS until flush_busy drops, or limit cycles have passed
 task automatic flush_wait(longint from, int limit, output int took);
-  logic [31:0] d;
-  do apb_read(REG_STATUS, d); while (d[1] && (cycle - from < longint'(limit)));
-  took = d[1] ? -1 : int'(cycle - from);
+  logic [31:0] data;
+  do apb_read(REG_STATUS, data); while (data[1] && (cycle - from < longint'(limit)));
+  took = data[1] ? -1 : int'(cycle - from);
 endtask
 
 // Start a flush of (set, way) and wait for it. took is the number of cycles
@@ -1567,9 +1572,9 @@ endtask
 
 // Lines of a set that some core holds in the reference model
 function automatic line_q_t held_in_set(int set);
-  line_q_t q;
-  foreach (env.sb.valid_mask[l]) if (cfg.set_of(l) == set) q.push_back(l);
-  return q;
+  line_q_t lines;
+  foreach (env.sb.valid_mask[line]) if (cfg.set_of(line) == set) lines.push_back(line);
+  return lines;
 endfunction
 
 function automatic int reg_delta(logic [31:0] later, logic [31:0] earlier);
@@ -1583,35 +1588,35 @@ endfunction
 // build widths are set on the writes, because they must be ignored.
 task automatic flush_and_check(int set, string what, bit exact = 1'b1);
   line_q_t        lines;
-  int             inv_want [];
+  int             invalidations_wanted [];
   int             dirty;
   int             reader;
   int             high_set;
   int             high_way;
   int             took;
   longint         from;
-  logic    [31:0] ev0;
-  logic    [31:0] ev1;
-  logic    [31:0] lk0;
-  logic    [31:0] lk1;
-  int             writes0;
+  logic    [31:0] evictions_before;
+  logic    [31:0] evictions_after;
+  logic    [31:0] lookups_before;
+  logic    [31:0] lookups_after;
+  int             writes_before;
 
   // holders before the flush
-  lines    = held_in_set(set);
-  inv_want = new[NUM_CORES];
-  dirty    = 0;
+  lines                = held_in_set(set);
+  invalidations_wanted = new[NUM_CORES];
+  dirty                = 0;
   foreach (lines[i])
     foreach (env.cores[c])
       if (env.cores[c].state(lines[i]) != CL_I) begin
-        inv_want[c]++;
+        invalidations_wanted[c]++;
         if (env.cores[c].state(lines[i]) == CL_M) dirty++;
       end
   clear_snoops();
-  apb_read(REG_CNT_EVICTIONS, ev0);
-  apb_read(REG_CNT_LOOKUPS, lk0);
-  writes0  = env.mem.writes;
-  high_set = (SET_W < 11) ? (1 << SET_W) : 0;
-  high_way = ($clog2(WAYS) < 4) ? (1 << $clog2(WAYS)) : 0;
+  apb_read(REG_CNT_EVICTIONS, evictions_before);
+  apb_read(REG_CNT_LOOKUPS, lookups_before);
+  writes_before = env.mem.writes;
+  high_set      = (SET_W < 11) ? (1 << SET_W) : 0;
+  high_way      = ($clog2(WAYS) < 4) ? (1 << $clog2(WAYS)) : 0;
 
   from     = cycle;
   for (int w = 0; w < WAYS; w++) begin
@@ -1626,10 +1631,10 @@ task automatic flush_and_check(int set, string what, bit exact = 1'b1);
     if (env.mem.read(lines[i]) !== env.sb.gold(lines[i]))
       env.sb.error($sformatf("%s: memory does not hold the newest data of %h", what, lines[i]));
   end
-  if (exact) foreach (env.cores[c]) expect_snoops(c, inv_want[c], 0, 0, what);
+  if (exact) foreach (env.cores[c]) expect_snoops(c, invalidations_wanted[c], 0, 0, what);
   else
     foreach (env.cores[c])
-      if ((env.cores[c].snp_seen[0] < inv_want[c]) || (env.cores[c].snp_seen[1] != 0) ||
+      if ((env.cores[c].snp_seen[0] < invalidations_wanted[c]) || (env.cores[c].snp_seen[1] != 0) ||
           (env.cores[c].snp_seen[2] != 0))
         env.sb.error($sformatf(
                      "%s: core %0d saw %0d SnpInv and %0d forwards for %0d lines",
@@ -1637,22 +1642,19 @@ task automatic flush_and_check(int set, string what, bit exact = 1'b1);
                      c,
                      env.cores[c].snp_seen[0],
                      env.cores[c].snp_seen[1] + env.cores[c].snp_seen[2],
-                     inv_want[c]
+                     invalidations_wanted[c]
                      ));
-  if (env.mem.writes - writes0 < dirty)
-    env.sb.error($sformatf(
-                 "%s: %0d memory writes for %0d dirty lines", what, env.mem.writes - writes0, dirty
-                 ));
-  apb_read(REG_CNT_EVICTIONS, ev1);
-  apb_read(REG_CNT_LOOKUPS, lk1);
-  if (reg_delta(ev1, ev0) != lines.size())
-    env.sb.error(
-        $sformatf(
-        "%s: CNT_EVICTIONS rose by %0d for %0d valid ways", what, reg_delta(ev1, ev0), lines.size()
-        ));
-  if (reg_delta(lk1, lk0) < WAYS)
-    env.sb.error($sformatf(
-                 "%s: CNT_LOOKUPS rose by %0d for %0d flushes", what, reg_delta(lk1, lk0), WAYS));
+  if (env.mem.writes - writes_before < dirty)
+    env.sb.error($sformatf("%s: %0d memory writes for %0d dirty lines", what,
+                           env.mem.writes - writes_before, dirty));
+  apb_read(REG_CNT_EVICTIONS, evictions_after);
+  apb_read(REG_CNT_LOOKUPS, lookups_after);
+  if (reg_delta(evictions_after, evictions_before) != lines.size())
+    env.sb.error($sformatf("%s: CNT_EVICTIONS rose by %0d for %0d valid ways", what,
+                           reg_delta(evictions_after, evictions_before), lines.size()));
+  if (reg_delta(lookups_after, lookups_before) < WAYS)
+    env.sb.error($sformatf("%s: CNT_LOOKUPS rose by %0d for %0d flushes", what,
+                           reg_delta(lookups_after, lookups_before), WAYS));
 
   // a later read of each line misses
   foreach (lines[i]) begin
@@ -1672,9 +1674,9 @@ endtask
 // Flushes of an empty set complete at once, raise IRQ_STATUS[1], and drive
 // irq only while IRQ_ENABLE[1] is set
 task automatic t_flush_idle();
-  logic [31:0] d;
-  logic [31:0] lk0;
-  logic [31:0] lk1;
+  logic [31:0] data;
+  logic [31:0] lookups_before;
+  logic [31:0] lookups_after;
   int          set;
   int          took;
   int          worst;
@@ -1682,24 +1684,25 @@ task automatic t_flush_idle();
   set   = 1500 % SETS;
   worst = 0;
   apb_expect(REG_FLUSH, 32'h0);
-  apb_read(REG_CNT_LOOKUPS, lk0);
+  apb_read(REG_CNT_LOOKUPS, lookups_before);
   for (int w = 0; w < WAYS; w++) begin
     flush_way(set, w, took, 2000);
     if (took > worst) worst = took;
     if ((took < 0) || (took > FLUSH_IDLE_LIMIT))
       env.sb.error($sformatf(
                    "flush of I way %0d took %0d cycles, limit %0d", w, took, FLUSH_IDLE_LIMIT));
-    apb_read(REG_IRQ_STATUS, d);
-    if (!d[1]) env.sb.error($sformatf("IRQ_STATUS[1] clear after the flush of way %0d", w));
+    apb_read(REG_IRQ_STATUS, data);
+    if (!data[1]) env.sb.error($sformatf("IRQ_STATUS[1] clear after the flush of way %0d", w));
     if (irq !== 1'b0) env.sb.error("irq high with IRQ_ENABLE clear");
     apb_write(REG_IRQ_STATUS, 32'h2);
     apb_expect(REG_IRQ_STATUS, 32'h0, 32'h2);
   end
   env.sb.note($sformatf("flushes of I ways done within %0d cycles of the write", worst));
   apb_expect(REG_FLUSH, flush_word(set, WAYS - 1, 1'b0));
-  apb_read(REG_CNT_LOOKUPS, lk1);
-  if (reg_delta(lk1, lk0) < WAYS)
-    env.sb.error($sformatf("CNT_LOOKUPS rose by %0d for %0d flushes", reg_delta(lk1, lk0), WAYS));
+  apb_read(REG_CNT_LOOKUPS, lookups_after);
+  if (reg_delta(lookups_after, lookups_before) < WAYS)
+    env.sb.error($sformatf("CNT_LOOKUPS rose by %0d for %0d flushes",
+                           reg_delta(lookups_after, lookups_before), WAYS));
   apb_expect(REG_CNT_EVICTIONS, 32'h0);
   if ((env.sb.snoops != 0) || (env.mem.reads != 0) || (env.mem.writes != 0))
     env.sb.error($sformatf(
@@ -1726,14 +1729,15 @@ task automatic t_flush_idle();
   apb_expect(REG_STATUS, 32'h0, 32'h2);
   apb_expect(REG_IRQ_STATUS, 32'h0, 32'h2);
   apb_expect(REG_FLUSH, flush_word(set, 1, 1'b0));
-  apb_read(REG_CNT_LOOKUPS, lk0);
+  apb_read(REG_CNT_LOOKUPS, lookups_before);
   apb_write(REG_FLUSH, 32'h8000_0000, 4'b1000);
   flush_wait(cycle, 2000, took);
   if (took < 0) env.sb.error("flush started by the start byte alone never finished");
   apb_expect(REG_IRQ_STATUS, 32'h2, 32'h2);
   apb_expect(REG_FLUSH, flush_word(set, 1, 1'b0));
-  apb_read(REG_CNT_LOOKUPS, lk1);
-  if (lk1 == lk0) env.sb.error("no lookup for the flush started by the start byte alone");
+  apb_read(REG_CNT_LOOKUPS, lookups_after);
+  if (lookups_after == lookups_before)
+    env.sb.error("no lookup for the flush started by the start byte alone");
   finish_common();
 endtask
 
@@ -1772,14 +1776,14 @@ task automatic t_flush_states();
 
   // every way valid, in E, S and M
   for (int k = 0; k < WAYS; k++) begin
-    line_t l;
-    l = ln(set, 10 + k);
+    line_t line;
+    line = ln(set, 10 + k);
     case (k % 3)
-      0: op(k, OP_LOAD, l);
-      1: op(k, OP_STORE, l);
+      0: op(k, OP_LOAD, line);
+      1: op(k, OP_STORE, line);
       default: begin
-        op(k, OP_LOAD, l);
-        op(k + 1, OP_LOAD, l);
+        op(k, OP_LOAD, line);
+        op(k + 1, OP_LOAD, line);
       end
     endcase
   end
@@ -1790,8 +1794,8 @@ task automatic t_flush_states();
   finish_common();
 endtask
 
-// Find the way of a line whose holder keeps the snoop: flush the ways of the
-// set in turn until one stays busy. Returns that way, or -1.
+// Flush the ways of a set in turn until one stays busy, which is the way of
+// the line whose holder keeps the snoop. Returns that way, or -1.
 task automatic flush_find_held(int set, int hold_for, output int way);
   int took;
   way = -1;
@@ -1804,9 +1808,9 @@ endtask
 // flush_busy and FLUSH.start read as busy until the flush is done, a FLUSH
 // write meanwhile is ignored, and IRQ_STATUS[1] sets only at the end
 task automatic t_flush_busy();
-  logic  [31:0] d;
-  logic  [31:0] ev0;
-  logic  [31:0] ev1;
+  logic  [31:0] data;
+  logic  [31:0] evictions_before;
+  logic  [31:0] evictions_after;
   int           set;
   int           other;
   int           way;
@@ -1823,7 +1827,7 @@ task automatic t_flush_busy();
   op(1, OP_LOAD, b);
   wait_idle();
   clear_snoops();
-  apb_read(REG_CNT_EVICTIONS, ev0);
+  apb_read(REG_CNT_EVICTIONS, evictions_before);
 
   env.cores[0].snp_hold = 1'b1;
   flush_find_held(set, 300, way);
@@ -1833,8 +1837,8 @@ task automatic t_flush_busy();
   end else begin
     apb_expect(REG_STATUS, 32'h2, 32'h2);
     apb_expect(REG_FLUSH, flush_word(set, way), 32'h800f_07ff);
-    apb_read(REG_IRQ_STATUS, d);
-    if (d[1]) env.sb.error("IRQ_STATUS[1] set while the flush is busy");
+    apb_read(REG_IRQ_STATUS, data);
+    if (data[1]) env.sb.error("IRQ_STATUS[1] set while the flush is busy");
 
     // writes while busy, to every way of another set and with start clear
     for (int w = 0; w < WAYS; w++) apb_write(REG_FLUSH, flush_word(other, w));
@@ -1844,14 +1848,15 @@ task automatic t_flush_busy();
     env.cores[0].snp_hold = 1'b0;
     flush_wait(cycle, 20000, took);
     if (took < 0) env.sb.error("flush still busy after the snoop was answered");
-    apb_read(REG_IRQ_STATUS, d);
-    if (!d[1]) env.sb.error("IRQ_STATUS[1] clear after the flush ended");
+    apb_read(REG_IRQ_STATUS, data);
+    if (!data[1]) env.sb.error("IRQ_STATUS[1] clear after the flush ended");
     apb_expect(REG_FLUSH, flush_word(set, way, 1'b0), 32'h800f_07ff);
   end
   wait_idle();
-  apb_read(REG_CNT_EVICTIONS, ev1);
-  if (reg_delta(ev1, ev0) != 1)
-    env.sb.error($sformatf("CNT_EVICTIONS rose by %0d for one flushed line", reg_delta(ev1, ev0)));
+  apb_read(REG_CNT_EVICTIONS, evictions_after);
+  if (reg_delta(evictions_after, evictions_before) != 1)
+    env.sb.error($sformatf("CNT_EVICTIONS rose by %0d for one flushed line",
+                           reg_delta(evictions_after, evictions_before)));
   expect_state(0, a, CL_I, "holder of the flushed line");
   expect_snoops(0, 1, 0, 0, "holder of the flushed line");
   if (env.mem.read(a) !== env.sb.gold(a)) env.sb.error("flushed dirty line not in memory");
@@ -1860,8 +1865,8 @@ task automatic t_flush_busy();
   finish_common();
 endtask
 
-// A request for the line arrives while its flush waits for a snoop: it waits
-// and then misses. Random traffic on the set follows while every way is
+// A request for the line that arrives while its flush waits for a snoop waits
+// too and then misses. Random traffic on the set follows while every way is
 // flushed in turn.
 task automatic t_flush_traffic();
   int     set;
@@ -1928,14 +1933,14 @@ task automatic t_flush_race();
   start();
   cfg.capacity = 64;
   set          = 1570 % SETS;
-  for (int d = 0; d < 6 * WAYS + 12; d += 2) begin
-    a = ln(set, 100 + d);
-    op(0, ((d / 2) % 2 == 0) ? OP_STORE : OP_LOAD, a);
+  for (int delay = 0; delay < 6 * WAYS + 12; delay += 2) begin
+    a = ln(set, 100 + delay);
+    op(0, ((delay / 2) % 2 == 0) ? OP_STORE : OP_LOAD, a);
     wait_idle();
     fork
-      flush_set(set, $sformatf("flush with the holder dropping its line after %0d cycles", d));
+      flush_set(set, $sformatf("flush with the holder dropping its line after %0d cycles", delay));
       begin
-        wait_cycles(d);
+        wait_cycles(delay);
         op(0, OP_FLUSH, a);
       end
     join
@@ -2037,17 +2042,17 @@ endtask
 // Speculative holders of a flushed line are aborted with cause CAPACITY
 task automatic t_flush_capacity();
   int    set;
-  line_t r;
-  line_t w;
+  line_t read_line;
+  line_t write_line;
   start();
   cfg.capacity = 64;
   set          = 1550 % SETS;
-  r            = ln(set, 1);
-  w            = ln(set, 2);
+  read_line    = ln(set, 1);
+  write_line   = ln(set, 2);
   tx_begin(0, 32'h100);
-  tx_load(0, r);
+  tx_load(0, read_line);
   tx_begin(1, 32'h200);
-  tx_store(1, w);
+  tx_store(1, write_line);
   tx_wait(0);
   tx_wait(1);
   flush_set(set, "flush of speculative lines");
@@ -2058,18 +2063,18 @@ task automatic t_flush_capacity();
   wait_idle();
   expect_tx_aborted(0, `BHN_CAUSE_CAPACITY, "speculative reader of a flushed line");
   expect_tx_aborted(1, `BHN_CAUSE_CAPACITY, "speculative writer of a flushed line");
-  expect_state(0, r, CL_I, "speculative reader of a flushed line");
-  expect_state(1, w, CL_I, "speculative writer of a flushed line");
+  expect_state(0, read_line, CL_I, "speculative reader of a flushed line");
+  expect_state(1, write_line, CL_I, "speculative writer of a flushed line");
   tx_finish();
 endtask
 
 // ============================================================================
 // Random traffic
 // ============================================================================
-task automatic random_traffic(int ncores, int nops, int nlines);
+task automatic random_traffic(int cores, int ops, int lines);
   line_t pool[$];
-  for (int k = 0; k < nlines; k++) pool.push_back(ln(900 + (k % 3) * (SETS > 4 ? 1 : 0), k + 1));
-  random_ops(ncores, nops, pool, 30, 12, 5);
+  for (int k = 0; k < lines; k++) pool.push_back(ln(900 + (k % 3) * (SETS > 4 ? 1 : 0), k + 1));
+  random_ops(cores, ops, pool, 30, 12, 5);
 endtask
 
 task automatic t_random();
@@ -2132,7 +2137,7 @@ endtask
 // Malformed requests and stray responses mixed into random traffic
 task automatic t_random_errors();
   line_t        pool[$];
-  logic  [31:0] d;
+  logic  [31:0] data;
   start();
   backpressure(15);
   cfg.capacity = 3;
@@ -2145,18 +2150,21 @@ task automatic t_random_errors();
     case (n % 3)
       0: env.cores[c].raw_req(5'h1f, c, 240 + (n % 16), {pool[n%8], 6'b0}, 1'b0, 1'b0);
       1:
-      env.mesh.send_rsp(c, mk_rsp(`BHN_RSP_COMP_ACK, c, 9, `BHN_CS_I, 1'b0, 1'b0, {ln(951, n), 6'b0}
-                        ));
+        env.mesh.send_rsp(c, mk_rsp(`BHN_RSP_COMP_ACK, c, 9, `BHN_CS_I, 1'b0, 1'b0,
+                                    {ln(951, n), 6'b0}));
       default:
-      env.cores[c].raw_req(`BHN_OP_ATOM_SWAP, c, 240 + (n % 16), {pool[n%8], 6'b000100}, 1'b0, 1'b0);
+        env.cores[c].raw_req(`BHN_OP_ATOM_SWAP, c, 240 + (n % 16), {pool[n%8], 6'b000100}, 1'b0,
+                             1'b0);
     endcase
   end
   wait_idle();
   drain_and_check();
-  apb_read(12'h020, d);
-  if (!d[0] || !d[1])
-    env.sb.error($sformatf("ERR_INFO %h after 20 errors: expected valid and overflow", d));
-  apb_write(12'h02c, 32'h1);
+
+  // log valid with overflow
+  apb_read(REG_ERR_INFO, data);
+  if (!data[0] || !data[1])
+    env.sb.error($sformatf("ERR_INFO %h after 20 errors: expected valid and overflow", data));
+  apb_write(REG_ERR_CLEAR, 32'h1);
   check_error_log_clear();
 endtask
 
@@ -2192,12 +2200,12 @@ task automatic t_fill_rate(bit with_target);
   int            reads;
   int            per_core;
   int            total;
-  longint        c0;
-  longint        c1;
-  int            f0;
-  int            f1;
-  logic   [31:0] l0;
-  logic   [31:0] l1;
+  longint        window_start;
+  longint        window_end;
+  int            fills_start;
+  int            fills_end;
+  logic   [31:0] lookups_start;
+  logic   [31:0] lookups_end;
   real           rate;
   real           lookups;
   real           target;
@@ -2222,19 +2230,19 @@ task automatic t_fill_rate(bit with_target);
 
   // window from a fifth to four fifths of the fills
   while (env.sb.fills < total / 5 && !wd_fired) @(posedge clk);
-  apb_read(12'h048, l0);
-  c0 = cycle;
-  f0 = env.sb.fills;
+  apb_read(REG_CNT_LOOKUPS, lookups_start);
+  window_start = cycle;
+  fills_start  = env.sb.fills;
   while (env.sb.fills < total * 4 / 5 && !wd_fired) @(posedge clk);
-  apb_read(12'h048, l1);
-  c1 = cycle;
-  f1 = env.sb.fills;
-  rate    = real'(f1 - f0) / real'(c1 - c0);
-  lookups = real'(l1 - l0) / real'(c1 - c0);
+  apb_read(REG_CNT_LOOKUPS, lookups_end);
+  window_end = cycle;
+  fills_end  = env.sb.fills;
+  rate       = real'(fills_end - fills_start) / real'(window_end - window_start);
+  lookups    = real'(lookups_end - lookups_start) / real'(window_end - window_start);
 
   $display("fill_rate build %s reads %0d: %0.4f fills/cycle", build_name, reads, rate);
-  $display("fill_rate lookups/cycle %0.3f, window %0d cycles, target %0.2f%s", lookups, c1 - c0,
-           target, with_target ? "" : " (measured only)");
+  $display("fill_rate lookups/cycle %0.3f, window %0d cycles, target %0.2f%s", lookups,
+           window_end - window_start, target, with_target ? "" : " (measured only)");
   $display("fill_rate mean read latency %0.1f cycles, %0d RetryAck in %0d fills",
            real'(env.sb.fill_latency) / real'(env.sb.fills), env.sb.retries, env.sb.fills);
   if (env.sb.mem_fills > 0)
@@ -2243,25 +2251,26 @@ task automatic t_fill_rate(bit with_target);
         real'(env.sb.to_ar_latency) / real'(env.sb.mem_fills),
         real'(env.sb.from_r_latency) / real'(env.sb.mem_fills)
     );
-  if (c1 - c0 < 2000)
-    env.sb.error($sformatf("fill window spans %0d cycles, fewer than 2,000", c1 - c0));
+  if (window_end - window_start < 2000)
+    env.sb.error(
+        $sformatf("fill window spans %0d cycles, fewer than 2,000", window_end - window_start));
   if (with_target && (rate < target))
     env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
   wait_idle();
   finish_common();
 endtask
 
-// Write-back throughput: every core writes back its dirty lines at once. The
-// rate is reported between a quarter and three quarters of the writes landed,
-// and only data errors fail the test.
+// Every core writes back its dirty lines at once to measure write-back
+// throughput. The rate is reported between a quarter and three quarters of the
+// writes landed, and only data errors fail the test.
 task automatic t_writeback_rate();
   int     per_core;
   int     total;
   int     base;
-  longint c0;
-  longint c1;
-  longint c25;
-  longint c75;
+  longint started;
+  longint ended;
+  longint quarter;
+  longint three_quarters;
   line_t  lines    [$];
   start();
   per_core     = (BUILD == 0) ? 4 : 8;
@@ -2277,25 +2286,25 @@ task automatic t_writeback_rate();
   wait_idle();
 
   // all write-backs at once
-  base = env.mem.landed;
-  c0   = cycle;
-  c25  = -1;
-  c75  = -1;
+  base           = env.mem.landed;
+  started        = cycle;
+  quarter        = -1;
+  three_quarters = -1;
   foreach (lines[i]) op(i % NUM_CORES, OP_FLUSH, lines[i]);
   while ((env.mem.landed - base < total) && !wd_fired && (env.sb.errors == 0)) begin
     @(posedge clk);
-    if ((c25 < 0) && (env.mem.landed - base >= total / 4)) c25 = cycle;
-    if ((c75 < 0) && (env.mem.landed - base >= total * 3 / 4)) c75 = cycle;
+    if ((quarter < 0) && (env.mem.landed - base >= total / 4)) quarter = cycle;
+    if ((three_quarters < 0) && (env.mem.landed - base >= total * 3 / 4)) three_quarters = cycle;
   end
-  c1 = cycle;
-  if ((c25 >= 0) && (c75 > c25))
+  ended = cycle;
+  if ((quarter >= 0) && (three_quarters > quarter))
     $display(
         "WRITEBACK_RATE build %0d write-backs/cycle %0.3f (middle half), %0.3f (all %0d from %0d cycles), memory latency %0d",
         BUILD,
-        real'(total / 2) / real'(c75 - c25),
-        real'(total) / real'(c1 - c0),
+        real'(total / 2) / real'(three_quarters - quarter),
+        real'(total) / real'(ended - started),
         total,
-        c1 - c0,
+        ended - started,
         cfg.mem_lat
     );
   wait_idle();
