@@ -454,6 +454,21 @@ task automatic t_evict();
   finish_common();
 endtask
 
+// Core 0 drops line a while core 1 accesses it, and the access goes first by
+// gap cycles when access_first is set
+task automatic drop_race(line_t a, op_kind_e access, bit access_first, int gap);
+  if (access_first) begin
+    op(1, access, a);
+    wait_cycles(gap);
+    op(0, OP_FLUSH, a);
+  end else begin
+    op(0, OP_FLUSH, a);
+    wait_cycles(gap);
+    op(1, access, a);
+  end
+  wait_idle();
+endtask
+
 // WriteBack and a snoop meet on one line
 task automatic t_wb_race();
   start();
@@ -462,17 +477,9 @@ task automatic t_wb_race();
     a = ln(70 + k, 1);
     op(0, OP_STORE, a);
     wait_idle();
-    // the reader goes first by a few cycles on odd rounds
-    if ((k % 2) != 0) begin
-      op(1, OP_STORE, a);
-      wait_cycles(k);
-      op(0, OP_FLUSH, a);
-    end else begin
-      op(0, OP_FLUSH, a);
-      wait_cycles(k);
-      op(1, OP_LOAD, a);
-    end
-    wait_idle();
+
+    // the other core goes first by a few cycles on odd rounds
+    drop_race(a, ((k % 2) != 0) ? OP_STORE : OP_LOAD, (k % 2) != 0, k);
   end
   finish_common();
 endtask
@@ -643,16 +650,7 @@ task automatic t_evict_fwd_race();
     a = ln(180 + k, 4);
     op(0, OP_LOAD, a);
     wait_idle();
-    if ((k % 2) != 0) begin
-      op(1, OP_LOAD, a);
-      wait_cycles(k);
-      op(0, OP_FLUSH, a);
-    end else begin
-      op(0, OP_FLUSH, a);
-      wait_cycles(k);
-      op(1, ((k % 4) != 0) ? OP_STORE : OP_LOAD, a);
-    end
-    wait_idle();
+    drop_race(a, ((k % 4) == 2) ? OP_STORE : OP_LOAD, (k % 2) != 0, k);
   end
   finish_common();
 endtask
