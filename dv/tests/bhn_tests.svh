@@ -584,6 +584,17 @@ task automatic t_compack_overtake();
   finish_common();
 endtask
 
+// Check that request first entered the slice before request second
+task automatic expect_entered_before(string first, longint first_at, string second,
+                                     longint second_at);
+  if (first_at >= second_at)
+    env.sb.error($sformatf("%s at %0d did not enter before the %s at %0d", first, first_at, second,
+                           second_at));
+  else
+    env.sb.note($sformatf("%s at %0d entered before the %s at %0d", first, first_at, second,
+                          second_at));
+endtask
+
 // The slice takes a read before the WriteBack of the owner it forwards from
 task automatic t_wb_after_fwd();
   line_t a;
@@ -608,18 +619,7 @@ task automatic t_wb_after_fwd();
   wb_key   = 32 * 0 + int'(`BHN_OP_WRITE_BACK);
   if (!watch_req.exists(read_key) || !watch_req.exists(wb_key))
     env.sb.error("ReadShared of core 1 or WriteBack of core 0 never reached the slice");
-  else if (watch_req[read_key] >= watch_req[wb_key])
-    env.sb.error($sformatf(
-                 "ReadShared at %0d did not enter before the WriteBack at %0d",
-                 watch_req[read_key],
-                 watch_req[wb_key]
-                 ));
-  else
-    env.sb.note($sformatf(
-                "ReadShared at %0d entered before the WriteBack at %0d",
-                watch_req[read_key],
-                watch_req[wb_key]
-                ));
+  else expect_entered_before("ReadShared", watch_req[read_key], "WriteBack", watch_req[wb_key]);
   if (env.sb.wb_nodata != 1)
     env.sb.error($sformatf("%0d WriteBacks answered without data, expected 1", env.sb.wb_nodata));
   expect_state(1, a, CL_M, "writer after the refused WriteBack");

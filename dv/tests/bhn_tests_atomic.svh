@@ -424,18 +424,7 @@ task automatic t_atomic_fail_keeps_copy();
   if (!watch_req.exists(reg_key)) begin
     env.sb.error("TxRegRead of core 1 never reached the slice");
   end else if (watch_req.exists(read_key)) begin
-    if (watch_req[reg_key] >= watch_req[read_key])
-      env.sb.error($sformatf(
-                   "TxRegRead at %0d did not enter before the ReadShared at %0d",
-                   watch_req[reg_key],
-                   watch_req[read_key]
-                   ));
-    else
-      env.sb.note($sformatf(
-                  "TxRegRead at %0d entered before the ReadShared at %0d",
-                  watch_req[reg_key],
-                  watch_req[read_key]
-                  ));
+    expect_entered_before("TxRegRead", watch_req[reg_key], "ReadShared", watch_req[read_key]);
   end
   if (watch_req.exists(retry_key))
     env.sb.note($sformatf("TxReadShared of core 1 entered at %0d", watch_req[retry_key]));
