@@ -345,6 +345,18 @@ task automatic t_atomic_tx();
   tx_finish();
 endtask
 
+// Core 1 forwarded its dirty copy of x once to core 0 and wrote it home
+task automatic atomic_expect_forward(line_t x, int fwd_before);
+  expect_snoops(1, 0, 1, 0, "owner after the ReadShared");
+  if (env.cores[1].fwd_sent - fwd_before != 1)
+    env.sb.error($sformatf(
+                 "core 1 forwarded %0d times, expected once", env.cores[1].fwd_sent - fwd_before));
+  expect_state(1, x, CL_S, "owner after the forward");
+  expect_grant(0, x, CL_S, "reader");
+  if (env.mem.read(x) !== env.sb.gold(x))
+    env.sb.error("the forwarded dirty line did not reach memory");
+endtask
+
 // The atomic of a live transaction is answered Comp FAIL and its Abort is
 // held at the core, which still sees the transaction live and registers its
 // first load of the M line. The slice refuses the TxRegRead and must keep the
@@ -399,7 +411,7 @@ task automatic t_atomic_fail_keeps_copy();
   while (!fwd_queued && (cycle - from < 400)) begin
     @(posedge clk);
     foreach (env.cores[1].snp_q[i])
-    if (env.cores[1].snp_q[i].f[`BHN_SNP_OP] != `BHN_SNP_ABORT) fwd_queued = 1'b1;
+      if (env.cores[1].snp_q[i].f[`BHN_SNP_OP] != `BHN_SNP_ABORT) fwd_queued = 1'b1;
   end
   if (env.cores[1].snp_q.size() == 0) env.sb.error("no Abort held at core 1");
   else if (env.cores[1].snp_q[0].f[`BHN_SNP_OP] != `BHN_SNP_ABORT)
@@ -434,16 +446,9 @@ task automatic t_atomic_fail_keeps_copy();
   if (gold_word(x, 2) !== previous) env.sb.error("the failed atomic changed the line");
 
   // forwarded from the dirty copy
-  expect_snoops(1, 0, 1, 0, "owner after the ReadShared");
+  atomic_expect_forward(x, fwd_before);
   expect_snoops(0, 0, 0, 0, "reader");
-  if (env.cores[1].fwd_sent - fwd_before != 1)
-    env.sb.error($sformatf(
-                 "core 1 forwarded %0d times, expected once", env.cores[1].fwd_sent - fwd_before));
-  expect_state(1, x, CL_S, "owner after the forward");
   expect_state(0, x, CL_S, "reader");
-  expect_grant(0, x, CL_S, "reader");
-  if (env.mem.read(x) !== env.sb.gold(x))
-    env.sb.error("the forwarded dirty line did not reach memory");
   atomic_checks(1);
   tx_finish();
 endtask
@@ -511,14 +516,7 @@ task automatic t_atomic_fail_keeps_owner();
   // forwarded from the dirty copy
   op(0, OP_LOAD, x);
   wait_idle();
-  expect_snoops(1, 0, 1, 0, "owner after the ReadShared");
-  if (env.cores[1].fwd_sent - fwd_before != 1)
-    env.sb.error($sformatf(
-                 "core 1 forwarded %0d times, expected once", env.cores[1].fwd_sent - fwd_before));
-  expect_state(1, x, CL_S, "owner after the forward");
-  expect_grant(0, x, CL_S, "reader");
-  if (env.mem.read(x) !== env.sb.gold(x))
-    env.sb.error("the forwarded dirty line did not reach memory");
+  atomic_expect_forward(x, fwd_before);
   atomic_checks(1);
   tx_finish();
 endtask
