@@ -54,24 +54,6 @@ task automatic tx_wait(int core, int limit = 100000);
   end
 endtask
 
-task automatic wait_tx_state(int core, tx_state_e want, int limit = 100000);
-  longint from;
-  from = cycle;
-  while (env.cores[core].tx.state != want) begin
-    @(posedge clk);
-    if (cycle - from > longint'(limit)) begin
-      env.sb.error($sformatf(
-                   "core %0d transaction state %0d, waited %0d cycles for %0d",
-                   core,
-                   env.cores[core].tx.state,
-                   limit,
-                   want
-                   ));
-      break;
-    end
-  end
-endtask
-
 // Decisions after the write may use the new policy, so the model counts the
 // change from the start of the access
 task automatic tx_set_policy(bit older);
