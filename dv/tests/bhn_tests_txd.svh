@@ -820,7 +820,6 @@ endtask
 task automatic txd_race_sweep(bit reader_tx, int low, int high);
   int a;
   int b;
-  int aborted_at  [int];
   int first_abort;
   int last_commit;
   txd_start();
@@ -888,7 +887,6 @@ task automatic txd_race_sweep(bit reader_tx, int low, int high);
                 ));
 
     if (aborts != 0) begin
-      aborted_at[offset] = 1;
       if (offset < first_abort) first_abort = offset;
       txd_expect_abort(a, `BHN_CAUSE_CONFLICT, epoch, what);
       txd_expect_outcome(a, 1'b0, `BHN_CAUSE_CONFLICT, what);
@@ -903,7 +901,6 @@ task automatic txd_race_sweep(bit reader_tx, int low, int high);
         env.sb.error($sformatf("%s: Commit arrived %0d cycles before the read, yet abort won",
                                what, read_at - commit_at));
     end else begin
-      aborted_at[offset] = 0;
       if (offset > last_commit) last_commit = offset;
       txd_expect_outcome(a, 1'b1, 0, what);
       if (commit_status != int'(`BHN_ST_OK))
