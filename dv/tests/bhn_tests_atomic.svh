@@ -590,7 +590,6 @@ task automatic t_atomic_wb_parked();
   atomic_start();
   for (int k = 0; k < 8; k++) begin
     line_t line;
-    int    first;
     int    key_atomic;
     int    key_write;
     bit    clean;
