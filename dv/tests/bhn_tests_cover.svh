@@ -87,7 +87,8 @@ task automatic t_overflow_writers();
   dma_knobs(0);
   atomics_sent = 0;
   for (int policy = 0; policy < 2; policy++)
-    for (int kind = 0; kind < 3; kind++) cover_overflow_round(policy[0], kind, 3 * policy + kind);
+    for (int kind = COVER_WRITER_PLAIN; kind <= COVER_WRITER_ATOMIC; kind++)
+      cover_overflow_round(policy[0], kind, 3 * policy + kind);
   dma_drain();
   atomic_checks();
   tx_finish();
