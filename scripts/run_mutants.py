@@ -1,215 +1,148 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_mutants.py : run each mutant of the table against its test
+# run_mutants.py : each mutant of the table against its test
 # ============================================================================
 import argparse
-import concurrent.futures
 import glob
 import os
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
 
-from run_unit_tests import MODULE, file_list_for, strip_comments
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "scripts"))
+from bhn_run import Pool, run_logged, unit_bench
 
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 
-# Only these ends count, every other one is reported and fails the run.
+# Only these ends count, every other one is reported and fails the run
 KILLED = "killed"
 SURVIVED = "survived"
+WAIVED = "survived, waived"
 PROVED = "proved unobservable"
 
 
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
 def unescape(text):
-    out, index = [], 0
-    while index < len(text):
-        if text[index] == "\\" and index + 1 < len(text):
-            out.append({"t": "\t", "\\": "\\"}.get(text[index + 1], text[index + 1]))
-            index += 2
-        else:
-            out.append(text[index])
-            index += 1
-    return "".join(out)
+    return text.replace("\\\\", "\0").replace("\\t", "\t").replace("\0", "\\")
 
 
 def read_rows(path):
     rows = []
     with open(path, encoding="utf-8") as handle:
         for line in handle:
-            if line.startswith("#") or not line.strip():
-                continue
             fields = line.rstrip("\n").split("\t")
-            if fields[0] == "id":
+            if line.startswith("#") or not line.strip() or fields[0] == "id":
                 continue
             if len(fields) != len(COLUMNS):
-                raise ValueError(f"{path}: row with {len(fields)} fields: {line!r}")
+                sys.exit(f"{path}: row with {len(fields)} fields: {line!r}")
             rows.append(dict(zip(COLUMNS, fields)))
     return rows
 
 
-def table_committed(path):
+def committed(path):
     """False when the table is untracked or differs from the last commit."""
-    inside = subprocess.run(
-        ["git", "rev-parse", "--is-inside-work-tree"],
-        capture_output=True, text=True, check=False,
-    )
-    if inside.returncode != 0:
+    if subprocess.run(["git", "rev-parse", "--is-inside-work-tree"],
+                      capture_output=True).returncode != 0:
         print(f"not a git work tree, so the commit state of {path} is not checked")
         return True
-    tracked = subprocess.run(
-        ["git", "ls-files", "--error-unmatch", "--", path],
-        capture_output=True, check=False,
-    )
-    changed = subprocess.run(
-        ["git", "diff-index", "--quiet", "HEAD", "--", path],
-        capture_output=True, check=False,
-    )
-    return tracked.returncode == 0 and changed.returncode == 0
+    return all(subprocess.run(command + ["--", path], capture_output=True).returncode == 0
+               for command in (["git", "ls-files", "--error-unmatch"],
+                               ["git", "diff-index", "--quiet", "HEAD"]))
 
 
 def read_waivers(path):
-    waivers = {}
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                mutant_id, _, reason = line.rstrip("\n").partition("\t")
-                waivers[mutant_id] = reason
-    return waivers
+    if not os.path.exists(path):
+        return {}
+    with open(path, encoding="utf-8") as handle:
+        return dict(line.rstrip("\n").partition("\t")[::2] for line in handle
+                    if line.strip() and not line.startswith("#"))
 
 
 # ----------------------------------------------------------------------------
 # Work copies
 # ----------------------------------------------------------------------------
 def make_copy(folder):
-    if os.path.exists(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
+    shutil.rmtree(folder, ignore_errors=True)
     for part in ("rtl", "dv"):
-        shutil.copytree(part, os.path.join(folder, part), symlinks=False)
+        shutil.copytree(part, os.path.join(folder, part))
 
 
 def apply(folder, row):
+    """Problem or None, and where the fault went."""
     path = os.path.join(folder, row["file"])
     if not os.path.exists(path):
         return "line gone", "file is gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    old, new = unescape(row["old"]), unescape(row["new"])
+    old = unescape(row["old"])
     number = int(row["line"])
     if not (0 < number <= len(lines) and lines[number - 1] == old):
         matches = [index + 1 for index, text in enumerate(lines) if text == old]
         if len(matches) != 1:
             return "line gone", f"old text found on {len(matches)} lines"
         number = matches[0]
-    lines[number - 1] = new
+    lines[number - 1] = unescape(row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     return None, f"applied at line {number}"
 
 
-# ----------------------------------------------------------------------------
-# Tests
-# ----------------------------------------------------------------------------
-def unit_bench(test):
-    unit, name = test[len("unit:"):].split("/", 1)
-    bench = os.path.join("dv", "unit", unit, name + ".sv")
-    file_list, _ = file_list_for(bench)
-    with open(bench, encoding="utf-8") as handle:
-        top = MODULE.search(strip_comments(handle.read())).group(1)
-    with open(file_list, encoding="utf-8") as handle:
-        listed = os.path.basename(bench) in strip_comments(handle.read())
-    return bench, file_list, top, listed
-
-
 def commands(test, args):
-    """Build check and run command for a test, both run in the work copy."""
+    """Build check and run of a test, both run in the work copy."""
+    compile_template = os.environ["BHN_SIM_COMPILE_CMD"]
     if test.startswith("unit:"):
-        bench, file_list, top, listed = unit_bench(test)
-        extra = [] if listed else [bench]
-        compile_cmd = shlex.split(args.compile_cmd.format(list=file_list, top=top)) + extra
-        run_cmd = shlex.split(args.sim_cmd.format(list=file_list, top=top, seed=args.seed)) + extra
-        return compile_cmd, run_cmd
+        unit, name = test[len("unit:"):].split("/", 1)
+        bench = unit_bench(os.path.join("dv", "unit", unit, name + ".sv"))
+        if bench["problem"]:
+            raise ValueError(f"{test}: {bench['problem']}")
+        fields = {"list": bench["list"], "top": bench["top"], "seed": 1}
+        return (shlex.split(compile_template.format(**fields)) + bench["extra"],
+                shlex.split(os.environ["BHN_SIM_CMD"].format(**fields)) + bench["extra"])
     if test.startswith("top:"):
         build, name = test[len("top:"):].split(":", 1)
-        macros = sorted(glob.glob("rtl/macros/*.v"))
-        compile_cmd = shlex.split(
-            args.compile_cmd.format(list=f"rtl/build_{build}.f", top="bhn_top")
-        ) + macros
-        run_cmd = [
-            args.python, "dv/scripts/run_tests.py", "--sim", args.sim, "--build", build,
-            "--tests", name, "--seeds", "1", "--jobs", "1", "--out", "mutant_run",
-        ]
-        return compile_cmd, run_cmd
+        compile_command = shlex.split(compile_template.format(
+            list=f"rtl/build_{build}.f", top="bhn_top")) + sorted(glob.glob("rtl/macros/*.v"))
+        return compile_command, [
+            sys.executable, "dv/scripts/run_tests.py", "--sim", args.sim, "--build", build,
+            "--tests", name, "--seeds", "1", "--jobs", "1", "--out", "mutant_run"]
     raise ValueError(f"unknown test form {test!r}")
 
 
-def run(command, cwd, log, timeout):
-    log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-    log.flush()
-    # The runner starts simulations of its own, so a time-out ends the group.
-    process = subprocess.Popen(
-        command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-        stdin=subprocess.DEVNULL, start_new_session=True,
-    )
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
-
-
-def prove(row, args):
-    """A row whose test is proof:DIR is proved unobservable by DIR/run.sh.
-
-    The script gets an output folder and the work copy that holds the fault,
-    and compares that copy's RTL with the unmutated RTL of this tree.
-    """
+# ----------------------------------------------------------------------------
+# Judging
+# ----------------------------------------------------------------------------
+def judge(row, args):
+    """The end of one row (or of a baseline, a row without a fault)."""
     folder = os.path.abspath(os.path.join(args.out, row["id"]))
     make_copy(folder)
-    problem, detail = apply(folder, row)
-    if problem:
-        return row, problem, detail
-    script = os.path.join(row["test"][len("proof:"):], "run.sh")
-    with open(folder + ".log", "w", encoding="utf-8") as log:
-        code = run(["sh", script, folder + "_proof", folder], os.getcwd(), log, args.timeout)
-    if code == 0:
-        return row, PROVED, f"{script} proves it unobservable"
-    return row, "proof failed", f"{script} exit {code} (not a kill)"
-
-
-def judge(row, args, baseline):
-    if row["test"].startswith("proof:"):
-        return prove(row, args)
-    folder = os.path.abspath(os.path.join(args.out, row["id"]))
-    make_copy(folder)
-    with open(folder + ".log", "w", encoding="utf-8") as log:
-        if baseline is not None and baseline.get(row["test"]) != 0:
-            return row, "baseline fails", "the unmutated test does not pass"
-        if not row["id"].startswith("baseline"):
-            problem, detail = apply(folder, row)
-            if problem:
-                return row, problem, detail
-        else:
-            detail = "no fault"
-        compile_cmd, run_cmd = commands(row["test"], args)
-        code = run(compile_cmd, folder, log, args.timeout)
-        if code != 0:
-            return row, "build error", "does not build (not a kill)"
-        code = run(run_cmd, folder, log, args.timeout)
-    with open(folder + ".log", encoding="utf-8", errors="replace") as log:
+    detail = "no fault"
+    if "file" in row:
+        problem, detail = apply(folder, row)
+        if problem:
+            return problem, detail
+    with open(folder + ".log", "w+", encoding="utf-8", errors="replace") as log:
+        # A proof row's script compares the work copy's RTL with this tree's
+        if row["test"].startswith("proof:"):
+            script = os.path.join(row["test"][len("proof:"):], "run.sh")
+            code = run_logged(["sh", script, folder + "_proof", folder], log, args.timeout,
+                              cwd=os.getcwd())
+            if code == 0:
+                return PROVED, f"{script} proves it unobservable"
+            return "proof failed", f"{script} exit {code} (not a kill)"
+        compile_command, run_command = commands(row["test"], args)
+        if run_logged(compile_command, log, args.timeout, cwd=folder) != 0:
+            return "build error", "does not build (not a kill)"
+        code = run_logged(run_command, log, args.timeout, cwd=folder)
+        log.seek(0)
         timed_out = "wall-clock time-out" in log.read()
     if code is None or timed_out:
-        return row, "time-out", f"wall clock over {args.timeout} s (not a kill)"
-    if code == 0:
-        return row, SURVIVED, detail
-    if code == 1:
-        return row, KILLED, detail
-    return row, "simulator error", f"exit code {code} (not a kill)"
+        return "time-out", f"wall clock over {args.timeout} s (not a kill)"
+    if code in (0, 1):
+        return (SURVIVED, KILLED)[code], detail
+    return "simulator error", f"exit code {code} (not a kill)"
 
 
 def main():
@@ -220,77 +153,74 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--units", default="", help="comma-separated units, default all")
     parser.add_argument("--ids", default="", help="comma-separated ids, default all")
-    parser.add_argument("--seed", default="1")
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--python", default=sys.executable)
-    parser.add_argument("--sim", required=True, help="simulator name for the top-level runner")
+    parser.add_argument("--sim", required=True, help="simulator of the top-level runner")
     args = parser.parse_args()
 
-    args.sim_cmd = os.environ.get("BHN_SIM_CMD", "")
-    args.compile_cmd = os.environ.get("BHN_SIM_COMPILE_CMD", "")
-    if not (args.sim_cmd and args.compile_cmd):
+    if not (os.environ.get("BHN_SIM_CMD") and os.environ.get("BHN_SIM_COMPILE_CMD")):
         print("BHN_SIM_CMD and BHN_SIM_COMPILE_CMD must be set (make sets them)")
         return 1
     if not os.path.exists(args.table):
         print(f"{args.table} is missing, so no mutant can run")
         return 1
-
-    if not table_committed(args.table):
+    if not committed(args.table):
         print(f"{args.table} has changes that are not committed; commit the table before a run")
         return 1
-
-    rows = read_rows(args.table)
-    if args.units:
-        rows = [row for row in rows if row["unit"] in args.units.split(",")]
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    rows = [row for row in read_rows(args.table)
+            if (not args.units or row["unit"] in args.units.split(","))
+            and (not args.ids or row["id"] in args.ids.split(","))]
     if not rows:
         print("no row of the table is selected")
         return 1
     waivers = read_waivers(args.waivers)
-    os.makedirs(args.out, exist_ok=True)
-
-    # Every named test must pass on the unmutated RTL first
-    baseline = {}
-    tests = sorted({row["test"] for row in rows if not row["test"].startswith("proof:")})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [
-            pool.submit(judge, {"id": f"baseline_{index}", "test": test}, args, None)
-            for index, test in enumerate(tests)
-        ]
-        for index, job in enumerate(jobs):
-            row, state, detail = job.result()
-            baseline[tests[index]] = 0 if state == SURVIVED else 1
-            shown = {SURVIVED: "pass", KILLED: "fails"}.get(state, f"{state} ({detail})")
-            print(f"baseline {tests[index]}: {shown}", flush=True)
-
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(judge, row, args, baseline) for row in rows]
-        for job in concurrent.futures.as_completed(jobs):
-            row, state, detail = job.result()
-            if state == SURVIVED and row["id"] in waivers:
-                state = "survived, waived"
-                detail = waivers[row["id"]]
-            results.append((row, state, detail))
-            print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} "
-                  f"{row['test']}: {state} ({detail})", flush=True)
+    pool = Pool(args.jobs, args.out)
+
+    def report(row, result):
+        state, detail = result
+        if state == SURVIVED and row["id"] in waivers:
+            state, detail = WAIVED, waivers[row["id"]]
+        results.append((row, state, detail))
+        print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} "
+              f"{row['test']}: {state} ({detail})", flush=True)
+
+    def submit(row):
+        pool.submit(1, lambda result: report(row, result), judge, row, args)
+
+    # The rows of a test start once the test passes on the unmutated RTL
+    def baseline(test, result):
+        state, detail = result
+        shown = {SURVIVED: "pass", KILLED: "fails"}.get(state, f"{state} ({detail})")
+        print(f"baseline {test}: {shown}", flush=True)
+        for row in rows:
+            if row["test"] != test:
+                continue
+            if state == SURVIVED:
+                submit(row)
+            else:
+                report(row, ("baseline fails", "the unmutated test does not pass"))
+
+    tests = sorted({row["test"] for row in rows if not row["test"].startswith("proof:")})
+    for index, test in enumerate(tests):
+        pool.submit(0, lambda result, test=test: baseline(test, result), judge,
+                    {"id": f"baseline_{index}", "test": test}, args)
+    for row in rows:
+        if row["test"].startswith("proof:"):
+            submit(row)
+    pool.run()
 
     results.sort(key=lambda item: item[0]["id"])
-    with open(os.path.join(args.out, "report.tsv"), "w", encoding="utf-8") as report:
-        report.write("id\tunit\tfile\tline\ttest\tresult\tdetail\n")
+    with open(os.path.join(args.out, "report.tsv"), "w", encoding="utf-8") as report_file:
+        report_file.write("id\tunit\tfile\tline\ttest\tresult\tdetail\n")
         for row, state, detail in results:
-            report.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
-                                    row["test"], state, detail]) + "\n")
-
-    killed = sum(1 for _, state, _ in results if state == KILLED)
-    waived = sum(1 for _, state, _ in results if state == "survived, waived")
-    survived = sum(1 for _, state, _ in results if state == SURVIVED)
-    proved = sum(1 for _, state, _ in results if state == PROVED)
-    other = len(results) - killed - waived - survived - proved
-    print(f"{killed} killed, {proved} proved unobservable, {survived} survived, "
-          f"{waived} waived, {other} not counted")
-    return 0 if survived == 0 and other == 0 and waived <= 2 else 1
+            report_file.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
+                                         row["test"], state, detail]) + "\n")
+    ends = [state for _, state, _ in results]
+    counted = {end: ends.count(end) for end in (KILLED, PROVED, SURVIVED, WAIVED)}
+    other = len(ends) - sum(counted.values())
+    print(f"{counted[KILLED]} killed, {counted[PROVED]} proved unobservable, "
+          f"{counted[SURVIVED]} survived, {counted[WAIVED]} waived, {other} not counted")
+    return 0 if counted[SURVIVED] == 0 and other == 0 and counted[WAIVED] <= 2 else 1
 
 
 if __name__ == "__main__":

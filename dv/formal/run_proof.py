@@ -7,9 +7,11 @@ import os
 import re
 import shutil
 import signal
-import subprocess
 import sys
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from bhn_run import run_logged
 
 DEFAULT_DEPTH = 20
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
@@ -67,66 +69,24 @@ def proof_kind(path):
 # ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
-def descendants(root):
-    children = {}
-    for entry in os.listdir("/proc"):
-        if entry.isdigit():
-            try:
-                with open("/proc/%s/stat" % entry, encoding="utf-8") as handle:
-                    fields = handle.read().rsplit(")", 1)[1].split()
-                children.setdefault(int(fields[1]), []).append(int(entry))
-            except OSError:
-                pass
-    found = []
-    waiting = [root]
-    while waiting:
-        pid = waiting.pop()
-        found.append(pid)
-        waiting.extend(children.get(pid, []))
-    return found
-
-
-def end_tree(root):
-    # The engines start sessions of their own, so each process of the tree
-    # is ended by its number.
-    for pid in descendants(root):
-        try:
-            os.kill(pid, signal.SIGKILL)
-        except OSError:
-            pass
-
-
 def run(sby, out, timeout):
     if shutil.which("sby") is None:
         return "ERROR", "sby not found"
-    if os.path.exists(out):
-        shutil.rmtree(out)
-    os.makedirs(os.path.dirname(os.path.abspath(out)), exist_ok=True)
-    command = ["sby", "-d", os.path.abspath(out), "-f", os.path.basename(sby)]
-    with open(os.path.abspath(out) + ".log", "w", encoding="utf-8") as log:
-        process = subprocess.Popen(command, cwd=os.path.dirname(os.path.abspath(sby)),
-                                   stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        def stop(number, frame):
-            end_tree(process.pid)
-            sys.exit(128 + number)
-
-        signal.signal(signal.SIGTERM, stop)
-        signal.signal(signal.SIGINT, stop)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            end_tree(process.pid)
-            process.wait()
-            return "TIMEOUT", "no result within %d s" % timeout
-    with open(os.path.abspath(out) + ".log", encoding="utf-8", errors="replace") as log:
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(os.path.dirname(out), exist_ok=True)
+    with open(out + ".log", "w+", encoding="utf-8", errors="replace") as log:
+        code = run_logged(["sby", "-d", out, "-f", os.path.basename(sby)], log, timeout,
+                          cwd=os.path.dirname(os.path.abspath(sby)))
+        log.seek(0)
         text = log.read()
+    if code is None:
+        return "TIMEOUT", "no result within %d s" % timeout
     done = DONE.findall(text)
     if len(done) != 1:
-        return "ERROR", "no single DONE line, exit code %d" % process.returncode
-    status, code = done[0]
-    if status != "PASS" or int(code) != 0 or process.returncode != 0:
-        return status, "exit code %d" % process.returncode
+        return "ERROR", "no single DONE line, exit code %d" % code
+    status, done_code = done[0]
+    if status != "PASS" or int(done_code) != 0 or code != 0:
+        return status, "exit code %d" % code
     return "PASS", text
 
 
@@ -139,6 +99,9 @@ def main():
     args = parser.parse_args()
 
     name = os.path.splitext(os.path.basename(args.sby))[0]
+    args.out = os.path.abspath(args.out)
+    for number in (signal.SIGTERM, signal.SIGINT):
+        signal.signal(number, lambda number, frame: sys.exit(128 + number))
     start = time.monotonic()
     try:
         kind, depth, engines = proof_kind(args.sby)
