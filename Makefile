@@ -149,153 +149,19 @@ test-top_proof:
 	  --build proof --tests all --jobs $(JOBS) --out $(TEST_OUT)/top_proof)
 
 # Seed sweep, outside CI. Every random test (seeds=all) runs on seeds 1 to N,
-# the large and small builds in Verilator on one testbench build each without
-# coverage counting, and the proof build in the simulator. SWEEP_TESTS narrows
-# the tests, and SWEEP_SEEDS takes N or build=N pairs. Each part keeps its own
-# log and status, and the summary counts the run lines of both logs by build.
+# the large and small builds in Verilator without coverage counting and the
+# proof build in the simulator, in rounds of SWEEP_ROUND seeds. SWEEP_TESTS
+# narrows the tests, and SWEEP_SEEDS takes N for every build or build=N pairs
+# for the builds to run (proof=2 runs the proof build alone).
 SWEEP_SEEDS   ?= large=10,small=10,proof=30
 SWEEP_TESTS   ?= all
 SWEEP_TIMEOUT ?= 600
 SWEEP_ROUND   ?= 10
-SWEEP_OUT     := $(OUT)/sweep
-SWEEP_PARTS   := verilator proof
-SWEEP_RUN     := $(PYTHON) dv/scripts/run_tests.py --random-only --tests $(SWEEP_TESTS) \
-                 --jobs $(JOBS) --timeout $(SWEEP_TIMEOUT)
 
-.NOTPARALLEL: sweep
-
-sweep: $(addprefix sweep-,$(SWEEP_PARTS))
-	@$(call sweep_summary) | tee $(SWEEP_OUT)/summary.txt; \
-	exit $$(tail -n 1 $(SWEEP_OUT)/summary.txt | grep -c FAIL)
-
-sweep-verilator:
-	$(call sweep_start,verilator)
-	@if $(call sweep_has_tests,large small); then \
-	  ($(SWEEP_RUN) --sim verilator --build large,small --seeds $(SWEEP_SEEDS) \
-	     --out $(SWEEP_OUT)/verilator; \
-	   echo $$? >> $(SWEEP_OUT)/verilator.status) 2>&1 | tee $(SWEEP_OUT)/verilator.log; \
-	else \
-	  $(call sweep_none,verilator,large and small builds); \
-	fi
-	@date +%s > $(SWEEP_OUT)/verilator.end
-
-# The simulator compiles the testbench for each run, so the proof build's
-# seeds run in rounds of SWEEP_ROUND (1 to 10 of every test, then 11 to 20 and
-# so on). A sweep stopped early has then covered every test on fewer seeds.
-# The first round takes --seeds, which adds a test's extra_seeds.
-sweep-proof:
-	$(call sweep_start,proof)
-	@if $(call sweep_has_tests,proof); then \
-	  seeds=$$(echo $(SWEEP_SEEDS) | tr , '\n' | awk -F= '$$1 == "proof" || NF == 1 { print $$NF }'); \
-	  case "$$seeds" in ''|*[!0-9]*) \
-	    echo "SWEEP_SEEDS=$(SWEEP_SEEDS) gives no seed count for the proof build" | \
-	      tee $(SWEEP_OUT)/proof.log; \
-	    echo 1 >> $(SWEEP_OUT)/proof.status; seeds=0;; \
-	  esac; \
-	  first=1; \
-	  while [ $$first -le $$seeds ]; do \
-	    last=$$((first + $(SWEEP_ROUND) - 1)); \
-	    [ $$last -le $$seeds ] || last=$$seeds; \
-	    if [ $$first = 1 ]; then select="--seeds $$last"; \
-	    else select="--seed-list $$(seq -s , $$first $$last)"; fi; \
-	    ($(SWEEP_RUN) --sim $(SIM) --build proof $$select --out $(SWEEP_OUT)/proof; \
-	     echo $$? >> $(SWEEP_OUT)/proof.status) 2>&1 | tee -a $(SWEEP_OUT)/proof.log; \
-	    first=$$((last + 1)); \
-	  done; \
-	else \
-	  $(call sweep_none,proof,proof build); \
-	fi
-	@date +%s > $(SWEEP_OUT)/proof.end
-
-# $(call sweep_start,part)
-define sweep_start
-@rm -rf $(SWEEP_OUT)/$(1) $(SWEEP_OUT)/$(1).*
-@mkdir -p $(SWEEP_OUT)
-@date +%s > $(SWEEP_OUT)/$(1).start
-endef
-
-# $(call sweep_none,part,builds): a part with no test to run counts none
-define sweep_none
-echo "no random test of $(SWEEP_TESTS) runs on the $(2)" | tee $(SWEEP_OUT)/$(1).log; \
-echo "0 passed, 0 failed" >> $(SWEEP_OUT)/$(1).log; \
-echo 0 > $(SWEEP_OUT)/$(1).status
-endef
-
-# $(call sweep_has_tests,builds): true when a listed random test of
-# SWEEP_TESTS runs on one of the builds. A part without one is not run, and a
-# sweep with no run at all fails.
-define sweep_has_tests
-awk -v tests=$(SWEEP_TESTS) -v builds="$(1)" \
-  'BEGIN { split(tests, wanted, ","); for (i in wanted) want[wanted[i]] = 1; \
-           split(builds, part, " "); for (i in part) ours[part[i]] = 1 } \
-   { sub(/#.*/, "") } \
-   NF >= 3 { random = 0; \
-             for (i = 3; i <= NF; i++) if ($$i == "seeds=all") random = 1; \
-             if (!random || (tests != "all" && !($$1 in want))) next; \
-             count = split($$2, listed, ","); \
-             for (i = 1; i <= count; i++) if (listed[i] in ours) found = 1 } \
-   END { exit !found }' dv/tests/tests.list
-endef
-
-# Counts by part and by build from the PASS, FAIL and KNOWN lines, checked
-# against each part's own count line and exit status. A part whose line is
-# missing, disagrees with its runs or exits non-zero with no failed run adds
-# one failure. The last line says PASS or FAIL.
-define sweep_summary
-for part in $(SWEEP_PARTS); do \
-  status=$$(awk '$$1 != 0 { bad = $$1 } END { print (NR == 0 ? "missing" : bad == "" ? 0 : bad) }' \
-           $(SWEEP_OUT)/$$part.status 2>/dev/null || echo missing); \
-  seconds=unfinished; \
-  if [ -s $(SWEEP_OUT)/$$part.start ] && [ -s $(SWEEP_OUT)/$$part.end ]; then \
-    seconds="$$(( $$(cat $(SWEEP_OUT)/$$part.end) - $$(cat $(SWEEP_OUT)/$$part.start) )) s"; \
-  fi; \
-  echo "$$part $(SWEEP_OUT)/$$part.log $$status $$seconds"; \
-done | awk \
-  'function add(build, state, count) { builds[build] = 1; runs[build, state] += count; \
-                                       parts[part, state] += count } \
-   { part = $$1; logfile = $$2; status = $$3; order[++partcount] = part; \
-     seconds[part] = $$4 ($$5 == "" ? "" : " " $$5); \
-     said = 0; saidpassed = 0; saidfailed = 0; \
-     while ((getline line < logfile) > 0) { \
-       fieldcount = split(line, field, " "); \
-       if (field[1] ~ /^(PASS|FAIL|KNOWN)$$/ && field[4] == "seed") { \
-         add(field[3], field[1], 1); \
-         if (field[1] != "PASS") listed[++listcount] = sprintf("%-5s %s %s seed %s", \
-           field[1], field[2], field[3], field[5]); \
-       } else if (field[1] == "FAIL" && field[2] == "build") { \
-         sub(/:$$/, "", field[3]); add(field[3], "FAIL", field[4]); \
-         listed[++listcount] = sprintf("FAIL  build %s: %s runs not run, no testbench", \
-           field[3], field[4]); \
-       } else if (line ~ /^[0-9]+ passed, [0-9]+ failed$$/) { \
-         said++; saidpassed += field[1]; saidfailed += field[3]; \
-       } \
-     } \
-     close(logfile); \
-     problem = ""; \
-     if (said == 0) problem = "no N passed, N failed line"; \
-     else if (saidpassed != parts[part, "PASS"] + 0 || saidfailed != parts[part, "FAIL"] + 0) \
-       problem = sprintf("its count lines (%d passed, %d failed) disagree with its run lines", \
-                         saidpassed, saidfailed); \
-     else if (status != "0" && saidfailed == 0) problem = "exit status " status " with no failed run"; \
-     if (problem != "") { parts[part, "FAIL"]++; unparsed++; \
-       listed[++listcount] = sprintf("FAIL  part %s: %s, counted as one failure", part, problem) } } \
-   END { for (i = 1; i <= partcount; i++) { part = order[i]; \
-           printf "sweep %-9s %5d passed, %3d failed, %3d known issues, %s\n", part, \
-             parts[part, "PASS"], parts[part, "FAIL"], parts[part, "KNOWN"], seconds[part] } \
-         split("large small proof", names, " "); \
-         for (i = 1; i <= 3; i++) if (names[i] in builds) \
-           printf "build %-9s %5d passed, %3d failed, %3d known issues\n", names[i], \
-             runs[names[i], "PASS"], runs[names[i], "FAIL"], runs[names[i], "KNOWN"]; \
-         for (i = 1; i <= listcount; i++) print listed[i] | "sort -k2,2 -k3,3 -k5,5n"; \
-         close("sort -k2,2 -k3,3 -k5,5n"); \
-         for (build in builds) { passed += runs[build, "PASS"]; failed += runs[build, "FAIL"]; \
-                                 known += runs[build, "KNOWN"] } \
-         failed += unparsed; \
-         total = passed + failed + known; \
-         verdict = (failed == 0 && total > 0) ? "PASS" : "FAIL"; \
-         printf "sweep total: %d runs, %d passed, %d failed, %d known issues: %s\n", \
-           total, passed, failed, known, verdict }'
-endef
+sweep:
+	$(PYTHON) dv/scripts/run_tests.py --sweep --sim $(SIM) --tests $(SWEEP_TESTS) \
+	  --seeds $(SWEEP_SEEDS) --round $(SWEEP_ROUND) --jobs $(JOBS) \
+	  --timeout $(SWEEP_TIMEOUT) --out $(OUT)/sweep
 
 # $(call summarize,part): the last count line of the part's log, with one
 # failure added where the line is missing or the exit status disagrees
