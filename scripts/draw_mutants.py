@@ -11,9 +11,10 @@ import re
 import subprocess
 import sys
 
+from run_mutants import COLUMNS, read_rows
+
 TABLE = "dv/mutants/mutants.tsv"
 SEED = "dv/tests/cases/mutant_draw.seed"
-COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 
 TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that the mutant run
@@ -187,20 +188,6 @@ def shuffled(items, seed_file):
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
-def read_table(path):
-    rows = []
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                fields = line.rstrip("\n").split("\t")
-                if fields[0] == "id":
-                    continue
-                rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
 def escape(text):
     return text.replace("\\", "\\\\").replace("\t", "\\t")
 
@@ -256,7 +243,7 @@ def main():
         print(f"{args.seed_file} is missing", file=sys.stderr)
         return 1
 
-    rows = read_table(args.table)
+    rows = read_rows(args.table) if os.path.exists(args.table) else []
     taken = {(row["file"], row["old"]) for row in rows}
     pools = candidates(args.files)
     tests = unit_tests()
