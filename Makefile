@@ -122,31 +122,42 @@ test: $(addprefix test-,$(TEST_PARTS))
 	   END { printf "%d passed, %d failed\n", passed, failed; \
 	         exit (failed != 0 || NR != $(words $(TEST_PARTS))) }'
 
-# $(call run_part,part,command)
+# $(call run_part,part,command): the part's count line goes to its .summary,
+# with one failure added where the line is missing or the exit status says
+# a failure that the line does not count
 define run_part
 @mkdir -p $(TEST_OUT)
 ($(2); echo $$? > $(TEST_OUT)/$(1).status) 2>&1 | tee $(TEST_OUT)/$(1).log
-@$(call summarize,$(TEST_OUT)/$(1))
+@count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_OUT)/$(1).log | tail -n 1); \
+status=$$(cat $(TEST_OUT)/$(1).status 2>/dev/null || echo missing); \
+if [ -z "$$count" ]; then \
+  echo "$(TEST_OUT)/$(1).log: no 'N passed, N failed' line, counted as one failure"; \
+  count="0 passed, 1 failed"; \
+elif [ "$$status" != 0 ] && [ "$${count#* passed, }" = "0 failed" ]; then \
+  echo "$(TEST_OUT)/$(1): exit status $$status with no failed test, counted as one failure"; \
+  count="$${count%% passed,*} passed, 1 failed"; \
+fi; \
+echo "$$count" > $(TEST_OUT)/$(1).summary
 endef
 
+UNIT_RUN = $(PYTHON) scripts/run_unit_tests.py --jobs $(JOBS) --seeds $(UNIT_SEEDS) \
+           --timeout $(UNIT_TIMEOUT)
+TOP_RUN  = $(PYTHON) dv/scripts/run_tests.py --tests all --jobs $(JOBS)
+
 test-unit_cov:
-	$(call run_part,unit_cov,$(PYTHON) scripts/run_unit_tests.py --sim verilator --coverage \
-	  --only $(COVERAGE_UNITS) --out $(TEST_OUT)/unit_cov --jobs $(JOBS) \
-	  --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT))
+	$(call run_part,unit_cov,$(UNIT_RUN) --sim verilator --coverage \
+	  --only $(COVERAGE_UNITS) --out $(TEST_OUT)/unit_cov)
 
 test-top_cov:
-	$(call run_part,top_cov,$(PYTHON) dv/scripts/run_tests.py --sim verilator --coverage \
-	  --build $(COVERAGE_BUILD_LIST) --tests all --jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --out $(TEST_OUT)/top_cov)
+	$(call run_part,top_cov,$(TOP_RUN) --sim verilator --coverage \
+	  --build $(COVERAGE_BUILD_LIST) --timeout $(COVERAGE_TIMEOUT) --out $(TEST_OUT)/top_cov)
 
 test-unit:
-	$(call run_part,unit,$(PYTHON) scripts/run_unit_tests.py --sim $(SIM) \
-	  --except $(COVERAGE_UNITS) --out $(TEST_OUT)/unit --jobs $(JOBS) \
-	  --seeds $(UNIT_SEEDS) --timeout $(UNIT_TIMEOUT))
+	$(call run_part,unit,$(UNIT_RUN) --sim $(SIM) --except $(COVERAGE_UNITS) \
+	  --out $(TEST_OUT)/unit)
 
 test-top_proof:
-	$(call run_part,top_proof,$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) \
-	  --build proof --tests all --jobs $(JOBS) --out $(TEST_OUT)/top_proof)
+	$(call run_part,top_proof,$(TOP_RUN) --sim $(SIM) --build proof --out $(TEST_OUT)/top_proof)
 
 # Seed sweep, outside CI. Every random test (seeds=all) runs on seeds 1 to N,
 # the large and small builds in Verilator without coverage counting and the
@@ -163,21 +174,6 @@ sweep:
 	  --seeds $(SWEEP_SEEDS) --round $(SWEEP_ROUND) --jobs $(JOBS) \
 	  --timeout $(SWEEP_TIMEOUT) --out $(OUT)/sweep
 
-# $(call summarize,part): the last count line of the part's log, with one
-# failure added where the line is missing or the exit status disagrees
-define summarize
-count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1).log | tail -n 1); \
-status=$$(cat $(1).status 2>/dev/null || echo missing); \
-if [ -z "$$count" ]; then \
-  echo "$(1).log: no 'N passed, N failed' line, counted as one failure"; \
-  count="0 passed, 1 failed"; \
-elif [ "$$status" != 0 ] && [ "$${count#* passed, }" = "0 failed" ]; then \
-  echo "$(1): exit status $$status with no failed test, counted as one failure"; \
-  count="$${count%% passed,*} passed, 1 failed"; \
-fi; \
-echo "$$count" > $(1).summary
-endef
-
 # ============================================================================
 # Protocol models
 # ============================================================================
@@ -191,17 +187,17 @@ endif
 # ============================================================================
 # Mutants
 # ============================================================================
+MUTANT_RUN = $(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --jobs $(JOBS) \
+             --sim $(SIM) --timeout $(MUTANT_TIMEOUT)
+
 mutants:
-	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) \
-	  --out $(OUT)/mutants --jobs $(JOBS) --sim $(SIM) --timeout $(MUTANT_TIMEOUT)
+	$(MUTANT_RUN) --out $(OUT)/mutants
 
 mutants-ci:
 ifeq ($(strip $(CI_MUTANT_UNITS)),)
 	@echo "mutants-ci: no unit has joined CI yet, no mutant run"
 else
-	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) \
-	  --out $(OUT)/mutants_ci --jobs $(JOBS) --sim $(SIM) --timeout $(MUTANT_TIMEOUT) \
-	  --units $(CI_MUTANT_UNITS)
+	$(MUTANT_RUN) --out $(OUT)/mutants_ci --units $(CI_MUTANT_UNITS)
 endif
 
 # ============================================================================
