@@ -78,7 +78,8 @@ def unit_bench(bench):
     folder = os.path.dirname(bench)
     name = os.path.splitext(os.path.basename(bench))[0]
     lists = sorted(glob.glob(os.path.join(folder, "*.f")))
-    named = [path for path in lists if os.path.basename(path) in (name + ".f", name[3:] + ".f")]
+    named = [path for stem in (name, name[3:]) for path in lists
+             if os.path.basename(path) == stem + ".f"]
     file_list = (named or (lists if len(lists) == 1 else [None]))[0]
     with open(bench, encoding="utf-8", errors="replace") as handle:
         modules = MODULE.findall(strip_comments(handle.read()))

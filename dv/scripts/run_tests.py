@@ -228,7 +228,7 @@ def run_suite(args, sim, builds, runs, out):
         own = [(index, run) for index, run in enumerate(runs) if run[0] == build]
         if binary is None:
             print(f"FAIL build {build}: {len(own)} tests not run", flush=True)
-            results.extend(("FAIL", name, build, seed) for _, (_, name, seed, _) in own)
+            results.extend(("NOT RUN", name, build, seed) for _, (_, name, seed, _) in own)
             return
         for index, run in own:
             _, name, seed, options = run
@@ -288,13 +288,18 @@ def sweep(args, tests):
             except (Exception, SystemExit) as error:
                 problems.append(f"FAIL  part {part}: stopped ({error}), counted as one failure")
                 results.append(("FAIL", None, None, None))
-            count_line(*(sum(entry[0] == state for entry in results) for state in ("PASS", "FAIL")))
+            count_line(sum(entry[0] == "PASS" for entry in results),
+                       sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
         seconds[part] = f"{time.time() - start:.0f} s"
+        unbuilt = collections.Counter(build for state, _, build, _ in results
+                                      if state == "NOT RUN")
         for state, name, build, seed in results:
-            tally["sweep", part][state] += 1
-            tally["build", build][state] += 1
-            if state != "PASS" and name:
+            tally["sweep", part]["FAIL" if state == "NOT RUN" else state] += 1
+            tally["build", build]["FAIL" if state == "NOT RUN" else state] += 1
+            if state in ("FAIL", "KNOWN") and name:
                 failures.append((name, build, seed, state))
+        problems += [f"FAIL  build {build}: {count} runs not run, no testbench"
+                     for build, count in sorted(unbuilt.items())]
 
     summary = [f"{kind} {key:9} {tally[kind, key]['PASS']:5} passed, "
                f"{tally[kind, key]['FAIL']:3} failed, {tally[kind, key]['KNOWN']:3} known issues"
@@ -324,7 +329,8 @@ def main():
                         help="verilator, or the simulator of BHN_SIM_CMD")
     parser.add_argument("--build", default="small", help="large, small, proof or a list")
     parser.add_argument("--tests", default="all")
-    parser.add_argument("--seeds", default="3", help="seeds 1 to N of random tests, or build=N pairs")
+    parser.add_argument("--seeds", default="3",
+                        help="seeds 1 to N of random tests, or build=N pairs")
     parser.add_argument("--seed-list", help="exactly these seeds, for example 4,10")
     parser.add_argument("--out", default="build/dv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
@@ -368,7 +374,8 @@ def main():
     known = sum(state == "KNOWN" for state, *_ in results)
     if known:
         print(f"{known} runs failed as listed known issues, not counted")
-    return count_line(*(sum(entry[0] == state for entry in results) for state in ("PASS", "FAIL")))
+    return count_line(sum(entry[0] == "PASS" for entry in results),
+                      sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
 
 
 if __name__ == "__main__":
