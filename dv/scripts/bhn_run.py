@@ -211,6 +211,7 @@ class Pool:
 
     def run(self):
         """Start and finish every task, calling its then() in this thread."""
+        signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
         try:
             while self.open:
                 self.start_ready()
@@ -222,6 +223,12 @@ class Pool:
                 if isinstance(result, BaseException):
                     raise result
                 then(result)
+        except BaseException:
+            # Runs sit in sessions of their own, so a stop ends them here
+            for pid in descendants(os.getpid())[1:]:
+                with contextlib.suppress(OSError):
+                    os.kill(pid, signal.SIGKILL)
+            raise
         finally:
             os.close(self.pipe)
             os.unlink(self.fifo)
