@@ -152,7 +152,7 @@ target that produced it.
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 30,873 / 33,574 | 26,034 / 27,326 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep in the simulator, seeds 1 to 10 (large, small) and 1 to 30 (proof), partial: the first 223 runs of the large build, stopped to free the machine | 223 of 223 (`tx_policy` seed 1 first stopped at the 600 s wall-clock limit on the loaded machine and passed when run alone) | not run | all | `make sweep` |
-| Protocol model runs passed (message and pipeline models; the seven message runs after the atomic-abort rule were run one at a time on one thread with the limit raised to 900 s, `msg_tx_older` taking 322 s and `msg_tx_requester` 292 s) | 9 of 9 | | all | `make model` |
+| Protocol model runs passed (message and pipeline models, each run on its own threads within the 300 s limit, 12 min 25 s for the nine; longest `msg_tx_older` 108 s, `msg_tx_requester` 80 s, `msg_dma` 79 s) | 9 of 9 | | all | `make model` |
 | CI run on a clean clone with an empty HOME | final tree, started on 6 pinned cores of a machine busy with other runs and given all 8 after 23 minutes: lint 178 s, elab 13 s, test 3,460 s, coverage 45 s, formal 156 s, all passing, with mutants-ci still running when this table was written (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 The synthesis, layout, equivalence and gate-level figures of both builds were
@@ -288,11 +288,8 @@ Each line gives an open item and its reason. None of them fails CI.
   delayed by holding snoops at the core, not in the mesh.
 - The Murphi models run at reduced sizes and have neither the request queue
   nor retry. Far atomics and DMA are in the message model at one line and two
-  cores, beside a live transaction one at a time. On one thread
-  `msg_tx_older` takes 322 s, past the 300 s limit, and `make model` with
-  its own threads and limit was not run again after the atomic-abort rule
-  joined the message model. Interface specification section
-  18 lists what the models leave out.
+  cores, beside a live transaction one at a time. Interface specification
+  section 18 lists what the models leave out.
 - The slice counts snoop responses per request and does not check which core
   sent each one.
 - A snoop response that promises dirty data that never arrives holds its
