@@ -34,17 +34,22 @@ module bhn_conflict_arb_chk #(
   localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
   localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
 
-  wire  [NUM_CORES-1:0] requester_bit = dma ? '0 : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+  wire [NUM_CORES-1:0] requester_bit = dma ? '0 : {{(NUM_CORES - 1) {1'b0}}, 1'b1} << src;
+
+  function automatic logic older_than(logic [31:0] ts_a, int core_a, logic [31:0] ts_b, int core_b);
+    logic signed [31:0] difference;
+    difference = ts_b - ts_a;
+    return (difference > 0) || ((difference == 0) && (core_a < core_b));
+  endfunction
 
   // ==========================================================================
-  // Older-than vector against a plain signed difference
+  // Older-than vector
   // ==========================================================================
   logic [NUM_CORES-1:0] reference;
+
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      logic signed [31:0] difference;
-      difference   = start_ts[c*32+:32] - d1_ts;
-      reference[c] = (difference > 0) || ((difference == 0) && (int'(d1_src) < c));
+      reference[c] = older_than(d1_ts, int'(d1_src), start_ts[c*32+:32], c);
     end
   end
 
@@ -98,25 +103,20 @@ module bhn_conflict_arb_chk #(
   assert property (enable && older_wins && transactional && holder_aborts != '0 |-> (holder_aborts & ~older) == '0)
   else $error("requester beat an older transaction under older-wins");
 
-  // The transaction that is older than every other one in the contest, by
-  // the timestamps that D1 compared, never loses. With live transactions
-  // less than 2^31 ticks apart this is the oldest live one.
+  // Oldest of the contest
+  // The contest is ordered by the timestamps that D1 compared. While live
+  // transactions start less than 2^31 ticks apart, its oldest member is the
+  // oldest live transaction.
   logic [NUM_CORES*32-1:0] d2_start_ts;
   logic [            31:0] d2_requester_ts;
+  logic                    requester_oldest;
+  logic [   NUM_CORES-1:0] holder_oldest;
 
   always_ff @(posedge clk) begin
     d2_start_ts     <= start_ts;
     d2_requester_ts <= d1_ts;
   end
 
-  function automatic logic older_than(logic [31:0] ts_a, int core_a, logic [31:0] ts_b, int core_b);
-    logic signed [31:0] difference;
-    difference = ts_b - ts_a;
-    return (difference > 0) || ((difference == 0) && (core_a < core_b));
-  endfunction
-
-  logic                 requester_oldest;
-  logic [NUM_CORES-1:0] holder_oldest;
   always_comb begin
     requester_oldest = 1'b1;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -155,7 +155,8 @@ module bhn_conflict_arb_chk #(
 
 endmodule
 
-// Bound in the pipeline, whose reset and D2 valid the arbiter does not see
+// The checker is bound in the pipeline because the arbiter sees neither the
+// reset nor the D2 valid.
 bind bhn_dir_pipe bhn_conflict_arb_chk #(
     .NUM_CORES(NUM_CORES)
 ) u_conflict_arb_chk (
