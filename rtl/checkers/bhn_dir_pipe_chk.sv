@@ -142,7 +142,7 @@ module bhn_dir_pipe_chk #(
   assert property (d2_valid && d2_allocate && !d2_replay |-> $onehot(d2_victim))
   else $error("victim not one way");
 
-  // A way is never above itself, and two ways are never above each other.
+  // Sharer count order
   reg                count_gt_ordered;
   reg     [WAYS-1:0] victim_above;
   integer            more_way;
@@ -176,7 +176,7 @@ module bhn_dir_pipe_chk #(
   assert property (d2_valid && d2_allocate && !d2_replay |-> (d2_victim & d2_own_live) == '0)
   else $error("victim carries the requester's own live bits");
 
-  // The free count seen in D2 must exceed the insertions it has not counted.
+  // The free count seen in D2 must exceed the insertions it has not yet counted.
   wire [EVB_CNT_W-1:0] evb_flight;
 
   assign evb_flight = {{(EVB_CNT_W - 1) {1'b0}}, evb_ins_valid}
@@ -212,13 +212,15 @@ module bhn_dir_pipe_chk #(
   // ==========================================================================
   // Abort requests
   // ==========================================================================
-  // Snapshot of the cores live in the lookup now in D3
+  // Live cores at D3
   logic [NUM_CORES-1:0] d3_active;
-  always_ff @(posedge clk) d3_active <= d2_active;
+  logic                 d3_atomic_retry;
 
-  // An atomic that looks up again keeps its cores but drops the request
-  logic d3_atomic_retry;
-  always_ff @(posedge clk) d3_atomic_retry <= d2_valid && d2_atomic_retry;
+  // An atomic that looks up again keeps its cores but drops its abort request.
+  always_ff @(posedge clk) begin
+    d3_active       <= d2_active;
+    d3_atomic_retry <= d2_valid && d2_atomic_retry;
+  end
 
   abort_only_live :
   assert property (abr_valid |-> abr_cores != '0 && (abr_cores & ~d3_active) == '0)
@@ -232,7 +234,7 @@ module bhn_dir_pipe_chk #(
   assert property (abr_valid |-> (abr_false & ~abr_cores) == '0)
   else $error("false abort outside the aborted cores");
 
-  // The abort engine encodes exactly these four causes
+  // Causes the abort engine encodes
   localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
   localparam [`BHN_CAUSE_W-1:0] CAUSE_CAPACITY = `BHN_CAUSE_CAPACITY;
   localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;
@@ -304,7 +306,7 @@ module bhn_dir_pipe_chk #(
                    && d2_abort_cores == d2_src_bit && d2_abort_cause == CAUSE_ATOMIC && !d2_write)
   else $error("atomic of an active core did not fail alone with cause ATOMIC");
 
-  // The hit way is cleared, or was left empty by a dropped writer
+  // A hit way is cleared, unless a dropped writer has already left it empty.
   invalidate_hit_clears :
   assert property (d2_no_line && d2_invalidate && !d2_atomic_fails && d2_hit != '0
                    |-> d2_write && d2_target == d2_hit
