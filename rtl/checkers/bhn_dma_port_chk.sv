@@ -62,40 +62,47 @@ module bhn_dma_port_chk #(
     input logic [        DMA_W-1:0] r_entry
 );
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // Requester rules
   // ==========================================================================
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
-      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awlock}
+  assert property (held_until_taken(
+      s_axi_awvalid,
+      s_axi_awready,
+      {
+        s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awlock
+      }
   ));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
-      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_arlock}
+  assert property (held_until_taken(
+      s_axi_arvalid,
+      s_axi_arready,
+      {
+        s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_arlock
+      }
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
-      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  assert property (held_until_taken(
+      s_axi_wvalid, s_axi_wready, {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
 
   // ==========================================================================
   // Completer rules
   // ==========================================================================
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
-      {s_axi_bid, s_axi_bresp}
-  ));
+  assert property (held_until_taken(s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp}));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
-      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  assert property (held_until_taken(
+      s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
   a_quiet_after_reset :
@@ -122,9 +129,8 @@ module bhn_dma_port_chk #(
   // Tracker requests
   // ==========================================================================
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_req_valid && !dma_req_ready |=> dma_req_valid && $stable(
-      {dma_req_entry, dma_req_write, dma_req_full, dma_req_addr}
+  assert property (held_until_taken(
+      dma_req_valid, dma_req_ready, {dma_req_entry, dma_req_write, dma_req_full, dma_req_addr}
   ));
 
   // ==========================================================================
@@ -144,12 +150,20 @@ module bhn_dma_port_chk #(
   int                       r_beat     [DMA_ENTRIES];
   int                       open_count;
 
-  function automatic int find_id(ref burst_t list[$], input logic [`BHN_AXI_ID_W-1:0] id);
+  // Oldest open burst of the ID
+  function automatic int response_slot(ref burst_t list[$], input logic [`BHN_AXI_ID_W-1:0] id,
+                                       input logic [DMA_W-1:0] entry, input string channel,
+                                       input string kind);
     for (int k = 0; k < list.size(); k++) begin
       if (list[k].id == id) begin
+        if (list[k].entry != entry) begin
+          $error("%s for ID %0h from entry %0d ahead of older entry %0d", channel, id, entry,
+                 list[k].entry);
+        end
         return k;
       end
     end
+    $error("%s with ID %0h and no %s of that ID open", channel, id, kind);
     return -1;
   endfunction
 
@@ -190,7 +204,7 @@ module bhn_dma_port_chk #(
         opened++;
       end
 
-      // W beats only while a taken write expects them, counted by len
+      // W beats of taken writes
       if (s_axi_wready && (w_expect.size() == 0)) begin
         $error("WREADY with no write expecting beats");
       end
@@ -203,31 +217,19 @@ module bhn_dma_port_chk #(
         end
       end
 
-      // B in acceptance order per ID
+      // B order per ID
       if (s_axi_bvalid && s_axi_bready) begin
-        slot = find_id(b_pending, s_axi_bid);
-        if (slot < 0) begin
-          $error("B with ID %0h and no write of that ID open", s_axi_bid);
-        end else begin
-          if (b_pending[slot].entry != b_entry) begin
-            $error("B for ID %0h from entry %0d ahead of older entry %0d", s_axi_bid, b_entry,
-                   b_pending[slot].entry);
-          end
+        slot = response_slot(b_pending, s_axi_bid, b_entry, "B", "write");
+        if (slot >= 0) begin
           b_pending.delete(slot);
           closed++;
         end
       end
 
-      // R in acceptance order per ID, RLAST on beat len
+      // R order per ID and RLAST
       if (s_axi_rvalid && s_axi_rready) begin
-        slot = find_id(r_pending, s_axi_rid);
-        if (slot < 0) begin
-          $error("R with ID %0h and no read of that ID open", s_axi_rid);
-        end else begin
-          if (r_pending[slot].entry != r_entry) begin
-            $error("R for ID %0h from entry %0d ahead of older entry %0d", s_axi_rid, r_entry,
-                   r_pending[slot].entry);
-          end
+        slot = response_slot(r_pending, s_axi_rid, r_entry, "R", "read");
+        if (slot >= 0) begin
           if (s_axi_rlast != (r_beat[r_entry] == int'(r_pending[slot].len))) begin
             $error("RLAST %0b on beat %0d of a burst of %0d", s_axi_rlast, r_beat[r_entry],
                    int'(r_pending[slot].len) + 1);
@@ -290,11 +292,11 @@ module bhn_dma_port_chk #(
   a_alone_taken :
   assert property (@(posedge clk) disable iff (!rst_n) aw_alone <= 2 && ar_alone <= 2);
 
-  // A held address is written into a free entry
+  // Held address in a free entry
   a_held_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_held & entry_valid) == '0);
 
-  // Entries in use match the transactions between address and last response
+  // Entries in use
   a_entry_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_count <= DMA_ENTRIES && open_count == $countones(
