@@ -40,6 +40,12 @@ module bhn_egress_chk #(
     input logic [`BHN_DAT_W-1:0] dat_xfr_flit
 );
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // Credits held by the slice
   // ==========================================================================
@@ -142,7 +148,7 @@ module bhn_egress_chk #(
       dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
 
   // ==========================================================================
-  // Round robin: a waiting RSP source loses at most three grants
+  // RSP round robin
   // ==========================================================================
   logic [3:0] rsp_waiting;
   logic [3:0] rsp_taken;
@@ -191,46 +197,25 @@ module bhn_egress_chk #(
   // Sources hold a flit until it is taken
   // ==========================================================================
   a_rsp_trk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_trk_valid && !rsp_trk_ready |=> rsp_trk_valid && $stable(
-      rsp_trk_flit
-  ));
+  assert property (held_until_taken(rsp_trk_valid, rsp_trk_ready, rsp_trk_flit));
 
   a_rsp_evq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_evq_valid && !rsp_evq_ready |=> rsp_evq_valid && $stable(
-      rsp_evq_flit
-  ));
+  assert property (held_until_taken(rsp_evq_valid, rsp_evq_ready, rsp_evq_flit));
 
   a_rsp_err_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_err_valid && !rsp_err_ready |=> rsp_err_valid && $stable(
-      rsp_err_flit
-  ));
+  assert property (held_until_taken(rsp_err_valid, rsp_err_ready, rsp_err_flit));
 
   a_rsp_txe_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_txe_valid && !rsp_txe_ready |=> rsp_txe_valid && $stable(
-      rsp_txe_flit
-  ));
+  assert property (held_until_taken(rsp_txe_valid, rsp_txe_ready, rsp_txe_flit));
 
   a_snp_snp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_snp_valid && !snp_snp_ready |=> snp_snp_valid && $stable(
-      snp_snp_flit
-  ));
+  assert property (held_until_taken(snp_snp_valid, snp_snp_ready, snp_snp_flit));
 
   a_snp_abt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && !snp_abt_ready |=> snp_abt_valid && $stable(
-      snp_abt_flit
-  ));
+  assert property (held_until_taken(snp_abt_valid, snp_abt_ready, snp_abt_flit));
 
   a_dat_xfr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid && !dat_xfr_ready |=> dat_xfr_valid && $stable(
-      dat_xfr_flit
-  ));
+  assert property (held_until_taken(dat_xfr_valid, dat_xfr_ready, dat_xfr_flit));
 
 endmodule
 

@@ -60,6 +60,12 @@ module bhn_ingress_chk #(
   localparam RSP_BUF = 4;
   localparam DAT_BUF = 4;
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // Mesh-side credit counts
   // ==========================================================================
@@ -123,9 +129,12 @@ module bhn_ingress_chk #(
   // Dispatch handshakes
   // ==========================================================================
   a_trk_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && !trk_req_ready |=> trk_req_valid && $stable(
-      {trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted, trk_req_atomic_op}
+  assert property (held_until_taken(
+      trk_req_valid,
+      trk_req_ready,
+      {
+        trk_req_class, trk_req_src, trk_req_tag, trk_req_addr, trk_req_granted, trk_req_atomic_op
+      }
   ));
 
   a_trk_req_src_hot :
@@ -134,22 +143,15 @@ module bhn_ingress_chk #(
   else $error("one-hot source of the tracker request differs from its number");
 
   a_evq_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evq_in_valid && !evq_in_ready |=> evq_in_valid && $stable(
-      {evq_in_src, evq_in_tag, evq_in_addr}
+  assert property (held_until_taken(
+      evq_in_valid, evq_in_ready, {evq_in_src, evq_in_tag, evq_in_addr}
   ));
 
   a_crt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      crt_valid && !crt_ready |=> crt_valid && $stable(
-      crt_src
-  ));
+  assert property (held_until_taken(crt_valid, crt_ready, crt_src));
 
   a_txc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txc_valid && !txc_ready |=> txc_valid && $stable(
-      {txc_op, txc_src, txc_tag, txc_addr}
-  ));
+  assert property (held_until_taken(txc_valid, txc_ready, {txc_op, txc_src, txc_tag, txc_addr}));
 
   a_txc_op :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,20 +31,20 @@ module bhn_tx_engine_chk #(
   wire [1:0] abort_epoch = snp_abt_flit[`BHN_SNP_EPOCH];
   wire abort_sent = snp_abt_valid && snp_abt_ready;
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
   a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_txe_valid && !rsp_txe_ready |=> rsp_txe_valid && $stable(
-      rsp_txe_flit
-  ));
+  assert property (held_until_taken(rsp_txe_valid, rsp_txe_ready, rsp_txe_flit));
 
   a_abort_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && !snp_abt_ready |=> snp_abt_valid && $stable(
-      snp_abt_flit
-  ));
+  assert property (held_until_taken(snp_abt_valid, snp_abt_ready, snp_abt_flit));
 
   a_abort_flit_form :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,7 +61,7 @@ module bhn_tx_engine_chk #(
   // ==========================================================================
   // Abort latency
   // ==========================================================================
-  // With no Abort waiting, the flit of a slice abort is valid two cycles on
+  // With no Abort waiting, the flit of a slice abort is valid two cycles later.
   a_abort_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       (slice_abort != '0) && (abort_pending == '0) |-> ##2 snp_abt_valid);
@@ -69,7 +69,7 @@ module bhn_tx_engine_chk #(
   // ==========================================================================
   // Abort causes
   // ==========================================================================
-  // Any other cause would leave as CONFLICT
+  // Any other cause would leave as CONFLICT.
   localparam [`BHN_CAUSE_W-1:0] CAUSE_CONFLICT = `BHN_CAUSE_CONFLICT;
   localparam [`BHN_CAUSE_W-1:0] CAUSE_CAPACITY = `BHN_CAUSE_CAPACITY;
   localparam [`BHN_CAUSE_W-1:0] CAUSE_ATOMIC = `BHN_CAUSE_ATOMIC;

@@ -2,6 +2,7 @@
 // bhn_xfer_chk.sv : line buffer, send and steering assertions
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_xfer_chk #(
     parameter TRACKERS    = 64,
     parameter EVB_ENTRIES = 8,
@@ -71,14 +72,17 @@ module bhn_xfer_chk #(
     input logic [               DMA_W-1:0] dma_end_entry
 );
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // DAT out handshake
   // ==========================================================================
   a_dat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid && !dat_xfr_ready |=> dat_xfr_valid && $stable(
-      dat_xfr_flit
-  ));
+  assert property (held_until_taken(dat_xfr_valid, dat_xfr_ready, dat_xfr_flit));
 
   a_dat_comp_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -281,9 +285,8 @@ module bhn_xfer_chk #(
   assign lop_take = lop_valid && lop_ready;
 
   a_lop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lop_valid && !lop_ready |=> lop_valid && $stable(
-      {lop_id, lop_kind, lop_err, lop_aop, lop_word, lop_tag, lop_wbl}
+  assert property (held_until_taken(
+      lop_valid, lop_ready, {lop_id, lop_kind, lop_err, lop_aop, lop_word, lop_tag, lop_wbl}
   ));
 
   a_lop_kind :
