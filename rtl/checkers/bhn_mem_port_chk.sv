@@ -2,6 +2,7 @@
 // bhn_mem_port_chk.sv : memory port AXI and ordering assertions
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_mem_port_chk #(
     parameter TRACKERS    = 64,
     parameter WBB_LINES   = 16,
@@ -38,7 +39,6 @@ module bhn_mem_port_chk #(
     input logic                         ar_bypass,
     input logic                         ar_direct,
     input logic [      `BHN_LINE_W-1:0] ar_next_line,
-
     input logic [ $clog2(TRACKERS)-1:0] ar_next_id,
     input logic                         aw_issue,
     input logic                         wot_full,
@@ -62,14 +62,13 @@ module bhn_mem_port_chk #(
     input logic                         m_axi_bready,
     input logic [    `BHN_AXI_ID_W-1:0] m_axi_arid,
     input logic [      `BHN_ADDR_W-1:0] m_axi_araddr,
-
-    input logic [              7:0] m_axi_arlen,
-    input logic                     m_axi_arvalid,
-    input logic                     m_axi_arready,
-    input logic [`BHN_AXI_ID_W-1:0] m_axi_rid,
-    input logic                     m_axi_rlast,
-    input logic                     m_axi_rvalid,
-    input logic                     m_axi_rready
+    input logic [                  7:0] m_axi_arlen,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic [    `BHN_AXI_ID_W-1:0] m_axi_rid,
+    input logic                         m_axi_rlast,
+    input logic                         m_axi_rvalid,
+    input logic                         m_axi_rready
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
@@ -77,40 +76,28 @@ module bhn_mem_port_chk #(
   localparam LINE_W = `BHN_LINE_W;
   localparam SHADOW_N = WOT_ENTRIES + WBB_LINES;
 
+  property held_until_taken(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // AXI handshake rules
   // ==========================================================================
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(
-      m_axi_awid
-  ) && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awlen
+  assert property (held_until_taken(
+      m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen}
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wlast
-  ) && $stable(
-      m_axi_wstrb
+  assert property (held_until_taken(
+      m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wlast, m_axi_wstrb}
   ));
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(
-      m_axi_arid
-  ) && $stable(
-      m_axi_araddr
-  ) && $stable(
-      m_axi_arlen
+  assert property (held_until_taken(
+      m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen}
   ));
 
   a_wstrb_full :
@@ -183,7 +170,7 @@ module bhn_mem_port_chk #(
   // ==========================================================================
   // Shadow of writes issued and awaiting W or B
   // ==========================================================================
-  // Writes are kept in issue order by a stamp; W bursts follow issue order
+  // Writes are kept in issue order by a stamp. W bursts follow issue order,
   // and B takes the oldest write of its ID.
   logic [SHADOW_N-1:0] wr_valid;
   logic [SHADOW_N-1:0] wr_w_done;
@@ -352,30 +339,22 @@ module bhn_mem_port_chk #(
   int                       ar_wait;
   logic                     ar_waited;
 
+  function automatic int youngest_write(logic [LINE_W-1:0] line);
+    int serial = -1;
+    for (int i = 0; i < WBB_LINES; i++) begin
+      if (wb_busy[i] && (wb_line[i] == line) && (wb_serial[i] > serial)) serial = wb_serial[i];
+    end
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == line) && (wr_serial[i] > serial)) serial = wr_serial[i];
+    end
+    return serial;
+  endfunction
+
   always_comb begin
-    youngest = -1;
-    for (int i = 0; i < WBB_LINES; i++) begin
-      if (wb_busy[i] && (wb_line[i] == mrd_line_reg) && (wb_serial[i] > youngest)) begin
-        youngest = wb_serial[i];
-      end
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == mrd_line_reg) && (wr_serial[i] > youngest)) begin
-        youngest = wr_serial[i];
-      end
-    end
-    youngest_new = -1;
-    for (int i = 0; i < WBB_LINES; i++) begin
-      if (wb_busy[i] && (wb_line[i] == mrd_line) && (wb_serial[i] > youngest_new)) begin
-        youngest_new = wb_serial[i];
-      end
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == mrd_line) && (wr_serial[i] > youngest_new)) begin
-        youngest_new = wr_serial[i];
-      end
-    end
-    // a read that goes straight from the table check to AR uses its own note
+    youngest     = youngest_write(mrd_line_reg);
+    youngest_new = youngest_write(mrd_line);
+
+    // A read that goes straight from the table check to AR uses its own note.
     if (ar_direct) begin
       ar_wait = youngest_new;
     end else if (ar_bypass) begin
@@ -386,7 +365,7 @@ module bhn_mem_port_chk #(
     ar_waited = (ar_wait < 0) || !write_pending[ar_wait%SERIAL_WINDOW];
   end
 
-  // At the port: an AR issues in the first cycle of its ARVALID, and no write
+  // At the port, an AR issues in the first cycle of its ARVALID, and no write
   // of its line may then wait for AWREADY or for its B.
   logic ar_waiting;
   logic ar_line_written;
@@ -409,8 +388,8 @@ module bhn_mem_port_chk #(
   a_ar_after_older_writes :
   assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_waited);
 
-  // Stricter, as specified: no WB line or unanswered write holds the line when
-  // the AR is decided. Only a reservation made in that same cycle is exempt.
+  // The stricter rule holds too. No WB line or unanswered write may hold the
+  // line when the AR is decided, except a reservation made in that same cycle.
   logic ar_line_held;
 
   always_comb begin
@@ -429,7 +408,6 @@ module bhn_mem_port_chk #(
   a_direct_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_direct |-> !ar_bypass && !mrd_valid_reg && !trk_wbl_req_valid && !evb_wbl_req_valid);
-
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
