@@ -2,6 +2,7 @@
 // bhn_snoop_chk.sv : snoop unit and eviction buffer assertions
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_snoop_chk #(
     parameter TRACKERS    = 64,
     parameter EVB_ENTRIES = 8,
@@ -142,9 +143,8 @@ module bhn_snoop_chk #(
   // ==========================================================================
   // The end pulse comes in the cycle the entry is already free again.
   logic [EVB_ENTRIES-1:0] evb_held;
-  int                     occupancy;
-
   logic [EVB_ENTRIES-1:0] evb_ending;
+  int                     occupancy;
 
   assign evb_ending = evb_end_valid ? ({{(EVB_ENTRIES - 1) {1'b0}}, 1'b1} << evb_end_id) : '0;
   assign occupancy  = $countones(evb_held & ~evb_ending);
@@ -164,7 +164,7 @@ module bhn_snoop_chk #(
       evb_new_valid |-> !evb_valid[evb_new_id] &&
       (!evb_held[evb_new_id] || (evb_end_valid && (evb_end_id == evb_new_id))));
 
-  // The launch's target flag is known ahead of its vector
+  // Launch target flag
   a_launch_any :
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> (launch_any == (|launch_tgt)))
   else $error("snoop launch target flag differs from its vector");
