@@ -28,12 +28,12 @@ module bhn_top_chk #(
     input logic [`BHN_LINE_W*TRACKERS-1:0] ent_line
 );
 
-  // Limit from lookup to SNP, and the cycles from D0 to the abort request
+  // Abort latency from the lookup in D0 to the flit on SNP
   localparam int LATENCY_LIMIT = 12;
   localparam longint D0_TO_D3 = 3;
 
   // ==========================================================================
-  // Credits of the SNP channel, as the egress counter holds them
+  // SNP credits in the egress counter
   // ==========================================================================
   int snp_credits_reg;
   int snp_credits;
@@ -60,22 +60,24 @@ module bhn_top_chk #(
   // in the request's epoch and no core Abort of the core arrives in the same
   // cycle (abort_decided), and ignores it otherwise. An ignored request
   // starts no record, because no Abort will answer it.
-  logic [NUM_CORES-1:0] wait_valid;
-  logic [1:0] wait_epoch[NUM_CORES];
-  longint wait_d0[NUM_CORES];
-  logic [NUM_CORES-1:0] wait_clean;
-  logic [4*NUM_CORES-1:0] live_map_reg;
-  longint cycle;
+  logic   [  NUM_CORES-1:0] wait_valid;
+  logic   [            1:0] wait_epoch              [NUM_CORES];
+  longint                   wait_d0                 [NUM_CORES];
+  logic   [  NUM_CORES-1:0] wait_clean;
+  logic   [4*NUM_CORES-1:0] live_map_reg;
+  longint                   cycle;
+  logic                     latency_violation;
+  integer                   abort_latency_worst;
+  integer                   abort_latency_worst_all;
+  integer                   abort_latency_count;
+  integer                   abort_ignored_count;
+  logic                     snp_abort;
+  logic   [  NUM_CORES-1:0] snp_abort_tgt;
+  logic   [            1:0] snp_abort_epoch;
 
-  integer abort_latency_worst;
-  integer abort_latency_worst_all;
-  integer abort_latency_count;
-  integer abort_ignored_count;
-
-  wire snp_abort = m_snp_valid && m_snp_op == `BHN_SNP_ABORT;
-  wire [NUM_CORES-1:0] snp_abort_tgt = m_snp_tgt;
-  wire [1:0] snp_abort_epoch = m_snp_epoch;
-  logic latency_violation;
+  assign snp_abort       = m_snp_valid && m_snp_op == `BHN_SNP_ABORT;
+  assign snp_abort_tgt   = m_snp_tgt;
+  assign snp_abort_epoch = m_snp_epoch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,13 +101,14 @@ module bhn_top_chk #(
       live_map_reg <= live_map;
 
       for (int core = 0; core < NUM_CORES; core++) begin
-        automatic
-        logic
+        automatic logic matched;
+        automatic logic started;
+
         matched = snp_abort && snp_abort_tgt[core] && wait_valid[core] &&
             snp_abort_epoch == wait_epoch[core];
-        automatic logic started = |(live_map[4*core+:4] & ~live_map_reg[4*core+:4]);
+        started = |(live_map[4*core+:4] & ~live_map_reg[4*core+:4]);
 
-        // An Abort naming this core is measured against its request
+        // Abort measured against its request
         if (matched) begin
           automatic int latency = int'(cycle - wait_d0[core]);
           count++;
@@ -118,13 +121,13 @@ module bhn_top_chk #(
         end else if (started) begin
           wait_valid[core] <= 1'b0;
         end else if (wait_valid[core]) begin
-          // Backpressure or another Abort ahead waives the limit
+          // Backpressure or another Abort ahead waives the limit.
           if (snp_credits <= 0 || (snp_abort && !snp_abort_tgt[core])) begin
             wait_clean[core] <= 1'b0;
           end
         end
 
-        // New request, unless the engine ignores it
+        // New request unless ignored
         if (abr_valid && abr_cores[core] && !abort_decided[core]) begin
           ignored++;
         end else if (abr_valid && abr_cores[core] &&
@@ -145,15 +148,22 @@ module bhn_top_chk #(
     end
   end
 
+  a_abort_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) !latency_violation);
+
+  a_abort_latency_worst :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_latency_worst <= LATENCY_LIMIT);
+
   // ==========================================================================
-  // Aborts that took effect, timed from their lookup's D0
+  // Aborts that took effect
   // ==========================================================================
-  // A record starts where the abort engine accepts a lookup's request, so a
-  // request for an epoch that has already ended starts nothing.
+  // These are timed from their lookup's D0. A record starts where the abort
+  // engine accepts a request, so a request for an epoch that has already
+  // ended starts nothing.
   logic [NUM_CORES-1:0] decided_valid;
   logic [NUM_CORES-1:0] decided_clean;
-  logic [1:0] decided_epoch[NUM_CORES];
-  int decided_age[NUM_CORES];
+  logic [          1:0] decided_epoch [NUM_CORES];
+  int                   decided_age   [NUM_CORES];
   logic [NUM_CORES-1:0] decided_late;
 
   always_ff @(posedge clk) begin
@@ -188,29 +198,11 @@ module bhn_top_chk #(
     end
   end
 
-  // ==========================================================================
-  // An eviction never takes a line whose lookup is in flight
-  // ==========================================================================
-  logic [TRACKERS-1:0] victim_in_flight;
-
-  always_comb begin
-    for (int entry = 0; entry < TRACKERS; entry++) begin
-      victim_in_flight[entry] = ent_valid[entry] && ent_in_pipe[entry] &&
-          (ent_line[entry*`BHN_LINE_W+:`BHN_LINE_W] == evb_ins_line);
-    end
-  end
-
-  a_abort_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) !latency_violation);
-
-  a_abort_latency_worst :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_latency_worst <= LATENCY_LIMIT);
-
   a_abort_decided_latency :
   assert property (@(posedge clk) disable iff (!rst_n) decided_late == '0);
 
   // ==========================================================================
-  // An atomic never fails behind an abort of its own core
+  // Atomics behind slice aborts
   // ==========================================================================
   // A lookup sees in D1 every slice abort taken three or more cycles before
   // its own D3, and an atomic behind a nearer one looks up again. An ATOMIC
@@ -238,6 +230,18 @@ module bhn_top_chk #(
 
   c_abort_ignored :
   cover property (@(posedge clk) disable iff (!rst_n) abr_valid && ((abr_cores & ~abort_decided) != '0));
+
+  // ==========================================================================
+  // Victims in flight
+  // ==========================================================================
+  logic [TRACKERS-1:0] victim_in_flight;
+
+  always_comb begin
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      victim_in_flight[entry] = ent_valid[entry] && ent_in_pipe[entry] &&
+          (ent_line[entry*`BHN_LINE_W+:`BHN_LINE_W] == evb_ins_line);
+    end
+  end
 
   a_victim_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> victim_in_flight == '0);
