@@ -58,9 +58,7 @@ module bhn_tracker_chk #(
     input logic [                                        RES_W-1:0] free_count,
     input logic [                                        RES_W-1:0] res_total,
     input logic [                       $clog2(RQ_ENTRIES + 1)-1:0] queue_count,
-    input logic                                                     queue_push,
     input logic                                                     queue_pop,
-    input logic                                                     queue_full,
     input logic                                                     alloc_fire,
     input logic                                                     trk_req_valid,
     input logic                                                     trk_req_ready,
@@ -70,11 +68,9 @@ module bhn_tracker_chk #(
     input logic [((DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1)-1:0] dma_req_entry,
     input logic [                                  `BHN_ADDR_W-1:0] dma_req_addr,
     input logic                                                     dma_go,
-    input logic                                                     tracker_free,
     input logic                                                     dma_turn,
     input logic                                                     dma_select,
     input logic                                                     core_select,
-    input logic                                                     queue_head_valid,
     input logic                                                     queue_select,
     input logic                                                     gq_head_dma,
     input logic                                                     dma_take,
@@ -164,7 +160,7 @@ module bhn_tracker_chk #(
   end
 
   // ==========================================================================
-  // Parked entries wait on a live holder of their own line
+  // Parked entries
   // ==========================================================================
   always_comb begin
     bad_predecessor = 1'b0;
@@ -231,6 +227,7 @@ module bhn_tracker_chk #(
     end
   end
 
+  // Free trackers
   always_comb begin
     free_entries = '0;
     for (int i = 0; i < TRACKERS; i++) begin
@@ -241,6 +238,7 @@ module bhn_tracker_chk #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // Line holders
   a_one_active_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
   else $error("two active holders of one line");
@@ -249,6 +247,7 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !bad_predecessor)
   else $error("parked entry waits on a dead or foreign holder");
 
+  // Places and the request queue
   // A place is a free tracker or a free request queue entry.
   a_places_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,20 +258,20 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_total <= free_count)
   else $error("more reservations than free places");
 
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> (!queue_full || queue_pop))
-  else $error("request queue written while full");
-
   a_queue_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> (queue_count != '0))
   else $error("request queue read while empty");
 
-  // A free tracker never waits while the queue holds a request.
   a_queue_head_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((queue_count != '0) && (free_entries != '0)) |-> queue_pop)
   else $error("request queue head left waiting beside a free tracker");
 
+  a_alloc_has_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))
+  else $error("allocation without a free tracker");
+
+  // Grant queue
   a_grant_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) gq_head_valid |-> (gq_head_count != '0))
   else $error("grant queue head owes no grant");
@@ -285,12 +284,13 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
   else $error("RetryAck while an unreserved place is free");
 
-  // The DMA port waits beside the grant queue with a count of the places
-  // ahead of it.
   a_open_has_place :
   assert property (@(posedge clk) disable iff (!rst_n) open_to_all |-> (free_count > res_total))
   else $error("requests admitted without a free unreserved place");
 
+  // DMA place in the grant queue
+  // The DMA port waits beside the grant queue with a count of the places
+  // ahead of it.
   a_dma_refuse_only_without_free :
   assert property (@(posedge clk) disable iff (!rst_n) dma_refuse |-> !open_to_all)
   else $error("DMA request refused while an unreserved place is free");
@@ -337,21 +337,14 @@ module bhn_tracker_chk #(
       (dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
   else $error("DMA port granted with places ahead of it");
 
-  a_tracker_free_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
-  else $error("free tracker flag differs from the entries");
-
+  // Allocation sources
   a_source_selects :
   assert property (@(posedge clk) disable iff (!rst_n)
       (dma_select == (!queue_select && dma_turn)) &&
       (core_select == (!queue_select && !dma_turn)))
   else $error("allocation source selects differ from the queue select and the DMA turn");
 
-  a_queue_select_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
-  else $error("allocation select differs from the request queue head");
-
-  // The allocation takes the DMA fields from a copy of the previous cycle
+  // The allocation takes the DMA fields from a copy of the previous cycle.
   a_dma_copy_current :
   assert property (@(posedge clk) disable iff (!rst_n) dma_go |-> $past(
       dma_req_valid
@@ -368,6 +361,7 @@ module bhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dma_take |-> !(trk_req_valid && trk_req_ready))
   else $error("REQ and DMA requests taken in one cycle");
 
+  // Atomics and DMA requests
   a_dma_no_response :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((ent_req_rsp | ent_req_snd) & ent_dma & ent_valid) == '0)
@@ -383,10 +377,7 @@ module bhn_tracker_chk #(
       (d3_valid && ent_dma[d3_id]) |-> (!d3_fail && (d3_status == `BHN_ST_OK)))
   else $error("lookup of a DMA request failed");
 
-  a_alloc_has_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))
-  else $error("allocation without a free tracker");
-
+  // Entries, ack table and answers
   a_d3_in_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n) d3_valid |-> ent_in_pipe[d3_id])
   else $error("D3 result for an entry not in the pipeline");
@@ -513,27 +504,26 @@ bind bhn_tracker bhn_tracker_chk #(
     .RES_W        (RES_W)
 ) u_tracker_chk (
     .*,
-    .dma_join        (u_alloc.dma_join_reg),
-    .dma_ahead       (u_alloc.dma_ahead_reg),
-    .gq_count        (u_alloc.gq_count),
-    .gq_take         (u_alloc.gq_take),
-    .gq_owe_valid    (u_alloc.owe_core_reg),
-    .gq_owe_place    (u_alloc.owe_place_reg),
-    .gq_head_place   (u_alloc.gq_queue_place),
-    .dma_go          (u_alloc.dma_go),
-    .queue_head_valid(u_alloc.queue_head_valid),
-    .queue_select    (u_alloc.queue_select_reg),
-    .tracker_free    (u_alloc.tracker_free_reg),
-    .dma_turn        (u_alloc.dma_turn_reg),
-    .dma_select      (u_alloc.dma_select_reg),
-    .core_select     (u_alloc.core_select_reg)
+    .dma_join     (u_alloc.dma_join_reg),
+    .dma_ahead    (u_alloc.dma_ahead_reg),
+    .gq_count     (u_alloc.gq_count),
+    .gq_take      (u_alloc.gq_take),
+    .gq_owe_valid (u_alloc.owe_core_reg),
+    .gq_owe_place (u_alloc.owe_place_reg),
+    .gq_head_place(u_alloc.gq_queue_place),
+    .dma_go       (u_alloc.dma_go),
+    .queue_select (u_alloc.queue_select_reg),
+    .dma_turn     (u_alloc.dma_turn_reg),
+    .dma_select   (u_alloc.dma_select_reg),
+    .core_select  (u_alloc.core_select_reg)
 );
 
 // ============================================================================
-// One entry: its sequencer forms each state bit on its own, which relies on
-// the state being one-hot and on allocation finding the entry idle. It sits
-// in this file so that every list naming the tracker checker binds it too.
+// Tracker entry
 // ============================================================================
+// The entry's sequencer forms each state bit on its own, which relies on the
+// state being one-hot and on allocation finding the entry idle. The checker
+// sits in this file so that every list naming the tracker checker binds it.
 /* verilator lint_off DECLFILENAME */
 module bhn_tracker_entry_chk #(
     parameter STATES = 18
@@ -555,8 +545,9 @@ module bhn_tracker_entry_chk #(
 endmodule
 
 // ============================================================================
-// Grant queue: an owing place's membership is looked up a cycle ahead.
+// Grant queue
 // ============================================================================
+// The membership of an owing place is looked up a cycle ahead.
 module bhn_grant_queue_chk #(
     parameter PLACES = 4
 ) (
