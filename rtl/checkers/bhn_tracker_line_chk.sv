@@ -11,7 +11,7 @@ module bhn_tracker_line_chk #(
     parameter TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1,
     parameter ACK_W = (ACK_ENTRIES > 1) ? $clog2(ACK_ENTRIES) : 1,
     parameter EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1,
-    // the tracker's wait identifier, as wide as the widest of its kinds
+    // Wait identifier as wide as its widest kind
     parameter WAIT_W = (TRK_W > ACK_W) ? ((TRK_W > EVB_W) ? TRK_W : EVB_W) :
         ((ACK_W > EVB_W) ? ACK_W : EVB_W)
 ) (
@@ -51,7 +51,6 @@ module bhn_tracker_line_chk #(
     // ack table and retirement notice
     input logic [                    ACK_ENTRIES-1:0] ack_valid,
     input logic [        `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
-    input logic                                       ack_room,
     input logic                                       ret_done_valid,
     input logic [                          TRK_W-1:0] ret_done_id,
     input logic                                       ret_done_ack,
@@ -496,10 +495,6 @@ module bhn_tracker_line_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !age_chain_bad)
   else $error("age order of busy entries is not transitive");
 
-  a_ack_room_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_room == !(&ack_valid))
-  else $error("ack-table room flag disagrees with its entries");
-
   a_eviction_end_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(evb_end_valid && evb_valid[evb_end_id]))
   else $error("eviction entry still busy in its end cycle");
@@ -571,7 +566,6 @@ bind bhn_top bhn_tracker_line_chk #(
     .lock_valid        (u_tracker.lock_valid),
     .ack_valid         (u_tracker.ack_valid),
     .ack_line          (u_tracker.ack_line),
-    .ack_room          (u_tracker.ack_room),
     .ret_done_valid    (u_tracker.ret_done_valid),
     .ret_done_id       (u_tracker.ret_done_id),
     .ret_done_ack      (u_tracker.ret_done_ack),
@@ -586,7 +580,7 @@ bind bhn_top bhn_tracker_line_chk #(
 );
 
 // ============================================================================
-// One entry: an ack-table need is held only past D3
+// Tracker entry
 // ============================================================================
 /* verilator lint_off DECLFILENAME */
 module bhn_tracker_entry_line_chk (
@@ -611,7 +605,7 @@ bind bhn_tracker_entry bhn_tracker_entry_line_chk u_tracker_entry_line_chk (
 );
 
 // ============================================================================
-// Grant queue: slots, owed counts and the wait of each queued place
+// Grant queue shape
 // ============================================================================
 /* verilator lint_off DECLFILENAME */
 module bhn_grant_queue_shape_chk #(
@@ -667,7 +661,7 @@ module bhn_grant_queue_shape_chk #(
   end
 
   // ==========================================================================
-  // Owed grants and takes of other places per place
+  // Owed grants and waits per place
   // ==========================================================================
   logic [COUNT_W:0] owed_count[PLACES];
   logic [  CNT_W:0] wait_takes[PLACES];
