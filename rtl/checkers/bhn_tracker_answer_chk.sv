@@ -11,16 +11,16 @@ module bhn_tracker_answer_chk #(
 ) (
     input logic                                                   clk,
     input logic                                                   rst_n,
-    // requests
+    // Requests
     input logic                                                   trk_req_valid,
     input logic                                                   trk_req_ready,
     input logic [                                  `BHN_RC_W-1:0] trk_req_class,
     input logic [  ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
     input logic [                                 `BHN_TAG_W-1:0] trk_req_tag,
-    // answers
+    // Answers
     input logic                                                   rsp_trk_valid,
     input logic                                                   rsp_trk_ready,
-    // only the opcode, node, tag and dbid are read
+    // Only the opcode, node, tag and DBID are read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [                                 `BHN_RSP_W-1:0] rsp_trk_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,14 +36,14 @@ module bhn_tracker_answer_chk #(
     input logic                                                   snp_done_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_done_id,
     input logic                                                   snp_done_fwd,
-    // completions from the transfer unit
+    // Transfer unit completions
     input logic                                                   dat_done_valid,
     input logic [                                 `BHN_TAG_W-1:0] dat_done_tag,
     input logic                                                   snd_done_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_done_id,
-    // entries
+    // Entries
     input logic [                                   TRACKERS-1:0] ent_valid,
-    // request queue
+    // Request queue
     input logic                                                   queue_push_array,
     input logic [((RQ_ENTRIES > 1) ? $clog2(RQ_ENTRIES) : 1)-1:0] queue_write,
     input logic [ ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)+62:0] queue_push_data,
@@ -53,7 +53,7 @@ module bhn_tracker_answer_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)+62:0] queue_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    // holding registers
+    // Holding registers
     input logic                                                   comp_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] comp_id,
     input logic [                              `BHN_RSP_OP_W-1:0] comp_op,
@@ -65,7 +65,7 @@ module bhn_tracker_answer_chk #(
     input logic [                                 `BHN_TAG_W-1:0] snd_hold_tag,
     input logic                                                   lop_pick_valid,
     input logic [                                   TRACKERS-1:0] lop_pick,
-    // places and reservations
+    // Places and reservations
     input logic                                                   tracker_free,
     input logic                                                   queue_select,
     input logic [          $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] place_free,
@@ -135,6 +135,27 @@ module bhn_tracker_answer_chk #(
   always_ff @(posedge clk) begin
     if (queue_push_array) queue_rows[queue_write] <= queue_push_data;
   end
+
+  // Occupied slots of the answer queue and the request queue array
+  logic [RETRY_DEPTH-1:0] retry_live;
+  logic [ RQ_ENTRIES-1:0] queue_live;
+
+  always_comb begin
+    for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+      retry_live[slot] = ((slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH) <
+          int'(retry_count);
+    end
+    for (int slot = 0; slot < RQ_ENTRIES; slot++) begin
+      queue_live[slot] = ((slot - int'(queue_read) + RQ_ENTRIES) % RQ_ENTRIES) <
+          int'(queue_array_count);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RC_W-1:0] row_class(input logic [QUEUE_W-1:0] row);
+    return row[56+CORE_W+:RC_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic supported(input logic [RC_W-1:0] kind);
     return (kind <= `BHN_RC_WRITE_CLEAN) ||
@@ -245,7 +266,7 @@ module bhn_tracker_answer_chk #(
   end
 
   // ==========================================================================
-  // One request watched at a time, from its take to its answer
+  // Watched request
   // ==========================================================================
   logic watch_valid;
   logic watch_open;
@@ -268,7 +289,7 @@ module bhn_tracker_answer_chk #(
       watch_valid <= 1'b0;
       watch_open  <= 1'b0;
     end else if (watch_reused) begin
-      // a reused tag leaves the pair unwatched until a fresh take
+      // A reused tag leaves the pair unwatched until a fresh take.
       watch_valid <= 1'b0;
       watch_open  <= 1'b0;
     end else if (watch_open && (watch_answers != 3'd0)) begin
@@ -288,6 +309,11 @@ module bhn_tracker_answer_chk #(
   int   holders;
   logic class_wrong;
 
+  function automatic logic queued_watch(input logic [QUEUE_W-1:0] row);
+    return !is_dma(row_class(row)) && (row[48+:TAG_W] == watch_tag) &&
+        (row[56+:CORE_W] == watch_src);
+  endfunction
+
   always_comb begin
     holders     = 0;
     class_wrong = 1'b0;
@@ -304,31 +330,21 @@ module bhn_tracker_answer_chk #(
     end
 
     for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
-      automatic int age = (slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH;
-      if ((age < int'(retry_count)) &&
-          (retry_data[slot][ADDR_W+:TAG_W] == watch_tag) &&
+      if (retry_live[slot] && (retry_data[slot][ADDR_W+:TAG_W] == watch_tag) &&
           (retry_data[slot][ADDR_W+TAG_W+:CORE_W] == watch_src)) begin
         holders++;
       end
     end
 
-    // DMA accesses carry source zero and their entry as the tag
-    if (queue_head_valid && !is_dma(
-            queue_head[56+CORE_W+:RC_W]
-        ) && (queue_head[48+:TAG_W] == watch_tag) && (queue_head[56+:CORE_W] == watch_src)) begin
+    // DMA accesses carry source zero and their entry as the tag.
+    if (queue_head_valid && queued_watch(queue_head)) begin
       holders++;
-      if ((queue_head[56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
+      if ((row_class(queue_head) == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
     end
     for (int slot = 0; slot < RQ_ENTRIES; slot++) begin
-      automatic int age = (slot - int'(queue_read) + RQ_ENTRIES) % RQ_ENTRIES;
-      if ((age < int'(queue_array_count)) && !is_dma(
-              queue_rows[slot][56+CORE_W+:RC_W]
-          ) && (queue_rows[slot][48+:TAG_W] == watch_tag) &&
-              (queue_rows[slot][56+:CORE_W] == watch_src)) begin
+      if (queue_live[slot] && queued_watch(queue_rows[slot])) begin
         holders++;
-        if ((queue_rows[slot][56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) begin
-          class_wrong = 1'b1;
-        end
+        if ((row_class(queue_rows[slot]) == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
       end
     end
 
@@ -355,7 +371,7 @@ module bhn_tracker_answer_chk #(
   end
 
   // ==========================================================================
-  // Helper invariants of the proof
+  // Proof helper invariants
   // ==========================================================================
   logic state_broken;
   logic class_broken;
@@ -384,9 +400,7 @@ module bhn_tracker_answer_chk #(
       if (ent_state[entry][P_RSP] && (ent_rsp_op[entry] > `BHN_RSP_COMP_DBID)) op_broken = 1'b1;
     end
     for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
-      automatic int age = (slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH;
-      if ((age < int'(retry_count)) &&
-          (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_COMP) &&
+      if (retry_live[slot] && (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_COMP) &&
           (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_RETRY_ACK)) begin
         op_broken = 1'b1;
       end
