@@ -123,11 +123,9 @@ module bhn_regs_chk (
   // Interrupt
   // ==========================================================================
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> irq == |($past(
-      irq_status_reg
-  ) & $past(
-      irq_enable_reg
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> irq == $past(
+      |(irq_status_reg & irq_enable_reg)
+  ));
 
   a_error_sets_irq_status :
   assert property (@(posedge clk) disable iff (!rst_n)
