@@ -24,15 +24,17 @@ module bhn_scrubber_chk #(
   localparam int INTERLOCK = 3;
   localparam int VISIT_DONE = 4;
 
-  wire take = scr_valid && scr_ready;
-  wire marked = |spec_set_map;
-  int period;
-  int limit;
-  int since_take;
-  int gap;
-  int held_gap;
+  logic            take;
+  logic            marked;
+  int              period;
+  int              limit;
+  int              since_take;
+  int              gap;
+  int              held_gap;
   logic [SETS-1:0] due;
 
+  assign take   = scr_valid && scr_ready;
+  assign marked = |spec_set_map;
   assign period = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
   assign limit  = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
 
