@@ -56,113 +56,118 @@ module bhn_sharer_chk #(
   // ==========================================================================
   // Entry views
   // ==========================================================================
-  function automatic logic [NUM_CORES-1:0] holders(logic [PAD_W-1:0] e);
-    logic [NUM_CORES-1:0] h;
-    h = '0;
-    if (e[1:0] != 2'd0) begin
+  function automatic logic [NUM_CORES-1:0] holders(logic [PAD_W-1:0] entry);
+    logic [NUM_CORES-1:0] held;
+    held = '0;
+    if (entry[1:0] != 2'd0) begin
       if (SHARER_FMT != 0) begin
-        h = e[F1_VECTOR+:NUM_CORES];
-      end else if (e[2+TAG_W]) begin
-        for (int c = 0; c < NUM_CORES; c++) h[c] = e[F0_SHARERS+c/GROUP_SIZE];
+        held = entry[F1_VECTOR+:NUM_CORES];
+      end else if (entry[2+TAG_W]) begin
+        for (int c = 0; c < NUM_CORES; c++) held[c] = entry[F0_SHARERS+c/GROUP_SIZE];
       end else begin
         for (int k = 0; k < 3; k++) begin
-          if (e[F0_PVALID+k]) h[e[F0_SHARERS+6*k+:CORE_W]] = 1'b1;
+          if (entry[F0_PVALID+k]) held[entry[F0_SHARERS+6*k+:CORE_W]] = 1'b1;
         end
       end
     end
-    return h;
+    return held;
   endfunction
 
-  function automatic logic well_formed(logic [PAD_W-1:0] e);
+  function automatic logic well_formed(logic [PAD_W-1:0] entry);
     logic [1:0] state;
     logic [2:0] pvalid;
-    state  = e[1:0];
-    pvalid = e[F0_PVALID+:3];
+    state  = entry[1:0];
+    pvalid = entry[F0_PVALID+:3];
     if (state == 2'd3) return 1'b0;
-    if (state == 2'd0) return (e == '0);
+    if (state == 2'd0) return (entry == '0);
     if (SHARER_FMT == 0) begin
-      for (int b = F0_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
-      if ((e[F0_SPEC_RD+:3] & ~pvalid) != 3'b000) return 1'b0;
-      if (e[F0_SPEC_WR] && (state != 2'd2)) return 1'b0;
-      if (e[F0_OVF] && !e[2+TAG_W]) return 1'b0;
-      if (e[2+TAG_W]) return (state == 2'd1) && (pvalid == 3'b000) && !e[F0_SPEC_WR];
+      for (int b = F0_END; b < SLOT_W; b++) if (entry[b]) return 1'b0;
+      if ((entry[F0_SPEC_RD+:3] & ~pvalid) != 3'b000) return 1'b0;
+      if (entry[F0_SPEC_WR] && (state != 2'd2)) return 1'b0;
+      if (entry[F0_OVF] && !entry[2+TAG_W]) return 1'b0;
+      if (entry[2+TAG_W]) return (state == 2'd1) && (pvalid == 3'b000) && !entry[F0_SPEC_WR];
       for (int k = 0; k < 3; k++) begin
-        if (pvalid[k] && (int'(e[F0_SHARERS+6*k+:6]) >= NUM_CORES)) return 1'b0;
+        if (pvalid[k] && (int'(entry[F0_SHARERS+6*k+:6]) >= NUM_CORES)) return 1'b0;
         for (int j = k + 1; j < 3; j++) begin
-          if (pvalid[k] && pvalid[j] && (e[F0_SHARERS+6*k+:6] == e[F0_SHARERS+6*j+:6])) return 1'b0;
+          if (pvalid[k] && pvalid[j] && (entry[F0_SHARERS+6*k+:6] == entry[F0_SHARERS+6*j+:6]))
+            return 1'b0;
         end
       end
       if (state == 2'd2) return (pvalid == 3'b001);
       return (pvalid != 3'b000);
     end else begin
-      for (int b = F1_END; b < SLOT_W; b++) if (e[b]) return 1'b0;
+      for (int b = F1_END; b < SLOT_W; b++) if (entry[b]) return 1'b0;
       for (int k = 0; k < 2; k++) begin
-        logic [SPTR_W-1:0] sp;
-        sp = e[F1_SPTR+k*SPTR_W+:SPTR_W];
-        if (!sp[CORE_W] && (sp != '0)) return 1'b0;
-        if (sp[CORE_W] && !e[F1_VECTOR+int'(sp[CORE_W-1:0])]) return 1'b0;
+        logic [SPTR_W-1:0] pointer;
+        pointer = entry[F1_SPTR+k*SPTR_W+:SPTR_W];
+        if (!pointer[CORE_W] && (pointer != '0)) return 1'b0;
+        if (pointer[CORE_W] && !entry[F1_VECTOR+int'(pointer[CORE_W-1:0])]) return 1'b0;
       end
-      if (e[F1_SPTR+CORE_W] && e[F1_SPTR+SPTR_W+CORE_W]
-          && (e[F1_SPTR+:CORE_W] == e[F1_SPTR+SPTR_W+:CORE_W]))
+      if (entry[F1_SPTR+CORE_W] && entry[F1_SPTR+SPTR_W+CORE_W]
+          && (entry[F1_SPTR+:CORE_W] == entry[F1_SPTR+SPTR_W+:CORE_W]))
         return 1'b0;
-      if (e[F1_SPEC_WR] && !((state == 2'd2) && e[F1_SPTR+CORE_W]
-          && e[F1_VECTOR+int'(e[F1_SPTR+:CORE_W])]))
+      if (entry[F1_SPEC_WR] && !((state == 2'd2) && entry[F1_SPTR+CORE_W]
+          && entry[F1_VECTOR+int'(entry[F1_SPTR+:CORE_W])]))
         return 1'b0;
-      if (state == 2'd2) return $onehot(e[F1_VECTOR+:NUM_CORES]);
-      return (e[F1_VECTOR+:NUM_CORES] != '0);
+      if (state == 2'd2) return $onehot(entry[F1_VECTOR+:NUM_CORES]);
+      return (entry[F1_VECTOR+:NUM_CORES] != '0);
     end
   endfunction
 
-  function automatic logic coarse(logic [PAD_W-1:0] e);
-    return (SHARER_FMT == 0) && (e[1:0] != 2'd0) && e[2+TAG_W];
+  function automatic logic coarse(logic [PAD_W-1:0] entry);
+    return (SHARER_FMT == 0) && (entry[1:0] != 2'd0) && entry[2+TAG_W];
   endfunction
 
-  function automatic logic [NUM_CORES-1:0] core_bit(logic [CORE_W-1:0] c);
-    logic [NUM_CORES-1:0] b;
-    b    = '0;
-    b[c] = 1'b1;
-    return b;
+  function automatic logic [NUM_CORES-1:0] core_bit(logic [CORE_W-1:0] core_id);
+    logic [NUM_CORES-1:0] one_hot;
+    one_hot          = '0;
+    one_hot[core_id] = 1'b1;
+    return one_hot;
   endfunction
 
   // The entry records a speculative bit of the core in the epoch, or counts
-  // it as a reader through overflow
-  function automatic logic records(logic [PAD_W-1:0] e, logic [CORE_W-1:0] c, logic [1:0] ep);
-    logic [NUM_CORES-1:0] h;
-    h = holders(e);
-    if (e[1:0] == 2'd0) return 1'b0;
+  // it as a reader through overflow.
+  function automatic logic records(logic [PAD_W-1:0] entry, logic [CORE_W-1:0] core_id,
+                                   logic [1:0] epoch);
+    logic [NUM_CORES-1:0] held;
+    held = holders(entry);
+    if (entry[1:0] == 2'd0) return 1'b0;
     if (SHARER_FMT == 0) begin
-      if (e[F0_OVF] && h[c]) return 1'b1;
-      if (e[2+TAG_W]) return 1'b0;
+      if (entry[F0_OVF] && held[core_id]) return 1'b1;
+      if (entry[2+TAG_W]) return 1'b0;
       for (int k = 0; k < 3; k++) begin
-        if (e[F0_PVALID+k] && (e[F0_SHARERS+6*k+:CORE_W] == c) && (e[F0_EPOCH+2*k+:2] == ep)
-            && (e[F0_SPEC_RD+k] || ((k == 0) && e[F0_SPEC_WR])))
+        if (entry[F0_PVALID+k] && (entry[F0_SHARERS+6*k+:CORE_W] == core_id)
+            && (entry[F0_EPOCH+2*k+:2] == epoch)
+            && (entry[F0_SPEC_RD+k] || ((k == 0) && entry[F0_SPEC_WR])))
           return 1'b1;
       end
     end else begin
-      if (e[F1_OVF] && h[c]) return 1'b1;
+      if (entry[F1_OVF] && held[core_id]) return 1'b1;
       for (int k = 0; k < 2; k++) begin
-        if (e[F1_SPTR+k*SPTR_W+CORE_W] && (e[F1_SPTR+k*SPTR_W+:CORE_W] == c)
-            && (e[F1_SPTR+k*SPTR_W+CORE_W+1+:2] == ep))
+        if (entry[F1_SPTR+k*SPTR_W+CORE_W] && (entry[F1_SPTR+k*SPTR_W+:CORE_W] == core_id)
+            && (entry[F1_SPTR+k*SPTR_W+CORE_W+1+:2] == epoch))
           return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
-  // Row checks: every way well formed, no holder added outside the target,
-  // and the requester's live record kept
-  // Requester's live map row and class one stage back
+  // ==========================================================================
+  // Row checks
+  // ==========================================================================
   logic [3:0] req_live;
   logic       write_back;
+  logic [1:0] req_epoch;
+  logic       row_formed;
+  logic       row_no_new_holder;
+  logic       own_kept;
+
+  // Requester one stage back
   always_ff @(posedge clk) begin
     req_live   <= d2_req_live;
     write_back <= d2_write_back;
   end
 
-  logic [1:0] req_epoch;
-  logic row_formed;
-  logic row_no_new_holder;
-  logic own_kept;
   always_comb begin
     req_epoch         = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
     row_formed        = 1'b1;
