@@ -63,7 +63,7 @@ module bhn_tx_record_chk (
   // ==========================================================================
   // Commit window
   // ==========================================================================
-  // A Commit stays open to aborts for the cycle it is taken and the two after
+  // A Commit stays open to aborts for the cycle it is taken and the two after.
   a_commit_held_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_take && !abort_in_window |=> (state_reg == ST_COMMITTING) ##1
