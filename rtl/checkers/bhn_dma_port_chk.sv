@@ -62,8 +62,12 @@ module bhn_dma_port_chk #(
     input logic [        DMA_W-1:0] r_entry
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -105,25 +109,23 @@ module bhn_dma_port_chk #(
       s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
+  // The default disable is switched off to check the cycle after reset.
   a_quiet_after_reset :
-  assert property (@(posedge clk)
+  assert property (disable iff (1'b0)
       !rst_n |=> !s_axi_awready && !s_axi_arready && !s_axi_wready && !s_axi_bvalid &&
       !s_axi_rvalid && !dma_req_valid && !err_valid);
 
   a_closed_until_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !s_axi_awready && !s_axi_arready);
+  assert property (!init_done |-> !s_axi_awready && !s_axi_arready);
 
   a_no_bexokay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid |-> s_axi_bresp != `BHN_AXI_EXOKAY);
+  assert property (s_axi_bvalid |-> s_axi_bresp != `BHN_AXI_EXOKAY);
 
   a_no_rexokay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid |-> s_axi_rresp != `BHN_AXI_EXOKAY);
+  assert property (s_axi_rvalid |-> s_axi_rresp != `BHN_AXI_EXOKAY);
 
   a_lost_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) err_lost |-> err_valid);
+  assert property (err_lost |-> err_valid);
 
   // ==========================================================================
   // Tracker requests
@@ -290,18 +292,15 @@ module bhn_dma_port_chk #(
   end
 
   a_alone_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_alone <= 2 && ar_alone <= 2);
+  assert property (aw_alone <= 2 && ar_alone <= 2);
 
   // Held address in a free entry
   a_held_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (entry_held & entry_valid) == '0);
+  assert property ((entry_held & entry_valid) == '0);
 
   // Entries in use
   a_entry_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      open_count <= DMA_ENTRIES && open_count == $countones(
-      entry_valid | entry_held
-  ));
+  assert property (open_count <= DMA_ENTRIES && open_count == $countones(entry_valid | entry_held));
 
 endmodule
 

@@ -40,8 +40,12 @@ module bhn_egress_chk #(
     input logic [`BHN_DAT_W-1:0] dat_xfr_flit
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -69,16 +73,13 @@ module bhn_egress_chk #(
   end
 
   a_snp_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_credits >= 0 && snp_credits <= SNP_CREDIT_MAX);
+  assert property (snp_credits >= 0 && snp_credits <= SNP_CREDIT_MAX);
 
   a_rsp_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_credits >= 0 && rsp_credits <= RSP_CREDIT_MAX);
+  assert property (rsp_credits >= 0 && rsp_credits <= RSP_CREDIT_MAX);
 
   a_dat_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_credits >= 0 && dat_credits <= DAT_CREDIT_MAX);
+  assert property (dat_credits >= 0 && dat_credits <= DAT_CREDIT_MAX);
 
   // ==========================================================================
   // Credits at the mesh port
@@ -102,50 +103,43 @@ module bhn_egress_chk #(
   end
 
   a_snp_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> snp_port_held > 0);
+  assert property (m_snp_valid |-> snp_port_held > 0);
 
   a_rsp_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_port_held > 0);
+  assert property (m_rsp_valid |-> rsp_port_held > 0);
 
   a_dat_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> dat_port_held > 0);
+  assert property (m_dat_valid |-> dat_port_held > 0);
 
   a_snp_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_credits + int'(m_snp_valid) == snp_port_held);
+  assert property (snp_credits + int'(m_snp_valid) == snp_port_held);
 
   a_rsp_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_credits + int'(m_rsp_valid) == rsp_port_held);
+  assert property (rsp_credits + int'(m_rsp_valid) == rsp_port_held);
 
   a_dat_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_credits + int'(m_dat_valid) == dat_port_held);
+  assert property (dat_credits + int'(m_dat_valid) == dat_port_held);
 
   // ==========================================================================
   // One flit per channel, registered
   // ==========================================================================
   a_snp_one_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(snp_snp_valid && snp_snp_ready && snp_abt_valid && snp_abt_ready));
+  assert property (!(snp_snp_valid && snp_snp_ready && snp_abt_valid && snp_abt_ready));
 
   a_rsp_one_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {rsp_trk_ready, rsp_evq_ready, rsp_err_ready, rsp_txe_ready}
-  ));
+  assert property ($onehot0({rsp_trk_ready, rsp_evq_ready, rsp_err_ready, rsp_txe_ready}));
 
   a_snp_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (snp_snp_valid && snp_snp_ready) || (snp_abt_valid && snp_abt_ready) |=> m_snp_valid);
 
   a_rsp_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (rsp_trk_valid && rsp_trk_ready) || (rsp_evq_valid && rsp_evq_ready) ||
       (rsp_err_valid && rsp_err_ready) || (rsp_txe_valid && rsp_txe_ready) |=> m_rsp_valid);
 
   a_dat_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
+  assert property (dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
 
   // ==========================================================================
   // RSP round robin
@@ -173,7 +167,7 @@ module bhn_egress_chk #(
   end
 
   a_rsp_fair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       rsp_passed_over[0] <= 3 && rsp_passed_over[1] <= 3 && rsp_passed_over[2] <= 3 &&
       rsp_passed_over[3] <= 3);
 
@@ -181,15 +175,13 @@ module bhn_egress_chk #(
   // Abort ahead of snoops
   // ==========================================================================
   a_abort_first :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_snp_ready |-> !snp_abt_valid);
+  assert property (snp_snp_ready |-> !snp_abt_valid);
 
   a_abort_taken_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && snp_credits > 0 |-> snp_abt_ready);
+  assert property (snp_abt_valid && snp_credits > 0 |-> snp_abt_ready);
 
   a_abort_sent_as_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && snp_abt_ready |=> m_snp_valid && m_snp_flit == $past(
+  assert property (snp_abt_valid && snp_abt_ready |=> m_snp_valid && m_snp_flit == $past(
       snp_abt_flit
   ));
 

@@ -56,12 +56,16 @@ module bhn_ingress_chk #(
     input logic [            3:0] err_code
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam REQ_BUF = 8;
   localparam RSP_BUF = 4;
   localparam DAT_BUF = 4;
 
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -87,43 +91,43 @@ module bhn_ingress_chk #(
 
   // A flit sent without a credit is a fault of the sender, not the slice.
   a_req_sender_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_mesh_credits > 0);
+  assert property (s_req_valid |-> req_mesh_credits > 0);
 
   a_rsp_sender_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid |-> rsp_mesh_credits > 0);
+  assert property (s_rsp_valid |-> rsp_mesh_credits > 0);
 
   a_dat_sender_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> dat_mesh_credits > 0);
+  assert property (s_dat_valid |-> dat_mesh_credits > 0);
 
   // ==========================================================================
   // Credit conservation
   // ==========================================================================
   a_req_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       int'(req_owed_reg) + int'(s_req_credit) + req_mesh_credits + int'(req_buffer_count)
       == REQ_BUF);
 
   a_rsp_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       int'(rsp_owed_reg) + int'(s_rsp_credit) + rsp_mesh_credits + int'(rsp_valid_reg)
       == RSP_BUF);
 
   a_dat_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       int'(dat_owed_reg) + int'(s_dat_credit) + dat_mesh_credits + int'(dat_buffer_count)
       == DAT_BUF);
 
   a_req_owed_range :
-  assert property (@(posedge clk) disable iff (!rst_n) req_owed_reg <= REQ_BUF);
+  assert property (req_owed_reg <= REQ_BUF);
 
   a_req_buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_buffer_ready);
+  assert property (s_req_valid |-> req_buffer_ready);
 
   a_dat_buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> dat_buffer_ready);
+  assert property (s_dat_valid |-> dat_buffer_ready);
 
   a_req_credit_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_credit |-> $past(init_done));
+  assert property (s_req_credit |-> $past(init_done));
 
   // ==========================================================================
   // Dispatch handshakes
@@ -138,8 +142,7 @@ module bhn_ingress_chk #(
   ));
 
   a_trk_req_src_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid |-> trk_req_src_hot == (NUM_CORES'(1) << trk_req_src))
+  assert property (trk_req_valid |-> trk_req_src_hot == (NUM_CORES'(1) << trk_req_src))
   else $error("one-hot source of the tracker request differs from its number");
 
   a_evq_in_hold :
@@ -154,36 +157,30 @@ module bhn_ingress_chk #(
   assert property (held_until_taken(txc_valid, txc_ready, {txc_op, txc_src, txc_tag, txc_addr}));
 
   a_txc_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txc_valid |-> txc_op inside {`BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT});
+  assert property (txc_valid |-> txc_op inside {`BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT});
 
   a_one_destination :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {trk_req_valid, evq_in_valid, crt_valid, txc_valid}
-  ));
+  assert property ($onehot0({trk_req_valid, evq_in_valid, crt_valid, txc_valid}));
 
   a_tx_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       trk_req_valid |-> trk_req_class inside {`BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE,
       `BHN_RC_UPGRADE, `BHN_RC_WRITE_BACK, `BHN_RC_WRITE_CLEAN, `BHN_RC_TX_READ_SH,
       `BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_READ, `BHN_RC_TX_REG_WRITE, `BHN_RC_ATOMIC});
 
   a_atomic_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       trk_req_valid |-> (trk_req_class == `BHN_RC_ATOMIC)
       ? (trk_req_atomic_op <= 3'd5 && trk_req_addr[2:0] == 3'd0) : (trk_req_atomic_op == 3'd0));
 
   a_rsp_one_consumer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {sresp_valid, cack_valid, aack_valid}
-  ));
+  assert property ($onehot0({sresp_valid, cack_valid, aack_valid}));
 
   a_aack_is_abort_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aack_valid |-> rsp_valid_reg_in && rsp_op_reg == `BHN_RSP_ABORT_ACK);
+  assert property (aack_valid |-> rsp_valid_reg_in && rsp_op_reg == `BHN_RSP_ABORT_ACK);
 
   a_err_has_code :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != `BHN_ERR_NONE);
+  assert property (err_valid |-> err_code != `BHN_ERR_NONE);
 
 endmodule
 

@@ -71,13 +71,17 @@ module bhn_mem_port_chk #(
     input logic                         m_axi_rready
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam WBB_W = $clog2(WBB_LINES);
   localparam TRK_W = $clog2(TRACKERS);
   localparam LINE_W = `BHN_LINE_W;
   localparam SHADOW_N = WOT_ENTRIES + WBB_LINES;
 
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -101,10 +105,10 @@ module bhn_mem_port_chk #(
   ));
 
   a_wstrb_full :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (&m_axi_wstrb));
+  assert property (m_axi_wvalid |-> (&m_axi_wstrb));
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (!$isunknown(
       {
         m_axi_awvalid,
         m_axi_wvalid,
@@ -122,14 +126,15 @@ module bhn_mem_port_chk #(
       }
   ));
 
+  // The default disable is switched off to check the cycle after reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
 
   // ==========================================================================
   // Internal queues never refuse
   // ==========================================================================
   a_w_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) w_pending_reg |-> w_fifo_in_ready);
+  assert property (w_pending_reg |-> w_fifo_in_ready);
 
   // ==========================================================================
   // Shadow of WB lines
@@ -143,29 +148,25 @@ module bhn_mem_port_chk #(
   assign evb_take = evb_wbl_req_valid && evb_wbl_req_ready;
 
   a_trk_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_take |-> !wb_busy[trk_wbl_idx]);
+  assert property (trk_take |-> !wb_busy[trk_wbl_idx]);
 
   a_evb_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) evb_take |-> !wb_busy[evb_wbl_idx]);
+  assert property (evb_take |-> !wb_busy[evb_wbl_idx]);
 
   a_grants_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_take && evb_take |-> trk_wbl_idx != evb_wbl_idx);
+  assert property (trk_take && evb_take |-> trk_wbl_idx != evb_wbl_idx);
 
   a_trk_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_wbl_rel_valid |-> wb_busy[trk_wbl_rel_idx]);
+  assert property (trk_wbl_rel_valid |-> wb_busy[trk_wbl_rel_idx]);
 
   a_evb_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evb_wbl_rel_valid |-> wb_busy[evb_wbl_rel_idx]);
+  assert property (evb_wbl_rel_valid |-> wb_busy[evb_wbl_rel_idx]);
 
   a_data_to_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) wbw_valid |-> wb_busy[wbw_idx]);
+  assert property (wbw_valid |-> wb_busy[wbw_idx]);
 
   a_commit_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wbl_commit_valid |-> wb_busy[wbl_commit_idx]);
+  assert property (wbl_commit_valid |-> wb_busy[wbl_commit_idx]);
 
   // ==========================================================================
   // Shadow of writes issued and awaiting W or B
@@ -206,19 +207,19 @@ module bhn_mem_port_chk #(
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> w_oldest >= 0);
+  assert property (w_take |-> w_oldest >= 0);
 
   a_w_last_second :
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (m_axi_wlast == w_beat));
+  assert property (w_take |-> (m_axi_wlast == w_beat));
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> b_oldest >= 0);
+  assert property (b_take |-> b_oldest >= 0);
 
   a_shadow_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> free_slot >= 0);
+  assert property (aw_issue |-> free_slot >= 0);
 
   a_wot_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) wot_full == (&wot_valid_reg));
+  assert property (wot_full == (&wot_valid_reg));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -272,11 +273,10 @@ module bhn_mem_port_chk #(
   end
 
   a_aw_no_older_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> !aw_line_pending);
+  assert property (aw_issue |-> !aw_line_pending);
 
   a_aw_line_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_issue |-> wb_busy[issue_idx] && (wb_line[issue_idx] == issue_line));
+  assert property (aw_issue |-> wb_busy[issue_idx] && (wb_line[issue_idx] == issue_line));
 
   // ==========================================================================
   // Commit order per line
@@ -297,14 +297,13 @@ module bhn_mem_port_chk #(
   end
 
   a_commit_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wbl_commit_valid |-> !committed[wbl_commit_idx]);
+  assert property (wbl_commit_valid |-> !committed[wbl_commit_idx]);
 
   a_issue_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> committed[issue_idx]);
+  assert property (aw_issue |-> committed[issue_idx]);
 
   a_issue_in_commit_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> !older_commit);
+  assert property (aw_issue |-> !older_commit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,11 +381,10 @@ module bhn_mem_port_chk #(
   end
 
   a_ar_issue_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !ar_waiting |-> !ar_line_written);
+  assert property (m_axi_arvalid && !ar_waiting |-> !ar_line_written);
 
   a_ar_after_older_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_waited);
+  assert property (ar_load |-> ar_waited);
 
   // The stricter rule holds too. No WB line or unanswered write may hold the
   // line when the AR is decided, except a reservation made in that same cycle.
@@ -403,10 +401,10 @@ module bhn_mem_port_chk #(
   end
 
   a_ar_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !ar_line_held);
+  assert property (ar_load |-> !ar_line_held);
 
   a_direct_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       ar_direct |-> !ar_bypass && !mrd_valid_reg && !trk_wbl_req_valid && !evb_wbl_req_valid);
 
   always_ff @(posedge clk) begin
@@ -447,17 +445,16 @@ module bhn_mem_port_chk #(
   assign r_slot  = m_axi_rid[TRK_W-1:0];
 
   a_ar_id_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> int'(m_axi_arid) < TRACKERS);
+  assert property (m_axi_arvalid |-> int'(m_axi_arid) < TRACKERS);
 
   a_ar_one_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !rd_out[ar_slot]);
+  assert property (ar_take |-> !rd_out[ar_slot]);
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_take |-> (int'(m_axi_rid) < TRACKERS) && rd_out[r_slot]);
+  assert property (r_take |-> (int'(m_axi_rid) < TRACKERS) && rd_out[r_slot]);
 
   a_burst_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (m_axi_arvalid |-> m_axi_arlen == `BHN_AXI_LEN_LINE) and
       (m_axi_awvalid |-> m_axi_awlen == `BHN_AXI_LEN_LINE));
 

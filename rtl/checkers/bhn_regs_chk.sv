@@ -34,29 +34,32 @@ module bhn_regs_chk (
     input logic                   irq
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // APB requester rules
   // ==========================================================================
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  assert property (s_apb_penable |-> s_apb_psel);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  assert property (s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> $past(
+  assert property (s_apb_psel && s_apb_penable |-> $past(
       s_apb_psel && !(s_apb_penable && s_apb_pready)
   ));
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable && $stable(
       {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb}
   ));
 
   a_setup_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+  assert property (s_apb_psel && !s_apb_penable |=> $stable(
       {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb}
   ));
 
@@ -64,32 +67,31 @@ module bhn_regs_chk (
   // Completer
   // ==========================================================================
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_apb_pready);
+  assert property ($past(rst_n) |-> s_apb_pready);
 
   a_id_mapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'h000 |-> !s_apb_pslverr);
 
   a_hole_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'hFFC |-> s_apb_pslverr);
 
   a_select_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sel_reg));
+  assert property ($onehot0(sel_reg));
 
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr |-> s_apb_prdata == 32'd0);
 
   a_counters_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear_reg |=> counter_value == '0);
+  assert property (cnt_clear_reg |=> counter_value == '0);
 
   // ==========================================================================
   // Error log holds the first error
   // ==========================================================================
   a_log_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid_reg && !err_clear_reg |=> log_valid_reg && $stable(
+  assert property (log_valid_reg && !err_clear_reg |=> log_valid_reg && $stable(
       {log_code_reg, log_node_reg, log_chan_reg, log_addr_reg}
   ));
 
@@ -97,39 +99,33 @@ module bhn_regs_chk (
   // No event is lost silently
   // ==========================================================================
   a_log_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       log_valid_reg && !err_clear_reg && (err_in_valid_reg || err_in_lost_reg) |=>
       log_overflow_reg);
 
   a_log_takes_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!log_valid_reg || err_clear_reg) && err_in_valid_reg |=> log_valid_reg);
+  assert property ((!log_valid_reg || err_clear_reg) && err_in_valid_reg |=> log_valid_reg);
 
   a_same_cycle_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_in_valid_reg && (err_in_multi_reg || err_in_lost_reg) |=> log_overflow_reg);
+  assert property (err_in_valid_reg && (err_in_multi_reg || err_in_lost_reg) |=> log_overflow_reg);
 
   a_pending_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lost_pending_reg && err_in_valid_reg |=> log_overflow_reg);
+  assert property (lost_pending_reg && err_in_valid_reg |=> log_overflow_reg);
 
   a_pending_log_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_pending_reg |-> !log_valid_reg);
+  assert property (lost_pending_reg |-> !log_valid_reg);
 
   a_overflow_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) log_overflow_reg |-> log_valid_reg);
+  assert property (log_overflow_reg |-> log_valid_reg);
 
   // ==========================================================================
   // Interrupt
   // ==========================================================================
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> irq == $past(
-      |(irq_status_reg & irq_enable_reg)
-  ));
+  assert property (1 |=> irq == $past(|(irq_status_reg & irq_enable_reg)));
 
   a_error_sets_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_in_valid_reg || err_in_lost_reg |=> irq_status_reg[0]);
+  assert property (err_in_valid_reg || err_in_lost_reg |=> irq_status_reg[0]);
 
 endmodule
 
