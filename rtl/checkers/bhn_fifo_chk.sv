@@ -15,6 +15,10 @@ module bhn_fifo_chk #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
@@ -22,34 +26,25 @@ module bhn_fifo_chk #(
   // Occupancy
   // ==========================================================================
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
+  assert property (int'(count) <= DEPTH);
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) == !out_valid);
+  assert property ((count == '0) == !out_valid);
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) (int'(count) == DEPTH) == !in_ready);
+  assert property ((int'(count) == DEPTH) == !in_ready);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> int'(count) == int'($past(
-      count
-  )) + int'($past(
-      push
-  )) - int'($past(
-      pop
-  )));
+  assert property (1 |=> int'(count) == int'($past(count)) + int'($past(push)) - int'($past(pop)));
 
   // ==========================================================================
   // Output handshake
   // ==========================================================================
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !in_ready);
+  cover property (!in_ready);
 
 endmodule
 

@@ -25,6 +25,10 @@ module bhn_maint_chk #(
     input logic [EVB_W-1:0] evb_end_id
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // Model of one flush
   // ==========================================================================
@@ -75,62 +79,55 @@ module bhn_maint_chk #(
   // Busy from start to done, one flush at a time
   // ==========================================================================
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_start |-> !flush_busy);
+  assert property (flush_start |-> !flush_busy);
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_start |=> flush_busy);
+  assert property (flush_start |=> flush_busy);
 
   a_busy_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |=> flush_busy || flush_done);
+  assert property (flush_busy |=> flush_busy || flush_done);
 
   a_done_drops_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> !flush_busy);
+  assert property (flush_done |-> !flush_busy);
 
   a_done_after_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> $past(flush_busy));
+  assert property (flush_done |-> $past(flush_busy));
 
   a_offer_only_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> flush_busy);
+  assert property (fl_valid |-> flush_busy);
 
   a_one_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) lookups_out >= 0 && lookups_out <= 1);
+  assert property (lookups_out >= 0 && lookups_out <= 1);
 
   a_no_offer_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> lookups_out == 0);
+  assert property (fl_valid |-> lookups_out == 0);
 
   // ==========================================================================
   // Handshake with the pipeline
   // ==========================================================================
   a_offer_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fl_valid && !fl_ready |=> fl_valid && $stable(
-      {fl_set, fl_way}
-  ));
+  assert property (fl_valid && !fl_ready |=> fl_valid && $stable({fl_set, fl_way}));
 
   a_no_lookup_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !fl_ready);
+  assert property (init_active |-> !fl_ready);
 
   a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_done_valid |-> lookups_out == 1);
+  assert property (fl_done_valid |-> lookups_out == 1);
 
   a_retry_or_evict :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fl_done_valid |-> !(fl_done_retry && fl_done_evict));
+  assert property (fl_done_valid |-> !(fl_done_retry && fl_done_evict));
 
   a_insert_follows_evict :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fl_done_valid && fl_done_evict && !evb_new_valid |=> evb_new_valid);
+  assert property (fl_done_valid && fl_done_evict && !evb_new_valid |=> evb_new_valid);
 
   // ==========================================================================
   // Done only after the eviction entry ended
   // ==========================================================================
   a_done_after_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_done && entry_wait |-> entry_ended);
+  assert property (flush_done && entry_wait |-> entry_ended);
 
   a_done_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_done && !entry_wait |-> $past(
-      fl_done_valid && !fl_done_retry
-  ));
+  assert property (flush_done && !entry_wait |-> $past(fl_done_valid && !fl_done_retry));
 
 endmodule
 

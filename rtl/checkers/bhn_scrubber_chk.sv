@@ -18,6 +18,10 @@ module bhn_scrubber_chk #(
     input logic                                       scrub_parity
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // A pass boundary costs the wait for the last D3 write and a new search,
   // and the set interlock can hold an urgent visit for three more cycles.
   localparam int PASS_GAP = 10;
@@ -60,18 +64,16 @@ module bhn_scrubber_chk #(
   end
 
   a_visit_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(scrub_period) |-> gap <= limit);
+  assert property ($stable(scrub_period) |-> gap <= limit);
 
   a_visit_rate_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(
-      scrub_period
-  ) |-> held_gap <= ((period < 16) ? limit : 16));
+  assert property ($stable(scrub_period) |-> held_gap <= ((period < 16) ? limit : 16));
 
   // ==========================================================================
   // Visits
   // ==========================================================================
   a_no_visit_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !scr_valid);
+  assert property (init_active |-> !scr_valid);
 
   // A lookup of the set can clear its mark after the scrubber read the
   // group word, so a visit needs the set to have been marked in this pass.
@@ -88,14 +90,13 @@ module bhn_scrubber_chk #(
   end
 
   a_visit_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> seen[scr_set] || spec_set_map[
-      scr_set]);
+  assert property (take |-> seen[scr_set] || spec_set_map[scr_set]);
 
   a_urgent_only_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_urgent |-> scr_valid);
+  assert property (scr_urgent |-> scr_valid);
 
   a_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_valid && !scr_ready && !$rose(
+  assert property (scr_valid && !scr_ready && !$rose(
       init_active
   ) |=> scr_valid && $stable(
       scr_set
@@ -120,23 +121,19 @@ module bhn_scrubber_chk #(
   end
 
   a_pass_covers_marks :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> due == '0);
+  assert property (scrub_pass_end |-> due == '0);
 
   a_pass_after_last_write :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> since_take >= VISIT_DONE);
+  assert property (scrub_pass_end |-> since_take >= VISIT_DONE);
 
   a_parity_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |=> scrub_parity != $past(
-      scrub_parity
-  ));
+  assert property (scrub_pass_end |=> scrub_parity != $past(scrub_parity));
 
   a_parity_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !scrub_pass_end |=> scrub_parity == $past(
-      scrub_parity
-  ));
+  assert property (!scrub_pass_end |=> scrub_parity == $past(scrub_parity));
 
   c_urgent_visit :
-  cover property (@(posedge clk) disable iff (!rst_n) take && scr_urgent);
+  cover property (take && scr_urgent);
 
 endmodule
 

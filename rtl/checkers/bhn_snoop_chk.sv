@@ -40,21 +40,21 @@ module bhn_snoop_chk #(
     input logic [        TRACKERS+EVB_ENTRIES-1:0] retire_vec
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // SNP out handshake
   // ==========================================================================
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_snp_valid && !snp_snp_ready |=> snp_snp_valid && $stable(
-      snp_snp_flit
-  ));
+  assert property (snp_snp_valid && !snp_snp_ready |=> snp_snp_valid && $stable(snp_snp_flit));
 
   a_snp_has_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_snp_valid |-> |snp_snp_flit[`BHN_SNP_TGT]);
+  assert property (snp_snp_valid |-> |snp_snp_flit[`BHN_SNP_TGT]);
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (!$isunknown(
       {
         snp_snp_valid,
         snp_cmd_ready,
@@ -70,8 +70,9 @@ module bhn_snoop_chk #(
       }
   ));
 
+  // The default disable is switched off to check the cycle after reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !snp_snp_valid && !snp_done_valid && !evb_end_valid);
+  assert property (disable iff (1'b0) !rst_n |=> !snp_snp_valid && !snp_done_valid && !evb_end_valid);
 
   // ==========================================================================
   // One snoop per tracker
@@ -82,21 +83,19 @@ module bhn_snoop_chk #(
   assign cmd_take = snp_cmd_valid && snp_cmd_ready;
 
   a_cmd_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !cmd_busy[snp_cmd_id]);
+  assert property (cmd_take |-> !cmd_busy[snp_cmd_id]);
 
   a_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_done_valid |-> cmd_busy[snp_done_id]);
+  assert property (snp_done_valid |-> cmd_busy[snp_done_id]);
 
   a_launch_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> !active_reg[launch_idx]);
+  assert property (launch |-> !active_reg[launch_idx]);
 
   a_rsp_active :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_hit |-> $onehot(
-      rsp_sel_reg
-  ) && (|(rsp_sel_reg & active_reg)));
+  assert property (rsp_hit |-> $onehot(rsp_sel_reg) && (|(rsp_sel_reg & active_reg)));
 
   a_done_retired :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_done_valid |-> !active_reg[{
+  assert property (snp_done_valid |-> !active_reg[{
     {($clog2(TRACKERS+EVB_ENTRIES)-$clog2(TRACKERS)) {1'b0}}, snp_done_id
   }]);
 
@@ -119,13 +118,13 @@ module bhn_snoop_chk #(
   int done_wait[ENTRIES];
 
   a_pick_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) (retire_vec & ~complete) == '0);
+  assert property ((retire_vec & ~complete) == '0);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_done_wait
     localparam int BOUND = (e < TRACKERS) ? TRACKERS : EVB_ENTRIES;
 
     a_done_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) done_wait[e] < BOUND);
+    assert property (done_wait[e] < BOUND);
   end
 
   always_ff @(posedge clk) begin
@@ -150,28 +149,26 @@ module bhn_snoop_chk #(
   assign occupancy  = $countones(evb_held & ~evb_ending);
 
   a_evb_not_overfilled :
-  assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> occupancy < EVB_ENTRIES);
+  assert property (evb_ins_valid |-> occupancy < EVB_ENTRIES);
 
   a_evb_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(evb_free_count) == EVB_ENTRIES - occupancy);
+  assert property (int'(evb_free_count) == EVB_ENTRIES - occupancy);
 
   a_evb_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(evb_valid) == occupancy);
+  assert property ($countones(evb_valid) == occupancy);
 
   a_evb_new_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       evb_new_valid |-> !evb_valid[evb_new_id] &&
       (!evb_held[evb_new_id] || (evb_end_valid && (evb_end_id == evb_new_id))));
 
   // Launch target flag
   a_launch_any :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> (launch_any == (|launch_tgt)))
+  assert property (launch |-> (launch_any == (|launch_tgt)))
   else $error("snoop launch target flag differs from its vector");
 
   a_evb_end_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evb_end_valid |-> evb_held[evb_end_id] && !evb_valid[evb_end_id]);
+  assert property (evb_end_valid |-> evb_held[evb_end_id] && !evb_valid[evb_end_id]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -28,6 +28,10 @@ module bhn_top_chk #(
     input logic [`BHN_LINE_W*TRACKERS-1:0] ent_line
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // Abort latency from the lookup in D0 to the flit on SNP
   localparam int LATENCY_LIMIT = 12;
   localparam longint D0_TO_D3 = 3;
@@ -149,10 +153,10 @@ module bhn_top_chk #(
   end
 
   a_abort_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) !latency_violation);
+  assert property (!latency_violation);
 
   a_abort_latency_worst :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_latency_worst <= LATENCY_LIMIT);
+  assert property (abort_latency_worst <= LATENCY_LIMIT);
 
   // ==========================================================================
   // Aborts that took effect
@@ -199,7 +203,7 @@ module bhn_top_chk #(
   end
 
   a_abort_decided_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) decided_late == '0);
+  assert property (decided_late == '0);
 
   // ==========================================================================
   // Atomics behind slice aborts
@@ -224,12 +228,12 @@ module bhn_top_chk #(
   end
 
   a_atomic_not_behind_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       abr_valid && (abr_cause == CAUSE_ATOMIC) |-> (abr_cores & (decided_1 | decided_2)) == '0)
   else $error("ATOMIC abort requested for a core that a slice abort has just ended");
 
   c_abort_ignored :
-  cover property (@(posedge clk) disable iff (!rst_n) abr_valid && ((abr_cores & ~abort_decided) != '0));
+  cover property (abr_valid && ((abr_cores & ~abort_decided) != '0));
 
   // ==========================================================================
   // Victims in flight
@@ -244,7 +248,7 @@ module bhn_top_chk #(
   end
 
   a_victim_not_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) evb_ins_valid |-> victim_in_flight == '0);
+  assert property (evb_ins_valid |-> victim_in_flight == '0);
 
 endmodule
 

@@ -72,8 +72,12 @@ module bhn_xfer_chk #(
     input logic [               DMA_W-1:0] dma_end_entry
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -85,14 +89,13 @@ module bhn_xfer_chk #(
   assert property (held_until_taken(dat_xfr_valid, dat_xfr_ready, dat_xfr_flit));
 
   a_dat_comp_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid |-> dat_xfr_flit[`BHN_DAT_OP] == `BHN_DAT_COMP_DATA);
+  assert property (dat_xfr_valid |-> dat_xfr_flit[`BHN_DAT_OP] == `BHN_DAT_COMP_DATA);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_item |-> out_in_ready);
+  assert property (out_item |-> out_in_ready);
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (!$isunknown(
       {
         dat_xfr_valid,
         snd_ready,
@@ -110,8 +113,9 @@ module bhn_xfer_chk #(
       }
   ));
 
+  // The default disable is switched off to check the cycle after reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !dat_xfr_valid && !snd_done_valid && !mrd_done_valid &&
+  assert property (disable iff (1'b0) !rst_n |=> !dat_xfr_valid && !snd_done_valid && !mrd_done_valid &&
       !lop_done_valid && !dma_rd_valid && !dma_end_valid && !wbl_commit_valid);
 
   // ==========================================================================
@@ -120,16 +124,16 @@ module bhn_xfer_chk #(
   logic [TRACKERS-1:0] beat0_seen;
 
   a_r_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ready);
+  assert property (rd_ready);
 
   a_r_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_last |-> !beat0_seen[rd_id]);
+  assert property (rd_valid && !rd_last |-> !beat0_seen[rd_id]);
 
   a_r_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> beat0_seen[rd_id]);
+  assert property (rd_valid && rd_last |-> beat0_seen[rd_id]);
 
   a_mrd_done_with_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       mrd_done_valid == (rd_valid && rd_last) && (!mrd_done_valid || mrd_done_id == rd_id));
 
   always_ff @(posedge clk) begin
@@ -152,14 +156,13 @@ module bhn_xfer_chk #(
   assign dat_take = dat_xfr_valid && dat_xfr_ready;
 
   a_snd_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) snd_take |-> !snd_busy[snd_id]);
+  assert property (snd_take |-> !snd_busy[snd_id]);
 
   a_snd_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) snd_done_valid |-> snd_busy[snd_done_id]);
+  assert property (snd_done_valid |-> snd_busy[snd_done_id]);
 
   a_beats_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_take |-> dat_xfr_flit[`BHN_DAT_BEAT] == beat_expect);
+  assert property (dat_take |-> dat_xfr_flit[`BHN_DAT_BEAT] == beat_expect);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,29 +179,23 @@ module bhn_xfer_chk #(
   // Steering
   // ==========================================================================
   a_trk_steer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_steer_valid |-> int'(trk_steer_tag) < TRACKERS);
+  assert property (trk_steer_valid |-> int'(trk_steer_tag) < TRACKERS);
 
   a_evb_steer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       evb_steer_valid |-> (int'(evb_steer_tag) >= 128) && (int'(evb_steer_tag) < 128 + EVB_ENTRIES));
 
   a_trk_steer_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_steer_valid |-> !(|(trk_steer_sel & st_valid_reg)));
+  assert property (trk_steer_valid |-> !(|(trk_steer_sel & st_valid_reg)));
 
   a_evb_steer_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evb_steer_valid |-> !(|(evb_steer_sel & st_valid_reg)));
+  assert property (evb_steer_valid |-> !(|(evb_steer_sel & st_valid_reg)));
 
   a_commit_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_done_valid && !done_opnd_reg |-> wbl_commit_valid && din_commit);
+  assert property (dat_done_valid && !done_opnd_reg |-> wbl_commit_valid && din_commit);
 
   a_done_after_data :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_done_valid && !done_opnd_reg |-> $past(
-      wbw_valid
-  ));
+  assert property (dat_done_valid && !done_opnd_reg |-> $past(wbw_valid));
 
   // ==========================================================================
   // Operand tags
@@ -209,15 +206,13 @@ module bhn_xfer_chk #(
   assign din_opnd_tag = (int'(din_tag) < TRACKERS) && opnd_tag[din_tag[$clog2(TRACKERS)-1:0]];
 
   a_opnd_no_wbw :
-  assert property (@(posedge clk) disable iff (!rst_n) din_hit && din_opnd_tag |-> !din_wbw);
+  assert property (din_hit && din_opnd_tag |-> !din_wbw);
 
   a_opnd_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      din_hit && din_opnd_tag |-> opnd_we == !din_beat);
+  assert property (din_hit && din_opnd_tag |-> opnd_we == !din_beat);
 
   a_line_data_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      din_hit && !din_opnd_tag |-> din_wbw && wbw_valid && !opnd_we);
+  assert property (din_hit && !din_opnd_tag |-> din_wbw && wbw_valid && !opnd_we);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -240,11 +235,11 @@ module bhn_xfer_chk #(
   assign lop_commit = wbl_commit_valid && !din_commit;
 
   a_commit_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       wbl_commit_valid |-> beat0_written[wbl_commit_idx] && beat1_written[wbl_commit_idx]);
 
   a_lop_commit_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) lop_commit |-> lop_line_owed[wbl_commit_idx]);
+  assert property (lop_commit |-> lop_line_owed[wbl_commit_idx]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -290,32 +285,29 @@ module bhn_xfer_chk #(
   ));
 
   a_lop_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) lop_valid |-> lop_kind != 2'd3);
+  assert property (lop_valid |-> lop_kind != 2'd3);
 
   a_lop_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) lop_take |-> !lop_busy[lop_id]);
+  assert property (lop_take |-> !lop_busy[lop_id]);
 
   a_lop_done_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) lop_done_valid |-> lop_busy[lop_done_id]);
+  assert property (lop_done_valid |-> lop_busy[lop_done_id]);
 
   a_lop_done_committed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       lop_done_valid && lop_writes[lop_done_id] |-> !lop_line_owed[lop_line[lop_done_id]]);
 
   a_dma_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lop_take && lop_kind != 2'd0 |-> !dma_busy[lop_tag[DMA_W-1:0]]);
+  assert property (lop_take && lop_kind != 2'd0 |-> !dma_busy[lop_tag[DMA_W-1:0]]);
 
   a_dma_rd_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_rd_valid |-> dma_busy[dma_rd_entry] && dma_is_read[dma_rd_entry]);
+  assert property (dma_rd_valid |-> dma_busy[dma_rd_entry] && dma_is_read[dma_rd_entry]);
 
   a_dma_rd_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_rd_valid |-> int'(dma_beats[dma_rd_entry]) == int'(dma_rd_beat));
+  assert property (dma_rd_valid |-> int'(dma_beats[dma_rd_entry]) == int'(dma_rd_beat));
 
   a_dma_end_after_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       dma_end_valid |-> dma_busy[dma_end_entry] &&
       (dma_beats[dma_end_entry] == (dma_is_read[dma_end_entry] ? 2'd2 : 2'd0)));
 

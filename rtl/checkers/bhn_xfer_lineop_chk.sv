@@ -17,6 +17,10 @@ module bhn_xfer_lineop_chk #(
     input logic       commit_busy
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // Results need three cycles without inbound DAT. The bound adds the lost
   // cycles, one cycle for the first hold to take effect and one for a commit
   // that is blocked once more after its hold.
@@ -27,9 +31,7 @@ module bhn_xfer_lineop_chk #(
   // Result wait
   // ==========================================================================
   a_result_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      results_out
-  ) |-> ##[1:RESULT_BOUND] !results_out)
+  assert property ($rose(results_out) |-> ##[1:RESULT_BOUND] !results_out)
   else $error("line operation results outstanding for more than %0d cycles", RESULT_BOUND);
 
   // ==========================================================================
@@ -46,17 +48,16 @@ module bhn_xfer_lineop_chk #(
   end
 
   a_hold_after_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> lost_full && results_out);
+  assert property (hold |-> lost_full && results_out);
 
   a_hold_frees_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_reg && pend_reg != 2'b00 |-> !wbw_busy && write_now);
+  assert property (hold_reg && pend_reg != 2'b00 |-> !wbw_busy && write_now);
 
   a_hold_frees_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_reg |=> !commit_busy);
+  assert property (hold_reg |=> !commit_busy);
 
   a_holds_per_op :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> holds < HOLDS_PER_OP)
+  assert property (hold |-> holds < HOLDS_PER_OP)
   else $error("inbound DAT held more than %0d cycles for one line operation", HOLDS_PER_OP);
 
 endmodule
