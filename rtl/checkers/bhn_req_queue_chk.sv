@@ -16,6 +16,10 @@ module bhn_req_queue_chk #(
     input logic                           full
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam PTR_W = $clog2(ENTRIES);
 
   // ==========================================================================
@@ -47,24 +51,23 @@ module bhn_req_queue_chk #(
   // Assertions
   // ==========================================================================
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop))
+  assert property (push |-> (!full || pop))
   else $error("request queue written while full");
 
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  assert property (pop |-> head_valid)
   else $error("request queue read while empty");
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == model_count)
+  assert property (int'(count) == model_count)
   else $error("request queue count differs from its pushes and pops");
 
   a_head_valid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (model_count != 0))
+  assert property (head_valid == (model_count != 0))
   else $error("request queue head valid differs from its occupancy");
 
   a_fifo_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> (head_data == model_data[model_read]))
+  assert property (head_valid |-> (head_data == model_data[model_read]))
   else $error("request queue head is not the oldest request");
 
 endmodule

@@ -73,6 +73,10 @@ module bhn_tracker_answer_chk #(
     input logic                                                   unreserved_free
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam RETRY_PTR_W = (RETRY_DEPTH > 1) ? $clog2(RETRY_DEPTH) : 1;
@@ -444,82 +448,80 @@ module bhn_tracker_answer_chk #(
   // Assertions
   // ==========================================================================
   a_answer_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !answer_unknown)
+  assert property (!answer_unknown)
   else $error("tracker answer to a request that is not open");
 
   a_flit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !flit_unknown)
+  assert property (!flit_unknown)
   else $error("tracker response flit to a request that is not open");
 
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_open |-> (watch_answers <= 3'd1))
+  assert property (watch_open |-> (watch_answers <= 3'd1))
   else $error("two answers to one request in a cycle");
 
   a_held_until_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watch_valid |-> (holders == int'(watch_open)))
+  assert property (watch_valid |-> (holders == int'(watch_open)))
   else $error("watched request held %0d times while open is %0b", holders, watch_open);
 
   a_holder_class :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_valid |-> !class_wrong)
+  assert property (watch_valid |-> !class_wrong)
   else $error("watched request held with the wrong class");
 
   a_write_data_after_dbid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       dat_done_valid |->
       !(comp_valid && (comp_op == `BHN_RSP_COMP_DBID) && (`BHN_TAG_W'(comp_id) == dat_done_tag)) &&
       !(rsp_trk_valid && (rsp_op == `BHN_RSP_COMP_DBID) && (rsp_dbid == dat_done_tag)))
   else $error("write data done before its CompDBID left");
 
   a_send_done_after_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snd_done_valid |-> !(snd_hold_valid && (snd_hold_id == snd_done_id)))
+  assert property (snd_done_valid |-> !(snd_hold_valid && (snd_hold_id == snd_done_id)))
   else $error("data send done before the send left");
 
   h_entry_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !state_broken)
+  assert property (!state_broken)
   else $error("tracker entry state broken");
 
   h_class :
-  assert property (@(posedge clk) disable iff (!rst_n) !class_broken)
+  assert property (!class_broken)
   else $error("tracker entry class and state disagree");
 
   h_answer_op :
-  assert property (@(posedge clk) disable iff (!rst_n) !op_broken)
+  assert property (!op_broken)
   else $error("answer opcode out of range");
 
   h_hold_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_broken)
+  assert property (!hold_broken)
   else $error("holding register does not match its entry");
 
   h_retry_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(retry_count) <= RETRY_DEPTH) &&
       (int'(retry_write) == (int'(retry_read) + int'(retry_count)) % RETRY_DEPTH))
   else $error("answer queue count and pointers disagree");
 
   h_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(queue_array_count) + int'(queue_head_valid) <= RQ_ENTRIES) &&
       (int'(queue_write) == (int'(queue_read) + int'(queue_array_count)) % RQ_ENTRIES))
   else $error("request queue count and pointers disagree");
 
   h_tracker_free :
-  assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
+  assert property (tracker_free == !(&ent_valid))
   else $error("free tracker flag disagrees with the entries");
 
   h_places :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(place_free) + places_used == TRACKERS + RQ_ENTRIES) && (res_total <= place_free) &&
       (unreserved_free == (place_free > res_total)))
   else $error("place count disagrees with the entries and the queue");
 
   h_select :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
+  assert property (queue_select == queue_head_valid)
   else $error("queue select disagrees with the queue head");
 
   c_watch_answered :
-  cover property (@(posedge clk) disable iff (!rst_n) watch_open && (watch_answers != 3'd0));
+  cover property (watch_open && (watch_answers != 3'd0));
 
 endmodule
 

@@ -102,6 +102,10 @@ module bhn_tracker_chk #(
     input logic [                                   `BHN_RSP_W-1:0] rsp_trk_flit
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
   localparam LINE_W = `BHN_LINE_W;
 
@@ -240,84 +244,79 @@ module bhn_tracker_chk #(
   // ==========================================================================
   // Line holders
   a_one_active_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
+  assert property (!line_conflict)
   else $error("two active holders of one line");
 
   a_parked_has_live_predecessor :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_predecessor)
+  assert property (!bad_predecessor)
   else $error("parked entry waits on a dead or foreign holder");
 
   // Places and the request queue
   // A place is a free tracker or a free request queue entry.
   a_places_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_count == free_entries + RES_W'(RQ_ENTRIES) - RES_W'(queue_count))
+  assert property (free_count == free_entries + RES_W'(RQ_ENTRIES) - RES_W'(queue_count))
   else $error("free place count differs from the trackers and the request queue");
 
   a_reservations_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) res_total <= free_count)
+  assert property (res_total <= free_count)
   else $error("more reservations than free places");
 
   a_queue_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> (queue_count != '0))
+  assert property (queue_pop |-> (queue_count != '0))
   else $error("request queue read while empty");
 
   a_queue_head_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((queue_count != '0) && (free_entries != '0)) |-> queue_pop)
+  assert property (((queue_count != '0) && (free_entries != '0)) |-> queue_pop)
   else $error("request queue head left waiting beside a free tracker");
 
   a_alloc_has_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> (free_count != '0))
+  assert property (alloc_fire |-> (free_count != '0))
   else $error("allocation without a free tracker");
 
   // Grant queue
   a_grant_count_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) gq_head_valid |-> (gq_head_count != '0))
+  assert property (gq_head_valid |-> (gq_head_count != '0))
   else $error("grant queue head owes no grant");
 
   a_grant_count_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !gq_owe_saturated)
+  assert property (!gq_owe_saturated)
   else $error("owed grant count saturated");
 
   a_retry_only_without_free :
-  assert property (@(posedge clk) disable iff (!rst_n) retry |-> !open_to_all)
+  assert property (retry |-> !open_to_all)
   else $error("RetryAck while an unreserved place is free");
 
   a_open_has_place :
-  assert property (@(posedge clk) disable iff (!rst_n) open_to_all |-> (free_count > res_total))
+  assert property (open_to_all |-> (free_count > res_total))
   else $error("requests admitted without a free unreserved place");
 
   // DMA place in the grant queue
   // The DMA port waits beside the grant queue with a count of the places
   // ahead of it.
   a_dma_refuse_only_without_free :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_refuse |-> !open_to_all)
+  assert property (dma_refuse |-> !open_to_all)
   else $error("DMA request refused while an unreserved place is free");
 
   a_dma_take_has_place :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_take |-> (dma_reserved || open_to_all))
+  assert property (dma_take |-> (dma_reserved || open_to_all))
   else $error("DMA request taken without a place");
 
   a_dma_owe_once :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_owe |-> !(dma_queued || dma_reserved))
+  assert property (dma_owe |-> !(dma_queued || dma_reserved))
   else $error("DMA port queued for a second grant");
 
   a_dma_owes_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (gq_head_valid && gq_head_dma) |-> (gq_head_count == GRANT_COUNT_W'(1)) &&
       dma_queued && !dma_reserved)
   else $error("DMA port owed more than one grant");
 
   a_dma_ahead_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dma_queued && !dma_join) |-> (dma_ahead <= gq_count))
+  assert property ((dma_queued && !dma_join) |-> (dma_ahead <= gq_count))
   else $error("DMA port counts more places ahead than are queued");
 
   a_dma_ahead_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dma_queued && !dma_join && !gq_head_dma) |=>
-      (dma_ahead == $past(
+  assert property ((dma_queued && !dma_join && !gq_head_dma) |=> (dma_ahead == $past(
       dma_ahead
   ) - $past(
       gq_take
@@ -325,28 +324,23 @@ module bhn_tracker_chk #(
   else $error("DMA position moved without a grant from the queue head");
 
   a_dma_joins_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_join |=> (dma_ahead == $past(
-      gq_count
-  ) - $past(
-      gq_take
-  )))
+  assert property (dma_join |=> (dma_ahead == $past(gq_count) - $past(gq_take)))
   else $error("DMA port joined ahead of or behind its place");
 
   a_dma_waits_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
+  assert property ((dma_queued && (dma_join || (dma_ahead != '0))) |-> !gq_head_dma)
   else $error("DMA port granted with places ahead of it");
 
   // Allocation sources
   a_source_selects :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (dma_select == (!queue_select && dma_turn)) &&
       (core_select == (!queue_select && !dma_turn)))
   else $error("allocation source selects differ from the queue select and the DMA turn");
 
   // The allocation takes the DMA fields from a copy of the previous cycle.
   a_dma_copy_current :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_go |-> $past(
+  assert property (dma_go |-> $past(
       dma_req_valid
   ) && $stable(
       {dma_req_write, dma_req_full, dma_req_entry, dma_req_addr}
@@ -354,68 +348,62 @@ module bhn_tracker_chk #(
   else $error("DMA request taken from a stale copy");
 
   a_dma_reserved_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_reserved |-> dma_req_valid)
+  assert property (dma_reserved |-> dma_req_valid)
   else $error("DMA reservation held without a waiting request");
 
   a_one_new_request :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_take |-> !(trk_req_valid && trk_req_ready))
+  assert property (dma_take |-> !(trk_req_valid && trk_req_ready))
   else $error("REQ and DMA requests taken in one cycle");
 
   // Atomics and DMA requests
   a_dma_no_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((ent_req_rsp | ent_req_snd) & ent_dma & ent_valid) == '0)
+  assert property (((ent_req_rsp | ent_req_snd) & ent_dma & ent_valid) == '0)
   else $error("response or data send for a DMA request");
 
   a_line_op_no_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((ent_filled | ent_to_ack) & ent_line_op & ent_valid) == '0)
+  assert property (((ent_filled | ent_to_ack) & ent_line_op & ent_valid) == '0)
   else $error("atomic or DMA request counts a fill or waits for CompAck");
 
   a_dma_never_fails :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (d3_valid && ent_dma[d3_id]) |-> (!d3_fail && (d3_status == `BHN_ST_OK)))
+  assert property ((d3_valid && ent_dma[d3_id]) |-> (!d3_fail && (d3_status == `BHN_ST_OK)))
   else $error("lookup of a DMA request failed");
 
   // Entries, ack table and answers
   a_d3_in_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n) d3_valid |-> ent_in_pipe[d3_id])
+  assert property (d3_valid |-> ent_in_pipe[d3_id])
   else $error("D3 result for an entry not in the pipeline");
 
   a_issue_ready_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (iss_valid && iss_ready) |-> (ent_held[iss_id] && !ent_parked[iss_id] && !ent_in_pipe[iss_id]))
   else $error("issue of an entry that is not ready");
 
   a_read_done_live :
-  assert property (@(posedge clk) disable iff (!rst_n) mrd_done_valid |-> ent_valid[mrd_done_id])
+  assert property (mrd_done_valid |-> ent_valid[mrd_done_id])
   else $error("memory read finished for a freed tracker");
 
   a_tail_is_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (ent_tail & ~ent_held) == '0)
+  assert property ((ent_tail & ~ent_held) == '0)
   else $error("free entry still marked as the tail of its line");
 
   a_lock_past_d3 :
-  assert property (@(posedge clk) disable iff (!rst_n) (lock_valid & ~ent_past_d3) == '0)
+  assert property ((lock_valid & ~ent_past_d3) == '0)
   else $error("way locked by an entry before its lookup");
 
   a_ack_room_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_room == !(&ack_valid))
+  assert property (ack_room == !(&ack_valid))
   else $error("ack table room flag differs from its entries");
 
   a_ack_insert_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_to_ack |-> ack_room)
+  assert property (ret_to_ack |-> ack_room)
   else $error("ack table insertion while full");
 
   a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rsp_trk_valid && !rsp_trk_ready) |=> (rsp_trk_valid && $stable(
-      rsp_trk_flit
-  )))
+  assert property ((rsp_trk_valid && !rsp_trk_ready) |=> (rsp_trk_valid && $stable(rsp_trk_flit)))
   else $error("response flit changed before it was taken");
 
   a_answer_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> !rq_full)
+  assert property (answer |-> !rq_full)
   else $error("retry queue overflow");
 
   // ==========================================================================
@@ -446,13 +434,11 @@ module bhn_tracker_chk #(
   generate
     for (genvar i = 0; i < TRACKERS; i++) begin : g_retire_wait
       a_retire_plain_wait :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          int'(retire_plain_wait[i]) < RETIRE_PLAIN_BOUND)
+      assert property (int'(retire_plain_wait[i]) < RETIRE_PLAIN_BOUND)
       else $error("entry %0d waited past the retire bound without an ack-table entry", i);
 
       a_retire_room_wait :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          int'(retire_room_wait[i]) < RETIRE_ROOM_BOUND)
+      assert property (int'(retire_room_wait[i]) < RETIRE_ROOM_BOUND)
       else $error("entry %0d waited past the retire bound in cycles with ack-table room", i);
     end
   endgenerate
@@ -485,7 +471,7 @@ module bhn_tracker_chk #(
   generate
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_grant_wait
       a_grant_wait :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(grant_wait[c]) < NUM_CORES)
+      assert property (int'(grant_wait[c]) < NUM_CORES)
       else $error("core %0d waited past NUM_CORES-1 grants to other cores", c);
     end
   endgenerate

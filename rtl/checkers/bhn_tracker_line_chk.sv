@@ -64,6 +64,10 @@ module bhn_tracker_line_chk #(
     input logic [((SETS > 1) ? $clog2(SETS) : 1)-1:0] offer_set
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam int SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int LINE_W = `BHN_LINE_W;
 
@@ -408,120 +412,119 @@ module bhn_tracker_line_chk #(
   // Assertions
   // ==========================================================================
   a_active_meets_eviction :
-  assert property (@(posedge clk) disable iff (!rst_n) !active_evb)
+  assert property (!active_evb)
   else $error("active entry meets an eviction entry of its line that is not its shadow");
 
   a_ack_meets_eviction :
-  assert property (@(posedge clk) disable iff (!rst_n) !ack_evb)
+  assert property (!ack_evb)
   else $error("ack-table entry and eviction entry hold one line");
 
   a_eviction_lines_differ :
-  assert property (@(posedge clk) disable iff (!rst_n) !evb_pair)
+  assert property (!evb_pair)
   else $error("two eviction entries hold one line");
 
   a_tail_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (ent_tail & ~ent_valid) == '0)
+  assert property ((ent_tail & ~ent_valid) == '0)
   else $error("idle entry marked as tail");
 
   a_tail_one_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !tail_pair)
+  assert property (!tail_pair)
   else $error("two tails on one line");
 
   a_tail_present :
-  assert property (@(posedge clk) disable iff (!rst_n) !tail_missing)
+  assert property (!tail_missing)
   else $error("busy entry whose line has no tail");
 
   a_tail_not_waited :
-  assert property (@(posedge clk) disable iff (!rst_n) !tail_waited)
+  assert property (!tail_waited)
   else $error("entry waits on a tail");
 
   a_tail_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n) !tail_not_youngest)
+  assert property (!tail_not_youngest)
   else $error("tail is not the youngest entry of its line");
 
   a_wait_kind_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !wait_kind_bad)
+  assert property (!wait_kind_bad)
   else $error("parked entry with an unknown wait kind");
 
   a_wait_tracker_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !trk_pred_bad)
+  assert property (!trk_pred_bad)
   else $error("entry waits on a tracker of another line, itself, or an idle tracker");
 
   a_one_waiter :
-  assert property (@(posedge clk) disable iff (!rst_n) !waiter_pair)
+  assert property (!waiter_pair)
   else $error("two entries wait on one holder");
 
   a_wait_older :
-  assert property (@(posedge clk) disable iff (!rst_n) !pred_not_older)
+  assert property (!pred_not_older)
   else $error("entry waits on a younger tracker");
 
   a_wait_next_older :
-  assert property (@(posedge clk) disable iff (!rst_n) !pred_not_next)
+  assert property (!pred_not_next)
   else $error("entry waits past a tracker of its line between it and its predecessor");
 
   a_active_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) !active_not_oldest)
+  assert property (!active_not_oldest)
   else $error("active entry is not the oldest of its line");
 
   a_head_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) !head_not_oldest)
+  assert property (!head_not_oldest)
   else $error("entry waiting on a non-tracker holder is not the oldest of its line");
 
   a_wait_ack_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !ack_wait_bad)
+  assert property (!ack_wait_bad)
   else $error("entry waiting on an ack-table entry sees another holder of its line");
 
   a_wait_eviction_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !evb_wait_bad)
+  assert property (!evb_wait_bad)
   else $error("entry waiting on an eviction entry sees another holder of its line");
 
   a_notice_holders :
-  assert property (@(posedge clk) disable iff (!rst_n) !notice_bad)
+  assert property (!notice_bad)
   else $error("retirement notice disagrees with the holders of the retired line");
 
   a_shadow_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_bad)
+  assert property (!hold_bad)
   else $error("eviction shadow on a locked entry, before D3, or of another line");
 
   a_ack_need_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) !to_ack_bad)
+  assert property (!to_ack_bad)
   else $error("entry that takes an ack-table entry holds no lock");
 
   a_age_total :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_order_bad)
+  assert property (!age_order_bad)
   else $error("two busy entries are not ordered by age");
 
   a_age_transitive :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_chain_bad)
+  assert property (!age_chain_bad)
   else $error("age order of busy entries is not transitive");
 
   a_eviction_end_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(evb_end_valid && evb_valid[evb_end_id]))
+  assert property (!(evb_end_valid && evb_valid[evb_end_id]))
   else $error("eviction entry still busy in its end cycle");
 
   a_offer_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !offer_bad)
+  assert property (!offer_bad)
   else $error("offer names no entry, or an entry that is not ready or of another set");
 
   a_offer_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offer_pick))
+  assert property ($onehot0(offer_pick))
   else $error("offer names more than one entry");
 
   a_pipe_is_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) (ent_in_pipe == in_history) && !history_bad)
+  assert property ((ent_in_pipe == in_history) && !history_bad)
   else
     $error(
         "entries in the pipeline differ from the lookups of the last three cycles, or one is in twice"
     );
 
   a_victim_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) !victim_bad)
+  assert property (!victim_bad)
   else
     $error("victim is a locked line, a line in flight or in the eviction buffer, or finds no room");
 
   a_need_ack_locks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d3_valid && !d3_replay && d3_need_ack |-> d3_lock)
+  assert property (d3_valid && !d3_replay && d3_need_ack |-> d3_lock)
   else $error("lookup asks for an ack-table entry without locking its way");
 
 endmodule
@@ -630,6 +633,10 @@ module bhn_grant_queue_shape_chk #(
     input logic [PLACE_W-1:0] place_reg     [PLACES]
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam logic [COUNT_W-1:0] MAX_OWED = '1;
 
   // ==========================================================================
@@ -697,17 +704,15 @@ module bhn_grant_queue_shape_chk #(
   end
 
   a_grant_queue_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) !shape_bad)
+  assert property (!shape_bad)
   else $error("grant queue slots, queued flags, owed counts or head place disagree");
 
   a_grant_queue_owe_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) $isunknown(
-      owe_place
-  ) || (owe_queued_reg == queued_reg[owe_place]))
+  assert property ($isunknown(owe_place) || (owe_queued_reg == queued_reg[owe_place]))
   else $error("owing place's queue membership copy is stale");
 
   a_grant_queue_position :
-  assert property (@(posedge clk) disable iff (!rst_n) !count_bad)
+  assert property (!count_bad)
   else $error("owed count or takes ahead plus queue position of a place out of bound");
 
 endmodule

@@ -12,21 +12,25 @@ module bhn_tracker_send_chk (
     input logic wbl_req_valid
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // Operand steering
   // ==========================================================================
   a_opnd_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) opnd_any && !opnd_fire |=> opnd_fire)
+  assert property (opnd_any && !opnd_fire |=> opnd_fire)
   else $error("operand steer waited more than one cycle");
 
   a_opnd_turn_used :
-  assert property (@(posedge clk) disable iff (!rst_n) opnd_turn_reg |-> opnd_fire && !wbl_fire);
+  assert property (opnd_turn_reg |-> opnd_fire && !wbl_fire);
 
   a_wbl_yields :
-  assert property (@(posedge clk) disable iff (!rst_n) opnd_turn_reg |-> !wbl_req_valid);
+  assert property (opnd_turn_reg |-> !wbl_req_valid);
 
   a_wbl_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wbl_any && !wbl_fire |=> wbl_any);
+  assert property (wbl_any && !wbl_fire |=> wbl_any);
 
 endmodule
 
