@@ -26,13 +26,17 @@ module bhn_tx_engine_chk #(
     input logic [                    $clog2(NUM_CORES + 1)-1:0] cnt_abort_other
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   wire [`BHN_TGT_W-1:0] tgt_all = snp_abt_flit[`BHN_SNP_TGT];
   wire [NUM_CORES-1:0] abort_tgt = tgt_all[NUM_CORES-1:0];
   wire [1:0] abort_epoch = snp_abt_flit[`BHN_SNP_EPOCH];
   wire abort_sent = snp_abt_valid && snp_abt_ready;
 
   property held_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -47,14 +51,13 @@ module bhn_tx_engine_chk #(
   assert property (held_until_taken(snp_abt_valid, snp_abt_ready, snp_abt_flit));
 
   a_abort_flit_form :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       snp_abt_valid |-> (snp_abt_flit[`BHN_SNP_OP] == `BHN_SNP_ABORT) && (abort_tgt != '0));
 
   generate
     if (NUM_CORES < `BHN_TGT_W) begin : g_tgt_range
       a_abort_tgt_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          snp_abt_valid |-> (tgt_all[`BHN_TGT_W-1:NUM_CORES] == '0));
+      assert property (snp_abt_valid |-> (tgt_all[`BHN_TGT_W-1:NUM_CORES] == '0));
     end
   endgenerate
 
@@ -63,8 +66,7 @@ module bhn_tx_engine_chk #(
   // ==========================================================================
   // With no Abort waiting, the flit of a slice abort is valid two cycles later.
   a_abort_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (slice_abort != '0) && (abort_pending == '0) |-> ##2 snp_abt_valid);
+  assert property ((slice_abort != '0) && (abort_pending == '0) |-> ##2 snp_abt_valid);
 
   // ==========================================================================
   // Abort causes
@@ -76,20 +78,20 @@ module bhn_tx_engine_chk #(
   localparam [`BHN_CAUSE_W-1:0] CAUSE_DMA = `BHN_CAUSE_DMA;
 
   a_slice_cause_encoded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (slice_abort != '0) |-> abr_cause inside {CAUSE_CONFLICT, CAUSE_CAPACITY, CAUSE_ATOMIC,
                                                 CAUSE_DMA});
 
   a_abort_flit_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       snp_abt_valid |-> snp_abt_flit[`BHN_SNP_CAUSE] inside {CAUSE_CONFLICT, CAUSE_CAPACITY,
                                                             CAUSE_ATOMIC, CAUSE_DMA});
 
   a_live_excludes_dead :
-  assert property (@(posedge clk) disable iff (!rst_n) (live_map & dead_map) == '0);
+  assert property ((live_map & dead_map) == '0);
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(cnt_abort_other) <= NUM_CORES);
+  assert property (int'(cnt_abort_other) <= NUM_CORES);
 
   // ==========================================================================
   // One Abort per core and epoch
@@ -115,12 +117,10 @@ module bhn_tx_engine_chk #(
       end
 
       a_abort_once :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          abort_sent && abort_tgt[c] |-> !sent_reg[abort_epoch]);
+      assert property (abort_sent && abort_tgt[c] |-> !sent_reg[abort_epoch]);
 
       a_abort_of_dead_epoch :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          snp_abt_valid && abort_tgt[c] |-> dead_map[4*c+int'(abort_epoch)]);
+      assert property (snp_abt_valid && abort_tgt[c] |-> dead_map[4*c+int'(abort_epoch)]);
     end
   endgenerate
 
@@ -155,18 +155,18 @@ module bhn_tx_engine_chk #(
       end
 
       c_hold_counted :
-      cover property (@(posedge clk) disable iff (!rst_n) hold_wait != '0);
+      cover property (hold_wait != '0);
 
       if (SETS == 2) begin : g_proved
         a_hold_wait :
-        assert property (@(posedge clk) disable iff (!rst_n) int'(hold_wait) < HOLD_BOUND)
+        assert property (int'(hold_wait) < HOLD_BOUND)
         else $error("TxBegin of core %0d held past the proved bound", c);
       end
     end
   endgenerate
 
   c_multicast :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_sent && ($countones(abort_tgt) > 1));
+  cover property (abort_sent && ($countones(abort_tgt) > 1));
 
 endmodule
 

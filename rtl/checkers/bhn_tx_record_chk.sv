@@ -28,6 +28,10 @@ module bhn_tx_record_chk (
     input logic       unexp_ack
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   localparam logic [2:0] ST_ACTIVE = 3'd1;
   localparam logic [2:0] ST_COMMITTING = 3'd2;
   localparam logic [2:0] ST_ABORTING = 3'd3;
@@ -43,39 +47,37 @@ module bhn_tx_record_chk (
   // One state per record
   // ==========================================================================
   a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg <= ST_HELD);
+  assert property (state_reg <= ST_HELD);
 
   a_owed_only_aborting_or_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      owed_reg |-> (state_reg == ST_ABORTING) || (state_reg == ST_HELD));
+  assert property (owed_reg |-> (state_reg == ST_ABORTING) || (state_reg == ST_HELD));
 
   a_aborting_owes :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_reg == ST_ABORTING) |-> owed_reg);
+  assert property ((state_reg == ST_ABORTING) |-> owed_reg);
 
   a_deferred_waits_in_held_or_committing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       ((state_reg == ST_HELD) || (state_reg == ST_COMMITTING)) |-> def_valid_reg && !def_ready_reg);
 
   a_window_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (state_reg == ST_COMMITTING) |-> (window_reg == 2'd1) || (window_reg == 2'd2));
+  assert property ((state_reg == ST_COMMITTING) |-> (window_reg == 2'd1) || (window_reg == 2'd2));
 
   // ==========================================================================
   // Commit window
   // ==========================================================================
   // A Commit stays open to aborts for the cycle it is taken and the two after.
   a_commit_held_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       commit_take && !abort_in_window |=> (state_reg == ST_COMMITTING) ##1
       ((state_reg == ST_COMMITTING) || (state_reg == ST_ABORTING)));
 
   a_commit_abort_wins :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (commit_take || (state_reg == ST_COMMITTING)) && abort_in_window |=>
       (state_reg == ST_ABORTING) && def_ready_reg && (def_status_reg == STATUS_FAIL));
 
   a_commit_ok_after_window :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property ($rose(
       def_ready_reg
   ) && (def_status_reg == STATUS_OK) && $past(
       state_reg == ST_COMMITTING
@@ -87,47 +89,39 @@ module bhn_tx_record_chk (
   // Aborts and AbortAck
   // ==========================================================================
   a_abort_advances_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      abort_hit |=> (state_reg == ST_ABORTING) && (epoch_reg == $past(
+  assert property (abort_hit |=> (state_reg == ST_ABORTING) && (epoch_reg == $past(
       epoch_reg
   ) + 2'd1));
 
   a_abort_only_live :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_hit |-> abort_in_window);
+  assert property (abort_hit |-> abort_in_window);
 
   a_owed_only_from_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(owed_reg) |-> $past(abort_hit));
+  assert property ($rose(owed_reg) |-> $past(abort_hit));
 
   a_ack_needs_sent_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_taken |-> owed_reg && !abort_pending);
+  assert property (ack_taken |-> owed_reg && !abort_pending);
 
   a_ack_not_owed_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_valid && !ack_taken |-> unexp_ack);
+  assert property (ack_valid && !ack_taken |-> unexp_ack);
 
   // ==========================================================================
   // Answers
   // ==========================================================================
   a_request_only_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !busy);
+  assert property (req_valid |-> !busy);
 
   a_answer_from_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      imm_valid_reg
-  ) || $rose(
-      def_valid_reg
-  ) |-> $past(
-      req_valid
-  ));
+  assert property ($rose(imm_valid_reg) || $rose(def_valid_reg) |-> $past(req_valid));
 
   a_take_only_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) ans_take |-> ans_valid);
+  assert property (ans_take |-> ans_valid);
 
   c_commit_aborted :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (state_reg == ST_COMMITTING) && abort_in_window);
+  cover property ((state_reg == ST_COMMITTING) && abort_in_window);
 
   c_held_owed :
-  cover property (@(posedge clk) disable iff (!rst_n) (state_reg == ST_HELD) && owed_reg);
+  cover property ((state_reg == ST_HELD) && owed_reg);
 
 endmodule
 
