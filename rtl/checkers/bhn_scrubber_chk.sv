@@ -35,12 +35,15 @@ module bhn_scrubber_chk #(
   int              since_take;
   int              gap;
   int              held_gap;
+  logic [     5:0] period_before;
+  logic            gap_restart;
   logic [SETS-1:0] due;
 
-  assign take   = scr_valid && scr_ready;
-  assign marked = |spec_set_map;
-  assign period = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
-  assign limit  = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
+  assign take        = scr_valid && scr_ready;
+  assign marked      = |spec_set_map;
+  assign period      = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
+  assign limit       = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
+  assign gap_restart = take || !marked || init_active || (scrub_period != period_before);
 
   // ==========================================================================
   // Gaps between visits
@@ -48,18 +51,16 @@ module bhn_scrubber_chk #(
   // The gaps count only while a set is marked and the period is unchanged,
   // and the held gap only while a TxBegin is held.
   always_ff @(posedge clk) begin
+    period_before <= scrub_period;
+
     if (!rst_n) begin
       since_take <= VISIT_DONE;
       gap        <= 0;
       held_gap   <= 0;
     end else begin
       since_take <= take ? 1 : since_take + 1;
-      gap <= (take || !marked || init_active || (scrub_period != $past(
-          scrub_period
-      ))) ? 0 : gap + 1;
-      held_gap <= (take || !marked || init_active || !tx_held || (scrub_period != $past(
-          scrub_period
-      ))) ? 0 : held_gap + 1;
+      gap        <= gap_restart ? 0 : gap + 1;
+      held_gap   <= (gap_restart || !tx_held) ? 0 : held_gap + 1;
     end
   end
 
