@@ -142,19 +142,18 @@ module bhn_dir_pipe_chk #(
   assert property (d2_valid && d2_allocate && !d2_replay |-> $onehot(d2_victim))
   else $error("victim not one way");
 
-  // Sharer count order
-  reg                count_gt_ordered;
-  reg     [WAYS-1:0] victim_above;
-  integer            more_way;
-  integer            less_way;
-  always @(*) begin
+  // Sharer count compare
+  logic            count_gt_ordered;
+  logic [WAYS-1:0] victim_above;
+
+  always_comb begin
     count_gt_ordered = 1'b1;
     victim_above     = '0;
-    for (more_way = 0; more_way < WAYS; more_way = more_way + 1) begin
+    for (int more_way = 0; more_way < WAYS; more_way++) begin
       if (d2_victim[more_way]) begin
         victim_above = victim_above | d2_count_gt[more_way*WAYS+:WAYS];
       end
-      for (less_way = 0; less_way < WAYS; less_way = less_way + 1) begin
+      for (int less_way = 0; less_way < WAYS; less_way++) begin
         if (d2_count_gt[more_way*WAYS+less_way]
             && ((more_way == less_way) || d2_count_gt[less_way*WAYS+more_way])) begin
           count_gt_ordered = 1'b0;
@@ -253,9 +252,15 @@ module bhn_dir_pipe_chk #(
   localparam [`BHN_STATUS_W-1:0] STATUS_OK = `BHN_ST_OK;
   localparam [`BHN_STATUS_W-1:0] STATUS_FAIL = `BHN_ST_FAIL;
 
-  wire [NUM_CORES-1:0] d2_src_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src;
-  wire d2_no_line = d2_valid && d2_request && (d2_atomic || d2_invalidate || d2_dma);
-  wire d2_atomic_fails = d2_valid && d2_request && d2_atomic && d2_req_active;
+  logic [NUM_CORES-1:0] d2_src_bit;
+  logic                 d2_no_line;
+  logic                 d2_atomic_fails;
+  logic                 d2_way_emptied;
+
+  assign d2_src_bit      = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d2_src;
+  assign d2_no_line      = d2_valid && d2_request && (d2_atomic || d2_invalidate || d2_dma);
+  assign d2_atomic_fails = d2_valid && d2_request && d2_atomic && d2_req_active;
+  assign d2_way_emptied  = d2_op == ENC_CLEAR || (d2_op == ENC_KEEP && d2_entry_empty);
 
   atomic_dma_no_way :
   assert property (d2_no_line |-> !d2_allocate && !d2_replay && !d2_insert)
@@ -309,14 +314,11 @@ module bhn_dir_pipe_chk #(
   // A hit way is cleared, unless a dropped writer has already left it empty.
   invalidate_hit_clears :
   assert property (d2_no_line && d2_invalidate && !d2_atomic_fails && d2_hit != '0
-                   |-> d2_write && d2_target == d2_hit
-                   && (d2_op == ENC_CLEAR || (d2_op == ENC_KEEP && d2_entry_empty)))
+                   |-> d2_write && d2_target == d2_hit && d2_way_emptied)
   else $error("atomic or DMA write hit did not leave the way I");
 
   dma_read_keeps_or_clears :
-  assert property (d2_no_line && !d2_invalidate && d2_write
-                   |-> d2_target == d2_hit
-                   && (d2_op == ENC_CLEAR || (d2_op == ENC_KEEP && d2_entry_empty)))
+  assert property (d2_no_line && !d2_invalidate && d2_write |-> d2_target == d2_hit && d2_way_emptied)
   else $error("DMA read wrote anything but an empty way");
 
   // ==========================================================================
