@@ -50,6 +50,18 @@ module bhn_egress_chk #(
     );
   endproperty
 
+  // Flits taken from the sources
+  logic [1:0] snp_taken;
+  logic [3:0] rsp_taken;
+
+  assign snp_taken = {snp_abt_valid && snp_abt_ready, snp_snp_valid && snp_snp_ready};
+  assign rsp_taken = {
+    rsp_txe_valid && rsp_txe_ready,
+    rsp_err_valid && rsp_err_ready,
+    rsp_evq_valid && rsp_evq_ready,
+    rsp_trk_valid && rsp_trk_ready
+  };
+
   // ==========================================================================
   // Credits held by the slice
   // ==========================================================================
@@ -63,11 +75,8 @@ module bhn_egress_chk #(
       rsp_credits <= 0;
       dat_credits <= 0;
     end else begin
-      snp_credits <= snp_credits + int'(m_snp_credit) - int'(snp_snp_valid && snp_snp_ready)
-                     - int'(snp_abt_valid && snp_abt_ready);
-      rsp_credits <= rsp_credits + int'(m_rsp_credit)
-                     - int'(rsp_trk_valid && rsp_trk_ready) - int'(rsp_evq_valid && rsp_evq_ready)
-                     - int'(rsp_err_valid && rsp_err_ready) - int'(rsp_txe_valid && rsp_txe_ready);
+      snp_credits <= snp_credits + int'(m_snp_credit) - $countones(snp_taken);
+      rsp_credits <= rsp_credits + int'(m_rsp_credit) - $countones(rsp_taken);
       dat_credits <= dat_credits + int'(m_dat_credit) - int'(dat_xfr_valid && dat_xfr_ready);
     end
   end
@@ -124,19 +133,16 @@ module bhn_egress_chk #(
   // One flit per channel, registered
   // ==========================================================================
   a_snp_one_taken :
-  assert property (!(snp_snp_valid && snp_snp_ready && snp_abt_valid && snp_abt_ready));
+  assert property (snp_taken != 2'b11);
 
   a_rsp_one_taken :
   assert property ($onehot0({rsp_trk_ready, rsp_evq_ready, rsp_err_ready, rsp_txe_ready}));
 
   a_snp_sent :
-  assert property (
-      (snp_snp_valid && snp_snp_ready) || (snp_abt_valid && snp_abt_ready) |=> m_snp_valid);
+  assert property (snp_taken != 2'b00 |=> m_snp_valid);
 
   a_rsp_sent :
-  assert property (
-      (rsp_trk_valid && rsp_trk_ready) || (rsp_evq_valid && rsp_evq_ready) ||
-      (rsp_err_valid && rsp_err_ready) || (rsp_txe_valid && rsp_txe_ready) |=> m_rsp_valid);
+  assert property (rsp_taken != 4'b0000 |=> m_rsp_valid);
 
   a_dat_sent :
   assert property (dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
@@ -145,16 +151,9 @@ module bhn_egress_chk #(
   // RSP round robin
   // ==========================================================================
   logic [3:0] rsp_waiting;
-  logic [3:0] rsp_taken;
   int         rsp_passed_over[4];
 
   assign rsp_waiting = {rsp_txe_valid, rsp_err_valid, rsp_evq_valid, rsp_trk_valid};
-  assign rsp_taken = {
-    rsp_txe_valid && rsp_txe_ready,
-    rsp_err_valid && rsp_err_ready,
-    rsp_evq_valid && rsp_evq_ready,
-    rsp_trk_valid && rsp_trk_ready
-  };
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < 4; source++) begin
