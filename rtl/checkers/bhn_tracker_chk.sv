@@ -117,17 +117,6 @@ module bhn_tracker_chk #(
   // One active holder per line
   // ==========================================================================
   logic line_conflict;
-  logic bad_predecessor;
-  logic [RES_W-1:0] free_entries;
-  logic [EVB_ENTRIES-1:0] evb_new_last;
-  logic [ACK_ENTRIES-1:0] ack_end_last;
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < EVB_ENTRIES; e++) begin
-      evb_new_last[e] <= rst_n && evb_new_valid && (evb_new_id == e[EVB_W-1:0]);
-    end
-    ack_end_last <= rst_n ? (ack_end_vec & ack_valid) : '0;
-  end
 
   always_comb begin
     line_conflict = 1'b0;
@@ -166,6 +155,17 @@ module bhn_tracker_chk #(
   // ==========================================================================
   // Parked entries
   // ==========================================================================
+  logic                   bad_predecessor;
+  logic [EVB_ENTRIES-1:0] evb_new_last;
+  logic [ACK_ENTRIES-1:0] ack_end_last;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      evb_new_last[e] <= rst_n && evb_new_valid && (evb_new_id == e[EVB_W-1:0]);
+    end
+    ack_end_last <= rst_n ? (ack_end_vec & ack_valid) : '0;
+  end
+
   always_comb begin
     bad_predecessor = 1'b0;
     for (int i = 0; i < TRACKERS; i++) begin
@@ -232,6 +232,8 @@ module bhn_tracker_chk #(
   end
 
   // Free trackers
+  logic [RES_W-1:0] free_entries;
+
   always_comb begin
     free_entries = '0;
     for (int i = 0; i < TRACKERS; i++) begin
