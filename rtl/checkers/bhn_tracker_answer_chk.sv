@@ -107,15 +107,15 @@ module bhn_tracker_answer_chk #(
   // ==========================================================================
   // Entry fields and the answer queue, read in place
   // ==========================================================================
-  logic [17:0] ent_state[TRACKERS];
-  logic [RC_W-1:0] ent_class[TRACKERS];
-  logic [CORE_W-1:0] ent_src[TRACKERS];
-  logic [TAG_W-1:0] ent_tag[TRACKERS];
-  logic [OP_W-1:0] ent_rsp_op[TRACKERS];
-  logic [RETRY_W-1:0] retry_data[RETRY_DEPTH];
-  logic [$clog2(RETRY_DEPTH + 1)-1:0] retry_count;
-  logic [RETRY_PTR_W-1:0] retry_read;
-  logic [RETRY_PTR_W-1:0] retry_write;
+  logic [                     17:0] ent_state   [   TRACKERS];
+  logic [                 RC_W-1:0] ent_class   [   TRACKERS];
+  logic [               CORE_W-1:0] ent_src     [   TRACKERS];
+  logic [                TAG_W-1:0] ent_tag     [   TRACKERS];
+  logic [                 OP_W-1:0] ent_rsp_op  [   TRACKERS];
+  logic [              RETRY_W-1:0] retry_data  [RETRY_DEPTH];
+  logic [$clog2(RETRY_DEPTH+1)-1:0] retry_count;
+  logic [          RETRY_PTR_W-1:0] retry_read;
+  logic [          RETRY_PTR_W-1:0] retry_write;
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_entry_tap
     assign ent_state[entry]  = bhn_tracker.g_entry[entry].u_entry.state_reg;
@@ -190,37 +190,44 @@ module bhn_tracker_answer_chk #(
   // ==========================================================================
   // Answer events
   // ==========================================================================
-  wire [OP_W-1:0] rsp_op = rsp_trk_flit[`BHN_RSP_OP];
-  wire [CORE_W-1:0] rsp_node = rsp_trk_flit[4+:CORE_W];
-  wire [TAG_W-1:0] rsp_tag = rsp_trk_flit[`BHN_RSP_TAG];
-  wire [TAG_W-1:0] rsp_dbid = rsp_trk_flit[`BHN_RSP_DBID];
-  wire rsp_fire = rsp_trk_valid && rsp_trk_ready && (rsp_op != `BHN_RSP_CRD_GRANT);
-  wire snd_fire = snd_valid && snd_ready;
-  wire lop_fire = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC);
-  wire fwd_fire = snp_done_valid && snp_done_fwd && ent_state[snp_done_id][P_SNP_WAIT] && is_read(
-      ent_class[snp_done_id]
-  );
-  wire take = trk_req_valid && trk_req_ready;
+  logic [  OP_W-1:0] rsp_op;
+  logic [CORE_W-1:0] rsp_node;
+  logic [ TAG_W-1:0] rsp_tag;
+  logic [ TAG_W-1:0] rsp_dbid;
+  logic              rsp_fire;
+  logic              snd_fire;
+  logic              lop_fire;
+  logic              snp_done_read;
+  logic              fwd_fire;
+  logic              take;
+
+  assign rsp_op        = rsp_trk_flit[`BHN_RSP_OP];
+  assign rsp_node      = rsp_trk_flit[4+:CORE_W];
+  assign rsp_tag       = rsp_trk_flit[`BHN_RSP_TAG];
+  assign rsp_dbid      = rsp_trk_flit[`BHN_RSP_DBID];
+  assign rsp_fire      = rsp_trk_valid && rsp_trk_ready && (rsp_op != `BHN_RSP_CRD_GRANT);
+  assign snd_fire      = snd_valid && snd_ready;
+  assign lop_fire      = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC);
+  assign snp_done_read = ent_state[snp_done_id][P_SNP_WAIT] && is_read(ent_class[snp_done_id]);
+  assign fwd_fire      = snp_done_valid && snp_done_fwd && snp_done_read;
+  assign take          = trk_req_valid && trk_req_ready;
 
   // ==========================================================================
   // Requests open for each source and tag
   // ==========================================================================
   // A core may reuse a tag too early, so each pair keeps a small count. Only
   // the pairs of this cycle's events are updated.
-  logic [1:0] open_count[PAIRS];
-  logic open_atomic[PAIRS];
-  logic answer_unknown;
-  logic flit_unknown;
+  logic [1:0] open_count     [PAIRS];
+  logic       open_atomic    [PAIRS];
+  logic       answer_unknown;
+  logic       flit_unknown;
+  logic       rsp_closes;
+  int         event_pair     [    5];
+  logic [4:0] event_on;
 
   function automatic int pair(input logic [CORE_W-1:0] src, input logic [TAG_W-1:0] tag);
     return (int'(src) << TAG_W) | int'(tag);
   endfunction
-
-  wire rsp_closes = rsp_fire && !((rsp_op == `BHN_RSP_COMP_DBID) && open_atomic[pair(
-      rsp_node, rsp_tag
-  )]);
-  int event_pair[5];
-  logic [4:0] event_on;
 
   always_comb begin
     event_pair[0] = pair(trk_req_src, trk_req_tag);
@@ -228,7 +235,10 @@ module bhn_tracker_answer_chk #(
     event_pair[2] = pair(snd_node, snd_tag);
     event_pair[3] = pair(lop_node, lop_tag);
     event_pair[4] = pair(ent_src[snp_done_id], ent_tag[snp_done_id]);
-    event_on      = {fwd_fire, lop_fire, snd_fire, rsp_closes, take};
+
+    // The CompDBID of an atomic leaves its request open.
+    rsp_closes = rsp_fire && !((rsp_op == `BHN_RSP_COMP_DBID) && open_atomic[event_pair[1]]);
+    event_on = {fwd_fire, lop_fire, snd_fire, rsp_closes, take};
   end
 
   function automatic logic [1:0] count_after(input int index);
@@ -272,20 +282,27 @@ module bhn_tracker_answer_chk #(
   // ==========================================================================
   // Watched request
   // ==========================================================================
-  logic watch_valid;
-  logic watch_open;
-  logic watch_atomic;
+  logic              watch_valid;
+  logic              watch_open;
+  logic              watch_atomic;
   logic [CORE_W-1:0] watch_src;
-  logic [TAG_W-1:0] watch_tag;
-  wire watch_answer_rsp = rsp_fire && (rsp_node == watch_src) && (rsp_tag == watch_tag) &&
+  logic [ TAG_W-1:0] watch_tag;
+  logic              watch_answer_rsp;
+  logic              watch_answer_snd;
+  logic              watch_answer_lop;
+  logic              watch_answer_fwd;
+  logic [       2:0] watch_answers;
+  logic              watch_reused;
+
+  assign watch_answer_rsp = rsp_fire && (rsp_node == watch_src) && (rsp_tag == watch_tag) &&
       !((rsp_op == `BHN_RSP_COMP_DBID) && watch_atomic);
-  wire watch_answer_snd = snd_fire && (snd_node == watch_src) && (snd_tag == watch_tag);
-  wire watch_answer_lop = lop_fire && (lop_node == watch_src) && (lop_tag == watch_tag);
-  wire watch_answer_fwd = fwd_fire && (ent_src[snp_done_id] == watch_src) &&
+  assign watch_answer_snd = snd_fire && (snd_node == watch_src) && (snd_tag == watch_tag);
+  assign watch_answer_lop = lop_fire && (lop_node == watch_src) && (lop_tag == watch_tag);
+  assign watch_answer_fwd = fwd_fire && (ent_src[snp_done_id] == watch_src) &&
       (ent_tag[snp_done_id] == watch_tag);
-  wire [2:0] watch_answers = 3'(watch_answer_rsp) + 3'(watch_answer_snd) +
-      3'(watch_answer_lop) + 3'(watch_answer_fwd);
-  wire watch_reused = take && watch_open && (trk_req_src == watch_src) &&
+  assign watch_answers = 3'(watch_answer_rsp) + 3'(watch_answer_snd) + 3'(watch_answer_lop) +
+      3'(watch_answer_fwd);
+  assign watch_reused = take && watch_open && (trk_req_src == watch_src) &&
       (trk_req_tag == watch_tag);
 
   always_ff @(posedge clk) begin
