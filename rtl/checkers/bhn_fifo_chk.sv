@@ -19,8 +19,11 @@ module bhn_fifo_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  logic push;
+  logic pop;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
 
   // ==========================================================================
   // Occupancy

@@ -30,10 +30,15 @@ module bhn_tx_engine_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  wire [`BHN_TGT_W-1:0] tgt_all = snp_abt_flit[`BHN_SNP_TGT];
-  wire [NUM_CORES-1:0] abort_tgt = tgt_all[NUM_CORES-1:0];
-  wire [1:0] abort_epoch = snp_abt_flit[`BHN_SNP_EPOCH];
-  wire abort_sent = snp_abt_valid && snp_abt_ready;
+  logic [`BHN_TGT_W-1:0] tgt_all;
+  logic [ NUM_CORES-1:0] abort_tgt;
+  logic [           1:0] abort_epoch;
+  logic                  abort_sent;
+
+  assign tgt_all     = snp_abt_flit[`BHN_SNP_TGT];
+  assign abort_tgt   = tgt_all[NUM_CORES-1:0];
+  assign abort_epoch = snp_abt_flit[`BHN_SNP_EPOCH];
+  assign abort_sent  = snp_abt_valid && snp_abt_ready;
 
   property held_until_taken(valid, ready, payload);
     valid && !ready |=> valid && $stable(

@@ -39,9 +39,13 @@ module bhn_tx_record_chk (
   localparam logic [1:0] STATUS_OK = 2'd0;
   localparam logic [1:0] STATUS_FAIL = 2'd1;
 
-  wire live = (state_reg == ST_ACTIVE) || (state_reg == ST_COMMITTING);
-  wire commit_take = req_valid && req_commit && !req_begin && (after_ack == ST_ACTIVE);
-  wire abort_in_window = abr_valid && live && (abr_epoch == epoch_reg);
+  logic live;
+  logic commit_take;
+  logic abort_in_window;
+
+  assign live            = (state_reg == ST_ACTIVE) || (state_reg == ST_COMMITTING);
+  assign commit_take     = req_valid && req_commit && !req_begin && (after_ack == ST_ACTIVE);
+  assign abort_in_window = abr_valid && live && (abr_epoch == epoch_reg);
 
   // ==========================================================================
   // One state per record
