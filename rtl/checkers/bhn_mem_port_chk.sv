@@ -189,6 +189,13 @@ module bhn_mem_port_chk #(
   assign w_take = m_axi_wvalid && m_axi_wready;
   assign b_take = m_axi_bvalid && m_axi_bready;
 
+  function automatic logic write_issued(logic [LINE_W-1:0] line);
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always_comb begin
     w_oldest  = -1;
     b_oldest  = -1;
@@ -265,12 +272,7 @@ module bhn_mem_port_chk #(
   // ==========================================================================
   logic aw_line_pending;
 
-  always_comb begin
-    aw_line_pending = 1'b0;
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == issue_line)) aw_line_pending = 1'b1;
-    end
-  end
+  always_comb aw_line_pending = write_issued(issue_line);
 
   a_aw_no_older_write :
   assert property (aw_issue |-> !aw_line_pending);
@@ -374,9 +376,9 @@ module bhn_mem_port_chk #(
   end
 
   always_comb begin
-    ar_line_written = m_axi_awvalid && (m_axi_awaddr[6+:LINE_W] == m_axi_araddr[6+:LINE_W]);
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == m_axi_araddr[6+:LINE_W])) ar_line_written = 1'b1;
+    ar_line_written = write_issued(m_axi_araddr[6+:LINE_W]);
+    if (m_axi_awvalid && (m_axi_awaddr[6+:LINE_W] == m_axi_araddr[6+:LINE_W])) begin
+      ar_line_written = 1'b1;
     end
   end
 
@@ -391,12 +393,9 @@ module bhn_mem_port_chk #(
   logic ar_line_held;
 
   always_comb begin
-    ar_line_held = 1'b0;
+    ar_line_held = write_issued(ar_next_line);
     for (int i = 0; i < WBB_LINES; i++) begin
       if (wb_busy[i] && (wb_line[i] == ar_next_line)) ar_line_held = 1'b1;
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == ar_next_line)) ar_line_held = 1'b1;
     end
   end
 
