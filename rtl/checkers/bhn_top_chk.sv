@@ -56,14 +56,12 @@ module bhn_top_chk #(
   // ==========================================================================
   // Abort requests waiting for their flit
   // ==========================================================================
-  // One record per core. A request for a new epoch replaces the record, a
-  // request for the same epoch keeps the older lookup, and a record is
-  // dropped when the core starts a new transaction, because an abort that
-  // had effect leaves before the core can be ACTIVE again. The engine takes a
-  // request for a core only while the core's record is ACTIVE or COMMITTING
-  // in the request's epoch and no core Abort of the core arrives in the same
-  // cycle (abort_decided), and ignores it otherwise. An ignored request
-  // starts no record, because no Abort will answer it.
+  // One record per core. A request for a new epoch replaces the record, and
+  // one for the same epoch keeps the older lookup. A record is dropped when
+  // the core starts a new transaction, because an abort that had effect
+  // leaves before the core can be ACTIVE again. A request that the abort
+  // engine ignores (abort_decided low) starts no record, because no Abort
+  // will answer it.
   logic   [  NUM_CORES-1:0] wait_valid;
   logic   [            1:0] wait_epoch              [NUM_CORES];
   longint                   wait_d0                 [NUM_CORES];

@@ -16,7 +16,7 @@ module bhn_tracker_chk #(
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    // entries
+    // Entries
     input logic [                                     TRACKERS-1:0] ent_valid,
     input logic [                                     TRACKERS-1:0] ent_held,
     input logic [                                     TRACKERS-1:0] ent_tail,
@@ -33,7 +33,7 @@ module bhn_tracker_chk #(
     input logic [                                     TRACKERS-1:0] ent_to_ack,
     input logic [                                     TRACKERS-1:0] ent_req_ret,
     input logic [                                     TRACKERS-1:0] ret_grant_vec,
-    // ack table and eviction buffer
+    // Ack table and eviction buffer
     input logic [                                  ACK_ENTRIES-1:0] ack_valid,
     input logic [                                  ACK_ENTRIES-1:0] ack_end_vec,
     input logic [                      `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
@@ -47,7 +47,7 @@ module bhn_tracker_chk #(
     input logic [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_new_id,
     input logic                                                     evb_end_valid,
     input logic [((EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1)-1:0] evb_end_id,
-    // allocation and grants
+    // Allocation and grants
     input logic                                                     answer,
     input logic                                                     rq_full,
     input logic                                                     retry,
@@ -85,7 +85,7 @@ module bhn_tracker_chk #(
     input logic                                                     gq_owe_valid,
     input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_owe_place,
     input logic [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] gq_head_place,
-    // pipeline and memory
+    // Pipeline and memory
     input logic                                                     iss_valid,
     input logic                                                     iss_ready,
     input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] iss_id,
@@ -96,7 +96,7 @@ module bhn_tracker_chk #(
     input logic                                                     mrd_done_valid,
     input logic [      ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] mrd_done_id,
     input logic [                                     TRACKERS-1:0] lock_valid,
-    // responses
+    // Responses
     input logic                                                     rsp_trk_valid,
     input logic                                                     rsp_trk_ready,
     input logic [                                   `BHN_RSP_W-1:0] rsp_trk_flit

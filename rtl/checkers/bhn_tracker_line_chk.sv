@@ -17,7 +17,7 @@ module bhn_tracker_line_chk #(
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
-    // pipeline
+    // Pipeline
     input logic                                       iss_valid,
     input logic                                       iss_ready,
     input logic [                          TRK_W-1:0] iss_id,
@@ -26,7 +26,7 @@ module bhn_tracker_line_chk #(
     input logic                                       d3_replay,
     input logic                                       d3_need_ack,
     input logic                                       d3_lock,
-    // eviction buffer
+    // Eviction buffer
     input logic [                    EVB_ENTRIES-1:0] evb_valid,
     input logic [        `BHN_LINE_W*EVB_ENTRIES-1:0] evb_line,
     input logic                                       evb_new_valid,
@@ -34,7 +34,7 @@ module bhn_tracker_line_chk #(
     input logic [                    `BHN_LINE_W-1:0] evb_new_line,
     input logic                                       evb_end_valid,
     input logic [                          EVB_W-1:0] evb_end_id,
-    // entries
+    // Entries
     input logic [                       TRACKERS-1:0] ent_valid,
     input logic [                       TRACKERS-1:0] ent_parked,
     input logic [                       TRACKERS-1:0] ent_in_pipe,
@@ -48,7 +48,7 @@ module bhn_tracker_line_chk #(
     input logic [                       TRACKERS-1:0] ent_evb_hold_valid,
     input logic [                 TRACKERS*EVB_W-1:0] ent_evb_hold_id,
     input logic [                       TRACKERS-1:0] lock_valid,
-    // ack table and retirement notice
+    // Ack table and retirement notice
     input logic [                    ACK_ENTRIES-1:0] ack_valid,
     input logic [        `BHN_LINE_W*ACK_ENTRIES-1:0] ack_line,
     input logic                                       ret_done_valid,
@@ -57,7 +57,7 @@ module bhn_tracker_line_chk #(
     input logic [                          ACK_W-1:0] ret_done_ack_id,
     input logic                                       ret_done_evb,
     input logic [                          EVB_W-1:0] ret_done_evb_id,
-    // issue
+    // Issue
     input logic [              TRACKERS*TRACKERS-1:0] older,
     input logic [                       TRACKERS-1:0] offer_pick,
     input logic                                       offer_valid,
