@@ -40,6 +40,28 @@ module bhn_egress_chk #(
     input logic [`BHN_DAT_W-1:0] dat_xfr_flit
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  property held_until_taken(valid, ready, payload);
+    valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  // Flits taken from the sources
+  logic [1:0] snp_taken;
+  logic [3:0] rsp_taken;
+
+  assign snp_taken = {snp_abt_valid && snp_abt_ready, snp_snp_valid && snp_snp_ready};
+  assign rsp_taken = {
+    rsp_txe_valid && rsp_txe_ready,
+    rsp_err_valid && rsp_err_ready,
+    rsp_evq_valid && rsp_evq_ready,
+    rsp_trk_valid && rsp_trk_ready
+  };
+
   // ==========================================================================
   // Credits held by the slice
   // ==========================================================================
@@ -53,26 +75,20 @@ module bhn_egress_chk #(
       rsp_credits <= 0;
       dat_credits <= 0;
     end else begin
-      snp_credits <= snp_credits + int'(m_snp_credit) - int'(snp_snp_valid && snp_snp_ready)
-                     - int'(snp_abt_valid && snp_abt_ready);
-      rsp_credits <= rsp_credits + int'(m_rsp_credit)
-                     - int'(rsp_trk_valid && rsp_trk_ready) - int'(rsp_evq_valid && rsp_evq_ready)
-                     - int'(rsp_err_valid && rsp_err_ready) - int'(rsp_txe_valid && rsp_txe_ready);
+      snp_credits <= snp_credits + int'(m_snp_credit) - $countones(snp_taken);
+      rsp_credits <= rsp_credits + int'(m_rsp_credit) - $countones(rsp_taken);
       dat_credits <= dat_credits + int'(m_dat_credit) - int'(dat_xfr_valid && dat_xfr_ready);
     end
   end
 
   a_snp_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_credits >= 0 && snp_credits <= SNP_CREDIT_MAX);
+  assert property (snp_credits >= 0 && snp_credits <= SNP_CREDIT_MAX);
 
   a_rsp_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_credits >= 0 && rsp_credits <= RSP_CREDIT_MAX);
+  assert property (rsp_credits >= 0 && rsp_credits <= RSP_CREDIT_MAX);
 
   a_dat_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_credits >= 0 && dat_credits <= DAT_CREDIT_MAX);
+  assert property (dat_credits >= 0 && dat_credits <= DAT_CREDIT_MAX);
 
   // ==========================================================================
   // Credits at the mesh port
@@ -96,65 +112,48 @@ module bhn_egress_chk #(
   end
 
   a_snp_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> snp_port_held > 0);
+  assert property (m_snp_valid |-> snp_port_held > 0);
 
   a_rsp_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_port_held > 0);
+  assert property (m_rsp_valid |-> rsp_port_held > 0);
 
   a_dat_port_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> dat_port_held > 0);
+  assert property (m_dat_valid |-> dat_port_held > 0);
 
   a_snp_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_credits + int'(m_snp_valid) == snp_port_held);
+  assert property (snp_credits + int'(m_snp_valid) == snp_port_held);
 
   a_rsp_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_credits + int'(m_rsp_valid) == rsp_port_held);
+  assert property (rsp_credits + int'(m_rsp_valid) == rsp_port_held);
 
   a_dat_port_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_credits + int'(m_dat_valid) == dat_port_held);
+  assert property (dat_credits + int'(m_dat_valid) == dat_port_held);
 
   // ==========================================================================
   // One flit per channel, registered
   // ==========================================================================
   a_snp_one_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(snp_snp_valid && snp_snp_ready && snp_abt_valid && snp_abt_ready));
+  assert property (snp_taken != 2'b11);
 
   a_rsp_one_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {rsp_trk_ready, rsp_evq_ready, rsp_err_ready, rsp_txe_ready}
-  ));
+  assert property ($onehot0({rsp_trk_ready, rsp_evq_ready, rsp_err_ready, rsp_txe_ready}));
 
   a_snp_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (snp_snp_valid && snp_snp_ready) || (snp_abt_valid && snp_abt_ready) |=> m_snp_valid);
+  assert property (snp_taken != 2'b00 |=> m_snp_valid);
 
   a_rsp_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rsp_trk_valid && rsp_trk_ready) || (rsp_evq_valid && rsp_evq_ready) ||
-      (rsp_err_valid && rsp_err_ready) || (rsp_txe_valid && rsp_txe_ready) |=> m_rsp_valid);
+  assert property (rsp_taken != 4'b0000 |=> m_rsp_valid);
 
   a_dat_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
+  assert property (dat_xfr_valid && dat_xfr_ready |=> m_dat_valid);
 
   // ==========================================================================
-  // Round robin: a waiting RSP source loses at most three grants
+  // RSP round robin
   // ==========================================================================
   logic [3:0] rsp_waiting;
-  logic [3:0] rsp_taken;
   int         rsp_passed_over[4];
 
   assign rsp_waiting = {rsp_txe_valid, rsp_err_valid, rsp_evq_valid, rsp_trk_valid};
-  assign rsp_taken = {
-    rsp_txe_valid && rsp_txe_ready,
-    rsp_err_valid && rsp_err_ready,
-    rsp_evq_valid && rsp_evq_ready,
-    rsp_trk_valid && rsp_trk_ready
-  };
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < 4; source++) begin
@@ -167,7 +166,7 @@ module bhn_egress_chk #(
   end
 
   a_rsp_fair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       rsp_passed_over[0] <= 3 && rsp_passed_over[1] <= 3 && rsp_passed_over[2] <= 3 &&
       rsp_passed_over[3] <= 3);
 
@@ -175,15 +174,13 @@ module bhn_egress_chk #(
   // Abort ahead of snoops
   // ==========================================================================
   a_abort_first :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_snp_ready |-> !snp_abt_valid);
+  assert property (snp_snp_ready |-> !snp_abt_valid);
 
   a_abort_taken_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && snp_credits > 0 |-> snp_abt_ready);
+  assert property (snp_abt_valid && snp_credits > 0 |-> snp_abt_ready);
 
   a_abort_sent_as_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && snp_abt_ready |=> m_snp_valid && m_snp_flit == $past(
+  assert property (snp_abt_valid && snp_abt_ready |=> m_snp_valid && m_snp_flit == $past(
       snp_abt_flit
   ));
 
@@ -191,46 +188,25 @@ module bhn_egress_chk #(
   // Sources hold a flit until it is taken
   // ==========================================================================
   a_rsp_trk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_trk_valid && !rsp_trk_ready |=> rsp_trk_valid && $stable(
-      rsp_trk_flit
-  ));
+  assert property (held_until_taken(rsp_trk_valid, rsp_trk_ready, rsp_trk_flit));
 
   a_rsp_evq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_evq_valid && !rsp_evq_ready |=> rsp_evq_valid && $stable(
-      rsp_evq_flit
-  ));
+  assert property (held_until_taken(rsp_evq_valid, rsp_evq_ready, rsp_evq_flit));
 
   a_rsp_err_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_err_valid && !rsp_err_ready |=> rsp_err_valid && $stable(
-      rsp_err_flit
-  ));
+  assert property (held_until_taken(rsp_err_valid, rsp_err_ready, rsp_err_flit));
 
   a_rsp_txe_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_txe_valid && !rsp_txe_ready |=> rsp_txe_valid && $stable(
-      rsp_txe_flit
-  ));
+  assert property (held_until_taken(rsp_txe_valid, rsp_txe_ready, rsp_txe_flit));
 
   a_snp_snp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_snp_valid && !snp_snp_ready |=> snp_snp_valid && $stable(
-      snp_snp_flit
-  ));
+  assert property (held_until_taken(snp_snp_valid, snp_snp_ready, snp_snp_flit));
 
   a_snp_abt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_abt_valid && !snp_abt_ready |=> snp_abt_valid && $stable(
-      snp_abt_flit
-  ));
+  assert property (held_until_taken(snp_abt_valid, snp_abt_ready, snp_abt_flit));
 
   a_dat_xfr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_xfr_valid && !dat_xfr_ready |=> dat_xfr_valid && $stable(
-      dat_xfr_flit
-  ));
+  assert property (held_until_taken(dat_xfr_valid, dat_xfr_ready, dat_xfr_flit));
 
 endmodule
 

@@ -2,6 +2,7 @@
 // bhn_mem_port_chk.sv : memory port AXI and ordering assertions
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_mem_port_chk #(
     parameter TRACKERS    = 64,
     parameter WBB_LINES   = 16,
@@ -38,7 +39,6 @@ module bhn_mem_port_chk #(
     input logic                         ar_bypass,
     input logic                         ar_direct,
     input logic [      `BHN_LINE_W-1:0] ar_next_line,
-
     input logic [ $clog2(TRACKERS)-1:0] ar_next_id,
     input logic                         aw_issue,
     input logic                         wot_full,
@@ -62,62 +62,53 @@ module bhn_mem_port_chk #(
     input logic                         m_axi_bready,
     input logic [    `BHN_AXI_ID_W-1:0] m_axi_arid,
     input logic [      `BHN_ADDR_W-1:0] m_axi_araddr,
-
-    input logic [              7:0] m_axi_arlen,
-    input logic                     m_axi_arvalid,
-    input logic                     m_axi_arready,
-    input logic [`BHN_AXI_ID_W-1:0] m_axi_rid,
-    input logic                     m_axi_rlast,
-    input logic                     m_axi_rvalid,
-    input logic                     m_axi_rready
+    input logic [                  7:0] m_axi_arlen,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic [    `BHN_AXI_ID_W-1:0] m_axi_rid,
+    input logic                         m_axi_rlast,
+    input logic                         m_axi_rvalid,
+    input logic                         m_axi_rready
 );
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
 
   localparam WBB_W = $clog2(WBB_LINES);
   localparam TRK_W = $clog2(TRACKERS);
   localparam LINE_W = `BHN_LINE_W;
   localparam SHADOW_N = WOT_ENTRIES + WBB_LINES;
 
+  property held_until_taken(valid, ready, payload);
+    valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // ==========================================================================
   // AXI handshake rules
   // ==========================================================================
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(
-      m_axi_awid
-  ) && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awlen
+  assert property (held_until_taken(
+      m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen}
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wlast
-  ) && $stable(
-      m_axi_wstrb
+  assert property (held_until_taken(
+      m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wlast, m_axi_wstrb}
   ));
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(
-      m_axi_arid
-  ) && $stable(
-      m_axi_araddr
-  ) && $stable(
-      m_axi_arlen
+  assert property (held_until_taken(
+      m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen}
   ));
 
   a_wstrb_full :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (&m_axi_wstrb));
+  assert property (m_axi_wvalid |-> (&m_axi_wstrb));
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (!$isunknown(
       {
         m_axi_awvalid,
         m_axi_wvalid,
@@ -135,14 +126,15 @@ module bhn_mem_port_chk #(
       }
   ));
 
+  // The default disable is switched off to check the cycle after reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
 
   // ==========================================================================
   // Internal queues never refuse
   // ==========================================================================
   a_w_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) w_pending_reg |-> w_fifo_in_ready);
+  assert property (w_pending_reg |-> w_fifo_in_ready);
 
   // ==========================================================================
   // Shadow of WB lines
@@ -156,34 +148,30 @@ module bhn_mem_port_chk #(
   assign evb_take = evb_wbl_req_valid && evb_wbl_req_ready;
 
   a_trk_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_take |-> !wb_busy[trk_wbl_idx]);
+  assert property (trk_take |-> !wb_busy[trk_wbl_idx]);
 
   a_evb_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) evb_take |-> !wb_busy[evb_wbl_idx]);
+  assert property (evb_take |-> !wb_busy[evb_wbl_idx]);
 
   a_grants_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_take && evb_take |-> trk_wbl_idx != evb_wbl_idx);
+  assert property (trk_take && evb_take |-> trk_wbl_idx != evb_wbl_idx);
 
   a_trk_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_wbl_rel_valid |-> wb_busy[trk_wbl_rel_idx]);
+  assert property (trk_wbl_rel_valid |-> wb_busy[trk_wbl_rel_idx]);
 
   a_evb_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evb_wbl_rel_valid |-> wb_busy[evb_wbl_rel_idx]);
+  assert property (evb_wbl_rel_valid |-> wb_busy[evb_wbl_rel_idx]);
 
   a_data_to_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) wbw_valid |-> wb_busy[wbw_idx]);
+  assert property (wbw_valid |-> wb_busy[wbw_idx]);
 
   a_commit_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wbl_commit_valid |-> wb_busy[wbl_commit_idx]);
+  assert property (wbl_commit_valid |-> wb_busy[wbl_commit_idx]);
 
   // ==========================================================================
   // Shadow of writes issued and awaiting W or B
   // ==========================================================================
-  // Writes are kept in issue order by a stamp; W bursts follow issue order
+  // Writes are kept in issue order by a stamp. W bursts follow issue order,
   // and B takes the oldest write of its ID.
   logic [SHADOW_N-1:0] wr_valid;
   logic [SHADOW_N-1:0] wr_w_done;
@@ -200,6 +188,13 @@ module bhn_mem_port_chk #(
 
   assign w_take = m_axi_wvalid && m_axi_wready;
   assign b_take = m_axi_bvalid && m_axi_bready;
+
+  function automatic logic write_issued(logic [LINE_W-1:0] line);
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always_comb begin
     w_oldest  = -1;
@@ -219,19 +214,19 @@ module bhn_mem_port_chk #(
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> w_oldest >= 0);
+  assert property (w_take |-> w_oldest >= 0);
 
   a_w_last_second :
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (m_axi_wlast == w_beat));
+  assert property (w_take |-> (m_axi_wlast == w_beat));
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> b_oldest >= 0);
+  assert property (b_take |-> b_oldest >= 0);
 
   a_shadow_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> free_slot >= 0);
+  assert property (aw_issue |-> free_slot >= 0);
 
   a_wot_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) wot_full == (&wot_valid_reg));
+  assert property (wot_full == (&wot_valid_reg));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -277,19 +272,13 @@ module bhn_mem_port_chk #(
   // ==========================================================================
   logic aw_line_pending;
 
-  always_comb begin
-    aw_line_pending = 1'b0;
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == issue_line)) aw_line_pending = 1'b1;
-    end
-  end
+  always_comb aw_line_pending = write_issued(issue_line);
 
   a_aw_no_older_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> !aw_line_pending);
+  assert property (aw_issue |-> !aw_line_pending);
 
   a_aw_line_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_issue |-> wb_busy[issue_idx] && (wb_line[issue_idx] == issue_line));
+  assert property (aw_issue |-> wb_busy[issue_idx] && (wb_line[issue_idx] == issue_line));
 
   // ==========================================================================
   // Commit order per line
@@ -310,14 +299,13 @@ module bhn_mem_port_chk #(
   end
 
   a_commit_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wbl_commit_valid |-> !committed[wbl_commit_idx]);
+  assert property (wbl_commit_valid |-> !committed[wbl_commit_idx]);
 
   a_issue_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> committed[issue_idx]);
+  assert property (aw_issue |-> committed[issue_idx]);
 
   a_issue_in_commit_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> !older_commit);
+  assert property (aw_issue |-> !older_commit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -352,30 +340,22 @@ module bhn_mem_port_chk #(
   int                       ar_wait;
   logic                     ar_waited;
 
+  function automatic int youngest_write(logic [LINE_W-1:0] line);
+    int serial = -1;
+    for (int i = 0; i < WBB_LINES; i++) begin
+      if (wb_busy[i] && (wb_line[i] == line) && (wb_serial[i] > serial)) serial = wb_serial[i];
+    end
+    for (int i = 0; i < SHADOW_N; i++) begin
+      if (wr_valid[i] && (wr_line[i] == line) && (wr_serial[i] > serial)) serial = wr_serial[i];
+    end
+    return serial;
+  endfunction
+
   always_comb begin
-    youngest = -1;
-    for (int i = 0; i < WBB_LINES; i++) begin
-      if (wb_busy[i] && (wb_line[i] == mrd_line_reg) && (wb_serial[i] > youngest)) begin
-        youngest = wb_serial[i];
-      end
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == mrd_line_reg) && (wr_serial[i] > youngest)) begin
-        youngest = wr_serial[i];
-      end
-    end
-    youngest_new = -1;
-    for (int i = 0; i < WBB_LINES; i++) begin
-      if (wb_busy[i] && (wb_line[i] == mrd_line) && (wb_serial[i] > youngest_new)) begin
-        youngest_new = wb_serial[i];
-      end
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == mrd_line) && (wr_serial[i] > youngest_new)) begin
-        youngest_new = wr_serial[i];
-      end
-    end
-    // a read that goes straight from the table check to AR uses its own note
+    youngest     = youngest_write(mrd_line_reg);
+    youngest_new = youngest_write(mrd_line);
+
+    // A read that goes straight from the table check to AR uses its own note.
     if (ar_direct) begin
       ar_wait = youngest_new;
     end else if (ar_bypass) begin
@@ -386,7 +366,7 @@ module bhn_mem_port_chk #(
     ar_waited = (ar_wait < 0) || !write_pending[ar_wait%SERIAL_WINDOW];
   end
 
-  // At the port: an AR issues in the first cycle of its ARVALID, and no write
+  // At the port, an AR issues in the first cycle of its ARVALID, and no write
   // of its line may then wait for AWREADY or for its B.
   logic ar_waiting;
   logic ar_line_written;
@@ -396,40 +376,35 @@ module bhn_mem_port_chk #(
   end
 
   always_comb begin
-    ar_line_written = m_axi_awvalid && (m_axi_awaddr[6+:LINE_W] == m_axi_araddr[6+:LINE_W]);
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == m_axi_araddr[6+:LINE_W])) ar_line_written = 1'b1;
+    ar_line_written = write_issued(m_axi_araddr[6+:LINE_W]);
+    if (m_axi_awvalid && (m_axi_awaddr[6+:LINE_W] == m_axi_araddr[6+:LINE_W])) begin
+      ar_line_written = 1'b1;
     end
   end
 
   a_ar_issue_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !ar_waiting |-> !ar_line_written);
+  assert property (m_axi_arvalid && !ar_waiting |-> !ar_line_written);
 
   a_ar_after_older_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_waited);
+  assert property (ar_load |-> ar_waited);
 
-  // Stricter, as specified: no WB line or unanswered write holds the line when
-  // the AR is decided. Only a reservation made in that same cycle is exempt.
+  // The stricter rule holds too. No WB line or unanswered write may hold the
+  // line when the AR is decided, except a reservation made in that same cycle.
   logic ar_line_held;
 
   always_comb begin
-    ar_line_held = 1'b0;
+    ar_line_held = write_issued(ar_next_line);
     for (int i = 0; i < WBB_LINES; i++) begin
       if (wb_busy[i] && (wb_line[i] == ar_next_line)) ar_line_held = 1'b1;
-    end
-    for (int i = 0; i < SHADOW_N; i++) begin
-      if (wr_valid[i] && (wr_line[i] == ar_next_line)) ar_line_held = 1'b1;
     end
   end
 
   a_ar_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !ar_line_held);
+  assert property (ar_load |-> !ar_line_held);
 
   a_direct_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       ar_direct |-> !ar_bypass && !mrd_valid_reg && !trk_wbl_req_valid && !evb_wbl_req_valid);
-
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -469,17 +444,16 @@ module bhn_mem_port_chk #(
   assign r_slot  = m_axi_rid[TRK_W-1:0];
 
   a_ar_id_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> int'(m_axi_arid) < TRACKERS);
+  assert property (m_axi_arvalid |-> int'(m_axi_arid) < TRACKERS);
 
   a_ar_one_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !rd_out[ar_slot]);
+  assert property (ar_take |-> !rd_out[ar_slot]);
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_take |-> (int'(m_axi_rid) < TRACKERS) && rd_out[r_slot]);
+  assert property (r_take |-> (int'(m_axi_rid) < TRACKERS) && rd_out[r_slot]);
 
   a_burst_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (m_axi_arvalid |-> m_axi_arlen == `BHN_AXI_LEN_LINE) and
       (m_axi_awvalid |-> m_axi_awlen == `BHN_AXI_LEN_LINE));
 

@@ -18,23 +18,32 @@ module bhn_scrubber_chk #(
     input logic                                       scrub_parity
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // A pass boundary costs the wait for the last D3 write and a new search,
   // and the set interlock can hold an urgent visit for three more cycles.
   localparam int PASS_GAP = 10;
   localparam int INTERLOCK = 3;
   localparam int VISIT_DONE = 4;
 
-  wire take = scr_valid && scr_ready;
-  wire marked = |spec_set_map;
-  int period;
-  int limit;
-  int since_take;
-  int gap;
-  int held_gap;
+  logic            take;
+  logic            marked;
+  int              period;
+  int              limit;
+  int              since_take;
+  int              gap;
+  int              held_gap;
+  logic [     5:0] period_before;
+  logic            gap_restart;
   logic [SETS-1:0] due;
 
-  assign period = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
-  assign limit  = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
+  assign take        = scr_valid && scr_ready;
+  assign marked      = |spec_set_map;
+  assign period      = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
+  assign limit       = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
+  assign gap_restart = take || !marked || init_active || (scrub_period != period_before);
 
   // ==========================================================================
   // Gaps between visits
@@ -42,34 +51,30 @@ module bhn_scrubber_chk #(
   // The gaps count only while a set is marked and the period is unchanged,
   // and the held gap only while a TxBegin is held.
   always_ff @(posedge clk) begin
+    period_before <= scrub_period;
+
     if (!rst_n) begin
       since_take <= VISIT_DONE;
       gap        <= 0;
       held_gap   <= 0;
     end else begin
       since_take <= take ? 1 : since_take + 1;
-      gap <= (take || !marked || init_active || (scrub_period != $past(
-          scrub_period
-      ))) ? 0 : gap + 1;
-      held_gap <= (take || !marked || init_active || !tx_held || (scrub_period != $past(
-          scrub_period
-      ))) ? 0 : held_gap + 1;
+      gap        <= gap_restart ? 0 : gap + 1;
+      held_gap   <= (gap_restart || !tx_held) ? 0 : held_gap + 1;
     end
   end
 
   a_visit_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(scrub_period) |-> gap <= limit);
+  assert property ($stable(scrub_period) |-> gap <= limit);
 
   a_visit_rate_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(
-      scrub_period
-  ) |-> held_gap <= ((period < 16) ? limit : 16));
+  assert property ($stable(scrub_period) |-> held_gap <= ((period < 16) ? limit : 16));
 
   // ==========================================================================
   // Visits
   // ==========================================================================
   a_no_visit_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !scr_valid);
+  assert property (init_active |-> !scr_valid);
 
   // A lookup of the set can clear its mark after the scrubber read the
   // group word, so a visit needs the set to have been marked in this pass.
@@ -86,14 +91,13 @@ module bhn_scrubber_chk #(
   end
 
   a_visit_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> seen[scr_set] || spec_set_map[
-      scr_set]);
+  assert property (take |-> seen[scr_set] || spec_set_map[scr_set]);
 
   a_urgent_only_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_urgent |-> scr_valid);
+  assert property (scr_urgent |-> scr_valid);
 
   a_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_valid && !scr_ready && !$rose(
+  assert property (scr_valid && !scr_ready && !$rose(
       init_active
   ) |=> scr_valid && $stable(
       scr_set
@@ -118,23 +122,19 @@ module bhn_scrubber_chk #(
   end
 
   a_pass_covers_marks :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> due == '0);
+  assert property (scrub_pass_end |-> due == '0);
 
   a_pass_after_last_write :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |-> since_take >= VISIT_DONE);
+  assert property (scrub_pass_end |-> since_take >= VISIT_DONE);
 
   a_parity_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_end |=> scrub_parity != $past(
-      scrub_parity
-  ));
+  assert property (scrub_pass_end |=> scrub_parity != $past(scrub_parity));
 
   a_parity_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !scrub_pass_end |=> scrub_parity == $past(
-      scrub_parity
-  ));
+  assert property (!scrub_pass_end |=> scrub_parity == $past(scrub_parity));
 
   c_urgent_visit :
-  cover property (@(posedge clk) disable iff (!rst_n) take && scr_urgent);
+  cover property (take && scr_urgent);
 
 endmodule
 

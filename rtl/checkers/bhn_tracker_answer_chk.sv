@@ -11,16 +11,16 @@ module bhn_tracker_answer_chk #(
 ) (
     input logic                                                   clk,
     input logic                                                   rst_n,
-    // requests
+    // Requests
     input logic                                                   trk_req_valid,
     input logic                                                   trk_req_ready,
     input logic [                                  `BHN_RC_W-1:0] trk_req_class,
     input logic [  ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] trk_req_src,
     input logic [                                 `BHN_TAG_W-1:0] trk_req_tag,
-    // answers
+    // Answers
     input logic                                                   rsp_trk_valid,
     input logic                                                   rsp_trk_ready,
-    // only the opcode, node, tag and dbid are read
+    // Only the opcode, node, tag and DBID are read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [                                 `BHN_RSP_W-1:0] rsp_trk_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,14 +36,14 @@ module bhn_tracker_answer_chk #(
     input logic                                                   snp_done_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snp_done_id,
     input logic                                                   snp_done_fwd,
-    // completions from the transfer unit
+    // Transfer unit completions
     input logic                                                   dat_done_valid,
     input logic [                                 `BHN_TAG_W-1:0] dat_done_tag,
     input logic                                                   snd_done_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] snd_done_id,
-    // entries
+    // Entries
     input logic [                                   TRACKERS-1:0] ent_valid,
-    // request queue
+    // Request queue
     input logic                                                   queue_push_array,
     input logic [((RQ_ENTRIES > 1) ? $clog2(RQ_ENTRIES) : 1)-1:0] queue_write,
     input logic [ ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)+62:0] queue_push_data,
@@ -53,7 +53,7 @@ module bhn_tracker_answer_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)+62:0] queue_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    // holding registers
+    // Holding registers
     input logic                                                   comp_valid,
     input logic [    ((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] comp_id,
     input logic [                              `BHN_RSP_OP_W-1:0] comp_op,
@@ -65,13 +65,17 @@ module bhn_tracker_answer_chk #(
     input logic [                                 `BHN_TAG_W-1:0] snd_hold_tag,
     input logic                                                   lop_pick_valid,
     input logic [                                   TRACKERS-1:0] lop_pick,
-    // places and reservations
+    // Places and reservations
     input logic                                                   tracker_free,
     input logic                                                   queue_select,
     input logic [          $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] place_free,
     input logic [          $clog2(TRACKERS + RQ_ENTRIES + 1)-1:0] res_total,
     input logic                                                   unreserved_free
 );
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
@@ -103,15 +107,15 @@ module bhn_tracker_answer_chk #(
   // ==========================================================================
   // Entry fields and the answer queue, read in place
   // ==========================================================================
-  logic [17:0] ent_state[TRACKERS];
-  logic [RC_W-1:0] ent_class[TRACKERS];
-  logic [CORE_W-1:0] ent_src[TRACKERS];
-  logic [TAG_W-1:0] ent_tag[TRACKERS];
-  logic [OP_W-1:0] ent_rsp_op[TRACKERS];
-  logic [RETRY_W-1:0] retry_data[RETRY_DEPTH];
-  logic [$clog2(RETRY_DEPTH + 1)-1:0] retry_count;
-  logic [RETRY_PTR_W-1:0] retry_read;
-  logic [RETRY_PTR_W-1:0] retry_write;
+  logic [                     17:0] ent_state   [   TRACKERS];
+  logic [                 RC_W-1:0] ent_class   [   TRACKERS];
+  logic [               CORE_W-1:0] ent_src     [   TRACKERS];
+  logic [                TAG_W-1:0] ent_tag     [   TRACKERS];
+  logic [                 OP_W-1:0] ent_rsp_op  [   TRACKERS];
+  logic [              RETRY_W-1:0] retry_data  [RETRY_DEPTH];
+  logic [$clog2(RETRY_DEPTH+1)-1:0] retry_count;
+  logic [          RETRY_PTR_W-1:0] retry_read;
+  logic [          RETRY_PTR_W-1:0] retry_write;
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_entry_tap
     assign ent_state[entry]  = bhn_tracker.g_entry[entry].u_entry.state_reg;
@@ -135,6 +139,27 @@ module bhn_tracker_answer_chk #(
   always_ff @(posedge clk) begin
     if (queue_push_array) queue_rows[queue_write] <= queue_push_data;
   end
+
+  // Occupied slots of the answer queue and the request queue array
+  logic [RETRY_DEPTH-1:0] retry_live;
+  logic [ RQ_ENTRIES-1:0] queue_live;
+
+  always_comb begin
+    for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+      retry_live[slot] = ((slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH) <
+          int'(retry_count);
+    end
+    for (int slot = 0; slot < RQ_ENTRIES; slot++) begin
+      queue_live[slot] = ((slot - int'(queue_read) + RQ_ENTRIES) % RQ_ENTRIES) <
+          int'(queue_array_count);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RC_W-1:0] row_class(input logic [QUEUE_W-1:0] row);
+    return row[56+CORE_W+:RC_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic supported(input logic [RC_W-1:0] kind);
     return (kind <= `BHN_RC_WRITE_CLEAN) ||
@@ -165,37 +190,44 @@ module bhn_tracker_answer_chk #(
   // ==========================================================================
   // Answer events
   // ==========================================================================
-  wire [OP_W-1:0] rsp_op = rsp_trk_flit[`BHN_RSP_OP];
-  wire [CORE_W-1:0] rsp_node = rsp_trk_flit[4+:CORE_W];
-  wire [TAG_W-1:0] rsp_tag = rsp_trk_flit[`BHN_RSP_TAG];
-  wire [TAG_W-1:0] rsp_dbid = rsp_trk_flit[`BHN_RSP_DBID];
-  wire rsp_fire = rsp_trk_valid && rsp_trk_ready && (rsp_op != `BHN_RSP_CRD_GRANT);
-  wire snd_fire = snd_valid && snd_ready;
-  wire lop_fire = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC);
-  wire fwd_fire = snp_done_valid && snp_done_fwd && ent_state[snp_done_id][P_SNP_WAIT] && is_read(
-      ent_class[snp_done_id]
-  );
-  wire take = trk_req_valid && trk_req_ready;
+  logic [  OP_W-1:0] rsp_op;
+  logic [CORE_W-1:0] rsp_node;
+  logic [ TAG_W-1:0] rsp_tag;
+  logic [ TAG_W-1:0] rsp_dbid;
+  logic              rsp_fire;
+  logic              snd_fire;
+  logic              lop_fire;
+  logic              snp_done_read;
+  logic              fwd_fire;
+  logic              take;
+
+  assign rsp_op        = rsp_trk_flit[`BHN_RSP_OP];
+  assign rsp_node      = rsp_trk_flit[4+:CORE_W];
+  assign rsp_tag       = rsp_trk_flit[`BHN_RSP_TAG];
+  assign rsp_dbid      = rsp_trk_flit[`BHN_RSP_DBID];
+  assign rsp_fire      = rsp_trk_valid && rsp_trk_ready && (rsp_op != `BHN_RSP_CRD_GRANT);
+  assign snd_fire      = snd_valid && snd_ready;
+  assign lop_fire      = lop_valid && lop_ready && (lop_kind == KIND_ATOMIC);
+  assign snp_done_read = ent_state[snp_done_id][P_SNP_WAIT] && is_read(ent_class[snp_done_id]);
+  assign fwd_fire      = snp_done_valid && snp_done_fwd && snp_done_read;
+  assign take          = trk_req_valid && trk_req_ready;
 
   // ==========================================================================
   // Requests open for each source and tag
   // ==========================================================================
   // A core may reuse a tag too early, so each pair keeps a small count. Only
   // the pairs of this cycle's events are updated.
-  logic [1:0] open_count[PAIRS];
-  logic open_atomic[PAIRS];
-  logic answer_unknown;
-  logic flit_unknown;
+  logic [1:0] open_count     [PAIRS];
+  logic       open_atomic    [PAIRS];
+  logic       answer_unknown;
+  logic       flit_unknown;
+  logic       rsp_closes;
+  int         event_pair     [    5];
+  logic [4:0] event_on;
 
   function automatic int pair(input logic [CORE_W-1:0] src, input logic [TAG_W-1:0] tag);
     return (int'(src) << TAG_W) | int'(tag);
   endfunction
-
-  wire rsp_closes = rsp_fire && !((rsp_op == `BHN_RSP_COMP_DBID) && open_atomic[pair(
-      rsp_node, rsp_tag
-  )]);
-  int event_pair[5];
-  logic [4:0] event_on;
 
   always_comb begin
     event_pair[0] = pair(trk_req_src, trk_req_tag);
@@ -203,7 +235,10 @@ module bhn_tracker_answer_chk #(
     event_pair[2] = pair(snd_node, snd_tag);
     event_pair[3] = pair(lop_node, lop_tag);
     event_pair[4] = pair(ent_src[snp_done_id], ent_tag[snp_done_id]);
-    event_on      = {fwd_fire, lop_fire, snd_fire, rsp_closes, take};
+
+    // The CompDBID of an atomic leaves its request open.
+    rsp_closes = rsp_fire && !((rsp_op == `BHN_RSP_COMP_DBID) && open_atomic[event_pair[1]]);
+    event_on = {fwd_fire, lop_fire, snd_fire, rsp_closes, take};
   end
 
   function automatic logic [1:0] count_after(input int index);
@@ -245,22 +280,29 @@ module bhn_tracker_answer_chk #(
   end
 
   // ==========================================================================
-  // One request watched at a time, from its take to its answer
+  // Watched request
   // ==========================================================================
-  logic watch_valid;
-  logic watch_open;
-  logic watch_atomic;
+  logic              watch_valid;
+  logic              watch_open;
+  logic              watch_atomic;
   logic [CORE_W-1:0] watch_src;
-  logic [TAG_W-1:0] watch_tag;
-  wire watch_answer_rsp = rsp_fire && (rsp_node == watch_src) && (rsp_tag == watch_tag) &&
+  logic [ TAG_W-1:0] watch_tag;
+  logic              watch_answer_rsp;
+  logic              watch_answer_snd;
+  logic              watch_answer_lop;
+  logic              watch_answer_fwd;
+  logic [       2:0] watch_answers;
+  logic              watch_reused;
+
+  assign watch_answer_rsp = rsp_fire && (rsp_node == watch_src) && (rsp_tag == watch_tag) &&
       !((rsp_op == `BHN_RSP_COMP_DBID) && watch_atomic);
-  wire watch_answer_snd = snd_fire && (snd_node == watch_src) && (snd_tag == watch_tag);
-  wire watch_answer_lop = lop_fire && (lop_node == watch_src) && (lop_tag == watch_tag);
-  wire watch_answer_fwd = fwd_fire && (ent_src[snp_done_id] == watch_src) &&
+  assign watch_answer_snd = snd_fire && (snd_node == watch_src) && (snd_tag == watch_tag);
+  assign watch_answer_lop = lop_fire && (lop_node == watch_src) && (lop_tag == watch_tag);
+  assign watch_answer_fwd = fwd_fire && (ent_src[snp_done_id] == watch_src) &&
       (ent_tag[snp_done_id] == watch_tag);
-  wire [2:0] watch_answers = 3'(watch_answer_rsp) + 3'(watch_answer_snd) +
-      3'(watch_answer_lop) + 3'(watch_answer_fwd);
-  wire watch_reused = take && watch_open && (trk_req_src == watch_src) &&
+  assign watch_answers = 3'(watch_answer_rsp) + 3'(watch_answer_snd) + 3'(watch_answer_lop) +
+      3'(watch_answer_fwd);
+  assign watch_reused = take && watch_open && (trk_req_src == watch_src) &&
       (trk_req_tag == watch_tag);
 
   always_ff @(posedge clk) begin
@@ -268,7 +310,7 @@ module bhn_tracker_answer_chk #(
       watch_valid <= 1'b0;
       watch_open  <= 1'b0;
     end else if (watch_reused) begin
-      // a reused tag leaves the pair unwatched until a fresh take
+      // A reused tag leaves the pair unwatched until a fresh take.
       watch_valid <= 1'b0;
       watch_open  <= 1'b0;
     end else if (watch_open && (watch_answers != 3'd0)) begin
@@ -288,6 +330,11 @@ module bhn_tracker_answer_chk #(
   int   holders;
   logic class_wrong;
 
+  function automatic logic queued_watch(input logic [QUEUE_W-1:0] row);
+    return !is_dma(row_class(row)) && (row[48+:TAG_W] == watch_tag) &&
+        (row[56+:CORE_W] == watch_src);
+  endfunction
+
   always_comb begin
     holders     = 0;
     class_wrong = 1'b0;
@@ -304,31 +351,21 @@ module bhn_tracker_answer_chk #(
     end
 
     for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
-      automatic int age = (slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH;
-      if ((age < int'(retry_count)) &&
-          (retry_data[slot][ADDR_W+:TAG_W] == watch_tag) &&
+      if (retry_live[slot] && (retry_data[slot][ADDR_W+:TAG_W] == watch_tag) &&
           (retry_data[slot][ADDR_W+TAG_W+:CORE_W] == watch_src)) begin
         holders++;
       end
     end
 
-    // DMA accesses carry source zero and their entry as the tag
-    if (queue_head_valid && !is_dma(
-            queue_head[56+CORE_W+:RC_W]
-        ) && (queue_head[48+:TAG_W] == watch_tag) && (queue_head[56+:CORE_W] == watch_src)) begin
+    // DMA accesses carry source zero and their entry as the tag.
+    if (queue_head_valid && queued_watch(queue_head)) begin
       holders++;
-      if ((queue_head[56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
+      if ((row_class(queue_head) == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
     end
     for (int slot = 0; slot < RQ_ENTRIES; slot++) begin
-      automatic int age = (slot - int'(queue_read) + RQ_ENTRIES) % RQ_ENTRIES;
-      if ((age < int'(queue_array_count)) && !is_dma(
-              queue_rows[slot][56+CORE_W+:RC_W]
-          ) && (queue_rows[slot][48+:TAG_W] == watch_tag) &&
-              (queue_rows[slot][56+:CORE_W] == watch_src)) begin
+      if (queue_live[slot] && queued_watch(queue_rows[slot])) begin
         holders++;
-        if ((queue_rows[slot][56+CORE_W+:RC_W] == `BHN_RC_ATOMIC) != watch_atomic) begin
-          class_wrong = 1'b1;
-        end
+        if ((row_class(queue_rows[slot]) == `BHN_RC_ATOMIC) != watch_atomic) class_wrong = 1'b1;
       end
     end
 
@@ -355,7 +392,7 @@ module bhn_tracker_answer_chk #(
   end
 
   // ==========================================================================
-  // Helper invariants of the proof
+  // Proof helper invariants
   // ==========================================================================
   logic state_broken;
   logic class_broken;
@@ -384,9 +421,7 @@ module bhn_tracker_answer_chk #(
       if (ent_state[entry][P_RSP] && (ent_rsp_op[entry] > `BHN_RSP_COMP_DBID)) op_broken = 1'b1;
     end
     for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
-      automatic int age = (slot - int'(retry_read) + RETRY_DEPTH) % RETRY_DEPTH;
-      if ((age < int'(retry_count)) &&
-          (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_COMP) &&
+      if (retry_live[slot] && (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_COMP) &&
           (retry_data[slot][RETRY_W-OP_W+:OP_W] != `BHN_RSP_RETRY_ACK)) begin
         op_broken = 1'b1;
       end
@@ -430,82 +465,80 @@ module bhn_tracker_answer_chk #(
   // Assertions
   // ==========================================================================
   a_answer_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !answer_unknown)
+  assert property (!answer_unknown)
   else $error("tracker answer to a request that is not open");
 
   a_flit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !flit_unknown)
+  assert property (!flit_unknown)
   else $error("tracker response flit to a request that is not open");
 
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_open |-> (watch_answers <= 3'd1))
+  assert property (watch_open |-> (watch_answers <= 3'd1))
   else $error("two answers to one request in a cycle");
 
   a_held_until_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watch_valid |-> (holders == int'(watch_open)))
+  assert property (watch_valid |-> (holders == int'(watch_open)))
   else $error("watched request held %0d times while open is %0b", holders, watch_open);
 
   a_holder_class :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_valid |-> !class_wrong)
+  assert property (watch_valid |-> !class_wrong)
   else $error("watched request held with the wrong class");
 
   a_write_data_after_dbid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       dat_done_valid |->
       !(comp_valid && (comp_op == `BHN_RSP_COMP_DBID) && (`BHN_TAG_W'(comp_id) == dat_done_tag)) &&
       !(rsp_trk_valid && (rsp_op == `BHN_RSP_COMP_DBID) && (rsp_dbid == dat_done_tag)))
   else $error("write data done before its CompDBID left");
 
   a_send_done_after_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snd_done_valid |-> !(snd_hold_valid && (snd_hold_id == snd_done_id)))
+  assert property (snd_done_valid |-> !(snd_hold_valid && (snd_hold_id == snd_done_id)))
   else $error("data send done before the send left");
 
   h_entry_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !state_broken)
+  assert property (!state_broken)
   else $error("tracker entry state broken");
 
   h_class :
-  assert property (@(posedge clk) disable iff (!rst_n) !class_broken)
+  assert property (!class_broken)
   else $error("tracker entry class and state disagree");
 
   h_answer_op :
-  assert property (@(posedge clk) disable iff (!rst_n) !op_broken)
+  assert property (!op_broken)
   else $error("answer opcode out of range");
 
   h_hold_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_broken)
+  assert property (!hold_broken)
   else $error("holding register does not match its entry");
 
   h_retry_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(retry_count) <= RETRY_DEPTH) &&
       (int'(retry_write) == (int'(retry_read) + int'(retry_count)) % RETRY_DEPTH))
   else $error("answer queue count and pointers disagree");
 
   h_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(queue_array_count) + int'(queue_head_valid) <= RQ_ENTRIES) &&
       (int'(queue_write) == (int'(queue_read) + int'(queue_array_count)) % RQ_ENTRIES))
   else $error("request queue count and pointers disagree");
 
   h_tracker_free :
-  assert property (@(posedge clk) disable iff (!rst_n) tracker_free == !(&ent_valid))
+  assert property (tracker_free == !(&ent_valid))
   else $error("free tracker flag disagrees with the entries");
 
   h_places :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       (int'(place_free) + places_used == TRACKERS + RQ_ENTRIES) && (res_total <= place_free) &&
       (unreserved_free == (place_free > res_total)))
   else $error("place count disagrees with the entries and the queue");
 
   h_select :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_select == queue_head_valid)
+  assert property (queue_select == queue_head_valid)
   else $error("queue select disagrees with the queue head");
 
   c_watch_answered :
-  cover property (@(posedge clk) disable iff (!rst_n) watch_open && (watch_answers != 3'd0));
+  cover property (watch_open && (watch_answers != 3'd0));
 
 endmodule
 
