@@ -16,23 +16,23 @@ module tb;
   // ==========================================================================
   // Build selection (0 large, 1 small, 2 proof)
   // ==========================================================================
-  parameter int BUILD = 0;
-  parameter int PROOF_SHARER_FMT = 0;
+  parameter int  BUILD            = 0;
+  parameter int  PROOF_SHARER_FMT = 0;
 
-  localparam int NUM_CORES = (BUILD == 0) ? 64 : (BUILD == 1) ? 16 : 4;
-  localparam int SETS = (BUILD == 0) ? 2048 : (BUILD == 1) ? 1024 : 2;
-  localparam int WAYS = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
-  localparam int SHARER_FMT = (BUILD == 0) ? 0 : (BUILD == 1) ? 1 : PROOF_SHARER_FMT;
-  localparam int TRACKERS = (BUILD == 0) ? 64 : (BUILD == 1) ? 24 : 4;
-  localparam int RQ_ENTRIES = (BUILD == 0) ? 64 : (BUILD == 1) ? 8 : 2;
-  localparam int EVB_ENTRIES = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 2;
-  localparam int WBB_LINES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
-  localparam int WOT_ENTRIES = (BUILD == 0) ? 32 : (BUILD == 1) ? 16 : 2;
-  localparam int ACK_ENTRIES = (BUILD == 0) ? 16 : (BUILD == 1) ? 8 : 2;
-  localparam int EVQ_ENTRIES = (BUILD == 0) ? 4 : (BUILD == 1) ? 4 : 2;
-  localparam int DIR_BANKS = (BUILD == 0) ? 8 : (BUILD == 1) ? 4 : 1;
-  localparam int DMA_ENTRIES = (BUILD == 2) ? 2 : 4;
-  localparam int SET_W = $clog2(SETS);
+  localparam int NUM_CORES        = (BUILD == 0) ? 64   : (BUILD == 1) ? 16   : 4;
+  localparam int SETS             = (BUILD == 0) ? 2048 : (BUILD == 1) ? 1024 : 2;
+  localparam int WAYS             = (BUILD == 0) ? 16   : (BUILD == 1) ? 8    : 2;
+  localparam int SHARER_FMT       = (BUILD == 0) ? 0    : (BUILD == 1) ? 1    : PROOF_SHARER_FMT;
+  localparam int TRACKERS         = (BUILD == 0) ? 64   : (BUILD == 1) ? 24   : 4;
+  localparam int RQ_ENTRIES       = (BUILD == 0) ? 64   : (BUILD == 1) ? 8    : 2;
+  localparam int EVB_ENTRIES      = (BUILD == 0) ? 8    : (BUILD == 1) ? 4    : 2;
+  localparam int WBB_LINES        = (BUILD == 0) ? 16   : (BUILD == 1) ? 8    : 2;
+  localparam int WOT_ENTRIES      = (BUILD == 0) ? 32   : (BUILD == 1) ? 16   : 2;
+  localparam int ACK_ENTRIES      = (BUILD == 0) ? 16   : (BUILD == 1) ? 8    : 2;
+  localparam int EVQ_ENTRIES      = (BUILD == 0) ? 4    : (BUILD == 1) ? 4    : 2;
+  localparam int DIR_BANKS        = (BUILD == 0) ? 8    : (BUILD == 1) ? 4    : 1;
+  localparam int DMA_ENTRIES      = (BUILD == 2) ? 2    : 4;
+  localparam int SET_W            = $clog2(SETS);
 
   // ==========================================================================
   // Clock, reset and straps
@@ -292,7 +292,7 @@ module tb;
   bit     wd_fired;
 
   function automatic void build_cfg();
-    int v;
+    int value;
     cfg            = new;
     cfg.build      = BUILD;
     cfg.sharer_fmt = SHARER_FMT;
@@ -302,12 +302,14 @@ module tb;
     cfg.set_w      = SET_W;
     cfg.trackers   = TRACKERS;
     cfg.slice_id   = 3;
-    if ($value$plusargs("SLICE_ID=%d", v)) cfg.slice_id = v;
-    if ($value$plusargs("MESH_LAT=%d", v)) cfg.mesh_lat = v;
-    if ($value$plusargs("CREDIT_LAT=%d", v)) cfg.credit_lat = v;
-    if ($value$plusargs("MEM_LAT=%d", v)) cfg.mem_lat = v;
-    if ($value$plusargs("WD_LIMIT=%d", v)) cfg.wd_limit = v;
-    cfg.max_reads = (BUILD == 0) ? 1 : 2;
+    cfg.max_reads  = (BUILD == 0) ? 1 : 2;
+
+    // run-time knobs
+    if ($value$plusargs("SLICE_ID=%d", value))   cfg.slice_id   = value;
+    if ($value$plusargs("MESH_LAT=%d", value))   cfg.mesh_lat   = value;
+    if ($value$plusargs("CREDIT_LAT=%d", value)) cfg.credit_lat = value;
+    if ($value$plusargs("MEM_LAT=%d", value))    cfg.mem_lat    = value;
+    if ($value$plusargs("WD_LIMIT=%d", value))   cfg.wd_limit   = value;
   endfunction
 
   // ==========================================================================
@@ -316,8 +318,8 @@ module tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (env != null && models_on) begin
-      env.now    = cycle;
-      env.sb.now = cycle;
+      env.now       = cycle;
+      env.sb.now    = cycle;
       env.sb.tx.now = cycle;
       if (!rst_n) begin
         if (!in_reset) env.reset();
@@ -326,6 +328,8 @@ module tb;
       end else begin
         in_reset = 1'b0;
         foreach (env.cores[i]) env.cores[i].now = cycle;
+
+        // models, mesh first
         env.mesh.tick(cycle, s_req_credit, s_rsp_credit, s_dat_credit, m_snp_valid, m_snp_flit,
                       m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit);
         foreach (env.cores[i]) env.cores[i].tick(cycle);
@@ -337,6 +341,7 @@ module tb;
         env.dma.tick(cycle, s_axi_arready, s_axi_awready, s_axi_wready, s_axi_rvalid, s_axi_rid,
                      s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_bvalid, s_axi_bid, s_axi_bresp);
 
+        // slice inputs for the next cycle
         s_req_valid   <= env.mesh.o_req_valid;
         s_req_flit    <= env.mesh.o_req_flit;
         s_rsp_valid   <= env.mesh.o_rsp_valid;
@@ -362,11 +367,11 @@ module tb;
         // progress watchdog
         if (!wd_fired && !env.settled() && (cycle - env.last_move() > longint'(cfg.wd_limit))) begin
           wd_fired = 1'b1;
-          env.sb.error($sformatf(
-                       "watchdog: no progress for %0d cycles\n%s", cfg.wd_limit, env.pending_text()
-                       ));
+          env.sb.error($sformatf("watchdog: no progress for %0d cycles\n%s", cfg.wd_limit,
+                                 env.pending_text()));
         end
       end
+
       if (cycle > max_cycles && !wd_fired) begin
         wd_fired = 1'b1;
         env.sb.error($sformatf("cycle limit %0d reached", max_cycles));
@@ -442,74 +447,52 @@ module tb;
   // ==========================================================================
   // Interface checks on the slice outputs
   // ==========================================================================
+  // AXI payload held until taken
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-      m_axi_araddr
-  ) && $stable(
-      m_axi_arid
-  ))
+      m_axi_arvalid && !m_axi_arready |=>
+        m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arid))
   else env.sb.error("AR changed before it was taken");
+
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awid
-  ))
+      m_axi_awvalid && !m_axi_awready |=>
+        m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awid))
   else env.sb.error("AW changed before it was taken");
+
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wlast
-  ))
+      m_axi_wvalid && !m_axi_wready |=>
+        m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wlast))
   else env.sb.error("W changed before it was taken");
+
+  // Known control and flit headers
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {
-        m_snp_valid,
-        m_rsp_valid,
-        m_dat_valid,
-        s_req_credit,
-        s_rsp_credit,
-        s_dat_credit,
-        m_axi_arvalid,
-        m_axi_awvalid,
-        m_axi_wvalid,
-        m_axi_rready,
-        m_axi_bready,
-        s_axi_arready,
-        s_axi_awready,
-        s_axi_wready,
-        s_axi_rvalid,
-        s_axi_bvalid,
-        irq
-      }
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({m_snp_valid, m_rsp_valid, m_dat_valid, s_req_credit, s_rsp_credit,
+                   s_dat_credit, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready,
+                   m_axi_bready, s_axi_arready, s_axi_awready, s_axi_wready, s_axi_rvalid,
+                   s_axi_bvalid, irq}))
   else env.sb.error("control output unknown after reset");
+
   a_snp_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> !$isunknown(m_snp_flit))
   else env.sb.error("SNP flit with unknown bits");
+
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> !$isunknown(m_rsp_flit))
   else env.sb.error("RSP flit with unknown bits");
+
   a_dat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> !$isunknown(
-      {
-        m_dat_flit[`BHN_DAT_OP],
-        m_dat_flit[`BHN_DAT_NODE],
-        m_dat_flit[`BHN_DAT_TAG],
-        m_dat_flit[`BHN_DAT_BEAT],
-        m_dat_flit[`BHN_DAT_STATUS],
-        m_dat_flit[`BHN_DAT_STATE]
-      }
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dat_valid |-> !$isunknown({m_dat_flit[`BHN_DAT_OP], m_dat_flit[`BHN_DAT_NODE],
+                                   m_dat_flit[`BHN_DAT_TAG], m_dat_flit[`BHN_DAT_BEAT],
+                                   m_dat_flit[`BHN_DAT_STATUS], m_dat_flit[`BHN_DAT_STATE]}))
   else env.sb.error("DAT flit header with unknown bits");
 
-  // No port takes or offers a transfer while the slice is held in reset
-  // Reset has been sampled on at least two edges, so every register has seen it
+  // Quiet ports in reset
+  // The check waits until reset has been sampled on two edges, so every
+  // register of the slice has seen it.
   int reset_edges;
   always @(posedge clk) reset_edges <= rst_n ? 0 : ((reset_edges < 2) ? reset_edges + 1 : 2);
 
@@ -525,7 +508,7 @@ module tb;
   // ==========================================================================
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
-    int n;
+    int waited;
     @(posedge clk);
     s_apb_psel    <= 1'b1;
     s_apb_penable <= 1'b0;
@@ -534,13 +517,15 @@ module tb;
     s_apb_pwdata  <= wdata;
     s_apb_pstrb   <= write ? strb : 4'h0;
     s_apb_pprot   <= 3'b000;
+
     @(posedge clk);
     s_apb_penable <= 1'b1;
-    n = 0;
+    waited = 0;
     do begin
       @(posedge clk);
-      n++;
-    end while (!s_apb_pready && n < 64);
+      waited++;
+    end while (!s_apb_pready && waited < 64);
+
     if (!s_apb_pready) env.sb.error($sformatf("APB access to %h never completed", addr));
     rdata  = s_apb_prdata;
     slverr = s_apb_pslverr;
@@ -550,42 +535,43 @@ module tb;
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hf);
-    logic [31:0] rd;
-    bit          err;
-    apb_access(1'b1, addr, data, strb, rd, err);
-    if (err) env.sb.error($sformatf("APB write %h answered PSLVERR", addr));
+    logic [31:0] read_data;
+    bit          slverr;
+    apb_access(1'b1, addr, data, strb, read_data, slverr);
+    if (slverr) env.sb.error($sformatf("APB write %h answered PSLVERR", addr));
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
-    bit err;
-    apb_access(1'b0, addr, '0, 4'h0, data, err);
-    if (err) env.sb.error($sformatf("APB read %h answered PSLVERR", addr));
+    bit slverr;
+    apb_access(1'b0, addr, '0, 4'h0, data, slverr);
+    if (slverr) env.sb.error($sformatf("APB read %h answered PSLVERR", addr));
   endtask
 
-  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] exp,
+  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask = '1);
-    logic [31:0] d;
-    apb_read(addr, d);
-    if ((d & mask) !== (exp & mask))
-      env.sb.error($sformatf("register %h reads %h, expected %h (mask %h)", addr, d, exp, mask));
+    logic [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) !== (expected & mask))
+      env.sb.error($sformatf("register %h reads %h, expected %h (mask %h)", addr, data, expected,
+                             mask));
   endtask
 
   // ==========================================================================
   // DMA master
   // ==========================================================================
-  task automatic dma_wait(bhn_dma_txn t, int limit = 100000);
+  task automatic dma_wait(bhn_dma_txn txn, int limit = 100000);
     longint from;
     from = cycle;
-    while (!t.done) begin
+    while (!txn.done) begin
       @(posedge clk);
       if (wd_fired || (cycle - from > longint'(limit))) begin
-        env.sb.error($sformatf("%s not answered after %0d cycles", t.text(), cycle - from));
+        env.sb.error($sformatf("%s not answered after %0d cycles", txn.text(), cycle - from));
         break;
       end
     end
   endtask
 
-  // Until the master has nothing queued or open
+  // Wait until the master has nothing queued or open
   task automatic dma_drain(int limit = 200000);
     longint from;
     from = cycle;
@@ -601,34 +587,34 @@ module tb;
   // ==========================================================================
   // Common test steps
   // ==========================================================================
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
   endtask
 
-  task automatic do_reset(int n = 8);
-    rst_n <= 1'b0;
+  task automatic do_reset(int cycles = 8);
+    rst_n         <= 1'b0;
     s_apb_psel    <= 1'b0;
     s_apb_penable <= 1'b0;
-    repeat (n) @(posedge clk);
+    repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
 
   // Wait for initialization, seen as STATUS.init_done
   task automatic wait_init();
-    logic [31:0] d;
-    int          n;
-    n = 0;
+    logic [31:0] status;
+    int          polls;
+    polls = 0;
     do begin
-      apb_read(12'h008, d);
-      n++;
-    end while (!d[0] && n < 2000);
-    if (!d[0]) env.sb.error("STATUS.init_done never set");
+      apb_read(12'h008, status);
+      polls++;
+    end while (!status[0] && polls < 2000);
+    if (!status[0]) env.sb.error("STATUS.init_done never set");
   endtask
 
-  // Quiet means every model is idle and every dirty line sent home has had its
-  // B response. The slice holds WriteData and SnpData for a while before its
-  // AW, which the models cannot see, so idle models alone are not enough.
+  // Idle models alone are not enough, because the slice holds WriteData and
+  // SnpData for a while before its AW. The wait also needs a B response for
+  // every dirty line sent home.
   localparam int IDLE_QUIET = 16;
   localparam int HOME_LIMIT = 5000;
 
@@ -649,11 +635,8 @@ module tb;
       else owed_for = 0;
       if (owed_for > HOME_LIMIT) begin
         env.sb.error($sformatf(
-                     "%0d dirty lines sent home, %0d written to memory, nothing moved for %0d cycles",
-                     env.mesh.home_lines,
-                     env.mem.landed,
-                     HOME_LIMIT
-                     ));
+            "%0d dirty lines sent home, %0d written to memory, nothing moved for %0d cycles",
+            env.mesh.home_lines, env.mem.landed, HOME_LIMIT));
         break;
       end
 
@@ -673,27 +656,29 @@ module tb;
   endtask
 
   task automatic check_error_log_clear();
-    logic [31:0] d;
-    apb_read(12'h020, d);
-    if (d[0])
-      env.sb.error($sformatf(
-                   "error log holds code %0d node %0d channel %0d", d[5:2], d[11:6], d[13:12]));
+    logic [31:0] info;
+    apb_read(12'h020, info);
+    if (info[0])
+      env.sb.error($sformatf("error log holds code %0d node %0d channel %0d", info[5:2],
+                             info[11:6], info[13:12]));
   endtask
 
   // Counters against the scoreboard
   task automatic check_counters();
-    logic [31:0] d;
-    apb_read(12'h040, d);
-    if (d != 32'(env.sb.fills))
-      env.sb.error($sformatf("CNT_FILLS %0d, the cores received %0d lines", d, env.sb.fills));
-    apb_read(12'h044, d);
-    if (d != 32'(env.sb.retries))
-      env.sb.error($sformatf("CNT_RETRIES %0d, the cores received %0d RetryAck", d, env.sb.retries
-                   ));
-    apb_read(12'h04c, d);
-    if (d < 32'(env.sb.evict_snoops))
-      env.sb.error($sformatf("CNT_EVICTIONS %0d below %0d eviction snoops", d, env.sb.evict_snoops
-                   ));
+    logic [31:0] count;
+    apb_read(12'h040, count);
+    if (count != 32'(env.sb.fills))
+      env.sb.error($sformatf("CNT_FILLS %0d, the cores received %0d lines", count, env.sb.fills));
+
+    apb_read(12'h044, count);
+    if (count != 32'(env.sb.retries))
+      env.sb.error($sformatf("CNT_RETRIES %0d, the cores received %0d RetryAck", count,
+                             env.sb.retries));
+
+    apb_read(12'h04c, count);
+    if (count < 32'(env.sb.evict_snoops))
+      env.sb.error($sformatf("CNT_EVICTIONS %0d below %0d eviction snoops", count,
+                             env.sb.evict_snoops));
   endtask
 
   // ==========================================================================
@@ -703,40 +688,30 @@ module tb;
     if (rst_n && env != null) begin
       if (m_axi_arvalid && ((m_axi_arlock != 1'b0) || (m_axi_arcache != 4'b0010) ||
                             (m_axi_arprot != 3'b000) || (m_axi_arqos != 4'h0)))
-        env.sb.error($sformatf(
-                     "AR lock %b cache %b prot %b qos %h",
-                     m_axi_arlock,
-                     m_axi_arcache,
-                     m_axi_arprot,
-                     m_axi_arqos
-                     ));
+        env.sb.error($sformatf("AR lock %b cache %b prot %b qos %h", m_axi_arlock, m_axi_arcache,
+                               m_axi_arprot, m_axi_arqos));
       if (m_axi_awvalid && ((m_axi_awlock != 1'b0) || (m_axi_awcache != 4'b0010) ||
                             (m_axi_awprot != 3'b000) || (m_axi_awqos != 4'h0)))
-        env.sb.error($sformatf(
-                     "AW lock %b cache %b prot %b qos %h",
-                     m_axi_awlock,
-                     m_axi_awcache,
-                     m_axi_awprot,
-                     m_axi_awqos
-                     ));
+        env.sb.error($sformatf("AW lock %b cache %b prot %b qos %h", m_axi_awlock, m_axi_awcache,
+                               m_axi_awprot, m_axi_awqos));
     end
   end
 
   // ==========================================================================
   // Arrival order of one line at the slice ports
   // ==========================================================================
-  // The first cycle a REQ (key source * 32 + opcode) or RSP (key node * 16 +
-  // opcode) of the watched line enters the slice, so an ordering test can
-  // show that its race took place.
+  // An ordering test reads here the first cycle in which each REQ (key source
+  // * 32 + opcode) and RSP (key node * 16 + opcode) of the watched line entered
+  // the slice, to show that its race took place.
   bit     watch_on;
   line_t  watch_line;
-  longint watch_req  [int];
-  longint watch_rsp  [int];
+  longint watch_req [int];
+  longint watch_rsp [int];
 
-  task automatic watch(line_t l);
+  task automatic watch(line_t line);
     watch_req.delete();
     watch_rsp.delete();
-    watch_line = l;
+    watch_line = line;
     watch_on   = 1'b1;
   endtask
 
@@ -760,9 +735,9 @@ module tb;
   // ==========================================================================
   // Messages to one core at the slice ports
   // ==========================================================================
-  // Every SNP flit that names out_core and every RSP and DAT flit addressed to
-  // it, in the cycle it leaves the slice, so a race test can read the order
-  // in which the slice answered
+  // A race test reads here the order in which the slice answered. Every SNP
+  // flit that names out_core and every RSP and DAT flit addressed to it is
+  // logged with the cycle in which it left the slice.
   localparam int OUT_SNP = 0;
   localparam int OUT_RSP = 1;
   localparam int OUT_DAT = 2;
@@ -779,43 +754,43 @@ module tb;
   } out_msg_t;
 
   int       out_core = -1;
-  out_msg_t out_log       [$];
+  out_msg_t out_log [$];
 
   always @(posedge clk) begin
     if ((out_core >= 0) && rst_n) begin
-      out_msg_t    m;
+      out_msg_t    message;
       logic [63:0] targets;
-      m.t     = cycle;
-      targets = m_snp_flit[`BHN_SNP_TGT];
+      message.t = cycle;
+      targets   = m_snp_flit[`BHN_SNP_TGT];
       if (m_snp_valid && targets[out_core]) begin
-        m.chan   = OUT_SNP;
-        m.op     = int'(m_snp_flit[`BHN_SNP_OP]);
-        m.status = 0;
-        m.cause  = int'(m_snp_flit[`BHN_SNP_CAUSE]);
-        m.epoch  = int'(m_snp_flit[`BHN_SNP_EPOCH]);
-        m.tag    = int'(m_snp_flit[`BHN_SNP_TAG]);
-        m.addr   = m_snp_flit[`BHN_SNP_ADDR];
-        out_log.push_back(m);
+        message.chan   = OUT_SNP;
+        message.op     = int'(m_snp_flit[`BHN_SNP_OP]);
+        message.status = 0;
+        message.cause  = int'(m_snp_flit[`BHN_SNP_CAUSE]);
+        message.epoch  = int'(m_snp_flit[`BHN_SNP_EPOCH]);
+        message.tag    = int'(m_snp_flit[`BHN_SNP_TAG]);
+        message.addr   = m_snp_flit[`BHN_SNP_ADDR];
+        out_log.push_back(message);
       end
       if (m_rsp_valid && (m_rsp_flit[`BHN_RSP_NODE] == 6'(out_core))) begin
-        m.chan   = OUT_RSP;
-        m.op     = int'(m_rsp_flit[`BHN_RSP_OP]);
-        m.status = int'(m_rsp_flit[`BHN_RSP_STATUS]);
-        m.cause  = 0;
-        m.epoch  = 0;
-        m.tag    = int'(m_rsp_flit[`BHN_RSP_TAG]);
-        m.addr   = m_rsp_flit[`BHN_RSP_ADDR];
-        out_log.push_back(m);
+        message.chan   = OUT_RSP;
+        message.op     = int'(m_rsp_flit[`BHN_RSP_OP]);
+        message.status = int'(m_rsp_flit[`BHN_RSP_STATUS]);
+        message.cause  = 0;
+        message.epoch  = 0;
+        message.tag    = int'(m_rsp_flit[`BHN_RSP_TAG]);
+        message.addr   = m_rsp_flit[`BHN_RSP_ADDR];
+        out_log.push_back(message);
       end
       if (m_dat_valid && (m_dat_flit[`BHN_DAT_NODE] == 6'(out_core))) begin
-        m.chan   = OUT_DAT;
-        m.op     = int'(m_dat_flit[`BHN_DAT_OP]);
-        m.status = int'(m_dat_flit[`BHN_DAT_STATUS]);
-        m.cause  = 0;
-        m.epoch  = 0;
-        m.tag    = int'(m_dat_flit[`BHN_DAT_TAG]);
-        m.addr   = '0;
-        out_log.push_back(m);
+        message.chan   = OUT_DAT;
+        message.op     = int'(m_dat_flit[`BHN_DAT_OP]);
+        message.status = int'(m_dat_flit[`BHN_DAT_STATUS]);
+        message.cause  = 0;
+        message.epoch  = 0;
+        message.tag    = int'(m_dat_flit[`BHN_DAT_TAG]);
+        message.addr   = '0;
+        out_log.push_back(message);
       end
     end
   end
@@ -823,16 +798,18 @@ module tb;
   // ==========================================================================
   // Probe of the top-level checker
   // ==========================================================================
-  // Worst Abort latency the bound checker of the top level has seen
+  // Worst Abort latency and ignored Abort requests
   integer dut_abort_latency_worst;
   always @(*) dut_abort_latency_worst = dut.u_top_chk.abort_latency_worst;
 
-  // Abort requests that the engine ignored, as the same checker counts them
   integer dut_abort_ignored;
   always @(*) dut_abort_ignored = dut.u_top_chk.abort_ignored_count;
 
   `include "bhn_tb_cov_mon.svh"
 
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
   `include "bhn_tests.svh"
   `include "bhn_tests_tx.svh"
   `include "bhn_tests_txd.svh"
@@ -848,7 +825,9 @@ module tb;
   initial begin
     string  name;
     longint seed;
-    longint v;
+    longint value;
+
+    // port values before reset
     cycle         = 0;
     reset_edges   = 0;
     rst_n         = 1'b0;
@@ -890,26 +869,28 @@ module tb;
     s_axi_arqos   = '0;
     s_axi_rready  = 1'b0;
 
+    // environment
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     max_cycles = 400000;
-    if ($value$plusargs("MAX_CYCLES=%d", v)) max_cycles = v;
+    if ($value$plusargs("MAX_CYCLES=%d", value)) max_cycles = value;
     build_cfg();
-    slice_id         = 3'(cfg.slice_id);
-    env              = new(cfg, 64'(seed));
-    env.dma.init_min = SETS / DIR_BANKS;
-    env.dma.entries  = DMA_ENTRIES;
-    if ($value$plusargs("TRACE_SET=%d", v)) env.sb.trace_set = int'(v);
+    slice_id           = 3'(cfg.slice_id);
+    env                = new(cfg, 64'(seed));
+    env.dma.init_min   = SETS / DIR_BANKS;
+    env.dma.entries    = DMA_ENTRIES;
     env.mem.order_note = $test$plusargs("MEM_ORDER_NOTE");
-    if ($value$plusargs("TRACE_LINE=%h", v)) begin
+    if ($value$plusargs("TRACE_SET=%d", value)) env.sb.trace_set = int'(value);
+    if ($value$plusargs("TRACE_LINE=%h", value)) begin
       env.sb.trace_on   = 1'b1;
-      env.sb.trace_line = line_t'(v);
+      env.sb.trace_line = line_t'(value);
     end
     models_on = 1'b1;
     $display("TEST %s build %0d seed %0d slice %0d", name, BUILD, seed, cfg.slice_id);
 
     run_test(name);
 
+    // result
     $display(
         "SUMMARY fills %0d (error status %0d) load hits %0d stores %0d snoops %0d (eviction %0d)",
         env.sb.fills, env.sb.fills_err, env.sb.loads, env.sb.stores, env.sb.snoops,
