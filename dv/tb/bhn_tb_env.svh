@@ -40,7 +40,7 @@ class bhn_env;
     mem.clear_counts();
   endfunction
 
-  // Every model goes back to its start with the slice, except the memory image
+  // Every model but the memory image starts again with the slice
   function void reset();
     mesh.reset();
     mem.reset();
@@ -64,9 +64,9 @@ class bhn_env;
   endfunction
 
   function longint last_move();
-    longint t;
-    t = (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
-    return (dma.last_move > t) ? dma.last_move : t;
+    longint latest;
+    latest = (mesh.last_move > mem.last_move) ? mesh.last_move : mem.last_move;
+    return (dma.last_move > latest) ? dma.last_move : latest;
   endfunction
 
   // Push every line out of every cache
@@ -83,53 +83,24 @@ class bhn_env;
     end
   endfunction
 
+  // Queue depths of every model, for the watchdog message
   function string pending_text();
-    string s;
-    s = $sformatf(
+    string text;
+    text = $sformatf(
         "mesh idle %0d mem idle %0d dma open %0d home lines %0d landed %0d rd %0d aw %0d w %0d b %0d",
-        mesh.idle(),
-        mem.idle(),
-        dma.open,
-        mesh.home_lines,
-        mem.landed,
-        mem.rd_q.size(),
-        mem.aw_q.size(),
-        mem.w_q.size(),
-        mem.b_q.size()
-    );
+        mesh.idle(), mem.idle(), dma.open, mesh.home_lines, mem.landed, mem.rd_q.size(),
+        mem.aw_q.size(), mem.w_q.size(), mem.b_q.size());
     foreach (cores[i]) begin
-      if (!cores[i].idle()) begin
-        s = {
-          s,
-          $sformatf(
-              "\n  core %0d: ops %0d pend %0d retry %0d snp %0d ack %0d tx %0d out %0d owed %0d held %0d",
-              i,
-              cores[i].op_q.size(),
-              cores[i].pend.num(),
-              cores[i].retry_q.size(),
-              cores[i].snp_q.size(),
-              cores[i].ack_q.size(),
-              cores[i].tx.state,
-              cores[i].tx.out,
-              cores[i].tx.here_owed,
-              cores[i].tx_held.size()
-          )
-        };
-        foreach (cores[i].pend[t])
-        s = {
-          s,
-          $sformatf(
-              " [tag %0d %s %h retried %0d]",
-              t,
-              op_name(
-                  cores[i].pend[t].op
-              ),
-              cores[i].pend[t].line,
-              cores[i].pend[t].retried
-          )
-        };
-      end
+      if (cores[i].idle()) continue;
+      text = {text, $sformatf(
+          "\n  core %0d: ops %0d pend %0d retry %0d snp %0d ack %0d tx %0d out %0d owed %0d held %0d",
+          i, cores[i].op_q.size(), cores[i].pend.num(), cores[i].retry_q.size(),
+          cores[i].snp_q.size(), cores[i].ack_q.size(), cores[i].tx.state, cores[i].tx.out,
+          cores[i].tx.here_owed, cores[i].tx_held.size())};
+      foreach (cores[i].pend[tag])
+        text = {text, $sformatf(" [tag %0d %s %h retried %0d]", tag, op_name(cores[i].pend[tag].op),
+                                cores[i].pend[tag].line, cores[i].pend[tag].retried)};
     end
-    return s;
+    return text;
   endfunction
 endclass

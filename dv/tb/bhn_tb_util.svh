@@ -44,35 +44,35 @@ typedef enum int {
 // A private xorshift generator keeps one seed giving the same stimulus in
 // every simulator.
 class bhn_rng;
-  bit [63:0] s;
+  bit [63:0] state;
 
   function new(bit [63:0] seed);
-    s = seed ^ 64'h9E37_79B9_7F4A_7C15;
-    if (s == 0) s = 64'h1;
+    state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    if (state == 0) state = 64'h1;
     void'(next());
   endfunction
 
   function bit [31:0] next();
-    s ^= s << 13;
-    s ^= s >> 7;
-    s ^= s << 17;
-    return s[63:32];
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[63:32];
   endfunction
 
-  function int unsigned range(int unsigned n);
-    if (n == 0) return 0;
-    return next() % n;
+  function int unsigned range(int unsigned count);
+    if (count == 0) return 0;
+    return next() % count;
   endfunction
 
-  function bit pct(int p);
-    if (p <= 0) return 1'b0;
-    return range(100) < p;
+  function bit pct(int percent);
+    if (percent <= 0) return 1'b0;
+    return range(100) < percent;
   endfunction
 
   function line_data_t line_data();
-    line_data_t d;
-    for (int k = 0; k < 16; k++) d[k*32+:32] = next();
-    return d;
+    line_data_t data;
+    for (int k = 0; k < 16; k++) data[k*32+:32] = next();
+    return data;
   endfunction
 endclass
 
@@ -114,7 +114,6 @@ class bhn_cfg;
   int snp_delay           = 0;
   int ack_delay           = 0;
   int crd_ret_pct         = 0;
-  int wb_clean_pct        = 0;
 
   // transactions
   int remote_lat          = 6;
@@ -131,18 +130,18 @@ class bhn_cfg;
   int rsp_extra[int];
 
   function line_t make_line(int unsigned set, int unsigned tag_value);
-    line_t       l;
+    line_t       line;
     int unsigned row;
-    row = set % sets;
-    l   = line_t'(tag_value) << (3 + set_w);
-    l |= line_t'(row) << 3;
-    l |= line_t'(slice_id);
-    return l;
+    row  = set % sets;
+    line = line_t'(tag_value) << (3 + set_w);
+    line |= line_t'(row) << 3;
+    line |= line_t'(slice_id);
+    return line;
   endfunction
 
-  function int unsigned set_of(line_t l);
+  function int unsigned set_of(line_t line);
     line_t row;
-    row = (l >> 3) % line_t'(sets);
+    row = (line >> 3) % line_t'(sets);
     return row[31:0];
   endfunction
 endclass
@@ -150,51 +149,52 @@ endclass
 // ============================================================================
 // Flit builders
 // ============================================================================
-function automatic line_data_t init_pattern(line_t l);
-  line_data_t d;
+// Memory contents of a line never written since the start of the test
+function automatic line_data_t init_pattern(line_t line);
+  line_data_t data;
   for (int k = 0; k < 16; k++)
-  d[k*32+:32] = 32'(l) * 32'h9E37_79B1 ^ (32'(k) * 32'h85EB_CA6B) ^ 32'(l >> 20);
-  return d;
+    data[k*32+:32] = 32'(line) * 32'h9E37_79B1 ^ (32'(k) * 32'h85EB_CA6B) ^ 32'(line >> 20);
+  return data;
 endfunction
 
 function automatic req_flit_t mk_req(logic [4:0] op, int src, int tag, logic [47:0] addr,
                                      bit granted);
-  req_flit_t f;
-  f                   = '0;
-  f[`BHN_REQ_OP]      = op;
-  f[`BHN_REQ_SRC]     = 6'(src);
-  f[`BHN_REQ_TAG]     = 8'(tag);
-  f[`BHN_REQ_ADDR]    = addr;
-  f[`BHN_REQ_GRANTED] = granted;
-  return f;
+  req_flit_t flit;
+  flit                   = '0;
+  flit[`BHN_REQ_OP]      = op;
+  flit[`BHN_REQ_SRC]     = 6'(src);
+  flit[`BHN_REQ_TAG]     = 8'(tag);
+  flit[`BHN_REQ_ADDR]    = addr;
+  flit[`BHN_REQ_GRANTED] = granted;
+  return flit;
 endfunction
 
 function automatic rsp_flit_t mk_rsp(logic [3:0] op, int node, int tag, logic [1:0] state, bit fwd,
                                      bit dirty, logic [47:0] addr);
-  rsp_flit_t f;
-  f                 = '0;
-  f[`BHN_RSP_OP]    = op;
-  f[`BHN_RSP_NODE]  = 6'(node);
-  f[`BHN_RSP_TAG]   = 8'(tag);
-  f[`BHN_RSP_STATE] = state;
-  f[`BHN_RSP_FWD]   = fwd;
-  f[`BHN_RSP_DIRTY] = dirty;
-  f[`BHN_RSP_ADDR]  = addr;
-  return f;
+  rsp_flit_t flit;
+  flit                 = '0;
+  flit[`BHN_RSP_OP]    = op;
+  flit[`BHN_RSP_NODE]  = 6'(node);
+  flit[`BHN_RSP_TAG]   = 8'(tag);
+  flit[`BHN_RSP_STATE] = state;
+  flit[`BHN_RSP_FWD]   = fwd;
+  flit[`BHN_RSP_DIRTY] = dirty;
+  flit[`BHN_RSP_ADDR]  = addr;
+  return flit;
 endfunction
 
 function automatic dat_flit_t mk_dat(logic [2:0] op, int node, int tag, bit beat,
                                      logic [1:0] status, logic [1:0] state, logic [255:0] data);
-  dat_flit_t f;
-  f                  = '0;
-  f[`BHN_DAT_OP]     = op;
-  f[`BHN_DAT_NODE]   = 6'(node);
-  f[`BHN_DAT_TAG]    = 8'(tag);
-  f[`BHN_DAT_BEAT]   = beat;
-  f[`BHN_DAT_STATUS] = status;
-  f[`BHN_DAT_STATE]  = state;
-  f[`BHN_DAT_DATA]   = data;
-  return f;
+  dat_flit_t flit;
+  flit                  = '0;
+  flit[`BHN_DAT_OP]     = op;
+  flit[`BHN_DAT_NODE]   = 6'(node);
+  flit[`BHN_DAT_TAG]    = 8'(tag);
+  flit[`BHN_DAT_BEAT]   = beat;
+  flit[`BHN_DAT_STATUS] = status;
+  flit[`BHN_DAT_STATE]  = state;
+  flit[`BHN_DAT_DATA]   = data;
+  return flit;
 endfunction
 
 function automatic string op_name(logic [4:0] op);
@@ -218,22 +218,23 @@ function automatic string op_name(logic [4:0] op);
 endfunction
 
 function automatic bit is_tx_req(logic [4:0] op);
-  return (op == `BHN_OP_TX_READ_SH) || (op == `BHN_OP_TX_READ_UN) || (op == `BHN_OP_TX_REG_READ) ||
-      (op == `BHN_OP_TX_REG_WRITE);
+  return (op == `BHN_OP_TX_READ_SH) || (op == `BHN_OP_TX_READ_UN) ||
+         (op == `BHN_OP_TX_REG_READ) || (op == `BHN_OP_TX_REG_WRITE);
 endfunction
 
-// Write class of section 9.2 among the requests a core agent sends
+// Write class among the requests of a core agent (Bayburt-HN Interface
+// Specification, section 9.2)
 function automatic bit is_write_req(logic [4:0] op);
-  return (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE) || (op == `BHN_OP_TX_READ_UN) ||
-      (op == `BHN_OP_TX_REG_WRITE);
+  return (op == `BHN_OP_READ_UNIQUE) || (op == `BHN_OP_UPGRADE) ||
+         (op == `BHN_OP_TX_READ_UN) || (op == `BHN_OP_TX_REG_WRITE);
 endfunction
 
-// Transaction a is older than b: (ts_b - ts_a) as a signed 32-bit number is
-// positive, and equal timestamps go to the lower core
+// Transaction a is older than b when ts_b - ts_a is positive as a signed
+// 32-bit number. Equal timestamps go to the lower core.
 function automatic bit tx_older(bit [31:0] ts_a, int core_a, bit [31:0] ts_b, int core_b);
-  int signed diff;
-  diff = int'(ts_b - ts_a);
-  if (diff > 0) return 1'b1;
-  if (diff == 0) return core_a < core_b;
+  int signed difference;
+  difference = int'(ts_b - ts_a);
+  if (difference > 0) return 1'b1;
+  if (difference == 0) return core_a < core_b;
   return 1'b0;
 endfunction
