@@ -137,23 +137,24 @@ class bhn_axi_mem;
     end
   endfunction
 
-  function line_data_t read(line_t l);
-    if (img.exists(l)) return img[l];
-    return init_pattern(l);
+  function line_data_t read(line_t line);
+    if (img.exists(line)) return img[line];
+    return init_pattern(line);
   endfunction
 
-  function void check_addr(string ch, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
+  function void check_addr(string channel, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
                            logic [1:0] burst);
     if ((len != `BHN_AXI_LEN_LINE) || (size != `BHN_AXI_SIZE_BEAT) || (burst != `BHN_AXI_BURST_INCR))
-      sb.error($sformatf("%s %h: len %0d size %0d burst %0d", ch, addr, len, size, burst));
-    if (addr[5:0] != 0) sb.error($sformatf("%s %h not line aligned", ch, addr));
-    if (addr[8:6] != 3'(cfg.slice_id)) sb.error($sformatf("%s %h not of this slice", ch, addr));
+      sb.error($sformatf("%s %h: len %0d size %0d burst %0d", channel, addr, len, size, burst));
+    if (addr[5:0] != 0) sb.error($sformatf("%s %h not line aligned", channel, addr));
+    if (addr[8:6] != 3'(cfg.slice_id))
+      sb.error($sformatf("%s %h not of this slice", channel, addr));
   endfunction
 
   // ==========================================================================
   // Per-cycle work, with the master outputs sampled at this edge
   // ==========================================================================
-  function void tick(longint t, bit arvalid, logic [7:0] arid, logic [47:0] araddr,
+  function void tick(longint cycle, bit arvalid, logic [7:0] arid, logic [47:0] araddr,
                      logic [7:0] arlen, logic [2:0] arsize, logic [1:0] arburst, bit rready,
                      bit awvalid, logic [7:0] awid, logic [47:0] awaddr, logic [7:0] awlen,
                      logic [2:0] awsize, logic [1:0] awburst, bit wvalid, logic [255:0] wdata,
@@ -163,7 +164,7 @@ class bhn_axi_mem;
     mem_w_t  w;
     mem_b_t  b;
     int      delay;
-    now = t;
+    now = cycle;
 
     // read address
     if (arvalid && o_arready) begin
@@ -195,14 +196,14 @@ class bhn_axi_mem;
       last_move = now;
     end
 
-    // write address and data
+    // write address and data beats
     if (awvalid && o_awready) begin
       check_addr("AW", awaddr, awlen, awsize, awburst);
       a.id   = int'(awid);
       a.line = awaddr[47:6];
       if (wr_open.exists(a.line))
-        order_error($sformatf("AW for %h while an older write to it awaits its B response", a.line
-                    ));
+        order_error($sformatf("AW for %h while an older write to it awaits its B response",
+                              a.line));
       wr_open[a.line] = wr_open.exists(a.line) ? wr_open[a.line] + 1 : 1;
       aw_q.push_back(a);
       last_move = now;
@@ -214,14 +215,16 @@ class bhn_axi_mem;
       w_q.push_back(w);
       last_move = now;
     end
+
+    // whole line written
     while ((aw_q.size() > 0) && (w_q.size() >= 2)) begin
-      line_data_t d;
+      line_data_t data;
       a = aw_q.pop_front();
       if (w_q[0].last || !w_q[1].last) sb.error($sformatf("W last misplaced for %h", a.line));
       if ((w_q[0].strb != '1) || (w_q[1].strb != '1))
         sb.error($sformatf("partial W strobes for %h", a.line));
-      d[255:0]   = w_q[0].d;
-      d[511:256] = w_q[1].d;
+      data[255:0]   = w_q[0].d;
+      data[511:256] = w_q[1].d;
       void'(w_q.pop_front());
       void'(w_q.pop_front());
       b.id   = a.id;
@@ -229,8 +232,8 @@ class bhn_axi_mem;
       b.t    = now + longint'(delay);
       b.err  = wr_err.exists(a.line);
       b.line = a.line;
-      b.d    = d;
-      sb.check_written(a.line, d);
+      b.d    = data;
+      sb.check_written(a.line, data);
       writes++;
       if (b.err) writes_err++;
       b_q.push_back(b);

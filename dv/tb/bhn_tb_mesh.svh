@@ -56,6 +56,9 @@ class bhn_mesh;
   int         dat_held;
   int         stray_rsp;
 
+  // Dirty lines the cores sent home since reset, each owed one memory write
+  int         home_lines;
+
   // The first router frees its slot a hop after it takes the flit, and the
   // rest of the crossing latency lies beyond it
   longint     snp_free         [$ ];
@@ -75,7 +78,7 @@ class bhn_mesh;
   bit         o_rsp_credit;
   bit         o_dat_credit;
 
-  // REQ buffer sizes of the slice
+  // Input buffer sizes of the slice
   localparam int REQ_BUF = 8;
   localparam int RSP_BUF = 4;
   localparam int DAT_BUF = 4;
@@ -123,9 +126,6 @@ class bhn_mesh;
     o_dat_credit     = 0;
   endfunction
 
-  // Dirty lines the cores sent home since reset, each owed one memory write
-  int home_lines;
-
   function bit idle();
     return (req_q.size() == 0) && (rsp_q.size() == 0) && (dat_q.size() == 0) &&
         (snp_fly.size() == 0) && (rsp_fly.size() == 0) && (dat_fly.size() == 0) &&
@@ -135,50 +135,51 @@ class bhn_mesh;
   // ==========================================================================
   // Core side
   // ==========================================================================
-  function mesh_ent_t entry(logic [`BHN_DAT_W-1:0] f);
-    mesh_ent_t e;
-    e.f = f;
-    e.t = now + longint'(cfg.mesh_lat);
-    return e;
+  function mesh_ent_t entry(logic [`BHN_DAT_W-1:0] flit);
+    mesh_ent_t item;
+    item.f = flit;
+    item.t = now + longint'(cfg.mesh_lat);
+    return item;
   endfunction
 
-  // A core may be given a longer REQ path, so its requests overtake or trail
-  // those of other cores; order from one core is kept.
-  function void send_req(int src, req_flit_t f);
-    mesh_ent_t e;
-    int        at;
-    e = entry(`BHN_DAT_W'(f));
-    if (cfg.req_extra.exists(src)) e.t += longint'(cfg.req_extra[src]);
-    at = req_q.size();
-    while ((at > 0) && (req_q[at-1].t > e.t)) at--;
-    req_q.insert(at, e);
+  // A core may be given a longer REQ or RSP path, so its flits overtake or
+  // trail those of other cores. The order of one core's flits is kept.
+  function void insert_by_time(ref mesh_ent_t queue[$], input mesh_ent_t item);
+    int at;
+    at = queue.size();
+    while ((at > 0) && (queue[at-1].t > item.t)) at--;
+    queue.insert(at, item);
   endfunction
 
-  function void send_rsp(int src, rsp_flit_t f);
-    mesh_ent_t e;
-    int        at;
-    e = entry(`BHN_DAT_W'(f));
-    if (cfg.rsp_extra.exists(src)) e.t += longint'(cfg.rsp_extra[src]);
-    at = rsp_q.size();
-    while ((at > 0) && (rsp_q[at-1].t > e.t)) at--;
-    rsp_q.insert(at, e);
+  function void send_req(int src, req_flit_t flit);
+    mesh_ent_t item;
+    item = entry(`BHN_DAT_W'(flit));
+    if (cfg.req_extra.exists(src)) item.t += longint'(cfg.req_extra[src]);
+    insert_by_time(req_q, item);
   endfunction
 
-  function void send_dat(int src, dat_flit_t f);
-    dat_q.push_back(entry(f));
+  function void send_rsp(int src, rsp_flit_t flit);
+    mesh_ent_t item;
+    item = entry(`BHN_DAT_W'(flit));
+    if (cfg.rsp_extra.exists(src)) item.t += longint'(cfg.rsp_extra[src]);
+    insert_by_time(rsp_q, item);
   endfunction
 
-  function void send_c2c(int src, dat_flit_t f);
-    c2c_fly.push_back(entry(f));
+  function void send_dat(int src, dat_flit_t flit);
+    dat_q.push_back(entry(flit));
+  endfunction
+
+  function void send_c2c(int src, dat_flit_t flit);
+    c2c_fly.push_back(entry(flit));
   endfunction
 
   // ==========================================================================
   // Per-cycle work, with the slice outputs sampled at this edge
   // ==========================================================================
-  function void tick(longint t, bit req_credit, bit rsp_credit, bit dat_credit, bit snp_valid,
+  function void tick(longint cycle, bit req_credit, bit rsp_credit, bit dat_credit, bit snp_valid,
                      snp_flit_t snp_flit, bit rsp_valid, rsp_flit_t rsp_flit, bit dat_valid,
                      dat_flit_t dat_flit);
-    now = t;
+    now = cycle;
 
     // credits from the slice
     if (req_credit) begin
@@ -321,115 +322,106 @@ class bhn_mesh;
   // Far atomics seen at the slice ports
   // ==========================================================================
   function bhn_req atomic_of(int node, int tag);
-    bhn_req r;
+    bhn_req request;
     if ((node >= cfg.num_cores) || !cores[node].pend.exists(tag)) return null;
-    r = cores[node].pend[tag];
-    return r.atomic ? r : null;
+    request = cores[node].pend[tag];
+    return request.atomic ? request : null;
   endfunction
 
   // REQ takes every flit it is given, in the order given. CreditReturn and
   // the transaction requests carry tags too, so the opcode must match.
-  function void note_req(req_flit_t f);
-    bhn_req r;
-    r = atomic_of(int'(f[`BHN_REQ_SRC]), int'(f[`BHN_REQ_TAG]));
-    if ((r != null) && (f[`BHN_REQ_OP] == r.op) && (r.addr[2:0] == 0)) sb.atomic_taken(r);
+  function void note_req(req_flit_t flit);
+    bhn_req request;
+    request = atomic_of(int'(flit[`BHN_REQ_SRC]), int'(flit[`BHN_REQ_TAG]));
+    if ((request != null) && (flit[`BHN_REQ_OP] == request.op) && (request.addr[2:0] == 0))
+      sb.atomic_taken(request);
   endfunction
 
-  function void note_rsp(rsp_flit_t f);
-    bhn_req r;
-    r = atomic_of(int'(f[`BHN_RSP_NODE]), int'(f[`BHN_RSP_TAG]));
-    if ((r != null) && ((f[`BHN_RSP_OP] == `BHN_RSP_RETRY_ACK) || (f[`BHN_RSP_OP] == `BHN_RSP_COMP)))
-      sb.atomic_dropped(r);
+  function void note_rsp(rsp_flit_t flit);
+    bhn_req request;
+    request = atomic_of(int'(flit[`BHN_RSP_NODE]), int'(flit[`BHN_RSP_TAG]));
+    if ((request != null) && ((flit[`BHN_RSP_OP] == `BHN_RSP_RETRY_ACK) ||
+                              (flit[`BHN_RSP_OP] == `BHN_RSP_COMP)))
+      sb.atomic_dropped(request);
   endfunction
 
-  function void note_dat(dat_flit_t f);
-    bhn_req r;
-    if ((f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) || f[`BHN_DAT_BEAT]) return;
-    r = atomic_of(int'(f[`BHN_DAT_NODE]), int'(f[`BHN_DAT_TAG]));
-    if (r != null) sb.atomic_served(r);
+  function void note_dat(dat_flit_t flit);
+    bhn_req request;
+    if ((flit[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) || flit[`BHN_DAT_BEAT]) return;
+    request = atomic_of(int'(flit[`BHN_DAT_NODE]), int'(flit[`BHN_DAT_TAG]));
+    if (request != null) sb.atomic_served(request);
   endfunction
 
   // ==========================================================================
   // Slice outputs
   // ==========================================================================
-  function void deliver_snp(snp_flit_t f);
-    logic [63:0] tgt;
+  function void deliver_snp(snp_flit_t flit);
     logic [47:0] addr;
-    tgt = f[`BHN_SNP_TGT];
-    if (f[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
-      deliver_abort(f);
+    if (flit[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
+      deliver_abort(flit);
       return;
     end
     sb.snoops++;
-    if (f[`BHN_SNP_TAG] >= 128) sb.evict_snoops++;
-    if (tgt == 0) sb.error("snoop with an empty target vector");
-    addr = f[`BHN_SNP_ADDR];
+    if (flit[`BHN_SNP_TAG] >= 128) sb.evict_snoops++;
+    if (flit[`BHN_SNP_TGT] == 0) sb.error("snoop with an empty target vector");
+    addr = flit[`BHN_SNP_ADDR];
     if ($isunknown(addr) || (addr[8:6] != 3'(cfg.slice_id)))
       sb.error($sformatf("snoop address %h is not of this slice", addr));
 
-    // fields a snoop does not use are zero (interface specification 6.4)
-    if ((f[`BHN_SNP_CAUSE] != 0) || (f[`BHN_SNP_EPOCH] != 0))
-      sb.error($sformatf(
-               "snoop op %0h carries cause %0h epoch %0h",
-               f[`BHN_SNP_OP],
-               f[`BHN_SNP_CAUSE],
-               f[`BHN_SNP_EPOCH]
-               ));
-    if ((f[`BHN_SNP_OP] == `BHN_SNP_INV) && ((f[`BHN_SNP_RQ_NODE] != 0) || (f[`BHN_SNP_RQ_TAG] != 0)))
-      sb.error($sformatf(
-               "SnpInv carries requester %0d tag %0d", f[`BHN_SNP_RQ_NODE], f[`BHN_SNP_RQ_TAG]));
-    for (int i = 0; i < 64; i++) begin
-      if (tgt[i]) begin
-        if (i >= cfg.num_cores) sb.error($sformatf("snoop to core %0d out of range", i));
-        else cores[i].recv_snp(f);
-      end
-    end
+    // unused fields are zero (Bayburt-HN Interface Specification, section 6.4)
+    if ((flit[`BHN_SNP_CAUSE] != 0) || (flit[`BHN_SNP_EPOCH] != 0))
+      sb.error($sformatf("snoop op %0h carries cause %0h epoch %0h", flit[`BHN_SNP_OP],
+                         flit[`BHN_SNP_CAUSE], flit[`BHN_SNP_EPOCH]));
+    if ((flit[`BHN_SNP_OP] == `BHN_SNP_INV) &&
+        ((flit[`BHN_SNP_RQ_NODE] != 0) || (flit[`BHN_SNP_RQ_TAG] != 0)))
+      sb.error($sformatf("SnpInv carries requester %0d tag %0d", flit[`BHN_SNP_RQ_NODE],
+                         flit[`BHN_SNP_RQ_TAG]));
+    to_targets(flit, "snoop");
   endfunction
 
-  // Abort: fields other than the target vector, cause and epoch are zero
-  // (section 6.4)
-  function void deliver_abort(snp_flit_t f);
-    logic [63:0] tgt;
-    tgt = f[`BHN_SNP_TGT];
+  // An Abort carries only its target vector, cause and epoch (Bayburt-HN
+  // Interface Specification, section 6.4)
+  function void deliver_abort(snp_flit_t flit);
     sb.tx_aborts++;
-    if (tgt == 0) sb.error("Abort with an empty target vector");
-    if ((f[`BHN_SNP_TAG] != 0) || (f[`BHN_SNP_ADDR] != 0) || (f[`BHN_SNP_RQ_NODE] != 0) ||
-        (f[`BHN_SNP_RQ_TAG] != 0))
-      sb.error($sformatf(
-               "Abort carries tag %0d addr %h requester %0d tag %0d",
-               f[`BHN_SNP_TAG],
-               f[`BHN_SNP_ADDR],
-               f[`BHN_SNP_RQ_NODE],
-               f[`BHN_SNP_RQ_TAG]
-               ));
+    if (flit[`BHN_SNP_TGT] == 0) sb.error("Abort with an empty target vector");
+    if ((flit[`BHN_SNP_TAG] != 0) || (flit[`BHN_SNP_ADDR] != 0) || (flit[`BHN_SNP_RQ_NODE] != 0) ||
+        (flit[`BHN_SNP_RQ_TAG] != 0))
+      sb.error($sformatf("Abort carries tag %0d addr %h requester %0d tag %0d",
+                         flit[`BHN_SNP_TAG], flit[`BHN_SNP_ADDR], flit[`BHN_SNP_RQ_NODE],
+                         flit[`BHN_SNP_RQ_TAG]));
+    to_targets(flit, "Abort");
+  endfunction
+
+  function void to_targets(snp_flit_t flit, string kind);
+    logic [63:0] targets;
+    targets = flit[`BHN_SNP_TGT];
     for (int i = 0; i < 64; i++) begin
-      if (tgt[i]) begin
-        if (i >= cfg.num_cores) sb.error($sformatf("Abort to core %0d out of range", i));
-        else cores[i].recv_snp(f);
-      end
+      if (!targets[i]) continue;
+      if (i >= cfg.num_cores) sb.error($sformatf("%s to core %0d out of range", kind, i));
+      else cores[i].recv_snp(flit);
     end
   endfunction
 
-  function void deliver_rsp(rsp_flit_t f);
+  function void deliver_rsp(rsp_flit_t flit);
     int node;
-    node = int'(f[`BHN_RSP_NODE]);
+    node = int'(flit[`BHN_RSP_NODE]);
     if (node >= cfg.num_cores) begin
       stray_rsp++;
-      sb.note($sformatf("RSP op %0h to node %0d out of range", f[`BHN_RSP_OP], node));
+      sb.note($sformatf("RSP op %0h to node %0d out of range", flit[`BHN_RSP_OP], node));
       return;
     end
-    if (f[`BHN_RSP_OP] == `BHN_RSP_RETRY_ACK) sb.saw_retry(node);
-    if (f[`BHN_RSP_OP] == `BHN_RSP_CRD_GRANT) sb.saw_grant(node);
-    cores[node].recv_rsp(f);
+    if (flit[`BHN_RSP_OP] == `BHN_RSP_RETRY_ACK) sb.saw_retry(node);
+    if (flit[`BHN_RSP_OP] == `BHN_RSP_CRD_GRANT) sb.saw_grant(node);
+    cores[node].recv_rsp(flit);
   endfunction
 
-  function void deliver_dat(dat_flit_t f);
+  function void deliver_dat(dat_flit_t flit);
     int node;
-    node = int'(f[`BHN_DAT_NODE]);
+    node = int'(flit[`BHN_DAT_NODE]);
     if (node >= cfg.num_cores) begin
       sb.error($sformatf("DAT to node %0d out of range", node));
       return;
     end
-    cores[node].recv_dat(f);
+    cores[node].recv_dat(flit);
   endfunction
 endclass
