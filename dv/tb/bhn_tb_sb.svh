@@ -78,17 +78,18 @@ class bhn_world;
   logic       [63:0] olds   [int];
 
   function bhn_world copy();
-    bhn_world w;
-    w         = new;
-    w.val     = val;
-    w.applied = applied;
-    foreach (olds[k]) w.olds[k] = olds[k];
-    return w;
+    bhn_world world;
+    world         = new;
+    world.val     = val;
+    world.applied = applied;
+    foreach (olds[k]) world.olds[k] = olds[k];
+    return world;
   endfunction
 
-  function bit same(bhn_world w);
-    if ((w.val !== val) || (w.applied != applied) || (w.olds.size() != olds.size())) return 1'b0;
-    foreach (olds[k]) if (!w.olds.exists(k) || (w.olds[k] !== olds[k])) return 1'b0;
+  function bit same(bhn_world other);
+    if ((other.val !== val) || (other.applied != applied) || (other.olds.size() != olds.size()))
+      return 1'b0;
+    foreach (olds[k]) if (!other.olds.exists(k) || (other.olds[k] !== olds[k])) return 1'b0;
     return 1'b1;
   endfunction
 endclass
@@ -157,8 +158,8 @@ class bhn_sb;
 
   bhn_tx_model tx;
 
-  // Lines that a transaction has touched since reset. Spec writers leave the
-  // holder set without a snoop, so the decision table of plain requests is
+  // Lines that a transaction has touched since reset. Speculative writers
+  // leave the holder set without a snoop, so the decision table of plain requests is
   // not predicted on them.
   bit          tx_line            [line_t];
 
@@ -207,9 +208,9 @@ class bhn_sb;
 
   int    trace_set   = -1;
 
-  function void trace(line_t l, string msg);
-    if ((trace_on && (l == trace_line)) || ((trace_set >= 0) && (cfg.set_of(l) == trace_set)))
-      $display("TRACE @%0d: line %h %s", now, l, msg);
+  function void trace(line_t line, string msg);
+    if ((trace_on && (line == trace_line)) || ((trace_set >= 0) && (cfg.set_of(line) == trace_set)))
+      $display("TRACE @%0d: line %h %s", now, line, msg);
   endfunction
 
   function void note(string msg);
@@ -219,61 +220,62 @@ class bhn_sb;
   // ==========================================================================
   // Values
   // ==========================================================================
-  function line_data_t gold(line_t l);
-    if (golden.exists(l)) return golden[l];
-    return init_pattern(l);
+  function line_data_t gold(line_t line);
+    if (golden.exists(line)) return golden[line];
+    return init_pattern(line);
   endfunction
 
-  function line_data_t store(int core, line_t l);
-    line_data_t d;
-    d = rng.line_data();
-    replace(l, d);
+  function line_data_t store(int core, line_t line);
+    line_data_t data;
+    data = rng.line_data();
+    replace(line, data);
     stores++;
-    trace(l, $sformatf("core %0d stores %h..", core, d[63:0]));
-    return d;
+    trace(line, $sformatf("core %0d stores %h..", core, data[63:0]));
+    return data;
   endfunction
 
   // Data committed by a transaction. Atomics not yet written to memory were
   // served after the commit, so they are taken again on the committed line.
-  function void commit_store(int core, line_t l, line_data_t d);
-    bhn_world q    [$];
-    bhn_world n    [$];
+  function void commit_store(int core, line_t line, line_data_t data);
+    bhn_world candidates    [$];
+    bhn_world updated    [$];
     bhn_req   later[$];
     stores++;
-    trace(l, $sformatf("core %0d commits %h..", core, d[63:0]));
-    note_version(l, d);
-    if (atom_unwritten.exists(l)) later = atom_unwritten[l];
+    trace(line, $sformatf("core %0d commits %h..", core, data[63:0]));
+    note_version(line, data);
+    if (atom_unwritten.exists(line)) later = atom_unwritten[line];
 
     // a line that looks like the first atomic's own line was written by it
-    if ((later.size() > 0) && (d === later[0].exp_line)) begin
-      void'(atom_unwritten[l].pop_front());
+    if ((later.size() > 0) && (data === later[0].exp_line)) begin
+      void'(atom_unwritten[line].pop_front());
       later.delete();
     end
 
-    worlds_of(l, q);
-    foreach (q[i]) begin
-      bhn_world   w;
+    worlds_of(line, candidates);
+    foreach (candidates[i]) begin
+      bhn_world   world;
       line_data_t base;
-      w    = q[i].copy();
-      base = d;
+      world = candidates[i].copy();
+      base  = data;
       foreach (later[k]) begin
-        int         word;
+        int          word;
         logic [63:0] old;
         word = int'(later[k].addr[5:3]);
         old  = word_of(base, word);
-        w.olds[later[k].uid] = old;
-        base = with_word(base, word, atomic_value(later[k].aop, old, later[k].operand, later[k].swap));
-        note_version(l, base);
+        base = with_word(base, word,
+                         atomic_value(later[k].aop, old, later[k].operand, later[k].swap));
+        world.olds[later[k].uid] = old;
+        note_version(line, base);
         if (i == 0) begin
           later[k].exp_old  = old;
           later[k].exp_line = base;
-          trace(l, $sformatf("core %0d atomic taken again: old %h", later[k].core, old));
+          trace(line, $sformatf("core %0d atomic taken again: old %h", later[k].core, old));
         end
       end
-      w.val = base;
-      n.push_back(w);
+      world.val = base;
+      updated.push_back(world);
     end
-    set_worlds(l, n);
+    set_worlds(line, updated);
   endfunction
 
   // Every value a line has held since the last reset, so a memory write of
@@ -282,47 +284,41 @@ class bhn_sb;
   line_data_t history[line_t] [$];
   bit         imaged [line_t];
 
-  function void check_written(line_t l, line_data_t d);
-    line_data_t q[$];
-    if (no_check.exists(l)) return;
+  function void check_written(line_t line, line_data_t data);
+    line_data_t versions[$];
+    if (no_check.exists(line)) return;
+
     // An atomic taken while the line had several candidate values (a DMA
     // write still without its B) is written when memory receives the result
     // of any of them, not only of the first.
-    if (atom_unwritten.exists(l) && (atom_unwritten[l].size() > 0)) begin
+    if (atom_unwritten.exists(line) && (atom_unwritten[line].size() > 0)) begin
       bit written;
-      written = (d === atom_unwritten[l][0].exp_line);
-      foreach (atom_unwritten[l][0].exp_lines[i]) begin
-        if (d === atom_unwritten[l][0].exp_lines[i]) written = 1'b1;
+      written = (data === atom_unwritten[line][0].exp_line);
+      foreach (atom_unwritten[line][0].exp_lines[i]) begin
+        if (data === atom_unwritten[line][0].exp_lines[i]) written = 1'b1;
       end
-      if (written) void'(atom_unwritten[l].pop_front());
+      if (written) void'(atom_unwritten[line].pop_front());
     end
-    if (!imaged.exists(l) && (d === init_pattern(l))) return;
-    if (history.exists(l)) begin
-      q = history[l];
-      foreach (q[i]) if (q[i] === d) return;
+    if (!imaged.exists(line) && (data === init_pattern(line))) return;
+    if (history.exists(line)) begin
+      versions = history[line];
+      foreach (versions[i]) if (versions[i] === data) return;
     end
-    if (dma_reachable(l, d)) begin
-      note_version(l, d);
+    if (dma_reachable(line, data)) begin
+      note_version(line, data);
       return;
     end
-    error($sformatf("memory write of line %h carries data %h.. that no core committed", l, d[63:0]
-          ));
+    error($sformatf("memory write of line %h carries data %h.. that no core committed", line,
+                    data[63:0]));
   endfunction
 
-  function void check_value(int core, line_t l, line_data_t d, string what);
-    line_data_t g;
-    if (no_check.exists(l)) return;
-    if (observe(l, d)) return;
-    g = gold(l);
-    error($sformatf(
-          "core %0d %s line %h: data %h.. expected %h.. (%0d candidates)",
-          core,
-          what,
-          l,
-          d[63:0],
-          g[63:0],
-          worlds[l].size()
-          ));
+  function void check_value(int core, line_t line, line_data_t data, string what);
+    line_data_t expected;
+    if (no_check.exists(line)) return;
+    if (observe(line, data)) return;
+    expected = gold(line);
+    error($sformatf("core %0d %s line %h: data %h.. expected %h.. (%0d candidates)", core, what,
+                    line, data[63:0], expected[63:0], worlds[line].size()));
   endfunction
 
   // Memory image becomes the golden image after a reset of the whole system
@@ -333,10 +329,10 @@ class bhn_sb;
     worlds.delete();
     held.delete();
     dma_w.delete();
-    foreach (image[l]) begin
-      golden[l] = image[l];
-      imaged[l] = 1'b1;
-      history[l].push_back(image[l]);
+    foreach (image[line]) begin
+      golden[line] = image[line];
+      imaged[line] = 1'b1;
+      history[line].push_back(image[line]);
     end
   endfunction
 
@@ -358,122 +354,127 @@ class bhn_sb;
   // keeps it at the address handshake of its oldest open read.
   longint     held_floor                = -1;
 
-  function int dma_count(line_t l);
-    return dma_w.exists(l) ? dma_w[l].size() : 0;
+  function int dma_count(line_t line);
+    return dma_w.exists(line) ? dma_w[line].size() : 0;
   endfunction
 
-  function line_data_t dma_apply(line_t l, line_data_t v, int k);
-    return merge_bytes(v, dma_w[l][k].data, dma_w[l][k].mask);
+  function line_data_t dma_apply(line_t line, line_data_t value, int k);
+    return merge_bytes(value, dma_w[line][k].data, dma_w[line][k].mask);
   endfunction
 
-  function void worlds_of(line_t l, ref bhn_world q[$]);
-    if (!worlds.exists(l)) begin
-      bhn_world  w;
-      line_rec_t r;
-      w         = new;
-      w.val     = gold(l);
-      w.applied = dma_count(l);
-      worlds[l].push_back(w);
-      r.val     = w.val;
-      r.applied = w.applied;
-      r.t_from  = -1;
-      r.t_to    = -1;
-      held[l].push_back(r);
+  function void worlds_of(line_t line, ref bhn_world candidates[$]);
+    if (!worlds.exists(line)) begin
+      bhn_world  world;
+      line_rec_t interval;
+      world         = new;
+      world.val     = gold(line);
+      world.applied = dma_count(line);
+      worlds[line].push_back(world);
+      interval.val     = world.val;
+      interval.applied = world.applied;
+      interval.t_from  = -1;
+      interval.t_to    = -1;
+      held[line].push_back(interval);
     end
-    q = worlds[l];
+    candidates = worlds[line];
   endfunction
 
   // Each candidate may also have taken the DMA writes it has not taken yet,
   // in the order they became ready
-  function void expand(line_t l, ref bhn_world q[$]);
-    bhn_world x[$];
-    foreach (q[i]) begin
-      bhn_world w;
-      w = q[i];
-      x.push_back(w);
-      for (int k = w.applied; k < dma_count(l); k++) begin
-        w         = w.copy();
-        w.val     = dma_apply(l, w.val, k);
-        w.applied = k + 1;
-        x.push_back(w);
+  function void expand(line_t line, ref bhn_world candidates[$]);
+    bhn_world expanded[$];
+    foreach (candidates[i]) begin
+      bhn_world world;
+      world = candidates[i];
+      expanded.push_back(world);
+      for (int k = world.applied; k < dma_count(line); k++) begin
+        world         = world.copy();
+        world.val     = dma_apply(line, world.val, k);
+        world.applied = k + 1;
+        expanded.push_back(world);
       end
     end
-    q = x;
+    candidates = expanded;
   endfunction
 
-  function void set_worlds(line_t l, bhn_world q[$]);
-    bhn_world  u[$];
-    line_rec_t h[$];
-    foreach (q[i]) begin
-      bit dup;
-      dup = 1'b0;
-      foreach (u[j]) if (u[j].same(q[i])) dup = 1'b1;
-      if (!dup) u.push_back(q[i]);
+  function void set_worlds(line_t line, bhn_world candidates[$]);
+    bhn_world  distinct[$];
+    line_rec_t intervals[$];
+    foreach (candidates[i]) begin
+      bit duplicate;
+      duplicate = 1'b0;
+      foreach (distinct[j]) if (distinct[j].same(candidates[i])) duplicate = 1'b1;
+      if (!duplicate) distinct.push_back(candidates[i]);
     end
-    if (u.size() > MAX_WORLDS) begin
-      error($sformatf(
-            "line %h: %0d candidate values, the reference model keeps %0d", l, u.size(), MAX_WORLDS
-            ));
-      while (u.size() > MAX_WORLDS) void'(u.pop_back());
+    if (distinct.size() > MAX_WORLDS) begin
+      error($sformatf("line %h: %0d candidate values, the reference model keeps %0d", line,
+                      distinct.size(), MAX_WORLDS));
+      while (distinct.size() > MAX_WORLDS) void'(distinct.pop_back());
     end
-    worlds[l] = u;
-    golden[l] = u[0].val;
-    if (u.size() > worlds_most) worlds_most = u.size();
+    worlds[line] = distinct;
+    golden[line] = distinct[0].val;
+    if (distinct.size() > worlds_most) worlds_most = distinct.size();
 
     // close the intervals of values no candidate holds, open the new ones
-    if (held.exists(l)) h = held[l];
-    foreach (h[i]) begin
+    if (held.exists(line)) intervals = held[line];
+    foreach (intervals[i]) begin
       bit kept;
-      if (h[i].t_to >= 0) continue;
+      if (intervals[i].t_to >= 0) continue;
       kept = 1'b0;
-      foreach (u[j]) if ((u[j].val === h[i].val) && (u[j].applied == h[i].applied)) kept = 1'b1;
-      if (!kept) h[i].t_to = now;
+      foreach (distinct[j])
+        if ((distinct[j].val === intervals[i].val) &&
+            (distinct[j].applied == intervals[i].applied))
+          kept = 1'b1;
+      if (!kept) intervals[i].t_to = now;
     end
-    foreach (u[j]) begin
+    foreach (distinct[j]) begin
       bit        found;
-      line_rec_t r;
+      line_rec_t interval;
       found = 1'b0;
-      foreach (h[i])
-      if ((h[i].t_to < 0) && (u[j].val === h[i].val) && (u[j].applied == h[i].applied))
-        found = 1'b1;
+      foreach (intervals[i])
+        if ((intervals[i].t_to < 0) && (distinct[j].val === intervals[i].val) &&
+            (distinct[j].applied == intervals[i].applied))
+          found = 1'b1;
       if (found) continue;
-      r.val     = u[j].val;
-      r.applied = u[j].applied;
-      r.t_from  = now;
-      r.t_to    = -1;
-      h.push_back(r);
-      note_version(l, r.val);
+      interval.val     = distinct[j].val;
+      interval.applied = distinct[j].applied;
+      interval.t_from  = now;
+      interval.t_to    = -1;
+      intervals.push_back(interval);
+      note_version(line, interval.val);
     end
-    while ((h.size() > 0) && (h[0].t_to >= 0) && (h[0].t_to < held_floor)) void'(h.pop_front());
-    held[l] = h;
+    while ((intervals.size() > 0) && (intervals[0].t_to >= 0) &&
+           (intervals[0].t_to < held_floor))
+      void'(intervals.pop_front());
+    held[line] = intervals;
   endfunction
 
   // Keep the candidates that hold d
-  function bit observe(line_t l, line_data_t d);
-    bhn_world q   [$];
+  function bit observe(line_t line, line_data_t data);
+    bhn_world candidates   [$];
     bhn_world keep[$];
-    int       n;
-    worlds_of(l, q);
-    n = q.size();
-    expand(l, q);
-    foreach (q[i]) if (q[i].val === d) keep.push_back(q[i]);
+    int       count;
+    worlds_of(line, candidates);
+    count = candidates.size();
+    expand(line, candidates);
+    foreach (candidates[i]) if (candidates[i].val === data) keep.push_back(candidates[i]);
     if (keep.size() == 0) return 1'b0;
-    if ((keep.size() != n) || (q.size() != n)) set_worlds(l, keep);
+    if ((keep.size() != count) || (candidates.size() != count)) set_worlds(line, keep);
     return 1'b1;
   endfunction
 
   // A store replaces the whole line in every candidate
-  function void replace(line_t l, line_data_t d);
-    bhn_world q[$];
-    bhn_world n[$];
-    worlds_of(l, q);
-    foreach (q[i]) begin
-      bhn_world w;
-      w     = q[i].copy();
-      w.val = d;
-      n.push_back(w);
+  function void replace(line_t line, line_data_t data);
+    bhn_world candidates[$];
+    bhn_world updated[$];
+    worlds_of(line, candidates);
+    foreach (candidates[i]) begin
+      bhn_world world;
+      world     = candidates[i].copy();
+      world.val = data;
+      updated.push_back(world);
     end
-    set_worlds(l, n);
+    set_worlds(line, updated);
   endfunction
 
   // ==========================================================================
@@ -482,62 +483,65 @@ class bhn_sb;
   // A DMA write becomes ready at its last W beat and takes effect before its
   // B response. Writes of one line take effect in the order they became
   // ready. The number returned orders the write among them.
-  function int dma_write_ready(line_t l, line_data_t d, logic [63:0] mask);
-    bhn_world   q[$];
-    dma_merge_t m;
-    worlds_of(l, q);
-    m.data = d;
-    m.mask = mask;
-    dma_w[l].push_back(m);
-    return dma_w[l].size() - 1;
+  function int dma_write_ready(line_t line, line_data_t data, logic [63:0] mask);
+    bhn_world   candidates[$];
+    dma_merge_t merge;
+    worlds_of(line, candidates);
+    merge.data = data;
+    merge.mask = mask;
+    dma_w[line].push_back(merge);
+    return dma_w[line].size() - 1;
   endfunction
 
   // At B the write has taken effect in every candidate
-  function bit dma_write_done(line_t l, int k);
-    bhn_world q   [$];
+  function bit dma_write_done(line_t line, int k);
+    bhn_world candidates   [$];
     bhn_world keep[$];
-    worlds_of(l, q);
-    expand(l, q);
-    foreach (q[i]) if (q[i].applied > k) keep.push_back(q[i]);
+    worlds_of(line, candidates);
+    expand(line, candidates);
+    foreach (candidates[i]) if (candidates[i].applied > k) keep.push_back(candidates[i]);
     if (keep.size() == 0) return 1'b0;
-    set_worlds(l, keep);
+    set_worlds(line, keep);
     return 1'b1;
   endfunction
 
   // A DMA write reaches memory before its B, so a candidate with pending
   // writes taken is a value memory may receive
-  function bit dma_reachable(line_t l, line_data_t d);
-    line_rec_t h[$];
-    if (!held.exists(l)) return 1'b0;
-    h = held[l];
-    foreach (h[i]) begin
-      line_data_t v;
-      v = h[i].val;
-      for (int k = h[i].applied; k < dma_count(l); k++) begin
-        v = dma_apply(l, v, k);
-        if (v === d) return 1'b1;
+  function bit dma_reachable(line_t line, line_data_t data);
+    line_rec_t intervals[$];
+    if (!held.exists(line)) return 1'b0;
+    intervals = held[line];
+    foreach (intervals[i]) begin
+      line_data_t value;
+      value = intervals[i].val;
+      for (int k = intervals[i].applied; k < dma_count(line); k++) begin
+        value = dma_apply(line, value, k);
+        if (value === data) return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
-  // A DMA read ordered after the first n writes of its line: one line value
-  // held at some instant from t_from to t_to, with exactly those writes taken
-  function bit dma_read_ok(line_t l, int n_lo, int n_hi, longint t_from, longint t_to,
+  // A DMA read ordered after the first n writes of its line must return a
+  // value the line held at some instant from t_from to t_to, with exactly
+  // those writes taken
+  function bit dma_read_ok(line_t line, int n_lo, int n_hi, longint t_from, longint t_to,
                            input logic [255:0] beats[$], input int halves[$]);
-    line_rec_t h[$];
-    if (!held.exists(l)) return 1'b0;
-    h = held[l];
-    foreach (h[i]) begin
-      if ((h[i].t_from > t_to) || ((h[i].t_to >= 0) && (h[i].t_to < t_from))) continue;
+    line_rec_t intervals[$];
+    if (!held.exists(line)) return 1'b0;
+    intervals = held[line];
+    foreach (intervals[i]) begin
+      if ((intervals[i].t_from > t_to) ||
+          ((intervals[i].t_to >= 0) && (intervals[i].t_to < t_from)))
+        continue;
       for (int n = n_lo; n <= n_hi; n++) begin
-        line_data_t v;
+        line_data_t value;
         bit         same;
-        if (h[i].applied > n) continue;
-        v = h[i].val;
-        for (int k = h[i].applied; k < n; k++) v = dma_apply(l, v, k);
+        if (intervals[i].applied > n) continue;
+        value = intervals[i].val;
+        for (int k = intervals[i].applied; k < n; k++) value = dma_apply(line, value, k);
         same = 1'b1;
-        foreach (beats[b]) if (beats[b] !== v[halves[b]*256+:256]) same = 1'b0;
+        foreach (beats[b]) if (beats[b] !== value[halves[b]*256+:256]) same = 1'b0;
         if (same) return 1'b1;
       end
     end
@@ -552,35 +556,35 @@ class bhn_sb;
   bit [63:0] valid_mask[line_t];
   bit [63:0] own_mask  [line_t];
 
-  function void set_state(int core, line_t l, logic [1:0] st);
-    bit [63:0] v;
-    bit [63:0] o;
-    v       = valid_mask.exists(l) ? valid_mask[l] : '0;
-    o       = own_mask.exists(l) ? own_mask[l] : '0;
-    v[core] = (st != CL_I);
-    o[core] = (st == CL_E) || (st == CL_M);
-    if (v == 0) begin
-      valid_mask.delete(l);
-      own_mask.delete(l);
+  function void set_state(int core, line_t line, logic [1:0] st);
+    bit [63:0] valid;
+    bit [63:0] owned;
+    valid       = valid_mask.exists(line) ? valid_mask[line] : '0;
+    owned       = own_mask.exists(line) ? own_mask[line] : '0;
+    valid[core] = (st != CL_I);
+    owned[core] = (st == CL_E) || (st == CL_M);
+    if (valid == 0) begin
+      valid_mask.delete(line);
+      own_mask.delete(line);
     end else begin
-      valid_mask[l] = v;
-      own_mask[l]   = o;
+      valid_mask[line] = valid;
+      own_mask[line]   = owned;
     end
-    note_sharers(l);
+    note_sharers(line);
 
     // A speculatively owned copy may overlap a grant to another core when
     // the slice has already aborted its transaction, and the Abort is still
     // on its way. The conflict model then requires that transaction not to
     // commit, so such copies are left out here.
     for (int c = 0; c < cfg.num_cores; c++) begin
-      if (v[c] && tx.spec_owned(c, l)) begin
-        v[c] = 1'b0;
-        o[c] = 1'b0;
+      if (valid[c] && tx.spec_owned(c, line)) begin
+        valid[c] = 1'b0;
+        owned[c] = 1'b0;
       end
     end
-    if ((o != 0) && ($countones(v) > 1))
-      error($sformatf(
-            "line %h: owner %h while valid in %h (core %0d went to %0d)", l, o, v, core, st));
+    if ((owned != 0) && ($countones(valid) > 1))
+      error($sformatf("line %h: owner %h while valid in %h (core %0d went to %0d)", line, owned,
+                      valid, core, st));
   endfunction
 
   // ==========================================================================
@@ -627,15 +631,15 @@ class bhn_sb;
     foreach (rr_core[i]) if ((rr_at < 0) && (rr_core[i] == core)) rr_at = i;
     if (rr_at > 0) rr_order_errors++;
     if (rr_at >= 0) begin
-      int c;
-      int n;
-      c = rr_core[rr_at];
-      n = rr_owed[rr_at] - 1;
+      int head;
+      int owed;
+      head = rr_core[rr_at];
+      owed = rr_owed[rr_at] - 1;
       rr_core.delete(rr_at);
       rr_owed.delete(rr_at);
-      if (n > 0) begin
-        rr_core.push_back(c);
-        rr_owed.push_back(n);
+      if (owed > 0) begin
+        rr_core.push_back(head);
+        rr_owed.push_back(owed);
       end
     end
     at = -1;
@@ -681,201 +685,165 @@ class bhn_sb;
   bit     coarse    [line_t];
   int     predicted;
 
-  function void req_start(bhn_req r);
+  function void req_start(bhn_req req);
     bit [63:0] self;
-    self           = 64'd1 << r.core;
-    r.exp_holders  = (valid_mask.exists(r.line) ? valid_mask[r.line] : '0) & ~self;
-    r.exp_owner    = (own_mask.exists(r.line) ? own_mask[r.line] : '0) & ~self;
-    r.coarse       = coarse.exists(r.line);
-    r.maybe_coarse = r.coarse;
-    r.contended    = 1'b0;
-    if (active.exists(r.line)) begin
+    self             = 64'd1 << req.core;
+    req.exp_holders  = (valid_mask.exists(req.line) ? valid_mask[req.line] : '0) & ~self;
+    req.exp_owner    = (own_mask.exists(req.line) ? own_mask[req.line] : '0) & ~self;
+    req.coarse       = coarse.exists(req.line);
+    req.maybe_coarse = req.coarse;
+    req.contended    = 1'b0;
+    if (active.exists(req.line)) begin
       bhn_req others[$];
-      others = active[r.line];
-      if (others.size() > 0) r.contended = 1'b1;
+      others = active[req.line];
+      if (others.size() > 0) req.contended = 1'b1;
       foreach (others[i]) others[i].contended = 1'b1;
     end
-    active[r.line].push_back(r);
+    active[req.line].push_back(req);
 
     // a read may be decided at any time from now on
-    if ((r.op == `BHN_OP_READ_SHARED) || (r.op == `BHN_OP_READ_UNIQUE) ||
-        (r.op == `BHN_OP_TX_READ_SH) || (r.op == `BHN_OP_TX_READ_UN)) begin
-      named[r.line] = (named.exists(r.line) ? named[r.line] : '0) | self;
-      note_sharers(r.line);
+    if ((req.op == `BHN_OP_READ_SHARED) || (req.op == `BHN_OP_READ_UNIQUE) ||
+        (req.op == `BHN_OP_TX_READ_SH) || (req.op == `BHN_OP_TX_READ_UN)) begin
+      named[req.line] = (named.exists(req.line) ? named[req.line] : '0) | self;
+      note_sharers(req.line);
     end
   endfunction
 
-  function void req_end(bhn_req r);
-    bhn_req q[$];
-    if (!active.exists(r.line)) return;
-    q = active[r.line];
-    foreach (q[i]) begin
-      if (q[i] == r) begin
-        q.delete(i);
+  function void req_end(bhn_req req);
+    remove_request(active, req);
+  endfunction
+
+  // Take a request off the list of its line
+  function void remove_request(ref bhn_req lists[line_t][$], input bhn_req req);
+    bhn_req same_line[$];
+    if (!lists.exists(req.line)) return;
+    same_line = lists[req.line];
+    foreach (same_line[i]) begin
+      if (same_line[i] == req) begin
+        same_line.delete(i);
         break;
       end
     end
-    if (q.size() == 0) active.delete(r.line);
-    else active[r.line] = q;
+    if (same_line.size() == 0) lists.delete(req.line);
+    else lists[req.line] = same_line;
   endfunction
 
-  function void snoop_seen(line_t l, int op, int htag);
-    bhn_req q[$];
-    if (htag >= 128) coarse.delete(l);
-    if (!active.exists(l)) return;
-    q = active[l];
-    foreach (q[i]) begin
-      if (htag >= 128) q[i].contended = 1'b1;
-      else if (op == int'(`BHN_SNP_INV)) q[i].n_inv++;
-      else if (op == int'(`BHN_SNP_FWD_SHARED)) q[i].n_fwd_shared++;
-      else if (op == int'(`BHN_SNP_FWD_UNIQUE)) q[i].n_fwd_unique++;
+  function void snoop_seen(line_t line, int op, int home_tag);
+    bhn_req requests[$];
+    if (home_tag >= 128) coarse.delete(line);
+    if (!active.exists(line)) return;
+    requests = active[line];
+    foreach (requests[i]) begin
+      if (home_tag >= 128) requests[i].contended = 1'b1;
+      else if (op == int'(`BHN_SNP_INV)) requests[i].n_inv++;
+      else if (op == int'(`BHN_SNP_FWD_SHARED)) requests[i].n_fwd_shared++;
+      else if (op == int'(`BHN_SNP_FWD_UNIQUE)) requests[i].n_fwd_unique++;
     end
   endfunction
 
-  // Track coarse mode of the pointer format. A core is named from the moment it
-  // sends a read until its Evict or WriteBack completes or a snoop
-  // invalidates it, so the named set is a superset of the directory's holders
-  // in any decision order.
+  // Coarse mode of the pointer format is tracked here. A core is named from
+  // the moment it sends a read until its Evict or WriteBack completes or a
+  // snoop invalidates it, so the named set is a superset of the directory's
+  // holders in any decision order.
   bit [63:0] named[line_t];
 
   // A request that overlaps any moment of possible coarse mode may be decided
   // on a coarse entry, so it keeps the mark until it ends.
-  function void note_sharers(line_t l);
-    bit [63:0] n;
-    n = (named.exists(l) ? named[l] : '0) | (valid_mask.exists(l) ? valid_mask[l] : '0);
-    named[l] = n;
-    if ((cfg.sharer_fmt == 0) && ($countones(n) >= 4)) begin
-      coarse[l] = 1'b1;
-      tx.coarse_seen[l] = 1'b1;
-      if (active.exists(l)) begin
-        bhn_req q[$];
-        q = active[l];
-        foreach (q[i]) q[i].maybe_coarse = 1'b1;
+  function void note_sharers(line_t line);
+    bit [63:0] sharers;
+    sharers     = (named.exists(line) ? named[line] : '0) |
+                  (valid_mask.exists(line) ? valid_mask[line] : '0);
+    named[line] = sharers;
+    if ((cfg.sharer_fmt == 0) && ($countones(sharers) >= 4)) begin
+      coarse[line]         = 1'b1;
+      tx.coarse_seen[line] = 1'b1;
+      if (active.exists(line)) begin
+        bhn_req requests[$];
+        requests = active[line];
+        foreach (requests[i]) requests[i].maybe_coarse = 1'b1;
       end
     end
   endfunction
 
-  function void unname(int core, line_t l);
-    if (!named.exists(l)) return;
-    named[l][core] = 1'b0;
-    if (named[l] == 0) named.delete(l);
+  function void unname(int core, line_t line);
+    if (!named.exists(line)) return;
+    named[line][core] = 1'b0;
+    if (named[line] == 0) named.delete(line);
   endfunction
 
-  function void note_single_owner(line_t l);
-    coarse.delete(l);
+  function void note_single_owner(line_t line);
+    coarse.delete(line);
   endfunction
 
   // Check a granted request against the directory decision table
-  function void decide(bhn_req r, logic [1:0] grant);
+  function void decide(bhn_req req, logic [1:0] grant);
     int    inv;
     string what;
-    if (r.contended || r.raw || tx_line.exists(r.line)) return;
-    what = $sformatf(
-        "core %0d %s %h (holders %h owner %h)",
-        r.core,
-        op_name(
-            r.op
-        ),
-        r.line,
-        r.exp_holders,
-        r.exp_owner
-    );
+    string seen;
+    if (req.contended || req.raw || tx_line.exists(req.line)) return;
+    what = $sformatf("core %0d %s %h (holders %h owner %h)", req.core, op_name(req.op), req.line,
+                     req.exp_holders, req.exp_owner);
+    seen = $sformatf("saw inv %0d fs %0d fu %0d", req.n_inv, req.n_fwd_shared, req.n_fwd_unique);
     predicted++;
-    inv = $countones(r.exp_holders);
-    case (r.op)
+    inv = $countones(req.exp_holders);
+    case (req.op)
       `BHN_OP_READ_SHARED: begin
-        if (r.exp_owner != 0) begin
-          if ((r.n_fwd_shared != 1) || (r.n_inv + r.n_fwd_unique != 0) || (grant != `BHN_CS_S))
-            error($sformatf(
-                  "%s: expected one SnpFwdShared and grant S, saw inv %0d fs %0d fu %0d grant %0d",
-                  what,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique,
-                  grant
-                  ));
-        end else if (r.exp_holders != 0) begin
-          if ((r.n_inv + r.n_fwd_shared + r.n_fwd_unique != 0) || (grant != `BHN_CS_S))
-            error($sformatf(
-                  "%s: expected grant S without snoops, saw inv %0d fs %0d fu %0d grant %0d",
-                  what,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique,
-                  grant
-                  ));
-        end else if (!r.coarse) begin
-          if ((r.n_inv + r.n_fwd_shared + r.n_fwd_unique != 0) || (grant != `BHN_CS_E))
-            error($sformatf(
-                  "%s: expected grant E without snoops, saw inv %0d fs %0d fu %0d grant %0d",
-                  what,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique,
-                  grant
-                  ));
+        if (req.exp_owner != 0) begin
+          if ((req.n_fwd_shared != 1) || (req.n_inv + req.n_fwd_unique != 0) ||
+              (grant != `BHN_CS_S))
+            error($sformatf("%s: expected one SnpFwdShared and grant S, %s grant %0d", what, seen,
+                            grant));
+        end else if (req.exp_holders != 0) begin
+          if ((req.n_inv + req.n_fwd_shared + req.n_fwd_unique != 0) || (grant != `BHN_CS_S))
+            error($sformatf("%s: expected grant S without snoops, %s grant %0d", what, seen,
+                            grant));
+        end else if (!req.coarse) begin
+          if ((req.n_inv + req.n_fwd_shared + req.n_fwd_unique != 0) || (grant != `BHN_CS_E))
+            error($sformatf("%s: expected grant E without snoops, %s grant %0d", what, seen,
+                            grant));
         end
       end
       `BHN_OP_READ_UNIQUE, `BHN_OP_UPGRADE: begin
-        if (r.exp_owner != 0) begin
-          if ((r.op != `BHN_OP_READ_UNIQUE) || (r.n_fwd_unique != 1) ||
-              (r.n_inv + r.n_fwd_shared != 0))
-            error($sformatf(
-                  "%s: expected one SnpFwdUnique, saw inv %0d fs %0d fu %0d",
-                  what,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique
-                  ));
-        end else if (r.coarse) begin
-          if ((r.n_inv < inv) || (r.n_fwd_shared + r.n_fwd_unique != 0))
-            error($sformatf(
-                  "%s: expected at least %0d SnpInv, saw inv %0d fs %0d fu %0d",
-                  what,
-                  inv,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique
-                  ));
+        if (req.exp_owner != 0) begin
+          if ((req.op != `BHN_OP_READ_UNIQUE) || (req.n_fwd_unique != 1) ||
+              (req.n_inv + req.n_fwd_shared != 0))
+            error($sformatf("%s: expected one SnpFwdUnique, %s", what, seen));
+        end else if (req.coarse) begin
+          if ((req.n_inv < inv) || (req.n_fwd_shared + req.n_fwd_unique != 0))
+            error($sformatf("%s: expected at least %0d SnpInv, %s", what, inv, seen));
         end else begin
-          if ((r.n_inv != inv) || (r.n_fwd_shared + r.n_fwd_unique != 0))
-            error($sformatf(
-                  "%s: expected %0d SnpInv, saw inv %0d fs %0d fu %0d",
-                  what,
-                  inv,
-                  r.n_inv,
-                  r.n_fwd_shared,
-                  r.n_fwd_unique
-                  ));
+          if ((req.n_inv != inv) || (req.n_fwd_shared + req.n_fwd_unique != 0))
+            error($sformatf("%s: expected %0d SnpInv, %s", what, inv, seen));
         end
       end
       default: ;
     endcase
   endfunction
+
   // ==========================================================================
   // Line updates by far atomics and DMA writes
   // ==========================================================================
-  function logic [63:0] word_of(line_data_t d, int w);
-    return d[w*64+:64];
+  function logic [63:0] word_of(line_data_t data, int word);
+    return data[word*64+:64];
   endfunction
 
-  function line_data_t with_word(line_data_t d, int w, logic [63:0] v);
-    line_data_t n;
-    n           = d;
-    n[w*64+:64] = v;
-    return n;
+  function line_data_t with_word(line_data_t data, int word, logic [63:0] value);
+    line_data_t updated;
+    updated              = data;
+    updated[word*64+:64] = value;
+    return updated;
   endfunction
 
   // Bytes whose strobe is set come from d, the others from base
-  function line_data_t merge_bytes(line_data_t base, line_data_t d, logic [63:0] strb);
-    line_data_t n;
-    for (int k = 0; k < 64; k++) n[k*8+:8] = strb[k] ? d[k*8+:8] : base[k*8+:8];
-    return n;
+  function line_data_t merge_bytes(line_data_t base, line_data_t data, logic [63:0] strb);
+    line_data_t merged;
+    for (int k = 0; k < 64; k++) merged[k*8+:8] = strb[k] ? data[k*8+:8] : base[k*8+:8];
+    return merged;
   endfunction
 
   // A value that memory may receive from now on
-  function void note_version(line_t l, line_data_t d);
-    history[l].push_back(d);
+  function void note_version(line_t line, line_data_t data);
+    history[line].push_back(data);
   endfunction
 
   function logic [63:0] atomic_value(logic [2:0] aop, logic [63:0] old, logic [63:0] operand,
@@ -900,70 +868,64 @@ class bhn_sb;
   // the line the slice operates on, and the new line becomes golden at once.
   // A later atomic of the line gets its CompDBID only after this one has
   // taken its operand, even while this CompData still waits for a DAT credit.
-  function void atomic_ready(bhn_req r, bit read_err);
-    int       w;
-    bhn_world q[$];
-    bhn_world n[$];
-    w         = int'(r.addr[5:3]);
-    r.uid     = next_uid++;
-    r.exp_err = read_err;
-    r.exp_base = gold(r.line);
-    r.exp_old  = word_of(r.exp_base, w);
-    r.exp_line = with_word(r.exp_base, w, atomic_value(r.aop, r.exp_old, r.operand, r.swap));
-    if (!read_err && !no_check.exists(r.line)) begin
-      worlds_of(r.line, q);
-      expand(r.line, q);
-      foreach (q[i]) begin
-        bhn_world   x;
+  function void atomic_ready(bhn_req req, bit read_err);
+    int       word;
+    bhn_world candidates[$];
+    bhn_world updated[$];
+    word         = int'(req.addr[5:3]);
+    req.uid      = next_uid++;
+    req.exp_err  = read_err;
+    req.exp_base = gold(req.line);
+    req.exp_old  = word_of(req.exp_base, word);
+    req.exp_line = with_word(req.exp_base, word,
+                             atomic_value(req.aop, req.exp_old, req.operand, req.swap));
+    if (!read_err && !no_check.exists(req.line)) begin
+      worlds_of(req.line, candidates);
+      expand(req.line, candidates);
+      foreach (candidates[i]) begin
+        bhn_world    world;
         logic [63:0] old;
-        x          = q[i].copy();
-        old        = word_of(x.val, w);
-        x.olds[r.uid] = old;
-        x.val      = with_word(x.val, w, atomic_value(r.aop, old, r.operand, r.swap));
-        n.push_back(x);
+        world               = candidates[i].copy();
+        old                 = word_of(world.val, word);
+        world.olds[req.uid] = old;
+        world.val           = with_word(world.val, word,
+                                        atomic_value(req.aop, old, req.operand, req.swap));
+        updated.push_back(world);
       end
-      set_worlds(r.line, n);
-      r.exp_old  = worlds[r.line][0].olds[r.uid];
-      r.exp_line = worlds[r.line][0].val;
-      foreach (n[i]) r.exp_lines.push_back(n[i].val);
-      atom_unwritten[r.line].push_back(r);
+      set_worlds(req.line, updated);
+      req.exp_old  = worlds[req.line][0].olds[req.uid];
+      req.exp_line = worlds[req.line][0].val;
+      foreach (updated[i]) req.exp_lines.push_back(updated[i].val);
+      atom_unwritten[req.line].push_back(req);
     end
-    trace(r.line, $sformatf(
-          "core %0d atomic op %0d word %0d: old %h new %h (%0d candidates)",
-          r.core,
-          r.aop,
-          w,
-          r.exp_old,
-          word_of(
-              r.exp_line, w
-          ),
-          n.size()
-          ));
+    trace(req.line, $sformatf("core %0d atomic op %0d word %0d: old %h new %h (%0d candidates)",
+                            req.core, req.aop, word, req.exp_old, word_of(req.exp_line, word),
+                            updated.size()));
   endfunction
 
   // The old word returned by an atomic keeps the candidates that gave it
-  function bit atomic_old_ok(bhn_req r, logic [63:0] seen);
-    bhn_world q   [$];
+  function bit atomic_old_ok(bhn_req req, logic [63:0] seen);
+    bhn_world candidates   [$];
     bhn_world keep[$];
     bit       known;
-    if (!worlds.exists(r.line)) return seen === r.exp_old;
-    q     = worlds[r.line];
-    known = 1'b0;
-    foreach (q[i]) begin
-      bhn_world x;
-      if (!q[i].olds.exists(r.uid)) begin
-        keep.push_back(q[i]);
+    if (!worlds.exists(req.line)) return seen === req.exp_old;
+    candidates = worlds[req.line];
+    known      = 1'b0;
+    foreach (candidates[i]) begin
+      bhn_world world;
+      if (!candidates[i].olds.exists(req.uid)) begin
+        keep.push_back(candidates[i]);
         continue;
       end
       known = 1'b1;
-      if (q[i].olds[r.uid] !== seen) continue;
-      x = q[i].copy();
-      x.olds.delete(r.uid);
-      keep.push_back(x);
+      if (candidates[i].olds[req.uid] !== seen) continue;
+      world = candidates[i].copy();
+      world.olds.delete(req.uid);
+      keep.push_back(world);
     end
-    if (!known) return seen === r.exp_old;
+    if (!known) return seen === req.exp_old;
     if (keep.size() == 0) return 1'b0;
-    set_worlds(r.line, keep);
+    set_worlds(req.line, keep);
     return 1'b1;
   endfunction
 
@@ -974,52 +936,38 @@ class bhn_sb;
   // answered RetryAck was not taken and joins again when it is resent.
   bhn_req atom_order[line_t][$];
 
-  function void atomic_taken(bhn_req r);
-    atom_order[r.line].push_back(r);
+  function void atomic_taken(bhn_req req);
+    atom_order[req.line].push_back(req);
   endfunction
 
-  function void atomic_dropped(bhn_req r);
-    bhn_req q[$];
-    if (!atom_order.exists(r.line)) return;
-    q = atom_order[r.line];
-    foreach (q[i]) begin
-      if (q[i] == r) begin
-        q.delete(i);
-        break;
-      end
-    end
-    if (q.size() == 0) atom_order.delete(r.line);
-    else atom_order[r.line] = q;
+  function void atomic_dropped(bhn_req req);
+    remove_request(atom_order, req);
   endfunction
 
   // CompData of an atomic leaves the slice. An earlier atomic sent from a
   // live transaction may still be answered Comp FAIL, so only it may stay
   // ahead.
-  function void atomic_served(bhn_req r);
-    bhn_req q     [$];
+  function void atomic_served(bhn_req req);
+    bhn_req earlier     [$];
     bit     found;
     found = 1'b0;
-    if (atom_order.exists(r.line)) q = atom_order[r.line];
-    foreach (q[i]) begin
-      if (q[i] == r) begin
+    if (atom_order.exists(req.line)) earlier = atom_order[req.line];
+    foreach (earlier[i]) begin
+      if (earlier[i] == req) begin
         found = 1'b1;
         break;
       end
-      if (!q[i].tx_live)
+      if (!earlier[i].tx_live)
         error($sformatf(
-              "line %h: atomic of core %0d tag %0d served before the earlier atomic of core %0d tag %0d",
-              r.line,
-              r.core,
-              r.tag,
-              q[i].core,
-              q[i].tag
-              ));
+            "line %h: atomic of core %0d tag %0d served before the earlier atomic of core %0d tag %0d",
+            req.line, req.core, req.tag, earlier[i].core, earlier[i].tag));
     end
     if (!found)
-      error($sformatf("atomic of core %0d tag %0d served, but REQ never took it", r.core, r.tag));
-    atomic_dropped(r);
-    if (!r.dbid_seen) begin
-      error($sformatf("atomic of core %0d tag %0d: CompData before CompDBID", r.core, r.tag));
+      error($sformatf("atomic of core %0d tag %0d served, but REQ never took it", req.core,
+                      req.tag));
+    atomic_dropped(req);
+    if (!req.dbid_seen) begin
+      error($sformatf("atomic of core %0d tag %0d: CompData before CompDBID", req.core, req.tag));
       return;
     end
   endfunction
