@@ -54,7 +54,6 @@ class bhn_tx_rec;
   bit                 core_abort;
   bit                 doomed;
   string              doomed_why;
-  bit                 policy_older;
 endclass
 
 typedef struct {
@@ -107,7 +106,7 @@ class bhn_tx_dec;
 endclass
 
 // Two transactions, or a transaction and a plain access (b null), that met
-// on a line while both were live: the slice must not commit both
+// on a line while both were live. The slice must not commit both.
 typedef struct {
   bhn_tx_rec a;
   bhn_tx_rec b;
@@ -123,7 +122,7 @@ class bhn_tx_model;
   bhn_cfg    cfg;
   longint    now;
 
-  // live sets: per core, line to write flag
+  // live sets, by core and line, with the write flag
   bit        set_write[int]             [line_t];
   bhn_tx_rec cur[int];
   bit        commit_sent[int];
@@ -202,20 +201,19 @@ class bhn_tx_model;
     splits        = 0;
   endfunction
 
-  function void policy(bit v);
-    older_wins   = v;
+  function void policy(bit older);
+    older_wins   = older;
     policy_since = now;
   endfunction
 
   // ==========================================================================
   // Hooks from the core agents
   // ==========================================================================
-  function void begin_tx(bhn_tx_rec r);
-    cur[r.core] = r;
-    set_write[r.core].delete();
-    commit_sent[r.core] = 1'b0;
-    r.policy_older = older_wins;
-    recs.push_back(r);
+  function void begin_tx(bhn_tx_rec record);
+    cur[record.core] = record;
+    set_write[record.core].delete();
+    commit_sent[record.core] = 1'b0;
+    recs.push_back(record);
   endfunction
 
   function void commit_tx(int core);
@@ -228,16 +226,16 @@ class bhn_tx_model;
     if (eviction) evictions[core].push_back(now);
   endfunction
 
-  function bhn_tx_iv open_iv(int core, line_t l, bit is_tx, bit write, bhn_tx_rec r);
-    bhn_tx_iv v;
-    v       = new;
-    v.core  = core;
-    v.is_tx = is_tx;
-    v.write = write;
-    v.t0    = now;
-    v.rec   = r;
-    iv[l].push_back(v);
-    return v;
+  function bhn_tx_iv open_iv(int core, line_t line, bit is_tx, bit write, bhn_tx_rec record);
+    bhn_tx_iv interval;
+    interval       = new;
+    interval.core  = core;
+    interval.is_tx = is_tx;
+    interval.write = write;
+    interval.t0    = now;
+    interval.rec   = record;
+    iv[line].push_back(interval);
+    return interval;
   endfunction
 
   function bit live_uncommitted(int core);
@@ -245,73 +243,75 @@ class bhn_tx_model;
         !commit_sent[core];
   endfunction
 
-  // A grant that places line l with class write at core c: every other live
-  // transaction holding l in a set it conflicts with must not commit too
   // Lines written or registered for writing stay with their core until every
   // slice has answered its Commit, so they count while the Commit is out too
-  function bit spec_owned(int core, line_t l);
-    return set_write.exists(core) && set_write[core].exists(l) && set_write[core][l] &&
+  function bit spec_owned(int core, line_t line);
+    return set_write.exists(core) && set_write[core].exists(line) && set_write[core][line] &&
         cur.exists(core) && (cur[core] != null) && (cur[core].outcome == TXO_RUNNING);
   endfunction
 
-  function void grant(int core, line_t l, bit write, bit is_tx);
-    foreach (set_write[a]) begin
-      tx_pair_t p;
-      if ((a == core) || !set_write[a].exists(l)) continue;
-      if (!live_uncommitted(a) && !spec_owned(a, l)) continue;
-      if (!write && !set_write[a][l]) continue;
-      p.a    = cur[a];
-      p.b    = is_tx ? cur[core] : null;
-      p.line = l;
-      p.t    = now;
-      conflicts.push_back(p);
+  // After a grant of line l to a core, no other live transaction that holds
+  // l in a conflicting set may commit too
+  function void grant(int core, line_t line, bit write, bit is_tx);
+    foreach (set_write[holder]) begin
+      tx_pair_t pair;
+      if ((holder == core) || !set_write[holder].exists(line)) continue;
+      if (!live_uncommitted(holder) && !spec_owned(holder, line)) continue;
+      if (!write && !set_write[holder][line]) continue;
+      pair.a    = cur[holder];
+      pair.b    = is_tx ? cur[core] : null;
+      pair.line = line;
+      pair.t    = now;
+      conflicts.push_back(pair);
     end
   endfunction
 
-  function void add_set(int core, line_t l, bit write);
-    set_time[l].push_back(now);
-    set_core[l].push_back(core);
-    if (set_write[core].exists(l) && set_write[core][l]) return;
-    set_write[core][l] = write;
+  function void add_set(int core, line_t line, bit write);
+    set_time[line].push_back(now);
+    set_core[line].push_back(core);
+    if (set_write[core].exists(line) && set_write[core][line]) return;
+    set_write[core][line] = write;
   endfunction
 
   // ==========================================================================
   // Decisions of single requests
   // ==========================================================================
-  function bhn_tx_dec dec_open(int core, line_t l, bit write, bit is_reg, bhn_tx_rec r);
-    bhn_tx_dec d;
-    d        = new;
-    d.req    = r;
-    d.line   = l;
-    d.is_reg = is_reg;
-    d.t0     = now;
-    foreach (set_write[a]) begin
-      if ((a == core) || !set_write[a].exists(l) || !live_uncommitted(a)) continue;
-      if (!write && !set_write[a][l]) continue;
-      d.holders.push_back(cur[a]);
+  function bhn_tx_dec dec_open(int core, line_t line, bit write, bit is_reg, bhn_tx_rec record);
+    bhn_tx_dec decision;
+    decision        = new;
+    decision.req    = record;
+    decision.line   = line;
+    decision.is_reg = is_reg;
+    decision.t0     = now;
+    foreach (set_write[holder]) begin
+      if ((holder == core) || !set_write[holder].exists(line) || !live_uncommitted(holder))
+        continue;
+      if (!write && !set_write[holder][line]) continue;
+      decision.holders.push_back(cur[holder]);
     end
-    decs.push_back(d);
-    return d;
+    decs.push_back(decision);
+    return decision;
   endfunction
 
-  function void dec_close(bhn_tx_dec d, bit granted, bit contended);
-    if ((d == null) || (d.t1 >= 0)) return;
-    d.t1           = now;
-    d.granted      = granted;
-    d.contended    = contended;
-    d.policy_since = policy_since;
-    d.older_wins   = older_wins;
+  function void dec_close(bhn_tx_dec decision, bit granted, bit contended);
+    if ((decision == null) || (decision.t1 >= 0)) return;
+    decision.t1           = now;
+    decision.granted      = granted;
+    decision.contended    = contended;
+    decision.policy_since = policy_since;
+    decision.older_wins   = older_wins;
   endfunction
 
   // Another core registered the line while the request was on its way
-  function bit dec_new_sets(bhn_tx_dec d);
+  function bit dec_new_sets(bhn_tx_dec decision);
     longint times[$];
     int     who  [$];
-    if (!set_time.exists(d.line)) return 1'b0;
-    times = set_time[d.line];
-    who   = set_core[d.line];
+    if (!set_time.exists(decision.line)) return 1'b0;
+    times = set_time[decision.line];
+    who   = set_core[decision.line];
     foreach (times[k])
-    if ((who[k] != d.req.core) && (times[k] > d.t0) && (times[k] <= d.t1)) return 1'b1;
+      if ((who[k] != decision.req.core) && (times[k] > decision.t0) && (times[k] <= decision.t1))
+        return 1'b1;
     return 1'b0;
   endfunction
 
@@ -320,102 +320,101 @@ class bhn_tx_model;
   function bit quiet(int keep_core, int tx_core, longint from, longint to, line_t only_line,
                      bit one_line, longint registered_before);
     foreach (iv[l]) begin
-      bhn_tx_iv q[$];
-      q = iv[l];
-      foreach (q[k]) begin
-        if (q[k].core == keep_core) continue;
-        if ((q[k].t0 > to) || ((q[k].t1 >= 0) && (q[k].t1 < from))) continue;
-        if ((q[k].core == tx_core) && q[k].is_tx) continue;
-        if (one_line && (l == only_line) && q[k].is_tx && (q[k].t0 < registered_before)) continue;
+      bhn_tx_iv accesses[$];
+      accesses = iv[l];
+      foreach (accesses[k]) begin
+        if (accesses[k].core == keep_core) continue;
+        if ((accesses[k].t0 > to) || ((accesses[k].t1 >= 0) && (accesses[k].t1 < from))) continue;
+        if ((accesses[k].core == tx_core) && accesses[k].is_tx) continue;
+        if (one_line && (l == only_line) && accesses[k].is_tx &&
+            (accesses[k].t0 < registered_before))
+          continue;
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  // Section 9.2 applied to requests that met exactly the holders seen at
-  // issue, under one policy for the life of the requester
+  // Conflict policy of Bayburt-HN Interface Specification, section 9.2,
+  // checked on requests that met exactly the holders seen at issue, under one
+  // policy for the life of the requester
   function void dec_checks();
     foreach (decs[i]) begin
-      bhn_tx_dec d;
-      bhn_tx_rec b;
-      d = decs[i];
-      b = d.req;
-      if ((d.t1 < 0) || d.contended || (d.policy_since >= b.t_begin) || dec_new_sets(d)) continue;
+      bhn_tx_dec decision;
+      bhn_tx_rec requester;
+      decision  = decs[i];
+      requester = decision.req;
+      if ((decision.t1 < 0) || decision.contended || (decision.policy_since >= requester.t_begin) ||
+          dec_new_sets(decision))
+        continue;
 
       // a granted request beat every holder still live at its lookup, which
       // under older-wins must all be younger
-      if (d.granted && d.older_wins) begin
-        foreach (d.holders[h]) begin
-          bhn_tx_rec a;
+      if (decision.granted && decision.older_wins) begin
+        foreach (decision.holders[h]) begin
+          bhn_tx_rec holder;
           bit        evicted;
-          a = d.holders[h];
-          if ((a.t_commit >= 0) && (a.t_commit <= d.t1)) continue;
-          if (a.core_abort && (a.t_abort >= 0) && (a.t_abort <= d.t1)) continue;
+          holder = decision.holders[h];
+          if ((holder.t_commit >= 0) && (holder.t_commit <= decision.t1)) continue;
+          if (holder.core_abort && (holder.t_abort >= 0) && (holder.t_abort <= decision.t1))
+            continue;
           evicted = 1'b0;
-          if (evictions.exists(a.core)) begin
+          if (evictions.exists(holder.core)) begin
             longint times[$];
-            times = evictions[a.core];
+            times = evictions[holder.core];
             foreach (times[k])
-            if ((times[k] >= a.t_begin - CAPACITY_SLACK) && (times[k] <= d.t1)) evicted = 1'b1;
+              if ((times[k] >= holder.t_begin - CAPACITY_SLACK) && (times[k] <= decision.t1))
+                evicted = 1'b1;
           end
-          if (evicted || !quiet(a.core, b.core, a.t_begin, d.t1, d.line, 1'b0, 0)) continue;
+          if (evicted ||
+              !quiet(holder.core, requester.core, holder.t_begin, decision.t1, decision.line, 1'b0,
+                     0))
+            continue;
           decisions_checked++;
-          if (tx_older(a.ts, a.core, b.ts, b.core)) begin
+          if (tx_older(holder.ts, holder.core, requester.ts, requester.core)) begin
             policy_errors++;
             sb.error($sformatf(
-                     "older-wins: core %0d (ts %h) was granted line %h @%0d over the older live holder core %0d (ts %h)",
-                     b.core,
-                     b.ts,
-                     d.line,
-                     d.t1,
-                     a.core,
-                     a.ts
-                     ));
+                "older-wins: core %0d (ts %h) was granted line %h @%0d over the older live holder core %0d (ts %h)",
+                requester.core, requester.ts, decision.line, decision.t1, holder.core, holder.ts));
           end
         end
       end
 
-      // requester-wins: a transactional data read never loses to the holders
-      if (!d.older_wins && !d.is_reg && (d.holders.size() > 0)) begin
-        if (d.granted) decisions_checked++;
-        else if (b.slice_abort && (b.slice_cause == `BHN_CAUSE_CONFLICT) &&
-                 !(b.core_abort && (b.t_abort <= d.t1)) &&
-                 quiet(
-                b.core, -1, b.t_begin, d.t1, d.line, 1'b1, d.t0
-            )) begin
+      // under requester-wins a transactional data read never loses to the holders
+      if (!decision.older_wins && !decision.is_reg && (decision.holders.size() > 0)) begin
+        if (decision.granted) decisions_checked++;
+        else if (requester.slice_abort && (requester.slice_cause == `BHN_CAUSE_CONFLICT) &&
+                 !(requester.core_abort && (requester.t_abort <= decision.t1)) &&
+                 quiet(requester.core, -1, requester.t_begin, decision.t1, decision.line, 1'b1,
+                       decision.t0)) begin
           decisions_checked++;
           policy_errors++;
           sb.error($sformatf(
-                   "requester-wins: core %0d (ts %h) lost its data read of %h @%0d with no other access in its transaction",
-                   b.core,
-                   b.ts,
-                   d.line,
-                   d.t1
-                   ));
+              "requester-wins: core %0d (ts %h) lost its data read of %h @%0d with no other access in its transaction",
+              requester.core, requester.ts, decision.line, decision.t1));
         end
       end
     end
   endfunction
 
-  function bit in_set(int core, line_t l);
-    return set_write.exists(core) && set_write[core].exists(l);
+  function bit in_set(int core, line_t line);
+    return set_write.exists(core) && set_write[core].exists(line);
   endfunction
 
-  function void end_tx(bhn_tx_rec r);
-    foreach (iv[l, k]) if ((iv[l][k].rec == r) && (iv[l][k].t1 < 0)) iv[l][k].t1 = now;
-    if (cur.exists(r.core) && (cur[r.core] == r)) begin
-      cur.delete(r.core);
-      set_write[r.core].delete();
+  function void end_tx(bhn_tx_rec record);
+    foreach (iv[l, k]) if ((iv[l][k].rec == record) && (iv[l][k].t1 < 0)) iv[l][k].t1 = now;
+    if (cur.exists(record.core) && (cur[record.core] == record)) begin
+      cur.delete(record.core);
+      set_write[record.core].delete();
     end
-    if (r.outcome == TXO_COMMITTED) commits++;
-    if (r.split) splits++;
+    if (record.outcome == TXO_COMMITTED) commits++;
+    if (record.split) splits++;
   endfunction
 
   // ==========================================================================
   // Abort received by a core
   // ==========================================================================
-  function void slice_abort(bhn_tx_rec r, logic [3:0] cause, ref line_t touched[$]);
+  function void slice_abort(bhn_tx_rec record, logic [3:0] cause, ref line_t touched[$]);
     aborts_rcvd++;
     case (cause)
       `BHN_CAUSE_CONFLICT: exp_conflict++;
@@ -427,30 +426,28 @@ class bhn_tx_model;
       default:             exp_other++;
     endcase
     if (cause == `BHN_CAUSE_CONFLICT) begin
-      if (explain(r)) explained++;
+      if (explain(record)) explained++;
       else begin
         unexplained++;
-        sb.note(
-            $sformatf(
-            "core %0d epoch %0d: CONFLICT abort with no true conflict in the model", r.core, r.epoch
-            ));
+        sb.note($sformatf("core %0d epoch %0d: CONFLICT abort with no true conflict in the model",
+                          record.core, record.epoch));
       end
-      check_older(r, touched);
+      check_older(record, touched);
     end
   endfunction
 
   // A true conflict: a line of this transaction was also accessed by another
   // core in the same time, and one of the two accesses writes
-  function bit explain(bhn_tx_rec r);
+  function bit explain(bhn_tx_rec record);
     foreach (iv[l]) begin
-      bhn_tx_iv q[$];
-      q = iv[l];
-      foreach (q[i]) begin
-        if ((q[i].rec != r) || !q[i].is_tx) continue;
-        foreach (q[k]) begin
-          if (q[k].core == r.core) continue;
-          if (!(q[i].write || q[k].write)) continue;
-          if ((q[k].t1 >= 0) && (q[k].t1 < q[i].t0)) continue;
+      bhn_tx_iv accesses[$];
+      accesses = iv[l];
+      foreach (accesses[i]) begin
+        if ((accesses[i].rec != record) || !accesses[i].is_tx) continue;
+        foreach (accesses[k]) begin
+          if (accesses[k].core == record.core) continue;
+          if (!(accesses[i].write || accesses[k].write)) continue;
+          if ((accesses[k].t1 >= 0) && (accesses[k].t1 < accesses[i].t0)) continue;
           return 1'b1;
         end
       end
@@ -461,18 +458,21 @@ class bhn_tx_model;
   // Under older-wins a transaction loses a conflict only to an older live
   // transaction or to a plain access. Checked when the policy was older-wins
   // for the whole life of the transaction.
-  function void check_older(bhn_tx_rec r, ref line_t touched[$]);
+  function void check_older(bhn_tx_rec record, ref line_t touched[$]);
     bit plain_seen;
     bit held       [line_t];
-    if (!older_wins || (policy_since >= r.t_begin)) return;
+    if (!older_wins || (policy_since >= record.t_begin)) return;
     older_checked++;
     foreach (recs[i]) begin
-      bhn_tx_rec o;
-      o = recs[i];
-      if ((o == r) || (o.core == r.core) || (o.t_begin < 0) || (o.outcome == TXO_NOTSUP)) continue;
-      if ((o.t_end >= 0) && (o.t_end < r.t_begin)) continue;
-      if (tx_older(o.ts, o.core, r.ts, r.core)) return;
+      bhn_tx_rec other;
+      other = recs[i];
+      if ((other == record) || (other.core == record.core) || (other.t_begin < 0) ||
+          (other.outcome == TXO_NOTSUP))
+        continue;
+      if ((other.t_end >= 0) && (other.t_end < record.t_begin)) continue;
+      if (tx_older(other.ts, other.core, record.ts, record.core)) return;
     end
+
     // Plain accesses always win, also against a holder that only overflow
     // counts as a reader, so one on a line the core held clears the loss.
     // A coarse group bit names cores that never held the line, so any line
@@ -480,21 +480,14 @@ class bhn_tx_model;
     plain_seen = 1'b0;
     foreach (touched[i]) held[touched[i]] = 1'b1;
     foreach (iv[l, k])
-    if ((held.exists(
-            l
-        ) || coarse_seen.exists(
-            l
-        )) && !iv[l][k].is_tx && (iv[l][k].core != r.core) &&
-            ((iv[l][k].t1 < 0) || (iv[l][k].t1 >= r.t_begin)))
-      plain_seen = 1'b1;
+      if ((held.exists(l) || coarse_seen.exists(l)) && !iv[l][k].is_tx &&
+          (iv[l][k].core != record.core) && ((iv[l][k].t1 < 0) || (iv[l][k].t1 >= record.t_begin)))
+        plain_seen = 1'b1;
     if (plain_seen) return;
     older_losses++;
     sb.error($sformatf(
-             "older-wins: core %0d ts %h epoch %0d aborted by CONFLICT with no older transaction live",
-             r.core,
-             r.ts,
-             r.epoch
-             ));
+        "older-wins: core %0d ts %h epoch %0d aborted by CONFLICT with no older transaction live",
+        record.core, record.ts, record.epoch));
   endfunction
 
   // ==========================================================================
@@ -505,73 +498,67 @@ class bhn_tx_model;
     int other;
     other = exp_other;
     foreach (conflicts[i]) begin
-      tx_pair_t p;
+      tx_pair_t pair;
       bit       a_ok;
-      p    = conflicts[i];
-      a_ok = (p.a.commit_status == int'(`BHN_ST_OK));
+      pair = conflicts[i];
+      a_ok = (pair.a.commit_status == int'(`BHN_ST_OK));
 
       // the later grant shows that the holder lost, whatever became of the
       // requester
       if (a_ok)
         sb.error($sformatf(
-                 "line %h @%0d: core %0d (ts %h) committed, although %s was granted the line in conflict while it was live",
-                 p.line,
-                 p.t,
-                 p.a.core,
-                 p.a.ts,
-                 (p.b == null) ? "a plain access" : $sformatf(
-                     "core %0d (ts %h)", p.b.core, p.b.ts
-                 )
-                 ));
+            "line %h @%0d: core %0d (ts %h) committed, although %s was granted the line in conflict while it was live",
+            pair.line, pair.t, pair.a.core, pair.a.ts,
+            (pair.b == null) ? "a plain access" :
+                               $sformatf("core %0d (ts %h)", pair.b.core, pair.b.ts)));
     end
     foreach (recs[i]) begin
-      bhn_tx_rec r;
-      r = recs[i];
-      if (r.outcome == TXO_RUNNING)
-        sb.error($sformatf("core %0d transaction ts %h never ended", r.core, r.ts));
-      if (r.doomed && (r.commit_status == int'(`BHN_ST_OK)))
-        sb.error($sformatf("core %0d ts %h committed after %s", r.core, r.ts, r.doomed_why));
-      if (r.slice_abort && (r.slice_cause == `BHN_CAUSE_CAPACITY)) begin
+      bhn_tx_rec record;
+      record = recs[i];
+      if (record.outcome == TXO_RUNNING)
+        sb.error($sformatf("core %0d transaction ts %h never ended", record.core, record.ts));
+      if (record.doomed && (record.commit_status == int'(`BHN_ST_OK)))
+        sb.error($sformatf("core %0d ts %h committed after %s", record.core, record.ts,
+                           record.doomed_why));
+      if (record.slice_abort && (record.slice_cause == `BHN_CAUSE_CAPACITY)) begin
         bit seen;
         seen = 1'b0;
-        if (evidence.exists(r.core)) begin
+        if (evidence.exists(record.core)) begin
           longint times[$];
-          times = evidence[r.core];
+          times = evidence[record.core];
           foreach (times[k])
-          if ((times[k] >= r.t_begin - CAPACITY_SLACK) && (times[k] <= r.t_end + CAPACITY_SLACK))
-            seen = 1'b1;
+            if ((times[k] >= record.t_begin - CAPACITY_SLACK) &&
+                (times[k] <= record.t_end + CAPACITY_SLACK))
+              seen = 1'b1;
         end
         if (!seen)
-          sb.error(
-              $sformatf(
-              "core %0d ts %h aborted CAPACITY with no eviction snoop, Evict or miss", r.core, r.ts
-              ));
+          sb.error($sformatf("core %0d ts %h aborted CAPACITY with no eviction snoop, Evict or miss",
+                             record.core, record.ts));
       end
-      if (r.core_abort && !r.slice_abort) other++;
+      if (record.core_abort && !record.slice_abort) other++;
     end
     dec_checks();
+
+    // counters against the model
     if (notsup > 0)
       sb.error($sformatf("%0d TxBegin answered NOTSUP: transactions are not built", notsup));
     if (notsup_req > 0)
       sb.error($sformatf("%0d transactional requests answered NOTSUP: not built", notsup_req));
     if (!have_counters) return;
     if (cnt_conflict != exp_conflict)
-      sb.error($sformatf(
-               "CNT_ABORT_CONFLICT %0d, the cores received %0d", cnt_conflict, exp_conflict));
+      sb.error($sformatf("CNT_ABORT_CONFLICT %0d, the cores received %0d", cnt_conflict,
+                         exp_conflict));
     if (cnt_capacity != exp_capacity)
-      sb.error($sformatf(
-               "CNT_ABORT_CAPACITY %0d, the cores received %0d", cnt_capacity, exp_capacity));
+      sb.error($sformatf("CNT_ABORT_CAPACITY %0d, the cores received %0d", cnt_capacity,
+                         exp_capacity));
     if (cnt_other != other)
       sb.error($sformatf("CNT_ABORT_OTHER %0d, the model expects %0d", cnt_other, other));
+
     // A DMA write under overflow aborts with cause DMA, and such an abort
-    // counts as false too
+    // counts as false too.
     if ((cnt_false < unexplained) || (cnt_false > cnt_conflict + cnt_capacity + exp_dma))
       sb.error($sformatf(
-               "CNT_FALSE_CONFLICT %0d outside [%0d, %0d]: %0d CONFLICT aborts had no true conflict",
-               cnt_false,
-               unexplained,
-               cnt_conflict + cnt_capacity + exp_dma,
-               unexplained
-               ));
+          "CNT_FALSE_CONFLICT %0d outside [%0d, %0d]: %0d CONFLICT aborts had no true conflict",
+          cnt_false, unexplained, cnt_conflict + cnt_capacity + exp_dma, unexplained));
   endfunction
 endclass
