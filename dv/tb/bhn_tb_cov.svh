@@ -14,44 +14,44 @@
 // ============================================================================
 // Bin values
 // ============================================================================
-localparam int COV_STATE_INVALID = 0;
-localparam int COV_STATE_SHARED = 1;
+localparam int COV_STATE_INVALID   = 0;
+localparam int COV_STATE_SHARED    = 1;
 localparam int COV_STATE_EXCLUSIVE = 2;
 
-localparam int COV_FORMAT_POINTER_TO_COARSE = 0;
-localparam int COV_FORMAT_OVERFLOW_SET = 1;
-localparam int COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER = 2;
+localparam int COV_FORMAT_POINTER_TO_COARSE              = 0;
+localparam int COV_FORMAT_OVERFLOW_SET                   = 1;
+localparam int COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER   = 2;
 localparam int COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED = 3;
 
-localparam int COV_CLASS_NONE = -1;
-localparam int COV_CLASS_PLAIN = 0;
-localparam int COV_CLASS_TRANSACTIONAL_READ = 1;
+localparam int COV_CLASS_NONE                = -1;
+localparam int COV_CLASS_PLAIN               = 0;
+localparam int COV_CLASS_TRANSACTIONAL_READ  = 1;
 localparam int COV_CLASS_TRANSACTIONAL_WRITE = 2;
-localparam int COV_CLASS_DMA = 3;
-localparam int COV_CLASS_ATOMIC = 4;
+localparam int COV_CLASS_DMA                 = 3;
+localparam int COV_CLASS_ATOMIC              = 4;
 
-localparam int COV_OUTCOME_WON = 0;
-localparam int COV_OUTCOME_LOST = 1;
+localparam int COV_OUTCOME_WON            = 0;
+localparam int COV_OUTCOME_LOST           = 1;
 localparam int COV_OUTCOME_FALSE_CONFLICT = 2;
 
-localparam int COV_CORNER_COMMIT_RACING_ABORT = 0;
-localparam int COV_CORNER_EVICTION_IN_LIVE_WRITE_SET = 1;
-localparam int COV_CORNER_TIMESTAMP_WRAPAROUND = 2;
+localparam int COV_CORNER_COMMIT_RACING_ABORT                   = 0;
+localparam int COV_CORNER_EVICTION_IN_LIVE_WRITE_SET            = 1;
+localparam int COV_CORNER_TIMESTAMP_WRAPAROUND                  = 2;
 localparam int COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS = 3;
-localparam int COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING = 4;
+localparam int COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING      = 4;
 
 localparam int COV_RETRY_WITH_EVERY_PLACE_TAKEN = 0;
-localparam int COV_RETRY_CREDIT_GRANT = 1;
-localparam int COV_RETRY_GRANTED_REQUEST = 2;
-localparam int COV_RETRY_CREDIT_RETURN = 3;
+localparam int COV_RETRY_CREDIT_GRANT           = 1;
+localparam int COV_RETRY_GRANTED_REQUEST        = 2;
+localparam int COV_RETRY_CREDIT_RETURN          = 3;
 
-localparam int COV_FLUSH_INVALID = 0;
-localparam int COV_FLUSH_SHARED = 1;
-localparam int COV_FLUSH_EXCLUSIVE = 2;
+localparam int COV_FLUSH_INVALID          = 0;
+localparam int COV_FLUSH_SHARED           = 1;
+localparam int COV_FLUSH_EXCLUSIVE        = 2;
 localparam int COV_FLUSH_LIVE_SPECULATIVE = 3;
 
 localparam int COV_RESET_CORE_REQUESTS = 0;
-localparam int COV_RESET_TRANSACTIONS = 1;
+localparam int COV_RESET_TRANSACTIONS  = 1;
 localparam int COV_RESET_DMA_TRANSFERS = 2;
 
 // ============================================================================
@@ -61,26 +61,26 @@ localparam int COV_RESET_DMA_TRANSFERS = 2;
 // the request enters REQ
 covergroup request_lookup with function sample (int op_value, int state_value);
   opcode: coverpoint op_value {
-    bins read_shared = {0};
-    bins read_unique = {1};
-    bins upgrade = {2};
-    bins write_back = {3};
-    bins write_clean = {4};
-    bins evict = {5};
-    bins tx_read_shared = {6};
-    bins tx_read_unique = {7};
-    bins tx_reg_read = {8};
-    bins tx_reg_write = {9};
-    bins atomic_swap = {10};
+    bins read_shared             = {0};
+    bins read_unique             = {1};
+    bins upgrade                 = {2};
+    bins write_back              = {3};
+    bins write_clean             = {4};
+    bins evict                   = {5};
+    bins tx_read_shared          = {6};
+    bins tx_read_unique          = {7};
+    bins tx_reg_read             = {8};
+    bins tx_reg_write            = {9};
+    bins atomic_swap             = {10};
     bins atomic_compare_and_swap = {11};
-    bins atomic_add = {12};
-    bins atomic_and = {13};
-    bins atomic_or = {14};
-    bins atomic_xor = {15};
+    bins atomic_add              = {12};
+    bins atomic_and              = {13};
+    bins atomic_or               = {14};
+    bins atomic_xor              = {15};
   }
   directory_state: coverpoint state_value {
-    bins invalid = {COV_STATE_INVALID};
-    bins shared = {COV_STATE_SHARED};
+    bins invalid   = {COV_STATE_INVALID};
+    bins shared    = {COV_STATE_SHARED};
     bins exclusive = {COV_STATE_EXCLUSIVE};
   }
   opcode_by_state: cross opcode, directory_state;
@@ -88,9 +88,9 @@ endgroup
 
 covergroup sharer_format with function sample (int change);
   transition: coverpoint change {
-    bins pointer_to_coarse = {COV_FORMAT_POINTER_TO_COARSE};
-    bins overflow_set = {COV_FORMAT_OVERFLOW_SET};
-    bins overflow_cleared_by_scrubber = {COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER};
+    bins pointer_to_coarse              = {COV_FORMAT_POINTER_TO_COARSE};
+    bins overflow_set                   = {COV_FORMAT_OVERFLOW_SET};
+    bins overflow_cleared_by_scrubber   = {COV_FORMAT_OVERFLOW_CLEARED_BY_SCRUBBER};
     bins speculative_pointers_exhausted = {COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED};
   }
 endgroup
@@ -99,18 +99,18 @@ covergroup conflict_decision with function sample (int policy_value, int class_v
                                                    int outcome_value);
   policy: coverpoint policy_value {
     bins requester_wins = {0};
-    bins older_wins = {1};
+    bins older_wins     = {1};
   }
   requester: coverpoint class_value {
-    bins plain = {COV_CLASS_PLAIN};
-    bins transactional_read = {COV_CLASS_TRANSACTIONAL_READ};
+    bins plain               = {COV_CLASS_PLAIN};
+    bins transactional_read  = {COV_CLASS_TRANSACTIONAL_READ};
     bins transactional_write = {COV_CLASS_TRANSACTIONAL_WRITE};
-    bins dma = {COV_CLASS_DMA};
-    bins atomic = {COV_CLASS_ATOMIC};
+    bins dma                 = {COV_CLASS_DMA};
+    bins atomic              = {COV_CLASS_ATOMIC};
   }
   outcome: coverpoint outcome_value {
-    bins won = {COV_OUTCOME_WON};
-    bins lost = {COV_OUTCOME_LOST};
+    bins won            = {COV_OUTCOME_WON};
+    bins lost           = {COV_OUTCOME_LOST};
     bins false_conflict = {COV_OUTCOME_FALSE_CONFLICT};
   }
   policy_by_requester_by_outcome: cross policy, requester, outcome;
@@ -118,87 +118,87 @@ endgroup
 
 covergroup abort_cause with function sample (int cause_value);
   cause: coverpoint cause_value {
-    bins none = {0};
-    bins conflict = {1};
-    bins capacity = {2};
-    bins atomic = {3};
-    bins dma = {4};
+    bins none       = {0};
+    bins conflict   = {1};
+    bins capacity   = {2};
+    bins atomic     = {3};
+    bins dma        = {4};
     bins self_abort = {5};
-    bins evict = {6};
+    bins evict      = {6};
   }
 endgroup
 
 covergroup corner_case with function sample (int corner_value);
   scenario: coverpoint corner_value {
-    bins commit_racing_abort = {COV_CORNER_COMMIT_RACING_ABORT};
-    bins eviction_in_live_write_set = {COV_CORNER_EVICTION_IN_LIVE_WRITE_SET};
-    bins timestamp_wraparound = {COV_CORNER_TIMESTAMP_WRAPAROUND};
+    bins commit_racing_abort                   = {COV_CORNER_COMMIT_RACING_ABORT};
+    bins eviction_in_live_write_set            = {COV_CORNER_EVICTION_IN_LIVE_WRITE_SET};
+    bins timestamp_wraparound                  = {COV_CORNER_TIMESTAMP_WRAPAROUND};
     bins coarse_overflow_with_speculative_bits = {COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS};
-    bins full_tracker_with_aborts_pending = {COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING};
+    bins full_tracker_with_aborts_pending      = {COV_CORNER_FULL_TRACKER_WITH_ABORTS_PENDING};
   }
 endgroup
 
 covergroup retry_grant with function sample (int step_value);
   step: coverpoint step_value {
     bins retry_with_every_place_taken = {COV_RETRY_WITH_EVERY_PLACE_TAKEN};
-    bins credit_grant = {COV_RETRY_CREDIT_GRANT};
-    bins granted_request = {COV_RETRY_GRANTED_REQUEST};
-    bins credit_return = {COV_RETRY_CREDIT_RETURN};
+    bins credit_grant                 = {COV_RETRY_CREDIT_GRANT};
+    bins granted_request              = {COV_RETRY_GRANTED_REQUEST};
+    bins credit_return                = {COV_RETRY_CREDIT_RETURN};
   }
 endgroup
 
 covergroup dma_response with function sample (int write_value, int response_value);
   direction: coverpoint write_value {
-    bins read = {0};
+    bins read  = {0};
     bins write = {1};
   }
   response: coverpoint response_value {
-    bins okay = {0};
+    bins okay           = {0};
     bins exclusive_okay = {1};
-    bins slave_error = {2};
-    bins decode_error = {3};
+    bins slave_error    = {2};
+    bins decode_error   = {3};
   }
   direction_by_response: cross direction, response;
 endgroup
 
 covergroup atomic_operation with function sample (int op_value, int compare_value);
   opcode: coverpoint op_value {
-    bins swap = {10};
+    bins swap             = {10};
     bins compare_and_swap = {11};
-    bins add = {12};
-    bins bitwise_and = {13};
-    bins bitwise_or = {14};
-    bins bitwise_xor = {15};
+    bins add              = {12};
+    bins bitwise_and      = {13};
+    bins bitwise_or       = {14};
+    bins bitwise_xor      = {15};
   }
   compare: coverpoint compare_value {
     bins miss = {0};
-    bins hit = {1};
+    bins hit  = {1};
   }
 endgroup
 
 covergroup flush_entry with function sample (int state_value);
   entry_state: coverpoint state_value {
-    bins invalid = {COV_FLUSH_INVALID};
-    bins shared = {COV_FLUSH_SHARED};
-    bins exclusive = {COV_FLUSH_EXCLUSIVE};
+    bins invalid          = {COV_FLUSH_INVALID};
+    bins shared           = {COV_FLUSH_SHARED};
+    bins exclusive        = {COV_FLUSH_EXCLUSIVE};
     bins live_speculative = {COV_FLUSH_LIVE_SPECULATIVE};
   }
 endgroup
 
 covergroup error_log with function sample (int code_value, int overflow_value);
   code: coverpoint code_value {
-    bins bad_opcode = {1};
-    bins wrong_slice = {2};
-    bins misaligned = {3};
-    bins bad_source = {4};
-    bins not_supported = {5};
-    bins transaction_state = {6};
+    bins bad_opcode          = {1};
+    bins wrong_slice         = {2};
+    bins misaligned          = {3};
+    bins bad_source          = {4};
+    bins not_supported       = {5};
+    bins transaction_state   = {6};
     bins unexpected_response = {7};
-    bins unexpected_data = {8};
-    bins memory_read = {9};
-    bins memory_write = {10};
-    bins dma = {11};
-    bins bad_credit = {12};
+    bins unexpected_data     = {8};
+    bins memory_read         = {9};
+    bins memory_write        = {10};
+    bins dma                 = {11};
+    bins bad_credit          = {12};
   }
   overflow: coverpoint overflow_value {bins raised = {1};}
 endgroup
@@ -206,7 +206,7 @@ endgroup
 covergroup reset_traffic with function sample (int open_value);
   in_flight: coverpoint open_value {
     bins core_requests = {COV_RESET_CORE_REQUESTS};
-    bins transactions = {COV_RESET_TRANSACTIONS};
+    bins transactions  = {COV_RESET_TRANSACTIONS};
     bins dma_transfers = {COV_RESET_DMA_TRANSFERS};
   }
 endgroup
@@ -262,12 +262,14 @@ class bhn_cov;
   // Hits by point name, printed with +COVER_REPORT
   int unsigned           hits             [string];
 
-  // An abort is judged once every Abort it could cause has left SNP
-  localparam longint SETTLE = 32;
-  localparam longint LOSS_LEAD = 6;
-  localparam longint THREAT_LEAD = 256;
-  localparam longint RACE_WINDOW = 24;
+  // Windows in cycles. A decision is judged SETTLE cycles after its request
+  // ends, once every Abort it could cause has left SNP.
+  localparam longint SETTLE       = 32;
+  localparam longint LOSS_LEAD    = 6;
+  localparam longint THREAT_LEAD  = 256;
+  localparam longint RACE_WINDOW  = 24;
   localparam longint SNAPSHOT_AGE = 512;
+  localparam longint HISTORY_AGE  = 8192;
 
   bhn_cov_req            open             [int];
   bhn_cov_req            settling         [$];
@@ -482,52 +484,56 @@ class bhn_cov;
     return env.sb.tx.live_uncommitted(core);
   endfunction
 
-  function bit [63:0] holders(line_t l);
-    return env.sb.valid_mask.exists(l) ? env.sb.valid_mask[l] : '0;
+  function bit [63:0] holders(line_t line);
+    return env.sb.valid_mask.exists(line) ? env.sb.valid_mask[line] : '0;
   endfunction
 
-  function bit [63:0] owners(line_t l);
-    return env.sb.own_mask.exists(l) ? env.sb.own_mask[l] : '0;
+  function bit [63:0] owners(line_t line);
+    return env.sb.own_mask.exists(line) ? env.sb.own_mask[line] : '0;
   endfunction
 
-  function bit live_in_set(int core, line_t l, bit write_only);
-    if (!live(core) || !env.sb.tx.in_set(core, l)) return 1'b0;
-    return !write_only || env.sb.tx.set_write[core][l];
+  function bit live_in_set(int core, line_t line, bit write_only);
+    if (!live(core) || !env.sb.tx.in_set(core, line)) return 1'b0;
+    return !write_only || env.sb.tx.set_write[core][line];
   endfunction
 
   // Cores whose live sets conflict with an access of the given class
-  function bit [63:0] conflicting(int core, line_t l, int klass, bit write);
+  function bit [63:0] conflicting(int core, line_t line, int klass, bit write);
     bit [63:0] found;
     bit [63:0] own;
     found = '0;
-    own   = owners(l);
+    own   = owners(line);
     for (int c = 0; c < cfg.num_cores; c++) begin
       if (c == core) continue;
-      if (write) found[c] = live_in_set(c, l, 1'b0);
-      else found[c] = live_in_set(c, l, 1'b1) || ((klass == COV_CLASS_DMA) && own[c] &&
-                                                   live_in_set(c, l, 1'b0));
+      if (write) found[c] = live_in_set(c, line, 1'b0);
+      else
+        found[c] = live_in_set(c, line, 1'b1) ||
+                   ((klass == COV_CLASS_DMA) && own[c] && live_in_set(c, line, 1'b0));
     end
     return found;
   endfunction
 
   // Live cores that only overflow or a coarse group can make conflict
-  function bit [63:0] overflow_candidates(int core, line_t l, bit [63:0] true_set);
+  function bit [63:0] overflow_candidates(int core, line_t line, bit [63:0] true_set);
     bit [63:0] found;
     found = '0;
-    if (!overflowed.exists(l) && !env.sb.coarse.exists(l)) return found;
+    if (!overflowed.exists(line) && !env.sb.coarse.exists(line)) return found;
     for (int c = 0; c < cfg.num_cores; c++)
-    if ((c != core) && !true_set[c] && env.sb.tx.cur.exists(c) && live(c)) found[c] = 1'b1;
+      if ((c != core) && !true_set[c] && env.sb.tx.cur.exists(c) && live(c)) found[c] = 1'b1;
     return found;
   endfunction
 
   function int request_class(logic [4:0] op);
     case (op)
-      `BHN_OP_READ_SHARED, `BHN_OP_READ_UNIQUE, `BHN_OP_UPGRADE: return COV_CLASS_PLAIN;
-      `BHN_OP_TX_READ_SH, `BHN_OP_TX_REG_READ:                   return COV_CLASS_TRANSACTIONAL_READ;
-      `BHN_OP_TX_READ_UN, `BHN_OP_TX_REG_WRITE:                  return COV_CLASS_TRANSACTIONAL_WRITE;
+      `BHN_OP_READ_SHARED, `BHN_OP_READ_UNIQUE, `BHN_OP_UPGRADE:
+        return COV_CLASS_PLAIN;
+      `BHN_OP_TX_READ_SH, `BHN_OP_TX_REG_READ:
+        return COV_CLASS_TRANSACTIONAL_READ;
+      `BHN_OP_TX_READ_UN, `BHN_OP_TX_REG_WRITE:
+        return COV_CLASS_TRANSACTIONAL_WRITE;
       default:
-      return ((op >= `BHN_OP_ATOM_SWAP) && (op <= `BHN_OP_ATOM_XOR)) ? COV_CLASS_ATOMIC :
-          COV_CLASS_NONE;
+        return ((op >= `BHN_OP_ATOM_SWAP) && (op <= `BHN_OP_ATOM_XOR)) ? COV_CLASS_ATOMIC :
+                                                                         COV_CLASS_NONE;
     endcase
   endfunction
 
@@ -545,28 +551,29 @@ class bhn_cov;
     last_rst_n = rst_n;
     if (!rst_n) return;
 
-    while ((settling.size() > 0) && (settling[0].t_out + SETTLE <= now)) judge(settling.pop_front());
-    while ((aborts.size() > 0) && (aborts[0].t + 8192 < now)) void'(aborts.pop_front());
+    while ((settling.size() > 0) && (settling[0].t_out + SETTLE <= now))
+      judge(settling.pop_front());
+    while ((aborts.size() > 0) && (aborts[0].t + HISTORY_AGE < now)) void'(aborts.pop_front());
     foreach (threatened[c])
-    while ((threatened[c].size() > 0) && (threatened[c][0] + 8192 < now))
-      void'(threatened[c].pop_front());
+      while ((threatened[c].size() > 0) && (threatened[c][0] + HISTORY_AGE < now))
+        void'(threatened[c].pop_front());
   endfunction
 
   // ==========================================================================
   // Inbound REQ
   // ==========================================================================
-  function void req_in(req_flit_t f);
+  function void req_in(req_flit_t flit);
     logic       [ 4:0] op;
     int                core;
     int                tag;
     logic       [47:0] addr;
-    line_t             l;
-    bhn_cov_req        r;
-    op   = f[`BHN_REQ_OP];
-    core = int'(f[`BHN_REQ_SRC]);
-    tag  = int'(f[`BHN_REQ_TAG]);
-    addr = f[`BHN_REQ_ADDR];
-    l    = addr[47:6];
+    line_t             line;
+    bhn_cov_req        req;
+    op   = flit[`BHN_REQ_OP];
+    core = int'(flit[`BHN_REQ_SRC]);
+    tag  = int'(flit[`BHN_REQ_TAG]);
+    addr = flit[`BHN_REQ_ADDR];
+    line = addr[47:6];
     if (core >= cfg.num_cores) return;
 
     // grants
@@ -575,7 +582,7 @@ class bhn_cov;
       sample_retry(COV_RETRY_CREDIT_RETURN);
       return;
     end
-    if (f[`BHN_REQ_GRANTED] && (op <= `BHN_OP_ATOM_XOR) && (op != `BHN_OP_EVICT)) begin
+    if (flit[`BHN_REQ_GRANTED] && (op <= `BHN_OP_ATOM_XOR) && (op != `BHN_OP_EVICT)) begin
       if (grants_held > 0) grants_held--;
       sample_retry(COV_RETRY_GRANTED_REQUEST);
     end
@@ -588,15 +595,15 @@ class bhn_cov;
     if (op == `BHN_OP_TX_BEGIN) wraparound(core, addr[31:0]);
     if (op > `BHN_OP_ABORT) return;
 
-    r            = new;
-    r.core       = core;
-    r.tag        = tag;
-    r.op         = op;
-    r.line       = l;
-    r.t_in       = now;
-    r.older_wins = older_wins;
-    r.klass      = COV_CLASS_NONE;
-    open[core*256+tag] = r;
+    req                = new;
+    req.core           = core;
+    req.tag            = tag;
+    req.op             = op;
+    req.line           = line;
+    req.t_in           = now;
+    req.older_wins     = older_wins;
+    req.klass          = COV_CLASS_NONE;
+    open[core*256+tag] = req;
     if ((op > `BHN_OP_ATOM_XOR) || (addr[8:6] != 3'(cfg.slice_id))) return;
 
     // directory state and conflict sets
@@ -604,31 +611,31 @@ class bhn_cov;
       bit [63:0] self;
       int        state_value;
       self        = 64'd1 << core;
-      state_value = ((owners(l) & ~self) != 0) ? COV_STATE_EXCLUSIVE :
-          ((holders(l) & ~self) != 0) ? COV_STATE_SHARED : COV_STATE_INVALID;
+      state_value = ((owners(line) & ~self) != 0)  ? COV_STATE_EXCLUSIVE :
+                    ((holders(line) & ~self) != 0) ? COV_STATE_SHARED    : COV_STATE_INVALID;
       sample_lookup(int'(op), state_value);
     end
-    r.klass = request_class(op);
-    if (r.klass != COV_CLASS_NONE) begin
+    req.klass = request_class(op);
+    if (req.klass != COV_CLASS_NONE) begin
       bit write;
-      write = (r.klass != COV_CLASS_TRANSACTIONAL_READ) && (op != `BHN_OP_READ_SHARED);
-      r.true_conflict = conflicting(core, l, r.klass, write) | in_flight(core, l, write);
-      if (write) r.overflow_only = overflow_candidates(core, l, r.true_conflict);
-      threaten(r.true_conflict | r.overflow_only);
+      write = (req.klass != COV_CLASS_TRANSACTIONAL_READ) && (op != `BHN_OP_READ_SHARED);
+      req.true_conflict = conflicting(core, line, req.klass, write) | in_flight(core, line, write);
+      if (write) req.overflow_only = overflow_candidates(core, line, req.true_conflict);
+      threaten(req.true_conflict | req.overflow_only);
     end
   endfunction
 
   // Transactional requests of other cores already past REQ for the line,
   // which their lookups may register before this request's lookup
-  function bit [63:0] in_flight(int core, line_t l, bit write);
+  function bit [63:0] in_flight(int core, line_t line, bit write);
     bit [63:0] found;
     found = '0;
     foreach (open[key]) begin
-      bhn_cov_req o;
-      o = open[key];
-      if ((o.core == core) || (o.line != l) || !live(o.core)) continue;
-      if (o.klass == COV_CLASS_TRANSACTIONAL_WRITE) found[o.core] = 1'b1;
-      if ((o.klass == COV_CLASS_TRANSACTIONAL_READ) && write) found[o.core] = 1'b1;
+      bhn_cov_req other;
+      other = open[key];
+      if ((other.core == core) || (other.line != line) || !live(other.core)) continue;
+      if (other.klass == COV_CLASS_TRANSACTIONAL_WRITE) found[other.core] = 1'b1;
+      if ((other.klass == COV_CLASS_TRANSACTIONAL_READ) && write) found[other.core] = 1'b1;
     end
     return found;
   endfunction
@@ -638,14 +645,15 @@ class bhn_cov;
     for (int c = 0; c < cfg.num_cores; c++) if (cores[c]) threatened[c].push_back(now);
   endfunction
 
-  // Two live transactions whose order as unsigned timestamps differs from
-  // the signed difference of section 9.2
+  // Two live transactions whose order as unsigned timestamps differs from the
+  // signed difference of Bayburt-HN Interface Specification, section 9.2
   function void wraparound(int core, bit [31:0] ts);
     foreach (env.sb.tx.cur[c]) begin
-      bhn_tx_rec o;
-      o = env.sb.tx.cur[c];
-      if ((c == core) || (o == null) || (o.outcome != TXO_RUNNING) || (o.ts == ts)) continue;
-      if ((ts < o.ts) != tx_older(ts, core, o.ts, c)) begin
+      bhn_tx_rec other;
+      other = env.sb.tx.cur[c];
+      if ((c == core) || (other == null) || (other.outcome != TXO_RUNNING) || (other.ts == ts))
+        continue;
+      if ((ts < other.ts) != tx_older(ts, core, other.ts, c)) begin
         sample_corner(COV_CORNER_TIMESTAMP_WRAPAROUND);
         return;
       end
@@ -655,62 +663,62 @@ class bhn_cov;
   // ==========================================================================
   // Inbound RSP and DAT
   // ==========================================================================
-  function void rsp_in(rsp_flit_t f);
+  function void rsp_in(rsp_flit_t flit);
     logic [3:0] op;
     int         key;
-    op  = f[`BHN_RSP_OP];
-    key = int'(f[`BHN_RSP_NODE]) * 256 + int'(f[`BHN_RSP_TAG]);
+    op  = flit[`BHN_RSP_OP];
+    key = int'(flit[`BHN_RSP_NODE]) * 256 + int'(flit[`BHN_RSP_TAG]);
     if (op == `BHN_RSP_ABORT_ACK) begin
       if (aborts_owed > 0) aborts_owed--;
     end else if (op == `BHN_RSP_COMP_ACK) begin
-      line_t l;
-      l = line_t'(f[`BHN_RSP_ADDR] >> 6);
-      if (open.exists(key) && (open[key].line == l)) close(key);
-      holders_changed(l);
+      line_t line;
+      line = line_t'(flit[`BHN_RSP_ADDR] >> 6);
+      if (open.exists(key) && (open[key].line == line)) close(key);
+      holders_changed(line);
     end
   endfunction
 
-  function void dat_in(dat_flit_t f);
+  function void dat_in(dat_flit_t flit);
     int                 dbid;
-    bhn_cov_req         r;
+    bhn_cov_req         req;
     logic       [255:0] data;
-    if ((f[`BHN_DAT_OP] != `BHN_DAT_WRITE_DATA) || f[`BHN_DAT_BEAT]) return;
-    dbid = int'(f[`BHN_DAT_TAG]);
+    if ((flit[`BHN_DAT_OP] != `BHN_DAT_WRITE_DATA) || flit[`BHN_DAT_BEAT]) return;
+    dbid = int'(flit[`BHN_DAT_TAG]);
     if (!dbid_owner.exists(dbid)) return;
     if (open.exists(dbid_owner[dbid])) begin
-      data           = f[`BHN_DAT_DATA];
-      r              = open[dbid_owner[dbid]];
-      r.have_compare = 1'b1;
-      r.compare      = data[63:0];
+      data             = flit[`BHN_DAT_DATA];
+      req              = open[dbid_owner[dbid]];
+      req.have_compare = 1'b1;
+      req.compare      = data[63:0];
     end
     dbid_owner.delete(dbid);
   endfunction
 
   // Holder counts after a grant, checked once its CompAck is in
-  function void holders_changed(line_t l);
+  function void holders_changed(line_t line);
     bit [63:0] held;
     int        count;
     int        speculative;
     bit        holder_speculative;
-    held               = holders(l);
+    held               = holders(line);
     count              = $countones(held);
     speculative        = 0;
     holder_speculative = 1'b0;
     for (int c = 0; c < cfg.num_cores; c++) begin
-      if (!live_in_set(c, l, 1'b0)) continue;
+      if (!live_in_set(c, line, 1'b0)) continue;
       speculative++;
       if (held[c]) holder_speculative = 1'b1;
     end
-    if ((count <= 1) && (owners(l) == held)) overflowed.delete(l);
+    if ((count <= 1) && (owners(line) == held)) overflowed.delete(line);
     if (cfg.sharer_fmt == 0) begin
       if (count >= 4) sample_format(COV_FORMAT_POINTER_TO_COARSE);
       if ((count >= 4) && holder_speculative) begin
-        overflowed[l] = 1'b1;
+        overflowed[line] = 1'b1;
         sample_format(COV_FORMAT_OVERFLOW_SET);
         sample_corner(COV_CORNER_COARSE_OVERFLOW_WITH_SPECULATIVE_BITS);
       end
     end else if (speculative >= 3) begin
-      overflowed[l] = 1'b1;
+      overflowed[line] = 1'b1;
       sample_format(COV_FORMAT_SPECULATIVE_POINTERS_EXHAUSTED);
       sample_format(COV_FORMAT_OVERFLOW_SET);
     end
@@ -719,18 +727,18 @@ class bhn_cov;
   // ==========================================================================
   // Outbound SNP, RSP and DAT
   // ==========================================================================
-  function void snp_out(snp_flit_t f);
+  function void snp_out(snp_flit_t flit);
     bit    [63:0] targets;
     logic  [ 3:0] cause;
-    line_t        l;
-    targets = f[`BHN_SNP_TGT];
-    if (f[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
-      cov_abort_t a;
-      cause = f[`BHN_SNP_CAUSE];
-      a.t     = now;
-      a.cause = cause;
-      a.cores = targets;
-      aborts.push_back(a);
+    line_t        line;
+    targets = flit[`BHN_SNP_TGT];
+    if (flit[`BHN_SNP_OP] == `BHN_SNP_ABORT) begin
+      cov_abort_t entry;
+      cause       = flit[`BHN_SNP_CAUSE];
+      entry.t     = now;
+      entry.cause = cause;
+      entry.cores = targets;
+      aborts.push_back(entry);
       aborts_owed += $countones(targets);
       tx_active &= ~targets;
       for (int c = 0; c < cfg.num_cores; c++) begin
@@ -744,10 +752,10 @@ class bhn_cov;
       sample_abort(int'(cause));
       return;
     end
-    if ((f[`BHN_SNP_OP] != `BHN_SNP_INV) || (f[`BHN_SNP_TAG] < 128)) return;
+    if ((flit[`BHN_SNP_OP] != `BHN_SNP_INV) || (flit[`BHN_SNP_TAG] < 128)) return;
 
-    // eviction snoop: a directory victim or a flush
-    l = line_t'(f[`BHN_SNP_ADDR] >> 6);
+    // eviction snoop, from a directory victim or a flush
+    line = line_t'(flit[`BHN_SNP_ADDR] >> 6);
     begin
       bit written;
       bit speculative;
@@ -757,25 +765,25 @@ class bhn_cov;
         bit recent;
         if (!targets[c]) continue;
         recent = capacity_at.exists(c) && (now - capacity_at[c] <= SNAPSHOT_AGE) &&
-            capacity_set[c].exists(l);
-        if (live_in_set(c, l, 1'b1) || (recent && capacity_set[c][l])) written = 1'b1;
-        if (live_in_set(c, l, 1'b0) || recent) speculative = 1'b1;
+            capacity_set[c].exists(line);
+        if (live_in_set(c, line, 1'b1) || (recent && capacity_set[c][line])) written = 1'b1;
+        if (live_in_set(c, line, 1'b0) || recent) speculative = 1'b1;
       end
       if (written) sample_corner(COV_CORNER_EVICTION_IN_LIVE_WRITE_SET);
       if (flush_open && !flush_judged) begin
         flush_judged = 1'b1;
         if (speculative) sample_flush(COV_FLUSH_LIVE_SPECULATIVE);
-        else if ((owners(l) & targets) != 0) sample_flush(COV_FLUSH_EXCLUSIVE);
+        else if ((owners(line) & targets) != 0) sample_flush(COV_FLUSH_EXCLUSIVE);
         else sample_flush(COV_FLUSH_SHARED);
       end
     end
   endfunction
 
-  function void rsp_out(rsp_flit_t f);
+  function void rsp_out(rsp_flit_t flit);
     logic [3:0] op;
     int         key;
-    op  = f[`BHN_RSP_OP];
-    key = int'(f[`BHN_RSP_NODE]) * 256 + int'(f[`BHN_RSP_TAG]);
+    op  = flit[`BHN_RSP_OP];
+    key = int'(flit[`BHN_RSP_NODE]) * 256 + int'(flit[`BHN_RSP_TAG]);
     case (op)
       `BHN_RSP_RETRY_ACK: begin
         if ((grants_owed == 0) && (grants_held == 0) && (dma_open == 0)) begin
@@ -792,13 +800,13 @@ class bhn_cov;
       end
       `BHN_RSP_COMP_DBID: begin
         if (open.exists(key) && (open[key].klass == COV_CLASS_ATOMIC))
-          dbid_owner[int'(f[`BHN_RSP_DBID])] = key;
+          dbid_owner[int'(flit[`BHN_RSP_DBID])] = key;
         else if (open.exists(key)) close(key);
       end
       `BHN_RSP_COMP: begin
         if (!open.exists(key)) return;
-        open[key].failed = (f[`BHN_RSP_STATUS] == `BHN_ST_FAIL);
-        if ((open[key].op == `BHN_OP_TX_BEGIN) && (f[`BHN_RSP_STATUS] == `BHN_ST_OK))
+        open[key].failed = (flit[`BHN_RSP_STATUS] == `BHN_ST_FAIL);
+        if ((open[key].op == `BHN_OP_TX_BEGIN) && (flit[`BHN_RSP_STATUS] == `BHN_ST_OK))
           tx_active[open[key].core] = 1'b1;
         if (open[key].op == `BHN_OP_COMMIT) begin
           tx_active[open[key].core] = 1'b0;
@@ -810,30 +818,30 @@ class bhn_cov;
     endcase
   endfunction
 
-  function void dat_out(dat_flit_t f);
+  function void dat_out(dat_flit_t flit);
     int                 key;
-    bhn_cov_req         r;
+    bhn_cov_req         req;
     logic       [255:0] data;
-    if (f[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) return;
-    key = int'(f[`BHN_DAT_NODE]) * 256 + int'(f[`BHN_DAT_TAG]);
+    if (flit[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) return;
+    key = int'(flit[`BHN_DAT_NODE]) * 256 + int'(flit[`BHN_DAT_TAG]);
     if (!open.exists(key)) return;
-    r = open[key];
-    if ((r.klass == COV_CLASS_ATOMIC) && !f[`BHN_DAT_BEAT] &&
-        (f[`BHN_DAT_STATUS] == `BHN_ST_OK)) begin
-      data = f[`BHN_DAT_DATA];
-      if (r.op != `BHN_OP_ATOM_CAS) sample_atomic(r.op, -1);
-      else if (r.have_compare) sample_atomic(r.op, int'(data[63:0] == r.compare));
+    req = open[key];
+    if ((req.klass == COV_CLASS_ATOMIC) && !flit[`BHN_DAT_BEAT] &&
+        (flit[`BHN_DAT_STATUS] == `BHN_ST_OK)) begin
+      data = flit[`BHN_DAT_DATA];
+      if (req.op != `BHN_OP_ATOM_CAS) sample_atomic(req.op, -1);
+      else if (req.have_compare) sample_atomic(req.op, int'(data[63:0] == req.compare));
     end
-    if (f[`BHN_DAT_BEAT]) close(key);
+    if (flit[`BHN_DAT_BEAT]) close(key);
   endfunction
 
-  // A Commit and an Abort of one core that crossed between the core and the
-  // slice: the Abort left SNP shortly before the Commit entered REQ, or
-  // before it was answered
-  function void commit_race(bhn_cov_req r);
+  // A Commit and an Abort of one core crossed between the core and the slice
+  // when the Abort left SNP shortly before the Commit entered REQ, or before
+  // it was answered
+  function void commit_race(bhn_cov_req req);
     foreach (aborts[i]) begin
-      if (!aborts[i].cores[r.core]) continue;
-      if ((aborts[i].t >= r.t_in - RACE_WINDOW) && (aborts[i].t <= now)) begin
+      if (!aborts[i].cores[req.core]) continue;
+      if ((aborts[i].t >= req.t_in - RACE_WINDOW) && (aborts[i].t <= now)) begin
         sample_corner(COV_CORNER_COMMIT_RACING_ABORT);
         return;
       end
@@ -844,55 +852,58 @@ class bhn_cov;
   // Conflict outcome
   // ==========================================================================
   function void close(int key);
-    bhn_cov_req r;
-    r = open[key];
+    bhn_cov_req req;
+    req = open[key];
     open.delete(key);
-    r.t_out = now;
+    req.t_out = now;
 
     // a policy write while the request was in progress leaves its decision
     // under either policy
-    if (older_wins != r.older_wins) return;
-    if ((r.klass != COV_CLASS_NONE) && ((r.true_conflict | r.overflow_only) != 0))
-      settling.push_back(r);
+    if (older_wins != req.older_wins) return;
+    if ((req.klass != COV_CLASS_NONE) && ((req.true_conflict | req.overflow_only) != 0))
+      settling.push_back(req);
   endfunction
 
   // The Aborts that left SNP from the request's entry until it settled show
   // who lost. A DMA access aborts its losers with cause DMA, any other
   // requester with cause CONFLICT.
-  function void judge(bhn_cov_req r);
+  function void judge(bhn_cov_req req);
     bit   [63:0] aborted;
     logic [ 3:0] cause;
-    cause   = (r.klass == COV_CLASS_DMA) ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
+    cause   = (req.klass == COV_CLASS_DMA) ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
     aborted = '0;
     foreach (aborts[i])
-    if ((aborts[i].t >= r.t_in) && (aborts[i].t <= r.t_out + SETTLE) && (aborts[i].cause == cause))
-      aborted |= aborts[i].cores;
-    if (r.failed) begin
-      if ((r.klass == COV_CLASS_TRANSACTIONAL_READ) || (r.klass == COV_CLASS_TRANSACTIONAL_WRITE))
-        if (lost_here(r))
-          sample_conflict(r.older_wins, r.klass, (r.true_conflict != 0) ? COV_OUTCOME_LOST :
-                                                    COV_OUTCOME_FALSE_CONFLICT);
+      if ((aborts[i].t >= req.t_in) && (aborts[i].t <= req.t_out + SETTLE) &&
+          (aborts[i].cause == cause))
+        aborted |= aborts[i].cores;
+    if (req.failed) begin
+      if ((req.klass == COV_CLASS_TRANSACTIONAL_READ) ||
+          (req.klass == COV_CLASS_TRANSACTIONAL_WRITE))
+        if (lost_here(req))
+          sample_conflict(req.older_wins, req.klass,
+                          (req.true_conflict != 0) ? COV_OUTCOME_LOST : COV_OUTCOME_FALSE_CONFLICT);
       return;
     end
 
     // one decision can abort true and false holders together
-    if ((aborted & r.true_conflict) != 0) sample_conflict(r.older_wins, r.klass, COV_OUTCOME_WON);
-    if ((aborted & r.overflow_only) != 0)
-      sample_conflict(r.older_wins, r.klass, COV_OUTCOME_FALSE_CONFLICT);
+    if ((aborted & req.true_conflict) != 0)
+      sample_conflict(req.older_wins, req.klass, COV_OUTCOME_WON);
+    if ((aborted & req.overflow_only) != 0)
+      sample_conflict(req.older_wins, req.klass, COV_OUTCOME_FALSE_CONFLICT);
   endfunction
 
   // A requester that loses gets its Abort within a few cycles of its Comp
   // FAIL. The loss is not counted when another request that entered shortly
   // before or since this one could have aborted the same transaction, because
   // the request then may have failed only because its transaction had ended.
-  function bit lost_here(bhn_cov_req r);
+  function bit lost_here(bhn_cov_req req);
     longint times[$];
-    if (threatened.exists(r.core)) times = threatened[r.core];
+    if (threatened.exists(req.core)) times = threatened[req.core];
     foreach (aborts[i]) begin
-      if (!aborts[i].cores[r.core] || (aborts[i].cause != `BHN_CAUSE_CONFLICT)) continue;
-      if ((aborts[i].t < r.t_out - LOSS_LEAD) || (aborts[i].t > r.t_out + SETTLE)) continue;
+      if (!aborts[i].cores[req.core] || (aborts[i].cause != `BHN_CAUSE_CONFLICT)) continue;
+      if ((aborts[i].t < req.t_out - LOSS_LEAD) || (aborts[i].t > req.t_out + SETTLE)) continue;
       foreach (times[k])
-      if ((times[k] >= r.t_in - THREAT_LEAD) && (times[k] <= aborts[i].t)) return 1'b0;
+        if ((times[k] >= req.t_in - THREAT_LEAD) && (times[k] <= aborts[i].t)) return 1'b0;
       return 1'b1;
     end
     return 1'b0;
@@ -902,34 +913,34 @@ class bhn_cov;
   // DMA slave
   // ==========================================================================
   function void dma_address(bit write, int id, logic [47:0] addr, bit lock);
-    bhn_cov_req r;
-    r            = new;
-    r.core       = -1;
-    r.line       = addr[47:6];
-    r.t_in       = now;
-    r.older_wins = older_wins;
-    r.klass      = COV_CLASS_DMA;
+    bhn_cov_req req;
+    req            = new;
+    req.core       = -1;
+    req.line       = addr[47:6];
+    req.t_in       = now;
+    req.older_wins = older_wins;
+    req.klass      = COV_CLASS_DMA;
     dma_open++;
     if (!lock && (addr[8:6] == 3'(cfg.slice_id))) begin
-      r.true_conflict = conflicting(-1, r.line, COV_CLASS_DMA, write);
-      if (write) r.overflow_only = overflow_candidates(-1, r.line, r.true_conflict);
-      threaten(r.true_conflict | r.overflow_only);
+      req.true_conflict = conflicting(-1, req.line, COV_CLASS_DMA, write);
+      if (write) req.overflow_only = overflow_candidates(-1, req.line, req.true_conflict);
+      threaten(req.true_conflict | req.overflow_only);
     end
-    if (write) dma_writes[id].push_back(r);
-    else dma_reads[id].push_back(r);
+    if (write) dma_writes[id].push_back(req);
+    else dma_reads[id].push_back(req);
   endfunction
 
   function void dma_response_seen(bit write, int id, logic [1:0] resp);
-    bhn_cov_req r;
+    bhn_cov_req req;
     sample_dma(write, resp);
     if (dma_open > 0) dma_open--;
     if (write && dma_writes.exists(id) && (dma_writes[id].size() > 0))
-      r = dma_writes[id].pop_front();
+      req = dma_writes[id].pop_front();
     else if (!write && dma_reads.exists(id) && (dma_reads[id].size() > 0))
-      r = dma_reads[id].pop_front();
-    if ((r == null) || (resp != 2'b00)) return;
-    r.t_out = now;
-    if ((r.true_conflict | r.overflow_only) != 0) settling.push_back(r);
+      req = dma_reads[id].pop_front();
+    if ((req == null) || (resp != 2'b00)) return;
+    req.t_out = now;
+    if ((req.true_conflict | req.overflow_only) != 0) settling.push_back(req);
   endfunction
 
   // ==========================================================================
