@@ -233,19 +233,29 @@ class bhn_core;
     mesh.send_req(id, mk_req(req.op, id, req.tag, req.addr, req.granted));
   endfunction
 
-  function bhn_req issue(logic [4:0] op, line_t line, bit store_after);
+  // A request of this core on a free tag, or null when every tag is in use
+  function bhn_req new_req(logic [4:0] op, logic [47:0] addr);
     bhn_req req;
     int     tag;
     tag = alloc_tag();
     if (tag < 0) return null;
-    req             = new;
-    req.op          = op;
-    req.tag         = tag;
+    req         = new;
+    req.op      = op;
+    req.tag     = tag;
+    req.addr    = addr;
+    req.t_issue = now;
+    req.core    = id;
+    return req;
+  endfunction
+
+  function bhn_req issue(logic [4:0] op, line_t line, bit store_after);
+    bhn_req req;
+    int     tag;
+    req = new_req(op, {line, 6'b0});
+    if (req == null) return null;
+    tag             = req.tag;
     req.line        = line;
-    req.addr        = {line, 6'b0};
     req.store_after = store_after;
-    req.t_issue     = now;
-    req.core        = id;
     sb.req_start(req);
     pend[tag]  = req;
     busy[line] = tag;
@@ -833,20 +843,13 @@ class bhn_core;
   // TxBegin, Commit and Abort carry no line and need no tracker
   function bhn_req send_ctl(logic [4:0] op, logic [47:0] addr);
     bhn_req req;
-    int     tag;
-    tag = alloc_tag();
-    if (tag < 0) return null;
-    req         = new;
-    req.op      = op;
-    req.tag     = tag;
-    req.addr    = addr;
-    req.ctl     = 1'b1;
-    req.t_issue = now;
-    req.core    = id;
-    req.txrec   = tx.rec;
-    pend[tag]   = req;
+    req = new_req(op, addr);
+    if (req == null) return null;
+    req.ctl       = 1'b1;
+    req.txrec     = tx.rec;
+    pend[req.tag] = req;
     tx.here_owed++;
-    mesh.send_req(id, mk_req(op, id, tag, addr, 1'b0));
+    mesh.send_req(id, mk_req(op, id, req.tag, addr, 1'b0));
     return req;
   endfunction
 
@@ -1294,15 +1297,10 @@ class bhn_core;
     line_t  line;
     line = operation.line;
     if (busy.exists(line) || (tx.state == TXS_BEGIN) || (tx.state == TXS_COMMIT)) return 1'b0;
-    tag = alloc_tag();
-    if (tag < 0) return 1'b0;
-    req         = new;
-    req.op      = `BHN_OP_ATOM_SWAP + 5'(operation.aop);
-    req.tag     = tag;
+    req = new_req(`BHN_OP_ATOM_SWAP + 5'(operation.aop), {line, operation.word, operation.offset});
+    if (req == null) return 1'b0;
+    tag         = req.tag;
     req.line    = line;
-    req.addr    = {line, operation.word, operation.offset};
-    req.t_issue = now;
-    req.core    = id;
     req.atomic  = 1'b1;
     req.aop     = operation.aop;
     req.operand = (operation.cas_hit && (operation.aop == 3'd1)) ?
@@ -1554,8 +1552,9 @@ class bhn_core;
 
     // dirty data always goes home
     if (dirty) send_line(`BHN_DAT_SNP_DATA, id, home_tag, `BHN_CS_I, data);
-    mesh.send_rsp(id, mk_rsp(`BHN_RSP_SNP_RESP, id, home_tag, (next_state == CL_I) ? `BHN_CS_I : `BHN_CS_S,
-                             fwd, dirty, {line, 6'b0}));
+    mesh.send_rsp(id, mk_rsp(`BHN_RSP_SNP_RESP, id, home_tag,
+                             (next_state == CL_I) ? `BHN_CS_I : `BHN_CS_S, fwd, dirty,
+                             {line, 6'b0}));
 
     if ((next_state == CL_I) && (cur != CL_I) && tx_running() && tx.read_set.exists(line) &&
         (tx.state != TXS_COMMIT))

@@ -255,24 +255,9 @@ class bhn_mesh;
   // latency can still go
   function void drive();
     // credits back to the slice, withheld at random
-    o_snp_credit = 1'b0;
-    o_rsp_credit = 1'b0;
-    o_dat_credit = 1'b0;
-    if ((snp_owed > 0) && !rng.pct(cfg.bp_snp)) begin
-      snp_owed--;
-      snp_held++;
-      o_snp_credit = 1'b1;
-    end
-    if ((rsp_owed > 0) && !rng.pct(cfg.bp_rsp_out)) begin
-      rsp_owed--;
-      rsp_held++;
-      o_rsp_credit = 1'b1;
-    end
-    if ((dat_owed > 0) && !rng.pct(cfg.bp_dat_out)) begin
-      dat_owed--;
-      dat_held++;
-      o_dat_credit = 1'b1;
-    end
+    o_snp_credit = credit_back(snp_owed, snp_held, cfg.bp_snp);
+    o_rsp_credit = credit_back(rsp_owed, rsp_held, cfg.bp_rsp_out);
+    o_dat_credit = credit_back(dat_owed, dat_held, cfg.bp_dat_out);
 
     // flits into the slice
     o_req_valid = 1'b0;
@@ -316,6 +301,13 @@ class bhn_mesh;
     // RSP and DAT are always sunk, so a due flit never waits long for a credit
     if (starve_rsp == 64) sb.error("RSP into the slice has had no credit for 64 cycles");
     if (starve_dat == 64) sb.error("DAT into the slice has had no credit for 64 cycles");
+  endfunction
+
+  function bit credit_back(ref int owed, ref int held, input int withhold_pct);
+    if ((owed <= 0) || rng.pct(withhold_pct)) return 1'b0;
+    owed--;
+    held++;
+    return 1'b1;
   endfunction
 
   // ==========================================================================
