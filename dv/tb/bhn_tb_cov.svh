@@ -1,5 +1,5 @@
 // ============================================================================
-// bhn_tb_cov.svh : functional cover points of the test plan
+// bhn_tb_cov.svh : functional cover points and their monitor
 // ============================================================================
 
 // Lint follows class members only inside their own class, so members

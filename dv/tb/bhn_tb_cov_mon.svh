@@ -2,8 +2,8 @@
 // bhn_tb_cov_mon.svh : slice port taps for the cover points
 // ============================================================================
 
-// Included in the testbench module. It reads the ports at each edge, as the
-// models do, and leaves every signal alone.
+// The monitor is included in the testbench module. It samples the ports at
+// each edge, as the models do, and drives nothing.
 bhn_cov cov;
 
 always @(posedge clk) begin

@@ -436,8 +436,8 @@ class bhn_tx_model;
     end
   endfunction
 
-  // A true conflict: a line of this transaction was also accessed by another
-  // core in the same time, and one of the two accesses writes
+  // A true conflict is a line of this transaction that another core also
+  // accessed in the same time, with a write on either side
   function bit explain(bhn_tx_rec record);
     foreach (iv[l]) begin
       bhn_tx_iv accesses[$];
