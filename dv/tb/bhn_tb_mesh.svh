@@ -144,11 +144,11 @@ class bhn_mesh;
 
   // A core may be given a longer REQ or RSP path, so its flits overtake or
   // trail those of other cores. The order of one core's flits is kept.
-  function void insert_by_time(ref mesh_ent_t queue[$], input mesh_ent_t item);
+  function void insert_by_time(ref mesh_ent_t flits[$], input mesh_ent_t item);
     int at;
-    at = queue.size();
-    while ((at > 0) && (queue[at-1].t > item.t)) at--;
-    queue.insert(at, item);
+    at = flits.size();
+    while ((at > 0) && (flits[at-1].t > item.t)) at--;
+    flits.insert(at, item);
   endfunction
 
   function void send_req(int src, req_flit_t flit);
