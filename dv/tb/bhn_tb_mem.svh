@@ -144,7 +144,8 @@ class bhn_axi_mem;
 
   function void check_addr(string channel, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
                            logic [1:0] burst);
-    if ((len != `BHN_AXI_LEN_LINE) || (size != `BHN_AXI_SIZE_BEAT) || (burst != `BHN_AXI_BURST_INCR))
+    if ((len != `BHN_AXI_LEN_LINE) || (size != `BHN_AXI_SIZE_BEAT) ||
+        (burst != `BHN_AXI_BURST_INCR))
       sb.error($sformatf("%s %h: len %0d size %0d burst %0d", channel, addr, len, size, burst));
     if (addr[5:0] != 0) sb.error($sformatf("%s %h not line aligned", channel, addr));
     if (addr[8:6] != 3'(cfg.slice_id))
@@ -159,29 +160,31 @@ class bhn_axi_mem;
                      bit awvalid, logic [7:0] awid, logic [47:0] awaddr, logic [7:0] awlen,
                      logic [2:0] awsize, logic [1:0] awburst, bit wvalid, logic [255:0] wdata,
                      logic [31:0] wstrb, bit wlast, bit bready);
-    mem_rd_t r;
-    mem_aw_t a;
-    mem_w_t  w;
-    mem_b_t  b;
+    mem_rd_t read_entry;
+    mem_aw_t address;
+    mem_w_t  beat;
+    mem_b_t  response;
     int      delay;
     now = cycle;
 
     // read address
     if (arvalid && o_arready) begin
       check_addr("AR", araddr, arlen, arsize, arburst);
-      r.id   = int'(arid);
-      r.line = araddr[47:6];
-      delay  = cfg.mem_lat - 1 + ((cfg.mem_jitter > 0) ? rng.range(cfg.mem_jitter + 1) : 0);
-      r.t    = now + longint'(delay);
-      if ((rd_q.size() > 0) && (r.t < rd_q[$].t)) r.t = rd_q[$].t;
-      r.d   = read(r.line);
-      r.err = rd_err.exists(r.line);
-      if (wr_open.exists(r.line))
-        order_error($sformatf("AR for %h while a write to it awaits its B response", r.line));
-      rd_q.push_back(r);
-      ar_time[r.line] = now;
+      read_entry.id   = int'(arid);
+      read_entry.line = araddr[47:6];
+      delay           = cfg.mem_lat - 1 +
+                        ((cfg.mem_jitter > 0) ? rng.range(cfg.mem_jitter + 1) : 0);
+      read_entry.t    = now + longint'(delay);
+      if ((rd_q.size() > 0) && (read_entry.t < rd_q[$].t)) read_entry.t = rd_q[$].t;
+      read_entry.d    = read(read_entry.line);
+      read_entry.err  = rd_err.exists(read_entry.line);
+      if (wr_open.exists(read_entry.line))
+        order_error($sformatf("AR for %h while a write to it awaits its B response",
+                              read_entry.line));
+      rd_q.push_back(read_entry);
+      ar_time[read_entry.line] = now;
       reads++;
-      if (r.err) reads_err++;
+      if (read_entry.err) reads_err++;
       last_move = now;
     end
 
@@ -199,55 +202,55 @@ class bhn_axi_mem;
     // write address and data beats
     if (awvalid && o_awready) begin
       check_addr("AW", awaddr, awlen, awsize, awburst);
-      a.id   = int'(awid);
-      a.line = awaddr[47:6];
-      if (wr_open.exists(a.line))
+      address.id   = int'(awid);
+      address.line = awaddr[47:6];
+      if (wr_open.exists(address.line))
         order_error($sformatf("AW for %h while an older write to it awaits its B response",
-                              a.line));
-      wr_open[a.line] = wr_open.exists(a.line) ? wr_open[a.line] + 1 : 1;
-      aw_q.push_back(a);
+                              address.line));
+      wr_open[address.line] = wr_open.exists(address.line) ? wr_open[address.line] + 1 : 1;
+      aw_q.push_back(address);
       last_move = now;
     end
     if (wvalid && o_wready) begin
-      w.d    = wdata;
-      w.strb = wstrb;
-      w.last = wlast;
-      w_q.push_back(w);
+      beat.d    = wdata;
+      beat.strb = wstrb;
+      beat.last = wlast;
+      w_q.push_back(beat);
       last_move = now;
     end
 
     // whole line written
     while ((aw_q.size() > 0) && (w_q.size() >= 2)) begin
       line_data_t data;
-      a = aw_q.pop_front();
-      if (w_q[0].last || !w_q[1].last) sb.error($sformatf("W last misplaced for %h", a.line));
+      address = aw_q.pop_front();
+      if (w_q[0].last || !w_q[1].last) sb.error($sformatf("W last misplaced for %h", address.line));
       if ((w_q[0].strb != '1) || (w_q[1].strb != '1))
-        sb.error($sformatf("partial W strobes for %h", a.line));
+        sb.error($sformatf("partial W strobes for %h", address.line));
       data[255:0]   = w_q[0].d;
       data[511:256] = w_q[1].d;
       void'(w_q.pop_front());
       void'(w_q.pop_front());
-      b.id   = a.id;
-      delay  = cfg.mem_lat - 1;
-      b.t    = now + longint'(delay);
-      b.err  = wr_err.exists(a.line);
-      b.line = a.line;
-      b.d    = data;
-      sb.check_written(a.line, data);
+      response.id   = address.id;
+      delay         = cfg.mem_lat - 1;
+      response.t    = now + longint'(delay);
+      response.err  = wr_err.exists(address.line);
+      response.line = address.line;
+      response.d    = data;
+      sb.check_written(address.line, data);
       writes++;
-      if (b.err) writes_err++;
-      b_q.push_back(b);
+      if (response.err) writes_err++;
+      b_q.push_back(response);
     end
 
     // A write lands when its response is taken, so a read that overtakes it
     // gets the old line
     if (o_bvalid && bready) begin
-      b = b_q.pop_front();
+      response = b_q.pop_front();
       landed++;
-      if (!b.err) img[b.line] = b.d;
-      if (wr_open.exists(b.line)) begin
-        wr_open[b.line]--;
-        if (wr_open[b.line] == 0) wr_open.delete(b.line);
+      if (!response.err) img[response.line] = response.d;
+      if (wr_open.exists(response.line)) begin
+        wr_open[response.line]--;
+        if (wr_open[response.line] == 0) wr_open.delete(response.line);
       end
       last_move = now;
     end
