@@ -1,15 +1,5 @@
 // ============================================================================
 // tb_tx_small.f : transaction engine testbench sources, small build
 // ============================================================================
-+incdir+rtl/include
-rtl/bhn_tracker_arb.v
-rtl/bhn_popcount.v
-rtl/bhn_tx_record.v
-rtl/bhn_tx_table.v
-rtl/bhn_tx_rsp.v
-rtl/bhn_tx_abort.v
-rtl/bhn_tx_engine.v
-rtl/checkers/bhn_tx_record_chk.sv
-rtl/checkers/bhn_tx_engine_chk.sv
-dv/unit/tx/tb_tx.sv
+-f dv/unit/tx/tb_tx.f
 dv/unit/tx/tb_tx_small.sv
