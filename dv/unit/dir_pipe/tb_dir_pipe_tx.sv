@@ -16,23 +16,14 @@ module tb_dir_pipe_tx #(
     parameter LOOKUPS     = 6000
 );
 
-  // ==========================================================================
-  // Geometry from the entry layout
-  // ==========================================================================
-  localparam CORE_W = $clog2(NUM_CORES);
-  localparam SET_W = $clog2(SETS);
-  localparam WAY_W = $clog2(WAYS);
-  localparam TRK_W = $clog2(TRACKERS);
-  localparam BANK_SH = $clog2(DIR_BANKS);
-  localparam BANK_W = (DIR_BANKS > 1) ? BANK_SH : 1;
-  localparam ROW_W = $clog2(SETS / DIR_BANKS);
-  localparam TAG_W = 48 - 9 - SET_W;
-  localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
-  localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
-  localparam ROW_BITS = WAYS * SLOT_W;
-  localparam GROUP_SIZE = (NUM_CORES > 16) ? NUM_CORES / 16 : 1;
-  localparam LEVELS = WAY_W;
-  localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
+  `include "dir_pipe_dut.svh"
+
+  // Responses always taken, no ack locks
+  assign rsp_evq_ready = 1'b1;
+  assign alock_valid   = '0;
+  assign alock_set     = '0;
+  assign alock_way     = '0;
+
   localparam SP_W = CORE_W + 3;
   localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
   localparam [2:0] SLICE = 3'd3;
@@ -280,33 +271,7 @@ module tb_dir_pipe_tx #(
   // ==========================================================================
   // Victim choice and pseudo-LRU
   // ==========================================================================
-  function automatic bit [WAYS-2:0] plru_touch(bit [WAYS-2:0] bits, int way);
-    int node = 0, lo = 0, span = WAYS;
-    for (int l = 0; l < LEVELS; l++) begin
-      int half = span / 2;
-      bit right = (way >= lo + half);
-      bits[node] = !right;
-      node       = right ? 2 * node + 2 : 2 * node + 1;
-      lo         = right ? lo + half : lo;
-      span       = half;
-    end
-    return bits;
-  endfunction
-
-  function automatic int plru_pick(bit [WAYS-2:0] bits, bit [WAYS-1:0] pool);
-    int node = 0, lo = 0, span = WAYS;
-    for (int l = 0; l < LEVELS; l++) begin
-      int half = span / 2;
-      bit any_lo = 0, any_hi = 0, right;
-      for (int w = lo; w < lo + half; w++) any_lo |= pool[w];
-      for (int w = lo + half; w < lo + span; w++) any_hi |= pool[w];
-      right = bits[node] ? any_hi : !any_lo;
-      node  = right ? 2 * node + 2 : 2 * node + 1;
-      lo    = right ? lo + half : lo;
-      span  = half;
-    end
-    return lo;
-  endfunction
+  `include "dir_pipe_victim.svh"
 
   function automatic bit own_live_in(entry_t e, snapshot_t s, int c);
     bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s) | overflow_readers(e, s);
@@ -316,15 +281,6 @@ module tb_dir_pipe_tx #(
   function automatic bit own_exact_in(entry_t e, snapshot_t s, int c);
     bit [NUM_CORES-1:0] own = live_readers(e, s) | live_writer(e, s);
     return own[c];
-  endfunction
-
-  // Holder counts of the victim choice saturate at four, and a coarse entry
-  // counts as four.
-  function automatic int holder_count(entry_t e);
-    int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
-    int n = $countones(holders_of(e));
-    if (e.dir_state != `BHN_DS_I && e.coarse) return sat;
-    return (n > sat) ? sat : n;
   endfunction
 
   // Set kinds: 0 all locked, 1 every way the requester's own, 2 free or dead way,
@@ -468,179 +424,6 @@ module tb_dir_pipe_tx #(
       return 0;
     return 1;
   endfunction
-
-  // ==========================================================================
-  // Design under test
-  // ==========================================================================
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #5 clk = ~clk;
-
-  reg                       init_active;
-  reg  [              15:0] init_row;
-  reg                       evq_in_valid;
-  wire                      evq_in_ready;
-  reg  [        CORE_W-1:0] evq_in_src;
-  reg  [               7:0] evq_in_tag;
-  reg  [              47:0] evq_in_addr;
-  wire                      rsp_evq_valid;
-  wire [    `BHN_RSP_W-1:0] rsp_evq_flit;
-  reg                       iss_valid;
-  wire                      iss_ready;
-  reg  [         TRK_W-1:0] iss_id;
-  reg  [     `BHN_RC_W-1:0] iss_class;
-  reg  [        CORE_W-1:0] iss_src;
-  reg  [              47:0] iss_addr;
-  wire                      d3_valid;
-  wire [         TRK_W-1:0] d3_id;
-  wire                      d3_replay;
-  wire                      d3_fail;
-  wire [         WAY_W-1:0] d3_way;
-  wire [               2:0] d3_snp_op;
-  wire                      d3_snp_valid;
-  wire [     NUM_CORES-1:0] d3_snp_tgt;
-  wire [        CORE_W-1:0] d3_owner;
-  wire                      d3_need_wbl;
-  wire                      d3_data_mem;
-  wire                      d3_data_none;
-  wire [               1:0] d3_grant;
-  wire [               1:0] d3_status;
-  wire                      d3_wb_accept;
-  wire                      d3_need_ack;
-  wire                      d3_lock;
-  reg  [   NUM_CORES*4-1:0] live_map;
-  reg  [   NUM_CORES*4-1:0] dead_map;
-  reg  [  NUM_CORES*32-1:0] start_ts;
-  reg                       older_wins;
-  wire                      abr_valid;
-  wire [     NUM_CORES-1:0] abr_cores;
-  wire [   NUM_CORES*2-1:0] abr_epochs;
-  wire [               3:0] abr_cause;
-  wire [     NUM_CORES-1:0] abr_false;
-  reg                       scr_valid;
-  reg                       scr_urgent;
-  reg  [         SET_W-1:0] scr_set;
-  wire                      scr_ready;
-  reg                       fl_valid;
-  reg  [         SET_W-1:0] fl_set;
-  reg  [         WAY_W-1:0] fl_way;
-  wire                      fl_ready;
-  wire                      fl_done_valid;
-  wire                      fl_done_retry;
-  wire                      fl_done_evict;
-  reg  [      TRACKERS-1:0] lock_valid;
-  reg  [TRACKERS*SET_W-1:0] lock_set;
-  reg  [TRACKERS*WAY_W-1:0] lock_way;
-  wire                      evb_ins_valid;
-  wire [              41:0] evb_ins_line;
-  wire [     NUM_CORES-1:0] evb_ins_tgt;
-  wire                      evb_ins_owner_e;
-  reg  [     EVB_CNT_W-1:0] evb_free_count;
-  wire [          SETS-1:0] spec_set_map;
-  wire                      cnt_lookup;
-  wire                      cnt_evict;
-  wire                      cnt_overflow;
-  wire [               2:0] blk_set_valid;
-  wire [       3*SET_W-1:0] blk_set;
-  wire                      blk_bank_valid;
-  wire [        BANK_W-1:0] blk_bank;
-
-  bhn_dir_pipe #(
-      .NUM_CORES  (NUM_CORES),
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .SHARER_FMT (SHARER_FMT),
-      .TRACKERS   (TRACKERS),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .ACK_ENTRIES(ACK_ENTRIES),
-      .EVQ_ENTRIES(EVQ_ENTRIES),
-      .DIR_BANKS  (DIR_BANKS)
-  ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_active    (init_active),
-      .init_row       (init_row),
-      .evq_in_valid   (evq_in_valid),
-      .evq_in_ready   (evq_in_ready),
-      .evq_in_src     (evq_in_src),
-      .evq_in_tag     (evq_in_tag),
-      .evq_in_addr    (evq_in_addr),
-      .rsp_evq_valid  (rsp_evq_valid),
-      .rsp_evq_ready  (1'b1),
-      .rsp_evq_flit   (rsp_evq_flit),
-      .iss_valid      (iss_valid),
-      .iss_ready      (iss_ready),
-      .iss_id         (iss_id),
-      .iss_class      (iss_class),
-      .iss_src        (iss_src),
-      .iss_addr       (iss_addr),
-      .blk_set_valid  (blk_set_valid),
-      .blk_set        (blk_set),
-      .blk_bank_valid (blk_bank_valid),
-      .blk_bank       (blk_bank),
-      .d3_valid       (d3_valid),
-      .d3_id          (d3_id),
-      .d3_replay      (d3_replay),
-      .d3_fail        (d3_fail),
-      .d3_way         (d3_way),
-      .d3_snp_op      (d3_snp_op),
-      .d3_snp_valid   (d3_snp_valid),
-      .d3_snp_tgt     (d3_snp_tgt),
-      .d3_owner       (d3_owner),
-      .d3_need_wbl    (d3_need_wbl),
-      .d3_data_mem    (d3_data_mem),
-      .d3_data_none   (d3_data_none),
-      .d3_grant       (d3_grant),
-      .d3_status      (d3_status),
-      .d3_wb_accept   (d3_wb_accept),
-      .d3_need_ack    (d3_need_ack),
-      .d3_lock        (d3_lock),
-      .live_map       (live_map),
-      .dead_map       (dead_map),
-      .start_ts       (start_ts),
-      .older_wins     (older_wins),
-      .abr_valid      (abr_valid),
-      .abr_cores      (abr_cores),
-      .abr_epochs     (abr_epochs),
-      .abr_cause      (abr_cause),
-      .abr_false      (abr_false),
-      .scr_valid      (scr_valid),
-      .scr_urgent     (scr_urgent),
-      .scr_set        (scr_set),
-      .scr_ready      (scr_ready),
-      .fl_valid       (fl_valid),
-      .fl_set         (fl_set),
-      .fl_way         (fl_way),
-      .fl_ready       (fl_ready),
-      .fl_done_valid  (fl_done_valid),
-      .fl_done_retry  (fl_done_retry),
-      .fl_done_evict  (fl_done_evict),
-      .lock_valid     (lock_valid),
-      .lock_set       (lock_set),
-      .lock_way       (lock_way),
-      .alock_valid    ({ACK_ENTRIES{1'b0}}),
-      .alock_set      ({(ACK_ENTRIES * SET_W) {1'b0}}),
-      .alock_way      ({(ACK_ENTRIES * WAY_W) {1'b0}}),
-      .evb_ins_valid  (evb_ins_valid),
-      .evb_ins_line   (evb_ins_line),
-      .evb_ins_tgt    (evb_ins_tgt),
-      .evb_ins_owner_e(evb_ins_owner_e),
-      .evb_free_count (evb_free_count),
-      .spec_set_map   (spec_set_map),
-      .cnt_lookup     (cnt_lookup),
-      .cnt_evict      (cnt_evict),
-      .cnt_overflow   (cnt_overflow)
-  );
-
-  // Directory bank write ports
-  wire                bank_write[DIR_BANKS];
-  wire [   ROW_W-1:0] bank_addr [DIR_BANKS];
-  wire [ROW_BITS-1:0] bank_wdata[DIR_BANKS];
-  for (genvar b = 0; b < DIR_BANKS; b++) begin : g_watch
-    assign bank_write[b] = dut.g_bank[b].u_ram.ce && dut.g_bank[b].u_ram.we;
-    assign bank_addr[b]  = dut.g_bank[b].u_ram.addr;
-    assign bank_wdata[b] = dut.g_bank[b].u_ram.wdata;
-  end
 
   // ==========================================================================
   // Checking helpers
