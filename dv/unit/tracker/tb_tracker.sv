@@ -22,6 +22,7 @@ module tb_tracker;
   parameter EVB_ENTRIES = 2;
   parameter WBB_LINES = 2;
   parameter DIR_BANKS = 1;
+  parameter DMA_ENTRIES = 4;
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
@@ -30,6 +31,7 @@ module tb_tracker;
   localparam EVB_W = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1;
   localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
+  localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
   localparam LINE_W = `BHN_LINE_W;
   localparam PLACES = TRACKERS + RQ_ENTRIES;
 
@@ -136,145 +138,29 @@ module tb_tracker;
   logic [`BHN_ADDR_W-1:0] err_addr;
   logic cnt_fill, cnt_retry;
 
-  bhn_tracker #(
-      .NUM_CORES  (NUM_CORES),
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .TRACKERS   (TRACKERS),
-      .RQ_ENTRIES (RQ_ENTRIES),
-      .ACK_ENTRIES(ACK_ENTRIES),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES),
-      .DIR_BANKS  (DIR_BANKS)
-  ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trk_req_valid    (trk_req_valid),
-      .trk_req_ready    (trk_req_ready),
-      .trk_req_class    (trk_req_class),
-      .trk_req_src      (trk_req_src),
-      .trk_req_src_hot  (NUM_CORES'(1) << trk_req_src),
-      .trk_req_tag      (trk_req_tag),
-      .trk_req_addr     (trk_req_addr),
-      .trk_req_granted  (trk_req_granted),
-      .trk_req_atomic_op(3'd0),
-      .crt_valid        (crt_valid),
-      .crt_ready        (crt_ready),
-      .crt_src          (crt_src),
-      .dma_req_valid    (1'b0),
-      .dma_req_ready    (),
-      .dma_req_write    (1'b0),
-      .dma_req_full     (1'b0),
-      .dma_req_entry    (2'd0),
-      .dma_req_addr     ({`BHN_ADDR_W{1'b0}}),
-      .cack_valid       (cack_valid),
-      .cack_src         (cack_src),
-      .cack_line        (cack_line),
-      .rsp_trk_valid    (rsp_trk_valid),
-      .rsp_trk_ready    (rsp_trk_ready),
-      .rsp_trk_flit     (rsp_trk_flit),
-      .iss_valid        (iss_valid),
-      .iss_ready        (iss_ready),
-      .iss_id           (iss_id),
-      .iss_class        (iss_class),
-      .iss_src          (iss_src),
-      .iss_addr         (iss_addr),
-      .blk_set_valid    (blk_set_valid),
-      .blk_set          (blk_set),
-      .blk_bank_valid   (blk_bank_valid),
-      .blk_bank         (blk_bank),
-      .d3_valid         (d3_valid),
-      .d3_id            (d3_id),
-      .d3_replay        (d3_replay),
-      .d3_fail          (d3_fail),
-      .d3_way           (d3_way),
-      .d3_snp_op        (d3_snp_op),
-      .d3_snp_valid     (d3_snp_valid),
-      .d3_snp_tgt       (d3_snp_tgt),
-      .d3_owner         (d3_owner),
-      .d3_need_wbl      (d3_need_wbl),
-      .d3_data_mem      (d3_data_mem),
-      .d3_data_none     (d3_data_none),
-      .d3_grant         (d3_grant),
-      .d3_status        (d3_status),
-      .d3_wb_accept     (d3_wb_accept),
-      .d3_need_ack      (d3_need_ack),
-      .d3_lock          (d3_lock),
-      .lock_valid       (lock_valid),
-      .lock_set         (lock_set),
-      .lock_way         (lock_way),
-      .alock_valid      (alock_valid),
-      .alock_set        (alock_set),
-      .alock_way        (alock_way),
-      .snp_cmd_valid    (snp_cmd_valid),
-      .snp_cmd_ready    (snp_cmd_ready),
-      .snp_cmd_id       (snp_cmd_id),
-      .snp_cmd_op       (snp_cmd_op),
-      .snp_cmd_tgt      (snp_cmd_tgt),
-      .snp_cmd_addr     (snp_cmd_addr),
-      .snp_cmd_rq_node  (snp_cmd_rq_node),
-      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
-      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
-      .snp_done_valid   (snp_done_valid),
-      .snp_done_id      (snp_done_id),
-      .snp_done_fwd     (snp_done_fwd),
-      .snp_done_dirty   (snp_done_dirty),
-      .evb_valid        (evb_valid),
-      .evb_line         (evb_line),
-      .evb_new_valid    (evb_new_valid),
-      .evb_new_id       (evb_new_id),
-      .evb_new_line     (evb_new_line),
-      .evb_end_valid    (evb_end_valid),
-      .evb_end_id       (evb_end_id),
-      .mrd_valid        (mrd_valid),
-      .mrd_ready        (mrd_ready),
-      .mrd_id           (mrd_id),
-      .mrd_line         (mrd_line),
-      .mrd_done_valid   (mrd_done_valid),
-      .mrd_done_id      (mrd_done_id),
-      .mrd_done_err     (mrd_done_err),
-      .wbl_req_valid    (wbl_req_valid),
-      .wbl_req_ready    (wbl_req_ready),
-      .wbl_req_line     (wbl_req_line),
-      .wbl_idx          (wbl_idx),
-      .wbl_rel_valid    (wbl_rel_valid),
-      .wbl_rel_idx      (wbl_rel_idx),
-      .steer_valid      (steer_valid),
-      .steer_opnd       (),
-      .steer_tag        (steer_tag),
-      .steer_wbl        (steer_wbl),
-      .steer_line       (steer_line),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .snd_valid        (snd_valid),
-      .snd_ready        (snd_ready),
-      .snd_id           (snd_id),
-      .snd_node         (snd_node),
-      .snd_tag          (snd_tag),
-      .snd_state        (snd_state),
-      .snd_status       (snd_status),
-      .snd_done_valid   (snd_done_valid),
-      .snd_done_id      (snd_done_id),
-      .lop_valid        (),
-      .lop_ready        (1'b1),
-      .lop_id           (),
-      .lop_kind         (),
-      .lop_err          (),
-      .lop_aop          (),
-      .lop_word         (),
-      .lop_node         (),
-      .lop_tag          (),
-      .lop_wbl          (),
-      .lop_done_valid   (1'b0),
-      .lop_done_id      ({TRK_W{1'b0}}),
-      .err_valid        (err_valid),
-      .err_code         (err_code),
-      .err_node         (err_node),
-      .err_chan         (err_chan),
-      .err_addr         (err_addr),
-      .cnt_fill         (cnt_fill),
-      .cnt_retry        (cnt_retry)
-  );
+  // Atomic, DMA and line operation ports unused
+  wire [2:0]             trk_req_atomic_op = 3'd0;
+  wire                   dma_req_valid     = 1'b0;
+  wire                   dma_req_ready;
+  wire                   dma_req_write     = 1'b0;
+  wire                   dma_req_full      = 1'b0;
+  wire [DMA_W-1:0]       dma_req_entry     = '0;
+  wire [`BHN_ADDR_W-1:0] dma_req_addr      = '0;
+  wire                   steer_opnd;
+  wire                   lop_valid;
+  wire                   lop_ready         = 1'b1;
+  wire [TRK_W-1:0]       lop_id;
+  wire [1:0]             lop_kind;
+  wire                   lop_err;
+  wire [2:0]             lop_aop;
+  wire [2:0]             lop_word;
+  wire [CORE_W-1:0]      lop_node;
+  wire [`BHN_TAG_W-1:0]  lop_tag;
+  wire [WBL_W-1:0]       lop_wbl;
+  wire                   lop_done_valid    = 1'b0;
+  wire [TRK_W-1:0]       lop_done_id       = '0;
+
+  `include "tracker_dut.svh"
 
   // ==========================================================================
   // Model state
