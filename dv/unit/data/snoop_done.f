@@ -2,6 +2,7 @@
 // snoop_done.f : snoop completion testbench sources
 // ============================================================================
 +incdir+rtl/include
++incdir+dv/unit/data
 rtl/bhn_fifo.v
 rtl/bhn_tracker_arb.v
 rtl/bhn_evict_buffer.v

@@ -18,20 +18,15 @@ module tb;
   localparam TRK_W = $clog2(TRACKERS);
   localparam EVB_W = $clog2(EVB_ENTRIES);
   localparam WBB_W = $clog2(WBB_LINES);
+  localparam DMA_ENTRIES = 4;
+  localparam DMA_W = $clog2(DMA_ENTRIES);
   localparam LINE_W = `BHN_LINE_W;
   localparam BEAT_W = `BHN_BEAT_W;
   localparam DRAIN_CYCLES = 256;
 
-  // ==========================================================================
-  // Clock, reset and cycle count
-  // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  `include "data_clock.svh"
 
-  always #5 clk = ~clk;
-
+  // Cycle count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -39,11 +34,6 @@ module tb;
       $finish;
     end
   end
-
-  task automatic fail(input string message);
-    errors++;
-    $error("%0d: %s", cycle, message);
-  endtask
 
   // ==========================================================================
   // Unit wiring
@@ -191,141 +181,34 @@ module tb;
   logic                             m_axi_rvalid = 1'b0;
   logic                             m_axi_rready;
 
-  bhn_snoop #(
-      .NUM_CORES  (NUM_CORES),
-      .TRACKERS   (TRACKERS),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES)
-  ) u_snoop (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .snp_cmd_valid    (snp_cmd_valid),
-      .snp_cmd_ready    (snp_cmd_ready),
-      .snp_cmd_id       (snp_cmd_id),
-      .snp_cmd_op       (snp_cmd_op),
-      .snp_cmd_tgt      (snp_cmd_tgt),
-      .snp_cmd_addr     (snp_cmd_addr),
-      .snp_cmd_rq_node  (snp_cmd_rq_node),
-      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
-      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
-      .snp_done_valid   (snp_done_valid),
-      .snp_done_id      (snp_done_id),
-      .snp_done_fwd     (snp_done_fwd),
-      .snp_done_dirty   (snp_done_dirty),
-      .sresp_valid      (sresp_valid),
-      .sresp_flit       (sresp_flit),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .snp_snp_valid    (snp_snp_valid),
-      .snp_snp_ready    (snp_snp_ready),
-      .snp_snp_flit     (snp_snp_flit),
-      .evb_ins_valid    (evb_ins_valid),
-      .evb_ins_line     (evb_ins_line),
-      .evb_ins_tgt      (evb_ins_tgt),
-      .evb_ins_owner_e  (evb_ins_owner_e),
-      .evb_free_count   (evb_free_count),
-      .evb_valid        (evb_valid),
-      .evb_line         (evb_line),
-      .evb_new_valid    (evb_new_valid),
-      .evb_new_id       (evb_new_id),
-      .evb_new_line     (evb_new_line),
-      .evb_end_valid    (evb_end_valid),
-      .evb_end_id       (evb_end_id),
-      .evb_wbl_req_valid(evb_wbl_req_valid),
-      .evb_wbl_req_ready(evb_wbl_req_ready),
-      .evb_wbl_req_line (evb_wbl_req_line),
-      .evb_wbl_idx      (evb_wbl_idx),
-      .evb_wbl_rel_valid(evb_wbl_rel_valid),
-      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
-      .evb_steer_valid  (evb_steer_valid),
-      .evb_steer_tag    (evb_steer_tag),
-      .evb_steer_wbl    (evb_steer_wbl),
-      .err_valid        (snoop_err_valid),
-      .err_code         (snoop_err_code),
-      .err_node         (snoop_err_node),
-      .err_chan         (snoop_err_chan),
-      .err_addr         (snoop_err_addr)
-  );
+  `include "snoop_dut.svh"
 
-  bhn_xfer #(
-      .NUM_CORES  (NUM_CORES),
-      .TRACKERS   (TRACKERS),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES)
-  ) u_xfer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_valid         (rd_valid),
-      .rd_ready         (rd_ready),
-      .rd_id            (rd_id),
-      .rd_last          (rd_last),
-      .rd_data          (rd_data),
-      .rd_err           (rd_err),
-      .mrd_done_valid   (mrd_done_valid),
-      .mrd_done_id      (mrd_done_id),
-      .mrd_done_err     (mrd_done_err),
-      .snd_valid        (snd_valid),
-      .snd_ready        (snd_ready),
-      .snd_id           (snd_id),
-      .snd_node         (snd_node),
-      .snd_tag          (snd_tag),
-      .snd_state        (snd_state),
-      .snd_status       (snd_status),
-      .snd_done_valid   (snd_done_valid),
-      .snd_done_id      (snd_done_id),
-      .dat_xfr_valid    (dat_xfr_valid),
-      .dat_xfr_ready    (dat_xfr_ready),
-      .dat_xfr_flit     (dat_xfr_flit),
-      .dat_in_valid     (dat_in_valid),
-      .dat_in_ready     (dat_in_ready),
-      .dat_in_flit      (dat_in_flit),
-      .trk_steer_valid  (trk_steer_valid),
-      .trk_steer_tag    (trk_steer_tag),
-      .trk_steer_wbl    (trk_steer_wbl),
-      .trk_steer_opnd   (1'b0),
-      .evb_steer_valid  (evb_steer_valid),
-      .evb_steer_tag    (evb_steer_tag),
-      .evb_steer_wbl    (evb_steer_wbl),
-      .trk_wbl_rel_valid(trk_wbl_rel_valid),
-      .trk_wbl_rel_idx  (trk_wbl_rel_idx),
-      .evb_wbl_rel_valid(evb_wbl_rel_valid),
-      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
-      .wbw_valid        (wbw_valid),
-      .wbw_idx          (wbw_idx),
-      .wbw_beat         (wbw_beat),
-      .wbw_data         (wbw_data),
-      .wbl_commit_valid (wbl_commit_valid),
-      .wbl_commit_idx   (wbl_commit_idx),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .lop_valid        (1'b0),
-      .lop_ready        (),
-      .lop_id           ('0),
-      .lop_kind         (2'd0),
-      .lop_err          (1'b0),
-      .lop_aop          (3'd0),
-      .lop_word         (3'd0),
-      .lop_node         ('0),
-      .lop_tag          ('0),
-      .lop_wbl          ('0),
-      .lop_done_valid   (),
-      .lop_done_id      (),
-      .dma_wd_entry     (),
-      .dma_wd_data      ('0),
-      .dma_wd_strb      ('0),
-      .dma_rd_valid     (),
-      .dma_rd_entry     (),
-      .dma_rd_beat      (),
-      .dma_rd_data      (),
-      .dma_end_valid    (),
-      .dma_end_entry    (),
-      .dma_end_err      (),
-      .err_valid        (xfer_err_valid),
-      .err_code         (xfer_err_code),
-      .err_node         (xfer_err_node),
-      .err_chan         (xfer_err_chan),
-      .err_addr         (xfer_err_addr)
-  );
+  // Line operation and DMA ports unused
+  wire                  trk_steer_opnd = 1'b0;
+  wire                  lop_valid      = 1'b0;
+  wire                  lop_ready;
+  wire [TRK_W-1:0]      lop_id         = '0;
+  wire [1:0]            lop_kind       = 2'd0;
+  wire                  lop_err        = 1'b0;
+  wire [2:0]            lop_aop        = 3'd0;
+  wire [2:0]            lop_word       = 3'd0;
+  wire [CORE_W-1:0]     lop_node       = '0;
+  wire [`BHN_TAG_W-1:0] lop_tag        = '0;
+  wire [WBB_W-1:0]      lop_wbl        = '0;
+  wire                  lop_done_valid;
+  wire [TRK_W-1:0]      lop_done_id;
+  wire [DMA_W-1:0]      dma_wd_entry;
+  wire [511:0]          dma_wd_data    = '0;
+  wire [63:0]           dma_wd_strb    = '0;
+  wire                  dma_rd_valid;
+  wire [DMA_W-1:0]      dma_rd_entry;
+  wire                  dma_rd_beat;
+  wire [BEAT_W-1:0]     dma_rd_data;
+  wire                  dma_end_valid;
+  wire [DMA_W-1:0]      dma_end_entry;
+  wire                  dma_end_err;
+
+  `include "xfer_dut.svh"
 
   bhn_mem_port #(
       .TRACKERS   (TRACKERS),

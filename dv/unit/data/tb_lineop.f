@@ -2,6 +2,7 @@
 // tb_lineop.f : line operation testbench sources
 // ============================================================================
 +incdir+rtl/include
++incdir+dv/unit/data
 rtl/bhn_fifo.v
 rtl/bhn_ram_1r1w.v
 rtl/macros/fakeregfile_128x64.v

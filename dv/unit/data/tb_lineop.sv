@@ -28,16 +28,9 @@ module tb_lineop #(
   localparam KIND_DMA_WRITE = 1;
   localparam KIND_DMA_READ = 2;
 
-  // ==========================================================================
-  // Clock, reset and cycle count
-  // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  `include "data_clock.svh"
 
-  always #5 clk = ~clk;
-
+  // Cycle count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -45,11 +38,6 @@ module tb_lineop #(
       $finish;
     end
   end
-
-  task automatic fail(input string message);
-    errors++;
-    $error("%0d: %s", cycle, message);
-  endtask
 
   // ==========================================================================
   // Unit wiring
@@ -119,92 +107,13 @@ module tb_lineop #(
   logic                     dma_end_valid;
   logic [        DMA_W-1:0] dma_end_entry;
   logic                     dma_end_err;
-  logic                     err_valid;
-  logic [              3:0] err_code;
-  logic [              5:0] err_node;
-  logic [              1:0] err_chan;
-  logic [  `BHN_ADDR_W-1:0] err_addr;
+  logic                     xfer_err_valid;
+  logic [              3:0] xfer_err_code;
+  logic [              5:0] xfer_err_node;
+  logic [              1:0] xfer_err_chan;
+  logic [  `BHN_ADDR_W-1:0] xfer_err_addr;
 
-  bhn_xfer #(
-      .NUM_CORES  (NUM_CORES),
-      .TRACKERS   (TRACKERS),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES),
-      .DMA_ENTRIES(DMA_ENTRIES)
-  ) u_xfer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_valid         (rd_valid),
-      .rd_ready         (rd_ready),
-      .rd_id            (rd_id),
-      .rd_last          (rd_last),
-      .rd_data          (rd_data),
-      .rd_err           (rd_err),
-      .mrd_done_valid   (mrd_done_valid),
-      .mrd_done_id      (mrd_done_id),
-      .mrd_done_err     (mrd_done_err),
-      .snd_valid        (snd_valid),
-      .snd_ready        (snd_ready),
-      .snd_id           (snd_id),
-      .snd_node         (snd_node),
-      .snd_tag          (snd_tag),
-      .snd_state        (snd_state),
-      .snd_status       (snd_status),
-      .snd_done_valid   (snd_done_valid),
-      .snd_done_id      (snd_done_id),
-      .dat_xfr_valid    (dat_xfr_valid),
-      .dat_xfr_ready    (dat_xfr_ready),
-      .dat_xfr_flit     (dat_xfr_flit),
-      .dat_in_valid     (dat_in_valid),
-      .dat_in_ready     (dat_in_ready),
-      .dat_in_flit      (dat_in_flit),
-      .trk_steer_valid  (trk_steer_valid),
-      .trk_steer_tag    (trk_steer_tag),
-      .trk_steer_wbl    (trk_steer_wbl),
-      .trk_steer_opnd   (trk_steer_opnd),
-      .evb_steer_valid  (evb_steer_valid),
-      .evb_steer_tag    (evb_steer_tag),
-      .evb_steer_wbl    (evb_steer_wbl),
-      .trk_wbl_rel_valid(trk_wbl_rel_valid),
-      .trk_wbl_rel_idx  (trk_wbl_rel_idx),
-      .evb_wbl_rel_valid(evb_wbl_rel_valid),
-      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
-      .wbw_valid        (wbw_valid),
-      .wbw_idx          (wbw_idx),
-      .wbw_beat         (wbw_beat),
-      .wbw_data         (wbw_data),
-      .wbl_commit_valid (wbl_commit_valid),
-      .wbl_commit_idx   (wbl_commit_idx),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .lop_valid        (lop_valid),
-      .lop_ready        (lop_ready),
-      .lop_id           (lop_id),
-      .lop_kind         (lop_kind),
-      .lop_err          (lop_err),
-      .lop_aop          (lop_aop),
-      .lop_word         (lop_word),
-      .lop_node         (lop_node),
-      .lop_tag          (lop_tag),
-      .lop_wbl          (lop_wbl),
-      .lop_done_valid   (lop_done_valid),
-      .lop_done_id      (lop_done_id),
-      .dma_wd_entry     (dma_wd_entry),
-      .dma_wd_data      (dma_wd_data),
-      .dma_wd_strb      (dma_wd_strb),
-      .dma_rd_valid     (dma_rd_valid),
-      .dma_rd_entry     (dma_rd_entry),
-      .dma_rd_beat      (dma_rd_beat),
-      .dma_rd_data      (dma_rd_data),
-      .dma_end_valid    (dma_end_valid),
-      .dma_end_entry    (dma_end_entry),
-      .dma_end_err      (dma_end_err),
-      .err_valid        (err_valid),
-      .err_code         (err_code),
-      .err_node         (err_node),
-      .err_chan         (err_chan),
-      .err_addr         (err_addr)
-  );
+  `include "xfer_dut.svh"
 
   // ==========================================================================
   // Reference model
@@ -410,9 +319,9 @@ module tb_lineop #(
         dma_ends[dma_end_entry]++;
         dma_end_error[dma_end_entry] = dma_end_err;
       end
-      if (err_valid) begin
+      if (xfer_err_valid) begin
         unexpected_errors++;
-        fail($sformatf("error event code %0d node %0d", err_code, err_node));
+        fail($sformatf("error event code %0d node %0d", xfer_err_code, xfer_err_node));
       end
     end
   end

@@ -23,22 +23,9 @@ module tb;
   // the done pulse follows the pick by one cycle.
   localparam DONE_BOUND = TRACKERS + 2;
 
-  // ==========================================================================
-  // Clock, reset and cycle count
-  // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
+  `include "data_clock.svh"
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(input string message);
-    errors++;
-    $error("%0d: %s", cycle, message);
-  endtask
 
   // ==========================================================================
   // Unit wiring
@@ -78,67 +65,21 @@ module tb;
   logic                             evb_steer_valid;
   logic [           `BHN_TAG_W-1:0] evb_steer_tag;
   logic [                WBB_W-1:0] evb_steer_wbl;
-  logic                             err_valid;
-  logic [                      3:0] err_code;
-  logic [                      5:0] err_node;
-  logic [                      1:0] err_chan;
-  logic [          `BHN_ADDR_W-1:0] err_addr;
+  logic                             snoop_err_valid;
+  logic [                      3:0] snoop_err_code;
+  logic [                      5:0] snoop_err_node;
+  logic [                      1:0] snoop_err_chan;
+  logic [          `BHN_ADDR_W-1:0] snoop_err_addr;
 
-  bhn_snoop #(
-      .NUM_CORES  (NUM_CORES),
-      .TRACKERS   (TRACKERS),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES)
-  ) u_snoop (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .snp_cmd_valid    (snp_cmd_valid),
-      .snp_cmd_ready    (snp_cmd_ready),
-      .snp_cmd_id       (snp_cmd_id),
-      .snp_cmd_op       (snp_cmd_op),
-      .snp_cmd_tgt      (snp_cmd_tgt),
-      .snp_cmd_addr     (snp_cmd_addr),
-      .snp_cmd_rq_node  (snp_cmd_rq_node),
-      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
-      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
-      .snp_done_valid   (snp_done_valid),
-      .snp_done_id      (snp_done_id),
-      .snp_done_fwd     (snp_done_fwd),
-      .snp_done_dirty   (snp_done_dirty),
-      .sresp_valid      (sresp_valid),
-      .sresp_flit       (sresp_flit),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .snp_snp_valid    (snp_snp_valid),
-      .snp_snp_ready    (snp_snp_ready),
-      .snp_snp_flit     (snp_snp_flit),
-      .evb_ins_valid    (1'b0),
-      .evb_ins_line     ({LINE_W{1'b0}}),
-      .evb_ins_tgt      ({NUM_CORES{1'b0}}),
-      .evb_ins_owner_e  (1'b0),
-      .evb_free_count   (evb_free_count),
-      .evb_valid        (evb_valid),
-      .evb_line         (evb_line),
-      .evb_new_valid    (evb_new_valid),
-      .evb_new_id       (evb_new_id),
-      .evb_new_line     (evb_new_line),
-      .evb_end_valid    (evb_end_valid),
-      .evb_end_id       (evb_end_id),
-      .evb_wbl_req_valid(evb_wbl_req_valid),
-      .evb_wbl_req_ready(1'b1),
-      .evb_wbl_req_line (evb_wbl_req_line),
-      .evb_wbl_idx      ({WBB_W{1'b0}}),
-      .evb_wbl_rel_valid(evb_wbl_rel_valid),
-      .evb_wbl_rel_idx  (evb_wbl_rel_idx),
-      .evb_steer_valid  (evb_steer_valid),
-      .evb_steer_tag    (evb_steer_tag),
-      .evb_steer_wbl    (evb_steer_wbl),
-      .err_valid        (err_valid),
-      .err_code         (err_code),
-      .err_node         (err_node),
-      .err_chan         (err_chan),
-      .err_addr         (err_addr)
-  );
+  // No eviction buffer inserts, write-back lines always granted
+  wire                 evb_ins_valid     = 1'b0;
+  wire [LINE_W-1:0]    evb_ins_line      = '0;
+  wire [NUM_CORES-1:0] evb_ins_tgt       = '0;
+  wire                 evb_ins_owner_e   = 1'b0;
+  wire                 evb_wbl_req_ready = 1'b1;
+  wire [WBB_W-1:0]     evb_wbl_idx       = '0;
+
+  `include "snoop_dut.svh"
 
   // ==========================================================================
   // Snoop commands, one per cycle
@@ -238,7 +179,7 @@ module tb;
       end
       if (high_rsp_cycle >= 0 && high_done_cycle < 0) low_reports++;
     end
-    if (rst_n && err_valid) fail("unexpected response logged");
+    if (rst_n && snoop_err_valid) fail("unexpected response logged");
   end
 
   // ==========================================================================
