@@ -443,6 +443,11 @@ module tb_dir_pipe_tx #(
   // falling edge of the cycle it describes.
   task automatic tick();
     @(posedge clk);
+    drive_maps();
+  endtask
+
+  // Transaction maps for the next cycle, then the falling edge sample point
+  task automatic drive_maps();
     live_map   <= make_live_map();
     dead_map   <= make_dead_map();
     start_ts   <= make_ts();
@@ -985,12 +990,7 @@ module tb_dir_pipe_tx #(
         iss_addr  <= lookup_request.addr;
       end
     endcase
-    live_map   <= make_live_map();
-    dead_map   <= make_dead_map();
-    start_ts   <= make_ts();
-    older_wins <= older_wins_q;
-    @(negedge clk);
-    cycle++;
+    drive_maps();
 
     // The Evict queue takes the request, and its head issues later.
     if (lookup_request.kind == K_EVICT) begin
@@ -1022,12 +1022,7 @@ module tb_dir_pipe_tx #(
     scr_valid    <= 0;
     fl_valid     <= 0;
     random_map_step();
-    live_map   <= make_live_map();
-    dead_map   <= make_dead_map();
-    start_ts   <= make_ts();
-    older_wins <= older_wins_q;
-    @(negedge clk);
-    cycle++;
+    drive_maps();
 
     // D1 snapshot
     s        = take_snapshot();
@@ -1336,6 +1331,18 @@ module tb_dir_pipe_tx #(
     end
   endtask
 
+  // Both cores read the line and then ask for it unique, b first
+  task automatic contend(int a, int b, bit [31:0] start_a, bit [31:0] start_b,
+                         string b_result, string a_result);
+    begin_tx(a, start_a);
+    begin_tx(b, start_b);
+    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
+    step(`BHN_RC_TX_READ_UN, b, 0, b_result);
+    begin_tx(b, start_b);
+    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
+    step(`BHN_RC_TX_READ_UN, a, 1, a_result);
+  endtask
+
   // Timestamps across the 2^32 wrap, at the 2^31 window, and ties
   task automatic directed_timestamps();
     int a = 0, b = 1;
@@ -1358,33 +1365,16 @@ module tb_dir_pipe_tx #(
     fresh();
 
     // Later start at 2^31 - 1 loses
-    begin_tx(a, 32'h1000_0000);
-    begin_tx(b, 32'h1000_0000 + 32'h7FFF_FFFF);
-    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
-    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
-    begin_tx(b, 32'h1000_0000 + 32'h7FFF_FFFF);
-    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
-    step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
+    contend(a, b, 32'h1000_0000, 32'h1000_0000 + 32'h7FFF_FFFF, "tx_loses+self",
+            "read_fwd_unique+holders");
     fresh();
 
     // At exactly 2^31 apart neither is older, and a requester loses both ways.
-    begin_tx(a, 32'h1000_0000);
-    begin_tx(b, 32'h9000_0000);
-    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
-    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
-    begin_tx(b, 32'h9000_0000);
-    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
-    step(`BHN_RC_TX_READ_UN, a, 1, "tx_loses+self");
+    contend(a, b, 32'h1000_0000, 32'h9000_0000, "tx_loses+self", "tx_loses+self");
     fresh();
 
     // Tie goes to lower core
-    begin_tx(a, 32'd77);
-    begin_tx(b, 32'd77);
-    step(`BHN_RC_TX_READ_SH, a, 0, "miss_free");
-    step(`BHN_RC_TX_READ_UN, b, 0, "tx_loses+self");
-    begin_tx(b, 32'd77);
-    step(`BHN_RC_TX_READ_SH, b, 1, "miss_free");
-    step(`BHN_RC_TX_READ_UN, a, 1, "read_fwd_unique+holders");
+    contend(a, b, 32'd77, 32'd77, "tx_loses+self", "read_fwd_unique+holders");
 
     // Same conflict under requester-wins
     fresh();
