@@ -512,22 +512,7 @@ module tb;
     mrd_busy  = 1'b0;
   endtask
 
-  task automatic snd_send(input int id, input int node, input int tag, input logic [1:0] state,
-                          input logic [1:0] status);
-    while (snd_busy) @(posedge clk);
-    snd_busy = 1'b1;
-    #1;
-    snd_valid  = 1'b1;
-    snd_id     = id[TRK_W-1:0];
-    snd_node   = node[CORE_W-1:0];
-    snd_tag    = tag[7:0];
-    snd_state  = state;
-    snd_status = status;
-    do @(posedge clk); while (!snd_ready);
-    #1;
-    snd_valid = 1'b0;
-    snd_busy  = 1'b0;
-  endtask
+  `include "xfer_drive.svh"
 
   task automatic wbl_reserve(input logic [LINE_W-1:0] line, output int idx);
     while (wbl_busy) @(posedge clk);
@@ -540,18 +525,6 @@ module tb;
     #1;
     trk_wbl_req_valid = 1'b0;
     wbl_busy          = 1'b0;
-  endtask
-
-  task automatic wbl_release(input int idx);
-    while (release_busy) @(posedge clk);
-    release_busy = 1'b1;
-    #1;
-    trk_wbl_rel_valid = 1'b1;
-    trk_wbl_rel_idx   = idx[WBB_W-1:0];
-    @(posedge clk);
-    #1;
-    trk_wbl_rel_valid = 1'b0;
-    release_busy      = 1'b0;
   endtask
 
   task automatic steer(input int tag, input int idx);
