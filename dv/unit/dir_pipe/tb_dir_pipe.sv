@@ -1204,12 +1204,7 @@ module tb_dir_pipe #(
         reset_and_init();
         row_hits["reset_in_traffic"]++;
       end
-      @(negedge clk);
-      step();
-      plan();
-      @(posedge clk);
-      drive();
-      cycle++;
+      tick();
     end
 
     // Drain
@@ -1224,12 +1219,7 @@ module tb_dir_pipe #(
       for (int t = 0; t < TRACKERS; t++)
       if (slot[t].state == SLOT_PEND || slot[t].state == SLOT_PIPE) busy = 1;
       if (!busy) break;
-      @(negedge clk);
-      step();
-      plan();
-      @(posedge clk);
-      drive();
-      cycle++;
+      tick();
     end
     for (int t = 0; t < TRACKERS; t++) begin
       if (slot[t].state == SLOT_PEND || slot[t].state == SLOT_PIPE)
