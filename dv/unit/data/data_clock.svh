@@ -1,5 +1,5 @@
 // ============================================================================
-// data_clock.svh : clock, reset and error count
+// data_clock.svh : clock, reset, cycle count and watchdog
 // ============================================================================
   // ==========================================================================
   // Clock, reset and cycle count
@@ -10,6 +10,15 @@
   int   errors = 0;
 
   always #5 clk = ~clk;
+
+  // A WATCHDOG of 0 leaves the cycle count without a limit.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (WATCHDOG != 0 && cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
 
   task automatic fail(input string message);
     errors++;

@@ -26,15 +26,6 @@ module tb;
 
   `include "data_clock.svh"
 
-  // Cycle count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
-
   // ==========================================================================
   // Unit wiring
   // ==========================================================================

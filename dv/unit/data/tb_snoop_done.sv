@@ -9,6 +9,7 @@ module tb;
   parameter EVB_ENTRIES = 4;
   parameter WBB_LINES = 8;
   parameter STREAM_CYCLES = 400;
+  localparam WATCHDOG = 0;
 
   localparam CORE_W = $clog2(NUM_CORES);
   localparam TRK_W = $clog2(TRACKERS);
@@ -24,8 +25,6 @@ module tb;
   localparam DONE_BOUND = TRACKERS + 2;
 
   `include "data_clock.svh"
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Unit wiring
