@@ -284,11 +284,6 @@ module tb_tracker_lop;
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  task automatic fail(string message);
-    errors++;
-    $error("cycle %0d: %s", cycle, message);
-  endtask
-
   function automatic logic [`BHN_ADDR_W-1:0] line_addr(int l);
     logic [`BHN_ADDR_W-1:0] a;
     a = '0;
@@ -297,16 +292,7 @@ module tb_tracker_lop;
     return a;
   endfunction
 
-  function automatic int line_index_of(logic [LINE_W-1:0] line);
-    for (int l = 0; l < LINES; l++) begin
-      if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
-    end
-    return -1;
-  endfunction
-
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "tracker_helpers.svh"
 
   function automatic bit is_dma(int r);
     return (r_kind[r] == K_DMA_READ) || (r_kind[r] == K_DMA_WRITE);
