@@ -2,6 +2,7 @@
 // tb_tx.f : transaction engine testbench sources
 // ============================================================================
 +incdir+rtl/include
++incdir+dv/unit/tx
 rtl/bhn_tracker_arb.v
 rtl/bhn_popcount.v
 rtl/bhn_tx_record.v

@@ -11,21 +11,7 @@ module tb_tx #(
   localparam int CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int CNT_INC_W = $clog2(NUM_CORES + 1);
 
-  // ==========================================================================
-  // Clock, reset and reporting
-  // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
-
-  int errors = 0;
-  longint cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(input string message);
-    errors++;
-    if (errors < 40) $display("ERROR [%0d] %s", cycle, message);
-  endtask
+  `include "tx_clock.svh"
 
   // ==========================================================================
   // DUT
