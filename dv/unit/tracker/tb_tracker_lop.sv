@@ -134,146 +134,21 @@ module tb_tracker_lop;
   logic [EVB_W-1:0] evb_new_id = '0, evb_end_id = '0;
   logic [LINE_W-1:0] evb_new_line = '0;
 
-  bhn_tracker #(
-      .NUM_CORES  (NUM_CORES),
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .TRACKERS   (TRACKERS),
-      .RQ_ENTRIES (RQ_ENTRIES),
-      .ACK_ENTRIES(ACK_ENTRIES),
-      .EVB_ENTRIES(EVB_ENTRIES),
-      .WBB_LINES  (WBB_LINES),
-      .DIR_BANKS  (DIR_BANKS),
-      .DMA_ENTRIES(DMA_ENTRIES)
-  ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trk_req_valid    (trk_req_valid),
-      .trk_req_ready    (trk_req_ready),
-      .trk_req_class    (trk_req_class),
-      .trk_req_src      (trk_req_src),
-      .trk_req_src_hot  (NUM_CORES'(1) << trk_req_src),
-      .trk_req_tag      (trk_req_tag),
-      .trk_req_addr     (trk_req_addr),
-      .trk_req_granted  (trk_req_granted),
-      .trk_req_atomic_op(trk_req_atomic_op),
-      .crt_valid        (1'b0),
-      .crt_ready        (crt_ready),
-      .crt_src          ({CORE_W{1'b0}}),
-      .dma_req_valid    (dma_req_valid),
-      .dma_req_ready    (dma_req_ready),
-      .dma_req_write    (dma_req_write),
-      .dma_req_full     (dma_req_full),
-      .dma_req_entry    (dma_req_entry),
-      .dma_req_addr     (dma_req_addr),
-      .cack_valid       (cack_valid),
-      .cack_src         (cack_src),
-      .cack_line        (cack_line),
-      .rsp_trk_valid    (rsp_trk_valid),
-      .rsp_trk_ready    (rsp_trk_ready),
-      .rsp_trk_flit     (rsp_trk_flit),
-      .iss_valid        (iss_valid),
-      .iss_ready        (iss_ready),
-      .iss_id           (iss_id),
-      .iss_class        (iss_class),
-      .iss_src          (iss_src),
-      .iss_addr         (iss_addr),
-      .blk_set_valid    (3'b000),
-      .blk_set          ({(3 * SET_W) {1'b0}}),
-      .blk_bank_valid   (1'b0),
-      .blk_bank         ({BANK_W{1'b0}}),
-      .d3_valid         (d3_valid),
-      .d3_id            (d3_id),
-      .d3_replay        (d3_replay),
-      .d3_fail          (d3_fail),
-      .d3_way           ({WAY_W{1'b0}}),
-      .d3_snp_op        (d3_snp_op),
-      .d3_snp_valid     (d3_snp_valid),
-      .d3_snp_tgt       (d3_snp_tgt),
-      .d3_owner         ({CORE_W{1'b0}}),
-      .d3_need_wbl      (d3_need_wbl),
-      .d3_data_mem      (1'b1),
-      .d3_data_none     (1'b0),
-      .d3_grant         (d3_grant),
-      .d3_status        (d3_status),
-      .d3_wb_accept     (1'b0),
-      .d3_need_ack      (d3_need_ack),
-      .d3_lock          (1'b0),
-      .lock_valid       (lock_valid),
-      .lock_set         (lock_set),
-      .lock_way         (lock_way),
-      .alock_valid      (alock_valid),
-      .alock_set        (alock_set),
-      .alock_way        (alock_way),
-      .snp_cmd_valid    (snp_cmd_valid),
-      .snp_cmd_ready    (snp_cmd_ready),
-      .snp_cmd_id       (snp_cmd_id),
-      .snp_cmd_op       (snp_cmd_op),
-      .snp_cmd_tgt      (snp_cmd_tgt),
-      .snp_cmd_addr     (snp_cmd_addr),
-      .snp_cmd_rq_node  (snp_cmd_rq_node),
-      .snp_cmd_rq_tag   (snp_cmd_rq_tag),
-      .snp_cmd_dirty_ok (snp_cmd_dirty_ok),
-      .snp_done_valid   (snp_done_valid),
-      .snp_done_id      (snp_done_id),
-      .snp_done_fwd     (snp_done_fwd),
-      .snp_done_dirty   (snp_done_dirty),
-      .evb_valid        (evb_valid),
-      .evb_line         (evb_line),
-      .evb_new_valid    (evb_new_valid),
-      .evb_new_id       (evb_new_id),
-      .evb_new_line     (evb_new_line),
-      .evb_end_valid    (evb_end_valid),
-      .evb_end_id       (evb_end_id),
-      .mrd_valid        (mrd_valid),
-      .mrd_ready        (mrd_ready),
-      .mrd_id           (mrd_id),
-      .mrd_line         (mrd_line),
-      .mrd_done_valid   (mrd_done_valid),
-      .mrd_done_id      (mrd_done_id),
-      .mrd_done_err     (mrd_done_err),
-      .wbl_req_valid    (wbl_req_valid),
-      .wbl_req_ready    (wbl_req_ready),
-      .wbl_req_line     (wbl_req_line),
-      .wbl_idx          (wbl_idx),
-      .wbl_rel_valid    (wbl_rel_valid),
-      .wbl_rel_idx      (wbl_rel_idx),
-      .steer_valid      (steer_valid),
-      .steer_opnd       (steer_opnd),
-      .steer_tag        (steer_tag),
-      .steer_wbl        (steer_wbl),
-      .steer_line       (steer_line),
-      .dat_done_valid   (dat_done_valid),
-      .dat_done_tag     (dat_done_tag),
-      .snd_valid        (snd_valid),
-      .snd_ready        (snd_ready),
-      .snd_id           (snd_id),
-      .snd_node         (snd_node),
-      .snd_tag          (snd_tag),
-      .snd_state        (snd_state),
-      .snd_status       (snd_status),
-      .snd_done_valid   (snd_done_valid),
-      .snd_done_id      (snd_done_id),
-      .lop_valid        (lop_valid),
-      .lop_ready        (lop_ready),
-      .lop_id           (lop_id),
-      .lop_kind         (lop_kind),
-      .lop_err          (lop_err),
-      .lop_aop          (lop_aop),
-      .lop_word         (lop_word),
-      .lop_node         (lop_node),
-      .lop_tag          (lop_tag),
-      .lop_wbl          (lop_wbl),
-      .lop_done_valid   (lop_done_valid),
-      .lop_done_id      (lop_done_id),
-      .err_valid        (err_valid),
-      .err_code         (err_code),
-      .err_node         (err_node),
-      .err_chan         (err_chan),
-      .err_addr         (err_addr),
-      .cnt_fill         (cnt_fill),
-      .cnt_retry        (cnt_retry)
-  );
+  // Inputs held constant
+  wire               crt_valid      = 1'b0;
+  wire [CORE_W-1:0]  crt_src        = '0;
+  wire [2:0]         blk_set_valid  = 3'b000;
+  wire [3*SET_W-1:0] blk_set        = '0;
+  wire               blk_bank_valid = 1'b0;
+  wire [BANK_W-1:0]  blk_bank       = '0;
+  wire [WAY_W-1:0]   d3_way         = '0;
+  wire [CORE_W-1:0]  d3_owner       = '0;
+  wire               d3_data_mem    = 1'b1;
+  wire               d3_data_none   = 1'b0;
+  wire               d3_wb_accept   = 1'b0;
+  wire               d3_lock        = 1'b0;
+
+  `include "tracker_dut.svh"
 
   // ==========================================================================
   // Model state
@@ -409,11 +284,6 @@ module tb_tracker_lop;
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  task automatic fail(string message);
-    errors++;
-    $error("cycle %0d: %s", cycle, message);
-  endtask
-
   function automatic logic [`BHN_ADDR_W-1:0] line_addr(int l);
     logic [`BHN_ADDR_W-1:0] a;
     a = '0;
@@ -422,16 +292,7 @@ module tb_tracker_lop;
     return a;
   endfunction
 
-  function automatic int line_index_of(logic [LINE_W-1:0] line);
-    for (int l = 0; l < LINES; l++) begin
-      if (line_addr(l) [`BHN_ADDR_W-1:6] == line) return l;
-    end
-    return -1;
-  endfunction
-
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "tracker_helpers.svh"
 
   function automatic bit is_dma(int r);
     return (r_kind[r] == K_DMA_READ) || (r_kind[r] == K_DMA_WRITE);
