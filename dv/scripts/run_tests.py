@@ -96,16 +96,18 @@ def mostly_processes(path):
 
 
 def unoptimized_makefile(obj):
-    """Verilator's makefile, with the testbench's processes compiled at -O0.
+    """Verilator's makefile, the design at -O1 and the testbench's processes at -O0.
 
     The tests are inlined into the processes of the tb module, each group of
     tests a coroutine of over a hundred thousand lines, which the optimizer
     takes far longer to compile than the whole design. Files made mostly of
     those processes, and any file over UNOPTIMIZED_SIZE, compile unoptimized
-    and read the optimized precompiled header as text.
+    and read the optimized precompiled header as text. The rest compiles at
+    -O1 instead of Verilator's -Os, which halves the compile time of the small
+    build's testbench for runs about 5 percent slower.
     """
     with open(os.path.join(obj, "Vtb_unoptimized.mk"), "w") as handle:
-        handle.write("include Vtb.mk\n")
+        handle.write("include Vtb.mk\nOPT_FAST = -O1\n")
         for name in sorted(os.listdir(obj)):
             full = os.path.join(obj, name)
             if name.endswith(".cpp") and not name.endswith("__Slow.cpp") and (
