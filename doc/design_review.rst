@@ -296,6 +296,6 @@ No.  Failing case                       Severity Fix, or reason for none        
      answered Comp FAIL, while the               atomic looks up again and is         checkers, message
      engine drops its ATOMIC abort               performed (Interface Specification,  model
      because the CONFLICT abort ended            section 10, Microarchitecture,
-     the epoch. The core sees Comp FAIL          section 5.3).
+     the epoch. The core sees Comp FAIL          section 9.2).
      with an Abort of another cause.
 ==== ================================== ======== ==================================== ======================
