@@ -1502,20 +1502,11 @@ counted as well, and their hits are reported without a target.
 ------------
 
 The target is at least 90 percent of the lines and at least 90 percent of the
-branches of each shipped build. The figures below were measured with the full
-top-level suite (every test, seeds 1 to 3 where the list asks for seeds, and
-the extra seeds that the list names) and the unit testbenches of section 14.2
-(seeds 1 to 3).
-
-====== ======================== ======================== ==================
-Build  Lines                    Branches                 Make target
-====== ======================== ======================== ==================
-large  3,405 of 3,457 (98.5 %)  1,352 of 1,380 (98.0 %)  ``make coverage``
-small  3,350 of 3,394 (98.7 %)  1,339 of 1,359 (98.5 %)  ``make coverage``
-====== ======================== ======================== ==================
-
-Every top-level test and unit testbench run of these measurements passed in
-Verilator, except the three runs listed as known issues.
+branches of each shipped build, measured with the full top-level suite (every
+test, seeds 1 to 3 where the list asks for seeds, and the extra seeds that the
+list names) and the unit testbenches of section 14.2 (seeds 1 to 3). The
+figures of the last run are in the measured results of the README, under
+``make coverage``.
 
 14.5 Exclusions
 ---------------
