@@ -1179,7 +1179,7 @@ twin of the held TxBegin bound is active at 2 sets only.
 
 ``make formal`` runs every proof in parallel, prints for each its status,
 whether it is unbounded and its wall time, and fails unless every proof passes.
-A proof that ends undecided, errors or runs past its time limit of 600 s fails.
+A proof that ends undecided, errors or runs past its time limit of 1,800 s fails.
 
 13.2 Results
 ------------

@@ -7,10 +7,14 @@
 FORMAL_DIR     := dv/formal
 FORMAL_OUT     := $(OUT)/formal
 FORMAL_JOBS    ?= $(JOBS)
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 FORMAL_FOUND   := $(sort $(foreach folder,$(wildcard $(FORMAL_DIR)/*/), \
                     $(if $(wildcard $(folder)$(notdir $(patsubst %/,%,$(folder))).sby), \
                       $(notdir $(patsubst %/,%,$(folder))))))
+
+# The time-out is wall-clock time. Beside the other CI steps the longest
+# proof (conflict_arb, about 160 s alone) ran past 600 s, so the limit leaves
+# room for a loaded machine.
 
 # Proofs left out of the run, each with its reason.
 FORMAL_LEFT_OUT :=
