@@ -278,6 +278,13 @@ Each line gives an open item and its reason. None of them fails CI.
   task contains a nested fork. Every testbench file under `dv/` was searched
   for a task with a fork that is called from concurrent processes, and none
   was found.
+- The unit testbench `tb_dir_pipe_proof_fmt1` fails on seed 3 in Verilator
+  (its own goal "case never reached: wb_remove" at cycle 20,021), because
+  Verilator's random stream misses that case. It passes on seeds 1 to 3 in
+  the simulator, where CI runs it, and joins no coverage build.
+- The conflict arbiter's proof (k-induction at depth 3) takes about 160 s
+  alone and ran past 600 s beside the other CI steps on six cores, so the
+  proofs' wall-clock limit is 1,800 s.
 - `scrub_hold` reaches the TxBegin hold in the large and small builds only,
   because the two sets of the proof build make a scrub pass too short.
 - `atomic_fail_keeps_copy` cannot force the message model's counterexample
