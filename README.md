@@ -129,12 +129,12 @@ target that produced it.
 | DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
-| Top-level test runs passed on the final tree (proof build, in the simulator: 129 of 130, with one listed known issue) | 173 of 173 | 171 of 172, with one listed known issue | all | `make test` |
+| Top-level test runs passed on the final tree (proof build, in the simulator: 132 of 133, with one listed known issue) | 176 of 176 | 174 of 175, with one listed known issue | all | `make test` |
 | Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,443 of 3,495 (98.5 %) | 3,388 of 3,432 (98.7 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,362 of 1,390 (98.0 %) | 1,349 of 1,369 (98.5 %) | at least 90 % | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,467 of 3,519 (98.5 %) | 3,412 of 3,456 (98.7 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,372 of 1,400 (98.0 %) | 1,359 of 1,379 (98.5 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
@@ -151,15 +151,16 @@ target that produced it.
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 30,873 / 33,574 | 26,034 / 27,326 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
-| Seed sweep in the simulator, seeds 1 to 10 (large, small) and 1 to 30 (proof), partial: the first 223 runs of the large build, stopped to free the machine | 223 of 223 (`tx_policy` seed 1 first stopped at the 600 s wall-clock limit on the loaded machine and passed when run alone) | not run | all | `make sweep` |
+| Seed sweep of every random test of the suite (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, final tree, 40 min 37 s on six cores; proof build 720 of 720 | 252 of 252 | 252 of 252 | all | `make sweep` |
 | Protocol model runs passed (message and pipeline models, each run on its own threads within the 300 s limit, 12 min 25 s for the nine; longest `msg_tx_older` 108 s, `msg_tx_requester` 80 s, `msg_dma` 79 s) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME | final tree, started on 6 pinned cores of a machine busy with other runs and given all 8 after 23 minutes: lint 178 s, elab 13 s, test 3,460 s, coverage 45 s, formal 156 s, all passing, with mutants-ci still running when this table was written (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
+| CI run on a clean clone with an empty HOME, final tree, on six pinned cores while the other two ran the 2-core measurement (steps side by side: lint 600 s, elab 124 s, test 2,841 s, then coverage 65 s, formal 863 s, mutants-ci 1,227 s), all passing | 48 min 29 s (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 The synthesis, layout, equivalence and gate-level figures of both builds were
 measured on one tree of RTL and constraints, the synthesis figures by the
 synthesis step of `make pnr`. The commits after it change tests, proofs,
-scripts, documents, the large build's macro placement (used by that run) and
-one comment of the constraints, but no RTL and no constraint command.
+the bound checkers (which synthesis does not read), scripts, documents, the
+large build's macro placement (used by that run) and one comment of the
+constraints, but no synthesized RTL and no constraint command.
 
 ## Known issues
 
@@ -306,12 +307,6 @@ Each line gives an open item and its reason. None of them fails CI.
   matching it.
 - The testbench's core agents do not forward data from S on a forward snoop,
   which no current test reaches.
-- `make sweep` has not run to its end on the final tree. Its 1,300 or so
-  runs take several hours in the simulator (a large-build random run takes
-  about 60 to 180 s), and only the first 223 runs of the large build were
-  made, all passing. `dma_random` seeds 4 to 10, `dma_atomic_random` and
-  `atomic_random` of the large build and every run of the small and proof
-  builds are still to be swept.
 - `dv/tests/known_issues.list` names a test and a build, not a seed, so any
   failing seed of a listed test and build is taken as known.
 - A core Abort that reaches the slice while the core's far atomic is in D2 or
