@@ -153,7 +153,7 @@ target that produced it.
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep of every random test of the suite (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, final tree, 40 min 37 s on six cores; proof build 720 of 720 | 252 of 252 | 252 of 252 | all | `make sweep` |
 | Protocol model runs passed (message and pipeline models, each run on its own threads within the 300 s limit, 12 min 25 s for the nine; longest `msg_tx_older` 108 s, `msg_tx_requester` 80 s, `msg_dma` 79 s) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, final tree, on six pinned cores while the other two ran the 2-core measurement (steps side by side: lint 600 s, elab 124 s, test 2,841 s, then coverage 65 s, formal 863 s, mutants-ci 1,227 s), all passing | 48 min 29 s (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
+| CI run on a clean clone with an empty HOME, all passing: six pinned cores, steps side by side (lint 600 s, elab 124 s, test 2,841 s, then coverage 65 s, formal 863 s, mutants-ci 1,227 s), while the other two cores ran the 2-core run / two pinned cores, steps one after another (lint 73 s, elab 4 s, test 6,690 s, coverage 56 s, formal 361 s, mutants-ci 457 s), while the other six ran the seed sweep | 48 min 29 s / 127 min 24 s (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 The synthesis, layout, equivalence and gate-level figures of both builds were
 measured on one tree of RTL and constraints, the synthesis figures by the
@@ -314,11 +314,19 @@ Each line gives an open item and its reason. None of them fails CI.
   interface specification section 10 allows. The replay of an atomic behind
   its core's slice abort has no cover point. `atomic_own_abort` and the extra
   seed 4 of `atomic_random` exercise it.
-- `.ci/run` with each test run once has no clean time yet. On the final tree
-  it started on six pinned cores of a machine busy with a seed sweep and a
-  2-core run, and was given all eight cores after 23 minutes. Its test step
-  took 3,460 s, most of it in Verilator builds, and the C++ of the
-  top-level testbench holds one file of 28 MB that compiles on one core for
-  about ten minutes. The 2-core run was stopped before its end, so the 2-core
-  time is not known, and that file is the part to split if CI passes 120
-  minutes there.
+- `.ci/run` misses both time figures. It took 48 min 29 s on six pinned
+  cores (aim about 30 minutes on eight) and 127 min 24 s on two pinned cores,
+  past the 120-minute limit of a 2-core machine. Both runs shared the machine
+  with other work on its remaining cores. The 2-core run was made on a tree
+  that differs from the final one only in documents and in the proofs' time
+  limit (600 s there). The critical path is
+  the test step's two Verilator testbench builds (verilation alone takes 5
+  and 8 minutes on one thread, and the builds took 29 and 35 minutes beside
+  the other steps on six cores, 26 and 44 minutes on two), followed by the
+  350 large and small runs. Compiling the design at -O1 halved the C++
+  compile time of the small testbench on idle cores (1,658 to 762 CPU
+  seconds), and no further change has been measured. On two
+  cores the total CPU time is the limit, so the work itself must shrink,
+  for example one seed per random test in CI with the seed sweep covering the
+  rest, and on six or more the builds should take priority over the other
+  steps.
