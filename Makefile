@@ -9,7 +9,7 @@ VERILATOR      ?= verilator
 SLANG          ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS           ?= $(shell nproc)
-UNIT_SEEDS     ?= 3
+UNIT_SEEDS     ?= 1
 UNIT_TIMEOUT   ?= 300
 MUTANT_TIMEOUT ?= 1500
 
@@ -32,13 +32,14 @@ include tools/equiv.mk
 include tools/gatesim.mk
 
 .DEFAULT_GOAL := help
-.PHONY: help lint elab test sweep model mutants mutants-ci versions clean
+.PHONY: help lint elab test sweep sweep-top sweep-unit model mutants mutants-ci versions clean
 
 help:
 	@echo "make lint        Verilator and slang on the large, small and proof builds, formatting"
 	@echo "make elab        synthesis lint of the large and small builds"
 	@echo "make test        unit testbenches and top-level tests, with coverage counts"
-	@echo "make sweep       random tests on seeds 1 to 10 (large, small) and 1 to 30 (proof)"
+	@echo "make sweep       random tests on seeds 1 to 10 (large, small) and 1 to 30 (proof),"
+	@echo "                 unit testbenches on seeds 1 to 10"
 	@echo "make formal      SymbiYosys proofs of dv/formal, in parallel"
 	@echo "make coverage    line, branch and cover-bin figures from the counts of make test"
 	@echo "make model       protocol models (outside CI)"
@@ -105,7 +106,8 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-# Every test runs once. The large and small builds' suites and the unit
+# Every test runs once, a random test on seed 1 and the extra seeds that its
+# row names, and every unit testbench on seed 1. The large and small builds' suites and the unit
 # testbenches that join their coverage run in Verilator and leave the counts
 # that make coverage reads. The proof build's suite and the other unit
 # testbenches run in the simulator. Each part writes one "N passed, N failed"
@@ -142,7 +144,7 @@ endef
 
 UNIT_RUN = $(PYTHON) scripts/run_unit_tests.py --jobs $(JOBS) --seeds $(UNIT_SEEDS) \
            --timeout $(UNIT_TIMEOUT)
-TOP_RUN  = $(PYTHON) dv/scripts/run_tests.py --tests all --jobs $(JOBS)
+TOP_RUN  = $(PYTHON) dv/scripts/run_tests.py --tests all --seeds 1 --jobs $(JOBS)
 
 test-unit_cov:
 	$(call run_part,unit_cov,$(UNIT_RUN) --sim verilator --coverage \
@@ -163,16 +165,25 @@ test-top_proof:
 # the large and small builds in Verilator without coverage counting and the
 # proof build in the simulator, in rounds of SWEEP_ROUND seeds. SWEEP_TESTS
 # narrows the tests, and SWEEP_SEEDS takes N for every build or build=N pairs
-# for the builds to run (proof=2 runs the proof build alone).
-SWEEP_SEEDS   ?= large=10,small=10,proof=30
-SWEEP_TESTS   ?= all
-SWEEP_TIMEOUT ?= 600
-SWEEP_ROUND   ?= 10
+# for the builds to run (proof=2 runs the proof build alone). The unit
+# testbenches run on seeds 1 to SWEEP_UNIT_SEEDS, as in make test.
+SWEEP_SEEDS      ?= large=10,small=10,proof=30
+SWEEP_TESTS      ?= all
+SWEEP_TIMEOUT    ?= 600
+SWEEP_ROUND      ?= 10
+SWEEP_UNIT_SEEDS ?= 10
 
-sweep:
+sweep: sweep-top sweep-unit
+
+sweep-top:
 	$(PYTHON) dv/scripts/run_tests.py --sweep --sim $(SIM) --tests $(SWEEP_TESTS) \
 	  --seeds $(SWEEP_SEEDS) --round $(SWEEP_ROUND) --jobs $(JOBS) \
 	  --timeout $(SWEEP_TIMEOUT) --out $(OUT)/sweep
+
+sweep-unit: UNIT_SEEDS = $(SWEEP_UNIT_SEEDS)
+sweep-unit:
+	$(UNIT_RUN) --sim verilator --only $(COVERAGE_UNITS) --out $(OUT)/sweep/unit_cov
+	$(UNIT_RUN) --sim $(SIM) --except $(COVERAGE_UNITS) --out $(OUT)/sweep/unit
 
 # ============================================================================
 # Protocol models

@@ -1503,8 +1503,8 @@ counted as well, and their hits are reported without a target.
 
 The target is at least 90 percent of the lines and at least 90 percent of the
 branches of each shipped build, measured with the full top-level suite (every
-test, seeds 1 to 3 where the list asks for seeds, and the extra seeds that the
-list names) and the unit testbenches of section 14.2 (seeds 1 to 3). The
+test once, a random test on seed 1 and on the extra seeds that the list names)
+and the unit testbenches of section 14.2 (seed 1). The
 figures of the last run are in the measured results of the README, under
 ``make coverage``.
 

@@ -74,7 +74,7 @@ def main():
     parser = argparse.ArgumentParser(description="Unit testbenches in dv/unit/")
     parser.add_argument("--out", default="build/test/unit")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--seeds", type=int, default=3, help="seeds 1 to N")
+    parser.add_argument("--seeds", type=int, default=1, help="seeds 1 to N")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--sim", default="verilator",
                         help="verilator, or the simulator of BHN_SIM_CMD")

@@ -331,7 +331,7 @@ def main():
                         help="verilator, or the simulator of BHN_SIM_CMD")
     parser.add_argument("--build", default="small", help="large, small, proof or a list")
     parser.add_argument("--tests", default="all")
-    parser.add_argument("--seeds", default="3",
+    parser.add_argument("--seeds", default="1",
                         help="seeds 1 to N of random tests, or build=N pairs")
     parser.add_argument("--seed-list", help="exactly these seeds, for example 4,10")
     parser.add_argument("--out", default="build/dv")
