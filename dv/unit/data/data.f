@@ -20,6 +20,7 @@ rtl/bhn_xfer.v
 rtl/bhn_evict_buffer.v
 rtl/bhn_popcount.v
 rtl/bhn_snoop.v
+rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_mem_port_chk.sv
 rtl/checkers/bhn_xfer_chk.sv
 rtl/checkers/bhn_xfer_lineop_chk.sv

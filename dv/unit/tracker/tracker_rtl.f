@@ -23,3 +23,4 @@ rtl/checkers/bhn_tracker_chk.sv
 rtl/checkers/bhn_tracker_answer_chk.sv
 rtl/checkers/bhn_tracker_alloc_chk.sv
 rtl/checkers/bhn_req_queue_chk.sv
+rtl/checkers/bhn_tracker_send_chk.sv
