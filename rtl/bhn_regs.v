@@ -39,8 +39,8 @@ module bhn_regs #(
     output wire [ 5:0] scrub_period,
     output wire        irq,
 
-    // Error events, port 0 has the highest priority. A unit pulses err_lost
-    // when it had to drop an event because an earlier one still waits.
+    // Error events, port 0 highest in priority. A unit pulses err_lost when
+    // it drops an event because an earlier one still waits.
     input wire [            ERR_PORTS-1:0] err_valid,
     input wire [            ERR_PORTS-1:0] err_lost,
     input wire [          4*ERR_PORTS-1:0] err_code,
@@ -103,7 +103,7 @@ module bhn_regs #(
   localparam [31:0] SETS_LOG_WORD = $clog2(SETS);
   localparam [31:0] SHARER_FMT_WORD = SHARER_FMT;
 
-  // FLUSH keeps only the set and way bits that exist in this build
+  // FLUSH set and way masks
   localparam [31:0] SET_MASK_WORD = (32'd1 << $clog2(SETS)) - 32'd1;
   localparam [31:0] WAY_MASK_WORD = (32'd1 << $clog2(WAYS)) - 32'd1;
   localparam [10:0] SET_MASK = SET_MASK_WORD[10:0];
@@ -170,10 +170,9 @@ module bhn_regs #(
     end
   endgenerate
 
-  // The address is decoded in the setup phase, and the access phase uses only
-  // these registers, so the APB inputs drive no wide decode or fanout. They
-  // load in every selected cycle: paddr and pwrite are stable until the access
-  // ends, and a transfer waiting across reset loads them in its access phase.
+  // The setup phase decodes the address into these registers, so the access
+  // phase sees no wide decode of the APB inputs. They load in every selected
+  // cycle, so a transfer held across reset loads them in its access phase.
   reg [SELS-1:0] sel_reg;
   reg            write_reg;
   reg            unmapped_reg;
@@ -289,8 +288,9 @@ module bhn_regs #(
   reg     [            1:0] err_pick_chan;
   reg     [`BHN_ADDR_W-1:0] err_pick_addr;
 
-  // Lowest port wins, any other port in the same cycle counts as overflow
   integer                   port;
+
+  // Lowest port wins, others count as overflow
   always @(*) begin
     err_pick_valid = 1'b0;
     err_pick_multi = 1'b0;
@@ -411,21 +411,20 @@ module bhn_regs #(
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg [31:0] value_reg;
-      // The high half's next value is kept in a register, one above the high
-      // half of the cycle before, so a count adds only in its low 16 bits and
-      // the carry out selects the high half. The high half changes only on
-      // that carry, and the low half, then below the increment, cannot carry
-      // again in the next cycle, so the register is current whenever it is
-      // selected. The increment is at most CNT_INC_W bits, far below 16.
       reg [15:0] high_next_reg;
       wire [CNT_INC_W-1:0] inc = cnt_inc_reg[CNT_INC_W*counter+:CNT_INC_W];
       wire [16:0] low_half_sum = {1'b0, value_reg[15:0]} + {{(17 - CNT_INC_W) {1'b0}}, inc};
-      // The wrap is read from the register and the small increment, not from
-      // the carry out of the 32-bit add: the count wraps when every bit above
-      // the increment's width is set and the low bits carry out.
+
+      // The wrap is taken from the register and the small increment, not from
+      // a 32-bit carry, for timing. The count wraps when every bit above the
+      // increment's width is set and the low bits carry out.
       wire [CNT_INC_W:0] low_sum = {1'b0, value_reg[CNT_INC_W-1:0]} + {1'b0, inc};
       wire wrap = (&value_reg[31:CNT_INC_W]) && low_sum[CNT_INC_W];
 
+      // A count adds only in its low 16 bits, and their carry selects
+      // high_next_reg, the high half plus one, so no 32-bit add sits in the
+      // cycle. An increment is far below 2^16, so the low half cannot carry in
+      // two cycles running and high_next_reg is current whenever it is used.
       always @(posedge clk) begin
         if (!rst_n || cnt_clear_reg) begin
           value_reg     <= 32'd0;
@@ -493,8 +492,8 @@ module bhn_regs #(
     end
   end
 
-  // PREADY stays low in reset, so a transfer held there completes in its
-  // first cycle out of reset.
+  // PREADY is low in reset, so a transfer held across reset completes only
+  // after the selects have loaded.
   reg pready_reg;
 
   always @(posedge clk) begin
