@@ -32,7 +32,7 @@ module bhn_ram_sp #(
     if (USE_MACRO != 0) begin : g_macro
 
       // ======================================================================
-      // Macro tiles
+      // Address and data split
       // ======================================================================
       wire [TILE_AW-1:0] tile_addr;
       wire [  SEL_W-1:0] row_sel;
@@ -57,6 +57,9 @@ module bhn_ram_sp #(
         assign wdata_pad = wdata;
       end
 
+      // ======================================================================
+      // Macro tiles
+      // ======================================================================
       genvar row, col;
       for (row = 0; row < ROW_TILES; row = row + 1) begin : g_row
         wire row_ce = ce && (row_sel == row);
