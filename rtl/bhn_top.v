@@ -172,12 +172,12 @@ module bhn_top #(
   // ==========================================================================
   // Interconnect
   // ==========================================================================
-  // initialization
+  // Initialization
   wire                               init_active;
   wire [                       15:0] init_row;
   wire                               init_done;
 
-  // ingress to tracker and pipeline
+  // Ingress to tracker and pipeline
   wire                               trk_req_valid;
   wire                               trk_req_ready;
   wire [              `BHN_RC_W-1:0] trk_req_class;
@@ -212,7 +212,7 @@ module bhn_top #(
   wire                               dat_in_ready;
   wire [             `BHN_DAT_W-1:0] dat_in_flit;
 
-  // egress sources
+  // Egress sources
   wire                               rsp_trk_valid;
   wire                               rsp_trk_ready;
   wire [             `BHN_RSP_W-1:0] rsp_trk_flit;
@@ -235,7 +235,7 @@ module bhn_top #(
   wire                               dat_xfr_ready;
   wire [             `BHN_DAT_W-1:0] dat_xfr_flit;
 
-  // tracker and pipeline
+  // Tracker and pipeline
   wire                               iss_valid;
   wire                               iss_ready;
   wire [                  TRK_W-1:0] iss_id;
@@ -270,7 +270,7 @@ module bhn_top #(
   wire [      ACK_ENTRIES*SET_W-1:0] alock_set;
   wire [      ACK_ENTRIES*WAY_W-1:0] alock_way;
 
-  // transaction engine, scrubber and pipeline
+  // Transaction engine, scrubber and pipeline
   wire [            4*NUM_CORES-1:0] live_map;
   wire [            4*NUM_CORES-1:0] dead_map;
   wire [           32*NUM_CORES-1:0] start_ts;
@@ -288,7 +288,7 @@ module bhn_top #(
   wire                               tx_held;
   wire [                   SETS-1:0] spec_set_map;
 
-  // flush lookups
+  // Flush lookups
   wire                               flush_start;
   wire [                       10:0] flush_set;
   wire [                        3:0] flush_way;
@@ -302,14 +302,14 @@ module bhn_top #(
   wire                               fl_done_retry;
   wire                               fl_done_evict;
 
-  // pipeline and snoop unit
+  // Pipeline and snoop unit
   wire                               evb_ins_valid;
   wire [            `BHN_LINE_W-1:0] evb_ins_line;
   wire [              NUM_CORES-1:0] evb_ins_tgt;
   wire                               evb_ins_owner_e;
   wire [              EVB_CNT_W-1:0] evb_free_count;
 
-  // tracker and snoop unit
+  // Tracker and snoop unit
   wire                               snp_cmd_valid;
   wire                               snp_cmd_ready;
   wire [                  TRK_W-1:0] snp_cmd_id;
@@ -331,7 +331,7 @@ module bhn_top #(
   wire                               evb_end_valid;
   wire [                  EVB_W-1:0] evb_end_id;
 
-  // memory reads and line buffer
+  // Memory reads and line buffer
   wire                               mrd_valid;
   wire                               mrd_ready;
   wire [                  TRK_W-1:0] mrd_id;
@@ -346,7 +346,7 @@ module bhn_top #(
   wire [            `BHN_BEAT_W-1:0] rd_data;
   wire                               rd_err;
 
-  // write-back lines and steering
+  // Write-back lines and steering
   wire                               trk_wbl_req_valid;
   wire                               trk_wbl_req_ready;
   wire [            `BHN_LINE_W-1:0] trk_wbl_req_line;
@@ -374,7 +374,7 @@ module bhn_top #(
   wire                               dat_done_valid;
   wire [             `BHN_TAG_W-1:0] dat_done_tag;
 
-  // outbound data
+  // Outbound data
   wire                               snd_valid;
   wire                               snd_ready;
   wire [                  TRK_W-1:0] snd_id;
@@ -386,7 +386,7 @@ module bhn_top #(
   wire [                  TRK_W-1:0] snd_done_id;
   wire                               trk_steer_opnd;
 
-  // line operations and the DMA port
+  // Line operations and DMA port
   wire                               lop_valid;
   wire                               lop_ready;
   wire [                  TRK_W-1:0] lop_id;
@@ -416,7 +416,7 @@ module bhn_top #(
   wire [                  DMA_W-1:0] dma_end_entry;
   wire                               dma_end_err;
 
-  // registers, errors and counters
+  // Registers, errors and counters
   wire                               older_wins;
   wire [                        5:0] scrub_period;
   wire [              ERR_PORTS-1:0] err_valid;
@@ -435,7 +435,7 @@ module bhn_top #(
   wire [              CNT_INC_W-1:0] cnt_false_conflict;
   wire                               cnt_overflow;
 
-  // The steering line copy is kept for the I/O-coherent port.
+  // The tracker's steering line has no load in the slice.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            `BHN_LINE_W-1:0] trk_steer_line;
   /* verilator lint_on UNUSEDSIGNAL */
