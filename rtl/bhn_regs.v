@@ -451,7 +451,7 @@ module bhn_regs #(
   assign irq_set[IRQ_FLUSH] = flush_done;
   assign irq_set[IRQ_WRAP]  = |counter_wrap;
 
-  // A hardware set wins over a software clear of the same bit.
+  // Set wins over clear
   wire [IRQ_W-1:0] irq_clear = {IRQ_W{write_irq_status}} & s_apb_pwdata[IRQ_W-1:0];
 
   always @(posedge clk) begin
@@ -504,8 +504,7 @@ module bhn_regs #(
     end
   end
 
-  // Protection attributes, the byte offset within a word and reserved write
-  // data bits are ignored.
+  // Ignored APB inputs
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ 2:0] unused_pprot = s_apb_pprot;
   wire [ 1:0] unused_paddr = s_apb_paddr[1:0];
