@@ -1,51 +1,38 @@
 # ============================================================================
 # pnr.mk : laypnr layout of the large and small builds
 # ============================================================================
-# The stock OpenROAD-flow-scripts Makefile runs on the settings in
-# syn/layout/config.mk, with laypnr as its OpenROAD and the netlist of
-# make synth in place of its own synthesis. BUILD picks one build.
-PNR_BUILDS       := large small
-PNR_RUN_BUILDS    = $(or $(BUILD),$(PNR_BUILDS))
-PNR_CONFIG       := syn/layout/config.mk
-PNR_FLOW_HOME    ?= $(or $(FLOW_HOME),/opt/orfs/flow)
-PNR_EXE          ?= $(shell command -v laypnr)
-PNR_CORES        ?= 4
-PNR_TIMEOUT      ?= 10800
-PNR_DIR           = $(or $(OUT),build)/pnr
-PNR_REPORT        = tools/pnr_report.py
-PNR_SYNTH_INPUTS := $(wildcard rtl/*.v rtl/include/*) $(SYNTH_SDC) $(SYNTH_SCRIPT)
+# The stock OpenROAD-flow-scripts Makefile runs on syn/layout/config.mk, with
+# laypnr as its OpenROAD and the netlist of make synth in place of its own
+# synthesis.
+PNR_BUILDS        := large small
+PNR_RUN_BUILDS     = $(or $(BUILD),$(PNR_BUILDS))
+PNR_CONFIG        := syn/layout/config.mk
+PNR_FLOW_HOME     ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+PNR_EXE           ?= $(shell command -v laypnr)
+PNR_CORES         ?= 4
+PNR_TIMEOUT       ?= 10800
+PNR_DIR            = $(or $(OUT),build)/pnr
+PNR_SYNTH_INPUTS  := $(wildcard rtl/*.v rtl/include/*) $(SYNTH_SDC) $(SYNTH_SCRIPT)
 
 # $(call PNR_FOLDER,build,kind): results, reports or logs of the flow
-PNR_FOLDER        = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base
+PNR_FOLDER         = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
 .NOTPARALLEL: pnr
 
-# ----------------------------------------------------------------------------
-# Verdict
-# ----------------------------------------------------------------------------
-# Every build is laid out and reported before any is judged.
 pnr: $(addprefix pnr-,$(PNR_RUN_BUILDS))
-	@$(PYTHON) $(PNR_REPORT) \
-	  $(foreach build,$(PNR_RUN_BUILDS),--build $(build) $(call PNR_FOLDER,$(build),reports) \
-	    $(call PNR_FOLDER,$(build),results) $(PNR_DIR)/$(build)/exit_code)
+	@$(PYTHON) tools/pnr_report.py $(foreach build,$(PNR_RUN_BUILDS),--build $(build) \
+	  $(call PNR_FOLDER,$(build),reports) $(call PNR_FOLDER,$(build),results) $(PNR_DIR)/$(build)/exit_code)
 
-# ----------------------------------------------------------------------------
-# Netlist
-# ----------------------------------------------------------------------------
-# A build's netlist is made again when the RTL, its list or the constraints
-# change.
+# The netlist is made again when the RTL, the build's list, the constraints
+# or the synthesis script change.
 $(SYNTH_DIR)/%/netlist.v: $(PNR_SYNTH_INPUTS) rtl/build_%.f
 	$(MAKE) synth-$* SYNTH_THREADS=$(PNR_CORES)
 
-# ----------------------------------------------------------------------------
-# One build
-# ----------------------------------------------------------------------------
 # Each run starts from an empty folder, so every stage runs once on the
-# current netlist. The flow's exit code is kept for the verdict.
+# current netlist.
 $(addprefix pnr-,$(PNR_BUILDS)): pnr-%: $(SYNTH_DIR)/%/netlist.v
-	@rm -rf $(PNR_DIR)/$*
-	@mkdir -p $(PNR_DIR)/$*
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: laypnr in $(PNR_DIR)/$*, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp timeout $(PNR_TIMEOUT) \
