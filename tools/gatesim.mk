@@ -17,8 +17,8 @@ GATESIM_CELLS     = $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/asap7sc7
                     $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
 GATESIM_RESET_CYCLES := 8
 GATESIM_THREADS  ?= 2
-GATESIM_MACRO_LIBS = $(filter $(addprefix %/,$(addsuffix .lib,$(SYNTH_MACROS))),$(SYNTH_INPUTS))
-GATESIM_CELL_LIBS  = $(filter-out $(GATESIM_MACRO_LIBS),$(filter %.lib %.lib.gz,$(SYNTH_INPUTS)))
+GATESIM_MACRO_LIBS = $(SYNTH_MACRO_LIBS)
+GATESIM_CELL_LIBS  = $(SYNTH_CELL_LIBS)
 
 .PHONY: gatesim
 
