@@ -170,7 +170,7 @@ module bhn_dir_pipe #(
   reg  [       CORE_W-1:0] d1_src_reg;
   reg  [    `BHN_RC_W-1:0] d1_class_reg;
   reg  [        TRK_W-1:0] d1_id_reg;
-  reg  [   `BHN_TAG_W-1:0] d1_rqtag_reg;
+  reg  [   `BHN_TAG_W-1:0] d1_evq_tag_reg;
   reg  [        WAY_W-1:0] d1_fl_way_reg;
   reg  [    DIR_BANKS-1:0] d1_bank_sel_reg;
 
@@ -181,7 +181,7 @@ module bhn_dir_pipe #(
   reg  [  `BHN_ADDR_W-1:0] d2_addr_reg;
   reg  [       CORE_W-1:0] d2_src_reg;
   reg  [        TRK_W-1:0] d2_id_reg;
-  reg  [   `BHN_TAG_W-1:0] d2_rqtag_reg;
+  reg  [   `BHN_TAG_W-1:0] d2_evq_tag_reg;
   reg  [        WAY_W-1:0] d2_fl_way_reg;
   reg  [     ROW_BITS-1:0] d2_row_reg;
   reg  [         WAYS-1:0] d2_hit_reg;
@@ -209,7 +209,7 @@ module bhn_dir_pipe #(
   reg  [  `BHN_ADDR_W-1:0] d3_addr_reg;
   reg  [       CORE_W-1:0] d3_src_reg;
   reg  [        TRK_W-1:0] d3_id_reg;
-  reg  [   `BHN_TAG_W-1:0] d3_rqtag_reg;
+  reg  [   `BHN_TAG_W-1:0] d3_evq_tag_reg;
   reg  [     ROW_BITS-1:0] d3_row_reg;
   reg                      d3_write_reg;
   reg                      d3_touch_reg;
@@ -260,11 +260,10 @@ module bhn_dir_pipe #(
   wire [        SET_W-1:0] d2_set = d2_addr_reg[9+:SET_W];
   wire [        SET_W-1:0] d3_set = d3_addr_reg[9+:SET_W];
 
-  // D0's search for sets in D1 to D3 reads copies of the stage sets that
-  // nothing else reads. The sets themselves load the tag compares, the array
-  // and live-map addresses and the lookups of other units, and their buffer
-  // trees took a quarter of the cycle ahead of the source choice. The copies
-  // are kept, so synthesis does not join them with the address registers.
+  // D0's set interlock reads copies of the stage sets, kept apart from the
+  // address registers because those also load the tag compares, the array
+  // and live-map addresses and other units' lookups. Their buffer trees
+  // would otherwise come ahead of the source choice.
   (* keep *)reg  [        SET_W-1:0] d1_blk_set_reg;
   (* keep *)reg  [        SET_W-1:0] d2_blk_set_reg;
   (* keep *)reg  [        SET_W-1:0] d3_blk_set_reg;
@@ -297,6 +296,8 @@ module bhn_dir_pipe #(
 
   wire iss_blocked = blocked[0];
   wire evq_blocked = blocked[1];
+  wire scr_blocked = blocked[2];
+  wire fl_blocked = blocked[3];
 
   // Arbitration waits on its own registered copy of the initialization flag,
   // because the flag also drives every RAM input mux. The first slot is
@@ -314,8 +315,8 @@ module bhn_dir_pipe #(
   // An urgent scrub visit, or a flush that has waited long enough, takes the
   // slot ahead of the Evict queue and the tracker. Otherwise the Evict queue
   // and tracker alternate, and flush and scrub use the slots they leave.
-  wire want_scrub = !arb_init_reg && scr_valid && !blocked[2];
-  wire want_flush = !arb_init_reg && fl_valid && !blocked[3];
+  wire want_scrub = !arb_init_reg && scr_valid && !scr_blocked;
+  wire want_flush = !arb_init_reg && fl_valid && !fl_blocked;
   wire urgent_scrub = want_scrub && scr_urgent;
   wire flush_first = want_flush && (fl_wait_reg == FLUSH_PATIENCE);
   wire preempt = urgent_scrub || flush_first;
@@ -391,7 +392,7 @@ module bhn_dir_pipe #(
       .head_take (take_evict),
       .done_valid(evq_done_valid),
       .done_src  (d3_src_reg),
-      .done_tag  (d3_rqtag_reg),
+      .done_tag  (d3_evq_tag_reg),
       .done_addr (d3_addr_reg),
       .rsp_valid (rsp_evq_valid),
       .rsp_ready (rsp_evq_ready),
@@ -464,7 +465,7 @@ module bhn_dir_pipe #(
     d1_src_reg      <= d0_src;
     d1_class_reg    <= iss_class;
     d1_id_reg       <= iss_id;
-    d1_rqtag_reg    <= evq_head_tag;
+    d1_evq_tag_reg  <= evq_head_tag;
     d1_fl_way_reg   <= fl_way;
     d1_bank_sel_reg <= d0_bank_sel;
   end
@@ -564,7 +565,7 @@ module bhn_dir_pipe #(
     d2_blk_set_reg   <= d1_blk_set_reg;
     d2_src_reg       <= d1_src_reg;
     d2_id_reg        <= d1_id_reg;
-    d2_rqtag_reg     <= d1_rqtag_reg;
+    d2_evq_tag_reg   <= d1_evq_tag_reg;
     d2_fl_way_reg    <= d1_fl_way_reg;
     d2_row_reg       <= d1_row;
     d2_hit_reg       <= d1_hit;
@@ -707,13 +708,10 @@ module bhn_dir_pipe #(
       .fl_evict       (fl_evict)
   );
 
-  // Atomic behind an abort of its own core
-  // An abort decided by an earlier lookup reaches the live map only after the
-  // lookups one and two behind it have taken their D1 snapshot. An atomic that
-  // saw its core live there looks up again when the core's epoch has ended in
-  // an abort since, either in the dead map or by the request now in D3, so it
-  // is performed rather than failed. The check ends at D3 registers and stays
-  // out of the decision.
+  // An atomic failed for its core's live epoch is replayed instead when that
+  // epoch has since been aborted, as the dead map or the abort now in D3
+  // shows. An abort reaches the live map only after the next two lookups
+  // have taken their D1 snapshot.
   wire [3:0] d2_req_dead = dead_map[d2_src_reg*4+:4];
   wire d2_req_ended = ((d2_req_dead & d2_req_live_reg) != 4'b0000)
       || (d3_abort_reg && d3_abort_cores_reg[d2_src_reg]);
@@ -749,7 +747,7 @@ module bhn_dir_pipe #(
     d3_blk_set_reg        <= d2_blk_set_reg;
     d3_src_reg            <= d2_src_reg;
     d3_id_reg             <= d2_id_reg;
-    d3_rqtag_reg          <= d2_rqtag_reg;
+    d3_evq_tag_reg        <= d2_evq_tag_reg;
     d3_row_reg            <= d2_row_reg;
     d3_target_reg         <= target;
     d3_way_reg            <= way_chosen;
@@ -815,7 +813,7 @@ module bhn_dir_pipe #(
       .overflow_new(new_overflow)
   );
 
-  // Every other way of the row is written back with its stale bits resolved
+  // Other ways of the row, stale bits resolved
   wire [WAYS-1:0] resolved_spec;
 
   genvar slot;
@@ -849,7 +847,7 @@ module bhn_dir_pipe #(
   assign evb_ins_owner_e = d3_victim_owner_e_reg;
 
   // Speculative set map
-  wire row_has_spec = (d3_target_reg != {WAYS{1'b0}}) && new_has_spec
+  wire row_has_spec = ((d3_target_reg != {WAYS{1'b0}}) && new_has_spec)
       || ((resolved_spec & ~d3_target_reg) != {WAYS{1'b0}});
 
   bhn_spec_set_map #(
@@ -904,6 +902,7 @@ module bhn_dir_pipe #(
   assign blk_bank_valid = d3_write_reg;
   assign blk_bank       = d3_set[BANK_W-1:0] & BANK_MASK[BANK_W-1:0];
 
+  // Event counters
   assign cnt_lookup     = d3_valid_reg;
   assign cnt_evict      = d3_insert_reg;
   assign cnt_overflow   = d3_write_reg && (d3_target_reg != {WAYS{1'b0}}) && new_overflow;
