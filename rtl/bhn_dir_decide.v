@@ -323,11 +323,11 @@ module bhn_dir_decide #(
       .holder_cause   (holder_cause)
   );
 
-  // A writer of an aborted epoch, or one that loses here, leaves the E entry
-  // empty and is not snooped.
   wire holder_any = (holder_aborts != {NUM_CORES{1'b0}});
-  // The table below reads the holders before any drop, and each branch tests
-  // drop late, because the entry it leaves behind is empty.
+
+  // A writer of an aborted epoch, or one that loses here, leaves the E entry
+  // empty and is not snooped. The decision reads the holders from before the
+  // drop, and each branch tests the drop itself.
   wire writer_loses = contest && (access_read || access_write) && hit_wr_live
       && !(hit_own_writer && !dma_request) && !requester_loses;
   wire drop = hit_any && (hit_wr_dead || writer_loses);
@@ -370,10 +370,11 @@ module bhn_dir_decide #(
 
   reg  [      SLOT_W-1:0] victim_entry;
   reg  [`BHN_STATE_W-1:0] victim_state;
-  // The leaving way is one-hot, so a victim holder whose only live bits are
-  // overflow bits is selected per way, and its abort counts as false.
   reg  [   NUM_CORES-1:0] victim_false;
   reg  [   NUM_CORES-1:0] victim_aborts;
+
+  // The leaving way is one-hot, so a holder whose only live bits are overflow
+  // bits can be found per way. Its abort counts as false.
   always @(*) begin
     victim_entry   = {SLOT_W{1'b0}};
     victim_state   = {`BHN_STATE_W{1'b0}};
@@ -400,10 +401,10 @@ module bhn_dir_decide #(
   // Decision
   // ==========================================================================
   reg allocate;
-  // Which vector the aborts take. The decision below sets these flags, and
-  // the vectors are selected once after it, so the late victim choice and
-  // the conflict vectors pass one level of selection instead of the whole
-  // decision.
+
+  // The decision only flags which vectors the aborts take, and the vectors
+  // are selected once after it. The late victim choice and the conflict
+  // vectors then pass one level of selection instead of the whole decision.
   reg abort_victim;
   reg abort_holders;
   reg abort_requester;
