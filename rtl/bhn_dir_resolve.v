@@ -47,6 +47,7 @@ module bhn_dir_resolve #(
             entry_out[F0_EPOCH+2*k+:2] = 2'b00;
           end
         end
+
         if (stale_wr) begin
           entry_out[F0_SPEC_WR] = 1'b0;
         end
@@ -55,6 +56,7 @@ module bhn_dir_resolve #(
         if (wr_dead) begin
           entry_out = {SLOT_W{1'b0}};
         end
+
         has_spec = (|(entry_out[F0_SPEC_RD+:PTRS] & entry_out[F0_PVALID+:PTRS]))
             || entry_out[F0_SPEC_WR];
       end
@@ -71,12 +73,16 @@ module bhn_dir_resolve #(
             entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = {SPTR_W{1'b0}};
           end
         end
+
         if (stale_wr) begin
           entry_out[F1_SPEC_WR] = 1'b0;
         end
+
+        // The dead writer was the only holder of an E entry
         if (wr_dead) begin
           entry_out = {SLOT_W{1'b0}};
         end
+
         has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+SPTR_W+CORE_W]
             || entry_out[F1_SPEC_WR];
       end
