@@ -104,7 +104,7 @@ module bhn_sharer_dec #(
           req_match[k] = (ptr[k] == req_core);
         end
 
-        // holder vector
+        // Holder vector
         holders = {NUM_CORES{1'b0}};
         for (core = 0; core < NUM_CORES; core = core + 1) begin
           if (coarse) begin
@@ -122,8 +122,7 @@ module bhn_sharer_dec #(
         end
         owner = ptr[0];
 
-        // Holder count for the victim choice, where a coarse entry counts as
-        // four
+        // Holder count for the victim choice, a coarse entry counting four
         if (!valid_entry) begin
           count = {CNT_W{1'b0}};
         end else if (coarse) begin
@@ -133,7 +132,7 @@ module bhn_sharer_dec #(
               + {{(CNT_W - 1) {1'b0}}, ptr_valid[2]};
         end
 
-        // speculative bits against the live map
+        // Speculative bits against the live map
         has_spec = valid_entry && ((|(spec_rd & ptr_valid)) || spec_wr);
         stale_ptr = spec_rd & ptr_valid & ~ptr_live & {PTRS{valid_entry}};
         stale_wr = valid_entry && spec_wr && !(ptr_valid[0] && ptr_live[0]);
@@ -141,7 +140,7 @@ module bhn_sharer_dec #(
             || (spec_wr && ptr_valid[0] && ptr_live[0])
             || (overflow && (|(holders & active))));
 
-        // per-pointer liveness for D2, and the requester's own bits
+        // Live pointers and the requester's own bits
         spec_live = spec_rd & ptr_valid & ptr_live & {PTRS{valid_entry}};
         wr_live = valid_entry && spec_wr && ptr_valid[0] && ptr_live[0];
         wr_dead = stale_wr && ptr_valid[0] && dead_map[{ptr[0], epoch[1:0]}];
@@ -173,8 +172,8 @@ module bhn_sharer_dec #(
           sptr_live[k]  = live_map[{sptr_core[k], sptr_epoch[k]}];
         end
 
+        // Holder vector, owner and count
         holders = valid_entry ? vector : {NUM_CORES{1'b0}};
-
         owner   = {CORE_W{1'b0}};
         count   = {CNT_W{1'b0}};
         for (core = 0; core < NUM_CORES; core = core + 1) begin
@@ -187,13 +186,14 @@ module bhn_sharer_dec #(
           count = SAT_COUNT[CNT_W-1:0];
         end
 
+        // Speculative bits against the live map
         has_spec = valid_entry && ((|sptr_valid) || spec_wr);
         stale_ptr = {1'b0, sptr_valid & ~sptr_live & {SPTRS{valid_entry}}};
         stale_wr = valid_entry && spec_wr && !(sptr_valid[0] && sptr_live[0]);
         live_spec = valid_entry && ((|(sptr_valid & sptr_live))
             || (overflow && (|(holders & active))));
 
-        // per-pointer liveness for D2, and the requester's own bits
+        // Live pointers and the requester's own bits
         spec_live = {1'b0, sptr_valid & sptr_live & {SPTRS{valid_entry}}};
         wr_live = valid_entry && spec_wr && sptr_valid[0] && sptr_live[0];
         wr_dead = stale_wr && sptr_valid[0] && dead_map[{sptr_core[0], sptr_epoch[0]}];

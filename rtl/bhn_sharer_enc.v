@@ -108,7 +108,7 @@ module bhn_sharer_enc #(
         free_first[2] = ptr_valid[0] && ptr_valid[1] && !ptr_valid[2];
         fill          = (match == {PTRS{1'b0}}) ? free_first : {PTRS{1'b0}};
 
-        // requester's own speculation survives a change of ownership
+        // Requester's own speculation survives a change of ownership
         own_rd        = 1'b0;
         own_epoch     = 2'b00;
         for (k = 0; k < PTRS; k = k + 1) begin
