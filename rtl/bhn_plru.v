@@ -64,7 +64,7 @@ module bhn_plru #(
   assign rd_bits = rd_data[rd_slot_reg*NODES+:NODES];
 
   // ==========================================================================
-  // Touch: point every node on the way's path away from it
+  // Touch path
   // ==========================================================================
   reg     [NODES-1:0] path_mask;
   reg     [NODES-1:0] path_bits;

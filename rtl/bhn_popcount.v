@@ -14,7 +14,7 @@ module bhn_popcount #(
   // ==========================================================================
   // Adder tree
   // ==========================================================================
-  // Leaves are padded to a power of two; node k sums nodes 2k and 2k+1.
+  // Leaves are padded to a power of two, and node k sums nodes 2k and 2k+1.
   wire [CNT_W-1:0] node[1:2*LEAVES-1];
 
   genvar g;

@@ -1,9 +1,9 @@
 // ============================================================================
 // bhn_plru_pack.vh : PLRU sets packed per 64-bit row
 // ============================================================================
-// Included inside a module body. Sets are packed in powers of two so a set's
-// slot is its low set bits, and at least two rows are kept because the RAM
-// wrapper needs an address bit.
+// This function is included inside a module body. Sets are packed in powers
+// of two, so a set's slot is its low set bits, and at least two rows are kept
+// because the RAM wrapper needs an address bit.
 function integer bhn_plru_sets_per_row;
   input integer ways;
   input integer sets;
