@@ -10,8 +10,10 @@ module bhn_maint #(
     parameter WAY_W       = $clog2(WAYS),
     parameter EVB_W       = (EVB_ENTRIES > 1) ? $clog2(EVB_ENTRIES) : 1
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
+    input wire clk,
+    input wire rst_n,
+
+    // Array initialization
     output wire        init_active,
     output wire [15:0] init_row,
     output wire        init_done,

@@ -4,20 +4,24 @@
 module bhn_scrubber #(
     parameter SETS = 2048
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
-    input  wire                                       init_active,
-    input  wire [                                5:0] scrub_period,
-    input  wire                                       tx_held,
-    input  wire [                           SETS-1:0] spec_set_map,
-    // visit request to the pipeline
+    input wire clk,
+    input wire rst_n,
+    input wire init_active,
+
+    // Rate and set map
+    input wire [     5:0] scrub_period,
+    input wire            tx_held,
+    input wire [SETS-1:0] spec_set_map,
+
+    // Visit request to the pipeline
     output wire                                       scr_valid,
     output wire                                       scr_urgent,
     output wire [((SETS > 1) ? $clog2(SETS) : 1)-1:0] scr_set,
     input  wire                                       scr_ready,
-    // pass boundaries to the engine
-    output wire                                       scrub_pass_end,
-    output wire                                       scrub_parity
+
+    // Pass boundaries to the engine
+    output wire scrub_pass_end,
+    output wire scrub_parity
 );
 
   // ==========================================================================
