@@ -106,14 +106,10 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-# Every test runs once, a random test on seed 1 and the extra seeds that its
-# row names, and every unit testbench on seed 1. The large and small builds' suites and the unit
-# testbenches that join their coverage run in Verilator and leave the counts
-# that make coverage reads. The proof build's suite and the other unit
-# testbenches run in the simulator. Each part writes one "N passed, N failed"
-# line, or a failure if it printed none, and the total decides. With make -j
-# the parts run side by side, so the long serial steps of one part (Verilator
-# on the large build, the largest unit testbench's compile) overlap the others.
+# The large and small builds' suites and the unit testbenches that join their
+# coverage run in Verilator and leave the counts that make coverage reads. The
+# rest runs in the simulator. With make -j the parts run side by side, so the
+# long serial steps of one part (Verilator on the large build) overlap the others.
 COVERAGE_UNITS := dv/coverage/units.list
 TEST_PARTS     := unit_cov top_cov unit top_proof
 TEST_OUT       := $(OUT)/test
@@ -124,22 +120,18 @@ test: $(addprefix test-,$(TEST_PARTS))
 	   END { printf "%d passed, %d failed\n", passed, failed; \
 	         exit (failed != 0 || NR != $(words $(TEST_PARTS))) }'
 
-# $(call run_part,part,command): the part's count line goes to its .summary,
-# with one failure added where the line is missing or the exit status says
-# a failure that the line does not count
+# $(call run_part,part,command): the part's last count line goes to its
+# .summary, with one failure added when the line is missing or the exit
+# status says a failure that the line does not count
 define run_part
 @mkdir -p $(TEST_OUT)
 ($(2); echo $$? > $(TEST_OUT)/$(1).status) 2>&1 | tee $(TEST_OUT)/$(1).log
-@count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_OUT)/$(1).log | tail -n 1); \
-status=$$(cat $(TEST_OUT)/$(1).status 2>/dev/null || echo missing); \
-if [ -z "$$count" ]; then \
-  echo "$(TEST_OUT)/$(1).log: no 'N passed, N failed' line, counted as one failure"; \
-  count="0 passed, 1 failed"; \
-elif [ "$$status" != 0 ] && [ "$${count#* passed, }" = "0 failed" ]; then \
-  echo "$(TEST_OUT)/$(1): exit status $$status with no failed test, counted as one failure"; \
-  count="$${count%% passed,*} passed, 1 failed"; \
-fi; \
-echo "$$count" > $(TEST_OUT)/$(1).summary
+@awk -v status="$$(cat $(TEST_OUT)/$(1).status)" \
+  '/^[0-9]+ passed, [0-9]+ failed$$/ { passed = $$1; failed = $$3; found = 1 } \
+   END { if (!found || (status != 0 && failed == 0)) { \
+           failed++; print "$(1): no count line, or exit status " status " with none failed: one failure added" } \
+         printf "%d passed, %d failed\n", passed, failed > "$(TEST_OUT)/$(1).summary" }' \
+  $(TEST_OUT)/$(1).log
 endef
 
 UNIT_RUN = $(PYTHON) scripts/run_unit_tests.py --jobs $(JOBS) --seeds $(UNIT_SEEDS) \
@@ -161,12 +153,8 @@ test-unit:
 test-top_proof:
 	$(call run_part,top_proof,$(TOP_RUN) --sim $(SIM) --build proof --out $(TEST_OUT)/top_proof)
 
-# Seed sweep, outside CI. Every random test (seeds=all) runs on seeds 1 to N,
-# the large and small builds in Verilator without coverage counting and the
-# proof build in the simulator, in rounds of SWEEP_ROUND seeds. SWEEP_TESTS
-# narrows the tests, and SWEEP_SEEDS takes N for every build or build=N pairs
-# for the builds to run (proof=2 runs the proof build alone). The unit
-# testbenches run on seeds 1 to SWEEP_UNIT_SEEDS, as in make test.
+# Seed sweep, outside CI. SWEEP_SEEDS takes N for every build or build=N
+# pairs for the builds to run (proof=2 runs the proof build alone).
 SWEEP_SEEDS      ?= large=10,small=10,proof=30
 SWEEP_TESTS      ?= all
 SWEEP_TIMEOUT    ?= 600
@@ -205,11 +193,7 @@ mutants:
 	$(MUTANT_RUN) --out $(OUT)/mutants
 
 mutants-ci:
-ifeq ($(strip $(CI_MUTANT_UNITS)),)
-	@echo "mutants-ci: no unit has joined CI yet, no mutant run"
-else
 	$(MUTANT_RUN) --out $(OUT)/mutants_ci --units $(CI_MUTANT_UNITS)
-endif
 
 # ============================================================================
 # Housekeeping

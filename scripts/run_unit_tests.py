@@ -14,58 +14,47 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from bhn_run import (COVERAGE_FLAGS, Pool, cannot_run, count_line, list_rows, read_known,
                      run_logged, sim_template, unit_bench, verilator_build)
 
-# The testbench models loop over every way and core, and Verilator's default
-# unrolling of those loops took over 9 GB for one directory pipeline testbench.
-# The benches are small and short, so their C++ is compiled at -O0, which
-# compiles about six times faster.
+# Verilator's default unrolling of the models' loops over every way and core
+# took over 9 GB for one directory pipeline testbench. The benches are short,
+# so their C++ is compiled at -O0, which compiles about six times faster.
 UNIT_FLAGS = ["--unroll-count", "4", "-j", "1"]
 MAKE_FLAGS = ["OPT_FAST=-O0"]
-
-
-def joined(path):
-    """Testbenches that a coverage list joins to a build other than none."""
-    return {name for name, builds, _ in list_rows(path, 2, 3, "testbench builds reason")
-            if builds != "none"}
 
 
 def build(bench, args, pool):
     if bench["problem"]:
         return bench["problem"]
-    obj = os.path.join(args.out, "obj", bench["unit"], bench["name"])
     log = os.path.join(args.out, bench["unit"], f"{bench['name']}.build.log")
     arguments = UNIT_FLAGS + (COVERAGE_FLAGS if args.coverage else [])
     arguments += ["--top-module", bench["top"], "-f", bench["list"]] + bench["extra"]
-    binary = verilator_build(arguments, obj, "V" + bench["top"], log, pool.env, MAKE_FLAGS,
-                             shared_root=os.path.join(args.out, "obj", "runtime"))
-    bench["binary"] = binary
-    return "" if binary else f"Verilator build failed, see {log}"
-
-
-def coverage_file(bench, seed, out):
-    return os.path.join(out, "cov", f"{bench['name']}.s{seed}.dat")
+    bench["binary"] = verilator_build(
+        arguments, os.path.join(args.out, "obj", bench["unit"], bench["name"]),
+        "V" + bench["top"], log, pool.env, MAKE_FLAGS,
+        shared_root=os.path.join(args.out, "obj", "runtime"))
+    return "" if bench["binary"] else f"Verilator build failed, see {log}"
 
 
 def run_one(bench, template, seed, args):
-    log_path = os.path.join(args.out, bench["unit"], f"{bench['name']}.s{seed}.log")
-    with open(log_path, "w", encoding="utf-8") as log:
+    coverage = os.path.join(args.out, "cov", f"{bench['name']}.s{seed}.dat")
+    start = time.monotonic()
+    with open(os.path.join(args.out, bench["unit"], f"{bench['name']}.s{seed}.log"), "w",
+              encoding="utf-8") as log:
         if bench["problem"]:
             log.write(bench["problem"] + "\n")
             return False, bench["problem"], 0.0
         if template is None:
             command = [bench["binary"], f"+verilator+seed+{seed}"]
-            if args.coverage:
-                command.append(f"+verilator+coverage+file+{coverage_file(bench, seed, args.out)}")
+            command += [f"+verilator+coverage+file+{coverage}"] if args.coverage else []
         else:
             command = shlex.split(template.format(list=bench["list"], top=bench["top"],
                                                   seed=seed)) + bench["extra"]
-        start = time.monotonic()
         code = run_logged(command, log, args.timeout)
     seconds = time.monotonic() - start
     if code is None:
         return False, f"wall-clock time-out after {args.timeout} s", seconds
     if code != 0:
         return False, f"exit code {code}", seconds
-    if args.coverage and not os.path.exists(coverage_file(bench, seed, args.out)):
+    if args.coverage and not os.path.exists(coverage):
         return False, "no coverage file written", seconds
     return True, "", seconds
 
@@ -73,37 +62,32 @@ def run_one(bench, template, seed, args):
 def main():
     parser = argparse.ArgumentParser(description="Unit testbenches in dv/unit/")
     parser.add_argument("--out", default="build/test/unit")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seeds", type=int, default=1, help="seeds 1 to N")
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--sim", default="verilator",
-                        help="verilator, or the simulator of BHN_SIM_CMD")
-    parser.add_argument("--coverage", action="store_true",
-                        help="with --sim verilator, count lines, branches and covergroups")
-    parser.add_argument("--only", help="run only the testbenches this list joins to a build")
-    parser.add_argument("--except", dest="skip",
-                        help="run only the testbenches this list joins to no build")
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--only", help="only the testbenches this list joins to a build")
+    parser.add_argument("--except", dest="skip", help="only those it joins to none")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
 
     template = sim_template(args.sim, args.coverage)
     benches = [unit_bench(path) for path in
                sorted(glob.glob("dv/unit/*/tb_*.sv") + glob.glob("dv/unit/*/tb_*.v"))]
-    if not benches:
-        return cannot_run("no testbench found under dv/unit/")
     for bench in benches:
-        bench["known"] = read_known(os.path.join("dv", "unit", bench["unit"],
-                                                 "known_issues.list"), keys=1).get(bench["name"])
-    for path, keep, why in ((args.only, True, "joins them to no build"),
-                            (args.skip, False, "joins them to a build")):
+        known = os.path.join("dv", "unit", bench["unit"], "known_issues.list")
+        bench["known"] = read_known(known, keys=1).get(bench["name"])
+    for path, keep in ((args.only, True), (args.skip, False)):
         if path:
-            names = joined(path)
-            left = [bench["name"] for bench in benches if (bench["name"] in names) != keep]
-            benches = [bench for bench in benches if (bench["name"] in names) == keep]
+            joined = {name for name, builds, _ in list_rows(path, 2, 3) if builds != "none"}
+            left = [bench["name"] for bench in benches if (bench["name"] in joined) != keep]
+            benches = [bench for bench in benches if (bench["name"] in joined) == keep]
             if left:
-                print(f"not run, {path} {why}: {' '.join(left)}")
+                print(f"not run, {path} joins them to {'no' if keep else 'a'} build: "
+                      + " ".join(left))
     if not benches:
-        return cannot_run("no testbench is left to run")
+        return cannot_run("no testbench under dv/unit/ is left to run")
 
     if args.coverage:
         shutil.rmtree(os.path.join(args.out, "cov"), ignore_errors=True)
@@ -125,14 +109,14 @@ def main():
         else:
             tally["failed"] += 1
             state = f"FAIL: {detail}"
-        print(f"{bench['unit'] + '/' + bench['name'] + ' seed ' + str(seed):36s} "
-              f"{seconds:7.1f} s  {state}", flush=True)
+        print(f"{bench['unit']}/{bench['name']} seed {seed}".ljust(36)
+              + f" {seconds:7.1f} s  {state}", flush=True)
 
     # The runs of a testbench start as soon as its build ends
     def runs(bench, problem=""):
         if template is None:
-            print(f"{bench['unit'] + '/' + bench['name'] + ' build':36s} "
-                  f"{'FAIL: ' + problem if problem else 'ok'}", flush=True)
+            print(f"{bench['unit']}/{bench['name']} build".ljust(36)
+                  + f" {'FAIL: ' + problem if problem else 'ok'}", flush=True)
             bench["problem"] = problem
         for seed in range(1, args.seeds + 1):
             pool.submit(1, lambda result, seed=seed: report(bench, seed, result),

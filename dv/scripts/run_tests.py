@@ -4,7 +4,6 @@
 # =============================================================================
 import argparse
 import collections
-import contextlib
 import glob
 import os
 import re
@@ -19,8 +18,7 @@ from bhn_run import (COVERAGE_FLAGS, ROOT, Pool, cannot_run, count_line, list_ro
 BUILDS = {"large": 0, "small": 1, "proof": 2}
 UNOPTIMIZED_SIZE = 8 * 1024 * 1024
 TESTBENCH_PROCESS = "VlCoroutine Vtb___024root___eval_initial__TOP__Vtiming"
-FIRST_LIST = os.path.join(ROOT, "dv", "coverage", "first_runs.list")
-SWEEP_PARTS = (("verilator", ("large", "small")), ("proof", ("proof",)))
+SWEEP_PARTS = {"verilator": ("large", "small"), "proof": ("proof",)}
 
 
 # =============================================================================
@@ -28,18 +26,12 @@ SWEEP_PARTS = (("verilator", ("large", "small")), ("proof", ("proof",)))
 # =============================================================================
 def read_tests(path):
     tests = []
-    for name, builds, options in list_rows(path, 2, 3, "name builds [options]", inline=True):
-        for build in builds.split(","):
-            if build not in BUILDS:
-                sys.exit(f"{path}: {name}: unknown build '{build}'")
-        pairs = [word.partition("=") for word in options.split()]
-        if any(not equals for _, equals, _ in pairs):
-            sys.exit(f"{path}: {name}: options must be key=value")
-        settings = {key: value for key, _, value in pairs}
-        extra = settings.get("extra_seeds", "")
-        if not re.fullmatch(r"(\d+(,\d+)*)?", extra):
-            sys.exit(f"{path}: {name}: extra_seeds must be a list of numbers")
-        settings["extra_seeds"] = [int(seed) for seed in extra.split(",") if seed]
+    for name, builds, options in list_rows(path, 2, 3, inline=True):
+        settings = dict(word.split("=", 1) for word in options.split())
+        settings["extra_seeds"] = [int(seed) for seed in
+                                   settings.get("extra_seeds", "").split(",") if seed]
+        if set(builds.split(",")) - set(BUILDS):
+            sys.exit(f"{path}: {name}: unknown build in '{builds}'")
         tests.append((name, builds.split(","), settings))
     return tests
 
@@ -48,25 +40,10 @@ def seed_counts(text, builds):
     """--seeds as one count for every build, or as build=count pairs."""
     if text.isdigit():
         return {build: int(text) for build in builds}
-    counts = {}
-    for pair in text.split(","):
-        build, _, count = pair.partition("=")
-        if build not in BUILDS or not count.isdigit():
-            sys.exit(cannot_run(f"--seeds: expected N or build=N pairs, not '{text}'"))
-        counts[build] = int(count)
-    return counts
-
-
-def read_first():
-    """Seconds of the runs that start first, by test and build."""
-    if not os.path.exists(FIRST_LIST):
-        return {}
-    first = {}
-    for name, build, seconds in list_rows(FIRST_LIST, 3, 3, "name build seconds", inline=True):
-        if not seconds.replace(".", "", 1).isdigit():
-            sys.exit(f"{FIRST_LIST}: {name} {build}: seconds must be a number")
-        first[(name, build)] = float(seconds)
-    return first
+    pairs = [pair.partition("=")[::2] for pair in text.split(",")]
+    if any(build not in BUILDS or not count.isdigit() for build, count in pairs):
+        sys.exit(cannot_run(f"--seeds: expected N or build=N pairs, not '{text}'"))
+    return {build: int(count) for build, count in pairs}
 
 
 # =============================================================================
@@ -82,7 +59,6 @@ def design_args(args, build):
 
 
 def mostly_processes(path):
-    """Whether nine lines in ten of a C++ file are the testbench's processes."""
     inside, process_lines, lines = False, 0, 0
     with open(path, errors="replace") as handle:
         for line in handle:
@@ -92,20 +68,16 @@ def mostly_processes(path):
             elif inside and line.startswith("}"):
                 inside = False
             process_lines += inside
-    return lines > 0 and process_lines * 10 > lines * 9
+    return process_lines * 10 > lines * 9
 
 
 def unoptimized_makefile(obj):
-    """Verilator's makefile, the design at -O1 and the testbench's processes at -O0.
-
-    The tests are inlined into the processes of the tb module, each group of
-    tests a coroutine of over a hundred thousand lines, which the optimizer
-    takes far longer to compile than the whole design. Files made mostly of
-    those processes, and any file over UNOPTIMIZED_SIZE, compile unoptimized
-    and read the optimized precompiled header as text. The rest compiles at
-    -O1 instead of Verilator's -Os, which halves the compile time of the small
-    build's testbench for runs about 5 percent slower.
-    """
+    # The tests are inlined into the processes of the tb module, coroutines of
+    # over a hundred thousand lines that the optimizer takes far longer to
+    # compile than the whole design. Files made mostly of them, or over
+    # UNOPTIMIZED_SIZE, compile at -O0 with the optimized precompiled header
+    # read as text. The rest compiles at -O1 instead of -Os, which halves the
+    # small build's compile for runs about 5 percent slower.
     with open(os.path.join(obj, "Vtb_unoptimized.mk"), "w") as handle:
         handle.write("include Vtb.mk\nOPT_FAST = -O1\n")
         for name in sorted(os.listdir(obj)):
@@ -162,17 +134,15 @@ def run_command(args, template, build, name, seed, options, binary, out):
 def run_one(args, template, build, name, seed, options, binary, out):
     start = time.time()
     with open(os.path.join(out, f"{name}.{build}.s{seed}.log"), "w+", errors="replace") as log:
-        command = run_command(args, template, build, name, seed, options, binary, out)
-        code = run_logged(command, log, args.timeout)
+        code = run_logged(run_command(args, template, build, name, seed, options, binary, out),
+                          log, args.timeout)
         log.seek(0)
         text = log.read()
     passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
     match = re.search(r"^(ERROR.*|%Error.*|fill_rate build.*)$", text, re.M)
-    detail = match.group(1)[:150] if match else ""
+    detail = match.group(1)[:150] if match else f"exit {code}, no TEST PASSED line"
     if code is None:
         detail = f"wall-clock time-out after {args.timeout} s"
-    elif not passed and not detail:
-        detail = f"exit {code}, no TEST PASSED line"
     if passed and args.coverage and not os.path.exists(coverage_file(out, build, name, seed)):
         passed, detail = False, "no coverage file written"
     rate = re.search(r"^fill_rate build.*$", text, re.M)
@@ -205,7 +175,9 @@ def run_suite(args, sim, builds, runs, out):
         shutil.rmtree(os.path.join(out, "cov"), ignore_errors=True)
         os.makedirs(os.path.join(out, "cov"))
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
-    first = read_first()
+    first_list = os.path.join(ROOT, "dv", "coverage", "first_runs.list")
+    first = {(name, build): float(seconds) for name, build, seconds in
+             (list_rows(first_list, 3, 3, inline=True) if os.path.exists(first_list) else [])}
     results = []
     pool = Pool(args.jobs, out)
 
@@ -225,7 +197,7 @@ def run_suite(args, sim, builds, runs, out):
 
     # Runs start as their build ends, a sweep's in rounds of seeds (extra
     # seeds in the first) so that one stopped early has covered every test,
-    # and within a round the longest first.
+    # and within a round the longest first
     def built(build, binary):
         own = [(index, run) for index, run in enumerate(runs) if run[0] == build]
         if binary is None:
@@ -250,72 +222,51 @@ def run_suite(args, sim, builds, runs, out):
     return results
 
 
+def counts_of(results):
+    return (sum(entry[0] == "PASS" for entry in results),
+            sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
+
+
 # =============================================================================
 # Seed sweep
 # =============================================================================
-class Tee:
-    def __init__(self, *streams):
-        self.streams = streams
-
-    def write(self, text):
-        for stream in self.streams:
-            stream.write(text)
-
-    def flush(self):
-        for stream in self.streams:
-            stream.flush()
-
-
 def sweep(args, tests):
-    """Random tests on many seeds, counted by part and build, failures listed."""
     counts = seed_counts(args.seeds, BUILDS)
     tally = collections.defaultdict(collections.Counter)
-    seconds, failures, problems = {}, [], []
-    for part, part_builds in SWEEP_PARTS:
+    seconds, failures = {}, []
+    for part, part_builds in SWEEP_PARTS.items():
         builds = [build for build in part_builds if build in counts]
         runs = select_runs(args, tests, builds, counts, True)
-        shutil.rmtree(os.path.join(args.out, part), ignore_errors=True)
-        os.makedirs(args.out, exist_ok=True)
-        start = time.time()
-        results = []
-        with open(os.path.join(args.out, f"{part}.log"), "w") as log, \
-                contextlib.redirect_stdout(Tee(sys.stdout, log)):
-            try:
-                if runs:
-                    sim = "verilator" if part == "verilator" else args.sim
-                    results = run_suite(args, sim, builds, runs, os.path.join(args.out, part))
-                else:
-                    print(f"no random test of {args.tests} runs on the {part} part's builds "
-                          f"of --seeds {args.seeds}")
-            except (Exception, SystemExit) as error:
-                problems.append(f"FAIL  part {part}: stopped ({error}), counted as one failure")
-                results.append(("FAIL", None, None, None))
-            count_line(sum(entry[0] == "PASS" for entry in results),
-                       sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
+        out = os.path.join(args.out, part)
+        shutil.rmtree(out, ignore_errors=True)
+        start, results = time.time(), []
+        try:
+            if runs:
+                sim = "verilator" if part == "verilator" else args.sim
+                results = run_suite(args, sim, builds, runs, out)
+        except (Exception, SystemExit) as error:
+            failures.append(f"FAIL  part {part}: stopped ({error}), counted as one failure")
+            results.append(("FAIL", None, "", None))
+        count_line(*counts_of(results))
         seconds[part] = f"{time.time() - start:.0f} s"
-        unbuilt = collections.Counter(build for state, _, build, _ in results
-                                      if state == "NOT RUN")
         for state, name, build, seed in results:
-            tally["sweep", part]["FAIL" if state == "NOT RUN" else state] += 1
-            tally["build", build]["FAIL" if state == "NOT RUN" else state] += 1
-            if state in ("FAIL", "KNOWN") and name:
-                failures.append((name, build, seed, state))
-        problems += [f"FAIL  build {build}: {count} runs not run, no testbench"
-                     for build, count in sorted(unbuilt.items())]
+            state = "FAIL" if state == "NOT RUN" else state
+            tally["sweep", part][state] += 1
+            tally["build", build][state] += 1
+            if state != "PASS" and name:
+                failures.append(f"{state:5} {name} {build} seed {seed}")
 
     summary = [f"{kind} {key:9} {tally[kind, key]['PASS']:5} passed, "
                f"{tally[kind, key]['FAIL']:3} failed, {tally[kind, key]['KNOWN']:3} known issues"
                + (f", {seconds[key]}" if kind == "sweep" else "")
                for kind, keys in (("sweep", seconds), ("build", BUILDS)) for key in keys
                if (kind, key) in tally or kind == "sweep"]
-    summary += [f"{state:5} {name} {build} seed {seed}"
-                for name, build, seed, state in sorted(failures)] + problems
     passed, failed, known = (sum(tally["sweep", part][state] for part in seconds)
                              for state in ("PASS", "FAIL", "KNOWN"))
-    total = passed + failed + known
-    verdict = "PASS" if failed == 0 and total > 0 else "FAIL"
-    summary.append(f"sweep total: {total} runs, {passed} passed, {failed} failed, "
-                   f"{known} known issues: {verdict}")
+    verdict = "PASS" if failed == 0 and passed + known > 0 else "FAIL"
+    summary += sorted(failures) + [
+        f"sweep total: {passed + failed + known} runs, {passed} passed, {failed} failed, "
+        f"{known} known issues: {verdict}"]
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(summary) + "\n")
     print("\n".join(summary))
@@ -327,24 +278,18 @@ def sweep(args, tests):
 # =============================================================================
 def main():
     parser = argparse.ArgumentParser(description="Top-level tests of dv/tests/tests.list")
-    parser.add_argument("--sim", default="verilator",
-                        help="verilator, or the simulator of BHN_SIM_CMD")
-    parser.add_argument("--build", default="small", help="large, small, proof or a list")
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--build", default="small")
     parser.add_argument("--tests", default="all")
-    parser.add_argument("--seeds", default="1",
-                        help="seeds 1 to N of random tests, or build=N pairs")
-    parser.add_argument("--seed-list", help="exactly these seeds, for example 4,10")
+    parser.add_argument("--seeds", default="1", help="N, or build=N pairs")
+    parser.add_argument("--seed-list", help="exactly these seeds")
     parser.add_argument("--out", default="build/dv")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per run")
-    parser.add_argument("--design", default="rtl/sim.f", help="file list of the design")
-    parser.add_argument("--no-checkers", action="store_true",
-                        help="leave out the bound checkers of rtl/checkers")
-    parser.add_argument("--coverage", action="store_true",
-                        help="with --sim verilator, count lines, branches and covergroups")
-    parser.add_argument("--sweep", action="store_true",
-                        help="random tests only, large and small builds in Verilator and the "
-                             "proof build in --sim, with the sweep's summary")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--design", default="rtl/sim.f")
+    parser.add_argument("--no-checkers", action="store_true")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--sweep", action="store_true")
     parser.add_argument("--round", type=int, default=0, help="seeds per round of a sweep")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
@@ -356,15 +301,13 @@ def main():
     if unknown:
         return cannot_run(f"unknown tests: {', '.join(sorted(unknown))}")
     if args.sweep:
+        os.makedirs(args.out, exist_ok=True)
         return sweep(args, tests)
 
     builds = args.build.split(",")
-    if set(builds) - set(BUILDS):
-        return cannot_run(f"unknown build in {args.build}")
     counts = seed_counts(args.seeds, builds)
-    if set(builds) - set(counts):
-        return cannot_run(f"--seeds gives no count for build "
-                          f"{', '.join(sorted(set(builds) - set(counts)))}")
+    if set(builds) - set(BUILDS) or set(builds) - set(counts):
+        return cannot_run(f"unknown build, or no seed count, in {args.build}")
     runs = select_runs(args, tests, builds, counts, False)
     if not runs:
         return cannot_run(f"no test of the list runs on build {args.build}")
@@ -376,8 +319,7 @@ def main():
     known = sum(state == "KNOWN" for state, *_ in results)
     if known:
         print(f"{known} runs failed as listed known issues, not counted")
-    return count_line(sum(entry[0] == "PASS" for entry in results),
-                      sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
+    return count_line(*counts_of(results))
 
 
 if __name__ == "__main__":
