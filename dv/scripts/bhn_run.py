@@ -32,7 +32,7 @@ def list_rows(path, least, most, inline=False):
         for number, line in enumerate(handle, 1):
             if inline or line.lstrip().startswith("#"):
                 line = line.split("#", 1)[0]
-            words = line.split(None, most - 1)
+            words = line.strip().split(None, most - 1)
             if 0 < len(words) < least:
                 sys.exit(f"{path}:{number}: expected at least {least} fields")
             if words:
@@ -148,14 +148,10 @@ def sim_template(sim, coverage=False):
 # =============================================================================
 # Job slots
 # =============================================================================
+# Waiting tasks start in priority order as slots free. A build's make takes
+# further slots from the same pipe as a GNU make job server client, so a build
+# compiles on every slot that the runs leave free.
 class Pool:
-    """Job slots shared by the builds, their make jobs and the runs.
-
-    Waiting tasks start in priority order as slots free. A build's make takes
-    further slots from the same pipe, as GNU make's job server does, so a
-    build compiles on every slot that the runs leave free.
-    """
-
     def __init__(self, jobs, folder):
         os.makedirs(folder, exist_ok=True)
         self.fifo = os.path.join(os.path.abspath(folder), f"jobserver.{os.getpid()}")
@@ -184,7 +180,6 @@ class Pool:
         self.finished.put((then, result))
 
     def run(self):
-        """Start and finish every task, calling its then() in this thread."""
         signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
         try:
             while self.open:

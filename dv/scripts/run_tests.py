@@ -12,13 +12,12 @@ import shutil
 import sys
 import time
 
-from bhn_run import (COVERAGE_FLAGS, ROOT, Pool, cannot_run, count_line, list_rows,
+from bhn_run import (COVERAGE_FLAGS, ROOT, Pool, cannot_run, list_rows,
                      listed_files, read_known, run_logged, sim_template, verilator_build)
 
 BUILDS = {"large": 0, "small": 1, "proof": 2}
 UNOPTIMIZED_SIZE = 8 * 1024 * 1024
 TESTBENCH_PROCESS = "VlCoroutine Vtb___024root___eval_initial__TOP__Vtiming"
-SWEEP_PARTS = {"verilator": ("large", "small"), "proof": ("proof",)}
 
 
 # =============================================================================
@@ -167,19 +166,21 @@ def select_runs(args, tests, builds, counts, random_only):
     return runs
 
 
-def run_suite(args, sim, builds, runs, out):
+def run_suite(args, builds, runs):
     """Build and run, and return the state, name, build and seed of every run."""
-    template = sim_template(sim, args.coverage)
-    os.makedirs(out, exist_ok=True)
+    # A sweep runs the large and small builds in Verilator and the proof build
+    # in the simulator
+    templates = {build: sim_template("verilator" if args.sweep and build != "proof"
+                                     else args.sim, args.coverage) for build in builds}
     if args.coverage:
-        shutil.rmtree(os.path.join(out, "cov"), ignore_errors=True)
-        os.makedirs(os.path.join(out, "cov"))
+        shutil.rmtree(os.path.join(args.out, "cov"), ignore_errors=True)
+        os.makedirs(os.path.join(args.out, "cov"))
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
     first_list = os.path.join(ROOT, "dv", "coverage", "first_runs.list")
     first = {(name, build): float(seconds) for name, build, seconds in
              (list_rows(first_list, 3, 3, inline=True) if os.path.exists(first_list) else [])}
     results = []
-    pool = Pool(args.jobs, out)
+    pool = Pool(args.jobs, args.out)
 
     def report(run, result):
         build, name, seed, _ = run
@@ -202,7 +203,7 @@ def run_suite(args, sim, builds, runs, out):
         own = [(index, run) for index, run in enumerate(runs) if run[0] == build]
         if binary is None:
             print(f"FAIL build {build}: {len(own)} tests not run", flush=True)
-            results.extend(("NOT RUN", name, build, seed) for _, (_, name, seed, _) in own)
+            results.extend(("FAIL", name, build, seed) for _, (_, name, seed, _) in own)
             return
         for index, run in own:
             _, name, seed, options = run
@@ -210,67 +211,19 @@ def run_suite(args, sim, builds, runs, out):
                 (seed - 1) // args.round)
             pool.submit((1, rank, -first.get((name, build), 0), index),
                         lambda result, run=run: report(run, result),
-                        run_one, args, template, *run, binary, out)
+                        run_one, args, templates[build], *run, binary, args.out)
 
     # Verilator builds share the job count while they verilate and compile
+    compiled = [build for build in builds if templates[build] is None]
     for index, build in enumerate(builds):
-        share, rest = divmod(args.jobs, len(builds))
-        share = max(1, share + (index < rest)) if template is None else 1
+        share = 1
+        if build in compiled:
+            share, rest = divmod(args.jobs, len(compiled))
+            share = max(1, share + (compiled.index(build) < rest))
         pool.submit((0, index), lambda binary, build=build: built(build, binary),
-                    prepare, args, template, build, share, out, slots=share)
+                    prepare, args, templates[build], build, share, args.out, slots=share)
     pool.run()
     return results
-
-
-def counts_of(results):
-    return (sum(entry[0] == "PASS" for entry in results),
-            sum(entry[0] in ("FAIL", "NOT RUN") for entry in results))
-
-
-# =============================================================================
-# Seed sweep
-# =============================================================================
-def sweep(args, tests):
-    counts = seed_counts(args.seeds, BUILDS)
-    tally = collections.defaultdict(collections.Counter)
-    seconds, failures = {}, []
-    for part, part_builds in SWEEP_PARTS.items():
-        builds = [build for build in part_builds if build in counts]
-        runs = select_runs(args, tests, builds, counts, True)
-        out = os.path.join(args.out, part)
-        shutil.rmtree(out, ignore_errors=True)
-        start, results = time.time(), []
-        try:
-            if runs:
-                sim = "verilator" if part == "verilator" else args.sim
-                results = run_suite(args, sim, builds, runs, out)
-        except (Exception, SystemExit) as error:
-            failures.append(f"FAIL  part {part}: stopped ({error}), counted as one failure")
-            results.append(("FAIL", None, "", None))
-        count_line(*counts_of(results))
-        seconds[part] = f"{time.time() - start:.0f} s"
-        for state, name, build, seed in results:
-            state = "FAIL" if state == "NOT RUN" else state
-            tally["sweep", part][state] += 1
-            tally["build", build][state] += 1
-            if state != "PASS" and name:
-                failures.append(f"{state:5} {name} {build} seed {seed}")
-
-    summary = [f"{kind} {key:9} {tally[kind, key]['PASS']:5} passed, "
-               f"{tally[kind, key]['FAIL']:3} failed, {tally[kind, key]['KNOWN']:3} known issues"
-               + (f", {seconds[key]}" if kind == "sweep" else "")
-               for kind, keys in (("sweep", seconds), ("build", BUILDS)) for key in keys
-               if (kind, key) in tally or kind == "sweep"]
-    passed, failed, known = (sum(tally["sweep", part][state] for part in seconds)
-                             for state in ("PASS", "FAIL", "KNOWN"))
-    verdict = "PASS" if failed == 0 and passed + known > 0 else "FAIL"
-    summary += sorted(failures) + [
-        f"sweep total: {passed + failed + known} runs, {passed} passed, {failed} failed, "
-        f"{known} known issues: {verdict}"]
-    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
-        handle.write("\n".join(summary) + "\n")
-    print("\n".join(summary))
-    return 0 if verdict == "PASS" else 1
 
 
 # =============================================================================
@@ -289,7 +242,8 @@ def main():
     parser.add_argument("--design", default="rtl/sim.f")
     parser.add_argument("--no-checkers", action="store_true")
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--sweep", action="store_true")
+    parser.add_argument("--sweep", action="store_true",
+                        help="random tests of the builds of --seeds, large and small in Verilator")
     parser.add_argument("--round", type=int, default=0, help="seeds per round of a sweep")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
@@ -301,25 +255,39 @@ def main():
     if unknown:
         return cannot_run(f"unknown tests: {', '.join(sorted(unknown))}")
     if args.sweep:
-        os.makedirs(args.out, exist_ok=True)
-        return sweep(args, tests)
-
-    builds = args.build.split(",")
-    counts = seed_counts(args.seeds, builds)
+        counts = seed_counts(args.seeds, BUILDS)
+        builds = [build for build in BUILDS if build in counts]
+    else:
+        builds = args.build.split(",")
+        counts = seed_counts(args.seeds, builds)
     if set(builds) - set(BUILDS) or set(builds) - set(counts):
         return cannot_run(f"unknown build, or no seed count, in {args.build}")
-    runs = select_runs(args, tests, builds, counts, False)
+    runs = select_runs(args, tests, builds, counts, args.sweep)
     if not runs:
         return cannot_run(f"no test of the list runs on build {args.build}")
-    results = run_suite(args, args.sim, builds, runs, args.out)
+    results = run_suite(args, builds, runs)
 
+    # Summary, by build for a sweep
+    lines = []
+    if args.sweep:
+        for build in builds:
+            states = collections.Counter(entry[0] for entry in results if entry[2] == build)
+            lines.append(f"build {build:5} {states['PASS']:5} passed, {states['FAIL']:3} failed, "
+                         f"{states['KNOWN']:3} known issues")
     for state, label in (("KNOWN", "known issue"), ("FAIL", "failed")):
-        for name, build, seed in sorted(entry[1:] for entry in results if entry[0] == state):
-            print(f"{label}: {name} {build} seed {seed}")
+        lines += [f"{label}: {name} {build} seed {seed}"
+                  for name, build, seed in sorted(entry[1:] for entry in results
+                                                  if entry[0] == state)]
     known = sum(state == "KNOWN" for state, *_ in results)
     if known:
-        print(f"{known} runs failed as listed known issues, not counted")
-    return count_line(*counts_of(results))
+        lines.append(f"{known} runs failed as listed known issues, not counted")
+    lines.append("%d passed, %d failed" % (sum(entry[0] == "PASS" for entry in results),
+                                           sum(entry[0] == "FAIL" for entry in results)))
+    print("\n".join(lines), flush=True)
+    if args.sweep:
+        with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    return 1 if "FAIL" in (entry[0] for entry in results) else 0
 
 
 if __name__ == "__main__":
