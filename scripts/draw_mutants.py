@@ -3,6 +3,7 @@
 # draw_mutants.py : draw one-line RTL faults into the mutant table
 # ============================================================================
 import argparse
+import collections
 import glob
 import hashlib
 import math
@@ -44,8 +45,7 @@ NOT_OPERATOR = r"(?<![=!<>&|^~])"
 
 def flip_constant(match):
     width, base, digits = match.group(1), match.group(2), match.group(3)
-    value = int(digits.replace("_", ""), {"b": 2, "d": 10, "h": 16}[base.lower()])
-    value ^= 1
+    value = int(digits.replace("_", ""), {"b": 2, "d": 10, "h": 16}[base.lower()]) ^ 1
     size = len(digits.replace("_", ""))
     text = {"b": format(value, f"0{size}b"), "d": str(value), "h": format(value, f"0{size}x")}
     return f"{width}'{base}{text[base.lower()]}"
@@ -70,17 +70,13 @@ OPERATORS = [
     ("flip_constant", r"\b(\d+)'([bdhBDH])([0-9a-fA-F_]+)\b", flip_constant),
 ]
 
-DATA = re.compile(
-    r"data|addr|tag|flit|line|set|way|mask|beat|node|src|dbid|entry|vec|"
-    r"sharer|owner|tgt|status|resp|code|_id\b|idx|index|op\b|class|value|operand",
-    re.IGNORECASE,
-)
-CONTROL = re.compile(
-    r"state|valid|ready|credit|busy|full|empty|count|ptr|grant|lock|hit|stall|"
-    r"wake|retry|done|pend|push|pop|enable|_en\b|ack|init|select|_sel\b|last|"
-    r"head|tail|alloc|free|match|block|replay|fail|older|win|prio|park|issue",
-    re.IGNORECASE,
-)
+DATA = re.compile(r"data|addr|tag|flit|line|set|way|mask|beat|node|src|dbid|entry|vec|"
+                  r"sharer|owner|tgt|status|resp|code|_id\b|idx|index|op\b|class|value|"
+                  r"operand", re.IGNORECASE)
+CONTROL = re.compile(r"state|valid|ready|credit|busy|full|empty|count|ptr|grant|lock|hit|"
+                     r"stall|wake|retry|done|pend|push|pop|enable|_en\b|ack|init|select|"
+                     r"_sel\b|last|head|tail|alloc|free|match|block|replay|fail|older|win|"
+                     r"prio|park|issue", re.IGNORECASE)
 DECLARATION = re.compile(
     r"^\s*(input|output|inout|integer|genvar|localparam|parameter|module|"
     r"endmodule|function|endfunction|generate|endgenerate|for\b|`|\.|\)|\()"
@@ -111,10 +107,8 @@ def bracket_depth(code, position):
 def between_constants(code, match):
     left = re.search(r"([\w']+)[\s()]*$", code[: match.start()])
     right = re.match(r"[\s()]*([\w']+)", code[match.end():])
-    return all(
-        side is not None and re.fullmatch(r"[A-Z0-9_]+|\d+'[bdhBDH][0-9a-fA-F_]+", side.group(1))
-        for side in (left, right)
-    )
+    return all(side is not None and re.fullmatch(r"[A-Z0-9_]+|\d+'[bdhBDH][0-9a-fA-F_]+",
+                                                 side.group(1)) for side in (left, right))
 
 
 def apply_operator(text, start):
@@ -175,13 +169,8 @@ def candidates(files):
 
 def shuffled(items, seed_file):
     keys = "".join(f"{index}\n" for index in range(len(items)))
-    result = subprocess.run(
-        ["shuf", f"--random-source={seed_file}"],
-        input=keys,
-        capture_output=True,
-        text=True,
-        check=True,
-    )
+    result = subprocess.run(["shuf", f"--random-source={seed_file}"], input=keys,
+                            capture_output=True, text=True, check=True)
     return [items[int(key)] for key in result.stdout.split()]
 
 
@@ -192,23 +181,14 @@ def escape(text):
     return text.replace("\\", "\\\\").replace("\t", "\\t")
 
 
-def unit_tests():
-    tests = {}
+def test_for(path, top_test):
+    """The first unit testbench whose folder lists the file, else the top-level test."""
     for bench in sorted(glob.glob("dv/unit/*/tb_*.sv")):
         folder = os.path.dirname(bench)
-        listed = set()
         for file_list in glob.glob(os.path.join(folder, "*.f")):
             with open(file_list, encoding="utf-8") as handle:
-                listed.update(os.path.basename(word) for word in handle.read().split())
-        name = os.path.splitext(os.path.basename(bench))[0]
-        tests[f"unit:{os.path.basename(folder)}/{name}"] = listed
-    return tests
-
-
-def test_for(path, tests, top_test):
-    for test, listed in tests.items():
-        if os.path.basename(path) in listed:
-            return test
+                if os.path.basename(path) in map(os.path.basename, handle.read().split()):
+                    return f"unit:{os.path.basename(folder)}/{os.path.basename(bench)[:-3]}"
     return top_test
 
 
@@ -245,39 +225,36 @@ def main():
 
     rows = read_rows(args.table) if os.path.exists(args.table) else []
     taken = {(row["file"], row["old"]) for row in rows}
-    pools = candidates(args.files)
-    tests = unit_tests()
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
     # Half control and half datapath, spread over the units by a cap per unit.
     # A draw restricted to files without lines of one class takes the other only.
-    drawn = []
+    free = {kind: [line for line in lines if (line[0], escape(line[3])) not in taken]
+            for kind, lines in candidates(args.files).items()}
     shares = [("control", args.count // 2), ("data", args.count - args.count // 2)]
-    if args.files and not [line for line in pools["data"] if (line[0], escape(line[3])) not in taken]:
-        shares = [("control", args.count)]
-    if args.files and not [line for line in pools["control"] if (line[0], escape(line[3])) not in taken]:
-        shares = [("data", args.count)]
+    for kind, other in (("control", "data"), ("data", "control")):
+        if args.files and not free[other]:
+            shares = [(kind, args.count)]
+    drawn = []
     for kind, share in shares:
-        pool = [line for line in pools[kind] if (line[0], escape(line[3])) not in taken]
-        units = sorted({line[2] for line in pool})
-        cap = math.ceil(share / max(1, len(units))) + 1
-        per_unit = {}
-        for path, number, unit, text in shuffled(pool, args.seed_file):
-            if len([d for d in drawn if d[0] == kind]) == share:
+        cap = math.ceil(share / max(1, len({line[2] for line in free[kind]}))) + 1
+        chosen, per_unit = [], collections.Counter()
+        for path, number, unit, text in shuffled(free[kind], args.seed_file):
+            if len(chosen) == share:
                 break
-            if per_unit.get(unit, 0) == cap:
-                continue
-            per_unit[unit] = per_unit.get(unit, 0) + 1
-            drawn.append((kind, path, number, unit, text))
-        if len([d for d in drawn if d[0] == kind]) < share:
-            print(f"only {len(pool)} {kind} lines could be drawn", file=sys.stderr)
+            if per_unit[unit] < cap:
+                per_unit[unit] += 1
+                chosen.append((kind, path, number, unit, text))
+        if len(chosen) < share:
+            print(f"only {len(free[kind])} {kind} lines could be drawn", file=sys.stderr)
             return 1
+        drawn += chosen
 
     new_rows = []
     for kind, path, number, unit, text in drawn:
         mutant_id = f"M{next_id:02d}"
         operator, new_text = apply_operator(text, next_id - 1)
-        test = test_for(path, tests, args.top_test)
+        test = test_for(path, args.top_test)
         if not test:
             print(f"{path}: no unit testbench reads it and no --top-test given",
                   file=sys.stderr)

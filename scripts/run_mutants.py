@@ -14,12 +14,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from bhn_run import Pool, run_logged, unit_bench
 
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
-
-# Only these ends count, every other one is reported and fails the run
-KILLED = "killed"
-SURVIVED = "survived"
-WAIVED = "survived, waived"
-PROVED = "proved unobservable"
+KILLED, SURVIVED, WAIVED, PROVED = "killed", "survived", "survived, waived", "proved unobservable"
+MOST_WAIVED = 2
 
 
 # ----------------------------------------------------------------------------
@@ -42,34 +38,9 @@ def read_rows(path):
     return rows
 
 
-def committed(path):
-    """False when the table is untracked or differs from the last commit."""
-    if subprocess.run(["git", "rev-parse", "--is-inside-work-tree"],
-                      capture_output=True).returncode != 0:
-        print(f"not a git work tree, so the commit state of {path} is not checked")
-        return True
-    return all(subprocess.run(command + ["--", path], capture_output=True).returncode == 0
-               for command in (["git", "ls-files", "--error-unmatch"],
-                               ["git", "diff-index", "--quiet", "HEAD"]))
-
-
-def read_waivers(path):
-    if not os.path.exists(path):
-        return {}
-    with open(path, encoding="utf-8") as handle:
-        return dict(line.rstrip("\n").partition("\t")[::2] for line in handle
-                    if line.strip() and not line.startswith("#"))
-
-
 # ----------------------------------------------------------------------------
 # Work copies
 # ----------------------------------------------------------------------------
-def make_copy(folder):
-    shutil.rmtree(folder, ignore_errors=True)
-    for part in ("rtl", "dv"):
-        shutil.copytree(part, os.path.join(folder, part))
-
-
 def apply(folder, row):
     """Problem or None, and where the fault went."""
     path = os.path.join(folder, row["file"])
@@ -77,8 +48,7 @@ def apply(folder, row):
         return "line gone", "file is gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    old = unescape(row["old"])
-    number = int(row["line"])
+    old, number = unescape(row["old"]), int(row["line"])
     if not (0 < number <= len(lines) and lines[number - 1] == old):
         matches = [index + 1 for index, text in enumerate(lines) if text == old]
         if len(matches) != 1:
@@ -92,32 +62,31 @@ def apply(folder, row):
 
 def commands(test, args):
     """Build check and run of a test, both run in the work copy."""
-    compile_template = os.environ["BHN_SIM_COMPILE_CMD"]
-    if test.startswith("unit:"):
-        unit, name = test[len("unit:"):].split("/", 1)
-        bench = unit_bench(os.path.join("dv", "unit", unit, name + ".sv"))
+    compile_template, run_template = os.environ["BHN_SIM_COMPILE_CMD"], os.environ["BHN_SIM_CMD"]
+    kind, _, name = test.partition(":")
+    if kind == "unit":
+        bench = unit_bench(os.path.join("dv", "unit", name + ".sv"))
         if bench["problem"]:
             raise ValueError(f"{test}: {bench['problem']}")
         fields = {"list": bench["list"], "top": bench["top"], "seed": 1}
         return (shlex.split(compile_template.format(**fields)) + bench["extra"],
-                shlex.split(os.environ["BHN_SIM_CMD"].format(**fields)) + bench["extra"])
-    if test.startswith("top:"):
-        build, name = test[len("top:"):].split(":", 1)
-        compile_command = shlex.split(compile_template.format(
-            list=f"rtl/build_{build}.f", top="bhn_top")) + sorted(glob.glob("rtl/macros/*.v"))
-        return compile_command, [
-            sys.executable, "dv/scripts/run_tests.py", "--sim", args.sim, "--build", build,
-            "--tests", name, "--seeds", "1", "--jobs", "1", "--out", "mutant_run"]
-    raise ValueError(f"unknown test form {test!r}")
+                shlex.split(run_template.format(**fields)) + bench["extra"])
+    build, name = name.split(":", 1)
+    return (shlex.split(compile_template.format(list=f"rtl/build_{build}.f", top="bhn_top"))
+            + sorted(glob.glob("rtl/macros/*.v")),
+            [sys.executable, "dv/scripts/run_tests.py", "--sim", args.sim, "--build", build,
+             "--tests", name, "--seeds", "1", "--jobs", "1", "--out", "mutant_run"])
 
 
 # ----------------------------------------------------------------------------
 # Judging
 # ----------------------------------------------------------------------------
 def judge(row, args):
-    """The end of one row (or of a baseline, a row without a fault)."""
+    """The end of one row, or of a baseline (a row without a fault)."""
     folder = os.path.abspath(os.path.join(args.out, row["id"]))
-    make_copy(folder)
+    shutil.rmtree(folder, ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(part, os.path.join(folder, part))
     detail = "no fault"
     if "file" in row:
         problem, detail = apply(folder, row)
@@ -138,6 +107,8 @@ def judge(row, args):
         code = run_logged(run_command, log, args.timeout, cwd=folder)
         log.seek(0)
         timed_out = "wall-clock time-out" in log.read()
+
+    # Only exit 1 is a kill, the testbenches' cycle watchdogs included
     if code is None or timed_out:
         return "time-out", f"wall clock over {args.timeout} s (not a kill)"
     if code in (0, 1):
@@ -150,7 +121,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--out", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--units", default="", help="comma-separated units, default all")
     parser.add_argument("--ids", default="", help="comma-separated ids, default all")
     parser.add_argument("--timeout", type=int, default=600)
@@ -160,11 +131,10 @@ def main():
     if not (os.environ.get("BHN_SIM_CMD") and os.environ.get("BHN_SIM_COMPILE_CMD")):
         print("BHN_SIM_CMD and BHN_SIM_COMPILE_CMD must be set (make sets them)")
         return 1
-    if not os.path.exists(args.table):
-        print(f"{args.table} is missing, so no mutant can run")
-        return 1
-    if not committed(args.table):
-        print(f"{args.table} has changes that are not committed; commit the table before a run")
+    state = subprocess.run(["git", "status", "--porcelain", "--", args.table],
+                           capture_output=True, text=True)
+    if state.returncode != 0 or state.stdout or not os.path.exists(args.table):
+        print(f"{args.table} is missing or not committed; commit the table before a run")
         return 1
     rows = [row for row in read_rows(args.table)
             if (not args.units or row["unit"] in args.units.split(","))
@@ -172,7 +142,11 @@ def main():
     if not rows:
         print("no row of the table is selected")
         return 1
-    waivers = read_waivers(args.waivers)
+    waivers = {}
+    if os.path.exists(args.waivers):
+        with open(args.waivers, encoding="utf-8") as handle:
+            waivers = dict(line.rstrip("\n").partition("\t")[::2] for line in handle
+                           if line.strip() and not line.startswith("#"))
     results = []
     pool = Pool(args.jobs, args.out)
 
@@ -184,19 +158,14 @@ def main():
         print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} "
               f"{row['test']}: {state} ({detail})", flush=True)
 
-    def submit(row):
-        pool.submit(1, lambda result: report(row, result), judge, row, args)
-
     # The rows of a test start once the test passes on the unmutated RTL
     def baseline(test, result):
         state, detail = result
         shown = {SURVIVED: "pass", KILLED: "fails"}.get(state, f"{state} ({detail})")
         print(f"baseline {test}: {shown}", flush=True)
-        for row in rows:
-            if row["test"] != test:
-                continue
+        for row in (row for row in rows if row["test"] == test):
             if state == SURVIVED:
-                submit(row)
+                pool.submit(1, lambda result, row=row: report(row, result), judge, row, args)
             else:
                 report(row, ("baseline fails", "the unmutated test does not pass"))
 
@@ -206,7 +175,7 @@ def main():
                     {"id": f"baseline_{index}", "test": test}, args)
     for row in rows:
         if row["test"].startswith("proof:"):
-            submit(row)
+            pool.submit(1, lambda result, row=row: report(row, result), judge, row, args)
     pool.run()
 
     results.sort(key=lambda item: item[0]["id"])
@@ -220,7 +189,7 @@ def main():
     other = len(ends) - sum(counted.values())
     print(f"{counted[KILLED]} killed, {counted[PROVED]} proved unobservable, "
           f"{counted[SURVIVED]} survived, {counted[WAIVED]} waived, {other} not counted")
-    return 0 if counted[SURVIVED] == 0 and other == 0 and counted[WAIVED] <= 2 else 1
+    return 0 if counted[SURVIVED] == other == 0 and counted[WAIVED] <= MOST_WAIVED else 1
 
 
 if __name__ == "__main__":
