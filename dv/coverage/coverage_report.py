@@ -226,17 +226,16 @@ def report(test_out, build, out):
             used.add(waiver)
         else:
             unhit.append(name)
+    stale = [name for name in waivers if name not in used]
     hit = sum(1 for count in bins.values() if count)
     print(f"{build:6} cover bins {hit:5} of {len(bins):5} hit, "
           f"{len(bins) - hit - len(unhit)} waived, {len(unhit)} unhit "
-          f"{'FAIL' if unhit else 'pass'}")
+          f"{'FAIL' if unhit or stale else 'pass'}")
     for name in unhit:
         print(f"  unhit bin {name}")
-    for name, where in waivers.items():
-        if name not in used:
-            print(f"  {where}: waiver {name} matches no unhit bin of build {build}")
-    return not failed and not unhit
-
+    for name in stale:
+        print(f"  {waivers[name]}: waiver {name} matches no unhit bin of build {build}")
+    return not failed and not unhit and not stale
 
 def read_text(path):
     if not os.path.exists(path):
