@@ -33,7 +33,7 @@ formal-all: $(addprefix formal-,$(FORMAL_PROOFS))
 # engines itself and reports TIMEOUT. Every status but PASS, a missing one
 # included, fails in the summary.
 formal-%:
-	@out=$(abspath $(FORMAL_OUT))/$*; start=$$(date +%s); rm -rf $$out; \
+	@mkdir -p $(FORMAL_OUT); out=$(abspath $(FORMAL_OUT))/$*; start=$$(date +%s); rm -rf $$out; \
 	sed '/^\[options\]/a timeout $(FORMAL_TIMEOUT)' $(FORMAL_DIR)/$*/$*.sby | \
 	  (cd $(FORMAL_DIR)/$* && sby -d $$out) > $$out.log 2>&1; \
 	status=$$(cut -d ' ' -f 1 $$out/status 2>/dev/null); \
@@ -41,6 +41,6 @@ formal-%:
 	  $$1 == "abc" && $$2 == "pdr" { pdr = 1 } \
 	  END { print mode == "bmc" ? "bounded at depth " depth : pdr ? "unbounded (pdr)" : \
 	        "unbounded (k-induction, depth " depth ")" }' $(FORMAL_DIR)/$*/$*.sby); \
-	printf '%-24s %-6s %-36s %5d s %s\n' $* "$${status:-ERROR}" "$$reach" \
-	  $$(( $$(date +%s) - start )) "$$([ "$$status" = PASS ] || echo "see $$out.log")" \
+	printf '%-24s %-6s %-36s %5d s%s\n' $* "$${status:-ERROR}" "$$reach" \
+	  $$(( $$(date +%s) - start )) "$$([ "$$status" = PASS ] || echo " see $$out.log")" \
 	  > $$out.result
