@@ -100,6 +100,8 @@ def judge(row, args):
                               cwd=os.getcwd())
             if code == 0:
                 return PROVED, f"{script} proves it unobservable"
+            if code is None:
+                return "time-out", f"wall clock over {args.timeout} s (not a kill)"
             return "proof failed", f"{script} exit {code} (not a kill)"
         compile_command, run_command = commands(row["test"], args)
         if run_logged(compile_command, log, args.timeout, cwd=folder) != 0:
