@@ -241,6 +241,7 @@ def runtime_objects(obj, prefix, shared_root, make, log, env):
             copy_from, copy_to = obj, shared
         for name in objects:
             shutil.copyfile(os.path.join(copy_from, name), os.path.join(copy_to, name))
+        log.write(f"run-time library copied from {copy_from} to {copy_to}\n")
     return True
 
 
