@@ -36,7 +36,7 @@ include tools/gatesim.mk
 
 help:
 	@echo "make lint        Verilator and slang on the large, small and proof builds, formatting"
-	@echo "make elab        synthesis lint of the large and small builds"
+	@echo "make elab        synthesis lint of the large, small and proof builds"
 	@echo "make test        unit testbenches and top-level tests, with coverage counts"
 	@echo "make sweep       random tests on seeds 1 to 10 (large, small) and 1 to 30 (proof),"
 	@echo "                 unit testbenches on seeds 1 to 10"
@@ -45,6 +45,7 @@ help:
 	@echo "make model       protocol models (outside CI)"
 	@echo "make mutants     every row of $(MUTANT_TABLE)"
 	@echo "make mutants-ci  rows of the units in CI_MUTANT_UNITS"
+	@echo "make synth       synthesis and timing of the large and small builds (BUILD= for one)"
 	@echo "make pnr         layout of the large and small builds (BUILD=large or small for one)"
 	@echo "make equiv       equivalence of the routed netlists with the RTL (BUILD= for one)"
 	@echo "make gatesim     top-level tests on the small build's netlist"

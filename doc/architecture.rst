@@ -1494,8 +1494,9 @@ Proof-size testbenches, ``tb_snoop_done``,                 none
 
 The covergroups of the testbench are counted in the same runs. Every bin must
 be hit in each build, or be waived with a reason in
-``dv/tests/cover_waivers.list``. When that list is missing, or the data hold no
-covergroup, the check fails. The cover properties of the bound checkers are
+``dv/tests/cover_waivers.list``. When that list is missing, when the data hold
+no covergroup, or when a waiver matches no unhit bin of its build, the check
+fails. The cover properties of the bound checkers are
 counted as well, and their hits are reported without a target.
 
 14.4 Figures
