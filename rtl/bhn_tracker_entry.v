@@ -155,24 +155,25 @@ module bhn_tracker_entry #(
   localparam P_LOP = 16;
   localparam P_LOP_WAIT = 17;
 
-  localparam [STATES-1:0] S_IDLE = {{(STATES - 1) {1'b0}}, 1'b1} << P_IDLE;
-  localparam [STATES-1:0] S_PARK = {{(STATES - 1) {1'b0}}, 1'b1} << P_PARK;
-  localparam [STATES-1:0] S_READY = {{(STATES - 1) {1'b0}}, 1'b1} << P_READY;
-  localparam [STATES-1:0] S_PIPE = {{(STATES - 1) {1'b0}}, 1'b1} << P_PIPE;
-  localparam [STATES-1:0] S_WBL = {{(STATES - 1) {1'b0}}, 1'b1} << P_WBL;
-  localparam [STATES-1:0] S_SNP = {{(STATES - 1) {1'b0}}, 1'b1} << P_SNP;
-  localparam [STATES-1:0] S_SNP_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_SNP_WAIT;
-  localparam [STATES-1:0] S_DATA = {{(STATES - 1) {1'b0}}, 1'b1} << P_DATA;
-  localparam [STATES-1:0] S_SEND = {{(STATES - 1) {1'b0}}, 1'b1} << P_SEND;
-  localparam [STATES-1:0] S_SEND_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_SEND_WAIT;
-  localparam [STATES-1:0] S_RSP = {{(STATES - 1) {1'b0}}, 1'b1} << P_RSP;
-  localparam [STATES-1:0] S_WDATA = {{(STATES - 1) {1'b0}}, 1'b1} << P_WDATA;
-  localparam [STATES-1:0] S_RETIRE = {{(STATES - 1) {1'b0}}, 1'b1} << P_RETIRE;
-  localparam [STATES-1:0] S_OPND = {{(STATES - 1) {1'b0}}, 1'b1} << P_OPND;
-  localparam [STATES-1:0] S_MEM = {{(STATES - 1) {1'b0}}, 1'b1} << P_MEM;
-  localparam [STATES-1:0] S_RWBL = {{(STATES - 1) {1'b0}}, 1'b1} << P_RWBL;
-  localparam [STATES-1:0] S_LOP = {{(STATES - 1) {1'b0}}, 1'b1} << P_LOP;
-  localparam [STATES-1:0] S_LOP_WAIT = {{(STATES - 1) {1'b0}}, 1'b1} << P_LOP_WAIT;
+  localparam [STATES-1:0] BIT0 = 1;
+  localparam [STATES-1:0] S_IDLE = BIT0 << P_IDLE;
+  localparam [STATES-1:0] S_PARK = BIT0 << P_PARK;
+  localparam [STATES-1:0] S_READY = BIT0 << P_READY;
+  localparam [STATES-1:0] S_PIPE = BIT0 << P_PIPE;
+  localparam [STATES-1:0] S_WBL = BIT0 << P_WBL;
+  localparam [STATES-1:0] S_SNP = BIT0 << P_SNP;
+  localparam [STATES-1:0] S_SNP_WAIT = BIT0 << P_SNP_WAIT;
+  localparam [STATES-1:0] S_DATA = BIT0 << P_DATA;
+  localparam [STATES-1:0] S_SEND = BIT0 << P_SEND;
+  localparam [STATES-1:0] S_SEND_WAIT = BIT0 << P_SEND_WAIT;
+  localparam [STATES-1:0] S_RSP = BIT0 << P_RSP;
+  localparam [STATES-1:0] S_WDATA = BIT0 << P_WDATA;
+  localparam [STATES-1:0] S_RETIRE = BIT0 << P_RETIRE;
+  localparam [STATES-1:0] S_OPND = BIT0 << P_OPND;
+  localparam [STATES-1:0] S_MEM = BIT0 << P_MEM;
+  localparam [STATES-1:0] S_RWBL = BIT0 << P_RWBL;
+  localparam [STATES-1:0] S_LOP = BIT0 << P_LOP;
+  localparam [STATES-1:0] S_LOP_WAIT = BIT0 << P_LOP_WAIT;
 
   localparam [1:0] WAIT_TRK = 2'd0;
   localparam [1:0] WAIT_ACK = 2'd1;
@@ -181,6 +182,7 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // Sequencer state
   reg [STATES-1:0] state_reg;
   reg [STATES-1:0] state_next;
   reg [1:0] wait_kind_reg;
@@ -190,6 +192,7 @@ module bhn_tracker_entry #(
   reg tail_reg;
   reg tail_next;
 
+  // Memory read
   reg rd_req_reg;
   reg rd_req_next;
   reg rd_out_reg;
@@ -201,11 +204,13 @@ module bhn_tracker_entry #(
   reg rd_err_reg;
   reg rd_err_next;
 
+  // Eviction seen in flight
   reg shadow_valid_reg;
   reg shadow_valid_next;
   reg [EVB_W-1:0] shadow_id_reg;
   reg [EVB_W-1:0] shadow_id_next;
 
+  // Completion flags
   reg acked_reg;
   reg acked_next;
   reg filled_reg;
@@ -215,6 +220,7 @@ module bhn_tracker_entry #(
   reg need_ack_reg;
   reg need_ack_next;
 
+  // Request and action fields
   reg [`BHN_RC_W-1:0] class_reg;
   reg [CORE_W-1:0] src_reg;
   reg [`BHN_TAG_W-1:0] tag_reg;
@@ -233,6 +239,7 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Decodes
   // ==========================================================================
+  // Request class
   wire [`BHN_LINE_W-1:0] line = addr_reg[`BHN_ADDR_W-1:6];
   wire is_read = (class_reg == `BHN_RC_READ_SHARED) || (class_reg == `BHN_RC_READ_UNIQUE) ||
       (class_reg == `BHN_RC_TX_READ_SH) || (class_reg == `BHN_RC_TX_READ_UN);
@@ -250,7 +257,7 @@ module bhn_tracker_entry #(
   wire full_write = is_dma_write && aop_reg[0];
   wire op_reads = is_line_op && !full_write;
 
-  // Sequence of a line operation once its snoop, if any, is done
+  // Line operation after its snoop
   reg [STATES-1:0] op_next;
   always @(*) begin
     if (is_atomic) begin
@@ -262,6 +269,7 @@ module bhn_tracker_entry #(
     end
   end
 
+  // Allocation and wake events
   wire alloc_read = (alloc_class == `BHN_RC_READ_SHARED) ||
       (alloc_class == `BHN_RC_READ_UNIQUE) || (alloc_class == `BHN_RC_TX_READ_SH) ||
       (alloc_class == `BHN_RC_TX_READ_UN);
@@ -298,11 +306,9 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  // The state is one-hot, so each state bit is formed on its own: it is held
-  // unless its state is left, and set by the transitions into it. A late
-  // grant or completion then reaches only the bit of its own state and the
-  // bits it may enter, instead of running through a choice over every state.
-  // Where a state may go is decided from early fields and registers alone.
+  // Each one-hot state bit is formed on its own, held unless its state is
+  // left and set by the transitions into it. A late grant or completion then
+  // reaches only the bits it touches, not a choice over every state.
   wire park_to_ack = (wait_kind_reg == WAIT_TRK) && ret_ack_live;
   wire park_to_evb = (wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
       !(evb_end_valid && (evb_end_id == ret_evb_id));
@@ -310,9 +316,40 @@ module bhn_tracker_entry #(
 
   reg [STATES-1:0] pipe_to;
   reg [STATES-1:0] snp_to;
+  reg [STATES-1:0] exit_when;
+  reg [STATES*STATES-1:0] exit_to;
   reg [STATES-1:0] leave;
   reg [STATES-1:0] enter;
 
+  integer k;
+
+  // Exit condition of each state
+  // The data send is asked for in the cycle the read completes. The result
+  // line of a line operation is reserved only after its own read is back,
+  // because the memory port holds a read of a line whose write-back line is
+  // reserved.
+  always @(*) begin
+    exit_when              = {STATES{1'b0}};
+    exit_when[P_PARK]      = park_wake;
+    exit_when[P_READY]     = evb_new_match || iss_grant;
+    exit_when[P_PIPE]      = d3_hit;
+    exit_when[P_WBL]       = wbl_grant;
+    exit_when[P_SNP]       = snp_grant;
+    exit_when[P_SNP_WAIT]  = snp_done_hit;
+    exit_when[P_DATA]      = snd_grant || data_now;
+    exit_when[P_SEND]      = snd_grant;
+    exit_when[P_SEND_WAIT] = snd_done_hit;
+    exit_when[P_RSP]       = rsp_grant;
+    exit_when[P_WDATA]     = dat_done_hit;
+    exit_when[P_OPND]      = opnd_grant;
+    exit_when[P_MEM]       = rd_done_reg;
+    exit_when[P_RWBL]      = wbl_grant;
+    exit_when[P_LOP]       = lop_grant;
+    exit_when[P_LOP_WAIT]  = lop_done_hit;
+    exit_when[P_RETIRE]    = ret_grant;
+  end
+
+  // Next state of each state
   always @(*) begin
     // D3 result
     if (d3_replay) begin
@@ -331,7 +368,7 @@ module bhn_tracker_entry #(
       pipe_to = S_DATA;
     end
 
-    // snoop done
+    // Snoop done
     if (is_dataless) begin
       snp_to = S_RSP;
     end else if (is_line_op) begin
@@ -342,86 +379,40 @@ module bhn_tracker_entry #(
       snp_to = S_DATA;
     end
 
-    leave = {STATES{1'b0}};
+    // Target table
+    exit_to                             = {(STATES * STATES) {1'b0}};
+    exit_to[P_PARK*STATES+:STATES]      = S_READY;
+    exit_to[P_READY*STATES+:STATES]     = evb_new_match ? S_PARK : S_PIPE;
+    exit_to[P_PIPE*STATES+:STATES]      = pipe_to;
+    exit_to[P_WBL*STATES+:STATES]       = is_write ? S_RSP : S_SNP;
+    exit_to[P_SNP*STATES+:STATES]       = S_SNP_WAIT;
+    exit_to[P_SNP_WAIT*STATES+:STATES]  = snp_to;
+    exit_to[P_DATA*STATES+:STATES]      = snd_grant ? S_SEND_WAIT : S_SEND;
+    exit_to[P_SEND*STATES+:STATES]      = S_SEND_WAIT;
+    exit_to[P_SEND_WAIT*STATES+:STATES] = S_RETIRE;
+    exit_to[P_RSP*STATES+:STATES]       = (rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE;
+    exit_to[P_WDATA*STATES+:STATES]     = is_atomic ? S_MEM : S_RETIRE;
+    exit_to[P_OPND*STATES+:STATES]      = S_RSP;
+    exit_to[P_MEM*STATES+:STATES]       = (rd_err_reg || is_dma_read) ? S_LOP : S_RWBL;
+    exit_to[P_RWBL*STATES+:STATES]      = S_LOP;
+    exit_to[P_LOP*STATES+:STATES]       = S_LOP_WAIT;
+    exit_to[P_LOP_WAIT*STATES+:STATES]  = S_RETIRE;
+    exit_to[P_RETIRE*STATES+:STATES]    = S_IDLE;
+  end
+
+  // Transitions
+  // Retirement changes only its own two state bits, which keeps the late
+  // retire grant off the logic of every other bit. An entry is allocated only
+  // while idle, so the allocation decision changes only its first three bits.
+  always @(*) begin
+    leave = state_reg & exit_when;
     enter = {STATES{1'b0}};
-    if (state_reg[P_PARK] && park_wake) begin
-      leave[P_PARK] = 1'b1;
-      enter         = enter | S_READY;
-    end
-    if (state_reg[P_READY] && (evb_new_match || iss_grant)) begin
-      leave[P_READY] = 1'b1;
-      enter          = enter | (evb_new_match ? S_PARK : S_PIPE);
-    end
-    if (state_reg[P_PIPE] && d3_hit) begin
-      leave[P_PIPE] = 1'b1;
-      enter         = enter | pipe_to;
-    end
-    if (state_reg[P_WBL] && wbl_grant) begin
-      leave[P_WBL] = 1'b1;
-      enter        = enter | (is_write ? S_RSP : S_SNP);
-    end
-    if (state_reg[P_SNP] && snp_grant) begin
-      leave[P_SNP] = 1'b1;
-      enter        = enter | S_SNP_WAIT;
-    end
-    if (state_reg[P_SNP_WAIT] && snp_done_hit) begin
-      leave[P_SNP_WAIT] = 1'b1;
-      enter             = enter | snp_to;
-    end
-    // The data send is asked for in the cycle the read completes.
-    if (state_reg[P_DATA] && (snd_grant || data_now)) begin
-      leave[P_DATA] = 1'b1;
-      enter         = enter | (snd_grant ? S_SEND_WAIT : S_SEND);
-    end
-    if (state_reg[P_SEND] && snd_grant) begin
-      leave[P_SEND] = 1'b1;
-      enter         = enter | S_SEND_WAIT;
-    end
-    if (state_reg[P_SEND_WAIT] && snd_done_hit) begin
-      leave[P_SEND_WAIT] = 1'b1;
-      enter              = enter | S_RETIRE;
-    end
-    if (state_reg[P_RSP] && rsp_grant) begin
-      leave[P_RSP] = 1'b1;
-      enter        = enter | ((rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE);
-    end
-    if (state_reg[P_WDATA] && dat_done_hit) begin
-      leave[P_WDATA] = 1'b1;
-      enter          = enter | (is_atomic ? S_MEM : S_RETIRE);
-    end
-    // Line operations
-    // The result line is reserved only after the entry's own read is
-    // back, because the memory port holds a read of a line while a
-    // write-back line of that line is reserved.
-    if (state_reg[P_OPND] && opnd_grant) begin
-      leave[P_OPND] = 1'b1;
-      enter         = enter | S_RSP;
-    end
-    if (state_reg[P_MEM] && rd_done_reg) begin
-      leave[P_MEM] = 1'b1;
-      enter        = enter | ((rd_err_reg || is_dma_read) ? S_LOP : S_RWBL);
-    end
-    if (state_reg[P_RWBL] && wbl_grant) begin
-      leave[P_RWBL] = 1'b1;
-      enter         = enter | S_LOP;
-    end
-    if (state_reg[P_LOP] && lop_grant) begin
-      leave[P_LOP] = 1'b1;
-      enter        = enter | S_LOP_WAIT;
-    end
-    if (state_reg[P_LOP_WAIT] && lop_done_hit) begin
-      leave[P_LOP_WAIT] = 1'b1;
-      enter             = enter | S_RETIRE;
-    end
-    // Retirement changes only its own two state bits, which keeps the late
-    // retire grant off the logic of every other bit.
-    if (state_reg[P_RETIRE] && ret_grant) begin
-      leave[P_RETIRE] = 1'b1;
-      enter           = enter | S_IDLE;
+    for (k = 0; k < STATES; k = k + 1) begin
+      if (leave[k]) begin
+        enter = enter | exit_to[k*STATES+:STATES];
+      end
     end
 
-    // A new entry, searched for line hazards in its allocation cycle, is
-    // idle, so the allocation decision changes only its first three bits.
     state_next = (state_reg & ~leave) | enter;
     if (alloc_hit) begin
       state_next[P_IDLE]  = 1'b0;
@@ -449,7 +440,7 @@ module bhn_tracker_entry #(
     lock_next         = lock_reg;
     need_ack_next     = need_ack_reg;
 
-    // memory read bookkeeping
+    // Memory read bookkeeping
     if (mrd_grant) begin
       rd_req_next  = 1'b0;
       rd_out_next  = 1'b1;
@@ -463,12 +454,13 @@ module bhn_tracker_entry #(
       end
     end
 
-    // eviction of this line seen after the lookup was sent
+    // Eviction of the line after issue
     if (evb_new_match && after_issue) begin
       shadow_valid_next = 1'b1;
       shadow_id_next    = evb_new_id;
     end
 
+    // CompAck
     if (cack_match) begin
       acked_next = 1'b1;
     end
@@ -571,11 +563,10 @@ module bhn_tracker_entry #(
       end
     endcase
 
-    // New entry, searched for line hazards in its allocation cycle. A read
-    // of an idle line asks for memory at once.
-    // An idle entry takes the hazard result every cycle, and its flags are
-    // kept clear while it is idle, so only the state, the tail flag and the
-    // read request wait for the allocation decision.
+    // New entry
+    // An idle entry takes the hazard result and clears its flags in every
+    // cycle, so only the state, the tail flag and the read request wait for
+    // the allocation decision. A read of an idle line asks for memory at once.
     if (state_reg[P_IDLE]) begin
       wait_kind_next    = cam_wait_kind;
       wait_id_next      = cam_wait_id;
@@ -593,6 +584,7 @@ module bhn_tracker_entry #(
       rd_req_next = !cam_park && alloc_read;
     end
 
+    // Retirement
     if (state_reg[P_RETIRE] && ret_grant) begin
       need_ack_next = 1'b0;
     end
@@ -637,7 +629,8 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Request fields and pipeline actions
   // ==========================================================================
-  // the request fields load while idle, for the same reason
+  // The request fields load in every idle cycle, so they too stay off the
+  // allocation decision.
   always @(posedge clk) begin
     if (state_reg[P_IDLE]) begin
       class_reg <= alloc_class;
@@ -674,6 +667,7 @@ module bhn_tracker_entry #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  // Entry state
   assign valid = !state_reg[P_IDLE];
   assign held = valid;
   assign parked = state_reg[P_PARK];
@@ -688,6 +682,7 @@ module bhn_tracker_entry #(
   assign req_addr = addr_reg;
   assign req_aop = aop_reg;
 
+  // Resource requests
   assign req_iss = state_reg[P_READY];
   assign iss_park = state_reg[P_READY] && evb_new_match;
   assign req_mrd = rd_req_reg && !rd_out_reg;
@@ -702,12 +697,14 @@ module bhn_tracker_entry #(
   assign to_ack = need_ack_reg && !acked_reg;
   assign req_ret = state_reg[P_RETIRE] && !rd_out_reg;
 
+  // Retirement
   assign evb_hold_valid = shadow_live || (evb_new_match && after_issue);
   assign evb_hold_id = (evb_new_match && after_issue) ? evb_new_id : shadow_id_reg;
   assign cack_match     = cack_valid && past_d3 && need_ack_reg && !acked_reg &&
       (src_reg == cack_src) && (line == cack_line);
   assign filled = filled_reg;
 
+  // Action fields
   assign lock = lock_reg && past_d3;
   assign way = way_reg;
   assign wbl = wbl_reg;
