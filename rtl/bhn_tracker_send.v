@@ -96,6 +96,7 @@ module bhn_tracker_send #(
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam WBL_W = (WBB_LINES > 1) ? $clog2(WBB_LINES) : 1;
   localparam LINE_W = `BHN_LINE_W;
+  localparam SEND_W = TRK_W + CORE_W + `BHN_TAG_W + `BHN_STATE_W + 1;
 
   localparam [1:0] KIND_ATOMIC = 2'd0;
   localparam [1:0] KIND_DMA_WRITE = 2'd1;
@@ -122,6 +123,7 @@ module bhn_tracker_send #(
   // ==========================================================================
   // Arbiters
   // ==========================================================================
+  // Memory reads
   bhn_tracker_arb2 #(
       .N(TRACKERS)
   ) u_mrd_arb (
@@ -133,8 +135,9 @@ module bhn_tracker_send #(
       .any    (mrd_any)
   );
 
-  // Write-back reservations and snoop commands are chosen a cycle ahead, so
-  // their ports are driven from the held choice and the entries' fields.
+  // Write-back reservations and snoops
+  // These are chosen a cycle ahead, so their ports are driven from the held
+  // choice and the entries' fields.
   bhn_tracker_pick #(
       .N(TRACKERS)
   ) u_wbl_pick (
@@ -159,6 +162,7 @@ module bhn_tracker_send #(
       .grant(snp_grant_vec)
   );
 
+  // Operand steers and line operations
   // An operand steer uses the steering port in a cycle that no write-back
   // reservation takes. One that has lost a cycle to a reservation has the
   // port in the next, and the reservation waits.
@@ -186,6 +190,7 @@ module bhn_tracker_send #(
       .grant(lop_grant_vec)
   );
 
+  // Data sends
   // The data send arbiter fills a holding register, so the send port is
   // driven from flops and the search over every entry ends there.
   reg                     snd_hold_valid_reg;
@@ -219,40 +224,40 @@ module bhn_tracker_send #(
   // ==========================================================================
   // Selected entry fields
   // ==========================================================================
-  reg [       TRK_W-1:0] mrd_id_mux;
-  reg [      LINE_W-1:0] mrd_line_mux;
-  reg [       TRK_W-1:0] wbl_id_mux;
-  reg [      LINE_W-1:0] wbl_line_mux;
-  reg [       TRK_W-1:0] snp_id_mux;
-  reg [             2:0] snp_op_mux;
-  reg [   NUM_CORES-1:0] snp_tgt_mux;
-  reg [ `BHN_ADDR_W-1:0] snp_addr_mux;
-  reg [      CORE_W-1:0] snp_src_mux;
-  reg [  `BHN_TAG_W-1:0] snp_tag_mux;
-  reg                    snp_dirty_ok_mux;
-  reg [       TRK_W-1:0] snd_id_mux;
-  reg [      CORE_W-1:0] snd_src_mux;
-  reg [  `BHN_TAG_W-1:0] snd_tag_mux;
-  reg [`BHN_STATE_W-1:0] snd_state_mux;
-  reg                    snd_err_mux;
-  reg [       TRK_W-1:0] read_id_mux;
-  reg [      CORE_W-1:0] read_src_mux;
-  reg [  `BHN_TAG_W-1:0] read_tag_mux;
-  reg [`BHN_STATE_W-1:0] read_state_mux;
-  reg                    read_err_mux;
-  reg                    done_need_wbl_mux;
-  reg [       WBL_W-1:0] done_wbl_mux;
-  reg                    wbl_steer_mux;
-  reg [       TRK_W-1:0] opnd_id_mux;
-  reg [      LINE_W-1:0] opnd_line_mux;
-  reg [       TRK_W-1:0] lop_id_mux;
-  reg [   `BHN_RC_W-1:0] lop_class_mux;
-  reg                    lop_err_mux;
-  reg [             2:0] lop_aop_mux;
-  reg [             2:0] lop_word_mux;
-  reg [      CORE_W-1:0] lop_node_mux;
-  reg [  `BHN_TAG_W-1:0] lop_tag_mux;
-  reg [       WBL_W-1:0] lop_wbl_mux;
+  reg  [       TRK_W-1:0] mrd_id_mux;
+  reg  [      LINE_W-1:0] mrd_line_mux;
+  reg  [       TRK_W-1:0] wbl_id_mux;
+  reg  [      LINE_W-1:0] wbl_line_mux;
+  reg  [       TRK_W-1:0] snp_id_mux;
+  reg  [             2:0] snp_op_mux;
+  reg  [   NUM_CORES-1:0] snp_tgt_mux;
+  reg  [ `BHN_ADDR_W-1:0] snp_addr_mux;
+  reg  [      CORE_W-1:0] snp_src_mux;
+  reg  [  `BHN_TAG_W-1:0] snp_tag_mux;
+  reg                     snp_dirty_ok_mux;
+  wire [       TRK_W-1:0] snd_id_mux;
+  wire [      CORE_W-1:0] snd_src_mux;
+  wire [  `BHN_TAG_W-1:0] snd_tag_mux;
+  wire [`BHN_STATE_W-1:0] snd_state_mux;
+  wire                    snd_err_mux;
+  wire [       TRK_W-1:0] read_id_mux;
+  wire [      CORE_W-1:0] read_src_mux;
+  wire [  `BHN_TAG_W-1:0] read_tag_mux;
+  wire [`BHN_STATE_W-1:0] read_state_mux;
+  wire                    read_err_mux;
+  reg                     done_need_wbl_mux;
+  reg  [       WBL_W-1:0] done_wbl_mux;
+  reg                     wbl_steer_mux;
+  reg  [       TRK_W-1:0] opnd_id_mux;
+  reg  [      LINE_W-1:0] opnd_line_mux;
+  reg  [       TRK_W-1:0] lop_id_mux;
+  reg  [   `BHN_RC_W-1:0] lop_class_mux;
+  reg                     lop_err_mux;
+  reg  [             2:0] lop_aop_mux;
+  reg  [             2:0] lop_word_mux;
+  reg  [      CORE_W-1:0] lop_node_mux;
+  reg  [  `BHN_TAG_W-1:0] lop_tag_mux;
+  reg  [       WBL_W-1:0] lop_wbl_mux;
 
   always @(*) begin
     mrd_id_mux        = {TRK_W{1'b0}};
@@ -266,16 +271,6 @@ module bhn_tracker_send #(
     snp_src_mux       = {CORE_W{1'b0}};
     snp_tag_mux       = {`BHN_TAG_W{1'b0}};
     snp_dirty_ok_mux  = 1'b0;
-    snd_id_mux        = {TRK_W{1'b0}};
-    snd_src_mux       = {CORE_W{1'b0}};
-    snd_tag_mux       = {`BHN_TAG_W{1'b0}};
-    snd_state_mux     = {`BHN_STATE_W{1'b0}};
-    snd_err_mux       = 1'b0;
-    read_id_mux       = {TRK_W{1'b0}};
-    read_src_mux      = {CORE_W{1'b0}};
-    read_tag_mux      = {`BHN_TAG_W{1'b0}};
-    read_state_mux    = {`BHN_STATE_W{1'b0}};
-    read_err_mux      = 1'b0;
     done_need_wbl_mux = 1'b0;
     done_wbl_mux      = {WBL_W{1'b0}};
     wbl_steer_mux     = 1'b0;
@@ -322,20 +317,6 @@ module bhn_tracker_send #(
         snp_tag_mux      = snp_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
         snp_dirty_ok_mux = snp_dirty_ok_mux | ent_need_wbl[i];
       end
-      if (snd_pick[i]) begin
-        snd_id_mux    = snd_id_mux | i[TRK_W-1:0];
-        snd_src_mux   = snd_src_mux | ent_src[i*CORE_W+:CORE_W];
-        snd_tag_mux   = snd_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
-        snd_state_mux = snd_state_mux | ent_grant_state[i*`BHN_STATE_W+:`BHN_STATE_W];
-        snd_err_mux   = snd_err_mux | ent_rd_err[i];
-      end
-      if (read_send_vec[i]) begin
-        read_id_mux    = read_id_mux | i[TRK_W-1:0];
-        read_src_mux   = read_src_mux | ent_src[i*CORE_W+:CORE_W];
-        read_tag_mux   = read_tag_mux | ent_tag[i*`BHN_TAG_W+:`BHN_TAG_W];
-        read_state_mux = read_state_mux | ent_grant_state[i*`BHN_STATE_W+:`BHN_STATE_W];
-        read_err_mux   = read_err_mux | ent_rd_err[i];
-      end
       if (snp_done_vec[i]) begin
         done_need_wbl_mux = done_need_wbl_mux | ent_need_wbl[i];
         done_wbl_mux      = done_wbl_mux | ent_wbl[i*WBL_W+:WBL_W];
@@ -343,13 +324,41 @@ module bhn_tracker_send #(
     end
   end
 
+  // Data send fields of the entry a one-hot vector picks
+  function [SEND_W-1:0] send_fields;
+    input [TRACKERS-1:0] pick;
+    input [TRACKERS*CORE_W-1:0] src;
+    input [TRACKERS*`BHN_TAG_W-1:0] tag;
+    input [TRACKERS*`BHN_STATE_W-1:0] state;
+    input [TRACKERS-1:0] err;
+    integer n;
+    begin
+      send_fields = {SEND_W{1'b0}};
+      for (n = 0; n < TRACKERS; n = n + 1) begin
+        if (pick[n]) begin
+          send_fields = send_fields | {n[TRK_W-1:0], src[n*CORE_W+:CORE_W],
+              tag[n*`BHN_TAG_W+:`BHN_TAG_W], state[n*`BHN_STATE_W+:`BHN_STATE_W], err[n]};
+        end
+      end
+    end
+  endfunction
+
+  assign {snd_id_mux, snd_src_mux, snd_tag_mux, snd_state_mux, snd_err_mux} = send_fields(
+      snd_pick, ent_src, ent_tag, ent_grant_state, ent_rd_err
+  );
+  assign {read_id_mux, read_src_mux, read_tag_mux, read_state_mux, read_err_mux} = send_fields(
+      read_send_vec, ent_src, ent_tag, ent_grant_state, ent_rd_err
+  );
+
   // ==========================================================================
   // Memory reads and snoop commands
   // ==========================================================================
+  // Memory reads
   assign mrd_valid = mrd_any;
   assign mrd_id = mrd_id_mux;
   assign mrd_line = mrd_line_mux;
 
+  // Snoop commands
   assign snp_cmd_valid = snp_any;
   assign snp_cmd_id = snp_id_mux;
   assign snp_cmd_op = snp_op_mux;
@@ -365,10 +374,10 @@ module bhn_tracker_send #(
   // A read that completes for an entry waiting on it goes straight to the
   // send port while the holding register is empty, so the fill path keeps
   // its cycle. Otherwise the entry asks the arbiter on the next cycle.
-
   assign snd_grant_vec = (snd_pick & {TRACKERS{snd_load}}) |
       (read_send_vec & {TRACKERS{!snd_hold_valid_reg && snd_ready}});
 
+  // Holding register
   always @(posedge clk) begin
     if (!rst_n) begin
       snd_hold_valid_reg <= 1'b0;
@@ -387,6 +396,7 @@ module bhn_tracker_send #(
     end
   end
 
+  // Send port
   assign snd_valid = snd_hold_valid_reg || read_direct;
   assign snd_id = snd_hold_valid_reg ? snd_hold_id_reg : read_id_mux;
   assign snd_node = snd_hold_valid_reg ? snd_hold_node_reg : read_src_mux;
@@ -459,6 +469,7 @@ module bhn_tracker_send #(
   // ==========================================================================
   // Line operations
   // ==========================================================================
+  // Kind of line operation
   reg [1:0] lop_kind_mux;
 
   always @(*) begin
