@@ -95,7 +95,7 @@ module bhn_tracker_alloc #(
   localparam [RES_W-1:0] RES_ONE = 1;
   localparam [RES_W-1:0] RES_TWO = 2;
 
-  // answer queue entry: op, status, src, tag, addr
+  // Answer queue entry of operation, status, source, tag and address
   localparam RQ_W = `BHN_RSP_OP_W + `BHN_STATUS_W + CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
   localparam RQ_CNT_W = $clog2(RETRY_DEPTH + 2);
 
@@ -107,6 +107,8 @@ module bhn_tracker_alloc #(
   localparam Q_CLASS = Q_SRC + CORE_W;
   localparam Q_ATOMIC = Q_CLASS + `BHN_RC_W;
   localparam Q_W = Q_ATOMIC + 3;
+  localparam QUEUE_CNT_W = $clog2(RQ_ENTRIES + 1);
+  localparam [QUEUE_CNT_W-1:0] QUEUE_ONE = 1;
 
   reg     [        RES_W-1:0] place_free_reg;
   reg     [        RES_W-1:0] res_total_reg;
@@ -217,14 +219,10 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // DMA requests
   // ==========================================================================
-  // The DMA port takes a place like a core request without a grant. When
-  // it finds none it waits beside the grant queue, at most once, and its
-  // held request is taken with the reservation made for it.
-  // A DMA request is looked at from its second cycle on, and REQ may go in
-  // its first, so the two take turns when both wait. The choice therefore
-  // comes from registers alone and stays off both valids, which feed the
-  // hazard search through the allocation fields. A DMA request that finds
-  // no place never holds up REQ.
+  // The DMA port takes a place as a core request without a grant does. When
+  // it finds none it waits once beside the grant queue, and its held request
+  // is taken with the reservation made for it. Its turns with REQ come from
+  // registers alone, which keeps both valids off the hazard search path.
   assign dma_room = dma_res_reg || open_to_all;
   assign dma_go = dma_turn_reg && dma_room;
   assign dma_req_ready = dma_go;
@@ -234,6 +232,7 @@ module bhn_tracker_alloc #(
   assign dma_use = dma_take && dma_res_reg;
   assign admit_any = admit || dma_take;
 
+  // Turn, debt and reservation
   always @(posedge clk) begin
     if (!rst_n) begin
       dma_turn_reg   <= 1'b0;
@@ -260,6 +259,7 @@ module bhn_tracker_alloc #(
     end
   end
 
+  // Request fields
   always @(*) begin
     dma_tag            = {`BHN_TAG_W{1'b0}};
     dma_tag[DMA_W-1:0] = dma_req_entry;
@@ -274,6 +274,7 @@ module bhn_tracker_alloc #(
     dma_request_reg <= {{2'b00, dma_req_full}, dma_class, {CORE_W{1'b0}}, dma_tag, dma_req_addr};
   end
 
+  // Answer to a refused request
   always @(*) begin
     if (!supported) begin
       answer_op     = `BHN_RSP_COMP;
@@ -290,22 +291,17 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // Request queue and tracker allocation
   // ==========================================================================
-  // A place is a tracker or a queue entry, and the queue never holds more
-  // requests than it has places, so an admitted request always finds room.
-  // The queue head takes a free tracker ahead of a new request, which goes
-  // straight to a tracker only while the queue is empty. Requests therefore
-  // reach the trackers in the order they were admitted, one per cycle.
-  // In the DMA port's turn only its request goes straight to a tracker, and
-  // a granted REQ request taken in a turn the port cannot use enters the
-  // empty queue and is allocated a cycle later. The allocation fields are
-  // thus selected by registers, not by whether the port finds a place.
+  // A place is a tracker or a queue entry, so an admitted request always
+  // finds room. A new request goes straight to a tracker only while the queue
+  // is empty, which keeps the admission order. In the DMA port's turn a
+  // granted REQ request enters the queue and is allocated a cycle later.
   assign tracker_free = tracker_free_reg;
   assign queue_pop = queue_head_valid && tracker_free;
   assign direct = (dma_turn_reg ? dma_take : admit) && !queue_head_valid && tracker_free;
   assign queue_push = admit_any && !direct;
   assign alloc_fire = queue_pop || direct;
 
-  // new request: the DMA port's in its turn, the REQ head's otherwise
+  // Request to place
   assign core_request = {trk_req_atomic_op, trk_req_class, trk_req_src, trk_req_tag, trk_req_addr};
   assign new_request = dma_go ? dma_request_reg : core_request;
 
@@ -324,17 +320,13 @@ module bhn_tracker_alloc #(
       .full(queue_full)
   );
 
-  // The three sources are selected in one level, from registers only, so
-  // the REQ fields pass a single gate on their way to the hazard search.
-  // The DMA port's copy is selected in its turn, whether or not it goes.
-  // The queue's select is a copy of its head-valid flag, formed from the
-  // queue count, because that flag alone has too many loads to drive it.
-  // The other two selects are registers of their own as well, so each field
-  // passes one gate behind a register.
+  // Allocation source select
+  // The queue head, the DMA copy and the REQ fields are selected in one level
+  // by registers, so each field passes one gate on its way to the hazard
+  // search. The queue select copies the head-valid flag, which has too many
+  // loads to drive it.
   assign queue_select_next = queue_push || (queue_head_valid && !queue_pop) ||
-      (queue_count > {{($clog2(
-      RQ_ENTRIES + 1
-  ) - 1) {1'b0}}, 1'b1});
+      (queue_count > QUEUE_ONE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -356,10 +348,9 @@ module bhn_tracker_alloc #(
   assign alloc_addr = alloc_entry[Q_ADDR+:`BHN_ADDR_W];
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
-  // Lowest free entry, found by a log-depth prefix OR so that the search
-  // never becomes a chain across every entry. It is also given out before
-  // the allocation decision, for the age order, which may mark it youngest
-  // in every cycle because only it can be allocated next.
+  // Lowest free entry
+  // A log-depth prefix OR keeps the search from becoming a chain across every
+  // entry. The age order takes the result before the allocation decision.
   always @(*) begin
     free_below = ~ent_valid << 1;
     for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
@@ -369,10 +360,9 @@ module bhn_tracker_alloc #(
     alloc_vec = free_pick & {TRACKERS{alloc_fire}};
   end
 
-  // Whether a tracker is free is kept in a register, formed from this
-  // cycle's retirement and allocation, so the allocation decision does not
-  // wait for a search of every entry. A retiring tracker is free next cycle,
-  // and an allocation takes the last free one only when no second is free.
+  // Free tracker flag
+  // The flag is registered from this cycle's retirement and allocation, so
+  // the allocation decision does not wait for a search of every entry.
   wire two_free = |(~ent_valid & free_below);
 
   always @(posedge clk) begin
@@ -383,6 +373,7 @@ module bhn_tracker_alloc #(
     end
   end
 
+  // Credit returns
   // A credit return from the core that also spends a grant this cycle needs
   // a second reservation.
   assign crt_ready = !crt_err_busy;
@@ -530,11 +521,9 @@ module bhn_tracker_alloc #(
   // Credit grants
   // ==========================================================================
   // A core joins the grant queue in the cycle after its RetryAck leaves, so
-  // a CreditGrant can never overtake the RetryAck it answers, and the answer
-  // queue's read stays off the grant queue's writes. New requests are
-  // retried until the core has joined, to keep their place behind it. No
-  // grant is decided while an answer waits to leave, and grants leave ahead
-  // of answers, so the order of the two on RSP matches the grant queue.
+  // a CreditGrant never overtakes the RetryAck it answers. No grant is
+  // decided while an answer waits, and grants leave ahead of answers, so RSP
+  // carries both in grant-queue order.
   always @(posedge clk) begin
     if (!rst_n) begin
       owe_core_reg <= 1'b0;
@@ -550,12 +539,10 @@ module bhn_tracker_alloc #(
   // ==========================================================================
   // DMA position in the grant queue
   // ==========================================================================
-  // The DMA port waits beside the core queue, which keeps a power-of-two
-  // number of places. It joins in a cycle in which no RetryAck leaves, the
-  // cycle after it owes, and counts the places then queued ahead of it. The
-  // head taken in that cycle is one of them, and a requeued head goes behind
-  // it. Each later take from the queue head passes one of them, and with
-  // none left the next grant is the DMA port's reservation.
+  // The DMA port waits beside the core queue. It joins in the cycle after it
+  // owes and counts the places queued ahead of it, less a head taken in that
+  // cycle. Each later take passes one, and with none left the next grant is
+  // the DMA port's reservation.
   assign dma_first = dma_queued_reg && !dma_join_reg && (dma_ahead_reg == {GQ_CNT_W{1'b0}});
 
   always @(posedge clk) begin
@@ -596,6 +583,9 @@ module bhn_tracker_alloc #(
     end
   end
 
+  // Retried cores not yet in the queue
+  // New requests are retried until the core has joined, which keeps them
+  // behind it.
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_pending_reg <= {RQ_CNT_W{1'b0}};
@@ -637,7 +627,7 @@ module bhn_tracker_alloc #(
       .full     (gf_full)
   );
 
-
+  // Retry count
   assign retry_sent = ans_pop && (rq_op == `BHN_RSP_RETRY_ACK);
 
   always @(posedge clk) begin
