@@ -100,6 +100,7 @@ module bhn_tracker_rsp #(
 
   assign rsp_grant_vec = rsp_pick & {TRACKERS{comp_load}};
 
+  // Winner's fields
   reg [        TRK_W-1:0] rsp_id_mux;
   reg [`BHN_RSP_OP_W-1:0] rsp_op_mux;
   reg [`BHN_STATUS_W-1:0] rsp_status_mux;
@@ -129,6 +130,7 @@ module bhn_tracker_rsp #(
     end
   end
 
+  // Holding register
   always @(posedge clk) begin
     if (!rst_n) begin
       comp_valid_reg <= 1'b0;
@@ -157,10 +159,10 @@ module bhn_tracker_rsp #(
   reg  [ `BHN_RSP_W-1:0] rsp_flit_next;
   reg  [`BHN_NODE_W-1:0] node_ext;
 
-  // Sources: 0 credit grants, 1 retry queue, 2 entries. A decided grant
-  // leaves before any later RetryAck. The grant queue moves its head to the
-  // tail when the grant is decided and takes a core in when its RetryAck
-  // leaves, so the order seen on RSP then matches the queue order.
+  // Source select
+  // Credit grants go first, and the retry queue and the entries take turns
+  // behind them. A decided grant therefore leaves before any later RetryAck,
+  // and the order on RSP matches the grant queue.
   wire [            1:0] rest_pick;
   wire                   rest_any;
 
@@ -184,6 +186,7 @@ module bhn_tracker_rsp #(
   assign ans_pop      = rsp_load && rsp_src_pick[1];
   assign ent_rsp_fire = rsp_load && rsp_src_pick[2];
 
+  // Flit
   always @(*) begin
     rsp_flit_next = {`BHN_RSP_W{1'b0}};
     node_ext      = {`BHN_NODE_W{1'b0}};
@@ -210,6 +213,7 @@ module bhn_tracker_rsp #(
     end
   end
 
+  // Output register
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_reg <= 1'b0;
@@ -250,12 +254,14 @@ module bhn_tracker_rsp #(
   wire                   crt_err_out;
   wire                   rsp_err_out;
 
+  // Output order
   assign rsp_err_out  = rsp_err_valid_reg;
   assign req_err_out  = req_err_valid_reg && !rsp_err_valid_reg;
   assign crt_err_out  = crt_err_valid_reg && !rsp_err_valid_reg && !req_err_valid_reg;
   assign req_err_busy = req_err_valid_reg && !req_err_out;
   assign crt_err_busy = crt_err_valid_reg && !crt_err_out;
 
+  // Event registers
   always @(posedge clk) begin
     if (!rst_n) begin
       req_err_valid_reg <= 1'b0;
@@ -295,6 +301,7 @@ module bhn_tracker_rsp #(
     end
   end
 
+  // Error log outputs
   always @(*) begin
     err_node_mux = {`BHN_NODE_W{1'b0}};
     if (rsp_err_out) begin
