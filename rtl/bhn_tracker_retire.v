@@ -109,6 +109,7 @@ module bhn_tracker_retire #(
   assign ret_to_ack    = ack_room && |(room_pick & ent_to_ack);
   assign ret_evb_valid = |(ret_pick & ent_evb_hold_valid);
 
+  // Retiring entry's fields
   reg [CORE_W-1:0] ret_src_mux;
   reg [LINE_W-1:0] ret_line_mux;
   reg [ WAY_W-1:0] ret_way_mux;
@@ -163,6 +164,7 @@ module bhn_tracker_retire #(
   reg [ACK_W-1:0] late_id_reg;
   reg             cnt_fill_reg;
 
+  // CompAck register and late match
   always @(posedge clk) begin
     if (!rst_n) begin
       cack_valid_reg <= 1'b0;
