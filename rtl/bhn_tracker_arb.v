@@ -24,12 +24,12 @@ module bhn_tracker_arb #(
   integer           s;
 
   // ==========================================================================
-  // Lowest request at or above the pointer, else lowest overall
+  // Priority search
   // ==========================================================================
-  // The masked requests sit below a full copy, so one priority search over
-  // both finds the winner without a late select between two searches. The
-  // search is a log-depth prefix OR, since x & -x becomes a carry chain
-  // across every entry.
+  // The lowest request at or above the pointer wins, else the lowest overall.
+  // The masked requests sit below a full copy, so one search over both finds
+  // the winner without a late select. The search is a log-depth prefix OR,
+  // because x & -x becomes a carry chain across every entry.
   assign both_req = {req, req & mask_reg};
 
   always @(*) begin
@@ -44,12 +44,11 @@ module bhn_tracker_arb #(
   assign any         = |req;
 
   // ==========================================================================
-  // Pointer moves past the winner when its grant is taken
+  // Pointer update
   // ==========================================================================
-  // The positions above the winner are those with a request below them in
-  // the half it was found in. A cycle without requests clears the mask,
-  // which no waiting requester can notice, so the wide request OR stays
-  // off the pointer enable.
+  // The pointer moves past the winner when its grant is taken. A cycle
+  // without requests clears the mask, which no waiting requester can notice,
+  // so the wide request OR stays off the pointer enable.
   assign masked_any  = both_below[N];
   assign above_grant = masked_any ? both_below[N-1:0] : both_below[2*N-1:N];
 

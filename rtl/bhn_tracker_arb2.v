@@ -80,7 +80,7 @@ module bhn_tracker_arb2 #(
 
       assign grant = grant_pad[N-1:0];
 
-      // pad positions never ask, so their grants are always low
+      // Pad positions never request, so their grants stay low.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [GROUPS*GROUP-1:0] unused_grant = grant_pad;
       /* verilator lint_on UNUSEDSIGNAL */
