@@ -39,9 +39,9 @@ module bhn_tracker_issue #(
   localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam BANK_W = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
 
-  wire    [TRACKERS-1:0] stay_cand;
+  wire    [TRACKERS-1:0] stay_candidates;
   wire    [TRACKERS-1:0] stay_pick;
-  wire    [TRACKERS-1:0] move_cand;
+  wire    [TRACKERS-1:0] move_candidates;
   wire    [TRACKERS-1:0] move_pick;
   reg     [  BANK_W-1:0] next_bank;
   reg     [TRACKERS-1:0] bank_busy_next;
@@ -59,23 +59,17 @@ module bhn_tracker_issue #(
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  // The offer is registered, so it is chosen a cycle ahead. The bank D3
-  // writes next cycle, that of the set now in D2, is known a cycle ahead and
-  // masks the candidates, so a younger entry is offered in place of one whose
-  // bank is busy. A set in D1 to D3 is left to the pipeline, which refuses
-  // an offer whose set is busy as if there were none, and the refused entry
-  // is chosen again. Comparing those sets here would follow the age matrix
-  // with a set selection and a compare, or give the sets a load on every
-  // entry. A chosen entry that parks in this cycle is not offered, so the
-  // offer's valid flag leaves from a register and no entry's state is read
-  // behind it.
-  // The choice is made both for an offer that stays and for one that is
-  // taken, and the pipeline's ready only selects between the two, because
-  // ready arrives too late to pass through the age matrix.
-  assign offer_taken = offer_valid_reg && iss_ready;
-  assign stay_cand   = ent_req_iss & ~bank_busy_reg;
-  assign move_cand   = stay_cand & ~offer_pick_reg;
+  // The offer is registered, so it is chosen a cycle ahead. Entries whose
+  // bank D3 writes next cycle are masked, so a younger entry is offered in
+  // their place. A set in D1 to D3 is left to the pipeline, which refuses the
+  // offer, and the refused entry is chosen again.
+  // A choice is made both for an offer that stays and for one that is taken,
+  // because the pipeline's ready arrives too late to pass the age matrix.
+  assign offer_taken     = offer_valid_reg && iss_ready;
+  assign stay_candidates = ent_req_iss & ~bank_busy_reg;
+  assign move_candidates = stay_candidates & ~offer_pick_reg;
 
+  // Busy banks
   // The set now in D1 is in D2 next cycle, so its bank is compared a cycle
   // early and the wide fan-out of the D2 set stays off the choice. An idle
   // entry may be allocated the new request, whose bank is compared once.
@@ -97,6 +91,7 @@ module bhn_tracker_issue #(
     end
   end
 
+  // Age order
   // One allocation order serves both choices. The entry that may be
   // allocated is made the youngest whether or not it is, which leaves the
   // order of the busy entries alone and keeps the allocation decision off
@@ -108,7 +103,7 @@ module bhn_tracker_issue #(
       .clk  (clk),
       .rst_n(rst_n),
       .alloc(free_pick),
-      .req  ({move_cand, stay_cand}),
+      .req  ({move_candidates, stay_candidates}),
       .grant({move_pick, stay_pick})
   );
 
@@ -118,6 +113,7 @@ module bhn_tracker_issue #(
   // Only the choice, its set and its valid flag are registered. The set
   // feeds the pipeline's bank and row decode, and the other fields are read
   // from the chosen entry, whose request fields do not change while it waits.
+  // Set of each choice
   always @(*) begin
     stay_set_mux = {SET_W{1'b0}};
     move_set_mux = {SET_W{1'b0}};
@@ -131,6 +127,8 @@ module bhn_tracker_issue #(
     end
   end
 
+  // A chosen entry that parks in this cycle is not offered, so no entry state
+  // is read behind the valid register.
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
