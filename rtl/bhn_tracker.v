@@ -58,9 +58,8 @@ module bhn_tracker #(
     output wire [                                    `BHN_RC_W-1:0] iss_class,
     output wire [    ((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] iss_src,
     output wire [                                  `BHN_ADDR_W-1:0] iss_addr,
-    // The offer is chosen a cycle ahead, so only the bank of the set now in
-    // D1 is read: it is the bank D3 writes when the offer is seen. The
-    // pipeline refuses an offer whose set is in D1 to D3.
+    // Only the bank of the set in D1 is read, because the offer is chosen a
+    // cycle ahead. The pipeline refuses an offer whose set is in D1 to D3.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                              2:0] blk_set_valid,
     input  wire [            3*((SETS > 1) ? $clog2(SETS) : 1)-1:0] blk_set,
