@@ -2,33 +2,31 @@
 // bhn_mem_port.v : AXI4 memory master with write-back ordering
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_mem_port #(
     parameter TRACKERS     = 64,
     parameter WBB_LINES    = 16,
     parameter WOT_ENTRIES  = 32,
     parameter PEND_ENTRIES = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Memory reads from the trackers
-    // ------------------------------------------------------------------------
-    input  wire                         mrd_valid,
-    output wire                         mrd_ready,
-    input  wire [ $clog2(TRACKERS)-1:0] mrd_id,
-    input  wire [      `BHN_LINE_W-1:0] mrd_line,
-    // ------------------------------------------------------------------------
+    input  wire                        mrd_valid,
+    output wire                        mrd_ready,
+    input  wire [$clog2(TRACKERS)-1:0] mrd_id,
+    input  wire [     `BHN_LINE_W-1:0] mrd_line,
+
     // Read data to the line buffer
-    // ------------------------------------------------------------------------
-    output wire                         rd_valid,
-    input  wire                         rd_ready,
-    output wire [ $clog2(TRACKERS)-1:0] rd_id,
-    output wire                         rd_last,
-    output wire [      `BHN_BEAT_W-1:0] rd_data,
-    output wire                         rd_err,
-    // ------------------------------------------------------------------------
+    output wire                        rd_valid,
+    input  wire                        rd_ready,
+    output wire [$clog2(TRACKERS)-1:0] rd_id,
+    output wire                        rd_last,
+    output wire [     `BHN_BEAT_W-1:0] rd_data,
+    output wire                        rd_err,
+
     // WB line reservation, tracker and eviction ports
-    // ------------------------------------------------------------------------
     input  wire                         trk_wbl_req_valid,
     output wire                         trk_wbl_req_ready,
     input  wire [      `BHN_LINE_W-1:0] trk_wbl_req_line,
@@ -41,64 +39,61 @@ module bhn_mem_port #(
     output wire [$clog2(WBB_LINES)-1:0] evb_wbl_idx,
     input  wire                         evb_wbl_rel_valid,
     input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
-    // ------------------------------------------------------------------------
+
     // WB line data and commit from the DAT steering
-    // ------------------------------------------------------------------------
-    input  wire                         wbw_valid,
-    input  wire [$clog2(WBB_LINES)-1:0] wbw_idx,
-    input  wire                         wbw_beat,
-    input  wire [      `BHN_BEAT_W-1:0] wbw_data,
-    input  wire                         wbl_commit_valid,
-    input  wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
-    // ------------------------------------------------------------------------
+    input wire                         wbw_valid,
+    input wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    input wire                         wbw_beat,
+    input wire [      `BHN_BEAT_W-1:0] wbw_data,
+    input wire                         wbl_commit_valid,
+    input wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
+
     // AXI4 master
-    // ------------------------------------------------------------------------
-    output wire [    `BHN_AXI_ID_W-1:0] m_axi_awid,
-    output wire [      `BHN_ADDR_W-1:0] m_axi_awaddr,
-    output wire [                  7:0] m_axi_awlen,
-    output wire [                  2:0] m_axi_awsize,
-    output wire [                  1:0] m_axi_awburst,
-    output wire                         m_axi_awlock,
-    output wire [                  3:0] m_axi_awcache,
-    output wire [                  2:0] m_axi_awprot,
-    output wire [                  3:0] m_axi_awqos,
-    output wire                         m_axi_awvalid,
-    input  wire                         m_axi_awready,
-    output wire [      `BHN_BEAT_W-1:0] m_axi_wdata,
-    output wire [    `BHN_BEAT_W/8-1:0] m_axi_wstrb,
-    output wire                         m_axi_wlast,
-    output wire                         m_axi_wvalid,
-    input  wire                         m_axi_wready,
-    input  wire [    `BHN_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [                  1:0] m_axi_bresp,
-    input  wire                         m_axi_bvalid,
-    output wire                         m_axi_bready,
-    output wire [    `BHN_AXI_ID_W-1:0] m_axi_arid,
-    output wire [      `BHN_ADDR_W-1:0] m_axi_araddr,
-    output wire [                  7:0] m_axi_arlen,
-    output wire [                  2:0] m_axi_arsize,
-    output wire [                  1:0] m_axi_arburst,
-    output wire                         m_axi_arlock,
-    output wire [                  3:0] m_axi_arcache,
-    output wire [                  2:0] m_axi_arprot,
-    output wire [                  3:0] m_axi_arqos,
-    output wire                         m_axi_arvalid,
-    input  wire                         m_axi_arready,
-    input  wire [    `BHN_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [      `BHN_BEAT_W-1:0] m_axi_rdata,
-    input  wire [                  1:0] m_axi_rresp,
-    input  wire                         m_axi_rlast,
-    input  wire                         m_axi_rvalid,
-    output wire                         m_axi_rready,
-    // ------------------------------------------------------------------------
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_awlock,
+    output wire [              3:0] m_axi_awcache,
+    output wire [              2:0] m_axi_awprot,
+    output wire [              3:0] m_axi_awqos,
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [  `BHN_BEAT_W-1:0] m_axi_wdata,
+    output wire [`BHN_BEAT_W/8-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    input  wire [`BHN_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire                     m_axi_arlock,
+    output wire [              3:0] m_axi_arcache,
+    output wire [              2:0] m_axi_arprot,
+    output wire [              3:0] m_axi_arqos,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    input  wire [`BHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `BHN_BEAT_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+
     // Error events
-    // ------------------------------------------------------------------------
-    output wire                         err_valid,
-    output wire [                  3:0] err_code,
-    output wire [                  5:0] err_node,
-    output wire [                  1:0] err_chan,
-    output wire [      `BHN_ADDR_W-1:0] err_addr,
-    output wire                         err_lost
+    output wire                   err_valid,
+    output wire [            3:0] err_code,
+    output wire [            5:0] err_node,
+    output wire [            1:0] err_chan,
+    output wire [`BHN_ADDR_W-1:0] err_addr,
+    output wire                   err_lost
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
@@ -201,18 +196,19 @@ module bhn_mem_port #(
   // ==========================================================================
   // Wait set events
   // ==========================================================================
-  // Reads and committed lines wait on sets of WB lines and write ordering
-  // entries, captured once by address compare. The sets then change by the
-  // events below, so only new reservations are compared with waiting reads.
-
+  // Waiting reads and committed lines keep their wait sets up to date from
+  // these events, so only new reservations are compared with waiting reads.
+  //
   // A wait on a WB line moves to its write ordering entry one cycle after the
   // AW issue. The line stays held until its last W beat, at least two cycles
   // later, so no waiter loses its dependency in between.
-  reg moved_valid_reg;
-  reg [WBB_W-1:0] moved_idx_reg;
-  reg [WOT_W-1:0] moved_wot_reg;
-  wire [  WBB_LINES-1:0] moved_vec = moved_valid_reg ? (LINE_ONE << moved_idx_reg) : {WBB_LINES{1'b0}};
+  reg                    moved_valid_reg;
+  reg  [      WBB_W-1:0] moved_idx_reg;
+  reg  [      WOT_W-1:0] moved_wot_reg;
+  wire [  WBB_LINES-1:0] moved_vec;
   wire [WOT_ENTRIES-1:0] moved_wot_vec = ENTRY_ONE << moved_wot_reg;
+
+  assign moved_vec = moved_valid_reg ? (LINE_ONE << moved_idx_reg) : {WBB_LINES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -369,11 +365,10 @@ module bhn_mem_port #(
   // ==========================================================================
   // Error events
   // ==========================================================================
-  // A read error and a write error in one cycle are reported in turn, the
-  // write error waiting one slot in the hold register.
+  // A read error and a write error in one cycle are reported in turn, and
+  // the write error waits in the hold register meanwhile.
   reg               r_err_reg;
   reg               w_err_reg;
-
   reg               hold_valid_reg;
   reg  [LINE_W-1:0] hold_line_reg;
   reg               err_valid_reg;

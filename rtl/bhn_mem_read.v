@@ -2,79 +2,74 @@
 // bhn_mem_read.v : memory read table, AR issue and R channel
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_mem_read #(
     parameter TRACKERS     = 64,
     parameter WBB_LINES    = 16,
     parameter WOT_ENTRIES  = 32,
     parameter PEND_ENTRIES = 4
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Memory reads from the trackers
-    // ------------------------------------------------------------------------
-    input  wire                             mrd_valid,
-    output wire                             mrd_ready,
-    input  wire [     $clog2(TRACKERS)-1:0] mrd_id,
-    input  wire [          `BHN_LINE_W-1:0] mrd_line,
-    // ------------------------------------------------------------------------
+    input  wire                        mrd_valid,
+    output wire                        mrd_ready,
+    input  wire [$clog2(TRACKERS)-1:0] mrd_id,
+    input  wire [     `BHN_LINE_W-1:0] mrd_line,
+
     // Read data to the line buffer
-    // ------------------------------------------------------------------------
-    output wire                             rd_valid,
-    input  wire                             rd_ready,
-    output wire [     $clog2(TRACKERS)-1:0] rd_id,
-    output wire                             rd_last,
-    output wire [          `BHN_BEAT_W-1:0] rd_data,
-    output wire                             rd_err,
-    // ------------------------------------------------------------------------
+    output wire                        rd_valid,
+    input  wire                        rd_ready,
+    output wire [$clog2(TRACKERS)-1:0] rd_id,
+    output wire                        rd_last,
+    output wire [     `BHN_BEAT_W-1:0] rd_data,
+    output wire                        rd_err,
+
     // WB lines and their reservations
-    // ------------------------------------------------------------------------
-    input  wire [            WBB_LINES-1:0] wb_line_valid,
-    input  wire [WBB_LINES*`BHN_LINE_W-1:0] wb_line_addr,
-    input  wire [            WBB_LINES-1:0] wb_line_free,
-    input  wire                             trk_wbl_req_valid,
-    input  wire                             trk_wbl_req_ready,
-    input  wire [          `BHN_LINE_W-1:0] trk_wbl_req_line,
-    input  wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
-    input  wire                             evb_wbl_req_valid,
-    input  wire                             evb_wbl_req_ready,
-    input  wire [          `BHN_LINE_W-1:0] evb_wbl_req_line,
-    input  wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    // ------------------------------------------------------------------------
+    input wire [            WBB_LINES-1:0] wb_line_valid,
+    input wire [WBB_LINES*`BHN_LINE_W-1:0] wb_line_addr,
+    input wire [            WBB_LINES-1:0] wb_line_free,
+    input wire                             trk_wbl_req_valid,
+    input wire                             trk_wbl_req_ready,
+    input wire [          `BHN_LINE_W-1:0] trk_wbl_req_line,
+    input wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
+    input wire                             evb_wbl_req_valid,
+    input wire                             evb_wbl_req_ready,
+    input wire [          `BHN_LINE_W-1:0] evb_wbl_req_line,
+    input wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
+
     // Write ordering table and wait set events
-    // ------------------------------------------------------------------------
-    output wire [          `BHN_LINE_W-1:0] lookup_line,
-    input  wire [          WOT_ENTRIES-1:0] lookup_wot_match,
-    input  wire                             wot_empty,
-    input  wire [          WOT_ENTRIES-1:0] wot_retire_vec,
-    input  wire [            WBB_LINES-1:0] moved_vec,
-    input  wire [          WOT_ENTRIES-1:0] moved_wot_vec,
-    // ------------------------------------------------------------------------
+    output wire [`BHN_LINE_W-1:0] lookup_line,
+    input  wire [WOT_ENTRIES-1:0] lookup_wot_match,
+    input  wire                   wot_empty,
+    input  wire [WOT_ENTRIES-1:0] wot_retire_vec,
+    input  wire [  WBB_LINES-1:0] moved_vec,
+    input  wire [WOT_ENTRIES-1:0] moved_wot_vec,
+
     // AXI4 read channels
-    // ------------------------------------------------------------------------
-    input  wire                             axi_open,
-    output wire [        `BHN_AXI_ID_W-1:0] m_axi_arid,
-    output wire [          `BHN_ADDR_W-1:0] m_axi_araddr,
-    output wire [                      7:0] m_axi_arlen,
-    output wire [                      2:0] m_axi_arsize,
-    output wire [                      1:0] m_axi_arburst,
-    output wire                             m_axi_arlock,
-    output wire [                      3:0] m_axi_arcache,
-    output wire [                      2:0] m_axi_arprot,
-    output wire [                      3:0] m_axi_arqos,
-    output wire                             m_axi_arvalid,
-    input  wire                             m_axi_arready,
-    input  wire [        `BHN_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [          `BHN_BEAT_W-1:0] m_axi_rdata,
-    input  wire [                      1:0] m_axi_rresp,
-    input  wire                             m_axi_rlast,
-    input  wire                             m_axi_rvalid,
-    output wire                             m_axi_rready,
-    // ------------------------------------------------------------------------
+    input  wire                     axi_open,
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire                     m_axi_arlock,
+    output wire [              3:0] m_axi_arcache,
+    output wire [              2:0] m_axi_arprot,
+    output wire [              3:0] m_axi_arqos,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    input  wire [`BHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `BHN_BEAT_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+
     // Failed lines, the address a cycle after the pulse
-    // ------------------------------------------------------------------------
-    output wire                             err_valid,
-    output wire [          `BHN_LINE_W-1:0] err_line
+    output wire                   err_valid,
+    output wire [`BHN_LINE_W-1:0] err_line
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -93,14 +88,15 @@ module bhn_mem_read #(
   // A waiting read also waits for a WB line reserved after it arrived. The
   // reservation is compared one cycle late, from registers, and in that cycle
   // it holds the read back directly.
-  reg trk_resv_valid_reg;
-  reg [WBB_W-1:0] trk_resv_idx_reg;
-  reg evb_resv_valid_reg;
-  reg [WBB_W-1:0] evb_resv_idx_reg;
-  wire [WBB_LINES-1:0] trk_resv_vec =
-      trk_resv_valid_reg ? (LINE_ONE << trk_resv_idx_reg) : {WBB_LINES{1'b0}};
-  wire [WBB_LINES-1:0] evb_resv_vec =
-      evb_resv_valid_reg ? (LINE_ONE << evb_resv_idx_reg) : {WBB_LINES{1'b0}};
+  reg                  trk_resv_valid_reg;
+  reg  [    WBB_W-1:0] trk_resv_idx_reg;
+  reg                  evb_resv_valid_reg;
+  reg  [    WBB_W-1:0] evb_resv_idx_reg;
+  wire [WBB_LINES-1:0] trk_resv_vec;
+  wire [WBB_LINES-1:0] evb_resv_vec;
+
+  assign trk_resv_vec = trk_resv_valid_reg ? (LINE_ONE << trk_resv_idx_reg) : {WBB_LINES{1'b0}};
+  assign evb_resv_vec = evb_resv_valid_reg ? (LINE_ONE << evb_resv_idx_reg) : {WBB_LINES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,16 +120,16 @@ module bhn_mem_read #(
   // ==========================================================================
   // Read request stage
   // ==========================================================================
-  reg mrd_valid_reg;
-  reg [LINE_W-1:0] mrd_line_reg;
-  reg [TRK_W-1:0] mrd_id_reg;
-  reg [WBB_LINES-1:0] mrd_wb_match;
-  reg [PEND_ENTRIES-1:0] pend_valid_reg;
-  reg [TRK_W-1:0] pend_id_reg[0:PEND_ENTRIES-1];
-  reg [LINE_W-1:0] pend_line_reg[0:PEND_ENTRIES-1];
-  reg [WBB_LINES-1:0] pend_wb_dep_reg[0:PEND_ENTRIES-1];
-  reg [WOT_ENTRIES-1:0] pend_wot_dep_reg[0:PEND_ENTRIES-1];
-  integer i;
+  reg                        mrd_valid_reg;
+  reg     [      LINE_W-1:0] mrd_line_reg;
+  reg     [       TRK_W-1:0] mrd_id_reg;
+  reg     [   WBB_LINES-1:0] mrd_wb_match;
+  reg     [PEND_ENTRIES-1:0] pend_valid_reg;
+  reg     [       TRK_W-1:0] pend_id_reg     [0:PEND_ENTRIES-1];
+  reg     [      LINE_W-1:0] pend_line_reg   [0:PEND_ENTRIES-1];
+  reg     [   WBB_LINES-1:0] pend_wb_dep_reg [0:PEND_ENTRIES-1];
+  reg     [ WOT_ENTRIES-1:0] pend_wot_dep_reg[0:PEND_ENTRIES-1];
+  integer                    i;
 
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
@@ -141,9 +137,10 @@ module bhn_mem_read #(
     end
   end
 
-  wire [WBB_LINES-1:0] mrd_wb_dep = mrd_wb_match & ~wb_line_free & ~moved_vec;
-  wire [WOT_ENTRIES-1:0] mrd_wot_dep =
-      (lookup_wot_match & ~wot_retire_vec) |
+  wire [  WBB_LINES-1:0] mrd_wb_dep = mrd_wb_match & ~wb_line_free & ~moved_vec;
+  wire [WOT_ENTRIES-1:0] mrd_wot_dep;
+
+  assign mrd_wot_dep = (lookup_wot_match & ~wot_retire_vec) |
       ((|(mrd_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
 
   // The staged read bypasses only with no match at all, so the decision does
@@ -154,25 +151,26 @@ module bhn_mem_read #(
   // A new read goes straight to AR when no older read waits and no write is
   // held, in flight or being reserved. The new line is not compared, because
   // it arrives late from the trackers' arbiter.
-  wire write_idle = !(|wb_line_valid) && wot_empty && !trk_wbl_req_valid && !evb_wbl_req_valid;
+  wire write_idle;
+
+  assign write_idle = !(|wb_line_valid) && wot_empty && !trk_wbl_req_valid && !evb_wbl_req_valid;
 
   // ==========================================================================
   // Pending reads
   // ==========================================================================
-
   reg [PEND_ENTRIES-1:0] pend_ready;
   reg [PEND_ENTRIES-1:0] trk_resv_match_reg;
   reg [PEND_ENTRIES-1:0] evb_resv_match_reg;
   reg [PEND_ENTRIES-1:0] trk_resv_match_next;
   reg [PEND_ENTRIES-1:0] evb_resv_match_next;
-  reg [LINE_W-1:0] pend_line_next;
-  reg [WBB_LINES-1:0] pend_resv_vec[0:PEND_ENTRIES-1];
-  reg [PEND_W:0] pend_free_count;
-  reg [PEND_W-1:0] pend_free_idx;
-  reg [PEND_W-1:0] pend_ptr_reg;
-  reg [PEND_W-1:0] pend_sel;
-  reg [PEND_W-1:0] pend_slot;
-  reg pend_any;
+  reg [      LINE_W-1:0] pend_line_next;
+  reg [   WBB_LINES-1:0] pend_resv_vec       [0:PEND_ENTRIES-1];
+  reg [        PEND_W:0] pend_free_count;
+  reg [      PEND_W-1:0] pend_free_idx;
+  reg [      PEND_W-1:0] pend_ptr_reg;
+  reg [      PEND_W-1:0] pend_sel;
+  reg [      PEND_W-1:0] pend_slot;
+  reg                    pend_any;
 
   always @(*) begin
     pend_free_count = {(PEND_W + 1) {1'b0}};
@@ -188,7 +186,7 @@ module bhn_mem_read #(
       end
     end
 
-    // round robin from the pointer
+    // Round-robin pick from the pointer
     pend_any = 1'b0;
     pend_sel = {PEND_W{1'b0}};
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
@@ -264,11 +262,9 @@ module bhn_mem_read #(
     end
   end
 
-  // Each pending line is compared with the lines being reserved as both are
-  // written, and the flags are read with the reservations a cycle later, so
-  // no line compare lies before the choice of the next AR. A flag is only
-  // read while its reservation is valid, which makes the line the one
-  // offered in the cycle it was granted.
+  // Pending lines are compared with the lines offered for reservation as both
+  // are written, and a flag is used a cycle later only if its reservation was
+  // granted, so no line compare lies before the choice of the next AR.
   always @(*) begin
     for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
       pend_line_next = (mrd_valid_reg && (pend_free_idx == i[PEND_W-1:0])) ? mrd_line_reg :
@@ -283,7 +279,7 @@ module bhn_mem_read #(
     evb_resv_match_reg <= evb_resv_match_next;
   end
 
-  // wait sets, cleared as lines free and moved as lines issue
+  // Wait sets, cleared as lines free and moved as lines issue
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
@@ -293,8 +289,6 @@ module bhn_mem_read #(
     end else begin
       for (i = 0; i < PEND_ENTRIES; i = i + 1) begin
         pend_wb_dep_reg[i] <= (pend_wb_dep_reg[i] | pend_resv_vec[i]) & ~wb_line_free & ~moved_vec;
-
-
         pend_wot_dep_reg[i] <= (pend_wot_dep_reg[i] & ~wot_retire_vec) |
             ((|(pend_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
       end
@@ -333,7 +327,7 @@ module bhn_mem_read #(
   reg                 r_skid_fail_reg;
   reg  [  BEAT_W-1:0] r_skid_data_reg;
 
-  // The upper ARID bits are always zero.
+  // Only the low RID bits are read, because ARID is zero above them.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    ID_W-1:0] r_id_full = m_axi_rid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -410,8 +404,7 @@ module bhn_mem_read #(
   // ==========================================================================
   // Read errors
   // ==========================================================================
-  // A failed read is reported to the line buffer and logged once. The line
-  // address for the log is kept per ID.
+  // Failed reads, logged with the line kept per ID
   wire              rd_take = rd_valid && rd_ready;
   wire [LINE_W-1:0] r_err_line;
 
@@ -432,7 +425,6 @@ module bhn_mem_read #(
       .wdata(ar_line_reg),
       .wmask({LINE_W{1'b1}})
   );
-
 
   assign lookup_line = mrd_line_reg;
   assign err_valid   = rd_line_err;

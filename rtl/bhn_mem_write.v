@@ -2,20 +2,19 @@
 // bhn_mem_write.v : committed WB lines, AW issue and W channel
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_mem_write #(
     parameter WBB_LINES   = 16,
     parameter WOT_ENTRIES = 32
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Commits from the DAT steering
-    // ------------------------------------------------------------------------
-    input  wire                             wbl_commit_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wbl_commit_idx,
-    // ------------------------------------------------------------------------
+    input wire                         wbl_commit_valid,
+    input wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
+
     // WB line storage
-    // ------------------------------------------------------------------------
     input  wire [WBB_LINES*`BHN_LINE_W-1:0] wb_line_addr,
     output wire                             w_read,
     output wire [    $clog2(WBB_LINES)-1:0] w_read_idx,
@@ -23,38 +22,36 @@ module bhn_mem_write #(
     input  wire [          `BHN_BEAT_W-1:0] w_read_data,
     output wire                             w_done,
     output wire [    $clog2(WBB_LINES)-1:0] w_done_idx,
-    // ------------------------------------------------------------------------
+
     // Write ordering table and wait set events
-    // ------------------------------------------------------------------------
-    output wire                             aw_issue,
-    output wire [    $clog2(WBB_LINES)-1:0] issue_idx,
-    output wire [          `BHN_LINE_W-1:0] issue_line,
-    output wire [            WBB_LINES-1:0] issue_id_vec,
-    output wire [          `BHN_LINE_W-1:0] lookup_line,
-    input  wire [          WOT_ENTRIES-1:0] lookup_wot_match,
-    input  wire                             wot_full,
-    input  wire [          WOT_ENTRIES-1:0] wot_retire_vec,
-    input  wire [            WBB_LINES-1:0] moved_vec,
-    input  wire [          WOT_ENTRIES-1:0] moved_wot_vec,
-    // ------------------------------------------------------------------------
+    output wire                         aw_issue,
+    output wire [$clog2(WBB_LINES)-1:0] issue_idx,
+    output wire [      `BHN_LINE_W-1:0] issue_line,
+    output wire [        WBB_LINES-1:0] issue_id_vec,
+    output wire [      `BHN_LINE_W-1:0] lookup_line,
+    input  wire [      WOT_ENTRIES-1:0] lookup_wot_match,
+    input  wire                         wot_full,
+    input  wire [      WOT_ENTRIES-1:0] wot_retire_vec,
+    input  wire [        WBB_LINES-1:0] moved_vec,
+    input  wire [      WOT_ENTRIES-1:0] moved_wot_vec,
+
     // AXI4 write address and data channels
-    // ------------------------------------------------------------------------
-    output wire [        `BHN_AXI_ID_W-1:0] m_axi_awid,
-    output wire [          `BHN_ADDR_W-1:0] m_axi_awaddr,
-    output wire [                      7:0] m_axi_awlen,
-    output wire [                      2:0] m_axi_awsize,
-    output wire [                      1:0] m_axi_awburst,
-    output wire                             m_axi_awlock,
-    output wire [                      3:0] m_axi_awcache,
-    output wire [                      2:0] m_axi_awprot,
-    output wire [                      3:0] m_axi_awqos,
-    output wire                             m_axi_awvalid,
-    input  wire                             m_axi_awready,
-    output wire [          `BHN_BEAT_W-1:0] m_axi_wdata,
-    output wire [        `BHN_BEAT_W/8-1:0] m_axi_wstrb,
-    output wire                             m_axi_wlast,
-    output wire                             m_axi_wvalid,
-    input  wire                             m_axi_wready
+    output wire [`BHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `BHN_ADDR_W-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_awlock,
+    output wire [              3:0] m_axi_awcache,
+    output wire [              2:0] m_axi_awprot,
+    output wire [              3:0] m_axi_awqos,
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [  `BHN_BEAT_W-1:0] m_axi_wdata,
+    output wire [`BHN_BEAT_W/8-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready
 );
 
   localparam WBB_W = $clog2(WBB_LINES);
@@ -66,8 +63,6 @@ module bhn_mem_write #(
   localparam W_FIFO_W = WBB_W + 1 + BEAT_W;
   localparam [3:0] AXI_CACHE = 4'b0010;
   localparam [WBB_LINES-1:0] LINE_ONE = {{(WBB_LINES - 1) {1'b0}}, 1'b1};
-
-  integer                   i;
 
   // ==========================================================================
   // Committed lines
@@ -89,6 +84,7 @@ module bhn_mem_write #(
   wire                      w_queue_in_ready;
   wire    [  WBB_LINES-1:0] cm_grant;
   reg                       w_beat_reg;
+  integer                   i;
 
   // A committed line is staged for a cycle, so its compares start from
   // registers. The line stays held in its WB line meanwhile.
@@ -107,7 +103,7 @@ module bhn_mem_write #(
     end
   end
 
-  // Index decodes are gated by their valid so an unknown index stays out.
+  // Index decodes gated by their valid
   wire [WBB_LINES-1:0] issue_vec = aw_issue ? cm_grant : {WBB_LINES{1'b0}};
   wire [WBB_LINES-1:0] commit_vec =
       commit_valid_reg ? (LINE_ONE << commit_idx_reg) : {WBB_LINES{1'b0}};
@@ -115,11 +111,11 @@ module bhn_mem_write #(
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
       commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line_reg);
-      cm_ready[i] = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
+      cm_ready[i]        = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
     end
   end
 
-  // round robin pick
+  // Round-robin pick
   bhn_tracker_arb #(
       .N(WBB_LINES)
   ) u_cm_arb (
@@ -142,9 +138,10 @@ module bhn_mem_write #(
     end
   end
 
-  wire [WBB_LINES-1:0] commit_wb_dep = commit_wb_match & ~moved_vec;
-  wire [WOT_ENTRIES-1:0] commit_wot_dep =
-      (lookup_wot_match & ~wot_retire_vec) |
+  wire [  WBB_LINES-1:0] commit_wb_dep = commit_wb_match & ~moved_vec;
+  wire [WOT_ENTRIES-1:0] commit_wot_dep;
+
+  assign commit_wot_dep = (lookup_wot_match & ~wot_retire_vec) |
       ((|(commit_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
 
   always @(posedge clk) begin
@@ -160,7 +157,6 @@ module bhn_mem_write #(
         cm_wb_dep_reg[i] <= cm_wb_dep_reg[i] & ~moved_vec;
         cm_wot_dep_reg[i] <= (cm_wot_dep_reg[i] & ~wot_retire_vec) |
             ((|(cm_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
-
       end
       if (commit_valid_reg) begin
         cm_wb_dep_reg[commit_idx_reg]  <= commit_wb_dep;
@@ -193,8 +189,8 @@ module bhn_mem_write #(
     end
   end
 
+  // An empty AW register follows the pick, valid or not
   always @(posedge clk) begin
-    // an empty AW register follows the pick, valid or not
     if (!aw_valid_reg) begin
       aw_id_reg   <= issue_idx;
       aw_line_reg <= issue_line;
@@ -268,24 +264,26 @@ module bhn_mem_write #(
   // ==========================================================================
   // W channel
   // ==========================================================================
-  // Two output registers take turns: the W channel shows the one named by
-  // the read turn, and the FIFO fills the one named by the write turn once it
-  // is empty. A register therefore loads only by its own full flag, and
-  // WREADY, which arrives late from the port, only clears that flag and
-  // moves the read turn instead of enabling every data bit. The FIFO refills
-  // a register in the cycle after it is taken, while the other is shown, so
-  // a beat still leaves in every cycle.
+  // Two output registers take turns, one shown on W and the other filled
+  // from the FIFO once empty. WREADY arrives late from the port, so it only
+  // clears a full flag and moves the read turn and enables no data bit. The
+  // FIFO refills a register while the other is shown, so a beat still leaves
+  // in every cycle.
   wire                w_fifo_valid;
   wire [W_FIFO_W-1:0] w_fifo_out;
   reg  [         1:0] w_full_reg;
   reg                 w_rd_reg;
   reg                 w_wr_reg;
-  reg  [  BEAT_W-1:0] w_data_reg                                     [0:1];
+  reg  [  BEAT_W-1:0] w_data_reg   [0:1];
   reg  [         1:0] w_last_reg;
-  reg  [   WBB_W-1:0] w_idx_reg                                      [0:1];
-  wire                w_valid = w_full_reg[w_rd_reg];
-  wire                w_take = w_valid && m_axi_wready;
-  wire                w_load = w_fifo_valid && !w_full_reg[w_wr_reg];
+  reg  [   WBB_W-1:0] w_idx_reg    [0:1];
+  wire                w_valid;
+  wire                w_take;
+  wire                w_load;
+
+  assign w_valid = w_full_reg[w_rd_reg];
+  assign w_take  = w_valid && m_axi_wready;
+  assign w_load  = w_fifo_valid && !w_full_reg[w_wr_reg];
 
   bhn_fifo #(
       .DEPTH(W_FIFO_DEPTH),

@@ -2,48 +2,44 @@
 // bhn_wb_buffer.v : write-back line storage and free list
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_wb_buffer #(
     parameter WBB_LINES = 16
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Tracker reservation
-    // ------------------------------------------------------------------------
-    input  wire                             trk_wbl_req_valid,
-    output wire                             trk_wbl_req_ready,
-    input  wire [          `BHN_LINE_W-1:0] trk_wbl_req_line,
-    output wire [    $clog2(WBB_LINES)-1:0] trk_wbl_idx,
-    input  wire                             trk_wbl_rel_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
-    // ------------------------------------------------------------------------
+    input  wire                         trk_wbl_req_valid,
+    output wire                         trk_wbl_req_ready,
+    input  wire [      `BHN_LINE_W-1:0] trk_wbl_req_line,
+    output wire [$clog2(WBB_LINES)-1:0] trk_wbl_idx,
+    input  wire                         trk_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+
     // Eviction reservation
-    // ------------------------------------------------------------------------
-    input  wire                             evb_wbl_req_valid,
-    output wire                             evb_wbl_req_ready,
-    input  wire [          `BHN_LINE_W-1:0] evb_wbl_req_line,
-    output wire [    $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    input  wire                             evb_wbl_rel_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
-    // ------------------------------------------------------------------------
+    input  wire                         evb_wbl_req_valid,
+    output wire                         evb_wbl_req_ready,
+    input  wire [      `BHN_LINE_W-1:0] evb_wbl_req_line,
+    output wire [$clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    input  wire                         evb_wbl_rel_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+
     // Line data in, from the DAT steering
-    // ------------------------------------------------------------------------
-    input  wire                             wbw_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wbw_idx,
-    input  wire                             wbw_beat,
-    input  wire [          `BHN_BEAT_W-1:0] wbw_data,
-    // ------------------------------------------------------------------------
+    input wire                         wbw_valid,
+    input wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    input wire                         wbw_beat,
+    input wire [      `BHN_BEAT_W-1:0] wbw_data,
+
     // Line data out, to the W channel
-    // ------------------------------------------------------------------------
-    input  wire                             wrd_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wrd_idx,
-    input  wire                             wrd_beat,
-    output wire [          `BHN_BEAT_W-1:0] wrd_data,
-    input  wire                             wdone_valid,
-    input  wire [    $clog2(WBB_LINES)-1:0] wdone_idx,
-    // ------------------------------------------------------------------------
+    input  wire                         wrd_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] wrd_idx,
+    input  wire                         wrd_beat,
+    output wire [      `BHN_BEAT_W-1:0] wrd_data,
+    input  wire                         wdone_valid,
+    input  wire [$clog2(WBB_LINES)-1:0] wdone_idx,
+
     // Line state for the read hazard check
-    // ------------------------------------------------------------------------
     output wire [            WBB_LINES-1:0] line_valid,
     output wire [WBB_LINES*`BHN_LINE_W-1:0] line_addr,
     output wire [            WBB_LINES-1:0] line_free
@@ -65,10 +61,10 @@ module bhn_wb_buffer #(
 
   reg     [WBB_LINES-1:0] valid_reg;
   reg     [WBB_LINES-1:0] valid_next;
-  reg     [   LINE_W-1:0] addr_reg              [0:WBB_LINES-1];
+  reg     [   LINE_W-1:0] addr_reg     [0:WBB_LINES-1];
   reg                     evb_turn_reg;
 
-  wire    [WBB_LINES-1:0] free_now = ~valid_reg;
+  wire    [WBB_LINES-1:0] free_now;
   reg     [WBB_LINES-1:0] free_below;
   reg     [WBB_LINES-1:0] free_above;
   reg     [WBB_LINES-1:0] low_pick;
@@ -76,6 +72,8 @@ module bhn_wb_buffer #(
   reg     [    WBB_W-1:0] low_idx;
   reg     [    WBB_W-1:0] high_idx;
   integer                 i;
+
+  assign free_now = ~valid_reg;
 
   always @(*) begin
     free_below = free_now << 1;
@@ -152,9 +150,8 @@ module bhn_wb_buffer #(
 
   // Free lines take the offered addresses in every cycle, so the late grant
   // only sets the valid bit. The lowest takes the trackers' line and the
-  // highest the eviction buffer's. With one line left it takes the line of
-  // the port that the grant rule favours, which needs the two valids and the
-  // turn but not the grant itself.
+  // highest the eviction buffer's, and a last free line takes the line of the
+  // port the grant rule favours, found from the two valids and the turn.
   wire evb_first = evb_wbl_req_valid && (!trk_wbl_req_valid || evb_turn_reg);
 
   always @(posedge clk) begin

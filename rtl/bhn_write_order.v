@@ -2,15 +2,15 @@
 // bhn_write_order.v : memory writes awaiting their B response
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_write_order #(
     parameter WBB_LINES   = 16,
     parameter WOT_ENTRIES = 32
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Allocation at AW issue
-    // ------------------------------------------------------------------------
     input  wire                           alloc_valid,
     input  wire [        `BHN_LINE_W-1:0] alloc_line,
     input  wire [  $clog2(WBB_LINES)-1:0] alloc_id,
@@ -18,18 +18,15 @@ module bhn_write_order #(
     output wire [$clog2(WOT_ENTRIES)-1:0] alloc_idx,
     output wire                           full,
     output wire                           empty,
-    // ------------------------------------------------------------------------
-    // Retirement on B
-    // ------------------------------------------------------------------------
-    input  wire                           b_valid,
-    input  wire [      `BHN_AXI_ID_W-1:0] b_id,
-    output wire [        WOT_ENTRIES-1:0] retire_vec,
-    output reg  [        `BHN_LINE_W-1:0] retired_line,
 
-    output wire                   b_unexpected,
-    // ------------------------------------------------------------------------
+    // Retirement on B
+    input  wire                     b_valid,
+    input  wire [`BHN_AXI_ID_W-1:0] b_id,
+    output wire [  WOT_ENTRIES-1:0] retire_vec,
+    output reg  [  `BHN_LINE_W-1:0] retired_line,
+    output wire                     b_unexpected,
+
     // Line lookups
-    // ------------------------------------------------------------------------
     input  wire [`BHN_LINE_W-1:0] rd_line,
     output wire [WOT_ENTRIES-1:0] rd_match,
     input  wire [`BHN_LINE_W-1:0] wr_line,
@@ -60,8 +57,8 @@ module bhn_write_order #(
   reg     [WOT_ENTRIES-1:0] free_pick;
   integer                   i;
 
-  // The lowest free entry is a one-hot pick from a log-depth prefix OR, so
-  // the search is no chain across every entry and the writes need no decode.
+  // The lowest free entry is picked one-hot by a log-depth prefix OR, which
+  // avoids a priority chain across the entries and a decode for the writes.
   always @(*) begin
     free_below = ~valid_reg << 1;
     for (i = 0; i < WOT_W; i = i + 1) begin
@@ -94,7 +91,8 @@ module bhn_write_order #(
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
       b_match[i] = b_valid && b_id_ok && valid_reg[i] && !(|older_reg[i]) && (id_reg[i] == b_short);
       alloc_older[i] = valid_reg[i] && !b_match[i] && alloc_id_vec[id_reg[i]];
-      // the retired entry keeps its line until it is allocated again
+
+      // A retired entry keeps its line until it is allocated again
       if (retired_reg[i]) begin
         retired_line = retired_line | line_reg[i];
       end
