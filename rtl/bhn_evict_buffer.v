@@ -2,25 +2,24 @@
 // bhn_evict_buffer.v : directory victims awaiting invalidation
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_evict_buffer #(
     parameter NUM_CORES   = 64,
     parameter EVB_ENTRIES = 8,
     parameter WBB_LINES   = 16
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Insertion from the pipeline
-    // ------------------------------------------------------------------------
-    input  wire                               evb_ins_valid,
-    input  wire [            `BHN_LINE_W-1:0] evb_ins_line,
-    input  wire [              NUM_CORES-1:0] evb_ins_tgt,
-    input  wire                               evb_ins_owner_e,
-    input  wire [    $clog2(NUM_CORES+1)-1:0] evb_ins_count,
-    output wire [  $clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
-    // ------------------------------------------------------------------------
+    input  wire                             evb_ins_valid,
+    input  wire [          `BHN_LINE_W-1:0] evb_ins_line,
+    input  wire [            NUM_CORES-1:0] evb_ins_tgt,
+    input  wire                             evb_ins_owner_e,
+    input  wire [  $clog2(NUM_CORES+1)-1:0] evb_ins_count,
+    output wire [$clog2(EVB_ENTRIES+1)-1:0] evb_free_count,
+
     // Entry state for the tracker
-    // ------------------------------------------------------------------------
     output wire [            EVB_ENTRIES-1:0] evb_valid,
     output wire [EVB_ENTRIES*`BHN_LINE_W-1:0] evb_line,
     output wire                               evb_new_valid,
@@ -28,31 +27,29 @@ module bhn_evict_buffer #(
     output wire [            `BHN_LINE_W-1:0] evb_new_line,
     output wire                               evb_end_valid,
     output wire [    $clog2(EVB_ENTRIES)-1:0] evb_end_id,
-    // ------------------------------------------------------------------------
+
     // WB line reservation and steering
-    // ------------------------------------------------------------------------
-    output wire                               evb_wbl_req_valid,
-    input  wire                               evb_wbl_req_ready,
-    output wire [            `BHN_LINE_W-1:0] evb_wbl_req_line,
-    input  wire [      $clog2(WBB_LINES)-1:0] evb_wbl_idx,
-    output wire                               evb_wbl_rel_valid,
-    output wire [      $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
-    output wire                               evb_steer_valid,
-    output wire [             `BHN_TAG_W-1:0] evb_steer_tag,
-    output wire [      $clog2(WBB_LINES)-1:0] evb_steer_wbl,
-    // ------------------------------------------------------------------------
+    output wire                         evb_wbl_req_valid,
+    input  wire                         evb_wbl_req_ready,
+    output wire [      `BHN_LINE_W-1:0] evb_wbl_req_line,
+    input  wire [$clog2(WBB_LINES)-1:0] evb_wbl_idx,
+    output wire                         evb_wbl_rel_valid,
+    output wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+    output wire                         evb_steer_valid,
+    output wire [       `BHN_TAG_W-1:0] evb_steer_tag,
+    output wire [$clog2(WBB_LINES)-1:0] evb_steer_wbl,
+
     // Invalidation snoops
-    // ------------------------------------------------------------------------
-    output wire                               evs_valid,
-    input  wire                               evs_ready,
-    output wire [    $clog2(EVB_ENTRIES)-1:0] evs_id,
-    output wire [              NUM_CORES-1:0] evs_tgt,
-    output wire [            `BHN_LINE_W-1:0] evs_line,
-    output wire [    $clog2(NUM_CORES+1)-1:0] evs_count,
-    output wire                               evs_dirty_ok,
-    input  wire                               evs_done_valid,
-    input  wire [    $clog2(EVB_ENTRIES)-1:0] evs_done_id,
-    input  wire                               evs_done_dirty
+    output wire                           evs_valid,
+    input  wire                           evs_ready,
+    output wire [$clog2(EVB_ENTRIES)-1:0] evs_id,
+    output wire [          NUM_CORES-1:0] evs_tgt,
+    output wire [        `BHN_LINE_W-1:0] evs_line,
+    output wire [$clog2(NUM_CORES+1)-1:0] evs_count,
+    output wire                           evs_dirty_ok,
+    input  wire                           evs_done_valid,
+    input  wire [$clog2(EVB_ENTRIES)-1:0] evs_done_id,
+    input  wire                           evs_done_dirty
 );
 
   localparam EVB_W = $clog2(EVB_ENTRIES);
@@ -62,6 +59,8 @@ module bhn_evict_buffer #(
   localparam TAG_W = `BHN_TAG_W;
   localparam [31:0] EVB_WORD = EVB_ENTRIES;
   localparam [CNT_W-1:0] CNT_ALL = EVB_WORD[CNT_W-1:0];
+
+  // Eviction steering tags start at 128, above every tracker tag
   localparam [TAG_W-1:0] EVB_TAG_BASE = 8'd128;
 
   // ==========================================================================
@@ -144,7 +143,6 @@ module bhn_evict_buffer #(
   assign evs_line          = line_reg[snoop_idx];
   assign evs_count         = count_reg[snoop_idx];
   assign evs_dirty_ok      = has_wbl_reg[snoop_idx];
-
 
   // ==========================================================================
   // State update

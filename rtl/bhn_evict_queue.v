@@ -7,25 +7,33 @@ module bhn_evict_queue #(
     parameter NUM_CORES   = 64,
     parameter EVQ_ENTRIES = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
+
+    // Evict requests in
     input  wire                         in_valid,
     output wire                         in_ready,
     input  wire [$clog2(NUM_CORES)-1:0] in_src,
     input  wire [       `BHN_TAG_W-1:0] in_tag,
     input  wire [      `BHN_ADDR_W-1:0] in_addr,
+
+    // Head to the pipeline
     output wire                         head_valid,
     output wire [$clog2(NUM_CORES)-1:0] head_src,
     output wire [       `BHN_TAG_W-1:0] head_tag,
     output wire [      `BHN_ADDR_W-1:0] head_addr,
     input  wire                         head_take,
-    input  wire                         done_valid,
-    input  wire [$clog2(NUM_CORES)-1:0] done_src,
-    input  wire [       `BHN_TAG_W-1:0] done_tag,
-    input  wire [      `BHN_ADDR_W-1:0] done_addr,
-    output wire                         rsp_valid,
-    input  wire                         rsp_ready,
-    output wire [       `BHN_RSP_W-1:0] rsp_flit
+
+    // Completions from the pipeline
+    input wire                         done_valid,
+    input wire [$clog2(NUM_CORES)-1:0] done_src,
+    input wire [       `BHN_TAG_W-1:0] done_tag,
+    input wire [      `BHN_ADDR_W-1:0] done_addr,
+
+    // Comp responses
+    output wire                  rsp_valid,
+    input  wire                  rsp_ready,
+    output wire [`BHN_RSP_W-1:0] rsp_flit
 );
 
   localparam CORE_W = $clog2(NUM_CORES);
@@ -124,6 +132,7 @@ module bhn_evict_queue #(
   // Comp flit
   // ==========================================================================
   reg [`BHN_RSP_W-1:0] flit;
+
   always @(*) begin
     flit                  = {`BHN_RSP_W{1'b0}};
     flit[`BHN_RSP_OP]     = `BHN_RSP_COMP;
