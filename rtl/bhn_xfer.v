@@ -2,6 +2,7 @@
 // bhn_xfer.v : line buffer, CompData send and DAT steering
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_xfer #(
     parameter NUM_CORES   = 64,
     parameter TRACKERS    = 64,
@@ -9,87 +10,79 @@ module bhn_xfer #(
     parameter WBB_LINES   = 16,
     parameter DMA_ENTRIES = 4
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Memory read data
-    // ------------------------------------------------------------------------
-    input  wire                           rd_valid,
-    output wire                           rd_ready,
-    input  wire [   $clog2(TRACKERS)-1:0] rd_id,
-    input  wire                           rd_last,
-    input  wire [        `BHN_BEAT_W-1:0] rd_data,
-    input  wire                           rd_err,
-    output wire                           mrd_done_valid,
-    output wire [   $clog2(TRACKERS)-1:0] mrd_done_id,
-    output wire                           mrd_done_err,
-    // ------------------------------------------------------------------------
+    input  wire                        rd_valid,
+    output wire                        rd_ready,
+    input  wire [$clog2(TRACKERS)-1:0] rd_id,
+    input  wire                        rd_last,
+    input  wire [     `BHN_BEAT_W-1:0] rd_data,
+    input  wire                        rd_err,
+    output wire                        mrd_done_valid,
+    output wire [$clog2(TRACKERS)-1:0] mrd_done_id,
+    output wire                        mrd_done_err,
+
     // CompData send requests
-    // ------------------------------------------------------------------------
-    input  wire                           snd_valid,
-    output wire                           snd_ready,
-    input  wire [   $clog2(TRACKERS)-1:0] snd_id,
-    input  wire [  $clog2(NUM_CORES)-1:0] snd_node,
-    input  wire [         `BHN_TAG_W-1:0] snd_tag,
-    input  wire [       `BHN_STATE_W-1:0] snd_state,
-    input  wire [      `BHN_STATUS_W-1:0] snd_status,
-    output wire                           snd_done_valid,
-    output wire [   $clog2(TRACKERS)-1:0] snd_done_id,
-    // ------------------------------------------------------------------------
+    input  wire                         snd_valid,
+    output wire                         snd_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] snd_id,
+    input  wire [$clog2(NUM_CORES)-1:0] snd_node,
+    input  wire [       `BHN_TAG_W-1:0] snd_tag,
+    input  wire [     `BHN_STATE_W-1:0] snd_state,
+    input  wire [    `BHN_STATUS_W-1:0] snd_status,
+    output wire                         snd_done_valid,
+    output wire [ $clog2(TRACKERS)-1:0] snd_done_id,
+
     // DAT to egress
-    // ------------------------------------------------------------------------
-    output wire                           dat_xfr_valid,
-    input  wire                           dat_xfr_ready,
-    output wire [         `BHN_DAT_W-1:0] dat_xfr_flit,
-    // ------------------------------------------------------------------------
+    output wire                  dat_xfr_valid,
+    input  wire                  dat_xfr_ready,
+    output wire [`BHN_DAT_W-1:0] dat_xfr_flit,
+
     // DAT from ingress
-    // ------------------------------------------------------------------------
-    input  wire                           dat_in_valid,
-    output wire                           dat_in_ready,
-    input  wire [         `BHN_DAT_W-1:0] dat_in_flit,
-    // ------------------------------------------------------------------------
+    input  wire                  dat_in_valid,
+    output wire                  dat_in_ready,
+    input  wire [`BHN_DAT_W-1:0] dat_in_flit,
+
     // Steering, tracker and eviction ports
-    // ------------------------------------------------------------------------
-    input  wire                           trk_steer_valid,
-    input  wire [         `BHN_TAG_W-1:0] trk_steer_tag,
-    input  wire [  $clog2(WBB_LINES)-1:0] trk_steer_wbl,
-    input  wire                           trk_steer_opnd,
-    input  wire                           evb_steer_valid,
-    input  wire [         `BHN_TAG_W-1:0] evb_steer_tag,
-    input  wire [  $clog2(WBB_LINES)-1:0] evb_steer_wbl,
-    input  wire                           trk_wbl_rel_valid,
-    input  wire [  $clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
-    input  wire                           evb_wbl_rel_valid,
-    input  wire [  $clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
-    // ------------------------------------------------------------------------
+    input wire                         trk_steer_valid,
+    input wire [       `BHN_TAG_W-1:0] trk_steer_tag,
+    input wire [$clog2(WBB_LINES)-1:0] trk_steer_wbl,
+    input wire                         trk_steer_opnd,
+    input wire                         evb_steer_valid,
+    input wire [       `BHN_TAG_W-1:0] evb_steer_tag,
+    input wire [$clog2(WBB_LINES)-1:0] evb_steer_wbl,
+    input wire                         trk_wbl_rel_valid,
+    input wire [$clog2(WBB_LINES)-1:0] trk_wbl_rel_idx,
+    input wire                         evb_wbl_rel_valid,
+    input wire [$clog2(WBB_LINES)-1:0] evb_wbl_rel_idx,
+
     // WB line data, commit and completion
-    // ------------------------------------------------------------------------
-    output wire                           wbw_valid,
-    output wire [  $clog2(WBB_LINES)-1:0] wbw_idx,
-    output wire                           wbw_beat,
-    output wire [        `BHN_BEAT_W-1:0] wbw_data,
-    output wire                           wbl_commit_valid,
-    output wire [  $clog2(WBB_LINES)-1:0] wbl_commit_idx,
-    output wire                           dat_done_valid,
-    output wire [         `BHN_TAG_W-1:0] dat_done_tag,
-    // ------------------------------------------------------------------------
+    output wire                         wbw_valid,
+    output wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    output wire                         wbw_beat,
+    output wire [      `BHN_BEAT_W-1:0] wbw_data,
+    output wire                         wbl_commit_valid,
+    output wire [$clog2(WBB_LINES)-1:0] wbl_commit_idx,
+    output wire                         dat_done_valid,
+    output wire [       `BHN_TAG_W-1:0] dat_done_tag,
+
     // Line operations
-    // ------------------------------------------------------------------------
-    input  wire                           lop_valid,
-    output wire                           lop_ready,
-    input  wire [   $clog2(TRACKERS)-1:0] lop_id,
-    input  wire [                    1:0] lop_kind,
-    input  wire                           lop_err,
-    input  wire [                    2:0] lop_aop,
-    input  wire [                    2:0] lop_word,
-    input  wire [  $clog2(NUM_CORES)-1:0] lop_node,
-    input  wire [         `BHN_TAG_W-1:0] lop_tag,
-    input  wire [  $clog2(WBB_LINES)-1:0] lop_wbl,
-    output wire                           lop_done_valid,
-    output wire [   $clog2(TRACKERS)-1:0] lop_done_id,
-    // ------------------------------------------------------------------------
+    input  wire                         lop_valid,
+    output wire                         lop_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] lop_id,
+    input  wire [                  1:0] lop_kind,
+    input  wire                         lop_err,
+    input  wire [                  2:0] lop_aop,
+    input  wire [                  2:0] lop_word,
+    input  wire [$clog2(NUM_CORES)-1:0] lop_node,
+    input  wire [       `BHN_TAG_W-1:0] lop_tag,
+    input  wire [$clog2(WBB_LINES)-1:0] lop_wbl,
+    output wire                         lop_done_valid,
+    output wire [ $clog2(TRACKERS)-1:0] lop_done_id,
+
     // DMA port data
-    // ------------------------------------------------------------------------
     output wire [$clog2(DMA_ENTRIES)-1:0] dma_wd_entry,
     input  wire [                  511:0] dma_wd_data,
     input  wire [                   63:0] dma_wd_strb,
@@ -100,14 +93,13 @@ module bhn_xfer #(
     output wire                           dma_end_valid,
     output wire [$clog2(DMA_ENTRIES)-1:0] dma_end_entry,
     output wire                           dma_end_err,
-    // ------------------------------------------------------------------------
+
     // Error events
-    // ------------------------------------------------------------------------
-    output wire                           err_valid,
-    output wire [                    3:0] err_code,
-    output wire [                    5:0] err_node,
-    output wire [                    1:0] err_chan,
-    output wire [        `BHN_ADDR_W-1:0] err_addr
+    output wire                   err_valid,
+    output wire [            3:0] err_code,
+    output wire [            5:0] err_node,
+    output wire [            1:0] err_chan,
+    output wire [`BHN_ADDR_W-1:0] err_addr
 );
 
   localparam CORE_W = $clog2(NUM_CORES);
@@ -214,11 +206,10 @@ module bhn_xfer #(
   // Room is counted with the beat in flight so the output FIFO never
   // overflows.
   //
-  // Sends and line operations take the read port one line at a time, so
-  // the two beats of each CompData enter the queue back to back. The line
-  // in progress keeps the port, and a new line alternates between the two
-  // when both wait. A waiting atomic with the turn holds off new sends until
-  // the queue has room for both of its beats.
+  // Sends and line operations take the read port one line at a time and
+  // alternate when both wait, so the two beats of a CompData enter the queue
+  // back to back. An atomic with the turn holds off new sends until the
+  // queue has room for both of its beats.
   always @(*) begin
     early_hit = snd_new_reg && early_valid_reg && (snd_id_reg == early_id_reg);
     out_item = pend_valid_reg || early_hit || lop_item;
@@ -317,15 +308,14 @@ module bhn_xfer #(
   // ==========================================================================
   // Output queue
   // ==========================================================================
-  // A beat read into an empty queue goes straight to egress and is queued
-  // only if egress does not take it.
+  // Empty queue bypassed to egress
   wire [DAT_W-1:0] out_data;
   wire             out_valid;
   wire             out_direct = out_item && !out_valid;
   wire             out_push = out_item && !(out_direct && dat_xfr_ready);
 
-  /* verilator lint_off UNUSEDSIGNAL */
   // Reads are counted against the queue depth, so the push is never refused.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire             out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -347,7 +337,7 @@ module bhn_xfer #(
   assign dat_xfr_valid = out_valid || out_item;
   assign dat_xfr_flit  = out_valid ? out_data : send_flit;
 
-  // The slot is free for reuse once its second beat has been read.
+  // Slot free after its second beat
   assign snd_done_valid = lb_read && read_beat;
   assign snd_done_id    = snd_id_reg;
 
@@ -408,11 +398,13 @@ module bhn_xfer #(
   end
 
   wire [`BHN_DAT_OP_W-1:0] din_op = din_flit_reg[`BHN_DAT_OP];
-  wire [TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
-  wire din_beat = din_flit_reg[`BHN_DAT_BEAT];
-  wire [BEAT_W-1:0] din_data = din_flit_reg[`BHN_DAT_DATA];
-  wire [NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
-  wire din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) || (din_op == `BHN_DAT_SNP_DATA);
+  wire [        TAG_W-1:0] din_tag = din_flit_reg[`BHN_DAT_TAG];
+  wire                     din_beat = din_flit_reg[`BHN_DAT_BEAT];
+  wire [       BEAT_W-1:0] din_data = din_flit_reg[`BHN_DAT_DATA];
+  wire [       NODE_W-1:0] din_node = din_flit_reg[`BHN_DAT_NODE];
+  wire                     din_op_ok;
+
+  assign din_op_ok = (din_op == `BHN_DAT_WRITE_DATA) || (din_op == `BHN_DAT_SNP_DATA);
 
   // ==========================================================================
   // Steering table
@@ -421,8 +413,8 @@ module bhn_xfer #(
   reg [STEER_N-1:0] st_opnd_reg;
   reg [STEER_N-1:0] st_beat0_reg;
   reg [STEER_N-1:0] st_beat1_reg;
-  reg [WBB_W-1:0] st_wbl_reg[0:STEER_N-1];
-  reg [WBB_W-1:0] din_wbl;
+  reg [  WBB_W-1:0] st_wbl_reg   [0:STEER_N-1];
+  reg [  WBB_W-1:0] din_wbl;
 
   always @(*) begin
     din_wbl = {WBB_W{1'b0}};
@@ -431,13 +423,13 @@ module bhn_xfer #(
     end
   end
 
-  wire din_steered = |(din_sel_reg & st_valid_reg);
-  wire din_opnd = |(din_sel_reg & st_opnd_reg);
-  wire din_seen = |(din_sel_reg & (din_beat ? st_beat1_reg : st_beat0_reg));
-  wire din_other = |(din_sel_reg & (din_beat ? st_beat0_reg : st_beat1_reg));
-  wire din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
-  wire din_last = din_hit && din_other;
-  wire din_error = din_valid_reg && !din_hit;
+  wire               din_steered = |(din_sel_reg & st_valid_reg);
+  wire               din_opnd = |(din_sel_reg & st_opnd_reg);
+  wire               din_seen = |(din_sel_reg & (din_beat ? st_beat1_reg : st_beat0_reg));
+  wire               din_other = |(din_sel_reg & (din_beat ? st_beat0_reg : st_beat1_reg));
+  wire               din_hit = din_valid_reg && din_op_ok && din_steered && !din_seen;
+  wire               din_last = din_hit && din_other;
+  wire               din_error = din_valid_reg && !din_hit;
   wire [STEER_N-1:0] din_hit_vec = din_hit ? din_sel_reg : {STEER_N{1'b0}};
 
   always @(posedge clk) begin
@@ -449,18 +441,18 @@ module bhn_xfer #(
     end else begin
       for (i = 0; i < STEER_N; i = i + 1) begin
         if (trk_steer_sel[i] || evb_steer_sel[i]) begin
-          // new steering
+          // New steering
           st_valid_reg[i] <= 1'b1;
           st_opnd_reg[i]  <= trk_steer_sel[i] && trk_steer_opnd;
           st_beat0_reg[i] <= 1'b0;
           st_beat1_reg[i] <= 1'b0;
         end else if (din_hit_vec[i] && din_last) begin
-          // second beat in
+          // Second beat in
           st_valid_reg[i] <= 1'b0;
           st_beat0_reg[i] <= 1'b0;
           st_beat1_reg[i] <= 1'b0;
         end else begin
-          // first beat in, or the line released unused
+          // First beat in, or the line released unused
           if (din_hit_vec[i] && din_beat) begin
             st_beat1_reg[i] <= 1'b1;
           end

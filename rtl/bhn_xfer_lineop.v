@@ -2,65 +2,60 @@
 // bhn_xfer_lineop.v : atomic and DMA line operations
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_xfer_lineop #(
     parameter NUM_CORES   = 64,
     parameter TRACKERS    = 64,
     parameter WBB_LINES   = 16,
     parameter DMA_ENTRIES = 4
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    // ------------------------------------------------------------------------
+    input wire clk,
+    input wire rst_n,
+
     // Line operation requests
-    // ------------------------------------------------------------------------
-    input  wire                           lop_valid,
-    output wire                           lop_ready,
-    input  wire [   $clog2(TRACKERS)-1:0] lop_id,
-    input  wire [                    1:0] lop_kind,
-    input  wire                           lop_err,
-    input  wire [                    2:0] lop_aop,
-    input  wire [                    2:0] lop_word,
-    input  wire [  $clog2(NUM_CORES)-1:0] lop_node,
-    input  wire [         `BHN_TAG_W-1:0] lop_tag,
-    input  wire [  $clog2(WBB_LINES)-1:0] lop_wbl,
-    output wire                           lop_done_valid,
-    output wire [   $clog2(TRACKERS)-1:0] lop_done_id,
-    // ------------------------------------------------------------------------
+    input  wire                         lop_valid,
+    output wire                         lop_ready,
+    input  wire [ $clog2(TRACKERS)-1:0] lop_id,
+    input  wire [                  1:0] lop_kind,
+    input  wire                         lop_err,
+    input  wire [                  2:0] lop_aop,
+    input  wire [                  2:0] lop_word,
+    input  wire [$clog2(NUM_CORES)-1:0] lop_node,
+    input  wire [       `BHN_TAG_W-1:0] lop_tag,
+    input  wire [$clog2(WBB_LINES)-1:0] lop_wbl,
+    output wire                         lop_done_valid,
+    output wire [ $clog2(TRACKERS)-1:0] lop_done_id,
+
     // Operand rows from inbound WriteData
-    // ------------------------------------------------------------------------
-    input  wire                           opnd_we,
-    input  wire [   $clog2(TRACKERS)-1:0] opnd_waddr,
-    input  wire [                  127:0] opnd_wdata,
-    // ------------------------------------------------------------------------
+    input wire                        opnd_we,
+    input wire [$clog2(TRACKERS)-1:0] opnd_waddr,
+    input wire [               127:0] opnd_wdata,
+
     // Line buffer read slots
-    // ------------------------------------------------------------------------
-    output wire                           slot_new,
-    output wire                           slot_room,
-    output wire                           slot_mid,
-    input  wire                           slot_grant,
-    output wire                           slot_read,
-    output wire [ $clog2(TRACKERS*2)-1:0] slot_row,
-    input  wire [        `BHN_BEAT_W-1:0] lb_rdata,
-    // ------------------------------------------------------------------------
+    output wire                          slot_new,
+    output wire                          slot_room,
+    output wire                          slot_mid,
+    input  wire                          slot_grant,
+    output wire                          slot_read,
+    output wire [$clog2(TRACKERS*2)-1:0] slot_row,
+    input  wire [       `BHN_BEAT_W-1:0] lb_rdata,
+
     // CompData beat to the output queue
-    // ------------------------------------------------------------------------
-    output wire                           item_valid,
-    output wire [         `BHN_DAT_W-1:0] item_flit,
-    // ------------------------------------------------------------------------
+    output wire                  item_valid,
+    output wire [`BHN_DAT_W-1:0] item_flit,
+
     // Write-back line write and commit
-    // ------------------------------------------------------------------------
-    input  wire                           wbw_busy,
-    output wire                           wbw_valid,
-    output wire [  $clog2(WBB_LINES)-1:0] wbw_idx,
-    output wire                           wbw_beat,
-    output wire [        `BHN_BEAT_W-1:0] wbw_data,
-    input  wire                           commit_busy,
-    output wire                           commit_valid,
-    output wire [  $clog2(WBB_LINES)-1:0] commit_idx,
-    output wire                           dat_hold,
-    // ------------------------------------------------------------------------
+    input  wire                         wbw_busy,
+    output wire                         wbw_valid,
+    output wire [$clog2(WBB_LINES)-1:0] wbw_idx,
+    output wire                         wbw_beat,
+    output wire [      `BHN_BEAT_W-1:0] wbw_data,
+    input  wire                         commit_busy,
+    output wire                         commit_valid,
+    output wire [$clog2(WBB_LINES)-1:0] commit_idx,
+    output wire                         dat_hold,
+
     // DMA port
-    // ------------------------------------------------------------------------
     output wire [$clog2(DMA_ENTRIES)-1:0] dma_wd_entry,
     input  wire [                  511:0] dma_wd_data,
     input  wire [                   63:0] dma_wd_strb,
@@ -169,12 +164,10 @@ module bhn_xfer_lineop #(
   // ==========================================================================
   // Result of each beat
   // ==========================================================================
-  // The beat read is registered before the merge, and the ALU registers the
-  // old word and the operand, because the word select, the ALU and the merge
-  // did not fit one cycle behind the line buffer. The ALU computes the new
-  // word in the next cycle (Y) and registers it, and the cycle after (Z)
-  // writes it into the beat register that Y filled with the row as read, so
-  // an atomic's first row is ready one cycle after a DMA row would be.
+  // The word select, the ALU and the merge do not fit one cycle behind the
+  // line buffer, so the beat read and the ALU inputs are registered first.
+  // The ALU gives the new word in Y, and Z writes it into the beat register
+  // that Y filled, so an atomic's first row is ready a cycle after a DMA row.
   reg     [      63:0] old_value;
   reg     [BEAT_W-1:0] line_beat_reg;
   wire                 alu_load = x_valid_reg && !x_second_reg;
@@ -182,7 +175,6 @@ module bhn_xfer_lineop #(
   reg     [BEAT_W-1:0] base_beat;
   reg     [BEAT_W-1:0] strobe_mask;
   reg     [BEAT_W-1:0] merged_beat;
-  reg     [BEAT_W-1:0] result;
   // Y holds an atomic's first row, whose word the ALU gives in Z
   wire                 y_patch = (y_replace_reg != 4'b0000);
   integer              k;
@@ -223,7 +215,6 @@ module bhn_xfer_lineop #(
     merged_beat = ((y_beat_reg ? dma_wd_data[511:256] : dma_wd_data[255:0]) & strobe_mask) |
         (line_beat_reg & ~strobe_mask);
     base_beat = op_dma_write ? merged_beat : line_beat_reg;
-    result = base_beat;
   end
 
   reg [BEAT_W-1:0] beat0_reg;
@@ -233,10 +224,10 @@ module bhn_xfer_lineop #(
   // second row is written in the same cycle, into the other beat register.
   always @(posedge clk) begin
     if (y_valid_reg && !y_beat_reg) begin
-      beat0_reg <= result;
+      beat0_reg <= base_beat;
     end
     if (y_valid_reg && y_beat_reg) begin
-      beat1_reg <= result;
+      beat1_reg <= base_beat;
     end
     for (w = 0; w < 4; w = w + 1) begin
       if (z_valid_reg && z_replace_reg[w] && !z_beat_reg) begin
@@ -299,14 +290,16 @@ module bhn_xfer_lineop #(
   // A hold leaves the write port free of inbound DAT in the next cycle and the
   // commit port free in the cycle after that, so two writes take two holds,
   // and a last write or a blocked commit after a hold needs none.
-  reg [LOST_W-1:0] lost_reg;
-  reg hold_reg;
-  wire results_out = (pend_reg != 2'b00) || commit_need_reg;
-  wire lost = (pend_reg != 2'b00) ? wbw_busy : (commit_need_reg && commit_busy);
-  wire lost_full = (lost_reg == LOST_FULL);
-  wire hold_write = (pend_reg == 2'b11) || ((pend_reg != 2'b00) && !hold_reg);
-  wire hold_commit = (pend_reg == 2'b00) && commit_need_reg && commit_busy && !hold_reg;
-  wire hold = lost_full && results_out && (hold_write || hold_commit);
+  reg  [LOST_W-1:0] lost_reg;
+  reg               hold_reg;
+  wire              results_out = (pend_reg != 2'b00) || commit_need_reg;
+  wire              lost = (pend_reg != 2'b00) ? wbw_busy : (commit_need_reg && commit_busy);
+  wire              lost_full = (lost_reg == LOST_FULL);
+  wire              hold_write = (pend_reg == 2'b11) || ((pend_reg != 2'b00) && !hold_reg);
+  wire              hold_commit;
+  wire              hold = lost_full && results_out && (hold_write || hold_commit);
+
+  assign hold_commit = (pend_reg == 2'b00) && commit_need_reg && commit_busy && !hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
