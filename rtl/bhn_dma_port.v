@@ -108,50 +108,52 @@ module bhn_dma_port #(
   // Cache, protection and QoS attributes are ignored, exclusive reads are
   // served as normal reads, and beats are counted by len rather than WLAST.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_axi_awcache, s_axi_awprot, s_axi_awqos, s_axi_wlast,
-                         s_axi_arlock, s_axi_arcache, s_axi_arprot, s_axi_arqos};
-  wire w_order_in_ready;
+  wire               unused_inputs;
+  wire               w_order_in_ready;
   wire [COUNT_W-1:0] w_order_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_inputs = ^{s_axi_awcache, s_axi_awprot, s_axi_awqos, s_axi_wlast,
+                           s_axi_arlock, s_axi_arcache, s_axi_arprot, s_axi_arqos};
 
   // ==========================================================================
   // Entry state
   // ==========================================================================
-  wire [N-1:0] entry_valid;
-  wire [N-1:0] entry_write;
-  wire [N-1:0] entry_placed;
-  wire [N-1:0] entry_done;
-  wire [N*ID_W-1:0] entry_id;
-  wire [N*ADDR_W-1:0] entry_addr;
-  wire [N*8-1:0] entry_len;
-  wire [N*3-1:0] entry_size;
-  wire [N*2-1:0] entry_resp;
-  wire [N*LINE_BITS-1:0] entry_data;
-  wire [N*LINE_BYTES-1:0] entry_strb;
-  wire [N-1:0] free_vec;
+  wire    [           N-1:0] entry_valid;
+  wire    [           N-1:0] entry_write;
+  wire    [           N-1:0] entry_placed;
+  wire    [           N-1:0] entry_done;
+  wire    [      N*ID_W-1:0] entry_id;
+  wire    [    N*ADDR_W-1:0] entry_addr;
+  wire    [         N*8-1:0] entry_len;
+  wire    [         N*3-1:0] entry_size;
+  wire    [         N*2-1:0] entry_resp;
+  wire    [ N*LINE_BITS-1:0] entry_data;
+  wire    [N*LINE_BYTES-1:0] entry_strb;
+  wire    [           N-1:0] free_vec;
 
   // ==========================================================================
   // Address acceptance
   // ==========================================================================
-  reg awready_reg;
-  reg arready_reg;
-  reg turn_ar_reg;
-  reg turn_ar_next;
-  reg [DMA_W-1:0] aw_entry;
-  reg [DMA_W-1:0] ar_entry;
-  reg [N-1:0] aw_onehot;
-  reg [N-1:0] ar_onehot;
-  reg [N-1:0] hold_onehot;
-  reg aw_hold_valid_reg;
-  reg ar_hold_valid_reg;
-  reg [DMA_W-1:0] aw_hold_entry_reg;
-  reg [DMA_W-1:0] ar_hold_entry_reg;
+  reg                        awready_reg;
+  reg                        arready_reg;
+  reg                        turn_ar_reg;
+  reg                        turn_ar_next;
+  reg     [       DMA_W-1:0] aw_entry;
+  reg     [       DMA_W-1:0] ar_entry;
+  reg     [           N-1:0] aw_onehot;
+  reg     [           N-1:0] ar_onehot;
+  reg     [           N-1:0] hold_onehot;
+  reg                        aw_hold_valid_reg;
+  reg                        ar_hold_valid_reg;
+  reg     [       DMA_W-1:0] aw_hold_entry_reg;
+  reg     [       DMA_W-1:0] ar_hold_entry_reg;
 
-  wire aw_take = s_axi_awvalid && awready_reg;
-  wire ar_take = s_axi_arvalid && arready_reg;
-  wire [N-1:0] entry_busy = entry_valid | hold_onehot;
+  wire                       aw_take = s_axi_awvalid && awready_reg;
+  wire                       ar_take = s_axi_arvalid && arready_reg;
+  wire    [           N-1:0] entry_busy = entry_valid | hold_onehot;
 
-  integer k;
+  integer                    k;
 
   // A write takes the lowest free entry and a read the highest, so both
   // channels can be taken in one cycle whenever two entries are free. An
