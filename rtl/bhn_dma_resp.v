@@ -176,34 +176,39 @@ module bhn_dma_resp #(
   // ==========================================================================
   // Read bursts
   // ==========================================================================
-  reg r_busy_reg;
-  reg [DMA_W-1:0] r_entry_reg;
-  reg [7:0] r_beat_reg;
-  reg [5:0] r_offset_reg;
-  reg [DMA_W-1:0] r_last_reg;
-  reg [1:0] r_count_reg;
-  reg r_write_slot_reg;
-  reg r_read_slot_reg;
-  reg [ID_W-1:0] rid_reg[0:1];
-  reg [BEAT_W-1:0] rdata_reg[0:1];
-  reg [1:0] rresp_reg[0:1];
-  reg rlast_reg[0:1];
-  reg [DMA_W-1:0] r_out_entry_reg[0:1];
+  reg               r_busy_reg;
+  reg  [ DMA_W-1:0] r_entry_reg;
+  reg  [       7:0] r_beat_reg;
+  reg  [       5:0] r_offset_reg;
+  reg  [ DMA_W-1:0] r_last_reg;
+  reg  [       1:0] r_count_reg;
+  reg               r_write_slot_reg;
+  reg               r_read_slot_reg;
+  reg  [  ID_W-1:0] rid_reg          [0:1];
+  reg  [BEAT_W-1:0] rdata_reg        [0:1];
+  reg  [       1:0] rresp_reg        [0:1];
+  reg               rlast_reg        [0:1];
+  reg  [ DMA_W-1:0] r_out_entry_reg  [0:1];
+  wire [   DMA_W:0] r_choice;
+  wire              r_found;
+  wire [ DMA_W-1:0] r_pick_entry;
 
-  wire [DMA_W:0] r_choice = round_robin(eligible & ~write, r_last_reg);
-  wire r_found = r_choice[DMA_W];
-  wire [DMA_W-1:0] r_pick_entry = r_choice[DMA_W-1:0];
+  assign r_choice     = round_robin(eligible & ~write, r_last_reg);
+  assign r_found      = r_choice[DMA_W];
+  assign r_pick_entry = r_choice[DMA_W-1:0];
 
   // Beat k reads the half of the line holding Aligned(start) + k * 2^size.
   // That offset is kept in a register, set to Aligned(start) at the pick and
   // stepped by 2^size with each beat, so the data select waits for no add.
-  wire [2:0] r_size = size[3*r_entry_reg+:3];
-  wire [2:0] r_pick_size = size[3*r_pick_entry+:3];
-  wire [5:0] r_pick_start = addr[ADDR_W*r_pick_entry+:6];
-  wire [5:0] r_pick_aligned = bhn_dma_aligned(r_pick_start, r_pick_size);
-  wire [1:0] r_resp = resp[2*r_entry_reg+:2];
-  wire [BEAT_W-1:0] r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset_reg[5]+:BEAT_W];
-  wire r_last_beat = (r_beat_reg == len[8*r_entry_reg+:8]);
+  wire [       2:0] r_size = size[3*r_entry_reg+:3];
+  wire [       2:0] r_pick_size = size[3*r_pick_entry+:3];
+  wire [       5:0] r_pick_start = addr[ADDR_W*r_pick_entry+:6];
+  wire [       5:0] r_pick_aligned = bhn_dma_aligned(r_pick_start, r_pick_size);
+  wire [       1:0] r_resp = resp[2*r_entry_reg+:2];
+  wire              r_last_beat = (r_beat_reg == len[8*r_entry_reg+:8]);
+  wire [BEAT_W-1:0] r_half_data;
+
+  assign r_half_data = line_data[2*BEAT_W*r_entry_reg+BEAT_W*r_offset_reg[5]+:BEAT_W];
 
   // RREADY arrives late, so beats go through two output slots and a beat is
   // loaded whenever a slot was free at the start of the cycle.
