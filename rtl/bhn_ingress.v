@@ -96,7 +96,7 @@ module bhn_ingress #(
   localparam [RSP_CNT_W-1:0] RSP_CREDITS = RSP_BUF;
   localparam [DAT_CNT_W-1:0] DAT_CREDITS = DAT_BUF;
 
-  // Opcodes 0x0A to 0x0F give atomic operations 0 to 5
+  // Opcodes 0x0A to 0x0F are atomic operations 0 to 5.
   localparam [2:0] ATOMIC_OP_BASE = 3'd2;
 
   localparam [1:0] CHAN_REQ = 2'd0;
@@ -118,8 +118,8 @@ module bhn_ingress #(
   wire [`BHN_REQ_W-1:0] req_head_flit;
   wire                  req_head_pop;
 
-  // The credit loop keeps the buffer from overflowing, so its ready and count
-  // are left to the bound checker.
+  // The credit loop keeps the receive buffers from overflowing. Their ready
+  // and count outputs are used only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  req_buffer_ready;
   wire [ REQ_CNT_W-1:0] req_buffer_count;
@@ -161,59 +161,30 @@ module bhn_ingress #(
   always @(*) begin
     head_known        = 1'b1;
     head_atomic       = 1'b0;
-    head_line_request = 1'b0;
+    head_line_request = 1'b1;
     head_class        = `BHN_RC_READ_SHARED;
     case (head_op)
-      `BHN_OP_READ_SHARED: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_READ_SHARED;
-      end
-      `BHN_OP_READ_UNIQUE: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_READ_UNIQUE;
-      end
-      `BHN_OP_UPGRADE: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_UPGRADE;
-      end
-      `BHN_OP_WRITE_BACK: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_WRITE_BACK;
-      end
-      `BHN_OP_WRITE_CLEAN: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_WRITE_CLEAN;
-      end
-      `BHN_OP_EVICT: begin
-        head_line_request = 1'b1;
-      end
-      `BHN_OP_TX_READ_SH: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_TX_READ_SH;
-      end
-      `BHN_OP_TX_READ_UN: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_TX_READ_UN;
-      end
-      `BHN_OP_TX_REG_READ: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_TX_REG_READ;
-      end
-      `BHN_OP_TX_REG_WRITE: begin
-        head_line_request = 1'b1;
-        head_class        = `BHN_RC_TX_REG_WRITE;
-      end
+      `BHN_OP_READ_SHARED:  head_class = `BHN_RC_READ_SHARED;
+      `BHN_OP_READ_UNIQUE:  head_class = `BHN_RC_READ_UNIQUE;
+      `BHN_OP_UPGRADE:      head_class = `BHN_RC_UPGRADE;
+      `BHN_OP_WRITE_BACK:   head_class = `BHN_RC_WRITE_BACK;
+      `BHN_OP_WRITE_CLEAN:  head_class = `BHN_RC_WRITE_CLEAN;
+      `BHN_OP_EVICT:        ;
+      `BHN_OP_TX_READ_SH:   head_class = `BHN_RC_TX_READ_SH;
+      `BHN_OP_TX_READ_UN:   head_class = `BHN_RC_TX_READ_UN;
+      `BHN_OP_TX_REG_READ:  head_class = `BHN_RC_TX_REG_READ;
+      `BHN_OP_TX_REG_WRITE: head_class = `BHN_RC_TX_REG_WRITE;
       `BHN_OP_ATOM_SWAP, `BHN_OP_ATOM_CAS, `BHN_OP_ATOM_ADD, `BHN_OP_ATOM_AND,
       `BHN_OP_ATOM_OR, `BHN_OP_ATOM_XOR: begin
-        head_line_request = 1'b1;
-        head_atomic       = 1'b1;
-        head_class        = `BHN_RC_ATOMIC;
+        head_atomic = 1'b1;
+        head_class  = `BHN_RC_ATOMIC;
       end
       `BHN_OP_TX_BEGIN, `BHN_OP_COMMIT, `BHN_OP_ABORT, `BHN_OP_CREDIT_RET: begin
+        head_line_request = 1'b0;
       end
-
       default: begin
-        head_known = 1'b0;
+        head_known        = 1'b0;
+        head_line_request = 1'b0;
       end
     endcase
   end
@@ -263,12 +234,12 @@ module bhn_ingress #(
   reg     [`BHN_STATUS_W-1:0] disp_status_reg;
   reg     [`BHN_REQ_OP_W-1:0] disp_op_reg;
   reg     [              2:0] disp_atomic_op_reg;
-  // The source again, one bit per core, decoded before the register so the
-  // tracker's reservation lookup needs no decode or selection by number
   reg     [    NUM_CORES-1:0] disp_src_hot_reg;
   reg     [    NUM_CORES-1:0] head_src_hot;
   integer                     hot_core;
 
+  // The source is also registered one-hot, so the tracker's reservation
+  // lookup needs no decode of the core number.
   always @(*) begin
     for (hot_core = 0; hot_core < NUM_CORES; hot_core = hot_core + 1) begin
       head_src_hot[hot_core] = (head_src[CORE_W-1:0] == hot_core[CORE_W-1:0]);
@@ -355,7 +326,7 @@ module bhn_ingress #(
   assign err_comp_flit[`BHN_RSP_DBID]   = {`BHN_TAG_W{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(ERR_QUEUE+1)-1:0] err_queue_count;  // watched by the bound checker
+  wire [$clog2(ERR_QUEUE+1)-1:0] err_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bhn_fifo #(
@@ -418,8 +389,6 @@ module bhn_ingress #(
   // can hold it for a few cycles, and the credit returns when it leaves.
   wire                 dat_pop = dat_in_valid && dat_in_ready;
 
-  // The credit loop keeps the buffer from overflowing, so its ready and count
-  // are left to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                 dat_buffer_ready;
   wire [DAT_CNT_W-1:0] dat_buffer_count;
