@@ -2,6 +2,7 @@
 // bhn_snoop.v : snoop issue and response collection
 // ============================================================================
 `include "bhn_defs.vh"
+
 module bhn_snoop #(
     parameter NUM_CORES   = 64,
     parameter TRACKERS    = 64,
@@ -151,23 +152,25 @@ module bhn_snoop #(
   // ==========================================================================
   // Command stage
   // ==========================================================================
-  reg cmd_valid_reg;
-  reg [TRK_W-1:0] cmd_id_reg;
-  reg [`BHN_SNP_OP_W-1:0] cmd_op_reg;
-  reg [NUM_CORES-1:0] cmd_tgt_reg;
-  reg [ADDR_W-1:0] cmd_addr_reg;
-  reg [CORE_W-1:0] cmd_rq_node_reg;
-  reg [TAG_W-1:0] cmd_rq_tag_reg;
-  reg cmd_dirty_ok_reg;
-  reg cmd_any_reg;
-  reg evb_turn_reg;
-  wire snp_fifo_ready;
+  reg                      cmd_valid_reg;
+  reg  [        TRK_W-1:0] cmd_id_reg;
+  reg  [`BHN_SNP_OP_W-1:0] cmd_op_reg;
+  reg  [    NUM_CORES-1:0] cmd_tgt_reg;
+  reg  [       ADDR_W-1:0] cmd_addr_reg;
+  reg  [       CORE_W-1:0] cmd_rq_node_reg;
+  reg  [        TAG_W-1:0] cmd_rq_tag_reg;
+  reg                      cmd_dirty_ok_reg;
+  reg                      cmd_any_reg;
+  reg                      evb_turn_reg;
+  wire                     snp_fifo_ready;
+  wire                     launch_cmd;
+  wire                     launch_evs;
+  wire                     launch;
 
   // Commands and eviction snoops alternate when both wait.
-  wire launch_cmd = cmd_valid_reg && snp_fifo_ready && (!evs_valid || !evb_turn_reg);
-  wire launch_evs = evs_valid && snp_fifo_ready && (!cmd_valid_reg || evb_turn_reg);
-  wire launch = launch_cmd || launch_evs;
-
+  assign launch_cmd    = cmd_valid_reg && snp_fifo_ready && (!evs_valid || !evb_turn_reg);
+  assign launch_evs    = evs_valid && snp_fifo_ready && (!cmd_valid_reg || evb_turn_reg);
+  assign launch        = launch_cmd || launch_evs;
   assign snp_cmd_ready = !cmd_valid_reg || launch_cmd;
   assign evs_ready     = snp_fifo_ready && (!cmd_valid_reg || evb_turn_reg);
 
@@ -203,16 +206,23 @@ module bhn_snoop #(
   // ==========================================================================
   // Launch
   // ==========================================================================
-  wire [NUM_CORES-1:0] launch_tgt = launch_cmd ? cmd_tgt_reg : evs_tgt;
-  wire [    IDX_W-1:0] launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
+  wire [NUM_CORES-1:0] launch_tgt;
+  wire [    IDX_W-1:0] launch_idx;
+  wire                 launch_dirty_ok;
+  wire                 launch_any;
+  wire                 launch_send;
+  reg  [    SNP_W-1:0] launch_flit;
+
+  assign launch_tgt = launch_cmd ? cmd_tgt_reg : evs_tgt;
+  assign launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
       ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
-  wire launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
+  assign launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
+
   // Whether the launch has a target is known ahead for both sources, as a
   // flag of the registered command and from the victim's target count, so
   // the queue's write does not wait for an OR over the chosen vector.
-  wire launch_any = launch_cmd ? cmd_any_reg : (evs_count != {CNT_W{1'b0}});
-  wire launch_send = launch && launch_any;
-  reg [SNP_W-1:0] launch_flit;
+  assign launch_any = launch_cmd ? cmd_any_reg : (evs_count != {CNT_W{1'b0}});
+  assign launch_send = launch && launch_any;
 
   always @(*) begin
     launch_flit = {SNP_W{1'b0}};
@@ -324,22 +334,26 @@ module bhn_snoop #(
     end
   end
 
-  wire               rsp_is_snp = (rsp_flit_reg[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
-  wire               rsp_fwd = rsp_flit_reg[`BHN_RSP_FWD];
-  wire               rsp_dirty = rsp_flit_reg[`BHN_RSP_DIRTY];
+  wire rsp_is_snp;
+  wire rsp_fwd;
+  wire rsp_dirty;
+
+  assign rsp_is_snp = (rsp_flit_reg[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
+  assign rsp_fwd    = rsp_flit_reg[`BHN_RSP_FWD];
+  assign rsp_dirty  = rsp_flit_reg[`BHN_RSP_DIRTY];
 
   // ==========================================================================
   // Response table
   // ==========================================================================
-  reg  [ENTRIES-1:0] active_reg;
-  reg  [  CNT_W-1:0] count_reg                                                     [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] fwd_reg;
-  reg  [ENTRIES-1:0] dirty_reg;
-  reg  [ENTRIES-1:0] dirty_ok_reg;
-  reg  [ENTRIES-1:0] data_reg;
-  reg  [ENTRIES-1:0] waiting;
-  reg  [ENTRIES-1:0] complete;
-  reg  [ENTRIES-1:0] retire_vec;
+  reg [ENTRIES-1:0] active_reg;
+  reg [  CNT_W-1:0] count_reg    [0:ENTRIES-1];
+  reg [ENTRIES-1:0] fwd_reg;
+  reg [ENTRIES-1:0] dirty_reg;
+  reg [ENTRIES-1:0] dirty_ok_reg;
+  reg [ENTRIES-1:0] data_reg;
+  reg [ENTRIES-1:0] waiting;
+  reg [ENTRIES-1:0] complete;
+  reg [ENTRIES-1:0] retire_vec;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
