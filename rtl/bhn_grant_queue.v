@@ -7,10 +7,10 @@ module bhn_grant_queue #(
 ) (
     input  wire                                           clk,
     input  wire                                           rst_n,
-    // retried request: one more grant owed
+    // one more grant owed
     input  wire                                           owe_valid,
     input  wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place,
-    // the place that owe_place names in the next cycle
+    // owe_place of the next cycle
     input  wire [((PLACES > 1) ? $clog2(PLACES) : 1)-1:0] owe_place_next,
     // head served with one grant
     input  wire                                           take,
@@ -148,9 +148,8 @@ module bhn_grant_queue #(
       case ({
         push_new, push_again
       })
-        2'b11:   tail_reg <= tail_plus_two;
-        2'b10:   tail_reg <= tail_plus_one;
-        2'b01:   tail_reg <= tail_plus_one;
+        2'b11: tail_reg <= tail_plus_two;
+        2'b10, 2'b01: tail_reg <= tail_plus_one;
         default: tail_reg <= tail_reg;
       endcase
       count_reg <= push_new ? (take_only ? count_reg : count_plus_one) :
@@ -170,11 +169,10 @@ module bhn_grant_queue #(
   // ==========================================================================
   // Place at the head
   // ==========================================================================
-  // The next head may be written in this same cycle, so the pushes are
-  // looked at before the queue slot. An emptied queue keeps the old place.
-  // With one place queued, an owe names either a new place or the head
-  // itself, and both make the owing place the next head. The owe is
-  // therefore used without its membership lookup, which is a long path.
+  // The pushes of this cycle may write the next head, so they are checked
+  // before the queue slot. With one place queued, an owe names a new place
+  // or the head itself, and either becomes the next head, so the long
+  // membership lookup is skipped. An emptied queue keeps the old place.
   always @(*) begin
     head_id_next = head_id_reg;
     if (do_take) begin

@@ -48,19 +48,19 @@ module bhn_req_queue #(
   // ==========================================================================
   // Head register and array order
   // ==========================================================================
-  // The oldest request sits in the head register and the rest in the array,
-  // which is read every cycle at the entry after the head, so a popped head
-  // is replaced in the same cycle. An entry written in the previous cycle is
-  // taken from a copy of that write, because the array read of that cycle
-  // raced with it.
+  // The oldest request sits in the head register and the rest in the array.
+  // The array is read every cycle at the entry after the head, so a popped
+  // head is replaced in the same cycle. An entry written in the previous
+  // cycle comes from a copy of that write, because the read raced with it.
   assign head_free = !head_valid_reg || pop;
   assign array_has = (array_count_reg != {CNT_W{1'b0}});
   assign bypass = head_free && !array_has && push;
   assign array_take = head_free && array_has;
   assign array_write = push && !bypass;
 
-  assign read_next   = !array_take ? read_reg : ((read_reg == LAST) ? {PTR_W{1'b0}} : read_reg + 1'b1);
-  assign write_next  = !array_write ? write_reg :
+  assign read_next = !array_take ? read_reg :
+      ((read_reg == LAST) ? {PTR_W{1'b0}} : read_reg + 1'b1);
+  assign write_next = !array_write ? write_reg :
       ((write_reg == LAST) ? {PTR_W{1'b0}} : write_reg + 1'b1);
   assign array_head = (last_write_reg && (last_addr_reg == read_reg)) ? last_data_reg : array_rdata;
 
