@@ -18,7 +18,7 @@ module bhn_atomic_alu (
   localparam [2:0] OP_XOR = 3'd5;
 
   // ==========================================================================
-  // X: old word and operand row from the word select
+  // Stage X operand capture
   // ==========================================================================
   reg [ 63:0] old_value_reg;
   reg [127:0] operand_reg;
@@ -31,7 +31,7 @@ module bhn_atomic_alu (
   end
 
   // ==========================================================================
-  // Y: pieces of the add and the logical results
+  // Stage Y add pieces and logic results
   // ==========================================================================
   // Compare value in the low word, swap value in the high word
   wire [63:0] old_value = old_value_reg;
@@ -74,7 +74,7 @@ module bhn_atomic_alu (
   end
 
   // ==========================================================================
-  // Z: carries into the pieces and the result
+  // Stage Z carries and result
   // ==========================================================================
   // A piece takes a carry in when the piece below carries out, or is all
   // ones and takes one itself.

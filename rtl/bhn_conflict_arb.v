@@ -9,14 +9,14 @@ module bhn_conflict_arb #(
     input wire clk,
 
     // ------------------------------------------------------------------------
-    // D0 and D1: older-than vector of the requester
+    // D0 and D1 older-than inputs
     // ------------------------------------------------------------------------
     input wire [  $clog2(NUM_CORES)-1:0] d0_src,
     input wire [  $clog2(NUM_CORES)-1:0] d1_src,
     input wire [NUM_CORES*`BHN_TS_W-1:0] start_ts,
 
     // ------------------------------------------------------------------------
-    // D2: access and entry
+    // D2 access and entry
     // ------------------------------------------------------------------------
     input wire                         enable,
     input wire                         access_read,
@@ -31,7 +31,7 @@ module bhn_conflict_arb #(
     input wire [        NUM_CORES-1:0] e_owner,
 
     // ------------------------------------------------------------------------
-    // D2: decision
+    // D2 decision
     // ------------------------------------------------------------------------
     output wire                    requester_loses,
     output wire                    requester_false,
