@@ -22,9 +22,9 @@ module bhn_tx_abort #(
   // ==========================================================================
   // Pending Aborts by cause and epoch
   // ==========================================================================
-  // The slice raises only causes CONFLICT, CAPACITY, ATOMIC and DMA, so a
-  // 2-bit cause index and the epoch give 16 codes. Each code keeps its own
-  // core vector, so the flit group is a select of one vector.
+  // The slice raises only the causes CONFLICT, CAPACITY, ATOMIC and DMA, so
+  // a code is a 2-bit cause index above the epoch. Each of the 16 codes keeps
+  // its own core vector, and one flit carries one whole vector.
   localparam CODES = 16;
   localparam [1:0] INDEX_CONFLICT = 2'd0;
   localparam [1:0] INDEX_CAPACITY = 2'd1;
@@ -33,12 +33,9 @@ module bhn_tx_abort #(
 
   reg     [CODES*NUM_CORES-1:0] member_reg;
   reg     [          CODES-1:0] code_busy;
-  reg     [      NUM_CORES-1:0] pend_any;
+  reg     [      NUM_CORES-1:0] pending_any;
   reg     [                1:0] set_index;
 
-  // ==========================================================================
-  // Round robin over busy codes
-  // ==========================================================================
   wire    [          CODES-1:0] code_grant;
   wire                          any_pending;
   reg     [      NUM_CORES-1:0] group;
@@ -53,9 +50,9 @@ module bhn_tx_abort #(
   integer                       k;
   integer                       c;
 
-  // Every cause has its own index. Any other cause still aborts its cores,
-  // whose records have already left the epoch, and is sent as CONFLICT, the
-  // cause of an ordinary loser. The engine checker flags such a cause.
+  // Any other cause still aborts its cores, whose records have already left
+  // the epoch, and is sent as CONFLICT, the cause of an ordinary loser. The
+  // engine checker flags such a cause.
   always @(*) begin
     case (set_cause)
       `BHN_CAUSE_CONFLICT: set_index = INDEX_CONFLICT;
@@ -66,14 +63,18 @@ module bhn_tx_abort #(
     endcase
   end
 
+  // Busy codes and pending cores
   always @(*) begin
-    pend_any = {NUM_CORES{1'b0}};
+    pending_any = {NUM_CORES{1'b0}};
     for (k = 0; k < CODES; k = k + 1) begin
       code_busy[k] = |member_reg[NUM_CORES*k+:NUM_CORES];
-      pend_any     = pend_any | member_reg[NUM_CORES*k+:NUM_CORES];
+      pending_any  = pending_any | member_reg[NUM_CORES*k+:NUM_CORES];
     end
   end
 
+  // ==========================================================================
+  // Round robin over busy codes
+  // ==========================================================================
   bhn_tracker_arb #(
       .N(CODES)
   ) u_code_arb (
@@ -136,6 +137,10 @@ module bhn_tx_abort #(
     end
   end
 
+  // A core counts as pending until egress takes its flit, so an AbortAck can
+  // only match an Abort that has left the slice.
+  assign pending = pending_any | ({NUM_CORES{out_valid_reg}} & out_tgt_reg);
+
   // ==========================================================================
   // Flit
   // ==========================================================================
@@ -149,17 +154,14 @@ module bhn_tx_abort #(
     end
   endgenerate
 
-  // A core counts as pending until egress takes its flit, so an AbortAck can
-  // only match an Abort that has left the slice.
-  assign pending = pend_any | ({NUM_CORES{out_valid_reg}} & out_tgt_reg);
-  assign snp_abt_valid = out_valid_reg;
-  assign snp_abt_flit[`BHN_SNP_OP] = `BHN_SNP_ABORT;
-  assign snp_abt_flit[`BHN_SNP_TGT] = tgt_wide;
-  assign snp_abt_flit[`BHN_SNP_TAG] = {`BHN_TAG_W{1'b0}};
+  assign snp_abt_valid                  = out_valid_reg;
+  assign snp_abt_flit[`BHN_SNP_OP]      = `BHN_SNP_ABORT;
+  assign snp_abt_flit[`BHN_SNP_TGT]     = tgt_wide;
+  assign snp_abt_flit[`BHN_SNP_TAG]     = {`BHN_TAG_W{1'b0}};
   assign snp_abt_flit[`BHN_SNP_RQ_NODE] = {`BHN_NODE_W{1'b0}};
-  assign snp_abt_flit[`BHN_SNP_RQ_TAG] = {`BHN_TAG_W{1'b0}};
-  assign snp_abt_flit[`BHN_SNP_ADDR] = {`BHN_ADDR_W{1'b0}};
-  assign snp_abt_flit[`BHN_SNP_CAUSE] = out_cause_reg;
-  assign snp_abt_flit[`BHN_SNP_EPOCH] = out_epoch_reg;
+  assign snp_abt_flit[`BHN_SNP_RQ_TAG]  = {`BHN_TAG_W{1'b0}};
+  assign snp_abt_flit[`BHN_SNP_ADDR]    = {`BHN_ADDR_W{1'b0}};
+  assign snp_abt_flit[`BHN_SNP_CAUSE]   = out_cause_reg;
+  assign snp_abt_flit[`BHN_SNP_EPOCH]   = out_epoch_reg;
 
 endmodule

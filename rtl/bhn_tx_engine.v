@@ -3,7 +3,7 @@
 // ============================================================================
 `include "bhn_defs.vh"
 
-// The engine sees scrub passes only, so SETS sets nothing inside it.
+// SETS is unused because the engine only sees scrub pass ends.
 /* verilator lint_off UNUSEDPARAM */
 module bhn_tx_engine #(
     parameter NUM_CORES = 64,
@@ -172,6 +172,7 @@ module bhn_tx_engine #(
   reg                     core_abort_reg;
   wire [   CNT_INC_W-1:0] aborted_count;
   wire [   CNT_INC_W-1:0] false_count;
+  wire [   CNT_INC_W-1:0] other_count;
   wire                    cause_conflict;
   wire                    cause_capacity;
 
@@ -199,6 +200,9 @@ module bhn_tx_engine #(
 
   // A core Abort and a slice abort of the same core never meet in one cycle,
   // because the core Abort applies first and ends the epoch.
+  assign other_count = ((cause_conflict || cause_capacity) ? {CNT_INC_W{1'b0}} : aborted_count) +
+      {{(CNT_INC_W - 1) {1'b0}}, core_abort_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aborted_reg       <= {NUM_CORES{1'b0}};
@@ -210,15 +214,14 @@ module bhn_tx_engine #(
       cnt_other_reg     <= {CNT_INC_W{1'b0}};
       cnt_false_reg     <= {CNT_INC_W{1'b0}};
     end else begin
-      aborted_reg <= slice_abort;
+      aborted_reg       <= slice_abort;
       aborted_false_reg <= slice_abort & abr_false;
       aborted_cause_reg <= abr_cause;
-      core_abort_reg <= core_abort;
-      cnt_conflict_reg <= cause_conflict ? aborted_count : {CNT_INC_W{1'b0}};
-      cnt_capacity_reg <= cause_capacity ? aborted_count : {CNT_INC_W{1'b0}};
-      cnt_other_reg     <= ((cause_conflict || cause_capacity) ? {CNT_INC_W{1'b0}} : aborted_count) +
-          {{(CNT_INC_W - 1) {1'b0}}, core_abort_reg};
-      cnt_false_reg <= false_count;
+      core_abort_reg    <= core_abort;
+      cnt_conflict_reg  <= cause_conflict ? aborted_count : {CNT_INC_W{1'b0}};
+      cnt_capacity_reg  <= cause_capacity ? aborted_count : {CNT_INC_W{1'b0}};
+      cnt_other_reg     <= other_count;
+      cnt_false_reg     <= false_count;
     end
   end
 

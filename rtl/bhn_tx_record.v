@@ -6,7 +6,7 @@
 module bhn_tx_record (
     input  wire                     clk,
     input  wire                     rst_n,
-    // TxBegin, Commit or core Abort taken for this core, Abort when neither flag
+    // TxBegin, Commit, or core Abort (neither flag)
     input  wire                     req_valid,
     input  wire                     req_begin,
     input  wire                     req_commit,
@@ -17,7 +17,7 @@ module bhn_tx_record (
     // slice abort request naming this core
     input  wire                     abr_valid,
     input  wire [              1:0] abr_epoch,
-    // the Abort of the last slice abort has not left the abort builder
+    // last slice Abort not yet sent
     input  wire                     abort_pending,
     // scrub passes
     input  wire                     scrub_pass_end,
@@ -132,7 +132,7 @@ module bhn_tx_record (
   integer                     e;
 
   assign epoch_clean = !dirty_reg[epoch_reg];
-  assign was_live = (state_reg == ST_ACTIVE) || (state_reg == ST_COMMITTING);
+  assign was_live    = (state_reg == ST_ACTIVE) || (state_reg == ST_COMMITTING);
 
   always @(*) begin
     // AbortAck
@@ -207,12 +207,12 @@ module bhn_tx_record (
 
     // Slice abort, only of the epoch that was live at the lookup. Of the
     // requests only a core Abort ends a live record first.
-    abort_hit = abr_valid && was_live && (abr_epoch == epoch_reg) && !core_end;
+    abort_hit       = abr_valid && was_live && (abr_epoch == epoch_reg) && !core_end;
 
     // Commit window and held TxBegin
-    commit_end = 1'b0;
-    state_next = after_req;
-    def_ready_next = def_ready_reg && !(ans_take && offer_def) && !def_load;
+    commit_end      = 1'b0;
+    state_next      = after_req;
+    def_ready_next  = def_ready_reg && !(ans_take && offer_def) && !def_load;
     def_status_next = def_status_reg;
     if (abort_hit) begin
       state_next = ST_ABORTING;
@@ -236,9 +236,9 @@ module bhn_tx_record (
       def_status_next = `BHN_ST_OK;
     end
 
-    epoch_end = abort_hit || core_end || commit_end;
+    epoch_end         = abort_hit || core_end || commit_end;
     epoch_end_aborted = abort_hit || core_end;
-    epoch_next = epoch_end ? epoch_reg + 1'b1 : epoch_reg;
+    epoch_next        = epoch_end ? epoch_reg + 1'b1 : epoch_reg;
   end
 
   // ==========================================================================
@@ -247,12 +247,12 @@ module bhn_tx_record (
   // The immediate answer goes first. A deferred answer waits in its own
   // register until its status is known, so an error answer to a stray
   // request never blocks it.
-  assign offer_imm = imm_valid_reg;
-  assign offer_def = !imm_valid_reg && def_valid_reg && def_ready_reg;
-  assign ans_valid = offer_imm || (def_valid_reg && def_ready_reg);
-  assign ans_tag = offer_imm ? imm_tag_reg : def_tag_reg;
+  assign offer_imm  = imm_valid_reg;
+  assign offer_def  = !imm_valid_reg && def_valid_reg && def_ready_reg;
+  assign ans_valid  = offer_imm || (def_valid_reg && def_ready_reg);
+  assign ans_tag    = offer_imm ? imm_tag_reg : def_tag_reg;
   assign ans_status = offer_imm ? imm_status_reg : def_status_reg;
-  assign busy = ans_valid;
+  assign busy       = ans_valid;
 
   always @(*) begin
     imm_valid_next = imm_valid_reg;

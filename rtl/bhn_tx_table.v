@@ -114,8 +114,9 @@ module bhn_tx_table #(
   // ==========================================================================
   // Summaries
   // ==========================================================================
-  // Only the one core named by txc or aack can raise these in a cycle.
-  assign tx_held      = |held;
+  assign tx_held = |held;
+
+  // Only the core named by txc or aack can raise these in a cycle.
   assign core_abort   = |core_abort_vec;
   assign tx_state_err = |err_vec;
   assign unexp_ack    = |unexp_vec;
