@@ -54,17 +54,19 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(BUILD),large)
 # The large build's macros are placed by macro_place_large.tcl: the 32
 # directory arrays in a row along the bottom and the top core edges, each
-# with a 12 um channel at its pin edge, and the 18 register files in a
+# with a 14 um channel at its pin edge, and the 18 register files in a
 # column along the west and the east edges, pins facing the core. The
 # automatic placement before it put register files 5 um apart with their
 # pin edges facing, and the router left 1563 violations there, most on M4.
-# The core is 725.22 by 479.52 um, 39 percent used by the netlist, so the
-# row fits the width and the columns fit the band between the rows. The
+# The core is 758.16 by 479.52 um, so the row fits the width and the
+# columns fit the band between the rows. With 12 um channels in a core
+# 725.22 um wide, global routing could not clear the channels of the bottom
+# row after timing repair. The
 # height is a multiple of eight rows, which puts the top row on the M4
 # track grid. The macro placer finds no macro left to place, so its halo
 # has no effect.
-export DIE_AREA          = 0 0 729.54 483.84
-export CORE_AREA         = 2.16 2.16 727.38 481.68
+export DIE_AREA          = 0 0 762.48 483.84
+export CORE_AREA         = 2.16 2.16 760.32 481.68
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_large.tcl
 export MACRO_PLACE_HALO  = 6 6
 

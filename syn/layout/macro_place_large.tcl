@@ -23,12 +23,12 @@ namespace eval macro_place_large {
   # ----------------------------------------------------------------------------
   # Geometry
   # ----------------------------------------------------------------------------
-  # A channel of 12 um gives the 523 pins of a directory array about 250 M5
-  # and 180 M7 tracks beside the M6 tracks over the next macro, against the
-  # 5 um gap of the automatic placement that left the M4 faults.
+  # A channel of 14 um serves the 523 pins of a directory array and the
+  # wires along the row. The 5 um gap of the automatic placement left M4
+  # faults, and 12 um left global routing over capacity in the bottom row.
   variable directory_width   33.250
   variable directory_height  84.000
-  variable directory_channel 12.0
+  variable directory_channel 14.0
   variable directory_per_row 16
   variable band_gap          12.0
 
