@@ -100,15 +100,6 @@ namespace eval macro_place_large {
     set x [expr {$core_x0 + $directory_channel + $slot * ($directory_width + $directory_channel)}]
     macro_place_at [lindex $directory_names $slot] $x $core_y0 R0
     macro_place_at [lindex $directory_names [expr {$slot + $directory_per_row}]] $x $top_y R0
-
-    # The channels are kept free of cells to leave their tracks to the array
-    # pins. With cells in them, detailed routing left shorts on M6 there.
-    set x0 [expr {round(($x - $directory_channel) * $units)}]
-    set x1 [expr {round($x * $units)}]
-    odb::dbBlockage_create $block $x0 [expr {round($core_y0 * $units)}] \
-      $x1 [expr {round(($core_y0 + $directory_height) * $units)}]
-    odb::dbBlockage_create $block $x0 [expr {round($top_y * $units)}] \
-      $x1 [expr {round($core_y1 * $units)}]
   }
 
   # ----------------------------------------------------------------------------
