@@ -70,6 +70,11 @@ export CORE_AREA         = 2.16 2.16 760.32 481.68
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_large.tcl
 export MACRO_PLACE_HALO  = 6 6
 
+# Rows are cut for the width of a channel beside every macro, so the
+# channels hold no cells and leave their tracks to the array pins. With
+# cells in them, detailed routing left shorts on M6 beside the bottom row.
+export MACRO_ROWS_HALO_X = 14
+
 # The rows and columns take the top, bottom and corner lengths of the core
 # edges, so the ports are placed on the west and east edges only.
 export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:*
