@@ -1,5 +1,7 @@
 # Bayburt-HN
 
+Release 1.0
+
 Bayburt-HN is a directory home node for a 64-core coherent mesh. One slice owns
 every 64-byte line whose address bits [8:6] match its strap, keeps a snoop
 filter over every cached copy of those lines, serializes all requests to a line
@@ -95,13 +97,13 @@ Each build is a set of parameter overrides of `bhn_top` in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small and proof builds |
 | `make elab` | synthesis lint of the large, small and proof builds: no latch, loop, undriven or multiply driven net |
-| `make test` | every test once: the top-level suites of the large and small builds and the unit testbenches that join their coverage in Verilator with coverage counting, and the proof build's suite and the other unit testbenches in the simulator |
+| `make test` | every test once (a random test on seed 1 and on the extra seeds its row in `dv/tests/tests.list` names, a unit testbench on seed 1): the top-level suites of the large and small builds and the unit testbenches that join their coverage in Verilator with coverage counting, and the proof build's suite and the other unit testbenches in the simulator |
 | `make coverage` | line, branch and cover-bin figures of the large and small builds from the counts that `make test` left; runs no test, and fails when the counts are missing |
-| `make sweep` | every random test on seeds 1 to 10 in Verilator (large and small builds) and on seeds 1 to 30 in the simulator (proof build), with the counts by build and the failures by test, build and seed (outside CI; `SWEEP_TESTS` and `SWEEP_SEEDS` narrow it) |
+| `make sweep` | every random test on seeds 1 to 10 in Verilator (large and small builds) and on seeds 1 to 30 in the simulator (proof build), and every unit testbench on seeds 1 to 10, with the counts by build and the failures by test, build and seed (outside CI; `SWEEP_TESTS`, `SWEEP_SEEDS` and `SWEEP_UNIT_SEEDS` narrow it) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, each unbounded or bounded at a stated depth |
 | `make mutants-ci` | the mutant runs of the units that have joined CI (all of them) |
 | `make model` | the Murphi models (outside CI; installs rumur) |
-| `make synth` | synthesis and timing of the full-size builds (outside CI) |
+| `make synth` | synthesis and timing of the large and small builds, or of one with `BUILD=` (outside CI) |
 | `make pnr` | synthesis, placement and routing of one build (`BUILD=large` or `small`), judged at the WC and BC corners (outside CI) |
 | `make equiv` | equivalence of the routed netlist, or with `EQUIV_FROM=synth` the synthesized one, with the RTL (outside CI) |
 | `make gatesim` | top-level tests on the synthesized netlist, or with `GATESIM_FROM=routed` the routed one, from unknown register values: smoke, random and reset_mid on the small build, smoke on `BUILD=large`, and the registers that reset leaves unknown (outside CI) |
@@ -116,8 +118,9 @@ The tools that run each step and their versions are listed in `tools/`.
 
 ## Measured results
 
-The figures below were measured on this repository. Each row names the make
-target that produced it.
+The figures below were measured on the tree of this release, except the
+2-core CI time (see its row). Each row names the make target that produced
+it, and the synthesis figures come from the synthesis step of `make pnr`.
 
 | Figure | Large | Small | Target | Make target |
 |---|---|---|---|---|
@@ -129,61 +132,60 @@ target that produced it.
 | DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
-| Top-level test runs passed on the final tree (proof build, in the simulator: 132 of 133, with one listed known issue) | 176 of 176 | 174 of 175, with one listed known issue | all | `make test` |
-| Unit testbench runs passed (seeds 1 to 3) | 84 of 84 | | all | `make test` |
+| Top-level test runs passed, each test once (proof build, in the simulator: 84 of 85, with one listed known issue) | 126 of 126 | 124 of 125, with one listed known issue | all | `make test` |
+| Unit testbench runs passed (seed 1) | 28 of 28 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,467 of 3,519 (98.5 %) | 3,412 of 3,456 (98.7 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,372 of 1,400 (98.0 %) | 1,359 of 1,379 (98.5 %) | at least 90 % | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,417 of 3,474 (98.4 %) | 3,363 of 3,411 (98.6 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,347 of 1,377 (97.8 %) | 1,333 of 1,356 (98.3 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
 | Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −44.5 ps (60 endpoints, see known issues) | +39.3 ps | at least 0 | `make synth` |
-| Setup slack by the layout estimate of the same run | +3 ps | +4 ps | none | `make synth` |
-| Cells / registers | 319,801 / 56,570 | 153,212 / 34,955 | | `make synth` |
-| Routed setup WNS / TNS at WC | +160.5 ps / 0 ps | +479.7 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +7.2 ps | +18.4 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances | 1,663 of 364,779 (0.5 %) | 1,185 of 167,075 (0.7 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 347,757.5 um2 / 40.7 % | 114,344.1 um2 / 41.5 % | | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −192.9 ps (326 endpoints, see known issues) | +81.8 ps | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run | +10 ps | +6 ps | none | `make synth` |
+| Cells / registers | 320,862 / 56,570 | 154,667 / 34,955 | | `make synth` |
+| Routed setup WNS / TNS at WC | +167.1 ps / 0 ps | +502.0 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +14.7 ps | +16.1 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances | 1,488 of 367,837 (0.4 %) | 702 of 168,874 (0.4 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 363,552.9 um2 / 38.9 % | 114,362.3 um2 / 41.5 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
 | Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 50 macros | equivalent, 13 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 30,873 / 33,574 | 26,034 / 27,326 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
-| Seed sweep of every random test of the suite (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, final tree, 40 min 37 s on six cores; proof build 720 of 720 | 252 of 252 | 252 of 252 | all | `make sweep` |
-| Protocol model runs passed (message and pipeline models, each run on its own threads within the 300 s limit, 12 min 25 s for the nine; longest `msg_tx_older` 108 s, `msg_tx_requester` 80 s, `msg_dma` 79 s) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing: six pinned cores, steps side by side (lint 600 s, elab 124 s, test 2,841 s, then coverage 65 s, formal 863 s, mutants-ci 1,227 s), while the other two cores ran the 2-core run / two pinned cores, steps one after another (lint 73 s, elab 4 s, test 6,690 s, coverage 56 s, formal 361 s, mutants-ci 457 s), while the other six ran the seed sweep | 48 min 29 s / 127 min 24 s (see known issues) | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
-
-The synthesis, layout, equivalence and gate-level figures of both builds were
-measured on one tree of RTL and constraints, the synthesis figures by the
-synthesis step of `make pnr`. The commits after it change tests, proofs,
-the bound checkers (which synthesis does not read), scripts, documents, the
-large build's macro placement (used by that run) and one comment of the
-constraints, but no synthesized RTL and no constraint command.
+| Seed sweep of every random test of the suite (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720 | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
+| Unit testbench runs of the seed sweep, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others) | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
+| Protocol model runs passed (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s) | 9 of 9 | | all | `make model` |
+| CI run on a clean clone with an empty HOME, all passing: eight cores, steps side by side (lint 772 s, elab 180 s, test 1,485 s, then coverage 47 s, formal 892 s, mutants-ci 698 s) / two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of this release, with the same tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s) | 25 min 34 s / 98 min 22 s | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
 - 533 MHz is not met at the synthesis gate in the large build. `make synth`
-  on the final RTL gives −44.5 ps on 60 endpoints, all from the tracker
-  allocator's DMA select register (`u_alloc.dma_select_reg`, which reaches
-  about 150 loads within three gates) into the entries' state and wait registers. The layout
-  estimate of the same run meets the clock by +3 ps, and the routed build
-  meets it (see the table). The figure moves by 50 to 100 ps between runs of
-  nearby RTL: one run before the last scrubber change met the clock by
-  +2.9 ps, and the run after it had the directory decision from D2 into
-  `d3_abort_reg` at −34.8 ps. Registered copies of the select for each group
-  of entries would shorten the present path. The small build meets the gate
-  by +39.3 ps.
+  on the release RTL gives −192.9 ps on 326 endpoints. The worst are the
+  grant queue's count into its own count and place registers (103 endpoints
+  to −192.9 ps), the write ordering table's full flag (−111.5 ps), the
+  allocator's core select into the entries' wait, read and state registers
+  (89 endpoints to −73.6 ps), the directory's D2 row into `d3_write_reg`
+  (−53.5 ps) and the slice strap into the DMA port's error address
+  (−43.0 ps). The layout estimate of the same run meets the clock by +10 ps,
+  and the routed build meets it (see the table). The figure moves by 50 to
+  150 ps between runs of nearby RTL: the RTL before the style edits of this
+  release gave −44.5 ps on 60 endpoints, all from the allocator's DMA select
+  register. The small build meets the gate by +81.8 ps.
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
-  row sit side by side (`syn/layout/macro_place_large.tcl`). Global routing
-  still overflows on 1,338 gcell edges before repair, in the bottom row at
-  x = 150 to 250 um and 400 to 500 um, and detailed routing clears it. Wider
-  channels there are the next change if the overflow grows. Routed hold at BC
-  has 7.2 ps of margin in that build.
+  row sit side by side, each east of a 14 um channel that holds no cell rows
+  (`syn/layout/macro_place_large.tcl`, `syn/layout/config.mk`). With the
+  release netlist, 12 um channels with cells in them failed global routing
+  after timing repair, and 14 um channels with cells in them left 74 shorts
+  and spacing faults on M6. Both sat in the bottom row between x = 182 and
+  206 um, beside the fifth array of the row. The release
+  floorplan still overflows on 807 gcell edges at the first global route,
+  and detailed routing clears it. The core is 758.16 um wide, 4.5 % wider
+  than the earlier one, at a utilization of 38.9 %.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
   the same tree. In the routed small build its clock arrives 10 ps (WC) and
@@ -281,11 +283,14 @@ Each line gives an open item and its reason. None of them fails CI.
   was found.
 - The unit testbench `tb_dir_pipe_proof_fmt1` fails on seed 3 in Verilator
   (its own goal "case never reached: wb_remove" at cycle 20,021), because
-  Verilator's random stream misses that case. It passes on seeds 1 to 3 in
-  the simulator, where CI runs it, and joins no coverage build.
+  Verilator's random stream misses that case. It passes on seeds 1 to 10 in
+  the simulator (`make sweep`), where CI runs it, and joins no coverage build.
 - The conflict arbiter's proof (k-induction at depth 3) takes about 160 s
   alone and ran past 600 s beside the other CI steps on six cores, so the
-  proofs' wall-clock limit is 1,800 s.
+  proofs' wall-clock limit is 1,800 s. It still ran past 1,800 s in a CI run
+  on four pinned cores whose first 20 minutes shared those cores with a seed
+  sweep, so a machine of four to six cores that is busy with other work can
+  fail the formal step for time.
 - `scrub_hold` reaches the TxBegin hold in the large and small builds only,
   because the two sets of the proof build make a scrub pass too short.
 - `atomic_fail_keeps_copy` cannot force the message model's counterexample
@@ -314,19 +319,18 @@ Each line gives an open item and its reason. None of them fails CI.
   interface specification section 10 allows. The replay of an atomic behind
   its core's slice abort has no cover point. `atomic_own_abort` and the extra
   seed 4 of `atomic_random` exercise it.
-- `.ci/run` misses both time figures. It took 48 min 29 s on six pinned
-  cores (aim about 30 minutes on eight) and 127 min 24 s on two pinned cores,
-  past the 120-minute limit of a 2-core machine. Both runs shared the machine
-  with other work on its remaining cores. The 2-core run was made on a tree
-  that differs from the final one only in documents and in the proofs' time
-  limit (600 s there). The critical path is
-  the test step's two Verilator testbench builds (verilation alone takes 5
-  and 8 minutes on one thread, and the builds took 29 and 35 minutes beside
-  the other steps on six cores, 26 and 44 minutes on two), followed by the
-  350 large and small runs. Compiling the design at -O1 halved the C++
-  compile time of the small testbench on idle cores (1,658 to 762 CPU
-  seconds), and no further change has been measured. On two
-  cores the total CPU time is the limit, so the work itself must shrink,
-  for example one seed per random test in CI with the seed sweep covering the
-  rest, and on six or more the builds should take priority over the other
-  steps.
+- The unit testbench `tb_dir_pipe_tx` runs for 120 to 165 s in CI against the
+  unit runs' wall-clock limit of 300 s. In the release's unit seed sweep its
+  seeds 7 to 10 passed that limit on a core shared with other work, and a
+  rerun of seeds 1 to 3 beside a CI run passed in 290 to 298 s. Seeds 7 to 10
+  were not run again on an idle machine.
+- The directory entry's field offsets and the sharer encoder's operation
+  codes are declared again in each module that reads them (the directory
+  decision, resolve and vector units and the sharer encoder and decoder),
+  and only the tests check that the copies agree. One shared header in
+  `rtl/include` would remove the copies.
+- The 2-core CI time (98 min 22 s, 22 minutes inside the limit) was measured
+  on the tree before the RTL style edits, the script changes and the large
+  layout settings of this release. The two Verilator testbench builds are
+  its critical path (1,918 s for the large build and 1,212 s for the small
+  one), followed by the runs of the large build.
