@@ -160,6 +160,9 @@ def main():
         print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} "
               f"{row['test']}: {state} ({detail})", flush=True)
 
+    def submit(row):
+        pool.submit(1, lambda result: report(row, result), judge, row, args)
+
     # The rows of a test start once the test passes on the unmutated RTL
     def baseline(test, result):
         state, detail = result
@@ -167,7 +170,7 @@ def main():
         print(f"baseline {test}: {shown}", flush=True)
         for row in (row for row in rows if row["test"] == test):
             if state == SURVIVED:
-                pool.submit(1, lambda result, row=row: report(row, result), judge, row, args)
+                submit(row)
             else:
                 report(row, ("baseline fails", "the unmutated test does not pass"))
 
@@ -177,7 +180,7 @@ def main():
                     {"id": f"baseline_{index}", "test": test}, args)
     for row in rows:
         if row["test"].startswith("proof:"):
-            pool.submit(1, lambda result, row=row: report(row, result), judge, row, args)
+            submit(row)
     pool.run()
 
     results.sort(key=lambda item: item[0]["id"])

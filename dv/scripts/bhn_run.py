@@ -136,10 +136,11 @@ def count_line(passed, failed):
 def sim_template(sim, coverage=False):
     """None for Verilator, else the simulator's command, or exit with a count line."""
     if sim == "verilator":
-        problem = shutil.which("verilator") is None and "verilator not found"
+        problem = "" if shutil.which("verilator") else "verilator not found"
+    elif coverage:
+        problem = f"--coverage needs --sim verilator, not {sim}"
     else:
-        problem = (coverage and f"--coverage needs --sim verilator, not {sim}"
-                   or not os.environ.get("BHN_SIM_CMD") and f"BHN_SIM_CMD is not set for {sim}")
+        problem = "" if os.environ.get("BHN_SIM_CMD") else f"BHN_SIM_CMD is not set for {sim}"
     if problem:
         sys.exit(cannot_run(f"{problem}: no test can run"))
     return None if sim == "verilator" else os.environ["BHN_SIM_CMD"]
@@ -184,12 +185,16 @@ class Pool:
         try:
             while self.open:
                 self.start_ready()
-                with contextlib.suppress(queue.Empty):
+                # Only the wait is guarded, so a task's own exception is never
+                # taken for an empty queue
+                try:
                     then, result = self.finished.get(timeout=0.2)
-                    self.open -= 1
-                    if isinstance(result, BaseException):
-                        raise result
-                    then(result)
+                except queue.Empty:
+                    continue
+                self.open -= 1
+                if isinstance(result, BaseException):
+                    raise result
+                then(result)
         except BaseException:
             end_tree(os.getpid(), keep_root=True)
             raise
