@@ -16,6 +16,7 @@ rtl/checkers/bhn_maint_chk.sv
 rtl/checkers/bhn_mem_port_chk.sv
 rtl/checkers/bhn_regs_chk.sv
 rtl/checkers/bhn_scrubber_chk.sv
+rtl/checkers/bhn_secded_chk.sv
 rtl/checkers/bhn_sharer_chk.sv
 rtl/checkers/bhn_snoop_chk.sv
 rtl/checkers/bhn_top_chk.sv
