@@ -30,7 +30,7 @@ TABLE_HEADER = """\
 UNITS = [
     ("front", r"bhn_(ingress|egress|regs|maint|fifo|ram_sp|ram_1r1w)\.v"),
     ("tracker", r"bhn_(tracker\w*|req_queue|ack_table|grant_queue|age_matrix)\.v"),
-    ("pipe", r"bhn_(dir_\w+|sharer_\w+|conflict_arb|plru|evict_queue|spec_set_map)\.v"),
+    ("pipe", r"bhn_(dir_\w+|sharer_\w+|secded|conflict_arb|plru|evict_queue|spec_set_map)\.v"),
     ("tx", r"bhn_(tx_\w+|scrubber)\.v"),
     ("data", r"bhn_(snoop|evict_buffer|popcount|xfer\w*|atomic_alu|mem_\w+|wb_buffer|write_order)\.v"),
     ("dma", r"bhn_dma_\w+\.v"),
