@@ -136,7 +136,7 @@ def unit_of(path):
     return None
 
 
-def candidates(files):
+def candidates(files, match=""):
     pools = {"control": [], "data": []}
     for path in sorted(glob.glob("rtl/bhn_*.v")):
         unit = unit_of(path)
@@ -157,6 +157,8 @@ def candidates(files):
             if NET.match(code) and "=" not in code:
                 continue
             if SKIPPED.search(code) or tie_off(code):
+                continue
+            if match and not re.search(match, code, re.IGNORECASE):
                 continue
             if apply_operator(text, 0)[0] is None:
                 continue
@@ -213,6 +215,8 @@ def main():
                              "as top:BUILD:NAME")
     parser.add_argument("--files", default="",
                         help="draw only from files whose name matches this pattern")
+    parser.add_argument("--match", default="",
+                        help="draw only lines whose code matches this pattern, any case")
     parser.add_argument("--write-seed", action="store_true")
     args = parser.parse_args()
 
@@ -228,12 +232,13 @@ def main():
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
     # Half control and half datapath, spread over the units by a cap per unit.
-    # A draw restricted to files without lines of one class takes the other only.
+    # A draw restricted to files or lines without lines of one class takes the
+    # other only.
     free = {kind: [line for line in lines if (line[0], escape(line[3])) not in taken]
-            for kind, lines in candidates(args.files).items()}
+            for kind, lines in candidates(args.files, args.match).items()}
     shares = [("control", args.count // 2), ("data", args.count - args.count // 2)]
     for kind, other in (("control", "data"), ("data", "control")):
-        if args.files and not free[other]:
+        if (args.files or args.match) and not free[other]:
             shares = [(kind, args.count)]
     drawn = []
     for kind, share in shares:
