@@ -96,15 +96,10 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Geometry and encoder operations
   // ==========================================================================
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
   localparam WAY_W = $clog2(WAYS);
-
-  localparam [2:0] ENC_KEEP = 3'd0;
-  localparam [2:0] ENC_OWNER = 3'd1;
-  localparam [2:0] ENC_ADD = 3'd2;
-  localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR = 3'd4;
-  localparam [2:0] ENC_MARK = 3'd5;
 
   // ==========================================================================
   // Request class
@@ -182,14 +177,14 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Every way is decoded in parallel, so the hit and the late victim choice
   // only select finished vectors.
-  wire [WAYS*`BHN_STATE_W-1:0] way_state;
-  wire [             WAYS-1:0] way_coarse;
-  wire [             WAYS-1:0] way_overflow;
-  wire [   WAYS*NUM_CORES-1:0] way_holders;
-  wire [      WAYS*CORE_W-1:0] way_owner;
-  wire [   WAYS*NUM_CORES-1:0] way_readers;
-  wire [   WAYS*NUM_CORES-1:0] way_writer;
-  wire [   WAYS*NUM_CORES-1:0] way_ovf_active;
+  wire [WAYS*ENTRY_STATE_W-1:0] way_state;
+  wire [              WAYS-1:0] way_coarse;
+  wire [              WAYS-1:0] way_overflow;
+  wire [    WAYS*NUM_CORES-1:0] way_holders;
+  wire [       WAYS*CORE_W-1:0] way_owner;
+  wire [    WAYS*NUM_CORES-1:0] way_readers;
+  wire [    WAYS*NUM_CORES-1:0] way_writer;
+  wire [    WAYS*NUM_CORES-1:0] way_ovf_active;
 
   genvar slot;
   generate
@@ -204,7 +199,7 @@ module bhn_dir_decide #(
           .spec_live (spec_live[slot*3+:3]),
           .wr_live   (wr_live[slot]),
           .active    (active),
-          .state     (way_state[slot*`BHN_STATE_W+:`BHN_STATE_W]),
+          .state     (way_state[slot*ENTRY_STATE_W+:ENTRY_STATE_W]),
           .coarse    (way_coarse[slot]),
           .overflow  (way_overflow[slot]),
           .holders   (way_holders[slot*NUM_CORES+:NUM_CORES]),
@@ -219,28 +214,28 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Hit way
   // ==========================================================================
-  reg     [      SLOT_W-1:0] hit_entry;
-  reg     [       WAY_W-1:0] hit_way;
-  reg     [`BHN_STATE_W-1:0] hit_state;
-  reg                        hit_coarse;
-  reg                        hit_overflow;
-  reg     [   NUM_CORES-1:0] hit_holders;
-  reg     [      CORE_W-1:0] hit_owner;
-  reg     [   NUM_CORES-1:0] hit_readers;
-  reg     [   NUM_CORES-1:0] hit_writer;
-  reg     [   NUM_CORES-1:0] hit_ovf_active;
-  reg     [             2:0] hit_stale_ptr;
-  reg                        hit_wr_dead;
-  reg                        hit_stale_wr;
-  reg                        hit_own_exact;
-  reg                        hit_wr_live;
-  reg                        hit_own_writer;
-  integer                    i;
+  reg     [       SLOT_W-1:0] hit_entry;
+  reg     [        WAY_W-1:0] hit_way;
+  reg     [ENTRY_STATE_W-1:0] hit_state;
+  reg                         hit_coarse;
+  reg                         hit_overflow;
+  reg     [    NUM_CORES-1:0] hit_holders;
+  reg     [       CORE_W-1:0] hit_owner;
+  reg     [    NUM_CORES-1:0] hit_readers;
+  reg     [    NUM_CORES-1:0] hit_writer;
+  reg     [    NUM_CORES-1:0] hit_ovf_active;
+  reg     [              2:0] hit_stale_ptr;
+  reg                         hit_wr_dead;
+  reg                         hit_stale_wr;
+  reg                         hit_own_exact;
+  reg                         hit_wr_live;
+  reg                         hit_own_writer;
+  integer                     i;
 
   always @(*) begin
     hit_entry      = {SLOT_W{1'b0}};
     hit_way        = {WAY_W{1'b0}};
-    hit_state      = {`BHN_STATE_W{1'b0}};
+    hit_state      = {ENTRY_STATE_W{1'b0}};
     hit_coarse     = 1'b0;
     hit_overflow   = 1'b0;
     hit_holders    = {NUM_CORES{1'b0}};
@@ -258,7 +253,7 @@ module bhn_dir_decide #(
       if (hit[i]) begin
         hit_entry      = hit_entry | row[i*SLOT_W+:SLOT_W];
         hit_way        = hit_way | i[WAY_W-1:0];
-        hit_state      = hit_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        hit_state      = hit_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
         hit_coarse     = hit_coarse | way_coarse[i];
         hit_overflow   = hit_overflow | way_overflow[i];
         hit_holders    = hit_holders | way_holders[i*NUM_CORES+:NUM_CORES];
@@ -315,7 +310,7 @@ module bhn_dir_decide #(
       .readers        (hit_readers),
       .writer         (hit_writer),
       .ovf_active     (hit_ovf_active),
-      .e_owner        ((hit_state == `BHN_DS_E) ? hit_holders : {NUM_CORES{1'b0}}),
+      .e_owner        ((hit_state == DS_E) ? hit_holders : {NUM_CORES{1'b0}}),
       .requester_loses(requester_loses),
       .requester_false(requester_false),
       .holder_aborts  (holder_aborts),
@@ -336,7 +331,7 @@ module bhn_dir_decide #(
   wire names_requester = hit_any && ((holders & src_bit) != {NUM_CORES{1'b0}}) && !dma_request;
   wire [NUM_CORES-1:0] others = holders & ~requester_bit;
   wire any_others = (others != {NUM_CORES{1'b0}});
-  wire hit_e = hit_any && (hit_state == `BHN_DS_E);
+  wire hit_e = hit_any && (hit_state == DS_E);
   wire coarse = hit_any && hit_coarse;
 
   // ==========================================================================
@@ -363,28 +358,28 @@ module bhn_dir_decide #(
       .victim_valid(victim_valid)
   );
 
-  wire [        WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
-  wire [        WAYS-1:0] leaving = flush ? flush_way : victim_choice;
-  wire                    unlocked_any = (locked != {WAYS{1'b1}});
-  wire                    own_false = ((~locked & own_exact) == {WAYS{1'b0}});
+  wire [         WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
+  wire [         WAYS-1:0] leaving = flush ? flush_way : victim_choice;
+  wire                     unlocked_any = (locked != {WAYS{1'b1}});
+  wire                     own_false = ((~locked & own_exact) == {WAYS{1'b0}});
 
-  reg  [      SLOT_W-1:0] victim_entry;
-  reg  [`BHN_STATE_W-1:0] victim_state;
-  reg  [   NUM_CORES-1:0] victim_false;
-  reg  [   NUM_CORES-1:0] victim_aborts;
+  reg  [       SLOT_W-1:0] victim_entry;
+  reg  [ENTRY_STATE_W-1:0] victim_state;
+  reg  [    NUM_CORES-1:0] victim_false;
+  reg  [    NUM_CORES-1:0] victim_aborts;
 
   // The leaving way is one-hot, so a holder whose only live bits are overflow
   // bits can be found per way. Its abort counts as false.
   always @(*) begin
     victim_entry   = {SLOT_W{1'b0}};
-    victim_state   = {`BHN_STATE_W{1'b0}};
+    victim_state   = {ENTRY_STATE_W{1'b0}};
     victim_holders = {NUM_CORES{1'b0}};
     victim_false   = {NUM_CORES{1'b0}};
     victim_aborts  = {NUM_CORES{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (leaving[i]) begin
         victim_entry = victim_entry | row[i*SLOT_W+:SLOT_W];
-        victim_state = victim_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        victim_state = victim_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
         victim_holders = victim_holders | way_holders[i*NUM_CORES+:NUM_CORES];
         victim_false   = victim_false | (way_ovf_active[i*NUM_CORES+:NUM_CORES]
             & ~way_readers[i*NUM_CORES+:NUM_CORES] & ~way_writer[i*NUM_CORES+:NUM_CORES]);
@@ -394,8 +389,8 @@ module bhn_dir_decide #(
     end
   end
 
-  assign victim_tag     = victim_entry[2+:TAG_W];
-  assign victim_owner_e = (victim_state == `BHN_DS_E);
+  assign victim_tag     = victim_entry[ENTRY_TAG+:TAG_W];
+  assign victim_owner_e = (victim_state == DS_E);
 
   // ==========================================================================
   // Decision

@@ -18,18 +18,9 @@ module bhn_dir_resolve #(
   // ==========================================================================
   // Entry layout
   // ==========================================================================
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
-  localparam PTRS = 3;
-
-  localparam F0_PVALID = 21 + TAG_W;
-  localparam F0_SPEC_RD = F0_PVALID + PTRS;
-  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
-  localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
-
-  localparam SPTRS = 2;
-  localparam SPTR_W = CORE_W + 3;
-  localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
-  localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
 
   integer k;
 
@@ -41,7 +32,7 @@ module bhn_dir_resolve #(
       // ======================================================================
       always @(*) begin
         entry_out = entry_in;
-        for (k = 0; k < PTRS; k = k + 1) begin
+        for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
           if (stale_ptr[k]) begin
             entry_out[F0_SPEC_RD+k]    = 1'b0;
             entry_out[F0_EPOCH+2*k+:2] = 2'b00;
@@ -57,7 +48,7 @@ module bhn_dir_resolve #(
           entry_out = {SLOT_W{1'b0}};
         end
 
-        has_spec = (|(entry_out[F0_SPEC_RD+:PTRS] & entry_out[F0_PVALID+:PTRS]))
+        has_spec = (|(entry_out[F0_SPEC_RD+:ENTRY_PTRS] & entry_out[F0_PVALID+:ENTRY_PTRS]))
             || entry_out[F0_SPEC_WR];
       end
 
@@ -68,9 +59,9 @@ module bhn_dir_resolve #(
       // ======================================================================
       always @(*) begin
         entry_out = entry_in;
-        for (k = 0; k < SPTRS; k = k + 1) begin
+        for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
           if (stale_ptr[k]) begin
-            entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = {SPTR_W{1'b0}};
+            entry_out[F1_SPTR+k*ENTRY_SPTR_W+:ENTRY_SPTR_W] = {ENTRY_SPTR_W{1'b0}};
           end
         end
 
@@ -83,7 +74,7 @@ module bhn_dir_resolve #(
           entry_out = {SLOT_W{1'b0}};
         end
 
-        has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+SPTR_W+CORE_W]
+        has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+ENTRY_SPTR_W+CORE_W]
             || entry_out[F1_SPEC_WR];
       end
 

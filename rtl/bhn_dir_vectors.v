@@ -26,27 +26,13 @@ module bhn_dir_vectors #(
   // ==========================================================================
   // Entry layout
   // ==========================================================================
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
-  localparam PTR_W = 6;
-  localparam PTRS = 3;
-  localparam GROUPS_MAX = 16;
-  localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
-  localparam GROUP_SH = $clog2(GROUP_SIZE);
 
-  localparam F0_COARSE = 2 + TAG_W;
-  localparam F0_SHARERS = 3 + TAG_W;
-  localparam F0_PVALID = F0_SHARERS + PTRS * PTR_W;
-  localparam F0_OVF = F0_PVALID + 4 * PTRS + 1;
+  assign state = entry[ENTRY_STATE+:ENTRY_STATE_W];
 
-  localparam SPTRS = 2;
-  localparam SPTR_W = CORE_W + 3;
-  localparam F1_VECTOR = 2 + TAG_W;
-  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
-  localparam F1_OVF = F1_SPTR + SPTRS * SPTR_W + 1;
-
-  assign state = entry[1:0];
-
-  wire valid_entry = (state != `BHN_DS_I);
+  wire valid_entry = (state != DS_I);
 
   integer core;
   integer k;
@@ -57,16 +43,16 @@ module bhn_dir_vectors #(
       // ======================================================================
       // Pointers and coarse vector
       // ======================================================================
-      wire [GROUPS_MAX-1:0] groups = entry[F0_SHARERS+:GROUPS_MAX];
-      reg  [    CORE_W-1:0] ptr                                    [0:PTRS-1];
-      reg  [      PTRS-1:0] ptr_valid;
+      wire [ENTRY_GROUPS-1:0] groups = entry[F0_SHARERS+:ENTRY_GROUPS];
+      reg  [      CORE_W-1:0] ptr                                      [0:ENTRY_PTRS-1];
+      reg  [  ENTRY_PTRS-1:0] ptr_valid;
 
       assign coarse   = valid_entry && entry[F0_COARSE];
       assign overflow = valid_entry && entry[F0_OVF];
 
       always @(*) begin
-        for (k = 0; k < PTRS; k = k + 1) begin
-          ptr[k]       = entry[F0_SHARERS+k*PTR_W+:CORE_W];
+        for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
+          ptr[k]       = entry[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W];
           ptr_valid[k] = valid_entry && !coarse && entry[F0_PVALID+k];
         end
         holders = {NUM_CORES{1'b0}};
@@ -74,9 +60,9 @@ module bhn_dir_vectors #(
         writer  = {NUM_CORES{1'b0}};
         for (core = 0; core < NUM_CORES; core = core + 1) begin
           if (coarse) begin
-            holders[core] = groups[core>>GROUP_SH];
+            holders[core] = groups[core>>ENTRY_GROUP_SH];
           end
-          for (k = 0; k < PTRS; k = k + 1) begin
+          for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
             if (ptr[k] == core[CORE_W-1:0]) begin
               holders[core] = holders[core] || ptr_valid[k];
               readers[core] = readers[core] || spec_live[k];
@@ -92,14 +78,14 @@ module bhn_dir_vectors #(
       // ======================================================================
       // Exact vector and speculative pointers
       // ======================================================================
-      reg [CORE_W-1:0] sptr_core[0:SPTRS-1];
+      reg [CORE_W-1:0] sptr_core[0:ENTRY_SPTRS-1];
 
       assign coarse   = 1'b0;
       assign overflow = valid_entry && entry[F1_OVF];
 
       always @(*) begin
-        for (k = 0; k < SPTRS; k = k + 1) begin
-          sptr_core[k] = entry[F1_SPTR+k*SPTR_W+:CORE_W];
+        for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+          sptr_core[k] = entry[F1_SPTR+k*ENTRY_SPTR_W+:CORE_W];
         end
         holders = valid_entry ? entry[F1_VECTOR+:NUM_CORES] : {NUM_CORES{1'b0}};
         readers = {NUM_CORES{1'b0}};
@@ -109,7 +95,7 @@ module bhn_dir_vectors #(
           if (holders[core]) begin
             owner = owner | core[CORE_W-1:0];
           end
-          for (k = 0; k < SPTRS; k = k + 1) begin
+          for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
             if (sptr_core[k] == core[CORE_W-1:0]) begin
               readers[core] = readers[core] || spec_live[k];
             end

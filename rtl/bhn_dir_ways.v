@@ -55,6 +55,8 @@ module bhn_dir_ways #(
     output reg  [NUM_CORES*2-1:0] epoch
 );
 
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
@@ -70,13 +72,13 @@ module bhn_dir_ways #(
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
-      wire [`BHN_STATE_W-1:0] state;
-      wire [       TAG_W-1:0] way_tag;
+      wire [ENTRY_STATE_W-1:0] state;
+      wire [        TAG_W-1:0] way_tag;
       // Holder vector and owner are decoded again in D2 for the selected way.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [   NUM_CORES-1:0] holders;
-      wire [      CORE_W-1:0] owner;
-      wire                    has_spec;
+      wire [    NUM_CORES-1:0] holders;
+      wire [       CORE_W-1:0] owner;
+      wire                     has_spec;
       /* verilator lint_on UNUSEDSIGNAL */
 
       bhn_sharer_dec #(
@@ -107,9 +109,9 @@ module bhn_dir_ways #(
       );
 
       // Scrub and flush name no line, so they never hit
-      assign way_valid[way] = (state != `BHN_DS_I);
-      assign hit[way]       = (state != `BHN_DS_I) && (way_tag == tag) && !maint;
-      assign dead_way[way]  = (state == `BHN_DS_E) && wr_dead[way];
+      assign way_valid[way] = (state != DS_I);
+      assign hit[way]       = (state != DS_I) && (way_tag == tag) && !maint;
+      assign dead_way[way]  = (state == DS_E) && wr_dead[way];
     end
   endgenerate
 

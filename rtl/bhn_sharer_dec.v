@@ -33,37 +33,21 @@ module bhn_sharer_dec #(
   // ==========================================================================
   // Entry layout
   // ==========================================================================
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
   localparam CNT_W = $clog2(NUM_CORES + 1);
-  localparam PTR_W = 6;
-  localparam PTRS = 3;
-  localparam GROUPS_MAX = 16;
-  localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
-  localparam GROUP_SH = $clog2(GROUP_SIZE);
   localparam [31:0] SAT_COUNT = (NUM_CORES < 4) ? NUM_CORES : 4;
 
-  localparam F0_COARSE = 2 + TAG_W;
-  localparam F0_SHARERS = 3 + TAG_W;
-  localparam F0_PVALID = F0_SHARERS + PTRS * PTR_W;
-  localparam F0_SPEC_RD = F0_PVALID + PTRS;
-  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
-  localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
-  localparam F0_OVF = F0_SPEC_WR + 1;
 
-  localparam SPTRS = 2;
-  localparam SPTR_W = CORE_W + 3;
-  localparam F1_VECTOR = 2 + TAG_W;
-  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
-  localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
-  localparam F1_OVF = F1_SPEC_WR + 1;
 
   // ==========================================================================
   // Common fields
   // ==========================================================================
-  assign state = entry[1:0];
-  assign tag   = entry[2+:TAG_W];
+  assign state = entry[ENTRY_STATE+:ENTRY_STATE_W];
+  assign tag   = entry[ENTRY_TAG+:TAG_W];
 
-  wire                    valid_entry = (state != `BHN_DS_I);
+  wire                    valid_entry = (state != DS_I);
 
   // Cores with a transaction open in any epoch
   reg     [NUM_CORES-1:0] active;
@@ -81,25 +65,25 @@ module bhn_sharer_dec #(
       // Pointers and coarse vector
       // ======================================================================
       wire coarse = entry[F0_COARSE];
-      wire [GROUPS_MAX-1:0] groups = entry[F0_SHARERS+:GROUPS_MAX];
-      wire [PTRS-1:0] ptr_valid = coarse ? {PTRS{1'b0}} : entry[F0_PVALID+:PTRS];
-      wire [PTRS-1:0] spec_rd = entry[F0_SPEC_RD+:PTRS];
-      wire [2*PTRS-1:0] epoch = entry[F0_EPOCH+:2*PTRS];
+      wire [ENTRY_GROUPS-1:0] groups = entry[F0_SHARERS+:ENTRY_GROUPS];
+      wire [ENTRY_PTRS-1:0] ptr_valid = coarse ? {ENTRY_PTRS{1'b0}} : entry[F0_PVALID+:ENTRY_PTRS];
+      wire [ENTRY_PTRS-1:0] spec_rd = entry[F0_SPEC_RD+:ENTRY_PTRS];
+      wire [2*ENTRY_PTRS-1:0] epoch = entry[F0_EPOCH+:2*ENTRY_PTRS];
       wire spec_wr = entry[F0_SPEC_WR];
       wire overflow = entry[F0_OVF];
-      reg [CORE_W-1:0] ptr[0:PTRS-1];
-      reg [PTRS-1:0] ptr_live;
-      reg [PTRS-1:0] req_match;
+      reg [CORE_W-1:0] ptr[0:ENTRY_PTRS-1];
+      reg [ENTRY_PTRS-1:0] ptr_live;
+      reg [ENTRY_PTRS-1:0] req_match;
       // Bits above the sixteen groups are zero after the shift
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [CORE_W+3:0] req_group = {4'd0, req_core} >> GROUP_SH;
+      wire [CORE_W+3:0] req_group = {4'd0, req_core} >> ENTRY_GROUP_SH;
       /* verilator lint_on UNUSEDSIGNAL */
       reg names_req;
       integer k;
 
       always @(*) begin
-        for (k = 0; k < PTRS; k = k + 1) begin
-          ptr[k]       = entry[F0_SHARERS+k*PTR_W+:CORE_W];
+        for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
+          ptr[k]       = entry[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W];
           ptr_live[k]  = live_map[{ptr[k], epoch[2*k+:2]}];
           req_match[k] = (ptr[k] == req_core);
         end
@@ -108,9 +92,9 @@ module bhn_sharer_dec #(
         holders = {NUM_CORES{1'b0}};
         for (core = 0; core < NUM_CORES; core = core + 1) begin
           if (coarse) begin
-            holders[core] = groups[core>>GROUP_SH];
+            holders[core] = groups[core>>ENTRY_GROUP_SH];
           end else begin
-            for (k = 0; k < PTRS; k = k + 1) begin
+            for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
               if (ptr_valid[k] && (ptr[k] == core[CORE_W-1:0])) begin
                 holders[core] = 1'b1;
               end
@@ -134,14 +118,14 @@ module bhn_sharer_dec #(
 
         // Speculative bits against the live map
         has_spec = valid_entry && ((|(spec_rd & ptr_valid)) || spec_wr);
-        stale_ptr = spec_rd & ptr_valid & ~ptr_live & {PTRS{valid_entry}};
+        stale_ptr = spec_rd & ptr_valid & ~ptr_live & {ENTRY_PTRS{valid_entry}};
         stale_wr = valid_entry && spec_wr && !(ptr_valid[0] && ptr_live[0]);
         live_spec = valid_entry && ((|(spec_rd & ptr_valid & ptr_live))
             || (spec_wr && ptr_valid[0] && ptr_live[0])
             || (overflow && (|(holders & active))));
 
         // Live pointers and the requester's own bits
-        spec_live = spec_rd & ptr_valid & ptr_live & {PTRS{valid_entry}};
+        spec_live = spec_rd & ptr_valid & ptr_live & {ENTRY_PTRS{valid_entry}};
         wr_live = valid_entry && spec_wr && ptr_valid[0] && ptr_live[0];
         wr_dead = stale_wr && ptr_valid[0] && dead_map[{ptr[0], epoch[1:0]}];
         own_exact = (wr_live && req_match[0]) || (|(spec_live & req_match));
@@ -155,20 +139,20 @@ module bhn_sharer_dec #(
       // ======================================================================
       // Exact vector and speculative pointers
       // ======================================================================
-      wire    [NUM_CORES-1:0] vector = entry[F1_VECTOR+:NUM_CORES];
-      wire                    spec_wr = entry[F1_SPEC_WR];
-      wire                    overflow = entry[F1_OVF];
-      reg     [   CORE_W-1:0] sptr_core                            [0:SPTRS-1];
-      reg     [    SPTRS-1:0] sptr_valid;
-      reg     [          1:0] sptr_epoch                           [0:SPTRS-1];
-      reg     [    SPTRS-1:0] sptr_live;
-      integer                 k;
+      wire    [  NUM_CORES-1:0] vector = entry[F1_VECTOR+:NUM_CORES];
+      wire                      spec_wr = entry[F1_SPEC_WR];
+      wire                      overflow = entry[F1_OVF];
+      reg     [     CORE_W-1:0] sptr_core                            [0:ENTRY_SPTRS-1];
+      reg     [ENTRY_SPTRS-1:0] sptr_valid;
+      reg     [            1:0] sptr_epoch                           [0:ENTRY_SPTRS-1];
+      reg     [ENTRY_SPTRS-1:0] sptr_live;
+      integer                   k;
 
       always @(*) begin
-        for (k = 0; k < SPTRS; k = k + 1) begin
-          sptr_core[k]  = entry[F1_SPTR+k*SPTR_W+:CORE_W];
-          sptr_valid[k] = entry[F1_SPTR+k*SPTR_W+CORE_W];
-          sptr_epoch[k] = entry[F1_SPTR+k*SPTR_W+CORE_W+1+:2];
+        for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+          sptr_core[k]  = entry[F1_SPTR+k*ENTRY_SPTR_W+:CORE_W];
+          sptr_valid[k] = entry[F1_SPTR+k*ENTRY_SPTR_W+CORE_W];
+          sptr_epoch[k] = entry[F1_SPTR+k*ENTRY_SPTR_W+CORE_W+1+:2];
           sptr_live[k]  = live_map[{sptr_core[k], sptr_epoch[k]}];
         end
 
@@ -188,17 +172,17 @@ module bhn_sharer_dec #(
 
         // Speculative bits against the live map
         has_spec = valid_entry && ((|sptr_valid) || spec_wr);
-        stale_ptr = {1'b0, sptr_valid & ~sptr_live & {SPTRS{valid_entry}}};
+        stale_ptr = {1'b0, sptr_valid & ~sptr_live & {ENTRY_SPTRS{valid_entry}}};
         stale_wr = valid_entry && spec_wr && !(sptr_valid[0] && sptr_live[0]);
         live_spec = valid_entry && ((|(sptr_valid & sptr_live))
             || (overflow && (|(holders & active))));
 
         // Live pointers and the requester's own bits
-        spec_live = {1'b0, sptr_valid & sptr_live & {SPTRS{valid_entry}}};
+        spec_live = {1'b0, sptr_valid & sptr_live & {ENTRY_SPTRS{valid_entry}}};
         wr_live = valid_entry && spec_wr && sptr_valid[0] && sptr_live[0];
         wr_dead = stale_wr && sptr_valid[0] && dead_map[{sptr_core[0], sptr_epoch[0]}];
         own_exact = 1'b0;
-        for (k = 0; k < SPTRS; k = k + 1) begin
+        for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
           if (spec_live[k] && (sptr_core[k] == req_core)) begin
             own_exact = 1'b1;
           end

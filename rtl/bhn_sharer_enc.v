@@ -26,46 +26,22 @@ module bhn_sharer_enc #(
   // ==========================================================================
   // Operations and entry layout
   // ==========================================================================
-  localparam [2:0] ENC_OWNER = 3'd1;
-  localparam [2:0] ENC_ADD = 3'd2;
-  localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR = 3'd4;
-  localparam [2:0] ENC_MARK = 3'd5;
+  `include "bhn_dir_entry.vh"
 
   localparam CORE_W = $clog2(NUM_CORES);
-  localparam PTR_W = 6;
-  localparam PTRS = 3;
-  localparam GROUPS_MAX = 16;
-  localparam GROUP_SIZE = (NUM_CORES > GROUPS_MAX) ? NUM_CORES / GROUPS_MAX : 1;
-  localparam GROUP_SH = $clog2(GROUP_SIZE);
 
-  localparam F0_COARSE = 2 + TAG_W;
-  localparam F0_SHARERS = 3 + TAG_W;
-  localparam F0_PVALID = F0_SHARERS + PTRS * PTR_W;
-  localparam F0_SPEC_RD = F0_PVALID + PTRS;
-  localparam F0_EPOCH = F0_SPEC_RD + PTRS;
-  localparam F0_SPEC_WR = F0_EPOCH + 2 * PTRS;
-  localparam F0_OVF = F0_SPEC_WR + 1;
-
-  localparam SPTRS = 2;
-  localparam SPTR_W = CORE_W + 3;
-  localparam F1_VECTOR = 2 + TAG_W;
-  localparam F1_SPTR = F1_VECTOR + NUM_CORES;
-  localparam F1_SPEC_WR = F1_SPTR + SPTRS * SPTR_W;
-  localparam F1_OVF = F1_SPEC_WR + 1;
-
-  wire [`BHN_STATE_W-1:0] state = entry_in[1:0];
+  wire [ENTRY_STATE_W-1:0] state = entry_in[ENTRY_STATE+:ENTRY_STATE_W];
 
   // Coarse group bit of a core
-  function [GROUPS_MAX-1:0] group_bit;
+  function [ENTRY_GROUPS-1:0] group_bit;
     input [CORE_W-1:0] member;
     // Bits above the sixteen groups are zero after the shift
     /* verilator lint_off UNUSEDSIGNAL */
     reg [CORE_W+3:0] group;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      group     = {4'd0, member} >> GROUP_SH;
-      group_bit = {{(GROUPS_MAX - 1) {1'b0}}, 1'b1} << group[3:0];
+      group     = {4'd0, member} >> ENTRY_GROUP_SH;
+      group_bit = {{(ENTRY_GROUPS - 1) {1'b0}}, 1'b1} << group[3:0];
     end
   endfunction
 
@@ -75,29 +51,29 @@ module bhn_sharer_enc #(
       // ======================================================================
       // Pointers and coarse vector
       // ======================================================================
-      reg     [GROUPS_MAX-1:0] groups;
-      reg     [    CORE_W-1:0] ptr        [0:PTRS-1];
-      reg     [      PTRS-1:0] ptr_valid;
-      reg     [      PTRS-1:0] spec_rd;
-      reg     [    2*PTRS-1:0] epoch;
-      reg                      coarse;
-      reg                      spec_wr;
-      reg                      overflow;
-      reg     [      PTRS-1:0] match;
-      reg     [      PTRS-1:0] free_first;
-      reg     [      PTRS-1:0] fill;
-      reg                      own_rd;
-      reg     [           1:0] own_epoch;
-      reg                      keep_wr;
-      integer                  k;
+      reg     [ENTRY_GROUPS-1:0] groups;
+      reg     [      CORE_W-1:0] ptr        [0:ENTRY_PTRS-1];
+      reg     [  ENTRY_PTRS-1:0] ptr_valid;
+      reg     [  ENTRY_PTRS-1:0] spec_rd;
+      reg     [2*ENTRY_PTRS-1:0] epoch;
+      reg                        coarse;
+      reg                        spec_wr;
+      reg                        overflow;
+      reg     [  ENTRY_PTRS-1:0] match;
+      reg     [  ENTRY_PTRS-1:0] free_first;
+      reg     [  ENTRY_PTRS-1:0] fill;
+      reg                        own_rd;
+      reg     [             1:0] own_epoch;
+      reg                        keep_wr;
+      integer                    k;
 
       always @(*) begin
         coarse   = entry_in[F0_COARSE];
-        groups   = entry_in[F0_SHARERS+:GROUPS_MAX];
+        groups   = entry_in[F0_SHARERS+:ENTRY_GROUPS];
         spec_wr  = entry_in[F0_SPEC_WR] && !stale_wr;
         overflow = entry_in[F0_OVF];
-        for (k = 0; k < PTRS; k = k + 1) begin
-          ptr[k]        = entry_in[F0_SHARERS+k*PTR_W+:CORE_W];
+        for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
+          ptr[k]        = entry_in[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W];
           ptr_valid[k]  = entry_in[F0_PVALID+k] && !coarse;
           spec_rd[k]    = entry_in[F0_SPEC_RD+k] && !stale_ptr[k];
           epoch[2*k+:2] = stale_ptr[k] ? 2'b00 : entry_in[F0_EPOCH+2*k+:2];
@@ -106,18 +82,18 @@ module bhn_sharer_enc #(
         free_first[0] = !ptr_valid[0];
         free_first[1] = ptr_valid[0] && !ptr_valid[1];
         free_first[2] = ptr_valid[0] && ptr_valid[1] && !ptr_valid[2];
-        fill          = (match == {PTRS{1'b0}}) ? free_first : {PTRS{1'b0}};
+        fill          = (match == {ENTRY_PTRS{1'b0}}) ? free_first : {ENTRY_PTRS{1'b0}};
 
         // Requester's own speculation survives a change of ownership
         own_rd        = 1'b0;
         own_epoch     = 2'b00;
-        for (k = 0; k < PTRS; k = k + 1) begin
+        for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
           if (match[k] && spec_rd[k]) begin
             own_rd    = 1'b1;
             own_epoch = epoch[2*k+:2];
           end
         end
-        keep_wr = (state == `BHN_DS_E) && match[0] && spec_wr;
+        keep_wr = (state == DS_E) && match[0] && spec_wr;
         if (keep_wr && !own_rd) begin
           own_epoch = epoch[1:0];
         end
@@ -129,28 +105,28 @@ module bhn_sharer_enc #(
           // Single owner
           // ------------------------------------------------------------------
           ENC_OWNER: begin
-            entry_out[1:0]                = `BHN_DS_E;
-            entry_out[2+:TAG_W]           = tag_in;
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = DS_E;
+            entry_out[ENTRY_TAG+:TAG_W] = tag_in;
             entry_out[F0_SHARERS+:CORE_W] = core;
-            entry_out[F0_PVALID]          = 1'b1;
-            entry_out[F0_SPEC_RD]         = own_rd || spec_rd_set;
-            entry_out[F0_EPOCH+:2]        = (spec_rd_set || spec_wr_set) ? spec_epoch : own_epoch;
-            entry_out[F0_SPEC_WR]         = keep_wr || spec_wr_set;
+            entry_out[F0_PVALID] = 1'b1;
+            entry_out[F0_SPEC_RD] = own_rd || spec_rd_set;
+            entry_out[F0_EPOCH+:2] = (spec_rd_set || spec_wr_set) ? spec_epoch : own_epoch;
+            entry_out[F0_SPEC_WR] = keep_wr || spec_wr_set;
           end
 
           // ------------------------------------------------------------------
           // Add a sharer
           // ------------------------------------------------------------------
           ENC_ADD: begin
-            entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
-            entry_out[1:0]      = `BHN_DS_S;
+            entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = DS_S;
             if (coarse) begin
-              groups                            = groups | group_bit(core);
-              entry_out[F0_COARSE]              = 1'b1;
-              entry_out[F0_SHARERS+:GROUPS_MAX] = groups;
-              entry_out[F0_OVF]                 = overflow || spec_rd_set;
+              groups                              = groups | group_bit(core);
+              entry_out[F0_COARSE]                = 1'b1;
+              entry_out[F0_SHARERS+:ENTRY_GROUPS] = groups;
+              entry_out[F0_OVF]                   = overflow || spec_rd_set;
             end else if ((|match) || (|free_first)) begin
-              for (k = 0; k < PTRS; k = k + 1) begin
+              for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
                 if (fill[k]) begin
                   ptr[k]        = core;
                   ptr_valid[k]  = 1'b1;
@@ -162,26 +138,26 @@ module bhn_sharer_enc #(
                   epoch[2*k+:2] = spec_epoch;
                 end
                 if (ptr_valid[k]) begin
-                  entry_out[F0_SHARERS+k*PTR_W+:CORE_W] = ptr[k];
+                  entry_out[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W] = ptr[k];
                 end
               end
-              entry_out[F0_PVALID+:PTRS]  = ptr_valid;
-              entry_out[F0_SPEC_RD+:PTRS] = spec_rd & ptr_valid;
-              entry_out[F0_EPOCH+:2*PTRS] = epoch;
-              entry_out[F0_SPEC_WR]       = spec_wr;
-              entry_out[F0_OVF]           = overflow;
+              entry_out[F0_PVALID+:ENTRY_PTRS]  = ptr_valid;
+              entry_out[F0_SPEC_RD+:ENTRY_PTRS] = spec_rd & ptr_valid;
+              entry_out[F0_EPOCH+:2*ENTRY_PTRS] = epoch;
+              entry_out[F0_SPEC_WR]             = spec_wr;
+              entry_out[F0_OVF]                 = overflow;
             end else begin
               // The fourth distinct sharer folds every pointer into its group
               // bit, and pointer speculation that cannot be kept becomes
               // overflow.
-              groups = {GROUPS_MAX{1'b0}};
-              for (k = 0; k < PTRS; k = k + 1) begin
+              groups = {ENTRY_GROUPS{1'b0}};
+              for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
                 groups = groups | group_bit(ptr[k]);
               end
-              groups                            = groups | group_bit(core);
-              entry_out[F0_COARSE]              = 1'b1;
-              entry_out[F0_SHARERS+:GROUPS_MAX] = groups;
-              entry_out[F0_OVF]                 = overflow || (|spec_rd) || spec_wr || spec_rd_set;
+              groups = groups | group_bit(core);
+              entry_out[F0_COARSE] = 1'b1;
+              entry_out[F0_SHARERS+:ENTRY_GROUPS] = groups;
+              entry_out[F0_OVF] = overflow || (|spec_rd) || spec_wr || spec_rd_set;
             end
           end
 
@@ -189,19 +165,19 @@ module bhn_sharer_enc #(
           // Remove a sharer
           // ------------------------------------------------------------------
           ENC_REMOVE: begin
-            entry_out[1:0]      = state;
-            entry_out[2+:TAG_W] = entry_in[2+:TAG_W];
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = state;
+            entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
             if (coarse) begin
-              entry_out[F0_COARSE]              = 1'b1;
-              entry_out[F0_SHARERS+:GROUPS_MAX] = groups;
-              entry_out[F0_OVF]                 = overflow;
-            end else if ((ptr_valid & ~match) != {PTRS{1'b0}}) begin
-              for (k = 0; k < PTRS; k = k + 1) begin
+              entry_out[F0_COARSE]                = 1'b1;
+              entry_out[F0_SHARERS+:ENTRY_GROUPS] = groups;
+              entry_out[F0_OVF]                   = overflow;
+            end else if ((ptr_valid & ~match) != {ENTRY_PTRS{1'b0}}) begin
+              for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
                 if (ptr_valid[k] && !match[k]) begin
-                  entry_out[F0_SHARERS+k*PTR_W+:CORE_W] = ptr[k];
-                  entry_out[F0_PVALID+k]                = 1'b1;
-                  entry_out[F0_SPEC_RD+k]               = spec_rd[k];
-                  entry_out[F0_EPOCH+2*k+:2]            = epoch[2*k+:2];
+                  entry_out[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W] = ptr[k];
+                  entry_out[F0_PVALID+k]                      = 1'b1;
+                  entry_out[F0_SPEC_RD+k]                     = spec_rd[k];
+                  entry_out[F0_EPOCH+2*k+:2]                  = epoch[2*k+:2];
                 end
               end
               entry_out[F0_SPEC_WR] = spec_wr && !match[0];
@@ -221,7 +197,7 @@ module bhn_sharer_enc #(
           default: begin
             // A requester already named registers its read in place
             if ((op == ENC_MARK) && spec_rd_set) begin
-              for (k = 0; k < PTRS; k = k + 1) begin
+              for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
                 if (match[k]) begin
                   spec_rd[k]    = 1'b1;
                   epoch[2*k+:2] = spec_epoch;
@@ -229,30 +205,30 @@ module bhn_sharer_enc #(
               end
               overflow = overflow || coarse;
             end
-            entry_out[1:0]       = state;
-            entry_out[2+:TAG_W]  = entry_in[2+:TAG_W];
-            entry_out[F0_COARSE] = coarse;
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = state;
+            entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
+            entry_out[F0_COARSE]                  = coarse;
             if (coarse) begin
-              entry_out[F0_SHARERS+:GROUPS_MAX] = groups;
+              entry_out[F0_SHARERS+:ENTRY_GROUPS] = groups;
             end else begin
-              for (k = 0; k < PTRS; k = k + 1) begin
+              for (k = 0; k < ENTRY_PTRS; k = k + 1) begin
                 if (ptr_valid[k]) begin
-                  entry_out[F0_SHARERS+k*PTR_W+:CORE_W] = ptr[k];
+                  entry_out[F0_SHARERS+k*ENTRY_PTR_W+:CORE_W] = ptr[k];
                 end
               end
-              entry_out[F0_PVALID+:PTRS]  = ptr_valid;
-              entry_out[F0_SPEC_RD+:PTRS] = spec_rd & ptr_valid;
-              entry_out[F0_EPOCH+:2*PTRS] = epoch;
+              entry_out[F0_PVALID+:ENTRY_PTRS]  = ptr_valid;
+              entry_out[F0_SPEC_RD+:ENTRY_PTRS] = spec_rd & ptr_valid;
+              entry_out[F0_EPOCH+:2*ENTRY_PTRS] = epoch;
             end
             entry_out[F0_SPEC_WR] = spec_wr;
             entry_out[F0_OVF]     = overflow;
-            if (state == `BHN_DS_I) begin
+            if (state == DS_I) begin
               entry_out = {SLOT_W{1'b0}};
             end
           end
         endcase
 
-        has_spec = (|(entry_out[F0_SPEC_RD+:PTRS] & entry_out[F0_PVALID+:PTRS]))
+        has_spec = (|(entry_out[F0_SPEC_RD+:ENTRY_PTRS] & entry_out[F0_PVALID+:ENTRY_PTRS]))
             || entry_out[F0_SPEC_WR];
         overflow_new = entry_out[F0_OVF] && !entry_in[F0_OVF];
       end
@@ -262,25 +238,25 @@ module bhn_sharer_enc #(
       // ======================================================================
       // Exact vector and speculative pointers
       // ======================================================================
-      reg     [NUM_CORES-1:0] vector;
-      reg     [NUM_CORES-1:0] core_bit;
-      reg     [   SPTR_W-1:0] sptr       [0:SPTRS-1];
-      reg     [    SPTRS-1:0] match;
-      reg     [    SPTRS-1:0] free_first;
-      reg     [   SPTR_W-1:0] own_sptr;
-      reg                     spec_wr;
-      reg                     overflow;
-      reg                     keep_wr;
-      integer                 k;
+      reg     [   NUM_CORES-1:0] vector;
+      reg     [   NUM_CORES-1:0] core_bit;
+      reg     [ENTRY_SPTR_W-1:0] sptr       [0:ENTRY_SPTRS-1];
+      reg     [ ENTRY_SPTRS-1:0] match;
+      reg     [ ENTRY_SPTRS-1:0] free_first;
+      reg     [ENTRY_SPTR_W-1:0] own_sptr;
+      reg                        spec_wr;
+      reg                        overflow;
+      reg                        keep_wr;
+      integer                    k;
 
       always @(*) begin
         vector   = entry_in[F1_VECTOR+:NUM_CORES];
         core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
         spec_wr  = entry_in[F1_SPEC_WR] && !stale_wr;
         overflow = entry_in[F1_OVF];
-        own_sptr = {SPTR_W{1'b0}};
-        for (k = 0; k < SPTRS; k = k + 1) begin
-          sptr[k]  = stale_ptr[k] ? {SPTR_W{1'b0}} : entry_in[F1_SPTR+k*SPTR_W+:SPTR_W];
+        own_sptr = {ENTRY_SPTR_W{1'b0}};
+        for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+          sptr[k]  = stale_ptr[k] ? {ENTRY_SPTR_W{1'b0}} : entry_in[F1_SPTR+k*ENTRY_SPTR_W+:ENTRY_SPTR_W];
           match[k] = sptr[k][CORE_W] && (sptr[k][CORE_W-1:0] == core);
           if (match[k]) begin
             own_sptr = sptr[k];
@@ -288,7 +264,7 @@ module bhn_sharer_enc #(
         end
         free_first[0] = !sptr[0][CORE_W];
         free_first[1] = sptr[0][CORE_W] && !sptr[1][CORE_W];
-        keep_wr       = (state == `BHN_DS_E) && match[0] && spec_wr;
+        keep_wr       = (state == DS_E) && match[0] && spec_wr;
 
         entry_out     = {SLOT_W{1'b0}};
         case (op)
@@ -297,12 +273,12 @@ module bhn_sharer_enc #(
           // Single owner
           // ------------------------------------------------------------------
           ENC_OWNER: begin
-            entry_out[1:0]                  = `BHN_DS_E;
-            entry_out[2+:TAG_W]             = tag_in;
-            entry_out[F1_VECTOR+:NUM_CORES] = core_bit;
-            entry_out[F1_SPTR+:SPTR_W]      = own_sptr;
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = DS_E;
+            entry_out[ENTRY_TAG+:TAG_W]           = tag_in;
+            entry_out[F1_VECTOR+:NUM_CORES]       = core_bit;
+            entry_out[F1_SPTR+:ENTRY_SPTR_W]      = own_sptr;
             if (spec_rd_set || spec_wr_set) begin
-              entry_out[F1_SPTR+:SPTR_W] = {spec_epoch, 1'b1, core};
+              entry_out[F1_SPTR+:ENTRY_SPTR_W] = {spec_epoch, 1'b1, core};
             end
             entry_out[F1_SPEC_WR] = keep_wr || spec_wr_set;
           end
@@ -311,18 +287,18 @@ module bhn_sharer_enc #(
           // Add a sharer
           // ------------------------------------------------------------------
           ENC_ADD: begin
-            entry_out[1:0]                  = `BHN_DS_S;
-            entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
-            entry_out[F1_VECTOR+:NUM_CORES] = vector | core_bit;
-            for (k = 0; k < SPTRS; k = k + 1) begin
-              if (spec_rd_set && (match[k] || ((match == {SPTRS{1'b0}}) && free_first[k]))) begin
+            entry_out[ENTRY_STATE+:ENTRY_STATE_W] = DS_S;
+            entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
+            entry_out[F1_VECTOR+:NUM_CORES]       = vector | core_bit;
+            for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+              if (spec_rd_set && (match[k] || ((match == {ENTRY_SPTRS{1'b0}}) && free_first[k]))) begin
                 sptr[k] = {spec_epoch, 1'b1, core};
               end
-              entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = sptr[k];
+              entry_out[F1_SPTR+k*ENTRY_SPTR_W+:ENTRY_SPTR_W] = sptr[k];
             end
             entry_out[F1_SPEC_WR] = spec_wr;
             entry_out[F1_OVF] = overflow
-                || (spec_rd_set && (match == {SPTRS{1'b0}}) && (free_first == {SPTRS{1'b0}}));
+                || (spec_rd_set && (match == {ENTRY_SPTRS{1'b0}}) && (free_first == {ENTRY_SPTRS{1'b0}}));
           end
 
           // ------------------------------------------------------------------
@@ -330,12 +306,12 @@ module bhn_sharer_enc #(
           // ------------------------------------------------------------------
           ENC_REMOVE: begin
             if ((vector & ~core_bit) != {NUM_CORES{1'b0}}) begin
-              entry_out[1:0]                  = state;
-              entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
-              entry_out[F1_VECTOR+:NUM_CORES] = vector & ~core_bit;
-              for (k = 0; k < SPTRS; k = k + 1) begin
+              entry_out[ENTRY_STATE+:ENTRY_STATE_W] = state;
+              entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
+              entry_out[F1_VECTOR+:NUM_CORES]       = vector & ~core_bit;
+              for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
                 if (!match[k]) begin
-                  entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = sptr[k];
+                  entry_out[F1_SPTR+k*ENTRY_SPTR_W+:ENTRY_SPTR_W] = sptr[k];
                 end
               end
               entry_out[F1_SPEC_WR] = spec_wr && !match[0];
@@ -352,19 +328,19 @@ module bhn_sharer_enc #(
 
           default: begin
             if ((op == ENC_MARK) && spec_rd_set) begin
-              for (k = 0; k < SPTRS; k = k + 1) begin
-                if (match[k] || ((match == {SPTRS{1'b0}}) && free_first[k])) begin
+              for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+                if (match[k] || ((match == {ENTRY_SPTRS{1'b0}}) && free_first[k])) begin
                   sptr[k] = {spec_epoch, 1'b1, core};
                 end
               end
-              overflow = overflow || ((match == {SPTRS{1'b0}}) && (free_first == {SPTRS{1'b0}}));
+              overflow = overflow || ((match == {ENTRY_SPTRS{1'b0}}) && (free_first == {ENTRY_SPTRS{1'b0}}));
             end
-            if (state != `BHN_DS_I) begin
-              entry_out[1:0]                  = state;
-              entry_out[2+:TAG_W]             = entry_in[2+:TAG_W];
-              entry_out[F1_VECTOR+:NUM_CORES] = vector;
-              for (k = 0; k < SPTRS; k = k + 1) begin
-                entry_out[F1_SPTR+k*SPTR_W+:SPTR_W] = sptr[k];
+            if (state != DS_I) begin
+              entry_out[ENTRY_STATE+:ENTRY_STATE_W] = state;
+              entry_out[ENTRY_TAG+:TAG_W]           = entry_in[ENTRY_TAG+:TAG_W];
+              entry_out[F1_VECTOR+:NUM_CORES]       = vector;
+              for (k = 0; k < ENTRY_SPTRS; k = k + 1) begin
+                entry_out[F1_SPTR+k*ENTRY_SPTR_W+:ENTRY_SPTR_W] = sptr[k];
               end
               entry_out[F1_SPEC_WR] = spec_wr;
               entry_out[F1_OVF]     = overflow;
@@ -372,7 +348,7 @@ module bhn_sharer_enc #(
           end
         endcase
 
-        has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+SPTR_W+CORE_W]
+        has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+ENTRY_SPTR_W+CORE_W]
             || entry_out[F1_SPEC_WR];
         overflow_new = entry_out[F1_OVF] && !entry_in[F1_OVF];
       end

@@ -35,6 +35,6 @@
   function automatic int holder_count(entry_t e);
     int sat = (NUM_CORES < 4) ? NUM_CORES : 4;
     int n = $countones(holders_of(e));
-    if (e.dir_state != `BHN_DS_I && e.coarse) return sat;
+    if (e.dir_state != DS_I && e.coarse) return sat;
     return (n > sat) ? sat : n;
   endfunction

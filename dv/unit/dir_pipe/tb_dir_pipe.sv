@@ -17,6 +17,7 @@ module tb_dir_pipe #(
 );
 
   `include "dir_pipe_dut.svh"
+  `include "bhn_dir_entry.vh"
 
   // Transaction inputs held idle
   assign live_map   = '0;
@@ -43,7 +44,7 @@ module tb_dir_pipe #(
   function automatic bit [NUM_CORES-1:0] holders_of(entry_t e);
     bit [NUM_CORES-1:0] h;
     h = '0;
-    if (e.dir_state != `BHN_DS_I) begin
+    if (e.dir_state != DS_I) begin
       if (e.coarse) begin
         for (int c = 0; c < NUM_CORES; c++) h[c] = e.groups[c/GROUP_SIZE];
       end else begin
@@ -56,7 +57,7 @@ module tb_dir_pipe #(
   function automatic entry_t make_owner(int core, bit [TAG_W-1:0] tag);
     entry_t e;
     e                  = '0;
-    e.dir_state        = `BHN_DS_E;
+    e.dir_state        = DS_E;
     e.tag              = tag;
     e.holder_set       = '0;
     e.holder_set[core] = 1'b1;
@@ -68,7 +69,7 @@ module tb_dir_pipe #(
   function automatic entry_t add_sharer(entry_t e, int core);
     entry_t n;
     n    = e;
-    n.dir_state = `BHN_DS_S;
+    n.dir_state = DS_S;
     if (e.coarse) begin
       n.groups[core/GROUP_SIZE] = 1'b1;
     end else if (!e.holder_set[core] && (SHARER_FMT == 0) && ($countones(e.holder_set) == 3)) begin
@@ -106,7 +107,7 @@ module tb_dir_pipe #(
     for (int w = 0; w < WAYS; w++) begin
       if (!locked[w]) begin
         found = 1;
-        if (model_dir[set][w].dir_state == `BHN_DS_I) return w;
+        if (model_dir[set][w].dir_state == DS_I) return w;
       end
     end
     if (!found) return 0;
@@ -141,7 +142,7 @@ module tb_dir_pipe #(
       if (e.coarse) begin
         e.groups = s[3+TAG_W+:16];
         if (pvalid != 0) problem = "pointers valid in coarse mode";
-        if (e.dir_state != `BHN_DS_S) problem = "coarse entry not in S";
+        if (e.dir_state != DS_S) problem = "coarse entry not in S";
       end else begin
         for (int k = 0; k < 3; k++) begin
           if (pvalid[k]) begin
@@ -151,25 +152,25 @@ module tb_dir_pipe #(
             else e.holder_set[p] = 1'b1;
           end
         end
-        if (e.dir_state == `BHN_DS_E && pvalid != 3'b001) problem = "E owner not pointer 0 alone";
-        if (e.dir_state == `BHN_DS_S && pvalid == 3'b000) problem = "S entry without sharer";
+        if (e.dir_state == DS_E && pvalid != 3'b001) problem = "E owner not pointer 0 alone";
+        if (e.dir_state == DS_S && pvalid == 3'b000) problem = "S entry without sharer";
       end
       for (int b = 35 + TAG_W; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
     end else begin
       e.holder_set = s[2+TAG_W+:NUM_CORES];
       for (int b = 2 + TAG_W + NUM_CORES; b < SLOT_W; b++)
       if (s[b]) problem = "speculative or spare bit set";
-      if (e.dir_state == `BHN_DS_E && $countones(e.holder_set) != 1)
+      if (e.dir_state == DS_E && $countones(e.holder_set) != 1)
         problem = "E without a single owner";
-      if (e.dir_state == `BHN_DS_S && e.holder_set == 0) problem = "S entry without sharer";
+      if (e.dir_state == DS_S && e.holder_set == 0) problem = "S entry without sharer";
     end
-    if (e.dir_state == `BHN_DS_I) e = '0;
+    if (e.dir_state == DS_I) e = '0;
     return e;
   endfunction
 
   function automatic bit same_entry(entry_t a, entry_t b);
     if (a.dir_state != b.dir_state) return 0;
-    if (a.dir_state == `BHN_DS_I) return 1;
+    if (a.dir_state == DS_I) return 1;
     return (a.tag == b.tag) && (a.coarse == b.coarse) && (a.coarse ? (a.groups == b.groups) : (a.holder_set == b.holder_set));
   endfunction
 
@@ -359,7 +360,7 @@ module tb_dir_pipe #(
     d3_set_known = set;
 
     for (int w = 0; w < WAYS; w++) begin
-      if (model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
+      if (model_dir[set][w].dir_state != DS_I && model_dir[set][w].tag == tag) hit_way = w;
     end
     e                    = (hit_way >= 0) ? model_dir[set][hit_way] : '0;
     n                    = e;
@@ -368,7 +369,7 @@ module tb_dir_pipe #(
     requester_bit[r.src] = 1'b1;
     names                = h[r.src];
     others               = h & ~requester_bit;
-    is_exclusive         = (e.dir_state == `BHN_DS_E);
+    is_exclusive         = (e.dir_state == DS_E);
     expected_way         = (hit_way >= 0) ? hit_way : 0;
 
     case (r.request_class)
@@ -559,7 +560,7 @@ module tb_dir_pipe #(
         fail_check($sformatf("evb line %h expected %h", evb_ins_line, {v.tag, set, SLICE}));
       if (evb_ins_tgt !== holders_of(v))
         fail_check($sformatf("evb tgt %h expected %h", evb_ins_tgt, holders_of(v)));
-      if (evb_ins_owner_e !== (v.dir_state == `BHN_DS_E)) fail_check("evb owner_e");
+      if (evb_ins_owner_e !== (v.dir_state == DS_E)) fail_check("evb owner_e");
     end
 
     // Model update
@@ -596,7 +597,7 @@ module tb_dir_pipe #(
     d3_set_known = set;
     tag          = evicted.addr[9+SET_W+:TAG_W];
     for (int w = 0; w < WAYS; w++) begin
-      if (model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag) hit_way = w;
+      if (model_dir[set][w].dir_state != DS_I && model_dir[set][w].tag == tag) hit_way = w;
     end
     if (hit_way >= 0) h = holders_of(model_dir[set][hit_way]);
     if (hit_way >= 0 && h[evicted.src]) begin
@@ -625,7 +626,7 @@ module tb_dir_pipe #(
       if (m.locked_d1[m.way]) begin
         expected_retry = 1;
         last_row = "flush_locked";
-      end else if (v.dir_state == `BHN_DS_I) begin
+      end else if (v.dir_state == DS_I) begin
         last_row = "flush_invalid";
       end else if (!(m.evb_free_d2 > m.evb_flight_d2)) begin
         expected_retry = 1;
@@ -638,7 +639,7 @@ module tb_dir_pipe #(
                      "flush evb line %h expected %h", evb_ins_line, {v.tag, SET_W'(m.set), SLICE}));
         if (evb_ins_tgt !== holders_of(v))
           fail_check($sformatf("flush evb tgt %h expected %h", evb_ins_tgt, holders_of(v)));
-        if (evb_ins_owner_e !== (v.dir_state == `BHN_DS_E)) fail_check("flush evb owner_e");
+        if (evb_ins_owner_e !== (v.dir_state == DS_E)) fail_check("flush evb owner_e");
         model_dir[m.set][m.way] = '0;
       end
       if (!fl_done_valid) fail_check("flush lookup without its result");

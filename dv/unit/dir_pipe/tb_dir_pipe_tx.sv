@@ -17,6 +17,7 @@ module tb_dir_pipe_tx #(
 );
 
   `include "dir_pipe_dut.svh"
+  `include "bhn_dir_entry.vh"
 
   // Responses always taken, no ack locks
   assign rsp_evq_ready = 1'b1;
@@ -25,7 +26,6 @@ module tb_dir_pipe_tx #(
   assign alock_way     = '0;
 
   localparam SP_W = CORE_W + 3;
-  localparam F1_SPTR = 2 + TAG_W + NUM_CORES;
   localparam [2:0] SLICE = 3'd3;
 
   // Testbench request kinds
@@ -117,7 +117,7 @@ module tb_dir_pipe_tx #(
 
   function automatic bit [NUM_CORES-1:0] holders_of(entry_t e);
     bit [NUM_CORES-1:0] h = '0;
-    if (e.dir_state == `BHN_DS_I) return h;
+    if (e.dir_state == DS_I) return h;
     if (e.coarse) begin
       for (int c = 0; c < NUM_CORES; c++) h[c] = e.groups[c/GROUP_SIZE];
       return h;
@@ -152,7 +152,7 @@ module tb_dir_pipe_tx #(
   // writer holds nothing (Interface Specification section 9.3).
   function automatic entry_t resolve(entry_t e, snapshot_t s);
     entry_t n = e;
-    if (e.dir_state == `BHN_DS_I) return empty_entry();
+    if (e.dir_state == DS_I) return empty_entry();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (n.spec_readers[c] && !is_live(s, c, n.reader_epoch[c])) begin
         n.spec_readers[c] = 0;
@@ -168,7 +168,7 @@ module tb_dir_pipe_tx #(
 
   function automatic bit [NUM_CORES-1:0] live_readers(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.dir_state == `BHN_DS_I) return v;
+    if (e.dir_state == DS_I) return v;
     for (int c = 0; c < NUM_CORES; c++)
     v[c] = e.spec_readers[c] && is_live(s, c, e.reader_epoch[c]);
     return v;
@@ -176,21 +176,21 @@ module tb_dir_pipe_tx #(
 
   function automatic bit [NUM_CORES-1:0] live_writer(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.dir_state != `BHN_DS_I && e.spec_writer && is_live(s, e.writer_core, e.writer_epoch))
+    if (e.dir_state != DS_I && e.spec_writer && is_live(s, e.writer_core, e.writer_epoch))
       v[e.writer_core] = 1'b1;
     return v;
   endfunction
 
   function automatic bit [NUM_CORES-1:0] overflow_readers(entry_t e, snapshot_t s);
     bit [NUM_CORES-1:0] v = '0;
-    if (e.dir_state == `BHN_DS_I || !e.overflow_bit) return v;
+    if (e.dir_state == DS_I || !e.overflow_bit) return v;
     v = holders_of(e);
     for (int c = 0; c < NUM_CORES; c++) v[c] = v[c] && is_active(s, c);
     return v;
   endfunction
 
   function automatic bit dead_only(entry_t e, snapshot_t s);
-    return e.dir_state == `BHN_DS_E && e.spec_writer &&
+    return e.dir_state == DS_E && e.spec_writer &&
         !is_live(s, e.writer_core, e.writer_epoch) && s.dead[e.writer_core*4+e.writer_epoch];
   endfunction
 
@@ -214,7 +214,7 @@ module tb_dir_pipe_tx #(
 
   function automatic entry_t add_holder(entry_t e, int c, bit set_reader, bit [1:0] ep);
     entry_t n = e;
-    n.dir_state = `BHN_DS_S;
+    n.dir_state = DS_S;
     if (n.coarse) begin
       n.groups[c/GROUP_SIZE] = 1'b1;
     end else if (SHARER_FMT == 0 && !n.holder_set[c] && $countones(n.holder_set) == 3) begin
@@ -239,9 +239,9 @@ module tb_dir_pipe_tx #(
   function automatic entry_t make_owner(entry_t e, int c, bit [TAG_W-1:0] tag, bit set_reader,
                                         bit set_writer, bit [1:0] ep);
     entry_t n = empty_entry();
-    bit keep_reader = set_reader || (e.dir_state != `BHN_DS_I && e.spec_readers[c]);
-    bit keep_writer = set_writer || (e.dir_state == `BHN_DS_E && e.spec_writer && e.writer_core == c);
-    n.dir_state     = `BHN_DS_E;
+    bit keep_reader = set_reader || (e.dir_state != DS_I && e.spec_readers[c]);
+    bit keep_writer = set_writer || (e.dir_state == DS_E && e.spec_writer && e.writer_core == c);
+    n.dir_state     = DS_E;
     n.tag           = tag;
     n.holder_set[c] = 1'b1;
     if (SHARER_FMT == 0) begin
@@ -296,7 +296,7 @@ module tb_dir_pipe_tx #(
     if (allowed == 0) return 0;
     kind = 2;
     for (int w = 0; w < WAYS; w++)
-    if (allowed[w] && model_dir[set][w].dir_state == `BHN_DS_I) return w;
+    if (allowed[w] && model_dir[set][w].dir_state == DS_I) return w;
     for (int w = 0; w < WAYS; w++) if (allowed[w] && dead_only(model_dir[set][w], s)) return w;
     kind = 3;
     for (int w = 0; w < WAYS; w++) begin
@@ -385,13 +385,13 @@ module tb_dir_pipe_tx #(
       end
       for (int b = F1_SPTR + 2 * SP_W + 2; b < SLOT_W; b++) if (s[b]) problem = "spare bit set";
     end
-    if (e.dir_state == `BHN_DS_E && $countones(e.holder_set) != 1)
+    if (e.dir_state == DS_E && $countones(e.holder_set) != 1)
       problem = "E without a single owner";
-    if (e.dir_state == `BHN_DS_S && holders_of(e) == 0) problem = "S entry without sharer";
-    if (e.spec_writer && e.dir_state != `BHN_DS_E) problem = "writer flag outside E";
+    if (e.dir_state == DS_S && holders_of(e) == 0) problem = "S entry without sharer";
+    if (e.spec_writer && e.dir_state != DS_E) problem = "writer flag outside E";
     if ((e.spec_readers & ~e.holder_set) != 0)
       problem = "speculative record of a core that is not a holder";
-    if (e.dir_state == `BHN_DS_I) begin
+    if (e.dir_state == DS_I) begin
       if (s != 0) problem = "I entry not zero";
       e = empty_entry();
     end
@@ -413,7 +413,7 @@ module tb_dir_pipe_tx #(
 
   function automatic bit same_entry(entry_t a, entry_t b);
     if (a.dir_state != b.dir_state) return 0;
-    if (a.dir_state == `BHN_DS_I) return 1;
+    if (a.dir_state == DS_I) return 1;
     if (a.tag != b.tag || a.coarse != b.coarse || a.overflow_bit != b.overflow_bit || a.spec_writer != b.spec_writer)
       return 0;
     if (a.coarse ? (a.groups != b.groups) : (a.holder_set != b.holder_set)) return 0;
@@ -606,7 +606,7 @@ module tb_dir_pipe_tx #(
     set_writer = lookup_request.kind inside {`BHN_RC_TX_READ_UN, `BHN_RC_TX_REG_WRITE};
 
     for (int w = 0; w < WAYS; w++) begin
-      if (lookup_request.kind < K_SCRUB && model_dir[set][w].dir_state != `BHN_DS_I && model_dir[set][w].tag == tag)
+      if (lookup_request.kind < K_SCRUB && model_dir[set][w].dir_state != DS_I && model_dir[set][w].tag == tag)
         hit_way = w;
     end
     e = (hit_way >= 0) ? model_dir[set][hit_way] : empty_entry();
@@ -631,7 +631,7 @@ module tb_dir_pipe_tx #(
     conflicting = '0;
     // A DMA read also invalidates an E owner, so a live reader that owns the
     // line conflicts with it.
-    exclusive_owner = (e.dir_state == `BHN_DS_E) ? holders_of(e) : '0;
+    exclusive_owner = (e.dir_state == DS_E) ? holders_of(e) : '0;
     if (hit_way >= 0 && lookup_request.kind < K_EVICT && !(tx && !is_active(
             s, r
         )) && !atomic_fails) begin
@@ -650,7 +650,7 @@ module tb_dir_pipe_tx #(
       if (tb_locked[set][lookup_request.way]) begin
         row        = "flush_locked";
         x.fl_retry = 1;
-      end else if (v.dir_state == `BHN_DS_I) begin
+      end else if (v.dir_state == DS_I) begin
         row = "flush_invalid";
       end else if (dead_only(v, s)) begin
         row     = "flush_dead_writer";
@@ -665,7 +665,7 @@ module tb_dir_pipe_tx #(
         x.insert = 1;
         x.insert_targets = holders_of(v);
         x.insert_tag = v.tag;
-        x.insert_owner_e = (v.dir_state == `BHN_DS_E);
+        x.insert_owner_e = (v.dir_state == DS_E);
         x.abort = live_readers(v, s) | live_writer(v, s) | overflow_readers(v, s);
         x.abort_false = x.abort & ~(live_readers(v, s) | live_writer(v, s));
         x.cause = `BHN_CAUSE_CAPACITY;
@@ -679,7 +679,7 @@ module tb_dir_pipe_tx #(
         row     = "evict_hit";
       end else begin
         n = e;
-        x.write = (hit_way >= 0) && (model_dir[set][hit_way].dir_state != `BHN_DS_I) && (e.dir_state == `BHN_DS_I);
+        x.write = (hit_way >= 0) && (model_dir[set][hit_way].dir_state != DS_I) && (e.dir_state == DS_I);
         row = (hit_way >= 0) ? "evict_not_named" : "evict_miss";
       end
       if (hit_way >= 0 && (own_exact_in(
@@ -724,11 +724,11 @@ module tb_dir_pipe_tx #(
       x.abort_false = conflicting & ~exact;
       x.cause       = dma ? `BHN_CAUSE_DMA : `BHN_CAUSE_CONFLICT;
       if ((conflicting & live_write) != 0) e = empty_entry();
-      x.write = (hit_way >= 0) && (e.dir_state == `BHN_DS_I) && (model_dir[set][hit_way].dir_state != `BHN_DS_I);
+      x.write = (hit_way >= 0) && (e.dir_state == DS_I) && (model_dir[set][hit_way].dir_state != DS_I);
       h = holders_of(e);
       names = h[r];
       others = h & ~requester_bit;
-      is_exclusive = (e.dir_state == `BHN_DS_E);
+      is_exclusive = (e.dir_state == DS_E);
       is_coarse = e.coarse;
       kept_reader = e.overflow_bit && is_active(s, r);
       n = e;
@@ -764,12 +764,12 @@ module tb_dir_pipe_tx #(
               x.replay = 1;
             end else begin
               entry_t victim_entry = model_dir[set][v];
-              row = (kind == 2) ? (victim_entry.dir_state == `BHN_DS_I ? "miss_free" : "miss_dead_way") : "miss_evict";
+              row = (kind == 2) ? (victim_entry.dir_state == DS_I ? "miss_free" : "miss_dead_way") : "miss_evict";
               if (kind == 3) begin
                 x.insert = 1;
                 x.insert_targets = holders_of(victim_entry);
                 x.insert_tag = victim_entry.tag;
-                x.insert_owner_e = (victim_entry.dir_state == `BHN_DS_E);
+                x.insert_owner_e = (victim_entry.dir_state == DS_E);
                 x.abort = live_readers(victim_entry, s) | live_writer(victim_entry, s) |
                     overflow_readers(victim_entry, s);
                 x.abort_false =
@@ -800,7 +800,7 @@ module tb_dir_pipe_tx #(
             x.data_mem = 1;
             x.grant    = `BHN_CS_E;
             n          = make_owner(e, r, tag, kept_reader || set_reader, set_writer, ep);
-            row        = (e.dir_state == `BHN_DS_I) ? "read_entry_emptied" : "read_alone";
+            row        = (e.dir_state == DS_I) ? "read_entry_emptied" : "read_alone";
           end else if (read_access) begin
             x.data_mem = 1;
             x.grant    = `BHN_CS_S;
@@ -874,7 +874,7 @@ module tb_dir_pipe_tx #(
         `BHN_RC_ATOMIC, `BHN_RC_DMA_WRITE: begin
           string prefix = atomic ? "atomic" : "dma_write";
           x.data_mem = 1;
-          if (e.dir_state != `BHN_DS_I) begin
+          if (e.dir_state != DS_I) begin
             x.snoop_sent = 1;
             x.snp_tgt    = h;
             x.wbl        = is_exclusive;
@@ -897,7 +897,7 @@ module tb_dir_pipe_tx #(
             n       = empty_entry();
             row     = "dma_read_owner";
           end else begin
-            row = (e.dir_state != `BHN_DS_I) ? "dma_read_keep" : (hit_way >= 0) ? "dma_read_emptied"
+            row = (e.dir_state != DS_I) ? "dma_read_keep" : (hit_way >= 0) ? "dma_read_emptied"
                 : "dma_read_miss";
           end
         end
@@ -1322,7 +1322,7 @@ module tb_dir_pipe_tx #(
   // Hot set down to one line
   task automatic fresh_keep(int tag_index);
     for (int w = 0; w < WAYS; w++) begin
-      if (!(model_dir[hot_set][w].dir_state != `BHN_DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
+      if (!(model_dir[hot_set][w].dir_state != DS_I && model_dir[hot_set][w].tag == tags[tag_index]))
       begin
         req_t lookup_request = make_req(K_FLUSH, 0, 0);
         lookup_request.way = w;
@@ -1532,7 +1532,7 @@ module tb_dir_pipe_tx #(
     begin_tx(c0, 11);
     step(`BHN_RC_TX_READ_SH, c0, 0, "miss_free");
     step(`BHN_RC_ATOMIC, c0, 0, "atomic_active_fails+self");
-    if (model_dir[hot_set][0].dir_state != `BHN_DS_E) fail_check("failed atomic changed the entry");
+    if (model_dir[hot_set][0].dir_state != DS_E) fail_check("failed atomic changed the entry");
 
     // Atomic beats live readers
     fresh();

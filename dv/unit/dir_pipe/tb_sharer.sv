@@ -18,12 +18,7 @@ module tb_sharer #(
   localparam GROUPS = NUM_CORES / GROUP_SIZE;
   localparam SP_W = CORE_W + 3;
 
-  localparam [2:0] ENC_KEEP = 3'd0;
-  localparam [2:0] ENC_OWNER = 3'd1;
-  localparam [2:0] ENC_ADD = 3'd2;
-  localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR = 3'd4;
-  localparam [2:0] ENC_MARK = 3'd5;
+  `include "bhn_dir_entry.vh"
 
   // ==========================================================================
   // Field view of an entry, both formats
@@ -119,20 +114,20 @@ module tb_sharer #(
     f.tag = TAG_W'({$urandom(), $urandom()});
     if (SHARER_FMT == 0) begin
       if (r < 4) begin
-        f.dir_state = `BHN_DS_E;
+        f.dir_state = DS_E;
         f.core[0]   = $urandom_range(NUM_CORES - 1, 0);
         f.valid     = 3'b001;
         f.spec_rd   = 3'($urandom_range(1, 0));
         f.epoch[0]  = 2'($urandom());
         f.spec_wr   = $urandom_range(1, 0);
       end else if (r < 6) begin
-        f.dir_state = `BHN_DS_S;
+        f.dir_state = DS_S;
         f.coarse    = 1;
         f.groups    = 16'($urandom()) & 16'((32'd1 << GROUPS) - 1);
         if (f.groups == 0) f.groups[0] = 1'b1;
         f.overflow = $urandom_range(1, 0);
       end else begin
-        f.dir_state    = `BHN_DS_S;
+        f.dir_state    = DS_S;
         f.valid = 3'($urandom_range(7, 1));
         for (int k = 0; k < 3; k++) begin
           if (f.valid[k]) begin
@@ -146,11 +141,11 @@ module tb_sharer #(
       end
     end else begin
       if (r < 4) begin
-        f.dir_state                              = `BHN_DS_E;
+        f.dir_state                              = DS_E;
         f.vector[$urandom_range(NUM_CORES-1, 0)] = 1'b1;
         f.spec_wr                                = $urandom_range(1, 0);
       end else begin
-        f.dir_state = `BHN_DS_S;
+        f.dir_state = DS_S;
         f.vector    = NUM_CORES'({$urandom(), $urandom()});
         if (f.vector == 0) f.vector[0] = 1'b1;
         f.overflow = $urandom_range(1, 0);
@@ -226,7 +221,7 @@ module tb_sharer #(
 
     case (op)
       ENC_OWNER: begin
-        n.dir_state = `BHN_DS_E;
+        n.dir_state = DS_E;
         n.tag = tag_in;
         if (SHARER_FMT == 0) begin
           n.core[0] = core;
@@ -251,14 +246,14 @@ module tb_sharer #(
           end
         end
         // A kept writer keeps its epoch.
-        if (SHARER_FMT == 0 && c.dir_state == `BHN_DS_E && match_slot == 0 && c.spec_wr && !c.spec_rd[0]
+        if (SHARER_FMT == 0 && c.dir_state == DS_E && match_slot == 0 && c.spec_wr && !c.spec_rd[0]
             && !set_reader && !set_writer)
           n.epoch[0] = c.epoch[0];
-        n.spec_wr = ((c.dir_state == `BHN_DS_E) && match_slot == 0 && c.spec_wr) || set_writer;
+        n.spec_wr = ((c.dir_state == DS_E) && match_slot == 0 && c.spec_wr) || set_writer;
       end
       ENC_ADD: begin
         n    = c;
-        n.dir_state = `BHN_DS_S;
+        n.dir_state = DS_S;
         if (SHARER_FMT == 0) begin
           if (c.coarse) begin
             n.groups[core/GROUP_SIZE] = 1'b1;
@@ -275,7 +270,7 @@ module tb_sharer #(
             n.epoch[free_slot]   = set_reader ? epoch_in : 2'b00;
           end else begin
             n           = empty();
-            n.dir_state = `BHN_DS_S;
+            n.dir_state = DS_S;
             n.tag       = c.tag;
             n.coarse    = 1;
             for (int k = 0; k < 3; k++) n.groups[c.core[k]/GROUP_SIZE] = 1'b1;
@@ -319,7 +314,7 @@ module tb_sharer #(
       ENC_CLEAR: n = empty();
       ENC_MARK: begin
         n = c;
-        if (c.dir_state == `BHN_DS_I) n = empty();
+        if (c.dir_state == DS_I) n = empty();
         else if (set_reader) begin
           if (SHARER_FMT == 0 && c.coarse) begin
             n.overflow = 1;
@@ -337,7 +332,7 @@ module tb_sharer #(
       end
       default: begin
         n = c;
-        if (c.dir_state == `BHN_DS_I) n = empty();
+        if (c.dir_state == DS_I) n = empty();
       end
     endcase
     return n;
@@ -458,7 +453,7 @@ module tb_sharer #(
 
       // Pipeline-like operation
       if (operation_roll < 3) op = ENC_OWNER;
-      else if (operation_roll < 6 && f.dir_state != `BHN_DS_I && !(f.dir_state == `BHN_DS_E && h[c]))
+      else if (operation_roll < 6 && f.dir_state != DS_I && !(f.dir_state == DS_E && h[c]))
         op = ENC_ADD;
       else if (operation_roll < 8 && h[c]) op = ENC_REMOVE;
       else if (operation_roll == 8) op = ENC_CLEAR;
@@ -509,7 +504,7 @@ module tb_sharer #(
         if (count !== CNT_W'(expected_count))
           fail_check($sformatf("count %0d expected %0d", count, expected_count));
       end
-      if (f.dir_state == `BHN_DS_E && h[owner] !== 1'b1) fail_check("owner");
+      if (f.dir_state == DS_E && h[owner] !== 1'b1) fail_check("owner");
       if (has_spec !== expected_has)
         fail_check($sformatf("has_spec %b expected %b", has_spec, expected_has));
       if (live_spec !== expected_live)

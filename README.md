@@ -324,11 +324,6 @@ Each line gives an open item and its reason. None of them fails CI.
   seeds 7 to 10 passed that limit on a core shared with other work, and a
   rerun of seeds 1 to 3 beside a CI run passed in 290 to 298 s. Seeds 7 to 10
   were not run again on an idle machine.
-- The directory entry's field offsets and the sharer encoder's operation
-  codes are declared again in each module that reads them (the directory
-  decision, resolve and vector units and the sharer encoder and decoder),
-  and only the tests check that the copies agree. One shared header in
-  `rtl/include` would remove the copies.
 - The 2-core CI time (98 min 22 s, 22 minutes inside the limit) was measured
   on the tree before the RTL style edits, the script changes and the large
   layout settings of this release. The two Verilator testbench builds are
