@@ -131,6 +131,7 @@ module bhn_dir_decide #(
   reg  read_class;
   reg  upgrade_class;
   reg  write_back;
+  reg  write_data;
 
   always @(posedge clk) begin
     tx_read_shared <= d1_tx_read_shared;
@@ -152,6 +153,7 @@ module bhn_dir_decide #(
     read_class <= d1_read_shared || d1_read_unique || d1_tx_read_shared || d1_tx_read_unique;
     upgrade_class <= d1_upgrade || d1_tx_reg_write;
     write_back <= (d1_class == `BHN_RC_WRITE_BACK);
+    write_data <= (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN);
   end
 
   // The requester's core is decoded in D1 as well, so D2 reads a one-hot
@@ -272,6 +274,22 @@ module bhn_dir_decide #(
   end
 
   wire hit_any = (hit != {WAYS{1'b0}});
+
+  // ==========================================================================
+  // Poisoned ways
+  // ==========================================================================
+  // A poisoned way lost its line and holders, so a request that misses in
+  // its set cannot know whether a core still holds the line. The way also
+  // arrives marked as locked.
+  reg [WAYS-1:0] poisoned;
+
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      poisoned[i] = (way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W] == DS_POISON);
+    end
+  end
+
+  wire poisoned_miss = !hit_any && (poisoned != {WAYS{1'b0}});
 
   assign owner = hit_owner;
 
@@ -396,6 +414,7 @@ module bhn_dir_decide #(
   // Decision
   // ==========================================================================
   reg allocate;
+  reg clear_poison;
 
   // The decision only flags which vectors the aborts take, and the vectors
   // are selected once after it. The late victim choice and the conflict
@@ -434,14 +453,20 @@ module bhn_dir_decide #(
     abort_cause     = `BHN_CAUSE_CAPACITY;
     fl_retry        = 1'b0;
     fl_evict        = 1'b0;
+    clear_poison    = 1'b0;
 
     if (scrub) begin
       // Scrub visit, every way resolved in D3
       write = 1'b1;
 
     end else if (flush) begin
-      // Flush of one way, an I way completes at once
-      if ((locked & flush_way) != {WAYS{1'b0}}) begin
+      // Flush of one way, an I way completes at once. A poisoned way is
+      // written I with nothing to evict.
+      if ((poisoned & flush_way) != {WAYS{1'b0}}) begin
+        op           = ENC_CLEAR;
+        write        = 1'b1;
+        clear_poison = 1'b1;
+      end else if ((locked & flush_way) != {WAYS{1'b0}}) begin
         fl_retry = 1'b1;
       end else if ((way_valid & flush_way) == {WAYS{1'b0}}) begin
         fl_retry = 1'b0;
@@ -499,6 +524,16 @@ module bhn_dir_decide #(
       abort_requester = 1'b1;
       abort_req_false = requester_false;
       abort_cause     = `BHN_CAUSE_CONFLICT;
+
+    end else if (poisoned_miss) begin
+      // Miss beside a poisoned way, answered with an error and no change.
+      // Written-back data still goes to memory.
+      data_none = 1'b1;
+      if (write_data) begin
+        wb_accept = 1'b1;
+      end else begin
+        status = `BHN_ST_ERR;
+      end
 
     end else begin
       // Requester wins, losing holders are aborted
@@ -678,7 +713,7 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Written way and its entry
   // ==========================================================================
-  assign target = allocate ? victim_choice : fl_evict ? flush_way
+  assign target = allocate ? victim_choice : (fl_evict || clear_poison) ? flush_way
       : (scrub || flush) ? {WAYS{1'b0}} : hit;
   assign way = allocate ? victim_way : flush ? fl_way : hit_way;
   assign entry = drop ? {SLOT_W{1'b0}} : hit_entry;

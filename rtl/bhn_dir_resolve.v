@@ -22,6 +22,9 @@ module bhn_dir_resolve #(
 
   localparam CORE_W = $clog2(NUM_CORES);
 
+  // A poisoned slot stays as it is until a flush clears it
+  wire    poisoned = (entry_in[ENTRY_STATE+:ENTRY_STATE_W] == DS_POISON);
+
   integer k;
 
   generate
@@ -48,6 +51,10 @@ module bhn_dir_resolve #(
           entry_out = {SLOT_W{1'b0}};
         end
 
+        if (poisoned) begin
+          entry_out = entry_in;
+        end
+
         has_spec = (|(entry_out[F0_SPEC_RD+:ENTRY_PTRS] & entry_out[F0_PVALID+:ENTRY_PTRS]))
             || entry_out[F0_SPEC_WR];
       end
@@ -72,6 +79,10 @@ module bhn_dir_resolve #(
         // The dead writer was the only holder of an E entry
         if (wr_dead) begin
           entry_out = {SLOT_W{1'b0}};
+        end
+
+        if (poisoned) begin
+          entry_out = entry_in;
         end
 
         has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+ENTRY_SPTR_W+CORE_W]

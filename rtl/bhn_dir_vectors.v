@@ -32,7 +32,8 @@ module bhn_dir_vectors #(
 
   assign state = entry[ENTRY_STATE+:ENTRY_STATE_W];
 
-  wire valid_entry = (state != DS_I);
+  // A poisoned way names no line and no holder
+  wire valid_entry = (state == DS_S) || (state == DS_E);
 
   integer core;
   integer k;

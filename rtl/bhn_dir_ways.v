@@ -68,6 +68,7 @@ module bhn_dir_ways #(
   // Per-way decode against the live and dead maps
   // ==========================================================================
   wire [WAYS*CNT_W-1:0] count;
+  wire [      WAYS-1:0] poisoned;
 
   genvar way;
   generate
@@ -109,9 +110,10 @@ module bhn_dir_ways #(
       );
 
       // Scrub and flush name no line, so they never hit
-      assign way_valid[way] = (state != DS_I);
-      assign hit[way]       = (state != DS_I) && (way_tag == tag) && !maint;
+      assign way_valid[way] = (state == DS_S) || (state == DS_E);
+      assign hit[way]       = way_valid[way] && (way_tag == tag) && !maint;
       assign dead_way[way]  = (state == DS_E) && wr_dead[way];
+      assign poisoned[way]  = (state == DS_POISON);
     end
   endgenerate
 
@@ -135,6 +137,7 @@ module bhn_dir_ways #(
   // ==========================================================================
   // Locked ways
   // ==========================================================================
+  // A poisoned way counts as locked, so no victim search takes it.
   integer entry;
   always @(*) begin
     locked = {WAYS{1'b0}};
@@ -148,6 +151,7 @@ module bhn_dir_ways #(
         locked[alock_way[entry*WAY_W+:WAY_W]] = 1'b1;
       end
     end
+    locked = locked | poisoned;
   end
 
   // ==========================================================================

@@ -47,7 +47,8 @@ module bhn_sharer_dec #(
   assign state = entry[ENTRY_STATE+:ENTRY_STATE_W];
   assign tag   = entry[ENTRY_TAG+:TAG_W];
 
-  wire                    valid_entry = (state != DS_I);
+  // A poisoned way names no line and no holder
+  wire                    valid_entry = (state == DS_S) || (state == DS_E);
 
   // Cores with a transaction open in any epoch
   reg     [NUM_CORES-1:0] active;

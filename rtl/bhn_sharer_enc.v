@@ -32,6 +32,9 @@ module bhn_sharer_enc #(
 
   wire [ENTRY_STATE_W-1:0] state = entry_in[ENTRY_STATE+:ENTRY_STATE_W];
 
+  // A poisoned slot stays as it is until a flush clears it
+  wire poisoned = (state == DS_POISON);
+
   // Coarse group bit of a core
   function [ENTRY_GROUPS-1:0] group_bit;
     input [CORE_W-1:0] member;
@@ -228,6 +231,10 @@ module bhn_sharer_enc #(
           end
         endcase
 
+        if (poisoned) begin
+          entry_out = entry_in;
+        end
+
         has_spec = (|(entry_out[F0_SPEC_RD+:ENTRY_PTRS] & entry_out[F0_PVALID+:ENTRY_PTRS]))
             || entry_out[F0_SPEC_WR];
         overflow_new = entry_out[F0_OVF] && !entry_in[F0_OVF];
@@ -347,6 +354,10 @@ module bhn_sharer_enc #(
             end
           end
         endcase
+
+        if (poisoned) begin
+          entry_out = entry_in;
+        end
 
         has_spec = entry_out[F1_SPTR+CORE_W] || entry_out[F1_SPTR+ENTRY_SPTR_W+CORE_W]
             || entry_out[F1_SPEC_WR];

@@ -257,6 +257,12 @@ module bhn_tracker_entry #(
   wire full_write = is_dma_write && aop_reg[0];
   wire op_reads = is_line_op && !full_write;
 
+  // A line operation answered ERR by its lookup takes the path of a failed
+  // memory read without reading, so it writes nothing and its answer carries
+  // the error. Only a failed lookup ends at the response.
+  wire lookup_err = is_line_op && (d3_status == `BHN_ST_ERR);
+  wire lookup_fail = d3_fail && !lookup_err;
+
   // Line operation after its snoop
   reg [STATES-1:0] op_next;
   always @(*) begin
@@ -354,7 +360,7 @@ module bhn_tracker_entry #(
     // D3 result
     if (d3_replay) begin
       pipe_to = shadow_live ? S_PARK : S_READY;
-    end else if (d3_fail) begin
+    end else if (lookup_fail) begin
       pipe_to = S_RSP;
     end else if (is_write) begin
       pipe_to = d3_wb_accept ? S_WBL : S_RSP;
@@ -362,6 +368,8 @@ module bhn_tracker_entry #(
       pipe_to = d3_need_wbl ? S_WBL : S_SNP;
     end else if (is_dataless) begin
       pipe_to = S_RSP;
+    end else if (lookup_err) begin
+      pipe_to = is_atomic ? S_OPND : S_MEM;
     end else if (is_line_op) begin
       pipe_to = op_next;
     end else begin
@@ -517,7 +525,10 @@ module bhn_tracker_entry #(
             end
             // Without a snoop, a line operation reads now, and a read reads
             // now unless its early read is still good.
-            if (!(d3_fail || is_write || d3_snp_valid || is_dataless)) begin
+            if (lookup_err) begin
+              rd_done_next = 1'b1;
+              rd_err_next  = 1'b1;
+            end else if (!(lookup_fail || is_write || d3_snp_valid || is_dataless)) begin
               if (is_line_op) begin
                 rd_req_next = op_reads;
               end else if (!(rd_req_reg || (rd_out_reg && rd_keep_reg) || rd_done_reg) || shadow_valid_reg) begin
@@ -648,7 +659,7 @@ module bhn_tracker_entry #(
       snp_op_reg   <= d3_snp_op;
       snp_tgt_reg  <= d3_snp_tgt;
       grant_reg    <= d3_grant;
-      if (d3_fail) begin
+      if (lookup_fail) begin
         rsp_op_reg     <= `BHN_RSP_COMP;
         rsp_status_reg <= (d3_status == `BHN_ST_OK) ? `BHN_ST_FAIL : d3_status;
         rsp_state_reg  <= `BHN_CS_I;

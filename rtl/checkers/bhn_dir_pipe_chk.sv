@@ -76,6 +76,8 @@ module bhn_dir_pipe_chk #(
     input wire                             d2_need_ack,
     input wire                             d2_lock,
     input wire [        `BHN_STATUS_W-1:0] d2_status,
+    input wire [                 WAYS-1:0] d2_poisoned,
+    input wire                             d2_poison_miss,
     input wire                             d2_abort_any,
     input wire [            NUM_CORES-1:0] d2_abort_cores,
     input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause,
@@ -251,6 +253,7 @@ module bhn_dir_pipe_chk #(
   localparam [2:0] ENC_CLEAR = 3'd4;
   localparam [`BHN_STATUS_W-1:0] STATUS_OK = `BHN_ST_OK;
   localparam [`BHN_STATUS_W-1:0] STATUS_FAIL = `BHN_ST_FAIL;
+  localparam [`BHN_STATUS_W-1:0] STATUS_ERR = `BHN_ST_ERR;
 
   logic [NUM_CORES-1:0] d2_src_bit;
   logic                 d2_no_line;
@@ -271,7 +274,8 @@ module bhn_dir_pipe_chk #(
   else $error("atomic or DMA lookup expects CompAck or locks its way");
 
   dma_never_fails :
-  assert property (d2_valid && d2_request && d2_dma |-> d2_status == STATUS_OK)
+  assert property (d2_valid && d2_request && d2_dma
+                   |-> (d2_status == STATUS_OK) || (d2_status == STATUS_ERR && d2_poison_miss))
   else $error("DMA lookup answered with a failure");
 
   dma_aborts_with_dma :
@@ -320,6 +324,23 @@ module bhn_dir_pipe_chk #(
   dma_read_keeps_or_clears :
   assert property (d2_no_line && !d2_invalidate && d2_write |-> d2_target == d2_hit && d2_way_emptied)
   else $error("DMA read wrote anything but an empty way");
+
+  // ==========================================================================
+  // Poisoned ways
+  // ==========================================================================
+  poisoned_never_hits :
+  assert property (d2_valid |-> (d2_hit & d2_poisoned) == '0)
+  else $error("poisoned way hit");
+
+  poisoned_only_cleared :
+  assert property (d2_valid && d2_write && (d2_target & d2_poisoned) != '0
+                   |-> d2_op == ENC_CLEAR && !d2_insert && !d2_allocate)
+  else $error("poisoned way written other than by a flush to I");
+
+  poisoned_miss_no_change :
+  assert property (d2_valid && d2_request && d2_poison_miss
+                   |-> !d2_write && !d2_insert && !d2_allocate && !d2_lock && !d2_need_ack)
+  else $error("miss beside a poisoned way changed the directory");
 
   // ==========================================================================
   // Scrub visits and flush lookups
@@ -438,6 +459,8 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d2_need_ack    (need_ack),
     .d2_lock        (lock),
     .d2_status      (status),
+    .d2_poisoned    (u_decide.poisoned),
+    .d2_poison_miss (u_decide.poisoned_miss),
     .d2_abort_any   (abort_any),
     .d2_abort_cores (abort_cores),
     .d2_abort_cause (abort_cause),

@@ -78,7 +78,8 @@ module bhn_sharer_chk #(
     logic [2:0] pvalid;
     state  = entry[1:0];
     pvalid = entry[F0_PVALID+:3];
-    if (state == 2'd3) return 1'b0;
+    // A poisoned slot holds nothing but its state
+    if (state == 2'd3) return (entry >> 2) == '0;
     if (state == 2'd0) return (entry == '0);
     if (SHARER_FMT == 0) begin
       for (int b = F0_END; b < SLOT_W; b++) if (entry[b]) return 1'b0;

@@ -366,8 +366,10 @@ module bhn_tracker_chk #(
   assert property (((ent_filled | ent_to_ack) & ent_line_op & ent_valid) == '0)
   else $error("atomic or DMA request counts a fill or waits for CompAck");
 
+  // A miss beside a poisoned directory way answers ERR
   a_dma_never_fails :
-  assert property ((d3_valid && ent_dma[d3_id]) |-> (!d3_fail && (d3_status == `BHN_ST_OK)))
+  assert property ((d3_valid && ent_dma[d3_id]) |->
+      (!d3_fail && ((d3_status == `BHN_ST_OK) || (d3_status == `BHN_ST_ERR))))
   else $error("lookup of a DMA request failed");
 
   // Entries, ack table and answers
