@@ -131,7 +131,7 @@ module bhn_dir_decide #(
   reg  read_class;
   reg  upgrade_class;
   reg  write_back;
-  reg  write_data;
+  reg  write_class;
 
   always @(posedge clk) begin
     tx_read_shared <= d1_tx_read_shared;
@@ -153,7 +153,7 @@ module bhn_dir_decide #(
     read_class <= d1_read_shared || d1_read_unique || d1_tx_read_shared || d1_tx_read_unique;
     upgrade_class <= d1_upgrade || d1_tx_reg_write;
     write_back <= (d1_class == `BHN_RC_WRITE_BACK);
-    write_data <= (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN);
+    write_class <= (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN);
   end
 
   // The requester's core is decoded in D1 as well, so D2 reads a one-hot
@@ -529,7 +529,7 @@ module bhn_dir_decide #(
       // Miss beside a poisoned way, answered with an error and no change.
       // Written-back data still goes to memory.
       data_none = 1'b1;
-      if (write_data) begin
+      if (write_class) begin
         wb_accept = 1'b1;
       end else begin
         status = `BHN_ST_ERR;

@@ -569,6 +569,29 @@ module tb_sharer #(
       if (expected_stale_writer) row_hits["stale_writer"]++;
       if (expected_live) row_hits["live"]++;
     end
+
+    // A poisoned slot decodes to no holder and passes the encoder unchanged
+    for (int operation = 0; operation <= 5; operation++) begin
+      for (int b = 0; b < NUM_CORES * 4; b++) live_map[b] = $urandom_range(1, 0);
+      dead_map   = ~live_map;
+      entry      = SLOT_W'(DS_POISON);
+      op         = 3'(operation);
+      core       = CORE_W'($urandom_range(NUM_CORES - 1, 0));
+      tag_in     = TAG_W'({$urandom(), $urandom()});
+      set_reader = $urandom_range(1, 0);
+      set_writer = $urandom_range(1, 0);
+      epoch_in   = 2'($urandom());
+      #1;
+      if (state !== DS_POISON || decoded_holders !== '0 || count !== '0)
+        fail_check("poisoned slot decoded with a holder");
+      if (has_spec || live_spec || stale_ptr !== 3'b000 || stale_wr || spec_live !== 3'b000)
+        fail_check("poisoned slot decoded with speculation");
+      if (wr_live || wr_dead || own_exact || own_live)
+        fail_check("poisoned slot decoded with a writer or own bits");
+      if (entry_out !== entry || out_has_spec || overflow_new)
+        fail_check($sformatf("op %0d changed a poisoned slot to %h", operation, entry_out));
+    end
+
     foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
     begin
       automatic
