@@ -96,15 +96,10 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Geometry and encoder operations
   // ==========================================================================
+  `include "bhn_dir_entry.vh"
+
   localparam CORE_W = $clog2(NUM_CORES);
   localparam WAY_W = $clog2(WAYS);
-
-  localparam [2:0] ENC_KEEP = 3'd0;
-  localparam [2:0] ENC_OWNER = 3'd1;
-  localparam [2:0] ENC_ADD = 3'd2;
-  localparam [2:0] ENC_REMOVE = 3'd3;
-  localparam [2:0] ENC_CLEAR = 3'd4;
-  localparam [2:0] ENC_MARK = 3'd5;
 
   // ==========================================================================
   // Request class
@@ -136,6 +131,7 @@ module bhn_dir_decide #(
   reg  read_class;
   reg  upgrade_class;
   reg  write_back;
+  reg  write_class;
 
   always @(posedge clk) begin
     tx_read_shared <= d1_tx_read_shared;
@@ -157,6 +153,7 @@ module bhn_dir_decide #(
     read_class <= d1_read_shared || d1_read_unique || d1_tx_read_shared || d1_tx_read_unique;
     upgrade_class <= d1_upgrade || d1_tx_reg_write;
     write_back <= (d1_class == `BHN_RC_WRITE_BACK);
+    write_class <= (d1_class == `BHN_RC_WRITE_BACK) || (d1_class == `BHN_RC_WRITE_CLEAN);
   end
 
   // The requester's core is decoded in D1 as well, so D2 reads a one-hot
@@ -182,14 +179,14 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Every way is decoded in parallel, so the hit and the late victim choice
   // only select finished vectors.
-  wire [WAYS*`BHN_STATE_W-1:0] way_state;
-  wire [             WAYS-1:0] way_coarse;
-  wire [             WAYS-1:0] way_overflow;
-  wire [   WAYS*NUM_CORES-1:0] way_holders;
-  wire [      WAYS*CORE_W-1:0] way_owner;
-  wire [   WAYS*NUM_CORES-1:0] way_readers;
-  wire [   WAYS*NUM_CORES-1:0] way_writer;
-  wire [   WAYS*NUM_CORES-1:0] way_ovf_active;
+  wire [WAYS*ENTRY_STATE_W-1:0] way_state;
+  wire [              WAYS-1:0] way_coarse;
+  wire [              WAYS-1:0] way_overflow;
+  wire [    WAYS*NUM_CORES-1:0] way_holders;
+  wire [       WAYS*CORE_W-1:0] way_owner;
+  wire [    WAYS*NUM_CORES-1:0] way_readers;
+  wire [    WAYS*NUM_CORES-1:0] way_writer;
+  wire [    WAYS*NUM_CORES-1:0] way_ovf_active;
 
   genvar slot;
   generate
@@ -204,7 +201,7 @@ module bhn_dir_decide #(
           .spec_live (spec_live[slot*3+:3]),
           .wr_live   (wr_live[slot]),
           .active    (active),
-          .state     (way_state[slot*`BHN_STATE_W+:`BHN_STATE_W]),
+          .state     (way_state[slot*ENTRY_STATE_W+:ENTRY_STATE_W]),
           .coarse    (way_coarse[slot]),
           .overflow  (way_overflow[slot]),
           .holders   (way_holders[slot*NUM_CORES+:NUM_CORES]),
@@ -219,28 +216,28 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Hit way
   // ==========================================================================
-  reg     [      SLOT_W-1:0] hit_entry;
-  reg     [       WAY_W-1:0] hit_way;
-  reg     [`BHN_STATE_W-1:0] hit_state;
-  reg                        hit_coarse;
-  reg                        hit_overflow;
-  reg     [   NUM_CORES-1:0] hit_holders;
-  reg     [      CORE_W-1:0] hit_owner;
-  reg     [   NUM_CORES-1:0] hit_readers;
-  reg     [   NUM_CORES-1:0] hit_writer;
-  reg     [   NUM_CORES-1:0] hit_ovf_active;
-  reg     [             2:0] hit_stale_ptr;
-  reg                        hit_wr_dead;
-  reg                        hit_stale_wr;
-  reg                        hit_own_exact;
-  reg                        hit_wr_live;
-  reg                        hit_own_writer;
-  integer                    i;
+  reg     [       SLOT_W-1:0] hit_entry;
+  reg     [        WAY_W-1:0] hit_way;
+  reg     [ENTRY_STATE_W-1:0] hit_state;
+  reg                         hit_coarse;
+  reg                         hit_overflow;
+  reg     [    NUM_CORES-1:0] hit_holders;
+  reg     [       CORE_W-1:0] hit_owner;
+  reg     [    NUM_CORES-1:0] hit_readers;
+  reg     [    NUM_CORES-1:0] hit_writer;
+  reg     [    NUM_CORES-1:0] hit_ovf_active;
+  reg     [              2:0] hit_stale_ptr;
+  reg                         hit_wr_dead;
+  reg                         hit_stale_wr;
+  reg                         hit_own_exact;
+  reg                         hit_wr_live;
+  reg                         hit_own_writer;
+  integer                     i;
 
   always @(*) begin
     hit_entry      = {SLOT_W{1'b0}};
     hit_way        = {WAY_W{1'b0}};
-    hit_state      = {`BHN_STATE_W{1'b0}};
+    hit_state      = {ENTRY_STATE_W{1'b0}};
     hit_coarse     = 1'b0;
     hit_overflow   = 1'b0;
     hit_holders    = {NUM_CORES{1'b0}};
@@ -258,7 +255,7 @@ module bhn_dir_decide #(
       if (hit[i]) begin
         hit_entry      = hit_entry | row[i*SLOT_W+:SLOT_W];
         hit_way        = hit_way | i[WAY_W-1:0];
-        hit_state      = hit_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        hit_state      = hit_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
         hit_coarse     = hit_coarse | way_coarse[i];
         hit_overflow   = hit_overflow | way_overflow[i];
         hit_holders    = hit_holders | way_holders[i*NUM_CORES+:NUM_CORES];
@@ -277,6 +274,22 @@ module bhn_dir_decide #(
   end
 
   wire hit_any = (hit != {WAYS{1'b0}});
+
+  // ==========================================================================
+  // Poisoned ways
+  // ==========================================================================
+  // A poisoned way lost its line and holders, so a request that misses in
+  // its set cannot know whether a core still holds the line. The way also
+  // arrives marked as locked.
+  reg [WAYS-1:0] poisoned;
+
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      poisoned[i] = (way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W] == DS_POISON);
+    end
+  end
+
+  wire poisoned_miss = !hit_any && (poisoned != {WAYS{1'b0}});
 
   assign owner = hit_owner;
 
@@ -315,7 +328,7 @@ module bhn_dir_decide #(
       .readers        (hit_readers),
       .writer         (hit_writer),
       .ovf_active     (hit_ovf_active),
-      .e_owner        ((hit_state == `BHN_DS_E) ? hit_holders : {NUM_CORES{1'b0}}),
+      .e_owner        ((hit_state == DS_E) ? hit_holders : {NUM_CORES{1'b0}}),
       .requester_loses(requester_loses),
       .requester_false(requester_false),
       .holder_aborts  (holder_aborts),
@@ -336,7 +349,7 @@ module bhn_dir_decide #(
   wire names_requester = hit_any && ((holders & src_bit) != {NUM_CORES{1'b0}}) && !dma_request;
   wire [NUM_CORES-1:0] others = holders & ~requester_bit;
   wire any_others = (others != {NUM_CORES{1'b0}});
-  wire hit_e = hit_any && (hit_state == `BHN_DS_E);
+  wire hit_e = hit_any && (hit_state == DS_E);
   wire coarse = hit_any && hit_coarse;
 
   // ==========================================================================
@@ -363,28 +376,28 @@ module bhn_dir_decide #(
       .victim_valid(victim_valid)
   );
 
-  wire [        WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
-  wire [        WAYS-1:0] leaving = flush ? flush_way : victim_choice;
-  wire                    unlocked_any = (locked != {WAYS{1'b1}});
-  wire                    own_false = ((~locked & own_exact) == {WAYS{1'b0}});
+  wire [         WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
+  wire [         WAYS-1:0] leaving = flush ? flush_way : victim_choice;
+  wire                     unlocked_any = (locked != {WAYS{1'b1}});
+  wire                     own_false = ((~locked & own_exact) == {WAYS{1'b0}});
 
-  reg  [      SLOT_W-1:0] victim_entry;
-  reg  [`BHN_STATE_W-1:0] victim_state;
-  reg  [   NUM_CORES-1:0] victim_false;
-  reg  [   NUM_CORES-1:0] victim_aborts;
+  reg  [       SLOT_W-1:0] victim_entry;
+  reg  [ENTRY_STATE_W-1:0] victim_state;
+  reg  [    NUM_CORES-1:0] victim_false;
+  reg  [    NUM_CORES-1:0] victim_aborts;
 
   // The leaving way is one-hot, so a holder whose only live bits are overflow
   // bits can be found per way. Its abort counts as false.
   always @(*) begin
     victim_entry   = {SLOT_W{1'b0}};
-    victim_state   = {`BHN_STATE_W{1'b0}};
+    victim_state   = {ENTRY_STATE_W{1'b0}};
     victim_holders = {NUM_CORES{1'b0}};
     victim_false   = {NUM_CORES{1'b0}};
     victim_aborts  = {NUM_CORES{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (leaving[i]) begin
         victim_entry = victim_entry | row[i*SLOT_W+:SLOT_W];
-        victim_state = victim_state | way_state[i*`BHN_STATE_W+:`BHN_STATE_W];
+        victim_state = victim_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
         victim_holders = victim_holders | way_holders[i*NUM_CORES+:NUM_CORES];
         victim_false   = victim_false | (way_ovf_active[i*NUM_CORES+:NUM_CORES]
             & ~way_readers[i*NUM_CORES+:NUM_CORES] & ~way_writer[i*NUM_CORES+:NUM_CORES]);
@@ -394,13 +407,14 @@ module bhn_dir_decide #(
     end
   end
 
-  assign victim_tag     = victim_entry[2+:TAG_W];
-  assign victim_owner_e = (victim_state == `BHN_DS_E);
+  assign victim_tag     = victim_entry[ENTRY_TAG+:TAG_W];
+  assign victim_owner_e = (victim_state == DS_E);
 
   // ==========================================================================
   // Decision
   // ==========================================================================
   reg allocate;
+  reg clear_poison;
 
   // The decision only flags which vectors the aborts take, and the vectors
   // are selected once after it. The late victim choice and the conflict
@@ -439,14 +453,20 @@ module bhn_dir_decide #(
     abort_cause     = `BHN_CAUSE_CAPACITY;
     fl_retry        = 1'b0;
     fl_evict        = 1'b0;
+    clear_poison    = 1'b0;
 
     if (scrub) begin
       // Scrub visit, every way resolved in D3
       write = 1'b1;
 
     end else if (flush) begin
-      // Flush of one way, an I way completes at once
-      if ((locked & flush_way) != {WAYS{1'b0}}) begin
+      // Flush of one way, an I way completes at once. A poisoned way is
+      // written I with nothing to evict.
+      if ((poisoned & flush_way) != {WAYS{1'b0}}) begin
+        op           = ENC_CLEAR;
+        write        = 1'b1;
+        clear_poison = 1'b1;
+      end else if ((locked & flush_way) != {WAYS{1'b0}}) begin
         fl_retry = 1'b1;
       end else if ((way_valid & flush_way) == {WAYS{1'b0}}) begin
         fl_retry = 1'b0;
@@ -504,6 +524,16 @@ module bhn_dir_decide #(
       abort_requester = 1'b1;
       abort_req_false = requester_false;
       abort_cause     = `BHN_CAUSE_CONFLICT;
+
+    end else if (poisoned_miss) begin
+      // Miss beside a poisoned way, answered with an error and no change.
+      // Written-back data still goes to memory.
+      data_none = 1'b1;
+      if (write_class) begin
+        wb_accept = 1'b1;
+      end else begin
+        status = `BHN_ST_ERR;
+      end
 
     end else begin
       // Requester wins, losing holders are aborted
@@ -683,7 +713,7 @@ module bhn_dir_decide #(
   // ==========================================================================
   // Written way and its entry
   // ==========================================================================
-  assign target = allocate ? victim_choice : fl_evict ? flush_way
+  assign target = allocate ? victim_choice : (fl_evict || clear_poison) ? flush_way
       : (scrub || flush) ? {WAYS{1'b0}} : hit;
   assign way = allocate ? victim_way : flush ? fl_way : hit_way;
   assign entry = drop ? {SLOT_W{1'b0}} : hit_entry;
