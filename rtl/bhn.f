@@ -10,6 +10,7 @@ rtl/bhn_dir_resolve.v
 rtl/bhn_conflict_arb.v
 rtl/bhn_dir_decide.v
 rtl/bhn_secded.v
+rtl/bhn_dir_ecc.v
 rtl/bhn_dir_pipe.v
 rtl/bhn_dir_victim.v
 rtl/bhn_dma_check.v

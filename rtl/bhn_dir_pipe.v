@@ -90,6 +90,8 @@ module bhn_dir_pipe #(
     input  wire                    scr_urgent,
     input  wire [$clog2(SETS)-1:0] scr_set,
     output wire                    scr_ready,
+    output wire                    scr_done_valid,
+    output wire                    scr_done_cancel,
     input  wire                    fl_valid,
     input  wire [$clog2(SETS)-1:0] fl_set,
     input  wire [$clog2(WAYS)-1:0] fl_way,
@@ -97,6 +99,16 @@ module bhn_dir_pipe #(
     output wire                    fl_done_valid,
     output wire                    fl_done_retry,
     output wire                    fl_done_evict,
+
+    // ------------------------------------------------------------------------
+    // Patrol visits
+    // ------------------------------------------------------------------------
+    input  wire                    pat_valid,
+    input  wire                    pat_urgent,
+    input  wire [$clog2(SETS)-1:0] pat_set,
+    output wire                    pat_ready,
+    output wire                    pat_done_valid,
+    output wire                    pat_done_cancel,
 
     // ------------------------------------------------------------------------
     // Locked ways
@@ -123,7 +135,26 @@ module bhn_dir_pipe #(
     output wire [SETS-1:0] spec_set_map,
     output wire            cnt_lookup,
     output wire            cnt_evict,
-    output wire            cnt_overflow
+    output wire            cnt_overflow,
+
+    // ------------------------------------------------------------------------
+    // Error injection and error events
+    // ------------------------------------------------------------------------
+    input  wire                      inj_armed,
+    input  wire [               6:0] inj_bit0,
+    input  wire [               6:0] inj_bit1,
+    input  wire                      inj_double,
+    input  wire [               3:0] inj_way,
+    input  wire                      inj_target,
+    output wire                      inj_done,
+    output wire                      ecc_valid,
+    output wire [$clog2(WAYS+1)-1:0] ecc_ce_count,
+    output wire [$clog2(WAYS+1)-1:0] ecc_ue_count,
+    output wire                      ecc_hard,
+    output wire [  $clog2(SETS)-1:0] ecc_set,
+    output wire [  $clog2(WAYS)-1:0] ecc_ce_way,
+    output wire [               7:0] ecc_ce_syndrome,
+    output wire [  $clog2(WAYS)-1:0] ecc_ue_way
 );
 
   // ==========================================================================
@@ -142,6 +173,7 @@ module bhn_dir_pipe #(
   localparam ENTRY_W = (SHARER_FMT == 0) ? 35 + TAG_W : 4 + TAG_W + NUM_CORES + 2 * (CORE_W + 3);
   localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
   localparam ROW_BITS = WAYS * SLOT_W;
+  localparam CHECK_BITS = WAYS * 8;
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam MACRO_ROWS = (ROWS * ROW_BITS > 4096) ? 1 : 0;
   localparam [31:0] BANK_MASK_WORD = DIR_BANKS - 1;
@@ -150,6 +182,8 @@ module bhn_dir_pipe #(
 
   localparam ADDR_HI_W = `BHN_ADDR_W - 9 - SET_W;
   localparam [2:0] FLUSH_PATIENCE = 3'd7;
+  localparam EVICT_ITEM_W = CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
+  localparam REOFFER_DEPTH = 4;
 
   // Macro-backed arrays hold one entry in a 64-bit way slot, so a build whose
   // entry is wider than that does not elaborate.
@@ -166,6 +200,7 @@ module bhn_dir_pipe #(
   reg                      d1_evict_reg;
   reg                      d1_scrub_reg;
   reg                      d1_flush_reg;
+  reg                      d1_patrol_reg;
   reg  [  `BHN_ADDR_W-1:0] d1_addr_reg;
   reg  [       CORE_W-1:0] d1_src_reg;
   reg  [    `BHN_RC_W-1:0] d1_class_reg;
@@ -173,11 +208,13 @@ module bhn_dir_pipe #(
   reg  [   `BHN_TAG_W-1:0] d1_evq_tag_reg;
   reg  [        WAY_W-1:0] d1_fl_way_reg;
   reg  [    DIR_BANKS-1:0] d1_bank_sel_reg;
+  (* keep *)reg  [    DIR_BANKS-1:0] d1_array_sel_reg;
 
   reg                      d2_valid_reg;
   reg                      d2_evict_reg;
   reg                      d2_scrub_reg;
   reg                      d2_flush_reg;
+  reg                      d2_patrol_reg;
   reg  [  `BHN_ADDR_W-1:0] d2_addr_reg;
   reg  [       CORE_W-1:0] d2_src_reg;
   reg  [        TRK_W-1:0] d2_id_reg;
@@ -206,12 +243,15 @@ module bhn_dir_pipe #(
   reg                      d3_evict_reg;
   reg                      d3_scrub_reg;
   reg                      d3_flush_reg;
+  reg                      d3_patrol_reg;
+  reg                      d3_cancel_reg;
   reg  [  `BHN_ADDR_W-1:0] d3_addr_reg;
   reg  [       CORE_W-1:0] d3_src_reg;
   reg  [        TRK_W-1:0] d3_id_reg;
   reg  [   `BHN_TAG_W-1:0] d3_evq_tag_reg;
   reg  [     ROW_BITS-1:0] d3_row_reg;
   reg                      d3_write_reg;
+  reg                      d3_row_write_reg;
   reg                      d3_touch_reg;
   reg                      d3_insert_reg;
   reg  [         WAYS-1:0] d3_target_reg;
@@ -277,20 +317,37 @@ module bhn_dir_pipe #(
   wire [  `BHN_ADDR_W-1:0] evq_head_addr;
   wire                     evq_done_valid;
 
-  wire [        SET_W-1:0] iss_set = iss_addr[9+:SET_W];
-  wire [        SET_W-1:0] evq_set = evq_head_addr[9+:SET_W];
+  // An Evict cancelled by a row error waits in the re-offer queue and goes
+  // ahead of the Evict queue head. While one waits, the head stays put, so
+  // at most four Evicts are ever in D1 to D3 or waiting again.
+  wire                     reoffer_valid;
+  wire [ EVICT_ITEM_W-1:0] reoffer_item;
+  wire                     reoffer_push;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     reoffer_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       CORE_W-1:0] evict_src;
+  wire [   `BHN_TAG_W-1:0] evict_tag;
+  wire [  `BHN_ADDR_W-1:0] evict_addr;
+
+  assign {evict_src, evict_tag, evict_addr} = reoffer_valid ? reoffer_item
+      : {evq_head_src, evq_head_tag, evq_head_addr};
+
+  wire [SET_W-1:0] iss_set = iss_addr[9+:SET_W];
+  wire [SET_W-1:0] evq_set = evict_addr[9+:SET_W];
 
   // Set in D1 to D3, or bank written by D3
-  wire [              3:0] blocked;
+  wire [      4:0] blocked;
 
   genvar source;
   generate
-    for (source = 0; source < 4; source = source + 1) begin : g_blocked
+    for (source = 0; source < 5; source = source + 1) begin : g_blocked
       wire [SET_W-1:0] set = (source == 0) ? iss_set : (source == 1) ? evq_set
-          : (source == 2) ? scr_set : fl_set;
+          : (source == 2) ? scr_set : (source == 3) ? fl_set : pat_set;
       assign blocked[source] = (d1_valid_reg && (d1_blk_set_reg == set))
           || (d2_valid_reg && (d2_blk_set_reg == set)) || (d3_valid_reg && (d3_blk_set_reg == set))
-          || (d3_write_reg && (((d3_blk_set_reg ^ set) & BANK_MASK) == {SET_W{1'b0}}));
+          || (d3_row_write_reg && (((d3_blk_set_reg ^ set) & BANK_MASK) == {SET_W{1'b0}}));
     end
   endgenerate
 
@@ -298,6 +355,7 @@ module bhn_dir_pipe #(
   wire evq_blocked = blocked[1];
   wire scr_blocked = blocked[2];
   wire fl_blocked = blocked[3];
+  wire pat_blocked = blocked[4];
 
   // Arbitration waits on its own registered copy of the initialization flag,
   // because the flag also drives every RAM input mux. The first slot is
@@ -312,32 +370,40 @@ module bhn_dir_pipe #(
     end
   end
 
-  // An urgent scrub visit, or a flush that has waited long enough, takes the
-  // slot ahead of the Evict queue and the tracker. Otherwise the Evict queue
-  // and tracker alternate, and flush and scrub use the slots they leave.
+  // An urgent scrub visit, a flush that has waited long enough or an urgent
+  // patrol visit takes the slot ahead of the Evict queue and the tracker, in
+  // that order. Otherwise the Evict queue and tracker alternate, and flush,
+  // scrub and patrol use the slots they leave.
   wire want_scrub = !arb_init_reg && scr_valid && !scr_blocked;
   wire want_flush = !arb_init_reg && fl_valid && !fl_blocked;
+  wire want_patrol = !arb_init_reg && pat_valid && !pat_blocked;
   wire urgent_scrub = want_scrub && scr_urgent;
   wire flush_first = want_flush && (fl_wait_reg == FLUSH_PATIENCE);
-  wire preempt = urgent_scrub || flush_first;
-  wire want_evict = !arb_init_reg && evq_head_valid && !evq_blocked;
+  wire urgent_patrol = want_patrol && pat_urgent;
+  wire preempt = urgent_scrub || flush_first || urgent_patrol;
+  wire want_evict = !arb_init_reg && (reoffer_valid || evq_head_valid) && !evq_blocked;
   wire want_tracker = !arb_init_reg && iss_valid && !iss_blocked;
+  wire busy = want_evict || want_tracker;
   wire take_evict = !preempt && want_evict && (!want_tracker || turn_evict_reg);
   wire take_tracker = !preempt && want_tracker && !take_evict;
-  wire take_flush = want_flush && !urgent_scrub && (flush_first || (!want_evict && !want_tracker));
-  wire take_scrub = want_scrub && (urgent_scrub || (!want_flush && !want_evict && !want_tracker));
+  wire take_flush = want_flush && !urgent_scrub && (flush_first || (!urgent_patrol && !busy));
+  wire take_scrub = want_scrub && (urgent_scrub || (!want_flush && !urgent_patrol && !busy));
+  wire take_patrol = want_patrol && !urgent_scrub && !flush_first
+      && (urgent_patrol || (!want_flush && !want_scrub && !busy));
 
   assign iss_ready = !arb_init_reg && !iss_blocked && !(want_evict && turn_evict_reg) && !preempt;
   assign scr_ready = take_scrub;
   assign fl_ready  = take_flush;
+  assign pat_ready = take_patrol;
 
-  wire d0_valid = take_evict || take_tracker || take_flush || take_scrub;
-  wire [SET_W-1:0] d0_maint_set = take_scrub ? scr_set : fl_set;
-  wire [`BHN_ADDR_W-1:0] d0_addr = take_evict ? evq_head_addr : take_tracker ? iss_addr
+  wire d0_valid = take_evict || take_tracker || take_flush || take_scrub || take_patrol;
+  wire [SET_W-1:0] d0_maint_set = take_scrub ? scr_set : take_patrol ? pat_set : fl_set;
+  wire [`BHN_ADDR_W-1:0] d0_addr = take_evict ? evict_addr : take_tracker ? iss_addr
       : {{ADDR_HI_W{1'b0}}, d0_maint_set, 9'd0};
   wire [SET_W-1:0] d0_set = d0_addr[9+:SET_W];
-  wire [CORE_W-1:0] d0_src = take_evict ? evq_head_src : iss_src;
+  wire [CORE_W-1:0] d0_src = take_evict ? evict_src : iss_src;
   wire [DIR_BANKS-1:0] d0_bank_sel;
+  wire d0_store_hit;
 
   generate
     if (DIR_BANKS > 1) begin : g_bank_sel
@@ -389,7 +455,7 @@ module bhn_dir_pipe #(
       .head_src  (evq_head_src),
       .head_tag  (evq_head_tag),
       .head_addr (evq_head_addr),
-      .head_take (take_evict),
+      .head_take (take_evict && !reoffer_valid),
       .done_valid(evq_done_valid),
       .done_src  (d3_src_reg),
       .done_tag  (d3_evq_tag_reg),
@@ -399,29 +465,66 @@ module bhn_dir_pipe #(
       .rsp_flit  (rsp_evq_flit)
   );
 
-  // Directory banks
-  wire [ROW_BITS-1:0] bank_rdata                                                  [0:DIR_BANKS-1];
-  wire [ROW_BITS-1:0] d3_row_new;
-  wire                init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
-  wire [   ROW_W-1:0] d0_row = d0_set[SET_W-1:BANK_SH];
-  wire [   ROW_W-1:0] d3_row = d3_set[SET_W-1:BANK_SH];
+  // Its occupancy is bounded by the Evicts in flight, so it is not used.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bhn_fifo #(
+      .DEPTH(REOFFER_DEPTH),
+      .WIDTH(EVICT_ITEM_W)
+  ) u_reoffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (reoffer_push),
+      .in_ready (reoffer_room),
+      .in_data  ({d3_src_reg, d3_evq_tag_reg, d3_addr_reg}),
+      .out_valid(reoffer_valid),
+      .out_ready(take_evict),
+      .out_data (reoffer_item),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Directory banks and their check arrays
+  wire [  ROW_BITS-1:0] bank_rdata                                                  [0:DIR_BANKS-1];
+  wire [CHECK_BITS-1:0] check_rdata                                                 [0:DIR_BANKS-1];
+  wire [  ROW_BITS-1:0] d3_row_new;
+  wire [  ROW_BITS-1:0] wr_row;
+  wire [CHECK_BITS-1:0] wr_check;
+  wire                  init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
+  wire [     ROW_W-1:0] d0_row = d0_set[SET_W-1:BANK_SH];
+  wire [     ROW_W-1:0] d3_row = d3_set[SET_W-1:BANK_SH];
 
   genvar bank;
   generate
     for (bank = 0; bank < DIR_BANKS; bank = bank + 1) begin : g_bank
-      wire bank_read = d0_valid && ((d0_set & BANK_MASK) == bank);
-      wire bank_write = d3_write_reg && ((d3_set & BANK_MASK) == bank);
+      wire             bank_read = d0_valid && ((d0_set & BANK_MASK) == bank);
+      wire             bank_write = d3_row_write_reg && ((d3_set & BANK_MASK) == bank);
+      wire             ce = init_active ? init_write : (bank_read || bank_write);
+      wire             we = init_active || bank_write;
+      wire [ROW_W-1:0] addr = init_active ? init_row[ROW_W-1:0] : (bank_write ? d3_row : d0_row);
 
       bhn_ram_sp #(
           .DEPTH(ROWS),
           .WIDTH(ROW_BITS)
       ) u_ram (
           .clk  (clk),
-          .ce   (init_active ? init_write : (bank_read || bank_write)),
-          .we   (init_active || bank_write),
-          .addr (init_active ? init_row[ROW_W-1:0] : (bank_write ? d3_row : d0_row)),
-          .wdata(init_active ? {ROW_BITS{1'b0}} : d3_row_new),
+          .ce   (ce),
+          .we   (we),
+          .addr (addr),
+          .wdata(init_active ? {ROW_BITS{1'b0}} : wr_row),
           .rdata(bank_rdata[bank])
+      );
+
+      bhn_ram_sp #(
+          .DEPTH    (ROWS),
+          .WIDTH    (CHECK_BITS),
+          .TILE_BITS(32)
+      ) u_check (
+          .clk  (clk),
+          .ce   (ce),
+          .we   (we),
+          .addr (addr),
+          .wdata(init_active ? {CHECK_BITS{1'b0}} : wr_check),
+          .rdata(check_rdata[bank])
       );
     end
   endgenerate
@@ -447,46 +550,60 @@ module bhn_dir_pipe #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      d1_valid_reg <= 1'b0;
-      d1_evict_reg <= 1'b0;
-      d1_scrub_reg <= 1'b0;
-      d1_flush_reg <= 1'b0;
+      d1_valid_reg  <= 1'b0;
+      d1_evict_reg  <= 1'b0;
+      d1_scrub_reg  <= 1'b0;
+      d1_flush_reg  <= 1'b0;
+      d1_patrol_reg <= 1'b0;
     end else begin
-      d1_valid_reg <= d0_valid;
-      d1_evict_reg <= take_evict;
-      d1_scrub_reg <= take_scrub;
-      d1_flush_reg <= take_flush;
+      d1_valid_reg  <= d0_valid;
+      d1_evict_reg  <= take_evict;
+      d1_scrub_reg  <= take_scrub;
+      d1_flush_reg  <= take_flush;
+      d1_patrol_reg <= take_patrol;
     end
   end
 
   always @(posedge clk) begin
-    d1_addr_reg     <= d0_addr;
-    d1_blk_set_reg  <= d0_set;
-    d1_src_reg      <= d0_src;
-    d1_class_reg    <= iss_class;
-    d1_id_reg       <= iss_id;
-    d1_evq_tag_reg  <= evq_head_tag;
-    d1_fl_way_reg   <= fl_way;
-    d1_bank_sel_reg <= d0_bank_sel;
+    d1_addr_reg      <= d0_addr;
+    d1_blk_set_reg   <= d0_set;
+    d1_src_reg       <= d0_src;
+    d1_class_reg     <= iss_class;
+    d1_id_reg        <= iss_id;
+    d1_evq_tag_reg   <= evict_tag;
+    d1_fl_way_reg    <= fl_way;
+    d1_bank_sel_reg  <= d0_bank_sel & {DIR_BANKS{!d0_store_hit}};
+    d1_array_sel_reg <= d0_bank_sel;
   end
 
   // ==========================================================================
   // D1: tag compare, per-way decode, live map, locked ways
   // ==========================================================================
-  wire    [ROW_BITS-1:0] d1_row;
+  wire    [  ROW_BITS-1:0] d1_row;
 
   // The read bank has its own one-hot register, because the row select
-  // drives every bit of the row and would load the address register.
-  reg     [ROW_BITS-1:0] d1_row_select;
-  integer                read_bank;
+  // drives every bit of the row and would load the address register. The
+  // select is all zero when the corrected-row store serves the lookup, and
+  // the store's row is OR-ed in, so the store adds no mux level. The check
+  // bits and the syndromes always see the array, through a second select.
+  reg     [  ROW_BITS-1:0] d1_row_select;
+  reg     [  ROW_BITS-1:0] d1_array_row;
+  reg     [CHECK_BITS-1:0] d1_check_row;
+  wire    [  ROW_BITS-1:0] d1_store_row;
+  integer                  read_bank;
   always @(*) begin
     d1_row_select = {ROW_BITS{1'b0}};
+    d1_array_row  = {ROW_BITS{1'b0}};
+    d1_check_row  = {CHECK_BITS{1'b0}};
     for (read_bank = 0; read_bank < DIR_BANKS; read_bank = read_bank + 1) begin
       d1_row_select = d1_row_select | (bank_rdata[read_bank] & {ROW_BITS{d1_bank_sel_reg[read_bank]}});
+      d1_array_row = d1_array_row | (bank_rdata[read_bank] & {ROW_BITS{d1_array_sel_reg[read_bank]}});
+      d1_check_row = d1_check_row
+          | (check_rdata[read_bank] & {CHECK_BITS{d1_array_sel_reg[read_bank]}});
     end
   end
 
-  assign d1_row = d1_row_select;
+  assign d1_row = d1_row_select | d1_store_row;
 
   wire [       WAYS-1:0] d1_hit;
   wire [       WAYS-1:0] d1_way_valid;
@@ -518,7 +635,7 @@ module bhn_dir_pipe #(
       .row        (d1_row),
       .tag        (d1_addr_reg[TAG_LSB+:TAG_W]),
       .set        (d1_set),
-      .maint      (d1_scrub_reg || d1_flush_reg),
+      .maint      (d1_scrub_reg || d1_flush_reg || d1_patrol_reg),
       .src        (d1_src_reg),
       .live_map   (live_map),
       .dead_map   (dead_map),
@@ -546,17 +663,70 @@ module bhn_dir_pipe #(
       .epoch      (d1_epoch)
   );
 
+  // ==========================================================================
+  // Row check, correction and corrected-row store
+  // ==========================================================================
+  wire                d2_cancel;
+  wire [ROW_BITS-1:0] d2_row_fixed;
+
+  bhn_dir_ecc #(
+      .SETS  (SETS),
+      .WAYS  (WAYS),
+      .SLOT_W(SLOT_W)
+  ) u_ecc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .d0_valid       (d0_valid),
+      .d0_set         (d0_set),
+      .d0_store_hit   (d0_store_hit),
+      .d1_valid       (d1_valid_reg),
+      .d1_array_row   (d1_array_row),
+      .d1_check_row   (d1_check_row),
+      .d1_store_row   (d1_store_row),
+      .d2_valid       (d2_valid_reg),
+      .d2_row         (d2_row_reg),
+      .d2_cancel      (d2_cancel),
+      .d2_row_fixed   (d2_row_fixed),
+      .d3_valid       (d3_valid_reg),
+      .d3_cancel      (d3_cancel_reg),
+      .d3_write       (d3_row_write_reg),
+      .d3_set         (d3_set),
+      .d3_row         (d3_row_new),
+      .d3_has_target  (d3_target_reg != {WAYS{1'b0}}),
+      .d3_way         (d3_way_reg),
+      .wr_row         (wr_row),
+      .wr_check       (wr_check),
+      .inj_armed      (inj_armed),
+      .inj_bit0       (inj_bit0),
+      .inj_bit1       (inj_bit1),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_target     (inj_target),
+      .inj_done       (inj_done),
+      .ecc_valid      (ecc_valid),
+      .ecc_ce_count   (ecc_ce_count),
+      .ecc_ue_count   (ecc_ue_count),
+      .ecc_hard       (ecc_hard),
+      .ecc_set        (ecc_set),
+      .ecc_ce_way     (ecc_ce_way),
+      .ecc_ce_syndrome(ecc_ce_syndrome),
+      .ecc_ue_way     (ecc_ue_way)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      d2_valid_reg <= 1'b0;
-      d2_evict_reg <= 1'b0;
-      d2_scrub_reg <= 1'b0;
-      d2_flush_reg <= 1'b0;
+      d2_valid_reg  <= 1'b0;
+      d2_evict_reg  <= 1'b0;
+      d2_scrub_reg  <= 1'b0;
+      d2_flush_reg  <= 1'b0;
+      d2_patrol_reg <= 1'b0;
     end else begin
-      d2_valid_reg <= d1_valid_reg;
-      d2_evict_reg <= d1_evict_reg;
-      d2_scrub_reg <= d1_scrub_reg;
-      d2_flush_reg <= d1_flush_reg;
+      d2_valid_reg  <= d1_valid_reg;
+      d2_evict_reg  <= d1_evict_reg;
+      d2_scrub_reg  <= d1_scrub_reg;
+      d2_flush_reg  <= d1_flush_reg;
+      d2_patrol_reg <= d1_patrol_reg;
     end
   end
 
@@ -646,7 +816,7 @@ module bhn_dir_pipe #(
       .d1_src         (d1_src_reg),
       .start_ts       (start_ts),
       .evict          (d2_evict_reg),
-      .scrub          (d2_scrub_reg),
+      .scrub          (d2_scrub_reg || d2_patrol_reg),
       .flush          (d2_flush_reg),
       .fl_way         (d2_fl_way_reg),
       .d1_class       (d1_class_reg),
@@ -718,27 +888,37 @@ module bhn_dir_pipe #(
   wire atomic_retry = atomic_fail && d2_req_ended;
   wire d2_replay = replay || atomic_retry;
 
+  // A cancelled lookup only writes its corrected row, and a patrol visit
+  // writes nothing of its own.
+  wire d2_hold = d2_cancel || d2_patrol_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      d3_valid_reg  <= 1'b0;
-      d3_evict_reg  <= 1'b0;
-      d3_scrub_reg  <= 1'b0;
-      d3_flush_reg  <= 1'b0;
-      d3_write_reg  <= 1'b0;
-      d3_touch_reg  <= 1'b0;
-      d3_insert_reg <= 1'b0;
-      d3_abort_reg  <= 1'b0;
-      d4_insert_reg <= 1'b0;
+      d3_valid_reg     <= 1'b0;
+      d3_evict_reg     <= 1'b0;
+      d3_scrub_reg     <= 1'b0;
+      d3_flush_reg     <= 1'b0;
+      d3_patrol_reg    <= 1'b0;
+      d3_cancel_reg    <= 1'b0;
+      d3_write_reg     <= 1'b0;
+      d3_row_write_reg <= 1'b0;
+      d3_touch_reg     <= 1'b0;
+      d3_insert_reg    <= 1'b0;
+      d3_abort_reg     <= 1'b0;
+      d4_insert_reg    <= 1'b0;
     end else begin
-      d3_valid_reg  <= d2_valid_reg;
-      d3_evict_reg  <= d2_evict_reg;
-      d3_scrub_reg  <= d2_scrub_reg;
-      d3_flush_reg  <= d2_flush_reg;
-      d3_write_reg  <= d2_valid_reg && write;
-      d3_touch_reg  <= d2_valid_reg && touch;
-      d3_insert_reg <= d2_valid_reg && insert;
-      d3_abort_reg  <= d2_valid_reg && abort_any && !atomic_retry;
-      d4_insert_reg <= d3_insert_reg;
+      d3_valid_reg     <= d2_valid_reg;
+      d3_evict_reg     <= d2_evict_reg;
+      d3_scrub_reg     <= d2_scrub_reg;
+      d3_flush_reg     <= d2_flush_reg;
+      d3_patrol_reg    <= d2_patrol_reg;
+      d3_cancel_reg    <= d2_cancel;
+      d3_write_reg     <= d2_valid_reg && write && !d2_hold;
+      d3_row_write_reg <= d2_cancel || (d2_valid_reg && write && !d2_patrol_reg);
+      d3_touch_reg     <= d2_valid_reg && touch && !d2_hold;
+      d3_insert_reg    <= d2_valid_reg && insert && !d2_hold;
+      d3_abort_reg     <= d2_valid_reg && abort_any && !atomic_retry && !d2_hold;
+      d4_insert_reg    <= d3_insert_reg;
     end
   end
 
@@ -748,20 +928,20 @@ module bhn_dir_pipe #(
     d3_src_reg            <= d2_src_reg;
     d3_id_reg             <= d2_id_reg;
     d3_evq_tag_reg        <= d2_evq_tag_reg;
-    d3_row_reg            <= d2_row_reg;
-    d3_target_reg         <= target;
+    d3_row_reg            <= d2_row_fixed;
+    d3_target_reg         <= target & {WAYS{!d2_cancel}};
     d3_way_reg            <= way_chosen;
     d3_entry_reg          <= entry_chosen;
     d3_op_reg             <= op;
     d3_stale_ptr_reg      <= entry_stale_ptr;
     d3_stale_wr_reg       <= entry_stale_wr;
-    d3_way_stale_ptr_reg  <= d2_stale_ptr_reg;
-    d3_way_stale_wr_reg   <= d2_stale_wr_reg;
-    d3_way_dead_reg       <= d2_wr_dead_reg;
+    d3_way_stale_ptr_reg  <= d2_stale_ptr_reg & {(WAYS * 3) {!d2_cancel}};
+    d3_way_stale_wr_reg   <= d2_stale_wr_reg & {WAYS{!d2_cancel}};
+    d3_way_dead_reg       <= d2_wr_dead_reg & {WAYS{!d2_cancel}};
     d3_spec_rd_reg        <= spec_rd_set;
     d3_spec_wr_reg        <= spec_wr_set;
     d3_spec_epoch_reg     <= spec_epoch;
-    d3_replay_reg         <= d2_replay;
+    d3_replay_reg         <= d2_replay || d2_cancel;
     d3_fail_reg           <= fail;
     d3_snp_valid_reg      <= snp_valid;
     d3_snp_op_reg         <= snp_op;
@@ -774,7 +954,7 @@ module bhn_dir_pipe #(
     d3_status_reg         <= status;
     d3_wb_accept_reg      <= wb_accept;
     d3_need_ack_reg       <= need_ack;
-    d3_lock_reg           <= lock;
+    d3_lock_reg           <= lock && !d2_cancel;
     d3_victim_tgt_reg     <= victim_holders;
     d3_victim_tag_reg     <= victim_tag;
     d3_victim_owner_e_reg <= victim_owner_e;
@@ -782,8 +962,8 @@ module bhn_dir_pipe #(
     d3_abort_false_reg    <= abort_false;
     d3_abort_cause_reg    <= abort_cause;
     d3_epoch_reg          <= d2_epoch_reg;
-    d3_fl_retry_reg       <= fl_retry;
-    d3_fl_evict_reg       <= fl_evict;
+    d3_fl_retry_reg       <= fl_retry || d2_cancel;
+    d3_fl_evict_reg       <= fl_evict && !d2_cancel;
   end
 
   // ==========================================================================
@@ -863,20 +1043,25 @@ module bhn_dir_pipe #(
   );
 
   // Abort request
-  assign abr_valid      = d3_abort_reg;
-  assign abr_cores      = d3_abort_cores_reg;
-  assign abr_epochs     = d3_epoch_reg;
-  assign abr_cause      = d3_abort_cause_reg;
-  assign abr_false      = d3_abort_false_reg;
+  assign abr_valid       = d3_abort_reg;
+  assign abr_cores       = d3_abort_cores_reg;
+  assign abr_epochs      = d3_epoch_reg;
+  assign abr_cause       = d3_abort_cause_reg;
+  assign abr_false       = d3_abort_false_reg;
 
-  // Evict and flush completion
-  assign evq_done_valid = d3_valid_reg && d3_evict_reg;
-  assign fl_done_valid  = d3_valid_reg && d3_flush_reg;
-  assign fl_done_retry  = d3_fl_retry_reg;
-  assign fl_done_evict  = d3_fl_evict_reg;
+  // Evict, flush, scrub and patrol completion
+  assign evq_done_valid  = d3_valid_reg && d3_evict_reg && !d3_cancel_reg;
+  assign reoffer_push    = d3_valid_reg && d3_evict_reg && d3_cancel_reg;
+  assign fl_done_valid   = d3_valid_reg && d3_flush_reg;
+  assign fl_done_retry   = d3_fl_retry_reg;
+  assign fl_done_evict   = d3_fl_evict_reg;
+  assign scr_done_valid  = d3_valid_reg && d3_scrub_reg;
+  assign scr_done_cancel = d3_cancel_reg;
+  assign pat_done_valid  = d3_valid_reg && d3_patrol_reg;
+  assign pat_done_cancel = d3_cancel_reg;
 
   // Tracker result
-  wire d3_request = !d3_evict_reg && !d3_scrub_reg && !d3_flush_reg;
+  wire d3_request = !d3_evict_reg && !d3_scrub_reg && !d3_flush_reg && !d3_patrol_reg;
 
   assign d3_valid       = d3_valid_reg && d3_request;
   assign d3_id          = d3_id_reg;
@@ -899,7 +1084,7 @@ module bhn_dir_pipe #(
   // Interlock view for the tracker
   assign blk_set_valid  = {d3_valid_reg, d2_valid_reg, d1_valid_reg};
   assign blk_set        = {d3_set, d2_set, d1_set};
-  assign blk_bank_valid = d3_write_reg;
+  assign blk_bank_valid = d3_row_write_reg;
   assign blk_bank       = d3_set[BANK_W-1:0] & BANK_MASK[BANK_W-1:0];
 
   // Event counters

@@ -3,11 +3,13 @@
 // ============================================================================
 -f rtl/bhn.f
 rtl/macros/fakeram7_256x256.v
+rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeregfile_128x64.v
 rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
 rtl/checkers/bhn_conflict_arb_chk.sv
 rtl/checkers/bhn_dir_pipe_chk.sv
+rtl/checkers/bhn_dir_ecc_chk.sv
 rtl/checkers/bhn_dma_port_chk.sv
 rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_fifo_chk.sv

@@ -35,6 +35,7 @@ module bhn_dir_pipe_chk #(
     input wire                             d2_victim_valid,
     input wire [            WAYS*WAYS-1:0] d2_count_gt,
     input wire                             d3_valid,
+    input wire                             d3_replay,
     input wire [     $clog2(TRACKERS)-1:0] d3_id,
     input wire                             evq_done_valid,
     input wire                             evq_done_ready,
@@ -82,7 +83,17 @@ module bhn_dir_pipe_chk #(
     input wire [         $clog2(SETS)-1:0] iss_set,
     input wire [          `BHN_LINE_W-1:0] evb_ins_line,
     input wire [          `BHN_LINE_W-1:0] d3_line,
-    input wire                             d3_flush
+    input wire                             d3_flush,
+    input wire                             d3_cancel,
+    input wire                             d3_write_decided,
+    input wire                             d3_touch,
+    input wire                             d3_patrol,
+    input wire                             reoffer_push,
+    input wire                             reoffer_room,
+    input wire                             pat_valid,
+    input wire                             pat_ready,
+    input wire                             pat_done_valid,
+    input wire                             scr_done_valid
 );
 
   localparam SET_W = $clog2(SETS);
@@ -197,8 +208,12 @@ module bhn_dir_pipe_chk #(
   else $error("D3 result without an issue");
 
   evict_has_result :
-  assert property (take_evict |-> ##3 evq_done_valid)
-  else $error("Evict lookup without completion");
+  assert property (take_evict |-> ##3 evq_done_valid || reoffer_push)
+  else $error("Evict lookup neither completed nor offered again");
+
+  reoffer_has_room :
+  assert property (reoffer_push |-> reoffer_room)
+  else $error("cancelled Evict lost, re-offer queue full");
 
   evict_result_was_issued :
   assert property (evq_done_valid |-> $past(take_evict, 3))
@@ -349,8 +364,44 @@ module bhn_dir_pipe_chk #(
   else $error("flushed way not sent to the eviction buffer");
 
   one_source_per_slot :
-  assert property ($onehot0({take_evict, iss_valid && iss_ready, scr_ready, fl_ready}))
+  assert property ($onehot0({take_evict, iss_valid && iss_ready, scr_ready, fl_ready, pat_ready}))
   else $error("two sources took one lookup slot");
+
+  // ==========================================================================
+  // Patrol visits and cancelled lookups
+  // ==========================================================================
+  patrol_taken_when_asked :
+  assert property (pat_ready |-> pat_valid)
+  else $error("patrol visit taken without a request");
+
+  patrol_has_result :
+  assert property (pat_ready |-> ##3 pat_done_valid)
+  else $error("patrol visit without its result");
+
+  scrub_has_result :
+  assert property (scr_ready |-> ##3 scr_done_valid)
+  else $error("scrub visit without its result");
+
+  patrol_writes_nothing :
+  assert property (d3_lookup && d3_patrol && !d3_cancel |-> !d3_write)
+  else $error("patrol visit wrote a row without an error");
+
+  cancel_writes_row :
+  assert property (d3_lookup && d3_cancel |-> d3_write && !d3_write_decided)
+  else $error("cancelled lookup did not write its corrected row alone");
+
+  cancel_no_side_effects :
+  assert property (d3_lookup && d3_cancel |-> !d3_touch && !evb_ins_valid && !abr_valid
+                   && !evq_done_valid)
+  else $error("cancelled lookup touched, evicted, aborted or completed");
+
+  cancel_replays :
+  assert property (d3_valid && d3_cancel |-> d3_replay)
+  else $error("cancelled request not replayed");
+
+  cancel_flush_retries :
+  assert property (fl_done_valid && d3_cancel |-> fl_done_retry && !fl_done_evict)
+  else $error("cancelled flush not retried");
 
   // ==========================================================================
   // Evict request and completion handshakes
@@ -373,76 +424,87 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .EVB_ENTRIES(EVB_ENTRIES),
     .DIR_BANKS  (DIR_BANKS)
 ) u_dir_pipe_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_active    (init_active),
-    .d0_valid       (d0_valid),
-    .d0_set         (d0_set),
-    .take_evict     (take_evict),
-    .iss_valid      (iss_valid),
-    .iss_ready      (iss_ready),
-    .iss_id         (iss_id),
-    .d1_valid       (d1_valid_reg),
-    .d1_set         (d1_set),
-    .d2_valid       (d2_valid_reg),
-    .d2_set         (d2_set),
-    .d3_lookup      (d3_valid_reg),
-    .d3_set         (d3_set),
-    .d3_write       (d3_write_reg),
-    .d2_allocate    (u_decide.allocate),
-    .d2_replay      (replay),
-    .d2_victim      (u_decide.victim_choice),
-    .d2_locked      (d2_locked_reg),
-    .d2_pool        (u_decide.u_victim.pool),
-    .d2_victim_valid(u_decide.victim_valid),
-    .d2_count_gt    (d2_count_gt_reg),
-    .d3_valid       (d3_valid),
-    .d3_id          (d3_id),
-    .evq_done_valid (evq_done_valid),
-    .evq_done_ready (u_evict_queue.done_ready),
-    .evb_ins_valid  (evb_ins_valid),
-    .evb_prev_insert(d4_insert_reg),
-    .evb_free_count (evb_free_count),
-    .evq_in_valid   (evq_in_valid),
-    .evq_in_ready   (evq_in_ready),
-    .evq_in_item    ({evq_in_src, evq_in_tag, evq_in_addr}),
-    .rsp_evq_valid  (rsp_evq_valid),
-    .rsp_evq_ready  (rsp_evq_ready),
-    .rsp_evq_flit   (rsp_evq_flit),
-    .d2_own_live    (d2_own_live_reg),
-    .d2_active      (d2_active_reg),
-    .abr_valid      (abr_valid),
-    .abr_cores      (abr_cores),
-    .abr_false      (abr_false),
-    .abr_cause      (abr_cause),
-    .d2_atomic_retry(atomic_retry),
-    .scr_valid      (scr_valid),
-    .scr_ready      (scr_ready),
-    .fl_valid       (fl_valid),
-    .fl_ready       (fl_ready),
-    .fl_done_valid  (fl_done_valid),
-    .fl_done_retry  (fl_done_retry),
-    .fl_done_evict  (fl_done_evict),
-    .d2_request     (u_decide.request),
-    .d2_atomic      (u_decide.atomic),
-    .d2_dma         (u_decide.dma_request),
-    .d2_invalidate  (u_decide.invalidate),
-    .d2_req_active  (u_decide.req_active),
-    .d2_src         (d2_src_reg),
-    .d2_hit         (d2_hit_reg),
-    .d2_insert      (insert),
-    .d2_write       (write),
-    .d2_op          (op),
-    .d2_target      (target),
-    .d2_entry_empty (entry_chosen == '0),
-    .d2_need_ack    (need_ack),
-    .d2_lock        (lock),
-    .d2_status      (status),
-    .d2_abort_any   (abort_any),
-    .d2_abort_cores (abort_cores),
-    .d2_abort_cause (abort_cause),
-    .iss_set        (iss_addr[9+:SET_W]),
-    .evb_ins_line   (evb_ins_line),
-    .d3_line        (d3_addr_reg[6+:`BHN_LINE_W]),
-    .d3_flush       (d3_flush_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_active     (init_active),
+    .d0_valid        (d0_valid),
+    .d0_set          (d0_set),
+    .take_evict      (take_evict),
+    .iss_valid       (iss_valid),
+    .iss_ready       (iss_ready),
+    .iss_id          (iss_id),
+    .d1_valid        (d1_valid_reg),
+    .d1_set          (d1_set),
+    .d2_valid        (d2_valid_reg),
+    .d2_set          (d2_set),
+    .d3_lookup       (d3_valid_reg),
+    .d3_set          (d3_set),
+    .d3_write        (d3_row_write_reg),
+    .d2_allocate     (u_decide.allocate),
+    .d2_replay       (replay),
+    .d2_victim       (u_decide.victim_choice),
+    .d2_locked       (d2_locked_reg),
+    .d2_pool         (u_decide.u_victim.pool),
+    .d2_victim_valid (u_decide.victim_valid),
+    .d2_count_gt     (d2_count_gt_reg),
+    .d3_valid        (d3_valid),
+    .d3_replay       (d3_replay),
+    .d3_id           (d3_id),
+    .evq_done_valid  (evq_done_valid),
+    .evq_done_ready  (u_evict_queue.done_ready),
+    .evb_ins_valid   (evb_ins_valid),
+    .evb_prev_insert (d4_insert_reg),
+    .evb_free_count  (evb_free_count),
+    .evq_in_valid    (evq_in_valid),
+    .evq_in_ready    (evq_in_ready),
+    .evq_in_item     ({evq_in_src, evq_in_tag, evq_in_addr}),
+    .rsp_evq_valid   (rsp_evq_valid),
+    .rsp_evq_ready   (rsp_evq_ready),
+    .rsp_evq_flit    (rsp_evq_flit),
+    .d2_own_live     (d2_own_live_reg),
+    .d2_active       (d2_active_reg),
+    .abr_valid       (abr_valid),
+    .abr_cores       (abr_cores),
+    .abr_false       (abr_false),
+    .abr_cause       (abr_cause),
+    .d2_atomic_retry (atomic_retry),
+    .scr_valid       (scr_valid),
+    .scr_ready       (scr_ready),
+    .fl_valid        (fl_valid),
+    .fl_ready        (fl_ready),
+    .fl_done_valid   (fl_done_valid),
+    .fl_done_retry   (fl_done_retry),
+    .fl_done_evict   (fl_done_evict),
+    .d2_request      (u_decide.request),
+    .d2_atomic       (u_decide.atomic),
+    .d2_dma          (u_decide.dma_request),
+    .d2_invalidate   (u_decide.invalidate),
+    .d2_req_active   (u_decide.req_active),
+    .d2_src          (d2_src_reg),
+    .d2_hit          (d2_hit_reg),
+    .d2_insert       (insert),
+    .d2_write        (write),
+    .d2_op           (op),
+    .d2_target       (target),
+    .d2_entry_empty  (entry_chosen == '0),
+    .d2_need_ack     (need_ack),
+    .d2_lock         (lock),
+    .d2_status       (status),
+    .d2_abort_any    (abort_any),
+    .d2_abort_cores  (abort_cores),
+    .d2_abort_cause  (abort_cause),
+    .iss_set         (iss_addr[9+:SET_W]),
+    .evb_ins_line    (evb_ins_line),
+    .d3_line         (d3_addr_reg[6+:`BHN_LINE_W]),
+    .d3_flush        (d3_flush_reg),
+    .d3_cancel       (d3_cancel_reg),
+    .d3_write_decided(d3_write_reg),
+    .d3_touch        (d3_touch_reg),
+    .d3_patrol       (d3_patrol_reg),
+    .reoffer_push    (reoffer_push),
+    .reoffer_room    (reoffer_room),
+    .pat_valid       (pat_valid),
+    .pat_ready       (pat_ready),
+    .pat_done_valid  (pat_done_valid),
+    .scr_done_valid  (scr_done_valid)
 );

@@ -98,6 +98,42 @@
   wire                          fl_done_valid;
   wire                          fl_done_retry;
   wire                          fl_done_evict;
+  wire                          scr_done_valid;
+  wire                          scr_done_cancel;
+  logic                         pat_valid;
+  logic                         pat_urgent;
+  logic [            SET_W-1:0] pat_set;
+  wire                          pat_ready;
+  wire                          pat_done_valid;
+  wire                          pat_done_cancel;
+  logic                         inj_armed;
+  logic [                  6:0] inj_bit0;
+  logic [                  6:0] inj_bit1;
+  logic                         inj_double;
+  logic [                  3:0] inj_way;
+  logic                         inj_target;
+  wire                          inj_done;
+  wire                          ecc_valid;
+  wire  [   $clog2(WAYS+1)-1:0] ecc_ce_count;
+  wire  [   $clog2(WAYS+1)-1:0] ecc_ue_count;
+  wire                          ecc_hard;
+  wire  [            SET_W-1:0] ecc_set;
+  wire  [            WAY_W-1:0] ecc_ce_way;
+  wire  [                  7:0] ecc_ce_syndrome;
+  wire  [            WAY_W-1:0] ecc_ue_way;
+
+  // Patrol and injection stay idle unless a test drives them
+  initial begin
+    pat_valid  = 1'b0;
+    pat_urgent = 1'b0;
+    pat_set    = '0;
+    inj_armed  = 1'b0;
+    inj_bit0   = '0;
+    inj_bit1   = '0;
+    inj_double = 1'b0;
+    inj_way    = '0;
+    inj_target = 1'b0;
+  end
 
   bhn_dir_pipe #(
       .NUM_CORES  (NUM_CORES),
@@ -169,6 +205,14 @@
       .fl_done_valid  (fl_done_valid),
       .fl_done_retry  (fl_done_retry),
       .fl_done_evict  (fl_done_evict),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
+      .pat_valid      (pat_valid),
+      .pat_urgent     (pat_urgent),
+      .pat_set        (pat_set),
+      .pat_ready      (pat_ready),
+      .pat_done_valid (pat_done_valid),
+      .pat_done_cancel(pat_done_cancel),
       .lock_valid     (lock_valid),
       .lock_set       (lock_set),
       .lock_way       (lock_way),
@@ -183,7 +227,22 @@
       .spec_set_map   (spec_set_map),
       .cnt_lookup     (cnt_lookup),
       .cnt_evict      (cnt_evict),
-      .cnt_overflow   (cnt_overflow)
+      .cnt_overflow   (cnt_overflow),
+      .inj_armed      (inj_armed),
+      .inj_bit0       (inj_bit0),
+      .inj_bit1       (inj_bit1),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_target     (inj_target),
+      .inj_done       (inj_done),
+      .ecc_valid      (ecc_valid),
+      .ecc_ce_count   (ecc_ce_count),
+      .ecc_ue_count   (ecc_ue_count),
+      .ecc_hard       (ecc_hard),
+      .ecc_set        (ecc_set),
+      .ecc_ce_way     (ecc_ce_way),
+      .ecc_ce_syndrome(ecc_ce_syndrome),
+      .ecc_ue_way     (ecc_ue_way)
   );
 
   // Bank write ports
