@@ -21,6 +21,7 @@ rtl/bhn_evict_queue.v
 rtl/bhn_fifo.v
 rtl/bhn_grant_queue.v
 rtl/bhn_ingress.v
+rtl/bhn_patrol.v
 rtl/bhn_maint.v
 rtl/bhn_mem_read.v
 rtl/bhn_mem_write.v

@@ -1,5 +1,5 @@
 // ============================================================================
-// bhn_maint.v : array initialization and flush sequencer
+// bhn_maint.v : array initialization, flush and patrol sequencers
 // ============================================================================
 module bhn_maint #(
     parameter INIT_ROWS   = 256,
@@ -38,7 +38,16 @@ module bhn_maint #(
     input wire             evb_new_valid,
     input wire [EVB_W-1:0] evb_new_id,
     input wire             evb_end_valid,
-    input wire [EVB_W-1:0] evb_end_id
+    input wire [EVB_W-1:0] evb_end_id,
+
+    // Patrol visits
+    input  wire [     15:0] patrol_period,
+    output wire             pat_valid,
+    output wire             pat_urgent,
+    output wire [SET_W-1:0] pat_set,
+    input  wire             pat_ready,
+    input  wire             pat_done_valid,
+    input  wire             pat_done_cancel
 );
 
   localparam [31:0] LAST_ROW_WORD = INIT_ROWS - 1;
@@ -175,5 +184,24 @@ module bhn_maint #(
   assign fl_valid   = (state_reg == ST_OFFER);
   assign fl_set     = set_reg;
   assign fl_way     = way_reg;
+
+  // ==========================================================================
+  // Patrol
+  // ==========================================================================
+  bhn_patrol #(
+      .SETS (SETS),
+      .SET_W(SET_W)
+  ) u_patrol (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active_reg),
+      .patrol_period  (patrol_period),
+      .pat_valid      (pat_valid),
+      .pat_urgent     (pat_urgent),
+      .pat_set        (pat_set),
+      .pat_ready      (pat_ready),
+      .pat_done_valid (pat_done_valid),
+      .pat_done_cancel(pat_done_cancel)
+  );
 
 endmodule

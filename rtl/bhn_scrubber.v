@@ -18,6 +18,8 @@ module bhn_scrubber #(
     output wire                                       scr_urgent,
     output wire [((SETS > 1) ? $clog2(SETS) : 1)-1:0] scr_set,
     input  wire                                       scr_ready,
+    input  wire                                       scr_done_valid,
+    input  wire                                       scr_done_cancel,
 
     // Pass boundaries to the engine
     output wire scrub_pass_end,
@@ -45,9 +47,6 @@ module bhn_scrubber #(
   // Urgency is raised this many cycles before the period runs out, because
   // the set interlock can hold a visit while its set is in D1 to D3.
   localparam [GAP_W-1:0] URGENT_LEAD = 7'd4;
-
-  // A pass ends once its last visit has written its set in D3.
-  localparam [GAP_W-1:0] VISIT_DONE = 7'd4;
 
   // ==========================================================================
   // Group summary
@@ -189,8 +188,13 @@ module bhn_scrubber #(
   // A spare register behind the candidate takes a set that the pipeline has
   // not yet accepted, so the word and group search advance on registers alone
   // and the pipeline's late slot decision only moves sets between the two.
-  assign take = cand_valid_reg && scr_ready && !init_hold_reg;
-  assign cand_free = !cand_valid_reg || take;
+  // The candidate stays until its visit leaves D3 without a cancel, and a
+  // cancelled visit is offered again. One visit is in flight at a time.
+  reg  flight_reg;
+  wire visit_passed = scr_done_valid && !scr_done_cancel;
+
+  assign take = cand_valid_reg && !flight_reg && scr_ready && !init_hold_reg;
+  assign cand_free = !cand_valid_reg || visit_passed;
   assign emit = word_any && !spare_valid_reg;
   assign load_word = !search_done_reg && (!word_any || (emit && word_single));
 
@@ -209,7 +213,7 @@ module bhn_scrubber #(
   assign urgent_gap = (period_limit > URGENT_LEAD) ? period_limit - URGENT_LEAD : {GAP_W{1'b0}};
 
   assign pass_end = search_done_reg && !word_any && !cand_valid_reg && !spare_valid_reg &&
-      (gap_reg >= VISIT_DONE);
+      !flight_reg;
 
   // ==========================================================================
   // Registers
@@ -224,6 +228,7 @@ module bhn_scrubber #(
       cand_valid_reg  <= 1'b0;
       cand_set_reg    <= {SET_W{1'b0}};
       spare_valid_reg <= 1'b0;
+      flight_reg      <= 1'b0;
       gap_reg         <= GAP_MAX;
       parity_reg      <= 1'b0;
     end else begin
@@ -262,6 +267,12 @@ module bhn_scrubber #(
       end
 
       if (take) begin
+        flight_reg <= 1'b1;
+      end else if (scr_done_valid) begin
+        flight_reg <= 1'b0;
+      end
+
+      if (take) begin
         gap_reg <= 7'd1;
       end else if (gap_reg != GAP_MAX) begin
         gap_reg <= gap_reg + 1'b1;
@@ -278,7 +289,7 @@ module bhn_scrubber #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign scr_valid      = cand_valid_reg && !init_hold_reg;
+  assign scr_valid      = cand_valid_reg && !flight_reg && !init_hold_reg;
   assign scr_urgent     = scr_valid && (gap_reg >= urgent_gap);
   assign scr_set        = cand_set_reg;
   assign scrub_pass_end = pass_end;

@@ -161,6 +161,7 @@ module bhn_top #(
   localparam CNT_INC_W = $clog2(NUM_CORES + 1);
   localparam ERR_PORTS = 8;
   localparam DMA_W = (DMA_ENTRIES > 1) ? $clog2(DMA_ENTRIES) : 1;
+  localparam ECC_CNT_W = $clog2(WAYS + 1);
 
   // PLRU packing, shared with the PLRU array
   `include "bhn_plru_pack.vh"
@@ -283,6 +284,8 @@ module bhn_top #(
   wire                               scr_urgent;
   wire [                  SET_W-1:0] scr_set;
   wire                               scr_ready;
+  wire                               scr_done_valid;
+  wire                               scr_done_cancel;
   wire                               scrub_pass_end;
   wire                               scrub_parity;
   wire                               tx_held;
@@ -301,6 +304,32 @@ module bhn_top #(
   wire                               fl_done_valid;
   wire                               fl_done_retry;
   wire                               fl_done_evict;
+
+  // Patrol visits
+  wire [                       15:0] patrol_period;
+  wire                               pat_valid;
+  wire                               pat_urgent;
+  wire [                  SET_W-1:0] pat_set;
+  wire                               pat_ready;
+  wire                               pat_done_valid;
+  wire                               pat_done_cancel;
+
+  // Directory error injection and events
+  wire                               inj_armed;
+  wire [                        6:0] inj_bit0;
+  wire [                        6:0] inj_bit1;
+  wire                               inj_double;
+  wire [                        3:0] inj_way;
+  wire                               inj_target;
+  wire                               inj_done;
+  wire                               ecc_valid;
+  wire [              ECC_CNT_W-1:0] ecc_ce_count;
+  wire [              ECC_CNT_W-1:0] ecc_ue_count;
+  wire                               ecc_hard;
+  wire [                  SET_W-1:0] ecc_set;
+  wire [                  WAY_W-1:0] ecc_ce_way;
+  wire [                        7:0] ecc_ce_syndrome;
+  wire [                  WAY_W-1:0] ecc_ue_way;
 
   // Pipeline and snoop unit
   wire                               evb_ins_valid;
@@ -449,27 +478,34 @@ module bhn_top #(
       .WAYS       (WAYS),
       .EVB_ENTRIES(EVB_ENTRIES)
   ) u_maint (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_active  (init_active),
-      .init_row     (init_row),
-      .init_done    (init_done),
-      .flush_start  (flush_start),
-      .flush_set    (flush_set),
-      .flush_way    (flush_way),
-      .flush_busy   (flush_busy),
-      .flush_done   (flush_done),
-      .fl_valid     (fl_valid),
-      .fl_ready     (fl_ready),
-      .fl_set       (fl_set),
-      .fl_way       (fl_way),
-      .fl_done_valid(fl_done_valid),
-      .fl_done_retry(fl_done_retry),
-      .fl_done_evict(fl_done_evict),
-      .evb_new_valid(evb_new_valid),
-      .evb_new_id   (evb_new_id),
-      .evb_end_valid(evb_end_valid),
-      .evb_end_id   (evb_end_id)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .init_row       (init_row),
+      .init_done      (init_done),
+      .flush_start    (flush_start),
+      .flush_set      (flush_set),
+      .flush_way      (flush_way),
+      .flush_busy     (flush_busy),
+      .flush_done     (flush_done),
+      .fl_valid       (fl_valid),
+      .fl_ready       (fl_ready),
+      .fl_set         (fl_set),
+      .fl_way         (fl_way),
+      .fl_done_valid  (fl_done_valid),
+      .fl_done_retry  (fl_done_retry),
+      .fl_done_evict  (fl_done_evict),
+      .evb_new_valid  (evb_new_valid),
+      .evb_new_id     (evb_new_id),
+      .evb_end_valid  (evb_end_valid),
+      .evb_end_id     (evb_end_id),
+      .patrol_period  (patrol_period),
+      .pat_valid      (pat_valid),
+      .pat_urgent     (pat_urgent),
+      .pat_set        (pat_set),
+      .pat_ready      (pat_ready),
+      .pat_done_valid (pat_done_valid),
+      .pat_done_cancel(pat_done_cancel)
   );
 
   bhn_regs #(
@@ -501,7 +537,23 @@ module bhn_top #(
       .flush_way         (flush_way),
       .older_wins        (older_wins),
       .scrub_period      (scrub_period),
+      .patrol_period     (patrol_period),
       .irq               (irq),
+      .inj_armed         (inj_armed),
+      .inj_bit0          (inj_bit0),
+      .inj_bit1          (inj_bit1),
+      .inj_double        (inj_double),
+      .inj_way           (inj_way),
+      .inj_target        (inj_target),
+      .inj_done          (inj_done),
+      .ecc_valid         (ecc_valid),
+      .ecc_ce_count      (ecc_ce_count),
+      .ecc_ue_count      (ecc_ue_count),
+      .ecc_hard          (ecc_hard),
+      .ecc_set           (ecc_set),
+      .ecc_ce_way        (ecc_ce_way),
+      .ecc_ce_syndrome   (ecc_ce_syndrome),
+      .ecc_ue_way        (ecc_ue_way),
       .err_valid         (err_valid),
       .err_lost          (err_lost),
       .err_code          (err_code),
@@ -830,6 +882,29 @@ module bhn_top #(
       .scr_urgent     (scr_urgent),
       .scr_set        (scr_set),
       .scr_ready      (scr_ready),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
+      .pat_valid      (pat_valid),
+      .pat_urgent     (pat_urgent),
+      .pat_set        (pat_set),
+      .pat_ready      (pat_ready),
+      .pat_done_valid (pat_done_valid),
+      .pat_done_cancel(pat_done_cancel),
+      .inj_armed      (inj_armed),
+      .inj_bit0       (inj_bit0),
+      .inj_bit1       (inj_bit1),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_target     (inj_target),
+      .inj_done       (inj_done),
+      .ecc_valid      (ecc_valid),
+      .ecc_ce_count   (ecc_ce_count),
+      .ecc_ue_count   (ecc_ue_count),
+      .ecc_hard       (ecc_hard),
+      .ecc_set        (ecc_set),
+      .ecc_ce_way     (ecc_ce_way),
+      .ecc_ce_syndrome(ecc_ce_syndrome),
+      .ecc_ue_way     (ecc_ue_way),
       .fl_valid       (fl_valid),
       .fl_set         (fl_set),
       .fl_way         (fl_way),
@@ -902,18 +977,20 @@ module bhn_top #(
   bhn_scrubber #(
       .SETS(SETS)
   ) u_scrubber (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_active   (init_active),
-      .scrub_period  (scrub_period),
-      .tx_held       (tx_held),
-      .spec_set_map  (spec_set_map),
-      .scr_valid     (scr_valid),
-      .scr_urgent    (scr_urgent),
-      .scr_set       (scr_set),
-      .scr_ready     (scr_ready),
-      .scrub_pass_end(scrub_pass_end),
-      .scrub_parity  (scrub_parity)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .scrub_period   (scrub_period),
+      .tx_held        (tx_held),
+      .spec_set_map   (spec_set_map),
+      .scr_valid      (scr_valid),
+      .scr_urgent     (scr_urgent),
+      .scr_set        (scr_set),
+      .scr_ready      (scr_ready),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
+      .scrub_pass_end (scrub_pass_end),
+      .scrub_parity   (scrub_parity)
   );
 
   // ==========================================================================

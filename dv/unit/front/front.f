@@ -3,6 +3,7 @@
 // ============================================================================
 +incdir+rtl/include
 rtl/bhn_fifo.v
+rtl/bhn_patrol.v
 rtl/bhn_maint.v
 rtl/bhn_ingress.v
 rtl/bhn_egress.v
