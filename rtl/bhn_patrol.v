@@ -42,8 +42,9 @@ module bhn_patrol #(
   // ==========================================================================
   // Visit state
   // ==========================================================================
-  // The elapsed count restarts when a visit is taken, so visits are at least
-  // one period apart, a cancelled one included.
+  // The elapsed count restarts when a visit is taken, with the taking cycle
+  // counted, so visits are at least one period apart, a cancelled one
+  // included.
   reg [ELAPSED_W-1:0] elapsed_reg;
   reg due_reg;
   reg urgent_reg;
@@ -63,8 +64,12 @@ module bhn_patrol #(
       flight_reg  <= 1'b0;
       set_reg     <= {SET_W{1'b0}};
     end else begin
-      if (!active || take) begin
+      if (!active) begin
         elapsed_reg <= {ELAPSED_W{1'b0}};
+        due_reg     <= 1'b0;
+        urgent_reg  <= 1'b0;
+      end else if (take) begin
+        elapsed_reg <= {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
         due_reg     <= 1'b0;
         urgent_reg  <= 1'b0;
       end else begin

@@ -13,6 +13,7 @@ rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_ingress_chk.sv
 rtl/checkers/bhn_maint_chk.sv
+rtl/checkers/bhn_patrol_chk.sv
 rtl/checkers/bhn_mem_port_chk.sv
 rtl/checkers/bhn_regs_chk.sv
 rtl/checkers/bhn_scrubber_chk.sv

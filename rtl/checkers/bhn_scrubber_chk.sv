@@ -14,6 +14,8 @@ module bhn_scrubber_chk #(
     input logic                                       scr_urgent,
     input logic [((SETS > 1) ? $clog2(SETS) : 1)-1:0] scr_set,
     input logic                                       scr_ready,
+    input logic                                       scr_done_valid,
+    input logic                                       scr_done_cancel,
     input logic                                       scrub_pass_end,
     input logic                                       scrub_parity
 );
@@ -28,18 +30,22 @@ module bhn_scrubber_chk #(
   localparam int INTERLOCK = 3;
   localparam int VISIT_DONE = 4;
 
-  logic            take;
-  logic            marked;
-  int              period;
-  int              limit;
-  int              since_take;
-  int              gap;
-  int              held_gap;
-  logic [     5:0] period_before;
-  logic            gap_restart;
-  logic [SETS-1:0] due;
+  logic                                       take;
+  logic                                       marked;
+  int                                         period;
+  int                                         limit;
+  int                                         since_take;
+  int                                         gap;
+  int                                         held_gap;
+  logic [                                5:0] period_before;
+  logic                                       gap_restart;
+  logic [                           SETS-1:0] due;
+  logic                                       flight;
+  logic [((SETS > 1) ? $clog2(SETS) : 1)-1:0] flight_set;
+  logic                                       passed;
 
   assign take        = scr_valid && scr_ready;
+  assign passed      = scr_done_valid && !scr_done_cancel;
   assign marked      = |spec_set_map;
   assign period      = (scrub_period == 6'd0) ? 64 : int'(scrub_period);
   assign limit       = (period > PASS_GAP + INTERLOCK) ? period : PASS_GAP + INTERLOCK;
@@ -106,8 +112,8 @@ module bhn_scrubber_chk #(
   // ==========================================================================
   // Passes
   // ==========================================================================
-  // Every set marked when a pass starts is visited before the pass ends,
-  // unless a lookup cleared its mark first.
+  // Every set marked when a pass starts is visited without a cancel before
+  // the pass ends, unless a lookup cleared its mark first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due <= '0;
@@ -115,8 +121,8 @@ module bhn_scrubber_chk #(
       due <= spec_set_map;
     end else begin
       due <= due & spec_set_map;
-      if (take) begin
-        due[scr_set] <= 1'b0;
+      if (passed) begin
+        due[flight_set] <= 1'b0;
       end
     end
   end
@@ -136,21 +142,52 @@ module bhn_scrubber_chk #(
   c_urgent_visit :
   cover property (take && scr_urgent);
 
+  c_cancelled_visit :
+  cover property (scr_done_valid && scr_done_cancel);
+
+  // ==========================================================================
+  // Completion of visits
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight <= 1'b0;
+    end else if (take) begin
+      flight     <= 1'b1;
+      flight_set <= scr_set;
+    end else if (scr_done_valid) begin
+      flight <= 1'b0;
+    end
+  end
+
+  a_one_visit_in_flight :
+  assert property (flight |-> !scr_valid);
+
+  a_done_expected :
+  assert property (scr_done_valid |-> flight);
+
+  a_cancel_offered_again :
+  assert property (scr_done_valid && scr_done_cancel |=> scr_valid && scr_set == $past(flight_set));
+
+  a_no_pass_end_in_flight :
+  assert property (scrub_pass_end |-> !flight);
+
 endmodule
 
 bind bhn_scrubber bhn_scrubber_chk #(
     .SETS(SETS)
 ) u_bhn_scrubber_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_active   (init_active),
-    .scrub_period  (scrub_period),
-    .tx_held       (tx_held),
-    .spec_set_map  (spec_set_map),
-    .scr_valid     (scr_valid),
-    .scr_urgent    (scr_urgent),
-    .scr_set       (scr_set),
-    .scr_ready     (scr_ready),
-    .scrub_pass_end(scrub_pass_end),
-    .scrub_parity  (scrub_parity)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_active    (init_active),
+    .scrub_period   (scrub_period),
+    .tx_held        (tx_held),
+    .spec_set_map   (spec_set_map),
+    .scr_valid      (scr_valid),
+    .scr_urgent     (scr_urgent),
+    .scr_set        (scr_set),
+    .scr_ready      (scr_ready),
+    .scr_done_valid (scr_done_valid),
+    .scr_done_cancel(scr_done_cancel),
+    .scrub_pass_end (scrub_pass_end),
+    .scrub_parity   (scrub_parity)
 );

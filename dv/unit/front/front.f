@@ -13,4 +13,5 @@ rtl/checkers/bhn_ingress_chk.sv
 rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_regs_chk.sv
 rtl/checkers/bhn_maint_chk.sv
+rtl/checkers/bhn_patrol_chk.sv
 dv/unit/front/tb_front.sv

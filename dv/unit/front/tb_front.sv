@@ -169,7 +169,30 @@ module tb_front;
   logic [            17:0] tb_err_node;
   logic [             5:0] tb_err_chan;
   logic [           143:0] tb_err_addr;
-  logic [   CNT_INC_W-1:0] cnt_inc           [9];
+  logic [   CNT_INC_W-1:0] cnt_inc                [9];
+
+  logic [            15:0] patrol_period;
+  logic                    pat_valid;
+  logic                    pat_urgent;
+  logic [       SET_W-1:0] pat_set;
+  logic                    pat_ready = 1'b0;
+  logic                    pat_done_valid = 1'b0;
+  logic                    pat_done_cancel = 1'b0;
+  logic                    inj_armed;
+  logic [             6:0] inj_bit0;
+  logic [             6:0] inj_bit1;
+  logic                    inj_double;
+  logic [             3:0] inj_way;
+  logic                    inj_target;
+  logic                    inj_done = 1'b0;
+  logic                    ecc_valid = 1'b0;
+  logic [             3:0] ecc_ce_count = '0;
+  logic [             3:0] ecc_ue_count = '0;
+  logic                    ecc_hard = 1'b0;
+  logic [       SET_W-1:0] ecc_set = '0;
+  logic [       WAY_W-1:0] ecc_ce_way = '0;
+  logic [             7:0] ecc_ce_syndrome = '0;
+  logic [       WAY_W-1:0] ecc_ue_way = '0;
 
 
   assign err_valid = {tb_err_valid, ing_err_valid};
@@ -188,27 +211,34 @@ module tb_front;
       .WAYS       (WAYS),
       .EVB_ENTRIES(EVB_ENTRIES)
   ) u_maint (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_active  (init_active),
-      .init_row     (init_row),
-      .init_done    (init_done),
-      .flush_start  (flush_start),
-      .flush_set    (flush_set),
-      .flush_way    (flush_way),
-      .flush_busy   (flush_busy),
-      .flush_done   (flush_done),
-      .fl_valid     (fl_valid),
-      .fl_ready     (fl_ready),
-      .fl_set       (fl_set),
-      .fl_way       (fl_way),
-      .fl_done_valid(fl_done_valid),
-      .fl_done_retry(fl_done_retry),
-      .fl_done_evict(fl_done_evict),
-      .evb_new_valid(evb_new_valid),
-      .evb_new_id   (evb_new_id),
-      .evb_end_valid(evb_end_valid),
-      .evb_end_id   (evb_end_id)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .init_row       (init_row),
+      .init_done      (init_done),
+      .flush_start    (flush_start),
+      .flush_set      (flush_set),
+      .flush_way      (flush_way),
+      .flush_busy     (flush_busy),
+      .flush_done     (flush_done),
+      .fl_valid       (fl_valid),
+      .fl_ready       (fl_ready),
+      .fl_set         (fl_set),
+      .fl_way         (fl_way),
+      .fl_done_valid  (fl_done_valid),
+      .fl_done_retry  (fl_done_retry),
+      .fl_done_evict  (fl_done_evict),
+      .evb_new_valid  (evb_new_valid),
+      .evb_new_id     (evb_new_id),
+      .evb_end_valid  (evb_end_valid),
+      .evb_end_id     (evb_end_id),
+      .patrol_period  (patrol_period),
+      .pat_valid      (pat_valid),
+      .pat_urgent     (pat_urgent),
+      .pat_set        (pat_set),
+      .pat_ready      (pat_ready),
+      .pat_done_valid (pat_done_valid),
+      .pat_done_cancel(pat_done_cancel)
   );
 
   bhn_ingress #(
@@ -338,7 +368,23 @@ module tb_front;
       .flush_way         (flush_way),
       .older_wins        (older_wins),
       .scrub_period      (scrub_period),
+      .patrol_period     (patrol_period),
       .irq               (irq),
+      .inj_armed         (inj_armed),
+      .inj_bit0          (inj_bit0),
+      .inj_bit1          (inj_bit1),
+      .inj_double        (inj_double),
+      .inj_way           (inj_way),
+      .inj_target        (inj_target),
+      .inj_done          (inj_done),
+      .ecc_valid         (ecc_valid),
+      .ecc_ce_count      (ecc_ce_count),
+      .ecc_ue_count      (ecc_ue_count),
+      .ecc_hard          (ecc_hard),
+      .ecc_set           (ecc_set),
+      .ecc_ce_way        (ecc_ce_way),
+      .ecc_ce_syndrome   (ecc_ce_syndrome),
+      .ecc_ue_way        (ecc_ue_way),
       .err_valid         (err_valid),
       .err_lost          (err_lost),
       .err_code          (err_code),
@@ -1008,6 +1054,66 @@ module tb_front;
   endtask
 
   // ==========================================================================
+  // Patrol pipeline model
+  // ==========================================================================
+  // A taken visit leaves D3 three cycles later, cancelled at the given rate.
+  int patrol_free_rate = 30;
+  int patrol_cancel_rate = 0;
+  int patrol_visits = 0;
+  int patrol_cancels = 0;
+  int patrol_offers_off = 0;
+  int patrol_last_take = -1;
+  int patrol_min_spacing = 1 << 30;
+  bit patrol_expect_same = 0;
+  logic [SET_W-1:0] patrol_last_set;
+  logic [SET_W-1:0] patrol_flight_set;
+  bit patrol_flight_cancel;
+  int patrol_flight_age = -1;
+
+  always @(negedge clk) begin
+    pat_done_valid  = 1'b0;
+    pat_done_cancel = 1'b0;
+    if (!rst_n) begin
+      pat_ready         = 1'b0;
+      patrol_flight_age = -1;
+    end else begin
+      if (patrol_flight_age >= 0) begin
+        patrol_flight_age++;
+        if (patrol_flight_age == 3) begin
+          pat_done_valid    = 1'b1;
+          pat_done_cancel   = patrol_flight_cancel;
+          patrol_flight_age = -1;
+        end
+      end
+      pat_ready = pat_valid && (pat_urgent || chance(patrol_free_rate));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pat_valid && patrol_period == 16'd0) patrol_offers_off++;
+    if (rst_n && pat_valid && pat_ready) begin
+      if (patrol_visits > 0) begin
+        if (patrol_expect_same && pat_set != patrol_last_set)
+          fail($sformatf("patrol set %0d after a cancel of set %0d", pat_set, patrol_last_set));
+        if (!patrol_expect_same && pat_set != SET_W'(patrol_last_set + 1))
+          fail($sformatf("patrol set %0d after set %0d", pat_set, patrol_last_set));
+        if (int'(cycle) - patrol_last_take < patrol_min_spacing)
+          patrol_min_spacing = int'(cycle) - patrol_last_take;
+      end
+      patrol_visits++;
+      patrol_last_take     <= int'(cycle);
+      patrol_last_set      <= pat_set;
+      patrol_flight_set    <= pat_set;
+      patrol_flight_cancel <= chance(patrol_cancel_rate);
+      patrol_flight_age    <= 0;
+    end
+    if (pat_done_valid) begin
+      patrol_expect_same <= pat_done_cancel;
+      if (pat_done_cancel) patrol_cancels++;
+    end
+  end
+
+  // ==========================================================================
   // APB requester
   // ==========================================================================
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
@@ -1216,11 +1322,161 @@ module tb_front;
     expect_reg(12'h01C, 32'h2, "IRQ_STATUS after strobe-less clear");
     apb_write(12'h01C, 32'h2);
     expect_reg(12'h01C, 32'h0, "IRQ_STATUS after clear");
-    apb_access(1'b0, 12'h030, '0, '0, value, error);
+    apb_access(1'b0, 12'h03C, '0, '0, value, error);
     if (!error) fail("no PSLVERR on unmapped read");
     apb_access(1'b1, 12'h7FC, 32'h1, 4'hF, value, error);
     if (!error) fail("no PSLVERR on unmapped write");
     expect_reg(12'h003, 32'h4248_4E01, "ID at a byte offset");
+
+    // ------------------------------------------------------------------------
+    // Directory ECC registers
+    // ------------------------------------------------------------------------
+    expect_reg(12'h030, 32'h0, "PATROL");
+    expect_reg(12'h034, 32'h0, "ECC_INJECT");
+    expect_reg(12'h038, 32'h0, "ECC_CE_INFO");
+    expect_reg(12'h068, 32'h0, "CNT_ECC_CORRECTED");
+    expect_reg(12'h06C, 32'h0, "CNT_ECC_UNCORRECTED");
+    apb_write(12'h030, 32'hFFFF_1234, 4'b0001);
+    expect_reg(12'h030, 32'h0000_0034, "PATROL low byte");
+    apb_write(12'h030, 32'hFFFF_ABCD);
+    expect_reg(12'h030, 32'h0000_ABCD, "PATROL");
+    if (patrol_period !== 16'hABCD) fail("patrol_period not driven");
+    apb_write(12'h030, 32'h0);
+
+    // Injection fields, arming and done
+    apb_write(12'h034, 32'h001F_BF7F, 4'b0111);
+    expect_reg(12'h034, 32'h001F_BF7F, "ECC_INJECT fields");
+    if (inj_armed || inj_bit0 !== 7'h7F || inj_bit1 !== 7'h3F || !inj_double ||
+        inj_way !== 4'hF || !inj_target)
+      fail("injection fields not driven");
+    apb_write(12'h034, 32'hFFE0_0A05);
+    expect_reg(12'h034, 32'h8000_0A05, "ECC_INJECT armed");
+    if (!inj_armed || inj_bit0 !== 7'h05 || inj_bit1 !== 7'h0A || inj_double || inj_way !== 4'h0 ||
+        inj_target)
+      fail("armed injection not driven");
+    repeat (3) @(posedge clk);
+    expect_reg(12'h034, 32'h8000_0A05, "ECC_INJECT held armed");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    if (inj_armed) fail("injection still armed after it was applied");
+    expect_reg(12'h034, 32'h4000_0A05, "ECC_INJECT done");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    expect_reg(12'h034, 32'h4000_0A05, "ECC_INJECT after a flip while disarmed");
+    apb_write(12'h034, 32'h8000_0003);
+    expect_reg(12'h034, 32'h8000_0003, "ECC_INJECT armed again clears done");
+    apb_write(12'h034, 32'h0000_0003);
+    expect_reg(12'h034, 32'h0000_0003, "ECC_INJECT disarmed by a write");
+
+    // Corrected, hard and uncorrectable events
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'hF);
+    @(negedge clk);
+    ecc_valid       = 1'b1;
+    ecc_ce_count    = 4'd3;
+    ecc_set         = SET_W'(10'h2A5);
+    ecc_ce_way      = WAY_W'(3'd6);
+    ecc_ce_syndrome = 8'h8C;
+    @(negedge clk);
+    ecc_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h068, 32'd3, "CNT_ECC_CORRECTED");
+    expect_reg(12'h038, 32'h808C_62A5, "ECC_CE_INFO");
+    expect_reg(12'h020, 32'h0, "ERR_INFO after corrected errors");
+    expect_reg(12'h01C, 32'h0, "IRQ_STATUS after corrected errors");
+    @(negedge clk);
+    ecc_valid       = 1'b1;
+    ecc_ce_count    = 4'd1;
+    ecc_hard        = 1'b1;
+    ecc_set         = SET_W'(10'h011);
+    ecc_ce_way      = WAY_W'(3'd2);
+    ecc_ce_syndrome = 8'h13;
+    @(negedge clk);
+    ecc_valid       = 1'b1;
+    ecc_ce_count    = 4'd2;
+    ecc_ue_count    = 4'd8;
+    ecc_hard        = 1'b0;
+    ecc_set         = SET_W'(10'h3C3);
+    ecc_ce_way      = WAY_W'(3'd1);
+    ecc_ce_syndrome = 8'h29;
+    ecc_ue_way      = WAY_W'(3'd0);
+    @(negedge clk);
+    ecc_valid    = 1'b0;
+    ecc_ce_count = '0;
+    ecc_ue_count = '0;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h068, 32'd6, "CNT_ECC_CORRECTED, every way");
+    expect_reg(12'h06C, 32'd8, "CNT_ECC_UNCORRECTED, every way");
+    expect_reg(12'h038, 32'h8029_13C3, "ECC_CE_INFO, latest event");
+    expect_reg(12'h020, {17'd0, 3'd4, 6'd0, 4'hE, 1'b1, 1'b1}, "ERR_INFO of a hard error");
+    expect_reg(12'h024, 32'h0002_0011, "ERR_ADDR_LO of a hard error");
+    expect_reg(12'h01C, 32'h9, "IRQ_STATUS after an uncorrectable error");
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'hF);
+
+    // Hard and uncorrectable in one lookup, next to a port error
+    @(negedge clk);
+    ecc_valid    = 1'b1;
+    ecc_ce_count = 4'd1;
+    ecc_ue_count = 4'd2;
+    ecc_hard     = 1'b1;
+    ecc_set      = SET_W'(10'h101);
+    ecc_ce_way   = WAY_W'(3'd3);
+    ecc_ue_way   = WAY_W'(3'd5);
+    @(negedge clk);
+    ecc_valid    = 1'b0;
+    ecc_ce_count = '0;
+    ecc_ue_count = '0;
+    ecc_hard     = 1'b0;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h020, {17'd0, 3'd4, 6'd0, 4'hD, 1'b0, 1'b1}, "ERR_INFO, uncorrectable first");
+    expect_reg(12'h024, 32'h0005_0101, "ERR_ADDR_LO, lowest uncorrectable way");
+    apb_write(12'h02C, 32'h1);
+    @(negedge clk);
+    ecc_valid    = 1'b1;
+    ecc_ue_count = 4'd1;
+    tb_err_valid = 3'b001;
+    tb_err_code  = {8'd0, `BHN_ERR_AXI_READ};
+    tb_err_node  = '0;
+    tb_err_chan  = {4'd0, 2'd3};
+    tb_err_addr  = {96'd0, 48'h40};
+    @(negedge clk);
+    ecc_valid    = 1'b0;
+    ecc_ue_count = '0;
+    tb_err_valid = 3'b000;
+    repeat (4) @(posedge clk);
+    expect_reg(12'h020, {17'd0, 3'd3, 6'd0, `BHN_ERR_AXI_READ, 1'b1, 1'b1},
+               "ERR_INFO, port error ahead of a directory error in one cycle");
+    apb_write(12'h01C, 32'h8);
+    expect_reg(12'h01C, 32'h1, "IRQ_STATUS after clearing fatal");
+    apb_write(12'h064, 32'h1);
+    expect_reg(12'h068, 32'd0, "CNT_ECC_CORRECTED cleared");
+    expect_reg(12'h06C, 32'd0, "CNT_ECC_UNCORRECTED cleared");
+    expect_reg(12'h038, 32'h8129_3101, "ECC_CE_INFO kept by a counter clear");
+    apb_write(12'h02C, 32'h1);
+    apb_write(12'h01C, 32'hF);
+
+    // Patrol: short period counts as 64, cancelled set offered again
+    patrol_cancel_rate = 25;
+    apb_write(12'h030, 32'd5);
+    repeat (64 * 40) @(posedge clk);
+    apb_write(12'h030, 32'd0);
+    repeat (10) @(posedge clk);
+    patrol_offers_off = 0;
+    repeat (300) @(posedge clk);
+    if (patrol_offers_off != 0) fail("patrol offered a visit with PATROL zero");
+    if (patrol_visits < 30 || patrol_visits > 41)
+      fail($sformatf("%0d patrol visits in 40 periods of 64 cycles", patrol_visits));
+    if (patrol_min_spacing < 64)
+      fail($sformatf("patrol visits %0d cycles apart", patrol_min_spacing));
+    if (patrol_cancels == 0) fail("no patrol visit was cancelled");
+    $display("patrol: %0d visits, %0d cancelled, closest %0d cycles apart", patrol_visits,
+             patrol_cancels, patrol_min_spacing);
+    patrol_cancel_rate = 0;
 
     // ------------------------------------------------------------------------
     // Random traffic

@@ -24,24 +24,28 @@ module tb_scrubber #(
   logic             scr_urgent;
   logic [SET_W-1:0] scr_set;
   logic             scr_ready = 1'b0;
+  logic             scr_done_valid = 1'b0;
+  logic             scr_done_cancel = 1'b0;
   logic             scrub_pass_end;
   logic             scrub_parity;
 
   bhn_scrubber #(
       .SETS(SETS)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_active   (init_active),
-      .scrub_period  (scrub_period),
-      .tx_held       (tx_held),
-      .spec_set_map  (spec_set_map),
-      .scr_valid     (scr_valid),
-      .scr_urgent    (scr_urgent),
-      .scr_set       (scr_set),
-      .scr_ready     (scr_ready),
-      .scrub_pass_end(scrub_pass_end),
-      .scrub_parity  (scrub_parity)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_active    (init_active),
+      .scrub_period   (scrub_period),
+      .tx_held        (tx_held),
+      .spec_set_map   (spec_set_map),
+      .scr_valid      (scr_valid),
+      .scr_urgent     (scr_urgent),
+      .scr_set        (scr_set),
+      .scr_ready      (scr_ready),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
+      .scrub_pass_end (scrub_pass_end),
+      .scrub_parity   (scrub_parity)
   );
 
   // ==========================================================================
@@ -50,15 +54,18 @@ module tb_scrubber #(
   // Marks come from D3 writes of other lookups. A visit taken in D0 reaches
   // D3 three cycles later and clears its mark unless speculative bits stay.
   // The pipeline takes a plain visit in a free slot and an urgent one after
-  // at most the three cycles of the set interlock.
+  // at most the three cycles of the set interlock. A visit that finds an
+  // error in its row is cancelled in D3 and writes nothing.
   int mark_rate = 20;
   int free_rate = 10;
   int keep_rate = 30;
+  int cancel_rate = 10;
   int urgent_wait = 0;
   int urgent_delay = 0;
   bit traffic_on = 0;
   int visit_set[4];
   bit visit_clear[4];
+  bit visit_cancel[4];
   bit visit_valid[4];
 
   always @(posedge clk) begin
@@ -69,13 +76,15 @@ module tb_scrubber #(
       // Visit reaching D3
       for (int k = 3; k > 0; k--) begin
         visit_valid[k] = visit_valid[k-1];
-        visit_set[k]   = visit_set[k-1];
+        visit_set[k] = visit_set[k-1];
         visit_clear[k] = visit_clear[k-1];
+        visit_cancel[k] = visit_cancel[k-1];
       end
-      if (visit_valid[3] && visit_clear[3]) spec_set_map[visit_set[3]] <= 1'b0;
-      visit_valid[0] = scr_valid && scr_ready;
-      visit_set[0]   = scr_set;
-      visit_clear[0] = ($urandom_range(0, 99) >= keep_rate);
+      if (visit_valid[3] && visit_clear[3] && !visit_cancel[3]) spec_set_map[visit_set[3]] <= 1'b0;
+      visit_valid[0]  = scr_valid && scr_ready;
+      visit_set[0]    = scr_set;
+      visit_clear[0]  = ($urandom_range(0, 99) >= keep_rate);
+      visit_cancel[0] = ($urandom_range(0, 99) < cancel_rate);
       // Marks from other lookups
       if (traffic_on && $urandom_range(0, 99) < mark_rate) begin
         int marked_set;
@@ -83,6 +92,12 @@ module tb_scrubber #(
         if (!(visit_valid[3] && visit_set[3] == marked_set)) spec_set_map[marked_set] <= 1'b1;
       end
     end
+  end
+
+  // The visit in D3 reports its completion.
+  always @(negedge clk) begin
+    scr_done_valid  = rst_n && visit_valid[2];
+    scr_done_cancel = rst_n && visit_valid[2] && visit_cancel[2];
   end
 
   always @(negedge clk) begin
@@ -113,6 +128,8 @@ module tb_scrubber #(
   int passes;
   int visits;
   int urgent_visits;
+  int cancels;
+  bit in_flight;
   bit parity_model;
   int last_period;
 
@@ -130,6 +147,7 @@ module tb_scrubber #(
       gap = 0;
       held_gap = 0;
       since_pass = 0;
+      in_flight = 0;
       parity_model = 0;
       last_period = period_of(scrub_period);
     end else begin
@@ -143,14 +161,24 @@ module tb_scrubber #(
       if (init_active && scr_valid) fail("visit offered during initialization");
       if (scr_urgent && !scr_valid) fail("urgent without a visit");
 
-      // Visits
+      // Visits, counted when they leave D3 without a cancel
+      if (scr_done_valid) begin
+        if (!in_flight) fail("visit done with none in flight");
+        in_flight = 0;
+        if (scr_done_cancel) begin
+          cancels++;
+        end else begin
+          visited[visit_set[2]] = 1;
+          due[visit_set[2]] = 0;
+        end
+      end
       if (scr_valid && scr_ready) begin
         visits++;
+        if (in_flight) fail("visit offered while another is in flight");
+        in_flight = 1;
         if (scr_urgent) urgent_visits++;
         if (!spec_set_map[scr_set]) fail($sformatf("visit of unmarked set %0d", scr_set));
         if (visited[scr_set]) fail($sformatf("set %0d visited twice in one pass", scr_set));
-        visited[scr_set] = 1;
-        due[scr_set] = 0;
         if (gap > worst_gap) worst_gap = gap;
       end
 
@@ -164,6 +192,7 @@ module tb_scrubber #(
         passes++;
         if (due != 0) fail("pass ended before visiting every set marked at its start");
         if (since_take < VISIT_DONE) fail("pass ended before the D3 write of its last visit");
+        if (in_flight) fail("pass ended with a visit in flight");
         due = spec_set_map;
         visited = '0;
         parity_model = !parity_model;
@@ -233,13 +262,15 @@ module tb_scrubber #(
     run(CYCLES / 8, 0, 0, 20, 100);
 
     // Drain every mark
-    keep_rate = 0;
+    keep_rate   = 0;
+    cancel_rate = 0;
     run(6000, 1, 1, 0, 0);
     if (spec_set_map != 0) fail("marks left after the drain");
 
-    $display("passes %0d, visits %0d, urgent %0d, longest gap %0d", passes, visits, urgent_visits,
-             worst_gap);
-    if (passes == 0 || visits == 0 || urgent_visits == 0) fail("no pass, visit or urgent visit");
+    $display("passes %0d, visits %0d, urgent %0d, cancelled %0d, longest gap %0d", passes, visits,
+             urgent_visits, cancels, worst_gap);
+    if (passes == 0 || visits == 0 || urgent_visits == 0 || cancels == 0)
+      fail("no pass, visit, urgent visit or cancelled visit");
     if (errors == 0) $display("PASS tb_scrubber SETS=%0d", SETS);
     else $error("FAIL tb_scrubber SETS=%0d: %0d errors", SETS, errors);
     $finish;
