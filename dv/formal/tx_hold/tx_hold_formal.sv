@@ -36,6 +36,18 @@ module tx_hold_formal #(
   wire scrub_pass_end;
   wire scrub_parity;
 
+  // A taken visit leaves D3 three cycles later, and none is cancelled,
+  // because a cancel needs an error in the row.
+  reg  [2:0] visit_stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_stage <= 3'd0;
+    end else begin
+      visit_stage <= {visit_stage[1:0], scr_valid && scr_ready};
+    end
+  end
+
   bhn_tx_record u_record (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -79,6 +91,8 @@ module tx_hold_formal #(
       .scr_urgent    (scr_urgent),
       .scr_set       (),
       .scr_ready     (scr_ready),
+      .scr_done_valid (visit_stage[2]),
+      .scr_done_cancel(1'b0),
       .scrub_pass_end(scrub_pass_end),
       .scrub_parity  (scrub_parity)
   );
