@@ -243,20 +243,8 @@ module bhn_snoop #(
   end
 
   // ==========================================================================
-  // Target counts
+  // Victim target count
   // ==========================================================================
-  // Counts are taken from registered vectors, the command's here and each
-  // victim's at insertion, so a launch only picks one of two counts.
-  wire [CNT_W-1:0] cmd_count;
-  wire [CNT_W-1:0] launch_count = launch_cmd ? cmd_count : evs_count;
-
-  bhn_popcount #(
-      .WIDTH(NUM_CORES)
-  ) u_cmd_count (
-      .in_vec(cmd_tgt_reg),
-      .count (cmd_count)
-  );
-
   bhn_popcount #(
       .WIDTH(NUM_CORES)
   ) u_ins_count (
@@ -292,10 +280,11 @@ module bhn_snoop #(
   // ==========================================================================
   // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
   // take the entries after them. Each entry compares its own tag, and the
-  // response tag is decoded before it is registered.
-  reg     [ENTRIES-1:0] rsp_in_sel;
-  reg     [ENTRIES-1:0] dat_sel;
-  integer               i;
+  // response tag and node are decoded before they are registered.
+  reg     [  ENTRIES-1:0] rsp_in_sel;
+  reg     [  ENTRIES-1:0] dat_sel;
+  reg     [NUM_CORES-1:0] rsp_in_core;
+  integer                 i;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -307,6 +296,9 @@ module bhn_snoop #(
         dat_sel[i] = dat_done_valid && (dat_done_tag == (EVB_TAG_BASE + i[TAG_W-1:0] - TRK_TAGS));
       end
     end
+    for (i = 0; i < NUM_CORES; i = i + 1) begin
+      rsp_in_core[i] = (sresp_flit[`BHN_RSP_NODE] == i[NODE_W-1:0]);
+    end
   end
 
   // ==========================================================================
@@ -315,6 +307,7 @@ module bhn_snoop #(
   // The responder's final state, status and dbid are not needed at the home.
   reg                  rsp_valid_reg;
   reg [   ENTRIES-1:0] rsp_sel_reg;
+  reg [ NUM_CORES-1:0] rsp_core_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BHN_RSP_W-1:0] rsp_flit_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -331,6 +324,7 @@ module bhn_snoop #(
     if (sresp_valid) begin
       rsp_flit_reg <= sresp_flit;
       rsp_sel_reg  <= rsp_in_sel;
+      rsp_core_reg <= rsp_in_core;
     end
   end
 
@@ -345,26 +339,33 @@ module bhn_snoop #(
   // ==========================================================================
   // Response table
   // ==========================================================================
-  reg [ENTRIES-1:0] active_reg;
-  reg [  CNT_W-1:0] count_reg    [0:ENTRIES-1];
-  reg [ENTRIES-1:0] fwd_reg;
-  reg [ENTRIES-1:0] dirty_reg;
-  reg [ENTRIES-1:0] dirty_ok_reg;
-  reg [ENTRIES-1:0] data_reg;
-  reg [ENTRIES-1:0] waiting;
-  reg [ENTRIES-1:0] complete;
-  reg [ENTRIES-1:0] retire_vec;
+  // Each entry keeps the targets that still owe a response. A response counts
+  // only when its core's bit is set, so one from a core that was not snooped,
+  // or a second one from the same core, is logged and changes nothing.
+  reg  [  ENTRIES-1:0] active_reg;
+  reg  [NUM_CORES-1:0] pending_reg                            [0:ENTRIES-1];
+  reg  [  ENTRIES-1:0] fwd_reg;
+  reg  [  ENTRIES-1:0] dirty_reg;
+  reg  [  ENTRIES-1:0] dirty_ok_reg;
+  reg  [  ENTRIES-1:0] data_reg;
+  reg  [  ENTRIES-1:0] waiting;
+  reg  [  ENTRIES-1:0] complete;
+  reg  [  ENTRIES-1:0] rsp_owed;
+  reg  [  ENTRIES-1:0] rsp_hit_vec;
+  reg  [  ENTRIES-1:0] retire_vec;
+
+  wire                 rsp_take = rsp_valid_reg && rsp_is_snp;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      waiting[i] = active_reg[i] && (count_reg[i] != {CNT_W{1'b0}});
-      complete[i] = active_reg[i] && (count_reg[i] == {CNT_W{1'b0}}) &&
-          (!dirty_reg[i] || data_reg[i]);
+      waiting[i] = |pending_reg[i];
+      complete[i] = active_reg[i] && !waiting[i] && (!dirty_reg[i] || data_reg[i]);
+      rsp_owed[i] = |(pending_reg[i] & rsp_core_reg);
+      rsp_hit_vec[i] = rsp_take && rsp_sel_reg[i] && rsp_owed[i];
     end
   end
 
-  wire               rsp_hit = rsp_valid_reg && rsp_is_snp && (|(rsp_sel_reg & waiting));
-  wire [ENTRIES-1:0] rsp_hit_vec = rsp_hit ? rsp_sel_reg : {ENTRIES{1'b0}};
+  wire               rsp_hit = |rsp_hit_vec;
   wire [ENTRIES-1:0] dat_hit_vec = dat_sel & active_reg;
 
   always @(posedge clk) begin
@@ -378,12 +379,14 @@ module bhn_snoop #(
     end
   end
 
+  // Clearing the responder's bit needs no hit, because a bit that is not set
+  // stays clear, so the table update does not wait for the owed check.
   // Dirty data only counts for a tag that had a WB line steered, otherwise
   // the data is dropped at the steering and the snoop must not wait for it.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        count_reg[i] <= {CNT_W{1'b0}};
+        pending_reg[i] <= {NUM_CORES{1'b0}};
       end
       fwd_reg      <= {ENTRIES{1'b0}};
       dirty_reg    <= {ENTRIES{1'b0}};
@@ -391,8 +394,10 @@ module bhn_snoop #(
       data_reg     <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (rsp_take && rsp_sel_reg[i]) begin
+          pending_reg[i] <= pending_reg[i] & ~rsp_core_reg;
+        end
         if (rsp_hit_vec[i]) begin
-          count_reg[i] <= count_reg[i] - 1'b1;
           fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
           dirty_reg[i] <= dirty_reg[i] || (rsp_dirty && dirty_ok_reg[i]);
         end
@@ -401,7 +406,7 @@ module bhn_snoop #(
         end
       end
       if (launch) begin
-        count_reg[launch_idx]    <= launch_count;
+        pending_reg[launch_idx]  <= launch_tgt;
         fwd_reg[launch_idx]      <= 1'b0;
         dirty_reg[launch_idx]    <= 1'b0;
         dirty_ok_reg[launch_idx] <= launch_dirty_ok;

@@ -34,8 +34,12 @@ module bhn_snoop_chk #(
     input logic                                    evb_wbl_rel_valid,
     input logic                                    evb_steer_valid,
     input logic                                    err_valid,
+    input logic                                    rsp_valid_reg,
+    input logic                                    rsp_is_snp,
     input logic                                    rsp_hit,
     input logic [        TRACKERS+EVB_ENTRIES-1:0] rsp_sel_reg,
+    input logic [                   NUM_CORES-1:0] rsp_core_reg,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] waiting,
     input logic [        TRACKERS+EVB_ENTRIES-1:0] complete,
     input logic [        TRACKERS+EVB_ENTRIES-1:0] retire_vec
 );
@@ -134,6 +138,55 @@ module bhn_snoop_chk #(
       for (int e = 0; e < ENTRIES; e++) begin
         done_wait[e] <= (complete[e] && !retire_vec[e]) ? done_wait[e] + 1 : 0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Responses only from owing targets
+  // ==========================================================================
+  // Each snoop owes one response per target. A response from any other core,
+  // or a second one from the same core, is not counted and is logged.
+  logic [NUM_CORES-1:0] owed           [ENTRIES];
+  logic                 rsp_due;
+  logic [NUM_CORES-1:0] rsp_entry_owed;
+
+  always_comb begin
+    rsp_entry_owed = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (rsp_sel_reg[e]) rsp_entry_owed = rsp_entry_owed | owed[e];
+    end
+  end
+
+  assign rsp_due = |(rsp_entry_owed & rsp_core_reg);
+
+  a_rsp_one_core :
+  assert property (rsp_valid_reg |-> $onehot(rsp_core_reg));
+
+  a_rsp_counted_owed :
+  assert property (rsp_valid_reg && rsp_is_snp |-> rsp_hit == rsp_due)
+  else $error("snoop response counted against its owed targets wrongly");
+
+  a_rsp_stray_logged :
+  assert property (rsp_valid_reg && !rsp_hit |=> err_valid);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_owed
+    a_waiting_owed :
+    assert property (waiting[e] == (|owed[e]));
+
+    a_waiting_active :
+    assert property (waiting[e] |-> active_reg[e]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) owed[e] <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (rsp_valid_reg && rsp_is_snp && rsp_hit && rsp_sel_reg[e]) begin
+          owed[e] <= owed[e] & ~rsp_core_reg;
+        end
+      end
+      if (launch) owed[launch_idx] <= launch_tgt;
     end
   end
 

@@ -616,6 +616,8 @@ module tb;
   int           plan_fwd        [256];
   int           plan_dirty      [256];
   logic [511:0] plan_data       [256];
+  int           plan_stray      [256];
+  int           plan_twice      [256];
   int           snoops_seen = 0;
 
   task automatic core_answer(input int core, input int tag);
@@ -642,6 +644,11 @@ module tb;
       automatic logic [`BHN_SNP_W-1:0] flit = snp_snp_flit;
       automatic int tag = flit[`BHN_SNP_TAG];
       snoops_seen++;
+      // Planned extra answers go ahead of the real ones
+      if (plan_stray[tag] >= 0) rsp_q.push_back(make_snp_resp(plan_stray[tag], tag, 1'b1, 1'b0));
+      if (plan_twice[tag] >= 0) rsp_q.push_back(make_snp_resp(plan_twice[tag], tag, 1'b0, 1'b0));
+      plan_stray[tag] = -1;
+      plan_twice[tag] = -1;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (flit[`BHN_SNP_TGT] >> c & 64'd1) begin
           automatic int core = c;
@@ -1219,6 +1226,43 @@ module tb;
     rsp_q.push_back(make_snp_resp(3, 1, 1'b0, 1'b0));
     expect_error(`BHN_ERR_UNEXP_RSP, 48'd0, "stray SnpResp");
 
+    // A snoop of cores 1 and 2 also answered by core 5 and twice by core 1.
+    // Both extra answers are logged, and neither is counted.
+    begin
+      logic [NUM_CORES-1:0] tgt;
+      int                   logged;
+      int                   waited;
+      bit                   nodes [NUM_CORES];
+      tgt              = '0;
+      tgt[1]           = 1'b1;
+      tgt[2]           = 1'b1;
+      plan_fwd[0]      = -1;
+      plan_dirty[0]    = -1;
+      plan_stray[0]    = 5;
+      plan_twice[0]    = 1;
+      snp_done_seen[0] = 1'b0;
+      snp_send(0, `BHN_SNP_INV, tgt, pool[1], 1'b0);
+      waited = 0;
+      while (!snp_done_seen[0] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!snp_done_seen[0]) fail("snoop with extra answers never done");
+      if (snp_done_forwarded[0]) fail("answer of a core not snooped was counted");
+      repeat (40) @(posedge clk);
+      logged = 0;
+      foreach (err_log[i]) begin
+        if (err_log[i].code == `BHN_ERR_UNEXP_RSP && err_log[i].chan == 2'd1) begin
+          logged++;
+          if (err_log[i].node < NUM_CORES) nodes[err_log[i].node] = 1'b1;
+        end
+      end
+      if (logged != 2 || err_log.size() != 2 || !nodes[5] || !nodes[1]) begin
+        fail($sformatf("extra snoop answers: %0d events, %0d UNEXP_RSP", err_log.size(), logged));
+      end
+      err_log.delete();
+    end
+
     // Unsteered DAT and inbound CompData
     dat_q.push_back(make_dat(`BHN_DAT_WRITE_DATA, 2, 5, 0, '0));
     expect_error(`BHN_ERR_UNEXP_DAT, 48'd0, "unsteered WriteData");
@@ -1299,6 +1343,10 @@ module tb;
     for (int i = 0; i < POOL_LINES; i++) begin
       pool[i]      = ({$urandom, 10'($urandom)} & ~42'hf) | 42'(i);
       pool_lock[i] = 1'b0;
+    end
+    for (int t = 0; t < 256; t++) begin
+      plan_stray[t] = -1;
+      plan_twice[t] = -1;
     end
     // Half of the seeds answer writes slowly, so the write table fills.
     slow_b = $urandom_range(0, 1);
