@@ -57,10 +57,11 @@ Tracker              ``bhn_tracker``, ``bhn_tracker_*``,    request queue, track
                      ``bhn_grant_queue``,
                      ``bhn_age_matrix``
 Directory pipeline   ``bhn_dir_pipe``, ``bhn_dir_ways``,    stages D0 to D3, interlocks, locked ways, D2
-                     ``bhn_dir_decide``,                    decision, victim choice, Evict handling, scrub
-                     ``bhn_dir_victim``, ``bhn_plru``,      and flush lookups, speculative set map
-                     ``bhn_evict_queue``,
-                     ``bhn_spec_set_map``
+                     ``bhn_dir_decide``,                    decision, victim choice, Evict handling, scrub,
+                     ``bhn_dir_victim``, ``bhn_plru``,      patrol and flush lookups, speculative set map,
+                     ``bhn_evict_queue``,                   check bits, correction, corrected-row store,
+                     ``bhn_spec_set_map``,                  poisoned ways, error injection
+                     ``bhn_dir_ecc``, ``bhn_secded``
 Sharer encoding      ``bhn_sharer_dec``,                    entry decode and encode, holder and speculation
                      ``bhn_sharer_enc``,                    vectors, coarse conversion, stale bits, overflow
                      ``bhn_dir_vectors``,
@@ -70,15 +71,15 @@ Abort engine         ``bhn_tx_engine``, ``bhn_tx_table``,   transaction table, e
                      ``bhn_tx_record``, ``bhn_tx_rsp``,     commit window, Abort messages, TxBegin hold
                      ``bhn_tx_abort``
 Scrubber             ``bhn_scrubber``                       visits of marked sets, scrub passes
-Snoop unit           ``bhn_snoop``, ``bhn_evict_buffer``    snoop flits, response counting, eviction buffer
-                                                            and back-invalidation
+Snoop unit           ``bhn_snoop``, ``bhn_evict_buffer``    snoop flits, owed responses per target,
+                                                            eviction buffer and back-invalidation
 Direct transfer      ``bhn_xfer``, ``bhn_xfer_lineop``,     line buffer, steering of inbound data,
                      ``bhn_atomic_alu``                     outbound CompData, operand array, line
                                                             operations of far atomics and DMA accesses
 Memory port          ``bhn_mem_port``, ``bhn_mem_read``,    AXI4 master, pending reads, write issue,
                      ``bhn_mem_write``, ``bhn_wb_buffer``,  write-back buffer, write ordering table
                      ``bhn_write_order``
-Maintenance          ``bhn_maint``                          initialization, flush sequencing
+Maintenance          ``bhn_maint``, ``bhn_patrol``          initialization, flush sequencing, patrol
 Registers            ``bhn_regs``                           APB4 registers, error log, counters, interrupt
 DMA port             ``bhn_dma_port``, ``bhn_dma_check``,   AXI4 slave, address checks, transaction entries
                      ``bhn_dma_table``, ``bhn_dma_resp``    with their line buffers, response order per ID
@@ -99,8 +100,11 @@ the block clock. Control state is reset and array contents are not, so the
 directory and pseudo-LRU arrays are cleared after reset by a sequencer in
 ``bhn_maint``. The sequencer drives ``init_active`` and the row counter
 ``init_row``. While ``init_active`` is high, the pipeline takes no lookup,
-writes zero entries to row ``init_row`` of each directory bank and writes the
-initial value to pseudo-LRU row ``init_row``, each only while that row exists.
+writes zero entries to row ``init_row`` of each directory bank and zero check
+bits to the same row of its check array, and writes the initial value to
+pseudo-LRU row ``init_row``, each only while that row exists. The check bits of
+a zero slot are zero (section 5.5), so no encoder is needed for these writes.
+Initialization also empties the corrected-row store.
 The sequencer stops after ``INIT_ROWS`` rows (Bayburt-HN Interface
 Specification, section 4.2). ``init_done`` is the registered inverse of
 ``init_active``. It enables the REQ credits in ingress and the address
@@ -158,10 +162,11 @@ Directory pipeline   554    D1 to D3 stage fields (address, request tag,  ``d1_v
                             timestamps of the conflict arbiter, flush
                             set bits, Evict queue storage
 Snoop unit           679    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
-                            completions, response flit and select, error  ``evs_done_valid_reg``,
-                            details, snoop FIFO storage, eviction buffer  ``rsp_valid_reg``, ``err_valid_reg``,
-                            line, targets, holder count, write-back line  FIFO count, eviction buffer entry state
-                            and its steer, release and end IDs            and its steer, release and end valid bits
+                            completions, response flit, select and        ``evs_done_valid_reg``,
+                            responder, error details, snoop FIFO          ``rsp_valid_reg``, ``err_valid_reg``,
+                            storage, eviction buffer line, targets,       FIFO count, eviction buffer entry state
+                            holder count, write-back line and its         and its steer, release and end valid bits
+                            steer, release and end IDs
 Direct transfer      5,763  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
                             and pending fields, steering write-back       ``pend_valid_reg``, ``st_valid_reg``,
                             lines, completion fields, output FIFO         ``done_valid_reg``, FIFO count,
@@ -197,8 +202,8 @@ Register                                     Content
 ``rsp_state_reg`` (tracker entry)            coherence state that the response grants
 ``snd_state_reg``, ``pend_state_reg``        state field of an outbound CompData flit
 (direct transfer)
-``count_reg`` (eviction buffer)              holder count of the entry, loaded into the snoop unit's reset
-                                             response counter when its snoops are sent
+``count_reg`` (eviction buffer)              holder count of the entry, which tells the snoop unit at launch
+                                             whether the entry has a target
 ``d3_snp_valid_reg`` (directory pipeline)    D3 result that the request needs snoops
 ``order_reg`` (DMA port)                     entry numbers in the request order queue
 ``r_entry_reg`` (DMA response)               entry of the read burst in progress
@@ -448,15 +453,16 @@ Stage Work
 ===== ==================================================================================
 D0    Choose the source. Drive the directory bank and pseudo-LRU read addresses. Start
       the requester's older-than vector (conflict arbiter).
-D1    Array data returns. Compare tags and decode each way. Look up each pointer in
-      the live map. Count sharers per way. Build the locked-way mask. Finish the
-      older-than vector.
+D1    Array data returns. Compare tags and decode each way. Form the syndrome of
+      each way. Look up each pointer in the live map. Count sharers per way. Build
+      the locked-way mask. Finish the older-than vector.
 D2    Select the hit way and decode its entry. Make the directory decision and the
       conflict decision. Choose a victim on a miss that allocates. Check the eviction
-      buffer space.
-D3    Encode and write the next entry and the pseudo-LRU state. Return the result to
-      the tracker or complete the Evict. Insert the victim into the eviction buffer.
-      Send abort requests to the abort engine.
+      buffer space. Decide the cancel and correct each way.
+D3    Encode and write the next entry, or the corrected row after a cancel, with
+      its check bits, and the pseudo-LRU state. Return the result to the tracker or
+      complete the Evict. Insert the victim into the eviction buffer. Send abort
+      requests to the abort engine.
 ===== ==================================================================================
 
 5.2 Sources and interlocks
@@ -476,13 +482,27 @@ blocked bank makes D0 take another source instead of stalling, so the slot is
 lost only when all waiting sources are blocked (Bayburt-HN Design Review, rows
 4 and 9).
 
-The scrubber and the flush sequencer take the slots that the Evict queue and
-the tracker leave, the flush first. An urgent scrub visit, which is due under
-the period of the Bayburt-HN Interface Specification, section 9.5, takes the
-next slot that its set allows, ahead of all other sources. A flush lookup that
-has waited 7 cycles also takes the next slot that its set allows, ahead of the
-Evict queue and the tracker. After a flush lookup that found its way locked,
-the flush sequencer waits 16 cycles before it looks up again.
+The flush sequencer, the scrubber and the patrol sequencer take the slots
+that the Evict queue and the tracker leave, in that order. Some of their
+lookups are urgent and take the next slot that their set allows, ahead of the
+Evict queue and the tracker. The order of the sources is listed below.
+
+==== ================================================================================
+Rank Source
+==== ================================================================================
+1    urgent scrub visit, due under the period of the Bayburt-HN Interface
+     Specification, section 9.5
+2    flush lookup that has waited 7 cycles
+3    urgent patrol visit (section 5.9)
+4    Evict (a re-offered Evict ahead of the Evict queue head) and tracker, taking
+     turns
+5    flush lookup
+6    scrub visit
+7    patrol visit
+==== ================================================================================
+
+After a flush lookup that found its way locked, or that was cancelled by a
+directory error, the flush sequencer waits 16 cycles before it looks up again.
 
 5.3 Victim choice and replay
 ----------------------------
@@ -502,8 +522,9 @@ lookup decides, with the live-map snapshot that D1 took.
 A lookup is replayed, with no change to the arrays, when all ways of its set
 are locked, when it needs a victim while the eviction buffer has no free entry
 (counting insertions still in flight), when its line entered the eviction
-buffer after its allocation, or when it is a far atomic whose core's
-transaction ended in an abort after the D1 snapshot (section 9.2).
+buffer after its allocation, when it is a far atomic whose core's
+transaction ended in an abort after the D1 snapshot (section 9.2), or when its
+row shows a directory error (section 5.6).
 
 5.4 Evict
 ---------
@@ -511,8 +532,155 @@ transaction ended in an abort after the D1 snapshot (section 9.2).
 An Evict takes no tracker and is never retried. It waits in the Evict queue for
 a slot, removes its core from the entry in D3 whether it hits or misses, and is
 answered Comp OK from a completion queue in the pipeline. In coarse mode the
-group bit stays. The Evict queue keeps Evicts off the tracker, which the fill
+group bit stays. An Evict whose lookup is cancelled by a directory error is
+not completed. It waits in a re-offer store of the pipeline, which goes ahead
+of the Evict queue head, so no Evict is lost. The Evict queue keeps Evicts off the tracker, which the fill
 targets need (Bayburt-HN Design Review, row 7).
+
+5.5 Check code
+--------------
+
+Each 64-bit way slot of a directory row, the entry with its zero pad bits, has 8
+check bits of a Hsiao SECDED code, computed by ``bhn_secded``. Data column j of
+the parity-check matrix is the j-th byte of odd weight 3 or more, taken by
+weight and then by value, and check bit i has the unit column e_i. A 64-bit
+slot uses the 56 columns of weight 3 and the first 8 of weight 5, so each check
+bit covers 21 to 28 data bits. A constant function builds the columns, and the
+module takes slots of up to 120 bits, which covers the 73-bit slot of the proof
+build's format 0. A nonzero syndrome that equals a column names the bit to
+correct. Any other nonzero syndrome, including every syndrome of even weight, is
+an uncorrectable error. The all-zero slot has all-zero check bits.
+
+Each directory bank has a check array beside its entry array, driven with the
+same enable, write enable and address, so both rows are read and written in the
+same cycle. The check bits of way w are bits [8w+7:8w] of the check row.
+
+5.6 Checking and correction
+---------------------------
+
+D1 forms the syndrome of every way from the row that the entry array returned
+and its check row, beside the tag compare, and registers the syndromes into D2
+together with their OR. In D2 a lookup is cancelled when it is valid, some way
+has a nonzero syndrome, and its row did not come from the corrected-row store
+(section 5.7). D2 also corrects every way by flipping the bit that its
+registered syndrome names, and replaces a way with an uncorrectable error by the
+poisoned slot, which is zero except for state 3 (section 5.8). The corrected
+row goes to the D3 row register.
+
+A cancelled lookup does no work of its own. D3 writes the corrected row with
+fresh check bits, resolves no stale bits, has no target way, touches no
+pseudo-LRU state, inserts nothing into the eviction buffer, sends no abort and
+leaves the speculative set map unchanged. The source is told, and offers the
+lookup again, as listed below.
+
+============== ===================================================================
+Source         After a cancel
+============== ===================================================================
+Request        D3 returns a replay. The tracker drops the early data and offers
+               the request again (section 4.4).
+Evict          Not completed. It waits in the re-offer store (section 5.4).
+Flush          ``fl_done_retry`` is set, and the flush sequencer looks up again
+               16 cycles later.
+Scrub visit    ``scr_done_valid`` with ``scr_done_cancel``. The scrubber offers
+               the same set again (section 9.3).
+Patrol visit   ``pat_done_valid`` with ``pat_done_cancel``. The patrol sequencer
+               offers the same set again (section 5.9).
+============== ===================================================================
+
+Every D3 row write other than initialization writes the check bits that the
+encoder forms from each written slot. A row with an error thus costs one more
+lookup slot, and the second lookup finds the row correct unless a cell is stuck.
+
+D3 reports each lookup with an error once, with the number of ways corrected
+and the number with an uncorrectable error, the lowest of each with the
+syndrome of the corrected one, and whether it is a hard error. The registers
+count, record and log these events as the Bayburt-HN Interface Specification,
+section 14.6, gives.
+
+5.7 Corrected-row store
+-----------------------
+
+``bhn_dir_ecc`` holds a corrected-row store of two entries, each with a valid,
+a pinned and a watch bit, a set and a row. The corrected write of a cancel fills
+an entry that is not pinned, an invalid one first and otherwise the older one,
+and sets its pinned and watch bits. When both entries are pinned, the corrected
+row goes to the array only.
+
+D0 compares its set with both entries. On a match, D1 takes the row from the
+store instead of the array, with the bank select off and the store row ORed
+into the decision row. A row from the store is never cancelled, so the second
+attempt of a cancelled lookup completes even when a cell of its row is stuck.
+A lookup that completes clears the pinned bit of its set's entry. Every D3 write
+of a set held in the store also updates that entry's row, so the store never
+holds an older row than the array. A write that carries an injected flip
+invalidates the entry of its set instead, so that the flip reaches later
+lookups. An entry is never replaced between the D0 match of a lookup and its
+D1 read, and the set interlock keeps any other write of that set out of those
+cycles.
+
+A pinned entry waits for the next lookup of its set, which comes because every
+cancelled source offers its lookup again. Two entries let two corrections that
+are outstanding at once, such as those of a request and a patrol visit, both
+complete on the second attempt. A third corrected row while both are pinned
+goes to the array only. If its cell is stuck, its next lookup is cancelled
+again, and it takes an entry once one of the pinned sets has completed, so no
+set waits without bound.
+
+A lookup that reads its row from the store while the array's syndrome is
+nonzero and the entry's watch bit is set reports a hard error, because the cell
+did not take the corrected value. The first read of an entry clears its watch
+bit, so each correction reports at most one hard error.
+
+5.8 Poisoned ways
+-----------------
+
+A poisoned way (state 3) never hits, counts as locked in ``bhn_dir_ways`` so the
+victim search skips it and never chooses it, and is not valid for holder
+counting. ``bhn_dir_ways`` exports the vector of poisoned ways to
+``bhn_dir_decide``, which answers a request that misses in such a set as the
+Bayburt-HN Interface Specification, section 14.6, gives. The lookup then writes
+no entry, chooses no victim and sends no snoop. A WriteBack or WriteClean that
+misses there reserves a write-back line and is answered CompDBID, so its data
+reaches memory, and an Evict that misses there completes as usual. The early
+memory read of a request answered with an error is dropped as for any failed
+request.
+
+``bhn_dir_resolve`` and ``bhn_sharer_enc`` leave a poisoned slot unchanged, so
+a row write keeps it. A flush of a poisoned way writes I, completes at once,
+inserts nothing into the eviction buffer and is not counted in CNT_EVICTIONS.
+
+5.9 Patrol
+----------
+
+``bhn_patrol`` in the maintenance unit visits the sets 0, 1, 2 and onward in
+turn, one visit per effective period, which is PATROL or 64 cycles, whichever
+is longer. A visit is offered when a period has passed since the last visit was
+taken, and it becomes urgent when it has waited a further full period. One
+visit is in flight at a time. After the pipeline takes a visit, the sequencer
+waits for its done from D3, offers the same set again after a cancel, and
+moves to the next set otherwise. Patrol makes no offer during initialization
+or while PATROL is zero. A patrol visit enters D2 as a maintenance lookup, and
+the pipeline forces it to write, touch, insert and abort nothing unless it is
+cancelled, so a visit changes the row only by correcting it.
+
+The urgent lookups take slots from the Evict queue and the tracker. An urgent
+scrub visit takes at most one slot in 16 cycles, and an urgent patrol visit at
+most one in 64, so together they take 5 slots in 64, below one slot in ten,
+whatever PATROL holds (Bayburt-HN Design Review, row 47). Flushes are started
+by software one at a time and are not part of this share.
+
+5.10 Error injection
+--------------------
+
+The fields of ECC_INJECT reach the pipeline as ``inj_armed``, ``inj_bit0``,
+``inj_bit1``, ``inj_double``, ``inj_way`` and ``inj_target``. While the
+injection is armed, the next D3 row write other than initialization forms its
+check bits and then flips the chosen bits of the codeword of way W, so the
+array holds a codeword with a single or double error. W is the target way of
+the write when ``inj_target`` is set and the write has one, and ``inj_way``
+otherwise. ``inj_done`` pulses in that cycle, and the register disarms and sets
+done. The flip mask is decoded from the register fields alone, so it adds one
+XOR to the write data.
 
 6 Directory entry
 =================
@@ -529,7 +697,7 @@ build are listed below, from bit 0 upward.
 ================= ========= ======================================================
 Field             Bits      Meaning
 ================= ========= ======================================================
-state             [1:0]     I, S or E
+state             [1:0]     I, S, E or POISON (0 to 3)
 tag               [29:2]    address bits [47:20]
 coarse            [30]      the sharer field holds the coarse vector
 sharers           [48:31]   pointer i in [6i+5:6i], or the coarse vector in [15:0]
@@ -551,7 +719,7 @@ The fields of the small build are listed below, from bit 0 upward.
 ================= ========= ======================================================
 Field             Bits      Meaning
 ================= ========= ======================================================
-state             [1:0]     I, S or E
+state             [1:0]     I, S, E or POISON (0 to 3)
 tag               [30:2]    address bits [47:19]
 vector            [46:31]   one bit per core
 spec pointer 0    [53:47]   core [50:47], valid [51], epoch [53:52]
@@ -561,7 +729,8 @@ overflow          [62]      all holders count as speculative readers
 ================= ========= ======================================================
 
 The entry is 63 bits wide in both shipped builds, and each way occupies a
-64-bit slot of the row whose unused bit is zero. Elaboration fails when the
+64-bit slot of the row whose unused bit is zero. The check bits of each slot
+are kept in the check array of the bank (section 5.5). Elaboration fails when the
 directory maps onto macros and the entry is wider than 64 bits. The proof
 build keeps its directory in flops and may be wider. With format 0 it keeps
 6-bit pointer fields, of which a core number uses the low two bits, and a
@@ -591,11 +760,17 @@ resolve stale speculative writers.
 
 The snoop unit turns a snoop command from the tracker into one SNP flit with
 the target vector, the home tag, the requester's node and tag, and the address.
-It expects one response per target, counted by the population count of the
-vector. A response with dirty set also waits for its data to reach the
-write-back buffer. When all responses and any dirty data are in, the snoop unit
-reports done to the tracker, with whether any responder forwarded and whether
-dirty data came. Finished snoops are reported round robin, with one pointer for
+Each tracker and each eviction entry has a vector of the targets that still owe
+a response, loaded from the target vector at launch. A response clears the bit
+of its node. It counts only when that bit was set, and a response from a core
+that was not snooped, or a second one from the same core, is dropped with its
+fwd and dirty bits and logged UNEXP_RSP on channel RSP (Bayburt-HN Interface
+Specification, section 14.2). The bit is cleared without waiting for that
+check, because clearing a bit that is already clear changes nothing, and the
+node is decoded to one bit per core before the response register. A response
+with dirty set also waits for its data to reach the write-back buffer. When no
+target owes a response and any dirty data is in, the snoop unit reports done to
+the tracker, with whether any responder forwarded and whether dirty data came. Finished snoops are reported round robin, with one pointer for
 the trackers and one for the eviction entries, so none waits behind a stream of
 others.
 
@@ -821,8 +996,13 @@ register with a spare register behind it, so the word and group search advance
 on registers alone and the slot decision only moves sets between the two.
 Visits take lookup slots as section 5.2 describes.
 
-A pass ends four cycles after the last visit of the sweep was taken, when its
-D3 write is done, and the scrubber then toggles the pass parity. An epoch that
+A visit stays the candidate until it leaves D3 without a cancel, and a
+cancelled visit is offered again before the scrubber moves on, with one visit
+in flight at a time. A pass therefore ends only when every visit of its sweep
+has completed its D3 write without a cancel, and the scrubber then toggles the
+pass parity (Bayburt-HN Design Review, row 44). One visit in flight still
+meets a period of 16 cycles or more, because a visit leaves D3 four cycles
+after it is taken. An epoch that
 ends in cycle T is charged to the pass in progress at T+4, because a lookup that
 saw it live writes its bits by T+3. It is clean at the end of the following
 pass. Between two passes the gap between visits can reach 13 cycles, which is
@@ -833,23 +1013,28 @@ why a period below 16 counts as 16.
 
 Every array sits behind a RAM wrapper, which maps an array of more than 4,096
 bits onto ASAP7 macros and a smaller one onto flops. The single-port wrapper
-uses ``fakeram7_256x256`` tiles. The one-read one-write wrapper uses
+uses ``fakeram7_256x256`` tiles, and ``fakeram7_256x32`` tiles for the
+directory check bits. The one-read one-write wrapper uses
 ``fakeregfile_32x46`` tiles up to 32 rows, ``fakeregfile_64x64`` up to 64 rows
 and ``fakeregfile_128x64`` beyond. A directory write replaces the whole row that
 its lookup read, so no write mask is needed. Each bank is a separate wrapper, so
 D0 can read one bank while D3 writes another. The arrays of the two shipped
-builds are listed below, with the macro areas of the library views.
+builds are listed below, with the macro areas of the library views. The areas of
+the check-bit macros are computed from the outline in the platform's LEF of
+``fakeram7_256x32``, 8.36 um by 42.0 um, which is 351.12 um2 per macro.
 
 ========================= ================ ====================== ========================= ============
 Array                     Build            Organization           Macros                    Area (um2)
 ========================= ================ ====================== ========================= ============
 Directory                 large            8 banks x 256 x 1024   32 x fakeram7_256x256     88,060
+Directory check bits      large            8 banks x 256 x 128    32 x fakeram7_256x32      11,236
 Pseudo-LRU                large            512 x 64, 4 sets/row   4 x fakeregfile_128x64     1,101
 Line buffer               large            128 x 256              4 x fakeregfile_128x64     1,101
 Write-back buffer         large            32 x 256               6 x fakeregfile_32x46        494
 Request queue             large            64 x 128 (69 used)     2 x fakeregfile_64x64          459
 Operand array             large            64 x 128               2 x fakeregfile_64x64          459
 Directory                 small            4 banks x 256 x 512    8 x fakeram7_256x256      22,015
+Directory check bits      small            4 banks x 256 x 64     8 x fakeram7_256x32        2,809
 Pseudo-LRU                small            128 x 64, 8 sets/row   1 x fakeregfile_128x64       275
 Line buffer               small            48 x 256               4 x fakeregfile_64x64        917
 Write-back buffer         small            16 x 256               flops                          \-
@@ -857,9 +1042,12 @@ Request queue             small            8 x 67                 flops         
 Operand array             small            24 x 128               flops                          \-
 ========================= ================ ====================== ========================= ============
 
-The total macro area is 91,674 um2 in the large build and 23,207 um2 in the
-small build. Tracker state, the hazard CAM, the ack table, the eviction buffer
-and the transaction table are flops, because they are searched in parallel. The
+The total macro area is 102,910 um2 in the large build and 26,016 um2 in the
+small build. The proof build keeps its 32 check bits in flops. The pseudo-LRU
+array has no check code, because a flipped bit there only changes the choice of
+a victim among the unlocked ways. Tracker state, the hazard CAM, the ack table,
+the eviction buffer and the transaction table are flops, because they are
+searched in parallel. The
 entries of the DMA port, four lines with their strobes, are flops as well,
 because the line-operation engine reads them combinationally.
 
@@ -872,7 +1060,8 @@ because the line-operation engine reads them combinationally.
 Each stage must close at 1.875 ns at the slow corner. The macros have a clock
 to output delay of 0.218 ns and an input setup time of 0.050 ns in their timing
 views. D1 therefore has about 1.6 ns after the array output for the tag compare,
-the live-map selections and the holder counts, which run side by side. D0 has
+the syndromes, the live-map selections and the holder counts, which run side by
+side. D0 has
 1.825 ns from its registered inputs to the macro address pins.
 
 The live-map lookups, the fewest-holders minimum and the pseudo-LRU walk would
@@ -928,6 +1117,30 @@ Registers         A statistics counter adds only in its low 16 bits. Their carry
                   so no 32-bit add sits in the cycle of a counter.
 ================= ==============================================================
 
+The directory ECC adds the paths below. The plan for each is given here, and
+their slack is left to the synthesis timing run. The check macros have the same
+clock to output delay and setup time as the entry macros.
+
+========================= ==================================================================
+Path                      Plan
+========================= ==================================================================
+D1 syndrome               Runs from the array outputs beside the tag compare. Each syndrome
+                          bit is the XOR of at most 28 data bits and one stored check bit,
+                          five levels of two-input XOR. The syndromes and their OR are
+                          registered into D2, so no decode follows in D1. The store row
+                          adds one OR input to the bank select of the decision row.
+D2 cancel                 The AND of three registers (lookup valid, syndrome OR, row from
+                          the store). It is used late, as the last select at the inputs of
+                          the D3 registers that carry the write, result, pseudo-LRU touch,
+                          insertion and abort, so it never passes through the decision.
+D2 correction toward D3   From the registered syndromes, an 8-bit compare with each
+                          column, the XOR into the row and the select of the poisoned slot,
+                          into the D3 row register. It runs beside the decision.
+D3 encoder                After the entry encoder and the resolve of each slot, five levels
+                          of two-input XOR and the injection XOR to the data pins of the
+                          check macros. The injection mask comes from registers.
+========================= ==================================================================
+
 The synthesis timing run of the full-size design (``make synth``) checks these
 budgets. Its worst slack moves by up to some 100 ps after small unrelated edits,
 because synthesis trades spare time for area, so a path is fixed in RTL rather
@@ -960,8 +1173,11 @@ head within one cycle, so each tracker serves one fill per 129 cycles or less.
 That bounds the large build at 64/129 = 0.496 and the small build at 24/129 =
 0.186 fills per cycle. In the large build two lookups per fill (the read and its
 Evict) and one scrubber slot in 64 cycles set a lower bound of
-(1 - 1/64)/2 = 0.492 fills per cycle. The small build has 0.016 fills per cycle
-of margin, about 11 cycles of tracker time per fill.
+(1 - 1/64)/2 = 0.492 fills per cycle. With patrol at its shortest period of 64
+cycles one more slot in 64 goes, and the bound is (1 - 2/64)/2 = 0.484 fills per
+cycle, still above the target of 0.45 (Bayburt-HN Design Review, row 47). The
+small build has 0.016 fills per cycle of margin, about 11 cycles of tracker time
+per fill, and its lookups are not the limit.
 
 With one read per core the large build completes one fill per round trip of
 138 cycles (the 129 above, two mesh crossings of 4 cycles and one cycle in the
@@ -990,8 +1206,9 @@ Line buffer write, read port      0.90, 0.90                0.34, 0.34
 Ack table entries in use          5 of 16                   2 of 8
 ================================= ========================= =========================
 
-The lookup load leaves 8 percent of slots in the large build, so D0 must issue
-in nearly all cycles, and bank conflicts must be avoided by choosing another
+The lookup load leaves 8 percent of slots in the large build, and patrol at its
+shortest period takes a further 1.6 percent, so D0 must issue in nearly all
+cycles, and bank conflicts must be avoided by choosing another
 source. REQ leaves room for about one resent read in every 4.5 fills, so the
 large build cannot absorb heavy retry. The request queue therefore takes reads
 while trackers are busy (Bayburt-HN Design Review, rows 8 and 19). The ack
@@ -1127,8 +1344,10 @@ Scrubber               A visit at least every period while a set is marked, at m
                        cleared before the pass ends.
 Snoop unit             SNP flits stable and with a target, eviction buffer never
                        overfilled, free and valid counts consistent, responses only for
-                       active snoops, a finished snoop reported within as many cycles
-                       as its group (trackers or eviction entries) has entries.
+                       active snoops, a response counted exactly when its core still
+                       owes one for that snoop and logged otherwise, a finished snoop
+                       reported within as many cycles as its group (trackers or
+                       eviction entries) has entries.
 Direct transfer        R beats in order with the last beat second, steering tags in range
                        and fresh, beats of one line in order, done only after the data,
                        no write-back write for an operand tag, one done per line
@@ -1250,6 +1469,27 @@ slots from the head, a place is queued exactly while it is owed, the head's
 place is kept beside its slot, and the owing place's membership copy is
 current. For each queued place, the takes of other places since it was last
 served plus its position in the queue stay below PLACES.
+
+The directory ECC adds the two unit proofs below. They were not part of the run
+whose times are given above, so only their properties and their intended reach
+are listed.
+
+================= ================================================ ==============
+Proof             Property                                         Reach
+================= ================================================ ==============
+secded_code       For slots of 64 and 73 bits, every single-bit    unbounded, the
+                  error of the slot or its check bits is           decoder is
+                  corrected, with single set and double clear.     combinational
+                  Every double-bit error sets double and clears
+                  single, and a clean codeword passes unchanged
+                  with both clear.
+dir_ecc_store     A lookup whose set matches a store entry in D0   unbounded,
+                  reads in D1 the row last written to that set. A  k-induction
+                  row read from the store is never cancelled, an
+                  entry is filled only by a cancel and only when
+                  it is not pinned, and each correction reports
+                  at most one hard error.
+================= ================================================ ==============
 
 Three bounds have no proof. The grant wait inside the tracker's allocation,
 with the DMA port's place beside the grant queue, and the retire wait of the
@@ -1560,6 +1800,9 @@ Most points are one flit or handshake. The others are judged as follows:
 - The state of a flushed entry is read from the eviction snoop that the flush
   sends, and an entry that sends none is I.
 - Error codes are counted when software reads them from ERR_INFO.
+- A directory error is counted when software reads the counter that reports
+  it. Its kind is that of the counter that changed, and its source is the
+  source that the test lets look the set up first after it placed the error.
 
 The cover points and the tests that reach them on the large and small builds
 are listed below.
@@ -1590,7 +1833,12 @@ flush_entry.entry_state                          flush of an I, S, E and live sp
                                                  entry
 error_log.code, .overflow                        each code of ERR_INFO, and the overflow  malformed, axi_err, err_units,
                                                  bit                                      atomic_misaligned,
-                                                                                          tx_begin_after_abort, dma_errors
+                                                                                          tx_begin_after_abort, dma_errors,
+                                                                                          snoop_unexp_rsp,
+                                                                                          ecc_poison_answers, ecc_stuck_bit
+dir_error.source_by_kind                         corrected and uncorrectable directory    ecc_correct_sources,
+                                                 error found by a request, an Evict, a    ecc_poison_answers, ecc_random
+                                                 flush, a scrub visit and a patrol visit
 reset_traffic.in_flight                          reset with core requests, transactions   reset_mid, tx_reset_mid,
                                                  or DMA transfers in progress             dma_reset_mid
 ================================================ ======================================== ==================================

@@ -16,7 +16,8 @@ models. Rows 26 to 28 are the faults found by the review of the request queue,
 which changed rows 8 and 19, and rows 29 to 38 by the review of the far atomic
 and DMA design. Row 39 was found by a top-level test, row 40 by the message
 model with far atomics, row 41 by a top-level test that queues far more requests
-than there are places, and row 42 by a seed sweep of the random tests.
+than there are places, and row 42 by a seed sweep of the random tests. Rows 43
+to 47 are the faults found by the review of the directory ECC design.
 
 2 Severity
 ==========
@@ -36,9 +37,10 @@ The failing cases, their fixes and their coverage are listed below. Coverage
 names a top-level test of the test list, a unit testbench, a protocol model run
 by ``make model``, a bound checker, or the synthesis run. Every named test
 passed in the last run of ``make test``, and every named model run in the last
-run of ``make model``, unless the row says that the case is open. The pipeline
-model is explored to a depth of 30 steps, and the message model runs one line
-at a time.
+run of ``make model``, unless the row says that the case is open. The tests of
+rows 43 to 47 came with the directory ECC and were not part of that run. The
+pipeline model is explored to a depth of 30 steps, and the message model runs
+one line at a time.
 
 ==== ================================== ======== ==================================== ======================
 No.  Failing case                       Severity Fix, or reason for none              Covered by
@@ -298,4 +300,47 @@ No.  Failing case                       Severity Fix, or reason for none        
      because the CONFLICT abort ended            section 10, Microarchitecture,
      the epoch. The core sees Comp FAIL          section 9.2).
      with an Abort of another cause.
+43   A directory cell is stuck. A       high     The corrected row of a cancel is     ecc_stuck_bit
+     lookup finds the single-bit error,          kept, pinned, in a corrected-row
+     is cancelled and writes the row             store of two entries, and the next
+     back corrected, but the cell keeps          lookup of the set reads it from
+     its wrong value. The lookup made            there and is never cancelled. The
+     again finds the same error and is           error that the array still shows is
+     cancelled again, so the request             reported once as a hard error
+     never completes.                            (Microarchitecture, section 5.7).
+44   The last visit of a scrub sweep is medium   The scrubber keeps one visit in      ecc_scrub_pass
+     cancelled by a directory error.             flight, offers a cancelled visit
+     The pass ends when the visit was            again, and ends a pass only when
+     taken, so a set keeps stale bits            every visit of its sweep has
+     of an ended epoch, a held TxBegin           completed without a cancel
+     is released, and the reused epoch           (Microarchitecture, section 9.3).
+     finds those bits live.
+     Transactions are aborted by
+     conflicts they do not have.
+45   A core holds the lost line of a    high     In a set that holds a poisoned way,  ecc_poison_writeback
+     poisoned way in M and writes it             a WriteBack or WriteClean that
+     back. The WriteBack misses, is              misses reserves a write-back line
+     answered Comp OK as any WriteBack           and is answered CompDBID, and its
+     that misses, and the core drops             data is written to memory with the
+     the only current data.                      entry unchanged (Interface
+                                                 Specification, section 14.6).
+46   Software flushes a poisoned way as high     Every core first writes back and     ecc_recovery
+     soon as the fatal interrupt                 invalidates its lines of the slice,
+     arrives. The set is open again              and only then is the poisoned way
+     while a core still holds the lost           flushed. Until the flush, a request
+     line in M, so a read of that line           that misses in the set changes
+     by another core misses, is served           nothing and is answered with an
+     stale memory data, and two cores            error (Interface Specification,
+     then hold the line with no owner            section 14.6).
+     recorded.
+47   PATROL is set to a short period.   high     Periods below 64 cycles count as 64, fill_rate_patrol
+     Patrol visits become urgent in              one patrol visit is in flight at a
+     almost every cycle and take slots           time, and a visit is urgent only
+     ahead of the Evict queue and the            after a further full period. Urgent
+     tracker, so the fill rate falls             scrub and patrol visits take at most
+     below its target.                           5 slots in 64, and the fill rate
+                                                 with patrol at its shortest period
+                                                 is a target (Interface
+                                                 Specification, section 16,
+                                                 Microarchitecture, section 5.9).
 ==== ================================== ======== ==================================== ======================

@@ -11,6 +11,8 @@ address bits [8:6] equal its 3-bit ``slice_id`` strap. The slice is the point of
 coherence for its lines. It keeps a directory that covers all cached copies,
 orders all requests to a line, detects conflicts between hardware transactions
 and aborts the loser, and reads and writes memory through one AXI4 master.
+Each directory entry carries a code that corrects a single-bit error and
+detects a double-bit error (section 14.6).
 
 Cores reach the slice over four credit-based mesh channels (REQ, RSP, SNP and
 DAT). DMA agents reach the same lines through an AXI4 slave, and software
@@ -144,13 +146,14 @@ of cycle 0.
 ------------------
 
 After reset the slice writes all directory entries to I and all pseudo-LRU rows
-to their initial value. It writes one row of each directory bank and one
-pseudo-LRU row per cycle, so initialization takes ``INIT_ROWS`` cycles, where
-``INIT_ROWS`` is the larger of SETS/DIR_BANKS and the number of pseudo-LRU rows.
-A pseudo-LRU row is 64 bits wide and holds the WAYS-1 tree bits of a
-power-of-two number of sets, the largest that fits in the row and is at most
-SETS/2, so there are at least two rows. The row counts of each build are listed
-below.
+to their initial value. The check bits of an all-zero entry are zero, so these
+writes leave every entry with correct check bits. It writes one row of each
+directory bank and one pseudo-LRU row per cycle, so initialization takes
+``INIT_ROWS`` cycles, where ``INIT_ROWS`` is the larger of SETS/DIR_BANKS and
+the number of pseudo-LRU rows. A pseudo-LRU row is 64 bits wide and holds the
+WAYS-1 tree bits of a power-of-two number of sets, the largest that fits in the
+row and is at most SETS/2, so there are at least two rows. The row counts of
+each build are listed below.
 
 ======= ================ ========================= ================= ===========
 Build   SETS/DIR_BANKS   Sets per pseudo-LRU row   Pseudo-LRU rows   INIT_ROWS
@@ -571,13 +574,18 @@ The directory entry of a line is in one of the states below. The holder set
 always contains all cores that can hold the line, and it can contain cores that
 no longer do.
 
-====== ==========================================================================
-State  Meaning
-====== ==========================================================================
-I      no core holds the line. The way is free.
-S      the holder set may hold clean copies
-E      one owner may hold the line in E or M
-====== ==========================================================================
+====== ===== ======================================================================
+State  Code  Meaning
+====== ===== ======================================================================
+I      0     no core holds the line. The way is free.
+S      1     the holder set may hold clean copies
+E      2     one owner may hold the line in E or M
+POISON 3     the entry was lost to an uncorrectable error (section 14.6). The way
+             names no line and is not free.
+====== ===== ======================================================================
+
+A poisoned way never matches a request and is never chosen as a victim. Only a
+flush of that way changes it, and the flush writes I (section 15.3).
 
 The large build (format 0) names up to three holders by pointer. A fourth
 distinct sharer switches the entry to a coarse vector of 16 groups, where group
@@ -640,6 +648,8 @@ The following rules complete the table:
 - A read that misses takes a free way, or evicts a victim (section 8.5). No other
   request allocates a way, and an Upgrade, TxRegRead, TxRegWrite, WriteBack,
   WriteClean or Evict that misses changes nothing.
+- A request that misses in a set holding a poisoned way is answered as section
+  14.6 gives, and not by this table.
 - Whether R holds the line is known from its opcode only. A data read from a core
   that the entry already names is served as if that core held nothing, and the
   entry is rewritten. This covers an owner that lost its line after a Commit
@@ -933,9 +943,11 @@ clears the mark of a set that has no speculative bit left. It takes at least one
 slot in every P cycles. P is SCRUB.period, 64 when the field is zero and 16 when
 the field is 1 to 15. While any TxBegin is HELD, P is 16.
 
-A pass is one sweep over the map. An epoch that ends in pass p is clean at the end
-of pass p+1. A TxBegin whose new epoch is not clean is held, so a core can run
-up to three transactions within one pass without a hold.
+A pass is one sweep over the map. A visit that finds a directory error is made
+again (section 14.6), and a pass ends only when every visit of its sweep has
+been made without one. An epoch that ends in pass p is clean at the end of pass
+p+1. A TxBegin whose new epoch is not clean is held, so a core can run up to
+three transactions within one pass without a hold.
 
 9.6 Aborts and causes
 ---------------------
@@ -1232,6 +1244,8 @@ logged. The cases are listed below.
 Flit                                                                     Logged
 ======================================================================== ===============
 SnpResp whose home tag is not waiting for responses                      UNEXP_RSP
+SnpResp from a core that the snoop of its home tag did not target        UNEXP_RSP
+SnpResp from a core that has already answered the snoop of its home tag  UNEXP_RSP
 CompAck that matches no request awaiting CompAck for that core and line  UNEXP_RSP
 AbortAck from a core that owes none                                      UNEXP_RSP
 RSP with an outbound or reserved opcode                                  UNEXP_RSP
@@ -1243,9 +1257,10 @@ An inbound RSP flit whose node is NUM_CORES or more is dropped and logged
 BAD_SOURCE on channel RSP, whatever its opcode. The node of an inbound DAT flit
 is not checked, because DAT is matched by tag alone.
 
-The slice counts snoop responses per snoop and does not check which core sent
-them. A response from a core that was not snooped is therefore a core error that
-the slice does not detect.
+Each snoop keeps its target vector until its last response. A SnpResp counts
+only when its node is a target of the snoop that its home tag names and has not
+answered that snoop before. Any other SnpResp is dropped with its fwd and dirty
+bits, so it neither completes the snoop nor changes what the snoop reports.
 
 14.3 Memory errors
 ------------------
@@ -1287,6 +1302,7 @@ Channel Node                                   Address
 1 RSP   node of the flit                       addr of the flit
 2 DAT   node of the flit                       zero
 3 AXI   zero                                   line address, or AxADDR for DMA
+4 DIR   zero                                   set in [15:0], way in [19:16]
 ======= ====================================== ===================================
 
 The error codes are listed below.
@@ -1306,7 +1322,83 @@ Code   Name         Meaning
 0xA    AXI_WRITE    memory write error
 0xB    DMA          DMA transaction answered SLVERR or DECERR
 0xC    BAD_CREDIT   granted flag or CreditReturn without a reservation
+0xD    DIR_UNCORR   uncorrectable directory error (section 14.6)
+0xE    DIR_HARD     hard directory error (section 14.6)
 ====== ============ ==============================================================
+
+14.6 Directory errors
+---------------------
+
+Each way of a directory row is a 64-bit slot, which holds the entry and its zero
+pad bits, and each slot has 8 check bits of a Hsiao code that corrects a
+single-bit error and detects a double-bit error. Every lookup checks every way
+of the row it reads, whatever its source (request, Evict, flush, scrubber or
+patrol). A lookup that finds an error in any way has no effect. The slice writes
+the row back corrected and makes the lookup again, so a request is answered as
+usual, only later. A way with an uncorrectable error is written as POISON
+(section 8.2). The kinds of error and what each one sets are listed below.
+
+============== ================================== ==================== ==========
+Error          Result                             Counter              Logged
+============== ================================== ==================== ==========
+single-bit     way corrected, ECC_CE_INFO written CNT_ECC_CORRECTED    no
+hard           as a single-bit error, with        CNT_ECC_CORRECTED    DIR_HARD
+               ECC_CE_INFO.hard set
+uncorrectable  way written as POISON,             CNT_ECC_UNCORRECTED  DIR_UNCORR
+               IRQ_STATUS[3] set
+============== ================================== ==================== ==========
+
+A hard error is found by the first lookup of a set after its correction, when
+the array still shows an error because a cell did not take the corrected value.
+That lookup is served from a corrected copy of the row, so a stuck cell does not
+stop its set, and the error is reported once for each correction.
+
+The counters count every way in error. The error log takes at most one event
+for each lookup, on channel DIR (section 14.5). It names the lowest way with an
+uncorrectable error, or, when the lookup has none, the lowest way with a hard
+error. Every uncorrectable error sets IRQ_STATUS[3], also when the log already
+holds an error.
+
+A request that misses in a set holding a poisoned way may be a request for the
+lost line, whose holders are no longer known. Such a request therefore changes
+nothing. It allocates no way, evicts no victim and sends no snoop, and only a
+WriteBack or WriteClean writes memory. The answers are listed below. A request
+that hits another way of the set is served as section 8.3 gives.
+
+========================================= ===========================================
+Request that misses in the set            Answer
+========================================= ===========================================
+ReadShared, ReadUnique, Upgrade,          Comp ERR
+TxReadShared, TxReadUnique, TxRegRead,
+TxRegWrite
+Atomic                                    CompData ERR, both beats zero
+WriteBack, WriteClean                     CompDBID. A write-back line is reserved, the
+                                          data is written to memory and the entry is
+                                          unchanged.
+Evict                                     Comp OK
+DMA read                                  SLVERR, zero data
+DMA write                                 SLVERR. The write data does not reach memory.
+========================================= ===========================================
+
+A WriteBack or WriteClean in such a set can carry the only current copy of the
+lost line, which is why its data is taken. A core that receives Comp ERR keeps
+the state it held before the request and sends no CompAck (section 8.4). An
+early memory read of a request answered with an error is dropped as for any
+failed request.
+
+A poisoned way stays until software flushes it, and must be flushed only after
+the steps below, in this order:
+
+1. Every core writes back its dirty lines of this slice and evicts its clean
+   ones, and waits for each answer.
+2. Software flushes the poisoned way through FLUSH with the set and way from
+   ERR_INFO and ERR_ADDR_LO. The flush writes I.
+
+A flush before step 1 has ended reopens the set while caches can still hold the
+lost line. A later read of that line would then be served from memory and
+recorded as if no core held it. The log names only its first error, so when
+ERR_INFO shows overflow or CNT_ECC_UNCORRECTED counts more than one error,
+software flushes every way of every set after step 1.
 
 15 Registers
 ============
@@ -1325,40 +1417,51 @@ zero. Byte strobes are honoured for RW, W1C and WO registers.
 
 The registers are listed below. Unlisted bits read as zero.
 
-======= ================== ====== ============ ===========================================
-Offset  Name               Access Reset        Fields
-======= ================== ====== ============ ===========================================
-0x000   ID                 RO     0x42484E01   block identifier
-0x004   BUILD              RO     build        [7:0] NUM_CORES, [15:8] TRACKERS,
-                                               [19:16] log2 WAYS, [23:20] log2 SETS,
-                                               [24] SHARER_FMT, [27:25] slice_id
-0x008   STATUS             RO     0            [0] init_done, [1] flush_busy
-0x00C   POLICY             RW     0            [0] older_wins, 0 selects requester-wins
-0x010   SCRUB              RW     0            [5:0] period, the longest gap in cycles
-                                               between scrub slots (section 9.5)
-0x014   FLUSH              RW     0            [10:0] set, [19:16] way, [31] start
-0x018   IRQ_ENABLE         RW     0            [0] error, [1] flush_done, [2] cnt_wrap
-0x01C   IRQ_STATUS         W1C    0            the same bits
-0x020   ERR_INFO           RO     0            [0] valid, [1] overflow, [5:2] code,
-                                               [11:6] node, [13:12] channel
-0x024   ERR_ADDR_LO        RO     0            address [31:0]
-0x028   ERR_ADDR_HI        RO     0            [15:0] address [47:32]
-0x02C   ERR_CLEAR          WO     \-           [0] write 1 to clear valid and overflow
-0x040   CNT_FILLS          RO     0            reads completed with CompData from the
-                                               slice or from a forwarding owner
-0x044   CNT_RETRIES        RO     0            RetryAck sent
-0x048   CNT_LOOKUPS        RO     0            directory lookups
-0x04C   CNT_EVICTIONS      RO     0            valid ways evicted or flushed
-0x050   CNT_ABORT_CONFLICT RO     0            cores aborted with cause CONFLICT
-0x054   CNT_ABORT_CAPACITY RO     0            cores aborted with cause CAPACITY
-0x058   CNT_ABORT_OTHER    RO     0            other aborts sent, and core Aborts that
-                                               ended an ACTIVE transaction
-0x05C   CNT_FALSE_CONFLICT RO     0            aborts caused only by overflow or coarse
-                                               groups
-0x060   CNT_OVERFLOW       RO     0            entries that set their overflow bit
-0x064   CNT_CONTROL        WO     \-           [0] clear, write 1 to clear all
-                                               counters
-======= ================== ====== ============ ===========================================
+======= =================== ====== ============ ===========================================
+Offset  Name                Access Reset        Fields
+======= =================== ====== ============ ===========================================
+0x000   ID                  RO     0x42484E01   block identifier
+0x004   BUILD               RO     build        [7:0] NUM_CORES, [15:8] TRACKERS,
+                                                [19:16] log2 WAYS, [23:20] log2 SETS,
+                                                [24] SHARER_FMT, [27:25] slice_id
+0x008   STATUS              RO     0            [0] init_done, [1] flush_busy
+0x00C   POLICY              RW     0            [0] older_wins, 0 selects requester-wins
+0x010   SCRUB               RW     0            [5:0] period, the longest gap in cycles
+                                                between scrub slots (section 9.5)
+0x014   FLUSH               RW     0            [10:0] set, [19:16] way, [31] start
+0x018   IRQ_ENABLE          RW     0            [0] error, [1] flush_done, [2] cnt_wrap,
+                                                [3] fatal
+0x01C   IRQ_STATUS          W1C    0            the same bits
+0x020   ERR_INFO            RO     0            [0] valid, [1] overflow, [5:2] code,
+                                                [11:6] node, [14:12] channel
+0x024   ERR_ADDR_LO         RO     0            address [31:0]
+0x028   ERR_ADDR_HI         RO     0            [15:0] address [47:32]
+0x02C   ERR_CLEAR           WO     \-           [0] write 1 to clear valid and overflow
+0x030   PATROL              RW     0            [15:0] period, the cycles between patrol
+                                                visits, 0 for off
+0x034   ECC_INJECT          RW     0            [6:0] bit0, [14:8] bit1, [15] double,
+                                                [19:16] way, [20] target, [30] done (RO),
+                                                [31] armed
+0x038   ECC_CE_INFO         RO     0            latest corrected error: [10:0] set,
+                                                [15:12] way, [23:16] syndrome, [24] hard,
+                                                [31] valid
+0x040   CNT_FILLS           RO     0            reads completed with CompData from the
+                                                slice or from a forwarding owner
+0x044   CNT_RETRIES         RO     0            RetryAck sent
+0x048   CNT_LOOKUPS         RO     0            directory lookups
+0x04C   CNT_EVICTIONS       RO     0            valid ways evicted or flushed
+0x050   CNT_ABORT_CONFLICT  RO     0            cores aborted with cause CONFLICT
+0x054   CNT_ABORT_CAPACITY  RO     0            cores aborted with cause CAPACITY
+0x058   CNT_ABORT_OTHER     RO     0            other aborts sent, and core Aborts that
+                                                ended an ACTIVE transaction
+0x05C   CNT_FALSE_CONFLICT  RO     0            aborts caused only by overflow or coarse
+                                                groups
+0x060   CNT_OVERFLOW        RO     0            entries that set their overflow bit
+0x064   CNT_CONTROL         WO     \-           [0] clear, write 1 to clear all
+                                                counters
+0x068   CNT_ECC_CORRECTED   RO     0            ways corrected, hard errors included
+0x06C   CNT_ECC_UNCORRECTED RO     0            ways with an uncorrectable error
+======= =================== ====== ============ ===========================================
 
 With slice_id zero, BUILD reads 0x00B44040 in the large build and 0x01A31810 in
 the small build.
@@ -1371,15 +1474,18 @@ The rules below complete the register map:
 - The counters are 32 bits wide and wrap. A wrap sets IRQ_STATUS[2]. A clear
   through CNT_CONTROL takes priority over events in the same cycle. A counter
   counts each event, also when several occur in one cycle.
-- CNT_LOOKUPS counts each lookup of a request, an Evict, the scrubber or a
-  flush, including lookups that are replayed, and not the writes of
-  initialization. Far atomics and DMA accesses count as requests.
+- CNT_LOOKUPS counts each lookup of a request, an Evict, the scrubber, a patrol
+  visit or a flush, including lookups that are replayed or that find a
+  directory error, and not the writes of initialization. Far atomics and DMA
+  accesses count as requests.
 - CNT_FILLS counts reads of cores only, so far atomics and DMA reads are not
   counted. An atomic or DMA access never evicts a way, so it is not counted in
   CNT_EVICTIONS.
 - IRQ_STATUS[0] is set by each error event, logged or not. IRQ_STATUS[1] is set
-  when a flush completes. A W1C clear and a set in the same cycle leave the bit
-  set. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+  when a flush completes. IRQ_STATUS[3] is set by each lookup that finds an
+  uncorrectable directory error. A W1C clear and a set in the same cycle leave
+  the bit set. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
+  set.
 - A write of FLUSH with start = 1 starts a flush of the entry at (set, way). Set
   bits from log2(SETS) and way bits from log2(WAYS) upward are ignored. STATUS
   flush_busy is high until the flush is done, and start reads as flush_busy. A
@@ -1388,6 +1494,31 @@ The rules below complete the register map:
   completes at once. A way whose only holder is a speculative writer of an
   aborted epoch holds nothing, so its flush also completes at once and is not
   counted in CNT_EVICTIONS.
+- A flush of a poisoned way writes I, completes at once and is not counted in
+  CNT_EVICTIONS. Section 14.6 gives the steps that must come before it.
+- PATROL.period sets the cycles from one patrol visit to the next. Zero turns
+  patrol off, and 1 to 63 count as 64. Patrol visits sets 0, 1, 2 and onward in
+  turn and starts again at set 0 after the last set, so a sweep of the
+  directory takes SETS periods or more. A visit checks its set as any lookup
+  does and changes nothing when it finds no error. A visit that finds an error
+  is made again, and patrol moves to the next set only after a visit without
+  one. A visit that waits a further full period for a lookup slot takes a slot
+  ahead of requests and Evicts. Patrol is off during initialization.
+- A write of ECC_INJECT with armed = 1 arms an injection with the fields
+  written and clears done. The next row write of the directory, from any source
+  and not of initialization, then flips, in the 72-bit codeword {check[7:0],
+  slot[63:0]} of way W, bit bit0 and, when double is set, also bit bit1. Bit
+  index i below 64 is bit i of the slot, and 64 to 71 is check bit i-64. W is
+  the way that the write targets when target = 1 and the write has a target
+  way, which is the case for a request that writes an entry, and otherwise the
+  way field. armed then clears and done is set. In the proof build, whose
+  format 0 slot is 73 bits wide, indices 0 to 63 name slot bits 0 to 63 only.
+- ECC_CE_INFO is written by every lookup that corrects a way, with the lowest
+  way that it corrected or found with a hard error and that way's syndrome, so
+  the latest corrected error replaces any earlier one. hard is set when the
+  lookup found a hard error. valid stays set until reset.
+- CNT_ECC_CORRECTED and CNT_ECC_UNCORRECTED count every way in error of each
+  lookup, so one lookup can add more than one.
 - A POLICY write applies as section 9.2 gives.
 
 15.4 Register header
@@ -1406,11 +1537,15 @@ Target                                              Value
 =================================================== ==========================
 Line fills per cycle, large build                   at least 0.45
 Line fills per cycle, small build                   at least 0.17
+Line fills per cycle with patrol, large build       at least 0.45
+Line fills per cycle with patrol, small build       at least 0.17
 Abort on SNP after the deciding lookup              as section 9.7 gives
 =================================================== ==========================
 
 The fill rates hold under the conditions below, and the fill-rate tests of
-``make test`` measure them under exactly these conditions:
+``make test`` measure them under exactly these conditions. The rates with
+patrol hold under the same conditions with PATROL at its shortest period of 64
+cycles and no directory error.
 
 - The memory answers a read with its first R beat 120 cycles after the AR
   handshake and the second in the next cycle, accepts an AR and a W beat in each
@@ -1478,7 +1613,8 @@ Conflicts and policies (9.2)    ``bhn_conflict_arb``     ``policy_matrix``, ``po
 Overflow (9.4)                  ``bhn_sharer_enc``,      ``overflow_spec``,
                                 ``bhn_conflict_arb``     ``overflow_reader_owner``
 Scrubber and TxBegin hold (9.5) ``bhn_scrubber``,        ``scrub_hold``,
-                                ``bhn_spec_set_map``     ``short_transactions``
+                                ``bhn_spec_set_map``     ``short_transactions``,
+                                                         ``ecc_scrub_pass``
 Aborts and causes (9.6)         ``bhn_tx_engine``,       ``tx_capacity``,
                                 ``bhn_tx_abort``         ``abort_late_grant``,
                                                          ``abort_ignored``
@@ -1497,11 +1633,21 @@ DMA port (13)                   ``bhn_dma_port``,        ``dma_read_basic``,
                                 ``bhn_dma_resp``,        ``dma_partial_merge``, ``dma_ids``,
                                 ``bhn_dma_check``        ``dma_places``, ``dma_vs_tx``
 Errors and error log (14)       ``bhn_ingress``,         ``malformed``, ``axi_err``,
-                                ``bhn_regs``             ``err_units``, ``dma_errors``
-Registers and interrupt (15)    ``bhn_regs``             ``regs``
+                                ``bhn_snoop``,           ``err_units``, ``dma_errors``,
+                                ``bhn_regs``             ``snoop_unexp_rsp``
+Directory errors and poisoned   ``bhn_secded``,          ``ecc_correct_fields``,
+ways (8.2, 14.6)                ``bhn_dir_ecc``,         ``ecc_correct_sources``,
+                                ``bhn_dir_pipe``,        ``ecc_stuck_bit``,
+                                ``bhn_dir_ways``,        ``ecc_poison_answers``,
+                                ``bhn_dir_decide``       ``ecc_poison_writeback``,
+                                                         ``ecc_recovery``, ``ecc_random``
+Registers and interrupt (15)    ``bhn_regs``             ``regs``, ``ecc_regs``
 Flush (15.3)                    ``bhn_maint``            ``flush_idle``, ``flush_states``,
                                                          ``flush_busy``
-Fill rate (16)                  ``bhn_top``              ``fill_rate``
+Patrol and error injection      ``bhn_patrol``,          ``patrol_visit``,
+(15.3)                          ``bhn_maint``,           ``ecc_correct_fields``
+                                ``bhn_dir_ecc``
+Fill rate (16)                  ``bhn_top``              ``fill_rate``, ``fill_rate_patrol``
 =============================== ======================== =====================================
 
 The RTL uses four freedoms that the specification allows. It serves one far
