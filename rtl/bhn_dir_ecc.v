@@ -323,10 +323,12 @@ module bhn_dir_ecc #(
   // ==========================================================================
   // Corrected-row store
   // ==========================================================================
-  // A cancelled lookup parks its corrected row here, pinned until its next
-  // attempt completes, so that attempt reads a good row even over a stuck
-  // cell. Every write of a held set keeps the copy current. An entry that D0
-  // matches in this cycle is read in D1, so a fill never takes it.
+  // A cancelled lookup parks its corrected row here until its next attempt
+  // completes, so that attempt reads a good row even over a stuck cell. The
+  // entry is then freed, because a row served from the store hides later
+  // errors of its array row from every lookup. Every write of a held set keeps
+  // the copy current. An entry that D0 matches in this cycle is read in D1, so
+  // a fill never takes it.
   wire [1:0] d3_match;
   wire [1:0] fill_ok;
   wire [1:0] fill_free;
@@ -369,6 +371,7 @@ module bhn_dir_ecc #(
           watch_reg  <= 1'b0;
         end else begin
           if (completed) begin
+            valid_reg  <= 1'b0;
             pinned_reg <= 1'b0;
           end else if (recancel) begin
             pinned_reg <= 1'b1;

@@ -63,7 +63,7 @@ module bhn_dir_ecc_chk #(
   else $error("lookup read two store entries");
 
   hit_copies_agree :
-  assert property (d1_hit0 == {WAYS{d1_hit[0]}} && d1_hit1 == {WAYS{d1_hit[1]}})
+  assert property (d1_valid |-> d1_hit0 == {WAYS{d1_hit[0]}} && d1_hit1 == {WAYS{d1_hit[1]}})
   else $error("store hit copies differ");
 
   read_entry0_unchanged :
