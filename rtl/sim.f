@@ -10,6 +10,7 @@ rtl/macros/fakeregfile_64x64.v
 rtl/checkers/bhn_conflict_arb_chk.sv
 rtl/checkers/bhn_dir_pipe_chk.sv
 rtl/checkers/bhn_dir_ecc_chk.sv
+rtl/checkers/bhn_dir_ecc_store_chk.sv
 rtl/checkers/bhn_dma_port_chk.sv
 rtl/checkers/bhn_egress_chk.sv
 rtl/checkers/bhn_fifo_chk.sv

@@ -28,5 +28,7 @@ rtl/bhn_dir_pipe.v
 rtl/checkers/bhn_fifo_chk.sv
 rtl/checkers/bhn_dir_pipe_chk.sv
 rtl/checkers/bhn_dir_ecc_chk.sv
+rtl/checkers/bhn_dir_ecc_store_chk.sv
+rtl/checkers/bhn_secded_chk.sv
 rtl/checkers/bhn_sharer_chk.sv
 rtl/checkers/bhn_conflict_arb_chk.sv
