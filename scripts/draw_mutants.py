@@ -28,7 +28,7 @@ TABLE_HEADER = """\
 # Units and their own testbenches
 # ----------------------------------------------------------------------------
 UNITS = [
-    ("front", r"bhn_(ingress|egress|regs|maint|fifo|ram_sp|ram_1r1w)\.v"),
+    ("front", r"bhn_(ingress|egress|regs|maint|patrol|fifo|ram_sp|ram_1r1w)\.v"),
     ("tracker", r"bhn_(tracker\w*|req_queue|ack_table|grant_queue|age_matrix)\.v"),
     ("pipe", r"bhn_(dir_\w+|sharer_\w+|secded|conflict_arb|plru|evict_queue|spec_set_map)\.v"),
     ("tx", r"bhn_(tx_\w+|scrubber)\.v"),
