@@ -1,6 +1,22 @@
 // ============================================================================
 // tb_secded.sv : SECDED correction and detection checks
 // ============================================================================
+module tb_secded;
+
+  tb_secded_width #(.DATA_W(64)) u_slot64 ();
+  tb_secded_width #(.DATA_W(73)) u_slot73 ();
+
+  initial begin
+    u_slot64.run();
+    u_slot73.run();
+    if ((u_slot64.errors == 0) && (u_slot73.errors == 0))
+      $display("PASS tb_secded reads %0d", u_slot64.reads + u_slot73.reads);
+    else $error("FAIL tb_secded with %0d errors", u_slot64.errors + u_slot73.errors);
+    $finish;
+  end
+
+endmodule
+
 module tb_secded_width #(
     parameter DATA_W = 64,
     parameter WORDS  = 24
@@ -110,21 +126,5 @@ module tb_secded_width #(
       end
     end
   endtask
-
-endmodule
-
-module tb_secded;
-
-  tb_secded_width #(.DATA_W(64)) u_slot64 ();
-  tb_secded_width #(.DATA_W(73)) u_slot73 ();
-
-  initial begin
-    u_slot64.run();
-    u_slot73.run();
-    if ((u_slot64.errors == 0) && (u_slot73.errors == 0))
-      $display("PASS tb_secded reads %0d", u_slot64.reads + u_slot73.reads);
-    else $error("FAIL tb_secded with %0d errors", u_slot64.errors + u_slot73.errors);
-    $finish;
-  end
 
 endmodule
