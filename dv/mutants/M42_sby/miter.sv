@@ -10,7 +10,9 @@ module miter #(
     input wire [     5:0] scrub_period,
     input wire            tx_held,
     input wire [SETS-1:0] spec_set_map,
-    input wire            scr_ready
+    input wire            scr_ready,
+    input wire            scr_done_valid,
+    input wire            scr_done_cancel
 );
 
   localparam SET_W = $clog2(SETS);
@@ -38,6 +40,7 @@ module miter #(
   wire gold_init_hold, mutant_init_hold;
   wire [6:0] gold_gap, mutant_gap;
   wire gold_parity_state, mutant_parity_state;
+  wire gold_flight, mutant_flight;
 
   gold_scrubber gold (
       .clk            (clk),
@@ -50,6 +53,8 @@ module miter #(
       .scr_urgent     (gold_urgent),
       .scr_set        (gold_set),
       .scr_ready      (scr_ready),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
       .scrub_pass_end (gold_pass_end),
       .scrub_parity   (gold_parity),
       .summary_reg    (gold_summary),
@@ -63,6 +68,7 @@ module miter #(
       .spare_set_reg  (gold_spare_set),
       .init_hold_reg  (gold_init_hold),
       .gap_reg        (gold_gap),
+      .flight_reg     (gold_flight),
       .parity_reg     (gold_parity_state)
   );
 
@@ -77,6 +83,8 @@ module miter #(
       .scr_urgent     (mutant_urgent),
       .scr_set        (mutant_set),
       .scr_ready      (scr_ready),
+      .scr_done_valid (scr_done_valid),
+      .scr_done_cancel(scr_done_cancel),
       .scrub_pass_end (mutant_pass_end),
       .scrub_parity   (mutant_parity),
       .summary_reg    (mutant_summary),
@@ -90,6 +98,7 @@ module miter #(
       .spare_set_reg  (mutant_spare_set),
       .init_hold_reg  (mutant_init_hold),
       .gap_reg        (mutant_gap),
+      .flight_reg     (mutant_flight),
       .parity_reg     (mutant_parity_state)
   );
 
@@ -120,6 +129,7 @@ module miter #(
       assert (gold_init_hold == mutant_init_hold);
       assert (gold_gap == mutant_gap);
       assert (gold_parity_state == mutant_parity_state);
+      assert (gold_flight == mutant_flight);
 
       assert (gold_valid == mutant_valid);
       assert (gold_urgent == mutant_urgent);
