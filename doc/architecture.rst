@@ -610,13 +610,14 @@ D0 compares its set with both entries. On a match, D1 takes the row from the
 store instead of the array, with the bank select off and the store row ORed
 into the decision row. A row from the store is never cancelled, so the second
 attempt of a cancelled lookup completes even when a cell of its row is stuck.
-A lookup that completes clears the pinned bit of its set's entry. Every D3 write
-of a set held in the store also updates that entry's row, so the store never
-holds an older row than the array. A write that carries an injected flip
-invalidates the entry of its set instead, so that the flip reaches later
-lookups. An entry is never replaced between the D0 match of a lookup and its
-D1 read, and the set interlock keeps any other write of that set out of those
-cycles.
+A lookup of the set that completes frees the entry. An entry is kept only for
+that one lookup, because a row served from the store hides every later error
+of the array row from the lookups, the patrol included. Every D3 write of a set
+held in the store also updates that entry's row, so the store never holds an
+older row than the array. A write that carries an injected flip invalidates the
+entry of its set instead, so that the flip reaches later lookups. An entry is
+never replaced between the D0 match of a lookup and its D1 read, and the set
+interlock keeps any other write of that set out of those cycles.
 
 A pinned entry waits for the next lookup of its set, which comes because every
 cancelled source offers its lookup again. Two entries let two corrections that
@@ -624,12 +625,13 @@ are outstanding at once, such as those of a request and a patrol visit, both
 complete on the second attempt. A third corrected row while both are pinned
 goes to the array only. If its cell is stuck, its next lookup is cancelled
 again, and it takes an entry once one of the pinned sets has completed, so no
-set waits without bound.
+set waits without bound. With more than two stuck rows looked up at once, a
+lookup can therefore take more than two attempts.
 
 A lookup that reads its row from the store while the array's syndrome is
-nonzero and the entry's watch bit is set reports a hard error, because the cell
-did not take the corrected value. The first read of an entry clears its watch
-bit, so each correction reports at most one hard error.
+nonzero reports a hard error, because the cell did not take the corrected
+value. Since the entry is freed by that lookup, a stuck cell is corrected and
+reported again at each later lookup of its set, which then takes two attempts.
 
 5.8 Poisoned ways
 -----------------
