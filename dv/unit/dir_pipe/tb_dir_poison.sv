@@ -55,9 +55,39 @@ module tb_dir_poison #(
         : dut.g_bank[0].u_ram.g_flop.g_row[1].g_real.data_reg;
   endfunction
 
+  // Check bits of a preloaded row
+  logic [SLOT_W-1:0] code_slot [2];
+  wire  [       7:0] code_check[2];
+
+  for (genvar w = 0; w < 2; w++) begin : g_code
+    bhn_secded #(
+        .DATA_W(SLOT_W)
+    ) u_code (
+        .enc_data       (code_slot[w]),
+        .enc_check      (code_check[w]),
+        .dec_syndrome   (8'd0),
+        .dec_data       ({SLOT_W{1'b0}}),
+        .dec_check      (8'd0),
+        .dec_data_fixed (),
+        .dec_check_fixed(),
+        .dec_single     (),
+        .dec_double     ()
+    );
+  end
+
+  // A row written by name needs its check bits beside it, or every lookup of
+  // the row is cancelled and rewritten as corrected.
   task automatic load_row(int set, bit [SLOT_W-1:0] way0, bit [SLOT_W-1:0] way1);
-    if (set == 0) dut.g_bank[0].u_ram.g_flop.g_row[0].g_real.data_reg = {way1, way0};
-    else dut.g_bank[0].u_ram.g_flop.g_row[1].g_real.data_reg = {way1, way0};
+    code_slot[0] = way0;
+    code_slot[1] = way1;
+    #1;
+    if (set == 0) begin
+      dut.g_bank[0].u_ram.g_flop.g_row[0].g_real.data_reg   = {way1, way0};
+      dut.g_bank[0].u_check.g_flop.g_row[0].g_real.data_reg = {code_check[1], code_check[0]};
+    end else begin
+      dut.g_bank[0].u_ram.g_flop.g_row[1].g_real.data_reg   = {way1, way0};
+      dut.g_bank[0].u_check.g_flop.g_row[1].g_real.data_reg = {code_check[1], code_check[0]};
+    end
   endtask
 
   function automatic bit [SLOT_W-1:0] slot_of(int set, int way);
@@ -99,6 +129,12 @@ module tb_dir_poison #(
   always @(posedge clk) begin
     if (rst_n && bank_write[0] && !init_active) write_count++;
     if (rst_n && evb_ins_valid) insert_count++;
+  end
+
+  // Every preloaded row is clean, so no lookup sees a directory error
+  always @(posedge clk) begin
+    if (rst_n && !init_active && (ecc_valid !== 1'b0))
+      fail_check($sformatf("directory error event on set %0d", ecc_set));
   end
 
   task automatic lookup(int request_class, int src, bit [47:0] addr, output result_t r);
