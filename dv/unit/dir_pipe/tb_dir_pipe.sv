@@ -747,6 +747,7 @@ module tb_dir_pipe #(
       fail_check("eviction insertion without a lookup");
     end
     if (!cnt_lookup && d3_valid) fail_check("D3 result without a lookup count");
+    if (ecc_valid !== 1'b0) fail_check("directory error event with no error in the arrays");
     if (cnt_evict !== evb_ins_valid) fail_check("eviction counter pulse");
     check_writes(any_lookup, d3_set_known);
     if (spec_set_map != 0) fail_check("speculative set marked with no live speculation");
@@ -948,6 +949,9 @@ module tb_dir_pipe #(
     int id = 0;
     int set = set_pool[0];
     while (slot[id].state != SLOT_FREE) tick();
+    // A way held in the ack table is never a victim, so each step waits for
+    // the table to drain before its expected row holds.
+    while (alock_valid_n != '0) tick();
     slot[id].state = SLOT_PEND;
     slot[id].request_class = request_class;
     slot[id].src = core % NUM_CORES;
