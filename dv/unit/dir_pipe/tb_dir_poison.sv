@@ -18,7 +18,7 @@ module tb_dir_poison #(
   `include "dir_pipe_dut.svh"
   `include "bhn_dir_entry.vh"
 
-  // The rows are preloaded by name, so the bench keeps to two flop rows
+  // The rows are read by name, so the bench keeps to two flop rows
   initial begin
     if ((SETS / DIR_BANKS != 2) || (DIR_BANKS != 1)) $fatal(1, "tb_dir_poison needs two rows");
   end
@@ -54,41 +54,6 @@ module tb_dir_poison #(
     return (set == 0) ? dut.g_bank[0].u_ram.g_flop.g_row[0].g_real.data_reg
         : dut.g_bank[0].u_ram.g_flop.g_row[1].g_real.data_reg;
   endfunction
-
-  // Check bits of a preloaded row
-  logic [SLOT_W-1:0] code_slot [2];
-  wire  [       7:0] code_check[2];
-
-  for (genvar w = 0; w < 2; w++) begin : g_code
-    bhn_secded #(
-        .DATA_W(SLOT_W)
-    ) u_code (
-        .enc_data       (code_slot[w]),
-        .enc_check      (code_check[w]),
-        .dec_syndrome   (8'd0),
-        .dec_data       ({SLOT_W{1'b0}}),
-        .dec_check      (8'd0),
-        .dec_data_fixed (),
-        .dec_check_fixed(),
-        .dec_single     (),
-        .dec_double     ()
-    );
-  end
-
-  // A row written by name needs its check bits beside it, or every lookup of
-  // the row is cancelled and rewritten as corrected.
-  task automatic load_row(int set, bit [SLOT_W-1:0] way0, bit [SLOT_W-1:0] way1);
-    code_slot[0] = way0;
-    code_slot[1] = way1;
-    #1;
-    if (set == 0) begin
-      dut.g_bank[0].u_ram.g_flop.g_row[0].g_real.data_reg   = {way1, way0};
-      dut.g_bank[0].u_check.g_flop.g_row[0].g_real.data_reg = {code_check[1], code_check[0]};
-    end else begin
-      dut.g_bank[0].u_ram.g_flop.g_row[1].g_real.data_reg   = {way1, way0};
-      dut.g_bank[0].u_check.g_flop.g_row[1].g_real.data_reg = {code_check[1], code_check[0]};
-    end
-  endtask
 
   function automatic bit [SLOT_W-1:0] slot_of(int set, int way);
     bit [ROW_BITS-1:0] row = read_row(set);
@@ -131,9 +96,15 @@ module tb_dir_poison #(
     if (rst_n && evb_ins_valid) insert_count++;
   end
 
-  // Every preloaded row is clean, so no lookup sees a directory error
+  // Once the rows are seeded, no lookup sees a directory error
+  bit rows_seeded = 0;
+  int inj_count = 0;
+  int ecc_count = 0;
+
   always @(posedge clk) begin
-    if (rst_n && !init_active && (ecc_valid !== 1'b0))
+    if (rst_n && inj_done) inj_count++;
+    if (rst_n && ecc_valid) ecc_count++;
+    if (rst_n && rows_seeded && (ecc_valid !== 1'b0))
       fail_check($sformatf("directory error event on set %0d", ecc_set));
   end
 
@@ -222,6 +193,76 @@ module tb_dir_poison #(
     repeat (5) @(posedge clk);
   endtask
 
+  task automatic patrol(int set, output bit cancel);
+    pat_valid  <= 1'b1;
+    pat_urgent <= 1'b1;
+    pat_set    <= SET_W'(set);
+    do @(posedge clk); while (!pat_ready);
+    pat_valid <= 1'b0;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!pat_done_valid);
+    cancel = pat_done_cancel;
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ==========================================================================
+  // Poisoned rows written through the pipeline
+  // ==========================================================================
+  // The next row write of a set flips state bits 0 and 1 of way 0, so its
+  // stored slot reads POISON under the check bits of I. The patrol visit
+  // after it finds the double-bit error and writes the way back poisoned.
+  task automatic arm_poison_way0();
+    inj_bit0   <= 7'd0;
+    inj_bit1   <= 7'd1;
+    inj_double <= 1'b1;
+    inj_way    <= 4'd0;
+    inj_target <= 1'b0;
+    inj_armed  <= 1'b1;
+  endtask
+
+  task automatic seed_rows(bit [TAG_W-1:0] tag_held);
+    result_t seed;
+    bit cancel;
+    int inj_before;
+    int ecc_before;
+
+    // Set 0: core 1's E line in way 1, way 0 kept free by a lock
+    inj_before = inj_count;
+    ecc_before = ecc_count;
+    lock_valid = 1;
+    lock_set   = '0;
+    lock_way   = '0;
+    arm_poison_way0();
+    lookup(`BHN_RC_READ_SHARED, 1, line_addr(0, tag_held), seed);
+    inj_armed  <= 1'b0;
+    lock_valid = '0;
+    if (seed.status != `BHN_ST_OK || seed.fail || seed.replay || !seed.wrote
+        || seed.way != WAY_W'(1))
+      fail_check("seeding read of set 0 not allocated in way 1");
+    patrol(0, cancel);
+    if (!cancel) fail_check("patrol visit over the flipped way of set 0 not cancelled");
+
+    // Set 1: a scrub visit rewrites the empty row
+    arm_poison_way0();
+    scrub(1);
+    inj_armed <= 1'b0;
+    patrol(1, cancel);
+    if (!cancel) fail_check("patrol visit over the flipped way of set 1 not cancelled");
+
+    if (inj_count - inj_before != 2)
+      fail_check($sformatf("injection applied %0d times, expected 2", inj_count - inj_before));
+    if (ecc_count - ecc_before != 2)
+      fail_check($sformatf("%0d error events while seeding, expected 2", ecc_count - ecc_before));
+    if (read_row(0) != {owner_slot(1, tag_held), poison_slot()})
+      fail_check($sformatf("set 0 seeded as %h", read_row(0)));
+    if (read_row(1) != {SLOT_W'(0), poison_slot()})
+      fail_check($sformatf("set 1 seeded as %h", read_row(1)));
+    rows_seeded = 1;
+  endtask
+
   task automatic evict_line(int src, bit [47:0] addr, output bit [`BHN_RSP_W-1:0] flit);
     evq_in_valid <= 1'b1;
     evq_in_src   <= CORE_W'(src);
@@ -291,8 +332,7 @@ module tb_dir_poison #(
 
     // Set 0 holds a poisoned way and core 1's E line, set 1 a poisoned way
     // beside a free one.
-    load_row(0, poison_slot(), owner_slot(1, TAG_HELD));
-    load_row(1, poison_slot(), '0);
+    seed_rows(TAG_HELD);
 
     // ------------------------------------------------------------------------
     // Misses beside the poisoned way
