@@ -194,6 +194,7 @@ class bhn_sb;
     atomics_err        = 0;
     atomics_fail       = 0;
     atomics_misaligned = 0;
+    ecc_clear_counts();
     tx.clear_counts();
   endfunction
 
@@ -671,6 +672,7 @@ class bhn_sb;
     atom_order.delete();
     atom_unwritten.delete();
     dma_until = -1;
+    ecc_reset();
   endfunction
 
   // ==========================================================================
@@ -970,5 +972,94 @@ class bhn_sb;
       error($sformatf("atomic of core %0d tag %0d: CompData before CompDBID", req.core, req.tag));
       return;
     end
+  endfunction
+
+  // ==========================================================================
+  // Directory ECC
+  // ==========================================================================
+  // The model never sees the arrays. A test reports each flip it made through
+  // ECC_INJECT, and the model learns a poisoned way from the test that planted
+  // it or from a DIR_UNCORR entry of the error log. A request that misses in a
+  // set holding a poisoned way changes nothing and is answered with an error,
+  // while a hit in another way is served (a line some core holds is in the
+  // directory, unless its own way was poisoned).
+  typedef enum int {
+    ECC_SERVED,
+    ECC_COMP_ERR,
+    ECC_COMPDATA_ERR,
+    ECC_SLVERR,
+    ECC_TO_MEMORY
+  } ecc_answer_e;
+
+  int ecc_injected;
+  int ecc_ce_expected;
+  int ecc_ue_expected;
+  int poison_way  [int] [int];
+  bit poison_line [line_t];
+
+  function void ecc_reset();
+    poison_way.delete();
+    poison_line.delete();
+  endfunction
+
+  function void ecc_clear_counts();
+    ecc_injected    = 0;
+    ecc_ce_expected = 0;
+    ecc_ue_expected = 0;
+  endfunction
+
+  function bit ecc_set_poisoned(int set);
+    return poison_way.exists(set) && (poison_way[set].num() > 0);
+  endfunction
+
+  // A way found poisoned, and the line whose entry it held when known
+  function void ecc_poisoned(int set, int way, line_t line = '0, bit line_known = 1'b0);
+    poison_way[set][way] = 1;
+    if (line_known) begin
+      poison_line[line] = 1'b1;
+      trace(line, $sformatf("entry lost: set %0d way %0d poisoned", set, way));
+    end
+  endfunction
+
+  // ERR_INFO and ERR_ADDR_LO as read over APB
+  function bit ecc_learn_log(logic [31:0] info, logic [31:0] addr_low);
+    if (!info[0] || (info[5:2] != ERR_DIR_UNCORR) || (info[14:12] != ERR_CHAN_DIR)) return 1'b0;
+    ecc_poisoned(int'(addr_low[15:0]), int'(addr_low[19:16]));
+    return 1'b1;
+  endfunction
+
+  // A flush of the way writes I, and lines that lost their entry to it have
+  // been written back by then
+  function void ecc_way_flushed(int set, int way);
+    line_t lost[$];
+    if (!poison_way.exists(set)) return;
+    poison_way[set].delete(way);
+    if (poison_way[set].num() > 0) return;
+    poison_way.delete(set);
+    foreach (poison_line[line]) if (cfg.set_of(line) == set) lost.push_back(line);
+    foreach (lost[i]) poison_line.delete(lost[i]);
+  endfunction
+
+  function bit ecc_hits(line_t line);
+    return valid_mask.exists(line) && !poison_line.exists(line);
+  endfunction
+
+  // Answer of a request from a core
+  function ecc_answer_e ecc_answer(logic [4:0] op, line_t line);
+    if (!ecc_set_poisoned(cfg.set_of(line)) || ecc_hits(line)) return ECC_SERVED;
+    case (op)
+      `BHN_OP_WRITE_BACK, `BHN_OP_WRITE_CLEAN: return ECC_TO_MEMORY;
+      `BHN_OP_EVICT: return ECC_SERVED;
+      `BHN_OP_ATOM_SWAP, `BHN_OP_ATOM_CAS, `BHN_OP_ATOM_ADD, `BHN_OP_ATOM_AND, `BHN_OP_ATOM_OR,
+          `BHN_OP_ATOM_XOR:
+      return ECC_COMPDATA_ERR;
+      default: return ECC_COMP_ERR;
+    endcase
+  endfunction
+
+  // Response of a DMA access to one line
+  function logic [1:0] ecc_dma_resp(line_t line);
+    if (!ecc_set_poisoned(cfg.set_of(line)) || ecc_hits(line)) return `BHN_AXI_OKAY;
+    return `BHN_AXI_SLVERR;
   endfunction
 endclass

@@ -238,3 +238,142 @@ function automatic bit tx_older(bit [31:0] ts_a, int core_a, bit [31:0] ts_b, in
   if (difference == 0) return core_a < core_b;
   return 1'b0;
 endfunction
+
+// ============================================================================
+// Directory ECC registers
+// ============================================================================
+localparam logic [11:0] REG_PATROL              = 12'h030;
+localparam logic [11:0] REG_ECC_INJECT          = 12'h034;
+localparam logic [11:0] REG_ECC_CE_INFO         = 12'h038;
+localparam logic [11:0] REG_CNT_ECC_CORRECTED   = 12'h068;
+localparam logic [11:0] REG_CNT_ECC_UNCORRECTED = 12'h06c;
+localparam logic [11:0] REG_CNT_CONTROL         = 12'h064;
+
+localparam logic [3:0]  ERR_DIR_UNCORR          = 4'hd;
+localparam logic [3:0]  ERR_DIR_HARD            = 4'he;
+localparam logic [2:0]  ERR_CHAN_DIR            = 3'd4;
+localparam int          IRQ_FATAL               = 3;
+
+// Codeword positions 0-63 are slot bits and 64-71 check bits
+localparam int          ECC_CHECK_FIRST         = 64;
+localparam int          ECC_CODE_BITS           = 72;
+
+function automatic logic [31:0] ecc_inject_word(int bit0, int bit1 = 0, bit double = 1'b0,
+                                                int way = 0, bit target = 1'b1, bit arm = 1'b1);
+  logic [31:0] word;
+  word        = '0;
+  word[6:0]   = 7'(bit0);
+  word[14:8]  = 7'(bit1);
+  word[15]    = double;
+  word[19:16] = 4'(way);
+  word[20]    = target;
+  word[31]    = arm;
+  return word;
+endfunction
+
+// Latest corrected error as ECC_CE_INFO holds it
+typedef struct {
+  bit         valid;
+  int         set;
+  int         way;
+  logic [7:0] syndrome;
+  bit         hard;
+} ecc_ce_info_t;
+
+function automatic ecc_ce_info_t ecc_ce_decode(logic [31:0] word);
+  ecc_ce_info_t info;
+  info.valid    = word[31];
+  info.set      = int'(word[10:0]);
+  info.way      = int'(word[15:12]);
+  info.syndrome = word[23:16];
+  info.hard     = word[24];
+  return info;
+endfunction
+
+// Syndrome of one flipped codeword bit. A check bit gives its own unit
+// vector. The Hsiao columns of slot bits 0-55 have weight 3 and the later
+// ones weight 5, in an order the test does not know, so only the weight is
+// returned for those (want is zero then).
+function automatic void ecc_syndrome_of(int position, output logic [7:0] want, output int weight);
+  want = '0;
+  if (position >= ECC_CHECK_FIRST) begin
+    want   = 8'd1 << (position - ECC_CHECK_FIRST);
+    weight = 1;
+  end else begin
+    weight = (position < 56) ? 3 : 5;
+  end
+endfunction
+
+// Entry field positions of each build (Bayburt-HN Microarchitecture, section
+// 6), one or two per field class, with a name for the messages. The proof
+// build's format 0 slot is 73 bits, of which injection reaches bits 0-63.
+typedef struct {
+  int    position;
+  string name;
+  int    setup;
+} ecc_field_t;
+
+localparam int FIELD_PLAIN   = 0;  // sharers added or an owner
+localparam int FIELD_TX_READ = 1;  // speculative reader
+localparam int FIELD_TX_WRITE = 2;  // speculative writer
+
+function automatic void ecc_field_push(ref ecc_field_t fields[$], input int position,
+                                       input string name, input int setup = FIELD_PLAIN);
+  ecc_field_t field;
+  field.position = position;
+  field.name     = name;
+  field.setup    = setup;
+  fields.push_back(field);
+endfunction
+
+function automatic void ecc_fields_of(bhn_cfg cfg, ref ecc_field_t fields[$]);
+  fields.delete();
+  ecc_field_push(fields, 0, "state[0]");
+  ecc_field_push(fields, 1, "state[1]");
+  ecc_field_push(fields, 2, "tag low");
+  if (cfg.build == 2 && cfg.sharer_fmt == 0) begin
+    ecc_field_push(fields, 39, "tag high");
+    ecc_field_push(fields, 40, "coarse");
+    ecc_field_push(fields, 41, "pointer 0");
+    ecc_field_push(fields, 58, "pointer 2 high");
+    ecc_field_push(fields, 59, "ptr_valid 0", FIELD_TX_READ);
+    ecc_field_push(fields, 62, "spec_rd 0", FIELD_TX_READ);
+    ecc_field_push(fields, 63, "spec_rd 1", FIELD_TX_READ);
+  end else if (cfg.build == 2) begin
+    ecc_field_push(fields, 39, "tag high");
+    ecc_field_push(fields, 40, "vector");
+    ecc_field_push(fields, 44, "spec pointer 0 core", FIELD_TX_READ);
+    ecc_field_push(fields, 46, "spec pointer 0 valid", FIELD_TX_READ);
+    ecc_field_push(fields, 47, "spec pointer 0 epoch", FIELD_TX_READ);
+    ecc_field_push(fields, 51, "spec pointer 1 valid", FIELD_TX_READ);
+    ecc_field_push(fields, 54, "spec_wr", FIELD_TX_WRITE);
+    ecc_field_push(fields, 55, "overflow", FIELD_TX_READ);
+    ecc_field_push(fields, 63, "pad");
+  end else if (cfg.sharer_fmt == 0) begin
+    ecc_field_push(fields, 29, "tag high");
+    ecc_field_push(fields, 30, "coarse");
+    ecc_field_push(fields, 31, "pointer 0");
+    ecc_field_push(fields, 48, "sharers high");
+    ecc_field_push(fields, 49, "ptr_valid 0");
+    ecc_field_push(fields, 52, "spec_rd 0", FIELD_TX_READ);
+    ecc_field_push(fields, 55, "epoch 0", FIELD_TX_READ);
+    ecc_field_push(fields, 60, "epoch 2 high", FIELD_TX_READ);
+    ecc_field_push(fields, 61, "spec_wr", FIELD_TX_WRITE);
+    ecc_field_push(fields, 62, "overflow", FIELD_TX_READ);
+    ecc_field_push(fields, 63, "pad");
+  end else begin
+    ecc_field_push(fields, 30, "tag high");
+    ecc_field_push(fields, 31, "vector low");
+    ecc_field_push(fields, 46, "vector high");
+    ecc_field_push(fields, 47, "spec pointer 0 core", FIELD_TX_READ);
+    ecc_field_push(fields, 51, "spec pointer 0 valid", FIELD_TX_READ);
+    ecc_field_push(fields, 52, "spec pointer 0 epoch", FIELD_TX_READ);
+    ecc_field_push(fields, 58, "spec pointer 1 valid", FIELD_TX_READ);
+    ecc_field_push(fields, 60, "spec pointer 1 epoch", FIELD_TX_READ);
+    ecc_field_push(fields, 61, "spec_wr", FIELD_TX_WRITE);
+    ecc_field_push(fields, 62, "overflow", FIELD_TX_READ);
+    ecc_field_push(fields, 63, "pad");
+  end
+  ecc_field_push(fields, ECC_CHECK_FIRST, "check bit 0");
+  ecc_field_push(fields, ECC_CODE_BITS - 1, "check bit 7");
+endfunction

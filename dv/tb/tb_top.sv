@@ -815,6 +815,7 @@ module tb;
   `include "bhn_tests_txd.svh"
   `include "bhn_tests_dma.svh"
   `include "bhn_tests_atomic.svh"
+  `include "bhn_tests_ecc.svh"
   `include "bhn_tests_lineop.svh"
   `include "bhn_tests_cover.svh"
   `include "bhn_tests_rate.svh"

@@ -2383,7 +2383,7 @@ task automatic run_test(string name);
     "fill_rate_1":        t_fill_rate(1'b0);
     "fill_rate_4":        t_fill_rate(1'b0);
     "writeback_rate":     t_writeback_rate();
-    default:              run_test_tx(name);
+    default:              run_test_ecc(name);
   endcase
   join
 endtask
