@@ -11,6 +11,11 @@
 localparam int ECC_APPLY_LIMIT = 20000;
 localparam int ECC_RAW_LIMIT   = 20000;
 
+// Scrub visits write their rows and so take an armed flip. After a
+// transaction the test waits this long for the scrubber to clear the marks
+// of its sets before it arms again.
+localparam int ECC_SCRUB_WAIT  = 8000;
+
 // Tags of requests sent outside the cache model
 int ecc_raw_tag = 240;
 
@@ -338,6 +343,7 @@ task automatic t_ecc_correct_fields();
     ecc_expect_no_dir_log(what);
     env.flush_all();
     wait_idle();
+    if (in_tx) wait_cycles(ECC_SCRUB_WAIT);
   end
   ecc_finish();
   check_tx_counters();
@@ -402,6 +408,7 @@ task automatic t_ecc_correct_sources();
   wait_idle();
   env.flush_all();
   wait_idle();
+  wait_cycles(ECC_SCRUB_WAIT);
 
   // patrol visit
   set = 1;
@@ -495,11 +502,11 @@ task automatic t_ecc_poison_answers();
   op(0, OP_LOAD, b);
   wait_idle();
   expect_grant(0, b, CL_S, "read hit beside the poisoned way");
-  ecc_dma_expect(1'b0, b, "DMA read hit");
-  ecc_dma_expect(1'b1, b, "DMA write hit");
   op(2, OP_STORE, b);
   op(3, OP_LOAD, b);
   wait_idle();
+  ecc_dma_expect(1'b0, b, "DMA read hit");
+  ecc_dma_expect(1'b1, b, "DMA write hit");
 
   // nothing more was counted or logged
   ecc_expect_count(REG_CNT_ECC_CORRECTED, env.sb.ecc_ce_expected, "after the error answers");
@@ -674,7 +681,13 @@ task automatic t_ecc_random();
 
         // traffic may have ended, so a load applies the flip
         while (!applied && !wd_fired) begin
-          op(n % cores_used(12), OP_LOAD, pool[env.rng.range(pool.size())]);
+          line_t line;
+          line = pool[env.rng.range(pool.size())];
+          foreach (env.cores[c]) begin
+            if (env.cores[c].state(line) != CL_I) continue;
+            op(c, OP_LOAD, line);
+            break;
+          end
           ecc_wait_applied($sformatf("random flip %0d", n), applied, 4000, 1'b0);
         end
       end
@@ -683,16 +696,16 @@ task automatic t_ecc_random();
   wait_idle();
   dma_drain();
 
-  // one lookup of each set of the pool corrects what is left
-  foreach (pool[i]) sets_used[cfg.set_of(pool[i])] = 1;
-  foreach (sets_used[set]) begin
-    foreach (pool[i]) begin
-      if (cfg.set_of(pool[i]) != set) continue;
-      op(0, OP_LOAD, pool[i]);
-      break;
-    end
-    wait_idle();
+  // a DMA read looks up its set whoever holds the line, so one of each set
+  // of the pool corrects what is left
+  foreach (pool[i]) begin
+    bhn_dma_txn txn;
+    if (sets_used.exists(cfg.set_of(pool[i]))) continue;
+    sets_used[cfg.set_of(pool[i])] = 1;
+    txn = env.dma.read(1, dma_at(pool[i]));
+    dma_wait(txn);
   end
+  wait_idle();
   env.sb.note($sformatf("random: %0d flips applied", env.sb.ecc_injected));
   ecc_expect_count(REG_CNT_ECC_CORRECTED, env.sb.ecc_injected, "random flips");
   ecc_expect_count(REG_CNT_ECC_UNCORRECTED, 0, "random flips");
