@@ -196,6 +196,12 @@ task automatic ecc_raw_request(int core, logic [4:0] opcode, logic [47:0] addr,
       answer.data_status = 2'(out_log[i].status);
       answer.answered    = 1'b1;
     end
+
+    // data forwarded by an owner never crosses the slice ports
+    if (!answer.answered && !env.cores[core].pend.exists(tag)) begin
+      answer.data     = 1'b1;
+      answer.answered = 1'b1;
+    end
   end
   out_core = -1;
   if (!answer.answered)
