@@ -462,6 +462,7 @@ task automatic t_ecc_poison_answers();
   int    set;
   int    way;
   int    logged;
+  int    writes_before;
   line_t a;
   line_t b;
   line_t c;
@@ -491,7 +492,9 @@ task automatic t_ecc_poison_answers();
   ecc_expect_uncorrected(set, way, "double flip", logged);
   env.sb.ecc_poisoned(set, way, a, 1'b1);
 
-  // misses answered with errors
+  // misses answered with errors, with no snoop, memory write or allocation
+  clear_snoops();
+  writes_before = env.mem.writes;
   ecc_raw_expect(2, `BHN_OP_READ_SHARED, c, "ReadShared miss");
   ecc_raw_expect(2, `BHN_OP_READ_SHARED, a, "ReadShared of the poisoned line");
   ecc_raw_expect(2, `BHN_OP_READ_UNIQUE, d, "ReadUnique miss");
@@ -503,6 +506,11 @@ task automatic t_ecc_poison_answers();
   ecc_dma_expect(1'b0, c, "DMA read miss");
   ecc_dma_expect(1'b1, d, "DMA write miss");
   ecc_dma_expect(1'b0, a, "DMA read of the poisoned line");
+  ecc_raw_expect(3, `BHN_OP_READ_SHARED, c, "second ReadShared miss");
+  foreach (env.cores[k]) expect_snoops(k, 0, 0, 0, "requests answered with errors");
+  if (env.mem.writes != writes_before)
+    env.sb.error($sformatf("requests answered with errors wrote memory %0d times",
+                           env.mem.writes - writes_before));
 
   // hits served
   op(0, OP_LOAD, b);
