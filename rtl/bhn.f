@@ -9,6 +9,8 @@ rtl/bhn_dir_vectors.v
 rtl/bhn_dir_resolve.v
 rtl/bhn_conflict_arb.v
 rtl/bhn_dir_decide.v
+rtl/bhn_secded.v
+rtl/bhn_dir_ecc.v
 rtl/bhn_dir_pipe.v
 rtl/bhn_dir_victim.v
 rtl/bhn_dma_check.v
@@ -21,6 +23,7 @@ rtl/bhn_evict_queue.v
 rtl/bhn_fifo.v
 rtl/bhn_grant_queue.v
 rtl/bhn_ingress.v
+rtl/bhn_patrol.v
 rtl/bhn_maint.v
 rtl/bhn_mem_read.v
 rtl/bhn_mem_write.v
