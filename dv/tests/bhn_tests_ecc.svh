@@ -501,6 +501,8 @@ task automatic t_ecc_poison_answers();
   ecc_raw_expect(3, `BHN_OP_UPGRADE, a, "Upgrade of the poisoned line");
   ecc_raw_tx_expect(2, `BHN_OP_TX_READ_SH, c, "TxReadShared miss");
   ecc_raw_tx_expect(2, `BHN_OP_TX_READ_UN, d, "TxReadUnique miss");
+  ecc_raw_tx_expect(3, `BHN_OP_TX_REG_READ, a, "TxRegRead of the poisoned line");
+  ecc_raw_tx_expect(3, `BHN_OP_TX_REG_WRITE, a, "TxRegWrite of the poisoned line");
   ecc_raw_expect(2, `BHN_OP_ATOM_ADD, c, "AtomicAdd miss");
   ecc_raw_expect(2, `BHN_OP_ATOM_SWAP, a, "AtomicSwap of the poisoned line");
   ecc_dma_expect(1'b0, c, "DMA read miss");
