@@ -1012,7 +1012,8 @@ class bhn_sb;
     return poison_way.exists(set) && (poison_way[set].num() > 0);
   endfunction
 
-  // A way found poisoned, and the line whose entry it held when known
+  // A way found poisoned (-1 when the log did not name it), and the line
+  // whose entry it held when known
   function void ecc_poisoned(int set, int way, line_t line = '0, bit line_known = 1'b0);
     poison_way[set][way] = 1;
     if (line_known) begin
@@ -1038,6 +1039,14 @@ class bhn_sb;
     poison_way.delete(set);
     foreach (poison_line[line]) if (cfg.set_of(line) == set) lost.push_back(line);
     foreach (lost[i]) poison_line.delete(lost[i]);
+  endfunction
+
+  // Every way of the set flushed, as software does when the log overflowed
+  function void ecc_set_flushed(int set);
+    int ways[int];
+    if (!poison_way.exists(set)) return;
+    ways = poison_way[set];
+    foreach (ways[way]) ecc_way_flushed(set, way);
   endfunction
 
   function bit ecc_hits(line_t line);

@@ -110,8 +110,9 @@ endtask
 
 // Error log and interrupt of one uncorrectable error in set, lowest way
 // (-1 when unknown). The model learns the poisoned way from the log, which
-// is cleared, with IRQ_STATUS, afterwards.
-task automatic ecc_expect_uncorrected(int set, int way, string what, output int seen_way);
+// is cleared afterwards unless keep_log is set. IRQ_STATUS is cleared.
+task automatic ecc_expect_uncorrected(int set, int way, string what, output int seen_way,
+                                      input bit keep_log = 1'b0);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -136,6 +137,29 @@ task automatic ecc_expect_uncorrected(int set, int way, string what, output int 
   apb_read(REG_IRQ_STATUS, status);
   if (!status[IRQ_FATAL] || !status[0])
     env.sb.error($sformatf("%s: IRQ_STATUS %h, expected fatal and error set", what, status));
+  if (!keep_log) apb_write(REG_ERR_CLEAR, 32'h1);
+  apb_write(REG_IRQ_STATUS, 32'hf);
+endtask
+
+// A further uncorrectable error while the log still holds the first one,
+// named by first_set and first_way. The interrupt is set again and the log
+// only gains its overflow bit.
+task automatic ecc_expect_uncorrected_more(int first_set, int first_way, string what);
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] status;
+  env.sb.ecc_ue_expected++;
+  ecc_expect_count(REG_CNT_ECC_UNCORRECTED, env.sb.ecc_ue_expected, what);
+  apb_read(REG_ERR_INFO, info);
+  apb_read(REG_ERR_ADDR_LOW, low);
+  if (!info[0] || !info[1] || (info[5:2] != ERR_DIR_UNCORR) || (info[14:12] != ERR_CHAN_DIR) ||
+      (low[15:0] != 16'(first_set)) || (int'(low[19:16]) != first_way))
+    env.sb.error($sformatf(
+                 "%s: ERR_INFO %h ERR_ADDR_LO %h, expected the first error (set %0d way %0d) with overflow",
+                 what, info, low, first_set, first_way));
+  apb_read(REG_IRQ_STATUS, status);
+  if (!status[IRQ_FATAL])
+    env.sb.error($sformatf("%s: IRQ_STATUS %h, fatal not set again", what, status));
   apb_write(REG_ERR_CLEAR, 32'h1);
   apb_write(REG_IRQ_STATUS, 32'hf);
 endtask
@@ -543,12 +567,12 @@ endtask
 
 // Design review row 45. The owner of a line whose way was poisoned writes it
 // back (WriteBack, then WriteClean in a second set), and memory must receive
-// the data although the lookup misses.
+// the data although the lookup misses. The second error finds the log full,
+// so its set is recovered by a flush of every way.
 task automatic t_ecc_poison_writeback();
   int    set;
   int    set2;
   int    way;
-  int    way2;
   line_t a;
   line_t a2;
   start();
@@ -561,7 +585,7 @@ task automatic t_ecc_poison_writeback();
   ecc_flip(ecc_inject_word(9, 33, 1'b1), 0, OP_STORE, a, "owner's way");
   op(0, OP_FLUSH, a);
   wait_idle();
-  ecc_expect_uncorrected(set, -1, "WriteBack lookup", way);
+  ecc_expect_uncorrected(set, -1, "WriteBack lookup", way, 1'b1);
   env.sb.ecc_poisoned(set, way, a, 1'b1);
   if (env.mem.read(a) !== env.sb.gold(a))
     env.sb.error($sformatf("WriteBack into the poisoned set: memory line %h is %h.., expected %h..",
@@ -571,8 +595,8 @@ task automatic t_ecc_poison_writeback();
   ecc_flip(ecc_inject_word(11, ECC_CHECK_FIRST + 2, 1'b1), 1, OP_STORE, a2, "second owner's way");
   op(1, OP_WCLEAN, a2);
   wait_idle();
-  ecc_expect_uncorrected(set2, -1, "WriteClean lookup", way2);
-  env.sb.ecc_poisoned(set2, way2, a2, 1'b1);
+  ecc_expect_uncorrected_more(set, way, "WriteClean lookup");
+  env.sb.ecc_poisoned(set2, -1, a2, 1'b1);
   if (env.mem.read(a2) !== env.sb.gold(a2))
     env.sb.error($sformatf(
                  "WriteClean into the poisoned set: memory line %h is %h.., expected %h..", a2,
@@ -589,7 +613,8 @@ task automatic t_ecc_poison_writeback();
   env.flush_all();
   wait_idle();
   ecc_flush_poisoned(set, way, "WriteBack's way");
-  ecc_flush_poisoned(set2, way2, "WriteClean's way");
+  flush_set(set2, "set of the WriteClean, not named by the log");
+  env.sb.ecc_set_flushed(set2);
   op(2, OP_LOAD, a);
   op(3, OP_LOAD, a2);
   wait_idle();
