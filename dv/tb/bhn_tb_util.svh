@@ -313,9 +313,10 @@ typedef struct {
   int    setup;
 } ecc_field_t;
 
-localparam int FIELD_PLAIN   = 0;  // sharers added or an owner
-localparam int FIELD_TX_READ = 1;  // speculative reader
-localparam int FIELD_TX_WRITE = 2;  // speculative writer
+// Entry state before the flip
+localparam int FIELD_PLAIN    = 0;
+localparam int FIELD_TX_READ  = 1;
+localparam int FIELD_TX_WRITE = 2;
 
 function automatic void ecc_field_push(ref ecc_field_t fields[$], input int position,
                                        input string name, input int setup = FIELD_PLAIN);
