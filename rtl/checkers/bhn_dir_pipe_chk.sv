@@ -242,8 +242,9 @@ module bhn_dir_pipe_chk #(
   assert property (abr_valid |-> abr_cores != '0 && (abr_cores & ~d3_active) == '0)
   else $error("abort request for a core not live in the lookup's snapshot");
 
+  // A cancelled lookup keeps its decided cores but sends no abort
   abort_valid_matches :
-  assert property (d3_lookup && !d3_atomic_retry |-> abr_valid == (abr_cores != '0))
+  assert property (d3_lookup && !d3_atomic_retry && !d3_cancel |-> abr_valid == (abr_cores != '0))
   else $error("abort request flag does not match its cores");
 
   abort_false_subset :
