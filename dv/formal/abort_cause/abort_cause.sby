@@ -15,6 +15,7 @@ prep -top abort_cause_formal
 
 [files]
 ../../../rtl/include/bhn_defs.vh
+../../../rtl/include/bhn_dir_entry.vh
 ../../../rtl/bhn_dir_vectors.v
 ../../../rtl/bhn_popcount.v
 ../../../rtl/bhn_conflict_arb.v
