@@ -54,6 +54,29 @@ localparam int COV_RESET_CORE_REQUESTS = 0;
 localparam int COV_RESET_TRANSACTIONS  = 1;
 localparam int COV_RESET_DMA_TRANSFERS = 2;
 
+localparam int COV_ECC_REQUEST = 0;
+localparam int COV_ECC_EVICT   = 1;
+localparam int COV_ECC_SCRUB   = 2;
+localparam int COV_ECC_PATROL  = 3;
+localparam int COV_ECC_FLUSH   = 4;
+localparam int COV_ECC_SOURCES = 5;
+
+localparam int COV_ECC_CORRECTED     = 0;
+localparam int COV_ECC_UNCORRECTABLE = 1;
+
+localparam int COV_POISON_READ_SHARED   = 0;
+localparam int COV_POISON_READ_UNIQUE   = 1;
+localparam int COV_POISON_UPGRADE       = 2;
+localparam int COV_POISON_WRITE_BACK    = 3;
+localparam int COV_POISON_WRITE_CLEAN   = 4;
+localparam int COV_POISON_EVICT         = 5;
+localparam int COV_POISON_TX_READ       = 6;
+localparam int COV_POISON_TX_REGISTER   = 7;
+localparam int COV_POISON_ATOMIC        = 8;
+localparam int COV_POISON_DMA_READ      = 9;
+localparam int COV_POISON_DMA_WRITE     = 10;
+localparam int COV_POISON_NONE          = -1;
+
 // ============================================================================
 // Covergroups
 // ============================================================================
@@ -199,8 +222,43 @@ covergroup error_log with function sample (int code_value, int overflow_value);
     bins memory_write        = {10};
     bins dma                 = {11};
     bins bad_credit          = {12};
+    bins directory_uncorrect = {13};
+    bins directory_hard      = {14};
   }
   overflow: coverpoint overflow_value {bins raised = {1};}
+endgroup
+
+// Directory error against the lookup source that found it
+covergroup directory_error with function sample (int source_value, int kind_value);
+  source: coverpoint source_value {
+    bins request      = {COV_ECC_REQUEST};
+    bins evict        = {COV_ECC_EVICT};
+    bins scrub_visit  = {COV_ECC_SCRUB};
+    bins patrol_visit = {COV_ECC_PATROL};
+    bins flush        = {COV_ECC_FLUSH};
+  }
+  kind: coverpoint kind_value {
+    bins corrected     = {COV_ECC_CORRECTED};
+    bins uncorrectable = {COV_ECC_UNCORRECTABLE};
+  }
+  source_by_kind: cross source, kind;
+endgroup
+
+// Answer to a request whose set holds a poisoned way
+covergroup poisoned_answer with function sample (int class_value);
+  request_class: coverpoint class_value {
+    bins read_shared   = {COV_POISON_READ_SHARED};
+    bins read_unique   = {COV_POISON_READ_UNIQUE};
+    bins upgrade       = {COV_POISON_UPGRADE};
+    bins write_back    = {COV_POISON_WRITE_BACK};
+    bins write_clean   = {COV_POISON_WRITE_CLEAN};
+    bins evict         = {COV_POISON_EVICT};
+    bins tx_read       = {COV_POISON_TX_READ};
+    bins tx_register   = {COV_POISON_TX_REGISTER};
+    bins atomic        = {COV_POISON_ATOMIC};
+    bins dma_read      = {COV_POISON_DMA_READ};
+    bins dma_write     = {COV_POISON_DMA_WRITE};
+  }
 endgroup
 
 covergroup reset_traffic with function sample (int open_value);
@@ -258,6 +316,8 @@ class bhn_cov;
   flush_entry            flush_entry_cg;
   error_log              error_log_cg;
   reset_traffic          reset_traffic_cg;
+  directory_error        directory_error_cg;
+  poisoned_answer        poisoned_answer_cg;
 
   // Hits by point name, printed with +COVER_REPORT
   int unsigned           hits             [string];
@@ -295,6 +355,30 @@ class bhn_cov;
   bit                    flush_open;
   bit                    flush_judged;
 
+  // Directory errors. A lookup source that touched a set counts as the
+  // finder of an error reported there when it is the only source that could
+  // have looked up the set since the error was placed.
+  longint                ecc_touch        [int] [COV_ECC_SOURCES];
+  longint                ecc_placed       [int];
+  longint                ecc_consumed     [int];
+  bit                    ecc_marked       [int];
+  longint                ecc_injected;
+  bit                    ecc_inject_armed;
+  longint                ecc_patrol_off;
+  bit                    ecc_patrol;
+  logic        [31:0]    ecc_ce_last;
+  bit                    ecc_ce_moved;
+  logic        [31:0]    ecc_corrected_last;
+  bit                    ecc_log_uncorrectable;
+  bit                    ecc_log_address_seen;
+  logic        [31:0]    ecc_log_address;
+
+  // Poisoned ways, and the requests that entered while their set held one
+  bit                    poisoned         [int] [int];
+  int                    poison_req       [int];
+  int                    poison_dma_read  [int] [$];
+  int                    poison_dma_write [int] [$];
+
   function new(bhn_env env);
     this.env             = env;
     cfg                  = env.cfg;
@@ -309,6 +393,8 @@ class bhn_cov;
     flush_entry_cg       = new;
     error_log_cg         = new;
     reset_traffic_cg     = new;
+    directory_error_cg   = new;
+    poisoned_answer_cg   = new;
     clear();
   endfunction
 
@@ -331,6 +417,24 @@ class bhn_cov;
     tx_active    = '0;
     flush_open   = 1'b0;
     flush_judged = 1'b0;
+    ecc_touch.delete();
+    ecc_placed.delete();
+    ecc_consumed.delete();
+    ecc_marked.delete();
+    poisoned.delete();
+    poison_req.delete();
+    poison_dma_read.delete();
+    poison_dma_write.delete();
+    ecc_injected          = -1;
+    ecc_inject_armed      = 1'b0;
+    ecc_patrol_off        = -1;
+    ecc_patrol            = 1'b0;
+    ecc_ce_last           = '0;
+    ecc_ce_moved          = 1'b0;
+    ecc_corrected_last    = '0;
+    ecc_log_uncorrectable = 1'b0;
+    ecc_log_address_seen  = 1'b0;
+    ecc_log_address       = '0;
   endfunction
 
   function void hit(string name);
@@ -447,7 +551,7 @@ class bhn_cov;
   endfunction
 
   function void sample_error(int code_value, bit overflow);
-    string names[13] = '{
+    string names[15] = '{
         "",
         "bad_opcode",
         "wrong_slice",
@@ -460,10 +564,12 @@ class bhn_cov;
         "memory_read",
         "memory_write",
         "dma",
-        "bad_credit"
+        "bad_credit",
+        "directory_uncorrect",
+        "directory_hard"
     };
     error_log_cg.sample(code_value, int'(overflow));
-    if ((code_value >= 1) && (code_value <= 12)) hit({"error_log.code.", names[code_value]});
+    if ((code_value >= 1) && (code_value <= 14)) hit({"error_log.code.", names[code_value]});
     if (overflow) hit("error_log.overflow.raised");
   endfunction
 
@@ -471,6 +577,31 @@ class bhn_cov;
     string names[3] = '{"core_requests", "transactions", "dma_transfers"};
     reset_traffic_cg.sample(open_value);
     hit({"reset_traffic.in_flight.", names[open_value]});
+  endfunction
+
+  function void sample_directory_error(int source_value, int kind_value);
+    string sources[5] = '{"request", "evict", "scrub_visit", "patrol_visit", "flush"};
+    string kinds[2] = '{"corrected", "uncorrectable"};
+    directory_error_cg.sample(source_value, kind_value);
+    hit({"directory_error.source_by_kind.", sources[source_value], "_x_", kinds[kind_value]});
+  endfunction
+
+  function void sample_poisoned(int class_value);
+    string names[11] = '{
+        "read_shared",
+        "read_unique",
+        "upgrade",
+        "write_back",
+        "write_clean",
+        "evict",
+        "tx_read",
+        "tx_register",
+        "atomic",
+        "dma_read",
+        "dma_write"
+    };
+    poisoned_answer_cg.sample(class_value);
+    hit({"poisoned_answer.request_class.", names[class_value]});
   endfunction
 
   function void report();
@@ -605,6 +736,7 @@ class bhn_cov;
     req.klass          = COV_CLASS_NONE;
     open[core*256+tag] = req;
     if ((op > `BHN_OP_ATOM_XOR) || (addr[8:6] != 3'(cfg.slice_id))) return;
+    directory_request(core * 256 + tag, op, line);
 
     // directory state and conflict sets
     begin
@@ -784,6 +916,7 @@ class bhn_cov;
     int         key;
     op  = flit[`BHN_RSP_OP];
     key = int'(flit[`BHN_RSP_NODE]) * 256 + int'(flit[`BHN_RSP_TAG]);
+    poisoned_answer_rsp(key, op, flit[`BHN_RSP_STATUS]);
     case (op)
       `BHN_RSP_RETRY_ACK: begin
         if ((grants_owed == 0) && (grants_held == 0) && (dma_open == 0)) begin
@@ -824,6 +957,7 @@ class bhn_cov;
     logic       [255:0] data;
     if (flit[`BHN_DAT_OP] != `BHN_DAT_COMP_DATA) return;
     key = int'(flit[`BHN_DAT_NODE]) * 256 + int'(flit[`BHN_DAT_TAG]);
+    if (!flit[`BHN_DAT_BEAT]) poisoned_answer_data(key, flit[`BHN_DAT_STATUS]);
     if (!open.exists(key)) return;
     req = open[key];
     if ((req.klass == COV_CLASS_ATOMIC) && !flit[`BHN_DAT_BEAT] &&
@@ -921,6 +1055,7 @@ class bhn_cov;
     req.older_wins = older_wins;
     req.klass      = COV_CLASS_DMA;
     dma_open++;
+    if (!lock && (addr[8:6] == 3'(cfg.slice_id))) directory_dma(write, id, req.line);
     if (!lock && (addr[8:6] == 3'(cfg.slice_id))) begin
       req.true_conflict = conflicting(-1, req.line, COV_CLASS_DMA, write);
       if (write) req.overflow_only = overflow_candidates(-1, req.line, req.true_conflict);
@@ -933,6 +1068,7 @@ class bhn_cov;
   function void dma_response_seen(bit write, int id, logic [1:0] resp);
     bhn_cov_req req;
     sample_dma(write, resp);
+    poisoned_dma_answer(write, id, resp);
     if (dma_open > 0) dma_open--;
     if (write && dma_writes.exists(id) && (dma_writes[id].size() > 0))
       req = dma_writes[id].pop_front();
@@ -954,6 +1090,7 @@ class bhn_cov;
         if (write && strb[3] && wdata[31]) begin
           flush_open   = 1'b1;
           flush_judged = 1'b0;
+          directory_flush(int'(wdata[10:0]) % cfg.sets, int'(wdata[19:16]) % cfg.ways);
         end
       end
       12'h008: begin
@@ -962,8 +1099,183 @@ class bhn_cov;
           flush_open = 1'b0;
         end
       end
-      12'h020: if (!write && rdata[0]) sample_error(int'(rdata[5:2]), rdata[1]);
+      12'h020: begin
+        if (!write && rdata[0]) sample_error(int'(rdata[5:2]), rdata[1]);
+        if (!write && rdata[0] && (rdata[5:2] == 4'hd)) begin
+          ecc_log_uncorrectable = 1'b1;
+          uncorrectable_logged();
+        end
+      end
+      12'h024: begin
+        if (!write) begin
+          ecc_log_address_seen = 1'b1;
+          ecc_log_address      = rdata;
+          uncorrectable_logged();
+        end
+      end
+      12'h02c: begin
+        if (write && strb[0] && wdata[0]) begin
+          ecc_log_uncorrectable = 1'b0;
+          ecc_log_address_seen  = 1'b0;
+        end
+      end
+      12'h030: if (write && (strb[1:0] == 2'b11)) patrol_period(wdata[15:0] != 16'h0);
+      12'h034: begin
+        if (write && strb[3] && wdata[31]) ecc_inject_armed = 1'b1;
+        if (!write && ecc_inject_armed && rdata[30] && !rdata[31]) begin
+          ecc_inject_armed = 1'b0;
+          ecc_injected     = now;
+        end
+      end
+      12'h038: begin
+        if (!write && rdata[31] && ((rdata != ecc_ce_last) || ecc_ce_moved))
+          directory_error_found(int'(rdata[10:0]) % cfg.sets, COV_ECC_CORRECTED);
+        if (!write) begin
+          ecc_ce_last  = rdata;
+          ecc_ce_moved = 1'b0;
+        end
+      end
+      12'h068: begin
+        if (!write && (rdata != ecc_corrected_last)) ecc_ce_moved = 1'b1;
+        if (!write) ecc_corrected_last = rdata;
+      end
       default: ;
     endcase
+  endfunction
+
+  // ==========================================================================
+  // Directory errors and poisoned sets
+  // ==========================================================================
+  // Called by a test that flips a cell of the directory arrays directly
+  function void ecc_planted(int set);
+    ecc_placed[set] = now;
+  endfunction
+
+  function void touch(int set, int source);
+    if (!ecc_touch.exists(set)) for (int k = 0; k < COV_ECC_SOURCES; k++) ecc_touch[set][k] = -1;
+    ecc_touch[set][source] = now;
+  endfunction
+
+  function void directory_request(int key, logic [4:0] op, line_t line);
+    int set;
+    int klass;
+    set = int'(cfg.set_of(line));
+    touch(set, (op == `BHN_OP_EVICT) ? COV_ECC_EVICT : COV_ECC_REQUEST);
+    if (is_tx_req(op)) ecc_marked[set] = 1'b1;
+    if (!poisoned.exists(set) || (poisoned[set].num() == 0)) return;
+    case (op)
+      `BHN_OP_READ_SHARED:  klass = COV_POISON_READ_SHARED;
+      `BHN_OP_READ_UNIQUE:  klass = COV_POISON_READ_UNIQUE;
+      `BHN_OP_UPGRADE:      klass = COV_POISON_UPGRADE;
+      `BHN_OP_WRITE_BACK:   klass = COV_POISON_WRITE_BACK;
+      `BHN_OP_WRITE_CLEAN:  klass = COV_POISON_WRITE_CLEAN;
+      `BHN_OP_EVICT:        klass = COV_POISON_EVICT;
+      `BHN_OP_TX_READ_SH, `BHN_OP_TX_READ_UN: klass = COV_POISON_TX_READ;
+      `BHN_OP_TX_REG_READ, `BHN_OP_TX_REG_WRITE: klass = COV_POISON_TX_REGISTER;
+      default: klass = ((op >= `BHN_OP_ATOM_SWAP) && (op <= `BHN_OP_ATOM_XOR)) ?
+                         COV_POISON_ATOMIC : COV_POISON_NONE;
+    endcase
+    if (klass != COV_POISON_NONE) poison_req[key] = klass;
+  endfunction
+
+  function void directory_dma(bit write, int id, line_t line);
+    int set;
+    set = int'(cfg.set_of(line));
+    touch(set, COV_ECC_REQUEST);
+    if (!poisoned.exists(set) || (poisoned[set].num() == 0)) return;
+    if (write) poison_dma_write[id].push_back(1);
+    else poison_dma_read[id].push_back(1);
+  endfunction
+
+  function void directory_flush(int set, int way);
+    touch(set, COV_ECC_FLUSH);
+    if (poisoned.exists(set)) poisoned[set].delete(way);
+  endfunction
+
+  function void patrol_period(bit on);
+    if (!on && ecc_patrol) ecc_patrol_off = now;
+    ecc_patrol = on;
+  endfunction
+
+  // The error answers of a miss in a poisoned set (Comp ERR, CompData ERR,
+  // SLVERR), and the usual answers of a WriteBack, WriteClean or Evict
+  function void poisoned_answer_rsp(int key, logic [3:0] op, logic [1:0] status);
+    int klass;
+    if (!poison_req.exists(key)) return;
+    klass = poison_req[key];
+    if (op == `BHN_RSP_RETRY_ACK) begin
+      poison_req.delete(key);
+      return;
+    end
+    if ((klass == COV_POISON_WRITE_BACK) || (klass == COV_POISON_WRITE_CLEAN)) begin
+      if (op == `BHN_RSP_COMP_DBID) sample_poisoned(klass);
+      if ((op == `BHN_RSP_COMP_DBID) || (op == `BHN_RSP_COMP)) poison_req.delete(key);
+      return;
+    end
+    if (op != `BHN_RSP_COMP) return;
+    if ((klass == COV_POISON_EVICT) && (status == `BHN_ST_OK)) sample_poisoned(klass);
+    if ((klass != COV_POISON_EVICT) && (status == `BHN_ST_ERR)) sample_poisoned(klass);
+    poison_req.delete(key);
+  endfunction
+
+  function void poisoned_answer_data(int key, logic [1:0] status);
+    if (!poison_req.exists(key)) return;
+    if ((poison_req[key] == COV_POISON_ATOMIC) && (status == `BHN_ST_ERR))
+      sample_poisoned(COV_POISON_ATOMIC);
+    poison_req.delete(key);
+  endfunction
+
+  function void poisoned_dma_answer(bit write, int id, logic [1:0] resp);
+    if (write && poison_dma_write.exists(id) && (poison_dma_write[id].size() > 0)) begin
+      void'(poison_dma_write[id].pop_front());
+      if (resp == 2'b10) sample_poisoned(COV_POISON_DMA_WRITE);
+    end
+    if (!write && poison_dma_read.exists(id) && (poison_dma_read[id].size() > 0)) begin
+      void'(poison_dma_read[id].pop_front());
+      if (resp == 2'b10) sample_poisoned(COV_POISON_DMA_READ);
+    end
+  endfunction
+
+  function void uncorrectable_logged();
+    int set;
+    int way;
+    if (!ecc_log_uncorrectable || !ecc_log_address_seen) return;
+    set = int'(ecc_log_address[15:0]) % cfg.sets;
+    way = int'(ecc_log_address[19:16]) % cfg.ways;
+    poisoned[set][way] = 1'b1;
+    directory_error_found(set, COV_ECC_UNCORRECTABLE);
+    ecc_log_uncorrectable = 1'b0;
+    ecc_log_address_seen  = 1'b0;
+  endfunction
+
+  // The sources that may have looked up the set since its error was placed
+  // and its last report: requests, Evicts and flushes as seen at the ports,
+  // the scrubber in a set that a transactional request has marked, and patrol
+  // while PATROL is not zero
+  function void directory_error_found(int set, int kind_value);
+    longint since;
+    int     found;
+    int     count;
+    since = ecc_injected;
+    if (ecc_placed.exists(set) && (ecc_placed[set] > since)) since = ecc_placed[set];
+    if (ecc_consumed.exists(set) && (ecc_consumed[set] > since)) since = ecc_consumed[set];
+    ecc_consumed[set] = now;
+    count = 0;
+    found = -1;
+    if (ecc_touch.exists(set))
+      for (int k = 0; k < COV_ECC_SOURCES; k++)
+        if (ecc_touch[set][k] > since) begin
+          count++;
+          found = k;
+        end
+    if (ecc_marked.exists(set)) begin
+      count++;
+      found = COV_ECC_SCRUB;
+    end
+    if (ecc_patrol || (ecc_patrol_off > since)) begin
+      count++;
+      found = COV_ECC_PATROL;
+    end
+    if (count == 1) sample_directory_error(found, kind_value);
   endfunction
 endclass

@@ -817,6 +817,7 @@ module tb;
   `include "bhn_tests_atomic.svh"
   `include "bhn_tests_lineop.svh"
   `include "bhn_tests_cover.svh"
+  `include "bhn_tests_ecc_maint.svh"
   `include "bhn_tests_rate.svh"
 
   // ==========================================================================

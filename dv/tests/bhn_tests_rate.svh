@@ -1,5 +1,5 @@
 // ============================================================================
-// bhn_tests_rate.svh : DMA port throughput tests
+// bhn_tests_rate.svh : DMA port and fill throughput tests
 // ============================================================================
 
 // ============================================================================
@@ -125,14 +125,76 @@ task automatic t_dma_rate();
   dma_finish();
 endtask
 
+// Line fills under patrol scrub at its shortest period (Bayburt-HN design
+// review row 47). PATROL is written 1, which counts as 64, and the traffic,
+// window and targets are those of fill_rate (Bayburt-HN Interface
+// Specification, section 16), so patrol visits may not starve the requests.
+task automatic t_fill_rate_patrol();
+  int            per_core;
+  int            total;
+  longint        window_start;
+  longint        window_end;
+  int            fills_start;
+  int            fills_end;
+  logic   [31:0] lookups_start;
+  logic   [31:0] lookups_end;
+  logic   [31:0] patrol;
+  real           rate;
+  real           lookups;
+  real           target;
+  string         build_name;
+  start();
+  apb_write(ECM_REG_PATROL, 32'd1);
+  apb_read(ECM_REG_PATROL, patrol);
+  if (patrol[15:0] != 16'd1) env.sb.error($sformatf("PATROL reads %h after a write of 1", patrol));
+  cfg.max_reads = 2;
+  cfg.capacity  = 2;
+  per_core      = (BUILD == 0) ? 40 : 80;
+  target        = (BUILD == 0) ? 0.45 : 0.17;
+  build_name    = (BUILD == 0) ? "large" : (BUILD == 1) ? "small" : "proof";
+  total         = per_core * NUM_CORES;
+  for (int k = 0; k < per_core; k++)
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int i;
+      i = k * NUM_CORES + c;
+      op(c, OP_LOAD, ln(i % SETS, 1000 + i / SETS));
+    end
+
+  // window from a fifth to four fifths of the fills
+  while (env.sb.fills < total / 5 && !wd_fired) @(posedge clk);
+  apb_read(REG_CNT_LOOKUPS, lookups_start);
+  window_start = cycle;
+  fills_start  = env.sb.fills;
+  while (env.sb.fills < total * 4 / 5 && !wd_fired) @(posedge clk);
+  apb_read(REG_CNT_LOOKUPS, lookups_end);
+  window_end = cycle;
+  fills_end  = env.sb.fills;
+  rate       = real'(fills_end - fills_start) / real'(window_end - window_start);
+  lookups    = real'(lookups_end - lookups_start) / real'(window_end - window_start);
+
+  $display("fill_rate build %s reads 2 patrol 1: %0.4f fills/cycle", build_name, rate);
+  $display("fill_rate lookups/cycle %0.3f, window %0d cycles, target %0.2f", lookups,
+           window_end - window_start, target);
+  $display("fill_rate mean read latency %0.1f cycles, %0d RetryAck in %0d fills",
+           real'(env.sb.fill_latency) / real'(env.sb.fills), env.sb.retries, env.sb.fills);
+  if (window_end - window_start < 2000)
+    env.sb.error(
+        $sformatf("fill window spans %0d cycles, fewer than 2,000", window_end - window_start));
+  if (rate < target) env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
+  wait_idle();
+  apb_write(ECM_REG_PATROL, 32'd0);
+  finish_common();
+endtask
+
 // ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_test_rate(string name);
   fork
   case (name)
-    "dma_rate": t_dma_rate();
-    default:    env.sb.error($sformatf("unknown test %s", name));
+    "dma_rate":         t_dma_rate();
+    "fill_rate_patrol": t_fill_rate_patrol();
+    default:            run_test_ecc_maint(name);
   endcase
   join
 endtask
