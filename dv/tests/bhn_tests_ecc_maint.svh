@@ -133,22 +133,23 @@ endtask
 // ============================================================================
 // Helpers
 // ============================================================================
-// Arm ECC_INJECT, let one core read a line and wait until the flips are in.
-// The read's write is the only directory write while the slice is idle.
-task automatic ecm_inject_by_read(int core, line_t line, int bit0, int bit1, bit double,
-                                  int way, bit target, string what);
+// Arm ECC_INJECT, hand one core an operation and wait until the flips are
+// in. The operation's write is the only directory write while the slice is
+// idle.
+task automatic ecm_inject_by_op(int core, op_kind_e kind, line_t line, int bit0, int bit1,
+                                bit double, int way, bit target, string what);
   logic [31:0] word;
   longint      from;
   word = {1'b1, 1'b0, 9'b0, target, 4'(way), double, 7'(bit1), 1'b0, 7'(bit0)};
   apb_write(ECM_REG_ECC_INJECT, word);
-  op(core, OP_LOAD, line);
+  op(core, kind, line);
   from = cycle;
   do begin
     apb_read(ECM_REG_ECC_INJECT, word);
   end while (word[31] && !wd_fired && (cycle - from < ECM_INJECT_LIMIT));
   if (word[31] || !word[30])
-    env.sb.error($sformatf("%s: ECC_INJECT reads %h %0d cycles after the read of %h", what, word,
-                           cycle - from, line));
+    env.sb.error($sformatf("%s: ECC_INJECT reads %h %0d cycles after the operation on %h", what,
+                           word, cycle - from, line));
   wait_idle();
 endtask
 
@@ -304,13 +305,14 @@ task automatic t_ecc_stuck_bit();
   // scrub pass
   // The first transaction reads a line of the set, and the fifth TxBegin of
   // the core reuses its epoch, so it is answered only after a scrub pass has
-  // resolved the stale reader bit in the set.
+  // resolved the stale reader bit in the set. The row leaves the store before
+  // the Commit, so the next lookup of the set meets the stuck cell again.
   ecm_churn_store(3, 90, "stuck cell, scrub");
   tx_begin(tx_core, 32'h200);
   tx_load(tx_core, ln(set, 64));
-  tx_commit(tx_core);
   tx_wait(tx_core, 20000);
   ecm_churn_store(3, 100, "stuck cell, scrub visit");
+  tx_commit(tx_core);
   for (int round = 1; round < 6; round++) begin
     tx_begin(tx_core, 32'h200 + 32'(round));
     tx_commit(tx_core);
@@ -483,7 +485,8 @@ task automatic ecm_patrol_seed(int sets[$], int tag_base, string what);
   foreach (sets[k]) begin
     int bit0;
     bit0 = (k * 13 + 3) % 72;
-    ecm_inject_by_read(k % NUM_CORES, ln(sets[k], tag_base + k), bit0, 0, 1'b0, 0, 1'b1, what);
+    ecm_inject_by_op(k % NUM_CORES, OP_LOAD, ln(sets[k], tag_base + k), bit0, 0, 1'b0, 0, 1'b1,
+                     what);
   end
 endtask
 
@@ -586,13 +589,16 @@ task automatic t_patrol_visit();
 
   // an uncorrectable error in an empty way, poisoned by patrol
   // The set lies a few sets past the last one visited, so patrol reaches it
-  // without a full pass, and every line is dropped first so the way is empty.
+  // without a full pass. The flips ride on the Evict that empties the set.
   env.flush_all();
   wait_idle();
   spare_set = (sets[$] + ECM_DOUBLE_AHEAD) % SETS;
   spare_way = WAYS - 1;
   apb_write(REG_IRQ_STATUS, 32'hf);
-  ecm_inject_by_read(0, ln(spare_set, 500), 5, 40, 1'b1, spare_way, 1'b0, "double seed");
+  op(0, OP_LOAD, ln(spare_set, 500));
+  wait_idle();
+  ecm_inject_by_op(0, OP_FLUSH, ln(spare_set, 500), 5, 40, 1'b1, spare_way, 1'b0,
+                   "double seed");
   apb_write(ECM_REG_PATROL, 32'd64);
   begin
     longint from;
