@@ -409,7 +409,10 @@ task automatic t_ecc_scrub_pass();
     tx_begin(0, 32'h1000 + 32'(round));
     if (round < 6) begin
       tx_wait(0, 200000);
-      if (round == 4) ecm_watch_on = 1'b0;
+      if (round == 4) begin
+        ecm_watch_on = 1'b0;
+        ecm_expect_ce(set, way, 1'b0, "flipped cell in the last marked set");
+      end
       op(writer, OP_STORE, x[round-4]);
       tx_wait(writer, 200000);
       txd_expect_no_abort(0, $sformatf("stale reader bit of x%0d, same epoch value", round - 4));
@@ -455,7 +458,6 @@ task automatic t_ecc_scrub_pass();
                  set,
                  resolved_at
                  ));
-  ecm_expect_ce(set, way, 1'b0, "flipped cell in the last marked set");
   ecm_read_counts(corrected, uncorrected);
   if ((corrected < 1) || (uncorrected != 0))
     env.sb.error($sformatf("CNT_ECC_CORRECTED %0d CNT_ECC_UNCORRECTED %0d, expected at least 1 and 0",
