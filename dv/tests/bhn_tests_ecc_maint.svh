@@ -238,7 +238,7 @@ task automatic ecm_churn_store(int first_core, int tag_base, string what);
     set = ecm_stuck_set_of() + 1 + k;
     ecm_flip(set, WAYS - 1, 9 + k);
     op(first_core + k, OP_LOAD, ln(set, tag_base + k));
-    wait_idle();
+    tx_wait(first_core + k, 20000);
   end
   ecm_read_counts(last, uncorrected);
   if (last - first < 2)
@@ -342,9 +342,9 @@ endtask
 // ============================================================================
 // As in scrub_hold, flood cores keep many sets marked, and core 0 runs short
 // transactions until its epoch comes round. Its first transaction reads x0
-// in the last set of the map. Once that transaction has committed, a cell
-// of an empty way in the set is flipped, so the scrub visit that resolves
-// the stale reader bit is cancelled the first time. The TxBegin that reuses
+// in the last set of the map. When its Commit enters the slice, a cell of an
+// empty way in the set is flipped, so the scrub visit that resolves the stale
+// reader bit is cancelled the first time. The TxBegin that reuses
 // the epoch must wait for the visit's completed write (Bayburt-HN Interface
 // Specification, section 9.5), seen as the second change of the array row
 // after the flip, and the stale bit must not make a later write of x0 abort
@@ -393,11 +393,18 @@ task automatic t_ecc_scrub_pass();
   txd_clear();
   tx_begin(0, 32'h1000);
   tx_load(0, x[0]);
-  tx_commit(0);
   tx_wait(0, 200000);
   ecm_watch(set);
+  if (ecm_watch_row == '0)
+    env.sb.error($sformatf("set %0d holds no entry in the array after the read of x0", set));
+  tx_commit(0);
+  while ((txd_find_req(0, `BHN_OP_COMMIT, '0) < 0) && !wd_fired) @(posedge clk);
+  if (ecm_row_changes.size() != 0)
+    env.sb.error($sformatf(
+                 "set %0d was written at %0d, before its cell was flipped, so the visit that resolves x0 came too early for the test",
+                 set, ecm_row_changes[0].t));
   ecm_flip(set, way, flip_bit);
-  @(posedge clk);
+  tx_wait(0, 200000);
 
   // the rest, as in scrub_hold
   for (int round = 1; round < 4; round++) begin
