@@ -634,6 +634,124 @@ task automatic t_patrol_visit();
 endtask
 
 // ============================================================================
+// Uncorrectable errors by lookup source
+// ============================================================================
+// For each source (request, Evict, flush, scrub visit) a double-bit error is
+// placed in an empty way of a set that holds one line a, and the source's
+// lookup must poison that way and report it, while a itself stays served
+// unless the flush evicts it.
+// The way of a is read from ECC_CE_INFO after a single-bit error placed on
+// its own slot, so the double error never lands on a. While the set holds
+// the poisoned way, a WriteClean of a still hits and is answered CompDBID.
+// Every line is then dropped before the poisoned way is flushed (Bayburt-HN
+// Interface Specification, section 14.6).
+typedef enum int {
+  ECM_BY_REQUEST,
+  ECM_BY_EVICT,
+  ECM_BY_FLUSH,
+  ECM_BY_SCRUB
+} ecm_source_e;
+
+task automatic ecm_uncorrectable_case(ecm_source_e source, int set, int tag_value);
+  line_t       a;
+  int          way;
+  int          spare;
+  int          took;
+  logic [31:0] info;
+  logic [31:0] first;
+  logic [31:0] count;
+  logic [31:0] corrected;
+  longint      from;
+  string       what;
+  what = $sformatf("uncorrectable error found by %s", source.name());
+  a    = ln(set, tag_value);
+
+  // the way of a
+  ecm_inject_by_op(0, OP_LOAD, a, 7, 0, 1'b0, 0, 1'b1, what);
+  op(1, OP_LOAD, a);
+  wait_idle();
+  apb_read(ECM_REG_ECC_CE_INFO, info);
+  if (!info[31] || (int'(info[10:0]) != set)) begin
+    env.sb.error($sformatf("%s: ECC_CE_INFO %h does not name set %0d", what, info, set));
+    return;
+  end
+  way   = int'(info[15:12]);
+  spare = (way == WAYS - 1) ? 0 : WAYS - 1;
+
+  // double error in the empty way, carried by the next write of the set
+  ecm_read_counts(corrected, first);
+  apb_write(REG_IRQ_STATUS, 32'hf);
+  if (source == ECM_BY_SCRUB) begin
+    tx_begin(3, 32'h300 + 32'(tag_value));
+    tx_wait(3, 20000);
+    apb_write(ECM_REG_ECC_INJECT, {1'b1, 10'b0, 1'b0, 4'(spare), 1'b1, 7'd33, 1'b0, 7'd2});
+    tx_load(3, a);
+    tx_wait(3, 20000);
+    apb_read(ECM_REG_ECC_INJECT, info);
+    if (info[31] || !info[30])
+      env.sb.error($sformatf("%s: ECC_INJECT reads %h after the transactional read", what, info));
+    tx_commit(3);
+  end else begin
+    ecm_inject_by_op(2, OP_LOAD, a, 2, 33, 1'b1, spare, 1'b0, what);
+    case (source)
+      ECM_BY_REQUEST: op(3, OP_LOAD, a);
+      ECM_BY_EVICT:   op(1, OP_FLUSH, a);
+      default: begin
+        flush_way(set, way, took);
+        if (took < 0) env.sb.error($sformatf("%s: flush of way %0d never finished", what, way));
+      end
+    endcase
+  end
+
+  // poisoned and reported
+  from = cycle;
+  do begin
+    wait_cycles(ECM_POLL_GAP);
+    apb_read(ECM_REG_CNT_UNCORR, count);
+  end while ((count == first) && !wd_fired && (cycle - from < 20000));
+  tx_wait(3, 20000);
+  wait_idle();
+  if (count - first != 1)
+    env.sb.error($sformatf("%s: CNT_ECC_UNCORRECTED moved by %0d, expected 1", what,
+                           count - first));
+  ecm_expect_dir_log(ECM_CODE_DIR_UNCORR, set, spare, what);
+  apb_read(REG_IRQ_STATUS, info);
+  if (!info[3]) env.sb.error($sformatf("%s: IRQ_STATUS %h without fatal", what, info));
+  apb_write(REG_IRQ_STATUS, 32'hf);
+
+  // a still served, and a WriteClean beside the poisoned way
+  if (source == ECM_BY_REQUEST) begin
+    op(0, OP_STORE, a);
+    op(0, OP_WCLEAN, a);
+    wait_idle();
+  end
+  // The flush case has evicted a, and a read of it would miss in the set.
+  if (source != ECM_BY_FLUSH) begin
+    op(3, OP_LOAD, a);
+    wait_idle();
+    if (env.cores[3].state(a) == CL_I)
+      env.sb.error($sformatf("%s: a read of %h beside the poisoned way was not served", what,
+                             a));
+  end
+
+  // recovery
+  env.flush_all();
+  wait_idle();
+  flush_way(set, spare, took);
+  if (took < 0) env.sb.error($sformatf("%s: flush of poisoned way %0d never finished", what, spare));
+  wait_idle();
+endtask
+
+task automatic t_ecc_uncorrectable_sources();
+  start();
+  ecm_uncorrectable_case(ECM_BY_REQUEST, 20 % SETS, 600);
+  ecm_uncorrectable_case(ECM_BY_EVICT, 21 % SETS, 610);
+  ecm_uncorrectable_case(ECM_BY_FLUSH, 22 % SETS, 620);
+  ecm_uncorrectable_case(ECM_BY_SCRUB, 23 % SETS, 630);
+  ecm_finish();
+endtask
+
+// ============================================================================
 // Unexpected snoop responses
 // ============================================================================
 // A SnpResp from a core the snoop did not name, and a second SnpResp from a
@@ -741,11 +859,12 @@ endtask
 task automatic run_test_ecc_maint(string name);
   fork
   case (name)
-    "ecc_stuck_bit":   t_ecc_stuck_bit();
-    "ecc_scrub_pass":  t_ecc_scrub_pass();
-    "patrol_visit":    t_patrol_visit();
-    "snoop_unexp_rsp": t_snoop_unexp_rsp();
-    default:           env.sb.error($sformatf("unknown test %s", name));
+    "ecc_stuck_bit":             t_ecc_stuck_bit();
+    "ecc_scrub_pass":            t_ecc_scrub_pass();
+    "patrol_visit":              t_patrol_visit();
+    "snoop_unexp_rsp":           t_snoop_unexp_rsp();
+    "ecc_uncorrectable_sources": t_ecc_uncorrectable_sources();
+    default:                     env.sb.error($sformatf("unknown test %s", name));
   endcase
   join
 endtask
