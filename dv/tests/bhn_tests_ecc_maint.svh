@@ -158,7 +158,7 @@ task automatic ecm_read_counts(output logic [31:0] corrected, output logic [31:0
   apb_read(ECM_REG_CNT_UNCORR, uncorrected);
 endtask
 
-// Latest corrected error against its set and way, hard or not
+// Latest corrected error against its set, way and hard bit
 task automatic ecm_expect_ce(int set, int way, bit hard, string what);
   logic [31:0] info;
   apb_read(ECM_REG_ECC_CE_INFO, info);
@@ -180,6 +180,15 @@ task automatic ecm_expect_ce(int set, int way, bit hard, string what);
                  way,
                  hard
                  ));
+endtask
+
+// Latest corrected error against its set and way, hard or not
+task automatic ecm_expect_ce_set(int set, int way, string what);
+  logic [31:0] info;
+  apb_read(ECM_REG_ECC_CE_INFO, info);
+  if (!info[31] || (int'(info[10:0]) != set) || (int'(info[15:12]) != way))
+    env.sb.error($sformatf("%s: ECC_CE_INFO %h, expected a valid error of set %0d way %0d", what,
+                           info, set, way));
 endtask
 
 // Directory error held in the log, then cleared
@@ -342,28 +351,37 @@ endtask
 // ============================================================================
 // As in scrub_hold, flood cores keep many sets marked, and core 0 runs short
 // transactions until its epoch comes round. Its first transaction reads x0
-// in the last set of the map. When its Commit enters the slice, a cell of an
-// empty way in the set is flipped, so the scrub visit that resolves the stale
-// reader bit is cancelled the first time. The TxBegin that reuses
-// the epoch must wait for the visit's completed write (Bayburt-HN Interface
-// Specification, section 9.5), seen as the second change of the array row
-// after the flip, and the stale bit must not make a later write of x0 abort
-// core 0.
+// in the last set of the map. From the cycle its Commit enters the slice
+// until the TxBegin that reuses the epoch is answered, a cell of an empty way
+// of that set is held at 1, so every lookup of the set, the scrub visit that
+// resolves the stale reader bit included, is cancelled the first time. The
+// cell is held rather than flipped once because a write already in the
+// pipeline would overwrite a single flip unseen. The TxBegin must wait for
+// the visit's completed write (Bayburt-HN Interface Specification, section
+// 9.5), seen as the first change of the array row outside the held way, and
+// the stale bit must not make a later write of x0 abort core 0.
+function automatic logic [WAYS*64-1:0] ecm_mask_way(logic [WAYS*64-1:0] row, int way);
+  logic [WAYS*64-1:0] masked;
+  masked            = row;
+  masked[way*64+:64] = '0;
+  return masked;
+endfunction
+
 task automatic t_ecc_scrub_pass();
-  int          flood_cores;
-  int          per_core;
-  int          writer;
-  int          set;
-  int          way;
-  int          flip_bit;
-  int          index;
-  longint      answered;
-  longint      corrected_at;
-  longint      resolved_at;
-  int          status;
-  line_t       x          [2];
-  logic [31:0] corrected;
-  logic [31:0] uncorrected;
+  int                 flood_cores;
+  int                 per_core;
+  int                 writer;
+  int                 set;
+  int                 way;
+  int                 held_bit;
+  int                 index;
+  longint             answered;
+  longint             resolved_at;
+  int                 status;
+  line_t              x          [2];
+  logic [WAYS*64-1:0] baseline;
+  logic [31:0]        corrected;
+  logic [31:0]        uncorrected;
   txd_start();
   if (BUILD == 2) begin
     env.sb.error("ecc_scrub_pass needs the directory macros of the large or small build");
@@ -377,8 +395,7 @@ task automatic t_ecc_scrub_pass();
   cfg.max_reads  = 4;
   cfg.remote_lat = 1;
   set            = SETS - 1;
-  way            = WAYS - 1;
-  flip_bit       = 21;
+  held_bit       = 21;
   x[0]           = ln(SETS - 1, 9);
   x[1]           = ln(SETS - 2, 9);
 
@@ -389,7 +406,7 @@ task automatic t_ecc_scrub_pass();
   end
   for (int c = 1; c <= flood_cores; c++) tx_wait(c, 200000);
 
-  // first transaction of core 0, then the flipped cell
+  // first transaction of core 0, and the held cell from its Commit on
   txd_clear();
   tx_begin(0, 32'h1000);
   tx_load(0, x[0]);
@@ -397,13 +414,17 @@ task automatic t_ecc_scrub_pass();
   ecm_watch(set);
   if (ecm_watch_row == '0)
     env.sb.error($sformatf("set %0d holds no entry in the array after the read of x0", set));
+  way = WAYS - 1;
+  while ((way > 0) && (ecm_watch_row[way*64+:64] != '0)) way--;
+  baseline = ecm_mask_way(ecm_watch_row, way);
   tx_commit(0);
   while ((txd_find_req(0, `BHN_OP_COMMIT, '0) < 0) && !wd_fired) @(posedge clk);
-  if (ecm_row_changes.size() != 0)
-    env.sb.error($sformatf(
-                 "set %0d was written at %0d, before its cell was flipped, so the visit that resolves x0 came too early for the test",
-                 set, ecm_row_changes[0].t));
-  ecm_flip(set, way, flip_bit);
+  ecm_stuck_set   = set;
+  ecm_stuck_way   = way;
+  ecm_stuck_bit   = held_bit;
+  ecm_stuck_value = 1'b1;
+  ecm_stuck_on    = 1'b1;
+  if (cov != null) cov.ecc_planted(set);
   tx_wait(0, 200000);
 
   // the rest, as in scrub_hold
@@ -417,8 +438,9 @@ task automatic t_ecc_scrub_pass();
     if (round < 6) begin
       tx_wait(0, 200000);
       if (round == 4) begin
+        ecm_stuck_on = 1'b0;
         ecm_watch_on = 1'b0;
-        ecm_expect_ce(set, way, 1'b0, "flipped cell in the last marked set");
+        ecm_expect_ce_set(set, way, "held cell in the last marked set");
       end
       op(writer, OP_STORE, x[round-4]);
       tx_wait(writer, 200000);
@@ -431,34 +453,27 @@ task automatic t_ecc_scrub_pass();
     if (env.cores[0].tx_hist[i].outcome != TXO_COMMITTED)
       env.sb.error($sformatf("core 0 transaction %0d did not commit", i));
 
-  // row changes after the flip: the corrected write clears the cell, and
-  // the next write is the completed visit
-  corrected_at = -1;
-  resolved_at  = -1;
-  foreach (ecm_row_changes[i]) begin
-    if ((corrected_at < 0) && !ecm_row_changes[i].row[way*64+flip_bit]) begin
-      corrected_at = ecm_row_changes[i].t;
-      continue;
-    end
-    if ((corrected_at >= 0) && (resolved_at < 0)) resolved_at = ecm_row_changes[i].t;
-  end
+  // first change outside the held way
+  resolved_at = -1;
+  foreach (ecm_row_changes[i])
+    if ((resolved_at < 0) && (ecm_mask_way(ecm_row_changes[i].row, way) != baseline))
+      resolved_at = ecm_row_changes[i].t;
   index  = txd_find_req(0, `BHN_OP_TX_BEGIN, '0, 4);
   status = txd_answer(index, answered);
   env.sb.note($sformatf(
-              "ecc_scrub_pass: flipped cell corrected at %0d, stale bit resolved at %0d, fifth TxBegin at %0d answered at %0d",
-              corrected_at,
+              "ecc_scrub_pass: cell of way %0d held, stale bit resolved at %0d, fifth TxBegin at %0d answered at %0d",
+              way,
               resolved_at,
               (index < 0) ? -1 : txd_req_in[index].t,
               answered
               ));
-  if (corrected_at < 0)
-    env.sb.error($sformatf("the flipped cell of set %0d way %0d was never written back", set, way));
-  else if (resolved_at < 0)
-    env.sb.error($sformatf("no write of set %0d followed its corrected write before the fifth TxBegin was answered",
-                           set));
   if (status != int'(`BHN_ST_OK))
     env.sb.error($sformatf("fifth TxBegin of core 0 answered %0d", status));
-  else if ((resolved_at >= 0) && (answered <= resolved_at))
+  else if (resolved_at < 0)
+    env.sb.error($sformatf(
+                 "fifth TxBegin of core 0 answered at %0d, and set %0d still held the stale reader bit of x0",
+                 answered, set));
+  else if (answered <= resolved_at)
     env.sb.error($sformatf(
                  "fifth TxBegin of core 0 answered at %0d, before the scrub visit of set %0d completed its write at %0d",
                  answered,
