@@ -30,11 +30,11 @@ localparam int          ECM_DOUBLE_AHEAD  = 8;
 // ============================================================================
 // Directory array access
 // ============================================================================
-// A way slot is 64 bits, four slots to a 256-bit column of the data macro
-// (Bayburt-HN directory ECC design sheet, section 10). The proof build keeps
-// its directory in flops, so it has no macro to reach. A stuck bit is written
-// back on each falling edge, after the array's own write at the rising edge
-// and before its next read.
+// Set s sits in bank s mod DIR_BANKS at row s / DIR_BANKS, and a 64-bit way
+// slot is a quarter of a 256-bit column of the data macro. The proof build
+// keeps its directory in flops, so it has no macro to reach. A stuck bit is
+// written back on each falling edge, after the array's own write at the
+// rising edge and before its next read.
 localparam int ECM_SLOTS_PER_COL = 4;
 localparam int ECM_COLS          = (WAYS + ECM_SLOTS_PER_COL - 1) / ECM_SLOTS_PER_COL;
 
@@ -214,18 +214,24 @@ task automatic ecm_expect_dir_log(logic [3:0] code, int set, int way, string wha
   apb_write(REG_ERR_CLEAR, 32'h1);
 endtask
 
-// Drain, then the usual end checks with the error log and interrupt status
-// left by the expected directory errors cleared first
-task automatic ecm_finish(bit counters = 1'b1);
+// Drain, then the usual end checks. The error log may hold only the
+// directory code the test expects (0 for none), which is cleared with the
+// interrupt status first.
+task automatic ecm_finish(logic [3:0] allowed = 4'h0);
+  logic [31:0] info;
   drain_and_check();
+  apb_read(REG_ERR_INFO, info);
+  if (info[0] && ((allowed == 4'h0) || (info[5:2] != allowed) || (info[14:12] != ECM_CHAN_DIR)))
+    env.sb.error($sformatf("error log holds code %0h channel %0d at the end", info[5:2],
+                           info[14:12]));
   apb_write(REG_ERR_CLEAR, 32'h1);
   apb_write(REG_IRQ_STATUS, 32'hf);
   check_error_log_clear();
-  if (counters) check_counters();
+  check_counters();
 endtask
 
 // ============================================================================
-// Stuck cell (Bayburt-HN design review row 43)
+// Stuck cell (Bayburt-HN Design Review, row 43)
 // ============================================================================
 // One cell of an empty way of set s is held at 1 through the data macro, so
 // every read of the array row has a single-bit error and every corrected
@@ -342,12 +348,12 @@ task automatic t_ecc_stuck_bit();
   ecm_read_counts(corrected, uncorrected);
   if (uncorrected != 0)
     env.sb.error($sformatf("stuck cell: CNT_ECC_UNCORRECTED %0d, expected 0", uncorrected));
-  ecm_finish();
+  ecm_finish(ECM_CODE_DIR_HARD);
   ecm_stuck_on = 1'b0;
 endtask
 
 // ============================================================================
-// Cancelled scrub visit in the last marked set (design review row 44)
+// Cancelled scrub visit in the last marked set (Bayburt-HN Design Review, row 44)
 // ============================================================================
 // As in scrub_hold, flood cores keep many sets marked, and core 0 runs short
 // transactions until its epoch comes round. Its first transaction reads x0
@@ -489,7 +495,7 @@ task automatic t_ecc_scrub_pass();
   for (int c = 1; c <= flood_cores; c++) tx_commit(c);
   for (int c = 1; c <= flood_cores; c++) tx_wait(c, 200000);
   apb_write(12'h010, 32'h0);
-  ecm_finish();
+  ecm_finish(ECM_CODE_DIR_HARD);
   check_tx_counters();
 endtask
 

@@ -125,8 +125,8 @@ task automatic t_dma_rate();
   dma_finish();
 endtask
 
-// Line fills under patrol scrub at its shortest period (Bayburt-HN design
-// review row 47). PATROL is written 1, which counts as 64, and the traffic,
+// Line fills under patrol scrub at its shortest period (Bayburt-HN Design
+// Review, row 47). PATROL is written 1, which counts as 64, and the traffic,
 // window and targets are those of fill_rate (Bayburt-HN Interface
 // Specification, section 16), so patrol visits may not starve the requests.
 task automatic t_fill_rate_patrol();
