@@ -125,6 +125,8 @@ task automatic t_dma_rate();
   dma_finish();
 endtask
 
+localparam int RATE_PATROL_SPAN = 64 * 32;
+
 // Line fills under patrol scrub at its shortest period (Bayburt-HN Design
 // Review, row 47). PATROL is written 1, which counts as 64, and the traffic,
 // window and targets are those of fill_rate (Bayburt-HN Interface
@@ -182,6 +184,18 @@ task automatic t_fill_rate_patrol();
         $sformatf("fill window spans %0d cycles, fewer than 2,000", window_end - window_start));
   if (rate < target) env.sb.error($sformatf("fill rate %0.3f below %0.2f", rate, target));
   wait_idle();
+
+  // Alone in an idle slice, patrol visits are the only lookups, one per 64
+  // cycles plus the few cycles a visit takes.
+  apb_read(REG_CNT_LOOKUPS, lookups_start);
+  wait_cycles(RATE_PATROL_SPAN);
+  apb_read(REG_CNT_LOOKUPS, lookups_end);
+  $display("fill_rate_patrol %0d lookups in %0d idle cycles", lookups_end - lookups_start,
+           RATE_PATROL_SPAN);
+  if ((lookups_end - lookups_start < RATE_PATROL_SPAN / 72) ||
+      (lookups_end - lookups_start > RATE_PATROL_SPAN / 64 + 1))
+    env.sb.error($sformatf("%0d lookups in %0d idle cycles with PATROL at 1, expected one per 64",
+                           lookups_end - lookups_start, RATE_PATROL_SPAN));
   apb_write(ECM_REG_PATROL, 32'd0);
   finish_common();
 endtask
