@@ -818,6 +818,7 @@ module tb;
   `include "bhn_tests_ecc.svh"
   `include "bhn_tests_lineop.svh"
   `include "bhn_tests_cover.svh"
+  `include "bhn_tests_ecc_maint.svh"
   `include "bhn_tests_rate.svh"
 
   // ==========================================================================
