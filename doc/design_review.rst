@@ -37,8 +37,7 @@ The failing cases, their fixes and their coverage are listed below. Coverage
 names a top-level test of the test list, a unit testbench, a protocol model run
 by ``make model``, a bound checker, or the synthesis run. Every named test
 passed in the last run of ``make test``, and every named model run in the last
-run of ``make model``, unless the row says that the case is open. The tests of
-rows 43 to 47 came with the directory ECC and were not part of that run. The
+run of ``make model``, unless the row says that the case is open. The
 pipeline model is explored to a depth of 30 steps, and the message model runs
 one line at a time.
 
@@ -301,13 +300,13 @@ No.  Failing case                       Severity Fix, or reason for none        
      the epoch. The core sees Comp FAIL          section 9.2).
      with an Abort of another cause.
 43   A directory cell is stuck. A       high     The corrected row of a cancel is     ecc_stuck_bit
-     lookup finds the single-bit error,          kept, pinned, in a corrected-row
-     is cancelled and writes the row             store of two entries, and the next
-     back corrected, but the cell keeps          lookup of the set reads it from
-     its wrong value. The lookup made            there and is never cancelled. The
-     again finds the same error and is           error that the array still shows is
-     cancelled again, so the request             reported once as a hard error
-     never completes.                            (Microarchitecture, section 5.7).
+     lookup finds the single-bit error,          kept in a corrected-row store of two
+     is cancelled and writes the row             entries until the next lookup of
+     back corrected, but the cell keeps          the set, which reads it from there,
+     its wrong value. The lookup made            is never cancelled and reports the
+     again finds the same error and is           error that the array still shows as
+     cancelled again, so the request             a hard error (Microarchitecture,
+     never completes.                            section 5.7).
 44   The last visit of a scrub sweep is medium   The scrubber keeps one visit in      ecc_scrub_pass
      cancelled by a directory error.             flight, offers a cancelled visit
      The pass ends when the visit was            again, and ends a pass only when

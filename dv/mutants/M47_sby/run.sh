@@ -10,7 +10,7 @@ here=dv/mutants/M47_sby
 mkdir -p "$out/gold" "$out/mutant"
 cp rtl/*.v rtl/include/*.vh rtl/macros/*.v "$out/"
 cp rtl/bhn_dir_vectors.v "$out/gold/"
-cp $here/build.ys $here/M47.sby "$out/"
+cp $here/build.ys $here/M47.sby $here/dir_ecc_clean.v "$out/"
 cp "$mutated/rtl/bhn_dir_vectors.v" "$out/mutant/"
 if cmp -s "$out/gold/bhn_dir_vectors.v" "$out/mutant/bhn_dir_vectors.v"; then
   echo "the work copy holds no fault" >&2
