@@ -342,25 +342,49 @@ module bhn_snoop #(
   // Each entry keeps the targets that still owe a response. A response counts
   // only when its core's bit is set, so one from a core that was not snooped,
   // or a second one from the same core, is logged and changes nothing.
-  reg  [  ENTRIES-1:0] active_reg;
-  reg  [NUM_CORES-1:0] pending_reg                            [0:ENTRIES-1];
-  reg  [  ENTRIES-1:0] fwd_reg;
-  reg  [  ENTRIES-1:0] dirty_reg;
-  reg  [  ENTRIES-1:0] dirty_ok_reg;
-  reg  [  ENTRIES-1:0] data_reg;
-  reg  [  ENTRIES-1:0] waiting;
-  reg  [  ENTRIES-1:0] complete;
-  reg  [  ENTRIES-1:0] rsp_owed;
-  reg  [  ENTRIES-1:0] rsp_hit_vec;
-  reg  [  ENTRIES-1:0] retire_vec;
+  reg  [          ENTRIES-1:0] active_reg;
+  wire [ENTRIES*NUM_CORES-1:0] pending;
+  reg  [          ENTRIES-1:0] fwd_reg;
+  reg  [          ENTRIES-1:0] dirty_reg;
+  reg  [          ENTRIES-1:0] dirty_ok_reg;
+  reg  [          ENTRIES-1:0] data_reg;
+  reg  [          ENTRIES-1:0] waiting;
+  reg  [          ENTRIES-1:0] complete;
+  reg  [          ENTRIES-1:0] rsp_owed;
+  reg  [          ENTRIES-1:0] rsp_hit_vec;
+  reg  [          ENTRIES-1:0] retire_vec;
 
-  wire                 rsp_take = rsp_valid_reg && rsp_is_snp;
+  wire                         rsp_take = rsp_valid_reg && rsp_is_snp;
+
+  // Owed targets, one register per entry. The table is read whole in every
+  // cycle, so it is built from registers and never mapped to a RAM. Clearing
+  // the responder's bit needs no hit, because a bit that is not set stays
+  // clear, so the update does not wait for the owed check.
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_owed
+      localparam [31:0] ENTRY_WORD = entry;
+      reg [NUM_CORES-1:0] owed_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          owed_reg <= {NUM_CORES{1'b0}};
+        end else if (launch && (launch_idx == ENTRY_WORD[IDX_W-1:0])) begin
+          owed_reg <= launch_tgt;
+        end else if (rsp_take && rsp_sel_reg[entry]) begin
+          owed_reg <= owed_reg & ~rsp_core_reg;
+        end
+      end
+
+      assign pending[entry*NUM_CORES+:NUM_CORES] = owed_reg;
+    end
+  endgenerate
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      waiting[i] = |pending_reg[i];
+      waiting[i] = |pending[i*NUM_CORES+:NUM_CORES];
       complete[i] = active_reg[i] && !waiting[i] && (!dirty_reg[i] || data_reg[i]);
-      rsp_owed[i] = |(pending_reg[i] & rsp_core_reg);
+      rsp_owed[i] = |(pending[i*NUM_CORES+:NUM_CORES] & rsp_core_reg);
       rsp_hit_vec[i] = rsp_take && rsp_sel_reg[i] && rsp_owed[i];
     end
   end
@@ -379,24 +403,16 @@ module bhn_snoop #(
     end
   end
 
-  // Clearing the responder's bit needs no hit, because a bit that is not set
-  // stays clear, so the table update does not wait for the owed check.
   // Dirty data only counts for a tag that had a WB line steered, otherwise
   // the data is dropped at the steering and the snoop must not wait for it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        pending_reg[i] <= {NUM_CORES{1'b0}};
-      end
       fwd_reg      <= {ENTRIES{1'b0}};
       dirty_reg    <= {ENTRIES{1'b0}};
       dirty_ok_reg <= {ENTRIES{1'b0}};
       data_reg     <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (rsp_take && rsp_sel_reg[i]) begin
-          pending_reg[i] <= pending_reg[i] & ~rsp_core_reg;
-        end
         if (rsp_hit_vec[i]) begin
           fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
           dirty_reg[i] <= dirty_reg[i] || (rsp_dirty && dirty_ok_reg[i]);
@@ -406,7 +422,6 @@ module bhn_snoop #(
         end
       end
       if (launch) begin
-        pending_reg[launch_idx]  <= launch_tgt;
         fwd_reg[launch_idx]      <= 1'b0;
         dirty_reg[launch_idx]    <= 1'b0;
         dirty_ok_reg[launch_idx] <= launch_dirty_ok;

@@ -1,6 +1,6 @@
 # Bayburt-HN
 
-Release 1.0
+Release 1.0 with directory ECC
 
 Bayburt-HN is a directory home node for a 64-core coherent mesh. One slice owns
 every 64-byte line whose address bits [8:6] match its strap, keeps a snoop
@@ -9,7 +9,8 @@ in its transaction trackers, and reads and writes memory through one AXI4
 master. DMA agents reach the same lines through an AXI4 slave, and software
 configures the slice through APB4. The directory entry also carries the
 speculative reader, writer, epoch and overflow fields that the transactional
-memory support uses.
+memory support uses. Every directory way carries a SECDED code, so a soft
+error in the directory is corrected and a double-bit error is contained.
 
 ```
         REQ RSP DAT in                                         SNP RSP DAT out
@@ -73,9 +74,21 @@ memory support uses.
   and always win conflicts, aborting live transactions with cause DMA.
 - AXI4 memory port with a write-back buffer filled straight from DAT, a write
   ordering table, and read-after-write and write-after-write ordering.
-- Flush by set and way, and APB4 registers: identification, policy, scrub
-  period, status, an error log that never drops an event silently, counters
-  and interrupt, with a C header in `sw/bhn_regs.h`.
+- SECDED on the directory arrays: a (72,64) Hsiao code per way slot in
+  check-bit arrays beside each directory bank, syndromes in D1, a lookup that
+  finds an error cancelled and its row written back corrected in D3, every
+  source offered again, a corrected-row store of two entries that lets the
+  second attempt complete over a stuck cell and reports it as a hard error,
+  poisoned ways after a double-bit error with error answers for requests that
+  miss beside them (WriteBack and WriteClean data still reach memory), a
+  patrol scrub of every set at a programmable period, error injection by
+  register, counters, the latest corrected error and a fatal interrupt.
+- Snoop responses checked against each snoop's targets: a response from a core
+  that was not snooped, or a second one, is logged as UNEXP_RSP.
+- Flush by set and way, and APB4 registers: identification, policy, scrub and
+  patrol periods, status, an error log that never drops an event silently,
+  counters, error injection and interrupt, with a C header in
+  `sw/bhn_regs.h`.
 
 The specification is in `doc/` (interface, microarchitecture and design
 review). Every feature it specifies is built.
@@ -303,8 +316,6 @@ Each line gives an open item and its reason. None of them fails CI.
   nor retry. Far atomics and DMA are in the message model at one line and two
   cores, beside a live transaction one at a time. Interface specification
   section 18 lists what the models leave out.
-- The slice counts snoop responses per request and does not check which core
-  sent each one.
 - A snoop response that promises dirty data that never arrives holds its
   tracker for ever. This needs a core that breaks the protocol.
 - The reference model checks older-wins decisions only where no other live
