@@ -11,7 +11,7 @@
 SYNTH_BUILDS      := large small
 SYNTH_RUN_BUILDS   = $(or $(BUILD),$(SYNTH_BUILDS))
 SYNTH_PLATFORM    ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
-SYNTH_MACROS      := fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_MACROS      := fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 SYNTH_CELL_LIBS    = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
                        AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                        OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
