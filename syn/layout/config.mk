@@ -26,9 +26,11 @@ export SDC_FILE          = $(REPO_DIR)/syn/bhn.sdc
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-# Directory arrays, PLRU state, line buffer, write-back buffer, request
-# queue and atomic operands. The small build has no fakeregfile_32x46.
+# Directory arrays and their check bits, PLRU state, line buffer,
+# write-back buffer, request queue and atomic operands. The small build has
+# no fakeregfile_32x46.
 MACRO_NAMES            := fakeram7_256x256 \
+                          fakeram7_256x32 \
                           fakeregfile_128x64 \
                           fakeregfile_64x64 \
                           fakeregfile_32x46
@@ -49,40 +51,50 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# The small build is sized by utilization and its macros are placed by the
-# macro placer.
+# Both builds place their macros by script (macro_place_common.tcl and the
+# build's own file): directory arrays in rows along the bottom and top core
+# edges, each with a 14 um channel at its pin edge and its check bit array
+# stacked on the core side, and the register files in columns along the
+# core edges, pins facing the core. The macro placer finds no macro left to
+# place, so its halo has no effect.
+#
+# Rows are cut for 22 um beside every macro. That keeps the channels free
+# of cells, which with cells in them left shorts on M6 beside the bottom
+# row, and makes the halos of neighbouring check arrays meet, so the strip
+# of check arrays holds no cells either.
+export MACRO_ROWS_HALO_X = 22
+
 ifeq ($(BUILD),large)
-# The large build's macros are placed by macro_place_large.tcl: the 32
-# directory arrays in a row along the bottom and the top core edges, each
-# with a 14 um channel at its pin edge, and the 18 register files in a
-# column along the west and the east edges, pins facing the core. The
-# automatic placement before it put register files 5 um apart with their
-# pin edges facing, and the router left 1563 violations there, most on M4.
-# The core is 758.16 by 479.52 um, so the row fits the width and the
-# columns fit the band between the rows. With 12 um channels in a core
-# 725.22 um wide, global routing could not clear the channels of the bottom
-# row after timing repair. The
-# height is a multiple of eight rows, which puts the top row on the M4
-# track grid. The macro placer finds no macro left to place, so its halo
-# has no effect.
-export DIE_AREA          = 0 0 762.48 483.84
-export CORE_AREA         = 2.16 2.16 760.32 481.68
+# The large build's row of 16 arrays fills the core width. The automatic
+# placement before it put register files 5 um apart with their pin edges
+# facing, and the router left 1563 violations there, most on M4. With 12 um
+# channels in a core 725.22 um wide, global routing could not clear the
+# channels of the bottom row after timing repair.
+#
+# The core is 758.16 by 555.12 um. The check arrays take 44.4 um at each
+# row. The height grows by twice that over the 479.52 um of the layout
+# without them, less 13.2 um taken from the gaps of the register file
+# columns, which fill the band between the strips with 3.1 um (east) and
+# 3.6 um (west) between macros. The height is a multiple of eight rows,
+# which puts the top row on the M4 track grid.
+export DIE_AREA          = 0 0 762.48 559.44
+export CORE_AREA         = 2.16 2.16 760.32 557.28
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_large.tcl
 export MACRO_PLACE_HALO  = 6 6
-
-# Rows are cut for the width of a channel beside every macro, so the
-# channels hold no cells and leave their tracks to the array pins. With
-# cells in them, detailed routing left shorts on M6 beside the bottom row.
-export MACRO_ROWS_HALO_X = 14
 
 # The rows and columns take the top, bottom and corner lengths of the core
 # edges, so the ports are placed on the west and east edges only.
 export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:*
 else
+# The small build is sized by utilization. Its rows of four arrays start
+# at the west core edge and end with their halos about 213 um from the die
+# edge, so the ports keep off that stretch of the top and bottom edges.
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_small.tcl
 export MACRO_PLACE_HALO  = 2 2
+export PLACE_PINS_ARGS   = -exclude top:0-220 -exclude bottom:0-220
 endif
 export PLACE_DENSITY    = 0.60
 
