@@ -25,6 +25,11 @@ SYNTH_SDC         := syn/bhn.sdc
 SYNTH_SCRIPT      := tools/synth.tcl
 SYNTH_THREADS     ?= $(or $(JOBS),$(shell nproc))
 SYNTH_TIMEOUT     ?= 900
+
+# A register array over this many bits stops synthesis, so a RAM left out of
+# the RAM wrapper is found. A larger limit builds such an array from
+# registers.
+SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_DIR          = $(or $(OUT),build)/synth
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
@@ -62,7 +67,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@dir=$(SYNTH_DIR)/$*; start=$$(date +%s); \
 	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn --run-record $$dir/run.json $(SYNTH_SCRIPT) \
 	  rtl/build_$*.f $(SYNTH_SDC) $$dir $(SYNTH_THREADS) "$(SYNTH_MACROS)" "$(SYNTH_LIBS)" \
-	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl > $$dir/synth.log 2>&1; \
+	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl $(SYNTH_MEMORY_LIMIT) > $$dir/synth.log 2>&1; \
 	code=$$?; \
 	[ $$code != 0 ] || grep -q '"end": *"pass"' $$dir/run.json || code=1; \
 	echo $$code > $$dir/exit_code; \

@@ -1,7 +1,7 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis and reports of one build
 # ============================================================================
-lassign $argv build_list sdc_file out_dir thread_count macro_cells lib_files lef_files rc_file
+lassign $argv build_list sdc_file out_dir thread_count macro_cells lib_files lef_files rc_file memory_limit
 
 proc read_text {path} {
   set channel [open $path]
@@ -50,6 +50,7 @@ dict for {name value} $parameters {
 # Libraries and design
 # ----------------------------------------------------------------------------
 set_thread_count $thread_count
+set_memory_limit $memory_limit
 read_liberty -cache $out_dir/../libcache {*}$lib_files
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 read_lef {*}$lef_files
@@ -132,6 +133,7 @@ proc put {name value} {
 }
 put build_list  $build_list
 put constraints $sdc_file
+put memory_limit_bits $memory_limit
 foreach lib_file $lib_files {
   put library [file tail $lib_file]
 }
