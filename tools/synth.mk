@@ -11,7 +11,7 @@
 SYNTH_BUILDS      := large small
 SYNTH_RUN_BUILDS   = $(or $(BUILD),$(SYNTH_BUILDS))
 SYNTH_PLATFORM    ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
-SYNTH_MACROS      := fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_MACROS      := fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 SYNTH_CELL_LIBS    = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
                        AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                        OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -25,6 +25,11 @@ SYNTH_SDC         := syn/bhn.sdc
 SYNTH_SCRIPT      := tools/synth.tcl
 SYNTH_THREADS     ?= $(or $(JOBS),$(shell nproc))
 SYNTH_TIMEOUT     ?= 900
+
+# A register array over this many bits stops synthesis, so a RAM left out of
+# the RAM wrapper is found. A larger limit builds such an array from
+# registers.
+SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_DIR          = $(or $(OUT),build)/synth
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
@@ -62,7 +67,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@dir=$(SYNTH_DIR)/$*; start=$$(date +%s); \
 	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn --run-record $$dir/run.json $(SYNTH_SCRIPT) \
 	  rtl/build_$*.f $(SYNTH_SDC) $$dir $(SYNTH_THREADS) "$(SYNTH_MACROS)" "$(SYNTH_LIBS)" \
-	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl > $$dir/synth.log 2>&1; \
+	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl $(SYNTH_MEMORY_LIMIT) > $$dir/synth.log 2>&1; \
 	code=$$?; \
 	[ $$code != 0 ] || grep -q '"end": *"pass"' $$dir/run.json || code=1; \
 	echo $$code > $$dir/exit_code; \
