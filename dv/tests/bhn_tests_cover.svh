@@ -7,12 +7,15 @@
 // ============================================================================
 // Speculative readers overflow the entry (coarse mode in format 0, a third
 // speculative reader in format 1), and a core with a live transaction also
-// holds the line outside it. A plain store, a DMA write and a far atomic then
-// write the line under each policy. Non-transactional writers always win, so
-// every holder is aborted, the plain holder only through overflow.
+// holds the line outside it. A plain store, a DMA write, a far atomic and a
+// transactional store then write the line under each policy. Non-transactional
+// writers always win, and the transactional writer began before every holder,
+// so it wins under both policies. Every holder is aborted, the plain holder
+// only through overflow.
 localparam int COVER_WRITER_PLAIN  = 0;
 localparam int COVER_WRITER_DMA    = 1;
 localparam int COVER_WRITER_ATOMIC = 2;
+localparam int COVER_WRITER_TX     = 3;
 
 task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
   line_t      x;
@@ -33,9 +36,14 @@ task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
       "%s, %s writer",
       older_wins ? "older-wins" : "requester-wins",
       (writer_kind == COVER_WRITER_PLAIN) ? "plain" :
-      (writer_kind == COVER_WRITER_DMA) ? "DMA" : "atomic"
+      (writer_kind == COVER_WRITER_DMA) ? "DMA" :
+      (writer_kind == COVER_WRITER_ATOMIC) ? "atomic" : "transactional"
   );
   tx_set_policy(older_wins);
+  if (writer_kind == COVER_WRITER_TX) begin
+    tx_begin(writer, 32'h100 * 32'(round + 1) - 32'h80);
+    tx_wait(writer);
+  end
 
   // overflowed entry
   txd_clear();
@@ -62,7 +70,11 @@ task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
       dma_wait(txn);
       dma_expect_resp(txn, `BHN_AXI_OKAY, what);
     end
-    default: atomic(writer, AOP_ADD, x, 0);
+    COVER_WRITER_ATOMIC: atomic(writer, AOP_ADD, x, 0);
+    default: begin
+      tx_store(writer, x);
+      tx_wait(writer);
+    end
   endcase
   txd_quiet();
   foreach (losers[k])
@@ -73,11 +85,16 @@ task automatic cover_overflow_round(bit older_wins, int writer_kind, int round);
   // end of the transactions
   foreach (losers[k]) tx_commit(losers[k]);
   foreach (losers[k]) tx_wait(losers[k]);
+  if (writer_kind == COVER_WRITER_TX) begin
+    tx_commit(writer);
+    tx_wait(writer);
+  end
   txd_quiet();
   txd_cnt_read();
   foreach (losers[k])
     txd_expect_outcome(losers[k], 1'b0, cause, $sformatf("%s: holder %0d", what, losers[k]));
   txd_expect_cnt(TXD_CNT_FALSE, 1, losers.size(), what);
+  if (writer_kind == COVER_WRITER_TX) expect_tx_committed(writer, what);
   env.flush_all();
   wait_idle();
 endtask
@@ -87,8 +104,8 @@ task automatic t_overflow_writers();
   dma_knobs(0);
   atomics_sent = 0;
   for (int policy = 0; policy < 2; policy++)
-    for (int kind = COVER_WRITER_PLAIN; kind <= COVER_WRITER_ATOMIC; kind++)
-      cover_overflow_round(policy[0], kind, 3 * policy + kind);
+    for (int kind = COVER_WRITER_PLAIN; kind <= COVER_WRITER_TX; kind++)
+      cover_overflow_round(policy[0], kind, 4 * policy + kind);
   dma_drain();
   atomic_checks();
   tx_finish();
