@@ -83,7 +83,8 @@ additions += [f"    if ({name} != {value}) $fatal(1, \"netlist built with {name}
 additions += ["  end"]
 netlist = out / "netlist_top.v"
 netlist.write_text(text[:end.start()] + "\n".join(additions) + "\n" + text[end.start():])
-(out / "gate.f").write_text("\n".join(["-nospecify", str(netlist), str(PROBE)] + models) + "\n")
+(out / "gate.f").write_text("\n".join(["-nospecify", "+define+BHN_NETLIST", str(netlist), str(PROBE)]
+                                        + models) + "\n")
 
 # Netlist without the physical cells (no ports) for the reset check
 physical = {name for name, count in ports.items() if count == 0}
