@@ -52,6 +52,8 @@ int                    ecm_flip_bit;
 int                    ecm_watch_set = -1;
 logic [WAYS*64-1:0]    ecm_watch_row;
 
+// The netlist has no RTL hierarchy, so the cells are reached only in RTL runs
+`ifndef BHN_NETLIST
 if (BUILD != 2) begin : g_ecm_dir
   for (genvar b = 0; b < DIR_BANKS; b++) begin : g_bank
     for (genvar c = 0; c < ECM_COLS; c++) begin : g_col
@@ -86,6 +88,7 @@ if (BUILD != 2) begin : g_ecm_dir
     end
   end
 end
+`endif
 
 // Changes of the watched row, with the cycle in which each was seen
 typedef struct {
