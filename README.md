@@ -131,13 +131,16 @@ The tools that run each step and their versions are listed in `tools/`.
 
 ## Measured results
 
-The figures below were measured on the tree of this release, except the
-2-core CI time (see its row). Each row names the make target that produced
-it, and the synthesis figures come from the synthesis step of `make pnr`.
+The figures below were measured on the tree that adds the directory ECC to
+release 1.0, except the seed sweep, the protocol models and the 2-core CI time,
+which were measured on the release 1.0 tree (see their rows). Each row names
+the make target that produced it, and the synthesis figures come from the
+synthesis step of `make pnr`.
 
 | Figure | Large | Small | Target | Make target |
 |---|---|---|---|---|
 | Line fills per cycle, 120-cycle memory, conditions of interface specification section 16 (two reads per core) | 0.500 | 0.189 | at least 0.45 / 0.17 | `make test` (test `fill_rate`) |
+| Line fills per cycle, same conditions, patrol at its shortest period (PATROL = 1, which counts as 64) | 0.500 | 0.189 | at least 0.45 / 0.17 | `make test` (test `fill_rate_patrol`) |
 | Line fills per cycle with one read per core | 0.460 | 0.115 | none | `make test` (test `fill_rate_1`) |
 | Line fills per cycle with four reads per core | 0.500 | 0.189 | none | `make test` (test `fill_rate_4`) |
 | Directory lookups per cycle at two reads per core | 1.000 | 0.378 | none | `make test` (test `fill_rate`) |
@@ -145,60 +148,73 @@ it, and the synthesis figures come from the synthesis step of `make pnr`.
 | DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
-| Top-level test runs passed, each test once (proof build, in the simulator: 84 of 85, with one listed known issue) | 126 of 126 | 124 of 125, with one listed known issue | all | `make test` |
-| Unit testbench runs passed (seed 1) | 28 of 28 | | all | `make test` |
+| Top-level test runs passed, each test once (proof build, in the simulator: 94 of 95, with one listed known issue) | 139 of 139 | 137 of 138, with one listed known issue | all | `make test` |
+| Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others) | 17 of 17 / 16 of 16 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,417 of 3,474 (98.4 %) | 3,363 of 3,411 (98.6 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,347 of 1,377 (97.8 %) | 1,333 of 1,356 (98.3 %) | at least 90 % | `make coverage` |
-| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 151 of 169, 18 waived | 151 of 169, 18 waived | all hit or waived | `make coverage` |
-| Proofs passed at the proof build, on the tracker or on one unit (12 unbounded, 4 bounded at depths 12 to 25, none left out) | 16 of 16 | | all | `make formal` |
-| Directory macros | 32 x fakeram7_256x256 | 8 x fakeram7_256x256 | | `make synth` |
-| Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make synth` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −192.9 ps (326 endpoints, see known issues) | +81.8 ps | at least 0 | `make synth` |
-| Setup slack by the layout estimate of the same run | +10 ps | +6 ps | none | `make synth` |
-| Cells / registers | 320,862 / 56,570 | 154,667 / 34,955 | | `make synth` |
-| Routed setup WNS / TNS at WC | +167.1 ps / 0 ps | +502.0 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +14.7 ps | +16.1 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances | 1,488 of 367,837 (0.4 %) | 702 of 168,874 (0.4 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 363,552.9 um2 / 38.9 % | 114,362.3 um2 / 41.5 % | | `make pnr` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,620 of 3,711 (97.5 %) | 3,568 of 3,648 (97.8 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,443 of 1,481 (97.4 %) | 1,430 of 1,460 (97.9 %) | at least 90 % | `make coverage` |
+| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 181 of 199, 18 waived | 181 of 199, 18 waived | all hit or waived | `make coverage` |
+| Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
+| Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
+| Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −10.3 ps (8 endpoints, see known issues) | −106.3 ps (13 endpoints, see known issues) | at least 0 | `make pnr` (synthesis step) |
+| Setup slack by the layout estimate of the same run | +9.5 ps | +8.7 ps | none | `make pnr` (synthesis step) |
+| Cells / registers | 370,388 / 63,595 | 167,743 / 36,964 | | `make pnr` (synthesis step) |
+| Routed setup WNS / TNS at WC | +138.2 ps / 0 ps | +433.0 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +16.1 ps | +18.4 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances | 1,362 of 424,763 (0.3 %) | 893 of 185,688 (0.5 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 420,869.8 um2 / 37.9 % | 126,674.8 um2 / 41.4 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
-| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 50 macros | equivalent, 13 macros | equivalent | `make equiv` |
+| Layout run time, four cores | 942 s | 827 s | | `make pnr` |
+| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
-| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 30,873 / 33,574 | 26,034 / 27,326 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
-| Mutants in the table (69 drawn, 7 lines gone, 62 rows), all units run in CI | 57 killed, 3 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
-| Seed sweep of every random test of the suite (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720 | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
-| Unit testbench runs of the seed sweep, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others) | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
-| Protocol model runs passed (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s) | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing: eight cores, steps side by side (lint 772 s, elab 180 s, test 1,485 s, then coverage 47 s, formal 892 s, mutants-ci 698 s) / two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of this release, with the same tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s) | 25 min 34 s / 98 min 22 s | | about 30 minutes on 8 cores, inside 120 on 2 | `.ci/run` |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,366 / 36,245 | 27,396 / 28,790 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
+| Mutants in the table (78 drawn, 7 lines gone, 71 rows), all units run in CI | 65 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
+| Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
+| Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
+| Protocol model runs passed on the release 1.0 tree (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s). The models are unchanged. | 9 of 9 | | all | `make model` |
+| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with a layout equivalence run, two gate-level runs and a seed sweep on the same machine for its first 25 minutes (lint 870 s, elab 175 s, test 2,925 s, then coverage 48 s, formal 1,534 s, mutants-ci 802 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 49 min 34 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
+| CI run on two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of release 1.0, with the release 1.0 tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s). Not run on this tree. | 98 min 22 s | | inside 120 minutes on 2 | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate in the large build. `make synth`
-  on the release RTL gives −192.9 ps on 326 endpoints. The worst are the
-  grant queue's count into its own count and place registers (103 endpoints
-  to −192.9 ps), the write ordering table's full flag (−111.5 ps), the
-  allocator's core select into the entries' wait, read and state registers
-  (89 endpoints to −73.6 ps), the directory's D2 row into `d3_write_reg`
-  (−53.5 ps) and the slice strap into the DMA port's error address
-  (−43.0 ps). The layout estimate of the same run meets the clock by +10 ps,
-  and the routed build meets it (see the table). The figure moves by 50 to
-  150 ps between runs of nearby RTL: the RTL before the style edits of this
-  release gave −44.5 ps on 60 endpoints, all from the allocator's DMA select
-  register. The small build meets the gate by +81.8 ps.
+- 533 MHz is not met at the synthesis gate in either build. `make pnr`'s
+  synthesis step on this tree gives −10.3 ps on 8 endpoints in the large
+  build, all from D3's entry registers through the check-bit encoder into the
+  write data of the check-bit arrays, and −106.3 ps on 13 endpoints in the
+  small build, all from the memory read unit's line register into its AR
+  address register, logic that the directory ECC did not change. The layout
+  estimates of the same runs meet the clock by +9.5 ps and +8.7 ps, and both
+  routed builds meet it (see the table). The figure moves by 50 to 150 ps
+  between runs of nearby RTL: release 1.0 gave −192.9 ps on 326 endpoints in
+  the large build and +81.8 ps in the small build, and an earlier netlist of
+  the directory ECC gave −88.6 ps on 928 endpoints (large, from the Evict
+  re-offer queue's empty flag into the D1 bank select and the store) and
+  −43.1 ps on 28 endpoints (small).
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
   row sit side by side, each east of a 14 um channel that holds no cell rows
   (`syn/layout/macro_place_large.tcl`, `syn/layout/config.mk`). With the
-  release netlist, 12 um channels with cells in them failed global routing
-  after timing repair, and 14 um channels with cells in them left 74 shorts
-  and spacing faults on M6. Both sat in the bottom row between x = 182 and
-  206 um, beside the fifth array of the row. The release
-  floorplan still overflows on 807 gcell edges at the first global route,
-  and detailed routing clears it. The core is 758.16 um wide, 4.5 % wider
-  than the earlier one, at a utilization of 38.9 %.
+  release 1.0 netlist, 12 um channels with cells in them failed global
+  routing after timing repair, and 14 um channels with cells in them left 74
+  shorts and spacing faults on M6. Each check-bit array sits on the core side
+  of the directory array that holds the same four ways, 2.4 um from it, and
+  the strip that the check-bit arrays share holds no cell rows either
+  (row-cut halo 22 um). To leave room for the register-file columns between
+  the strips, the core grew from 479.52 to 555.12 um in height (758.16 um
+  wide, 15.8 % more core area). The floorplan still overflows on 763 gcell
+  edges at the first global route, and detailed routing clears it. A wider
+  core with the columns beside the strips would add about 5.7 % area instead
+  but packs the cells about 50 % denser, and was not tried.
+- The small build's macros are placed by script
+  (`syn/layout/macro_place_small.tcl`): two rows of four directory arrays
+  with their check-bit arrays from the west edge and one east column of the
+  pseudo-LRU and line-buffer arrays. Its routed setup slack is +433.0 ps,
+  against +502.0 ps with the macro placer of release 1.0.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
   the same tree. In the routed small build its clock arrives 10 ps (WC) and
@@ -220,7 +236,7 @@ Each line gives an open item and its reason. None of them fails CI.
   writes waiting for their response. No requirement sets a rate for them.
 - The bound on a line operation's wait behind inbound write data is shown at
   the top level by `lineop_wb_storm` in the large build only (slowest
-  operation 190 cycles, limit 864, inbound DAT 98 % of cycles). The small
+  operation 203 cycles, limit 864, inbound DAT 98 % of cycles). The small
   build reaches about 80 % inbound DAT and the proof build about 9 %, so the
   test cannot make the traffic unbroken there, and both runs are listed in
   `dv/tests/known_issues.list`. The operand steer's one-cycle bound is
@@ -272,11 +288,14 @@ Each line gives an open item and its reason. None of them fails CI.
 - The tracker's replay of an entry whose line enters the eviction buffer after
   its lookup was issued is proved unreachable (design review row 30) and is
   exercised by no test.
-- Three mutants survive every test and are proved unobservable instead: M42
+- Four mutants survive every test and are proved unobservable instead: M42
   (a reset value of the scrubber's candidate set) and M47 (the holders of an
   invalid format 1 entry) by SymbiYosys miters, M56 (a generate condition) by
-  sequential equivalence. M47's proof runs at reduced sizes (8 sets) and
-  assumes a reset of at least two cycles. M16 and M25 stay waived.
+  sequential equivalence, and M72 (the initial value of the code's column
+  table, which every slot overwrites) by equivalence at 64, 73 and 120 data
+  bits. M47's proof runs at reduced sizes (8 sets), assumes a reset of at
+  least two cycles and replaces the row check by an error-free stand-in. M16
+  and M25 stay waived.
 - The conflict-decision cover points are inferred from Aborts on SNP and the
   reference model's live sets, not from the slice's own decision, and the
   directory state of the request cover point is the core agents' holder set
@@ -335,8 +354,51 @@ Each line gives an open item and its reason. None of them fails CI.
   seeds 7 to 10 passed that limit on a core shared with other work, and a
   rerun of seeds 1 to 3 beside a CI run passed in 290 to 298 s. Seeds 7 to 10
   were not run again on an idle machine.
-- The 2-core CI time (98 min 22 s, 22 minutes inside the limit) was measured
-  on the tree before the RTL style edits, the script changes and the large
-  layout settings of this release. The two Verilator testbench builds are
-  its critical path (1,918 s for the large build and 1,212 s for the small
-  one), followed by the runs of the large build.
+- A stuck directory cell is corrected and reported again at every lookup of
+  its set, because a corrected-row store entry serves only the next lookup of
+  its set. Each such lookup takes two attempts and counts one corrected and
+  one hard error. With more than two rows that hold stuck cells looked up at
+  once, a lookup can take more than two attempts, since the store has two
+  entries (Microarchitecture section 5.7).
+- The corrected-row store proof (`dir_ecc_store`) runs on the row check
+  alone, with 8-bit slots and 2 and 4 sets, assumes at most one wrong bit per
+  way's codeword in each read, and does not cover the pipeline's wiring of a
+  cancel's corrected write, which `tb_dir_ecc` and the top-level tests
+  exercise. The held-TxBegin proof takes every scrub visit as completed three
+  cycles after it is taken, so the 57-cycle bound holds only while no visit
+  is cancelled. M47's proof replaces the row check by an error-free stand-in
+  (`dv/mutants/M47_sby/dir_ecc_clean.v`), because the miter with the code
+  trees did not finish in 25 minutes.
+- `ecc_scrub_pass` holds a cell stuck in the last marked set for the whole
+  hold window, so every visit of that set is cancelled once, but it does not
+  force the cancelled visit to be the one that would have ended the pass.
+- Error injection reaches slot bits 0 to 63. The proof build's format 0 slot
+  is 73 bits wide, so its epoch, speculative-writer and overflow fields
+  cannot be flipped, and `ecc_correct_fields` covers them in the large and
+  small builds only.
+- The directory error cover point infers the source that found an error from
+  the ports and registers, and counts a hit only when a single source could
+  have looked up the set since the error was placed. The patrol checker's
+  cover property for an urgent patrol visit is not hit in the small build
+  (cover properties are reported only).
+- The snoop unit keeps the owed targets of every snoop in its own register
+  per entry, 4,608 registers in the large build (72 entries of 64 cores),
+  because the table is read whole in every cycle.
+- The protocol models have no directory errors, poisoned ways or patrol.
+- The gate-level runs leave out the testbench's access to the directory
+  macro storage, which the stuck-cell and scrub-pass tests use, because the
+  netlist keeps no RTL hierarchy. Those tests do not run at gate level.
+- The 2-core CI time was not measured on this tree. The last 2-core run
+  (98 min 22 s, 22 minutes inside the limit) was made on the tree before the
+  RTL style edits, the script changes and the large layout settings of
+  release 1.0. Its critical path was the two Verilator testbench builds
+  (1,918 s for the large build and 1,212 s for the small one), followed by
+  the runs of the large build. The directory ECC adds 20 top-level test runs
+  in Verilator (each under a minute except `ecc_correct_fields`, 150 s in the
+  large build), five unit testbenches, two proofs (about 2 minutes alone)
+  and nine mutant rows, so the 2-core run is expected to come closer to the
+  120-minute limit.
+- The 8-core CI run on this tree (49 min 34 s) shared the machine with a
+  layout equivalence run, two gate-level runs and a seed sweep for its first
+  25 minutes, so it does not show the time of an idle machine. Its conflict
+  arbiter proof took 1,534 s against the proofs' wall-clock limit of 1,800 s.
