@@ -294,8 +294,9 @@ Each line gives an open item and its reason. None of them fails CI.
   sequential equivalence, and M72 (the initial value of the code's column
   table, which every slot overwrites) by equivalence at 64, 73 and 120 data
   bits. M47's proof runs at reduced sizes (8 sets), assumes a reset of at
-  least two cycles and replaces the row check by an error-free stand-in. M16
-  and M25 stay waived.
+  least two cycles and replaces the row check by an error-free stand-in
+  (`dv/mutants/M47_sby/dir_ecc_clean.v`), because the miter with the code
+  trees did not finish in 25 minutes. M16 and M25 stay waived.
 - The conflict-decision cover points are inferred from Aborts on SNP and the
   reference model's live sets, not from the slice's own decision, and the
   directory state of the request cover point is the core agents' holder set
@@ -366,9 +367,7 @@ Each line gives an open item and its reason. None of them fails CI.
   cancel's corrected write, which `tb_dir_ecc` and the top-level tests
   exercise. The held-TxBegin proof takes every scrub visit as completed three
   cycles after it is taken, so the 57-cycle bound holds only while no visit
-  is cancelled. M47's proof replaces the row check by an error-free stand-in
-  (`dv/mutants/M47_sby/dir_ecc_clean.v`), because the miter with the code
-  trees did not finish in 25 minutes.
+  is cancelled.
 - `ecc_scrub_pass` holds a cell stuck in the last marked set for the whole
   hold window, so every visit of that set is cancelled once, but it does not
   force the cancelled visit to be the one that would have ended the pass.
