@@ -687,8 +687,8 @@ module bhn_dir_decide #(
         end
       end
 
-      // Overflow counted the new owner as a reader, so it keeps the bit
-      if ((op == ENC_OWNER) && live_hit && hit_overflow && req_active) begin
+      // Overflow counted a holder as a reader, so a holder keeps the bit
+      if ((op == ENC_OWNER) && names_requester && live_hit && hit_overflow && req_active) begin
         spec_rd_set = 1'b1;
       end
     end
