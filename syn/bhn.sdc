@@ -50,23 +50,25 @@ set reference_pin      [get_pins $reference_register*/CLK]
 # Port delays
 # ----------------------------------------------------------------------------
 # Every mesh, AXI and APB port meets a register of the neighbour on the far
-# side, clocked as the reference register is.
+# side, clocked as the reference register is. Both ends of a link keep one
+# hold budget: a pin changes no earlier than 5 percent of the period after
+# the reference edge, and a pin is sampled on the assumption that it does
+# not change earlier. The minimum output delay is the negative of that
+# budget, so the block's own hold check holds its outputs to it.
 #
 #   input_delay_max   the neighbour's clock-to-output, logic and wire use
 #                     40 percent of the period before the pin
-#   input_delay_min   a register of the neighbour drives the pin straight,
-#                     with 5 percent of the period of clock-to-output and
-#                     wire
+#   input_delay_min   the neighbour's pin changes no earlier than the hold
+#                     budget after the edge
 #   output_delay_max  the neighbour's logic, wire and setup use 40 percent
 #                     of the period after the pin
-#   output_delay_min  the pin reaches the neighbour's register straight,
-#                     through 5 percent of the period of wire and input
-#                     buffer, as the inputs of this block do, and that
-#                     register's hold time is taken as nil
+#   output_delay_min  the pin changes no earlier than the hold budget after
+#                     the edge, which the neighbour's register counts on
+set hold_budget        [expr {0.05 * $clock_period}]
 set input_delay_max    [expr {0.40 * $clock_period}]
-set input_delay_min    [expr {0.05 * $clock_period}]
+set input_delay_min    $hold_budget
 set output_delay_max   [expr {0.40 * $clock_period}]
-set output_delay_min   [expr {0.05 * $clock_period}]
+set output_delay_min   [expr {-$hold_budget}]
 
 set data_inputs [all_inputs -no_clocks]
 
