@@ -21,9 +21,9 @@ HOLD_BUFFER = re.compile(r"hold\d+")
 
 ROWS = (("setup WNS at WC",       "{setup_wns_wc_ps:.1f} ps"),
         ("setup TNS at WC",       "{setup_tns_wc_ps:.1f} ps"),
-        ("hold WNS at BC",        "{hold_wns_bc_ps:.1f} ps"),
-        ("setup WNS at BC",       "{setup_wns_bc_ps:.1f} ps"),
         ("hold WNS at WC",        "{hold_wns_wc_ps:.1f} ps"),
+        ("setup WNS at BC",       "{setup_wns_bc_ps:.1f} ps"),
+        ("hold WNS at BC",        "{hold_wns_bc_ps:.1f} ps"),
         ("core area",             "{core_area_um2:.1f} um2"),
         ("die area",              "{die_area_um2:.1f} um2"),
         ("utilization",           "{utilization_pct:.1f} %"),
@@ -96,9 +96,12 @@ def judge(build, reports, results, exit_file):
     figures["hold_share"] = 100.0 * figures["hold_buffers"] / len(names)
 
     misses = [miss for miss, failed in (("setup at WC", figures["setup_wns_wc_ps"] < 0),
+                                        ("hold at WC", figures["hold_wns_wc_ps"] < 0),
+                                        ("setup at BC", figures["setup_wns_bc_ps"] < 0),
                                         ("hold at BC", figures["hold_wns_bc_ps"] < 0),
                                         ("unrouted nets", figures["unrouted_nets"] != 0),
-                                        ("router DRC", figures["drc_violations"] != 0)) if failed]
+                                        ("router DRC", figures["drc_violations"] != 0),
+                                        ("antenna", figures["antenna_violations"] != 0)) if failed]
     return figures, misses
 
 
