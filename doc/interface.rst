@@ -1140,8 +1140,9 @@ Field                       Value
 ``wstrb``                   all ones
 =========================== ==========================================================
 
-The slice has at most one read outstanding per ARID, and two writes with one
-AWID can be outstanding. It accepts read data of different IDs interleaved.
+The slice has at most one read outstanding per ARID. Any number of writes with
+one AWID can be outstanding, at most WOT_ENTRIES writes in all. The slice
+accepts read data of different IDs interleaved.
 
 A read of a line waits while an earlier write of that line is held for memory or
 awaits its B response. A write of a line waits while an earlier write of that
