@@ -1372,7 +1372,8 @@ Request that misses in the set            Answer
 ReadShared, ReadUnique, Upgrade,          Comp ERR
 TxReadShared, TxReadUnique, TxRegRead,
 TxRegWrite
-Atomic                                    CompData ERR, both beats zero
+Atomic                                    CompDBID, then after the WriteData,
+                                          CompData ERR with both beats zero
 WriteBack, WriteClean                     CompDBID. A write-back line is reserved, the
                                           data is written to memory and the entry is
                                           unchanged.
