@@ -1513,8 +1513,11 @@ The rules below complete the register map:
   index i below 64 is bit i of the slot, and 64 to 71 is check bit i-64. W is
   the way that the write targets when target = 1 and the write has a target
   way, which is the case for a request that writes an entry, and otherwise the
-  way field. armed then clears and done is set. In the proof build, whose
-  format 0 slot is 73 bits wide, indices 0 to 63 name slot bits 0 to 63 only.
+  way field. armed then clears and done is set. A flip injected into the write
+  of a corrected row is not a hard error (section 14.6). The next attempt of
+  the lookup finds it as a new error, which for a single flip is a single-bit
+  error. In the proof build, whose format 0 slot is 73 bits wide, indices 0 to
+  63 name slot bits 0 to 63 only.
 - ECC_CE_INFO is written by every lookup that corrects a way, with the lowest
   way that it corrected or found with a hard error and that way's syndrome, so
   the latest corrected error replaces any earlier one. hard is set when the
