@@ -1231,7 +1231,7 @@ No.  Check                                              Answer            Logged
 ==== ================================================== ================= ===============
 
 A CreditReturn while the core holds no reservation is dropped without an
-answer and logged BAD_CREDIT. A request that merely finds a state other than it
+answer and logged BAD_CREDIT with address zero. A request that merely finds a state other than it
 expects (an Upgrade that is not named, a WriteBack from a core that is no
 longer owner) is not an error, and is answered as section 8.3 gives.
 
@@ -1299,7 +1299,8 @@ each channel are given below.
 ======= ====================================== ===================================
 Channel Node                                   Address
 ======= ====================================== ===================================
-0 REQ   src of the request                     addr of the request
+0 REQ   src of the request                     addr of the request, zero for
+                                               a CreditReturn
 1 RSP   node of the flit                       addr of the flit
 2 DAT   node of the flit                       zero
 3 AXI   zero                                   line address, or AxADDR for DMA
