@@ -1231,9 +1231,10 @@ No.  Check                                              Answer            Logged
 ==== ================================================== ================= ===============
 
 A CreditReturn while the core holds no reservation is dropped without an
-answer and logged BAD_CREDIT with address zero. A request that merely finds a state other than it
-expects (an Upgrade that is not named, a WriteBack from a core that is no
-longer owner) is not an error, and is answered as section 8.3 gives.
+answer and logged BAD_CREDIT with address zero. A request that merely finds a
+state other than it expects (an Upgrade that is not named, a WriteBack from a
+core that is no longer owner) is not an error, and is answered as section 8.3
+gives.
 
 14.2 Unexpected flits
 ---------------------
