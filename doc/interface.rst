@@ -786,10 +786,11 @@ aborted.
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
 speculative writer whose epoch was aborted holds nothing and is not snooped
-(section 9.3). Each live speculative holder of the victim, and under overflow
-each holder with an ACTIVE transaction, is aborted with cause CAPACITY. A
-request for the victim line waits until all responses have arrived and then
-misses.
+(section 9.3). A victim whose only holder is such a writer is taken without an
+eviction and is not counted in CNT_EVICTIONS. Each live speculative holder of
+the victim, and under overflow each holder with an ACTIVE transaction, is
+aborted with cause CAPACITY. A request for the victim line waits until all
+responses have arrived and then misses.
 
 9 Transactions
 ==============
