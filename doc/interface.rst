@@ -649,7 +649,8 @@ The following rules complete the table:
   request allocates a way, and an Upgrade, TxRegRead, TxRegWrite, WriteBack,
   WriteClean or Evict that misses changes nothing.
 - A request that misses in a set holding a poisoned way is answered as section
-  14.6 gives, and not by this table.
+  14.6 gives, and not by this table. The rules of sections 7.6 and 9.1 for
+  transactional requests and atomics come first.
 - Whether R holds the line is known from its opcode only. A data read from a core
   that the entry already names is served as if that core held nothing, and the
   entry is rewritten. This covers an owner that lost its line after a Commit
@@ -1366,8 +1367,10 @@ holds an error.
 A request that misses in a set holding a poisoned way may be a request for the
 lost line, whose holders are no longer known. Such a request therefore changes
 nothing. It allocates no way, evicts no victim and sends no snoop, and only a
-WriteBack or WriteClean writes memory. The answers are listed below. A request
-that hits another way of the set is served as section 8.3 gives.
+WriteBack or WriteClean writes memory. The answers are listed below, for
+requests that the transaction and atomic rules of section 8.3 have not already
+answered. A request that hits another way of the set is served as section 8.3
+gives.
 
 ========================================= ===========================================
 Request that misses in the set            Answer
