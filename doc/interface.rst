@@ -921,8 +921,8 @@ format 1 entry has no free speculative pointer. The bit clears only when the
 holder set is emptied or replaced by a single owner. Under overflow each holder
 with an ACTIVE transaction counts as a speculative reader. When overflow clears
 because the requester becomes the single owner, the requester keeps a
-speculative-reader bit if its transaction is ACTIVE, because overflow counted it
-as a reader. An abort that only overflow or coarse-group membership caused is
+speculative-reader bit if it was a holder and its transaction is ACTIVE, because
+overflow counted it as a reader. An abort that only overflow or coarse-group membership caused is
 counted in CNT_FALSE_CONFLICT.
 
 A core whose cache must drop a line of its live read or write set aborts its
@@ -1740,7 +1740,8 @@ Section    Rule
            arrived wins over the Commit.
 9.2        The older-wins compare agrees with the true begin order while live
            transactions start less than 2^31 ticks apart.
-9.4        A new single owner keeps its reader bit when overflow clears.
+9.4        A new single owner that was a holder keeps its reader bit when
+           overflow clears.
 9.4        A core self-aborts before it Evicts a line of its live read or write
            set.
 9.6        On abort a core discards lines registered for a speculative write,
