@@ -922,8 +922,8 @@ holder set is emptied or replaced by a single owner. Under overflow each holder
 with an ACTIVE transaction counts as a speculative reader. When overflow clears
 because the requester becomes the single owner, the requester keeps a
 speculative-reader bit if it was a holder and its transaction is ACTIVE, because
-overflow counted it as a reader. An abort that only overflow or coarse-group membership caused is
-counted in CNT_FALSE_CONFLICT.
+overflow counted it as a reader. An abort that only overflow or coarse-group
+membership caused is counted in CNT_FALSE_CONFLICT.
 
 A core whose cache must drop a line of its live read or write set aborts its
 own transaction with cause EVICT before it sends the Evict, and drops a
