@@ -119,6 +119,33 @@ Port                     Dir   Width   Description
 ``irq``                  out   1       interrupt, level, active high
 ======================== ===== ======= =============================================
 
+Every mesh, AXI and APB port meets a register of a neighbour that is clocked
+from the same clock tree as the block. The delays of a link are therefore
+counted from the arrival of the clock at the block's registers, with a clock
+period of 1,875 ps (533 MHz). The two ends of a link keep one hold budget of
+93.75 ps, 5 percent of the period. A driving side changes its pin no earlier
+than that after the edge, and a receiving side counts on exactly that and meets
+the hold time of its own register inside its own block. For setup, the
+neighbour's side of a port takes at most 40 percent of the period, wire
+included, and the block's side takes the rest. The delays that each side must
+provide are listed below, from the clock edge to the pin for a driving side and
+from the pin to the register, setup included, for a receiving side.
+
+=============================== ================= =================
+Port side                       Minimum           Maximum
+=============================== ================= =================
+Input, driving neighbour        93.75 ps (5 %)    750 ps (40 %)
+Input, receiving block          \-                1,125 ps (60 %)
+Output, driving block           93.75 ps (5 %)    1,125 ps (60 %)
+Output, receiving neighbour     \-                750 ps (40 %)
+=============================== ================= =================
+
+The block's own timing checks add a clock uncertainty of 50 ps for setup and
+10 ps for hold, and take each input as driven by a two-times buffer and each
+output as loaded with 4 fF. ``rst_n`` must meet the same input delays, which the
+block checks once its reset net is buffered. ``slice_id`` is a strap that is
+static while the slice is out of reset, so it has no delay to meet.
+
 4 Reset and initialization
 ==========================
 
