@@ -119,6 +119,33 @@ Port                     Dir   Width   Description
 ``irq``                  out   1       interrupt, level, active high
 ======================== ===== ======= =============================================
 
+Every mesh, AXI and APB port meets a register of a neighbour that is clocked
+from the same clock tree as the block. The delays of a link are therefore
+counted from the arrival of the clock at the block's registers, with a clock
+period of 1,875 ps (533 MHz). The two ends of a link keep one hold budget of
+93.75 ps, 5 percent of the period. A driving side changes its pin no earlier
+than that after the edge, and a receiving side counts on exactly that and meets
+the hold time of its own register inside its own block. For setup, the
+neighbour's side of a port takes at most 40 percent of the period, wire
+included, and the block's side takes the rest. The delays that each side must
+provide are listed below, from the clock edge to the pin for a driving side and
+from the pin to the register, setup included, for a receiving side.
+
+=============================== ================= =================
+Port side                       Minimum           Maximum
+=============================== ================= =================
+Input, driving neighbour        93.75 ps (5 %)    750 ps (40 %)
+Input, receiving block          \-                1,125 ps (60 %)
+Output, driving block           93.75 ps (5 %)    1,125 ps (60 %)
+Output, receiving neighbour     \-                750 ps (40 %)
+=============================== ================= =================
+
+The block's own timing checks add a clock uncertainty of 50 ps for setup and
+10 ps for hold, and take each input as driven by a two-times buffer and each
+output as loaded with 4 fF. ``rst_n`` must meet the same input delays, which the
+block checks once its reset net is buffered. ``slice_id`` is a strap that is
+static while the slice is out of reset, so it has no delay to meet.
+
 4 Reset and initialization
 ==========================
 
@@ -649,7 +676,8 @@ The following rules complete the table:
   request allocates a way, and an Upgrade, TxRegRead, TxRegWrite, WriteBack,
   WriteClean or Evict that misses changes nothing.
 - A request that misses in a set holding a poisoned way is answered as section
-  14.6 gives, and not by this table.
+  14.6 gives, and not by this table. The rules of sections 7.6 and 9.1 for
+  transactional requests and atomics come first.
 - Whether R holds the line is known from its opcode only. A data read from a core
   that the entry already names is served as if that core held nothing, and the
   entry is rewritten. This covers an owner that lost its line after a Commit
@@ -786,10 +814,11 @@ aborted.
 The victim's holders are back-invalidated with SnpInv under a home tag of 128 or
 more, and a dirty holder sends SnpData, which the slice writes to memory. A
 speculative writer whose epoch was aborted holds nothing and is not snooped
-(section 9.3). Each live speculative holder of the victim, and under overflow
-each holder with an ACTIVE transaction, is aborted with cause CAPACITY. A
-request for the victim line waits until all responses have arrived and then
-misses.
+(section 9.3). A victim whose only holder is such a writer is taken without an
+eviction and is not counted in CNT_EVICTIONS. Each live speculative holder of
+the victim, and under overflow each holder with an ACTIVE transaction, is
+aborted with cause CAPACITY. A request for the victim line waits until all
+responses have arrived and then misses.
 
 9 Transactions
 ==============
@@ -919,9 +948,9 @@ format 1 entry has no free speculative pointer. The bit clears only when the
 holder set is emptied or replaced by a single owner. Under overflow each holder
 with an ACTIVE transaction counts as a speculative reader. When overflow clears
 because the requester becomes the single owner, the requester keeps a
-speculative-reader bit if its transaction is ACTIVE, because overflow counted it
-as a reader. An abort that only overflow or coarse-group membership caused is
-counted in CNT_FALSE_CONFLICT.
+speculative-reader bit if it was a holder and its transaction is ACTIVE, because
+overflow counted it as a reader. An abort that only overflow or coarse-group
+membership caused is counted in CNT_FALSE_CONFLICT.
 
 A core whose cache must drop a line of its live read or write set aborts its
 own transaction with cause EVICT before it sends the Evict, and drops a
@@ -1140,8 +1169,9 @@ Field                       Value
 ``wstrb``                   all ones
 =========================== ==========================================================
 
-The slice has at most one read outstanding per ARID, and two writes with one
-AWID can be outstanding. It accepts read data of different IDs interleaved.
+The slice has at most one read outstanding per ARID. Any number of writes with
+one AWID can be outstanding, at most WOT_ENTRIES writes in all. The slice
+accepts read data of different IDs interleaved.
 
 A read of a line waits while an earlier write of that line is held for memory or
 awaits its B response. A write of a line waits while an earlier write of that
@@ -1230,9 +1260,10 @@ No.  Check                                              Answer            Logged
 ==== ================================================== ================= ===============
 
 A CreditReturn while the core holds no reservation is dropped without an
-answer and logged BAD_CREDIT. A request that merely finds a state other than it
-expects (an Upgrade that is not named, a WriteBack from a core that is no
-longer owner) is not an error, and is answered as section 8.3 gives.
+answer and logged BAD_CREDIT with address zero. A request that merely finds a
+state other than it expects (an Upgrade that is not named, a WriteBack from a
+core that is no longer owner) is not an error, and is answered as section 8.3
+gives.
 
 14.2 Unexpected flits
 ---------------------
@@ -1298,7 +1329,8 @@ each channel are given below.
 ======= ====================================== ===================================
 Channel Node                                   Address
 ======= ====================================== ===================================
-0 REQ   src of the request                     addr of the request
+0 REQ   src of the request                     addr of the request, zero for
+                                               a CreditReturn
 1 RSP   node of the flit                       addr of the flit
 2 DAT   node of the flit                       zero
 3 AXI   zero                                   line address, or AxADDR for DMA
@@ -1362,8 +1394,10 @@ holds an error.
 A request that misses in a set holding a poisoned way may be a request for the
 lost line, whose holders are no longer known. Such a request therefore changes
 nothing. It allocates no way, evicts no victim and sends no snoop, and only a
-WriteBack or WriteClean writes memory. The answers are listed below. A request
-that hits another way of the set is served as section 8.3 gives.
+WriteBack or WriteClean writes memory. The answers are listed below, for
+requests that the transaction and atomic rules of section 8.3 have not already
+answered. A request that hits another way of the set is served as section 8.3
+gives.
 
 ========================================= ===========================================
 Request that misses in the set            Answer
@@ -1371,7 +1405,8 @@ Request that misses in the set            Answer
 ReadShared, ReadUnique, Upgrade,          Comp ERR
 TxReadShared, TxReadUnique, TxRegRead,
 TxRegWrite
-Atomic                                    CompData ERR, both beats zero
+Atomic                                    CompDBID, then after the WriteData,
+                                          CompData ERR with both beats zero
 WriteBack, WriteClean                     CompDBID. A write-back line is reserved, the
                                           data is written to memory and the entry is
                                           unchanged.
@@ -1511,8 +1546,11 @@ The rules below complete the register map:
   index i below 64 is bit i of the slot, and 64 to 71 is check bit i-64. W is
   the way that the write targets when target = 1 and the write has a target
   way, which is the case for a request that writes an entry, and otherwise the
-  way field. armed then clears and done is set. In the proof build, whose
-  format 0 slot is 73 bits wide, indices 0 to 63 name slot bits 0 to 63 only.
+  way field. armed then clears and done is set. A flip injected into the write
+  of a corrected row is not a hard error (section 14.6). The next attempt of
+  the lookup finds it as a new error, which for a single flip is a single-bit
+  error. In the proof build, whose format 0 slot is 73 bits wide, indices 0 to
+  63 name slot bits 0 to 63 only.
 - ECC_CE_INFO is written by every lookup that corrects a way, with the lowest
   way that it corrected or found with a hard error and that way's syndrome, so
   the latest corrected error replaces any earlier one. hard is set when the
@@ -1729,7 +1767,8 @@ Section    Rule
            arrived wins over the Commit.
 9.2        The older-wins compare agrees with the true begin order while live
            transactions start less than 2^31 ticks apart.
-9.4        A new single owner keeps its reader bit when overflow clears.
+9.4        A new single owner that was a holder keeps its reader bit when
+           overflow clears.
 9.4        A core self-aborts before it Evicts a line of its live read or write
            set.
 9.6        On abort a core discards lines registered for a speculative write,
