@@ -41,8 +41,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
-# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V,
-# 25 C). The macros have one Liberty view, used at both corners.
+# Setup and hold are signed off at WC (SS, 0.63 V, 100 C) and at BC (FF,
+# 0.77 V, 25 C). The macros have one Liberty view, used at both corners.
 export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -103,9 +103,10 @@ export PLACE_DENSITY    = 0.60
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT  = 100
 
-# Hold is repaired on estimated wires. The routed, extracted BC corner
-# came out 10 ps worse on register-to-register paths, so repair keeps
-# 20 ps in hand.
+# Hold is repaired on estimated wires, at register-to-register paths and at
+# the outputs, which the minimum output delay holds to the port budget. The
+# routed, extracted BC corner came out 10 ps worse on register-to-register
+# paths, so repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL      = $(LAYOUT_DIR)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
