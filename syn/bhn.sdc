@@ -40,9 +40,9 @@ set_clock_uncertainty -hold $clock_uncertainty_hold [get_clocks clk]
 #                       file, present in every build. The trailing * takes
 #                       the suffix that synthesis adds to a register's
 #                       name. In the routed small build (make pnr) its
-#                       clock arrived 10 ps after the median register at
-#                       WC (275 ps) and 13 ps after it at BC (171 ps), and
-#                       every register's within 32 ps of it
+#                       clock arrives 4 ps after the median register at
+#                       WC (362 ps) and 2 ps before it at BC (203 ps), and
+#                       every register's within 25 ps of it
 set reference_register u_regs.flush_start_reg
 set reference_pin      [get_pins $reference_register*/CLK]
 
