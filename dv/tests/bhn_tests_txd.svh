@@ -1235,6 +1235,120 @@ task automatic t_overflow_reader_owner();
   tx_finish();
 endtask
 
+// A live transaction that holds nothing of an overflowed line takes it with
+// a plain write, so overflow clears and the new owner has no reader bit to
+// keep. A later plain write of another core aborts nothing. Holders of the
+// overflowed entry (a pointer or vector bit in round 1, a coarse group bit
+// alone in round 2) keep the bit and are aborted by the later write.
+task automatic t_overflow_outsider_owner();
+  int rounds;
+  txd_start();
+  rounds = (SHARER_FMT == 0) ? 3 : 2;
+  for (int round = 0; round < rounds; round++) begin
+    line_t     x;
+    int        plain_readers[$];
+    int        spec_readers [$];
+    int        fourth;
+    int        owner;
+    int        late_writer;
+    bit        keeps_bit;
+    bhn_tx_rec record;
+    string     what;
+    x         = ln(1720 + round, 1);
+    keeps_bit = (round != 0);
+    what      = (round == 0) ? "owner outside the holder set" :
+                (round == 1) ? "owner named as a holder" : "owner named by its group bit";
+    if (SHARER_FMT == 0) begin
+      plain_readers = '{0, 4};
+      spec_readers  = '{8};
+      fourth        = 12;
+      owner         = (round == 0) ? 20 : (round == 1) ? 12 : 13;
+      late_writer   = 24;
+    end else begin
+      plain_readers = '{};
+      spec_readers  = '{0, 1, 2};
+      fourth        = (round == 1) ? 3 : -1;
+      owner         = (round == 0) ? 5 : 3;
+      late_writer   = 6;
+    end
+
+    // overflowed entry
+    txd_clear();
+    txd_cnt_mark();
+    foreach (plain_readers[k]) begin
+      op(plain_readers[k], OP_LOAD, x);
+      tx_wait(plain_readers[k]);
+    end
+    foreach (spec_readers[k]) begin
+      tx_begin(spec_readers[k], 32'h100 + 32'(k));
+      tx_load(spec_readers[k], x);
+      tx_wait(spec_readers[k]);
+    end
+    if (fourth >= 0) begin
+      if (fourth == owner) tx_begin(fourth, 32'h200);
+      op(fourth, OP_LOAD, x);
+      tx_wait(fourth);
+    end
+    if (owner != fourth) begin
+      tx_begin(owner, 32'h300);
+      tx_wait(owner);
+    end
+    txd_quiet();
+    txd_cnt_read();
+    txd_expect_cnt(TXD_CNT_OVERFLOW, 1, 1, what);
+    record = env.cores[owner].tx_last();
+    if ((record == null) || (record.begin_status != int'(`BHN_ST_OK)))
+      env.sb.error($sformatf("%s: TxBegin of core %0d not answered Comp OK", what, owner));
+
+    // plain write of the owner clears overflow
+    txd_clear();
+    op(owner, OP_STORE, x);
+    tx_wait(owner);
+    txd_quiet();
+    foreach (spec_readers[k])
+      txd_expect_abort(spec_readers[k], `BHN_CAUSE_CONFLICT, txd_epoch(spec_readers[k]),
+                       $sformatf("%s: speculative reader %0d", what, spec_readers[k]));
+    txd_expect_no_abort(owner, what);
+    expect_grant(owner, x, CL_E, what);
+    expect_state(owner, x, CL_M, what);
+
+    // later plain write of another core
+    txd_clear();
+    txd_cnt_mark();
+    op(late_writer, OP_STORE, x);
+    tx_wait(late_writer);
+    txd_quiet();
+    txd_cnt_read();
+    if (keeps_bit) begin
+      txd_expect_abort(owner, `BHN_CAUSE_CONFLICT, txd_epoch(owner), $sformatf(
+                       "%s: later plain write", what));
+      txd_expect_cnt(TXD_CNT_CONFLICT, 1, 1, $sformatf("%s: later plain write", what));
+      txd_expect_cnt(TXD_CNT_FALSE, 0, 1, $sformatf("%s: later plain write", what));
+    end else begin
+      txd_expect_no_abort(owner, $sformatf("%s: later plain write", what));
+      txd_expect_cnt(TXD_CNT_CONFLICT, 0, 0, $sformatf("%s: later plain write", what));
+      txd_expect_cnt(TXD_CNT_FALSE, 0, 0, $sformatf("%s: later plain write", what));
+    end
+    env.sb.note($sformatf("%s: CNT_FALSE_CONFLICT rose by %0d at the later write", what,
+                          txd_cnt_delta[TXD_CNT_FALSE]));
+
+    // commits
+    foreach (spec_readers[k]) tx_commit(spec_readers[k]);
+    tx_commit(owner);
+    foreach (env.cores[c]) tx_wait(c);
+    txd_quiet();
+    foreach (spec_readers[k])
+      txd_expect_outcome(spec_readers[k], 1'b0, `BHN_CAUSE_CONFLICT, $sformatf(
+                         "%s: speculative reader %0d", what, spec_readers[k]));
+    if (keeps_bit) txd_expect_outcome(owner, 1'b0, `BHN_CAUSE_CONFLICT, what);
+    else begin
+      txd_expect_status(owner, `BHN_OP_COMMIT, x, `BHN_ST_OK, what);
+      txd_expect_outcome(owner, 1'b1, 0, what);
+    end
+  end
+  tx_finish();
+endtask
+
 // ============================================================================
 // Full tracker with Aborts and AbortAcks pending
 // ============================================================================
@@ -2161,6 +2275,7 @@ task automatic run_test_txd(string name);
     "capacity_evict_readers": t_capacity_evict_readers();
     "overflow_spec":          t_overflow_spec();
     "overflow_reader_owner":  t_overflow_reader_owner();
+    "overflow_outsider_owner": t_overflow_outsider_owner();
     "full_tracker_aborts":    t_full_tracker_aborts();
     "scrub_neighbour":        t_scrub_neighbour();
     "short_transactions":     t_short_transactions();
