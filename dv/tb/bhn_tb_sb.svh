@@ -702,6 +702,7 @@ class bhn_sb;
       foreach (others[i]) others[i].contended = 1'b1;
     end
     active[req.line].push_back(req);
+    tx.req_named(req.core, req.line, req.op);
 
     // a read may be decided at any time from now on
     if ((req.op == `BHN_OP_READ_SHARED) || (req.op == `BHN_OP_READ_UNIQUE) ||
@@ -765,9 +766,11 @@ class bhn_sb;
         foreach (requests[i]) requests[i].maybe_coarse = 1'b1;
       end
     end
+    tx.note_holders(line);
   endfunction
 
   function void unname(int core, line_t line);
+    tx.unnamed(core, line);
     if (!named.exists(line)) return;
     named[line][core] = 1'b0;
     if (named[line] == 0) named.delete(line);

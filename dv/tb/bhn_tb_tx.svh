@@ -54,6 +54,9 @@ class bhn_tx_rec;
   bit                 core_abort;
   bit                 doomed;
   string              doomed_why;
+
+  // the core was, or may have been, a holder of some line while live
+  bit                 held_any;
 endclass
 
 typedef struct {
@@ -137,6 +140,13 @@ class bhn_tx_model;
   int        decisions_checked;
   tx_pair_t  conflicts         [     $];
 
+  // Holders the directory may name, for CONFLICT aborts with no true
+  // conflict. A core named on a line only through its own plain ReadUnique
+  // sent while no holder named it (write_only) becomes the single owner with
+  // no reader bit, until a read of the line may set overflow again.
+  bit [63:0] write_only        [line_t];
+  bit [15:0] groups_named      [line_t];
+
   // policy as last written, and the cycle of the write
   bit        older_wins;
   longint    policy_since;
@@ -181,6 +191,8 @@ class bhn_tx_model;
     coarse_seen.delete();
     set_time.delete();
     set_core.delete();
+    write_only.delete();
+    groups_named.delete();
     older_wins   = 1'b0;
     policy_since = 0;
   endfunction
@@ -214,6 +226,63 @@ class bhn_tx_model;
     set_write[record.core].delete();
     commit_sent[record.core] = 1'b0;
     recs.push_back(record);
+    foreach (sb.named[line]) note_holders(line);
+    foreach (groups_named[line]) note_holders(line);
+  endfunction
+
+  // ==========================================================================
+  // Holders of a line
+  // ==========================================================================
+  // A coarse group covers 4 cores in the large build and one core in the
+  // proof build
+  function int group_of(int core);
+    return (cfg.num_cores >= 64) ? core / (cfg.num_cores / 16) : core;
+  endfunction
+
+  // Called before a request adds its core to the named set
+  function void req_named(int core, line_t line, logic [4:0] op);
+    bit [63:0] named;
+    bit        by_group;
+    named = sb.named.exists(line) ? sb.named[line] : '0;
+    if ((op == `BHN_OP_READ_SHARED) || (op == `BHN_OP_TX_READ_SH) ||
+        (op == `BHN_OP_TX_REG_READ)) begin
+      write_only.delete(line);
+      return;
+    end
+    if (op != `BHN_OP_READ_UNIQUE) return;
+    by_group = (cfg.sharer_fmt == 0) && coarse_seen.exists(line) && groups_named.exists(line) &&
+               groups_named[line][group_of(core)];
+    if (!named[core] && !by_group) begin
+      if (!write_only.exists(line)) write_only[line] = '0;
+      write_only[line][core] = 1'b1;
+    end
+  endfunction
+
+  function void unnamed(int core, line_t line);
+    if (!write_only.exists(line)) return;
+    write_only[line][core] = 1'b0;
+    if (write_only[line] == 0) write_only.delete(line);
+  endfunction
+
+  // Every live core that the entry of the line may name is marked. Group
+  // bits are never cleared here, because a coarse entry keeps the group bit
+  // of a core that has left.
+  function void note_holders(line_t line);
+    bit [63:0] named;
+    named = sb.named.exists(line) ? sb.named[line] : '0;
+    if (write_only.exists(line)) named &= ~write_only[line];
+    for (int c = 0; c < cfg.num_cores; c++) begin
+      if (!named[c]) continue;
+      if (!groups_named.exists(line)) groups_named[line] = '0;
+      groups_named[line][group_of(c)] = 1'b1;
+    end
+    foreach (cur[c]) begin
+      if ((cur[c] == null) || (cur[c].outcome != TXO_RUNNING)) continue;
+      if (named[c]) cur[c].held_any = 1'b1;
+      else if ((cfg.sharer_fmt == 0) && coarse_seen.exists(line) && groups_named.exists(line) &&
+               groups_named[line][group_of(c)])
+        cur[c].held_any = 1'b1;
+    end
   endfunction
 
   function void commit_tx(int core);
@@ -431,6 +500,12 @@ class bhn_tx_model;
         unexplained++;
         sb.note($sformatf("core %0d epoch %0d: CONFLICT abort with no true conflict in the model",
                           record.core, record.epoch));
+
+        // Overflow or a group bit can only abort a holder
+        if (!record.held_any)
+          sb.error($sformatf(
+              "core %0d ts %h epoch %0d: CONFLICT abort with no true conflict, and the core held no line that the directory could count as read",
+              record.core, record.ts, record.epoch));
       end
       check_older(record, touched);
     end
