@@ -188,11 +188,11 @@ No.  Failing case                       Severity Fix, or reason for none        
      still serves loads from its stale
      S copy.
 24   A transactional reader is recorded high     When overflow clears because the     overflow_reader_owner,
-     only by the overflow bit. Its own           requester becomes the single owner,  message model
-     write or upgrade makes it the               the requester keeps a
-     single owner, overflow clears, and          speculative-reader bit while its
-     its speculative read is no longer           transaction is ACTIVE.
-     recorded, so a later conflicting
+     only by the overflow bit. Its own           requester becomes the single owner,  overflow_outsider_owner,
+     write or upgrade makes it the               the requester keeps a                message model
+     single owner, overflow clears, and          speculative-reader bit if it was a
+     its speculative read is no longer           holder and its transaction is
+     recorded, so a later conflicting            ACTIVE.
      write is missed.
 25   A lookup is replayed twice while   medium   A tracker never issues a second      pipeline model (30
      its dropped early read is still             read, and never frees, while a read  steps), tracker
