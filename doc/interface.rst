@@ -1649,7 +1649,8 @@ Transaction table and epochs    ``bhn_tx_table``,        ``tx_begin_after_abort`
 Conflicts and policies (9.2)    ``bhn_conflict_arb``     ``policy_matrix``, ``policy_nontx``,
                                                          ``policy_change``, ``timestamp_wrap``
 Overflow (9.4)                  ``bhn_sharer_enc``,      ``overflow_spec``,
-                                ``bhn_conflict_arb``     ``overflow_reader_owner``
+                                ``bhn_conflict_arb``,    ``overflow_reader_owner``,
+                                ``bhn_dir_decide``       ``overflow_outsider_owner``
 Scrubber and TxBegin hold (9.5) ``bhn_scrubber``,        ``scrub_hold``,
                                 ``bhn_spec_set_map``     ``short_transactions``,
                                                          ``ecc_scrub_pass``
