@@ -117,7 +117,7 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make mutants-ci` | the mutant runs of the units that have joined CI (all of them) |
 | `make model` | the Murphi models (outside CI; installs rumur) |
 | `make synth` | synthesis and timing of the large and small builds, or of one with `BUILD=` (outside CI) |
-| `make pnr` | synthesis, placement and routing of one build (`BUILD=large` or `small`), judged at the WC and BC corners (outside CI) |
+| `make pnr` | synthesis, placement and routing of one build (`BUILD=large` or `small`), judged for setup and hold at the WC and BC corners, router DRC, antenna violations and unrouted nets (outside CI) |
 | `make equiv` | equivalence of the routed netlist, or with `EQUIV_FROM=synth` the synthesized one, with the RTL (outside CI) |
 | `make gatesim` | top-level tests on the synthesized netlist, or with `GATESIM_FROM=routed` the routed one, from unknown register values: smoke, random and reset_mid on the small build, smoke on `BUILD=large`, and the registers that reset leaves unknown (outside CI) |
 
@@ -158,15 +158,17 @@ synthesis step of `make pnr`.
 | Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
 | Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make pnr` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −10.3 ps (8 endpoints, see known issues) | −106.3 ps (13 endpoints, see known issues) | at least 0 | `make pnr` (synthesis step) |
-| Setup slack by the layout estimate of the same run | +9.5 ps | +8.7 ps | none | `make pnr` (synthesis step) |
-| Cells / registers | 370,388 / 63,595 | 167,743 / 36,964 | | `make pnr` (synthesis step) |
-| Routed setup WNS / TNS at WC | +138.2 ps / 0 ps | +433.0 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +16.1 ps | +18.4 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances | 1,362 of 424,763 (0.3 %) | 893 of 185,688 (0.5 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 420,869.8 um2 / 37.9 % | 126,674.8 um2 / 41.4 % | | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −121.4 ps (854 endpoints, see known issues) | −29.2 ps (336 endpoints, see known issues) | at least 0 | `make pnr` (synthesis step) |
+| Setup slack by the layout estimate of the same run | +6 ps | +5 ps | none | `make pnr` (synthesis step) |
+| Cells / registers | 371,783 / 63,595 | 167,334 / 36,964 | | `make pnr` (synthesis step) |
+| Routed setup WNS / TNS at WC | +123.5 ps / 0 ps | +374.9 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at WC | +50.4 ps | +51.1 ps | at least 0 | `make pnr` |
+| Routed setup WNS at BC | +628.8 ps | +723.3 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +7.0 ps | +14.6 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances (see known issues) | 8,063 of 436,928 (1.8 %) | 6,842 of 189,294 (3.6 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 420,869.8 um2 / 38.2 % | 126,559.5 um2 / 41.8 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
-| Layout run time, four cores | 942 s | 827 s | | `make pnr` |
+| Layout run time, both builds side by side (large on four cores, small on three) | 660 s | 276 s | | `make pnr` |
 | Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,366 / 36,245 | 27,396 / 28,790 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
@@ -183,18 +185,17 @@ synthesis step of `make pnr`.
 Each line gives an open item and its reason. None of them fails CI.
 
 - 533 MHz is not met at the synthesis gate in either build. `make pnr`'s
-  synthesis step on this tree gives −10.3 ps on 8 endpoints in the large
-  build, all from D3's entry registers through the check-bit encoder into the
-  write data of the check-bit arrays, and −106.3 ps on 13 endpoints in the
-  small build, all from the memory read unit's line register into its AR
-  address register, logic that the directory ECC did not change. The layout
-  estimates of the same runs meet the clock by +9.5 ps and +8.7 ps, and both
+  synthesis step on this tree gives −121.4 ps on 854 endpoints in the large
+  build, from the Evict re-offer queue's empty flag into the row registers of
+  the corrected-row store, with 8 more endpoints at −27.8 ps from D3's target
+  register into the check-bit arrays, and −29.2 ps on 336 endpoints of the
+  same re-offer family in the small build. The step times an ideal clock
+  with no repair. The layout estimates of the same runs meet the clock by +6 ps and +5 ps, and both
   routed builds meet it (see the table). The figure moves by 50 to 150 ps
-  between runs of nearby RTL: release 1.0 gave −192.9 ps on 326 endpoints in
-  the large build and +81.8 ps in the small build, and an earlier netlist of
-  the directory ECC gave −88.6 ps on 928 endpoints (large, from the Evict
-  re-offer queue's empty flag into the D1 bank select and the store) and
-  −43.1 ps on 28 endpoints (small).
+  between runs of nearby RTL: the previous tree gave −10.3 ps on 8 endpoints
+  (large) and −106.3 ps on 13 endpoints (small), and release 1.0 gave
+  −192.9 ps on 326 endpoints in the large build and +81.8 ps in the small
+  build.
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
   row sit side by side, each east of a 14 um channel that holds no cell rows
@@ -206,8 +207,10 @@ Each line gives an open item and its reason. None of them fails CI.
   the strip that the check-bit arrays share holds no cell rows either
   (row-cut halo 22 um). To leave room for the register-file columns between
   the strips, the core grew from 479.52 to 555.12 um in height (758.16 um
-  wide, 15.8 % more core area). The floorplan still overflows on 763 gcell
-  edges at the first global route, and detailed routing clears it. A wider
+  wide, 15.8 % more core area). The floorplan still overflows at global
+  routing (1,419 gcell edges over their adjusted capacity at the end of the
+  first global route of the layout in the table), and detailed routing
+  clears it. A wider
   core with the columns beside the strips would add about 5.7 % area instead
   but packs the cells about 50 % denser, and was not tried.
 - The small build's macros are placed by script
@@ -217,11 +220,19 @@ Each line gives an open item and its reason. None of them fails CI.
   against +502.0 ps with the macro placer of release 1.0.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
-  the same tree. In the routed small build its clock arrives 10 ps (WC) and
-  13 ps (BC) after the median register, and every register's within 32 ps of
-  it. A tree that puts that register at one extreme would shift every port
-  path by up to that spread, and synthesis only warns if the register's name
-  is gone.
+  the same tree. In the routed builds of `make pnr`, read from their final
+  databases, its clock arrives 4 ps after the median register at WC and 2 ps
+  before it at BC in the small build, with every register's within 25 ps of
+  it, and 9 ps (WC) and 6 ps (BC) before the median in the large build, with
+  every register's within 39 ps of it. A tree that puts that register at one
+  extreme would shift every port path by up to that spread, and synthesis
+  only warns if the register's name is gone.
+- Both ends of every port keep one hold budget of 5 % of the period
+  (93.75 ps, interface specification section 3), so every registered output
+  is held by hold buffers until that time after the clock edge. The layouts
+  with this budget insert 8,063 (large) and 6,842 (small) hold buffers,
+  against 1,362 and 893 in the earlier layouts, whose constraints checked no
+  minimum time at the outputs.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
   top-level checker, so the abort-latency test cannot run at gate level. The
