@@ -730,7 +730,7 @@ module tb_dir_pipe_tx #(
       others = h & ~requester_bit;
       is_exclusive = (e.dir_state == DS_E);
       is_coarse = e.coarse;
-      kept_reader = e.overflow_bit && is_active(s, r);
+      kept_reader = e.overflow_bit && names && is_active(s, r);
       n = e;
       case (lookup_request.kind)
         `BHN_RC_READ_SHARED, `BHN_RC_READ_UNIQUE, `BHN_RC_TX_READ_SH, `BHN_RC_TX_READ_UN: begin
