@@ -1390,6 +1390,7 @@ module tb_dir_pipe_tx #(
   task automatic directed_overflow();
     int n = (SHARER_FMT == 0) ? 4 : 3;
     int late = n % NUM_CORES;
+    int outsider = NUM_CORES - 1;
     older_wins_q = 0;
 
     // Reader without record sets overflow
@@ -1407,6 +1408,24 @@ module tb_dir_pipe_tx #(
     if (!model_dir[hot_set][0].spec_readers[1])
       fail_check("new owner lost its reader bit when overflow cleared");
     row_hits["overflow_cleared_reader_kept"]++;
+
+    // Active core outside the entry takes the line, no reader bit
+    if (NUM_CORES > n) begin
+      bit [NUM_CORES-1:0] named;
+      fresh();
+      for (int c = 0; c < n; c++) begin_tx(c, 32'(20 + c));
+      begin_tx(outsider, 32'd25);
+      step(`BHN_RC_TX_READ_SH, 0, 3, "miss_free");
+      for (int c = 1; c < n; c++)
+        step(`BHN_RC_TX_READ_SH, c, 3, (c == 1) ? "read_fwd_shared" : "read_shared");
+      named = holders_of(model_dir[hot_set][0]);
+      if (!model_dir[hot_set][0].overflow_bit || named[outsider])
+        fail_check("outsider case did not build an overflow entry without the outsider");
+      step(`BHN_RC_READ_UNIQUE, outsider, 3, "read_unique_inv+holders");
+      if (model_dir[hot_set][0].spec_readers[outsider])
+        fail_check("owner the overflow entry did not name was given a reader bit");
+      else row_hits["overflow_cleared_outsider_no_reader"]++;
+    end
 
     // Evict under overflow by an active core is a false capacity abort
     fresh();
@@ -1773,6 +1792,8 @@ module tb_dir_pipe_tx #(
         need.push_back("overflow_entered");
         need.push_back("overflow_cleared_reader_kept");
       end
+      if (NUM_CORES > ((SHARER_FMT == 0) ? 4 : 3))
+        need.push_back("overflow_cleared_outsider_no_reader");
       foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
       foreach (need[i]) begin
         if (!row_hits.exists(need[i])) fail_check($sformatf("case never reached: %s", need[i]));
