@@ -82,6 +82,10 @@ module bhn_dir_pipe_chk #(
     input wire                             d2_abort_any,
     input wire [            NUM_CORES-1:0] d2_abort_cores,
     input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause,
+    input wire                             d2_overflow,
+    input wire [            NUM_CORES-1:0] d2_holders,
+    input wire                             d2_spec_read,
+    input wire                             d2_spec_rd_set,
     input wire [         $clog2(SETS)-1:0] iss_set,
     input wire [          `BHN_LINE_W-1:0] evb_ins_line,
     input wire [          `BHN_LINE_W-1:0] d3_line,
@@ -342,6 +346,16 @@ module bhn_dir_pipe_chk #(
   else $error("DMA read wrote anything but an empty way");
 
   // ==========================================================================
+  // Overflow
+  // ==========================================================================
+  localparam [2:0] ENC_OWNER = 3'd1;
+
+  overflow_reader_named :
+  assert property (d2_valid && d2_request && d2_op == ENC_OWNER && d2_hit != '0 && d2_overflow
+                   && d2_spec_rd_set && !d2_spec_read |-> (d2_holders & d2_src_bit) != '0)
+  else $error("overflow reader bit kept for a new owner that the entry did not name");
+
+  // ==========================================================================
   // Poisoned ways
   // ==========================================================================
   poisoned_never_hits :
@@ -517,6 +531,10 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d2_abort_any    (abort_any),
     .d2_abort_cores  (abort_cores),
     .d2_abort_cause  (abort_cause),
+    .d2_overflow     (u_decide.hit_overflow),
+    .d2_holders      (u_decide.hit_holders),
+    .d2_spec_read    (u_decide.tx_read_shared || u_decide.tx_reg_read),
+    .d2_spec_rd_set  (spec_rd_set),
     .iss_set         (iss_addr[9+:SET_W]),
     .evb_ins_line    (evb_ins_line),
     .d3_line         (d3_addr_reg[6+:`BHN_LINE_W]),
