@@ -1326,7 +1326,9 @@ Directory pipeline     No two lookups of one set in D1 to D3, no D0 read of the 
                        source per slot, a victim never carries the requester's own live
                        bits, abort requests name only cores live in the lookup's
                        snapshot, each flush lookup is answered three cycles later, abort
-                       causes only CONFLICT, CAPACITY, ATOMIC and DMA.
+                       causes only CONFLICT, CAPACITY, ATOMIC and DMA, and an overflow
+                       entry names its new single owner whenever that owner is given a
+                       speculative-reader bit without a speculative read of its own.
 Sharer encoding        Every way of a written row is well formed, ways other than the
                        decided one gain no holder, each encode operation leaves the
                        holder set it names, and a request keeps its own live speculative
