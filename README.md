@@ -131,9 +131,9 @@ The tools that run each step and their versions are listed in `tools/`.
 
 ## Measured results
 
-The figures below were measured on the tree that adds the directory ECC to
-release 1.0, except the seed sweep, the protocol models and the 2-core CI time,
-which were measured on the release 1.0 tree (see their rows). Each row names
+The figures below were measured on this tree, except the seed sweeps, the
+protocol models and the 2-core CI time, which were measured on earlier trees
+(see their rows). Each row names
 the make target that produced it, and the synthesis figures come from the
 synthesis step of `make pnr`.
 
@@ -148,7 +148,7 @@ synthesis step of `make pnr`.
 | DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
-| Top-level test runs passed, each test once (proof build, in the simulator: 94 of 95, with one listed known issue) | 139 of 139 | 137 of 138, with one listed known issue | all | `make test` |
+| Top-level test runs passed, each test once (proof build, in the simulator: 94 of 95, with one listed known issue) | 140 of 140 | 138 of 139, with one listed known issue | all | `make test` |
 | Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others) | 17 of 17 / 16 of 16 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
@@ -173,11 +173,11 @@ synthesis step of `make pnr`.
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,366 / 36,245 | 27,396 / 28,790 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (78 drawn, 7 lines gone, 71 rows), all units run in CI | 65 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
-| Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
+| Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator, on the tree before the holder rule of interface specification section 9.4 and the output hold budget | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
 | Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
 | Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
 | Protocol model runs passed on the release 1.0 tree (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s). The models are unchanged. | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with a layout equivalence run, two gate-level runs and a seed sweep on the same machine for its first 25 minutes (lint 870 s, elab 175 s, test 2,925 s, then coverage 48 s, formal 1,534 s, mutants-ci 802 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 49 min 34 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
+| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with unit testbench builds in Verilator on the same machine for about its first 15 minutes (lint 817 s, elab 103 s, test 3,188 s, then coverage 32 s, formal 1,014 s, mutants-ci 909 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 53 min 37 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
 | CI run on two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of release 1.0, with the release 1.0 tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s). Not run on this tree. | 98 min 22 s | | inside 120 minutes on 2 | `.ci/run` |
 
 ## Known issues
@@ -349,6 +349,19 @@ Each line gives an open item and its reason. None of them fails CI.
   section 18 lists what the models leave out.
 - A snoop response that promises dirty data that never arrives holds its
   tracker for ever. This needs a core that breaks the protocol.
+- A CONFLICT abort with no true conflict must hit a core that the directory
+  may name on some line while its transaction is live, or the reference model
+  reports an error. The model's record of who may be named is lenient: it
+  never clears a coarse group that a line has had, a core snooped out while
+  its own request is pending counts as named, and an abort through a kept
+  reader bit that the slice counts as true rather than false is caught only
+  by the bound on CNT_FALSE_CONFLICT. The random tests did not form the case
+  of a live core that takes an overflowed line it never held and is then
+  aborted (seeds 1 to 16 of six transactional random tests and seeds 1 to 4
+  of four more, large and small builds, run against the design before the
+  holder rule of interface specification section 9.4), so
+  `overflow_outsider_owner` alone exercises it. The proof build cannot form
+  it, because its four cores each have a coarse group of their own.
 - The reference model checks older-wins decisions only where no other live
   transaction could explain an abort, and bounds CNT_FALSE_CONFLICT instead of
   matching it.
@@ -408,7 +421,9 @@ Each line gives an open item and its reason. None of them fails CI.
   large build), five unit testbenches, two proofs (about 2 minutes alone)
   and nine mutant rows, so the 2-core run is expected to come closer to the
   120-minute limit.
-- The 8-core CI run on this tree (49 min 34 s) shared the machine with a
-  layout equivalence run, two gate-level runs and a seed sweep for its first
-  25 minutes, so it does not show the time of an idle machine. Its conflict
-  arbiter proof took 1,534 s against the proofs' wall-clock limit of 1,800 s.
+- The 8-core CI run on this tree (53 min 37 s) is over the 30-minute aim.
+  Its last 25 minutes were the Verilator builds of the unit testbenches
+  `tb_dir_pipe_tx` and `tb_dir_pipe_tx_small` with coverage, each on one
+  core (about 50 minutes each from the start of the step), which set the
+  length of `make test`. Its conflict arbiter proof took 1,014 s against the
+  proofs' wall-clock limit of 1,800 s.
