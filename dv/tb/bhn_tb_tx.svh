@@ -227,7 +227,7 @@ class bhn_tx_model;
     commit_sent[record.core] = 1'b0;
     recs.push_back(record);
     foreach (sb.named[line]) note_holders(line);
-    foreach (groups_named[line]) note_holders(line);
+    foreach (groups_named[line]) if (!sb.named.exists(line)) note_holders(line);
   endfunction
 
   // ==========================================================================
@@ -239,10 +239,15 @@ class bhn_tx_model;
     return (cfg.num_cores >= 64) ? core / (cfg.num_cores / 16) : core;
   endfunction
 
+  // A coarse entry may name the core through its group bit
+  function bit group_names(line_t line, int core);
+    return (cfg.sharer_fmt == 0) && coarse_seen.exists(line) && groups_named.exists(line) &&
+           groups_named[line][group_of(core)];
+  endfunction
+
   // Called before a request adds its core to the named set
   function void req_named(int core, line_t line, logic [4:0] op);
     bit [63:0] named;
-    bit        by_group;
     named = sb.named.exists(line) ? sb.named[line] : '0;
     if ((op == `BHN_OP_READ_SHARED) || (op == `BHN_OP_TX_READ_SH) ||
         (op == `BHN_OP_TX_REG_READ)) begin
@@ -250,9 +255,7 @@ class bhn_tx_model;
       return;
     end
     if (op != `BHN_OP_READ_UNIQUE) return;
-    by_group = (cfg.sharer_fmt == 0) && coarse_seen.exists(line) && groups_named.exists(line) &&
-               groups_named[line][group_of(core)];
-    if (!named[core] && !by_group) begin
+    if (!named[core] && !group_names(line, core)) begin
       if (!write_only.exists(line)) write_only[line] = '0;
       write_only[line][core] = 1'b1;
     end
@@ -278,10 +281,7 @@ class bhn_tx_model;
     end
     foreach (cur[c]) begin
       if ((cur[c] == null) || (cur[c].outcome != TXO_RUNNING)) continue;
-      if (named[c]) cur[c].held_any = 1'b1;
-      else if ((cfg.sharer_fmt == 0) && coarse_seen.exists(line) && groups_named.exists(line) &&
-               groups_named[line][group_of(c)])
-        cur[c].held_any = 1'b1;
+      if (named[c] || group_names(line, c)) cur[c].held_any = 1'b1;
     end
   endfunction
 

@@ -28,6 +28,9 @@ module tb_dir_pipe_tx #(
   localparam SP_W = CORE_W + 3;
   localparam [2:0] SLICE = 3'd3;
 
+  // Speculative readers of one line that leave no free record and set overflow
+  localparam OVERFLOW_READERS = (SHARER_FMT == 0) ? ENTRY_PTRS + 1 : ENTRY_SPTRS + 1;
+
   // Testbench request kinds
   localparam K_EVICT = 16;
   localparam K_SCRUB = 17;
@@ -1388,7 +1391,7 @@ module tb_dir_pipe_tx #(
 
   // Overflow entry and exit
   task automatic directed_overflow();
-    int n = (SHARER_FMT == 0) ? 4 : 3;
+    int n = OVERFLOW_READERS;
     int late = n % NUM_CORES;
     int outsider = NUM_CORES - 1;
     older_wins_q = 0;
@@ -1542,7 +1545,7 @@ module tb_dir_pipe_tx #(
   // DMA port's lack of a core, and overflow
   task automatic directed_atomic_dma();
     int c0 = 0, c1 = 1, c2 = 2 % NUM_CORES, c3 = 3 % NUM_CORES;
-    int n = (SHARER_FMT == 0) ? 4 : 3;
+    int n = OVERFLOW_READERS;
     reset_cores();
 
     // Atomic inside own transaction fails
@@ -1792,7 +1795,7 @@ module tb_dir_pipe_tx #(
         need.push_back("overflow_entered");
         need.push_back("overflow_cleared_reader_kept");
       end
-      if (NUM_CORES > ((SHARER_FMT == 0) ? 4 : 3))
+      if (NUM_CORES > OVERFLOW_READERS)
         need.push_back("overflow_cleared_outsider_no_reader");
       foreach (row_hits[k]) $display("coverage %s %0d", k, row_hits[k]);
       foreach (need[i]) begin
