@@ -270,6 +270,7 @@ module bhn_dir_pipe_chk #(
   // Far atomics and DMA
   // ==========================================================================
   localparam [2:0] ENC_KEEP = 3'd0;
+  localparam [2:0] ENC_OWNER = 3'd1;
   localparam [2:0] ENC_CLEAR = 3'd4;
   localparam [`BHN_STATUS_W-1:0] STATUS_OK = `BHN_ST_OK;
   localparam [`BHN_STATUS_W-1:0] STATUS_FAIL = `BHN_ST_FAIL;
@@ -348,8 +349,6 @@ module bhn_dir_pipe_chk #(
   // ==========================================================================
   // Overflow
   // ==========================================================================
-  localparam [2:0] ENC_OWNER = 3'd1;
-
   overflow_reader_named :
   assert property (d2_valid && d2_request && d2_op == ENC_OWNER && d2_hit != '0 && d2_overflow
                    && d2_spec_rd_set && !d2_spec_read |-> (d2_holders & d2_src_bit) != '0)
