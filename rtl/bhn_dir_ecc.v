@@ -13,7 +13,6 @@ module bhn_dir_ecc #(
     // ------------------------------------------------------------------------
     // D0: corrected-row store compare
     // ------------------------------------------------------------------------
-    input  wire                    d0_valid,
     input  wire [$clog2(SETS)-1:0] d0_set,
     output wire                    d0_store_hit,
 
@@ -92,11 +91,9 @@ module bhn_dir_ecc #(
   // D0: store compare
   // ==========================================================================
   wire [         1:0] store_valid;
-  wire [         1:0] store_pinned;
   wire [         1:0] store_watch;
-  wire [   SET_W-1:0] store_set       [0:1];
-  wire [ROW_BITS-1:0] store_row       [0:1];
-  reg                 store_older_reg;
+  wire [   SET_W-1:0] store_set   [0:1];
+  wire [ROW_BITS-1:0] store_row   [0:1];
 
   wire [         1:0] d0_match;
 
@@ -327,26 +324,25 @@ module bhn_dir_ecc #(
   // completes, so that attempt reads a good row even over a stuck cell. The
   // entry is then freed, because a row served from the store hides later
   // errors of its array row from every lookup. Every write of a held set keeps
-  // the copy current. An entry that D0 matches in this cycle is read in D1, so
-  // a fill never takes it.
+  // the copy current.
+  //
+  // A fill takes a free entry, entry 0 first. The entry that D0 matches is
+  // valid in that cycle, so no fill replaces it before its D1 read, and the
+  // set interlock keeps every other write of its set out of D3 in that cycle.
+  // The load of the row registers therefore depends on D3 alone and never on
+  // the choice of D0.
   wire [1:0] d3_match;
-  wire [1:0] fill_ok;
-  wire [1:0] fill_free;
   wire [1:0] fill;
   wire       fill_any = d3_valid && d3_cancel && !inject && (d3_match == 2'b00);
 
   assign d3_match[0] = store_valid[0] && (store_set[0] == d3_set);
   assign d3_match[1] = store_valid[1] && (store_set[1] == d3_set);
-  assign fill_ok = ~store_pinned & ~(d0_match &{2{d0_valid}});
-  assign fill_free = fill_ok & ~store_valid;
-  assign fill[0]     = fill_any && (fill_free[0] || (!fill_free[1] && fill_ok[0]
-      && (!store_older_reg || !fill_ok[1])));
-  assign fill[1] = fill_any && !fill[0] && fill_ok[1];
+  assign fill[0]     = fill_any && !store_valid[0];
+  assign fill[1]     = fill_any && store_valid[0] && !store_valid[1];
 
   generate
     for (entry = 0; entry < 2; entry = entry + 1) begin : g_store
       reg                 valid_reg;
-      reg                 pinned_reg;
       reg                 watch_reg;
       reg  [   SET_W-1:0] set_reg;
       reg  [ROW_BITS-1:0] row_reg;
@@ -358,23 +354,17 @@ module bhn_dir_ecc #(
 
       always @(posedge clk) begin
         if (!rst_n || init_active) begin
-          valid_reg  <= 1'b0;
-          pinned_reg <= 1'b0;
-          watch_reg  <= 1'b0;
+          valid_reg <= 1'b0;
+          watch_reg <= 1'b0;
         end else if (fill[entry]) begin
-          valid_reg  <= 1'b1;
-          pinned_reg <= 1'b1;
-          watch_reg  <= 1'b1;
+          valid_reg <= 1'b1;
+          watch_reg <= 1'b1;
         end else if (written && inject) begin
-          valid_reg  <= 1'b0;
-          pinned_reg <= 1'b0;
-          watch_reg  <= 1'b0;
+          valid_reg <= 1'b0;
+          watch_reg <= 1'b0;
         end else begin
           if (completed) begin
-            valid_reg  <= 1'b0;
-            pinned_reg <= 1'b0;
-          end else if (recancel) begin
-            pinned_reg <= 1'b1;
+            valid_reg <= 1'b0;
           end
           if (recancel) begin
             watch_reg <= 1'b1;
@@ -393,22 +383,11 @@ module bhn_dir_ecc #(
         end
       end
 
-      assign store_valid[entry]  = valid_reg;
-      assign store_pinned[entry] = pinned_reg;
-      assign store_watch[entry]  = watch_reg;
-      assign store_set[entry]    = set_reg;
-      assign store_row[entry]    = row_reg;
+      assign store_valid[entry] = valid_reg;
+      assign store_watch[entry] = watch_reg;
+      assign store_set[entry]   = set_reg;
+      assign store_row[entry]   = row_reg;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      store_older_reg <= 1'b0;
-    end else if (fill[0]) begin
-      store_older_reg <= 1'b1;
-    end else if (fill[1]) begin
-      store_older_reg <= 1'b0;
-    end
-  end
 
 endmodule

@@ -18,7 +18,6 @@ module bhn_dir_ecc_chk #(
     input logic                      d2_cancel,
     input logic                      d2_from_store,
     input logic [               1:0] store_valid,
-    input logic [               1:0] store_pinned,
     input logic [               1:0] store_watch,
     input logic [  $clog2(SETS)-1:0] store_set0,
     input logic [  $clog2(SETS)-1:0] store_set1,
@@ -39,17 +38,17 @@ module bhn_dir_ecc_chk #(
   // ==========================================================================
   // Store entries
   // ==========================================================================
-  flags_need_valid :
-  assert property (((store_pinned | store_watch) & ~store_valid) == 2'b00)
-  else $error("store entry pinned or watched while invalid");
+  watch_needs_valid :
+  assert property ((store_watch & ~store_valid) == 2'b00)
+  else $error("store entry watched while invalid");
 
   sets_distinct :
   assert property (store_valid == 2'b11 |-> store_set0 != store_set1)
   else $error("two store entries hold one set");
 
-  fill_unpinned :
-  assert property ($onehot0(fill) && ((fill & store_pinned) == 2'b00))
-  else $error("store fill took a pinned entry or two entries");
+  fill_free :
+  assert property ($onehot0(fill) && ((fill & store_valid) == 2'b00))
+  else $error("store fill took a valid entry or two entries");
 
   init_clears :
   assert property (init_active |=> store_valid == 2'b00)
@@ -116,7 +115,6 @@ bind bhn_dir_ecc bhn_dir_ecc_chk #(
     .d2_cancel    (d2_cancel),
     .d2_from_store(d2_from_store_reg),
     .store_valid  (store_valid),
-    .store_pinned (store_pinned),
     .store_watch  (store_watch),
     .store_set0   (store_set[0]),
     .store_set1   (store_set[1]),

@@ -173,7 +173,6 @@ module dir_ecc_store_props #(
       .clk            (clk),
       .rst_n          (rst_n),
       .init_active    (init_active),
-      .d0_valid       (d0_valid),
       .d0_set         (d0_set),
       .d0_store_hit   (d0_store_hit),
       .d1_valid       (d1_valid_reg),
@@ -247,7 +246,8 @@ module dir_ecc_store_formal (
   // Proof build's 2 sets, and 4 sets
   // ==========================================================================
   // With 2 sets the two store entries always leave a free entry for a fill,
-  // so the replacement of an entry that D0 has just matched needs 4 sets.
+  // so a cancel that finds both entries held, and goes to the array only,
+  // needs 4 sets.
   dir_ecc_store_props #(
       .SETS(2)
   ) u_sets2 (

@@ -13,7 +13,6 @@ module bhn_dir_ecc #(
     input wire rst_n,
     input wire init_active,
 
-    input  wire                    d0_valid,
     input  wire [$clog2(SETS)-1:0] d0_set,
     output wire                    d0_store_hit,
 

@@ -98,7 +98,6 @@ module tb_dir_ecc_store;
       .clk            (clk),
       .rst_n          (rst_n),
       .init_active    (init_active),
-      .d0_valid       (d0_valid),
       .d0_set         (d0_set),
       .d0_store_hit   (d0_store_hit),
       .d1_valid       (d1_valid),
