@@ -600,11 +600,11 @@ section 14.6, gives.
 5.7 Corrected-row store
 -----------------------
 
-``bhn_dir_ecc`` holds a corrected-row store of two entries, each with a valid,
-a pinned and a watch bit, a set and a row. The corrected write of a cancel fills
-an entry that is not pinned, an invalid one first and otherwise the older one,
-and sets its pinned and watch bits. When both entries are pinned, the corrected
-row goes to the array only.
+``bhn_dir_ecc`` holds a corrected-row store of two entries, each with a valid
+and a watch bit, a set and a row. The corrected write of a cancel fills a free
+entry, entry 0 first, and sets its valid and watch bits. When both entries are
+valid, the corrected row goes to the array only. The fill choice and the load
+of the row registers depend on D3 alone, never on the source that D0 chooses.
 
 D0 compares its set with both entries. On a match, D1 takes the row from the
 store instead of the array, with the bank select off and the store row ORed
@@ -616,15 +616,16 @@ of the array row from the lookups, the patrol included. Every D3 write of a set
 held in the store also updates that entry's row, so the store never holds an
 older row than the array. A write that carries an injected flip invalidates the
 entry of its set instead, so that the flip reaches later lookups. An entry is
-never replaced between the D0 match of a lookup and its D1 read, and the set
+never replaced between the D0 match of a lookup and its D1 read, because the
+entry that D0 matches is valid and a fill takes only a free one, and the set
 interlock keeps any other write of that set out of those cycles.
 
-A pinned entry waits for the next lookup of its set, which comes because every
+A held entry waits for the next lookup of its set, which comes because every
 cancelled source offers its lookup again. Two entries let two corrections that
 are outstanding at once, such as those of a request and a patrol visit, both
-complete on the second attempt. A third corrected row while both are pinned
+complete on the second attempt. A third corrected row while both are held
 goes to the array only. If its cell is stuck, its next lookup is cancelled
-again, and it takes an entry once one of the pinned sets has completed, so no
+again, and it takes an entry once one of the held sets has completed, so no
 set waits without bound. With more than two stuck rows looked up at once, a
 lookup can therefore take more than two attempts.
 
@@ -1491,7 +1492,7 @@ dir_ecc_store     A lookup whose set matches a store entry in D0   unbounded,
                   reads in D1 the row last written to that set. A  k-induction
                   row read from the store is never cancelled, an
                   entry is filled only by a cancel and only when
-                  it is not pinned, and each correction reports
+                  it is free, and each correction reports
                   at most one hard error.
 ================= ================================================ ==============
 
