@@ -8,8 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -formal -sv bhn_secded.v bhn_popcount.v bhn_dir_ecc.v
-read_verilog -formal -sv dir_ecc_store_formal.sv
+read_slang --top dir_ecc_store_formal bhn_secded.v bhn_popcount.v bhn_dir_ecc.v dir_ecc_store_formal.sv
 prep -top dir_ecc_store_formal
 flatten
 memory_map

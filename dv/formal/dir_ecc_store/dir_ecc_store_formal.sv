@@ -209,14 +209,26 @@ module dir_ecc_store_props #(
       .ecc_ue_way     ()
   );
 
+  // Store entries inside the unit
+  wire [      1:0] store_valid = u_ecc.store_valid;
+  wire [SET_W-1:0] store_set0 = u_ecc.store_set[0];
+  wire [SET_W-1:0] store_set1 = u_ecc.store_set[1];
+  wire [      1:0] fill = u_ecc.fill;
+  wire [      1:0] d3_match = u_ecc.d3_match;
+
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // A lookup of a held set always reads the store, so a cancel never finds
+  // its own set held.
   always @(*) begin
     if (reset_seen && rst_n) begin
       a_store_read : assert (!(d1_valid_reg && d1_store_reg) || (d1_store_row == d1_intended));
       a_store_not_cancelled : assert (!(d2_valid_reg && d2_store_reg) || !d2_cancel);
       a_decided_row : assert (!d2_valid_reg || (d2_row_fixed == d2_intended));
+      a_fill_free : assert (((fill & store_valid) == 2'b00) && (fill != 2'b11));
+      a_sets_distinct : assert ((store_valid != 2'b11) || (store_set0 != store_set1));
+      a_held_not_cancelled : assert (!(d3_valid_reg && d3_cancel_reg) || (d3_match == 2'b00));
     end
   end
 
