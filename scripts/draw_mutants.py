@@ -217,6 +217,9 @@ def main():
                         help="draw only from files whose name matches this pattern")
     parser.add_argument("--match", default="",
                         help="draw only lines whose code matches this pattern, any case")
+    parser.add_argument("--test", default="",
+                        help="test of every drawn row, as unit:FOLDER/BENCH or proof:FOLDER, "
+                             "instead of the first unit testbench whose folder lists the file")
     parser.add_argument("--write-seed", action="store_true")
     args = parser.parse_args()
 
@@ -259,7 +262,7 @@ def main():
     for kind, path, number, unit, text in drawn:
         mutant_id = f"M{next_id:02d}"
         operator, new_text = apply_operator(text, next_id - 1)
-        test = test_for(path, args.top_test)
+        test = args.test or test_for(path, args.top_test)
         if not test:
             print(f"{path}: no unit testbench reads it and no --top-test given",
                   file=sys.stderr)
