@@ -618,7 +618,10 @@ older row than the array. A write that carries an injected flip invalidates the
 entry of its set instead, so that the flip reaches later lookups. An entry is
 never replaced between the D0 match of a lookup and its D1 read, because the
 entry that D0 matches is valid and a fill takes only a free one, and the set
-interlock keeps any other write of that set out of those cycles.
+interlock keeps any other write of that set out of those cycles. The same
+interlock makes the lookup that reads a held entry the only one of its set in
+D1 to D3, so the row update and the cancel of a held set act only if the
+interlock fails. They are kept as a guard.
 
 A held entry waits for the next lookup of its set, which comes because every
 cancelled source offers its lookup again. Two entries let two corrections that
@@ -1489,11 +1492,12 @@ secded_code       For slots of 64 and 73 bits, every single-bit    unbounded, th
                   single, and a clean codeword passes unchanged
                   with both clear.
 dir_ecc_store     A lookup whose set matches a store entry in D0   unbounded,
-                  reads in D1 the row last written to that set. A  k-induction
-                  row read from the store is never cancelled, an
-                  entry is filled only by a cancel and only when
-                  it is free, and each correction reports
-                  at most one hard error.
+                  reads in D1 the row last written to that set,    pdr
+                  and every lookup decides in D2 on that row with
+                  single faults corrected. A row read from the
+                  store is never cancelled, and no lookup of a
+                  held set is. A fill takes one free entry, and
+                  two valid entries never hold one set.
 ================= ================================================ ==============
 
 Three bounds have no proof. The grant wait inside the tracker's allocation,

@@ -1,9 +1,7 @@
 // ============================================================================
 // tb_dir_ecc_store.sv : row check unit under random lookups and faults
 // ============================================================================
-module tb_dir_ecc_store #(
-    parameter bit RECANCEL_REQUIRED = 1'b0
-);
+module tb_dir_ecc_store;
 
   localparam SETS = 4;
   localparam WAYS = 2;
@@ -224,7 +222,6 @@ module tb_dir_ecc_store #(
   int match_beside_fill;
   int full_store_cancels;
   int fills_after_full;
-  int recancels;
   int held_injections;
   int hard_reports;
 
@@ -382,7 +379,7 @@ module tb_dir_ecc_store #(
   // Required rows seen in this cycle, before the clock edge
   task automatic count_rows();
     if (d0_valid && ((d0_match[0] && fill[1]) || (d0_match[1] && fill[0]))) match_beside_fill++;
-    if (d3_valid && d3_cancel && (d3_match != 2'b00)) recancels++;
+    if (d3_valid && d3_cancel && (d3_match != 2'b00)) fail_check("lookup of a held set cancelled");
     if (d3_write && inject && (d3_match != 2'b00)) held_injections++;
     if (ecc_valid && ecc_hard && d3_hard && d3_stuck_error) hard_reports++;
 
@@ -406,7 +403,6 @@ module tb_dir_ecc_store #(
     match_beside_fill  = 0;
     full_store_cancels = 0;
     fills_after_full   = 0;
-    recancels          = 0;
     held_injections    = 0;
     hard_reports       = 0;
     went_to_array      = '0;
@@ -528,8 +524,7 @@ module tb_dir_ecc_store #(
 
     $display("tb_dir_ecc_store rows: D0 match beside a fill %0d, cancel with both entries held %0d",
              match_beside_fill, full_store_cancels);
-    $display("tb_dir_ecc_store rows: fill after both held %0d, recancel %0d",
-             fills_after_full, recancels);
+    $display("tb_dir_ecc_store rows: fill after both held %0d", fills_after_full);
     $display("tb_dir_ecc_store rows: injected write to a held set %0d, hard error report %0d",
              held_injections, hard_reports);
     if (cancels == 0) fail_check("no lookup was cancelled");
@@ -540,7 +535,6 @@ module tb_dir_ecc_store #(
     if (fills_after_full == 0) fail_check("no fill of a set whose cancel found both entries held");
     if (held_injections == 0) fail_check("no injected write to a held set");
     if (hard_reports == 0) fail_check("no hard error report over a stuck cell");
-    if (RECANCEL_REQUIRED && (recancels == 0)) fail_check("no cancel of a held set");
     if (errors == 0)
       $display(
           "PASS tb_dir_ecc_store cycles %0d cancels %0d store reads %0d (second entry %0d)",
