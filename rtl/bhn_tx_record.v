@@ -76,6 +76,10 @@ module bhn_tx_record (
   reg     [     WINDOW_W-1:0] window_reg;
   reg     [     WINDOW_W-1:0] window_next;
 
+  // answer offered to the arbiter
+  reg                         ans_valid_reg;
+  reg                         ans_valid_next;
+
   // immediate answer
   reg                         imm_valid_reg;
   reg                         imm_valid_next;
@@ -88,6 +92,7 @@ module bhn_tx_record (
   reg                         def_valid_next;
   reg                         def_ready_reg;
   reg                         def_ready_next;
+  reg                         def_ready_set;
   reg     [   `BHN_TAG_W-1:0] def_tag_reg;
   reg     [`BHN_STATUS_W-1:0] def_status_reg;
   reg     [`BHN_STATUS_W-1:0] def_status_next;
@@ -212,27 +217,27 @@ module bhn_tx_record (
     // Commit window and held TxBegin
     commit_end      = 1'b0;
     state_next      = after_req;
-    def_ready_next  = def_ready_reg && !(ans_take && offer_def) && !def_load;
+    def_ready_set   = 1'b0;
     def_status_next = def_status_reg;
     if (abort_hit) begin
       state_next = ST_ABORTING;
       owed_next  = 1'b1;
       if (after_req == ST_COMMITTING) begin
-        def_ready_next  = 1'b1;
+        def_ready_set   = 1'b1;
         def_status_next = `BHN_ST_FAIL;
       end
     end else if (state_reg == ST_COMMITTING) begin
       if (window_reg == WINDOW_LAST) begin
         state_next      = ST_IDLE;
         commit_end      = 1'b1;
-        def_ready_next  = 1'b1;
+        def_ready_set   = 1'b1;
         def_status_next = `BHN_ST_OK;
       end else begin
         window_next = window_reg - 1'b1;
       end
     end else if ((state_reg == ST_HELD) && !owed_reg && epoch_clean) begin
       state_next      = ST_ACTIVE;
-      def_ready_next  = 1'b1;
+      def_ready_set   = 1'b1;
       def_status_next = `BHN_ST_OK;
     end
 
@@ -247,29 +252,31 @@ module bhn_tx_record (
   // The immediate answer goes first. A deferred answer waits in its own
   // register until its status is known, so an error answer to a stray
   // request never blocks it.
-  assign offer_imm  = imm_valid_reg;
-  assign offer_def  = !imm_valid_reg && def_valid_reg && def_ready_reg;
-  assign ans_valid  = offer_imm || (def_valid_reg && def_ready_reg);
-  assign ans_tag    = offer_imm ? imm_tag_reg : def_tag_reg;
-  assign ans_status = offer_imm ? imm_status_reg : def_status_reg;
-  assign busy       = ans_valid;
+  reg  stay_valid;
+  reg  taken_valid;
+  wire def_offered;
+
+  assign def_offered = def_valid_reg && def_ready_reg;
+  assign offer_imm   = imm_valid_reg;
+  assign offer_def   = !imm_valid_reg && def_offered;
+  assign ans_valid   = ans_valid_reg;
+  assign ans_tag     = offer_imm ? imm_tag_reg : def_tag_reg;
+  assign ans_status  = offer_imm ? imm_status_reg : def_status_reg;
+  assign busy        = offer_imm || def_offered;
 
   always @(*) begin
-    imm_valid_next = imm_valid_reg;
-    if (ans_take && offer_imm) begin
-      imm_valid_next = 1'b0;
-    end
-    if (imm_set) begin
-      imm_valid_next = 1'b1;
-    end
+    imm_valid_next = imm_set || (imm_valid_reg && !(ans_take && offer_imm));
+    def_valid_next = def_load || (def_valid_reg && !(ans_take && offer_def));
+    def_ready_next = def_ready_set || (def_ready_reg && !(ans_take && offer_def) && !def_load);
 
-    def_valid_next = def_valid_reg;
-    if (ans_take && offer_def) begin
-      def_valid_next = 1'b0;
-    end
-    if (def_load) begin
-      def_valid_next = 1'b1;
-    end
+    // The arbiter reads the offer from a register of its own, not through
+    // the answer select. Its next value is found for both outcomes of the
+    // take, which arrives last and only picks one.
+    stay_valid = imm_set || imm_valid_reg ||
+        ((def_load || def_valid_reg) && (def_ready_set || (def_ready_reg && !def_load)));
+    taken_valid = imm_set || ((def_load || (def_valid_reg && !offer_def)) &&
+                              (def_ready_set || (def_ready_reg && !offer_def && !def_load)));
+    ans_valid_next = ans_take ? taken_valid : stay_valid;
   end
 
   // ==========================================================================
@@ -314,6 +321,7 @@ module bhn_tx_record (
       ts_reg         <= {`BHN_TS_W{1'b0}};
       owed_reg       <= 1'b0;
       window_reg     <= {WINDOW_W{1'b0}};
+      ans_valid_reg  <= 1'b0;
       imm_valid_reg  <= 1'b0;
       def_valid_reg  <= 1'b0;
       def_ready_reg  <= 1'b0;
@@ -334,6 +342,7 @@ module bhn_tx_record (
       ts_reg         <= ts_next;
       owed_reg       <= owed_next;
       window_reg     <= window_next;
+      ans_valid_reg  <= ans_valid_next;
       imm_valid_reg  <= imm_valid_next;
       def_valid_reg  <= def_valid_next;
       def_ready_reg  <= def_ready_next;

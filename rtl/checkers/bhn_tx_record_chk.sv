@@ -121,6 +121,9 @@ module bhn_tx_record_chk (
   a_take_only_offered :
   assert property (ans_take |-> ans_valid);
 
+  a_offer_register_matches :
+  assert property (ans_valid == (imm_valid_reg || (def_valid_reg && def_ready_reg)));
+
   c_commit_aborted :
   cover property ((state_reg == ST_COMMITTING) && abort_in_window);
 
