@@ -26,6 +26,7 @@ module bhn_tx_rsp #(
   // one answer leaves per cycle while egress keeps taking them.
   wire    [    NUM_CORES-1:0] grant;
   wire                        any_answer;
+  wire                        room;
   wire                        load;
   reg     [   `BHN_TAG_W-1:0] sel_tag;
   reg     [`BHN_STATUS_W-1:0] sel_status;
@@ -61,8 +62,10 @@ module bhn_tx_rsp #(
     end
   end
 
-  assign load     = any_answer && (!out_valid_reg || rsp_txe_ready);
-  assign ans_take = {NUM_CORES{load}} & grant;
+  // A grant implies an answer, so the take leaves out the wide request OR
+  assign room     = !out_valid_reg || rsp_txe_ready;
+  assign load     = any_answer && room;
+  assign ans_take = {NUM_CORES{room}} & grant;
 
   // ==========================================================================
   // Output register
