@@ -76,8 +76,13 @@ module bhn_mem_write #(
   reg     [  WBB_LINES-1:0] cm_valid_reg;
   reg     [  WBB_LINES-1:0] cm_wb_dep_reg    [0:WBB_LINES-1];
   reg     [WOT_ENTRIES-1:0] cm_wot_dep_reg   [0:WBB_LINES-1];
+  reg     [  WBB_LINES-1:0] cm_ready_reg;
+  reg     [  WBB_LINES-1:0] cm_wb_dep_next   [0:WBB_LINES-1];
+  reg     [WOT_ENTRIES-1:0] cm_wot_dep_next  [0:WBB_LINES-1];
+  reg     [  WBB_LINES-1:0] cm_valid_next;
+  reg     [  WBB_LINES-1:0] cm_ready_next;
   reg     [  WBB_LINES-1:0] commit_wb_match;
-  reg     [  WBB_LINES-1:0] cm_ready;
+  wire    [  WBB_LINES-1:0] cm_ready;
   wire                      cm_any;
   reg     [      WBB_W-1:0] cm_sel;
   reg     [     LINE_W-1:0] cm_line;
@@ -111,11 +116,12 @@ module bhn_mem_write #(
   always @(*) begin
     for (i = 0; i < WBB_LINES; i = i + 1) begin
       commit_wb_match[i] = cm_valid_reg[i] && (wb_line_addr[i*LINE_W+:LINE_W] == commit_line_reg);
-      cm_ready[i]        = cm_valid_reg[i] && !(|cm_wb_dep_reg[i]) && !(|cm_wot_dep_reg[i]);
     end
   end
 
   // Round-robin pick
+  assign cm_ready = cm_ready_reg;
+
   bhn_tracker_arb #(
       .N(WBB_LINES)
   ) u_cm_arb (
@@ -144,23 +150,39 @@ module bhn_mem_write #(
   assign commit_wot_dep = (lookup_wot_match & ~wot_retire_vec) |
       ((|(commit_wb_match & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
 
+  // A line is ready when it is committed and waits on nothing. The flag is
+  // kept in a register, so the pick starts from a flop and not from the
+  // wait sets. The issue of this cycle only clears it.
+  always @(*) begin
+    cm_valid_next = (cm_valid_reg & ~issue_vec) | commit_vec;
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      cm_wb_dep_next[i] = cm_wb_dep_reg[i] & ~moved_vec;
+      cm_wot_dep_next[i] = (cm_wot_dep_reg[i] & ~wot_retire_vec) |
+          ((|(cm_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
+    end
+    if (commit_valid_reg) begin
+      cm_wb_dep_next[commit_idx_reg]  = commit_wb_dep;
+      cm_wot_dep_next[commit_idx_reg] = commit_wot_dep;
+    end
+    for (i = 0; i < WBB_LINES; i = i + 1) begin
+      cm_ready_next[i] = cm_valid_next[i] && !(|cm_wb_dep_next[i]) && !(|cm_wot_dep_next[i]);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cm_valid_reg <= {WBB_LINES{1'b0}};
+      cm_ready_reg <= {WBB_LINES{1'b0}};
       for (i = 0; i < WBB_LINES; i = i + 1) begin
         cm_wb_dep_reg[i]  <= {WBB_LINES{1'b0}};
         cm_wot_dep_reg[i] <= {WOT_ENTRIES{1'b0}};
       end
     end else begin
-      cm_valid_reg <= (cm_valid_reg & ~issue_vec) | commit_vec;
+      cm_valid_reg <= cm_valid_next;
+      cm_ready_reg <= cm_ready_next;
       for (i = 0; i < WBB_LINES; i = i + 1) begin
-        cm_wb_dep_reg[i] <= cm_wb_dep_reg[i] & ~moved_vec;
-        cm_wot_dep_reg[i] <= (cm_wot_dep_reg[i] & ~wot_retire_vec) |
-            ((|(cm_wb_dep_reg[i] & moved_vec)) ? moved_wot_vec : {WOT_ENTRIES{1'b0}});
-      end
-      if (commit_valid_reg) begin
-        cm_wb_dep_reg[commit_idx_reg]  <= commit_wb_dep;
-        cm_wot_dep_reg[commit_idx_reg] <= commit_wot_dep;
+        cm_wb_dep_reg[i]  <= cm_wb_dep_next[i];
+        cm_wot_dep_reg[i] <= cm_wot_dep_next[i];
       end
     end
   end

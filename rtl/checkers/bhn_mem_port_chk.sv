@@ -30,6 +30,9 @@ module bhn_mem_port_chk #(
     input logic                         rd_valid,
     input logic                         err_valid,
     input logic [        WBB_LINES-1:0] cm_valid_reg,
+    input logic [        WBB_LINES-1:0] cm_ready_reg,
+    input logic [        WBB_LINES-1:0] cm_wb_dep_reg    [WBB_LINES],
+    input logic [      WOT_ENTRIES-1:0] cm_wot_dep_reg   [WBB_LINES],
     input logic [        WBB_LINES-1:0] wb_line_valid,
     input logic                         mrd_valid_reg,
     input logic [ $clog2(TRACKERS)-1:0] mrd_id_reg,
@@ -281,6 +284,21 @@ module bhn_mem_port_chk #(
   assert property (aw_issue |-> wb_busy[issue_idx] && (wb_line[issue_idx] == issue_line));
 
   // ==========================================================================
+  // Ready lines
+  // ==========================================================================
+  logic [WBB_LINES-1:0] cm_ready_expected;
+
+  always_comb begin
+    for (int i = 0; i < WBB_LINES; i++) begin
+      cm_ready_expected[i] = cm_valid_reg[i] && (cm_wb_dep_reg[i] == '0) &&
+          (cm_wot_dep_reg[i] == '0);
+    end
+  end
+
+  a_ready_from_wait_sets :
+  assert property (cm_ready_reg == cm_ready_expected);
+
+  // ==========================================================================
   // Commit order per line
   // ==========================================================================
   logic [WBB_LINES-1:0] committed;
@@ -476,6 +494,9 @@ bind bhn_mem_port bhn_mem_port_chk #(
 ) u_mem_port_chk (
     .*,
     .cm_valid_reg   (u_mem_write.cm_valid_reg),
+    .cm_ready_reg   (u_mem_write.cm_ready_reg),
+    .cm_wb_dep_reg  (u_mem_write.cm_wb_dep_reg),
+    .cm_wot_dep_reg (u_mem_write.cm_wot_dep_reg),
     .wot_valid_reg  (u_write_order.valid_reg),
     .w_pending_reg  (u_mem_write.w_pending_reg),
     .w_fifo_in_ready(u_mem_write.w_fifo_in_ready),
