@@ -1,9 +1,14 @@
 // ============================================================================
 // bhn_fifo.v : synchronous valid/ready FIFO in flops
 // ============================================================================
+// With HEAD_REG set, a head register follows the entry at the read pointer
+// through each write of that entry and each move of the pointer, so the
+// output comes from flops instead of a select by the read pointer. While
+// out_valid is high, the output is the same as without HEAD_REG.
 module bhn_fifo #(
-    parameter DEPTH = 4,
-    parameter WIDTH = 8
+    parameter DEPTH    = 4,
+    parameter WIDTH    = 8,
+    parameter HEAD_REG = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -97,7 +102,33 @@ module bhn_fifo #(
 
   assign in_ready  = !full_reg;
   assign out_valid = !empty_reg;
-  assign out_data  = mem[rd_ptr_reg];
   assign count     = count_reg;
+
+  // ==========================================================================
+  // Head
+  // ==========================================================================
+  generate
+    if (HEAD_REG != 0) begin : g_head_reg
+      reg  [WIDTH-1:0] head_reg;
+      wire [PTR_W-1:0] rd_ptr_step = (rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+
+      // The entry after the head, which a push writes in this cycle when the
+      // head is the only entry, is chosen ahead of the pop, which can arrive
+      // late. A push into an empty FIFO writes the entry at the read pointer.
+      wire [WIDTH-1:0] after_pop = (push && (count_reg == CNT_ONE)) ? in_data : mem[rd_ptr_step];
+
+      always @(posedge clk) begin
+        if (pop) begin
+          head_reg <= after_pop;
+        end else if (push && empty_reg) begin
+          head_reg <= in_data;
+        end
+      end
+
+      assign out_data = head_reg;
+    end else begin : g_head_mem
+      assign out_data = mem[rd_ptr_reg];
+    end
+  endgenerate
 
 endmodule
