@@ -327,24 +327,33 @@ module bhn_dir_pipe #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     reoffer_room;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [       CORE_W-1:0] reoffer_src;
+  wire [   `BHN_TAG_W-1:0] reoffer_tag;
+  wire [  `BHN_ADDR_W-1:0] reoffer_addr;
   wire [       CORE_W-1:0] evict_src;
   wire [   `BHN_TAG_W-1:0] evict_tag;
   wire [  `BHN_ADDR_W-1:0] evict_addr;
 
-  assign {evict_src, evict_tag, evict_addr} = reoffer_valid ? reoffer_item
-      : {evq_head_src, evq_head_tag, evq_head_addr};
+  assign {reoffer_src, reoffer_tag, reoffer_addr} = reoffer_item;
+  assign evict_src = reoffer_valid ? reoffer_src : evq_head_src;
+  assign evict_tag = reoffer_valid ? reoffer_tag : evq_head_tag;
+  assign evict_addr = reoffer_valid ? reoffer_addr : evq_head_addr;
 
   wire [SET_W-1:0] iss_set = iss_addr[9+:SET_W];
-  wire [SET_W-1:0] evq_set = evict_addr[9+:SET_W];
+  wire [SET_W-1:0] reoffer_set = reoffer_addr[9+:SET_W];
+  wire [SET_W-1:0] evq_head_set = evq_head_addr[9+:SET_W];
 
-  // Set in D1 to D3, or bank written by D3
-  wire [      4:0] blocked;
+  // Set in D1 to D3, or bank written by D3. The re-offered Evict and the
+  // Evict queue head are compared side by side, and the re-offer valid
+  // selects only the result, so no address select comes before the compare.
+  wire [      5:0] blocked;
 
   genvar source;
   generate
-    for (source = 0; source < 5; source = source + 1) begin : g_blocked
-      wire [SET_W-1:0] set = (source == 0) ? iss_set : (source == 1) ? evq_set
-          : (source == 2) ? scr_set : (source == 3) ? fl_set : pat_set;
+    for (source = 0; source < 6; source = source + 1) begin : g_blocked
+      wire [SET_W-1:0] set = (source == 0) ? iss_set : (source == 1) ? reoffer_set
+          : (source == 2) ? evq_head_set : (source == 3) ? scr_set : (source == 4) ? fl_set
+          : pat_set;
       assign blocked[source] = (d1_valid_reg && (d1_blk_set_reg == set))
           || (d2_valid_reg && (d2_blk_set_reg == set)) || (d3_valid_reg && (d3_blk_set_reg == set))
           || (d3_row_write_reg && (((d3_blk_set_reg ^ set) & BANK_MASK) == {SET_W{1'b0}}));
@@ -352,10 +361,10 @@ module bhn_dir_pipe #(
   endgenerate
 
   wire iss_blocked = blocked[0];
-  wire evq_blocked = blocked[1];
-  wire scr_blocked = blocked[2];
-  wire fl_blocked = blocked[3];
-  wire pat_blocked = blocked[4];
+  wire evq_blocked = reoffer_valid ? blocked[1] : blocked[2];
+  wire scr_blocked = blocked[3];
+  wire fl_blocked = blocked[4];
+  wire pat_blocked = blocked[5];
 
   // Arbitration waits on its own registered copy of the initialization flag,
   // because the flag also drives every RAM input mux. The first slot is
@@ -468,8 +477,9 @@ module bhn_dir_pipe #(
   // Its occupancy is bounded by the Evicts in flight, so it is not used.
   /* verilator lint_off PINCONNECTEMPTY */
   bhn_fifo #(
-      .DEPTH(REOFFER_DEPTH),
-      .WIDTH(EVICT_ITEM_W)
+      .DEPTH   (REOFFER_DEPTH),
+      .WIDTH   (EVICT_ITEM_W),
+      .HEAD_REG(1)
   ) u_reoffer (
       .clk      (clk),
       .rst_n    (rst_n),

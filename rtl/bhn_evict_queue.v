@@ -50,11 +50,15 @@ module bhn_evict_queue #(
   reg  [ CNT_W-1:0] reserved_reg;
   reg  [ CNT_W-1:0] reserved_next;
 
-  // The handshake alone paces this queue, so its occupancy is not used.
+  // The handshake alone paces this queue, so its occupancy is not used. Its
+  // head is a register, so the fields that the pipeline's source choice
+  // compares and selects come from flops, not from a select by the read
+  // pointer.
   /* verilator lint_off PINCONNECTEMPTY */
   bhn_fifo #(
-      .DEPTH(EVQ_ENTRIES),
-      .WIDTH(ITEM_W)
+      .DEPTH   (EVQ_ENTRIES),
+      .WIDTH   (ITEM_W),
+      .HEAD_REG(1)
   ) u_request (
       .clk      (clk),
       .rst_n    (rst_n),
