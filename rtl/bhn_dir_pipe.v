@@ -184,6 +184,7 @@ module bhn_dir_pipe #(
   localparam [2:0] FLUSH_PATIENCE = 3'd7;
   localparam EVICT_ITEM_W = CORE_W + `BHN_TAG_W + `BHN_ADDR_W;
   localparam REOFFER_DEPTH = 4;
+  localparam D0_SOURCES = 5;
 
   // Macro-backed arrays hold one entry in a 64-bit way slot, so a build whose
   // entry is wider than that does not elaborate.
@@ -383,24 +384,35 @@ module bhn_dir_pipe #(
   // patrol visit takes the slot ahead of the Evict queue and the tracker, in
   // that order. Otherwise the Evict queue and tracker alternate, and flush,
   // scrub and patrol use the slots they leave.
+  //
+  // The pick_* signals are that choice as if no scrub visit were urgent. The
+  // urgency of a visit comes late from the scrubber, so an urgent visit
+  // overrides the pick only at the end.
   wire want_scrub = !arb_init_reg && scr_valid && !scr_blocked;
   wire want_flush = !arb_init_reg && fl_valid && !fl_blocked;
   wire want_patrol = !arb_init_reg && pat_valid && !pat_blocked;
-  wire urgent_scrub = want_scrub && scr_urgent;
   wire flush_first = want_flush && (fl_wait_reg == FLUSH_PATIENCE);
   wire urgent_patrol = want_patrol && pat_urgent;
-  wire preempt = urgent_scrub || flush_first || urgent_patrol;
+  wire pick_preempt = flush_first || urgent_patrol;
   wire want_evict = !arb_init_reg && (reoffer_valid || evq_head_valid) && !evq_blocked;
   wire want_tracker = !arb_init_reg && iss_valid && !iss_blocked;
   wire busy = want_evict || want_tracker;
-  wire take_evict = !preempt && want_evict && (!want_tracker || turn_evict_reg);
-  wire take_tracker = !preempt && want_tracker && !take_evict;
-  wire take_flush = want_flush && !urgent_scrub && (flush_first || (!urgent_patrol && !busy));
-  wire take_scrub = want_scrub && (urgent_scrub || (!want_flush && !urgent_patrol && !busy));
-  wire take_patrol = want_patrol && !urgent_scrub && !flush_first
+  wire pick_evict = !pick_preempt && want_evict && (!want_tracker || turn_evict_reg);
+  wire pick_tracker = !pick_preempt && want_tracker && !pick_evict;
+  wire pick_flush = want_flush && (flush_first || (!urgent_patrol && !busy));
+  wire pick_scrub = want_scrub && !want_flush && !urgent_patrol && !busy;
+  wire pick_patrol = want_patrol && !flush_first
       && (urgent_patrol || (!want_flush && !want_scrub && !busy));
+  wire urgent_scrub = scr_urgent && want_scrub;
+  wire take_evict = pick_evict && !urgent_scrub;
+  wire take_tracker = pick_tracker && !urgent_scrub;
+  wire take_flush = pick_flush && !urgent_scrub;
+  wire take_scrub = pick_scrub || urgent_scrub;
+  wire take_patrol = pick_patrol && !urgent_scrub;
 
-  assign iss_ready = !arb_init_reg && !iss_blocked && !(want_evict && turn_evict_reg) && !preempt;
+  wire tracker_first = !(want_evict && turn_evict_reg) && !pick_preempt;
+
+  assign iss_ready = !arb_init_reg && !iss_blocked && tracker_first && !urgent_scrub;
   assign scr_ready = take_scrub;
   assign fl_ready  = take_flush;
   assign pat_ready = take_patrol;
@@ -411,16 +423,55 @@ module bhn_dir_pipe #(
       : {{ADDR_HI_W{1'b0}}, d0_maint_set, 9'd0};
   wire [SET_W-1:0] d0_set = d0_addr[9+:SET_W];
   wire [CORE_W-1:0] d0_src = take_evict ? evict_src : iss_src;
-  wire [DIR_BANKS-1:0] d0_bank_sel;
-  wire d0_store_hit;
 
-  generate
-    if (DIR_BANKS > 1) begin : g_bank_sel
-      assign d0_bank_sel = {{(DIR_BANKS - 1) {1'b0}}, 1'b1} << d0_set[BANK_W-1:0];
-    end else begin : g_one_bank
-      assign d0_bank_sel = 1'b1;
+  // Each source's bank select, corrected-row store hit and array row are
+  // formed beside the arbitration and selected at the end, so none waits for
+  // the chosen set. The one-hot pick selects the bank select, the array read
+  // select (off on a store hit) and the row, and an urgent scrub visit
+  // overrides the pick last. u_ecc compares each source's set with the store
+  // entries, and the take selects the match. Without a lookup all are zero.
+  // The row address is kept apart from d0_set, which also loads the stage
+  // registers and the pseudo-LRU read.
+  localparam SCRUB_SOURCE = 3;
+  wire [D0_SOURCES-1:0] d0_take = {take_patrol, take_scrub, take_flush, take_tracker, take_evict};
+  wire [D0_SOURCES-1:0] d0_pick = {pick_patrol, pick_scrub, pick_flush, pick_tracker, pick_evict};
+  wire [D0_SOURCES*SET_W-1:0] d0_source_set = {
+    pat_set, scr_set, fl_set, iss_set, evict_addr[9+:SET_W]
+  };
+  wire [D0_SOURCES-1:0] d0_source_hit;
+  reg [DIR_BANKS-1:0] source_bank;
+  reg [DIR_BANKS-1:0] scrub_bank;
+  reg [SET_W-1:0] source_set;
+  reg [DIR_BANKS-1:0] pick_bank_sel;
+  reg [DIR_BANKS-1:0] pick_read_sel;
+  reg [ROW_W-1:0] pick_read_row;
+  integer d0_source;
+
+  always @(*) begin
+    pick_bank_sel = {DIR_BANKS{1'b0}};
+    pick_read_sel = {DIR_BANKS{1'b0}};
+    pick_read_row = {ROW_W{1'b0}};
+    scrub_bank    = {DIR_BANKS{1'b0}};
+    for (d0_source = 0; d0_source < D0_SOURCES; d0_source = d0_source + 1) begin
+      source_set = d0_source_set[d0_source*SET_W+:SET_W];
+      source_bank = {{(DIR_BANKS - 1) {1'b0}}, 1'b1} << (source_set & BANK_MASK);
+      pick_bank_sel = pick_bank_sel | (source_bank & {DIR_BANKS{d0_pick[d0_source]}});
+      pick_read_sel = pick_read_sel
+          | (source_bank & {DIR_BANKS{d0_pick[d0_source] && !d0_source_hit[d0_source]}});
+      pick_read_row = pick_read_row | (source_set[SET_W-1:BANK_SH] & {ROW_W{d0_pick[d0_source]}});
+      if (d0_source == SCRUB_SOURCE) begin
+        scrub_bank = source_bank;
+      end
     end
-  endgenerate
+  end
+
+  wire [DIR_BANKS-1:0] scrub_read_sel = scrub_bank & {DIR_BANKS{!d0_source_hit[SCRUB_SOURCE]}};
+  wire [DIR_BANKS-1:0] d0_bank_sel = !scr_urgent ? pick_bank_sel
+      : want_scrub ? scrub_bank : pick_bank_sel;
+  wire [DIR_BANKS-1:0] d0_read_sel = !scr_urgent ? pick_read_sel
+      : want_scrub ? scrub_read_sel : pick_read_sel;
+  wire [ROW_W-1:0] d0_row = !scr_urgent ? pick_read_row
+      : want_scrub ? scr_set[SET_W-1:BANK_SH] : pick_read_row;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -500,13 +551,12 @@ module bhn_dir_pipe #(
   wire [  ROW_BITS-1:0] wr_row;
   wire [CHECK_BITS-1:0] wr_check;
   wire                  init_write = init_active && ({16'd0, init_row} < ROWS_WORD);
-  wire [     ROW_W-1:0] d0_row = d0_set[SET_W-1:BANK_SH];
   wire [     ROW_W-1:0] d3_row = d3_set[SET_W-1:BANK_SH];
 
   genvar bank;
   generate
     for (bank = 0; bank < DIR_BANKS; bank = bank + 1) begin : g_bank
-      wire             bank_read = d0_valid && ((d0_set & BANK_MASK) == bank);
+      wire             bank_read = d0_bank_sel[bank];
       wire             bank_write = d3_row_write_reg && ((d3_set & BANK_MASK) == bank);
       wire             ce = init_active ? init_write : (bank_read || bank_write);
       wire             we = init_active || bank_write;
@@ -582,7 +632,7 @@ module bhn_dir_pipe #(
     d1_id_reg        <= iss_id;
     d1_evq_tag_reg   <= evict_tag;
     d1_fl_way_reg    <= fl_way;
-    d1_bank_sel_reg  <= d0_bank_sel & {DIR_BANKS{!d0_store_hit}};
+    d1_bank_sel_reg  <= d0_read_sel;
     d1_array_sel_reg <= d0_bank_sel;
   end
 
@@ -679,16 +729,22 @@ module bhn_dir_pipe #(
   wire                d2_cancel;
   wire [ROW_BITS-1:0] d2_row_fixed;
 
+  // The store hit of the chosen source is seen by the bound checkers only.
+  /* verilator lint_off PINCONNECTEMPTY */
   bhn_dir_ecc #(
-      .SETS  (SETS),
-      .WAYS  (WAYS),
-      .SLOT_W(SLOT_W)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .SLOT_W    (SLOT_W),
+      .D0_SOURCES(D0_SOURCES)
   ) u_ecc (
       .clk            (clk),
       .rst_n          (rst_n),
       .init_active    (init_active),
       .d0_set         (d0_set),
-      .d0_store_hit   (d0_store_hit),
+      .d0_source_set  (d0_source_set),
+      .d0_source_take (d0_take),
+      .d0_source_hit  (d0_source_hit),
+      .d0_store_hit   (),
       .d1_valid       (d1_valid_reg),
       .d1_array_row   (d1_array_row),
       .d1_check_row   (d1_check_row),
@@ -722,6 +778,7 @@ module bhn_dir_pipe #(
       .ecc_ce_syndrome(ecc_ce_syndrome),
       .ecc_ue_way     (ecc_ue_way)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk) begin
     if (!rst_n) begin
