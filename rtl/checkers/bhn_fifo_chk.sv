@@ -12,6 +12,7 @@ module bhn_fifo_chk #(
     input logic                       out_valid,
     input logic                       out_ready,
     input logic [          WIDTH-1:0] out_data,
+    input logic [          WIDTH-1:0] read_entry,
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -46,6 +47,11 @@ module bhn_fifo_chk #(
   a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
+  // The output is the entry at the read pointer, also when a head register
+  // holds it
+  a_out_entry :
+  assert property (out_valid |-> out_data == read_entry);
+
   c_full :
   cover property (!in_ready);
 
@@ -55,12 +61,13 @@ bind bhn_fifo bhn_fifo_chk #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_bhn_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .read_entry(mem[rd_ptr_reg]),
+    .count     (count)
 );
