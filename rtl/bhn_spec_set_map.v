@@ -13,27 +13,48 @@ module bhn_spec_set_map #(
     output wire [        SETS-1:0] map
 );
 
-  reg [SETS-1:0] map_reg;
-  reg [SETS-1:0] map_next;
+  localparam SET_W = $clog2(SETS);
 
+  // The mark and clear of a cycle wait one cycle in the pending registers and
+  // reach map_reg in the next, so the late mark decision loads a few flops
+  // rather than every bit of the map. The read applies the pending update on
+  // the way out and thus returns the same value in the same cycle.
+  reg             mark_pending_reg;
+  reg [SET_W-1:0] mark_pending_set_reg;
+  reg             clear_pending_reg;
+  reg [SET_W-1:0] clear_pending_set_reg;
+
+  reg [ SETS-1:0] map_reg;
+  reg [ SETS-1:0] map_now;
+
+  // Map with the pending update
   always @(*) begin
-    map_next = map_reg;
-    if (clear_valid) begin
-      map_next[clear_set] = 1'b0;
+    map_now = map_reg;
+    if (clear_pending_reg) begin
+      map_now[clear_pending_set_reg] = 1'b0;
     end
-    if (mark_valid) begin
-      map_next[mark_set] = 1'b1;
+    if (mark_pending_reg) begin
+      map_now[mark_pending_set_reg] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      map_reg <= {SETS{1'b0}};
+      mark_pending_reg  <= 1'b0;
+      clear_pending_reg <= 1'b0;
+      map_reg           <= {SETS{1'b0}};
     end else begin
-      map_reg <= map_next;
+      mark_pending_reg  <= mark_valid;
+      clear_pending_reg <= clear_valid;
+      map_reg           <= map_now;
     end
   end
 
-  assign map = map_reg;
+  always @(posedge clk) begin
+    mark_pending_set_reg  <= mark_set;
+    clear_pending_set_reg <= clear_set;
+  end
+
+  assign map = map_now;
 
 endmodule
