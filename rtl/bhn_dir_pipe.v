@@ -668,6 +668,9 @@ module bhn_dir_pipe #(
   // ==========================================================================
   wire                d2_cancel;
   wire [ROW_BITS-1:0] d2_row_fixed;
+  wire [ROW_BITS-1:0] d3_row_resolved;
+  wire [  SLOT_W-1:0] d3_entry_early;
+  wire [  SLOT_W-1:0] d3_entry_late;
 
   bhn_dir_ecc #(
       .SETS  (SETS),
@@ -692,6 +695,10 @@ module bhn_dir_pipe #(
       .d3_write       (d3_row_write_reg),
       .d3_set         (d3_set),
       .d3_row         (d3_row_new),
+      .d3_resolved_row(d3_row_resolved),
+      .d3_entry_early (d3_entry_early),
+      .d3_entry_late  (d3_entry_late),
+      .d3_target      (d3_target_reg),
       .d3_has_target  (d3_target_reg != {WAYS{1'b0}}),
       .d3_way         (d3_way_reg),
       .wr_row         (wr_row),
@@ -995,6 +1002,11 @@ module bhn_dir_pipe #(
   // Other ways of the row, stale bits resolved
   wire [WAYS-1:0] resolved_spec;
 
+  // The holder and speculation fields above the tag settle last, so their
+  // check bits are formed apart
+  localparam LATE_LSB = 2 + TAG_W;
+  localparam [SLOT_W-1:0] LATE_MASK = {SLOT_W{1'b1}} << LATE_LSB;
+
   genvar slot;
   generate
     for (slot = 0; slot < WAYS; slot = slot + 1) begin : g_slot
@@ -1014,9 +1026,13 @@ module bhn_dir_pipe #(
           .has_spec (resolved_spec[slot])
       );
 
+      assign d3_row_resolved[slot*SLOT_W+:SLOT_W] = resolved;
       assign d3_row_new[slot*SLOT_W+:SLOT_W] = d3_target_reg[slot] ? new_entry : resolved;
     end
   endgenerate
+
+  assign d3_entry_early = new_entry & ~LATE_MASK;
+  assign d3_entry_late = new_entry & LATE_MASK;
 
   assign evb_ins_valid = d3_insert_reg;
   assign evb_ins_line = {
