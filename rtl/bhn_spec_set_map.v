@@ -15,10 +15,10 @@ module bhn_spec_set_map #(
 
   localparam SET_W = $clog2(SETS);
 
-  // The mark and clear of a cycle wait one cycle in the pending registers and
-  // reach map_reg in the next, so the late mark decision loads a few flops
-  // rather than every bit of the map. The read applies the pending update on
-  // the way out and thus returns the same value in the same cycle.
+  // A mark or clear waits one cycle in the pending registers before it reaches
+  // map_reg, so the late mark decision loads a few flops rather than every bit
+  // of the map. The map output applies the pending update, so a mark or clear
+  // still shows in the cycle after it arrives.
   reg             mark_pending_reg;
   reg [SET_W-1:0] mark_pending_set_reg;
   reg             clear_pending_reg;
