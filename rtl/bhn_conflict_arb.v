@@ -37,7 +37,9 @@ module bhn_conflict_arb #(
     output wire                    requester_false,
     output wire [   NUM_CORES-1:0] holder_aborts,
     output wire [   NUM_CORES-1:0] holder_false,
-    output wire [`BHN_CAUSE_W-1:0] holder_cause
+    output wire [`BHN_CAUSE_W-1:0] holder_cause,
+    output wire [   NUM_CORES-1:0] conflict,
+    output wire [   NUM_CORES-1:0] conflict_false
 );
 
   localparam CORE_W = $clog2(NUM_CORES);
@@ -109,7 +111,8 @@ module bhn_conflict_arb #(
   wire [NUM_CORES-1:0] through_overflow = others & ((access_write ? ovf_active : {NUM_CORES{1'b0}})
       | ((access_read && dma) ? (ovf_active & e_owner) : {NUM_CORES{1'b0}}));
 
-  wire [NUM_CORES-1:0] conflict = exact | through_overflow;
+  assign conflict       = exact | through_overflow;
+  assign conflict_false = conflict & ~exact;
 
   // ==========================================================================
   // Winner

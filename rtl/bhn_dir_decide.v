@@ -64,7 +64,10 @@ module bhn_dir_decide #(
     output wire                         atomic_fail,
     output reg                          snp_valid,
     output reg  [    `BHN_SNP_OP_W-1:0] snp_op,
-    output reg  [        NUM_CORES-1:0] snp_tgt,
+    output reg                          snp_all,
+    output reg                          snp_other,
+    output reg  [        NUM_CORES-1:0] hit_holders,
+    output wire [        NUM_CORES-1:0] requester_bit,
     output wire [$clog2(NUM_CORES)-1:0] owner,
     output reg                          need_wbl,
     output reg                          data_mem,
@@ -86,8 +89,14 @@ module bhn_dir_decide #(
     output wire [            TAG_W-1:0] victim_tag,
     output wire                         victim_owner_e,
     output reg                          abort_any,
-    output reg  [        NUM_CORES-1:0] abort_cores,
-    output reg  [        NUM_CORES-1:0] abort_false,
+    output reg                          abort_victim,
+    output reg                          abort_holders,
+    output reg                          abort_requester,
+    output reg                          abort_req_false,
+    output reg  [        NUM_CORES-1:0] victim_aborts,
+    output reg  [        NUM_CORES-1:0] victim_false,
+    output wire [        NUM_CORES-1:0] conflict,
+    output wire [        NUM_CORES-1:0] conflict_false,
     output reg  [     `BHN_CAUSE_W-1:0] abort_cause,
     output reg                          fl_retry,
     output reg                          fl_evict
@@ -169,7 +178,7 @@ module bhn_dir_decide #(
   // The class register also holds a stale issue class during Evict and
   // maintenance lookups, so the DMA flag is qualified with the request.
   wire dma_request = request && dma;
-  wire [NUM_CORES-1:0] requester_bit = dma_request ? {NUM_CORES{1'b0}} : src_bit;
+  assign requester_bit = dma_request ? {NUM_CORES{1'b0}} : src_bit;
   wire req_active = (req_live != 4'b0000);
 
   assign spec_epoch = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
@@ -221,7 +230,6 @@ module bhn_dir_decide #(
   reg     [ENTRY_STATE_W-1:0] hit_state;
   reg                         hit_coarse;
   reg                         hit_overflow;
-  reg     [    NUM_CORES-1:0] hit_holders;
   reg     [       CORE_W-1:0] hit_owner;
   reg     [    NUM_CORES-1:0] hit_readers;
   reg     [    NUM_CORES-1:0] hit_writer;
@@ -299,7 +307,6 @@ module bhn_dir_decide #(
   wire requester_loses;
   wire requester_false;
   wire [NUM_CORES-1:0] holder_aborts;
-  wire [NUM_CORES-1:0] holder_false;
   wire [`BHN_CAUSE_W-1:0] holder_cause;
 
   // An inactive transactional requester fails before any conflict counts
@@ -311,6 +318,9 @@ module bhn_dir_decide #(
 
   assign atomic_fail = request && atomic_fails;
 
+  // The false holder aborts are formed in D3 from the conflict sets, so the
+  // masked vector is left to the arbiter's checker.
+  /* verilator lint_off PINCONNECTEMPTY */
   bhn_conflict_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_conflict_arb (
@@ -332,9 +342,12 @@ module bhn_dir_decide #(
       .requester_loses(requester_loses),
       .requester_false(requester_false),
       .holder_aborts  (holder_aborts),
-      .holder_false   (holder_false),
-      .holder_cause   (holder_cause)
+      .holder_false   (),
+      .holder_cause   (holder_cause),
+      .conflict       (conflict),
+      .conflict_false (conflict_false)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire holder_any = (holder_aborts != {NUM_CORES{1'b0}});
 
@@ -383,8 +396,6 @@ module bhn_dir_decide #(
 
   reg  [       SLOT_W-1:0] victim_entry;
   reg  [ENTRY_STATE_W-1:0] victim_state;
-  reg  [    NUM_CORES-1:0] victim_false;
-  reg  [    NUM_CORES-1:0] victim_aborts;
 
   // The leaving way is one-hot, so a holder whose only live bits are overflow
   // bits can be found per way. Its abort counts as false.
@@ -416,14 +427,9 @@ module bhn_dir_decide #(
   reg allocate;
   reg clear_poison;
 
-  // The decision only flags which vectors the aborts take, and the vectors
-  // are selected once after it. The late victim choice and the conflict
-  // vectors then pass one level of selection instead of the whole decision.
-  reg abort_victim;
-  reg abort_holders;
-  reg abort_requester;
-  reg abort_req_false;
-
+  // The decision only flags which vectors the aborts and snoops take. The
+  // vectors and flags are registered apart and combined in D3, so no late
+  // flag here loads a whole core vector.
   always @(*) begin
     op              = ENC_KEEP;
     write           = 1'b0;
@@ -434,7 +440,8 @@ module bhn_dir_decide #(
     fail            = 1'b0;
     snp_valid       = 1'b0;
     snp_op          = `BHN_SNP_INV;
-    snp_tgt         = {NUM_CORES{1'b0}};
+    snp_all         = 1'b0;
+    snp_other       = 1'b0;
     need_wbl        = 1'b0;
     data_mem        = 1'b0;
     data_none       = 1'b0;
@@ -592,7 +599,7 @@ module bhn_dir_decide #(
           grant    = `BHN_CS_E;
         end else if (hit_e && !names_requester) begin
           snp_valid = 1'b1;
-          snp_tgt   = holders;
+          snp_all   = 1'b1;
           need_wbl  = 1'b1;
           if (access_read) begin
             snp_op = `BHN_SNP_FWD_SHARED;
@@ -616,7 +623,7 @@ module bhn_dir_decide #(
           data_mem  = 1'b1;
           grant     = `BHN_CS_E;
           snp_valid = 1'b1;
-          snp_tgt   = others;
+          snp_other = 1'b1;
         end
       end else if (upgrade_class) begin
         // Upgrade and speculative write registration
@@ -629,7 +636,7 @@ module bhn_dir_decide #(
           need_ack    = 1'b1;
           lock        = 1'b1;
           snp_valid   = any_others;
-          snp_tgt     = others;
+          snp_other   = 1'b1;
           spec_wr_set = tx_reg_write;
         end else begin
           status = `BHN_ST_FAIL;
@@ -654,7 +661,7 @@ module bhn_dir_decide #(
           op        = ENC_CLEAR;
           write     = 1'b1;
           snp_valid = 1'b1;
-          snp_tgt   = holders;
+          snp_all   = 1'b1;
           need_wbl  = hit_e;
         end
       end else if (dma_read) begin
@@ -664,7 +671,7 @@ module bhn_dir_decide #(
           op        = ENC_CLEAR;
           write     = 1'b1;
           snp_valid = 1'b1;
-          snp_tgt   = holders;
+          snp_all   = 1'b1;
           need_wbl  = 1'b1;
         end
       end else if (write_back) begin
@@ -699,15 +706,6 @@ module bhn_dir_decide #(
       lock   = 1'b0;
       insert = 1'b0;
     end
-  end
-
-  always @(*) begin
-    abort_cores = ({NUM_CORES{abort_victim}} & victim_aborts) |
-        ({NUM_CORES{abort_holders}} & holder_aborts) |
-        ({NUM_CORES{abort_requester}} & requester_bit);
-    abort_false = ({NUM_CORES{abort_victim}} & victim_false) |
-        ({NUM_CORES{abort_holders}} & holder_false) |
-        ({NUM_CORES{abort_requester && abort_req_false}} & requester_bit);
   end
 
   // ==========================================================================

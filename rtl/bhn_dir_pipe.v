@@ -270,7 +270,10 @@ module bhn_dir_pipe #(
   reg                      d3_fail_reg;
   reg                      d3_snp_valid_reg;
   reg  [`BHN_SNP_OP_W-1:0] d3_snp_op_reg;
-  reg  [    NUM_CORES-1:0] d3_snp_tgt_reg;
+  reg                      d3_snp_all_reg;
+  reg                      d3_snp_other_reg;
+  reg  [    NUM_CORES-1:0] d3_holders_reg;
+  reg  [    NUM_CORES-1:0] d3_requester_reg;
   reg  [       CORE_W-1:0] d3_owner_reg;
   reg                      d3_need_wbl_reg;
   reg                      d3_data_mem_reg;
@@ -284,8 +287,14 @@ module bhn_dir_pipe #(
   reg  [        TAG_W-1:0] d3_victim_tag_reg;
   reg                      d3_victim_owner_e_reg;
   reg                      d3_abort_reg;
-  reg  [    NUM_CORES-1:0] d3_abort_cores_reg;
-  reg  [    NUM_CORES-1:0] d3_abort_false_reg;
+  reg                      d3_abort_victim_reg;
+  reg                      d3_abort_holders_reg;
+  reg                      d3_abort_req_reg;
+  reg                      d3_req_false_reg;
+  reg  [    NUM_CORES-1:0] d3_victim_aborts_reg;
+  reg  [    NUM_CORES-1:0] d3_victim_false_reg;
+  reg  [    NUM_CORES-1:0] d3_conflict_reg;
+  reg  [    NUM_CORES-1:0] d3_conflict_false_reg;
   reg  [ `BHN_CAUSE_W-1:0] d3_abort_cause_reg;
   reg  [  NUM_CORES*2-1:0] d3_epoch_reg;
   reg                      d3_fl_retry_reg;
@@ -775,7 +784,10 @@ module bhn_dir_pipe #(
   wire                     atomic_fail;
   wire                     snp_valid;
   wire [`BHN_SNP_OP_W-1:0] snp_op;
-  wire [    NUM_CORES-1:0] snp_tgt;
+  wire                     snp_all;
+  wire                     snp_other;
+  wire [    NUM_CORES-1:0] hit_holders;
+  wire [    NUM_CORES-1:0] requester_bit;
   wire [       CORE_W-1:0] fwd_owner;
   wire                     need_wbl;
   wire                     data_mem;
@@ -797,8 +809,14 @@ module bhn_dir_pipe #(
   wire [        TAG_W-1:0] victim_tag;
   wire                     victim_owner_e;
   wire                     abort_any;
-  wire [    NUM_CORES-1:0] abort_cores;
-  wire [    NUM_CORES-1:0] abort_false;
+  wire                     abort_victim;
+  wire                     abort_holders;
+  wire                     abort_requester;
+  wire                     abort_req_false;
+  wire [    NUM_CORES-1:0] victim_aborts;
+  wire [    NUM_CORES-1:0] victim_false;
+  wire [    NUM_CORES-1:0] conflict;
+  wire [    NUM_CORES-1:0] conflict_false;
   wire [ `BHN_CAUSE_W-1:0] abort_cause;
   wire                     fl_retry;
   wire                     fl_evict;
@@ -848,7 +866,10 @@ module bhn_dir_pipe #(
       .atomic_fail    (atomic_fail),
       .snp_valid      (snp_valid),
       .snp_op         (snp_op),
-      .snp_tgt        (snp_tgt),
+      .snp_all        (snp_all),
+      .snp_other      (snp_other),
+      .hit_holders    (hit_holders),
+      .requester_bit  (requester_bit),
       .owner          (fwd_owner),
       .need_wbl       (need_wbl),
       .data_mem       (data_mem),
@@ -870,8 +891,14 @@ module bhn_dir_pipe #(
       .victim_tag     (victim_tag),
       .victim_owner_e (victim_owner_e),
       .abort_any      (abort_any),
-      .abort_cores    (abort_cores),
-      .abort_false    (abort_false),
+      .abort_victim   (abort_victim),
+      .abort_holders  (abort_holders),
+      .abort_requester(abort_requester),
+      .abort_req_false(abort_req_false),
+      .victim_aborts  (victim_aborts),
+      .victim_false   (victim_false),
+      .conflict       (conflict),
+      .conflict_false (conflict_false),
       .abort_cause    (abort_cause),
       .fl_retry       (fl_retry),
       .fl_evict       (fl_evict)
@@ -880,10 +907,14 @@ module bhn_dir_pipe #(
   // An atomic failed for its core's live epoch is replayed instead when that
   // epoch has since been aborted, as the dead map or the abort now in D3
   // shows. An abort reaches the live map only after the next two lookups
-  // have taken their D1 snapshot.
+  // have taken their D1 snapshot. Each D3 vector is selected by the core
+  // before the flags combine them, so the flags load one gate here.
   wire [3:0] d2_req_dead = dead_map[d2_src_reg*4+:4];
+  wire d3_aborts_src = (d3_abort_victim_reg && d3_victim_aborts_reg[d2_src_reg])
+      || (d3_abort_holders_reg && d3_conflict_reg[d2_src_reg])
+      || (d3_abort_req_reg && d3_requester_reg[d2_src_reg]);
   wire d2_req_ended = ((d2_req_dead & d2_req_live_reg) != 4'b0000)
-      || (d3_abort_reg && d3_abort_cores_reg[d2_src_reg]);
+      || (d3_abort_reg && d3_aborts_src);
   wire atomic_retry = atomic_fail && d2_req_ended;
   wire d2_replay = replay || atomic_retry;
 
@@ -944,7 +975,10 @@ module bhn_dir_pipe #(
     d3_fail_reg           <= fail;
     d3_snp_valid_reg      <= snp_valid;
     d3_snp_op_reg         <= snp_op;
-    d3_snp_tgt_reg        <= snp_tgt;
+    d3_snp_all_reg        <= snp_all;
+    d3_snp_other_reg      <= snp_other;
+    d3_holders_reg        <= hit_holders;
+    d3_requester_reg      <= requester_bit;
     d3_owner_reg          <= fwd_owner;
     d3_need_wbl_reg       <= need_wbl;
     d3_data_mem_reg       <= data_mem;
@@ -957,13 +991,37 @@ module bhn_dir_pipe #(
     d3_victim_tgt_reg     <= victim_holders;
     d3_victim_tag_reg     <= victim_tag;
     d3_victim_owner_e_reg <= victim_owner_e;
-    d3_abort_cores_reg    <= abort_cores;
-    d3_abort_false_reg    <= abort_false;
+    d3_abort_victim_reg   <= abort_victim;
+    d3_abort_holders_reg  <= abort_holders;
+    d3_abort_req_reg      <= abort_requester;
+    d3_req_false_reg      <= abort_requester && abort_req_false;
+    d3_victim_aborts_reg  <= victim_aborts;
+    d3_victim_false_reg   <= victim_false;
+    d3_conflict_reg       <= conflict;
+    d3_conflict_false_reg <= conflict_false;
     d3_abort_cause_reg    <= abort_cause;
     d3_epoch_reg          <= d2_epoch_reg;
     d3_fl_retry_reg       <= fl_retry || d2_cancel;
     d3_fl_evict_reg       <= fl_evict && !d2_cancel;
   end
+
+  // Abort cores and snoop targets
+  //
+  // The holder branch of the decision is reached only when the requester
+  // wins, so the conflict set registered here equals the holders' aborts.
+  // A snoop of the other holders leaves out the requester.
+  wire [NUM_CORES-1:0] d3_abort_cores;
+  wire [NUM_CORES-1:0] d3_abort_false;
+  wire [NUM_CORES-1:0] d3_snp_targets;
+
+  assign d3_abort_cores = ({NUM_CORES{d3_abort_victim_reg}} & d3_victim_aborts_reg)
+      | ({NUM_CORES{d3_abort_holders_reg}} & d3_conflict_reg)
+      | ({NUM_CORES{d3_abort_req_reg}} & d3_requester_reg);
+  assign d3_abort_false = ({NUM_CORES{d3_abort_victim_reg}} & d3_victim_false_reg)
+      | ({NUM_CORES{d3_abort_holders_reg}} & d3_conflict_false_reg)
+      | ({NUM_CORES{d3_req_false_reg}} & d3_requester_reg);
+  assign d3_snp_targets = d3_holders_reg & {NUM_CORES{d3_snp_all_reg || d3_snp_other_reg}}
+      & ~({NUM_CORES{d3_snp_other_reg}} & d3_requester_reg);
 
   // ==========================================================================
   // D3: encode, resolve, write, results
@@ -1043,10 +1101,10 @@ module bhn_dir_pipe #(
 
   // Abort request
   assign abr_valid       = d3_abort_reg;
-  assign abr_cores       = d3_abort_cores_reg;
+  assign abr_cores       = d3_abort_cores;
   assign abr_epochs      = d3_epoch_reg;
   assign abr_cause       = d3_abort_cause_reg;
-  assign abr_false       = d3_abort_false_reg;
+  assign abr_false       = d3_abort_false;
 
   // Evict, flush, scrub and patrol completion
   assign evq_done_valid  = d3_valid_reg && d3_evict_reg && !d3_cancel_reg;
@@ -1069,7 +1127,7 @@ module bhn_dir_pipe #(
   assign d3_way         = d3_way_reg;
   assign d3_snp_op      = d3_snp_op_reg;
   assign d3_snp_valid   = d3_snp_valid_reg;
-  assign d3_snp_tgt     = d3_snp_tgt_reg;
+  assign d3_snp_tgt     = d3_snp_targets;
   assign d3_owner       = d3_owner_reg;
   assign d3_need_wbl    = d3_need_wbl_reg;
   assign d3_data_mem    = d3_data_mem_reg;

@@ -80,7 +80,6 @@ module bhn_dir_pipe_chk #(
     input wire [                 WAYS-1:0] d2_poisoned,
     input wire                             d2_poison_miss,
     input wire                             d2_abort_any,
-    input wire [            NUM_CORES-1:0] d2_abort_cores,
     input wire [         `BHN_CAUSE_W-1:0] d2_abort_cause,
     input wire                             d2_overflow,
     input wire [            NUM_CORES-1:0] d2_holders,
@@ -333,8 +332,21 @@ module bhn_dir_pipe_chk #(
 
   atomic_active_fails :
   assert property (d2_atomic_fails |-> d2_status == STATUS_FAIL && d2_abort_any
-                   && d2_abort_cores == d2_src_bit && d2_abort_cause == CAUSE_ATOMIC && !d2_write)
-  else $error("atomic of an active core did not fail alone with cause ATOMIC");
+                   && d2_abort_cause == CAUSE_ATOMIC && !d2_write)
+  else $error("atomic of an active core did not fail with cause ATOMIC");
+
+  // The abort cores of a lookup are formed in D3
+  logic                 d3_atomic_fails;
+  logic [NUM_CORES-1:0] d3_src_bit;
+
+  always_ff @(posedge clk) begin
+    d3_atomic_fails <= d2_atomic_fails;
+    d3_src_bit      <= d2_src_bit;
+  end
+
+  atomic_aborts_alone :
+  assert property (d3_atomic_fails |-> abr_cores == d3_src_bit)
+  else $error("atomic of an active core aborted other cores");
 
   // A hit way is cleared, unless a dropped writer has already left it empty.
   invalidate_hit_clears :
@@ -528,7 +540,6 @@ bind bhn_dir_pipe bhn_dir_pipe_chk #(
     .d2_poisoned     (u_decide.poisoned),
     .d2_poison_miss  (u_decide.poisoned_miss),
     .d2_abort_any    (abort_any),
-    .d2_abort_cores  (abort_cores),
     .d2_abort_cause  (abort_cause),
     .d2_overflow     (u_decide.hit_overflow),
     .d2_holders      (u_decide.hit_holders),

@@ -292,7 +292,7 @@ bind bhn_dir_pipe bhn_sharer_chk #(
     .target       (d3_target_reg),
     .scrub        (d3_scrub_reg),
     .request      (d3_request),
-    .req_aborted  (d3_abort_reg && d3_abort_cores_reg[d3_src_reg]),
+    .req_aborted  (d3_abort_reg && abr_cores[d3_src_reg]),
     .d2_req_live  (d2_req_live_reg),
     .d2_write_back(u_decide.write_back)
 );

@@ -49,6 +49,8 @@ module conflict_arb_formal #(
   wire [   NUM_CORES-1:0] holder_aborts;
   wire [   NUM_CORES-1:0] holder_false;
   wire [`BHN_CAUSE_W-1:0] holder_cause;
+  wire [   NUM_CORES-1:0] arb_conflict;
+  wire [   NUM_CORES-1:0] arb_conflict_false;
 
   bhn_conflict_arb #(
       .NUM_CORES(NUM_CORES)
@@ -72,7 +74,9 @@ module conflict_arb_formal #(
       .requester_false(requester_false),
       .holder_aborts  (holder_aborts),
       .holder_false   (holder_false),
-      .holder_cause   (holder_cause)
+      .holder_cause   (holder_cause),
+      .conflict       (arb_conflict),
+      .conflict_false (arb_conflict_false)
   );
 
   // ==========================================================================
@@ -138,6 +142,12 @@ module conflict_arb_formal #(
       end
       assert ((holder_aborts & ~conflict) == {NUM_CORES{1'b0}});
       assert (!(requester_loses && (holder_aborts != {NUM_CORES{1'b0}})));
+
+      // a winning requester aborts the whole conflict set
+      assert (arb_conflict == conflict);
+      if (!requester_loses) begin
+        assert ((holder_aborts == arb_conflict) && (holder_false == arb_conflict_false));
+      end
 
       // plain and DMA requesters win
       if (!transactional || dma) assert (!requester_loses && (holder_aborts == conflict));
