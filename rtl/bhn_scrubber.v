@@ -36,6 +36,9 @@ module bhn_scrubber #(
   localparam OFFSET_W = (GROUP_SIZE > 1) ? $clog2(GROUP_SIZE) : 1;
   localparam OFFSET_STEPS = $clog2(2 * GROUP_SIZE);
   localparam GROUP_STEPS = $clog2(2 * GROUPS);
+  localparam BLOCK_SIZE = (GROUPS < 8) ? GROUPS : 8;
+  localparam BLOCKS = GROUPS / BLOCK_SIZE;
+  localparam BLOCK_STEPS = $clog2(2 * BLOCKS);
   localparam integer LAST_GROUP_INDEX = GROUPS - 1;
   localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_INDEX[GROUP_W-1:0];
 
@@ -57,6 +60,8 @@ module bhn_scrubber #(
   reg     [GROUPS-1:0] summary_next;
 
   integer              g;
+  integer              b;
+  genvar block;
 
   always @(*) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
@@ -71,6 +76,12 @@ module bhn_scrubber #(
   reg                   search_done_reg;
   wire [    GROUPS-1:0] group_candidates;
   reg  [  2*GROUPS-1:0] group_below;
+  reg  [    BLOCKS-1:0] block_any;
+  reg  [  2*BLOCKS-1:0] block_below;
+  wire [    BLOCKS-1:0] block_first;
+  reg  [    GROUPS-1:0] local_first;
+  reg  [GROUP_SIZE-1:0] block_word       [0:BLOCKS-1];
+  reg                   block_seen;
   wire [    GROUPS-1:0] group_first;
   wire                  group_found;
   reg  [   GROUP_W-1:0] found_group;
@@ -88,16 +99,48 @@ module bhn_scrubber #(
   end
 
   assign group_candidates = summary_reg & group_mask_reg;
-  assign group_first = group_candidates & ~group_below[GROUPS-1:0];
   assign group_found = |group_candidates;
+
+  // The lowest candidate is found in two levels. Each block of groups picks
+  // its own lowest candidate and word while the blocks are ranked, so the
+  // word select waits on one short priority rather than a search of every
+  // group.
+  always @(*) begin
+    for (b = 0; b < BLOCKS; b = b + 1) begin
+      block_any[b]  = |group_candidates[b*BLOCK_SIZE+:BLOCK_SIZE];
+      block_seen    = 1'b0;
+      block_word[b] = {GROUP_SIZE{1'b0}};
+      for (g = b * BLOCK_SIZE; g < (b + 1) * BLOCK_SIZE; g = g + 1) begin
+        local_first[g] = group_candidates[g] && !block_seen;
+        block_seen = block_seen || group_candidates[g];
+        block_word[b]  = block_word[b] |
+            ({GROUP_SIZE{local_first[g]}} & spec_set_map[g*GROUP_SIZE+:GROUP_SIZE]);
+      end
+    end
+
+    block_below = {{BLOCKS{1'b0}}, block_any} << 1;
+    for (b = 0; b < BLOCK_STEPS; b = b + 1) begin
+      block_below = block_below | (block_below << (1 << b));
+    end
+  end
+
+  assign block_first = block_any & ~block_below[BLOCKS-1:0];
+
+  generate
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_block_first
+      assign group_first[block*BLOCK_SIZE+:BLOCK_SIZE] =
+          local_first[block*BLOCK_SIZE+:BLOCK_SIZE] & {BLOCK_SIZE{block_first[block]}};
+    end
+  endgenerate
 
   always @(*) begin
     found_group = {GROUP_W{1'b0}};
     found_word  = {GROUP_SIZE{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       found_group = found_group | ({GROUP_W{group_first[g]}} & g[GROUP_W-1:0]);
-      found_word = found_word |
-          ({GROUP_SIZE{group_first[g]}} & spec_set_map[g*GROUP_SIZE+:GROUP_SIZE]);
+    end
+    for (b = 0; b < BLOCKS; b = b + 1) begin
+      found_word = found_word | ({GROUP_SIZE{block_first[b]}} & block_word[b]);
     end
   end
 
