@@ -88,6 +88,13 @@ set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin
 set_false_path -from [get_ports rst_n]
 
 # ----------------------------------------------------------------------------
+# Slice strap
+# ----------------------------------------------------------------------------
+# slice_id is static while the slice is out of reset, so it has no delay to
+# meet (Bayburt-HN Interface Specification, section 3).
+set_false_path -from [get_ports slice_id*]
+
+# ----------------------------------------------------------------------------
 # Port drive and load
 # ----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
