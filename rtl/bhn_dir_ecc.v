@@ -5,9 +5,7 @@ module bhn_dir_ecc #(
     parameter SETS       = 2048,
     parameter WAYS       = 16,
     parameter SLOT_W     = 64,
-    // With D0_SOURCES above 0, the store compare takes the set of each D0
-    // source and a one-hot take selects the result. At 0 it takes d0_set.
-    parameter D0_SOURCES = 0
+    parameter D0_SOURCES = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,15 +14,14 @@ module bhn_dir_ecc #(
     // ------------------------------------------------------------------------
     // D0: corrected-row store compare
     // ------------------------------------------------------------------------
-    // The chosen set is read by the bound checkers only when the sources are
-    // compared apart.
+    // The chosen set is read by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                  $clog2(SETS)-1:0] d0_set,
-    input  wire [(D0_SOURCES > 0 ? D0_SOURCES : 1)*$clog2(SETS)-1:0] d0_source_set,
-    input  wire [             (D0_SOURCES > 0 ? D0_SOURCES : 1)-1:0] d0_source_take,
+    input  wire [           $clog2(SETS)-1:0] d0_set,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [             (D0_SOURCES > 0 ? D0_SOURCES : 1)-1:0] d0_source_hit,
-    output wire                                                      d0_store_hit,
+    input  wire [D0_SOURCES*$clog2(SETS)-1:0] d0_source_set,
+    input  wire [             D0_SOURCES-1:0] d0_source_take,
+    output wire [             D0_SOURCES-1:0] d0_source_hit,
+    output wire                               d0_store_hit,
 
     // ------------------------------------------------------------------------
     // D1: syndromes and store read
@@ -105,39 +102,33 @@ module bhn_dir_ecc #(
   // ==========================================================================
   // D0: store compare
   // ==========================================================================
-  wire [         1:0] store_valid;
-  wire [         1:0] store_watch;
-  wire [   SET_W-1:0] store_set   [0:1];
-  wire [ROW_BITS-1:0] store_row   [0:1];
+  wire [           1:0] store_valid;
+  wire [           1:0] store_watch;
+  wire [     SET_W-1:0] store_set     [0:1];
+  wire [  ROW_BITS-1:0] store_row     [0:1];
 
-  wire [         1:0] d0_match;
+  wire [           1:0] d0_match;
+
+  // Each source's set meets both entries beside the source choice, and the
+  // one-hot take selects the results, so no compare follows the choice. A
+  // cycle without a lookup matches no entry.
+  wire [D0_SOURCES-1:0] source_match0;
+  wire [D0_SOURCES-1:0] source_match1;
 
   generate
-    if (D0_SOURCES > 0) begin : g_d0_sources
-      // Each source's set meets both entries beside the source choice, and
-      // the one-hot take selects the results, so no compare follows the
-      // choice. A cycle without a lookup matches no entry.
-      wire [D0_SOURCES-1:0] source_match0;
-      wire [D0_SOURCES-1:0] source_match1;
+    for (source = 0; source < D0_SOURCES; source = source + 1) begin : g_source
+      wire [SET_W-1:0] set = d0_source_set[source*SET_W+:SET_W];
 
-      for (source = 0; source < D0_SOURCES; source = source + 1) begin : g_source
-        wire [SET_W-1:0] set = d0_source_set[source*SET_W+:SET_W];
-
-        assign source_match0[source] = store_valid[0] && (store_set[0] == set);
-        assign source_match1[source] = store_valid[1] && (store_set[1] == set);
-      end
-
-      assign d0_match[0]   = (source_match0 & d0_source_take) != {D0_SOURCES{1'b0}};
-      assign d0_match[1]   = (source_match1 & d0_source_take) != {D0_SOURCES{1'b0}};
-      assign d0_source_hit = source_match0 | source_match1;
-    end else begin : g_d0_set
-      assign d0_match[0]   = store_valid[0] && (store_set[0] == d0_set);
-      assign d0_match[1]   = store_valid[1] && (store_set[1] == d0_set);
-      assign d0_source_hit = d0_match != 2'b00;
+      assign source_match0[source] = store_valid[0] && (store_set[0] == set);
+      assign source_match1[source] = store_valid[1] && (store_set[1] == set);
     end
   endgenerate
 
-  assign d0_store_hit = d0_match != 2'b00;
+  assign d0_match[0]   = (source_match0 & d0_source_take) != {D0_SOURCES{1'b0}};
+  assign d0_match[1]   = (source_match1 & d0_source_take) != {D0_SOURCES{1'b0}};
+  assign d0_source_hit = source_match0 | source_match1;
+
+  assign d0_store_hit  = d0_match != 2'b00;
 
   // Each way slot of the store read has its own copy of the hit, because a
   // single register would load every bit of the row.

@@ -5,16 +5,20 @@
 // did not finish with their code trees. The pipeline then sees arrays that
 // hold no error and a store that is never used.
 module bhn_dir_ecc #(
-    parameter SETS   = 2048,
-    parameter WAYS   = 16,
-    parameter SLOT_W = 64
+    parameter SETS       = 2048,
+    parameter WAYS       = 16,
+    parameter SLOT_W     = 64,
+    parameter D0_SOURCES = 1
 ) (
     input wire clk,
     input wire rst_n,
     input wire init_active,
 
-    input  wire [$clog2(SETS)-1:0] d0_set,
-    output wire                    d0_store_hit,
+    input  wire [           $clog2(SETS)-1:0] d0_set,
+    input  wire [D0_SOURCES*$clog2(SETS)-1:0] d0_source_set,
+    input  wire [             D0_SOURCES-1:0] d0_source_take,
+    output wire [             D0_SOURCES-1:0] d0_source_hit,
+    output wire                               d0_store_hit,
 
     input  wire                   d1_valid,
     input  wire [WAYS*SLOT_W-1:0] d1_array_row,
@@ -31,6 +35,10 @@ module bhn_dir_ecc #(
     input  wire                    d3_write,
     input  wire [$clog2(SETS)-1:0] d3_set,
     input  wire [ WAYS*SLOT_W-1:0] d3_row,
+    input  wire [ WAYS*SLOT_W-1:0] d3_resolved_row,
+    input  wire [      SLOT_W-1:0] d3_entry_early,
+    input  wire [      SLOT_W-1:0] d3_entry_late,
+    input  wire [        WAYS-1:0] d3_target,
     input  wire                    d3_has_target,
     input  wire [$clog2(WAYS)-1:0] d3_way,
     output wire [ WAYS*SLOT_W-1:0] wr_row,
@@ -54,6 +62,7 @@ module bhn_dir_ecc #(
     output wire [  $clog2(WAYS)-1:0] ecc_ue_way
 );
 
+  assign d0_source_hit   = {D0_SOURCES{1'b0}};
   assign d0_store_hit    = 1'b0;
   assign d1_store_row    = {(WAYS * SLOT_W) {1'b0}};
   assign d2_cancel       = 1'b0;

@@ -52,12 +52,12 @@ module tb_dir_ecc_store;
   // Each set may hold one stuck data cell. A row write rewrites the whole row,
   // so the array also holds at most one injected flip per set, and no codeword
   // reads with more than two wrong bits.
-  logic [  ROW_BITS-1:0] array_row    [SETS];
-  logic [CHECK_BITS-1:0] array_check  [SETS];
-  logic [  ROW_BITS-1:0] written_row  [SETS];
+  logic [  ROW_BITS-1:0] array_row       [SETS];
+  logic [CHECK_BITS-1:0] array_check     [SETS];
+  logic [  ROW_BITS-1:0] written_row     [SETS];
   logic [      SETS-1:0] stuck_on;
   logic [      SETS-1:0] stuck_value;
-  int                    stuck_bit    [SETS];
+  int                    stuck_bit       [SETS];
 
   // ==========================================================================
   // Design under test and its pipeline
@@ -120,6 +120,9 @@ module tb_dir_ecc_store;
       .rst_n          (rst_n),
       .init_active    (init_active),
       .d0_set         (d0_set),
+      .d0_source_set  (d0_set),
+      .d0_source_take (d0_valid),
+      .d0_source_hit  (),
       .d0_store_hit   (d0_store_hit),
       .d1_valid       (d1_valid),
       .d1_array_row   (d1_array_row),
@@ -189,20 +192,20 @@ module tb_dir_ecc_store;
   // its write carries an injected flip. A completed lookup of a held set frees
   // its entry, and so does an injected write. Every write of a held set
   // updates its row.
-  logic [           1:0] model_valid;
-  logic [           1:0] model_watch;
-  logic [     SET_W-1:0] model_set    [2];
-  logic [  ROW_BITS-1:0] model_row    [2];
-  logic [           1:0] model_d1_hit;
-  logic [           1:0] d0_match;
-  logic [           1:0] d3_match;
-  logic                  inject;
-  logic                  fill_any;
-  logic [           1:0] fill;
+  logic [         1:0] model_valid;
+  logic [         1:0] model_watch;
+  logic [   SET_W-1:0] model_set    [2];
+  logic [ROW_BITS-1:0] model_row    [2];
+  logic [         1:0] model_d1_hit;
+  logic [         1:0] d0_match;
+  logic [         1:0] d3_match;
+  logic                inject;
+  logic                fill_any;
+  logic [         1:0] fill;
 
   always_comb begin
     for (int entry = 0; entry < 2; entry++) begin
-      d0_match[entry] = model_valid[entry] && (model_set[entry] == d0_set);
+      d0_match[entry] = d0_valid && model_valid[entry] && (model_set[entry] == d0_set);
       d3_match[entry] = model_valid[entry] && (model_set[entry] == d3_set);
     end
     inject   = inj_armed && d3_write;
@@ -235,20 +238,20 @@ module tb_dir_ecc_store;
   // ==========================================================================
   // Test
   // ==========================================================================
-  int errors;
-  int store_reads;
-  int cancels;
-  int second_entry_reads;
-  int injections;
+  int                    errors;
+  int                    store_reads;
+  int                    cancels;
+  int                    second_entry_reads;
+  int                    injections;
 
   // Required rows
-  int match_beside_fill;
-  int full_store_cancels;
-  int fills_after_full;
-  int held_injections;
-  int hard_reports;
+  int                    match_beside_fill;
+  int                    full_store_cancels;
+  int                    fills_after_full;
+  int                    held_injections;
+  int                    hard_reports;
 
-  logic [SETS-1:0] went_to_array;
+  logic [      SETS-1:0] went_to_array;
 
   task automatic fail_check(string what);
     errors++;
@@ -287,14 +290,24 @@ module tb_dir_ecc_store;
     if (u_ecc.fill !== fill)
       fail_check($sformatf("set %0d filled entries %b, expected %b", d3_set, u_ecc.fill, fill));
     if ((u_ecc.store_valid !== model_valid) || (u_ecc.store_watch !== model_watch))
-      fail_check($sformatf("store valid %b watch %b, expected %b %b", u_ecc.store_valid,
-                           u_ecc.store_watch, model_valid, model_watch));
+      fail_check($sformatf(
+                 "store valid %b watch %b, expected %b %b",
+                 u_ecc.store_valid,
+                 u_ecc.store_watch,
+                 model_valid,
+                 model_watch
+                 ));
     for (int entry = 0; entry < 2; entry++) begin
       if (model_valid[entry] && ((u_ecc.store_set[entry] !== model_set[entry])
           || (u_ecc.store_row[entry] !== model_row[entry])))
-        fail_check($sformatf("store entry %0d holds set %0d row %h, expected set %0d row %h",
-                             entry, u_ecc.store_set[entry], u_ecc.store_row[entry],
-                             model_set[entry], model_row[entry]));
+        fail_check($sformatf(
+                   "store entry %0d holds set %0d row %h, expected set %0d row %h",
+                   entry,
+                   u_ecc.store_set[entry],
+                   u_ecc.store_row[entry],
+                   model_set[entry],
+                   model_row[entry]
+                   ));
     end
   endtask
 
@@ -310,12 +323,18 @@ module tb_dir_ecc_store;
     d1_watch       = (model_d1_hit & model_watch) != 2'b00;
     if (!d1_valid) return;
     if (d1_store_row !== ((model_d1_hit != 2'b00) ? intended : '0))
-      fail_check($sformatf("set %0d store read %h, expected %h (entries %b)", d1_set,
-                           d1_store_row, intended, model_d1_hit));
+      fail_check($sformatf(
+                 "set %0d store read %h, expected %h (entries %b)",
+                 d1_set,
+                 d1_store_row,
+                 intended,
+                 model_d1_hit
+                 ));
     for (int w = 0; w < WAYS; w++) begin
       faults = code_faults(d1_array_row[w*SLOT_W+:SLOT_W], d1_check_row[w*8+:8],
                            intended[w*SLOT_W+:SLOT_W]);
-      if (faults > 2) fail_check($sformatf("set %0d way %0d read with %0d faults", d1_set, w, faults));
+      if (faults > 2)
+        fail_check($sformatf("set %0d way %0d read with %0d faults", d1_set, w, faults));
       d1_single[w]        = faults == 1;
       d1_double[w]        = faults == 2;
       d1_syndrome[w*8+:8] = encode(d1_array_row[w*SLOT_W+:SLOT_W]) ^ d1_check_row[w*8+:8];
@@ -336,8 +355,8 @@ module tb_dir_ecc_store;
       for (int w = 0; w < WAYS; w++) if (d2_double[w]) expected[w*SLOT_W+:SLOT_W] = POISON_SLOT;
     end
     if (d2_cancel !== (error && !d2_from_store))
-      fail_check($sformatf("set %0d cancel %b, expected %b", d2_set, d2_cancel,
-                           error && !d2_from_store));
+      fail_check($sformatf(
+                 "set %0d cancel %b, expected %b", d2_set, d2_cancel, error && !d2_from_store));
     if (d2_row_fixed !== expected)
       fail_check($sformatf("set %0d decision row %h, expected %h", d2_set, d2_row_fixed, expected));
     d2_hard = d2_from_store && d2_watch && error;
@@ -348,7 +367,8 @@ module tb_dir_ecc_store;
     int ce_way;
     int ue_way;
     if (ecc_valid !== (d3_cancel || d3_hard))
-      fail_check($sformatf("set %0d event %b, expected %b", d3_set, ecc_valid, d3_cancel || d3_hard));
+      fail_check($sformatf("set %0d event %b, expected %b", d3_set, ecc_valid, d3_cancel || d3_hard
+                 ));
     if (ecc_valid !== 1'b1) return;
     ce_way = 0;
     ue_way = 0;
@@ -356,19 +376,38 @@ module tb_dir_ecc_store;
       if (d3_single[w]) ce_way = w;
       if (d3_double[w]) ue_way = w;
     end
-    if ((ecc_hard !== d3_hard) || (ecc_set !== d3_set)
-        || (ecc_ce_count !== CNT_W'($countones(d3_single)))
-        || (ecc_ue_count !== CNT_W'($countones(d3_double))))
-      fail_check($sformatf("set %0d event hard %b ce %0d ue %0d, expected hard %b ce %0d ue %0d",
-                           d3_set, ecc_hard, ecc_ce_count, ecc_ue_count, d3_hard,
-                           $countones(d3_single), $countones(d3_double)));
+    if ((ecc_hard !== d3_hard) || (ecc_set !== d3_set) || (ecc_ce_count !== CNT_W'($countones(
+            d3_single
+        ))) || (ecc_ue_count !== CNT_W'($countones(
+            d3_double
+        ))))
+      fail_check($sformatf(
+                 "set %0d event hard %b ce %0d ue %0d, expected hard %b ce %0d ue %0d",
+                 d3_set,
+                 ecc_hard,
+                 ecc_ce_count,
+                 ecc_ue_count,
+                 d3_hard,
+                 $countones(
+                     d3_single
+                 ),
+                 $countones(
+                     d3_double
+                 )
+                 ));
     if ((d3_single != '0) && ((ecc_ce_way !== WAY_W'(ce_way))
         || (ecc_ce_syndrome !== d3_syndrome[ce_way*8+:8])))
-      fail_check($sformatf("set %0d corrected way %0d syndrome %h, expected %0d %h", d3_set,
-                           ecc_ce_way, ecc_ce_syndrome, ce_way, d3_syndrome[ce_way*8+:8]));
+      fail_check($sformatf(
+                 "set %0d corrected way %0d syndrome %h, expected %0d %h",
+                 d3_set,
+                 ecc_ce_way,
+                 ecc_ce_syndrome,
+                 ce_way,
+                 d3_syndrome[ce_way*8+:8]
+                 ));
     if ((d3_double != '0) && (ecc_ue_way !== WAY_W'(ue_way)))
-      fail_check($sformatf("set %0d uncorrectable way %0d, expected %0d", d3_set, ecc_ue_way,
-                           ue_way));
+      fail_check($sformatf("set %0d uncorrectable way %0d, expected %0d", d3_set, ecc_ue_way, ue_way
+                 ));
   endtask
 
   // Model state after the clock edge
