@@ -1807,6 +1807,11 @@ Most points are one flit or handshake. The others are judged as follows:
 - A directory error is counted when software reads the counter that reports
   it. Its kind is that of the counter that changed, and its source is the
   source that the test lets look the set up first after it placed the error.
+- Requests for sets in which a test holds a directory cell stuck count as
+  looked up together when they enter REQ within 8 cycles of each other. A
+  flip counts as armed over an error when ECC_INJECT is armed as a request
+  enters for a set that holds a stuck cell, or an error that no read of
+  ECC_CE_INFO has named since it was placed.
 
 The cover points and the tests that reach them on the large and small builds
 are listed below.
@@ -1845,4 +1850,10 @@ dir_error.source_by_kind                         corrected and uncorrectable dir
                                                  flush, a scrub visit and a patrol visit
 reset_traffic.in_flight                          reset with core requests, transactions   reset_mid, tx_reset_mid,
                                                  or DMA transfers in progress             dma_reset_mid
+corrected_row_store.pressure                     requests to two and to three or more     ecc_store_pressure,
+                                                 sets with stuck cells together, a        ecc_store_churn, ecc_store_patrol,
+                                                 second request to such a set, a request  ecc_store_flip
+                                                 to one while patrol is on, and a
+                                                 request while a flip is armed over an
+                                                 error of its set
 ================================================ ======================================== ==================================

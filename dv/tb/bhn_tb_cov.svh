@@ -77,6 +77,12 @@ localparam int COV_POISON_DMA_READ      = 9;
 localparam int COV_POISON_DMA_WRITE     = 10;
 localparam int COV_POISON_NONE          = -1;
 
+localparam int COV_STORE_TWO_SETS       = 0;
+localparam int COV_STORE_THREE_SETS     = 1;
+localparam int COV_STORE_SET_AGAIN      = 2;
+localparam int COV_STORE_BESIDE_PATROL  = 3;
+localparam int COV_STORE_FLIP_OVER      = 4;
+
 // ============================================================================
 // Covergroups
 // ============================================================================
@@ -261,6 +267,17 @@ covergroup poisoned_answer with function sample (int class_value);
   }
 endgroup
 
+// Requests that meet stuck rows or an armed flip over a placed error
+covergroup corrected_row_store with function sample (int case_value);
+  pressure: coverpoint case_value {
+    bins two_stuck_sets        = {COV_STORE_TWO_SETS};
+    bins three_stuck_sets      = {COV_STORE_THREE_SETS};
+    bins stuck_set_again       = {COV_STORE_SET_AGAIN};
+    bins request_beside_patrol = {COV_STORE_BESIDE_PATROL};
+    bins flip_over_error       = {COV_STORE_FLIP_OVER};
+  }
+endgroup
+
 covergroup reset_traffic with function sample (int open_value);
   in_flight: coverpoint open_value {
     bins core_requests = {COV_RESET_CORE_REQUESTS};
@@ -318,6 +335,7 @@ class bhn_cov;
   reset_traffic          reset_traffic_cg;
   directory_error        directory_error_cg;
   poisoned_answer        poisoned_answer_cg;
+  corrected_row_store    corrected_row_store_cg;
 
   // Hits by point name, printed with +COVER_REPORT
   int unsigned           hits             [string];
@@ -330,6 +348,7 @@ class bhn_cov;
   localparam longint RACE_WINDOW  = 24;
   localparam longint SNAPSHOT_AGE = 512;
   localparam longint HISTORY_AGE  = 8192;
+  localparam longint TOGETHER     = 8;
 
   bhn_cov_req            open             [int];
   bhn_cov_req            settling         [$];
@@ -373,6 +392,10 @@ class bhn_cov;
   bit                    ecc_log_address_seen;
   logic        [31:0]    ecc_log_address;
 
+  // Sets with a stuck cell, and when a request for each last entered
+  bit                    ecc_stuck        [int];
+  longint                stuck_entered    [int];
+
   // Poisoned ways, and the requests that entered while their set held one
   bit                    poisoned         [int] [int];
   int                    poison_req       [int];
@@ -380,21 +403,22 @@ class bhn_cov;
   int                    poison_dma_write [int] [$];
 
   function new(bhn_env env);
-    this.env             = env;
-    cfg                  = env.cfg;
-    request_lookup_cg    = new;
-    sharer_format_cg     = new;
-    conflict_decision_cg = new;
-    abort_cause_cg       = new;
-    corner_case_cg       = new;
-    retry_grant_cg       = new;
-    dma_response_cg      = new;
-    atomic_operation_cg  = new;
-    flush_entry_cg       = new;
-    error_log_cg         = new;
-    reset_traffic_cg     = new;
-    directory_error_cg   = new;
-    poisoned_answer_cg   = new;
+    this.env               = env;
+    cfg                    = env.cfg;
+    request_lookup_cg      = new;
+    sharer_format_cg       = new;
+    conflict_decision_cg   = new;
+    abort_cause_cg         = new;
+    corner_case_cg         = new;
+    retry_grant_cg         = new;
+    dma_response_cg        = new;
+    atomic_operation_cg    = new;
+    flush_entry_cg         = new;
+    error_log_cg           = new;
+    reset_traffic_cg       = new;
+    directory_error_cg     = new;
+    poisoned_answer_cg     = new;
+    corrected_row_store_cg = new;
     clear();
   endfunction
 
@@ -421,6 +445,8 @@ class bhn_cov;
     ecc_placed.delete();
     ecc_consumed.delete();
     ecc_marked.delete();
+    ecc_stuck.delete();
+    stuck_entered.delete();
     poisoned.delete();
     poison_req.delete();
     poison_dma_read.delete();
@@ -604,6 +630,18 @@ class bhn_cov;
     hit({"poisoned_answer.request_class.", names[class_value]});
   endfunction
 
+  function void sample_store(int case_value);
+    string names[5] = '{
+        "two_stuck_sets",
+        "three_stuck_sets",
+        "stuck_set_again",
+        "request_beside_patrol",
+        "flip_over_error"
+    };
+    corrected_row_store_cg.sample(case_value);
+    hit({"corrected_row_store.pressure.", names[case_value]});
+  endfunction
+
   function void report();
     foreach (hits[name]) $display("COVER %s %0d", name, hits[name]);
   endfunction
@@ -737,6 +775,7 @@ class bhn_cov;
     open[core*256+tag] = req;
     if ((op > `BHN_OP_ATOM_XOR) || (addr[8:6] != 3'(cfg.slice_id))) return;
     directory_request(core * 256 + tag, op, line);
+    store_request(int'(cfg.set_of(line)));
 
     // directory state and conflict sets
     begin
@@ -1149,6 +1188,32 @@ class bhn_cov;
   // Called by a test that flips a cell of the directory arrays directly
   function void ecc_planted(int set);
     ecc_placed[set] = now;
+  endfunction
+
+  // Called by a test that holds a cell of the set's row stuck
+  function void ecc_stuck_set(int set);
+    ecc_stuck[set] = 1'b1;
+  endfunction
+
+  // Requests to stuck sets that enter REQ within TOGETHER cycles of each
+  // other count as looked up together. A flip counts as armed over an error
+  // when the set holds a stuck cell or an error that no report has named.
+  function void store_request(int set);
+    int together;
+    if (ecc_inject_armed &&
+        (ecc_stuck.exists(set) ||
+         (ecc_placed.exists(set) && (!ecc_consumed.exists(set) ||
+                                     (ecc_consumed[set] < ecc_placed[set])))))
+      sample_store(COV_STORE_FLIP_OVER);
+    if (!ecc_stuck.exists(set)) return;
+    if (ecc_patrol) sample_store(COV_STORE_BESIDE_PATROL);
+    if (stuck_entered.exists(set) && (now - stuck_entered[set] <= TOGETHER))
+      sample_store(COV_STORE_SET_AGAIN);
+    stuck_entered[set] = now;
+    together = 0;
+    foreach (stuck_entered[other]) if (now - stuck_entered[other] <= TOGETHER) together++;
+    if (together == 2) sample_store(COV_STORE_TWO_SETS);
+    if (together >= 3) sample_store(COV_STORE_THREE_SETS);
   endfunction
 
   function void touch(int set, int source);
