@@ -820,6 +820,7 @@ module tb;
   `include "bhn_tests_cover.svh"
   `include "bhn_tests_ecc_maint.svh"
   `include "bhn_tests_rate.svh"
+  `include "bhn_tests_ecc_store.svh"
 
   // ==========================================================================
   // Test selection and result

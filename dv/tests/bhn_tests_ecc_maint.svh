@@ -888,7 +888,7 @@ task automatic run_test_ecc_maint(string name);
     "patrol_visit":              t_patrol_visit();
     "snoop_unexp_rsp":           t_snoop_unexp_rsp();
     "ecc_uncorrectable_sources": t_ecc_uncorrectable_sources();
-    default:                     env.sb.error($sformatf("unknown test %s", name));
+    default:                     run_test_ecc_store(name);
   endcase
   join
 endtask
