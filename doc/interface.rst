@@ -1679,7 +1679,12 @@ ways (8.2, 14.6)                ``bhn_dir_ecc``,         ``ecc_correct_sources``
                                 ``bhn_dir_pipe``,        ``ecc_stuck_bit``,
                                 ``bhn_dir_ways``,        ``ecc_poison_answers``,
                                 ``bhn_dir_decide``       ``ecc_poison_writeback``,
-                                                         ``ecc_recovery``, ``ecc_random``
+                                                         ``ecc_recovery``, ``ecc_random``,
+                                                         ``ecc_store_pressure``,
+                                                         ``ecc_store_churn``,
+                                                         ``ecc_store_patrol``,
+                                                         ``ecc_store_flip``,
+                                                         ``ecc_store_flip_stuck``
 Registers and interrupt (15)    ``bhn_regs``             ``regs``, ``ecc_regs``
 Flush (15.3)                    ``bhn_maint``            ``flush_idle``, ``flush_states``,
                                                          ``flush_busy``
