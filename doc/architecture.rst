@@ -461,7 +461,8 @@ D2    Select the hit way and decode its entry. Make the directory decision and t
       buffer space. Decide the cancel and correct each way.
 D3    Encode and write the next entry, or the corrected row after a cancel, with
       its check bits, and the pseudo-LRU state. Return the result to the tracker or
-      complete the Evict. Insert the victim into the eviction buffer. Send abort
+      complete the Evict. Insert the victim into the eviction buffer. Form the
+      abort cores and snoop targets from the D2 flags and vectors, and send abort
       requests to the abort engine.
 ===== ==================================================================================
 
@@ -606,7 +607,8 @@ entry, entry 0 first, and sets its valid and watch bits. When both entries are
 valid, the corrected row goes to the array only. The fill choice and the load
 of the row registers depend on D3 alone, never on the source that D0 chooses.
 
-D0 compares its set with both entries. On a match, D1 takes the row from the
+D0 compares the set of each source with both entries beside the source choice,
+and the chosen source selects the match. On a match, D1 takes the row from the
 store instead of the array, with the bank select off and the store row ORed
 into the decision row. A row from the store is never cancelled, so the second
 attempt of a cancelled lookup completes even when a cell of its row is stuck.
@@ -994,7 +996,10 @@ never follows a slice abort of its core by one or two cycles.
 
 The speculative set map in ``bhn_spec_set_map`` holds one bit per set. D3 sets
 a bit when it writes a speculative bit into the set, and a scrub visit clears
-it when none is left. A scrub visit reads its set and rewrites every way with
+it when none is left. A mark or clear waits one cycle in a pending register
+before it is written into the map, and the map output applies the pending one,
+so every reader sees it in the cycle after D3 as before while the late D3
+decision loads a few registers rather than every bit of the map. A scrub visit reads its set and rewrites every way with
 its stale bits resolved. The scrubber finds the next marked set from a summary
 bit per group of 32 sets and then takes the marked sets of a group word one per
 cycle, so unmarked sets cost no slot. The offered set sits in a candidate
@@ -1075,12 +1080,24 @@ not fit in series in one stage, so D1 registers the per-way masks and the
 result of comparing the holder counts of every pair of ways, and D2 only masks
 and selects (Bayburt-HN Design Review, row 10). D1 also decodes the core of the
 requester into a one-hot vector. D2 picks the lowest free or dead way of the
-victim choice by prefix ORs, and selects the abort vectors once, after the
-decision. The search of D0 for sets held in D1 to D3 and for the bank that D3
-writes reads copies of the stage sets kept for it alone. The buffer trees of
-the address registers, which load the tag compares, the array addresses and the
-lookups of other units, therefore do not come before the source choice and the
-array enables.
+victim choice by prefix ORs. It registers the abort and snoop flags of the
+decision beside the vectors that they select (the victim's aborts, the conflict
+set, the holders and the requester), and D3 forms the abort cores, the false
+aborts and the snoop targets with one AND-OR, so no late decision flag loads a
+vector of core bits. The search of D0 for sets held in D1 to D3 and for the
+bank that D3 writes reads copies of the stage sets kept for it alone. The buffer
+trees of the address registers, which load the tag compares, the array
+addresses and the lookups of other units, therefore do not come before the
+source choice and the array enables.
+
+The source choice of D0 starts from registers. The Evict queue and the
+re-offer queue keep their head entry in a register, and the interlock compares
+the re-offered Evict and the queue head side by side, so the re-offer valid
+selects only the result. Each source's bank select, array read select, array
+row and corrected-row store match are formed beside the arbitration, and the
+one-hot choice selects them. The urgency of a scrub visit arrives late from the
+scrubber, so an urgent visit overrides the choice last. The load of the
+corrected-row store depends on D3 alone (section 5.7).
 
 The tracker keeps its late signals, which are the grants of its arbiters, the
 ready of the pipeline and the allocation decision, off wide logic. Each grant
@@ -1108,10 +1125,20 @@ Memory port       The free-line picks of the write-back buffer and the write
                   ordering table are one-hot prefix ORs. The line of a pending
                   read is compared with a new reservation as both are written.
                   Two W output registers take turns, so WREADY enables no data
-                  bit. The full flag of the write ordering table is a register.
+                  bit. The full flag of the write ordering table is a register,
+                  and so is the ready flag of each committed write-back line,
+                  formed from its next wait sets.
+Abort engine      Each transaction record keeps in a register whether it offers
+                  an answer, so the round-robin answer choice starts from
+                  registers, and a take needs only the grant and the room of
+                  the output register.
+Scrubber          The lowest marked group is found in two levels, blocks of
+                  eight groups and then the blocks, so the word select waits on
+                  one short priority.
 FIFOs             Every FIFO decodes its next full and empty flags from its
                   count, so the AW issue and the push and pop of a FIFO only
-                  select them.
+                  select them. The Evict queue and the re-offer queue keep a
+                  head register that follows the entry at the read pointer.
 Snoop unit        A launch is known to have a target before its target vector
                   is selected.
 DMA port          The line offset of the read beat being sent is a register,
@@ -1142,9 +1169,12 @@ D2 cancel                 The AND of three registers (lookup valid, syndrome OR,
 D2 correction toward D3   From the registered syndromes, an 8-bit compare with each
                           column, the XOR into the row and the select of the poisoned slot,
                           into the D3 row register. It runs beside the decision.
-D3 encoder                After the entry encoder and the resolve of each slot, five levels
-                          of two-input XOR and the injection XOR to the data pins of the
-                          check macros. The injection mask comes from registers.
+D3 encoder                Each resolved slot has its own encoder, and the new entry is
+                          encoded in two parts, the fields ready early (state and tag) and
+                          the rest. The target way selects finished check bits for each
+                          slot, the injection flip is applied, and the check bits of the
+                          late fields are XORed in last. The injection mask comes from
+                          registers.
 ========================= ==================================================================
 
 The synthesis timing run of the full-size design (``make synth``) checks these
@@ -1345,7 +1375,8 @@ Abort engine           One state per record, an Abort only for the epoch a recor
                        left and at most one per core and epoch, no Commit answered while
                        a lookup of its window can still abort it, answers only to
                        requests taken, AbortAck owed only after the Abort left, slice
-                       aborts and Abort flits only with the four causes it encodes.
+                       aborts and Abort flits only with the four causes it encodes, and
+                       each record's answer register equal to the answers it holds.
 Scrubber               A visit at least every period while a set is marked, at most 16
                        cycles apart while a TxBegin is held, visits only of sets marked
                        in the pass, every set marked at a pass start visited or
@@ -1368,7 +1399,8 @@ Direct transfer        R beats in order with the last beat second, steering tags
 Memory port            AXI payload stable until ready, full write strobes, two W beats
                        per AW with WLAST on the second, one read per ARID, no AR before
                        older writes of its line have their B, no AW while an older write
-                       of its line awaits B, no write-back line granted twice.
+                       of its line awaits B, no write-back line granted twice, and each
+                       line's ready flag equal to its wait sets.
 Registers              APB setup and access phases, zero wait states, the error log held
                        until cleared, overflow only with a valid entry, every error event
                        logged or counted as overflow, irq as the AND of status and enable.
@@ -1381,7 +1413,8 @@ DMA port               AXI payload held until taken, no address ready in reset o
                        requests only for an entry not yet sent, read data and ends only
                        for an entry sent to the tracker.
 FIFO                   Count in range, full and empty flags consistent, output held until
-                       taken.
+                       taken, and the output equal to the entry at the read pointer while
+                       valid.
 Top level              An Abort on SNP within the limit of the Bayburt-HN Interface
                        Specification, section 9.7, counted from the D0 of the deciding
                        lookup while SNP holds a credit and no other Abort waits, timed

@@ -17,7 +17,8 @@ which changed rows 8 and 19, and rows 29 to 38 by the review of the far atomic
 and DMA design. Row 39 was found by a top-level test, row 40 by the message
 model with far atomics, row 41 by a top-level test that queues far more requests
 than there are places, and row 42 by a seed sweep of the random tests. Rows 43
-to 47 are the faults found by the review of the directory ECC design.
+to 47 are the faults found by the review of the directory ECC design, and row
+48 was found by the synthesis timing run.
 
 2 Severity
 ==========
@@ -342,4 +343,14 @@ No.  Failing case                       Severity Fix, or reason for none        
                                                  is a target (Interface
                                                  Specification, section 16,
                                                  Microarchitecture, section 5.9).
+48   The fill choice of the             high     A fill takes a free entry, entry 0   make synth,
+     corrected-row store took the D0             first, and depends on D3 alone,      tb_dir_ecc_store
+     match of the same cycle, so the             because the entry that D0 matches is
+     source choice of D0 drove the load          always valid (Microarchitecture,
+     enable of every row register of             section 5.7). The source choice of
+     the store, 1,024 per entry in the           D0, the abort and snoop vectors, the
+     large build. The path had no                speculative set map and the
+     margin, and its synthesized delay           check-bit encoder keep late selects
+     moved by some 200 ps with                   off wide loads the same way (section
+     unrelated logic.                            11.1).
 ==== ================================== ======== ==================================== ======================
