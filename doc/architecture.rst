@@ -123,31 +123,30 @@ hold only data, such as flit and request fields, pipeline stage fields, queue
 and table storage, captured error details and line data. Each is written no
 later than the valid bit, state or count that qualifies it, and is read only
 while that qualifier is set, so its value from before the first write is never
-used. About 27,900 register bits of the small build's netlist (``make synth``)
-have no reset.
+used.
 
 ``make gatesim`` holds the reset for 8 cycles with every other input unknown
-and reports the registers that are still unknown. In the small build the reset
-testbench finds 25,875 unknown bits in 843 registers. The reset check of
-synthesis counts 27,167 bits in 712 registers, counting only bits on which an
-output depends. It propagates unknown values more pessimistically than the cell
+and reports the registers that are still unknown. In the small build's routed
+netlist (``GATESIM_FROM=routed``) the reset testbench finds 27,518 of the 37,155
+register bits unknown, in 869 registers. The reset check of synthesis counts
+27,518 bits in 711 registers, counting only bits on which an output depends. It propagates unknown values more pessimistically than the cell
 models do, so it also counts stage fields that the simulation resolves, such as
 the D3 decision fields of the directory pipeline.
 
 The registers without reset of the small build are listed by unit below, with
-the bits that the reset testbench finds unknown and the reset registers that
-qualify them.
+the bits that the reset testbench finds unknown in the routed netlist and the
+reset registers that qualify them.
 
 ==================== ====== ============================================= ==========================================
 Unit                 Bits   Registers without reset                       Qualified by
 ==================== ====== ============================================= ==========================================
-Ingress              1,971  REQ and DAT receive buffers, error            buffer and queue counts,
+Ingress              1,987  REQ and DAT receive buffers, error            buffer and queue counts,
                             completion queue, dispatch fields             ``disp_dest_reg``,
                             (``disp_*``), error details (``err_*``),      ``err_valid_reg``, ``rsp_valid_reg``
                             RSP flit
 Egress               433    SNP, RSP and DAT output flits                 ``snp_valid_reg``, ``rsp_valid_reg``,
                                                                           ``dat_valid_reg``
-Tracker              4,067  entry fields (address, tag, source, class,    entry state (one-hot, reset to free),
+Tracker              4,091  entry fields (address, tag, source, class,    entry state (one-hot, reset to free),
                             atomic operation, way, write-back line,       queue counts and head valid,
                             snoop targets and operation, grant, response  ``last_write_reg``, ``offer_valid_reg``,
                             operation, status and state), request queue   ``owe_core_reg``, DMA select,
@@ -156,18 +155,21 @@ Tracker              4,067  entry fields (address, tag, source, class,    entry 
                             owed place, ack table lines, CompAck and      ``snd_hold_valid_reg``,
                             retire IDs, response flit, error details,     ``steer_valid_reg``
                             send holding fields, steer IDs
-Directory pipeline   554    D1 to D3 stage fields (address, request tag,  ``d1_valid_reg``, ``d2_valid_reg``,
+Directory pipeline   1,994  D1 to D3 stage fields (address, request tag,  ``d1_valid_reg``, ``d2_valid_reg``,
                             fill way, bank select, pseudo-LRU row, D2     ``d3_valid_reg``, ``d3_flush_reg``,
-                            decode and compare results, D3 decision),     Evict queue counts
-                            timestamps of the conflict arbiter, flush
-                            set bits, Evict queue storage
-Snoop unit           679    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
+                            decode and compare results, D3 decision),     Evict queue and re-offer counts,
+                            timestamps of the conflict arbiter, flush     store entry valid bits, pending
+                            set bits, Evict queue and re-offer storage    flags of the speculative set map
+                            and head registers, corrected-row store
+                            sets and rows, pending sets of the
+                            speculative set map
+Snoop unit           695    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
                             completions, response flit, select and        ``evs_done_valid_reg``,
                             responder, error details, snoop FIFO          ``rsp_valid_reg``, ``err_valid_reg``,
                             storage, eviction buffer line, targets,       FIFO count, eviction buffer entry state
                             holder count, write-back line and its         and its steer, release and end valid bits
                             steer, release and end IDs
-Direct transfer      5,763  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
+Direct transfer      5,866  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
                             and pending fields, steering write-back       ``pend_valid_reg``, ``st_valid_reg``,
                             lines, completion fields, output FIFO         ``done_valid_reg``, FIFO count,
                             storage, line operation fields, beats and     ``op_valid_reg``, ``x_valid_reg``,
@@ -189,8 +191,9 @@ Abort engine         383    transaction record tags and status, Abort     ``imm_
                             and response output fields, AbortAck source,  ``out_valid_reg``, ``aack_valid_reg``,
                             error details                                 error valid bits
 Maintenance          15     flush set, way and eviction buffer entry      flush ``state_reg``
-Registers            63     error log input, copy of ``slice_id``         ``err_in_valid_reg``, and ``slice_id`` is
-                                                                          static
+Scrubber             10     spare set                                     ``spare_valid_reg``
+Registers            97     error log input, latest corrected error,      ``err_in_valid_reg``, ``ecc_valid_reg``,
+                            copy of ``slice_id``                          and ``slice_id`` is static
 ==================== ====== ============================================= ==========================================
 
 Some of these registers have the names of control registers but hold data, as
