@@ -218,8 +218,9 @@ Register                                     Content
 The large build has the same kinds of register. Its request queue, operand
 array and write-back buffer lines are macros, and it adds the registered tile
 select of the pseudo-LRU wrapper, which follows each read. In the large build
-the reset testbench finds 30,662 unknown bits and the reset check counts 33,363
-bits in 1,405 registers (``make gatesim BUILD=large``).
+the routed netlist's reset testbench finds 33,485 unknown bits in 1,734
+registers and the reset check counts 33,485 bits in 1,404 registers (``make
+gatesim BUILD=large GATESIM_FROM=routed``).
 
 3 Request flow
 ==============

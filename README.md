@@ -148,54 +148,65 @@ synthesis step of `make pnr`.
 | DMA port lines per cycle, 120-cycle memory, four accesses in flight: full-line reads | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
-| Top-level test runs passed, each test once (proof build, in the simulator: 94 of 95, with one listed known issue) | 140 of 140 | 138 of 139, with one listed known issue | all | `make test` |
+| Top-level test runs passed, each test once (proof build, in the simulator: 95 of 96, with one listed known issue) | 145 of 145 | 143 of 144, with one listed known issue | all | `make test` |
 | Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others) | 17 of 17 / 16 of 16 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,620 of 3,711 (97.5 %) | 3,568 of 3,648 (97.8 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,443 of 1,481 (97.4 %) | 1,430 of 1,460 (97.9 %) | at least 90 % | `make coverage` |
-| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 181 of 199, 18 waived | 181 of 199, 18 waived | all hit or waived | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,674 of 3,760 (97.7 %) | 3,620 of 3,697 (97.9 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,465 of 1,501 (97.6 %) | 1,451 of 1,480 (98.0 %) | at least 90 % | `make coverage` |
+| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 186 of 204, 18 waived | 186 of 204, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
 | Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make pnr` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −121.4 ps (854 endpoints, see known issues) | −29.2 ps (336 endpoints, see known issues) | at least 0 | `make pnr` (synthesis step) |
-| Setup slack by the layout estimate of the same run | +6 ps | +5 ps | none | `make pnr` (synthesis step) |
-| Cells / registers | 371,783 / 63,595 | 167,334 / 36,964 | | `make pnr` (synthesis step) |
-| Routed setup WNS / TNS at WC | +123.5 ps / 0 ps | +374.9 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at WC | +50.4 ps | +51.1 ps | at least 0 | `make pnr` |
-| Routed setup WNS at BC | +628.8 ps | +723.3 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +7.0 ps | +14.6 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances (see known issues) | 8,063 of 436,928 (1.8 %) | 6,842 of 189,294 (3.6 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 420,869.8 um2 / 38.2 % | 126,559.5 um2 / 41.8 % | | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −28.1 ps (125 endpoints, see known issues) | +67.7 ps | at least 0 | `make pnr` (synthesis step) |
+| Setup slack by the layout estimate of the same run | +16 ps | +8 ps | none | `make pnr` (synthesis step) |
+| Cells / registers | 373,122 / 64,007 | 173,297 / 37,155 | | `make pnr` (synthesis step) |
+| Routed setup WNS / TNS at WC | +124.6 ps / 0 ps | +260.3 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at WC | +50.3 ps | +50.8 ps | at least 0 | `make pnr` |
+| Routed setup WNS at BC | +617.3 ps | +686.0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +6.4 ps | +9.5 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances (see known issues) | 6,719 of 440,972 (1.5 %) | 7,274 of 196,255 (3.7 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 420,869.8 um2 / 38.3 % | 127,136.4 um2 / 41.8 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
-| Layout run time, both builds side by side (large on four cores, small on three) | 660 s | 276 s | | `make pnr` |
+| Layout run time, both builds side by side (large on four cores, small on three), beside a CI run on the same eight cores | 2,946 s | 2,035 s | | `make pnr` |
 | Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
-| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,366 / 36,245 | 27,396 / 28,790 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
-| Mutants in the table (78 drawn, 7 lines gone, 71 rows), all units run in CI | 65 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
+| Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator, on the tree before the holder rule of interface specification section 9.4 and the output hold budget | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
 | Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
 | Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
 | Protocol model runs passed on the release 1.0 tree (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s). The models are unchanged. | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with unit testbench builds in Verilator on the same machine for about its first 15 minutes (lint 817 s, elab 103 s, test 3,188 s, then coverage 32 s, formal 1,014 s, mutants-ci 909 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 53 min 37 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
+| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with both layouts of `make pnr` running on the same machine for the whole run (lint 1,189 s, elab 122 s, test 3,361 s, then coverage 24 s, formal 1,724 s, mutants-ci 587 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 56 min 27 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
 | CI run on two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of release 1.0, with the release 1.0 tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s). Not run on this tree. | 98 min 22 s | | inside 120 minutes on 2 | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate in either build. `make pnr`'s
-  synthesis step on this tree gives −121.4 ps on 854 endpoints in the large
-  build, from the Evict re-offer queue's empty flag into the row registers of
-  the corrected-row store, with 8 more endpoints at −27.8 ps from D3's target
-  register into the check-bit arrays, and −29.2 ps on 336 endpoints of the
-  same re-offer family in the small build. The step times an ideal clock
-  with no repair. The layout estimates of the same runs meet the clock by +6 ps and +5 ps, and both
-  routed builds meet it (see the table). The figure moves by 50 to 150 ps
-  between runs of nearby RTL: the previous tree gave −10.3 ps on 8 endpoints
-  (large) and −106.3 ps on 13 endpoints (small), and release 1.0 gave
-  −192.9 ps on 326 endpoints in the large build and +81.8 ps in the small
-  build.
+- 533 MHz is not met at the synthesis gate in the large build. `make pnr`'s
+  synthesis step on this tree gives −28.1 ps on 125 endpoints there: 120 from
+  the tracker entries' state through the allocation decision into the age
+  matrix of the issue choice (`u_tracker.u_issue.u_age.older_reg`), and 5 from
+  the scrubber's word into its group mask (−12.6 ps). The small build meets it
+  (+67.7 ps). The step times an ideal clock with no repair. The layout
+  estimates of the same runs meet the clock by +16 ps and +8 ps, and both
+  routed builds meet it (see the table). The D0 source choice, the
+  corrected-row store, the D3 abort and snoop vectors, the speculative set
+  map, the check-bit encoder, the scrubber's group search, the abort engine's
+  answer choice and the write-back buffer's ready flags were restructured so
+  that no late select drives a wide load (Microarchitecture section 11.1).
+  That took the families of the previous tree (−121.4 ps on 854 endpoints in
+  the large build, −29.2 ps on 336 in the small build) off the list. The
+  figure still moves by 50 to 150 ps between runs of nearby RTL, and paths
+  with less than about 150 ps of margin remain in both builds: in runs of
+  intermediate trees the scrubber's group search failed by up to 92 ps and
+  the memory read's AR line register by 97 ps (small). The age matrix holds
+  4,096 bits in the large build and loads under the allocation decision of
+  the same cycle, the structure that the store had, and it was not
+  restructured. Applying each allocation one cycle later, with the pending
+  allocation folded into the matrix that the issue choice reads, would take
+  the decision off that load.
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
   row sit side by side, each east of a 14 um channel that holds no cell rows
@@ -216,8 +227,8 @@ Each line gives an open item and its reason. None of them fails CI.
 - The small build's macros are placed by script
   (`syn/layout/macro_place_small.tcl`): two rows of four directory arrays
   with their check-bit arrays from the west edge and one east column of the
-  pseudo-LRU and line-buffer arrays. Its routed setup slack is +433.0 ps,
-  against +502.0 ps with the macro placer of release 1.0.
+  pseudo-LRU and line-buffer arrays. Its routed setup slack is +260.3 ps on
+  this tree, against +502.0 ps with the macro placer of release 1.0.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
   the same tree. In the routed builds of `make pnr`, read from their final
@@ -230,9 +241,9 @@ Each line gives an open item and its reason. None of them fails CI.
 - Both ends of every port keep one hold budget of 5 % of the period
   (93.75 ps, interface specification section 3), so every registered output
   is held by hold buffers until that time after the clock edge. The layouts
-  with this budget insert 8,063 (large) and 6,842 (small) hold buffers,
-  against 1,362 and 893 in the earlier layouts, whose constraints checked no
-  minimum time at the outputs.
+  of this tree insert 6,719 (large) and 7,274 (small) hold buffers, against
+  1,362 and 893 in the layouts before this budget, whose constraints checked
+  no minimum time at the outputs.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
   top-level checker, so the abort-latency test cannot run at gate level. The
@@ -386,10 +397,27 @@ Each line gives an open item and its reason. None of them fails CI.
   once, a lookup can take more than two attempts, since the store has two
   entries (Microarchitecture section 5.7).
 - The corrected-row store proof (`dir_ecc_store`) runs on the row check
-  alone, with 8-bit slots and 2 and 4 sets, assumes at most one wrong bit per
-  way's codeword in each read, and does not cover the pipeline's wiring of a
-  cancel's corrected write, which `tb_dir_ecc` and the top-level tests
-  exercise. The held-TxBegin proof takes every scrub visit as completed three
+  alone, with one D0 source, 8-bit slots and 2 and 4 sets, assumes at most
+  one wrong bit per way's codeword in each read, and does not cover the
+  pipeline's five-source store compare or its wiring of a cancel's corrected
+  write, which `tb_dir_ecc`, the pipeline's unit testbenches and the
+  top-level tests exercise. The store's update of a held entry by a write,
+  its invalidation by an injected write and the cancel of a held set act
+  only if the set interlock fails, because the lookup that reads a held entry
+  is the only one of its set in D1 to D3 and is never cancelled (the proof
+  asserts the second). They stay as a guard, and no test reaches them.
+- The top-level store tests (`ecc_store_pressure`, `ecc_store_churn`,
+  `ecc_store_patrol`, `ecc_store_flip`, `ecc_store_flip_stuck`) cannot show
+  from the ports that a store read and a store fill fell in one cycle. The
+  unit testbench `tb_dir_ecc_store` requires that case and counts it. Stuck
+  cells need the directory macros, so only `ecc_store_flip` runs in the proof
+  build. Three points of the interface specification were found unclear by
+  these tests and are not yet mended: section 14.6 states neither the two
+  entries of the store nor that a lookup can take more than two attempts,
+  section 15.3 read literally would keep the patrol on a set whose every
+  visit finds an error (the slice moves on after the hard-error visit, as
+  Microarchitecture section 5.9 gives), and section 15.3 does not say whether
+  a single-bit correction sets IRQ_STATUS[0], so the tests do not check it. The held-TxBegin proof takes every scrub visit as completed three
   cycles after it is taken, so the 57-cycle bound holds only while no visit
   is cancelled.
 - `ecc_scrub_pass` holds a cell stuck in the last marked set for the whole
