@@ -1383,7 +1383,12 @@ uncorrectable  way written as POISON,             CNT_ECC_UNCORRECTED  DIR_UNCOR
 A hard error is found by the first lookup of a set after its correction, when
 the array still shows an error because a cell did not take the corrected value.
 That lookup is served from a corrected copy of the row, so a stuck cell does not
-stop its set, and the error is reported once for each correction.
+stop its set, and the error is reported once for each correction. The slice
+keeps two such copies. While both are held, a further corrected row has no
+copy, so its next lookup finds the error again and is corrected again, and it
+gets a copy once a held set has completed. With more than two sets that hold
+stuck cells looked up at once, a lookup can therefore take more than two
+attempts, and each attempt counts its corrected ways.
 
 The counters count every way in error. The error log takes at most one event
 for each lookup, on channel DIR (section 14.5). It names the lowest way with an

@@ -401,25 +401,26 @@ Each line gives an open item and its reason. None of them fails CI.
   one wrong bit per way's codeword in each read, and does not cover the
   pipeline's five-source store compare or its wiring of a cancel's corrected
   write, which `tb_dir_ecc`, the pipeline's unit testbenches and the
-  top-level tests exercise. The store's update of a held entry by a write,
-  its invalidation by an injected write and the cancel of a held set act
-  only if the set interlock fails, because the lookup that reads a held entry
-  is the only one of its set in D1 to D3 and is never cancelled (the proof
-  asserts the second). They stay as a guard, and no test reaches them.
+  top-level tests exercise. The lookup that reads a held entry is the only
+  one of its set in D1 to D3 and is never cancelled (the proof asserts the
+  second), so the only write that meets a held entry is that lookup's own,
+  which frees it. The store's update of a held entry by a write and its
+  invalidation by an injected write therefore change nothing that is read
+  later, and the cancel of a held set is never reached. They stay as a guard
+  against a fault of the set interlock. The
+  held-TxBegin proof takes every scrub visit as completed three cycles after
+  it is taken, so the 57-cycle bound holds only while no visit is cancelled.
 - The top-level store tests (`ecc_store_pressure`, `ecc_store_churn`,
   `ecc_store_patrol`, `ecc_store_flip`, `ecc_store_flip_stuck`) cannot show
   from the ports that a store read and a store fill fell in one cycle. The
   unit testbench `tb_dir_ecc_store` requires that case and counts it. Stuck
   cells need the directory macros, so only `ecc_store_flip` runs in the proof
-  build. Three points of the interface specification were found unclear by
-  these tests and are not yet mended: section 14.6 states neither the two
-  entries of the store nor that a lookup can take more than two attempts,
-  section 15.3 read literally would keep the patrol on a set whose every
-  visit finds an error (the slice moves on after the hard-error visit, as
-  Microarchitecture section 5.9 gives), and section 15.3 does not say whether
-  a single-bit correction sets IRQ_STATUS[0], so the tests do not check it. The held-TxBegin proof takes every scrub visit as completed three
-  cycles after it is taken, so the 57-cycle bound holds only while no visit
-  is cancelled.
+  build. Two points of interface specification section 15.3 were found
+  unclear by these tests and are not yet mended: read literally, the section
+  would keep the patrol on a set whose every visit finds an error (the slice
+  moves on after the hard-error visit, as Microarchitecture section 5.9
+  gives), and it does not say whether a single-bit correction sets
+  IRQ_STATUS[0], so the tests do not check it.
 - `ecc_scrub_pass` holds a cell stuck in the last marked set for the whole
   hold window, so every visit of that set is cancelled once, but it does not
   force the cancelled visit to be the one that would have ended the pass.
