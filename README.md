@@ -450,9 +450,14 @@ Each line gives an open item and its reason. None of them fails CI.
   large build), five unit testbenches, two proofs (about 2 minutes alone)
   and nine mutant rows, so the 2-core run is expected to come closer to the
   120-minute limit.
-- The 8-core CI run on this tree (53 min 37 s) is over the 30-minute aim.
-  Its last 25 minutes were the Verilator builds of the unit testbenches
-  `tb_dir_pipe_tx` and `tb_dir_pipe_tx_small` with coverage, each on one
-  core (about 50 minutes each from the start of the step), which set the
-  length of `make test`. Its conflict arbiter proof took 1,014 s against the
-  proofs' wall-clock limit of 1,800 s.
+- The 8-core CI run on this tree (56 min 27 s, beside both layouts) is over
+  the 30-minute aim. `make test` sets its length, and within it the
+  Verilator builds of the unit testbenches `tb_dir_pipe_tx` and
+  `tb_dir_pipe_tx_small` with coverage, each on one core. Alone, the large
+  one spent 1,975 s in Verilator's translation, 267 s compiling and 90 s
+  running, because Verilator inlines the bench's lookup-checking tasks at
+  each of about 150 call sites. A bench that runs each lookup in one process
+  cut that translation to a few seconds with the same results, but it is
+  not part of this tree. The same cost lies on the critical path of a 2-core
+  run. The previous 8-core run's conflict arbiter proof took 1,014 s against
+  the proofs' wall-clock limit of 1,800 s.
