@@ -1,10 +1,6 @@
 // ============================================================================
 // bhn_fifo.v : synchronous valid/ready FIFO in flops
 // ============================================================================
-// With HEAD_REG set, a head register follows the entry at the read pointer
-// through each write of that entry and each move of the pointer, so the
-// output comes from flops instead of a select by the read pointer. While
-// out_valid is high, the output is the same as without HEAD_REG.
 module bhn_fifo #(
     parameter DEPTH    = 4,
     parameter WIDTH    = 8,
@@ -107,6 +103,10 @@ module bhn_fifo #(
   // ==========================================================================
   // Head
   // ==========================================================================
+  // With HEAD_REG set, a head register follows the entry at the read pointer
+  // through each write of that entry and each move of the pointer, so the
+  // output comes from flops instead of a select by the read pointer. While
+  // out_valid is high, the output is the same as without HEAD_REG.
   generate
     if (HEAD_REG != 0) begin : g_head_reg
       reg  [WIDTH-1:0] head_reg;
