@@ -12,9 +12,10 @@ module bhn_age_matrix #(
     output reg  [PORTS*N-1:0] grant
 );
 
-  // older_reg[i*N+j] is set when entry i was allocated before entry j
+  // older[i*N+j] is set when entry i was allocated before entry j
   reg [N*N-1:0] older_reg;
-  reg [N*N-1:0] older_next;
+  reg [N*N-1:0] older;
+  reg [N-1:0] pending_reg;
 
   integer i;
   integer j;
@@ -23,15 +24,18 @@ module bhn_age_matrix #(
   // ==========================================================================
   // New entry becomes the youngest
   // ==========================================================================
+  // The allocation is registered and applied to the matrix a cycle late. The
+  // order read by the grants is the matrix with the pending allocation
+  // applied, which is the order the allocation set in the cycle before.
   always @(*) begin
-    older_next = older_reg;
+    older = older_reg;
     for (i = 0; i < N; i = i + 1) begin
       for (j = 0; j < N; j = j + 1) begin
-        if (alloc[j] && (i != j)) begin
-          older_next[i*N+j] = 1'b1;
+        if (pending_reg[j] && (i != j)) begin
+          older[i*N+j] = 1'b1;
         end
-        if (alloc[i]) begin
-          older_next[i*N+j] = 1'b0;
+        if (pending_reg[i]) begin
+          older[i*N+j] = 1'b0;
         end
       end
     end
@@ -39,9 +43,11 @@ module bhn_age_matrix #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      older_reg <= {(N * N) {1'b0}};
+      pending_reg <= {N{1'b0}};
+      older_reg   <= {(N * N) {1'b0}};
     end else begin
-      older_reg <= older_next;
+      pending_reg <= alloc;
+      older_reg   <= older;
     end
   end
 
@@ -53,7 +59,7 @@ module bhn_age_matrix #(
       for (i = 0; i < N; i = i + 1) begin
         grant[k*N+i] = req[k*N+i];
         for (j = 0; j < N; j = j + 1) begin
-          if (req[k*N+j] && older_reg[j*N+i]) begin
+          if (req[k*N+j] && older[j*N+i]) begin
             grant[k*N+i] = 1'b0;
           end
         end

@@ -576,7 +576,7 @@ bind bhn_top bhn_tracker_line_chk #(
     .ret_done_evb      (u_tracker.ret_done_evb),
     .ret_done_evb_id   (u_tracker.ret_done_evb_id),
     .iss_line          (u_tracker.iss_addr[`BHN_ADDR_W-1:6]),
-    .older             (u_tracker.u_issue.u_age.older_reg),
+    .older             (u_tracker.u_issue.u_age.older),
     .offer_pick        (u_tracker.u_issue.offer_pick_reg),
     .offer_valid       (u_tracker.u_issue.offer_valid_reg),
     .offer_set         (u_tracker.u_issue.offer_set_reg)

@@ -170,7 +170,7 @@ bind bhn_tracker bhn_tracker_pipe_env #(
     .ent_valid       (ent_valid),
     .ent_in_pipe     (ent_in_pipe),
     .ent_line        (ent_line),
-    .older           (u_issue.u_age.older_reg),
+    .older           (u_issue.u_age.older),
     .offer_pick      (u_issue.offer_pick_reg),
     .offer_valid     (u_issue.offer_valid_reg),
     .offer_set       (u_issue.offer_set_reg),

@@ -763,7 +763,7 @@ bind bhn_tracker tracker_one_active_line_props #(
     .ret_done_ack_id   (ret_done_ack_id),
     .ret_done_evb      (ret_done_evb),
     .ret_done_evb_id   (ret_done_evb_id),
-    .older             (u_issue.u_age.older_reg),
+    .older             (u_issue.u_age.older),
     .offer_pick        (u_issue.offer_pick_reg),
     .offer_valid       (u_issue.offer_valid_reg),
     .tracker_free      (u_alloc.tracker_free_reg),
