@@ -35,6 +35,7 @@ module bhn_grant_queue #(
   reg     [PLACE_W-1:0] head_reg;
   reg     [PLACE_W-1:0] tail_reg;
   reg     [  CNT_W-1:0] count_reg;
+  reg                   empty_reg;
   reg     [PLACE_W-1:0] head_id_reg;
   reg     [PLACE_W-1:0] head_id_next;
   reg     [ PLACES-1:0] more_owed;
@@ -67,7 +68,7 @@ module bhn_grant_queue #(
   end
 
   assign head_id = head_id_reg;
-  assign empty = (count_reg == {CNT_W{1'b0}});
+  assign empty = empty_reg;
   assign count = count_reg;
   assign head_valid = !empty;
   assign head_place = head_id;
@@ -86,6 +87,8 @@ module bhn_grant_queue #(
 
   // The owe and take arrive late in the cycle, so the count steps are formed
   // ahead and only selected by them. A requeued head leaves the count alone.
+  // The empty flag is registered beside the count, because the grant and
+  // admission decisions start from it.
   assign take_only = do_take && !push_again;
   assign count_plus_one = count_reg + 1'b1;
   assign count_minus_one = count_reg - 1'b1;
@@ -141,6 +144,7 @@ module bhn_grant_queue #(
       head_reg  <= {PLACE_W{1'b0}};
       tail_reg  <= {PLACE_W{1'b0}};
       count_reg <= {CNT_W{1'b0}};
+      empty_reg <= 1'b1;
     end else begin
       if (do_take) begin
         head_reg <= head_plus_one;
@@ -154,6 +158,8 @@ module bhn_grant_queue #(
       endcase
       count_reg <= push_new ? (take_only ? count_reg : count_plus_one) :
           (take_only ? count_minus_one : count_reg);
+      empty_reg <= push_new ? (take_only ? empty_reg : (count_plus_one == {CNT_W{1'b0}})) :
+          (take_only ? (count_minus_one == {CNT_W{1'b0}}) : empty_reg);
     end
   end
 

@@ -266,6 +266,7 @@ module bhn_tracker #(
   wire                              req_err_busy;
   wire                              crt_err_busy;
   wire                              ret_fire;
+  wire [              TRACKERS-1:0] ret_grant_vec;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 RES_W-1:0] free_count;
@@ -323,6 +324,7 @@ module bhn_tracker #(
       .crt_err_busy     (crt_err_busy),
       .ent_valid        (ent_valid),
       .ret_fire         (ret_fire),
+      .ret_vec          (ret_grant_vec),
       .alloc_fire       (alloc_fire),
       .alloc_vec        (alloc_vec),
       .free_pick        (free_pick),
@@ -441,7 +443,6 @@ module bhn_tracker #(
   wire [TRACKERS-1:0] opnd_grant_vec;
   wire [TRACKERS-1:0] lop_grant_vec;
   wire [TRACKERS-1:0] rsp_grant_vec;
-  wire [TRACKERS-1:0] ret_grant_vec;
   wire                ret_to_ack;
   wire                ret_ack_live;
   wire                ret_done_valid;

@@ -38,6 +38,8 @@ module bhn_tracker_alloc #(
     // entries
     input  wire [                                     TRACKERS-1:0] ent_valid,
     input  wire                                                     ret_fire,
+    // entries retiring this cycle
+    input  wire [                                     TRACKERS-1:0] ret_vec,
     output wire                                                     alloc_fire,
     output reg  [                                     TRACKERS-1:0] alloc_vec,
     output reg  [                                     TRACKERS-1:0] free_pick,
@@ -138,7 +140,6 @@ module bhn_tracker_alloc #(
   reg                         dma_join_reg;
   reg     [     GQ_CNT_W-1:0] dma_ahead_reg;
   reg                         cnt_retry_reg;
-  reg     [     TRACKERS-1:0] free_below;
   reg     [`BHN_RSP_OP_W-1:0] answer_op;
   reg     [`BHN_STATUS_W-1:0] answer_status;
   wire                        accept;
@@ -186,7 +187,6 @@ module bhn_tracker_alloc #(
   wire    [         RQ_W-1:0] rq_head;
   wire    [`BHN_RSP_OP_W-1:0] rq_op;
 
-  integer                     i;
   integer                     c;
   integer                     p;
   integer                     t;
@@ -349,27 +349,63 @@ module bhn_tracker_alloc #(
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
   // Lowest free entry
-  // A log-depth prefix OR keeps the search from becoming a chain across every
-  // entry. The age order takes the result before the allocation decision.
-  always @(*) begin
-    free_below = ~ent_valid << 1;
-    for (i = 0; i < PREFIX_STEPS; i = i + 1) begin
-      free_below = free_below | (free_below << (1 << i));
+  // The pick is registered. The first and second free entries are found a
+  // cycle ahead, and this cycle's allocation and retirement only choose
+  // between them and the retiring entry, so no search over every entry
+  // follows the allocation decision. A log-depth prefix OR keeps each search
+  // from becoming a chain across every entry.
+  function automatic [TRACKERS-1:0] covered;
+    input [TRACKERS-1:0] bits;
+    integer step;
+    begin
+      covered = bits;
+      for (step = 0; step < PREFIX_STEPS; step = step + 1) begin
+        covered = covered | (covered << (1 << step));
+      end
     end
-    free_pick = ~ent_valid & ~free_below;
-    alloc_vec = free_pick & {TRACKERS{alloc_fire}};
+  endfunction
+
+  reg  [TRACKERS-1:0] free_pick_reg;
+  reg                 two_free_reg;
+  wire [TRACKERS-1:0] free_now = ~ent_valid;
+  wire [TRACKERS-1:0] first_cover = covered(free_now);
+  wire [TRACKERS-1:0] first_free = free_now & ~(first_cover << 1);
+  wire [TRACKERS-1:0] later_free = free_now & ~first_free;
+  wire [TRACKERS-1:0] second_cover = covered(later_free);
+  wire [TRACKERS-1:0] second_free = later_free & ~(second_cover << 1);
+  wire                has_one = |free_now;
+  wire                has_two = |later_free;
+  wire                has_three = |(later_free & ~second_free);
+
+  // A retiring entry below the next pick takes its place.
+  wire [TRACKERS-1:0] pick_after = alloc_fire ? second_free : first_free;
+  wire [TRACKERS-1:0] below_pick = alloc_fire ? ~second_cover : ~first_cover;
+  wire                ret_below = |(ret_vec & below_pick);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_pick_reg <= {{(TRACKERS - 1) {1'b0}}, 1'b1};
+      two_free_reg  <= (TRACKERS > 1);
+    end else begin
+      free_pick_reg <= ret_below ? ret_vec : pick_after;
+      two_free_reg  <= ret_fire ? (alloc_fire ? has_two : has_one) :
+          (alloc_fire ? has_three : has_two);
+    end
+  end
+
+  always @(*) begin
+    free_pick = free_pick_reg;
+    alloc_vec = free_pick_reg & {TRACKERS{alloc_fire}};
   end
 
   // Free tracker flag
   // The flag is registered from this cycle's retirement and allocation, so
   // the allocation decision does not wait for a search of every entry.
-  wire two_free = |(~ent_valid & free_below);
-
   always @(posedge clk) begin
     if (!rst_n) begin
       tracker_free_reg <= 1'b1;
     end else begin
-      tracker_free_reg <= ret_fire || (tracker_free_reg && !(alloc_fire && !two_free));
+      tracker_free_reg <= ret_fire || (tracker_free_reg && !(alloc_fire && !two_free_reg));
     end
   end
 

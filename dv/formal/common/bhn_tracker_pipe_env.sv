@@ -25,13 +25,18 @@ module bhn_tracker_pipe_env #(
     input  wire                            offer_valid,
     input  wire [        $clog2(SETS)-1:0] offer_set,
     input  wire [         TRACKERS*18-1:0] ent_state,
+    input  wire [            TRACKERS-1:0] free_pick,
+    input  wire                            two_free,
+    input  wire                            gq_empty,
+    input  wire                            gq_none,
     output reg                             issued_twice,
     output reg                             order_broken,
     output reg                             state_broken,
     output reg                             offer_stale,
     output reg  [            TRACKERS-1:0] in_history,
     output reg  [            TRACKERS-1:0] line_kept,
-    output reg  [            TRACKERS-1:0] victim_in_flight
+    output reg  [            TRACKERS-1:0] victim_in_flight,
+    output wire                            alloc_broken
 );
 
   localparam SET_W  = $clog2(SETS);
@@ -148,6 +153,17 @@ module bhn_tracker_pipe_env #(
     end
   end
 
+  // ==========================================================================
+  // Allocation registers
+  // ==========================================================================
+  // The registered pick is the lowest free entry, the second-free flag is
+  // set while two entries are free, and the grant queue's empty flag
+  // follows its count.
+  wire [TRACKERS-1:0] free_now = ~ent_valid;
+
+  assign alloc_broken = (free_pick != (free_now & (ent_valid + 1'b1))) ||
+      (two_free != ((free_now & (free_now - 1'b1)) != {TRACKERS{1'b0}})) || (gq_empty != gq_none);
+
 endmodule
 
 // ============================================================================
@@ -180,11 +196,16 @@ bind bhn_tracker bhn_tracker_pipe_env #(
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
     }),
+    .free_pick       (u_alloc.free_pick_reg),
+    .two_free        (u_alloc.two_free_reg),
+    .gq_empty        (u_alloc.u_grant_queue.empty_reg),
+    .gq_none         (u_alloc.u_grant_queue.count_reg == 0),
     .issued_twice    (),
     .order_broken    (),
     .state_broken    (),
     .offer_stale     (),
     .in_history      (),
     .line_kept       (),
-    .victim_in_flight()
+    .victim_in_flight(),
+    .alloc_broken    ()
 );

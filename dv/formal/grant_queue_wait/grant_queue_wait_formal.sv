@@ -116,6 +116,7 @@ module grant_queue_wait_formal #(
     watched_queued = 1'b0;
     watched_pos    = {WAIT_W{1'b0}};
     if (u_queue.count_reg > PLACES) shape_bad = 1'b1;
+    if (u_queue.empty_reg != (u_queue.count_reg == 0)) shape_bad = 1'b1;
     if (u_queue.head_reg + u_queue.count_reg[PLACE_W-1:0] != u_queue.tail_reg) shape_bad = 1'b1;
     for (k = 0; k < PLACES; k = k + 1) begin
       slot = u_queue.head_reg + k[PLACE_W-1:0];

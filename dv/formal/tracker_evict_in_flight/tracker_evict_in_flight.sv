@@ -13,7 +13,8 @@ module tracker_evict_in_flight_props #(
     input wire                offer_stale,
     input wire [TRACKERS-1:0] in_history,
     input wire [TRACKERS-1:0] line_kept,
-    input wire [TRACKERS-1:0] victim_in_flight
+    input wire [TRACKERS-1:0] victim_in_flight,
+    input wire                alloc_broken
 );
 
   // ==========================================================================
@@ -37,6 +38,7 @@ module tracker_evict_in_flight_props #(
       a_in_pipe_is_issued : assert (ent_in_pipe == in_history);
       a_line_kept : assert (line_kept == {TRACKERS{1'b1}});
       a_victim_not_in_flight : assert (victim_in_flight == {TRACKERS{1'b0}});
+      h_alloc : assert (!alloc_broken);
     end
   end
 
@@ -56,5 +58,6 @@ bind bhn_tracker tracker_evict_in_flight_props #(
     .offer_stale     (u_pipe.offer_stale),
     .in_history      (u_pipe.in_history),
     .line_kept       (u_pipe.line_kept),
-    .victim_in_flight(u_pipe.victim_in_flight)
+    .victim_in_flight(u_pipe.victim_in_flight),
+    .alloc_broken    (u_pipe.alloc_broken)
 );

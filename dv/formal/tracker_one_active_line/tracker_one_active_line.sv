@@ -343,7 +343,8 @@ module tracker_one_active_line_props #(
     input wire                                    offer_stale,
     input wire [                    TRACKERS-1:0] in_history,
     input wire [                    TRACKERS-1:0] line_kept,
-    input wire [                    TRACKERS-1:0] victim_in_flight
+    input wire [                    TRACKERS-1:0] victim_in_flight,
+    input wire                                    alloc_broken
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -711,6 +712,7 @@ module tracker_one_active_line_props #(
       a_in_pipe_is_issued : assert ((ent_in_pipe == in_history) && !issued_twice);
       a_line_kept : assert (line_kept == {TRACKERS{1'b1}});
       a_victim_not_in_flight : assert (victim_in_flight == {TRACKERS{1'b0}});
+      h_alloc : assert (!alloc_broken);
     end
   end
 
@@ -785,5 +787,6 @@ bind bhn_tracker tracker_one_active_line_props #(
     .offer_stale       (u_pipe.offer_stale),
     .in_history        (u_pipe.in_history),
     .line_kept         (u_pipe.line_kept),
-    .victim_in_flight  (u_pipe.victim_in_flight)
+    .victim_in_flight  (u_pipe.victim_in_flight),
+    .alloc_broken      (u_pipe.alloc_broken)
 );

@@ -77,6 +77,10 @@ module tracker_one_answer_props #(
     input wire [                         $clog2(RQ_ENTRIES)-1:0] queue_write,
     input wire                                                   tracker_free,
     input wire [                                   TRACKERS-1:0] ent_valid,
+    input wire [                                   TRACKERS-1:0] free_pick,
+    input wire                                                   two_free,
+    input wire                                                   gq_empty,
+    input wire                                                   gq_none,
     input wire                                                   queue_select,
     input wire                                                   core_select,
     input wire                                                   dma_select,
@@ -463,6 +467,9 @@ module tracker_one_answer_props #(
               (queue_end[0] == queue_write));
       h_queue_copy : assert (!queue_copy_broken);
       h_tracker_free : assert (tracker_free == (ent_valid != {TRACKERS{1'b1}}));
+      h_free_pick : assert (free_pick == (~ent_valid & (ent_valid + 1'b1)));
+      h_two_free : assert (two_free == ((~ent_valid & (~ent_valid - 1'b1)) != {TRACKERS{1'b0}}));
+      h_grant_queue_empty : assert (gq_empty == gq_none);
       h_places :
       assert ((place_free + places_used == PLACES) && (res_total <= place_free) &&
               (res_sum == {3'b000, res_total}) && !res_broken && !dma_reserved &&
@@ -555,6 +562,10 @@ bind bhn_tracker tracker_one_answer_props #(
     .queue_write      (u_alloc.u_req_queue.write_reg),
     .tracker_free     (u_alloc.tracker_free_reg),
     .ent_valid        (ent_valid),
+    .free_pick        (u_alloc.free_pick_reg),
+    .two_free         (u_alloc.two_free_reg),
+    .gq_empty         (u_alloc.u_grant_queue.empty_reg),
+    .gq_none          (u_alloc.u_grant_queue.count_reg == 0),
     .queue_select     (u_alloc.queue_select_reg),
     .core_select      (u_alloc.core_select_reg),
     .dma_select       (u_alloc.dma_select_reg),
