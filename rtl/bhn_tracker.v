@@ -404,6 +404,15 @@ module bhn_tracker #(
       .pred_vec     (cam_pred_vec)
   );
 
+  // Holder found for the entry allocated last cycle
+  reg [       1:0] cam_kind_reg;
+  reg [WAIT_W-1:0] cam_id_reg;
+
+  always @(posedge clk) begin
+    cam_kind_reg <= cam_wait_kind;
+    cam_id_reg   <= cam_wait_id;
+  end
+
   // ==========================================================================
   // Event decode
   // ==========================================================================
@@ -483,8 +492,8 @@ module bhn_tracker #(
           .alloc_addr    (alloc_addr),
           .alloc_aop     (alloc_aop),
           .cam_park      (cam_park),
-          .cam_wait_kind (cam_wait_kind),
-          .cam_wait_id   (cam_wait_id),
+          .cam_wait_kind (cam_kind_reg),
+          .cam_wait_id   (cam_id_reg),
           .cam_pred      (alloc_fire && cam_pred_vec[g]),
           .ret_done_valid(ret_done_valid),
           .ret_done_id   (ret_done_id),

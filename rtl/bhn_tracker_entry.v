@@ -21,7 +21,8 @@ module bhn_tracker_entry #(
     input  wire [                                   `BHN_TAG_W-1:0] alloc_tag,
     input  wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
     input  wire [                                              2:0] alloc_aop,
-    // hazard search result for the request being allocated
+    // hazard search result for the request being allocated, and the holder
+    // it found, registered and read in the cycle after allocation
     input  wire                                                     cam_park,
     input  wire [                                              1:0] cam_wait_kind,
     input  wire [                                       WAIT_W-1:0] cam_wait_id,
@@ -189,6 +190,7 @@ module bhn_tracker_entry #(
   reg [1:0] wait_kind_next;
   reg [WAIT_W-1:0] wait_id_reg;
   reg [WAIT_W-1:0] wait_id_next;
+  reg fresh_reg;
   reg tail_reg;
   reg tail_next;
 
@@ -288,6 +290,13 @@ module bhn_tracker_entry #(
   wire shadow_ends = shadow_valid_reg && evb_end_valid && (evb_end_id == shadow_id_reg);
   wire shadow_live = shadow_valid_reg && !shadow_ends;
 
+  // Holder waited on
+  // A new entry reads the registered hazard result in its first cycle, and
+  // its own registers from then on, so the search result is not broadcast
+  // to the registers of every entry.
+  wire [1:0] wait_kind_now = fresh_reg ? cam_wait_kind : wait_kind_reg;
+  wire [WAIT_W-1:0] wait_id_now = fresh_reg ? cam_wait_id : wait_id_reg;
+
   reg [WAIT_W-1:0] ret_ack_wait;
   reg [WAIT_W-1:0] ret_evb_wait;
   reg [WAIT_W-1:0] evb_new_wait;
@@ -300,12 +309,12 @@ module bhn_tracker_entry #(
     ret_evb_wait[EVB_W-1:0] = ret_evb_id;
     evb_new_wait = {WAIT_W{1'b0}};
     evb_new_wait[EVB_W-1:0] = evb_new_id;
-    case (wait_kind_reg)
+    case (wait_kind_now)
       WAIT_TRK:
       pred_event = ret_done_valid &&
-          (ret_done_id == wait_id_reg[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]);
-      WAIT_ACK: pred_event = ack_gone_vec[wait_id_reg[ACK_W-1:0]];
-      default: pred_event = evb_end_valid && (evb_end_id == wait_id_reg[EVB_W-1:0]);
+          (ret_done_id == wait_id_now[((TRACKERS>1)?$clog2(TRACKERS) : 1)-1:0]);
+      WAIT_ACK: pred_event = ack_gone_vec[wait_id_now[ACK_W-1:0]];
+      default: pred_event = evb_end_valid && (evb_end_id == wait_id_now[EVB_W-1:0]);
     endcase
   end
 
@@ -315,8 +324,8 @@ module bhn_tracker_entry #(
   // Each one-hot state bit is formed on its own, held unless its state is
   // left and set by the transitions into it. A late grant or completion then
   // reaches only the bits it touches, not a choice over every state.
-  wire park_to_ack = (wait_kind_reg == WAIT_TRK) && ret_ack_live;
-  wire park_to_evb = (wait_kind_reg == WAIT_TRK) && ret_evb_valid &&
+  wire park_to_ack = (wait_kind_now == WAIT_TRK) && ret_ack_live;
+  wire park_to_evb = (wait_kind_now == WAIT_TRK) && ret_evb_valid &&
       !(evb_end_valid && (evb_end_id == ret_evb_id));
   wire park_wake = pred_event && !park_to_ack && !park_to_evb && !evb_new_match;
 
@@ -433,8 +442,8 @@ module bhn_tracker_entry #(
   // Sequencer flags
   // ==========================================================================
   always @(*) begin
-    wait_kind_next    = wait_kind_reg;
-    wait_id_next      = wait_id_reg;
+    wait_kind_next    = wait_kind_now;
+    wait_id_next      = wait_id_now;
     tail_next         = tail_reg && !cam_pred && !ret_grant;
     rd_req_next       = rd_req_reg;
     rd_out_next       = rd_out_reg;
@@ -575,12 +584,10 @@ module bhn_tracker_entry #(
     endcase
 
     // New entry
-    // An idle entry takes the hazard result and clears its flags in every
-    // cycle, so only the state, the tail flag and the read request wait for
-    // the allocation decision. A read of an idle line asks for memory at once.
+    // An idle entry clears its flags in every cycle, so only the state, the
+    // tail flag and the read request wait for the allocation decision. A read
+    // of an idle line asks for memory at once.
     if (state_reg[P_IDLE]) begin
-      wait_kind_next    = cam_wait_kind;
-      wait_id_next      = cam_wait_id;
       rd_out_next       = 1'b0;
       rd_keep_next      = 1'b0;
       rd_done_next      = 1'b0;
@@ -604,6 +611,7 @@ module bhn_tracker_entry #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= S_IDLE;
+      fresh_reg        <= 1'b0;
       wait_kind_reg    <= WAIT_TRK;
       wait_id_reg      <= {WAIT_W{1'b0}};
       tail_reg         <= 1'b0;
@@ -620,6 +628,7 @@ module bhn_tracker_entry #(
       need_ack_reg     <= 1'b0;
     end else begin
       state_reg        <= state_next;
+      fresh_reg        <= alloc_hit;
       wait_kind_reg    <= wait_kind_next;
       wait_id_reg      <= wait_id_next;
       tail_reg         <= tail_next;
@@ -685,8 +694,8 @@ module bhn_tracker_entry #(
   assign in_pipe = state_reg[P_PIPE];
   assign past_d3 = after_issue && !in_pipe;
   assign tail = tail_reg;
-  assign wait_kind = wait_kind_reg;
-  assign wait_id = wait_id_reg;
+  assign wait_kind = wait_kind_now;
+  assign wait_id = wait_id_now;
   assign req_class = class_reg;
   assign req_src = src_reg;
   assign req_tag = tag_reg;

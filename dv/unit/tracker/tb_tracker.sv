@@ -1939,22 +1939,22 @@ module tb_tracker;
       if (rst_n) begin
         if (u_dut.g_entry[e].u_entry.parked) begin
           if (!parked_prev) begin
-            case (u_dut.g_entry[e].u_entry.wait_kind_reg)
+            case (u_dut.g_entry[e].u_entry.wait_kind)
               2'd0: cov_park_trk++;
               2'd1: cov_park_ack++;
               default: cov_park_evb++;
             endcase
             if (ready_prev) cov_ready_to_park++;
             if (in_pipe_prev) cov_pipe_to_park++;
-          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd1) begin
+          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind == 2'd1) begin
             cov_redirect_ack++;
-          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd2) begin
+          end else if (kind_prev == 2'd0 && u_dut.g_entry[e].u_entry.wait_kind == 2'd2) begin
             cov_redirect_evb++;
           end
         end
         if (u_dut.g_entry[e].u_entry.parked &&
-            u_dut.g_entry[e].u_entry.wait_kind_reg == 2'd1 &&
-            !u_dut.ack_valid[u_dut.g_entry[e].u_entry.wait_id_reg])
+            u_dut.g_entry[e].u_entry.wait_kind == 2'd1 &&
+            !u_dut.ack_valid[u_dut.g_entry[e].u_entry.wait_id])
           cov_ack_gone++;
         if (u_dut.g_entry[e].u_entry.shadow_valid_reg && !shadow_prev) cov_shadow++;
         if (u_dut.g_entry[e].u_entry.acked_reg && !acked_prev) cov_acked_early++;
@@ -1962,7 +1962,7 @@ module tb_tracker;
       parked_prev <= u_dut.g_entry[e].u_entry.parked;
       ready_prev <= u_dut.g_entry[e].u_entry.req_iss;
       in_pipe_prev <= u_dut.g_entry[e].u_entry.in_pipe;
-      kind_prev <= u_dut.g_entry[e].u_entry.wait_kind_reg;
+      kind_prev <= u_dut.g_entry[e].u_entry.wait_kind;
       shadow_prev <= u_dut.g_entry[e].u_entry.shadow_valid_reg;
       acked_prev <= u_dut.g_entry[e].u_entry.acked_reg;
     end
