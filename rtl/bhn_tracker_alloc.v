@@ -352,34 +352,34 @@ module bhn_tracker_alloc #(
   // The pick is registered. The first and second free entries are found a
   // cycle ahead, and this cycle's allocation and retirement only choose
   // between them and the retiring entry, so no search over every entry
-  // follows the allocation decision. A log-depth prefix OR keeps each search
-  // from becoming a chain across every entry.
-  function automatic [TRACKERS-1:0] covered;
-    input [TRACKERS-1:0] bits;
-    integer step;
-    begin
-      covered = bits;
-      for (step = 0; step < PREFIX_STEPS; step = step + 1) begin
-        covered = covered | (covered << (1 << step));
-      end
-    end
-  endfunction
+  // follows the allocation decision. One log-depth prefix counts the free
+  // entries at or below each position up to two, which gives both searches
+  // without a chain across every entry.
+  reg     [TRACKERS-1:0] free_pick_reg;
+  reg                    two_free_reg;
+  reg     [TRACKERS-1:0] one_cover;
+  reg     [TRACKERS-1:0] two_cover;
+  wire    [TRACKERS-1:0] free_now = ~ent_valid;
+  integer                step;
 
-  reg  [TRACKERS-1:0] free_pick_reg;
-  reg                 two_free_reg;
-  wire [TRACKERS-1:0] free_now = ~ent_valid;
-  wire [TRACKERS-1:0] first_cover = covered(free_now);
-  wire [TRACKERS-1:0] first_free = free_now & ~(first_cover << 1);
-  wire [TRACKERS-1:0] later_free = free_now & ~first_free;
-  wire [TRACKERS-1:0] second_cover = covered(later_free);
-  wire [TRACKERS-1:0] second_free = later_free & ~(second_cover << 1);
-  wire                has_one = |free_now;
-  wire                has_two = |later_free;
-  wire                has_three = |(later_free & ~second_free);
+  always @(*) begin
+    one_cover = free_now;
+    two_cover = {TRACKERS{1'b0}};
+    for (step = 0; step < PREFIX_STEPS; step = step + 1) begin
+      two_cover = two_cover | (two_cover << (1 << step)) | (one_cover & (one_cover << (1 << step)));
+      one_cover = one_cover | (one_cover << (1 << step));
+    end
+  end
+
+  wire [TRACKERS-1:0] first_free = free_now & ~(one_cover << 1);
+  wire [TRACKERS-1:0] second_free = free_now & (one_cover << 1) & ~(two_cover << 1);
+  wire                has_one = one_cover[TRACKERS-1];
+  wire                has_two = two_cover[TRACKERS-1];
+  wire                has_three = |(free_now & (two_cover << 1));
 
   // A retiring entry below the next pick takes its place.
   wire [TRACKERS-1:0] pick_after = alloc_fire ? second_free : first_free;
-  wire [TRACKERS-1:0] below_pick = alloc_fire ? ~second_cover : ~first_cover;
+  wire [TRACKERS-1:0] below_pick = alloc_fire ? ~two_cover : ~one_cover;
   wire                ret_below = |(ret_vec & below_pick);
 
   always @(posedge clk) begin
