@@ -284,6 +284,12 @@ its head leaves. A request that finds the storage full while a tracker is
 freeing waits at the REQ head for one cycle, and is never retried while a place
 is free and unreserved (Bayburt-HN Design Review, row 27).
 
+A request is allocated into the lowest-numbered free tracker. That tracker is
+chosen a cycle ahead and held in a register. The first and second free
+trackers are found from the entry states, and the allocation and the
+retirement of the cycle only select among them and the retiring tracker, so
+the allocation decision waits for no search over the entries.
+
 A granted request uses a reservation of its core and enters the request queue,
 or a free tracker when the queue is empty. A granted request whose core holds
 no reservation is answered Comp ERR. Retry and error answers wait in an answer
@@ -343,6 +349,12 @@ ready for the pipeline. A waiter never proceeds while a tracker, an ack-table
 entry or an eviction entry still holds its line, because a request that snooped
 a requester still waiting for its data would break the CompAck lock.
 
+The holder that the search finds is registered once for the whole tracker. A
+new entry reads the registered holder in the cycle after its allocation and
+keeps its own copy from then on, so the search result does not load a
+register in every entry. Only the park decision reaches the entries in the
+allocation cycle.
+
 When a line enters the eviction buffer at D3, it is also compared with each
 tracker entry that has not yet passed D3. A matching entry drops its early
 memory data, parks behind the eviction entry and reads memory again after it
@@ -372,7 +384,12 @@ its own state, so a late grant or completion reaches only the bits of its state
 and of the states it may enter. Shared resources (pipeline issue, snoop
 commands, memory reads, write-back reservations, data sends, RSP output and
 ack-table insertion) are granted by arbiters. Pipeline issue is oldest first
-through an age matrix, and the other arbiters are round robin. The issue offer
+through an age matrix, and the other arbiters are round robin. The age matrix
+makes the tracker that may be allocated the youngest whether or not it is,
+which leaves the order of the busy entries alone. It registers that tracker
+and applies it to its order bits a cycle later, and the issue choice reads the
+order with the registered tracker already applied, so the choice is the same
+as with an immediate update. The issue offer
 is chosen a cycle ahead among the ready entries whose bank D3 will not write,
 and is registered with its valid flag. A chosen entry that parks in that cycle
 is not offered. The pipeline accepts or refuses the offer as section 5.2
