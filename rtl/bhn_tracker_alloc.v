@@ -349,13 +349,17 @@ module bhn_tracker_alloc #(
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
 
   // Lowest free entry
-  // The pick is registered. The first and second free entries are found a
-  // cycle ahead, and this cycle's allocation and retirement only choose
-  // between them and the retiring entry, so no search over every entry
-  // follows the allocation decision. One log-depth prefix counts the free
-  // entries at or below each position up to two, which gives both searches
-  // without a chain across every entry.
-  reg     [TRACKERS-1:0] free_pick_reg;
+  // The pick is formed a cycle ahead. The first and second free entries are
+  // found from the entry states and this cycle's allocation chooses one,
+  // which is registered with the entries below it. The entry retiring in
+  // this cycle is registered as it is and takes the pick's place next cycle
+  // if it lies below, so neither the allocation decision nor the retire
+  // arbiter waits for a search over every entry. One log-depth prefix counts
+  // the free entries at or below each position up to two, which gives both
+  // searches without a chain across every entry.
+  reg     [TRACKERS-1:0] pick_base_reg;
+  reg     [TRACKERS-1:0] pick_below_reg;
+  reg     [TRACKERS-1:0] ret_last_reg;
   reg                    two_free_reg;
   reg     [TRACKERS-1:0] one_cover;
   reg     [TRACKERS-1:0] two_cover;
@@ -377,25 +381,24 @@ module bhn_tracker_alloc #(
   wire                has_two = two_cover[TRACKERS-1];
   wire                has_three = |(free_now & (two_cover << 1));
 
-  // A retiring entry below the next pick takes its place.
-  wire [TRACKERS-1:0] pick_after = alloc_fire ? second_free : first_free;
-  wire [TRACKERS-1:0] below_pick = alloc_fire ? ~two_cover : ~one_cover;
-  wire                ret_below = |(ret_vec & below_pick);
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_pick_reg <= {{(TRACKERS - 1) {1'b0}}, 1'b1};
-      two_free_reg  <= (TRACKERS > 1);
+      pick_base_reg  <= {{(TRACKERS - 1) {1'b0}}, 1'b1};
+      pick_below_reg <= {TRACKERS{1'b0}};
+      ret_last_reg   <= {TRACKERS{1'b0}};
+      two_free_reg   <= (TRACKERS > 1);
     end else begin
-      free_pick_reg <= ret_below ? ret_vec : pick_after;
-      two_free_reg  <= ret_fire ? (alloc_fire ? has_two : has_one) :
+      pick_base_reg <= alloc_fire ? second_free : first_free;
+      pick_below_reg <= alloc_fire ? ~two_cover : ~one_cover;
+      ret_last_reg <= ret_vec;
+      two_free_reg   <= ret_fire ? (alloc_fire ? has_two : has_one) :
           (alloc_fire ? has_three : has_two);
     end
   end
 
   always @(*) begin
-    free_pick = free_pick_reg;
-    alloc_vec = free_pick_reg & {TRACKERS{alloc_fire}};
+    free_pick = (|(ret_last_reg & pick_below_reg)) ? ret_last_reg : pick_base_reg;
+    alloc_vec = free_pick & {TRACKERS{alloc_fire}};
   end
 
   // Free tracker flag

@@ -196,7 +196,7 @@ bind bhn_tracker bhn_tracker_pipe_env #(
       g_entry[1].u_entry.state_reg,
       g_entry[0].u_entry.state_reg
     }),
-    .free_pick       (u_alloc.free_pick_reg),
+    .free_pick       (u_alloc.free_pick),
     .two_free        (u_alloc.two_free_reg),
     .gq_empty        (u_alloc.u_grant_queue.empty_reg),
     .gq_none         (u_alloc.u_grant_queue.count_reg == 0),

@@ -562,7 +562,7 @@ bind bhn_tracker tracker_one_answer_props #(
     .queue_write      (u_alloc.u_req_queue.write_reg),
     .tracker_free     (u_alloc.tracker_free_reg),
     .ent_valid        (ent_valid),
-    .free_pick        (u_alloc.free_pick_reg),
+    .free_pick        (u_alloc.free_pick),
     .two_free         (u_alloc.two_free_reg),
     .gq_empty         (u_alloc.u_grant_queue.empty_reg),
     .gq_none          (u_alloc.u_grant_queue.count_reg == 0),
