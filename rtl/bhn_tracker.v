@@ -250,6 +250,8 @@ module bhn_tracker #(
   wire [            `BHN_TAG_W-1:0] alloc_tag;
   wire [           `BHN_ADDR_W-1:0] alloc_addr;
   wire [                       2:0] alloc_aop;
+  wire [              3*LINE_W-1:0] alloc_lines;
+  wire [                       2:0] alloc_selects;
   wire                              ans_valid;
   wire                              ans_pop;
   wire [         `BHN_RSP_OP_W-1:0] ans_op;
@@ -333,6 +335,8 @@ module bhn_tracker #(
       .alloc_tag        (alloc_tag),
       .alloc_addr       (alloc_addr),
       .alloc_aop        (alloc_aop),
+      .alloc_lines      (alloc_lines),
+      .alloc_selects    (alloc_selects),
       .ans_valid        (ans_valid),
       .ans_pop          (ans_pop),
       .ans_op           (ans_op),
@@ -386,7 +390,8 @@ module bhn_tracker #(
       .EVB_ENTRIES(EVB_ENTRIES),
       .WAIT_W     (WAIT_W)
   ) u_cam (
-      .cam_line     (alloc_addr[`BHN_ADDR_W-1:6]),
+      .cam_lines    (alloc_lines),
+      .cam_selects  (alloc_selects),
       .ent_tail     (ent_tail),
       .ent_line     (ent_line),
       .ack_valid    (ack_valid),

@@ -48,6 +48,9 @@ module bhn_tracker_alloc #(
     output wire [                                   `BHN_TAG_W-1:0] alloc_tag,
     output wire [                                  `BHN_ADDR_W-1:0] alloc_addr,
     output wire [                                              2:0] alloc_aop,
+    // line of each allocation source and its select, for the hazard search
+    output wire [                                `BHN_LINE_W*3-1:0] alloc_lines,
+    output wire [                                              2:0] alloc_selects,
     // answers without a tracker
     output wire                                                     ans_valid,
     input  wire                                                     ans_pop,
@@ -347,6 +350,15 @@ module bhn_tracker_alloc #(
   assign alloc_tag = alloc_entry[Q_TAG+:`BHN_TAG_W];
   assign alloc_addr = alloc_entry[Q_ADDR+:`BHN_ADDR_W];
   assign alloc_aop = alloc_entry[Q_ATOMIC+:3];
+
+  // The hazard search compares each source's line and selects the result,
+  // so the select registers do not lead its compare.
+  assign alloc_lines = {
+    core_request[Q_ADDR+6+:`BHN_LINE_W],
+    dma_request_reg[Q_ADDR+6+:`BHN_LINE_W],
+    queue_head[Q_ADDR+6+:`BHN_LINE_W]
+  };
+  assign alloc_selects = {core_select_reg, dma_select_reg, queue_select_reg};
 
   // Lowest free entry
   // The pick is formed a cycle ahead. The first and second free entries are

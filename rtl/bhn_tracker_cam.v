@@ -9,8 +9,9 @@ module bhn_tracker_cam #(
     parameter EVB_ENTRIES = 2,
     parameter WAIT_W      = 2
 ) (
-    // line of the entry being placed
-    input  wire [                                  `BHN_LINE_W-1:0] cam_line,
+    // line of each source of the entry being placed, one of them selected
+    input  wire [                                `BHN_LINE_W*3-1:0] cam_lines,
+    input  wire [                                              2:0] cam_selects,
     // tracker entries
     input  wire [                                     TRACKERS-1:0] ent_tail,
     input  wire [                         TRACKERS*`BHN_LINE_W-1:0] ent_line,
@@ -50,21 +51,40 @@ module bhn_tracker_cam #(
   // ==========================================================================
   // Compare against every holder
   // ==========================================================================
+  // Each holder is compared with the line of every source, and the selected
+  // source's result is taken.
+  function automatic line_hit;
+    input [`BHN_LINE_W-1:0] line;
+    input [`BHN_LINE_W*3-1:0] lines;
+    input [2:0] selects;
+    integer source;
+    begin
+      line_hit = 1'b0;
+      for (source = 0; source < 3; source = source + 1) begin
+        if (selects[source] && (line == lines[source*`BHN_LINE_W+:`BHN_LINE_W])) begin
+          line_hit = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   always @(*) begin
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      trk_hit[i] = ent_tail[i] && (ent_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+      trk_hit[i] = ent_tail[i] &&
+          line_hit(ent_line[i*`BHN_LINE_W+:`BHN_LINE_W], cam_lines, cam_selects);
     end
     for (i = 0; i < ACK_ENTRIES; i = i + 1) begin
-      ack_hit[i] = ack_valid[i] && (ack_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+      ack_hit[i] = ack_valid[i] &&
+          line_hit(ack_line[i*`BHN_LINE_W+:`BHN_LINE_W], cam_lines, cam_selects);
     end
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
       evb_hit[i] = evb_valid[i] &&
           !(evb_end_valid && (evb_end_id == i[((EVB_ENTRIES>1)?$clog2(EVB_ENTRIES) : 1)-1:0])) &&
-          (evb_line[i*`BHN_LINE_W+:`BHN_LINE_W] == cam_line);
+          line_hit(evb_line[i*`BHN_LINE_W+:`BHN_LINE_W], cam_lines, cam_selects);
     end
   end
 
-  assign evb_new_hit = evb_new_valid && (evb_new_line == cam_line);
+  assign evb_new_hit = evb_new_valid && line_hit(evb_new_line, cam_lines, cam_selects);
   assign pred_vec    = trk_hit;
 
   // ==========================================================================

@@ -29,6 +29,7 @@ module bhn_tracker_pipe_env #(
     input  wire                            two_free,
     input  wire                            gq_empty,
     input  wire                            gq_none,
+    input  wire [                     2:0] alloc_selects,
     output reg                             issued_twice,
     output reg                             order_broken,
     output reg                             state_broken,
@@ -156,13 +157,14 @@ module bhn_tracker_pipe_env #(
   // ==========================================================================
   // Allocation registers
   // ==========================================================================
-  // The registered pick is the lowest free entry, the second-free flag is
-  // set while two entries are free, and the grant queue's empty flag
-  // follows its count.
+  // The pick is the lowest free entry, the second-free flag is set while two
+  // entries are free, the grant queue's empty flag follows its count, and
+  // exactly one allocation source is selected.
   wire [TRACKERS-1:0] free_now = ~ent_valid;
 
   assign alloc_broken = (free_pick != (free_now & (ent_valid + 1'b1))) ||
-      (two_free != ((free_now & (free_now - 1'b1)) != {TRACKERS{1'b0}})) || (gq_empty != gq_none);
+      (two_free != ((free_now & (free_now - 1'b1)) != {TRACKERS{1'b0}})) || (gq_empty != gq_none) ||
+      ((alloc_selects != 3'b001) && (alloc_selects != 3'b010) && (alloc_selects != 3'b100));
 
 endmodule
 
@@ -200,6 +202,7 @@ bind bhn_tracker bhn_tracker_pipe_env #(
     .two_free        (u_alloc.two_free_reg),
     .gq_empty        (u_alloc.u_grant_queue.empty_reg),
     .gq_none         (u_alloc.u_grant_queue.count_reg == 0),
+    .alloc_selects   (u_alloc.alloc_selects),
     .issued_twice    (),
     .order_broken    (),
     .state_broken    (),
