@@ -285,10 +285,11 @@ freeing waits at the REQ head for one cycle, and is never retried while a place
 is free and unreserved (Bayburt-HN Design Review, row 27).
 
 A request is allocated into the lowest-numbered free tracker. That tracker is
-chosen a cycle ahead and held in a register. The first and second free
-trackers are found from the entry states, and the allocation and the
-retirement of the cycle only select among them and the retiring tracker, so
-the allocation decision waits for no search over the entries.
+chosen a cycle ahead. The first and second free trackers are found from the
+entry states, the allocation of the cycle chooses one of them, and the choice
+is registered. The tracker retiring in the same cycle is registered too and
+takes the place of the choice when its number is lower. The allocation
+decision therefore waits for no search over the entries.
 
 A granted request uses a reservation of its core and enters the request queue,
 or a free tracker when the queue is empty. A granted request whose core holds
@@ -349,11 +350,14 @@ ready for the pipeline. A waiter never proceeds while a tracker, an ack-table
 entry or an eviction entry still holds its line, because a request that snooped
 a requester still waiting for its data would break the CompAck lock.
 
-The holder that the search finds is registered once for the whole tracker. A
-new entry reads the registered holder in the cycle after its allocation and
-keeps its own copy from then on, so the search result does not load a
-register in every entry. Only the park decision reaches the entries in the
-allocation cycle.
+Each holder is compared with the lines of all three allocation sources (the
+request-queue head, the DMA port's request and the REQ request), and the
+result of the selected source is taken, so the source select does not delay
+the compare. The holder that the search finds is registered once for the
+whole tracker. A new entry reads the registered holder in the cycle after its
+allocation and keeps its own copy from then on, so the search result does not
+load a register in every entry. Only the park decision reaches the entries in
+the allocation cycle.
 
 When a line enters the eviction buffer at D3, it is also compared with each
 tracker entry that has not yet passed D3. A matching entry drops its early
