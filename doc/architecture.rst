@@ -957,12 +957,13 @@ current is ignored, so a core is aborted once per epoch however many lookups
 decide it. Pending Aborts are kept as one core vector for each (cause, epoch)
 pair, which gives 16 pairs for the four causes that the slice raises. In each
 cycle a round-robin choice among the non-empty pairs sends all cores of one
-pair in a single multicast flit, so a pending core leaves within 16 flits. Any
-other cause, which the pipeline never raises, still aborts its cores as
-CONFLICT, because their records have already left the epoch, and the checker of
-the engine flags it. An AbortAck counts as owed from the cycle after egress
-took the Abort. AbortAck is registered inside the engine, so it acts one cycle
-after ingress presents it.
+pair in a single multicast flit, so a pending core leaves within 16 flits. The
+choice is made a cycle ahead from the next core vectors and the next pointer,
+and it is held in a register. Any other cause, which the pipeline never raises,
+still aborts its cores as CONFLICT, because their records have already left the
+epoch, and the checker of the engine flags it. An AbortAck counts as owed from
+the cycle after egress took the Abort. AbortAck is registered inside the
+engine, so it acts one cycle after ingress presents it.
 
 9.2 Conflict arbiter
 --------------------
@@ -1135,7 +1136,9 @@ Memory port       The free-line picks of the write-back buffer and the write
 Abort engine      Each transaction record keeps in a register whether it offers
                   an answer, so the round-robin answer choice starts from
                   registers, and a take needs only the grant and the room of
-                  the output register.
+                  the output register. The choice among pending Abort pairs is
+                  a register, so the clear of the sent pair waits only on the
+                  room of the Abort output register.
 Scrubber          The lowest marked group is found in two levels, blocks of
                   eight groups and then the blocks, so the word select waits on
                   one short priority.

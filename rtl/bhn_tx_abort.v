@@ -8,8 +8,11 @@ module bhn_tx_abort #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
-    // cores aborted by the slice this cycle
-    input  wire [   NUM_CORES-1:0] set_cores,
+    // cores aborted by the slice this cycle, the matching records less the
+    // one that txc names when its core Abort is taken
+    input  wire [   NUM_CORES-1:0] set_match,
+    input  wire [   NUM_CORES-1:0] end_cores,
+    input  wire                    end_valid,
     input  wire [ 2*NUM_CORES-1:0] set_epochs,
     input  wire [`BHN_CAUSE_W-1:0] set_cause,
     output wire [   NUM_CORES-1:0] pending,
@@ -31,13 +34,32 @@ module bhn_tx_abort #(
   localparam [1:0] INDEX_ATOMIC = 2'd2;
   localparam [1:0] INDEX_DMA = 2'd3;
 
+  localparam STEPS = $clog2(2 * CODES);
+
   reg     [CODES*NUM_CORES-1:0] member_reg;
-  reg     [          CODES-1:0] code_busy;
+  reg     [CODES*NUM_CORES-1:0] member_next;
+  wire    [      NUM_CORES-1:0] set_cores;
+  wire    [      NUM_CORES-1:0] set_kept;
+  wire    [      NUM_CORES-1:0] set_ended;
+  reg     [      NUM_CORES-1:0] code_cores;
   reg     [      NUM_CORES-1:0] pending_any;
   reg     [                1:0] set_index;
 
-  wire    [          CODES-1:0] code_grant;
-  wire                          any_pending;
+  reg     [          CODES-1:0] grant_reg;
+  reg                           any_reg;
+  reg     [          CODES-1:0] mask_reg;
+  reg     [          CODES-1:0] grant_above;
+  reg     [          CODES-1:0] enter;
+  reg     [          CODES-1:0] enter_ended;
+  reg     [          CODES-1:0] stay;
+  reg     [          CODES-1:0] stay_ended;
+  wire    [          CODES-1:0] sent;
+  wire    [          CODES-1:0] busy_held;
+  wire    [          CODES-1:0] busy_held_ended;
+  wire    [          CODES-1:0] busy_sent;
+  wire    [          CODES-1:0] busy_sent_ended;
+  reg     [          CODES-1:0] grant_next;
+  reg                           any_next;
   reg     [      NUM_CORES-1:0] group;
   reg     [                3:0] grant_code;
   wire                          load;
@@ -63,58 +85,126 @@ module bhn_tx_abort #(
     endcase
   end
 
-  // Busy codes and pending cores
+  // Pending cores
   always @(*) begin
     pending_any = {NUM_CORES{1'b0}};
     for (k = 0; k < CODES; k = k + 1) begin
-      code_busy[k] = |member_reg[NUM_CORES*k+:NUM_CORES];
-      pending_any  = pending_any | member_reg[NUM_CORES*k+:NUM_CORES];
+      pending_any = pending_any | member_reg[NUM_CORES*k+:NUM_CORES];
     end
   end
 
   // ==========================================================================
   // Round robin over busy codes
   // ==========================================================================
-  bhn_tracker_arb #(
-      .N(CODES)
-  ) u_code_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (code_busy),
-      .advance(load),
-      .grant  (code_grant),
-      .any    (any_pending)
-  );
+  // The grant is found a cycle ahead from the next members and pointer and
+  // kept in a register, because its enable clears a whole core vector. The
+  // lowest busy code at or above the pointer wins, else the lowest overall.
+  // The pointer moves past the winner when a flit is loaded.
+  function automatic [CODES-1:0] pick;
+    input [CODES-1:0] busy;
+    input [CODES-1:0] mask;
+    reg     [2*CODES-1:0] both;
+    reg     [2*CODES-1:0] below;
+    integer               step;
+    begin
+      both  = {busy, busy & mask};
+      below = both << 1;
+      for (step = 0; step < STEPS; step = step + 1) begin
+        below = below | (below << (1 << step));
+      end
+      both = both & ~below;
+      pick = both[CODES-1:0] | both[2*CODES-1:CODES];
+    end
+  endfunction
 
   always @(*) begin
     group      = {NUM_CORES{1'b0}};
     grant_code = 4'd0;
     for (k = 0; k < CODES; k = k + 1) begin
-      group      = group | ({NUM_CORES{code_grant[k]}} & member_reg[NUM_CORES*k+:NUM_CORES]);
-      grant_code = grant_code | ({4{code_grant[k]}} & k[3:0]);
+      group      = group | ({NUM_CORES{grant_reg[k]}} & member_reg[NUM_CORES*k+:NUM_CORES]);
+      grant_code = grant_code | ({4{grant_reg[k]}} & k[3:0]);
+    end
+    grant_above = grant_reg << 1;
+    for (k = 0; k < STEPS - 1; k = k + 1) begin
+      grant_above = grant_above | (grant_above << (1 << k));
     end
   end
 
-  assign load = any_pending && (!out_valid_reg || snp_abt_ready);
+  assign load      = any_reg && (!out_valid_reg || snp_abt_ready);
+  assign sent      = {CODES{load}} & grant_reg;
+  assign set_ended = set_match & ~end_cores;
+  assign set_kept  = ~set_match | end_cores;
+  assign set_cores = end_valid ? set_ended : set_match;
+
+  // A new abort of a core replaces whatever it had pending, so the core
+  // leaves every other code.
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      for (c = 0; c < NUM_CORES; c = c + 1) begin
+        code_cores[c] = ({set_index, set_epochs[2*c+:2]} == k[3:0]);
+        if (set_cores[c]) begin
+          member_next[NUM_CORES*k+c] = code_cores[c];
+        end else if (sent[k]) begin
+          member_next[NUM_CORES*k+c] = 1'b0;
+        end else begin
+          member_next[NUM_CORES*k+c] = member_reg[NUM_CORES*k+c];
+        end
+      end
+
+      // codes entered and kept, without and with the core Abort
+      enter[k]       = |(set_match & code_cores);
+      enter_ended[k] = |(set_ended & code_cores);
+      stay[k]        = |(member_reg[NUM_CORES*k+:NUM_CORES] & ~set_match);
+      stay_ended[k]  = |(member_reg[NUM_CORES*k+:NUM_CORES] & set_kept);
+    end
+  end
+
+  // The core Abort and the flit load come late, so the next grant is found
+  // for each of their four outcomes and they select one.
+  assign busy_held       = enter | stay;
+  assign busy_held_ended = enter_ended | stay_ended;
+  assign busy_sent       = enter | (stay & ~grant_reg);
+  assign busy_sent_ended = enter_ended | (stay_ended & ~grant_reg);
+
+  always @(*) begin
+    case ({
+      load, end_valid
+    })
+      2'b00: begin
+        grant_next = pick(busy_held, mask_reg);
+        any_next   = |busy_held;
+      end
+      2'b01: begin
+        grant_next = pick(busy_held_ended, mask_reg);
+        any_next   = |busy_held_ended;
+      end
+      2'b10: begin
+        grant_next = pick(busy_sent, grant_above);
+        any_next   = |busy_sent;
+      end
+      default: begin
+        grant_next = pick(busy_sent_ended, grant_above);
+        any_next   = |busy_sent_ended;
+      end
+    endcase
+  end
 
   // ==========================================================================
   // Registers
   // ==========================================================================
-  // A new abort of a core replaces whatever it had pending, so the core
-  // leaves every other code.
   always @(posedge clk) begin
     if (!rst_n) begin
       member_reg    <= {CODES * NUM_CORES{1'b0}};
+      grant_reg     <= {CODES{1'b0}};
+      any_reg       <= 1'b0;
+      mask_reg      <= {CODES{1'b1}};
       out_valid_reg <= 1'b0;
     end else begin
-      for (k = 0; k < CODES; k = k + 1) begin
-        for (c = 0; c < NUM_CORES; c = c + 1) begin
-          if (set_cores[c]) begin
-            member_reg[NUM_CORES*k+c] <= ({set_index, set_epochs[2*c+:2]} == k[3:0]);
-          end else if (load && code_grant[k]) begin
-            member_reg[NUM_CORES*k+c] <= 1'b0;
-          end
-        end
+      member_reg <= member_next;
+      grant_reg  <= grant_next;
+      any_reg    <= any_next;
+      if (load) begin
+        mask_reg <= grant_above;
       end
       if (load) begin
         out_valid_reg <= 1'b1;

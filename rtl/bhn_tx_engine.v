@@ -91,6 +91,8 @@ module bhn_tx_engine #(
   wire [`BHN_STATUS_W*NUM_CORES-1:0] ans_status;
   wire [              NUM_CORES-1:0] abort_pending;
   wire [              NUM_CORES-1:0] slice_abort;
+  wire [              NUM_CORES-1:0] abort_match;
+  reg  [              NUM_CORES-1:0] txc_cores;
   wire [            2*NUM_CORES-1:0] slice_abort_epochs;
   wire                               core_abort;
   wire                               tx_state_err;
@@ -124,6 +126,7 @@ module bhn_tx_engine #(
       .start_ts          (start_ts),
       .tx_held           (tx_held),
       .slice_abort       (slice_abort),
+      .abort_match       (abort_match),
       .slice_abort_epochs(slice_abort_epochs),
       .core_abort        (core_abort),
       .tx_state_err      (tx_state_err),
@@ -147,12 +150,24 @@ module bhn_tx_engine #(
       .rsp_txe_flit (rsp_txe_flit)
   );
 
+  // A core Abort ends only the record that txc names, so the abort set is
+  // passed as the matching records and that one core, whose Abort comes late.
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CORES; c = c + 1) begin
+      txc_cores[c] = (txc_src == c[CORE_W-1:0]);
+    end
+  end
+
   bhn_tx_abort #(
       .NUM_CORES(NUM_CORES)
   ) u_abort (
       .clk          (clk),
       .rst_n        (rst_n),
-      .set_cores    (slice_abort),
+      .set_match    (abort_match),
+      .end_cores    (txc_cores),
+      .end_valid    (core_abort),
       .set_epochs   (slice_abort_epochs),
       .set_cause    (abr_cause),
       .pending      (abort_pending),

@@ -33,8 +33,10 @@ module bhn_tx_record (
     output wire [              3:0] dead,
     output wire [    `BHN_TS_W-1:0] start_ts,
     output wire                     held,
+    output wire                     hold_next,
     // events of this cycle
     output wire                     slice_abort,
+    output wire                     abort_match,
     output wire [              1:0] slice_abort_epoch,
     output wire                     core_abort,
     output wire                     tx_state_err,
@@ -380,7 +382,9 @@ module bhn_tx_record (
   assign dead              = dead_reg;
   assign start_ts          = ts_reg;
   assign held              = held_reg;
+  assign hold_next         = (state_next == ST_HELD);
   assign slice_abort       = abort_hit;
+  assign abort_match       = abr_valid && was_live && (abr_epoch == epoch_reg);
   assign slice_abort_epoch = epoch_reg;
   assign core_abort        = core_end;
   assign tx_state_err      = err_set;

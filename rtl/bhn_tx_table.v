@@ -38,6 +38,7 @@ module bhn_tx_table #(
     output wire                                                 tx_held,
     // events
     output wire [                                NUM_CORES-1:0] slice_abort,
+    output wire [                                NUM_CORES-1:0] abort_match,
     output wire [                              2*NUM_CORES-1:0] slice_abort_epochs,
     output wire                                                 core_abort,
     output wire                                                 tx_state_err,
@@ -62,7 +63,11 @@ module bhn_tx_table #(
   // Records
   // ==========================================================================
   wire [NUM_CORES-1:0] busy;
+  // Read by the engine checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_CORES-1:0] held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_CORES-1:0] hold_next;
   wire [NUM_CORES-1:0] core_abort_vec;
   wire [NUM_CORES-1:0] err_vec;
   wire [NUM_CORES-1:0] unexp_vec;
@@ -97,7 +102,9 @@ module bhn_tx_table #(
           .dead             (dead_map[4*c+:4]),
           .start_ts         (start_ts[`BHN_TS_W*c+:`BHN_TS_W]),
           .held             (held[c]),
+          .hold_next        (hold_next[c]),
           .slice_abort      (slice_abort[c]),
+          .abort_match      (abort_match[c]),
           .slice_abort_epoch(slice_abort_epochs[2*c+:2]),
           .core_abort       (core_abort_vec[c]),
           .tx_state_err     (err_vec[c]),
@@ -114,7 +121,20 @@ module bhn_tx_table #(
   // ==========================================================================
   // Summaries
   // ==========================================================================
-  assign tx_held = |held;
+  // The hold summary is registered from the next states of the records, so
+  // it equals the OR of their hold flags and the scrubber's urgency select
+  // starts from a register.
+  reg held_any_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_any_reg <= 1'b0;
+    end else begin
+      held_any_reg <= |hold_next;
+    end
+  end
+
+  assign tx_held = held_any_reg;
 
   // Only the core named by txc or aack can raise these in a cycle.
   assign core_abort   = |core_abort_vec;

@@ -71,6 +71,7 @@ module tx_hold_formal #(
       .dead             (),
       .start_ts         (),
       .held             (held),
+      .hold_next        (),
       .slice_abort      (),
       .slice_abort_epoch(),
       .core_abort       (),
