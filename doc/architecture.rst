@@ -1024,6 +1024,15 @@ saw it live writes its bits by T+3. It is clean at the end of the following
 pass. Between two passes the gap between visits can reach 13 cycles, which is
 why a period below 16 counts as 16.
 
+A visit is urgent once the gap since the last taken visit reaches the period
+less four cycles. The period is SCRUB_PERIOD, or 64 when it is zero, and at
+most 16 while any TxBegin is held. The urgency of the next cycle is registered
+twice, once for each value of the hold flag, and the hold flag selects one. The
+hold flag is a register of the abort engine, loaded with the OR of the next
+hold states of the records, so ``scr_urgent`` leaves the scrubber one
+multiplexer after registers. A new value of SCRUB_PERIOD therefore applies to
+the urgency one cycle after the register holds it.
+
 10 Arrays
 =========
 
@@ -1141,7 +1150,9 @@ Abort engine      Each transaction record keeps in a register whether it offers
                   room of the Abort output register.
 Scrubber          The lowest marked group is found in two levels, blocks of
                   eight groups and then the blocks, so the word select waits on
-                  one short priority.
+                  one short priority. Whether the group word holds any set, or
+                  exactly one, is a register formed with the next word, so the
+                  word, group mask and pass end load under register decisions.
 FIFOs             Every FIFO decodes its next full and empty flags from its
                   count, so the AW issue and the push and pop of a FIFO only
                   select them. The Evict queue and the re-offer queue keep a

@@ -80,10 +80,16 @@ module bhn_scrubber #(
   reg  [  2*BLOCKS-1:0] block_below;
   wire [    BLOCKS-1:0] block_first;
   reg  [    GROUPS-1:0] local_first;
-  reg  [GROUP_SIZE-1:0] block_word       [0:BLOCKS-1];
+  reg  [GROUP_SIZE-1:0] block_word        [0:BLOCKS-1];
   reg                   block_seen;
+  wire [    GROUPS-1:0] map_any;
+  wire [    GROUPS-1:0] map_single;
+  reg  [    BLOCKS-1:0] block_word_any;
+  reg  [    BLOCKS-1:0] block_word_single;
   wire [    GROUPS-1:0] group_first;
   wire                  group_found;
+  wire                  found_any;
+  wire                  found_single;
   reg  [   GROUP_W-1:0] found_group;
   reg  [GROUP_SIZE-1:0] found_word;
   wire                  last_group;
@@ -101,20 +107,55 @@ module bhn_scrubber #(
   assign group_candidates = summary_reg & group_mask_reg;
   assign group_found = |group_candidates;
 
+  // Whether a group word of the map holds any set, or exactly one, is found
+  // for every group beside the search and selected with its word.
+  function automatic [1:0] word_tally;
+    input [GROUP_SIZE-1:0] word;
+    reg     [2*GROUP_SIZE-1:0] none;
+    reg     [2*GROUP_SIZE-1:0] one;
+    integer                    node;
+    begin
+      none = {2 * GROUP_SIZE{1'b0}};
+      one  = {2 * GROUP_SIZE{1'b0}};
+      for (node = 0; node < GROUP_SIZE; node = node + 1) begin
+        none[GROUP_SIZE+node] = !word[node];
+        one[GROUP_SIZE+node]  = word[node];
+      end
+      for (node = GROUP_SIZE - 1; node >= 1; node = node - 1) begin
+        none[node] = none[2*node] && none[2*node+1];
+        one[node]  = (one[2*node] && none[2*node+1]) || (none[2*node] && one[2*node+1]);
+      end
+      word_tally = {one[1], !none[1]};
+    end
+  endfunction
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_tally
+      assign {map_single[group], map_any[group]} = word_tally(
+          spec_set_map[group*GROUP_SIZE+:GROUP_SIZE]
+      );
+    end
+  endgenerate
+
   // The lowest candidate is found in two levels. Each block of groups picks
   // its own lowest candidate and word while the blocks are ranked, so the
   // word select waits on one short priority rather than a search of every
   // group.
   always @(*) begin
     for (b = 0; b < BLOCKS; b = b + 1) begin
-      block_any[b]  = |group_candidates[b*BLOCK_SIZE+:BLOCK_SIZE];
-      block_seen    = 1'b0;
-      block_word[b] = {GROUP_SIZE{1'b0}};
+      block_any[b]         = |group_candidates[b*BLOCK_SIZE+:BLOCK_SIZE];
+      block_seen           = 1'b0;
+      block_word[b]        = {GROUP_SIZE{1'b0}};
+      block_word_any[b]    = 1'b0;
+      block_word_single[b] = 1'b0;
       for (g = b * BLOCK_SIZE; g < (b + 1) * BLOCK_SIZE; g = g + 1) begin
         local_first[g] = group_candidates[g] && !block_seen;
         block_seen = block_seen || group_candidates[g];
         block_word[b]  = block_word[b] |
             ({GROUP_SIZE{local_first[g]}} & spec_set_map[g*GROUP_SIZE+:GROUP_SIZE]);
+        block_word_any[b] = block_word_any[b] || (local_first[g] && map_any[g]);
+        block_word_single[b] = block_word_single[b] || (local_first[g] && map_single[g]);
       end
     end
 
@@ -144,6 +185,9 @@ module bhn_scrubber #(
     end
   end
 
+  assign found_any    = |(block_first & block_word_any);
+  assign found_single = |(block_first & block_word_single);
+
   assign last_group = (found_group == LAST_GROUP);
 
   // ==========================================================================
@@ -160,10 +204,12 @@ module bhn_scrubber #(
   wire [  GROUP_SIZE-1:0] word_first;
   wire [  GROUP_SIZE-1:0] word_rest;
   reg  [    OFFSET_W-1:0] first_offset;
-  wire                    word_any;
+  reg                     word_any_reg;
+  reg                     word_single_reg;
   reg  [2*GROUP_SIZE-1:0] tree_none;
   reg  [2*GROUP_SIZE-1:0] tree_one;
-  wire                    word_single;
+  reg  [2*GROUP_SIZE-1:0] tree_two;
+  wire                    word_double;
   wire                    emit;
   wire                    load_word;
 
@@ -188,25 +234,28 @@ module bhn_scrubber #(
 
   assign word_first = word_reg & ~word_below[GROUP_SIZE-1:0];
   assign word_rest  = word_reg & ~word_first;
-  assign word_any   = |word_reg;
 
-  // The last set is found by its own tree of (none, exactly one) pairs
-  // rather than from the rest of the word, because the word load waits on
-  // it and the priority search behind the rest is long.
+  // Whether the word holds any set, or exactly one, is kept in registers
+  // formed with the next word, because the word and group loads wait on it.
+  // A word of two sets leaves one after the next emit. A tree of (none, one,
+  // two) counts stands in for the priority search behind the rest.
   always @(*) begin
     tree_none = {2 * GROUP_SIZE{1'b0}};
     tree_one  = {2 * GROUP_SIZE{1'b0}};
+    tree_two  = {2 * GROUP_SIZE{1'b0}};
     for (g = 0; g < GROUP_SIZE; g = g + 1) begin
       tree_none[GROUP_SIZE+g] = !word_reg[g];
       tree_one[GROUP_SIZE+g]  = word_reg[g];
     end
     for (g = GROUP_SIZE - 1; g >= 1; g = g - 1) begin
       tree_none[g] = tree_none[2*g] && tree_none[2*g+1];
-      tree_one[g]  = (tree_one[2*g] && tree_none[2*g+1]) || (tree_none[2*g] && tree_one[2*g+1]);
+      tree_one[g] = (tree_one[2*g] && tree_none[2*g+1]) || (tree_none[2*g] && tree_one[2*g+1]);
+      tree_two[g] = (tree_two[2*g] && tree_none[2*g+1]) || (tree_one[2*g] && tree_one[2*g+1]) ||
+          (tree_none[2*g] && tree_two[2*g+1]);
     end
   end
 
-  assign word_single = tree_one[1];
+  assign word_double = tree_two[1];
 
   generate
     if (GROUPS > 1) begin : g_set_groups
@@ -238,24 +287,38 @@ module bhn_scrubber #(
 
   assign take = cand_valid_reg && !flight_reg && scr_ready && !init_hold_reg;
   assign cand_free = !cand_valid_reg || visit_passed;
-  assign emit = word_any && !spare_valid_reg;
-  assign load_word = !search_done_reg && (!word_any || (emit && word_single));
+  assign emit = word_any_reg && !spare_valid_reg;
+  assign load_word = !search_done_reg && (!word_any_reg || (emit && word_single_reg));
 
   // ==========================================================================
   // Slot rate and pass end
   // ==========================================================================
   reg  [GAP_W-1:0] gap_reg;
+  wire [GAP_W-1:0] gap_step;
   reg              parity_reg;
   wire [GAP_W-1:0] period;
-  wire [GAP_W-1:0] period_limit;
-  wire [GAP_W-1:0] urgent_gap;
+  wire [GAP_W-1:0] period_held;
+  wire [GAP_W-1:0] urgent_gap_free;
+  wire [GAP_W-1:0] urgent_gap_held;
+  wire             offer_next;
+  reg              urgent_free_reg;
+  reg              urgent_held_reg;
   wire             pass_end;
 
   assign period = (scrub_period == 6'd0) ? PERIOD_ZERO : {1'b0, scrub_period};
-  assign period_limit = (tx_held && (period > PERIOD_HELD)) ? PERIOD_HELD : period;
-  assign urgent_gap = (period_limit > URGENT_LEAD) ? period_limit - URGENT_LEAD : {GAP_W{1'b0}};
+  assign period_held = (period > PERIOD_HELD) ? PERIOD_HELD : period;
+  assign urgent_gap_free = (period > URGENT_LEAD) ? period - URGENT_LEAD : {GAP_W{1'b0}};
+  assign urgent_gap_held = (period_held > URGENT_LEAD) ? period_held - URGENT_LEAD : {GAP_W{1'b0}};
+  assign gap_step = (gap_reg != GAP_MAX) ? gap_reg + 1'b1 : gap_reg;
 
-  assign pass_end = search_done_reg && !word_any && !cand_valid_reg && !spare_valid_reg &&
+  // The urgency of the next cycle is registered for both states of the hold
+  // flag, and the flag picks one, because the pipeline uses it last in D0. A
+  // taken visit is in flight and never urgent. A new SCRUB_PERIOD reaches the
+  // urgency one cycle after it reaches the offer.
+  assign offer_next = !take && !init_active && (cand_free ? (spare_valid_reg || emit) :
+      cand_valid_reg) && !(flight_reg && !scr_done_valid);
+
+  assign pass_end = search_done_reg && !word_any_reg && !cand_valid_reg && !spare_valid_reg &&
       !flight_reg;
 
   // ==========================================================================
@@ -274,6 +337,10 @@ module bhn_scrubber #(
       flight_reg      <= 1'b0;
       gap_reg         <= GAP_MAX;
       parity_reg      <= 1'b0;
+      word_any_reg    <= 1'b0;
+      word_single_reg <= 1'b0;
+      urgent_free_reg <= 1'b0;
+      urgent_held_reg <= 1'b0;
     end else begin
       summary_reg <= summary_next;
 
@@ -291,10 +358,14 @@ module bhn_scrubber #(
       end
 
       if (load_word) begin
-        word_reg       <= group_found ? found_word : {GROUP_SIZE{1'b0}};
-        word_group_reg <= found_group;
+        word_reg        <= group_found ? found_word : {GROUP_SIZE{1'b0}};
+        word_group_reg  <= found_group;
+        word_any_reg    <= found_any;
+        word_single_reg <= found_single;
       end else if (emit) begin
-        word_reg <= word_rest;
+        word_reg        <= word_rest;
+        word_any_reg    <= !word_single_reg;
+        word_single_reg <= word_double;
       end
 
       if (cand_free) begin
@@ -317,9 +388,12 @@ module bhn_scrubber #(
 
       if (take) begin
         gap_reg <= 7'd1;
-      end else if (gap_reg != GAP_MAX) begin
-        gap_reg <= gap_reg + 1'b1;
+      end else begin
+        gap_reg <= gap_step;
       end
+
+      urgent_free_reg <= offer_next && (gap_step >= urgent_gap_free);
+      urgent_held_reg <= offer_next && (gap_step >= urgent_gap_held);
     end
   end
 
@@ -333,7 +407,7 @@ module bhn_scrubber #(
   // Outputs
   // ==========================================================================
   assign scr_valid      = cand_valid_reg && !flight_reg && !init_hold_reg;
-  assign scr_urgent     = scr_valid && (gap_reg >= urgent_gap);
+  assign scr_urgent     = tx_held ? urgent_held_reg : urgent_free_reg;
   assign scr_set        = cand_set_reg;
   assign scrub_pass_end = pass_end;
   assign scrub_parity   = parity_reg;

@@ -41,6 +41,10 @@ module miter #(
   wire [6:0] gold_gap, mutant_gap;
   wire gold_parity_state, mutant_parity_state;
   wire gold_flight, mutant_flight;
+  wire gold_word_any, mutant_word_any;
+  wire gold_word_single, mutant_word_single;
+  wire gold_urgent_free, mutant_urgent_free;
+  wire gold_urgent_held, mutant_urgent_held;
 
   gold_scrubber gold (
       .clk            (clk),
@@ -69,7 +73,11 @@ module miter #(
       .init_hold_reg  (gold_init_hold),
       .gap_reg        (gold_gap),
       .flight_reg     (gold_flight),
-      .parity_reg     (gold_parity_state)
+      .parity_reg     (gold_parity_state),
+      .word_any_reg   (gold_word_any),
+      .word_single_reg(gold_word_single),
+      .urgent_free_reg(gold_urgent_free),
+      .urgent_held_reg(gold_urgent_held)
   );
 
   mutant_scrubber mutant (
@@ -99,7 +107,11 @@ module miter #(
       .init_hold_reg  (mutant_init_hold),
       .gap_reg        (mutant_gap),
       .flight_reg     (mutant_flight),
-      .parity_reg     (mutant_parity_state)
+      .parity_reg     (mutant_parity_state),
+      .word_any_reg   (mutant_word_any),
+      .word_single_reg(mutant_word_single),
+      .urgent_free_reg(mutant_urgent_free),
+      .urgent_held_reg(mutant_urgent_held)
   );
 
   // ==========================================================================
@@ -130,6 +142,10 @@ module miter #(
       assert (gold_gap == mutant_gap);
       assert (gold_parity_state == mutant_parity_state);
       assert (gold_flight == mutant_flight);
+      assert (gold_word_any == mutant_word_any);
+      assert (gold_word_single == mutant_word_single);
+      assert (gold_urgent_free == mutant_urgent_free);
+      assert (gold_urgent_held == mutant_urgent_held);
 
       assert (gold_valid == mutant_valid);
       assert (gold_urgent == mutant_urgent);
