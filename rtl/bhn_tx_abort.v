@@ -42,6 +42,7 @@ module bhn_tx_abort #(
   wire    [      NUM_CORES-1:0] set_kept;
   wire    [      NUM_CORES-1:0] set_ended;
   reg     [      NUM_CORES-1:0] code_cores;
+  reg     [      NUM_CORES-1:0] epoch_cores;
   reg     [      NUM_CORES-1:0] pending_any;
   reg     [                1:0] set_index;
 
@@ -151,9 +152,13 @@ module bhn_tx_abort #(
         end
       end
 
-      // codes entered and kept, without and with the core Abort
-      enter[k]       = |(set_match & code_cores);
-      enter_ended[k] = |(set_ended & code_cores);
+      // Codes entered and kept, without and with the core Abort. The cause
+      // gates the entered codes last, because it reaches the engine late.
+      for (c = 0; c < NUM_CORES; c = c + 1) begin
+        epoch_cores[c] = (set_epochs[2*c+:2] == k[1:0]);
+      end
+      enter[k]       = (set_index == k[3:2]) && |(set_match & epoch_cores);
+      enter_ended[k] = (set_index == k[3:2]) && |(set_ended & epoch_cores);
       stay[k]        = |(member_reg[NUM_CORES*k+:NUM_CORES] & ~set_match);
       stay_ended[k]  = |(member_reg[NUM_CORES*k+:NUM_CORES] & set_kept);
     end
