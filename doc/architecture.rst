@@ -978,12 +978,13 @@ current is ignored, so a core is aborted once per epoch however many lookups
 decide it. Pending Aborts are kept as one core vector for each (cause, epoch)
 pair, which gives 16 pairs for the four causes that the slice raises. In each
 cycle a round-robin choice among the non-empty pairs sends all cores of one
-pair in a single multicast flit, so a pending core leaves within 16 flits. Any
-other cause, which the pipeline never raises, still aborts its cores as
-CONFLICT, because their records have already left the epoch, and the checker of
-the engine flags it. An AbortAck counts as owed from the cycle after egress
-took the Abort. AbortAck is registered inside the engine, so it acts one cycle
-after ingress presents it.
+pair in a single multicast flit, so a pending core leaves within 16 flits. The
+choice is made a cycle ahead from the next core vectors and the next pointer,
+and it is held in a register. Any other cause, which the pipeline never raises,
+still aborts its cores as CONFLICT, because their records have already left the
+epoch, and the checker of the engine flags it. An AbortAck counts as owed from
+the cycle after egress took the Abort. AbortAck is registered inside the
+engine, so it acts one cycle after ingress presents it.
 
 9.2 Conflict arbiter
 --------------------
@@ -1043,6 +1044,15 @@ ends in cycle T is charged to the pass in progress at T+4, because a lookup that
 saw it live writes its bits by T+3. It is clean at the end of the following
 pass. Between two passes the gap between visits can reach 13 cycles, which is
 why a period below 16 counts as 16.
+
+A visit is urgent once the gap since the last taken visit reaches the period
+less four cycles. The period is SCRUB_PERIOD, or 64 when it is zero, and at
+most 16 while any TxBegin is held. The urgency of the next cycle is registered
+twice, once for each value of the hold flag, and the hold flag selects one. The
+hold flag is a register of the abort engine, loaded with the OR of the next
+hold states of the records, so ``scr_urgent`` leaves the scrubber one
+multiplexer after registers. A new value of SCRUB_PERIOD therefore applies to
+the urgency one cycle after the register holds it.
 
 10 Arrays
 =========
@@ -1156,10 +1166,14 @@ Memory port       The free-line picks of the write-back buffer and the write
 Abort engine      Each transaction record keeps in a register whether it offers
                   an answer, so the round-robin answer choice starts from
                   registers, and a take needs only the grant and the room of
-                  the output register.
+                  the output register. The choice among pending Abort pairs is
+                  a register, so the clear of the sent pair waits only on the
+                  room of the Abort output register.
 Scrubber          The lowest marked group is found in two levels, blocks of
                   eight groups and then the blocks, so the word select waits on
-                  one short priority.
+                  one short priority. Whether the group word holds any set, or
+                  exactly one, is a register formed with the next word, so the
+                  word, group mask and pass end load under register decisions.
 FIFOs             Every FIFO decodes its next full and empty flags from its
                   count, so the AW issue and the push and pop of a FIFO only
                   select them. The Evict queue and the re-offer queue keep a
