@@ -1084,9 +1084,12 @@ not fit in series in one stage, so D1 registers the per-way masks and the
 result of comparing the holder counts of every pair of ways, and D2 only masks
 and selects (Bayburt-HN Design Review, row 10). D1 also decodes the core of the
 requester into a one-hot vector. D2 picks the lowest free or dead way of the
-victim choice by prefix ORs. It registers the abort and snoop flags of the
-decision beside the vectors that they select (the victim's aborts, the conflict
-set, the holders and the requester), and D3 forms the abort cores, the false
+victim choice by prefix ORs. D2 registers the entry of the hit way for D3, and
+whether a dropped writer or a miss leaves the entry empty is registered as one
+bit taken from the state of the chosen entry and applied in D3. D2 also
+registers the abort and snoop flags of the decision beside the vectors that
+they select (the victim's aborts, the conflict set, the holders and the
+requester), and D3 forms the abort cores, the false
 aborts and the snoop targets with one AND-OR, so no late decision flag loads a
 vector of core bits. The search of D0 for sets held in D1 to D3 and for the
 bank that D3 writes reads copies of the stage sets kept for it alone. The buffer
@@ -1173,12 +1176,14 @@ D2 cancel                 The AND of three registers (lookup valid, syndrome OR,
 D2 correction toward D3   From the registered syndromes, an 8-bit compare with each
                           column, the XOR into the row and the select of the poisoned slot,
                           into the D3 row register. It runs beside the decision.
-D3 encoder                Each resolved slot has its own encoder, and the new entry is
-                          encoded in two parts, the fields ready early (state and tag) and
-                          the rest. The target way selects finished check bits for each
-                          slot, the injection flip is applied, and the check bits of the
-                          late fields are XORed in last. The injection mask comes from
-                          registers.
+D3 encoder                D2 encodes every form the new entry can take, ten cases of
+                          operation and speculation flags, each from the hit way and from
+                          an empty entry, and registers their check bits. D3 selects one
+                          by the registered operation, flags and empty-entry bit, so the
+                          late decision reaches the check arrays through a select only.
+                          Each resolved slot has its own encoder in D3. The target way
+                          selects finished check bits for each slot, and the injection
+                          flip is applied last. The injection mask comes from registers.
 ========================= ==================================================================
 
 The synthesis timing run of the full-size design (``make synth``) checks these

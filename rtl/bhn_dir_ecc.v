@@ -48,8 +48,7 @@ module bhn_dir_ecc #(
     input  wire [$clog2(SETS)-1:0] d3_set,
     input  wire [ WAYS*SLOT_W-1:0] d3_row,
     input  wire [ WAYS*SLOT_W-1:0] d3_resolved_row,
-    input  wire [      SLOT_W-1:0] d3_entry_early,
-    input  wire [      SLOT_W-1:0] d3_entry_late,
+    input  wire [             7:0] d3_entry_check,
     input  wire [        WAYS-1:0] d3_target,
     input  wire                    d3_has_target,
     input  wire [$clog2(WAYS)-1:0] d3_way,
@@ -299,50 +298,15 @@ module bhn_dir_ecc #(
   // ==========================================================================
   // D3: check bits and injected flips
   // ==========================================================================
-  // The new entry (d3_entry_early and d3_entry_late) and each resolved slot
-  // are encoded apart, and the target way selects finished check bits. The
-  // check bits of the late entry fields are XORed in last, so the target
-  // select and the slowest entry fields meet only a select and an XOR behind
-  // the encoders. The code is linear, so the check bits are those of d3_row.
+  // The new entry arrives with its check bits, and each resolved slot is
+  // encoded here. The target way selects finished check bits.
   wire inject = inj_armed && d3_write && !init_active;
   wire [WAY_W-1:0] flip_way = (inj_target && d3_has_target) ? d3_way : inj_way[WAY_W-1:0];
   wire flip_way_valid = (inj_target && d3_has_target) || ({28'd0, inj_way} < WAYS_WORD);
 
   wire [CODE_W-1:0] flip_bits;
-  wire [CHECK_W-1:0] early_check;
-  wire [CHECK_W-1:0] late_check;
 
   assign inj_done = inject;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  bhn_secded #(
-      .DATA_W(SLOT_W)
-  ) u_early_encode (
-      .enc_data       (d3_entry_early),
-      .enc_check      (early_check),
-      .dec_syndrome   ({CHECK_W{1'b0}}),
-      .dec_data       ({SLOT_W{1'b0}}),
-      .dec_check      ({CHECK_W{1'b0}}),
-      .dec_data_fixed (),
-      .dec_check_fixed(),
-      .dec_single     (),
-      .dec_double     ()
-  );
-
-  bhn_secded #(
-      .DATA_W(SLOT_W)
-  ) u_late_encode (
-      .enc_data       (d3_entry_late),
-      .enc_check      (late_check),
-      .dec_syndrome   ({CHECK_W{1'b0}}),
-      .dec_data       ({SLOT_W{1'b0}}),
-      .dec_check      ({CHECK_W{1'b0}}),
-      .dec_data_fixed (),
-      .dec_check_fixed(),
-      .dec_single     (),
-      .dec_double     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   generate
     for (code_bit = 0; code_bit < CODE_W; code_bit = code_bit + 1) begin : g_flip_bit
@@ -354,7 +318,7 @@ module bhn_dir_ecc #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_write
       localparam [31:0] WAY_WORD = way;
       wire [CHECK_W-1:0] resolved_check;
-      wire [CHECK_W-1:0] check = d3_target[way] ? early_check : resolved_check;
+      wire [CHECK_W-1:0] check = d3_target[way] ? d3_entry_check : resolved_check;
       wire flip = inject && flip_way_valid && (flip_way == WAY_WORD[WAY_W-1:0]);
       wire [SLOT_W-1:0] data_flip;
 
@@ -381,8 +345,7 @@ module bhn_dir_ecc #(
       end
 
       assign wr_row[way*SLOT_W+:SLOT_W] = d3_row[way*SLOT_W+:SLOT_W] ^ (data_flip & {SLOT_W{flip}});
-      assign wr_check[way*CHECK_W+:CHECK_W] = check ^ (flip_bits[64+:CHECK_W] & {CHECK_W{flip}})
-          ^ (late_check & {CHECK_W{d3_target[way]}});
+      assign wr_check[way*CHECK_W+:CHECK_W] = check ^ (flip_bits[64+:CHECK_W] & {CHECK_W{flip}});
     end
   endgenerate
 

@@ -186,6 +186,17 @@ module bhn_dir_pipe #(
   localparam REOFFER_DEPTH = 4;
   localparam D0_SOURCES = 5;
 
+  // Forms of a new entry, by operation and the speculation flags it reads
+  localparam ENTRY_FORMS = 10;
+  localparam FORM_W = 4;
+  localparam [FORM_W-1:0] FORM_KEEP = 4'd0;
+  localparam [FORM_W-1:0] FORM_OWNER = 4'd2;
+  localparam [FORM_W-1:0] FORM_ADD = 4'd6;
+  localparam [FORM_W-1:0] FORM_REMOVE = 4'd8;
+  localparam [FORM_W-1:0] FORM_CLEAR = 4'd9;
+
+  `include "bhn_dir_entry.vh"
+
   // Macro-backed arrays hold one entry in a 64-bit way slot, so a build whose
   // entry is wider than that does not elaborate.
   generate
@@ -258,6 +269,9 @@ module bhn_dir_pipe #(
   reg  [         WAYS-1:0] d3_target_reg;
   reg  [        WAY_W-1:0] d3_way_reg;
   reg  [       SLOT_W-1:0] d3_entry_reg;
+  reg                      d3_entry_zero_reg;
+  reg  [ENTRY_FORMS*8-1:0] d3_hit_check_reg;
+  reg  [ENTRY_FORMS*8-1:0] d3_empty_check_reg;
   reg  [              2:0] d3_op_reg;
   reg  [              2:0] d3_stale_ptr_reg;
   reg                      d3_stale_wr_reg;
@@ -738,8 +752,7 @@ module bhn_dir_pipe #(
   wire                d2_cancel;
   wire [ROW_BITS-1:0] d2_row_fixed;
   wire [ROW_BITS-1:0] d3_row_resolved;
-  wire [  SLOT_W-1:0] d3_entry_early;
-  wire [  SLOT_W-1:0] d3_entry_late;
+  wire [         7:0] d3_entry_check;
 
   // The store hit of the chosen source is seen by the bound checkers only.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -771,8 +784,7 @@ module bhn_dir_pipe #(
       .d3_set         (d3_set),
       .d3_row         (d3_row_new),
       .d3_resolved_row(d3_row_resolved),
-      .d3_entry_early (d3_entry_early),
-      .d3_entry_late  (d3_entry_late),
+      .d3_entry_check (d3_entry_check),
       .d3_target      (d3_target_reg),
       .d3_has_target  (d3_target_reg != {WAYS{1'b0}}),
       .d3_way         (d3_way_reg),
@@ -873,7 +885,10 @@ module bhn_dir_pipe #(
   wire                     lock;
   wire [         WAYS-1:0] target;
   wire [        WAY_W-1:0] way_chosen;
+  // Only the state of the chosen entry is read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       SLOT_W-1:0] entry_chosen;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              2:0] entry_stale_ptr;
   wire                     entry_stale_wr;
   wire                     spec_rd_set;
@@ -978,6 +993,106 @@ module bhn_dir_pipe #(
       .fl_evict       (fl_evict)
   );
 
+  // Check bits of every new entry the decision can pick. Each form is
+  // encoded from the hit way and from an empty entry (the way a dropped
+  // writer left), and D3 selects by the registered operation, so the late
+  // decision reaches the check arrays through a select only.
+  reg     [       SLOT_W-1:0] hit_entry;
+  wire    [ENTRY_FORMS*8-1:0] hit_form_check;
+  wire    [ENTRY_FORMS*8-1:0] empty_form_check;
+  integer                     hit_way;
+
+  always @(*) begin
+    hit_entry = {SLOT_W{1'b0}};
+    for (hit_way = 0; hit_way < WAYS; hit_way = hit_way + 1) begin
+      hit_entry = hit_entry | (d2_row_reg[hit_way*SLOT_W+:SLOT_W] & {SLOT_W{d2_hit_reg[hit_way]}});
+    end
+  end
+
+  genvar form;
+  generate
+    for (form = 0; form < ENTRY_FORMS; form = form + 1) begin : g_form
+      localparam [2:0] OP = (form == FORM_KEEP) ? ENC_KEEP : (form == FORM_KEEP + 1) ? ENC_MARK
+          : (form < FORM_ADD) ? ENC_OWNER : (form < FORM_REMOVE) ? ENC_ADD
+          : (form == FORM_REMOVE) ? ENC_REMOVE : ENC_CLEAR;
+      localparam READ = (form == FORM_KEEP + 1) || (form == FORM_OWNER + 2)
+          || (form == FORM_OWNER + 3) || (form == FORM_ADD + 1);
+      localparam WRITE = (form == FORM_OWNER + 1) || (form == FORM_OWNER + 3);
+      wire [SLOT_W-1:0] hit_form;
+      wire [SLOT_W-1:0] empty_form;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      bhn_sharer_enc #(
+          .NUM_CORES (NUM_CORES),
+          .SHARER_FMT(SHARER_FMT),
+          .TAG_W     (TAG_W),
+          .SLOT_W    (SLOT_W)
+      ) u_hit_enc (
+          .entry_in    (hit_entry),
+          .op          (OP),
+          .core        (d2_src_reg),
+          .tag_in      (d2_addr_reg[TAG_LSB+:TAG_W]),
+          .stale_ptr   (entry_stale_ptr),
+          .stale_wr    (entry_stale_wr),
+          .spec_rd_set (READ != 0),
+          .spec_wr_set (WRITE != 0),
+          .spec_epoch  (spec_epoch),
+          .entry_out   (hit_form),
+          .has_spec    (),
+          .overflow_new()
+      );
+
+      bhn_sharer_enc #(
+          .NUM_CORES (NUM_CORES),
+          .SHARER_FMT(SHARER_FMT),
+          .TAG_W     (TAG_W),
+          .SLOT_W    (SLOT_W)
+      ) u_empty_enc (
+          .entry_in    ({SLOT_W{1'b0}}),
+          .op          (OP),
+          .core        (d2_src_reg),
+          .tag_in      (d2_addr_reg[TAG_LSB+:TAG_W]),
+          .stale_ptr   (entry_stale_ptr),
+          .stale_wr    (entry_stale_wr),
+          .spec_rd_set (READ != 0),
+          .spec_wr_set (WRITE != 0),
+          .spec_epoch  (spec_epoch),
+          .entry_out   (empty_form),
+          .has_spec    (),
+          .overflow_new()
+      );
+
+      bhn_secded #(
+          .DATA_W(SLOT_W)
+      ) u_hit_check (
+          .enc_data       (hit_form),
+          .enc_check      (hit_form_check[form*8+:8]),
+          .dec_syndrome   (8'd0),
+          .dec_data       ({SLOT_W{1'b0}}),
+          .dec_check      (8'd0),
+          .dec_data_fixed (),
+          .dec_check_fixed(),
+          .dec_single     (),
+          .dec_double     ()
+      );
+
+      bhn_secded #(
+          .DATA_W(SLOT_W)
+      ) u_empty_check (
+          .enc_data       (empty_form),
+          .enc_check      (empty_form_check[form*8+:8]),
+          .dec_syndrome   (8'd0),
+          .dec_data       ({SLOT_W{1'b0}}),
+          .dec_check      (8'd0),
+          .dec_data_fixed (),
+          .dec_check_fixed(),
+          .dec_single     (),
+          .dec_double     ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
   // An atomic failed for its core's live epoch is replayed instead when that
   // epoch has since been aborted, as the dead map or the abort now in D3
   // shows. An abort reaches the live map only after the next two lookups
@@ -1035,7 +1150,10 @@ module bhn_dir_pipe #(
     d3_row_reg            <= d2_row_fixed;
     d3_target_reg         <= target & {WAYS{!d2_cancel}};
     d3_way_reg            <= way_chosen;
-    d3_entry_reg          <= entry_chosen;
+    d3_entry_reg          <= hit_entry;
+    d3_entry_zero_reg     <= (entry_chosen[ENTRY_STATE+:ENTRY_STATE_W] == DS_I);
+    d3_hit_check_reg      <= hit_form_check;
+    d3_empty_check_reg    <= empty_form_check;
     d3_op_reg             <= op;
     d3_stale_ptr_reg      <= entry_stale_ptr;
     d3_stale_wr_reg       <= entry_stale_wr;
@@ -1100,6 +1218,10 @@ module bhn_dir_pipe #(
   // ==========================================================================
   // D3: encode, resolve, write, results
   // ==========================================================================
+  // The entry register holds the hit way. A hit way is S or E, so the state
+  // of the chosen entry tells whether a dropped writer emptied it or nothing
+  // hit, and that one late bit is applied here instead of loading the entry.
+  wire [SLOT_W-1:0] d3_entry = d3_entry_reg & {SLOT_W{!d3_entry_zero_reg}};
   wire [SLOT_W-1:0] new_entry;
   wire              new_has_spec;
   wire              new_overflow;
@@ -1110,7 +1232,7 @@ module bhn_dir_pipe #(
       .TAG_W     (TAG_W),
       .SLOT_W    (SLOT_W)
   ) u_enc (
-      .entry_in    (d3_entry_reg),
+      .entry_in    (d3_entry),
       .op          (d3_op_reg),
       .core        (d3_src_reg),
       .tag_in      (d3_addr_reg[TAG_LSB+:TAG_W]),
@@ -1126,11 +1248,6 @@ module bhn_dir_pipe #(
 
   // Other ways of the row, stale bits resolved
   wire [WAYS-1:0] resolved_spec;
-
-  // The holder and speculation fields above the tag settle last, so their
-  // check bits are formed apart
-  localparam LATE_LSB = 2 + TAG_W;
-  localparam [SLOT_W-1:0] LATE_MASK = {SLOT_W{1'b1}} << LATE_LSB;
 
   genvar slot;
   generate
@@ -1156,8 +1273,30 @@ module bhn_dir_pipe #(
     end
   endgenerate
 
-  assign d3_entry_early = new_entry & ~LATE_MASK;
-  assign d3_entry_late = new_entry & LATE_MASK;
+  // Check bits of the new entry
+  reg     [FORM_W-1:0] d3_form;
+  reg     [       7:0] entry_check;
+  integer              check_form;
+
+  always @(*) begin
+    case (d3_op_reg)
+      ENC_OWNER: d3_form = FORM_OWNER + {2'd0, d3_spec_rd_reg, d3_spec_wr_reg};
+      ENC_ADD: d3_form = FORM_ADD + {3'd0, d3_spec_rd_reg};
+      ENC_REMOVE: d3_form = FORM_REMOVE;
+      ENC_CLEAR: d3_form = FORM_CLEAR;
+      ENC_MARK: d3_form = FORM_KEEP + {3'd0, d3_spec_rd_reg};
+      default: d3_form = FORM_KEEP;
+    endcase
+    entry_check = 8'd0;
+    for (check_form = 0; check_form < ENTRY_FORMS; check_form = check_form + 1) begin
+      if (d3_form == check_form[FORM_W-1:0]) begin
+        entry_check = d3_entry_zero_reg ? d3_empty_check_reg[check_form*8+:8]
+            : d3_hit_check_reg[check_form*8+:8];
+      end
+    end
+  end
+
+  assign d3_entry_check = entry_check;
 
   assign evb_ins_valid = d3_insert_reg;
   assign evb_ins_line = {

@@ -284,7 +284,7 @@ bind bhn_dir_pipe bhn_sharer_chk #(
     .write        (d3_write_reg),
     .op           (d3_op_reg),
     .core         (d3_src_reg),
-    .entry_in     (d3_entry_reg),
+    .entry_in     (d3_entry),
     .entry_out    (new_entry),
     .has_spec     (new_has_spec),
     .row_in       (d3_row_reg),

@@ -86,10 +86,8 @@ module tb_dir_ecc_store;
   logic                  d3_write;
   logic [  ROW_BITS-1:0] d3_row;
   logic [  ROW_BITS-1:0] d3_resolved_row;
-  logic [    SLOT_W-1:0] d3_entry_early;
-  logic [    SLOT_W-1:0] d3_entry_late;
+  logic [           7:0] d3_entry_check;
   logic [    SLOT_W-1:0] d3_stale_slot;
-  logic [    SLOT_W-1:0] d3_late_mask;
   logic [      WAYS-1:0] d3_target;
   logic                  d3_has_target;
   logic [     WAY_W-1:0] d3_way;
@@ -138,8 +136,7 @@ module tb_dir_ecc_store;
       .d3_set         (d3_set),
       .d3_row         (d3_row),
       .d3_resolved_row(d3_resolved_row),
-      .d3_entry_early (d3_entry_early),
-      .d3_entry_late  (d3_entry_late),
+      .d3_entry_check (d3_entry_check),
       .d3_target      (d3_target),
       .d3_has_target  (d3_has_target),
       .d3_way         (d3_way),
@@ -172,12 +169,11 @@ module tb_dir_ecc_store;
   assign d3_write = d3_cancel || (d3_valid && d3_update);
   assign d3_row   = d3_cancel ? d3_fixed : d3_new_row;
 
-  // The target way takes the new entry, split at random into early and late
-  // fields, so its resolved slot may differ
+  // The target way takes the new entry with its check bits, so its resolved
+  // slot may differ
   always_comb begin
     d3_target       = '0;
-    d3_entry_early  = d3_row[d3_way*SLOT_W+:SLOT_W] & ~d3_late_mask;
-    d3_entry_late   = d3_row[d3_way*SLOT_W+:SLOT_W] & d3_late_mask;
+    d3_entry_check  = encode(d3_row[d3_way*SLOT_W+:SLOT_W]);
     d3_resolved_row = d3_row;
     if (d3_has_target && !d3_cancel) begin
       d3_target[d3_way]                      = 1'b1;
@@ -474,7 +470,6 @@ module tb_dir_ecc_store;
     d3_update          = 1'b0;
     d3_new_row         = '0;
     d3_stale_slot      = '0;
-    d3_late_mask       = '0;
     d3_has_target      = 1'b0;
     d3_way             = '0;
     inj_armed          = 1'b0;
@@ -515,7 +510,6 @@ module tb_dir_ecc_store;
       d3_update     = $urandom_range(1, 0);
       d3_new_row    = {$urandom(), $urandom()};
       d3_stale_slot = SLOT_W'($urandom());
-      d3_late_mask  = SLOT_W'($urandom());
       d3_has_target = $urandom_range(1, 0);
       d3_way        = WAY_W'($urandom_range(WAYS - 1, 0));
 
