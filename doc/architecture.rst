@@ -1084,7 +1084,11 @@ not fit in series in one stage, so D1 registers the per-way masks and the
 result of comparing the holder counts of every pair of ways, and D2 only masks
 and selects (Bayburt-HN Design Review, row 10). D1 also decodes the core of the
 requester into a one-hot vector. D2 picks the lowest free or dead way of the
-victim choice by prefix ORs. D2 registers the entry of the hit way for D3, and
+victim choice by prefix ORs. The fields that the leaving way takes along (tag,
+state, holders and abort vectors) are chosen for the pseudo-LRU walk by a tree
+of selects that follows the walk, each node steered by its own direction, and
+for a free, dead or flushed way by an AND-OR beside it, so the last step of
+the walk meets one select. D2 registers the entry of the hit way for D3, and
 whether a dropped writer or a miss leaves the entry empty is registered as one
 bit taken from the state of the chosen entry and applied in D3. D2 also
 registers the abort and snoop flags of the decision beside the vectors that

@@ -86,7 +86,7 @@ module bhn_dir_decide #(
     output reg                          spec_wr_set,
     output wire [                  1:0] spec_epoch,
     output reg  [        NUM_CORES-1:0] victim_holders,
-    output wire [            TAG_W-1:0] victim_tag,
+    output reg  [            TAG_W-1:0] victim_tag,
     output wire                         victim_owner_e,
     output reg                          abort_any,
     output reg                          abort_victim,
@@ -372,6 +372,8 @@ module bhn_dir_decide #(
   wire [WAYS-1:0] victim_choice;
   wire [WAY_W-1:0] victim_way;
   wire victim_valid;
+  wire [WAYS-1:0] victim_first;
+  wire [WAYS-2:0] walk_right;
 
   bhn_dir_victim #(
       .WAYS(WAYS)
@@ -386,39 +388,57 @@ module bhn_dir_decide #(
       .found       (victim_found),
       .victim      (victim_choice),
       .victim_way  (victim_way),
-      .victim_valid(victim_valid)
+      .victim_valid(victim_valid),
+      .first       (victim_first),
+      .walk_right  (walk_right)
   );
 
-  wire [         WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
-  wire [         WAYS-1:0] leaving = flush ? flush_way : victim_choice;
-  wire                     unlocked_any = (locked != {WAYS{1'b1}});
-  wire                     own_false = ((~locked & own_exact) == {WAYS{1'b0}});
+  wire [WAYS-1:0] flush_way = {{(WAYS - 1) {1'b0}}, 1'b1} << fl_way;
+  wire            unlocked_any = (locked != {WAYS{1'b1}});
+  wire            own_false = ((~locked & own_exact) == {WAYS{1'b0}});
 
-  reg  [       SLOT_W-1:0] victim_entry;
-  reg  [ENTRY_STATE_W-1:0] victim_state;
+  // Fields of each way that the leaving way takes along. A holder whose only
+  // live bits are overflow bits has a false abort.
+  localparam REC_W = TAG_W + ENTRY_STATE_W + 3 * NUM_CORES;
+  localparam NODES = 2 * WAYS - 1;
 
-  // The leaving way is one-hot, so a holder whose only live bits are overflow
-  // bits can be found per way. Its abort counts as false.
+  reg     [   WAYS*REC_W-1:0] way_record;
+  reg     [  NODES*REC_W-1:0] walk_record;
+  reg     [        REC_W-1:0] first_record;
+  reg     [        REC_W-1:0] leaving_record;
+  reg     [ENTRY_STATE_W-1:0] victim_state;
+  wire    [         WAYS-1:0] early_leaving = flush ? flush_way : victim_first;
+  wire                        early_pick = flush || !victim_valid;
+  integer                     node;
+
+  // The pseudo-LRU walk decides last, so its record is chosen by a tree of
+  // selects that follows the walk, each node by its own direction, and the
+  // free, dead or flushed way by an AND-OR beside it.
   always @(*) begin
-    victim_entry   = {SLOT_W{1'b0}};
-    victim_state   = {ENTRY_STATE_W{1'b0}};
-    victim_holders = {NUM_CORES{1'b0}};
-    victim_false   = {NUM_CORES{1'b0}};
-    victim_aborts  = {NUM_CORES{1'b0}};
+    first_record = {REC_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      if (leaving[i]) begin
-        victim_entry = victim_entry | row[i*SLOT_W+:SLOT_W];
-        victim_state = victim_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
-        victim_holders = victim_holders | way_holders[i*NUM_CORES+:NUM_CORES];
-        victim_false   = victim_false | (way_ovf_active[i*NUM_CORES+:NUM_CORES]
-            & ~way_readers[i*NUM_CORES+:NUM_CORES] & ~way_writer[i*NUM_CORES+:NUM_CORES]);
-        victim_aborts  = victim_aborts | way_readers[i*NUM_CORES+:NUM_CORES]
-            | way_writer[i*NUM_CORES+:NUM_CORES] | way_ovf_active[i*NUM_CORES+:NUM_CORES];
+      way_record[i*REC_W+:REC_W] = {
+        row[i*SLOT_W+ENTRY_TAG+:TAG_W],
+        way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W],
+        way_holders[i*NUM_CORES+:NUM_CORES],
+        way_ovf_active[i*NUM_CORES+:NUM_CORES]
+            & ~way_readers[i*NUM_CORES+:NUM_CORES] & ~way_writer[i*NUM_CORES+:NUM_CORES],
+        way_readers[i*NUM_CORES+:NUM_CORES] | way_writer[i*NUM_CORES+:NUM_CORES]
+            | way_ovf_active[i*NUM_CORES+:NUM_CORES]
+      };
+      walk_record[(WAYS-1+i)*REC_W+:REC_W] = way_record[i*REC_W+:REC_W];
+      if (early_leaving[i]) begin
+        first_record = first_record | way_record[i*REC_W+:REC_W];
       end
     end
+    for (node = WAYS - 2; node >= 0; node = node - 1) begin
+      walk_record[node*REC_W+:REC_W] = walk_right[node] ? walk_record[(2*node+2)*REC_W+:REC_W]
+          : walk_record[(2*node+1)*REC_W+:REC_W];
+    end
+    leaving_record = early_pick ? first_record : walk_record[0+:REC_W];
+    {victim_tag, victim_state, victim_holders, victim_false, victim_aborts} = leaving_record;
   end
 
-  assign victim_tag     = victim_entry[ENTRY_TAG+:TAG_W];
   assign victim_owner_e = (victim_state == DS_E);
 
   // ==========================================================================

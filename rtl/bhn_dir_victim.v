@@ -14,7 +14,9 @@ module bhn_dir_victim #(
     output wire                    found,
     output reg  [        WAYS-1:0] victim,
     output reg  [$clog2(WAYS)-1:0] victim_way,
-    output wire                    victim_valid
+    output wire                    victim_valid,
+    output wire [        WAYS-1:0] first,
+    output wire [        WAYS-2:0] walk_right
 );
 
   localparam WAY_W = $clog2(WAYS);
@@ -110,5 +112,7 @@ module bhn_dir_victim #(
 
   // A dead writer's way needs no back-invalidation
   assign victim_valid = (free_ways == {WAYS{1'b0}}) && (dead_ways == {WAYS{1'b0}});
+  assign first        = (free_ways != {WAYS{1'b0}}) ? free_first : dead_first;
+  assign walk_right   = go_right;
 
 endmodule
