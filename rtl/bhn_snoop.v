@@ -218,10 +218,26 @@ module bhn_snoop #(
       ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
   assign launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
 
+  // Each entry compares the registered command and eviction ids with its own
+  // number beside the launch choice, so the choice meets the compare in one
+  // AND ahead of the wide loads.
+  reg     [ENTRIES-1:0] launch_hit;
+  integer               i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      launch_hit[i] = launch_cmd && ({{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} == i[IDX_W-1:0]);
+      if (i >= TRACKERS) begin
+        launch_hit[i] = launch_hit[i] ||
+            (launch_evs && ({{(IDX_W - EVB_W) {1'b0}}, evs_id} == i[IDX_W-1:0] - EVB_FIRST));
+      end
+    end
+  end
+
   // Whether the launch has a target is known ahead for both sources, as a
   // flag of the registered command and from the victim's target count, so
   // the queue's write does not wait for an OR over the chosen vector.
-  assign launch_any = launch_cmd ? cmd_any_reg : (evs_count != {CNT_W{1'b0}});
+  assign launch_any  = launch_cmd ? cmd_any_reg : (evs_count != {CNT_W{1'b0}});
   assign launch_send = launch && launch_any;
 
   always @(*) begin
@@ -281,10 +297,9 @@ module bhn_snoop #(
   // Tracker tags take entries 0 to TRACKERS-1 and eviction tags 128 upward
   // take the entries after them. Each entry compares its own tag, and the
   // response tag and node are decoded before they are registered.
-  reg     [  ENTRIES-1:0] rsp_in_sel;
-  reg     [  ENTRIES-1:0] dat_sel;
-  reg     [NUM_CORES-1:0] rsp_in_core;
-  integer                 i;
+  reg [  ENTRIES-1:0] rsp_in_sel;
+  reg [  ENTRIES-1:0] dat_sel;
+  reg [NUM_CORES-1:0] rsp_in_core;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -359,18 +374,25 @@ module bhn_snoop #(
   // Owed targets, one register per entry. The table is read whole in every
   // cycle, so it is built from registers and never mapped to a RAM. Clearing
   // the responder's bit needs no hit, because a bit that is not set stays
-  // clear, so the update does not wait for the owed check.
+  // clear, so the update does not wait for the owed check. Only a command
+  // launches into a tracker entry, so those load the command's targets.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_owed
-      localparam [31:0] ENTRY_WORD = entry;
-      reg [NUM_CORES-1:0] owed_reg;
+      reg  [NUM_CORES-1:0] owed_reg;
+      wire [NUM_CORES-1:0] owed_load;
+
+      if (entry < TRACKERS) begin : g_tracker
+        assign owed_load = cmd_tgt_reg;
+      end else begin : g_evict
+        assign owed_load = launch_tgt;
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
           owed_reg <= {NUM_CORES{1'b0}};
-        end else if (launch && (launch_idx == ENTRY_WORD[IDX_W-1:0])) begin
-          owed_reg <= launch_tgt;
+        end else if (launch_hit[entry]) begin
+          owed_reg <= owed_load;
         end else if (rsp_take && rsp_sel_reg[entry]) begin
           owed_reg <= owed_reg & ~rsp_core_reg;
         end
@@ -396,10 +418,7 @@ module bhn_snoop #(
     if (!rst_n) begin
       active_reg <= {ENTRIES{1'b0}};
     end else begin
-      active_reg <= active_reg & ~retire_vec;
-      if (launch) begin
-        active_reg[launch_idx] <= 1'b1;
-      end
+      active_reg <= (active_reg & ~retire_vec) | launch_hit;
     end
   end
 
@@ -413,19 +432,20 @@ module bhn_snoop #(
       data_reg     <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (rsp_hit_vec[i]) begin
-          fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
-          dirty_reg[i] <= dirty_reg[i] || (rsp_dirty && dirty_ok_reg[i]);
+        if (launch_hit[i]) begin
+          fwd_reg[i]      <= 1'b0;
+          dirty_reg[i]    <= 1'b0;
+          dirty_ok_reg[i] <= launch_dirty_ok;
+          data_reg[i]     <= 1'b0;
+        end else begin
+          if (rsp_hit_vec[i]) begin
+            fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
+            dirty_reg[i] <= dirty_reg[i] || (rsp_dirty && dirty_ok_reg[i]);
+          end
+          if (dat_hit_vec[i]) begin
+            data_reg[i] <= 1'b1;
+          end
         end
-        if (dat_hit_vec[i]) begin
-          data_reg[i] <= 1'b1;
-        end
-      end
-      if (launch) begin
-        fwd_reg[launch_idx]      <= 1'b0;
-        dirty_reg[launch_idx]    <= 1'b0;
-        dirty_ok_reg[launch_idx] <= launch_dirty_ok;
-        data_reg[launch_idx]     <= 1'b0;
       end
     end
   end
@@ -519,9 +539,14 @@ module bhn_snoop #(
   // ==========================================================================
   // Error events
   // ==========================================================================
+  // The node and address of every response are registered, so the late
+  // error decision loads only the valid bit, which then selects them over
+  // the fields held from the previous error.
   reg               err_valid_reg;
-  reg  [NODE_W-1:0] err_node_reg;
-  reg  [ADDR_W-1:0] err_addr_reg;
+  reg  [NODE_W-1:0] last_node_reg;
+  reg  [ADDR_W-1:0] last_addr_reg;
+  reg  [NODE_W-1:0] held_node_reg;
+  reg  [ADDR_W-1:0] held_addr_reg;
   wire              rsp_error = rsp_valid_reg && !rsp_hit;
 
   always @(posedge clk) begin
@@ -533,16 +558,20 @@ module bhn_snoop #(
   end
 
   always @(posedge clk) begin
-    if (rsp_error) begin
-      err_node_reg <= rsp_flit_reg[`BHN_RSP_NODE];
-      err_addr_reg <= rsp_flit_reg[`BHN_RSP_ADDR];
+    if (rsp_valid_reg) begin
+      last_node_reg <= rsp_flit_reg[`BHN_RSP_NODE];
+      last_addr_reg <= rsp_flit_reg[`BHN_RSP_ADDR];
+    end
+    if (err_valid_reg) begin
+      held_node_reg <= last_node_reg;
+      held_addr_reg <= last_addr_reg;
     end
   end
 
   assign err_valid = err_valid_reg;
   assign err_code  = `BHN_ERR_UNEXP_RSP;
-  assign err_node  = err_node_reg;
+  assign err_node  = err_valid_reg ? last_node_reg : held_node_reg;
   assign err_chan  = CHAN_RSP;
-  assign err_addr  = err_addr_reg;
+  assign err_addr  = err_valid_reg ? last_addr_reg : held_addr_reg;
 
 endmodule

@@ -29,6 +29,7 @@ module bhn_snoop_chk #(
     input logic                                    launch_any,
     input logic [                   NUM_CORES-1:0] launch_tgt,
     input logic [$clog2(TRACKERS+EVB_ENTRIES)-1:0] launch_idx,
+    input logic [        TRACKERS+EVB_ENTRIES-1:0] launch_hit,
     input logic [        TRACKERS+EVB_ENTRIES-1:0] active_reg,
     input logic                                    evb_wbl_req_valid,
     input logic                                    evb_wbl_rel_valid,
@@ -94,6 +95,9 @@ module bhn_snoop_chk #(
 
   a_launch_idle :
   assert property (launch |-> !active_reg[launch_idx]);
+
+  a_launch_hit :
+  assert property (launch_hit == (launch ? ({{(TRACKERS + EVB_ENTRIES - 1) {1'b0}}, 1'b1} << launch_idx) : '0));
 
   a_rsp_active :
   assert property (rsp_hit |-> $onehot(rsp_sel_reg) && (|(rsp_sel_reg & active_reg)));
