@@ -1144,7 +1144,15 @@ FIFOs             Every FIFO decodes its next full and empty flags from its
                   select them. The Evict queue and the re-offer queue keep a
                   head register that follows the entry at the read pointer.
 Snoop unit        A launch is known to have a target before its target vector
-                  is selected.
+                  is selected. The eviction buffer registers its next snoop
+                  (entry, line, targets, holder count and write-back flag)
+                  from the next state of its entries. Each entry of the owed
+                  table compares the registered command and eviction entry
+                  numbers with its own beside the launch choice, so the choice
+                  reaches the owed loads through one AND. The node and address
+                  of every response are registered, and the error decision
+                  loads only the error valid bit, which selects them over the
+                  fields held from the previous error.
 DMA port          The line offset of the read beat being sent is a register,
                   stepped with each beat, so the read data select waits for no
                   add.
