@@ -182,7 +182,8 @@ module bhn_evict_buffer #(
   // Later events of the cycle win over earlier ones on the same entry. The
   // WB line grant comes late from the memory port, so the next state and the
   // next snoop head are formed both without and with it, and the grant
-  // selects one.
+  // selects one. A launch moves its entry only out of ST_SNOOP, so the entry
+  // states never depend on the head register.
   reg  [            2:0] state_keep               [0:EVB_ENTRIES-1];
   reg  [            2:0] state_grant              [0:EVB_ENTRIES-1];
   reg  [EVB_ENTRIES-1:0] has_wbl_keep;
@@ -217,7 +218,7 @@ module bhn_evict_buffer #(
         has_wbl_grant[i] = 1'b1;
       end
 
-      if (snoop_take && (head_id_reg == i[EVB_W-1:0])) begin
+      if (snoop_take && (head_id_reg == i[EVB_W-1:0]) && (state_reg[i] == ST_SNOOP)) begin
         state_keep[i]  = ST_WAIT;
         state_grant[i] = ST_WAIT;
       end
