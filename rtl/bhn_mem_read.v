@@ -205,8 +205,13 @@ module bhn_mem_read #(
   // ==========================================================================
   reg               ar_valid_reg;
   reg               ar_load_reg;
-  reg  [ TRK_W-1:0] ar_id_reg;
-  reg  [LINE_W-1:0] ar_line_reg;
+  reg               ar_new_reg;
+  reg  [ TRK_W-1:0] ar_new_id_reg;
+  reg  [LINE_W-1:0] ar_new_line_reg;
+  reg  [ TRK_W-1:0] ar_old_id_reg;
+  reg  [LINE_W-1:0] ar_old_line_reg;
+  wire [ TRK_W-1:0] ar_id;
+  wire [LINE_W-1:0] ar_line;
   wire              ar_free = !ar_valid_reg || m_axi_arready;
   wire              ar_from_pend = ar_free && pend_any;
   wire              ar_bypass = ar_free && !pend_any && mrd_valid_reg && mrd_clean;
@@ -249,10 +254,6 @@ module bhn_mem_read #(
     if (mrd_valid && mrd_ready) begin
       mrd_id_reg   <= mrd_id;
       mrd_line_reg <= mrd_line;
-    end
-    if (ar_load) begin
-      ar_id_reg   <= ar_next_id;
-      ar_line_reg <= ar_next_line;
     end
     // A staged read always has a free entry, which takes it whether or not
     // it bypasses, so the late bypass decision only sets the valid bit.
@@ -299,8 +300,30 @@ module bhn_mem_read #(
     end
   end
 
-  assign m_axi_arid    = {{(ID_W - TRK_W) {1'b0}}, ar_id_reg};
-  assign m_axi_araddr  = {ar_line_reg, {OFFSET_W{1'b0}}};
+  // ==========================================================================
+  // AR address
+  // ==========================================================================
+  // A free AR register takes the next address in every cycle, and the late
+  // bypass decision only sets the select. The previous address is kept
+  // beside it, so AR shows the same address as a register loaded under the
+  // decision. The select has no reset, because it steers data alone.
+  always @(posedge clk) begin
+    ar_new_reg <= ar_load;
+    if (ar_free) begin
+      ar_new_id_reg   <= ar_next_id;
+      ar_new_line_reg <= ar_next_line;
+    end
+    if (ar_new_reg) begin
+      ar_old_id_reg   <= ar_new_id_reg;
+      ar_old_line_reg <= ar_new_line_reg;
+    end
+  end
+
+  assign ar_id         = ar_new_reg ? ar_new_id_reg : ar_old_id_reg;
+  assign ar_line       = ar_new_reg ? ar_new_line_reg : ar_old_line_reg;
+
+  assign m_axi_arid    = {{(ID_W - TRK_W) {1'b0}}, ar_id};
+  assign m_axi_araddr  = {ar_line, {OFFSET_W{1'b0}}};
   assign m_axi_arlen   = `BHN_AXI_LEN_LINE;
   assign m_axi_arsize  = `BHN_AXI_SIZE_BEAT;
   assign m_axi_arburst = `BHN_AXI_BURST_INCR;
@@ -421,8 +444,8 @@ module bhn_mem_read #(
       .raddr(rd_id),
       .rdata(r_err_line),
       .we   (ar_load_reg),
-      .waddr(ar_id_reg),
-      .wdata(ar_line_reg),
+      .waddr(ar_new_id_reg),
+      .wdata(ar_new_line_reg),
       .wmask({LINE_W{1'b1}})
   );
 
