@@ -100,7 +100,6 @@ module bhn_mem_port #(
   localparam WOT_W = $clog2(WOT_ENTRIES);
   localparam LINE_W = `BHN_LINE_W;
   localparam BEAT_W = `BHN_BEAT_W;
-  localparam ID_W = `BHN_AXI_ID_W;
   localparam OFFSET_W = `BHN_ADDR_W - `BHN_LINE_W;
   localparam [1:0] CHAN_AXI = 2'd3;
   localparam [WBB_LINES-1:0] LINE_ONE = {{(WBB_LINES - 1) {1'b0}}, 1'b1};
@@ -156,7 +155,6 @@ module bhn_mem_port #(
   wire [      WOT_W-1:0] wot_alloc_idx;
   wire                   wot_full;
   reg                    b_valid_reg;
-  reg  [       ID_W-1:0] b_id_reg;
   reg  [            1:0] b_resp_reg;
   wire [WOT_ENTRIES-1:0] wot_retire_vec;
   wire [     LINE_W-1:0] wot_retired_line;
@@ -182,8 +180,9 @@ module bhn_mem_port #(
       .alloc_idx   (wot_alloc_idx),
       .full        (wot_full),
       .empty       (wot_empty),
+      .b_in_valid  (m_axi_bvalid && m_axi_bready),
+      .b_in_id     (m_axi_bid),
       .b_valid     (b_valid_reg),
-      .b_id        (b_id_reg),
       .retire_vec  (wot_retire_vec),
       .retired_line(wot_retired_line),
       .b_unexpected(wot_b_unexpected),
@@ -346,7 +345,6 @@ module bhn_mem_port #(
 
   always @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready) begin
-      b_id_reg   <= m_axi_bid;
       b_resp_reg <= m_axi_bresp;
     end
   end

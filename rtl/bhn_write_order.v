@@ -19,9 +19,10 @@ module bhn_write_order #(
     output wire                           full,
     output wire                           empty,
 
-    // Retirement on B
+    // B handshake, and its retirement in the next cycle
+    input  wire                     b_in_valid,
+    input  wire [`BHN_AXI_ID_W-1:0] b_in_id,
     input  wire                     b_valid,
-    input  wire [`BHN_AXI_ID_W-1:0] b_id,
     output wire [  WOT_ENTRIES-1:0] retire_vec,
     output reg  [  `BHN_LINE_W-1:0] retired_line,
     output wire                     b_unexpected,
@@ -80,16 +81,36 @@ module bhn_write_order #(
   // ==========================================================================
   // B match
   // ==========================================================================
-  wire                   b_id_ok = ((b_id >> WBB_W) == {`BHN_AXI_ID_W{1'b0}});
-  wire [      WBB_W-1:0] b_short = b_id[WBB_W-1:0];
+  // A B ID is compared with every entry as it is taken, against the ID the
+  // entry holds in the next cycle, so the match of a registered response
+  // starts from a flag per entry.
+  wire [      WBB_W-1:0] b_in_short = b_in_id[WBB_W-1:0];
+  reg                    b_id_ok_reg;
+  reg  [WOT_ENTRIES-1:0] b_hit_reg;
+  reg  [WOT_ENTRIES-1:0] b_hit_next;
+  reg  [      WBB_W-1:0] id_next;
   reg  [WOT_ENTRIES-1:0] b_match;
   reg  [WOT_ENTRIES-1:0] retired_reg;
   reg  [WOT_ENTRIES-1:0] alloc_older;
 
   always @(*) begin
+    for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+      id_next       = free_pick[i] ? alloc_id : id_reg[i];
+      b_hit_next[i] = (id_next == b_in_short);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_in_valid) begin
+      b_id_ok_reg <= ((b_in_id >> WBB_W) == {`BHN_AXI_ID_W{1'b0}});
+      b_hit_reg   <= b_hit_next;
+    end
+  end
+
+  always @(*) begin
     retired_line = {LINE_W{1'b0}};
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-      b_match[i] = b_valid && b_id_ok && valid_reg[i] && !(|older_reg[i]) && (id_reg[i] == b_short);
+      b_match[i] = b_valid && b_id_ok_reg && valid_reg[i] && !(|older_reg[i]) && b_hit_reg[i];
       alloc_older[i] = valid_reg[i] && !b_match[i] && alloc_id_vec[id_reg[i]];
 
       // A retired entry keeps its line until it is allocated again
@@ -139,8 +160,11 @@ module bhn_write_order #(
       full_reg    <= full_next;
       valid_reg   <= (valid_reg & ~b_match) | (alloc_valid ? free_pick : {WOT_ENTRIES{1'b0}});
       retired_reg <= b_match;
+
+      // Every free entry takes the older set of the offered write, so the
+      // wide load follows the entry's own valid bit and not the free pick
       for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-        older_reg[i] <= free_pick[i] ? alloc_older : (older_reg[i] & ~b_match);
+        older_reg[i] <= valid_reg[i] ? (older_reg[i] & ~b_match) : alloc_older;
       end
     end
   end
