@@ -495,7 +495,12 @@ module bhn_dma_port #(
   // lost.
   reg               err_valid_reg;
   reg               err_lost_reg;
-  reg  [ADDR_W-1:0] err_addr_reg;
+  reg               err_aw_reg;
+  reg               err_ar_reg;
+  reg  [ADDR_W-1:0] err_aw_addr_reg;
+  reg  [ADDR_W-1:0] err_ar_addr_reg;
+  reg  [ADDR_W-1:0] err_kept_addr_reg;
+  wire [ADDR_W-1:0] err_addr_shown;
 
   wire              aw_error = aw_hold_valid_reg && (aw_resp != `BHN_AXI_OKAY);
   wire              ar_error = ar_hold_valid_reg && (ar_resp != `BHN_AXI_OKAY);
@@ -510,19 +515,26 @@ module bhn_dma_port #(
     end
   end
 
+  // The held addresses are copied in every cycle, and the error decision
+  // only picks among the copies in the next cycle, so the address checks
+  // reach no wide enable. The picks have no reset, because they steer the
+  // address alone.
   always @(posedge clk) begin
-    if (aw_error) begin
-      err_addr_reg <= aw_hold_addr_reg;
-    end else if (ar_error) begin
-      err_addr_reg <= ar_hold_addr_reg;
-    end
+    err_aw_reg        <= aw_error;
+    err_ar_reg        <= ar_error;
+    err_aw_addr_reg   <= aw_hold_addr_reg;
+    err_ar_addr_reg   <= ar_hold_addr_reg;
+    err_kept_addr_reg <= err_addr_shown;
   end
 
+  assign err_addr_shown = err_aw_reg ? err_aw_addr_reg :
+                          err_ar_reg ? err_ar_addr_reg : err_kept_addr_reg;
+
   assign err_valid = err_valid_reg;
-  assign err_code  = `BHN_ERR_DMA;
-  assign err_node  = 6'd0;
-  assign err_chan  = CHAN_AXI;
-  assign err_addr  = err_addr_reg;
-  assign err_lost  = err_lost_reg;
+  assign err_code = `BHN_ERR_DMA;
+  assign err_node = 6'd0;
+  assign err_chan = CHAN_AXI;
+  assign err_addr = err_addr_shown;
+  assign err_lost = err_lost_reg;
 
 endmodule
