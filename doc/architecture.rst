@@ -185,8 +185,9 @@ Memory port          8,600  AR, R and B fields, memory read and pending   ``ar_v
 DMA port             3,347  AW and AR holding registers, entry fields,    ``aw_hold_valid_reg``,
                             strobes and line data, request order queue,   ``ar_hold_valid_reg``, entry
                             R and B response slots and the R entry, W     ``valid_reg``, ``order_count_reg``,
-                            order FIFO storage, error address             ``r_count_reg``, ``r_busy_reg``,
-                                                                          ``bvalid_reg``, FIFO count
+                            order FIFO storage, error address copies and  ``r_count_reg``, ``r_busy_reg``,
+                            their selects                                 ``bvalid_reg``, FIFO count,
+                                                                          ``err_valid_reg``
 Abort engine         383    transaction record tags and status, Abort     ``imm_valid_reg``, ``def_valid_reg``,
                             and response output fields, AbortAck source,  ``out_valid_reg``, ``aack_valid_reg``,
                             error details                                 error valid bits
@@ -209,6 +210,8 @@ Register                                     Content
                                              whether the entry has a target
 ``d3_snp_valid_reg`` (directory pipeline)    D3 result that the request needs snoops
 ``order_reg`` (DMA port)                     entry numbers in the request order queue
+``err_aw_reg``, ``err_ar_reg`` (DMA port)    which copy of a held address the error address shows
+``ar_new_reg`` (memory read)                 which of the two AR address registers ARADDR shows
 ``r_entry_reg`` (DMA response)               entry of the read burst in progress
 ``last_addr_reg`` (request queue)            array address of the last write, for the read bypass
 ``place_reg`` (grant queue)                  places held in the queue
@@ -845,7 +848,8 @@ table until the B response. A write waits while an older write of its line is
 in the table, and a committed line waits for the lines of its address that were
 committed before it, so the writes of one line reach memory in commit order
 (Bayburt-HN Interface Specification, section 12). A full write ordering table
-holds AW. All AXI outputs come from registers.
+holds AW. All AXI outputs come from registers, except that ARADDR and ARID pass
+one two-way select whose select is itself a register.
 
 8.4 Line operations
 -------------------
@@ -1126,12 +1130,19 @@ The other units keep their late paths short by the measures listed below.
 Unit              Measure
 ================= ==============================================================
 Memory port       The free-line picks of the write-back buffer and the write
-                  ordering table are one-hot prefix ORs. The line of a pending
-                  read is compared with a new reservation as both are written.
-                  Two W output registers take turns, so WREADY enables no data
-                  bit. The full flag of the write ordering table is a register,
-                  and so is the ready flag of each committed write-back line,
-                  formed from its next wait sets.
+                  ordering table are one-hot prefix ORs. Every free entry of the
+                  write ordering table takes the older set of the offered write,
+                  so that load follows its own valid bit. The B ID is compared
+                  with the next ID of every entry as the response is taken, so
+                  the retirement starts from a match flag per entry. The line of
+                  a pending read is compared with a new reservation as both are
+                  written. A free AR register takes the next address in every
+                  cycle beside a copy of the previous one, and the bypass
+                  decision only sets the select between them. Two W output
+                  registers take turns, so WREADY enables no data bit. The full
+                  flag of the write ordering table is a register, and so is the
+                  ready flag of each committed write-back line, formed from its
+                  next wait sets.
 Abort engine      Each transaction record keeps in a register whether it offers
                   an answer, so the round-robin answer choice starts from
                   registers, and a take needs only the grant and the room of
@@ -1147,7 +1158,8 @@ Snoop unit        A launch is known to have a target before its target vector
                   is selected.
 DMA port          The line offset of the read beat being sent is a register,
                   stepped with each beat, so the read data select waits for no
-                  add.
+                  add. The error log keeps a copy of each held address, and
+                  the address check only selects a copy in the next cycle.
 Registers         A statistics counter adds only in its low 16 bits. Their carry
                   selects a register that holds the high half plus one, and the
                   wrap is read from the high bits and the carry of the low bits,
