@@ -46,6 +46,7 @@ module bhn_write_order #(
   // set is empty can be retired by a B of that ID.
   reg     [WOT_ENTRIES-1:0] valid_reg;
   reg     [     LINE_W-1:0] line_reg   [0:WOT_ENTRIES-1];
+  reg     [     LINE_W-1:0] entry_line [0:WOT_ENTRIES-1];
   reg     [      WBB_W-1:0] id_reg     [0:WOT_ENTRIES-1];
   reg     [WOT_ENTRIES-1:0] older_reg  [0:WOT_ENTRIES-1];
   reg                       full_reg;
@@ -84,19 +85,22 @@ module bhn_write_order #(
   // A B ID is compared with every entry as it is taken, against the ID the
   // entry holds in the next cycle, so the match of a registered response
   // starts from a flag per entry.
-  wire [      WBB_W-1:0] b_in_short = b_in_id[WBB_W-1:0];
-  reg                    b_id_ok_reg;
-  reg  [WOT_ENTRIES-1:0] b_hit_reg;
-  reg  [WOT_ENTRIES-1:0] b_hit_next;
-  reg  [      WBB_W-1:0] id_next;
-  reg  [WOT_ENTRIES-1:0] b_match;
-  reg  [WOT_ENTRIES-1:0] retired_reg;
-  reg  [WOT_ENTRIES-1:0] alloc_older;
+  wire [WBB_W-1:0] b_in_short = b_in_id[WBB_W-1:0];
+  reg b_id_ok_reg;
+  reg [WOT_ENTRIES-1:0] b_hit_reg;
+  reg [WOT_ENTRIES-1:0] b_hit_next;
+  reg [WOT_ENTRIES-1:0] b_match;
+  reg [WOT_ENTRIES-1:0] retired_reg;
+  reg [WOT_ENTRIES-1:0] alloc_older;
+
+  // The offered ID is matched through its one-hot grant, and an empty grant
+  // stands for ID 0, as the encoded ID does.
+  wire [WBB_LINES-1:0] b_in_onehot = {{(WBB_LINES - 1) {1'b0}}, 1'b1} << b_in_short;
+  wire alloc_hit = (|alloc_id_vec) ? |(alloc_id_vec & b_in_onehot) : (b_in_short == {WBB_W{1'b0}});
 
   always @(*) begin
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-      id_next       = free_pick[i] ? alloc_id : id_reg[i];
-      b_hit_next[i] = (id_next == b_in_short);
+      b_hit_next[i] = free_pick[i] ? alloc_hit : (id_reg[i] == b_in_short);
     end
   end
 
@@ -115,7 +119,7 @@ module bhn_write_order #(
 
       // A retired entry keeps its line until it is allocated again
       if (retired_reg[i]) begin
-        retired_line = retired_line | line_reg[i];
+        retired_line = retired_line | entry_line[i];
       end
     end
   end
@@ -132,8 +136,8 @@ module bhn_write_order #(
 
   always @(*) begin
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
-      rd_match_vec[i] = valid_reg[i] && (line_reg[i] == rd_line);
-      wr_match_vec[i] = valid_reg[i] && (line_reg[i] == wr_line);
+      rd_match_vec[i] = valid_reg[i] && (entry_line[i] == rd_line);
+      wr_match_vec[i] = valid_reg[i] && (entry_line[i] == wr_line);
     end
   end
 
@@ -170,12 +174,29 @@ module bhn_write_order #(
   end
 
   // The free entry takes the offered write in every cycle, whether or not it
-  // is issued, so that the late issue decision only sets the valid bit.
-  always @(posedge clk) begin
+  // is issued, so that the late issue decision only sets the valid bit. The
+  // offered line is staged in one register and reaches the entry a cycle
+  // later, so the line select drives 40 flops rather than every entry, and
+  // the entry's line is read through the stage until then.
+  reg [     LINE_W-1:0] stage_line_reg;
+  reg [WOT_ENTRIES-1:0] stage_pick_reg;
+
+  always @(*) begin
     for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+      entry_line[i] = stage_pick_reg[i] ? stage_line_reg : line_reg[i];
+    end
+  end
+
+  // The stage steers data only, so it has no reset
+  always @(posedge clk) begin
+    stage_pick_reg <= free_pick;
+    stage_line_reg <= alloc_line;
+    for (i = 0; i < WOT_ENTRIES; i = i + 1) begin
+      if (stage_pick_reg[i]) begin
+        line_reg[i] <= stage_line_reg;
+      end
       if (free_pick[i]) begin
-        line_reg[i] <= alloc_line;
-        id_reg[i]   <= alloc_id;
+        id_reg[i] <= alloc_id;
       end
     end
   end
