@@ -174,6 +174,7 @@ module bhn_dir_pipe #(
   localparam SLOT_W = (ENTRY_W > 64) ? ENTRY_W : 64;
   localparam ROW_BITS = WAYS * SLOT_W;
   localparam CHECK_BITS = WAYS * 8;
+  localparam READ_SEL_W = WAYS * DIR_BANKS;
   localparam EVB_CNT_W = $clog2(EVB_ENTRIES + 1);
   localparam MACRO_ROWS = (ROWS * ROW_BITS > 4096) ? 1 : 0;
   localparam [31:0] BANK_MASK_WORD = DIR_BANKS - 1;
@@ -219,8 +220,10 @@ module bhn_dir_pipe #(
   reg  [        TRK_W-1:0] d1_id_reg;
   reg  [   `BHN_TAG_W-1:0] d1_evq_tag_reg;
   reg  [        WAY_W-1:0] d1_fl_way_reg;
-  reg  [    DIR_BANKS-1:0] d1_bank_sel_reg;
   (* keep *)reg  [    DIR_BANKS-1:0] d1_array_sel_reg;
+
+  // Read bank select, one copy for each way
+  (* keep *)reg  [   READ_SEL_W-1:0] d1_bank_sel_reg;
 
   reg                      d2_valid_reg;
   reg                      d2_evict_reg;
@@ -655,7 +658,7 @@ module bhn_dir_pipe #(
     d1_id_reg        <= iss_id;
     d1_evq_tag_reg   <= evict_tag;
     d1_fl_way_reg    <= fl_way;
-    d1_bank_sel_reg  <= d0_read_sel;
+    d1_bank_sel_reg  <= {WAYS{d0_read_sel}};
     d1_array_sel_reg <= d0_bank_sel;
   end
 
@@ -664,8 +667,9 @@ module bhn_dir_pipe #(
   // ==========================================================================
   wire    [  ROW_BITS-1:0] d1_row;
 
-  // The read bank has its own one-hot register, because the row select
-  // drives every bit of the row and would load the address register. The
+  // The read bank has its own one-hot register, one copy for each way,
+  // because the row select drives every bit of the row and would load the
+  // address register, and one copy would sit behind a wide buffer tree. The
   // select is all zero when the corrected-row store serves the lookup, and
   // the store's row is OR-ed in, so the store adds no mux level. The check
   // bits and the syndromes always see the array, through a second select.
@@ -674,12 +678,17 @@ module bhn_dir_pipe #(
   reg     [CHECK_BITS-1:0] d1_check_row;
   wire    [  ROW_BITS-1:0] d1_store_row;
   integer                  read_bank;
+  integer                  read_way;
   always @(*) begin
     d1_row_select = {ROW_BITS{1'b0}};
     d1_array_row  = {ROW_BITS{1'b0}};
     d1_check_row  = {CHECK_BITS{1'b0}};
     for (read_bank = 0; read_bank < DIR_BANKS; read_bank = read_bank + 1) begin
-      d1_row_select = d1_row_select | (bank_rdata[read_bank] & {ROW_BITS{d1_bank_sel_reg[read_bank]}});
+      for (read_way = 0; read_way < WAYS; read_way = read_way + 1) begin
+        d1_row_select[read_way*SLOT_W+:SLOT_W] = d1_row_select[read_way*SLOT_W+:SLOT_W]
+            | (bank_rdata[read_bank][read_way*SLOT_W+:SLOT_W]
+            & {SLOT_W{d1_bank_sel_reg[read_way*DIR_BANKS+read_bank]}});
+      end
       d1_array_row = d1_array_row | (bank_rdata[read_bank] & {ROW_BITS{d1_array_sel_reg[read_bank]}});
       d1_check_row = d1_check_row
           | (check_rdata[read_bank] & {CHECK_BITS{d1_array_sel_reg[read_bank]}});
