@@ -39,7 +39,7 @@ module bhn_regs #(
     output wire [10:0] flush_set,
     output wire [ 3:0] flush_way,
     output wire        older_wins,
-    output wire [ 5:0] scrub_period,
+    output wire [ 5:0] scrub_period_next,
     output wire [15:0] patrol_period,
     output wire        irq,
 
@@ -325,7 +325,7 @@ module bhn_regs #(
   assign flush_pending = flush_busy || flush_start_reg;
 
   assign older_wins   = older_wins_reg;
-  assign scrub_period  = scrub_period_reg;
+  assign scrub_period_next = write_scrub ? s_apb_pwdata[5:0] : scrub_period_reg;
   assign patrol_period = patrol_period_reg;
   assign flush_start  = flush_start_reg;
   assign flush_set    = flush_set_reg;

@@ -9,7 +9,7 @@ module bhn_scrubber #(
     input wire init_active,
 
     // Rate and set map
-    input wire [     5:0] scrub_period,
+    input wire [     5:0] scrub_period_next,
     input wire            tx_held,
     input wire [SETS-1:0] spec_set_map,
 
@@ -305,7 +305,7 @@ module bhn_scrubber #(
   reg              urgent_held_reg;
   wire             pass_end;
 
-  assign period = (scrub_period == 6'd0) ? PERIOD_ZERO : {1'b0, scrub_period};
+  assign period = (scrub_period_next == 6'd0) ? PERIOD_ZERO : {1'b0, scrub_period_next};
   assign period_held = (period > PERIOD_HELD) ? PERIOD_HELD : period;
   assign urgent_gap_free = (period > URGENT_LEAD) ? period - URGENT_LEAD : {GAP_W{1'b0}};
   assign urgent_gap_held = (period_held > URGENT_LEAD) ? period_held - URGENT_LEAD : {GAP_W{1'b0}};
@@ -313,8 +313,8 @@ module bhn_scrubber #(
 
   // The urgency of the next cycle is registered for both states of the hold
   // flag, and the flag picks one, because the pipeline uses it last in D0. A
-  // taken visit is in flight and never urgent. A new SCRUB_PERIOD reaches the
-  // urgency one cycle after it reaches the offer.
+  // taken visit is in flight and never urgent. The period comes in as the
+  // register's next value, so a SCRUB_PERIOD write counts from its own cycle.
   assign offer_next = !take && !init_active && (cand_free ? (spare_valid_reg || emit) :
       cand_valid_reg) && !(flight_reg && !scr_done_valid);
 

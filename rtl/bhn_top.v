@@ -447,7 +447,7 @@ module bhn_top #(
 
   // Registers, errors and counters
   wire                               older_wins;
-  wire [                        5:0] scrub_period;
+  wire [                        5:0] scrub_period_next;
   wire [              ERR_PORTS-1:0] err_valid;
   wire [              ERR_PORTS-1:0] err_lost;
   wire [            4*ERR_PORTS-1:0] err_code;
@@ -536,7 +536,7 @@ module bhn_top #(
       .flush_set         (flush_set),
       .flush_way         (flush_way),
       .older_wins        (older_wins),
-      .scrub_period      (scrub_period),
+      .scrub_period_next (scrub_period_next),
       .patrol_period     (patrol_period),
       .irq               (irq),
       .inj_armed         (inj_armed),
@@ -977,20 +977,20 @@ module bhn_top #(
   bhn_scrubber #(
       .SETS(SETS)
   ) u_scrubber (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_active    (init_active),
-      .scrub_period   (scrub_period),
-      .tx_held        (tx_held),
-      .spec_set_map   (spec_set_map),
-      .scr_valid      (scr_valid),
-      .scr_urgent     (scr_urgent),
-      .scr_set        (scr_set),
-      .scr_ready      (scr_ready),
-      .scr_done_valid (scr_done_valid),
-      .scr_done_cancel(scr_done_cancel),
-      .scrub_pass_end (scrub_pass_end),
-      .scrub_parity   (scrub_parity)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_active      (init_active),
+      .scrub_period_next(scrub_period_next),
+      .tx_held          (tx_held),
+      .spec_set_map     (spec_set_map),
+      .scr_valid        (scr_valid),
+      .scr_urgent       (scr_urgent),
+      .scr_set          (scr_set),
+      .scr_ready        (scr_ready),
+      .scr_done_valid   (scr_done_valid),
+      .scr_done_cancel  (scr_done_cancel),
+      .scrub_pass_end   (scrub_pass_end),
+      .scrub_parity     (scrub_parity)
   );
 
   // ==========================================================================

@@ -7,7 +7,7 @@ module bhn_scrubber_chk #(
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       init_active,
-    input logic [                                5:0] scrub_period,
+    input logic [                                5:0] scrub_period_next,
     input logic                                       tx_held,
     input logic [                           SETS-1:0] spec_set_map,
     input logic                                       scr_valid,
@@ -38,6 +38,7 @@ module bhn_scrubber_chk #(
   int                                         gap;
   int                                         held_gap;
   logic [                                5:0] period_before;
+  logic [                                5:0] scrub_period;
   logic                                       gap_restart;
   logic [                           SETS-1:0] due;
   logic                                       flight;
@@ -58,6 +59,7 @@ module bhn_scrubber_chk #(
   // and the held gap only while a TxBegin is held.
   always_ff @(posedge clk) begin
     period_before <= scrub_period;
+    scrub_period  <= rst_n ? scrub_period_next : 6'd0;
 
     if (!rst_n) begin
       since_take <= VISIT_DONE;
@@ -176,18 +178,18 @@ endmodule
 bind bhn_scrubber bhn_scrubber_chk #(
     .SETS(SETS)
 ) u_bhn_scrubber_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_active    (init_active),
-    .scrub_period   (scrub_period),
-    .tx_held        (tx_held),
-    .spec_set_map   (spec_set_map),
-    .scr_valid      (scr_valid),
-    .scr_urgent     (scr_urgent),
-    .scr_set        (scr_set),
-    .scr_ready      (scr_ready),
-    .scr_done_valid (scr_done_valid),
-    .scr_done_cancel(scr_done_cancel),
-    .scrub_pass_end (scrub_pass_end),
-    .scrub_parity   (scrub_parity)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_active      (init_active),
+    .scrub_period_next(scrub_period_next),
+    .tx_held          (tx_held),
+    .spec_set_map     (spec_set_map),
+    .scr_valid        (scr_valid),
+    .scr_urgent       (scr_urgent),
+    .scr_set          (scr_set),
+    .scr_ready        (scr_ready),
+    .scr_done_valid   (scr_done_valid),
+    .scr_done_cancel  (scr_done_cancel),
+    .scrub_pass_end   (scrub_pass_end),
+    .scrub_parity     (scrub_parity)
 );

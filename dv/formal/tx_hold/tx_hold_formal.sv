@@ -85,7 +85,7 @@ module tx_hold_formal #(
       .clk           (clk),
       .rst_n         (rst_n),
       .init_active   (1'b0),
-      .scrub_period  (scrub_period),
+      .scrub_period_next  (scrub_period),
       .tx_held       (held || other_held),
       .spec_set_map  (spec_set_map),
       .scr_valid     (scr_valid),

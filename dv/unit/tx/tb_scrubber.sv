@@ -35,7 +35,7 @@ module tb_scrubber #(
       .clk            (clk),
       .rst_n          (rst_n),
       .init_active    (init_active),
-      .scrub_period   (scrub_period),
+      .scrub_period_next   (scrub_period),
       .tx_held        (tx_held),
       .spec_set_map   (spec_set_map),
       .scr_valid      (scr_valid),
