@@ -1055,8 +1055,9 @@ most 16 while any TxBegin is held. The urgency of the next cycle is registered
 twice, once for each value of the hold flag, and the hold flag selects one. The
 hold flag is a register of the abort engine, loaded with the OR of the next
 hold states of the records, so ``scr_urgent`` leaves the scrubber one
-multiplexer after registers. A new value of SCRUB_PERIOD therefore applies to
-the urgency one cycle after the register holds it.
+multiplexer after registers. The urgency registers compare against the next
+value of SCRUB_PERIOD, so a write to it applies from the cycle the register
+holds it.
 
 10 Arrays
 =========
@@ -1131,7 +1132,9 @@ they select (the victim's aborts, the conflict set, the holders and the
 requester), and D3 forms the abort cores, the false
 aborts and the snoop targets with one AND-OR, so no late decision flag loads a
 vector of core bits. The search of D0 for sets held in D1 to D3 and for the
-bank that D3 writes reads copies of the stage sets kept for it alone. The buffer
+bank that D3 writes reads copies of the stage sets kept for it alone. The read
+bank select of D1 has one copy for each way, so the row select needs no wide
+buffer tree before the tag compares and holder counts. The buffer
 trees of the address registers, which load the tag compares, the array
 addresses and the lookups of other units, therefore do not come before the
 source choice and the array enables.
@@ -1170,9 +1173,12 @@ Unit              Measure
 Memory port       The free-line picks of the write-back buffer and the write
                   ordering table are one-hot prefix ORs. Every free entry of the
                   write ordering table takes the older set of the offered write,
-                  so that load follows its own valid bit. The B ID is compared
-                  with the next ID of every entry as the response is taken, so
-                  the retirement starts from a match flag per entry. The line of
+                  so that load follows its own valid bit. The offered line goes
+                  to one stage register and reaches the entry a cycle later,
+                  and the entry's line is read through the stage until then.
+                  The B ID is compared with the next ID of every entry as the
+                  response is taken, the offered write by its one-hot grant,
+                  so the retirement starts from a match flag per entry. The line of
                   a pending read is compared with a new reservation as both are
                   written. A free AR register takes the next address in every
                   cycle beside a copy of the previous one, and the bypass
