@@ -367,7 +367,7 @@ module tb_front;
       .flush_set         (flush_set),
       .flush_way         (flush_way),
       .older_wins        (older_wins),
-      .scrub_period      (scrub_period),
+      .scrub_period_next (scrub_period),
       .patrol_period     (patrol_period),
       .irq               (irq),
       .inj_armed         (inj_armed),
