@@ -132,8 +132,8 @@ The tools that run each step and their versions are listed in `tools/`.
 ## Measured results
 
 The figures below were measured on this tree, except the seed sweeps, the
-protocol models and the 2-core CI time, which were measured on earlier trees
-(see their rows). Each row names
+protocol models, the equivalence and gate-level runs of the routed netlists
+and the CI times, which were measured on earlier trees (see their rows). Each row names
 the make target that produced it, and the synthesis figures come from the
 synthesis step of `make pnr`.
 
@@ -158,9 +158,9 @@ synthesis step of `make pnr`.
 | Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
 | Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make pnr` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −28.1 ps (125 endpoints, see known issues) | +67.7 ps | at least 0 | `make pnr` (synthesis step) |
-| Setup slack by the layout estimate of the same run | +16 ps | +8 ps | none | `make pnr` (synthesis step) |
-| Cells / registers | 373,122 / 64,007 | 173,297 / 37,155 | | `make pnr` (synthesis step) |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −23.8 ps (4 endpoints, see known issues) | +60.6 ps | at least 0 | `make pnr` (synthesis step) |
+| Setup slack by the layout estimate of the same run | +5 ps | +12 ps | none | `make pnr` (synthesis step) |
+| Cells / registers | 394,185 / 64,876 | 180,376 / 37,695 | | `make pnr` (synthesis step) |
 | Routed setup WNS / TNS at WC | +124.6 ps / 0 ps | +260.3 ps / 0 ps | at least 0 | `make pnr` |
 | Routed hold WNS at WC | +50.3 ps | +50.8 ps | at least 0 | `make pnr` |
 | Routed setup WNS at BC | +617.3 ps | +686.0 ps | at least 0 | `make pnr` |
@@ -169,15 +169,15 @@ synthesis step of `make pnr`.
 | Core area / utilization | 420,869.8 um2 / 38.3 % | 127,136.4 um2 / 41.8 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
 | Layout run time, both builds side by side (large on four cores, small on three), beside a CI run on the same eight cores | 2,946 s | 2,035 s | | `make pnr` |
-| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
-| Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid) | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
-| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
+| Equivalence of the routed netlist with the RTL, macros compared at their pins, on the previous tree (before the restructuring listed under known issues). Not run on this tree. | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
+| Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid), on the previous tree. Not run on this tree. | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist of the previous tree. Not run on this tree, whose new stage and head registers add registers without reset. | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator, on the tree before the holder rule of interface specification section 9.4 and the output hold budget | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
 | Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
 | Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
 | Protocol model runs passed on the release 1.0 tree (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s). The models are unchanged. | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with both layouts of `make pnr` running on the same machine for the whole run (lint 1,189 s, elab 122 s, test 3,361 s, then coverage 24 s, formal 1,724 s, mutants-ci 587 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 56 min 27 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
+| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on the previous tree, with both layouts of `make pnr` running on the same machine for the whole run (lint 1,189 s, elab 122 s, test 3,361 s, then coverage 24 s, formal 1,724 s, mutants-ci 587 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 56 min 27 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
 | CI run on two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of release 1.0, with the release 1.0 tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s). Not run on this tree. | 98 min 22 s | | inside 120 minutes on 2 | `.ci/run` |
 
 ## Known issues
@@ -185,28 +185,42 @@ synthesis step of `make pnr`.
 Each line gives an open item and its reason. None of them fails CI.
 
 - 533 MHz is not met at the synthesis gate in the large build. `make pnr`'s
-  synthesis step on this tree gives −28.1 ps on 125 endpoints there: 120 from
-  the tracker entries' state through the allocation decision into the age
-  matrix of the issue choice (`u_tracker.u_issue.u_age.older_reg`), and 5 from
-  the scrubber's word into its group mask (−12.6 ps). The small build meets it
-  (+67.7 ps). The step times an ideal clock with no repair. The layout
-  estimates of the same runs meet the clock by +16 ps and +8 ps, and both
-  routed builds meet it (see the table). The D0 source choice, the
-  corrected-row store, the D3 abort and snoop vectors, the speculative set
-  map, the check-bit encoder, the scrubber's group search, the abort engine's
-  answer choice and the write-back buffer's ready flags were restructured so
-  that no late select drives a wide load (Microarchitecture section 11.1).
-  That took the families of the previous tree (−121.4 ps on 854 endpoints in
-  the large build, −29.2 ps on 336 in the small build) off the list. The
-  figure still moves by 50 to 150 ps between runs of nearby RTL, and paths
-  with less than about 150 ps of margin remain in both builds: in runs of
-  intermediate trees the scrubber's group search failed by up to 92 ps and
-  the memory read's AR line register by 97 ps (small). The age matrix holds
-  4,096 bits in the large build and loads under the allocation decision of
-  the same cycle, the structure that the store had, and it was not
-  restructured. Applying each allocation one cycle later, with the pending
-  allocation folded into the matrix that the issue choice reads, would take
-  the decision off that load.
+  synthesis step on this tree gives −23.8 ps on 4 endpoints there, all from
+  the ingress dispatch source (`u_ingress.disp_src_reg`) through the
+  transaction records' match and the entered Abort codes into the abort
+  engine's registered pair choice (`u_tx_engine.u_abort.grant_reg`). The
+  small build meets it (+60.6 ps, from D3's insert flag into the eviction
+  buffer's head registers). The step times an ideal clock with no
+  repair. The layout estimates of the same runs meet the clock by +5 ps and
+  +12 ps, and both routed builds meet it (see the table). The tracker's age
+  matrix now applies each allocation a cycle late, the allocation pick, the
+  hazard holder and the CAM compare start from registers, D2 encodes the
+  check bits of every form the new entry can take, the victim's fields follow
+  the pseudo-LRU walk through a select tree, the scrubber's word status and
+  urgency and the abort engine's hold flag are registers, the eviction
+  buffer keeps its next snoop in a head register, and the memory read, the
+  write ordering table and the DMA port's error address take their late
+  decisions through short selects (Microarchitecture sections 4, 5.7, 9 and
+  11.1). Of the families that the previous tree listed, the age matrix
+  (−28.1 ps then), the D3 entry into the check-bit arrays, the snoop unit's
+  owed flags, the memory read's AR line and the write ordering table's B
+  match have more than +100 ps in the run of the table, and the scrubber's
+  group mask (−12.6 ps then) has +73.4 ps. The worst figure still moves by about 100 ps between
+  netlists of nearby RTL: the same tree without the last three RTL commits
+  gave −8.7 ps (large) and +31.9 ps (small) in `make synth`, and the abort
+  engine's pair choice had +75.4 ps there. The pair choice finds the next
+  grant over 16 codes behind the records' match of the request's core, and
+  forming the entered codes a cycle earlier would take that search off the
+  late path. Other families with under +100 ps in the run of the table, by
+  the 1,000 worst endpoints of its report: in the large build the grant
+  queue's head into its places (+19.2 ps and, from the owed places, +71.6
+  ps), the D3 victim targets into the eviction buffer's head count (+44.6
+  ps), the DMA port's W order pointer into its entries' data (+47.4 ps, 907
+  endpoints), ARREADY into the memory read's new AR line (+60.7 ps), the
+  scrubber's group mask (+73.4 ps) and the egress RSP flag into the answer
+  arbiter (+75.9 ps); in the small build D3's insert flag into the eviction
+  buffer's head registers (+60.6 ps) and the direct transfer's send index
+  into the tracker entries' state (+63.7 ps).
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
   row sit side by side, each east of a 14 um channel that holds no cell rows
@@ -450,7 +464,7 @@ Each line gives an open item and its reason. None of them fails CI.
   large build), five unit testbenches, two proofs (about 2 minutes alone)
   and nine mutant rows, so the 2-core run is expected to come closer to the
   120-minute limit.
-- The 8-core CI run on this tree (56 min 27 s, beside both layouts) is over
+- The 8-core CI run on the previous tree (56 min 27 s, beside both layouts) is over
   the 30-minute aim. `make test` sets its length, and within it the
   Verilator builds of the unit testbenches `tb_dir_pipe_tx` and
   `tb_dir_pipe_tx_small` with coverage, each on one core. Alone, the large
@@ -459,5 +473,5 @@ Each line gives an open item and its reason. None of them fails CI.
   each of about 150 call sites. A bench that runs each lookup in one process
   cut that translation to a few seconds with the same results, but it is
   not part of this tree. The same cost lies on the critical path of a 2-core
-  run. The previous 8-core run's conflict arbiter proof took 1,014 s against
-  the proofs' wall-clock limit of 1,800 s.
+  run. The conflict arbiter proof took 1,202 s against the proofs' wall-clock
+  limit of 1,800 s in a CI run of this tree's RTL beside both layouts.
