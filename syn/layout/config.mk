@@ -88,8 +88,10 @@ export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:*
 else
 # The small build is sized by utilization. Its rows of four arrays start
 # at the west core edge and end with their halos about 213 um from the die
-# edge, so the ports keep off that stretch of the top and bottom edges.
-export CORE_UTILIZATION  = 40
+# edge, so the ports keep off that stretch of the top and bottom edges. At
+# 40 % the router left 289 spacing and short faults on M4, and 36 % clears
+# them.
+export CORE_UTILIZATION  = 36
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_small.tcl
