@@ -149,11 +149,11 @@ synthesis step of `make pnr`.
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | Top-level test runs passed, each test once (proof build, in the simulator: 95 of 96, with one listed known issue) | 145 of 145 | 143 of 144, with one listed known issue | all | `make test` |
-| Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others) | 17 of 17 / 16 of 16 | | all | `make test` |
+| Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others). In the CI run of this tree's RTL `tb_front` did not build, because the scrub period output of the registers was renamed; with its port connection mended it passed alone in Verilator and in the simulator | 17 of 17 / 16 of 16 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 3,674 of 3,760 (97.7 %) | 3,620 of 3,697 (97.9 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,465 of 1,501 (97.6 %) | 1,451 of 1,480 (98.0 %) | at least 90 % | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches (small build: on the previous tree, because this tree's run lacked the counts of `tb_front`) | 3,942 of 4,028 (97.9 %) | 3,620 of 3,697 (97.9 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,557 of 1,593 (97.7 %) | 1,451 of 1,480 (98.0 %) | at least 90 % | `make coverage` |
 | Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 186 of 204, 18 waived | 186 of 204, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
 | Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
@@ -161,18 +161,18 @@ synthesis step of `make pnr`.
 | Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −23.8 ps (4 endpoints, see known issues) | +60.6 ps | at least 0 | `make pnr` (synthesis step) |
 | Setup slack by the layout estimate of the same run | +5 ps | +12 ps | none | `make pnr` (synthesis step) |
 | Cells / registers | 394,185 / 64,876 | 180,376 / 37,695 | | `make pnr` (synthesis step) |
-| Routed setup WNS / TNS at WC | +124.6 ps / 0 ps | +260.3 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at WC | +50.3 ps | +50.8 ps | at least 0 | `make pnr` |
-| Routed setup WNS at BC | +617.3 ps | +686.0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +6.4 ps | +9.5 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances (see known issues) | 6,719 of 440,972 (1.5 %) | 7,274 of 196,255 (3.7 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 420,869.8 um2 / 38.3 % | 127,136.4 um2 / 41.8 % | | `make pnr` |
+| Routed setup WNS / TNS at WC | +80.4 ps / 0 ps | +328.2 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at WC | +48.0 ps | +41.9 ps | at least 0 | `make pnr` |
+| Routed setup WNS at BC | +577.3 ps | +705.5 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +6.1 ps | +17.8 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances (see known issues) | 9,512 of 466,304 (2.0 %) | 7,272 of 204,193 (3.6 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 420,869.8 um2 / 39.1 % | 144,644.8 um2 / 37.7 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
-| Layout run time, both builds side by side (large on four cores, small on three), beside a CI run on the same eight cores | 2,946 s | 2,035 s | | `make pnr` |
+| Layout run time, beside a CI run on the same eight cores (large on four cores, small on four after a first small layout at 40 % utilization that left 289 router faults, see known issues) | 3,403 s | 1,363 s | | `make pnr` |
 | Equivalence of the routed netlist with the RTL, macros compared at their pins, on the previous tree (before the restructuring listed under known issues). Not run on this tree. | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid), on the previous tree. Not run on this tree. | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist of the previous tree. Not run on this tree, whose new stage and head registers add registers without reset. | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
-| Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI: the CI run of this tree's RTL, with the seven rows of `tb_front` and the M42 proof run again after their port connections were mended | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator, on the tree before the holder rule of interface specification section 9.4 and the output hold budget | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
 | Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
 | Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
@@ -241,8 +241,11 @@ Each line gives an open item and its reason. None of them fails CI.
 - The small build's macros are placed by script
   (`syn/layout/macro_place_small.tcl`): two rows of four directory arrays
   with their check-bit arrays from the west edge and one east column of the
-  pseudo-LRU and line-buffer arrays. Its routed setup slack is +260.3 ps on
-  this tree, against +502.0 ps with the macro placer of release 1.0.
+  pseudo-LRU and line-buffer arrays. Its routed setup slack is +328.2 ps on
+  this tree, against +502.0 ps with the macro placer of release 1.0. At 40 %
+  core utilization the layout of this tree ended with 289 router faults on
+  M4 (spacing, shorts and end-of-line rules), so the small build is laid out
+  at 36 %.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
   the same tree. In the routed builds of `make pnr`, read from their final
@@ -255,7 +258,7 @@ Each line gives an open item and its reason. None of them fails CI.
 - Both ends of every port keep one hold budget of 5 % of the period
   (93.75 ps, interface specification section 3), so every registered output
   is held by hold buffers until that time after the clock edge. The layouts
-  of this tree insert 6,719 (large) and 7,274 (small) hold buffers, against
+  of this tree insert 9,512 (large) and 7,272 (small) hold buffers, against
   1,362 and 893 in the layouts before this budget, whose constraints checked
   no minimum time at the outputs.
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
