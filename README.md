@@ -132,8 +132,8 @@ The tools that run each step and their versions are listed in `tools/`.
 ## Measured results
 
 The figures below were measured on this tree, except the seed sweeps, the
-protocol models, the large build's equivalence run, the gate-level runs of
-the routed netlists, the small build's coverage and the CI times, which were measured on earlier trees (see their rows). Each row names
+protocol models, the gate-level runs of the routed netlists, the small
+build's coverage and the CI times, which were measured on earlier trees (see their rows). Each row names
 the make target that produced it, and the synthesis figures come from the
 synthesis step of `make pnr`.
 
@@ -169,7 +169,7 @@ synthesis step of `make pnr`.
 | Core area / utilization | 420,869.8 um2 / 39.1 % | 144,644.8 um2 / 37.7 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
 | Layout run time, beside a CI run on the same eight cores (large on four cores, small on four after a first small layout at 40 % utilization that left 289 router faults, see known issues) | 3,403 s | 1,363 s | | `make pnr` |
-| Equivalence of the routed netlist with the RTL, macros compared at their pins (large build: on the previous tree, before the restructuring listed under known issues; not run on this tree) | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
+| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
 | Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid), on the previous tree. Not run on this tree. | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
 | Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist of the previous tree. Not run on this tree, whose new stage and head registers add registers without reset. | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
 | Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI: the CI run of this tree's RTL, with the seven rows of `tb_front` and the M42 proof run again after their port connections were mended | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
