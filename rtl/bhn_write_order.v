@@ -176,7 +176,7 @@ module bhn_write_order #(
   // The free entry takes the offered write in every cycle, whether or not it
   // is issued, so that the late issue decision only sets the valid bit. The
   // offered line is staged in one register and reaches the entry a cycle
-  // later, so the line select drives 40 flops rather than every entry, and
+  // later, so the line select drives one register rather than every entry, and
   // the entry's line is read through the stage until then.
   reg [     LINE_W-1:0] stage_line_reg;
   reg [WOT_ENTRIES-1:0] stage_pick_reg;
