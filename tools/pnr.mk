@@ -12,7 +12,7 @@ PNR_EXE           ?= $(shell command -v laypnr)
 PNR_CORES         ?= 4
 PNR_TIMEOUT       ?= 10800
 PNR_DIR            = $(or $(OUT),build)/pnr
-PNR_SYNTH_INPUTS  := $(wildcard rtl/*.v rtl/include/*) $(SYNTH_SDC) $(SYNTH_SCRIPT)
+PNR_SYNTH_INPUTS  := $(wildcard rtl/*.v rtl/include/*) $(SYNTH_SDC) $(SYNTH_SCRIPT) tools/synth.mk
 
 # $(call PNR_FOLDER,build,kind): results, reports or logs of the flow
 PNR_FOLDER         = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base

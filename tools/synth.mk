@@ -30,6 +30,11 @@ SYNTH_TIMEOUT     ?= 900
 # the RAM wrapper is found. A larger limit builds such an array from
 # registers.
 SYNTH_MEMORY_LIMIT ?= 4096
+
+# Synthesis builds for this share of the clock period, which keeps room for
+# the difference between its layout estimate and the timing of the verdict.
+# The reports and the verdict time the full period.
+SYNTH_AIM          ?= 0.95
 SYNTH_DIR          = $(or $(OUT),build)/synth
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
@@ -67,7 +72,8 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@dir=$(SYNTH_DIR)/$*; start=$$(date +%s); \
 	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn --run-record $$dir/run.json $(SYNTH_SCRIPT) \
 	  rtl/build_$*.f $(SYNTH_SDC) $$dir $(SYNTH_THREADS) "$(SYNTH_MACROS)" "$(SYNTH_LIBS)" \
-	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl $(SYNTH_MEMORY_LIMIT) > $$dir/synth.log 2>&1; \
+	  "$(SYNTH_LEFS)" $(SYNTH_PLATFORM)/setRC.tcl $(SYNTH_MEMORY_LIMIT) \
+	  $(SYNTH_AIM) > $$dir/synth.log 2>&1; \
 	code=$$?; \
 	[ $$code != 0 ] || grep -q '"end": *"pass"' $$dir/run.json || code=1; \
 	echo $$code > $$dir/exit_code; \

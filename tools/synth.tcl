@@ -1,7 +1,8 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis and reports of one build
 # ============================================================================
-lassign $argv build_list sdc_file out_dir thread_count macro_cells lib_files lef_files rc_file memory_limit
+lassign $argv build_list sdc_file out_dir thread_count macro_cells lib_files lef_files rc_file memory_limit \
+    aim_share
 
 proc read_text {path} {
   set channel [open $path]
@@ -62,6 +63,12 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Synthesis and reports
 # ----------------------------------------------------------------------------
+# gatesyn builds to its own layout estimate, with no margin, while the
+# verdict below times ideal clocks and unbuffered wires from the die area.
+# The netlist is therefore built for a share of the period (aim), and every
+# report still times the full period of the constraints.
+set_layout_estimate -figures [list aim $aim_share]
+
 set start_seconds [clock seconds]
 synthesize -effort medium -stages $out_dir/stages
 set synth_seconds [expr {[clock seconds] - $start_seconds}]
@@ -134,6 +141,7 @@ proc put {name value} {
 put build_list  $build_list
 put constraints $sdc_file
 put memory_limit_bits $memory_limit
+put aim_share_of_period $aim_share
 foreach lib_file $lib_files {
   put library [file tail $lib_file]
 }
