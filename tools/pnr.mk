@@ -20,9 +20,22 @@ PNR_FOLDER         = $(PNR_DIR)/$(1)/$(2)/asap7/bhn_$(1)/base
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
 .NOTPARALLEL: pnr
 
+# A build passes when its netlist meets the clock at the synthesis verdict,
+# the layout meets every routed check, the routed netlist is equivalent to
+# the RTL, and the synthesized netlist passes its gate-level tests and leaves
+# reset with every control output known. Every check runs, whatever the
+# others gave.
 pnr: $(addprefix pnr-,$(PNR_RUN_BUILDS))
-	@$(PYTHON) tools/pnr_report.py $(foreach build,$(PNR_RUN_BUILDS),--build $(build) \
-	  $(call PNR_FOLDER,$(build),reports) $(call PNR_FOLDER,$(build),results) $(PNR_DIR)/$(build)/exit_code)
+	@status=0; \
+	$(MAKE) --no-print-directory synth-verdict BUILD="$(PNR_RUN_BUILDS)" || status=1; \
+	$(PYTHON) tools/pnr_report.py $(foreach build,$(PNR_RUN_BUILDS),--build $(build) \
+	  $(call PNR_FOLDER,$(build),reports) $(call PNR_FOLDER,$(build),results) \
+	  $(PNR_DIR)/$(build)/exit_code) || status=1; \
+	for build in $(PNR_RUN_BUILDS); do \
+	  $(MAKE) --no-print-directory equiv BUILD=$$build EQUIV_FROM=routed || status=1; \
+	  $(MAKE) --no-print-directory gatesim BUILD=$$build GATESIM_FROM=synth || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "pnr: pass ($(PNR_RUN_BUILDS))"; else echo "pnr: fail, see above"; exit 1; fi
 
 # The netlist is made again when the RTL, the build's list, the constraints
 # or the synthesis script change.

@@ -37,7 +37,7 @@ SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_AIM          ?= 0.95
 SYNTH_DIR          = $(or $(OUT),build)/synth
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+.PHONY: synth synth-verdict $(addprefix synth-,$(SYNTH_BUILDS))
 
 # ----------------------------------------------------------------------------
 # Verdict
@@ -46,6 +46,10 @@ SYNTH_DIR          = $(or $(OUT),build)/synth
 # area and before any repair, so it is the most pessimistic of the three
 # figures printed.
 synth: $(addprefix synth-,$(SYNTH_RUN_BUILDS))
+	@$(MAKE) --no-print-directory synth-verdict BUILD="$(SYNTH_RUN_BUILDS)"
+
+# The verdict alone, on the results in SYNTH_DIR; make pnr reads it too.
+synth-verdict:
 	@status=0; \
 	for build in $(SYNTH_RUN_BUILDS); do \
 	  dir=$(SYNTH_DIR)/$$build; \
