@@ -881,13 +881,15 @@ if any, is in its line-buffer slot and, for a write, a write-back line is
 reserved. The engine takes one operation at a time, each about seven cycles
 long, with one more for an atomic. It reads both rows of the slot in
 consecutive cycles, the row with an atomic's word first. ``bhn_atomic_alu``
-registers the selected old word and the operand row (X), adds them in 16-bit
-pieces and forms the logical results from those registers in the next cycle
-(Y), and joins the pieces with their carries in the cycle after (Z). In Z the
-engine writes the new word into the row that Y registered as read, while the
-second row goes to the other beat register. No cycle holds more than the word
-select behind the line-buffer read, or more than a 16-bit add, whatever adder
-synthesis chooses. The work of each operation is listed below.
+registers the selected old word and the operand row (X). In the next cycle (Y)
+it adds each 16-bit piece twice, without and with a carry in, and registers
+both sums and their carries out. A logical operation registers its result in
+place of both sums. In the cycle after (Z) the carry into each piece is formed
+from the registered carries in at most two AND-OR steps and picks one of the two
+sums. In Z the engine writes the new word into the row that Y registered as
+read, while the second row goes to the other beat register. No cycle holds more
+than the word select behind the line-buffer read, or more than a 16-bit add,
+whatever adder synthesis chooses. The work of each operation is listed below.
 
 ============== ====================================================================
 Operation      Work

@@ -38,15 +38,21 @@ module bhn_atomic_alu (
   wire [63:0] value = operand_reg[63:0];
   wire [63:0] swap_value = operand_reg[127:64];
 
-  // Each 16-bit piece is added with its carry out and registered, so no
-  // cycle holds more than a 16-bit add whatever adder synthesis picks.
+  // Each 16-bit piece is added twice, without and with a carry in, and both
+  // are registered, so no cycle holds more than a 16-bit add whatever adder
+  // synthesis picks. A logical operation registers its result in both.
   localparam PIECE_W = 16;
   localparam PIECES = 64 / PIECE_W;
 
-  reg     [PIECES*(PIECE_W+1)-1:0] piece_reg;
-  reg     [                  63:0] logic_reg;
-  reg                              add_reg;
   reg     [                  63:0] logic_value;
+  reg     [PIECES*(PIECE_W+1)-1:0] piece_sum;
+  reg     [PIECES*(PIECE_W+1)-1:0] piece_sum_one;
+  reg     [                  63:0] low_value;
+  reg     [                  63:0] high_value;
+  reg     [                  63:0] low_reg;
+  reg     [                  63:0] high_reg;
+  reg     [            PIECES-2:0] carry_reg;
+  reg     [            PIECES-2:0] carry_one_reg;
   integer                          n;
   integer                          m;
 
@@ -62,36 +68,51 @@ module bhn_atomic_alu (
     endcase
   end
 
+  always @(*) begin
+    for (n = 0; n < PIECES; n = n + 1) begin
+      piece_sum[n*(PIECE_W+1)+:PIECE_W+1] = {1'b0, old_value[n*PIECE_W+:PIECE_W]} +
+          {1'b0, value[n*PIECE_W+:PIECE_W]};
+      piece_sum_one[n*(PIECE_W+1)+:PIECE_W+1] = {1'b0, old_value[n*PIECE_W+:PIECE_W]} +
+          {1'b0, value[n*PIECE_W+:PIECE_W]} + 1'b1;
+    end
+    if (op == OP_ADD) begin
+      for (n = 0; n < PIECES; n = n + 1) begin
+        low_value[n*PIECE_W+:PIECE_W]  = piece_sum[n*(PIECE_W+1)+:PIECE_W];
+        high_value[n*PIECE_W+:PIECE_W] = piece_sum_one[n*(PIECE_W+1)+:PIECE_W];
+      end
+    end else begin
+      low_value  = logic_value;
+      high_value = logic_value;
+    end
+  end
+
   // The inputs and op hold for the whole operation, so these registers are
   // written in every cycle.
   always @(posedge clk) begin
-    for (n = 0; n < PIECES; n = n + 1) begin
-      piece_reg[n*(PIECE_W+1)+:PIECE_W+1] <= {1'b0, old_value[n*PIECE_W+:PIECE_W]} +
-          {1'b0, value[n*PIECE_W+:PIECE_W]};
+    low_reg  <= low_value;
+    high_reg <= high_value;
+    for (n = 0; n < PIECES - 1; n = n + 1) begin
+      carry_reg[n]     <= piece_sum[n*(PIECE_W+1)+PIECE_W];
+      carry_one_reg[n] <= piece_sum_one[n*(PIECE_W+1)+PIECE_W];
     end
-    logic_reg <= logic_value;
-    add_reg   <= (op == OP_ADD);
   end
 
   // ==========================================================================
   // Stage Z carries and result
   // ==========================================================================
-  // A piece takes a carry in when the piece below carries out, or is all
-  // ones and takes one itself.
+  // A piece takes a carry in when the piece below carries out, or carries
+  // out with a carry in and takes one itself. The carry in picks the piece.
   reg [PIECES-1:0] carry_in;
-  reg [      63:0] sum;
 
   always @(*) begin
     carry_in[0] = 1'b0;
     for (m = 1; m < PIECES; m = m + 1) begin
-      carry_in[m] = piece_reg[(m-1)*(PIECE_W+1)+PIECE_W] ||
-          ((&piece_reg[(m-1)*(PIECE_W+1)+:PIECE_W]) && carry_in[m-1]);
+      carry_in[m] = carry_reg[m-1] || (carry_one_reg[m-1] && carry_in[m-1]);
     end
     for (m = 0; m < PIECES; m = m + 1) begin
-      sum[m*PIECE_W+:PIECE_W] = piece_reg[m*(PIECE_W+1)+:PIECE_W] +
-          {{(PIECE_W - 1) {1'b0}}, carry_in[m]};
+      new_value[m*PIECE_W+:PIECE_W] = carry_in[m] ? high_reg[m*PIECE_W+:PIECE_W] :
+          low_reg[m*PIECE_W+:PIECE_W];
     end
-    new_value = add_reg ? sum : logic_reg;
   end
 
 endmodule
