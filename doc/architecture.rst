@@ -1218,6 +1218,13 @@ DMA port          The line offset of the read beat being sent is a register,
                   stepped with each beat, so the read data select waits for no
                   add. The error log keeps a copy of each held address, and
                   the address check only selects a copy in the next cycle.
+Transfer unit     Whether a new send finds its first beat on the early
+                  line-buffer read is decided as the send and the read are
+                  taken, and registered, so the read port select and the send
+                  done wait on no ID compare. The atomic ALU registers each
+                  piece sum with and without a carry in (section 8.4), so the
+                  carries only select finished pieces before the beat
+                  registers.
 Registers         A statistics counter adds only in its low 16 bits. Their carry
                   selects a register that holds the high half plus one, and the
                   wrap is read from the high bits and the carry of the low bits,

@@ -176,13 +176,11 @@ module bhn_xfer #(
   // Send sequencer
   // ==========================================================================
   reg                            snd_valid_reg;
-  reg                            snd_new_reg;
   reg  [             CORE_W-1:0] snd_node_reg;
   reg  [              TAG_W-1:0] snd_tag_reg;
   reg  [       `BHN_STATE_W-1:0] snd_state_reg;
   reg  [      `BHN_STATUS_W-1:0] snd_status_reg;
-  reg                            early_valid_reg;
-  reg  [              TRK_W-1:0] early_id_reg;
+  reg                            early_hit_reg;
   wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
   reg                            pend_valid_reg;
   reg  [             CORE_W-1:0] pend_node_reg;
@@ -204,14 +202,15 @@ module bhn_xfer #(
   // A send taken in the cycle of the early read finds its first beat on the
   // read data, so it goes out now and the sequencer reads the second beat.
   // Room is counted with the beat in flight so the output FIFO never
-  // overflows.
+  // overflows. The hit is decided in the cycle of the take and the early
+  // read and registered, to keep the ID compare off the read port select.
   //
   // Sends and line operations take the read port one line at a time and
   // alternate when both wait, so the two beats of a CompData enter the queue
   // back to back. An atomic with the turn holds off new sends until the
   // queue has room for both of its beats.
   always @(*) begin
-    early_hit = snd_new_reg && early_valid_reg && (snd_id_reg == early_id_reg);
+    early_hit = early_hit_reg;
     out_item = pend_valid_reg || early_hit || lop_item;
     out_room = ({1'b0, out_count} + out_item < OUT_DEPTH);
     out_room_two = ({1'b0, out_count} + out_item + 1'b1 < OUT_DEPTH);
@@ -230,21 +229,19 @@ module bhn_xfer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snd_valid_reg   <= 1'b0;
-      snd_new_reg     <= 1'b0;
-      snd_beat_reg    <= 1'b0;
-      early_valid_reg <= 1'b0;
-      pend_valid_reg  <= 1'b0;
-      lop_turn_reg    <= 1'b0;
+      snd_valid_reg  <= 1'b0;
+      snd_beat_reg   <= 1'b0;
+      early_hit_reg  <= 1'b0;
+      pend_valid_reg <= 1'b0;
+      lop_turn_reg   <= 1'b0;
     end else begin
       if (seq_start && lop_new) begin
         lop_turn_reg <= 1'b1;
       end else if (lop_grant) begin
         lop_turn_reg <= 1'b0;
       end
-      snd_new_reg     <= snd_take;
-      early_valid_reg <= early_read;
-      pend_valid_reg  <= lb_read;
+      early_hit_reg  <= snd_take && early_read && (snd_id == rd_id);
+      pend_valid_reg <= lb_read;
       if (snd_take) begin
         snd_valid_reg <= 1'b1;
         snd_beat_reg  <= 1'b0;
@@ -264,9 +261,6 @@ module bhn_xfer #(
       snd_tag_reg    <= snd_tag;
       snd_state_reg  <= snd_state;
       snd_status_reg <= snd_status;
-    end
-    if (early_read) begin
-      early_id_reg <= rd_id;
     end
     if (lb_read) begin
       pend_node_reg   <= snd_node_reg;
