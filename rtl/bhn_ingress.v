@@ -47,6 +47,7 @@ module bhn_ingress #(
     input  wire                     txc_ready,
     output wire [`BHN_REQ_OP_W-1:0] txc_op,
     output wire [       CORE_W-1:0] txc_src,
+    output wire [    NUM_CORES-1:0] txc_src_hot,
     output wire [   `BHN_TAG_W-1:0] txc_tag,
     output wire [  `BHN_ADDR_W-1:0] txc_addr,
     output wire                     aack_valid,
@@ -239,7 +240,7 @@ module bhn_ingress #(
   integer                     hot_core;
 
   // The source is also registered one-hot, so the tracker's reservation
-  // lookup needs no decode of the core number.
+  // lookup and the transaction records need no decode of the core number.
   always @(*) begin
     for (hot_core = 0; hot_core < NUM_CORES; hot_core = hot_core + 1) begin
       head_src_hot[hot_core] = (head_src[CORE_W-1:0] == hot_core[CORE_W-1:0]);
@@ -307,6 +308,7 @@ module bhn_ingress #(
   assign txc_valid         = disp_dest_reg[DEST_TXC];
   assign txc_op            = disp_op_reg;
   assign txc_src           = disp_src_reg[CORE_W-1:0];
+  assign txc_src_hot       = disp_src_hot_reg;
   assign txc_tag           = disp_tag_reg;
   assign txc_addr          = disp_addr_reg;
 

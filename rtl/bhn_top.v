@@ -203,6 +203,7 @@ module bhn_top #(
   wire                               txc_ready;
   wire [          `BHN_REQ_OP_W-1:0] txc_op;
   wire [                 CORE_W-1:0] txc_src;
+  wire [              NUM_CORES-1:0] txc_src_hot;
   wire [             `BHN_TAG_W-1:0] txc_tag;
   wire [            `BHN_ADDR_W-1:0] txc_addr;
   wire                               aack_valid;
@@ -613,6 +614,7 @@ module bhn_top #(
       .txc_ready        (txc_ready),
       .txc_op           (txc_op),
       .txc_src          (txc_src),
+      .txc_src_hot      (txc_src_hot),
       .txc_tag          (txc_tag),
       .txc_addr         (txc_addr),
       .aack_valid       (aack_valid),
@@ -942,6 +944,7 @@ module bhn_top #(
       .txc_ready         (txc_ready),
       .txc_op            (txc_op),
       .txc_src           (txc_src),
+      .txc_src_hot       (txc_src_hot),
       .txc_tag           (txc_tag),
       .txc_addr          (txc_addr),
       .aack_valid        (aack_valid),

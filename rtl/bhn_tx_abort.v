@@ -8,9 +8,12 @@ module bhn_tx_abort #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
-    // cores aborted by the slice this cycle, the matching records less the
-    // one that txc names when its core Abort is taken
+    // cores aborted by the slice this cycle, and the records that match the
+    // request before its valid and the core Abort are applied
+    input  wire [   NUM_CORES-1:0] set_cores,
+    input  wire                    set_valid,
     input  wire [   NUM_CORES-1:0] set_match,
+    // one-hot core of txc, taken as a core Abort when end_valid is set
     input  wire [   NUM_CORES-1:0] end_cores,
     input  wire                    end_valid,
     input  wire [ 2*NUM_CORES-1:0] set_epochs,
@@ -38,15 +41,20 @@ module bhn_tx_abort #(
 
   reg     [CODES*NUM_CORES-1:0] member_reg;
   reg     [CODES*NUM_CORES-1:0] member_next;
-  wire    [      NUM_CORES-1:0] set_cores;
   wire    [      NUM_CORES-1:0] set_kept;
   wire    [      NUM_CORES-1:0] set_ended;
   reg     [      NUM_CORES-1:0] code_cores;
   reg     [      NUM_CORES-1:0] epoch_cores;
   reg     [      NUM_CORES-1:0] pending_any;
   reg     [                1:0] set_index;
+  reg     [                3:0] epoch_enter;
+  reg     [                3:0] epoch_enter_ended;
+  reg     [          CODES-1:0] member_any;
+  reg     [          CODES-1:0] member_kept;
+  reg     [          CODES-1:0] member_kept_ended;
 
   reg     [          CODES-1:0] grant_reg;
+  (* keep *)reg     [          CODES-1:0] grant_copy_reg;
   reg                           any_reg;
   reg     [          CODES-1:0] mask_reg;
   reg     [          CODES-1:0] grant_above;
@@ -61,6 +69,8 @@ module bhn_tx_abort #(
   wire    [          CODES-1:0] busy_sent_ended;
   reg     [          CODES-1:0] grant_next;
   reg                           any_next;
+  wire    [    CODES*CODES-1:0] rank_held;
+  wire    [    CODES*CODES-1:0] rank_sent;
   reg     [      NUM_CORES-1:0] group;
   reg     [                3:0] grant_code;
   wire                          load;
@@ -100,21 +110,38 @@ module bhn_tx_abort #(
   // The grant is found a cycle ahead from the next members and pointer and
   // kept in a register, because its enable clears a whole core vector. The
   // lowest busy code at or above the pointer wins, else the lowest overall.
-  // The pointer moves past the winner when a flit is loaded.
+  // The pointer moves past the winner when a flit is loaded. The grant
+  // drives every member bit through the sent clear and the flit select, so
+  // the search reads a kept copy of it.
+  //
+  // The busy codes arrive late, so the search is flat. For every code the
+  // rank holds the codes that beat it, found from the pointer alone, and a
+  // code wins when it is busy and no code of its rank is.
+  function automatic [CODES*CODES-1:0] rank;
+    input [CODES-1:0] mask;
+    integer code;
+    integer other;
+    begin
+      for (code = 0; code < CODES; code = code + 1) begin
+        for (other = 0; other < CODES; other = other + 1) begin
+          if (mask[code]) begin
+            rank[CODES*code+other] = mask[other] && (other < code);
+          end else begin
+            rank[CODES*code+other] = mask[other] || (other < code);
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic [CODES-1:0] pick;
     input [CODES-1:0] busy;
-    input [CODES-1:0] mask;
-    reg     [2*CODES-1:0] both;
-    reg     [2*CODES-1:0] below;
-    integer               step;
+    input [CODES*CODES-1:0] beaten_by;
+    integer code;
     begin
-      both  = {busy, busy & mask};
-      below = both << 1;
-      for (step = 0; step < STEPS; step = step + 1) begin
-        below = below | (below << (1 << step));
+      for (code = 0; code < CODES; code = code + 1) begin
+        pick[code] = busy[code] && !(|(busy & beaten_by[CODES*code+:CODES]));
       end
-      both = both & ~below;
-      pick = both[CODES-1:0] | both[2*CODES-1:CODES];
     end
   endfunction
 
@@ -125,7 +152,7 @@ module bhn_tx_abort #(
       group      = group | ({NUM_CORES{grant_reg[k]}} & member_reg[NUM_CORES*k+:NUM_CORES]);
       grant_code = grant_code | ({4{grant_reg[k]}} & k[3:0]);
     end
-    grant_above = grant_reg << 1;
+    grant_above = grant_copy_reg << 1;
     for (k = 0; k < STEPS - 1; k = k + 1) begin
       grant_above = grant_above | (grant_above << (1 << k));
     end
@@ -135,7 +162,8 @@ module bhn_tx_abort #(
   assign sent      = {CODES{load}} & grant_reg;
   assign set_ended = set_match & ~end_cores;
   assign set_kept  = ~set_match | end_cores;
-  assign set_cores = end_valid ? set_ended : set_match;
+  assign rank_held = rank(mask_reg);
+  assign rank_sent = rank(grant_above);
 
   // A new abort of a core replaces whatever it had pending, so the core
   // leaves every other code.
@@ -152,15 +180,28 @@ module bhn_tx_abort #(
         end
       end
 
-      // Codes entered and kept, without and with the core Abort. The cause
-      // gates the entered codes last, because it reaches the engine late.
+      // Codes kept, without and with the core Abort
+      member_any[k]        = |member_reg[NUM_CORES*k+:NUM_CORES];
+      member_kept[k]       = |(member_reg[NUM_CORES*k+:NUM_CORES] & ~set_match);
+      member_kept_ended[k] = |(member_reg[NUM_CORES*k+:NUM_CORES] & set_kept);
+    end
+
+    // Epochs entered, without and with the core Abort
+    for (k = 0; k < 4; k = k + 1) begin
       for (c = 0; c < NUM_CORES; c = c + 1) begin
         epoch_cores[c] = (set_epochs[2*c+:2] == k[1:0]);
       end
-      enter[k]       = (set_index == k[3:2]) && |(set_match & epoch_cores);
-      enter_ended[k] = (set_index == k[3:2]) && |(set_ended & epoch_cores);
-      stay[k]        = |(member_reg[NUM_CORES*k+:NUM_CORES] & ~set_match);
-      stay_ended[k]  = |(member_reg[NUM_CORES*k+:NUM_CORES] & set_kept);
+      epoch_enter[k]       = |(set_match & epoch_cores);
+      epoch_enter_ended[k] = |(set_ended & epoch_cores);
+    end
+
+    // The request valid and the cause reach the engine late, so they are
+    // applied last to the per-core terms above.
+    for (k = 0; k < CODES; k = k + 1) begin
+      enter[k]       = set_valid && (set_index == k[3:2]) && epoch_enter[k[1:0]];
+      enter_ended[k] = set_valid && (set_index == k[3:2]) && epoch_enter_ended[k[1:0]];
+      stay[k]        = set_valid ? member_kept[k] : member_any[k];
+      stay_ended[k]  = set_valid ? member_kept_ended[k] : member_any[k];
     end
   end
 
@@ -168,27 +209,27 @@ module bhn_tx_abort #(
   // for each of their four outcomes and they select one.
   assign busy_held       = enter | stay;
   assign busy_held_ended = enter_ended | stay_ended;
-  assign busy_sent       = enter | (stay & ~grant_reg);
-  assign busy_sent_ended = enter_ended | (stay_ended & ~grant_reg);
+  assign busy_sent       = enter | (stay & ~grant_copy_reg);
+  assign busy_sent_ended = enter_ended | (stay_ended & ~grant_copy_reg);
 
   always @(*) begin
     case ({
       load, end_valid
     })
       2'b00: begin
-        grant_next = pick(busy_held, mask_reg);
+        grant_next = pick(busy_held, rank_held);
         any_next   = |busy_held;
       end
       2'b01: begin
-        grant_next = pick(busy_held_ended, mask_reg);
+        grant_next = pick(busy_held_ended, rank_held);
         any_next   = |busy_held_ended;
       end
       2'b10: begin
-        grant_next = pick(busy_sent, grant_above);
+        grant_next = pick(busy_sent, rank_sent);
         any_next   = |busy_sent;
       end
       default: begin
-        grant_next = pick(busy_sent_ended, grant_above);
+        grant_next = pick(busy_sent_ended, rank_sent);
         any_next   = |busy_sent_ended;
       end
     endcase
@@ -199,14 +240,16 @@ module bhn_tx_abort #(
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      member_reg    <= {CODES * NUM_CORES{1'b0}};
-      grant_reg     <= {CODES{1'b0}};
-      any_reg       <= 1'b0;
-      mask_reg      <= {CODES{1'b1}};
-      out_valid_reg <= 1'b0;
+      member_reg     <= {CODES * NUM_CORES{1'b0}};
+      grant_reg      <= {CODES{1'b0}};
+      grant_copy_reg <= {CODES{1'b0}};
+      any_reg        <= 1'b0;
+      mask_reg       <= {CODES{1'b1}};
+      out_valid_reg  <= 1'b0;
     end else begin
       member_reg <= member_next;
       grant_reg  <= grant_next;
+      grant_copy_reg <= grant_next;
       any_reg    <= any_next;
       if (load) begin
         mask_reg <= grant_above;

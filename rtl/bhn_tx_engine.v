@@ -17,6 +17,7 @@ module bhn_tx_engine #(
     output wire                                                 txc_ready,
     input  wire [                            `BHN_REQ_OP_W-1:0] txc_op,
     input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] txc_src,
+    input  wire [                                NUM_CORES-1:0] txc_src_hot,
     input  wire [                               `BHN_TAG_W-1:0] txc_tag,
     input  wire [                              `BHN_ADDR_W-1:0] txc_addr,
     // AbortAck from ingress
@@ -92,7 +93,6 @@ module bhn_tx_engine #(
   wire [              NUM_CORES-1:0] abort_pending;
   wire [              NUM_CORES-1:0] slice_abort;
   wire [              NUM_CORES-1:0] abort_match;
-  reg  [              NUM_CORES-1:0] txc_cores;
   wire [            2*NUM_CORES-1:0] slice_abort_epochs;
   wire                               core_abort;
   wire                               tx_state_err;
@@ -106,7 +106,7 @@ module bhn_tx_engine #(
       .txc_valid         (txc_valid),
       .txc_ready         (txc_ready),
       .txc_op            (txc_op),
-      .txc_src           (txc_src),
+      .txc_src_hot       (txc_src_hot),
       .txc_tag           (txc_tag),
       .txc_ts            (txc_addr[`BHN_TS_W-1:0]),
       .aack_valid        (aack_valid_reg),
@@ -150,23 +150,18 @@ module bhn_tx_engine #(
       .rsp_txe_flit (rsp_txe_flit)
   );
 
-  // A core Abort ends only the record that txc names, so the abort set is
-  // passed as the matching records and that one core, whose Abort comes late.
-  integer c;
-
-  always @(*) begin
-    for (c = 0; c < NUM_CORES; c = c + 1) begin
-      txc_cores[c] = (txc_src == c[CORE_W-1:0]);
-    end
-  end
-
+  // A core Abort ends only the record that txc names. The grant search takes
+  // the matching records apart from the request valid and that one core,
+  // because both come late.
   bhn_tx_abort #(
       .NUM_CORES(NUM_CORES)
   ) u_abort (
       .clk          (clk),
       .rst_n        (rst_n),
+      .set_cores    (slice_abort),
+      .set_valid    (abr_valid),
       .set_match    (abort_match),
-      .end_cores    (txc_cores),
+      .end_cores    (txc_src_hot),
       .end_valid    (core_abort),
       .set_epochs   (slice_abort_epochs),
       .set_cause    (abr_cause),

@@ -34,11 +34,12 @@ module bhn_tx_record (
     output wire [    `BHN_TS_W-1:0] start_ts,
     output wire                     held,
     output wire                     hold_next,
+    // state read by the table, ACTIVE or COMMITTING and ACTIVE alone
+    output wire                     abort_open,
+    output wire                     active,
     // events of this cycle
     output wire                     slice_abort,
-    output wire                     abort_match,
     output wire [              1:0] slice_abort_epoch,
-    output wire                     core_abort,
     output wire                     tx_state_err,
     output wire                     unexp_ack
 );
@@ -384,9 +385,9 @@ module bhn_tx_record (
   assign held              = held_reg;
   assign hold_next         = (state_next == ST_HELD);
   assign slice_abort       = abort_hit;
-  assign abort_match       = abr_valid && was_live && (abr_epoch == epoch_reg);
+  assign abort_open        = was_live;
   assign slice_abort_epoch = epoch_reg;
-  assign core_abort        = core_end;
+  assign active            = (state_reg == ST_ACTIVE);
   assign tx_state_err      = err_set;
   assign unexp_ack         = ack_valid && !ack_taken;
 

@@ -12,7 +12,7 @@ module bhn_tx_table #(
     input  wire                                                 txc_valid,
     output wire                                                 txc_ready,
     input  wire [                            `BHN_REQ_OP_W-1:0] txc_op,
-    input  wire [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] txc_src,
+    input  wire [                                NUM_CORES-1:0] txc_src_hot,
     input  wire [                               `BHN_TAG_W-1:0] txc_tag,
     input  wire [                                `BHN_TS_W-1:0] txc_ts,
     // AbortAck
@@ -46,18 +46,13 @@ module bhn_tx_table #(
 );
 
   localparam CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
-  localparam SLOTS = 1 << CORE_W;
 
   // ==========================================================================
   // Request decode
   // ==========================================================================
-  wire             req_begin = (txc_op == `BHN_OP_TX_BEGIN);
-  wire             req_commit = (txc_op == `BHN_OP_COMMIT);
-  wire [SLOTS-1:0] busy_slots;
-
-  // Each record checks its own busy flag, so the selected ready stays off the
-  // record update path.
-  assign txc_ready = !busy_slots[txc_src];
+  wire req_begin = (txc_op == `BHN_OP_TX_BEGIN);
+  wire req_commit = (txc_op == `BHN_OP_COMMIT);
+  wire req_abort = !req_begin && !req_commit;
 
   // ==========================================================================
   // Records
@@ -68,7 +63,8 @@ module bhn_tx_table #(
   wire [NUM_CORES-1:0] held;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_CORES-1:0] hold_next;
-  wire [NUM_CORES-1:0] core_abort_vec;
+  wire [NUM_CORES-1:0] abort_open;
+  wire [NUM_CORES-1:0] active;
   wire [NUM_CORES-1:0] err_vec;
   wire [NUM_CORES-1:0] unexp_vec;
 
@@ -76,7 +72,7 @@ module bhn_tx_table #(
   generate
     for (c = 0; c < NUM_CORES; c = c + 1) begin : g_core
       localparam [CORE_W-1:0] INDEX = c;
-      wire txc_hit = txc_valid && !busy[c] && (txc_src == INDEX);
+      wire txc_hit = txc_valid && !busy[c] && txc_src_hot[c];
       wire aack_hit = aack_valid && (aack_src == INDEX);
 
       bhn_tx_record u_record (
@@ -104,17 +100,16 @@ module bhn_tx_table #(
           .held             (held[c]),
           .hold_next        (hold_next[c]),
           .slice_abort      (slice_abort[c]),
-          .abort_match      (abort_match[c]),
+          .abort_open       (abort_open[c]),
           .slice_abort_epoch(slice_abort_epochs[2*c+:2]),
-          .core_abort       (core_abort_vec[c]),
+          .active           (active[c]),
           .tx_state_err     (err_vec[c]),
           .unexp_ack        (unexp_vec[c])
       );
-    end
-    if (SLOTS > NUM_CORES) begin : g_pad
-      assign busy_slots = {{(SLOTS - NUM_CORES) {1'b0}}, busy};
-    end else begin : g_full
-      assign busy_slots = busy;
+
+      // The request valid is left to the abort engine, which applies it last.
+      assign abort_match[c] = abr_cores[c] && abort_open[c] &&
+          (abr_epochs[2*c+:2] == slice_abort_epochs[2*c+:2]);
     end
   endgenerate
 
@@ -136,8 +131,14 @@ module bhn_tx_table #(
 
   assign tx_held = held_any_reg;
 
-  // Only the core named by txc or aack can raise these in a cycle.
-  assign core_abort   = |core_abort_vec;
+  // The ready and the core Abort are AND-OR terms of the one-hot source and
+  // record flags, because the abort engine selects its next grant by the
+  // core Abort. A record ends its epoch on a core Abort when it is active
+  // and has no answer waiting.
+  assign txc_ready    = !(|(txc_src_hot & busy));
+  assign core_abort   = txc_valid && req_abort && |(txc_src_hot & active & ~busy);
+
+  // Only the core named by txc or aack can raise these in a cycle
   assign tx_state_err = |err_vec;
   assign unexp_ack    = |unexp_vec;
 

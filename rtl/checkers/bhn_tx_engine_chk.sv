@@ -9,6 +9,9 @@ module bhn_tx_engine_chk #(
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
+    input logic                                                 txc_valid,
+    input logic [((NUM_CORES > 1) ? $clog2(NUM_CORES) : 1)-1:0] txc_src,
+    input logic [                                NUM_CORES-1:0] txc_src_hot,
     input logic                                                 rsp_txe_valid,
     input logic                                                 rsp_txe_ready,
     input logic [                               `BHN_RSP_W-1:0] rsp_txe_flit,
@@ -49,6 +52,10 @@ module bhn_tx_engine_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
+  // The records take the one-hot source and the error log the number.
+  a_txc_src_hot :
+  assert property (txc_valid |-> (txc_src_hot == (NUM_CORES'(1) << txc_src)));
+
   a_rsp_hold :
   assert property (held_until_taken(rsp_txe_valid, rsp_txe_ready, rsp_txe_flit));
 
@@ -181,6 +188,9 @@ bind bhn_tx_engine bhn_tx_engine_chk #(
 ) u_bhn_tx_engine_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .txc_valid      (txc_valid),
+    .txc_src        (txc_src),
+    .txc_src_hot    (txc_src_hot),
     .rsp_txe_valid  (rsp_txe_valid),
     .rsp_txe_ready  (rsp_txe_ready),
     .rsp_txe_flit   (rsp_txe_flit),

@@ -65,6 +65,9 @@ module tx_engine_abort_latency #(
   wire                   m_rsp_valid;
   wire                   m_dat_valid;
 
+  // Ingress registers the source in both forms
+  wire [NUM_CORES-1:0] txc_src_hot = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << txc_src;
+
   bhn_tx_engine #(
       .NUM_CORES(NUM_CORES),
       .SETS     (SETS)
@@ -75,6 +78,7 @@ module tx_engine_abort_latency #(
       .txc_ready         (),
       .txc_op            (txc_op),
       .txc_src           (txc_src),
+      .txc_src_hot       (txc_src_hot),
       .txc_tag           (txc_tag),
       .txc_addr          (txc_addr),
       .aack_valid        (aack_valid),

@@ -73,8 +73,9 @@ module tx_hold_formal #(
       .held             (held),
       .hold_next        (),
       .slice_abort      (),
+      .abort_open       (),
       .slice_abort_epoch(),
-      .core_abort       (),
+      .active           (),
       .tx_state_err     (),
       .unexp_ack        ()
   );

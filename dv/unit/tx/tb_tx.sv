@@ -20,6 +20,7 @@ module tb_tx #(
   logic                           txc_ready;
   logic [      `BHN_REQ_OP_W-1:0] txc_op = '0;
   logic [             CORE_W-1:0] txc_src = '0;
+  logic [          NUM_CORES-1:0] txc_src_hot;
   logic [         `BHN_TAG_W-1:0] txc_tag = '0;
   logic [        `BHN_ADDR_W-1:0] txc_addr = '0;
   logic                           aack_valid = 1'b0;
@@ -51,6 +52,9 @@ module tb_tx #(
   logic [                    3:0] err_chan;
   logic [                   95:0] err_addr;
 
+  // Ingress registers the source in both forms
+  assign txc_src_hot = NUM_CORES'(1) << txc_src;
+
   bhn_tx_engine #(
       .NUM_CORES(NUM_CORES),
       .SETS     (64)
@@ -61,6 +65,7 @@ module tb_tx #(
       .txc_ready         (txc_ready),
       .txc_op            (txc_op),
       .txc_src           (txc_src),
+      .txc_src_hot       (txc_src_hot),
       .txc_tag           (txc_tag),
       .txc_addr          (txc_addr),
       .aack_valid        (aack_valid),
