@@ -96,7 +96,9 @@ module bhn_scrubber #(
 
   // The groups still to search are kept as a mask rather than a group
   // number, because a compare against the number sat ahead of the whole
-  // search.
+  // search. A load that finds no group clears the mask, which nothing reads
+  // until the pass ends and sets it again, so the wide found flag stays off
+  // the mask enable. The word loaded then is empty without a select.
   always @(*) begin
     group_below = {{GROUPS{1'b0}}, group_candidates} << 1;
     for (g = 0; g < GROUP_STEPS; g = g + 1) begin
@@ -349,16 +351,12 @@ module bhn_scrubber #(
         search_done_reg <= 1'b0;
         parity_reg      <= !parity_reg;
       end else if (load_word) begin
-        if (group_found) begin
-          group_mask_reg  <= group_below[GROUPS-1:0];
-          search_done_reg <= last_group;
-        end else begin
-          search_done_reg <= 1'b1;
-        end
+        group_mask_reg  <= group_below[GROUPS-1:0];
+        search_done_reg <= !group_found || last_group;
       end
 
       if (load_word) begin
-        word_reg        <= group_found ? found_word : {GROUP_SIZE{1'b0}};
+        word_reg        <= found_word;
         word_group_reg  <= found_group;
         word_any_reg    <= found_any;
         word_single_reg <= found_single;
