@@ -89,8 +89,7 @@ Common               ``bhn_fifo``, ``bhn_popcount``         FIFO and population 
 
 ``bhn_top`` instantiates the units and computes the derived sizes, such as
 ``INIT_ROWS``. The round-robin arbiters ``bhn_tracker_arb`` and
-``bhn_tracker_arb2`` also serve the snoop unit, the memory port and the abort
-engine.
+``bhn_tracker_arb2`` also serve the snoop unit and the memory port.
 
 2 Clock, reset and initialization
 =================================
@@ -1190,14 +1189,26 @@ Memory port       The free-line picks of the write-back buffer and the write
 Abort engine      Each transaction record keeps in a register whether it offers
                   an answer, so the round-robin answer choice starts from
                   registers, and a take needs only the grant and the room of
-                  the output register. The choice among pending Abort pairs is
-                  a register, so the clear of the sent pair waits only on the
-                  room of the Abort output register.
+                  the output register. That room is formed from a kept copy of
+                  the output valid flag for every 16 records, so the ready of
+                  egress drives few loads. The choice among pending Abort pairs
+                  is a register, so the clear of the sent pair waits only on
+                  the room of the Abort output register. The records take the
+                  one-hot source of ingress, and the core Abort is one AND-OR
+                  of it with the active and answer flags of the records. The
+                  next choice is found for each outcome of the core Abort and
+                  the flit load, from per-core terms of the matching records to
+                  which the request valid and the cause are applied last. Each
+                  pair wins when it is busy and no pair that outranks it is,
+                  with the ranks formed from the pointer alone.
 Scrubber          The lowest marked group is found in two levels, blocks of
                   eight groups and then the blocks, so the word select waits on
                   one short priority. Whether the group word holds any set, or
                   exactly one, is a register formed with the next word, so the
                   word, group mask and pass end load under register decisions.
+                  A word load that finds no group clears the group mask, which
+                  is unused until the pass ends, so the found flag does not
+                  enable the mask.
 FIFOs             Every FIFO decodes its next full and empty flags from its
                   count, so the AW issue and the push and pop of a FIFO only
                   select them. The Evict queue and the re-offer queue keep a
