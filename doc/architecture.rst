@@ -1205,13 +1205,17 @@ FIFOs             Every FIFO decodes its next full and empty flags from its
 Snoop unit        A launch is known to have a target before its target vector
                   is selected. The eviction buffer registers its next snoop
                   (entry, line, targets, holder count and write-back flag)
-                  from the next state of its entries. Each entry of the owed
-                  table compares the registered command and eviction entry
-                  numbers with its own beside the launch choice, so the choice
-                  reaches the owed loads through one AND. The node and address
-                  of every response are registered, and the error decision
-                  loads only the error valid bit, which selects them over the
-                  fields held from the previous error.
+                  from the next state of its entries. The entry that takes an
+                  insertion is kept out of that choice, and whether the new
+                  victim snoops only selects between the lowest other entry
+                  and the new fields. Each entry of the owed table starts its
+                  load from a one-hot register of the waiting command, its own
+                  eviction entry compare and a copy of the turn flag. The take
+                  of a response is registered one-hot per entry, and the node
+                  and address of every response are registered beside a copy
+                  of the valid bit, so the error decision loads only the error
+                  valid bit, which selects them over the fields held from the
+                  previous error.
 DMA port          The line offset of the read beat being sent is a register,
                   stepped with each beat, so the read data select waits for no
                   add. The error log keeps a copy of each held address, and

@@ -125,6 +125,7 @@ module bhn_evict_buffer #(
   // The same picks one-hot, for the next state. Each entry checks that no
   // lower entry is in its state. Like free_idx, the free pick falls back to
   // entry 0 when no entry is free.
+  reg [EVB_ENTRIES-1:0] snoop_vec;
   reg [EVB_ENTRIES-1:0] wbl_vec;
   reg [EVB_ENTRIES-1:0] rel_vec;
   reg [EVB_ENTRIES-1:0] end_vec;
@@ -136,9 +137,10 @@ module bhn_evict_buffer #(
 
   always @(*) begin
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
-      wbl_vec[i] = (state_reg[i] == ST_WBL);
-      rel_vec[i] = (state_reg[i] == ST_RELEASE);
-      end_vec[i] = (state_reg[i] == ST_END);
+      snoop_vec[i] = (state_reg[i] == ST_SNOOP);
+      wbl_vec[i]   = (state_reg[i] == ST_WBL);
+      rel_vec[i]   = (state_reg[i] == ST_RELEASE);
+      end_vec[i]   = (state_reg[i] == ST_END);
     end
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
       below         = ~({EVB_ENTRIES{1'b1}} << i);
@@ -244,13 +246,47 @@ module bhn_evict_buffer #(
     end
   end
 
-  // Next snoop head, none while in reset
-  reg [EVB_ENTRIES-1:0] keep_vec;
-  reg [EVB_ENTRIES-1:0] grant_vec;
+  // Next snoop head, none while in reset. The insertion entry is kept apart
+  // from the others, because whether it snoops waits on the OR over the
+  // victim's targets. The others give a pick and fields from registers, and
+  // the insertion outcome only selects between them and the new fields.
+  wire                   ins_snoop = !ins_none && !evb_ins_owner_e;
+  reg  [EVB_ENTRIES-1:0] late_move;
+  reg  [EVB_ENTRIES-1:0] keep_vec;
+  reg  [EVB_ENTRIES-1:0] grant_vec;
+  reg                    keep_stay;
+  reg                    grant_stay;
+  reg                    ins_open;
+  reg                    grant_wbl_ins;
+  reg                    keep_ins_snoop;
+  reg                    grant_ins_snoop;
+
+  always @(*) begin
+    for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
+      late_move[i] = (snoop_take && (head_id_reg == i[EVB_W-1:0]) && (state_reg[i] == ST_SNOOP)) ||
+          (evs_done_valid && (evs_done_id == i[EVB_W-1:0])) || rel_first[i] || end_first[i];
+      keep_vec[i] = rst_n && !free_first[i] && snoop_vec[i] && !late_move[i];
+      grant_vec[i] = rst_n && !free_first[i] && (snoop_vec[i] || wbl_first[i]) && !late_move[i];
+    end
+    keep_stay = |(free_first & ~late_move & snoop_vec);
+    grant_stay = |(free_first & ~late_move & (snoop_vec | wbl_first));
+    ins_open = |(free_first & ~late_move);
+    grant_wbl_ins = |(free_first & ~late_move & wbl_first);
+    keep_ins_snoop = rst_n && (evb_ins_valid ? (ins_snoop && ins_open) : keep_stay);
+    grant_ins_snoop = rst_n && (evb_ins_valid ? ((ins_snoop && ins_open) || grant_wbl_ins) :
+        grant_stay);
+  end
+
+  // Lowest of the other snooping entries, entry 0 when none
   reg                   snoop_any;
   reg [      EVB_W-1:0] snoop_idx;
   reg                   grant_snoop_any;
   reg [      EVB_W-1:0] grant_snoop_idx;
+  reg [EVB_ENTRIES-1:0] head_below;
+  reg [EVB_ENTRIES-1:0] keep_pick;
+  reg [EVB_ENTRIES-1:0] grant_pick;
+  reg                   keep_ins_low;
+  reg                   grant_ins_low;
 
   always @(*) begin
     snoop_any       = 1'b0;
@@ -258,8 +294,6 @@ module bhn_evict_buffer #(
     grant_snoop_any = 1'b0;
     grant_snoop_idx = {EVB_W{1'b0}};
     for (i = EVB_ENTRIES - 1; i >= 0; i = i - 1) begin
-      keep_vec[i]  = rst_n && (state_keep[i] == ST_SNOOP);
-      grant_vec[i] = rst_n && (state_grant[i] == ST_SNOOP);
       if (keep_vec[i]) begin
         snoop_any = 1'b1;
         snoop_idx = i[EVB_W-1:0];
@@ -269,37 +303,39 @@ module bhn_evict_buffer #(
         grant_snoop_idx = i[EVB_W-1:0];
       end
     end
-  end
 
-  // Fields of both heads. The head is picked one-hot and its fields are
-  // gathered by AND-OR, with entry 0 standing in when no entry snoops. An
-  // insertion into the head entry in the same cycle selects the new fields
-  // last.
-  reg [EVB_ENTRIES-1:0] head_below;
-  reg [EVB_ENTRIES-1:0] keep_pick;
-  reg [EVB_ENTRIES-1:0] grant_pick;
-  reg [  NUM_CORES-1:0] keep_tgt;
-  reg [  NUM_CORES-1:0] grant_tgt;
-  reg [     LINE_W-1:0] keep_line;
-  reg [     LINE_W-1:0] grant_line;
-  reg [    COUNT_W-1:0] keep_count;
-  reg [    COUNT_W-1:0] grant_count;
-
-  always @(*) begin
+    keep_ins_low  = 1'b0;
+    grant_ins_low = 1'b0;
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
       head_below    = ~({EVB_ENTRIES{1'b1}} << i);
       keep_pick[i]  = keep_vec[i] && ~|(keep_vec & head_below);
       grant_pick[i] = grant_vec[i] && ~|(grant_vec & head_below);
+      keep_ins_low  = keep_ins_low || (free_first[i] && ~|(keep_vec & head_below));
+      grant_ins_low = grant_ins_low || (free_first[i] && ~|(grant_vec & head_below));
     end
     keep_pick[0]  = keep_pick[0] || !snoop_any;
     grant_pick[0] = grant_pick[0] || !grant_snoop_any;
+  end
 
-    keep_tgt      = {NUM_CORES{1'b0}};
-    grant_tgt     = {NUM_CORES{1'b0}};
-    keep_line     = {LINE_W{1'b0}};
-    grant_line    = {LINE_W{1'b0}};
-    keep_count    = {COUNT_W{1'b0}};
-    grant_count   = {COUNT_W{1'b0}};
+  // Fields of the other pick, gathered by AND-OR, and of the insertion
+  // entry, which are the new fields while an insertion is taken
+  reg [NUM_CORES-1:0] keep_tgt;
+  reg [NUM_CORES-1:0] grant_tgt;
+  reg [   LINE_W-1:0] keep_line;
+  reg [   LINE_W-1:0] grant_line;
+  reg [  COUNT_W-1:0] keep_count;
+  reg [  COUNT_W-1:0] grant_count;
+  reg [NUM_CORES-1:0] ins_tgt;
+  reg [   LINE_W-1:0] ins_line;
+  reg [  COUNT_W-1:0] ins_count;
+
+  always @(*) begin
+    keep_tgt    = {NUM_CORES{1'b0}};
+    grant_tgt   = {NUM_CORES{1'b0}};
+    keep_line   = {LINE_W{1'b0}};
+    grant_line  = {LINE_W{1'b0}};
+    keep_count  = {COUNT_W{1'b0}};
+    grant_count = {COUNT_W{1'b0}};
     for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
       keep_tgt    = keep_tgt | ({NUM_CORES{keep_pick[i]}} & tgt_reg[i]);
       grant_tgt   = grant_tgt | ({NUM_CORES{grant_pick[i]}} & tgt_reg[i]);
@@ -308,27 +344,32 @@ module bhn_evict_buffer #(
       keep_count  = keep_count | ({COUNT_W{keep_pick[i]}} & count_reg[i]);
       grant_count = grant_count | ({COUNT_W{grant_pick[i]}} & count_reg[i]);
     end
-    if (|(keep_pick & ins_hit)) begin
-      keep_tgt   = evb_ins_tgt;
-      keep_line  = evb_ins_line;
-      keep_count = evb_ins_count;
-    end
-    if (|(grant_pick & ins_hit)) begin
-      grant_tgt   = evb_ins_tgt;
-      grant_line  = evb_ins_line;
-      grant_count = evb_ins_count;
+    if (evb_ins_valid) begin
+      ins_tgt   = evb_ins_tgt;
+      ins_line  = evb_ins_line;
+      ins_count = evb_ins_count;
+    end else begin
+      ins_tgt   = tgt_reg[free_idx];
+      ins_line  = line_reg[free_idx];
+      ins_count = count_reg[free_idx];
     end
   end
+
+  // The insertion entry is the head when it snoops below every other pick,
+  // and also when no entry snoops and it is entry 0.
+  wire keep_ins_head = keep_ins_snoop ? keep_ins_low : (!snoop_any && free_first[0]);
+  wire grant_ins_head = grant_ins_snoop ? grant_ins_low : (!grant_snoop_any && free_first[0]);
+  wire ins_head = evb_wbl_req_ready ? grant_ins_head : keep_ins_head;
 
   // ==========================================================================
   // State update
   // ==========================================================================
-  reg             steer_valid_reg;
+  reg steer_valid_reg;
   reg [EVB_W-1:0] steer_id_reg;
   reg [WBB_W-1:0] steer_wbl_reg;
-  reg             rel_valid_reg;
+  reg rel_valid_reg;
   reg [WBB_W-1:0] rel_wbl_reg;
-  reg             end_valid_reg;
+  reg end_valid_reg;
   reg [EVB_W-1:0] end_id_reg;
   reg [CNT_W-1:0] free_count_reg;
 
@@ -351,17 +392,17 @@ module bhn_evict_buffer #(
           state_reg[i] <= state_grant[i];
         end
         has_wbl_reg       <= has_wbl_grant;
-        head_valid_reg    <= grant_snoop_any;
-        head_id_reg       <= grant_snoop_idx;
-        head_dirty_ok_reg <= |(grant_pick & has_wbl_grant);
+        head_valid_reg    <= grant_snoop_any || grant_ins_snoop;
+        head_id_reg       <= grant_ins_head ? free_idx : grant_snoop_idx;
+        head_dirty_ok_reg <= |((grant_ins_head ? free_first : grant_pick) & has_wbl_grant);
       end else begin
         for (i = 0; i < EVB_ENTRIES; i = i + 1) begin
           state_reg[i] <= state_keep[i];
         end
         has_wbl_reg       <= has_wbl_keep;
-        head_valid_reg    <= snoop_any;
-        head_id_reg       <= snoop_idx;
-        head_dirty_ok_reg <= |(keep_pick & has_wbl_keep);
+        head_valid_reg    <= snoop_any || keep_ins_snoop;
+        head_id_reg       <= keep_ins_head ? free_idx : snoop_idx;
+        head_dirty_ok_reg <= |((keep_ins_head ? free_first : keep_pick) & has_wbl_keep);
       end
       steer_valid_reg <= wbl_take;
       rel_valid_reg <= rel_any;
@@ -377,7 +418,11 @@ module bhn_evict_buffer #(
       tgt_reg[free_idx]   <= evb_ins_tgt;
       count_reg[free_idx] <= evb_ins_count;
     end
-    if (evb_wbl_req_ready) begin
+    if (ins_head) begin
+      head_tgt_reg   <= ins_tgt;
+      head_line_reg  <= ins_line;
+      head_count_reg <= ins_count;
+    end else if (evb_wbl_req_ready) begin
       head_tgt_reg   <= grant_tgt;
       head_line_reg  <= grant_line;
       head_count_reg <= grant_count;

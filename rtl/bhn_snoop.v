@@ -152,20 +152,33 @@ module bhn_snoop #(
   // ==========================================================================
   // Command stage
   // ==========================================================================
-  reg                      cmd_valid_reg;
-  reg  [        TRK_W-1:0] cmd_id_reg;
-  reg  [`BHN_SNP_OP_W-1:0] cmd_op_reg;
-  reg  [    NUM_CORES-1:0] cmd_tgt_reg;
-  reg  [       ADDR_W-1:0] cmd_addr_reg;
-  reg  [       CORE_W-1:0] cmd_rq_node_reg;
-  reg  [        TAG_W-1:0] cmd_rq_tag_reg;
-  reg                      cmd_dirty_ok_reg;
-  reg                      cmd_any_reg;
-  reg                      evb_turn_reg;
-  wire                     snp_fifo_ready;
-  wire                     launch_cmd;
-  wire                     launch_evs;
-  wire                     launch;
+  reg                         cmd_valid_reg;
+  reg     [        TRK_W-1:0] cmd_id_reg;
+  reg     [`BHN_SNP_OP_W-1:0] cmd_op_reg;
+  reg     [    NUM_CORES-1:0] cmd_tgt_reg;
+  reg     [       ADDR_W-1:0] cmd_addr_reg;
+  reg     [       CORE_W-1:0] cmd_rq_node_reg;
+  reg     [        TAG_W-1:0] cmd_rq_tag_reg;
+  reg                         cmd_dirty_ok_reg;
+  reg                         cmd_any_reg;
+  reg     [      ENTRIES-1:0] cmd_entry_reg;
+  reg                         evb_turn_reg;
+  (* keep *)
+  reg                         evb_turn_owed_reg;
+  wire                        snp_fifo_ready;
+  wire                        launch_cmd;
+  wire                        launch_evs;
+  wire                        launch;
+
+  // Waiting command, one-hot by table entry
+  reg     [      ENTRIES-1:0] cmd_in_entry;
+  integer                     i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      cmd_in_entry[i] = ({{(IDX_W - TRK_W) {1'b0}}, snp_cmd_id} == i[IDX_W-1:0]);
+    end
+  end
 
   // Commands and eviction snoops alternate when both wait.
   assign launch_cmd    = cmd_valid_reg && snp_fifo_ready && (!evs_valid || !evb_turn_reg);
@@ -176,16 +189,21 @@ module bhn_snoop #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd_valid_reg <= 1'b0;
-      evb_turn_reg  <= 1'b0;
+      cmd_valid_reg     <= 1'b0;
+      cmd_entry_reg     <= {ENTRIES{1'b0}};
+      evb_turn_reg      <= 1'b0;
+      evb_turn_owed_reg <= 1'b0;
     end else begin
       if (snp_cmd_valid && snp_cmd_ready) begin
         cmd_valid_reg <= 1'b1;
+        cmd_entry_reg <= cmd_in_entry;
       end else if (launch_cmd) begin
         cmd_valid_reg <= 1'b0;
+        cmd_entry_reg <= {ENTRIES{1'b0}};
       end
       if (cmd_valid_reg && evs_valid && snp_fifo_ready) begin
-        evb_turn_reg <= !evb_turn_reg;
+        evb_turn_reg      <= !evb_turn_reg;
+        evb_turn_owed_reg <= !evb_turn_owed_reg;
       end
     end
   end
@@ -208,7 +226,6 @@ module bhn_snoop #(
   // ==========================================================================
   wire [NUM_CORES-1:0] launch_tgt;
   wire [    IDX_W-1:0] launch_idx;
-  wire                 launch_dirty_ok;
   wire                 launch_any;
   wire                 launch_send;
   reg  [    SNP_W-1:0] launch_flit;
@@ -216,21 +233,21 @@ module bhn_snoop #(
   assign launch_tgt = launch_cmd ? cmd_tgt_reg : evs_tgt;
   assign launch_idx = launch_cmd ? {{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} :
       ({{(IDX_W - EVB_W) {1'b0}}, evs_id} + EVB_FIRST);
-  assign launch_dirty_ok = launch_cmd ? cmd_dirty_ok_reg : evs_dirty_ok;
 
-  // Each entry compares the registered command and eviction ids with its own
-  // number beside the launch choice, so the choice meets the compare in one
-  // AND ahead of the wide loads.
-  reg     [ENTRIES-1:0] launch_hit;
-  integer               i;
+  // The table takes its launch from a copy of the turn flag and the one-hot
+  // waiting command, because the launch choice also drives the wide target
+  // and flit selects. Only an eviction snoop loads an eviction entry, unless
+  // the command id is wider than the tracker range.
+  wire cmd_go_owed = snp_fifo_ready && (!evs_valid || !evb_turn_owed_reg);
+  wire evs_go_owed = evs_valid && snp_fifo_ready && (!cmd_valid_reg || evb_turn_owed_reg);
+  reg [ENTRIES-1:0] launch_hit;
+  reg [ENTRIES-1:0] evs_entry;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      launch_hit[i] = launch_cmd && ({{(IDX_W - TRK_W) {1'b0}}, cmd_id_reg} == i[IDX_W-1:0]);
-      if (i >= TRACKERS) begin
-        launch_hit[i] = launch_hit[i] ||
-            (launch_evs && ({{(IDX_W - EVB_W) {1'b0}}, evs_id} == i[IDX_W-1:0] - EVB_FIRST));
-      end
+      evs_entry[i] = (i >= TRACKERS) &&
+          ({{(IDX_W - EVB_W) {1'b0}}, evs_id} == i[IDX_W-1:0] - EVB_FIRST);
+      launch_hit[i] = (cmd_go_owed && cmd_entry_reg[i]) || (evs_go_owed && evs_entry[i]);
     end
   end
 
@@ -320,18 +337,34 @@ module bhn_snoop #(
   // Response stage
   // ==========================================================================
   // The responder's final state, status and dbid are not needed at the home.
-  reg                  rsp_valid_reg;
-  reg [   ENTRIES-1:0] rsp_sel_reg;
-  reg [ NUM_CORES-1:0] rsp_core_reg;
+  reg                   rsp_valid_reg;
+  (* keep *)
+  reg                   rsp_last_valid_reg;
+  reg  [   ENTRIES-1:0] rsp_take_reg;
+  reg  [ NUM_CORES-1:0] rsp_core_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [`BHN_RSP_W-1:0] rsp_flit_reg;
+  reg  [`BHN_RSP_W-1:0] rsp_flit_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [   ENTRIES-1:0] rsp_sel_reg;
+  wire                  rsp_is_snp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The take of each entry is registered one-hot beside the valid bit, so
+  // the table updates and the error decision do not share one valid net.
+  wire                  sresp_is_snp = (sresp_flit[`BHN_RSP_OP] == `BHN_RSP_SNP_RESP);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
+      rsp_valid_reg      <= 1'b0;
+      rsp_last_valid_reg <= 1'b0;
+      rsp_take_reg       <= {ENTRIES{1'b0}};
     end else begin
-      rsp_valid_reg <= sresp_valid;
+      rsp_valid_reg      <= sresp_valid;
+      rsp_last_valid_reg <= sresp_valid;
+      rsp_take_reg       <= {ENTRIES{sresp_valid && sresp_is_snp}} & rsp_in_sel;
     end
   end
 
@@ -343,7 +376,6 @@ module bhn_snoop #(
     end
   end
 
-  wire rsp_is_snp;
   wire rsp_fwd;
   wire rsp_dirty;
 
@@ -369,13 +401,12 @@ module bhn_snoop #(
   reg  [          ENTRIES-1:0] rsp_hit_vec;
   reg  [          ENTRIES-1:0] retire_vec;
 
-  wire                         rsp_take = rsp_valid_reg && rsp_is_snp;
-
   // Owed targets, one register per entry. The table is read whole in every
   // cycle, so it is built from registers and never mapped to a RAM. Clearing
   // the responder's bit needs no hit, because a bit that is not set stays
-  // clear, so the update does not wait for the owed check. Only a command
-  // launches into a tracker entry, so those load the command's targets.
+  // clear, so the update does not wait for the owed check. A tracker entry
+  // loads the command's targets and an eviction entry those of the eviction
+  // snoop.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_owed
@@ -384,8 +415,10 @@ module bhn_snoop #(
 
       if (entry < TRACKERS) begin : g_tracker
         assign owed_load = cmd_tgt_reg;
+      end else if (entry < (1 << TRK_W)) begin : g_shared
+        assign owed_load = evs_go_owed ? evs_tgt : cmd_tgt_reg;
       end else begin : g_evict
-        assign owed_load = launch_tgt;
+        assign owed_load = evs_tgt;
       end
 
       always @(posedge clk) begin
@@ -393,7 +426,7 @@ module bhn_snoop #(
           owed_reg <= {NUM_CORES{1'b0}};
         end else if (launch_hit[entry]) begin
           owed_reg <= owed_load;
-        end else if (rsp_take && rsp_sel_reg[entry]) begin
+        end else if (rsp_take_reg[entry]) begin
           owed_reg <= owed_reg & ~rsp_core_reg;
         end
       end
@@ -407,7 +440,7 @@ module bhn_snoop #(
       waiting[i] = |pending[i*NUM_CORES+:NUM_CORES];
       complete[i] = active_reg[i] && !waiting[i] && (!dirty_reg[i] || data_reg[i]);
       rsp_owed[i] = |(pending[i*NUM_CORES+:NUM_CORES] & rsp_core_reg);
-      rsp_hit_vec[i] = rsp_take && rsp_sel_reg[i] && rsp_owed[i];
+      rsp_hit_vec[i] = rsp_take_reg[i] && rsp_owed[i];
     end
   end
 
@@ -433,10 +466,14 @@ module bhn_snoop #(
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (launch_hit[i]) begin
-          fwd_reg[i]      <= 1'b0;
-          dirty_reg[i]    <= 1'b0;
-          dirty_ok_reg[i] <= launch_dirty_ok;
-          data_reg[i]     <= 1'b0;
+          fwd_reg[i]   <= 1'b0;
+          dirty_reg[i] <= 1'b0;
+          if (i < TRACKERS || (i < (1 << TRK_W) && !evs_go_owed)) begin
+            dirty_ok_reg[i] <= cmd_dirty_ok_reg;
+          end else begin
+            dirty_ok_reg[i] <= evs_dirty_ok;
+          end
+          data_reg[i] <= 1'b0;
         end else begin
           if (rsp_hit_vec[i]) begin
             fwd_reg[i]   <= fwd_reg[i] || rsp_fwd;
@@ -558,7 +595,7 @@ module bhn_snoop #(
   end
 
   always @(posedge clk) begin
-    if (rsp_valid_reg) begin
+    if (rsp_last_valid_reg) begin
       last_node_reg <= rsp_flit_reg[`BHN_RSP_NODE];
       last_addr_reg <= rsp_flit_reg[`BHN_RSP_ADDR];
     end
