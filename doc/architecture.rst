@@ -483,8 +483,9 @@ D0    Choose the source. Drive the directory bank and pseudo-LRU read addresses.
       the requester's older-than vector (conflict arbiter).
 D1    Array data returns. Compare tags and decode each way. Form the syndrome of
       each way. Look up each pointer in the live map. Count sharers per way. Build
-      the locked-way mask. Finish the older-than vector.
-D2    Select the hit way and decode its entry. Make the directory decision and the
+      the locked-way mask. Finish the older-than vector. Select the hit entry and its
+      holders, state and flags.
+D2    Select the live readers and writer of the hit way. Make the directory decision and the
       conflict decision. Choose a victim on a miss that allocates. Check the eviction
       buffer space. Decide the cancel and correct each way.
 D3    Encode and write the next entry, or the corrected row after a cancel, with
@@ -1029,7 +1030,10 @@ a bit when it writes a speculative bit into the set, and a scrub visit clears
 it when none is left. A mark or clear waits one cycle in a pending register
 before it is written into the map, and the map output applies the pending one,
 so every reader sees it in the cycle after D3 as before while the late D3
-decision loads a few registers rather than every bit of the map. A scrub visit reads its set and rewrites every way with
+decision loads a few registers rather than every bit of the map. The pending
+set is held as two one-hot halves of its number, so each map bit reads one bit
+of each half and no decoder of the whole set number lies between the pending
+registers and the readers of the map. A scrub visit reads its set and rewrites every way with
 its stale bits resolved. The scrubber finds the next marked set from a summary
 bit per group of 32 sets and then takes the marked sets of a group word one per
 cycle, so unmarked sets cost no slot. The offered set sits in a candidate
@@ -1124,7 +1128,15 @@ victim choice by prefix ORs. The fields that the leaving way takes along (tag,
 state, holders and abort vectors) are chosen for the pseudo-LRU walk by a tree
 of selects that follows the walk, each node steered by its own direction, and
 for a free, dead or flushed way by an AND-OR beside it, so the last step of
-the walk meets one select. D2 registers the entry of the hit way for D3, and
+the walk meets one select. The hit entry, its holders, owner, state flags and
+overflow holders are selected at the end of D1 and registered, together with
+whether the requester, another core or any core holds the line, the poisoned
+ways, and whether each hit way is owned by the requester. D2 therefore starts
+the decision from these registers and selects only the live readers and the
+writer of the hit way itself, because the live-map lookups that they need end
+late in D1. The scrub or patrol flag and the flush flag that the decision reads
+are registered copies kept apart from those of the stage, and the victim
+record select has its own flush copy. The hit entry register feeds D3, and
 whether a dropped writer or a miss leaves the entry empty is registered as one
 bit taken from the state of the chosen entry and applied in D3. D2 also
 registers the abort and snoop flags of the decision beside the vectors that

@@ -20,11 +20,19 @@ module bhn_dir_decide #(
     input wire [NUM_CORES*`BHN_TS_W-1:0] start_ts,
 
     // ------------------------------------------------------------------------
+    // Row and hit ways in D1
+    // ------------------------------------------------------------------------
+    input wire [WAYS*SLOT_W-1:0] d1_row,
+    input wire [       WAYS-1:0] d1_hit,
+    input wire [  NUM_CORES-1:0] d1_active,
+
+    // ------------------------------------------------------------------------
     // Lookup in D2
     // ------------------------------------------------------------------------
     input wire                         evict,
     input wire                         scrub,
     input wire                         flush,
+    input wire                         flush_pick,
     input wire [     $clog2(WAYS)-1:0] fl_way,
     input wire [        `BHN_RC_W-1:0] d1_class,
     input wire [$clog2(NUM_CORES)-1:0] src,
@@ -79,6 +87,7 @@ module bhn_dir_decide #(
     output reg                          lock,
     output wire [             WAYS-1:0] target,
     output wire [     $clog2(WAYS)-1:0] way,
+    output wire [           SLOT_W-1:0] hit_entry,
     output wire [           SLOT_W-1:0] entry,
     output wire [                  2:0] entry_stale_ptr,
     output wire                         entry_stale_wr,
@@ -184,22 +193,141 @@ module bhn_dir_decide #(
   assign spec_epoch = {req_live[3] || req_live[2], req_live[3] || req_live[1]};
 
   // ==========================================================================
+  // Hit way fields, selected in D1
+  // ==========================================================================
+  // The fields that need only the row and the hit are decoded and selected
+  // at the end of D1 and registered, so the D2 decision starts from the hit
+  // entry's holders and state instead of decoding every way of the row.
+  wire [WAYS*ENTRY_STATE_W-1:0] d1_way_state;
+  wire [              WAYS-1:0] d1_way_coarse;
+  wire [              WAYS-1:0] d1_way_overflow;
+  wire [    WAYS*NUM_CORES-1:0] d1_way_holders;
+  wire [       WAYS*CORE_W-1:0] d1_way_owner;
+  wire [    WAYS*NUM_CORES-1:0] d1_way_ovf_active;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < WAYS; slot = slot + 1) begin : g_d1_way
+      /* verilator lint_off PINCONNECTEMPTY */
+      bhn_dir_vectors #(
+          .NUM_CORES (NUM_CORES),
+          .SHARER_FMT(SHARER_FMT),
+          .TAG_W     (TAG_W),
+          .SLOT_W    (SLOT_W)
+      ) u_d1_vectors (
+          .entry     (d1_row[slot*SLOT_W+:SLOT_W]),
+          .spec_live (3'b000),
+          .wr_live   (1'b0),
+          .active    (d1_active),
+          .state     (d1_way_state[slot*ENTRY_STATE_W+:ENTRY_STATE_W]),
+          .coarse    (d1_way_coarse[slot]),
+          .overflow  (d1_way_overflow[slot]),
+          .holders   (d1_way_holders[slot*NUM_CORES+:NUM_CORES]),
+          .owner     (d1_way_owner[slot*CORE_W+:CORE_W]),
+          .readers   (),
+          .writer    (),
+          .ovf_active(d1_way_ovf_active[slot*NUM_CORES+:NUM_CORES])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  reg     [       SLOT_W-1:0] d1_hit_entry;
+  reg     [        WAY_W-1:0] d1_hit_way;
+  reg     [ENTRY_STATE_W-1:0] d1_hit_state;
+  reg                         d1_hit_coarse;
+  reg                         d1_hit_overflow;
+  reg     [    NUM_CORES-1:0] d1_hit_holders;
+  reg     [       CORE_W-1:0] d1_hit_owner;
+  reg     [    NUM_CORES-1:0] d1_hit_ovf_active;
+  reg     [         WAYS-1:0] d1_own_owner;
+  reg     [         WAYS-1:0] d1_poisoned;
+  reg     [         WAYS-1:0] d1_way_src;
+  reg     [         WAYS-1:0] d1_way_other;
+  reg     [         WAYS-1:0] d1_way_any;
+
+  integer                     i;
+
+  // Requester among the holders of each way
+  wire    [    NUM_CORES-1:0] d1_src_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << d1_src;
+
+  always @(*) begin
+    d1_hit_entry      = {SLOT_W{1'b0}};
+    d1_hit_way        = {WAY_W{1'b0}};
+    d1_hit_state      = {ENTRY_STATE_W{1'b0}};
+    d1_hit_coarse     = 1'b0;
+    d1_hit_overflow   = 1'b0;
+    d1_hit_holders    = {NUM_CORES{1'b0}};
+    d1_hit_owner      = {CORE_W{1'b0}};
+    d1_hit_ovf_active = {NUM_CORES{1'b0}};
+
+    for (i = 0; i < WAYS; i = i + 1) begin
+      if (d1_hit[i]) begin
+        d1_hit_entry      = d1_hit_entry | d1_row[i*SLOT_W+:SLOT_W];
+        d1_hit_way        = d1_hit_way | i[WAY_W-1:0];
+        d1_hit_state      = d1_hit_state | d1_way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
+        d1_hit_coarse     = d1_hit_coarse | d1_way_coarse[i];
+        d1_hit_overflow   = d1_hit_overflow | d1_way_overflow[i];
+        d1_hit_holders    = d1_hit_holders | d1_way_holders[i*NUM_CORES+:NUM_CORES];
+        d1_hit_owner      = d1_hit_owner | d1_way_owner[i*CORE_W+:CORE_W];
+        d1_hit_ovf_active = d1_hit_ovf_active | d1_way_ovf_active[i*NUM_CORES+:NUM_CORES];
+
+      end
+      d1_own_owner[i] = d1_hit[i] && (d1_way_owner[i*CORE_W+:CORE_W] == d1_src);
+      d1_poisoned[i] = (d1_way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W] == DS_POISON);
+      d1_way_src[i] = d1_hit[i]
+          && ((d1_way_holders[i*NUM_CORES+:NUM_CORES] & d1_src_bit) != {NUM_CORES{1'b0}});
+      d1_way_other[i] = d1_hit[i]
+          && ((d1_way_holders[i*NUM_CORES+:NUM_CORES] & ~d1_src_bit) != {NUM_CORES{1'b0}});
+      d1_way_any[i] = d1_hit[i] && (d1_way_holders[i*NUM_CORES+:NUM_CORES] != {NUM_CORES{1'b0}});
+    end
+  end
+
+  reg [   SLOT_W-1:0] hit_entry_reg;
+  reg [    WAY_W-1:0] hit_way;
+  reg                 hit_coarse;
+  reg                 hit_overflow;
+  reg [   CORE_W-1:0] hit_owner;
+  reg [NUM_CORES-1:0] hit_ovf_active;
+  reg                 hit_is_e;
+  reg [     WAYS-1:0] own_owner;
+  reg [     WAYS-1:0] poisoned;
+  reg                 holders_src;
+  reg                 holders_other;
+  reg                 holders_any;
+
+  always @(posedge clk) begin
+    hit_entry_reg  <= d1_hit_entry;
+    hit_way        <= d1_hit_way;
+    hit_coarse     <= d1_hit_coarse;
+    hit_overflow   <= d1_hit_overflow;
+    hit_holders    <= d1_hit_holders;
+    hit_owner      <= d1_hit_owner;
+    hit_ovf_active <= d1_hit_ovf_active;
+    hit_is_e       <= (d1_hit_state == DS_E);
+    own_owner      <= d1_own_owner;
+    poisoned       <= d1_poisoned;
+    holders_src    <= (d1_way_src != {WAYS{1'b0}});
+    holders_other  <= (d1_way_other != {WAYS{1'b0}});
+    holders_any    <= (d1_way_any != {WAYS{1'b0}});
+  end
+
+  assign hit_entry = hit_entry_reg;
+
+  // ==========================================================================
   // Holder and speculation vectors of every way
   // ==========================================================================
   // Every way is decoded in parallel, so the hit and the late victim choice
   // only select finished vectors.
   wire [WAYS*ENTRY_STATE_W-1:0] way_state;
-  wire [              WAYS-1:0] way_coarse;
-  wire [              WAYS-1:0] way_overflow;
   wire [    WAYS*NUM_CORES-1:0] way_holders;
-  wire [       WAYS*CORE_W-1:0] way_owner;
   wire [    WAYS*NUM_CORES-1:0] way_readers;
   wire [    WAYS*NUM_CORES-1:0] way_writer;
   wire [    WAYS*NUM_CORES-1:0] way_ovf_active;
 
-  genvar slot;
   generate
     for (slot = 0; slot < WAYS; slot = slot + 1) begin : g_way
+      /* verilator lint_off PINCONNECTEMPTY */
       bhn_dir_vectors #(
           .NUM_CORES (NUM_CORES),
           .SHARER_FMT(SHARER_FMT),
@@ -211,74 +339,52 @@ module bhn_dir_decide #(
           .wr_live   (wr_live[slot]),
           .active    (active),
           .state     (way_state[slot*ENTRY_STATE_W+:ENTRY_STATE_W]),
-          .coarse    (way_coarse[slot]),
-          .overflow  (way_overflow[slot]),
+          .coarse    (),
+          .overflow  (),
           .holders   (way_holders[slot*NUM_CORES+:NUM_CORES]),
-          .owner     (way_owner[slot*CORE_W+:CORE_W]),
+          .owner     (),
           .readers   (way_readers[slot*NUM_CORES+:NUM_CORES]),
           .writer    (way_writer[slot*NUM_CORES+:NUM_CORES]),
           .ovf_active(way_ovf_active[slot*NUM_CORES+:NUM_CORES])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
   // ==========================================================================
   // Hit way
   // ==========================================================================
-  reg     [       SLOT_W-1:0] hit_entry;
-  reg     [        WAY_W-1:0] hit_way;
-  reg     [ENTRY_STATE_W-1:0] hit_state;
-  reg                         hit_coarse;
-  reg                         hit_overflow;
-  reg     [       CORE_W-1:0] hit_owner;
-  reg     [    NUM_CORES-1:0] hit_readers;
-  reg     [    NUM_CORES-1:0] hit_writer;
-  reg     [    NUM_CORES-1:0] hit_ovf_active;
-  reg     [              2:0] hit_stale_ptr;
-  reg                         hit_wr_dead;
-  reg                         hit_stale_wr;
-  reg                         hit_own_exact;
-  reg                         hit_wr_live;
-  reg                         hit_own_writer;
-  integer                     i;
+  // Live speculation comes late in D1, so the readers and the writer of the
+  // hit way are still selected here.
+  reg [NUM_CORES-1:0] hit_readers;
+  reg [NUM_CORES-1:0] hit_writer;
+  reg [          2:0] hit_stale_ptr;
+  reg                 hit_wr_dead;
+  reg                 hit_stale_wr;
+  reg                 hit_own_exact;
+  reg                 hit_wr_live;
+  reg                 hit_own_writer;
 
   always @(*) begin
-    hit_entry      = {SLOT_W{1'b0}};
-    hit_way        = {WAY_W{1'b0}};
-    hit_state      = {ENTRY_STATE_W{1'b0}};
-    hit_coarse     = 1'b0;
-    hit_overflow   = 1'b0;
-    hit_holders    = {NUM_CORES{1'b0}};
-    hit_owner      = {CORE_W{1'b0}};
-    hit_readers    = {NUM_CORES{1'b0}};
-    hit_writer     = {NUM_CORES{1'b0}};
-    hit_ovf_active = {NUM_CORES{1'b0}};
-    hit_stale_ptr  = 3'b000;
-    hit_wr_dead    = 1'b0;
-    hit_stale_wr   = 1'b0;
-    hit_own_exact  = 1'b0;
-    hit_wr_live    = 1'b0;
-    hit_own_writer = 1'b0;
+    hit_readers   = {NUM_CORES{1'b0}};
+    hit_writer    = {NUM_CORES{1'b0}};
+    hit_stale_ptr = 3'b000;
+    hit_wr_dead   = 1'b0;
+    hit_stale_wr  = 1'b0;
+    hit_own_exact = 1'b0;
+    hit_wr_live   = 1'b0;
     for (i = 0; i < WAYS; i = i + 1) begin
       if (hit[i]) begin
-        hit_entry      = hit_entry | row[i*SLOT_W+:SLOT_W];
-        hit_way        = hit_way | i[WAY_W-1:0];
-        hit_state      = hit_state | way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W];
-        hit_coarse     = hit_coarse | way_coarse[i];
-        hit_overflow   = hit_overflow | way_overflow[i];
-        hit_holders    = hit_holders | way_holders[i*NUM_CORES+:NUM_CORES];
-        hit_owner      = hit_owner | way_owner[i*CORE_W+:CORE_W];
-        hit_readers    = hit_readers | way_readers[i*NUM_CORES+:NUM_CORES];
-        hit_writer     = hit_writer | way_writer[i*NUM_CORES+:NUM_CORES];
-        hit_ovf_active = hit_ovf_active | way_ovf_active[i*NUM_CORES+:NUM_CORES];
-        hit_stale_ptr  = hit_stale_ptr | stale_ptr[i*3+:3];
-        hit_wr_dead    = hit_wr_dead | wr_dead[i];
-        hit_stale_wr   = hit_stale_wr | stale_wr[i];
-        hit_own_exact  = hit_own_exact | own_exact[i];
-        hit_wr_live    = hit_wr_live | wr_live[i];
-        hit_own_writer = hit_own_writer | (wr_live[i] && (way_owner[i*CORE_W+:CORE_W] == src));
+        hit_readers   = hit_readers | way_readers[i*NUM_CORES+:NUM_CORES];
+        hit_writer    = hit_writer | way_writer[i*NUM_CORES+:NUM_CORES];
+        hit_stale_ptr = hit_stale_ptr | stale_ptr[i*3+:3];
+        hit_wr_dead   = hit_wr_dead | wr_dead[i];
+        hit_stale_wr  = hit_stale_wr | stale_wr[i];
+        hit_own_exact = hit_own_exact | own_exact[i];
+        hit_wr_live   = hit_wr_live | wr_live[i];
       end
     end
+    hit_own_writer = ((own_owner & wr_live) != {WAYS{1'b0}});
   end
 
   wire hit_any = (hit != {WAYS{1'b0}});
@@ -289,14 +395,6 @@ module bhn_dir_decide #(
   // A poisoned way lost its line and holders, so a request that misses in
   // its set cannot know whether a core still holds the line. The way also
   // arrives marked as locked.
-  reg [WAYS-1:0] poisoned;
-
-  always @(*) begin
-    for (i = 0; i < WAYS; i = i + 1) begin
-      poisoned[i] = (way_state[i*ENTRY_STATE_W+:ENTRY_STATE_W] == DS_POISON);
-    end
-  end
-
   wire poisoned_miss = !hit_any && (poisoned != {WAYS{1'b0}});
 
   assign owner = hit_owner;
@@ -338,7 +436,7 @@ module bhn_dir_decide #(
       .readers        (hit_readers),
       .writer         (hit_writer),
       .ovf_active     (hit_ovf_active),
-      .e_owner        ((hit_state == DS_E) ? hit_holders : {NUM_CORES{1'b0}}),
+      .e_owner        (hit_holders & {NUM_CORES{hit_is_e}}),
       .requester_loses(requester_loses),
       .requester_false(requester_false),
       .holder_aborts  (holder_aborts),
@@ -358,11 +456,9 @@ module bhn_dir_decide #(
       && !(hit_own_writer && !dma_request) && !requester_loses;
   wire drop = hit_any && (hit_wr_dead || writer_loses);
   wire live_hit = hit_any && !drop;
-  wire [NUM_CORES-1:0] holders = hit_holders;
-  wire names_requester = hit_any && ((holders & src_bit) != {NUM_CORES{1'b0}}) && !dma_request;
-  wire [NUM_CORES-1:0] others = holders & ~requester_bit;
-  wire any_others = (others != {NUM_CORES{1'b0}});
-  wire hit_e = hit_any && (hit_state == DS_E);
+  wire names_requester = hit_any && holders_src && !dma_request;
+  wire any_others = dma_request ? holders_any : holders_other;
+  wire hit_e = hit_any && hit_is_e;
   wire coarse = hit_any && hit_coarse;
 
   // ==========================================================================
@@ -407,8 +503,8 @@ module bhn_dir_decide #(
   reg     [        REC_W-1:0] first_record;
   reg     [        REC_W-1:0] leaving_record;
   reg     [ENTRY_STATE_W-1:0] victim_state;
-  wire    [         WAYS-1:0] early_leaving = flush ? flush_way : victim_first;
-  wire                        early_pick = flush || !victim_valid;
+  wire    [         WAYS-1:0] early_leaving = flush_pick ? flush_way : victim_first;
+  wire                        early_pick = flush_pick || !victim_valid;
   integer                     node;
 
   // The pseudo-LRU walk decides last, so its record is chosen by a tree of

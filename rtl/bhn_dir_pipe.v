@@ -231,6 +231,12 @@ module bhn_dir_pipe #(
   reg                      d2_flush_reg;
   reg                      d2_patrol_reg;
   reg  [  `BHN_ADDR_W-1:0] d2_addr_reg;
+
+  // Copies of the D2 lookup kind. The scrub or patrol visit flag and the
+  // flush flag each reach most of the decision, and the victim record
+  // select reads its own flush copy, so none of them loads the other.
+  (* keep *)reg                      d2_visit_reg;
+  (* keep *)reg                      d2_flush_pick_reg;
   reg  [       CORE_W-1:0] d2_src_reg;
   reg  [        TRK_W-1:0] d2_id_reg;
   reg  [   `BHN_TAG_W-1:0] d2_evq_tag_reg;
@@ -819,17 +825,21 @@ module bhn_dir_pipe #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      d2_valid_reg  <= 1'b0;
-      d2_evict_reg  <= 1'b0;
-      d2_scrub_reg  <= 1'b0;
-      d2_flush_reg  <= 1'b0;
+      d2_valid_reg <= 1'b0;
+      d2_evict_reg <= 1'b0;
+      d2_scrub_reg <= 1'b0;
+      d2_flush_reg <= 1'b0;
       d2_patrol_reg <= 1'b0;
+      d2_visit_reg <= 1'b0;
+      d2_flush_pick_reg <= 1'b0;
     end else begin
-      d2_valid_reg  <= d1_valid_reg;
-      d2_evict_reg  <= d1_evict_reg;
-      d2_scrub_reg  <= d1_scrub_reg;
-      d2_flush_reg  <= d1_flush_reg;
+      d2_valid_reg <= d1_valid_reg;
+      d2_evict_reg <= d1_evict_reg;
+      d2_scrub_reg <= d1_scrub_reg;
+      d2_flush_reg <= d1_flush_reg;
       d2_patrol_reg <= d1_patrol_reg;
+      d2_visit_reg <= d1_scrub_reg || d1_patrol_reg;
+      d2_flush_pick_reg <= d1_flush_reg;
     end
   end
 
@@ -898,6 +908,7 @@ module bhn_dir_pipe #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       SLOT_W-1:0] entry_chosen;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [       SLOT_W-1:0] hit_entry;
   wire [              2:0] entry_stale_ptr;
   wire                     entry_stale_wr;
   wire                     spec_rd_set;
@@ -930,9 +941,13 @@ module bhn_dir_pipe #(
       .d0_src         (iss_src),
       .d1_src         (d1_src_reg),
       .start_ts       (start_ts),
+      .d1_row         (d1_row),
+      .d1_hit         (d1_hit),
+      .d1_active      (d1_active),
       .evict          (d2_evict_reg),
-      .scrub          (d2_scrub_reg || d2_patrol_reg),
+      .scrub          (d2_visit_reg),
       .flush          (d2_flush_reg),
+      .flush_pick     (d2_flush_pick_reg),
       .fl_way         (d2_fl_way_reg),
       .d1_class       (d1_class_reg),
       .src            (d2_src_reg),
@@ -979,6 +994,7 @@ module bhn_dir_pipe #(
       .lock           (lock),
       .target         (target),
       .way            (way_chosen),
+      .hit_entry      (hit_entry),
       .entry          (entry_chosen),
       .entry_stale_ptr(entry_stale_ptr),
       .entry_stale_wr (entry_stale_wr),
@@ -1006,17 +1022,8 @@ module bhn_dir_pipe #(
   // encoded from the hit way and from an empty entry (the way a dropped
   // writer left), and D3 selects by the registered operation, so the late
   // decision reaches the check arrays through a select only.
-  reg     [       SLOT_W-1:0] hit_entry;
-  wire    [ENTRY_FORMS*8-1:0] hit_form_check;
-  wire    [ENTRY_FORMS*8-1:0] empty_form_check;
-  integer                     hit_way;
-
-  always @(*) begin
-    hit_entry = {SLOT_W{1'b0}};
-    for (hit_way = 0; hit_way < WAYS; hit_way = hit_way + 1) begin
-      hit_entry = hit_entry | (d2_row_reg[hit_way*SLOT_W+:SLOT_W] & {SLOT_W{d2_hit_reg[hit_way]}});
-    end
-  end
+  wire [ENTRY_FORMS*8-1:0] hit_form_check;
+  wire [ENTRY_FORMS*8-1:0] empty_form_check;
 
   genvar form;
   generate
