@@ -283,7 +283,11 @@ builds. Its head entry is held in a register, so the read latency of the array
 stays hidden. While a tracker is free and the queue is not empty, the head is
 allocated into it within one cycle, through the same hazard CAM and early-read
 logic as a direct allocation. The queue takes a new tail in the cycle in which
-its head leaves. A request that finds the storage full while a tracker is
+its head leaves. The head register loads in every cycle in which it is free,
+so its source is chosen by registers alone, and its data are read only while it
+is valid. The array count is stepped by an AND-OR of its values one up, one
+down and unchanged, each formed from the count register, because the push is
+decided late in the cycle. A request that finds the storage full while a tracker is
 freeing waits at the REQ head for one cycle, and is never retried while a place
 is free and unreserved (Bayburt-HN Design Review, row 27).
 
@@ -306,7 +310,12 @@ CreditGrant never overtakes the RetryAck that it answers. When a place frees,
 or a reservation is returned, while the grant queue is not empty, the place is
 reserved for the head and a CreditGrant is queued in a two-entry grant output.
 The head's count drops by one, and the head moves to the tail if it is still
-owed a grant. A core that is owed a grant is therefore served before
+owed a grant. Every take writes the head's core into the slot that it would
+take at the tail, and the tail moves over that slot only when the head is put
+back. The slot is otherwise free and is never read, so the requeue decision
+drives no slot of the table. The slot data come from copies of the head and
+owing-core registers, and the place count is stepped as the request queue's
+count is. A core that is owed a grant is therefore served before
 NUM_CORES - 1 takes of other cores from the queue. Each take needs a free
 unreserved place and room on RSP, so the wait in cycles depends on trackers
 freeing and on cores using or returning their reservations.
@@ -388,7 +397,9 @@ stale read.
 Each entry runs its own sequencer, so entries progress independently. Its state
 is one-hot, and each state bit is formed from the transitions into and out of
 its own state, so a late grant or completion reaches only the bits of its state
-and of the states it may enter. Shared resources (pipeline issue, snoop
+and of the states it may enter. The data-send grant and the send completion
+are the latest of these, and they are applied after all other transitions, as
+a final override of the bits that they change. Shared resources (pipeline issue, snoop
 commands, memory reads, write-back reservations, data sends, RSP output and
 ack-table insertion) are granted by arbiters. Pipeline issue is oldest first
 through an age matrix, and the other arbiters are round robin. The age matrix

@@ -40,12 +40,15 @@ module bhn_grant_queue #(
   reg     [PLACE_W-1:0] head_id_next;
   reg     [ PLACES-1:0] more_owed;
   reg                   owe_queued_reg;
+  (* keep *)reg     [PLACE_W-1:0] head_copy_reg;
+  (* keep *)reg     [PLACE_W-1:0] owe_copy_reg;
 
   wire    [PLACE_W-1:0] head_id;
   wire                  head_owe;
   wire                  do_take;
   wire                  push_new;
   wire                  push_again;
+  wire                  requeue;
   wire    [PLACE_W-1:0] tail_plus_one;
   wire    [PLACE_W-1:0] tail_plus_two;
   wire    [PLACE_W-1:0] head_plus_one;
@@ -53,6 +56,8 @@ module bhn_grant_queue #(
   wire                  take_only;
   wire    [  CNT_W-1:0] count_plus_one;
   wire    [  CNT_W-1:0] count_minus_one;
+  wire                  count_up;
+  wire                  count_down;
 
   integer               p;
 
@@ -78,7 +83,8 @@ module bhn_grant_queue #(
   assign do_take = take && head_valid;
   assign head_owe = owe_valid && (owe_place == head_id);
   assign push_new = owe_valid && !owe_queued_reg;
-  assign push_again = do_take && (more_owed[head_id] || head_owe);
+  assign requeue = more_owed[head_id] || head_owe;
+  assign push_again = do_take && requeue;
 
   assign tail_plus_one = (tail_reg == LAST) ? {PLACE_W{1'b0}} : tail_reg + 1'b1;
   assign tail_plus_two = (tail_plus_one == LAST) ? {PLACE_W{1'b0}} : tail_plus_one + 1'b1;
@@ -86,12 +92,15 @@ module bhn_grant_queue #(
   assign again_slot = push_new ? tail_plus_one : tail_reg;
 
   // The owe and take arrive late in the cycle, so the count steps are formed
-  // ahead and only selected by them. A requeued head leaves the count alone.
-  // The empty flag is registered beside the count, because the grant and
-  // admission decisions start from it.
-  assign take_only = do_take && !push_again;
+  // ahead and only selected by them, in an AND-OR that synthesis does not
+  // fold into one adder behind the take. A requeued head leaves the count
+  // alone. The empty flag is registered beside the count, because the grant
+  // and admission decisions start from it.
+  assign take_only = do_take && !requeue;
   assign count_plus_one = count_reg + 1'b1;
   assign count_minus_one = count_reg - 1'b1;
+  assign count_up = push_new && !take_only;
+  assign count_down = take_only && !push_new;
 
   // ==========================================================================
   // Owed counts and queue membership
@@ -156,19 +165,27 @@ module bhn_grant_queue #(
         2'b10, 2'b01: tail_reg <= tail_plus_one;
         default: tail_reg <= tail_reg;
       endcase
-      count_reg <= push_new ? (take_only ? count_reg : count_plus_one) :
-          (take_only ? count_minus_one : count_reg);
-      empty_reg <= push_new ? (take_only ? empty_reg : (count_plus_one == {CNT_W{1'b0}})) :
-          (take_only ? (count_minus_one == {CNT_W{1'b0}}) : empty_reg);
+      count_reg <= ({CNT_W{count_up}} & count_plus_one) |
+          ({CNT_W{count_down}} & count_minus_one) |
+          ({CNT_W{!count_up && !count_down}} & count_reg);
+      empty_reg <= (count_up && (count_plus_one == {CNT_W{1'b0}})) ||
+          (count_down && (count_minus_one == {CNT_W{1'b0}})) ||
+          (!count_up && !count_down && empty_reg);
     end
   end
 
+  // Every take writes the head's place into the slot it would be put back
+  // in, requeued or not, so the late requeue decision drives no slot. That
+  // slot is free or is the head's own, and a free slot is never read. The
+  // new place is written last, because with one place both writes name the
+  // same slot. The data come from copies of the head and owe registers to
+  // keep them off the decision logic's loads.
   always @(posedge clk) begin
-    if (push_new) begin
-      place_reg[tail_reg] <= owe_place;
+    if (do_take) begin
+      place_reg[again_slot] <= head_copy_reg;
     end
-    if (push_again) begin
-      place_reg[again_slot] <= head_id;
+    if (push_new) begin
+      place_reg[tail_reg] <= owe_copy_reg;
     end
   end
 
@@ -194,10 +211,18 @@ module bhn_grant_queue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_id_reg <= {PLACE_W{1'b0}};
+      head_id_reg   <= {PLACE_W{1'b0}};
+      head_copy_reg <= {PLACE_W{1'b0}};
     end else begin
-      head_id_reg <= head_id_next;
+      head_id_reg   <= head_id_next;
+      head_copy_reg <= head_id_next;
     end
+  end
+
+  // The owing place is registered from the place named a cycle ahead, as
+  // the owe_place input is.
+  always @(posedge clk) begin
+    owe_copy_reg <= owe_place_next;
   end
 
 endmodule

@@ -40,6 +40,9 @@ module bhn_req_queue #(
   wire             array_take;
   wire [CNT_W-1:0] count_up;
   wire [CNT_W-1:0] count_down;
+  wire [CNT_W-1:0] count_next;
+  wire             step_up;
+  wire             step_down;
   wire [PTR_W-1:0] read_next;
   wire [PTR_W-1:0] write_next;
   wire [WIDTH-1:0] array_rdata;
@@ -66,9 +69,15 @@ module bhn_req_queue #(
 
   // The push is decided late in the cycle, behind the dispatch decode and the
   // admission, so the count's stepped values are formed from the register
-  // alone and the push and the take only select one.
+  // alone. The step is an AND-OR of the three values rather than a mux,
+  // which keeps synthesis from folding both steps into one adder whose
+  // carry waits for the push. A push steps up only behind a busy head.
   assign count_up = array_count_reg + CNT_ONE;
   assign count_down = array_count_reg - CNT_ONE;
+  assign step_up = push && !head_free;
+  assign step_down = array_take && !push;
+  assign count_next = ({CNT_W{step_up}} & count_up) | ({CNT_W{step_down}} & count_down) |
+      ({CNT_W{!step_up && !step_down}} & array_count_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -81,29 +90,23 @@ module bhn_req_queue #(
       if (head_free) begin
         head_valid_reg <= array_has || push;
       end
-      read_reg  <= read_next;
+      read_reg <= read_next;
       write_reg <= write_next;
-      case ({
-        array_write, array_take
-      })
-        2'b10:   array_count_reg <= count_up;
-        2'b01:   array_count_reg <= count_down;
-        default: array_count_reg <= array_count_reg;
-      endcase
+      array_count_reg <= count_next;
       last_write_reg <= array_write;
     end
   end
 
+  // The head register loads whenever it is free, so only registers select
+  // its source. A free head with no request left stays invalid, and its data
+  // are not read. The copy of the last write loads in every cycle, because
+  // it is used only behind the flag of an array write.
   always @(posedge clk) begin
-    if (array_take) begin
-      head_data_reg <= array_head;
-    end else if (bypass) begin
-      head_data_reg <= push_data;
+    if (head_free) begin
+      head_data_reg <= array_has ? array_head : push_data;
     end
-    if (array_write) begin
-      last_addr_reg <= write_reg;
-      last_data_reg <= push_data;
-    end
+    last_addr_reg <= write_reg;
+    last_data_reg <= push_data;
   end
 
   // ==========================================================================

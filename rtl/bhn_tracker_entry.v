@@ -342,26 +342,25 @@ module bhn_tracker_entry #(
   // The data send is asked for in the cycle the read completes. The result
   // line of a line operation is reserved only after its own read is back,
   // because the memory port holds a read of a line whose write-back line is
-  // reserved.
+  // reserved. The send grant and the send completion arrive last in the
+  // cycle, so their exits are left out here and applied after the table.
   always @(*) begin
-    exit_when              = {STATES{1'b0}};
-    exit_when[P_PARK]      = park_wake;
-    exit_when[P_READY]     = evb_new_match || iss_grant;
-    exit_when[P_PIPE]      = d3_hit;
-    exit_when[P_WBL]       = wbl_grant;
-    exit_when[P_SNP]       = snp_grant;
-    exit_when[P_SNP_WAIT]  = snp_done_hit;
-    exit_when[P_DATA]      = snd_grant || data_now;
-    exit_when[P_SEND]      = snd_grant;
-    exit_when[P_SEND_WAIT] = snd_done_hit;
-    exit_when[P_RSP]       = rsp_grant;
-    exit_when[P_WDATA]     = dat_done_hit;
-    exit_when[P_OPND]      = opnd_grant;
-    exit_when[P_MEM]       = rd_done_reg;
-    exit_when[P_RWBL]      = wbl_grant;
-    exit_when[P_LOP]       = lop_grant;
-    exit_when[P_LOP_WAIT]  = lop_done_hit;
-    exit_when[P_RETIRE]    = ret_grant;
+    exit_when             = {STATES{1'b0}};
+    exit_when[P_PARK]     = park_wake;
+    exit_when[P_READY]    = evb_new_match || iss_grant;
+    exit_when[P_PIPE]     = d3_hit;
+    exit_when[P_WBL]      = wbl_grant;
+    exit_when[P_SNP]      = snp_grant;
+    exit_when[P_SNP_WAIT] = snp_done_hit;
+    exit_when[P_DATA]     = data_now;
+    exit_when[P_RSP]      = rsp_grant;
+    exit_when[P_WDATA]    = dat_done_hit;
+    exit_when[P_OPND]     = opnd_grant;
+    exit_when[P_MEM]      = rd_done_reg;
+    exit_when[P_RWBL]     = wbl_grant;
+    exit_when[P_LOP]      = lop_grant;
+    exit_when[P_LOP_WAIT] = lop_done_hit;
+    exit_when[P_RETIRE]   = ret_grant;
   end
 
   // Next state of each state
@@ -404,7 +403,7 @@ module bhn_tracker_entry #(
     exit_to[P_WBL*STATES+:STATES]       = is_write ? S_RSP : S_SNP;
     exit_to[P_SNP*STATES+:STATES]       = S_SNP_WAIT;
     exit_to[P_SNP_WAIT*STATES+:STATES]  = snp_to;
-    exit_to[P_DATA*STATES+:STATES]      = snd_grant ? S_SEND_WAIT : S_SEND;
+    exit_to[P_DATA*STATES+:STATES]      = S_SEND;
     exit_to[P_SEND*STATES+:STATES]      = S_SEND_WAIT;
     exit_to[P_SEND_WAIT*STATES+:STATES] = S_RETIRE;
     exit_to[P_RSP*STATES+:STATES]       = (rsp_op_reg == `BHN_RSP_COMP_DBID) ? S_WDATA : S_RETIRE;
@@ -431,6 +430,18 @@ module bhn_tracker_entry #(
     end
 
     state_next = (state_reg & ~leave) | enter;
+
+    // Late send events
+    if (snd_grant && (state_reg[P_DATA] || state_reg[P_SEND])) begin
+      state_next[P_DATA]      = 1'b0;
+      state_next[P_SEND]      = 1'b0;
+      state_next[P_SEND_WAIT] = 1'b1;
+    end
+    if (snd_done_hit && state_reg[P_SEND_WAIT]) begin
+      state_next[P_SEND_WAIT] = 1'b0;
+      state_next[P_RETIRE]    = 1'b1;
+    end
+
     if (alloc_hit) begin
       state_next[P_IDLE]  = 1'b0;
       state_next[P_PARK]  = cam_park;
