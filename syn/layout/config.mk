@@ -111,4 +111,5 @@ export TNS_END_PERCENT  = 100
 # paths, so repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL      = $(LAYOUT_DIR)/time_reset.tcl
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/hold_outputs.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
