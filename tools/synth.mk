@@ -34,7 +34,7 @@ SYNTH_MEMORY_LIMIT ?= 4096
 # Synthesis builds for this share of the clock period, which keeps room for
 # the difference between its layout estimate and the timing of the verdict.
 # The reports and the verdict time the full period.
-SYNTH_AIM          ?= 0.95
+SYNTH_AIM          ?= 0.92
 SYNTH_DIR          = $(or $(OUT),build)/synth
 
 .PHONY: synth synth-verdict $(addprefix synth-,$(SYNTH_BUILDS))
