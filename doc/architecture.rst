@@ -1299,9 +1299,12 @@ D3 encoder                D2 encodes every form the new entry can take, ten case
 ========================= ==================================================================
 
 The synthesis timing run of the full-size design (``make synth``) checks these
-budgets. Its worst slack moves by up to some 100 ps after small unrelated edits,
-because synthesis trades spare time for area, so a path is fixed in RTL rather
-than left to the next run.
+budgets. Synthesis trades spare time for area, so most paths end close to the
+period that it builds for, and the worst slack moves by up to some 100 ps after
+small unrelated edits. The netlist is therefore built for 92 % of the period,
+and the verdict times the full period with ideal clocks and wires estimated
+from the die area. A path that still comes close is fixed in RTL rather than
+left to the next run.
 
 11.2 Fill rate
 --------------
