@@ -111,5 +111,17 @@ export TNS_END_PERCENT  = 100
 # paths, so repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL      = $(LAYOUT_DIR)/time_reset.tcl
+
+# The outputs' hold is repaired once more with a wider margin
+# (hold_outputs.tcl). The large build does it after global routing, whose
+# estimate is the closer one. In the small build the buffers added there
+# crowd the shorter stretches of its port edges, where the router left 244
+# spacing and short faults on M4 and M5, so it does it after the clock tree.
+ifeq ($(BUILD),large)
+export HOLD_OUTPUTS_ROUTED  = 1
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/hold_outputs.tcl
+else
+export HOLD_OUTPUTS_ROUTED  = 0
+export POST_CTS_TCL         = $(LAYOUT_DIR)/hold_outputs.tcl
+endif
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
