@@ -89,9 +89,9 @@ else
 # The small build is sized by utilization. Its rows of four arrays start
 # at the west core edge and end with their halos about 213 um from the die
 # edge, so the ports keep off that stretch of the top and bottom edges. At
-# 40 % the router left 289 spacing and short faults on M4, and 36 % clears
-# them.
-export CORE_UTILIZATION  = 36
+# 40 % the router left 289 spacing and short faults on M4, and at 36 % 245
+# faults on M4 and M5 beside the east ports; 35 % clears them.
+export CORE_UTILIZATION  = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place_small.tcl
