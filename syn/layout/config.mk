@@ -114,9 +114,10 @@ export PRE_CTS_TCL      = $(LAYOUT_DIR)/time_reset.tcl
 
 # The outputs' hold is repaired once more with a wider margin
 # (hold_outputs.tcl). The large build does it after global routing, whose
-# estimate is the closer one. In the small build the buffers added there
-# crowd the shorter stretches of its port edges, where the router left 244
-# spacing and short faults on M4 and M5, so it does it after the clock tree.
+# estimate is the closer one, and the small build after the clock tree. The
+# small build was laid out with the repair after global routing only at 36 %
+# utilization, which left router faults beside the east ports with the
+# repair at either step.
 ifeq ($(BUILD),large)
 export HOLD_OUTPUTS_ROUTED  = 1
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/hold_outputs.tcl
