@@ -125,16 +125,17 @@ while that qualifier is set, so its value from before the first write is never
 used.
 
 ``make gatesim`` holds the reset for 8 cycles with every other input unknown
-and reports the registers that are still unknown. In the small build's routed
-netlist (``GATESIM_FROM=routed``) the reset testbench finds 27,518 of the 37,155
-register bits unknown, in 869 registers. The reset check of synthesis counts
-27,518 bits in 711 registers, counting only bits on which an output depends. It propagates unknown values more pessimistically than the cell
+and reports the registers that are still unknown. In the small build's
+synthesized netlist (``make pnr``) the reset testbench finds 27,689 of the
+37,963 register bits unknown, in 875 registers. The reset check of synthesis
+counts 27,689 bits in 717 registers, counting only bits on which an output
+depends. It propagates unknown values more pessimistically than the cell
 models do, so it also counts stage fields that the simulation resolves, such as
 the D3 decision fields of the directory pipeline.
 
 The registers without reset of the small build are listed by unit below, with
-the bits that the reset testbench finds unknown in the routed netlist and the
-reset registers that qualify them.
+the bits that the reset testbench finds unknown in the synthesized netlist and
+the reset registers that qualify them.
 
 ==================== ====== ============================================= ==========================================
 Unit                 Bits   Registers without reset                       Qualified by
@@ -145,7 +146,7 @@ Ingress              1,987  REQ and DAT receive buffers, error            buffer
                             RSP flit
 Egress               433    SNP, RSP and DAT output flits                 ``snp_valid_reg``, ``rsp_valid_reg``,
                                                                           ``dat_valid_reg``
-Tracker              4,091  entry fields (address, tag, source, class,    entry state (one-hot, reset to free),
+Tracker              4,092  entry fields (address, tag, source, class,    entry state (one-hot, reset to free),
                             atomic operation, way, write-back line,       queue counts and head valid,
                             snoop targets and operation, grant, response  ``last_write_reg``, ``offer_valid_reg``,
                             operation, status and state), request queue   ``owe_core_reg``, DMA select,
@@ -154,7 +155,7 @@ Tracker              4,091  entry fields (address, tag, source, class,    entry 
                             owed place, ack table lines, CompAck and      ``snd_hold_valid_reg``,
                             retire IDs, response flit, error details,     ``steer_valid_reg``
                             send holding fields, steer IDs
-Directory pipeline   1,994  D1 to D3 stage fields (address, request tag,  ``d1_valid_reg``, ``d2_valid_reg``,
+Directory pipeline   2,048  D1 to D3 stage fields (address, request tag,  ``d1_valid_reg``, ``d2_valid_reg``,
                             fill way, bank select, pseudo-LRU row, D2     ``d3_valid_reg``, ``d3_flush_reg``,
                             decode and compare results, D3 decision),     Evict queue and re-offer counts,
                             timestamps of the conflict arbiter, flush     store entry valid bits, pending
@@ -162,18 +163,18 @@ Directory pipeline   1,994  D1 to D3 stage fields (address, request tag,  ``d1_v
                             and head registers, corrected-row store
                             sets and rows, pending sets of the
                             speculative set map
-Snoop unit           695    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
+Snoop unit           726    snoop command fields (``cmd_*``),             ``cmd_valid_reg``, ``done_valid_reg``,
                             completions, response flit, select and        ``evs_done_valid_reg``,
                             responder, error details, snoop FIFO          ``rsp_valid_reg``, ``err_valid_reg``,
                             storage, eviction buffer line, targets,       FIFO count, eviction buffer entry state
                             holder count, write-back line and its         and its steer, release and end valid bits
                             steer, release and end IDs
-Direct transfer      5,866  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
+Direct transfer      5,846  inbound DAT flit and select, outbound send    ``din_valid_reg``, ``snd_valid_reg``,
                             and pending fields, steering write-back       ``pend_valid_reg``, ``st_valid_reg``,
                             lines, completion fields, output FIFO         ``done_valid_reg``, FIFO count,
                             storage, line operation fields, beats and     ``op_valid_reg``, ``x_valid_reg``,
                             ALU registers, operand array                  ``y_valid_reg``, ``rd_valid_reg``
-Memory port          8,600  AR, R and B fields, memory read and pending   ``ar_valid_reg``, ``r_valid_reg``,
+Memory port          8,609  AR, R and B fields, memory read and pending   ``ar_valid_reg``, ``r_valid_reg``,
                             read lines and IDs, reservation match flags,  ``b_valid_reg``, ``mrd_valid_reg``,
                             read line buffer, commit line, write data     ``pend_valid_reg``, reservation valid
                             FIFO and queue, W pending beat and slots,     bits, ``commit_valid_reg``, FIFO counts,
@@ -181,7 +182,7 @@ Memory port          8,600  AR, R and B fields, memory read and pending   ``ar_v
                             write-order lines and IDs, error, hold and    write-back and write-order valid bits,
                             moved lines                                   ``err_valid_reg``, ``hold_valid_reg``,
                                                                           ``moved_valid_reg``
-DMA port             3,347  AW and AR holding registers, entry fields,    ``aw_hold_valid_reg``,
+DMA port             3,443  AW and AR holding registers, entry fields,    ``aw_hold_valid_reg``,
                             strobes and line data, request order queue,   ``ar_hold_valid_reg``, entry
                             R and B response slots and the R entry, W     ``valid_reg``, ``order_count_reg``,
                             order FIFO storage, error address copies and  ``r_count_reg``, ``r_busy_reg``,
@@ -220,9 +221,9 @@ Register                                     Content
 The large build has the same kinds of register. Its request queue, operand
 array and write-back buffer lines are macros, and it adds the registered tile
 select of the pseudo-LRU wrapper, which follows each read. In the large build
-the routed netlist's reset testbench finds 33,485 unknown bits in 1,734
-registers and the reset check counts 33,485 bits in 1,404 registers (``make
-gatesim BUILD=large GATESIM_FROM=routed``).
+the synthesized netlist's reset testbench finds 33,739 unknown bits in 1,740
+registers and the reset check counts 33,739 bits in 1,410 registers (``make
+pnr``).
 
 3 Request flow
 ==============

@@ -117,7 +117,7 @@ Each build is a set of parameter overrides of `bhn_top` in
 | `make mutants-ci` | the mutant runs of the units that have joined CI (all of them) |
 | `make model` | the Murphi models (outside CI; installs rumur) |
 | `make synth` | synthesis and timing of the large and small builds, or of one with `BUILD=` (outside CI) |
-| `make pnr` | synthesis, placement and routing of one build (`BUILD=large` or `small`), judged for setup and hold at the WC and BC corners, router DRC, antenna violations and unrouted nets (outside CI) |
+| `make pnr` | synthesis, placement and routing of the large and small builds, or of one with `BUILD=`, each laid out whole at full size, so every unit is laid out; judged by the synthesis verdict of `make synth`, setup and hold at the WC and BC corners, router DRC, antenna violations and unrouted nets, then `make equiv` on the routed netlist and `make gatesim` on the synthesized one of each build; fails when any of them fails (outside CI) |
 | `make equiv` | equivalence of the routed netlist, or with `EQUIV_FROM=synth` the synthesized one, with the RTL (outside CI) |
 | `make gatesim` | top-level tests on the synthesized netlist, or with `GATESIM_FROM=routed` the routed one, from unknown register values: smoke, random and reset_mid on the small build, smoke on `BUILD=large`, and the registers that reset leaves unknown (outside CI) |
 
@@ -132,10 +132,10 @@ The tools that run each step and their versions are listed in `tools/`.
 ## Measured results
 
 The figures below were measured on this tree, except the seed sweeps, the
-protocol models, the gate-level runs of the routed netlists, the small
-build's coverage and the CI times, which were measured on earlier trees (see their rows). Each row names
-the make target that produced it, and the synthesis figures come from the
-synthesis step of `make pnr`.
+protocol models and the 2-core CI time, which were measured on earlier trees
+(see their rows). Each row names
+the make target that produced it. `make pnr` lays out the netlists of the
+`make synth` run in the table.
 
 | Figure | Large | Small | Target | Make target |
 |---|---|---|---|---|
@@ -149,78 +149,63 @@ synthesis step of `make pnr`.
 | DMA port lines per cycle, full-line writes | 0.143 | 0.126 | none | `make test` (test `dma_rate`) |
 | DMA port lines per cycle, partial writes | 0.027 | 0.027 | none | `make test` (test `dma_rate`) |
 | Top-level test runs passed, each test once (proof build, in the simulator: 95 of 96, with one listed known issue) | 145 of 145 | 143 of 144, with one listed known issue | all | `make test` |
-| Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others). In the CI run of this tree's RTL `tb_front` did not build, because the scrub period output of the registers was renamed; with its port connection mended it passed alone in Verilator and in the simulator | 17 of 17 / 16 of 16 | | all | `make test` |
+| Unit testbench runs passed (seed 1): in Verilator (the benches that join coverage) / in the simulator (the others) | 17 of 17 / 16 of 16 | | all | `make test` |
 | Line-operation results outstanding under unbroken inbound DAT | at most 8 cycles | | at most 9 | `make test` (unit test `tb_lineop`) |
 | Directory entry width, from the parameters | 63 bits | 63 bits | at most 64 | `make lint` (elaboration check) |
-| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches (small build: on the previous tree, because this tree's run lacked the counts of `tb_front`) | 3,942 of 4,028 (97.9 %) | 3,620 of 3,697 (97.9 %) | at least 90 % | `make coverage` |
-| Branch coverage, same runs | 1,557 of 1,593 (97.7 %) | 1,451 of 1,480 (98.0 %) | at least 90 % | `make coverage` |
-| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` (small build: on the previous tree) | 186 of 204, 18 waived | 186 of 204, 18 waived | all hit or waived | `make coverage` |
+| Line coverage of `rtl/*.v`, top-level suite and the build's unit testbenches | 4,035 of 4,125 (97.8 %) | 3,986 of 4,063 (98.1 %) | at least 90 % | `make coverage` |
+| Branch coverage, same runs | 1,557 of 1,595 (97.6 %) | 1,547 of 1,576 (98.2 %) | at least 90 % | `make coverage` |
+| Cover bins hit, with the rest waived in `dv/tests/cover_waivers.list` | 186 of 204, 18 waived | 186 of 204, 18 waived | all hit or waived | `make coverage` |
 | Proofs passed at the proof build, on the tracker or on one unit (14 unbounded, 4 bounded at depths 12 to 25, none left out) | 18 of 18 | | all | `make formal` |
 | Directory macros, data / check bits | 32 x fakeram7_256x256 / 32 x fakeram7_256x32 | 8 x fakeram7_256x256 / 8 x fakeram7_256x32 | | `make pnr` |
 | Other macros (PLRU, line buffer, write-back buffer, request queue, operand array) | 8 x fakeregfile_128x64, 4 x fakeregfile_64x64, 6 x fakeregfile_32x46 | 1 x fakeregfile_128x64, 4 x fakeregfile_64x64 | | `make pnr` |
-| Worst setup slack at 1.875 ns, slow corner, ideal clock, no repair | −23.8 ps (4 endpoints, see known issues) | +60.6 ps | at least 0 | `make pnr` (synthesis step) |
-| Setup slack by the layout estimate of the same run | +5 ps | +12 ps | none | `make pnr` (synthesis step) |
-| Cells / registers | 394,185 / 64,876 | 180,376 / 37,695 | | `make pnr` (synthesis step) |
-| Routed setup WNS / TNS at WC | +80.4 ps / 0 ps | +328.2 ps / 0 ps | at least 0 | `make pnr` |
-| Routed hold WNS at WC | +48.0 ps | +41.9 ps | at least 0 | `make pnr` |
-| Routed setup WNS at BC | +577.3 ps | +705.5 ps | at least 0 | `make pnr` |
-| Routed hold WNS at BC | +6.1 ps | +17.8 ps | at least 0 | `make pnr` |
-| Hold buffers inserted by the layout, share of instances (see known issues) | 9,512 of 466,304 (2.0 %) | 7,272 of 204,193 (3.6 %) | a few percent at most | `make pnr` |
-| Core area / utilization | 420,869.8 um2 / 39.1 % | 144,644.8 um2 / 37.7 % | | `make pnr` |
+| Worst setup slack at 1.875 ns, slow corner, ideal clock, wires from the die area, no repair (the synthesis verdict), netlist built for 92 % of the period | +97.3 ps (see known issues) | +139.9 ps | at least 0 | `make synth` |
+| Setup slack by the layout estimate of the same run, at the full period | +171 ps | +161 ps | none | `make synth` |
+| Cells / registers | 410,712 / 65,331 | 180,216 / 37,963 | | `make synth` |
+| Routed setup WNS / TNS at WC | +76.6 ps / 0 ps | +248.4 ps / 0 ps | at least 0 | `make pnr` |
+| Routed hold WNS at WC | +49.9 ps | +39.8 ps | at least 0 | `make pnr` |
+| Routed setup WNS at BC | +574.6 ps | +678.7 ps | at least 0 | `make pnr` |
+| Routed hold WNS at BC | +17.8 ps | +16.0 ps | at least 0 | `make pnr` |
+| Hold buffers inserted by the layout, share of instances (see known issues) | 13,268 of 487,873 (2.7 %) | 10,458 of 207,706 (5.0 %) | a few percent at most | `make pnr` |
+| Core area / utilization | 420,869.8 um2 / 39.6 % | 149,114.9 um2 / 36.9 % | | `make pnr` |
 | Router DRC violations / antenna violations / unrouted nets | 0 / 0 / 0 | 0 / 0 / 0 | 0 | `make pnr` |
-| Layout run time, beside a CI run on the same eight cores (large on four cores, small on four after a first small layout at 40 % utilization that left 289 router faults, see known issues) | 3,403 s | 1,363 s | | `make pnr` |
-| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make equiv` |
-| Gate-level tests from unknown register values on the routed netlist (large: smoke; small: smoke, random, reset_mid), on the previous tree. Not run on this tree. | 1 of 1 | 3 of 3 | all | `make gatesim GATESIM_FROM=routed` after `make pnr` |
-| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, routed netlist of the previous tree. Not run on this tree, whose new stage and head registers add registers without reset. | 33,485 / 33,485 | 27,518 / 27,518 | no control register (see Microarchitecture section 2.1) | `make gatesim GATESIM_FROM=routed` |
-| Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI: the CI run of this tree's RTL, with the seven rows of `tb_front` and the M42 proof run again after their port connections were mended | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
+| Verdict of `make pnr` (synthesis verdict, routed checks, equivalence, gate-level tests) | pass, in a run of both builds whose small layout, at 36 % utilization, left 245 router faults | pass, in `make pnr BUILD=small` at 35 % utilization; the run of both builds was not repeated after that change | pass | `make pnr` |
+| Layout run time on four cores: large beside a CI run on the same eight cores, small beside another small layout | 3,512 s | 384 s | | `make pnr` |
+| Equivalence of the routed netlist with the RTL, macros compared at their pins | equivalent, 82 macros | equivalent, 21 macros | equivalent | `make pnr` (step `make equiv`) |
+| Gate-level tests from unknown register values on the synthesized netlist (large: smoke; small: smoke, random, reset_mid), control outputs known after reset | 1 of 1 | 3 of 3 | all | `make pnr` (step `make gatesim`) |
+| Register bits unknown after 8 reset cycles with other inputs unknown, reset testbench / reset check, synthesized netlist | 33,739 / 33,739 | 27,689 / 27,689 | no control register (see Microarchitecture section 2.1) | `make pnr` (step `make gatesim`) |
+| Mutants in the table (82 drawn, 7 lines gone, 75 rows), all units run in CI | 69 killed, 4 proved unobservable, 2 waived | | all killed or proved, at most 2 waived | `make mutants-ci` |
 | Seed sweep of `ecc_random` on the proof build, seeds 1 to 30, in the simulator, on the tree before the holder rule of interface specification section 9.4 and the output hold budget | | | all | `make sweep-top SWEEP_TESTS=ecc_random SWEEP_SEEDS=proof=30`: 30 of 30 |
 | Seed sweep of every random test of the suite on the release 1.0 tree (25 on the large and small builds, 24 on the proof build), seeds 1 to 10 (large, small, in Verilator) and 1 to 30 (proof, in the simulator) and the extra seeds of the list, 74 min 25 s on two and then three cores beside other work; proof build 720 of 720. Not run on this tree. | 252 of 252 | 252 of 252 | all | `make sweep` (part `sweep-top`) |
 | Unit testbench runs of the seed sweep on the release 1.0 tree, seeds 1 to 10: in Verilator (the benches that join coverage) / in the simulator (the others). Not run on this tree. | 166 of 170 (4 wall-clock time-outs, see known issues) / 110 of 110 | | all | `make sweep` (part `sweep-unit`) |
 | Protocol model runs passed on the release 1.0 tree (message and pipeline models, each within the 300 s limit, 12 min 34 s for the nine on two cores; longest `msg_tx_older` 125 s, `msg_tx_requester` 80 s, `msg_dma` 80 s). The models are unchanged. | 9 of 9 | | all | `make model` |
-| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on the previous tree, with both layouts of `make pnr` running on the same machine for the whole run (lint 1,189 s, elab 122 s, test 3,361 s, then coverage 24 s, formal 1,724 s, mutants-ci 587 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | 56 min 27 s / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
+| CI run on a clean clone with an empty HOME, all passing, eight cores, steps side by side: on this tree, with the layouts of `make pnr` running on the same machine for the whole run (lint 1,257 s, elab 231 s, test 3,164 s, then coverage 44 s, formal 1,923 s, mutants-ci 1,090 s) / on the release 1.0 tree (lint 772 s, elab 180 s, test 1,485 s, coverage 47 s, formal 892 s, mutants-ci 698 s) | about 54 min / 25 min 34 s | | about 30 minutes on 8 cores | `.ci/run` |
 | CI run on two pinned cores, steps one after another, on the tree before the RTL style edits, the script changes and the large layout settings of release 1.0, with the release 1.0 tests (lint 70 s, elab 4 s, test 4,856 s, coverage 44 s, formal 428 s, mutants-ci 496 s). Not run on this tree. | 98 min 22 s | | inside 120 minutes on 2 | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open item and its reason. None of them fails CI.
 
-- 533 MHz is not met at the synthesis gate in the large build. `make pnr`'s
-  synthesis step on this tree gives −23.8 ps on 4 endpoints there, all from
-  the ingress dispatch source (`u_ingress.disp_src_reg`) through the
-  transaction records' match and the entered Abort codes into the abort
-  engine's registered pair choice (`u_tx_engine.u_abort.grant_reg`). The
-  small build meets it (+60.6 ps, from D3's insert flag into the eviction
-  buffer's head registers). The step times an ideal clock with no
-  repair. The layout estimates of the same runs meet the clock by +5 ps and
-  +12 ps, and both routed builds meet it (see the table). The tracker's age
-  matrix now applies each allocation a cycle late, the allocation pick, the
-  hazard holder and the CAM compare start from registers, D2 encodes the
-  check bits of every form the new entry can take, the victim's fields follow
-  the pseudo-LRU walk through a select tree, the scrubber's word status and
-  urgency and the abort engine's hold flag are registers, the eviction
-  buffer keeps its next snoop in a head register, and the memory read, the
-  write ordering table and the DMA port's error address take their late
-  decisions through short selects (Microarchitecture sections 4, 5.7, 9 and
-  11.1). Of the families that the previous tree listed, the age matrix
-  (−28.1 ps then), the D3 entry into the check-bit arrays, the snoop unit's
-  owed flags, the memory read's AR line and the write ordering table's B
-  match have more than +100 ps in the run of the table, and the scrubber's
-  group mask (−12.6 ps then) has +73.4 ps. The worst figure still moves by about 100 ps between
-  netlists of nearby RTL: the same tree without the last three RTL commits
-  gave −8.7 ps (large) and +31.9 ps (small) in `make synth`, and the abort
-  engine's pair choice had +75.4 ps there. The pair choice finds the next
-  grant over 16 codes behind the records' match of the request's core, and
-  forming the entered codes a cycle earlier would take that search off the
-  late path. Other families with under +100 ps in the run of the table, by
-  the 1,000 worst endpoints of its report: in the large build the grant
-  queue's head into its places (+19.2 ps and, from the owed places, +71.6
-  ps), the D3 victim targets into the eviction buffer's head count (+44.6
-  ps), the DMA port's W order pointer into its entries' data (+47.4 ps, 907
-  endpoints), ARREADY into the memory read's new AR line (+60.7 ps), the
-  scrubber's group mask (+73.4 ps) and the egress RSP flag into the answer
-  arbiter (+75.9 ps); in the small build D3's insert flag into the eviction
-  buffer's head registers (+60.6 ps) and the direct transfer's send index
-  into the tracker entries' state (+63.7 ps).
+- The worst setup slack of the synthesis verdict moves by about 100 ps
+  between netlists of nearby RTL. Synthesis trades spare time for area up to
+  the period that it builds for, and the verdict times unbuffered wires from
+  the die area, which the estimate that synthesis builds to does not. The
+  netlist is therefore built for 92 % of the period, and the verdict times
+  the full period. On this tree `make synth` gives +97.3 ps in the large
+  build (D2's locked ways into D3's abort flag) and +139.9 ps in the small
+  one (the Abort pair choice). Built for 95 % of the period, the same RTL gave
+  +6.4 ps in the large build (a record's answer flag into the answer
+  register), so the margin belongs to this netlist and is not assured for
+  later RTL. The families under +150 ps in the large build, by the 1,000
+  worst endpoints of its report, are D2's locked ways into D3's abort flag
+  (+97.3 ps), the Abort pair choice (+114.5 ps), the DMA join flag into the
+  grant queue's owed counts (+127.1 ps), ARREADY into the memory read's new AR
+  line (+130.8 ps) and BID into the write ordering table's B match
+  (+136.7 ps). The memory and DMA ports were not changed for timing on this
+  tree.
+- The transaction records' answer arbiter (`bhn_tx_rsp`) repeats the
+  round-robin logic of the shared tracker arbiter, because it keeps a copy of
+  its output valid flag for each span of 16 records, which the shared
+  arbiter has no port for.
 - The large build's directory arrays sit in rows along the bottom and top
   core edges, ordered so that the eight arrays of one 256-bit column of the
   row sit side by side, each east of a 14 um channel that holds no cell rows
@@ -241,15 +226,16 @@ Each line gives an open item and its reason. None of them fails CI.
 - The small build's macros are placed by script
   (`syn/layout/macro_place_small.tcl`): two rows of four directory arrays
   with their check-bit arrays from the west edge and one east column of the
-  pseudo-LRU and line-buffer arrays. Its routed setup slack is +328.2 ps on
+  pseudo-LRU and line-buffer arrays. Its routed setup slack is +248.4 ps on
   this tree, against +502.0 ps with the macro placer of release 1.0. At 40 %
-  core utilization the layout of this tree ended with 289 router faults on
-  M4 (spacing, shorts and end-of-line rules), so the small build is laid out
-  at 36 %.
+  core utilization the layout of the previous tree ended with 289 router
+  faults on M4 (spacing, shorts and end-of-line rules), and at 36 % that of
+  this tree ended with 245 on M4 and M5 beside the east ports, so the small
+  build is laid out at 35 %.
 - The port delays count from the clock at one register
   (`u_regs.flush_start_reg`), which stands for the neighbours' registers on
-  the same tree. In the routed builds of `make pnr`, read from their final
-  databases, its clock arrives 4 ps after the median register at WC and 2 ps
+  the same tree. In the routed builds of `make pnr` on the previous tree,
+  read from their final databases, its clock arrives 4 ps after the median register at WC and 2 ps
   before it at BC in the small build, with every register's within 25 ps of
   it, and 9 ps (WC) and 6 ps (BC) before the median in the large build, with
   every register's within 39 ps of it. A tree that puts that register at one
@@ -258,13 +244,19 @@ Each line gives an open item and its reason. None of them fails CI.
 - Both ends of every port keep one hold budget of 5 % of the period
   (93.75 ps, interface specification section 3), so every registered output
   is held by hold buffers until that time after the clock edge. The layouts
-  of this tree insert 9,512 (large) and 7,272 (small) hold buffers, against
-  1,362 and 893 in the layouts before this budget, whose constraints checked
-  no minimum time at the outputs.
+  of this tree insert 13,268 (large) and 10,458 (small, 5.0 % of its
+  instances) hold buffers, against 1,362 and 893 in the layouts before this
+  budget, whose constraints checked no minimum time at the outputs. Routed
+  and extracted, the outputs came out 20 to 45 ps earlier at BC than the
+  repair estimated (the large build ended at −24.5 ps on an egress flit bit),
+  so the layout repairs the outputs once more with 60 ps beyond the hold
+  margin, after global routing in the large build and after the clock tree
+  in the small one (`syn/layout/hold_outputs.tcl`).
 - Each macro has one Liberty view, which the layout uses at both WC and BC.
 - The gate-level test runs without the bound checkers, with a stand-in for the
   top-level checker, so the abort-latency test cannot run at gate level. The
-  large build's routed netlist runs the smoke test only.
+  large build's netlist runs the smoke test only, and `make pnr` runs the
+  gate-level tests on the synthesized netlists, not the routed ones.
 - The line-operation engine serves one far atomic or DMA access at a time,
   about seven cycles each and eight for an atomic, which caps atomics and DMA
   accesses together near 0.14 lines per cycle. `dma_rate` measures the DMA
@@ -467,7 +459,7 @@ Each line gives an open item and its reason. None of them fails CI.
   large build), five unit testbenches, two proofs (about 2 minutes alone)
   and nine mutant rows, so the 2-core run is expected to come closer to the
   120-minute limit.
-- The 8-core CI run on the previous tree (56 min 27 s, beside both layouts) is over
+- The 8-core CI run on this tree (about 54 min, beside the layouts) is over
   the 30-minute aim. `make test` sets its length, and within it the
   Verilator builds of the unit testbenches `tb_dir_pipe_tx` and
   `tb_dir_pipe_tx_small` with coverage, each on one core. Alone, the large
@@ -476,5 +468,5 @@ Each line gives an open item and its reason. None of them fails CI.
   each of about 150 call sites. A bench that runs each lookup in one process
   cut that translation to a few seconds with the same results, but it is
   not part of this tree. The same cost lies on the critical path of a 2-core
-  run. The conflict arbiter proof took 1,202 s against the proofs' wall-clock
-  limit of 1,800 s in a CI run of this tree's RTL beside both layouts.
+  run. The conflict arbiter proof took 1,161 s against the proofs' wall-clock
+  limit of 1,800 s in the CI run of this tree beside the layouts.
